@@ -1,0 +1,689 @@
+Cochineal-SW interface specification
+====================================
+
+Cochineal-SW is a coherent chiplet switch. Every die-to-die link of a server
+package lands on one of its ports, and each port moves one flit per cycle in
+each direction. A message enters on a port's receive side (rx), is routed by
+its destination ID to an egress port, crosses the fabric and leaves on that
+port's transmit side (tx). Flow control is by credits in both directions.
+This document gives everything that can be seen at the ports and registers.
+The coherence protocol and the snoop-filter behaviour are specified in
+``coherence.rst``.
+
+Builds and parameters
+---------------------
+
+Both builds come from one source. The top module is ``csw_top``, and
+``csw_coherent`` and ``csw_pooling`` wrap it with the shipped parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Coherent build
+     - Pooling build
+   * - ``NUM_PORTS``
+     - 8 to 32
+     - 16
+     - 32
+   * - ``VCS_PER_CLASS``
+     - 1 to 4
+     - 2
+     - 2
+   * - ``FLIT_W``
+     - 256 or 512
+     - 512
+     - 256
+   * - ``FABRIC``
+     - 0 (flat) or 1 (multistage, 16 or 32 ports)
+     - 0
+     - 1
+   * - ``SF_ENTRIES``
+     - 0 (no filter) or 16K to 512K
+     - 128K
+     - 0
+   * - ``NUM_AGENTS``
+     - 4 to 32
+     - 16
+     - unused
+
+``NUM_VCS`` is ``4 * VCS_PER_CLASS``. A line is 512 bits, so a line of data is
+``512 / FLIT_W`` payload flits (``LINE_FLITS``).
+
+Ports
+-----
+
+All signals are synchronous to ``clk_i``. Per-port signals are unpacked arrays
+indexed by port number. The structures are defined in ``csw_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 400 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``link_ready_o[p]``
+     - out
+     - 1
+     - switch side of port p is out of reset and ready for credits
+   * - ``link_ready_i[p]``
+     - in
+     - 1
+     - link partner of port p is ready for credits
+   * - ``rx_valid_i[p]``
+     - in
+     - 1
+     - a flit is presented on port p rx
+   * - ``rx_data_i[p]``
+     - in
+     - ``FLIT_W``
+     - flit data; a header flit holds the header in bits 127:0
+   * - ``rx_side_i[p]``
+     - in
+     - ``side_t``
+     - class, VC within the class, last, credit pool
+   * - ``rx_crd_valid_o[p]``
+     - out
+     - 1
+     - the switch returns one credit to the partner of port p
+   * - ``rx_crd_o[p]``
+     - out
+     - ``crd_t``
+     - class, VC and pool of that credit
+   * - ``tx_valid_o[p]``
+     - out
+     - 1
+     - a flit is presented on port p tx
+   * - ``tx_data_o[p]``
+     - out
+     - ``FLIT_W``
+     - flit data
+   * - ``tx_side_o[p]``
+     - out
+     - ``side_t``
+     - class, VC, last and pool of the tx flit
+   * - ``tx_crd_valid_i[p]``
+     - in
+     - 1
+     - the partner returns one credit to the switch
+   * - ``tx_crd_i[p]``
+     - in
+     - ``crd_t``
+     - class, VC and pool of that credit
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``, ``pprot_i``
+     - in
+     - 4, 3
+     - accepted and ignored; every write writes the whole word
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, any enabled error status bit set
+
+There are no valid/ready handshakes on the links. A flit is presented for one
+cycle and must be taken, which is what the credits guarantee.
+
+Reset and link start
+--------------------
+
+The block has one clock and one reset. ``rst_ni`` is synchronized inside the
+block, so its release takes effect two cycles after ``rst_ni`` rises. While the
+block is in reset no port accepts a transfer: no credit is returned,
+``tx_valid_o`` is low, ``link_ready_o`` is low and ``pready_o`` is low. A
+reset loses every message inside the switch and clears every register to its
+reset value.
+
+``link_ready_o[p]`` rises at most four cycles after ``rst_ni`` rises and stays
+high until the next reset. A port's link is *up* while both
+``link_ready_o[p]`` and ``link_ready_i[p]`` are high. Each end holds its
+transmit credit counters at zero and returns no credit while the link is
+down. Once the link is up, the receiver returns its whole allotment (see
+below) at one credit per cycle, starting at most three cycles after the link
+came up, and the sender may send as its credits arrive. So the two ends of a
+link can leave reset at different times, and a partner that was reset alone
+lowers ``link_ready_i[p]`` and is granted the switch's allotment again when
+it raises it.
+
+When a link goes down while the switch is running:
+
+* the switch discards the rest of each message whose header it has already
+  sent on that tx, so the partner never sees payload without its header;
+* it discards each partly received message on that rx;
+* complete messages held in the switch for that port are kept and are sent
+  once the link is up again;
+* credits that the partner held are granted again after the link comes up,
+  together with the credits of flits freed meanwhile.
+
+A flit presented on rx while the link is down, or in the first cycles after
+reset before any credit was returned, has no credit. It is dropped and logged
+as a flit without credit. An APB access started in the first cycle after reset
+is held by ``pready_o`` low until the block is out of reset, and then
+completes normally.
+
+Link protocol
+-------------
+
+Both directions of every port use the same protocol, and the switch plays
+both roles: receiver on rx and sender on tx.
+
+Messages and flits
+~~~~~~~~~~~~~~~~~~
+
+A message is one header flit followed by ``len`` payload flits. Only the data
+class has payload (``len`` 1 to 4). Every other class has ``len`` 0. A line
+of data is ``LINE_FLITS`` payload flits. ``side.last`` is set on the last flit
+of a message and on no other. Every flit of a message carries the same class
+and VC in its sideband.
+
+Flits of different VCs may interleave on a link. Flits of one VC never do:
+once a message's header is sent on a VC, that VC carries only that message
+until its tail.
+
+Credit pools
+~~~~~~~~~~~~
+
+A receiver owns a 64-flit buffer and grants credits from three pools.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pool
+     - ``pool`` value
+     - Size
+     - Who may use it
+   * - Dedicated
+     - 0
+     - 1 flit for each (class, VC)
+     - that VC only
+   * - Protected
+     - 1
+     - 32 flits
+     - snoop, response and data classes
+   * - General
+     - 2
+     - ``64 - NUM_VCS - 32`` flits
+     - every class
+
+So the allotment is 24 general credits in the coherent build (8 VCs), 28 at 8
+ports with one VC per class, and 16 with four VCs per class. Both directions
+use the same allotment.
+
+The sender keeps a dedicated counter per VC and one counter each for the
+protected and general pools. For each flit it spends the flit's dedicated
+credit if it holds it, otherwise a protected credit if the class is not
+request, otherwise a general credit, and names the pool in ``side.pool``.
+The switch as sender starts a message on tx only when the credits it holds
+cover every flit of the message, so a message it starts is never stalled
+by credits.
+
+The receiver returns at most one credit per cycle, naming a pool and a
+(class, VC). A dedicated credit names its own VC. For protected and general
+credits the (class, VC) is informational. The receiver counts, per VC, the
+buffered flits charged to each pool. When a flit of VC v leaves its buffer it
+returns a general credit if v still has flits charged to the general pool,
+else a protected credit if v has flits charged to the protected pool, else
+v's dedicated credit. The order in which pending credits are returned is
+free.
+
+A flit whose named pool has no credit outstanding at the receiver (a
+dedicated flit while its VC's credit is not held by the sender, a protected
+flit of the request class, or a pool whose credits are all charged) is a
+flit without credit. The switch drops it and logs it. If it belongs to a
+message, the whole message is dropped, and flits of the rest of that message
+are dropped as they arrive.
+
+A credit returned on tx that would take a counter above its allotment (a
+second dedicated credit for one VC, or more than 32 protected or more than
+the general allotment) is a credit overflow. The switch drops that credit and
+logs it.
+
+Header
+~~~~~~
+
+The header is in bits 127:0 of a message's first flit, laid out as
+``csw_pkg::hdr_t``. Bits above 127 of a header flit are carried through
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 4:0
+     - ``opcode``
+     - message opcode; bits 4:3 give its class
+   * - 10:5
+     - ``dst_id``
+     - destination node ID
+   * - 16:11
+     - ``src_id``
+     - source node ID
+   * - 28:17
+     - ``txn_id``
+     - transaction ID, chosen by the source
+   * - 68:29
+     - ``addr``
+     - line address
+   * - 71:69
+     - ``len``
+     - payload flits, 0 to 4
+   * - 72
+     - ``ordered``
+     - message belongs to an ordering domain
+   * - 76:73
+     - ``domain``
+     - ordering domain
+   * - 77
+     - ``poison``
+     - payload is poisoned
+   * - 79:78
+     - ``status``
+     - 0 OK, 1 unroutable, 2 poisoned, 3 timeout
+   * - 85:80
+     - ``orig_id``
+     - original requester ID (snoops and their responses)
+   * - 117:86
+     - ``agent_mask``
+     - agents covered by a filtered or error snoop response
+   * - 119:118
+     - ``granted``
+     - granted line state of a completion (I, S, E, M)
+   * - 120
+     - ``mcast``
+     - message is a copy of a multicast snoop, or answers one
+   * - 127:121
+     - ``rsvd``
+     - carried unchanged
+
+Node IDs are 6 bits. ID 63 is the broadcast snoop destination and ID 62 is the
+switch itself, which is the source of every message the switch generates and
+the destination of back-invalidate responses.
+
+Opcodes
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Code
+     - Opcode
+     - Use
+   * - request
+     - 0
+     - ``RD_SHARED``
+     - caching read for a shared copy
+   * - request
+     - 1
+     - ``RD_OWN``
+     - caching read for ownership, always returns data
+   * - request
+     - 2
+     - ``RD_CUR``
+     - non-caching read of current data
+   * - request
+     - 3
+     - ``CLEAN_EVICT``
+     - eviction of a clean line
+   * - snoop
+     - 8
+     - ``SNP_SHARED``
+     - home snoop, downgrade to shared
+   * - snoop
+     - 9
+     - ``SNP_INV``
+     - home snoop, invalidate
+   * - snoop
+     - 10
+     - ``SNP_CUR``
+     - home snoop, current data without state change
+   * - snoop
+     - 11
+     - ``BI_SNP``
+     - back-invalidate snoop from the switch
+   * - response
+     - 16
+     - ``RSP_I``
+     - snoop response, line now invalid
+   * - response
+     - 17
+     - ``RSP_S``
+     - snoop response, line now shared
+   * - response
+     - 18
+     - ``RSP_FLT``
+     - filtered snoop response from the switch
+   * - response
+     - 19
+     - ``CMP``
+     - completion without data
+   * - response
+     - 20
+     - ``BI_RSP``
+     - back-invalidate response, to ID 62
+   * - response
+     - 21
+     - ``RSP_ERR``
+     - error snoop response from the switch
+   * - response
+     - 22
+     - ``CMP_ERR``
+     - error completion without data from the switch
+   * - data
+     - 24
+     - ``RSP_I_DATA``
+     - snoop response with dirty data, line now invalid
+   * - data
+     - 25
+     - ``RSP_S_DATA``
+     - snoop response with dirty data, line now shared
+   * - data
+     - 26
+     - ``CMP_DATA``
+     - completion with data
+   * - data
+     - 27
+     - ``WRITE_BACK``
+     - eviction of a dirty line
+   * - data
+     - 28
+     - ``WR_POSTED``
+     - posted write, no completion
+   * - data
+     - 29
+     - ``DATA_ERR``
+     - error completion with zeroed data
+
+A header is malformed when its opcode is not in this table, its opcode class
+differs from ``side.cls``, its ``len`` breaks the class rule, ``side.last``
+is not set exactly on flit ``len + 1``, it is addressed to ID 62 with an
+opcode other than ``BI_RSP``, or to ID 63 with an
+opcode other than ``SNP_SHARED``, ``SNP_INV`` or ``SNP_CUR``. A malformed
+message is dropped and logged. When ``side.last`` arrives early, that flit
+ends the dropped message. When it is missing at flit ``len + 1``, the switch
+drops flits of that VC up to and including the next flit with ``side.last``.
+
+Routing and ordering
+--------------------
+
+A message is routed once, in the cycle after its header is received. The
+route table has one entry per destination ID with four candidate egress
+ports and a valid bit each. Candidates whose port number is ``NUM_PORTS`` or
+above are treated as not valid. A destination with no valid candidate is
+unroutable.
+
+An unordered message goes to the valid candidate with the most downstream
+credit for its class, as published by the egresses, and ties go to the lowest
+candidate index. An ordered message goes to the first valid candidate, and
+while any message of its ordering domain is in flight it stays on the egress
+of that domain, even after its route-table entry changes.
+
+The ordered bit is honoured in the request and data classes only and is
+ignored elsewhere. An ordering domain is (rx port, class, ``domain``,
+``dst_id``). A source must send every message of a domain on one VC. The
+switch delivers the messages of a domain in the order it received them, on
+tx VC ``domain mod VCS_PER_CLASS`` of the class. Apart from ordering domains,
+order is free: two unordered messages of one source, class and destination may
+leave in either order, because they can take different egress VCs or
+different candidate ports.
+
+A route-table write takes effect for messages routed from the cycle after
+the APB access phase. A message routed in the same cycle as the write uses
+the old entry.
+
+Snoops addressed to ID 63 go to the snoop filter in a build that has one and
+are multicast as ``coherence.rst`` describes. In a build without a filter,
+ID 63 is routed by its route-table entry like any other ID, and messages to
+ID 62 are malformed.
+
+Performance
+-----------
+
+A single-flit message that finds its path idle and its egress holding
+credit is presented on tx five cycles after it was presented on rx (a flit on
+rx in cycle t leaves on tx in cycle t+5). A multi-flit message is forwarded
+once its tail has arrived, so its header leaves five cycles after its tail
+arrived, and its flits then leave one per cycle while credit lasts. The
+requirements' targets are at most 6 cycles in the coherent build and 10 in
+the pooling build, and at least 80% of port bandwidth accepted under uniform
+random traffic with sinks always ready.
+
+Egress arbitration
+------------------
+
+Each egress picks the next tx flit by deficit round robin over the four
+classes, with a weight in flits per round for each class from
+``CLASS_WEIGHT``, then round robin over the VCs of the chosen class that can
+send. A VC can send when it holds a buffered flit and either has a message
+open on tx or holds credit for the whole of its next message. A weight of 0
+acts as 1. Messages the switch generates (error responses and, in filter
+builds, snoop copies and filtered responses) take a VC of their class that
+has no message open on tx, so they never split another message.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Type
+     - Response
+   * - Unroutable destination
+     - 0
+     - request: error completion to the source on the rx port it came from,
+       ``DATA_ERR`` with ``LINE_FLITS`` zero payload flits for
+       ``RD_SHARED``, ``RD_OWN`` and ``RD_CUR``, ``CMP_ERR`` for
+       ``CLEAN_EVICT``; snoop: ``RSP_ERR`` to the snoop's source with every
+       agent in ``agent_mask``; response or data: dropped
+   * - Poisoned data (``poison`` set on a data-class header)
+     - 1
+     - delivered to its destination as ``DATA_ERR`` of the same ``len`` with
+       zero payload and status 2; every other header field is kept
+   * - Head timeout
+     - 2
+     - a message that has been at the head of its queue for ``HEAD_TIMEOUT``
+       ticks is discarded and answered as unroutable, with status 3
+   * - Flit without credit
+     - 3
+     - dropped, with the rest of its message
+   * - Malformed header
+     - 4
+     - dropped
+   * - Credit overflow on tx
+     - 5
+     - credit dropped
+   * - Filter correctable error
+     - 6
+     - corrected, counted
+   * - Filter uncorrectable error
+     - 7
+     - filter enters broadcast mode
+   * - Tracker timeout
+     - 8
+     - see ``coherence.rst``
+
+An error response generated by the switch has ``src_id`` 62, ``dst_id`` equal
+to the ``src_id`` of the message that caused it, the same ``txn_id``,
+``addr`` and ``orig_id``, ``status`` 1 (unroutable) or 3 (timeout), and zero
+in ``ordered``, ``domain``, ``poison``, ``granted``, ``mcast``, ``rsvd``, and
+in ``agent_mask`` except for ``RSP_ERR``. It leaves on the port on which the
+message arrived. Error responses do not hold up other traffic of their port.
+
+One tick is 16 cycles. A head timeout fires between ``HEAD_TIMEOUT`` and
+``HEAD_TIMEOUT + 1`` ticks after the message reached the head of its queue
+with all its flits received. A queue head is the oldest message of one
+(rx port, class, egress port).
+
+Every error is logged: the status bit of its type is set, its counter is
+incremented, and, if the capture is empty, the capture takes its type, port
+and header. When several errors occur in one cycle all are counted. The one
+captured is the one from the lowest-numbered rx port, then the lowest tx
+port, then the slices.
+
+Registers
+---------
+
+The APB4 slave answers every access in its first access cycle (``pready_o``
+high with ``penable_i``) once the block is out of reset. Unmapped addresses
+answer with ``pslverr_o`` high, read data 0, and no effect. Writes to
+read-only registers are ignored without error. The C header
+``include/csw_regs.h`` gives every offset and field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43535701
+     - identification
+   * - 0x004
+     - ``BUILD0``
+     - RO
+     - build
+     - [5:0] ``NUM_PORTS``,
+       [10:8] ``VCS_PER_CLASS``, [12] flits are 512 bits, [13] multistage
+       fabric, [21:16] ``NUM_AGENTS``
+   * - 0x008
+     - ``BUILD1``
+     - RO
+     - build
+     - [9:0] ``SF_ENTRIES`` in units of 1024, 0 for no filter
+   * - 0x020
+     - ``CLASS_WEIGHT``
+     - RW
+     - 0x04040404
+     - [8c+7:8c] weight of class c in flits per round
+   * - 0x024
+     - ``AGE_LIMIT``
+     - RW
+     - 0x10
+     - [7:0] ticks at a queue head after which a head beats class priority
+       and round robin in allocation; 0 disables
+   * - 0x028
+     - ``HEAD_TIMEOUT``
+     - RW
+     - 0x1000
+     - [15:0] head timeout in ticks; 0 disables
+   * - 0x02C
+     - ``TRK_TIMEOUT``
+     - RW
+     - 0x1000
+     - [15:0] tracker timeout in ticks (filter builds)
+   * - 0x040
+     - ``ERR_STATUS``
+     - RW1C
+     - 0
+     - bit t set by an error of type t; an error in the cycle of the clearing
+       write leaves its bit set
+   * - 0x044
+     - ``ERR_IRQ_EN``
+     - RW
+     - 0
+     - bit t enables type t onto ``irq_o``
+   * - 0x048
+     - ``ERR_CAP_INFO``
+     - RO, bit 31 RW1C
+     - 0
+     - [3:0] type, [8:4] port, [9] 0 for rx and 1 for tx or slice, [31]
+       capture valid; writing 1 to bit 31 empties the capture
+   * - 0x050 to 0x05C
+     - ``ERR_CAP_HDR0`` to ``3``
+     - RO
+     - 0
+     - captured header, bits 31:0 at 0x050 up to bits 127:96 at 0x05C
+   * - 0x080 + 4t
+     - ``ERR_COUNT[t]``, t = 0 to 8
+     - RW
+     - 0
+     - [15:0] saturating count of type t; any write clears it, and a clear
+       wins over an error in the same cycle
+   * - 0x100 + 4d
+     - ``ROUTE[d]``, d = 0 to 63
+     - RW
+     - 0
+     - [4:0] candidate 0, [9:5] candidate 1, [14:10] candidate 2, [19:15]
+       candidate 3, [23:20] valid bit of candidates 0 to 3
+   * - 0x200 to 0x2FC
+     - agent table
+     - RW
+     - 0
+     - filter builds, see ``coherence.rst``
+   * - 0x300 to 0x33C
+     - filter control and status
+     - RW
+     - 0
+     - filter builds, see ``coherence.rst``
+   * - 0x340 to 0x34C
+     - fence and fence status
+     - RW
+     - 0
+     - multistage builds
+   * - 0x400 + 8p
+     - ``PORT_RX_FLITS[p]``
+     - RW
+     - 0
+     - flits accepted on port p rx with credit, wrapping; any write clears
+   * - 0x404 + 8p
+     - ``PORT_TX_FLITS[p]``
+     - RW
+     - 0
+     - flits sent on port p tx, wrapping; any write clears
+
+Ranges of units that a build does not have, and port counters of ports the
+build does not have, are unmapped.
+
+Where requests meet
+-------------------
+
+* Several rx ports with messages for one egress in the same cycle: one is
+  granted, and the order between ports is free. Within a class, no port waits
+  more than ``NUM_PORTS`` grants of that egress, and a head older than
+  ``AGE_LIMIT`` ticks is served ahead of class priority.
+* Messages of several classes for one egress: data and response before snoop
+  before request at the fabric, then the egress weights of its own tx.
+* Messages from several rx ports on one egress VC: whole messages, never
+  interleaved.
+* Generated messages and fabric messages at one egress: the order between
+  them is free, and neither splits the other.
+* A route-table write and a message being routed by that entry: as in Routing.
+* An error and the clearing write of its status bit or counter: the status
+  bit stays set, and the counter clear wins.
+* A credit return and a tx flit in the same cycle: the returned credit can be
+  spent from the next cycle.

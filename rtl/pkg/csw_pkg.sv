@@ -1,0 +1,280 @@
+// Shared types, limits and encodings of the switch
+package csw_pkg;
+
+  // Limits of the parameter range
+  localparam int unsigned MAX_PORTS = 32;
+  localparam int unsigned PORT_W = 5;
+  localparam int unsigned NUM_CLASSES = 4;
+  localparam int unsigned CLS_W = 2;
+  localparam int unsigned MAX_VCS_PER_CLASS = 4;
+  localparam int unsigned VC_W = 2;
+  localparam int unsigned MAX_VCS = NUM_CLASSES * MAX_VCS_PER_CLASS;
+  localparam int unsigned GVC_W = CLS_W + VC_W;
+  localparam int unsigned MAX_AGENTS = 32;
+  localparam int unsigned NUM_SLICES = 4;
+  localparam int unsigned SLICE_W = 2;
+
+  // Header fields
+  localparam int unsigned HDR_W = 128;
+  localparam int unsigned OPCODE_W = 5;
+  localparam int unsigned NODE_W = 6;
+  localparam int unsigned TXN_W = 12;
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned LEN_W = 3;
+  localparam int unsigned DOMAIN_W = 4;
+  localparam int unsigned STATUS_W = 2;
+  localparam int unsigned GRANT_W = 2;
+  localparam int unsigned MAX_PAYLOAD_FLITS = 4;
+  localparam int unsigned MAX_MSG_FLITS = MAX_PAYLOAD_FLITS + 1;
+  localparam int unsigned LINE_BITS = 512;
+
+  // Reserved node IDs
+  localparam logic [NODE_W-1:0] NODE_SWITCH = 6'd62;
+  localparam logic [NODE_W-1:0] NODE_BCAST = 6'd63;
+  localparam int unsigned NUM_NODES = 64;
+
+  // Buffers and credits
+  localparam int unsigned IBUF_DEPTH = 64;
+  localparam int unsigned IBUF_PTR_W = 6;
+  localparam int unsigned PROT_CREDITS = 32;
+  localparam int unsigned EBUF_DEPTH = 64;
+  localparam int unsigned EBUF_PTR_W = 6;
+
+  // Route table
+  localparam int unsigned ROUTE_ENTRIES = 64;
+  localparam int unsigned ROUTE_CANDS = 4;
+
+  // Timers count in ticks of this many cycles
+  localparam int unsigned TICK_CYCLES = 16;
+
+  typedef enum logic [CLS_W-1:0] {
+    CLS_REQ = 2'd0,
+    CLS_SNP = 2'd1,
+    CLS_RSP = 2'd2,
+    CLS_DAT = 2'd3
+  } cls_e;
+
+  typedef enum logic [1:0] {
+    POOL_DED  = 2'd0,
+    POOL_PROT = 2'd1,
+    POOL_GEN  = 2'd2
+  } pool_e;
+
+  typedef enum logic [OPCODE_W-1:0] {
+    // request class
+    OP_RD_SHARED   = 5'd0,
+    OP_RD_OWN      = 5'd1,
+    OP_RD_CUR      = 5'd2,
+    OP_CLEAN_EVICT = 5'd3,
+    // snoop class
+    OP_SNP_SHARED  = 5'd8,
+    OP_SNP_INV     = 5'd9,
+    OP_SNP_CUR     = 5'd10,
+    OP_BI_SNP      = 5'd11,
+    // response class
+    OP_RSP_I       = 5'd16,
+    OP_RSP_S       = 5'd17,
+    OP_RSP_FLT     = 5'd18,
+    OP_CMP         = 5'd19,
+    OP_BI_RSP      = 5'd20,
+    OP_RSP_ERR     = 5'd21,
+    OP_CMP_ERR     = 5'd22,
+    // data class
+    OP_RSP_I_DATA  = 5'd24,
+    OP_RSP_S_DATA  = 5'd25,
+    OP_CMP_DATA    = 5'd26,
+    OP_WRITE_BACK  = 5'd27,
+    OP_WR_POSTED   = 5'd28,
+    OP_DATA_ERR    = 5'd29
+  } opcode_e;
+
+  typedef enum logic [STATUS_W-1:0] {
+    ST_OK          = 2'd0,
+    ST_UNROUTABLE  = 2'd1,
+    ST_POISON      = 2'd2,
+    ST_TIMEOUT     = 2'd3
+  } status_e;
+
+  typedef enum logic [GRANT_W-1:0] {
+    GR_I = 2'd0,
+    GR_S = 2'd1,
+    GR_E = 2'd2,
+    GR_M = 2'd3
+  } grant_e;
+
+  // Header in the low HDR_W bits of a message's first flit
+  typedef struct packed {
+    logic [6:0]            rsvd;
+    logic                  mcast;
+    grant_e                granted;
+    logic [MAX_AGENTS-1:0] agent_mask;
+    logic [NODE_W-1:0]     orig_id;
+    status_e               status;
+    logic                  poison;
+    logic [DOMAIN_W-1:0]   domain;
+    logic                  ordered;
+    logic [LEN_W-1:0]      len;
+    logic [ADDR_W-1:0]     addr;
+    logic [TXN_W-1:0]      txn_id;
+    logic [NODE_W-1:0]     src_id;
+    logic [NODE_W-1:0]     dst_id;
+    opcode_e               opcode;
+  } hdr_t;
+
+  // Link sideband, sent with every flit
+  typedef struct packed {
+    cls_e             cls;
+    logic [VC_W-1:0]  vc;
+    logic             last;
+    pool_e            pool;
+  } side_t;
+
+  // Link credit return, one per cycle at most
+  typedef struct packed {
+    cls_e             cls;
+    logic [VC_W-1:0]  vc;
+    pool_e            pool;
+  } crd_t;
+
+  // Route table entry
+  typedef struct packed {
+    logic [ROUTE_CANDS-1:0]             valid;
+    logic [ROUTE_CANDS-1:0][PORT_W-1:0] cand;
+  } route_entry_t;
+
+  // One VOQ head offered to an allocator
+  typedef struct packed {
+    logic             valid;
+    logic             aged;
+    logic             ordered;
+    logic [VC_W-1:0]  vc;
+    logic [LEN_W-1:0] len;
+  } alloc_req_t;
+
+  // Grant back to the input that offered the head
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    cls_e              cls;
+    logic [VC_W-1:0]   vc;
+  } alloc_gnt_t;
+
+  // Flit metadata on the fabric, beside the flit data
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] src_port;
+    logic [PORT_W-1:0] dst_port;
+    cls_e              cls;
+    logic [VC_W-1:0]   vc;
+    logic              head;
+    logic              last;
+  } fab_meta_t;
+
+  // Buffer credit from an egress back to its allocator
+  typedef struct packed {
+    logic             valid;
+    cls_e             cls;
+    logic [VC_W-1:0]  vc;
+  } buf_crd_t;
+
+  // Error report to error containment
+  typedef enum logic [3:0] {
+    ERR_UNROUTABLE   = 4'd0,
+    ERR_POISON       = 4'd1,
+    ERR_HEAD_TIMEOUT = 4'd2,
+    ERR_NO_CREDIT    = 4'd3,
+    ERR_MALFORMED    = 4'd4,
+    ERR_CRD_OVERFLOW = 4'd5,
+    ERR_SF_CORR      = 4'd6,
+    ERR_SF_UNCORR    = 4'd7,
+    ERR_TRK_TIMEOUT  = 4'd8
+  } err_e;
+  localparam int unsigned NUM_ERR_TYPES = 9;
+
+  typedef struct packed {
+    logic              valid;
+    err_e              etype;
+    logic [PORT_W-1:0] port;
+    hdr_t              hdr;
+  } err_evt_t;
+
+  // Generated single-header message for an egress (payload, if any, is zero)
+  typedef struct packed {
+    logic valid;
+    cls_e cls;
+    hdr_t hdr;
+  } gen_msg_t;
+
+  // Departure of a tail on tx, for ordering trackers and slices
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] src_port;
+    logic [PORT_W-1:0] egr_port;
+    hdr_t              hdr;
+  } depart_t;
+
+  // Coherence operations from the ports to a slice
+  typedef enum logic [2:0] {
+    COP_LOOKUP     = 3'd0,
+    COP_SNOOP      = 3'd1,
+    COP_COUNT      = 3'd2,
+    COP_COMPLETE   = 3'd3,
+    COP_EVICT_DONE = 3'd4,
+    COP_BI_RSP     = 3'd5
+  } cop_e;
+
+  typedef struct packed {
+    logic                  valid;
+    cop_e                  kind;
+    logic [PORT_W-1:0]     port;
+    logic [IBUF_PTR_W-1:0] slot;
+    logic                  gen;
+    hdr_t                  hdr;
+  } coh_op_t;
+
+  // Slice release of a held message
+  typedef struct packed {
+    logic                  valid;
+    logic [IBUF_PTR_W-1:0] slot;
+    logic                  gen;
+  } coh_rel_t;
+
+  // Control and status between registers and units
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0][7:0] class_weight;
+    logic [7:0]                  age_limit;
+    logic [15:0]                 head_timeout;
+    logic [15:0]                 trk_timeout;
+  } csr_ctrl_t;
+
+  // Register map, byte offsets
+  localparam logic [15:0] REG_ID           = 16'h0000;
+  localparam logic [15:0] REG_BUILD0       = 16'h0004;
+  localparam logic [15:0] REG_BUILD1       = 16'h0008;
+  localparam logic [15:0] REG_CLASS_WEIGHT = 16'h0020;
+  localparam logic [15:0] REG_AGE_LIMIT    = 16'h0024;
+  localparam logic [15:0] REG_HEAD_TIMEOUT = 16'h0028;
+  localparam logic [15:0] REG_TRK_TIMEOUT  = 16'h002C;
+  localparam logic [15:0] REG_ERR_STATUS   = 16'h0040;
+  localparam logic [15:0] REG_ERR_IRQ_EN   = 16'h0044;
+  localparam logic [15:0] REG_ERR_CAP_INFO = 16'h0048;
+  localparam logic [15:0] REG_ERR_CAP_HDR  = 16'h0050;
+  localparam logic [15:0] REG_ERR_COUNT    = 16'h0080;
+  localparam logic [15:0] REG_ROUTE        = 16'h0100;
+  localparam logic [15:0] REG_AGENT        = 16'h0200;
+  localparam logic [15:0] REG_SF_BASE      = 16'h0300;
+  localparam logic [15:0] REG_FENCE_BASE   = 16'h0340;
+  localparam logic [15:0] REG_PORT_COUNT   = 16'h0400;
+
+  localparam logic [31:0] CSW_ID_VALUE = 32'h4353_5701;
+
+  // Helpers on constants only
+  function automatic int unsigned line_flits(int unsigned flit_w);
+    return LINE_BITS / flit_w;
+  endfunction
+
+  function automatic cls_e opcode_class(opcode_e op);
+    return cls_e'(op[4:3]);
+  endfunction
+
+endpackage
