@@ -173,6 +173,11 @@ link can leave reset at different times, and a partner that was reset alone
 lowers ``link_ready_i[p]`` and is granted the switch's allotment again when
 it raises it.
 
+The switch samples ``link_ready_i[p]`` in a register, so it sees the link go
+down one cycle after the partner's level falls. A credit it returns in that
+cycle reaches a partner that is no longer ready and must be ignored there. It
+is not lost, because the switch grants it again after the link comes up.
+
 When a link goes down while the switch is running:
 
 * the switch discards the rest of each message whose header it has already
@@ -504,8 +509,8 @@ Errors
      - request: error completion to the source on the rx port it came from,
        ``DATA_ERR`` with ``LINE_FLITS`` zero payload flits for
        ``RD_SHARED``, ``RD_OWN`` and ``RD_CUR``, ``CMP_ERR`` for
-       ``CLEAN_EVICT``; snoop: ``RSP_ERR`` to the snoop's source with every
-       agent in ``agent_mask``; response or data: dropped
+       ``CLEAN_EVICT``; snoop: ``RSP_ERR`` to the snoop's source with all 32
+       bits of ``agent_mask`` set; response or data: dropped
    * - Poisoned data (``poison`` set on a data-class header)
      - 1
      - delivered to its destination as ``DATA_ERR`` of the same ``len`` with

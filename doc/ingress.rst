@@ -1,0 +1,318 @@
+Ingress unit
+============
+
+Each port has one ingress (``csw_ingress``). It takes flits from the port's
+rx link, checks them against the credit pools, decodes and routes each
+message, keeps the flits in a shared 64-flit buffer, offers whole messages
+to the allocator and streams a granted message onto the fabric. It also
+returns the rx credits, turns unroutable and timed-out requests into error
+responses for its own egress, and reports every error it finds.
+
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``csw_ingress``
+     - rx register, per-VC receive state, buffer RAM, free list and per-slot
+       pointers, fabric read
+   * - ``csw_ingress_decode``
+     - malformed checks, ordered bit, output VC of an ordered message, poison
+   * - ``csw_route_compute``
+     - egress pick from the route-table entry and the egress credit figures
+   * - ``csw_ingress_credit``
+     - credit check, per-VC charges, credit return
+   * - ``csw_ingress_voq``
+     - virtual output queues, head age, head timeout, allocator requests
+   * - ``csw_ingress_err``
+     - error queue, header copy, error responses, error events
+
+Normal operation
+----------------
+
+A flit presented on rx in cycle t is registered and handled in cycle t+1.
+In that cycle we check its credit, and if it opens a message we decode the
+header, check it and route it. At the end of t+1 the flit is written to a
+free buffer slot. A message is linked to the virtual output queue (VOQ) of
+its (class, egress port) when its tail is written, so the VOQs hold only
+whole messages. The head of every VOQ is offered on ``alloc_req_o`` from
+registers, in cycle t+2 for a tail received in cycle t.
+
+A grant in cycle g pops the VOQ and presents the buffer read address in the
+same cycle. The flits of the message then appear on ``fab_meta_o`` and
+``fab_data_o`` in cycles g+1 to g+1+len, one per cycle with no gap. A flit
+leaves the buffer in the cycle it appears on the fabric.
+
+.. list-table:: Timing at the unit's ports
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - tail of a message on ``rx_valid_i``
+     - t
+   * - ``rx_flit_o`` pulse for a flit that had credit
+     - t+2
+   * - error event on ``err_o`` found at the header (see below)
+     - t+2
+   * - head offered on ``alloc_req_o``, if its VOQ was empty
+     - t+2
+   * - grant on ``alloc_gnt_i``
+     - g, at t+2 or later
+   * - header flit on ``fab_meta_o``/``fab_data_o``, ``head`` set
+     - g+1
+   * - payload flit k (1 to len), ``last`` on the final one
+     - g+1+k
+   * - earliest credit return for a flit that appeared on the fabric in cycle f
+     - f+2
+   * - earliest credit return for a flit dropped on arrival in cycle t
+     - t+3
+   * - error response on ``turn_msg_o`` for an unroutable request or snoop
+     - t+4 or later
+
+``fab_meta_o`` carries ``src_port`` = ``PORT_ID``, ``dst_port``, ``cls`` and
+``vc`` from the grant (``vc`` is the output VC), ``head`` on the first flit
+and ``last`` on the final one. Every offered request has ``len`` and, for an
+ordered message, ``ordered`` set and ``vc`` = ``domain mod VCS_PER_CLASS``.
+The ordered bit is kept only for the request and data classes. A VOQ can be
+granted in consecutive cycles when its messages are single flits, because
+the VOQ keeps its head and its second message in flops.
+
+Within one VOQ messages leave in the order their tails arrived. Messages of
+different VOQs are independent.
+
+Buffer
+------
+
+The buffer is a 64 x ``FLIT_W`` one-read, one-write RAM. Beside it we keep,
+in flops:
+
+* a free mask of the 64 slots, from which the lowest free slot is taken for
+  each stored flit;
+* a flit-next pointer per slot, which chains the flits of a message;
+* a message-next pointer per header slot, which chains messages into a VOQ
+  or into the error queue;
+* per header slot the message's ``len``, ordered bit and output VC, and per
+  slot the rx VC that the flit was charged to;
+* an open bit per slot for flits of a message whose tail has not arrived.
+
+Each VOQ keeps its head slot, its second slot, their ``len``, ordered bit and
+VC, and its tail slot. When a VOQ is popped the second moves up. The new
+second is read from the message-next pointers in the next cycle, and until
+then that read stands in for the second's flops, so no lookup sits behind
+the grant.
+
+A flit that is accepted with credit always finds a free slot, because the
+pools add up to the 64 slots and a credit is returned only after its flit
+has left the buffer or was dropped.
+
+A message of a dropped class or an unroutable response or data message is
+never written. Poisoned data is rewritten as it is written: the header gets
+opcode ``DATA_ERR`` and status 2, every other header field is kept (the
+poison bit stays set), bits above 127 of the header flit are kept, and the
+payload flits are written as zero.
+
+Credits
+-------
+
+The pools are those of the link protocol: one dedicated credit per (class,
+VC), 32 protected credits that requests may not use, and
+``64 - NUM_VCS - 32`` general credits. Every credit of the allotment is in
+one of three places: held by the link partner, charged to a VC for a flit
+inside the unit, or owed to the partner without a flit. After reset the
+whole allotment is owed. While ``link_up_i`` is low no credit is returned,
+no flit is accepted and every credit the partner held becomes owed again.
+
+A flit is accepted when ``link_up_i`` is high and the partner holds a credit
+of the pool named in ``side.pool``: the VC's dedicated credit, a protected
+credit for a class other than request, or a general credit. The flit is
+then charged to its VC in that pool. When a flit is freed (read to the
+fabric, discarded, or dropped after it was accepted), its VC's pending count
+goes up. Each cycle at most one credit is returned, in this order:
+
+#. owed dedicated credits, lowest global VC first (global VC is
+   ``class * VCS_PER_CLASS + vc``);
+#. owed protected credits, then owed general credits, each named with class
+   response and VC 0;
+#. pending credits, one VC at a time by round robin over the global VCs.
+   The pool is general if the VC has flits charged to the general pool,
+   else protected if it has flits charged there, else its dedicated credit.
+
+So after the link comes up the partner sees the ``NUM_VCS`` dedicated
+credits first, then 32 protected and then the general ones, one per cycle.
+The first of them appears on ``rx_crd_valid_o`` in the cycle after
+``link_up_i`` rises. ``rx_crd_valid_o`` and ``rx_crd_o`` are registers.
+
+Receiving messages
+------------------
+
+Each rx VC is idle, inside a message, or dropping. An idle VC takes the next
+flit as a header. Inside a message, flit number ``len + 1`` must carry
+``side.last`` and no earlier flit may. A dropping VC drops flits up to and
+including the next flit with ``side.last``, and returns the credit of each
+of them that had one.
+
+.. list-table:: Handling of a flit (t is its rx cycle)
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Error event
+   * - ``link_up_i`` low, or ``side.vc`` at or above ``VCS_PER_CLASS``
+     - flit dropped
+     - type 3 at t+2 for every such flit, header field = bits 127:0 of the
+       flit
+   * - header without credit
+     - dropped, VC drops to ``side.last``
+     - type 3 at t+2, header as received
+   * - malformed header
+     - dropped with its credit returned, VC drops to ``side.last``
+     - type 4 at t+2, header as received
+   * - unroutable response or data
+     - dropped with its credit returned, VC drops to ``side.last``
+     - type 0 at t+2
+   * - unroutable request or snoop
+     - stored and put on the error queue
+     - type 0 at t+2
+   * - poisoned data (data class, ``poison`` set)
+     - rewritten and forwarded
+     - type 1 at t+2
+   * - payload flit without credit
+     - message discarded, VC drops to ``side.last``
+     - type 3 from the error queue, header of the message
+   * - ``side.last`` early or missing
+     - flit dropped with its credit returned, message discarded, VC drops
+       to ``side.last`` (an early tail ends it at once)
+     - type 4 from the error queue, header of the message
+   * - flit of a VC that is dropping
+     - dropped, credit returned if it had one
+     - none
+
+A message gives at most one event up to the point where it is dropped.
+A poisoned message that is later found malformed gives both events. The
+checks are made in the order of the table, so for example an unroutable
+message with a malformed header is logged as malformed only. ``err_o.port``
+is ``PORT_ID`` and the header in an event is always the header as received,
+before any poison rewrite.
+
+When ``link_up_i`` goes low every VC becomes idle and every partly received
+message is discarded, with its credits owed. Complete messages stay in their
+VOQs and in the error queue.
+
+A header addressed to ID 62 is accepted only with opcode ``BI_RSP`` and a
+header addressed to ID 63 only with ``SNP_SHARED``, ``SNP_INV`` or
+``SNP_CUR``. Both are then routed by their route-table entry.
+
+Routing
+-------
+
+``csw_route_compute`` reads the route-table entry of ``dst_id`` in cycle
+t+1. A candidate is valid when its valid bit is set and its port is below
+``NUM_PORTS``. An ordered request or data message takes the first valid
+candidate. Any other message takes the valid candidate with the highest
+``egr_credit_i[port][class]``, ties to the lower candidate index. With no
+valid candidate the message is unroutable. Until the ordering tracker
+exists an ordered message is not pinned, so a route-table change can move a
+domain that still has messages in flight.
+
+Error queue and responses
+-------------------------
+
+Messages that need an error response or an event with their header wait in
+the error queue. It is two lists linked through the message-next pointers
+of the buffer, one filled from the rx path and one from head timeouts, and
+it is served one message at a time, alternating between the two lists when
+both hold messages. Because the lists are in the buffer they never
+overflow. A message on the error queue keeps its buffer slots and credits
+until its response has left and its event has been reported, so a stalled
+``turn_ready_i`` holds back the link partner through its credits and never
+stalls the VOQs or the fabric.
+
+For each message the queue reads the header from a 64 x 128 copy of the
+headers kept beside the buffer, reports the event, hands the response to
+``turn_msg_o`` (valid is held until ``turn_ready_i``) and frees the
+message's slots at one per cycle.
+
+.. list-table:: Error responses on ``turn_msg_o``
+   :header-rows: 1
+
+   * - Message
+     - ``cls``
+     - ``opcode``
+     - ``len``
+     - ``agent_mask``
+   * - ``RD_SHARED``, ``RD_OWN``, ``RD_CUR``
+     - data
+     - ``DATA_ERR``
+     - ``LINE_FLITS``
+     - 0
+   * - ``CLEAN_EVICT``
+     - response
+     - ``CMP_ERR``
+     - 0
+     - 0
+   * - any snoop
+     - response
+     - ``RSP_ERR``
+     - 0
+     - all 32 bits set
+
+Every response has ``src_id`` 62, ``dst_id`` equal to the message's
+``src_id``, the message's ``txn_id``, ``addr`` and ``orig_id``, status 1
+for unroutable or 3 for a head timeout, and zero in every other field.
+Responses leave in the order their messages entered the error queue.
+
+``err_o`` is a register and carries one event per cycle. An event found on
+the rx path in cycle t+1 always takes ``err_o`` in cycle t+2. An event from
+the error queue goes through a one-entry holding register and takes
+``err_o`` in the first cycle in which the rx path has none, so no event is
+lost. For a flit in rx cycle t that ends a message in the error queue, the
+event is on ``err_o`` in cycle t+5 at the earliest.
+
+Head age and timeout
+--------------------
+
+Each VOQ counts the ``tick_i`` pulses seen while its current head is at the
+head, saturating at 65535. The count restarts when the head changes. The
+head is offered with ``aged`` set while ``AGE_LIMIT`` is not 0 and the count
+is at least ``AGE_LIMIT``.
+
+When ``HEAD_TIMEOUT`` is not 0 and a tick arrives while the count is already
+``HEAD_TIMEOUT`` or more, that is on the ``HEAD_TIMEOUT + 1``-th tick, the
+head is timed out. From the next cycle it is no longer offered, and in
+the cycle after that it is moved to the error queue. For a tick in cycle k,
+a request or snoop gets its response with status 3 on ``turn_msg_o`` in
+cycle k+4 at the earliest, and the event (type 2) is on ``err_o`` in cycle
+k+5 at the earliest. A timed-out response or data message
+is dropped with its event only. Since ticks come every 16 cycles, the
+timeout fires between ``HEAD_TIMEOUT`` and ``HEAD_TIMEOUT + 1`` ticks after
+the message reached the head.
+
+Coherence slice ports
+---------------------
+
+The coherence slices are not built yet. ``coh_op_o`` is driven to zero and
+``coh_rel_i`` and ``coh_op_ready_i`` are ignored, so no message is held at
+its queue head and every head is subject to the timeout.
+
+Known limitations
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - ``BI_RSP`` to ID 62 is accepted in a build without a filter
+     - the unit has no parameter that tells it whether the build has a
+       filter, and the specification makes every message to ID 62
+       malformed there
+   * - ``RSP_ERR`` sets all 32 bits of ``agent_mask``
+     - the unit does not know ``NUM_AGENTS``, and the specification says
+       "every agent"
+   * - ordered messages are not pinned to the egress of their domain
+     - the ordering tracker is not built yet
+   * - an error-queue event can be delayed without bound by a flit on rx
+       with an error in every cycle
+     - rx events take ``err_o`` first so that none is lost

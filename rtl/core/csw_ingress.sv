@@ -1,0 +1,688 @@
+// Ingress of one port
+//
+// A flit is registered from rx, checked against its credit pool and, if it
+// starts a message, decoded and routed in the next cycle. Flits are written to
+// the shared 64-flit buffer and chained into their message. A message joins
+// the virtual output queue of its (class, egress port) when its tail arrives,
+// so only whole messages are offered to the allocator. A grant streams the
+// message from the buffer one flit per cycle onto the fabric.
+`include "csw_assert.svh"
+
+module csw_ingress
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W = 512,
+    parameter int unsigned PORT_ID = 0
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      link_up_i,
+    input  logic                      rx_valid_i,
+    input  logic         [FLIT_W-1:0] rx_data_i,
+    input  side_t                     rx_side_i,
+    output logic                      rx_crd_valid_o,
+    output crd_t                      rx_crd_o,
+    input  route_entry_t              route_table_i [ROUTE_ENTRIES],
+    input  logic         [       5:0] egr_credit_i  [    NUM_PORTS][NUM_CLASSES],
+    input  csr_ctrl_t                 csr_i,
+    input  logic                      tick_i,
+    output alloc_req_t                alloc_req_o   [  NUM_CLASSES][  NUM_PORTS],
+    input  alloc_gnt_t                alloc_gnt_i,
+    output fab_meta_t                 fab_meta_o,
+    output logic         [FLIT_W-1:0] fab_data_o,
+    output gen_msg_t                  turn_msg_o,
+    input  logic                      turn_ready_i,
+    output err_evt_t                  err_o,
+    output logic                      rx_flit_o,
+    output coh_op_t                   coh_op_o,
+    input  logic                      coh_op_ready_i,
+    input  coh_rel_t                  coh_rel_i
+);
+
+  localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
+  localparam int unsigned VC_IDX_W = $clog2(NUM_VCS);
+  localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS;
+  localparam int unsigned VOQ_W = $clog2(NUM_VOQS);
+  localparam int unsigned INC_W = 3;
+
+  typedef enum logic [1:0] {
+    RX_IDLE = 2'd0,
+    RX_OPEN = 2'd1,
+    RX_DROP = 2'd2
+  } rx_state_e;
+
+  // Rx register
+
+  logic rx_valid_q;
+  logic [FLIT_W-1:0] rx_data_q;
+  side_t rx_side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_valid_q <= 1'b0;
+      rx_side_q  <= '0;
+    end else begin
+      rx_valid_q <= rx_valid_i;
+      rx_side_q  <= rx_side_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rx_data_q <= rx_data_i;
+  end
+
+  // Decode and route
+
+  hdr_t hdr;
+  logic vc_ok;
+  logic [VC_IDX_W-1:0] rx_vc;
+  logic last;
+
+  assign hdr   = hdr_t'(rx_data_q[HDR_W-1:0]);
+  assign vc_ok = 32'(rx_side_q.vc) < VCS_PER_CLASS;
+  assign rx_vc = VC_IDX_W'(32'(rx_side_q.cls) * VCS_PER_CLASS + 32'(rx_side_q.vc));
+  assign last  = rx_side_q.last;
+
+  logic malformed;
+  logic hdr_ordered;
+  logic [VC_W-1:0] hdr_vc;
+  logic poisoned;
+
+  csw_ingress_decode #(
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_decode (
+      .hdr_i      (hdr),
+      .side_i     (rx_side_q),
+      .malformed_o(malformed),
+      .ordered_o  (hdr_ordered),
+      .vc_o       (hdr_vc),
+      .poisoned_o (poisoned)
+  );
+
+  logic [PORT_W-1:0] route_port;
+  logic unroutable;
+
+  csw_route_compute #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_route (
+      .dst_id_i     (hdr.dst_id),
+      .cls_i        (rx_side_q.cls),
+      .ordered_i    (hdr.ordered),
+      .route_table_i(route_table_i),
+      .egr_credit_i (egr_credit_i),
+      .port_o       (route_port),
+      .unroutable_o (unroutable)
+  );
+
+
+  // Credit check and return
+
+  logic crd_ok;
+  logic [NUM_VCS-1:0][INC_W-1:0] free_inc;
+
+  csw_ingress_credit #(
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_up_i     (link_up_i),
+      .flit_valid_i  (rx_valid_q && vc_ok),
+      .flit_vc_i     (rx_vc),
+      .flit_cls_i    (rx_side_q.cls),
+      .flit_pool_i   (rx_side_q.pool),
+      .credit_ok_o   (crd_ok),
+      .free_inc_i    (free_inc),
+      .rx_crd_valid_o(rx_crd_valid_o),
+      .rx_crd_o      (rx_crd_o)
+  );
+
+  // Buffer slots
+
+  logic [IBUF_DEPTH-1:0] free_d, free_q;
+  logic [IBUF_DEPTH-1:0] open_d, open_q;
+  logic [IBUF_DEPTH-1:0] alloc_gnt;
+  logic [IBUF_PTR_W-1:0] alloc_slot;
+  logic alloc_any;
+
+  csw_prio_arb #(
+      .N(IBUF_DEPTH)
+  ) u_alloc_pick (
+      .req_i(free_q),
+      .gnt_o(alloc_gnt),
+      .idx_o(alloc_slot),
+      .any_o(alloc_any)
+  );
+
+  logic [IBUF_PTR_W-1:0] flit_next_q[IBUF_DEPTH];
+  logic [IBUF_PTR_W-1:0] msg_next_q[IBUF_DEPTH];
+  logic [LEN_W-1:0] msg_len_q[IBUF_DEPTH];
+  logic msg_ordered_q[IBUF_DEPTH];
+  logic [VC_W-1:0] msg_vc_q[IBUF_DEPTH];
+  logic [VC_IDX_W-1:0] slot_vc_q[IBUF_DEPTH];
+
+  // Receive state per VC
+
+  rx_state_e state_d[NUM_VCS], state_q[NUM_VCS];
+  logic [IBUF_PTR_W-1:0] head_slot_q[NUM_VCS];
+  logic [IBUF_PTR_W-1:0] last_slot_q[NUM_VCS];
+  logic [LEN_W-1:0] count_q[NUM_VCS];
+  logic [LEN_W-1:0] len_q[NUM_VCS];
+  logic poison_q[NUM_VCS];
+  logic [PORT_W-1:0] port_q[NUM_VCS];
+  logic ordered_q[NUM_VCS];
+  logic [VC_W-1:0] out_vc_q[NUM_VCS];
+
+  // Rx decisions of this cycle
+  logic store, store_head, store_open, store_zero, store_poison;
+  logic drop_credit, clear_open, start_msg, link_flit;
+  logic app_valid;
+  logic [VOQ_W-1:0] app_voq;
+  logic [IBUF_PTR_W-1:0] app_slot;
+  logic [LEN_W-1:0] app_len;
+  logic app_ordered;
+  logic [VC_W-1:0] app_vc;
+  logic job_valid, job_partial;
+  logic [IBUF_PTR_W-1:0] job_slot;
+  err_e job_type;
+  err_evt_t rx_err;
+  rx_state_e next_state;
+
+  always_comb begin
+    rx_state_e cur_state;
+    logic [LEN_W-1:0] flit_num;
+
+    store = 1'b0;
+    store_head = 1'b0;
+    store_open = 1'b0;
+    store_zero = 1'b0;
+    store_poison = 1'b0;
+    drop_credit = 1'b0;
+    clear_open = 1'b0;
+    start_msg = 1'b0;
+    link_flit = 1'b0;
+    app_valid = 1'b0;
+    app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(route_port));
+    app_slot = alloc_slot;
+    app_len = hdr.len;
+    app_ordered = hdr_ordered;
+    app_vc = hdr_vc;
+    job_valid = 1'b0;
+    job_partial = 1'b0;
+    job_slot = alloc_slot;
+    job_type = ERR_UNROUTABLE;
+    rx_err = '0;
+    rx_err.port = PORT_W'(PORT_ID);
+    rx_err.hdr = hdr;
+
+    cur_state = state_q[rx_vc];
+    next_state = cur_state;
+    flit_num = count_q[rx_vc] + 1'b1;
+
+    if (rx_valid_q) begin
+      if (!vc_ok || !link_up_i) begin
+        // No credit can exist here, so every such flit is logged on its own.
+        rx_err.valid = 1'b1;
+        rx_err.etype = ERR_NO_CREDIT;
+      end else begin
+        unique case (cur_state)
+          RX_IDLE: begin
+            if (!crd_ok) begin
+              rx_err.valid = 1'b1;
+              rx_err.etype = ERR_NO_CREDIT;
+              next_state   = last ? RX_IDLE : RX_DROP;
+            end else if (malformed) begin
+              rx_err.valid = 1'b1;
+              rx_err.etype = ERR_MALFORMED;
+              drop_credit  = 1'b1;
+              next_state   = last ? RX_IDLE : RX_DROP;
+            end else if (unroutable && (rx_side_q.cls == CLS_RSP || rx_side_q.cls == CLS_DAT)) begin
+              rx_err.valid = 1'b1;
+              rx_err.etype = ERR_UNROUTABLE;
+              drop_credit  = 1'b1;
+              next_state   = last ? RX_IDLE : RX_DROP;
+            end else begin
+              store = 1'b1;
+              store_head = 1'b1;
+              store_poison = poisoned;
+              if (unroutable) begin
+                // Request or snoop, so a single flit
+                rx_err.valid = 1'b1;
+                rx_err.etype = ERR_UNROUTABLE;
+                job_valid = 1'b1;
+                job_type = ERR_UNROUTABLE;
+              end else begin
+                rx_err.valid = poisoned;
+                rx_err.etype = ERR_POISON;
+                if (last) begin
+                  app_valid = 1'b1;
+                end else begin
+                  store_open = 1'b1;
+                  start_msg  = 1'b1;
+                  next_state = RX_OPEN;
+                end
+              end
+            end
+          end
+
+          RX_OPEN: begin
+            app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(port_q[rx_vc]));
+            app_slot = head_slot_q[rx_vc];
+            app_len = len_q[rx_vc];
+            app_ordered = ordered_q[rx_vc];
+            app_vc = out_vc_q[rx_vc];
+            job_slot = head_slot_q[rx_vc];
+            if (!crd_ok) begin
+              job_valid = 1'b1;
+              job_partial = 1'b1;
+              job_type = ERR_NO_CREDIT;
+              clear_open = 1'b1;
+              next_state = last ? RX_IDLE : RX_DROP;
+            end else if (last != (flit_num == len_q[rx_vc] + 1'b1)) begin
+              // Tail early or missing
+              job_valid = 1'b1;
+              job_partial = 1'b1;
+              job_type = ERR_MALFORMED;
+              drop_credit = 1'b1;
+              clear_open = 1'b1;
+              next_state = last ? RX_IDLE : RX_DROP;
+            end else begin
+              store = 1'b1;
+              store_zero = poison_q[rx_vc];
+              link_flit = 1'b1;
+              if (last) begin
+                app_valid  = 1'b1;
+                clear_open = 1'b1;
+                next_state = RX_IDLE;
+              end else begin
+                store_open = 1'b1;
+              end
+            end
+          end
+
+          default: begin
+            drop_credit = crd_ok;
+            next_state  = last ? RX_IDLE : RX_DROP;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      state_d[v] = state_q[v];
+      if (!link_up_i) begin
+        state_d[v] = RX_IDLE;
+      end else if (rx_valid_q && vc_ok && rx_vc == VC_IDX_W'(v)) begin
+        state_d[v] = next_state;
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_rx_vc
+    logic this_vc;
+    assign this_vc = rx_valid_q && vc_ok && link_up_i && rx_vc == VC_IDX_W'(v);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[v] <= RX_IDLE;
+        head_slot_q[v] <= '0;
+        last_slot_q[v] <= '0;
+        count_q[v] <= '0;
+        len_q[v] <= '0;
+        poison_q[v] <= 1'b0;
+        port_q[v] <= '0;
+        ordered_q[v] <= 1'b0;
+        out_vc_q[v] <= '0;
+      end else begin
+        state_q[v] <= state_d[v];
+        if (this_vc && start_msg) begin
+          head_slot_q[v] <= alloc_slot;
+          last_slot_q[v] <= alloc_slot;
+          count_q[v] <= LEN_W'(1);
+          len_q[v] <= hdr.len;
+          poison_q[v] <= poisoned;
+          port_q[v] <= route_port;
+          ordered_q[v] <= hdr_ordered;
+          out_vc_q[v] <= hdr_vc;
+        end else if (this_vc && link_flit) begin
+          last_slot_q[v] <= alloc_slot;
+          count_q[v] <= count_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Buffer write
+
+  logic [FLIT_W-1:0] store_data;
+  hdr_t store_hdr;
+
+  always_comb begin
+    store_hdr = hdr;
+    if (store_poison) begin
+      store_hdr.opcode = OP_DATA_ERR;
+      store_hdr.status = ST_POISON;
+    end
+    store_data = rx_data_q;
+    if (store_head) begin
+      store_data[HDR_W-1:0] = store_hdr;
+    end
+    if (store_zero) begin
+      store_data = '0;
+    end
+  end
+
+  logic ram_re;
+  logic [IBUF_PTR_W-1:0] ram_raddr;
+
+  csw_ram_1r1w #(
+      .DEPTH(IBUF_DEPTH),
+      .WIDTH(FLIT_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (store),
+      .waddr_i(alloc_slot),
+      .wdata_i(store_data),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(fab_data_o)
+  );
+
+  // Queues and error jobs
+
+  logic voq_next_we;
+  logic [IBUF_PTR_W-1:0] voq_next_idx, voq_next_val;
+  logic [IBUF_PTR_W-1:0] gnt_slot;
+  logic [LEN_W-1:0] gnt_len;
+  logic tmo_valid;
+  logic [IBUF_PTR_W-1:0] tmo_slot;
+  logic voq_busy, err_busy;
+
+  csw_ingress_voq #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_voq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .age_limit_i   (csr_i.age_limit),
+      .head_timeout_i(csr_i.head_timeout),
+      .tick_i        (tick_i),
+      .app_valid_i   (app_valid),
+      .app_voq_i     (app_voq),
+      .app_slot_i    (app_slot),
+      .app_len_i     (app_len),
+      .app_ordered_i (app_ordered),
+      .app_vc_i      (app_vc),
+      .msg_next_i    (msg_next_q),
+      .msg_len_i     (msg_len_q),
+      .msg_ordered_i (msg_ordered_q),
+      .msg_vc_i      (msg_vc_q),
+      .next_we_o     (voq_next_we),
+      .next_idx_o    (voq_next_idx),
+      .next_val_o    (voq_next_val),
+      .alloc_req_o   (alloc_req_o),
+      .alloc_gnt_i   (alloc_gnt_i),
+      .gnt_slot_o    (gnt_slot),
+      .gnt_len_o     (gnt_len),
+      .tmo_valid_o   (tmo_valid),
+      .tmo_slot_o    (tmo_slot),
+      .busy_o        (voq_busy)
+  );
+
+  logic [1:0] err_next_we;
+  logic [IBUF_PTR_W-1:0] err_next_idx[2];
+  logic [IBUF_PTR_W-1:0] err_next_val[2];
+  logic err_free_valid;
+  logic [IBUF_PTR_W-1:0] err_free_slot;
+
+  csw_ingress_err #(
+      .FLIT_W (FLIT_W),
+      .PORT_ID(PORT_ID)
+  ) u_err (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hdr_we_i       (store && store_head),
+      .hdr_waddr_i    (alloc_slot),
+      .hdr_wdata_i    (hdr),
+      .rx_job_valid_i (job_valid),
+      .rx_job_slot_i  (job_slot),
+      .rx_job_type_i  (job_type),
+      .tmo_job_valid_i(tmo_valid),
+      .tmo_job_slot_i (tmo_slot),
+      .msg_next_i     (msg_next_q),
+      .flit_next_i    (flit_next_q),
+      .msg_len_i      (msg_len_q),
+      .next_we_o      (err_next_we),
+      .next_idx_o     (err_next_idx),
+      .next_val_o     (err_next_val),
+      .free_valid_o   (err_free_valid),
+      .free_slot_o    (err_free_slot),
+      .rx_err_i       (rx_err),
+      .err_o          (err_o),
+      .turn_msg_o     (turn_msg_o),
+      .turn_ready_i   (turn_ready_i),
+      .busy_o         (err_busy)
+  );
+
+  // Fabric read, one flit per cycle from the grant on
+
+  logic rd_valid_q, rd_head_q;
+  logic [IBUF_PTR_W-1:0] rd_slot_q;
+  logic [LEN_W-1:0] rd_left_q;
+  logic [PORT_W-1:0] rd_port_q;
+  cls_e rd_cls_q;
+  logic [VC_W-1:0] rd_vc_q;
+  logic rd_more;
+
+  assign rd_more = rd_valid_q && rd_left_q != '0;
+  assign ram_re = alloc_gnt_i.valid || rd_more;
+  assign ram_raddr = alloc_gnt_i.valid ? gnt_slot : flit_next_q[rd_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_head_q <= 1'b0;
+      rd_slot_q <= '0;
+      rd_left_q <= '0;
+      rd_port_q <= '0;
+      rd_cls_q <= CLS_REQ;
+      rd_vc_q <= '0;
+    end else if (alloc_gnt_i.valid) begin
+      rd_valid_q <= 1'b1;
+      rd_head_q <= 1'b1;
+      rd_slot_q <= gnt_slot;
+      rd_left_q <= gnt_len;
+      rd_port_q <= alloc_gnt_i.port;
+      rd_cls_q <= alloc_gnt_i.cls;
+      rd_vc_q <= alloc_gnt_i.vc;
+    end else if (rd_more) begin
+      rd_head_q <= 1'b0;
+      rd_slot_q <= flit_next_q[rd_slot_q];
+      rd_left_q <= rd_left_q - 1'b1;
+    end else begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    fab_meta_o = '0;
+    fab_meta_o.valid = rd_valid_q;
+    fab_meta_o.src_port = PORT_W'(PORT_ID);
+    fab_meta_o.dst_port = rd_port_q;
+    fab_meta_o.cls = rd_cls_q;
+    fab_meta_o.vc = rd_vc_q;
+    fab_meta_o.head = rd_head_q;
+    fab_meta_o.last = rd_left_q == '0;
+  end
+
+  // Slot bookkeeping
+
+  logic [IBUF_DEPTH-1:0] rd_free_vec, err_free_vec, store_vec, discard_vec, vc_slots;
+
+  always_comb begin
+    rd_free_vec = '0;
+    err_free_vec = '0;
+    store_vec = '0;
+    rd_free_vec[rd_slot_q] = rd_valid_q;
+    err_free_vec[err_free_slot] = err_free_valid;
+    store_vec[alloc_slot] = store;
+    for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
+      vc_slots[s] = slot_vc_q[s] == rx_vc;
+    end
+    discard_vec = link_up_i ? '0 : open_q;
+
+    free_d = (free_q & ~store_vec) | rd_free_vec | err_free_vec | discard_vec;
+
+    open_d = open_q;
+    if (!link_up_i) begin
+      open_d = '0;
+    end else begin
+      if (clear_open) begin
+        open_d = open_d & ~vc_slots;
+      end
+      if (store_open) begin
+        open_d = open_d | store_vec;
+      end
+    end
+  end
+
+  // Freed flits per VC for the credit return
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      free_inc[v] = '0;
+      if (rd_valid_q && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
+        free_inc[v] = free_inc[v] + 1'b1;
+      end
+      if (err_free_valid && slot_vc_q[err_free_slot] == VC_IDX_W'(v)) begin
+        free_inc[v] = free_inc[v] + 1'b1;
+      end
+      if (drop_credit && rx_vc == VC_IDX_W'(v)) begin
+        free_inc[v] = free_inc[v] + 1'b1;
+      end
+      if (!link_up_i && state_q[v] == RX_OPEN) begin
+        free_inc[v] = free_inc[v] + INC_W'(count_q[v]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      open_q <= '0;
+    end else begin
+      free_q <= free_d;
+      open_q <= open_d;
+    end
+  end
+
+  // Per-slot lists and message facts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
+        flit_next_q[s] <= '0;
+        msg_next_q[s] <= '0;
+        msg_len_q[s] <= '0;
+        msg_ordered_q[s] <= 1'b0;
+        msg_vc_q[s] <= '0;
+        slot_vc_q[s] <= '0;
+      end
+    end else begin
+      if (store) begin
+        slot_vc_q[alloc_slot] <= rx_vc;
+      end
+      if (store_head) begin
+        msg_len_q[alloc_slot] <= hdr.len;
+        msg_ordered_q[alloc_slot] <= hdr_ordered;
+        msg_vc_q[alloc_slot] <= hdr_vc;
+      end
+      if (job_partial) begin
+        // Only the flits already stored are chained behind the header.
+        msg_len_q[job_slot] <= count_q[rx_vc] - 1'b1;
+      end
+      if (store && link_flit) begin
+        flit_next_q[last_slot_q[rx_vc]] <= alloc_slot;
+      end
+      if (voq_next_we) begin
+        msg_next_q[voq_next_idx] <= voq_next_val;
+      end
+      for (int unsigned l = 0; l < 2; l++) begin
+        if (err_next_we[l]) begin
+          msg_next_q[err_next_idx[l]] <= err_next_val[l];
+        end
+      end
+    end
+  end
+
+  // Counters and unused slice ports
+
+  logic rx_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_flit_q <= 1'b0;
+    end else begin
+      rx_flit_q <= crd_ok;
+    end
+  end
+
+  assign rx_flit_o = rx_flit_q;
+
+  // Coherence slices do not exist yet, so no operation is issued.
+  assign coh_op_o  = '0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{coh_op_ready_i, coh_rel_i, csr_i.class_weight, csr_i.trk_timeout};
+
+  logic unused_alloc_gnt;
+  assign unused_alloc_gnt = ^alloc_gnt;
+
+  // Checks
+
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && (FLIT_W == 256 || FLIT_W == 512) && PORT_ID < NUM_PORTS)
+
+  `CSW_ASSERT(StoreHasSlot, store |-> alloc_any)
+  `CSW_ASSERT(StoreOnlyWithCredit, store |-> crd_ok)
+  `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])
+  `CSW_ASSERT(ErrFreeNotFree, err_free_valid |-> !free_q[err_free_slot])
+  `CSW_ASSERT(DiscardNotFree, (discard_vec & free_q) == '0)
+  `CSW_ASSERT(
+      FreesApart,
+      (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0)
+  `CSW_ASSERT(GrantAfterTail, alloc_gnt_i.valid |-> !rd_more)
+  `CSW_ASSERT(
+      NextWritesApart,
+      (!voq_next_we || !err_next_we[0] || voq_next_idx != err_next_idx[0]) && (!voq_next_we || !err_next_we[1] || voq_next_idx != err_next_idx[1]) && (!err_next_we[0] || !err_next_we[1] || err_next_idx[0] != err_next_idx[1]))
+  `CSW_ASSERT(RxKnown, !$isunknown({rx_valid_i, link_up_i}))
+
+`ifndef SYNTHESIS
+  // Slot count kept apart from the free mask, so a double free shows up
+  int unsigned used_count_q;
+  logic rx_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_count_q <= 0;
+    end else begin
+      used_count_q <= used_count_q + 32'(store) - $countones(rd_free_vec) -
+          $countones(err_free_vec) - $countones(discard_vec);
+    end
+  end
+
+  always_comb begin
+    rx_idle = 1'b1;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (state_q[v] == RX_OPEN) begin
+        rx_idle = 1'b0;
+      end
+    end
+  end
+
+  `CSW_ASSERT(FreePlusUsed, $countones(free_q) + used_count_q == IBUF_DEPTH)
+  `CSW_ASSERT(NoLeak, rx_idle && !voq_busy && !err_busy && !rd_valid_q |-> free_q == '1)
+`endif
+
+endmodule

@@ -1,0 +1,319 @@
+// Virtual output queues of one ingress, one per (class, egress port)
+//
+// Each queue is a list of whole messages linked through the message-next
+// pointers of the buffer. We keep the head and the second message of every
+// queue in flops, so a grant can move the second up without any lookup and a
+// queue can be granted on consecutive cycles. After a pop the new second is
+// looked up in the next cycle from registers (one fix-up per pop source),
+// and until then the looked-up value stands in for the second's flops.
+`include "csw_assert.svh"
+
+module csw_ingress_voq
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 16,
+    localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS,
+    localparam int unsigned VOQ_W = $clog2(NUM_VOQS)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic       [           7:0] age_limit_i,
+    input  logic       [          15:0] head_timeout_i,
+    input  logic                        tick_i,
+    // message appended at its tail
+    input  logic                        app_valid_i,
+    input  logic       [     VOQ_W-1:0] app_voq_i,
+    input  logic       [IBUF_PTR_W-1:0] app_slot_i,
+    input  logic       [     LEN_W-1:0] app_len_i,
+    input  logic                        app_ordered_i,
+    input  logic       [      VC_W-1:0] app_vc_i,
+    // message lists of the buffer
+    input  logic       [IBUF_PTR_W-1:0] msg_next_i    [ IBUF_DEPTH],
+    input  logic       [     LEN_W-1:0] msg_len_i     [ IBUF_DEPTH],
+    input  logic                        msg_ordered_i [ IBUF_DEPTH],
+    input  logic       [      VC_W-1:0] msg_vc_i      [ IBUF_DEPTH],
+    output logic                        next_we_o,
+    output logic       [IBUF_PTR_W-1:0] next_idx_o,
+    output logic       [IBUF_PTR_W-1:0] next_val_o,
+    // allocator
+    output alloc_req_t                  alloc_req_o   [NUM_CLASSES][NUM_PORTS],
+    input  alloc_gnt_t                  alloc_gnt_i,
+    output logic       [IBUF_PTR_W-1:0] gnt_slot_o,
+    output logic       [     LEN_W-1:0] gnt_len_o,
+    // head timeout
+    output logic                        tmo_valid_o,
+    output logic       [IBUF_PTR_W-1:0] tmo_slot_o,
+    output logic                        busy_o
+);
+
+  localparam int unsigned AGE_W = 16;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+
+  logic head_valid_d[NUM_VOQS], head_valid_q[NUM_VOQS];
+  logic [IBUF_PTR_W-1:0] head_d[NUM_VOQS], head_q[NUM_VOQS];
+  logic [LEN_W-1:0] head_len_d[NUM_VOQS], head_len_q[NUM_VOQS];
+  logic head_ordered_d[NUM_VOQS], head_ordered_q[NUM_VOQS];
+  logic [VC_W-1:0] head_vc_d[NUM_VOQS], head_vc_q[NUM_VOQS];
+  logic second_valid_d[NUM_VOQS], second_valid_q[NUM_VOQS];
+  logic [IBUF_PTR_W-1:0] second_d[NUM_VOQS], second_q[NUM_VOQS];
+  logic [LEN_W-1:0] second_len_d[NUM_VOQS], second_len_q[NUM_VOQS];
+  logic second_ordered_d[NUM_VOQS], second_ordered_q[NUM_VOQS];
+  logic [VC_W-1:0] second_vc_d[NUM_VOQS], second_vc_q[NUM_VOQS];
+  logic [IBUF_PTR_W-1:0] tail_d[NUM_VOQS], tail_q[NUM_VOQS];
+  logic [AGE_W-1:0] age_d[NUM_VOQS], age_q[NUM_VOQS];
+  logic timed_out_d[NUM_VOQS], timed_out_q[NUM_VOQS];
+
+  // Grant decode
+  logic [VOQ_W-1:0] gnt_voq;
+  assign gnt_voq = VOQ_W'(32'(alloc_gnt_i.cls) * NUM_PORTS + 32'(alloc_gnt_i.port));
+
+  always_comb begin
+    gnt_slot_o = '0;
+    gnt_len_o  = '0;
+    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+      if (gnt_voq == VOQ_W'(q)) begin
+        gnt_slot_o = head_q[q];
+        gnt_len_o  = head_len_q[q];
+      end
+    end
+  end
+
+  // Timeout pick, one queue per cycle
+  logic [NUM_VOQS-1:0] timed_out_vec, tmo_gnt;
+  logic [VOQ_W-1:0] tmo_voq;
+  logic tmo_any;
+
+  for (genvar q = 0; q < NUM_VOQS; q++) begin : g_tmo_vec
+    assign timed_out_vec[q] = timed_out_q[q];
+  end
+
+  csw_prio_arb #(
+      .N(NUM_VOQS)
+  ) u_tmo_pick (
+      .req_i(timed_out_vec),
+      .gnt_o(tmo_gnt),
+      .idx_o(tmo_voq),
+      .any_o(tmo_any)
+  );
+
+  always_comb begin
+    tmo_slot_o = '0;
+    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+      if (tmo_gnt[q]) begin
+        tmo_slot_o = head_q[q];
+      end
+    end
+  end
+
+  assign tmo_valid_o = tmo_any;
+
+  // Second-message fix-up after a pop, one unit per pop source
+  logic gnt_fix_valid_q, tmo_fix_valid_q;
+  logic [VOQ_W-1:0] gnt_fix_voq_q, tmo_fix_voq_q;
+
+  logic gnt_fix_sv, tmo_fix_sv;
+  logic [IBUF_PTR_W-1:0] gnt_fix_slot, tmo_fix_slot;
+
+  always_comb begin
+    logic [IBUF_PTR_W-1:0] gnt_fix_head, gnt_fix_tail, tmo_fix_head, tmo_fix_tail;
+    gnt_fix_head = '0;
+    gnt_fix_tail = '0;
+    tmo_fix_head = '0;
+    tmo_fix_tail = '0;
+    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+      if (gnt_fix_voq_q == VOQ_W'(q)) begin
+        gnt_fix_head = head_q[q];
+        gnt_fix_tail = tail_q[q];
+      end
+      if (tmo_fix_voq_q == VOQ_W'(q)) begin
+        tmo_fix_head = head_q[q];
+        tmo_fix_tail = tail_q[q];
+      end
+    end
+    gnt_fix_sv   = gnt_fix_head != gnt_fix_tail;
+    gnt_fix_slot = msg_next_i[gnt_fix_head];
+    tmo_fix_sv   = tmo_fix_head != tmo_fix_tail;
+    tmo_fix_slot = msg_next_i[tmo_fix_head];
+  end
+
+  // Effective second of every queue
+  logic eff_sv[NUM_VOQS];
+  logic [IBUF_PTR_W-1:0] eff_second[NUM_VOQS];
+  logic [LEN_W-1:0] eff_len[NUM_VOQS];
+  logic eff_ordered[NUM_VOQS];
+  logic [VC_W-1:0] eff_vc[NUM_VOQS];
+
+  for (genvar q = 0; q < NUM_VOQS; q++) begin : g_eff
+    always_comb begin
+      eff_sv[q] = second_valid_q[q];
+      eff_second[q] = second_q[q];
+      eff_len[q] = second_len_q[q];
+      eff_ordered[q] = second_ordered_q[q];
+      eff_vc[q] = second_vc_q[q];
+      if (gnt_fix_valid_q && gnt_fix_voq_q == VOQ_W'(q)) begin
+        eff_sv[q] = gnt_fix_sv;
+        eff_second[q] = gnt_fix_slot;
+        eff_len[q] = msg_len_i[gnt_fix_slot];
+        eff_ordered[q] = msg_ordered_i[gnt_fix_slot];
+        eff_vc[q] = msg_vc_i[gnt_fix_slot];
+      end else if (tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q)) begin
+        eff_sv[q] = tmo_fix_sv;
+        eff_second[q] = tmo_fix_slot;
+        eff_len[q] = msg_len_i[tmo_fix_slot];
+        eff_ordered[q] = msg_ordered_i[tmo_fix_slot];
+        eff_vc[q] = msg_vc_i[tmo_fix_slot];
+      end
+    end
+  end
+
+  // Queue update
+  for (genvar q = 0; q < NUM_VOQS; q++) begin : g_queue
+    logic pop, append;
+    assign pop = (alloc_gnt_i.valid && gnt_voq == VOQ_W'(q)) || tmo_gnt[q];
+    assign append = app_valid_i && app_voq_i == VOQ_W'(q);
+
+    always_comb begin
+      head_valid_d[q] = head_valid_q[q];
+      head_d[q] = head_q[q];
+      head_len_d[q] = head_len_q[q];
+      head_ordered_d[q] = head_ordered_q[q];
+      head_vc_d[q] = head_vc_q[q];
+      second_valid_d[q] = eff_sv[q];
+      second_d[q] = eff_second[q];
+      second_len_d[q] = eff_len[q];
+      second_ordered_d[q] = eff_ordered[q];
+      second_vc_d[q] = eff_vc[q];
+      tail_d[q] = append ? app_slot_i : tail_q[q];
+      age_d[q] = age_q[q];
+      timed_out_d[q] = timed_out_q[q];
+
+      if (pop) begin
+        // The second moves up; the next second is fixed up next cycle.
+        head_valid_d[q] = eff_sv[q] || append;
+        head_d[q] = eff_sv[q] ? eff_second[q] : app_slot_i;
+        head_len_d[q] = eff_sv[q] ? eff_len[q] : app_len_i;
+        head_ordered_d[q] = eff_sv[q] ? eff_ordered[q] : app_ordered_i;
+        head_vc_d[q] = eff_sv[q] ? eff_vc[q] : app_vc_i;
+        second_valid_d[q] = 1'b0;
+        age_d[q] = '0;
+        timed_out_d[q] = 1'b0;
+      end else if (!head_valid_q[q]) begin
+        if (append) begin
+          head_valid_d[q] = 1'b1;
+          head_d[q] = app_slot_i;
+          head_len_d[q] = app_len_i;
+          head_ordered_d[q] = app_ordered_i;
+          head_vc_d[q] = app_vc_i;
+          age_d[q] = '0;
+        end
+        second_valid_d[q] = 1'b0;
+      end else begin
+        if (append && !eff_sv[q]) begin
+          second_valid_d[q] = 1'b1;
+          second_d[q] = app_slot_i;
+          second_len_d[q] = app_len_i;
+          second_ordered_d[q] = app_ordered_i;
+          second_vc_d[q] = app_vc_i;
+        end
+
+        // Head age in ticks
+        if (tick_i) begin
+          if (head_timeout_i != '0 && age_q[q] >= head_timeout_i) begin
+            timed_out_d[q] = 1'b1;
+          end
+          if (age_q[q] != AGE_MAX) begin
+            age_d[q] = age_q[q] + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[q] <= 1'b0;
+        head_q[q] <= '0;
+        head_len_q[q] <= '0;
+        head_ordered_q[q] <= 1'b0;
+        head_vc_q[q] <= '0;
+        second_valid_q[q] <= 1'b0;
+        second_q[q] <= '0;
+        second_len_q[q] <= '0;
+        second_ordered_q[q] <= 1'b0;
+        second_vc_q[q] <= '0;
+        tail_q[q] <= '0;
+        age_q[q] <= '0;
+        timed_out_q[q] <= 1'b0;
+      end else begin
+        head_valid_q[q] <= head_valid_d[q];
+        head_q[q] <= head_d[q];
+        head_len_q[q] <= head_len_d[q];
+        head_ordered_q[q] <= head_ordered_d[q];
+        head_vc_q[q] <= head_vc_d[q];
+        second_valid_q[q] <= second_valid_d[q];
+        second_q[q] <= second_d[q];
+        second_len_q[q] <= second_len_d[q];
+        second_ordered_q[q] <= second_ordered_d[q];
+        second_vc_q[q] <= second_vc_d[q];
+        tail_q[q] <= tail_d[q];
+        age_q[q] <= age_d[q];
+        timed_out_q[q] <= timed_out_d[q];
+      end
+    end
+
+    // Offer from registers only
+    localparam int unsigned CLS = q / NUM_PORTS;
+    localparam int unsigned PORT = q % NUM_PORTS;
+    assign alloc_req_o[CLS][PORT].valid = head_valid_q[q] && !timed_out_q[q];
+    assign alloc_req_o[CLS][PORT].aged = (age_limit_i != '0) && (age_q[q] >= AGE_W'(age_limit_i));
+    assign alloc_req_o[CLS][PORT].ordered = head_ordered_q[q];
+    assign alloc_req_o[CLS][PORT].vc = head_vc_q[q];
+    assign alloc_req_o[CLS][PORT].len = head_len_q[q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_fix_valid_q <= 1'b0;
+      gnt_fix_voq_q   <= '0;
+      tmo_fix_valid_q <= 1'b0;
+      tmo_fix_voq_q   <= '0;
+    end else begin
+      gnt_fix_valid_q <= alloc_gnt_i.valid;
+      gnt_fix_voq_q   <= gnt_voq;
+      tmo_fix_valid_q <= tmo_any;
+      tmo_fix_voq_q   <= tmo_voq;
+    end
+  end
+
+  // Link behind the old tail
+  always_comb begin
+    next_we_o  = 1'b0;
+    next_idx_o = '0;
+    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+      if (app_voq_i == VOQ_W'(q)) begin
+        next_we_o  = app_valid_i && head_valid_q[q];
+        next_idx_o = tail_q[q];
+      end
+    end
+  end
+  assign next_val_o = app_slot_i;
+
+  logic unused_gnt_vc;
+  assign unused_gnt_vc = ^alloc_gnt_i.vc;
+
+  always_comb begin
+    busy_o = 1'b0;
+    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+      busy_o |= head_valid_q[q];
+    end
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS)
+  `CSW_ASSERT(GrantPortInRange, alloc_gnt_i.valid |-> 32'(alloc_gnt_i.port) < NUM_PORTS)
+  `CSW_ASSERT(GrantOffered, alloc_gnt_i.valid |-> head_valid_q[gnt_voq] && !timed_out_q[gnt_voq])
+  `CSW_ASSERT(GrantNotTimeout, alloc_gnt_i.valid && tmo_any |-> gnt_voq != tmo_voq)
+  `CSW_ASSERT(FixSourcesApart,
+              gnt_fix_valid_q && tmo_fix_valid_q |-> gnt_fix_voq_q != tmo_fix_voq_q)
+  `CSW_ASSERT(GrantKnown, !$isunknown(alloc_gnt_i.valid))
+
+endmodule
