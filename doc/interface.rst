@@ -678,11 +678,15 @@ Where requests meet
 -------------------
 
 * Several rx ports with messages for one egress in the same cycle: one is
-  granted, and the order between ports is free. Within a class, no port waits
-  more than ``NUM_PORTS`` grants of that egress, and a head older than
-  ``AGE_LIMIT`` ticks is served ahead of class priority.
-* Messages of several classes for one egress: data and response before snoop
-  before request at the fabric, then the egress weights of its own tx.
+  granted, and the order between ports is free. Each rx port offers one of
+  its queue heads per cycle, taking the egress ports in round-robin order,
+  and each egress grants one of the ports that offer to it. A head older than
+  ``AGE_LIMIT`` ticks is offered and granted ahead of all others, so no head
+  waits without bound while ``AGE_LIMIT`` is not 0.
+* Messages of several classes offered to one egress in one cycle: data and
+  response before snoop before request, round robin among ports within a
+  class. Class priority applies only among the heads offered in that cycle.
+  On tx, the egress weights decide.
 * Messages from several rx ports on one egress VC: whole messages, never
   interleaved.
 * Generated messages and fabric messages at one egress: the order between

@@ -1,0 +1,267 @@
+Switch allocator and flat crossbar
+==================================
+
+The allocator (``csw_alloc``) decides, once per cycle, which virtual output
+queue head of which input crosses the fabric to which output. It is a
+separable allocator with one request stage and one grant stage, both
+combinational, so a head offered in cycle t is granted in cycle t. Each input
+requests one output, and each output grants one of the inputs that requested
+it. Because an input never holds two grants, no grant is wasted, and a single
+pass matches nearly every output under uniform load. The same module serves
+the flat crossbar (``NUM_IN = NUM_OUT = NUM_PORTS``) and each 8x8 element of
+the multistage fabric.
+
+A granted message of ``len + 1`` flits is then streamed by its input, one
+flit per cycle, through the crossbar (``csw_xbar``) into the egress buffer of
+its output. The allocator keeps the egress-buffer credits of every output, so
+a grant always finds room, and the egress never pushes back.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``req_i[i][c][o]``
+     - in
+     - ``alloc_req_t``
+     - head of the queue of input i, class c, output o (``valid``, ``aged``,
+       ``ordered``, ``vc``, ``len``); from registers in the ingress
+   * - ``gnt_o[i]``
+     - out
+     - ``alloc_gnt_t``
+     - grant to input i (``valid``, ``port``, ``cls``, output ``vc``); same
+       cycle as the request
+   * - ``buf_crd_i[o]``
+     - in
+     - ``buf_crd_t``
+     - one egress-buffer flit of output o freed (``valid``, ``cls``, ``vc``)
+
+Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32) and ``VCS_PER_CLASS`` (1
+to 4). A global VC index is ``cls * VCS_PER_CLASS + vc``, and the class
+numbers are REQ 0, SNP 1, RSP 2 and DAT 3.
+
+Allocation in one cycle
+-----------------------
+
+Eligibility
+~~~~~~~~~~~
+
+A head (i, c, o) is eligible in cycle t when all of these hold:
+
+* ``req_i[i][c][o].valid`` is set;
+* input i is not busy and output o is not busy (see Busy windows);
+* its output VC has room at output o. For an ordered head (``ordered`` set)
+  this is VC ``vc`` of class c, and ``vc`` must be below ``VCS_PER_CLASS``.
+  For any other head it is any VC of class c.
+
+Everything except ``valid`` comes from registers, so eligibility is a few
+gates deep.
+
+Pair class and level
+~~~~~~~~~~~~~~~~~~~~
+
+An (input, output) pair can hold eligible heads of several classes. The pair
+offers exactly one of them, its *pair class*: among the eligible heads with
+``aged`` set if there are any, otherwise among all eligible heads, the one
+with the highest class number (DAT, then RSP, then SNP, then REQ).
+
+The pair's *level* ranks it at the output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Pair holds
+   * - 0 (highest)
+     - an eligible aged head of any class
+   * - 1
+     - an eligible DAT or RSP head and no aged one
+   * - 2
+     - an eligible SNP head and nothing above
+   * - 3
+     - an eligible REQ head only
+
+A pair with no eligible head has no level and takes no part.
+
+Request stage
+~~~~~~~~~~~~~
+
+Every input i has two round-robin pointers over the outputs: one for aged
+pairs and one for all pairs. If input i has a pair at level 0, it requests
+the first output at or after its aged pointer whose pair is at level 0.
+Otherwise it requests the first output at or after its second pointer whose
+pair has any level. An input requests at most one output per cycle.
+
+Only the pointer that made the request moves, only in a cycle in which the
+request is granted, and it moves to one past the requested output. A request
+that is not granted leaves both pointers where they were, so the input keeps
+requesting that output while nothing ahead of it in round-robin order becomes
+eligible.
+
+Grant stage
+~~~~~~~~~~~
+
+Every output o has one round-robin pointer over the inputs per level. It
+looks only at the inputs that requested it in this cycle, each at the level
+of its pair. The highest level that has a requester wins, and within it the
+output grants the first requesting input at or after that level's pointer.
+That pointer moves to one past the granted input. Pointers of the other
+levels do not move. Every grant is taken, because its input made no other
+request.
+
+So class priority and the age override apply among the heads that meet at an
+output in one cycle: an aged head beats every class, and data and response
+heads beat snoops, which beat requests. An input with heads for several
+outputs offers only one of them per cycle, chosen by its own pointer without
+regard to class. We chose this because letting every input offer every head
+makes several outputs grant the same input, of which all but one go unused.
+
+Every pointer resets to index 0, and "first at or after the pointer" wraps
+from the highest index to 0.
+
+The grant
+~~~~~~~~~
+
+Input i receives ``gnt_o[i].valid`` when its requested output granted it.
+The grant carries:
+
+* ``port``: the requested output;
+* ``cls``: the pair class;
+* ``vc``: the head's ``vc`` if it is ordered, otherwise the lowest VC of the
+  class that has room at the output.
+
+The ingress pops that head in the same cycle and streams the message from the
+next cycle on. Port, class and VC depend only on the request stage, so they
+settle before the grant stage finishes.
+
+Busy windows
+~~~~~~~~~~~~
+
+A grant of a message of ``len`` payload flits in cycle g makes its input and
+its output busy in cycles g+1 to g+len. A busy input or output has no
+eligible head, so neither is granted again before cycle g+len+1, which is the
+cycle after the tail is read. A single-flit message leaves both free in the
+next cycle. For example, a data message with ``len`` 1 granted in cycle 10
+blocks its input and output in cycle 11 only, and both can be granted again
+in cycle 12.
+
+Egress-buffer credits
+---------------------
+
+Every output has a 64-flit egress buffer (``EBUF_DEPTH``), which the
+allocator splits into a reserve per VC and a shared pool.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``VCS_PER_CLASS``
+     - Reserve per REQ, SNP or RSP VC
+     - Reserve per DAT VC
+     - Shared pool
+   * - 1
+     - 1
+     - 5
+     - 56
+   * - 2
+     - 1
+     - 5
+     - 48
+   * - 3
+     - 1
+     - 5
+     - 40
+   * - 4
+     - 1
+     - 5
+     - 32
+
+The data reserve is ``MAX_MSG_FLITS`` (5), the longest message. Per output,
+the allocator keeps a reserve counter per VC, a shared counter, and per VC
+the number of flits charged to the shared pool. A grant of L flits on VC v
+takes from v's reserve first and the rest from the shared pool, which it
+charges to v. A freed flit of VC v goes back to the shared pool while v has
+flits charged there, otherwise to v's reserve. With n(v) the flits of v
+granted and not yet freed, the state is therefore:
+
+* reserve(v) = R(v) - min(n(v), R(v)), where R(v) is the reserve of v;
+* charged(v) = max(0, n(v) - R(v));
+* shared = shared pool size - the sum of charged(v) over all VCs.
+
+VC v has room when reserve(v) + shared is at least the longest message of its
+class: 5 for DAT and 1 for the other classes. The flag ignores the length of
+the head actually waiting, so it is conservative by up to 4 flits for a short
+data message. A VC whose buffered flits have all drained always has room,
+because its reserve covers its longest message, so no class can be locked out
+of an output by another.
+
+Room flags are registered. A grant in cycle t is reflected in the room flags
+from cycle t+1. After a multi-flit grant the flags of that output read empty
+in cycle t+1, when the output is busy and does not use them. A freed flit on
+``buf_crd_i[o]`` in cycle t is reflected from cycle t+2, because the input is
+registered first. A flit freed late only makes the flags more conservative.
+The egress must report each freed flit exactly once, with the class and VC it
+was granted on.
+
+Crossbar
+--------
+
+``csw_xbar`` has ``NUM_IN`` inputs and ``NUM_OUT`` outputs of a
+``fab_meta_t`` and a ``FLIT_W`` data word. Output o takes the input whose
+meta is valid with ``dst_port`` equal to o, through a one-hot AND-OR mux,
+and registers it, so a flit presented in cycle t appears at the output in
+cycle t+1. The output meta is reset, and its ``valid`` is low in a cycle
+with no flit for that output. The data register is not reset and holds its
+last value while no flit arrives. The allocator guarantees at most one input
+per output, and the crossbar asserts it.
+
+Timing
+------
+
+The path that sets the clock runs from the registered heads through the
+eligibility gates, the request arbiter of each input (a round robin over up
+to 32 outputs), the level arbiters of each output (round robin over up to 32
+inputs, then a four-way priority pick), to ``gnt_o[i].valid``. The ingress
+uses the grant in the same cycle. Busy flags, room flags and both pointer
+sets are registers, and the only logic behind the grant is their next-state
+logic. The room flags are corrected for a single-flit grant of the current
+cycle by a small mux, and the counters are charged from a registered copy of
+the grant in the next cycle.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Assertion
+     - Checks
+   * - ``csw_alloc``
+     - ``OneGrantPerOutput``
+     - at most one input is granted each output per cycle
+   * - ``csw_alloc``
+     - ``GrantEligible``
+     - a grant names a valid head of that class and output, input and
+       output not busy, room on the granted VC, and an ordered head's own VC
+   * - ``csw_alloc``
+     - ``InputBusyWindow``, ``OutputBusyWindow``
+     - no grant to the input or output in the ``len`` cycles after a grant
+   * - ``csw_alloc_credit``
+     - ``DedicatedInRange``, ``SharedConserved``,
+       ``SharedOnlyWhenDedicatedEmpty``
+     - counters stay within their reserves, and shared plus charged flits
+       equal the shared pool size
+   * - ``csw_alloc_credit``
+     - ``ChargeCovered``, ``GrantHasRoom``
+     - a grant never takes more flits than reserve and shared hold
+   * - ``csw_alloc_credit``
+     - ``ReturnOwed``
+     - a freed flit belongs to a VC that has flits outstanding
+   * - ``csw_xbar``
+     - ``OneInputPerOutput``, ``DestinationInRange``
+     - at most one input selects each output, and ``dst_port`` exists

@@ -1,0 +1,174 @@
+Design review
+=============
+
+The plan of the switch was reviewed before design work by reviewers who had
+only the requirements and the plan, and a second time by reading the plan
+against the requirements. Each row below is a case that broke the plan, its
+severity, the fix taken or the reason for none, and the test or run that
+covers it. Rows marked *later* belong to units that are not built yet (see
+the known issues in the README); their fix is in the specification and their
+test comes with the unit.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Every ordering entry of a port is taken by request domains to a
+       stalled home. An ordered posted write then blocks the snoop response
+       the home needs behind it, or an unpinned message of a domain overtakes
+       an earlier one on another egress.
+     - high
+     - Ordering entries are split per class (4 request, 4 data). An ordered
+       message with no free entry waits unrouted in a per-class pre-route
+       queue, which later ordered messages of that class join.
+     - later, with the ordering tracker
+   * - DR-2
+     - A domain pinned through a middle element has one message inside it and
+       one still queued when the element is fenced. The queued one may not
+       enter and the count never drains.
+     - high
+     - Two counts per entry: routed and not departed (pins the egress), and
+       granted into the first stage and not departed (pins the middle path).
+     - later, with the multistage fabric
+   * - DR-3
+     - A read completes at the home's ingress and its tracker entry closes
+       while the data still waits in the requester's egress. A later snoop
+       overtakes it, and the requester installs a stale line.
+     - high
+     - The egress reports Complete when the completion's tail leaves on the
+       requester's tx (``depart_o`` of the egress). Agents apply arrivals in
+       link order across classes.
+     - message model; directed test later, with the slices
+   * - DR-4
+     - The filter is reset or loses a back-invalidate while agents still hold
+       lines, and a later snoop misses a holder.
+     - high
+     - Broadcast mode is the reset state, keeps allocating, and is left only
+       by software. A back-invalidate timeout enters it. Back-invalidates
+       carry an entry index and generation.
+     - later, with the slices
+   * - DR-5
+     - A held read times out at its queue head while the slice still owns it,
+       or an ordered message is discarded after routing and its domain count
+       never drains.
+     - high
+     - Held heads are exempt from the head timeout, releases carry slot and
+       generation, and every discard of a routed ordered message decrements
+       its entry.
+     - later, with the slices and the ordering tracker
+   * - DR-6
+     - At 8 ports with one data VC, an error completion from the turnaround
+       queue is sent on the data VC between the header and payload of another
+       message.
+     - medium
+     - A generated message takes only a VC with no message open on tx.
+     - top-level MIN8 contiguity test, contiguity checker in every test
+   * - DR-7
+     - The middle-stage wiring sends traffic to the wrong output element at 16
+       ports and overloads an element at 24.
+     - medium
+     - Wiring given for E elements and 8/E planes. Multistage sizes are 16
+       and 32 only.
+     - later, with the multistage fabric
+   * - DR-8
+     - Output arbitration by class and age makes every output grant the same
+       oldest input, so one iteration matches about 64% of a 16 x 16 switch.
+     - high
+     - Each input offers one head per cycle, round robin over outputs, and
+       each output grants among its offers by class, round robin within a
+       class, so no grant is wasted. Strict class levels with iSLIP accept
+       pointers reached only about 70% in a unit run, because every output
+       granted the one input with data for it. Age fairness only through the
+       age-limit override.
+     - saturation throughput run (``make dv-perf``)
+   * - DR-9
+     - In the first stage every input picks the same path with most credit,
+       and the argmax feeding the allocator does not fit 2.5 ns. The RAM read
+       after the grant leaves no latency margin.
+     - high
+     - Unordered heads request every non-fenced path above a credit threshold.
+       In the flat fabric the grant drives the buffer read address in its own
+       cycle, so no bypass register is needed for the 5-cycle latency.
+     - zero-load latency run (``make dv-perf``); multistage part later
+   * - DR-10
+     - A caching read holds its tracker entry for over 110 cycles, so 56
+       entries carry only half a lookup per bank per cycle.
+     - high
+     - 192 tracker entries per slice (64 kept for snoops and
+       back-invalidates) and a 64-entry pending table.
+     - later, filter-rate run with the slices
+   * - DR-11
+     - A port without credit holds the multicast window, and a snoop for
+       another port waits on it.
+     - high
+     - A pending bit per (egress port, tracker entry) and a round-robin copy
+       engine over ports with room.
+     - later, with the slices
+   * - DR-12
+     - One reserved flit per VC lets requests to a stalled home fill the
+       shared buffer, and responses then move one flit per round trip.
+     - high
+     - Three credit pools: dedicated, a 32-flit protected pool for snoop,
+       response and data, and a general pool.
+     - top-level test with requests to a stalled home while responses flow
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - A read's data waits for credit on the requester's link while an I/O
+       write's snoop is copied to the requester, which answers invalid and
+       then installs the old data.
+     - high
+     - Once a read's own home snoop has been processed, other snoops on its
+       line park until the read's Complete (``coherence.rst``).
+     - message model; directed test later, with the slices
+   * - R2-2
+     - With one data VC, two inputs each lock the other's egress data VC with
+       a header whose payload has no credit, and data stops.
+     - high
+     - A message is offered to the allocator only once all its flits are
+       buffered, the allocator reserves egress buffer space for all of them,
+       and the egress starts a message on tx only with credit for all its
+       flits.
+     - top-level random tests at 8 ports with one VC per class
+   * - R2-3
+     - The switch alone is reset, or the two dies leave reset at different
+       times, and credits granted into a reset end are lost for good.
+     - high
+     - A ready level in each direction of every link. Counters stay at zero
+       and nothing is granted until both are high, and either falling starts
+       over.
+     - top-level tests of a partner reset alone and of staggered reset release
+   * - R2-4
+     - Caching reads held in their output queues either deadlock across two
+       slices or complete one per slice round trip.
+     - high
+     - Lookups are sent on arrival, and a caching read joins its output queue
+       on release (``coherence.rst``).
+     - later, with the slices
+   * - R2-5
+     - A tracker entry expires after an agent stops answering, and the home
+       and the requester wait forever.
+     - high
+     - On expiry the home gets an error snoop response for the missing
+       agents, or the requester an error completion (``coherence.rst``).
+     - later, with the slices

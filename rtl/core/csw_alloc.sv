@@ -1,0 +1,366 @@
+// Separable switch allocator with one request and one grant stage per cycle
+//
+// Every input requests one output in round-robin order, preferring outputs
+// where it has an aged head. Every output grants one of its requesters, aged
+// heads first, then data and response, snoop and request, in round-robin
+// order within the level, so every grant is taken and a pointer moves only on
+// a grant. A granted message keeps its input and output busy until its last
+// flit has crossed, and is charged against the egress-buffer credits of its
+// output VC.
+`include "csw_assert.svh"
+
+module csw_alloc
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_IN = 16,
+    parameter int unsigned NUM_OUT = 16,
+    parameter int unsigned VCS_PER_CLASS = 2
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  alloc_req_t req_i    [ NUM_IN][NUM_CLASSES][NUM_OUT],
+    output alloc_gnt_t gnt_o    [ NUM_IN],
+    input  buf_crd_t   buf_crd_i[NUM_OUT]
+);
+
+  localparam int unsigned IN_W = $clog2(NUM_IN > 1 ? NUM_IN : 2);
+  localparam int unsigned OUT_W = $clog2(NUM_OUT > 1 ? NUM_OUT : 2);
+
+  // Input request levels, highest first
+  localparam int unsigned NUM_REQ_LEVELS = 2;
+  localparam int unsigned REQ_AGED = 0;
+  localparam int unsigned REQ_ANY = 1;
+
+  // Output grant levels, highest first
+  localparam int unsigned NUM_LEVELS = 4;
+  localparam int unsigned LVL_AGED = 0;
+  localparam int unsigned LVL_DATA_RSP = 1;
+  localparam int unsigned LVL_SNP = 2;
+  localparam int unsigned LVL_REQ = 3;
+
+  // Registered eligibility state
+  logic [NUM_IN-1:0] in_busy_q;
+  logic [NUM_OUT-1:0] out_busy_q;
+  logic [NUM_OUT-1:0][NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room;
+  logic [NUM_OUT-1:0][NUM_CLASSES-1:0] room_any;
+  logic [NUM_OUT-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
+
+  // Eligible requests
+  logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig;
+  logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig_aged;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          logic vc_room;
+          vc_room = room_any[o][c];
+          if (req_i[i][c][o].ordered) begin
+            vc_room = 1'b0;
+            for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
+              vc_room |= room[o][c][v] && req_i[i][c][o].vc == VC_W'(v);
+            end
+          end
+          elig[i][o][c] = req_i[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] && vc_room;
+          elig_aged[i][o][c] = elig[i][o][c] && req_i[i][c][o].aged;
+        end
+      end
+    end
+  end
+
+  // Class of each (input, output) pair: aged classes first, then the highest
+  // class number
+  cls_e [NUM_IN-1:0][NUM_OUT-1:0] pair_cls;
+  logic [NUM_IN-1:0][NUM_OUT-1:0][VC_W-1:0] pair_vc;
+  logic [NUM_IN-1:0][NUM_OUT-1:0][LEN_W-1:0] pair_len;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        logic [NUM_CLASSES-1:0] pick_from;
+        pick_from = (elig_aged[i][o] != '0) ? elig_aged[i][o] : elig[i][o];
+        pair_cls[i][o] = CLS_REQ;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (pick_from[c]) begin
+            pair_cls[i][o] = cls_e'(c);
+          end
+        end
+        pair_vc[i][o] = req_i[i][pair_cls[i][o]][o].ordered ? req_i[i][pair_cls[i][o]][o].vc :
+                        low_vc[o][pair_cls[i][o]];
+        pair_len[i][o] = req_i[i][pair_cls[i][o]][o].len;
+      end
+    end
+  end
+
+  // Level of each pair at its output
+  logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_LEVELS-1:0] pair_level;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        pair_level[i][o] = '0;
+        if (elig_aged[i][o] != '0) begin
+          pair_level[i][o][LVL_AGED] = 1'b1;
+        end else if (elig[i][o][CLS_DAT] || elig[i][o][CLS_RSP]) begin
+          pair_level[i][o][LVL_DATA_RSP] = 1'b1;
+        end else if (elig[i][o][CLS_SNP]) begin
+          pair_level[i][o][LVL_SNP] = 1'b1;
+        end else if (elig[i][o][CLS_REQ]) begin
+          pair_level[i][o][LVL_REQ] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Request stage
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_req;
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_sel;
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][OUT_W-1:0] req_level_idx;
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_any;
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_update;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] req_sel;
+  logic [NUM_IN-1:0][OUT_W-1:0] req_idx;
+  logic [NUM_IN-1:0] in_granted;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        req_level_req[i][REQ_AGED][o] = pair_level[i][o][LVL_AGED];
+        req_level_req[i][REQ_ANY][o]  = pair_level[i][o] != '0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_in
+    for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
+      csw_rr_arb #(
+          .N(NUM_OUT)
+      ) u_arb (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .req_i   (req_level_req[i][l]),
+          .update_i(req_level_update[i][l]),
+          .gnt_o   (req_level_sel[i][l]),
+          .idx_o   (req_level_idx[i][l]),
+          .any_o   (req_level_any[i][l])
+      );
+    end
+
+    always_comb begin
+      if (req_level_any[i][REQ_AGED]) begin
+        req_sel[i] = req_level_sel[i][REQ_AGED];
+        req_idx[i] = req_level_idx[i][REQ_AGED];
+      end else begin
+        req_sel[i] = req_level_sel[i][REQ_ANY];
+        req_idx[i] = req_level_idx[i][REQ_ANY];
+      end
+    end
+
+    assign req_level_update[i][REQ_AGED] = in_granted[i] && req_level_any[i][REQ_AGED];
+    assign req_level_update[i][REQ_ANY]  = in_granted[i] && !req_level_any[i][REQ_AGED];
+  end
+
+  // Grant stage
+  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_req;
+  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_gnt;
+  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][IN_W-1:0] level_idx;
+  logic [NUM_OUT-1:0][NUM_LEVELS-1:0] level_any;
+  logic [NUM_OUT-1:0][NUM_LEVELS-1:0] level_win;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] out_gnt;
+  logic [NUM_OUT-1:0] out_granted;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        for (int unsigned i = 0; i < NUM_IN; i++) begin
+          level_req[o][l][i] = req_sel[i][o] && pair_level[i][o][l];
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
+    for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
+      csw_rr_arb #(
+          .N(NUM_IN)
+      ) u_arb (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .req_i   (level_req[o][l]),
+          .update_i(level_win[o][l]),
+          .gnt_o   (level_gnt[o][l]),
+          .idx_o   (level_idx[o][l]),
+          .any_o   (level_any[o][l])
+      );
+    end
+
+    always_comb begin
+      logic found;
+      found = 1'b0;
+      out_gnt[o] = '0;
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        level_win[o][l] = level_any[o][l] && !found;
+        if (level_win[o][l]) begin
+          out_gnt[o] = level_gnt[o][l];
+        end
+        found |= level_any[o][l];
+      end
+    end
+
+    assign out_granted[o] = level_any[o] != '0;
+
+    logic unused_level_idx;
+    assign unused_level_idx = ^level_idx[o];
+  end
+
+  // Grants to the inputs. Port, class and VC follow from the request alone,
+  // so they settle while the grant stage is still working.
+  logic [NUM_IN-1:0][LEN_W-1:0] in_len;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      logic [CLS_W-1:0] cls;
+      logic [ VC_W-1:0] vc;
+      logic [LEN_W-1:0] len;
+      cls = '0;
+      vc = '0;
+      len = '0;
+      in_granted[i] = 1'b0;
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        cls |= req_sel[i][o] ? pair_cls[i][o] : '0;
+        vc |= req_sel[i][o] ? pair_vc[i][o] : '0;
+        len |= req_sel[i][o] ? pair_len[i][o] : '0;
+        in_granted[i] |= out_gnt[o][i];
+      end
+      gnt_o[i].valid = in_granted[i];
+      gnt_o[i].port = PORT_W'(req_idx[i]);
+      gnt_o[i].cls = cls_e'(cls);
+      gnt_o[i].vc = vc;
+      in_len[i] = len;
+    end
+  end
+
+  // Grants seen from the outputs
+  logic [NUM_OUT-1:0][CLS_W-1:0] out_cls;
+  logic [NUM_OUT-1:0][ VC_W-1:0] out_vc;
+  logic [NUM_OUT-1:0][LEN_W-1:0] out_len;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      out_cls[o] = '0;
+      out_vc[o]  = '0;
+      out_len[o] = '0;
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        out_cls[o] |= out_gnt[o][i] ? pair_cls[i][o] : '0;
+        out_vc[o] |= out_gnt[o][i] ? pair_vc[i][o] : '0;
+        out_len[o] |= out_gnt[o][i] ? pair_len[i][o] : '0;
+      end
+    end
+  end
+
+  // Egress-buffer credits
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_credit
+    csw_alloc_credit #(
+        .VCS_PER_CLASS(VCS_PER_CLASS)
+    ) u_credit (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .crd_i      (buf_crd_i[o]),
+        .gnt_valid_i(out_granted[o]),
+        .gnt_cls_i  (cls_e'(out_cls[o])),
+        .gnt_vc_i   (out_vc[o]),
+        .gnt_len_i  (out_len[o]),
+        .room_o     (room[o]),
+        .room_any_o (room_any[o]),
+        .low_vc_o   (low_vc[o])
+    );
+  end
+
+  // Busy windows. A message of len+1 flits granted in cycle g keeps its input
+  // and output busy in cycles g+1 to g+len.
+  logic [NUM_IN-1:0][LEN_W-1:0] in_left_q, in_left_d;
+  logic [NUM_IN-1:0] in_busy_d;
+  logic [NUM_OUT-1:0][LEN_W-1:0] out_left_q, out_left_d;
+  logic [NUM_OUT-1:0] out_busy_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      if (in_granted[i]) begin
+        in_left_d[i] = in_len[i];
+      end else begin
+        in_left_d[i] = (in_left_q[i] != '0) ? in_left_q[i] - LEN_W'(1) : '0;
+      end
+      in_busy_d[i] = in_left_d[i] != '0;
+    end
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      if (out_granted[o]) begin
+        out_left_d[o] = out_len[o];
+      end else begin
+        out_left_d[o] = (out_left_q[o] != '0) ? out_left_q[o] - LEN_W'(1) : '0;
+      end
+      out_busy_d[o] = out_left_d[o] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_left_q  <= '0;
+      in_busy_q  <= '0;
+      out_left_q <= '0;
+      out_busy_q <= '0;
+    end else begin
+      in_left_q  <= in_left_d;
+      in_busy_q  <= in_busy_d;
+      out_left_q <= out_left_d;
+      out_busy_q <= out_busy_d;
+    end
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(InputRange, NUM_IN >= 2 && NUM_IN <= MAX_PORTS)
+  `CSW_ASSERT_INIT(OutputRange, NUM_OUT >= 2 && NUM_OUT <= MAX_PORTS)
+  `CSW_ASSERT_INIT(VcRange, VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS)
+
+`ifndef SYNTHESIS
+  logic [NUM_OUT-1:0][NUM_IN-1:0] gnt_at_out;
+  logic [NUM_IN-1:0] gnt_legal;
+
+  // A grant must match an eligible head with room on its output VC
+  always_comb begin
+    gnt_at_out = '0;
+    gnt_legal  = '0;
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        gnt_at_out[o][i] = gnt_o[i].valid && gnt_o[i].port == PORT_W'(o);
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (gnt_at_out[o][i] && gnt_o[i].cls == cls_e'(c)) begin
+            gnt_legal[i] = req_i[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] &&
+                           (room[o][c] & (VCS_PER_CLASS'(1) << gnt_o[i].vc)) != '0 &&
+                           (!req_i[i][c][o].ordered || req_i[i][c][o].vc == gnt_o[i].vc);
+          end
+        end
+      end
+      gnt_legal[i] |= !gnt_o[i].valid;
+    end
+  end
+
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_check
+    `CSW_ASSERT(OneGrantPerOutput, $onehot0(gnt_at_out[o]))
+    `CSW_ASSERT(OutputGrantSeen, (gnt_at_out[o] != '0) == out_granted[o])
+    for (genvar k = 1; k <= MAX_PAYLOAD_FLITS; k++) begin : g_window
+      `CSW_ASSERT(OutputBusyWindow,
+                  out_granted[o] && out_len[o] == LEN_W'(k) |=> (gnt_at_out[o] == '0) [* k])
+    end
+  end
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_in_check
+    `CSW_ASSERT(GrantEligible, gnt_legal[i])
+    `CSW_ASSERT(GrantKnown, !$isunknown(gnt_o[i].valid))
+    for (genvar k = 1; k <= MAX_PAYLOAD_FLITS; k++) begin : g_window
+      `CSW_ASSERT(InputBusyWindow,
+                  gnt_o[i].valid && in_len[i] == LEN_W'(k) |=> !gnt_o[i].valid [* k])
+    end
+  end
+`endif
+
+endmodule

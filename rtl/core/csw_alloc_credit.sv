@@ -1,0 +1,233 @@
+// Egress-buffer credits of one allocator output
+//
+// We track the 64-flit egress buffer as a dedicated reserve per VC and a
+// shared pool, with a count per VC of the flits it has charged to the shared
+// pool. A grant is charged in the cycle after it (from a register), and the
+// room flags are registered, so the only logic behind the grant is a small mux
+// that corrects the flags for a single-flit grant made in this cycle.
+`include "csw_assert.svh"
+
+module csw_alloc_credit
+  import csw_pkg::*;
+#(
+    parameter int unsigned VCS_PER_CLASS = 2
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  buf_crd_t                                      crd_i,
+    input  logic                                          gnt_valid_i,
+    input  cls_e                                          gnt_cls_i,
+    input  logic     [       VC_W-1:0]                    gnt_vc_i,
+    input  logic     [      LEN_W-1:0]                    gnt_len_i,
+    output logic     [NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room_o,
+    output logic     [NUM_CLASSES-1:0]                    room_any_o,
+    output logic     [NUM_CLASSES-1:0][         VC_W-1:0] low_vc_o
+);
+
+  localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
+  localparam int unsigned SMALL_RESERVE = 1;
+  localparam int unsigned DATA_RESERVE = MAX_MSG_FLITS;
+  localparam int unsigned RESERVED_FLITS = VCS_PER_CLASS * (3 * SMALL_RESERVE + DATA_RESERVE);
+  localparam int unsigned SHARED_FLITS = EBUF_DEPTH - RESERVED_FLITS;
+  localparam int unsigned DED_W = $clog2(DATA_RESERVE + 1);
+  localparam int unsigned SHR_W = $clog2(SHARED_FLITS + 1);
+  localparam int unsigned SUM_W = $clog2(EBUF_DEPTH + MAX_MSG_FLITS + 2);
+  localparam int unsigned MSG_W = $clog2(MAX_MSG_FLITS + 1);
+
+  // Reserve and largest message of a VC, indexed by global VC
+  function automatic int unsigned vc_reserve(int unsigned gvc);
+    return (gvc / VCS_PER_CLASS == int'(CLS_DAT)) ? DATA_RESERVE : SMALL_RESERVE;
+  endfunction
+
+  function automatic int unsigned vc_max_msg(int unsigned gvc);
+    return (gvc / VCS_PER_CLASS == int'(CLS_DAT)) ? MAX_MSG_FLITS : 1;
+  endfunction
+
+  // Registered credit and grant
+  buf_crd_t crd_q;
+  logic charge_valid_q;
+  logic [GVC_W-1:0] charge_gvc_q;
+  logic [MSG_W-1:0] charge_flits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_q <= '0;
+      charge_valid_q <= 1'b0;
+      charge_gvc_q <= '0;
+      charge_flits_q <= '0;
+    end else begin
+      crd_q <= crd_i;
+      charge_valid_q <= gnt_valid_i;
+      charge_gvc_q <= GVC_W'(int'(gnt_cls_i) * VCS_PER_CLASS + int'(gnt_vc_i));
+      charge_flits_q <= MSG_W'(gnt_len_i) + MSG_W'(1);
+    end
+  end
+
+  logic [GVC_W-1:0] crd_gvc;
+  assign crd_gvc = GVC_W'(int'(crd_q.cls) * VCS_PER_CLASS + int'(crd_q.vc));
+
+  // Counters
+  logic [NUM_VCS-1:0][DED_W-1:0] ded_q, ded_d;
+  logic [NUM_VCS-1:0][SHR_W-1:0] charged_q, charged_d;
+  logic [SHR_W-1:0] shared_q, shared_d;
+
+  // Return first, then the charge. Both prefer the dedicated reserve, so the
+  // result does not depend on this order.
+  logic [NUM_VCS-1:0][DED_W-1:0] ded_ret;
+  logic [NUM_VCS-1:0][SHR_W-1:0] charged_ret;
+  logic [NUM_VCS-1:0][MSG_W-1:0] take_ded;
+  logic [NUM_VCS-1:0][MSG_W-1:0] take_shared;
+  logic ret_to_shared;
+  logic [MSG_W-1:0] over;
+
+  always_comb begin
+    ret_to_shared = 1'b0;
+    over = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      ded_ret[v] = ded_q[v];
+      charged_ret[v] = charged_q[v];
+      if (crd_q.valid && crd_gvc == GVC_W'(v)) begin
+        if (charged_q[v] != '0) begin
+          charged_ret[v] = charged_q[v] - SHR_W'(1);
+          ret_to_shared  = 1'b1;
+        end else begin
+          ded_ret[v] = ded_q[v] + DED_W'(1);
+        end
+      end
+
+      take_ded[v] = '0;
+      take_shared[v] = '0;
+      if (charge_valid_q && charge_gvc_q == GVC_W'(v)) begin
+        if (MSG_W'(ded_ret[v]) >= charge_flits_q) begin
+          take_ded[v] = charge_flits_q;
+        end else begin
+          take_ded[v] = MSG_W'(ded_ret[v]);
+          take_shared[v] = charge_flits_q - MSG_W'(ded_ret[v]);
+        end
+      end
+      ded_d[v] = ded_ret[v] - DED_W'(take_ded[v]);
+      charged_d[v] = charged_ret[v] + SHR_W'(take_shared[v]);
+      over |= take_shared[v];
+    end
+    shared_d = shared_q + SHR_W'(ret_to_shared) - SHR_W'(over);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        ded_q[v] <= DED_W'(vc_reserve(v));
+      end
+      charged_q <= '0;
+      shared_q  <= SHR_W'(SHARED_FLITS);
+    end else begin
+      ded_q <= ded_d;
+      charged_q <= charged_d;
+      shared_q <= shared_d;
+    end
+  end
+
+  // Room flags on the updated counters, without and with one more flit
+  logic [NUM_VCS-1:0] room_base, room_less, ded_empty;
+  logic [NUM_VCS-1:0][SUM_W-1:0] space;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      space[v] = SUM_W'(ded_d[v]) + SUM_W'(shared_d);
+      room_base[v] = space[v] >= SUM_W'(vc_max_msg(v));
+      room_less[v] = space[v] >= SUM_W'(vc_max_msg(v) + 1);
+      ded_empty[v] = ded_d[v] == '0;
+    end
+  end
+
+  // Correction for this cycle's grant. A single flit lowers the room of its
+  // own VC, and of every VC when it must come from the shared pool. A longer
+  // message keeps the output busy next cycle, so its flags are simply cleared.
+  logic [  GVC_W-1:0] gnt_gvc;
+  logic [NUM_VCS-1:0] gnt_hot;
+  logic gnt_single, gnt_from_shared;
+  logic [NUM_VCS-1:0] room_d, room_q;
+
+  assign gnt_gvc = GVC_W'(int'(gnt_cls_i) * VCS_PER_CLASS + int'(gnt_vc_i));
+  assign gnt_single = gnt_len_i == '0;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      gnt_hot[v] = gnt_gvc == GVC_W'(v);
+    end
+  end
+
+  assign gnt_from_shared = (gnt_hot & ded_empty) != '0;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (!gnt_valid_i) begin
+        room_d[v] = room_base[v];
+      end else if (!gnt_single) begin
+        room_d[v] = 1'b0;
+      end else if (gnt_hot[v] || gnt_from_shared) begin
+        room_d[v] = room_less[v];
+      end else begin
+        room_d[v] = room_base[v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '1;
+    end else begin
+      room_q <= room_d;
+    end
+  end
+
+  // Flags per class and the lowest VC with room
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      room_any_o[c] = 1'b0;
+      low_vc_o[c]   = '0;
+      for (int unsigned v = VCS_PER_CLASS; v > 0; v--) begin
+        room_o[c][v-1] = room_q[c*VCS_PER_CLASS+v-1];
+        if (room_q[c*VCS_PER_CLASS+v-1]) begin
+          room_any_o[c] = 1'b1;
+          low_vc_o[c]   = VC_W'(v - 1);
+        end
+      end
+    end
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS)
+
+  logic [NUM_VCS-1:0] ded_ok, charged_ok;
+  logic [SUM_W+SHR_W-1:0] charged_sum;
+
+  always_comb begin
+    charged_sum = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      ded_ok[v] = ded_q[v] <= DED_W'(vc_reserve(v));
+      charged_ok[v] = charged_q[v] == '0 || ded_q[v] == '0;
+      charged_sum += (SUM_W + SHR_W)'(charged_q[v]);
+    end
+  end
+
+  `CSW_ASSERT(DedicatedInRange, &ded_ok)
+  `CSW_ASSERT(SharedOnlyWhenDedicatedEmpty, &charged_ok)
+  `CSW_ASSERT(SharedConserved,
+              charged_sum + (SUM_W + SHR_W)'(shared_q) == (SUM_W + SHR_W)'(SHARED_FLITS))
+
+  logic [SUM_W-1:0] charge_space;
+  logic crd_owed;
+
+  assign charge_space = SUM_W'(ded_ret[charge_gvc_q]) + SUM_W'(shared_q) + SUM_W'(ret_to_shared);
+  assign crd_owed = (ded_q[crd_gvc] < DED_W'(vc_reserve(
+      int'(crd_gvc)
+  ))) || charged_q[crd_gvc] != '0;
+
+  `CSW_ASSERT(ChargeCovered, charge_valid_q |-> charge_space >= SUM_W'(charge_flits_q))
+  `CSW_ASSERT(ReturnOwed, crd_q.valid |-> crd_owed)
+  `CSW_ASSERT(CreditVcInRange, crd_q.valid |-> int'(crd_q.vc) < VCS_PER_CLASS)
+  `CSW_ASSERT(GrantVcInRange, gnt_valid_i |-> int'(gnt_vc_i) < VCS_PER_CLASS)
+  `CSW_ASSERT(GrantFitsClass, gnt_valid_i |-> int'(gnt_len_i) + 1 <= vc_max_msg(int'(gnt_gvc)))
+  `CSW_ASSERT(GrantHasRoom, gnt_valid_i |-> (gnt_hot & room_q) != '0)
+
+endmodule
