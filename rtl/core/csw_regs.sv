@@ -1,0 +1,363 @@
+// APB4 register block: control, route table access, error log and port counters
+//
+// Every access completes in its first access cycle. We decode and read in the
+// setup cycle and register prdata and pslverr, so the access cycle only drives
+// flops, and the wide read mux gets a cycle of its own. Writes take effect at
+// the end of the access cycle. pready stays low until the first clock after
+// reset, which also holds an access that was started during reset.
+`include "csw_assert.svh"
+
+module csw_regs
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS     = 16,
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W        = 512,
+    parameter int unsigned FABRIC        = 0,
+    parameter int unsigned SF_ENTRIES    = 131072,
+    parameter int unsigned NUM_AGENTS    = 16
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // APB4
+    input  logic         [                     15:0] paddr_i,
+    input  logic                                     psel_i,
+    input  logic                                     penable_i,
+    input  logic                                     pwrite_i,
+    input  logic         [                     31:0] pwdata_i,
+    input  logic         [                      3:0] pstrb_i,
+    input  logic         [                      2:0] pprot_i,
+    output logic         [                     31:0] prdata_o,
+    output logic                                     pready_o,
+    output logic                                     pslverr_o,
+    // Control
+    output csr_ctrl_t                                csr_o,
+    // Route table
+    output logic                                     route_we_o,
+    output logic         [$clog2(ROUTE_ENTRIES)-1:0] route_index_o,
+    output route_entry_t                             route_entry_o,
+    input  route_entry_t                             route_table_i      [ROUTE_ENTRIES],
+    // Error log
+    output logic         [        NUM_ERR_TYPES-1:0] err_status_clear_o,
+    output logic         [        NUM_ERR_TYPES-1:0] err_count_clear_o,
+    output logic                                     err_capture_clear_o,
+    output logic         [        NUM_ERR_TYPES-1:0] err_irq_enable_o,
+    input  logic         [        NUM_ERR_TYPES-1:0] err_status_i,
+    input  logic         [                     15:0] err_count_i        [NUM_ERR_TYPES],
+    input  logic                                     err_capture_valid_i,
+    input  err_e                                     err_capture_type_i,
+    input  logic         [               PORT_W-1:0] err_capture_port_i,
+    input  logic                                     err_capture_tx_i,
+    input  hdr_t                                     err_capture_hdr_i,
+    // Port flit counters
+    input  logic         [            NUM_PORTS-1:0] rx_flit_i,
+    input  logic         [            NUM_PORTS-1:0] tx_flit_i
+);
+
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned ROUTE_INDEX_W = $clog2(ROUTE_ENTRIES);
+  localparam int unsigned PORT_COUNT_W = 32;
+  localparam int unsigned ERR_COUNT_W = 16;
+  localparam int unsigned ERR_INDEX_W = $clog2(NUM_ERR_TYPES);
+  localparam int unsigned ERR_INDEX_SLOTS = 2 ** ERR_INDEX_W;
+  localparam int unsigned CAP_HDR_WORDS = HDR_W / DATA_W;
+
+  // Reset values
+  localparam logic [31:0] CLASS_WEIGHT_RESET = 32'h0404_0404;
+  localparam logic [7:0] AGE_LIMIT_RESET = 8'h10;
+  localparam logic [15:0] HEAD_TIMEOUT_RESET = 16'h1000;
+  localparam logic [15:0] TRK_TIMEOUT_RESET = 16'h1000;
+
+  // Build identification
+  localparam logic [31:0] BUILD0_VALUE = {
+    10'd0,
+    6'(NUM_AGENTS),
+    2'd0,
+    FABRIC == 1,
+    FLIT_W == 512,
+    1'b0,
+    3'(VCS_PER_CLASS),
+    2'd0,
+    6'(NUM_PORTS)
+  };
+  localparam logic [31:0] BUILD1_VALUE = {22'd0, 10'(SF_ENTRIES >> 10)};
+
+  // ERR_CAP_INFO fields
+  localparam int unsigned CAP_VALID_BIT = 31;
+
+  typedef enum logic [3:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_BUILD0,
+    SEL_BUILD1,
+    SEL_CLASS_WEIGHT,
+    SEL_AGE_LIMIT,
+    SEL_HEAD_TIMEOUT,
+    SEL_TRK_TIMEOUT,
+    SEL_ERR_STATUS,
+    SEL_ERR_IRQ_EN,
+    SEL_ERR_CAP_INFO,
+    SEL_ERR_CAP_HDR,
+    SEL_ERR_COUNT,
+    SEL_ROUTE,
+    SEL_PORT_RX,
+    SEL_PORT_TX
+  } reg_sel_e;
+
+  // Address decode
+  reg_sel_e sel;
+  logic [ROUTE_INDEX_W-1:0] route_index;
+  logic [PORT_W-1:0] port_index;
+  logic [1:0] cap_hdr_index;
+  logic [ERR_INDEX_W-1:0] err_index;
+
+  assign route_index   = paddr_i[2+:ROUTE_INDEX_W];
+  assign port_index    = paddr_i[3+:PORT_W];
+  assign cap_hdr_index = paddr_i[3:2];
+  assign err_index     = paddr_i[2+:ERR_INDEX_W];
+
+  always_comb begin
+    sel = SEL_NONE;
+    if (paddr_i[1:0] == 2'b00) begin
+      case (paddr_i[15:8])
+        8'h00: begin
+          if (paddr_i[7:4] == 4'h5) begin
+            sel = SEL_ERR_CAP_HDR;
+          end else if (paddr_i[7] && paddr_i[6:2] < 5'(NUM_ERR_TYPES)) begin
+            sel = SEL_ERR_COUNT;
+          end else begin
+            case (paddr_i[7:0])
+              REG_ID[7:0]:           sel = SEL_ID;
+              REG_BUILD0[7:0]:       sel = SEL_BUILD0;
+              REG_BUILD1[7:0]:       sel = SEL_BUILD1;
+              REG_CLASS_WEIGHT[7:0]: sel = SEL_CLASS_WEIGHT;
+              REG_AGE_LIMIT[7:0]:    sel = SEL_AGE_LIMIT;
+              REG_HEAD_TIMEOUT[7:0]: sel = SEL_HEAD_TIMEOUT;
+              REG_TRK_TIMEOUT[7:0]:  sel = SEL_TRK_TIMEOUT;
+              REG_ERR_STATUS[7:0]:   sel = SEL_ERR_STATUS;
+              REG_ERR_IRQ_EN[7:0]:   sel = SEL_ERR_IRQ_EN;
+              REG_ERR_CAP_INFO[7:0]: sel = SEL_ERR_CAP_INFO;
+              default:               sel = SEL_NONE;
+            endcase
+          end
+        end
+        REG_ROUTE[15:8]: sel = SEL_ROUTE;
+        REG_PORT_COUNT[15:8]: begin
+          if (32'(port_index) < NUM_PORTS) begin
+            sel = paddr_i[2] ? SEL_PORT_TX : SEL_PORT_RX;
+          end
+        end
+        // Agent table, filter and fence ranges are not built yet
+        default: sel = SEL_NONE;
+      endcase
+    end
+  end
+
+  // Access phases
+  logic ready_q;
+  logic setup_phase;
+  logic access_phase;
+  logic access;
+  logic write;
+  logic setup_or_wait;
+
+  assign setup_phase   = psel_i && !penable_i;
+  assign access_phase  = psel_i && penable_i;
+  assign access        = access_phase && ready_q;
+  assign write         = access && pwrite_i;
+  assign setup_or_wait = setup_phase || (access_phase && !ready_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // The write decode is registered in the setup cycle, which APB allows
+  // because the address holds through the access. This keeps paddr out of
+  // the counter and route-table update paths.
+  reg_sel_e write_sel_q;
+  logic [ROUTE_INDEX_W-1:0] write_route_index_q;
+  logic [PORT_W-1:0] write_port_q;
+  logic [ERR_INDEX_W-1:0] write_err_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_sel_q         <= SEL_NONE;
+      write_route_index_q <= '0;
+      write_port_q        <= '0;
+      write_err_index_q   <= '0;
+    end else if (setup_or_wait) begin
+      write_sel_q         <= sel;
+      write_route_index_q <= route_index;
+      write_port_q        <= port_index;
+      write_err_index_q   <= err_index;
+    end
+  end
+
+  // Control registers
+  logic [31:0] class_weight_q;
+  logic [7:0] age_limit_q;
+  logic [15:0] head_timeout_q;
+  logic [15:0] trk_timeout_q;
+  logic [NUM_ERR_TYPES-1:0] irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_weight_q <= CLASS_WEIGHT_RESET;
+      age_limit_q    <= AGE_LIMIT_RESET;
+      head_timeout_q <= HEAD_TIMEOUT_RESET;
+      trk_timeout_q  <= TRK_TIMEOUT_RESET;
+      irq_enable_q   <= '0;
+    end else if (write) begin
+      case (write_sel_q)
+        SEL_CLASS_WEIGHT: class_weight_q <= pwdata_i;
+        SEL_AGE_LIMIT:    age_limit_q <= pwdata_i[7:0];
+        SEL_HEAD_TIMEOUT: head_timeout_q <= pwdata_i[15:0];
+        SEL_TRK_TIMEOUT:  trk_timeout_q <= pwdata_i[15:0];
+        SEL_ERR_IRQ_EN:   irq_enable_q <= pwdata_i[NUM_ERR_TYPES-1:0];
+        default:          ;
+      endcase
+    end
+  end
+
+  assign csr_o.class_weight = class_weight_q;
+  assign csr_o.age_limit    = age_limit_q;
+  assign csr_o.head_timeout = head_timeout_q;
+  assign csr_o.trk_timeout  = trk_timeout_q;
+
+  // Route table write
+  assign route_we_o    = write && write_sel_q == SEL_ROUTE;
+  assign route_index_o = write_route_index_q;
+  assign route_entry_o = route_entry_t'(pwdata_i[$bits(route_entry_t)-1:0]);
+
+  // Error log writes
+  always_comb begin
+    err_count_clear_o = '0;
+    for (int unsigned t = 0; t < NUM_ERR_TYPES; t++) begin
+      err_count_clear_o[t] = write && write_sel_q == SEL_ERR_COUNT && 32'(write_err_index_q) == t;
+    end
+  end
+
+  assign err_status_clear_o  = (write && write_sel_q == SEL_ERR_STATUS) ? pwdata_i[NUM_ERR_TYPES-1:0] : '0;
+  assign err_capture_clear_o = write && write_sel_q == SEL_ERR_CAP_INFO && pwdata_i[CAP_VALID_BIT];
+  assign err_irq_enable_o = irq_enable_q;
+
+  // Port flit counters, wrapping, a write clears and wins over a flit
+  logic [NUM_PORTS-1:0][PORT_COUNT_W-1:0] rx_count_q, tx_count_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    localparam logic [PORT_W-1:0] PORT = PORT_W'(p);
+
+    logic rx_clear, tx_clear;
+
+    assign rx_clear = write && write_sel_q == SEL_PORT_RX && write_port_q == PORT;
+    assign tx_clear = write && write_sel_q == SEL_PORT_TX && write_port_q == PORT;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_count_q[p] <= '0;
+      end else if (rx_clear) begin
+        rx_count_q[p] <= '0;
+      end else if (rx_flit_i[p]) begin
+        rx_count_q[p] <= rx_count_q[p] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tx_count_q[p] <= '0;
+      end else if (tx_clear) begin
+        tx_count_q[p] <= '0;
+      end else if (tx_flit_i[p]) begin
+        tx_count_q[p] <= tx_count_q[p] + 1'b1;
+      end
+    end
+  end
+
+  // Read mux
+  logic [DATA_W-1:0] route_word, rx_count_word, tx_count_word, cap_info_word, cap_hdr_word;
+  logic [ERR_INDEX_SLOTS-1:0][ERR_COUNT_W-1:0] err_count;
+  logic [CAP_HDR_WORDS-1:0][DATA_W-1:0] cap_hdr_words;
+
+  // Padded to a power of two so that the index never passes the end
+  always_comb begin
+    err_count = '0;
+    for (int unsigned t = 0; t < NUM_ERR_TYPES; t++) begin
+      err_count[t] = err_count_i[t];
+    end
+  end
+
+  assign route_word = DATA_W'(route_table_i[route_index]);
+  assign rx_count_word = 32'(port_index) < NUM_PORTS ? rx_count_q[port_index] : '0;
+  assign tx_count_word = 32'(port_index) < NUM_PORTS ? tx_count_q[port_index] : '0;
+  assign cap_hdr_words = err_capture_hdr_i;
+  assign cap_hdr_word = cap_hdr_words[cap_hdr_index];
+
+  always_comb begin
+    cap_info_word                = '0;
+    cap_info_word[3:0]           = err_capture_type_i;
+    cap_info_word[8:4]           = err_capture_port_i;
+    cap_info_word[9]             = err_capture_tx_i;
+    cap_info_word[CAP_VALID_BIT] = err_capture_valid_i;
+  end
+
+  logic [DATA_W-1:0] rdata_d, rdata_q;
+  logic slverr_q;
+
+  always_comb begin
+    case (sel)
+      SEL_ID:           rdata_d = CSW_ID_VALUE;
+      SEL_BUILD0:       rdata_d = BUILD0_VALUE;
+      SEL_BUILD1:       rdata_d = BUILD1_VALUE;
+      SEL_CLASS_WEIGHT: rdata_d = class_weight_q;
+      SEL_AGE_LIMIT:    rdata_d = DATA_W'(age_limit_q);
+      SEL_HEAD_TIMEOUT: rdata_d = DATA_W'(head_timeout_q);
+      SEL_TRK_TIMEOUT:  rdata_d = DATA_W'(trk_timeout_q);
+      SEL_ERR_STATUS:   rdata_d = DATA_W'(err_status_i);
+      SEL_ERR_IRQ_EN:   rdata_d = DATA_W'(irq_enable_q);
+      SEL_ERR_CAP_INFO: rdata_d = cap_info_word;
+      SEL_ERR_CAP_HDR:  rdata_d = cap_hdr_word;
+      SEL_ERR_COUNT:    rdata_d = DATA_W'(err_count[err_index]);
+      SEL_ROUTE:        rdata_d = route_word;
+      SEL_PORT_RX:      rdata_d = rx_count_word;
+      SEL_PORT_TX:      rdata_d = tx_count_word;
+      default:          rdata_d = '0;
+    endcase
+  end
+
+  // Read data and error are sampled in the setup cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end else if (setup_or_wait) begin
+      rdata_q  <= pwrite_i ? '0 : rdata_d;
+      slverr_q <= sel == SEL_NONE;
+    end
+  end
+
+  assign prdata_o  = rdata_q;
+  assign pready_o  = ready_q;
+  assign pslverr_o = slverr_q && psel_i && penable_i;
+
+  logic unused_apb;
+  assign unused_apb = ^{pstrb_i, pprot_i};
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS <= MAX_PORTS && NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT_INIT(FilterSizeFits, (SF_ENTRIES >> 10) < 1024)
+  `CSW_ASSERT(PenableAfterSetup, access_phase && !$past(access_phase) |-> $past(setup_phase))
+  `CSW_ASSERT(PenableOnlyWithPsel, penable_i |-> psel_i)
+  `CSW_ASSERT(AddrStableInAccess, access_phase |-> $stable(paddr_i) && $stable(pwrite_i))
+  `CSW_ASSERT(WdataStableInAccess, access_phase && pwrite_i |-> $stable(pwdata_i))
+  `CSW_ASSERT(SetupHeldToAccess, setup_phase |=> access_phase)
+  `CSW_ASSERT(AccessKnown, psel_i |-> !$isunknown({paddr_i, penable_i, pwrite_i}))
+  `CSW_ASSERT(ReadDataKnown, access |-> !$isunknown({prdata_o, pslverr_o}))
+  `CSW_ASSERT(ErrorIsUnmapped, access |-> pslverr_o == (sel == SEL_NONE))
+  `CSW_ASSERT(WriteDecodeHeld, access |-> write_sel_q == sel)
+  `CSW_ASSERT(ReadyOnceOutOfReset, $past(rst_ni) |-> pready_o)
+
+endmodule

@@ -1,0 +1,28 @@
++incdir+rtl/pkg
+rtl/pkg/csw_pkg.sv
+rtl/prim/csw_rst_sync.sv
+rtl/prim/csw_prio_arb.sv
+rtl/prim/csw_rr_arb.sv
+rtl/prim/csw_fifo.sv
+rtl/prim/csw_ram_1r1w.sv
+rtl/prim/csw_ram_1p.sv
+rtl/core/csw_alloc.sv
+rtl/core/csw_alloc_credit.sv
+rtl/core/csw_egress.sv
+rtl/core/csw_egress_arb.sv
+rtl/core/csw_egress_buf.sv
+rtl/core/csw_egress_credit.sv
+rtl/core/csw_egress_gen.sv
+rtl/core/csw_err.sv
+rtl/core/csw_ingress.sv
+rtl/core/csw_ingress_credit.sv
+rtl/core/csw_ingress_decode.sv
+rtl/core/csw_ingress_err.sv
+rtl/core/csw_ingress_voq.sv
+rtl/core/csw_regs.sv
+rtl/core/csw_route_compute.sv
+rtl/core/csw_route_table.sv
+rtl/core/csw_xbar.sv
+rtl/top/csw_top.sv
+rtl/top/csw_coherent.sv
+rtl/top/csw_pooling.sv

@@ -1,0 +1,353 @@
+// Switch top level: ports, fabric, registers and error containment
+//
+// One ingress and one egress per port meet through the allocator and the flat
+// crossbar. The reset is synchronized here and every unit below runs on the
+// synchronized reset. A link is up one cycle after both ends show ready.
+`include "csw_assert.svh"
+
+module csw_top
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS     = 16,
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W        = 512,
+    parameter int unsigned FABRIC        = 0,
+    parameter int unsigned SF_ENTRIES    = 131072,
+    parameter int unsigned NUM_AGENTS    = 16
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // Links
+    output logic               link_ready_o  [NUM_PORTS],
+    input  logic               link_ready_i  [NUM_PORTS],
+    input  logic               rx_valid_i    [NUM_PORTS],
+    input  logic  [FLIT_W-1:0] rx_data_i     [NUM_PORTS],
+    input  side_t              rx_side_i     [NUM_PORTS],
+    output logic               rx_crd_valid_o[NUM_PORTS],
+    output crd_t               rx_crd_o      [NUM_PORTS],
+    output logic               tx_valid_o    [NUM_PORTS],
+    output logic  [FLIT_W-1:0] tx_data_o     [NUM_PORTS],
+    output side_t              tx_side_o     [NUM_PORTS],
+    input  logic               tx_crd_valid_i[NUM_PORTS],
+    input  crd_t               tx_crd_i      [NUM_PORTS],
+    // APB4
+    input  logic  [      15:0] paddr_i,
+    input  logic               psel_i,
+    input  logic               penable_i,
+    input  logic               pwrite_i,
+    input  logic  [      31:0] pwdata_i,
+    input  logic  [       3:0] pstrb_i,
+    input  logic  [       2:0] pprot_i,
+    output logic  [      31:0] prdata_o,
+    output logic               pready_o,
+    output logic               pslverr_o,
+    // Interrupt
+    output logic               irq_o
+);
+
+  localparam int unsigned NUM_ERR_SRC = 2 * NUM_PORTS + NUM_SLICES;
+  localparam int unsigned TICK_W = $clog2(TICK_CYCLES);
+
+  // Build checks
+  if (FABRIC != 0) begin : g_fabric_check
+    $fatal(1, "csw_top: FABRIC = %0d, the multistage fabric is not built, use FABRIC = 0", FABRIC);
+  end
+  if (NUM_PORTS < 8 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
+    $fatal(1, "csw_top: NUM_PORTS = %0d is outside 8 to 32", NUM_PORTS);
+  end
+  if (VCS_PER_CLASS < 1 || VCS_PER_CLASS > MAX_VCS_PER_CLASS) begin : g_vcs_check
+    $fatal(1, "csw_top: VCS_PER_CLASS = %0d is outside 1 to 4", VCS_PER_CLASS);
+  end
+  if (FLIT_W != 256 && FLIT_W != 512) begin : g_flit_check
+    $fatal(1, "csw_top: FLIT_W = %0d is neither 256 nor 512", FLIT_W);
+  end
+  if (SF_ENTRIES != 0 && (SF_ENTRIES < 16384 || SF_ENTRIES > 524288)) begin : g_sf_check
+    $fatal(1, "csw_top: SF_ENTRIES = %0d is neither 0 nor 16K to 512K", SF_ENTRIES);
+  end
+  if (NUM_AGENTS < 4 || NUM_AGENTS > MAX_AGENTS) begin : g_agents_check
+    $fatal(1, "csw_top: NUM_AGENTS = %0d is outside 4 to 32", NUM_AGENTS);
+  end
+
+  // Reset
+  logic rst_n;
+
+  csw_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Link start
+  logic [NUM_PORTS-1:0] link_ready_q;
+  logic [NUM_PORTS-1:0] partner_ready;
+  logic [NUM_PORTS-1:0] link_up_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link_ready
+    assign link_ready_o[p]  = link_ready_q[p];
+    assign partner_ready[p] = link_ready_i[p];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      link_ready_q <= '0;
+      link_up_q    <= '0;
+    end else begin
+      link_ready_q <= '1;
+      link_up_q    <= link_ready_q & partner_ready;
+    end
+  end
+
+  // Timer tick
+  logic [TICK_W-1:0] tick_count_q;
+  logic tick_end;
+  logic tick_q;
+
+  assign tick_end = tick_count_q == TICK_W'(TICK_CYCLES - 1);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+      tick_q       <= 1'b0;
+    end else begin
+      tick_count_q <= tick_end ? '0 : tick_count_q + 1'b1;
+      tick_q       <= tick_end;
+    end
+  end
+
+  // Registers
+  csr_ctrl_t csr;
+  logic route_we;
+  logic [$clog2(ROUTE_ENTRIES)-1:0] route_index;
+  route_entry_t route_entry;
+  route_entry_t route_table[ROUTE_ENTRIES];
+  logic [NUM_ERR_TYPES-1:0] err_status_clear;
+  logic [NUM_ERR_TYPES-1:0] err_count_clear;
+  logic err_capture_clear;
+  logic [NUM_ERR_TYPES-1:0] err_irq_enable;
+  logic [NUM_ERR_TYPES-1:0] err_status;
+  logic [15:0] err_count[NUM_ERR_TYPES];
+  logic err_capture_valid;
+  err_e err_capture_type;
+  logic [PORT_W-1:0] err_capture_port;
+  logic err_capture_tx;
+  hdr_t err_capture_hdr;
+  logic [NUM_PORTS-1:0] rx_flit;
+  logic [NUM_PORTS-1:0] tx_flit;
+
+  csw_regs #(
+      .NUM_PORTS    (NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .FLIT_W       (FLIT_W),
+      .FABRIC       (FABRIC),
+      .SF_ENTRIES   (SF_ENTRIES),
+      .NUM_AGENTS   (NUM_AGENTS)
+  ) u_regs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .paddr_i            (paddr_i),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .prdata_o           (prdata_o),
+      .pready_o           (pready_o),
+      .pslverr_o          (pslverr_o),
+      .csr_o              (csr),
+      .route_we_o         (route_we),
+      .route_index_o      (route_index),
+      .route_entry_o      (route_entry),
+      .route_table_i      (route_table),
+      .err_status_clear_o (err_status_clear),
+      .err_count_clear_o  (err_count_clear),
+      .err_capture_clear_o(err_capture_clear),
+      .err_irq_enable_o   (err_irq_enable),
+      .err_status_i       (err_status),
+      .err_count_i        (err_count),
+      .err_capture_valid_i(err_capture_valid),
+      .err_capture_type_i (err_capture_type),
+      .err_capture_port_i (err_capture_port),
+      .err_capture_tx_i   (err_capture_tx),
+      .err_capture_hdr_i  (err_capture_hdr),
+      .rx_flit_i          (rx_flit),
+      .tx_flit_i          (tx_flit)
+  );
+
+  csw_route_table u_route_table (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .we_i         (route_we),
+      .index_i      (route_index),
+      .entry_i      (route_entry),
+      .route_table_o(route_table)
+  );
+
+  // Error containment, sources are rx ports, then tx ports, then slices
+  err_evt_t err_evt[NUM_ERR_SRC];
+
+  csw_err #(
+      .NUM_SRC(NUM_ERR_SRC),
+      .NUM_RX (NUM_PORTS)
+  ) u_err (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .err_i          (err_evt),
+      .status_clear_i (err_status_clear),
+      .count_clear_i  (err_count_clear),
+      .capture_clear_i(err_capture_clear),
+      .irq_enable_i   (err_irq_enable),
+      .status_o       (err_status),
+      .count_o        (err_count),
+      .capture_valid_o(err_capture_valid),
+      .capture_type_o (err_capture_type),
+      .capture_port_o (err_capture_port),
+      .capture_tx_o   (err_capture_tx),
+      .capture_hdr_o  (err_capture_hdr),
+      .irq_o          (irq_o)
+  );
+
+  // Fabric nets
+  alloc_req_t alloc_req[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
+  alloc_gnt_t alloc_gnt[NUM_PORTS];
+  buf_crd_t buf_crd[NUM_PORTS];
+  fab_meta_t in_meta[NUM_PORTS];
+  logic [FLIT_W-1:0] in_data[NUM_PORTS];
+  fab_meta_t out_meta[NUM_PORTS];
+  logic [FLIT_W-1:0] out_data[NUM_PORTS];
+  logic [5:0] egr_credit[NUM_PORTS][NUM_CLASSES];
+  gen_msg_t turn_msg[NUM_PORTS];
+  logic turn_ready[NUM_PORTS];
+
+  // Coherence slices are not built yet, so their operations are never
+  // accepted, nothing is released and no slice message reaches an egress.
+  gen_msg_t slice_msg_none[NUM_SLICES];
+  coh_op_t coh_op[NUM_PORTS];
+  logic snp_ready[NUM_PORTS][NUM_SLICES];
+  logic rsp_ready[NUM_PORTS][NUM_SLICES];
+  depart_t depart[NUM_PORTS];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_none
+    assign slice_msg_none[s] = '0;
+    assign err_evt[2*NUM_PORTS+s] = '0;
+  end
+
+  // Ingress
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ingress
+    csw_ingress #(
+        .NUM_PORTS    (NUM_PORTS),
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .FLIT_W       (FLIT_W),
+        .PORT_ID      (p)
+    ) u_ingress (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .link_up_i     (link_up_q[p]),
+        .rx_valid_i    (rx_valid_i[p]),
+        .rx_data_i     (rx_data_i[p]),
+        .rx_side_i     (rx_side_i[p]),
+        .rx_crd_valid_o(rx_crd_valid_o[p]),
+        .rx_crd_o      (rx_crd_o[p]),
+        .route_table_i (route_table),
+        .egr_credit_i  (egr_credit),
+        .csr_i         (csr),
+        .tick_i        (tick_q),
+        .alloc_req_o   (alloc_req[p]),
+        .alloc_gnt_i   (alloc_gnt[p]),
+        .fab_meta_o    (in_meta[p]),
+        .fab_data_o    (in_data[p]),
+        .turn_msg_o    (turn_msg[p]),
+        .turn_ready_i  (turn_ready[p]),
+        .err_o         (err_evt[p]),
+        .rx_flit_o     (rx_flit[p]),
+        .coh_op_o      (coh_op[p]),
+        .coh_op_ready_i(1'b0),
+        .coh_rel_i     ('0)
+    );
+  end
+
+  // Allocation and crossbar
+  csw_alloc #(
+      .NUM_IN       (NUM_PORTS),
+      .NUM_OUT      (NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_alloc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .req_i    (alloc_req),
+      .gnt_o    (alloc_gnt),
+      .buf_crd_i(buf_crd)
+  );
+
+  csw_xbar #(
+      .NUM_IN (NUM_PORTS),
+      .NUM_OUT(NUM_PORTS),
+      .FLIT_W (FLIT_W)
+  ) u_xbar (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .in_meta_i (in_meta),
+      .in_data_i (in_data),
+      .out_meta_o(out_meta),
+      .out_data_o(out_data)
+  );
+
+  // Egress
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_egress
+    csw_egress #(
+        .NUM_PORTS    (NUM_PORTS),
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .FLIT_W       (FLIT_W),
+        .PORT_ID      (p)
+    ) u_egress (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .link_up_i     (link_up_q[p]),
+        .fab_meta_i    (out_meta[p]),
+        .fab_data_i    (out_data[p]),
+        .buf_crd_o     (buf_crd[p]),
+        .tx_valid_o    (tx_valid_o[p]),
+        .tx_data_o     (tx_data_o[p]),
+        .tx_side_o     (tx_side_o[p]),
+        .tx_crd_valid_i(tx_crd_valid_i[p]),
+        .tx_crd_i      (tx_crd_i[p]),
+        .egr_credit_o  (egr_credit[p]),
+        .csr_i         (csr),
+        .turn_msg_i    (turn_msg[p]),
+        .turn_ready_o  (turn_ready[p]),
+        .snp_msg_i     (slice_msg_none),
+        .snp_ready_o   (snp_ready[p]),
+        .rsp_msg_i     (slice_msg_none),
+        .rsp_ready_o   (rsp_ready[p]),
+        .depart_o      (depart[p]),
+        .err_o         (err_evt[NUM_PORTS+p]),
+        .tx_flit_o     (tx_flit[p])
+    );
+  end
+
+  // Slice-side outputs and departures have no consumer until the slices and
+  // the ordering tracker are built.
+  logic unused_slice;
+
+  always_comb begin
+    unused_slice = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      unused_slice ^= ^{coh_op[p], depart[p]};
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        unused_slice ^= snp_ready[p][s] ^ rsp_ready[p][s];
+      end
+    end
+  end
+
+  // Checks
+  `CSW_ASSERT(TickPeriod, tick_q |-> tick_count_q == '0, clk_i, rst_n)
+  `CSW_ASSERT(PreadyLowInReset, !rst_n |-> !pready_o, clk_i, 1'b1)
+
+  `CSW_ASSERT(LinkUpFollowsReady, link_up_q == $past(link_ready_q & partner_ready), clk_i, rst_n)
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    `CSW_ASSERT(QuietInReset, !rst_n |-> !link_ready_o[p] && !tx_valid_o[p] && !rx_crd_valid_o[p],
+                clk_i, 1'b1)
+  end
+
+endmodule
