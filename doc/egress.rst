@@ -1,0 +1,230 @@
+Egress
+======
+
+Each port has one egress (``csw_egress``). It takes at most one flit per
+cycle from the fabric, keeps it in a per-VC queue of a shared 64-flit buffer,
+and sends at most one flit per cycle on tx. It holds the downstream credits
+of the link, picks the next tx flit by class weight and VC round robin, and
+merges the messages that the switch generates. The link rules it follows are
+in the Cochineal-SW interface specification (Link protocol, Egress
+arbitration).
+
+The unit is split into four submodules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``csw_egress_buf``
+     - 64 x ``FLIT_W`` RAM, free map, per-VC linked queues
+   * - ``csw_egress_credit``
+     - downstream credit counters, reservation, overflow check, credit figure
+   * - ``csw_egress_arb``
+     - deficit round robin over classes, round robin over the VCs of a class
+   * - ``csw_egress_gen``
+     - two-entry queues for generated messages and the pick per class
+
+``csw_egress`` itself holds the open-message state of each VC, the read
+stage, the tx register and the departure report.
+
+Buffer
+------
+
+Every flit that arrives from the fabric is written into the RAM slot picked
+from the free map (lowest free slot), whether or not it is later linked. A
+flit that goes to tx straight from the fabric register is not linked, so its
+slot stays free. Otherwise the slot is appended to the queue of the flit's VC.
+The next-pointer array, the per-slot source port and, for each link, the
+``len`` field of the following flit are kept in flops, so the header length at
+the head of every queue is known without a RAM read.
+
+The allocator reserves buffer room for each message it grants, so the egress
+never refuses a flit. It only asserts that a free slot exists and that the
+fabric delivers each VC header first and contiguous.
+
+A buffer credit goes back to the allocator on ``buf_crd_o`` (registered,
+naming class and VC) for every flit that is read for tx, bypassed or
+discarded. All three come from the single winner of a cycle, so there is at
+most one credit per cycle and no credit queue is needed. This is asserted.
+
+Tx path and latency
+-------------------
+
+Every cycle one winner is chosen, and it does one of the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Winner
+     - Tx register loaded
+     - Fabric register to tx pins
+   * - Flit in the fabric register whose VC queue is empty (bypass)
+     - end of this cycle
+     - 1 cycle
+   * - Head of a VC queue (RAM read)
+     - end of next cycle, from the read stage
+     - at least 2 cycles
+   * - Flit of a generated message
+     - end of next cycle, from the read stage
+     - not applicable
+
+So a flit that reaches the egress in cycle t+4 of the zero-load pipeline is
+on tx in cycle t+5. Reads can be issued back to back, so a backlog leaves at
+one flit per cycle. A bypass is only allowed while the read stage is empty,
+because both would load the tx register at the same edge. Note that when a
+VC's backlog ends in a read and the next flit arrives to an empty queue in
+the following cycle, that flit is written and read (one cycle lost on tx)
+rather than bypassed.
+
+The tx register is loaded only while ``link_up_i`` is high. ``tx_flit_o`` is
+``tx_valid_o``.
+
+Downstream credits
+------------------
+
+The counters follow the link protocol:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Allotment
+     - Used by
+   * - dedicated, one per VC
+     - 1
+     - that VC
+   * - protected
+     - 32
+     - snoop, response and data
+   * - general
+     - ``64 - NUM_VCS - 32`` (24 at 8 VCs, 28 at 4, 16 at 16)
+     - every class
+
+Each tx flit spends its VC's dedicated credit if held, else a protected
+credit if the class is not request and one is held, else a general credit,
+and ``tx_side_o.pool`` names the pool. The choice is made when the flit wins,
+one or two cycles before it is on tx, so a credit returned in cycle c can be
+spent by a flit that wins in cycle c+1.
+
+A message may start only when credit covers all its flits. We do this with a
+reservation ``R``, the count of payload flits of messages already started that
+are still to go. A header of ``len`` payload flits on VC v starts when
+``len + 1 <= ded[v] + S``, where ``S = prot + gen - R`` for snoop, response and
+data and ``S = min(gen, prot + gen - R)`` for request, which cannot reach the
+protected pool. The header adds ``len`` to ``R`` and each payload flit takes
+one away. The counters themselves always hold exactly the credits the partner
+has granted and not yet seen used, so a started message never waits for
+credit, and payload flits still spend by the per-flit rule above (a payload
+flit takes its VC's dedicated credit if the partner has returned it in the
+meantime).
+
+A returned credit that would take a counter above its allotment is dropped
+and reported on ``err_o`` as ``ERR_CRD_OVERFLOW`` with this port and a zero
+header, one cycle after the return. This covers a second dedicated credit for
+a VC, a 33rd protected credit, a general credit beyond the allotment, a
+dedicated credit for a VC that the build does not have, and pool value 3.
+While the link is down every counter and ``R`` are held at zero, and returns
+are ignored without a report.
+
+``egr_credit_o[c]`` is the dedicated credits of the VCs of class c, plus the
+protected count unless c is request, plus the general count, saturated to 63
+and registered. It does not subtract ``R``.
+
+Arbitration
+-----------
+
+A VC can send when one of these holds:
+
+* its queue head, or the fabric flit for an empty queue, continues the
+  message the VC has open on tx;
+* it has no message open and credit covers the whole message at its head;
+* it carries a generated message that is open on tx (the payload flits are
+  zero and need no buffer).
+
+The classes are served by deficit round robin. Each class has a deficit
+counter loaded with its weight from ``CLASS_WEIGHT`` (0 counts as 1) at the
+start of a round. The class holding the turn sends while it can send and has
+deficit left, one flit per cycle, and each flit costs one. The turn then
+passes to the next class that can send and has deficit. A new round starts
+when no class that can send has deficit left. For example, with weights 4, 1,
+3, 4 and the snoop and response classes backlogged, they send 1 and 3 flits
+per round. Inside the class a round-robin arbiter picks among its VCs and the
+class's generated-message slot. Its pointer moves only when the class wins.
+
+Flits of different VCs interleave freely on tx. A VC never interleaves,
+because a header is only eligible on a VC with no open message.
+
+Generated messages
+------------------
+
+The turnaround queue from the port's own ingress (``turn_msg_i``) and the
+snoop-copy and response queues of each slice (``snp_msg_i``, ``rsp_msg_i``)
+are two entries deep, so every ``*_ready_o`` depends only on a queue count. A
+generated message is a header built from ``hdr`` (bits above 127 zero)
+followed by ``hdr.len`` zero payload flits, in class ``cls``.
+
+Per class, a queue head is offered when some VC of the class has no message
+open on tx and credit covers ``hdr.len + 1`` flits on it. Among the queues
+offering in a class, a round-robin arbiter picks one. It takes the lowest free
+VC of the class that holds its dedicated credit, else the lowest free VC. The
+header goes through the read stage like a RAM read, so a generated message
+never needs the bypass slot. A fabric header queued behind an open generated
+message on the same VC waits for its tail.
+
+Link down
+---------
+
+When ``link_up_i`` is low, no new flit wins and the counters are zero. For
+each VC with a message open on tx:
+
+* a generated message is closed, its remaining zero flits are not sent;
+* a fabric message enters drain. Its remaining flits are removed one per
+  cycle from the queue, or from the fabric register if the queue is empty,
+  freed and returned as buffer credits.
+
+Drain has priority over sending. A drain step waits for an empty read stage,
+so a discarded tail never reports its departure in the same cycle as a tx
+tail. Messages queued in full whose header has not gone are kept and are sent
+after the link is up again and the partner has granted credit.
+
+A flit that won in the cycle before ``link_up_i`` fell is dropped at the tx
+register instead of being shown to a partner that is down. It was already
+freed, and if it was a tail its departure is reported.
+
+Departures
+----------
+
+``depart_o`` is registered and pulses once per message with the message's
+header, ``src_port`` and ``egr_port`` = ``PORT_ID``:
+
+* in the cycle its tail is on tx (or would have been, had the link not just
+  gone down);
+* one cycle after a drained message's tail is discarded, so that ordering
+  counts drain after a link down.
+
+``src_port`` is the fabric ``src_port`` of the header, or ``PORT_ID`` for a
+generated message. The header of an open data message is held per data VC
+from its header flit to its tail. A generated message closed by a link down
+reports no departure.
+
+Checks in the RTL
+-----------------
+
+The modules assert, among others: no write to a full buffer, queue counts
+matching the slots in use, fabric flits header first and contiguous per VC
+with ``last`` on flit ``len + 1``, tx flits of a VC forming whole messages,
+no credit spent that is not held, the reservation covered by the shared
+counters, one buffer credit and one departure per cycle at most, the RAM
+header length matching the one used for the credit check, and the
+valid/ready handshakes of the generated-message sources.
+
+Known limits
+------------
+
+* Credit is checked for a whole message at its header. While the partner
+  returns credit slowly, single-flit messages of other VCs can take each
+  credit as it comes, and a data message waiting for ``len + 1`` credits can
+  wait for as long as they keep coming.
+* A generated message picked in the cycle before a link down is lost, like
+  any flit on the wire at that time.

@@ -1,0 +1,650 @@
+// Egress of one port
+//
+// Flits from the fabric queue per VC in the shared egress buffer, and one
+// flit per cycle leaves on tx, picked by class weights and then round robin
+// over the VCs that can send. A flit whose VC queue is empty can go straight
+// from the fabric register to the tx register. A buffered flit is picked a
+// cycle ahead and its RAM read fills a second stage, which generated messages
+// share, so reads run back to back at full rate.
+`include "csw_assert.svh"
+
+module csw_egress
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W = 512,
+    parameter int unsigned PORT_ID = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic link_up_i,
+
+    // Fabric
+    input  fab_meta_t              fab_meta_i,
+    input  logic      [FLIT_W-1:0] fab_data_i,
+    output buf_crd_t               buf_crd_o,
+
+    // Link tx
+    output logic                   tx_valid_o,
+    output logic      [FLIT_W-1:0] tx_data_o,
+    output side_t                  tx_side_o,
+    input  logic                   tx_crd_valid_i,
+    input  crd_t                   tx_crd_i,
+    output logic      [       5:0] egr_credit_o  [NUM_CLASSES],
+    input  csr_ctrl_t              csr_i,
+
+    // Generated messages
+    input  gen_msg_t turn_msg_i,
+    output logic     turn_ready_o,
+    input  gen_msg_t snp_msg_i   [NUM_SLICES],
+    output logic     snp_ready_o [NUM_SLICES],
+    input  gen_msg_t rsp_msg_i   [NUM_SLICES],
+    output logic     rsp_ready_o [NUM_SLICES],
+
+    // Reports
+    output depart_t  depart_o,
+    output err_evt_t err_o,
+    output logic     tx_flit_o
+);
+
+  localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
+  localparam int unsigned VC_IDX_W = $clog2(NUM_VCS);
+  localparam int unsigned CRD_W = 7;
+
+  // Class and number of each VC
+  cls_e vc_cls[NUM_VCS];
+  logic [VC_W-1:0] vc_num[NUM_VCS];
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc_const
+    assign vc_cls[vc] = cls_e'(vc / VCS_PER_CLASS);
+    assign vc_num[vc] = VC_W'(vc % VCS_PER_CLASS);
+  end
+
+  function automatic logic [VC_IDX_W-1:0] vc_index(logic [NUM_VCS-1:0] onehot);
+    logic [VC_IDX_W-1:0] index;
+    index = '0;
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      index |= onehot[vc] ? VC_IDX_W'(vc) : '0;
+    end
+    return index;
+  endfunction
+
+  // Incoming flit
+  logic in_valid;
+  hdr_t in_hdr;
+  logic [LEN_W-1:0] in_len;
+  logic [NUM_VCS-1:0] in_here;
+  logic [VC_IDX_W-1:0] in_vc;
+
+  assign in_valid = fab_meta_i.valid;
+  assign in_hdr   = hdr_t'(fab_data_i[HDR_W-1:0]);
+  assign in_len   = fab_meta_i.head ? in_hdr.len : '0;
+
+  logic unused_in_hdr;
+  assign unused_in_hdr = ^in_hdr;
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_in_here
+    assign in_here[vc] = in_valid && fab_meta_i.cls == vc_cls[vc] && fab_meta_i.vc == vc_num[vc];
+  end
+
+  assign in_vc = vc_index(in_here);
+
+  // Open message per VC. rem_q counts the flits of the message open on tx
+  // that have not gone yet, open_gen_q marks a generated one, and drain_q
+  // one whose rest is being discarded after the link went down.
+  logic [LEN_W-1:0] rem_d[NUM_VCS];
+  logic [LEN_W-1:0] rem_q[NUM_VCS];
+  logic [NUM_VCS-1:0] open_gen_d, open_gen_q;
+  logic [NUM_VCS-1:0] drain_d, drain_q;
+  logic [NUM_VCS-1:0] idle;
+  logic [NUM_VCS-1:0] open_fabric;
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_open
+    assign idle[vc] = rem_q[vc] == '0;
+    assign open_fabric[vc] = !idle[vc] && !open_gen_q[vc] && !drain_q[vc];
+  end
+
+  // Buffer
+  logic buf_push;
+  logic buf_pop;
+  logic buf_pop_read;
+  logic [VC_IDX_W-1:0] sel_vc;
+  logic [FLIT_W-1:0] buf_read_data;
+  logic [PORT_W-1:0] buf_read_src;
+  logic [NUM_VCS-1:0] queued;
+  logic [LEN_W-1:0] head_len[NUM_VCS];
+
+  csw_egress_buf #(
+      .NUM_VCS(NUM_VCS),
+      .FLIT_W (FLIT_W)
+  ) u_buf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (in_valid),
+      .write_data_i(fab_data_i),
+      .write_len_i (in_len),
+      .write_src_i (fab_meta_i.src_port),
+      .push_i      (buf_push),
+      .push_vc_i   (in_vc),
+      .pop_i       (buf_pop),
+      .pop_vc_i    (sel_vc),
+      .pop_read_i  (buf_pop_read),
+      .read_data_o (buf_read_data),
+      .read_src_o  (buf_read_src),
+      .nonempty_o  (queued),
+      .head_len_o  (head_len)
+  );
+
+  // Downstream credits
+  logic spend;
+  cls_e sel_cls;
+  logic [LEN_W-1:0] reserve_add;
+  logic reserve_sub;
+  logic [NUM_VCS-1:0] ded;
+  logic [NUM_CLASSES-1:0][CRD_W-1:0] shared;
+  pool_e class_pool[NUM_CLASSES];
+
+  csw_egress_credit #(
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .PORT_ID      (PORT_ID)
+  ) u_credit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .link_up_i    (link_up_i),
+      .crd_valid_i  (tx_crd_valid_i),
+      .crd_i        (tx_crd_i),
+      .spend_i      (spend),
+      .spend_vc_i   (sel_vc),
+      .spend_cls_i  (sel_cls),
+      .reserve_add_i(reserve_add),
+      .reserve_sub_i(reserve_sub),
+      .ded_o        (ded),
+      .shared_o     (shared),
+      .pool_o       (class_pool),
+      .egr_credit_o (egr_credit_o),
+      .err_o        (err_o)
+  );
+
+  // Generated messages
+  logic [NUM_CLASSES-1:0] gen_offer;
+  hdr_t gen_hdr[NUM_CLASSES];
+  logic [VC_W-1:0] gen_vc[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] gen_take;
+
+  csw_egress_gen #(
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_gen (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .turn_msg_i  (turn_msg_i),
+      .turn_ready_o(turn_ready_o),
+      .snp_msg_i   (snp_msg_i),
+      .snp_ready_o (snp_ready_o),
+      .rsp_msg_i   (rsp_msg_i),
+      .rsp_ready_o (rsp_ready_o),
+      .vc_free_i   (idle),
+      .ded_i       (ded),
+      .shared_i    (shared),
+      .req_o       (gen_offer),
+      .hdr_o       (gen_hdr),
+      .vc_o        (gen_vc),
+      .take_i      (gen_take)
+  );
+
+  // Requests per VC. A header needs credit for its whole message. A flit
+  // can only bypass while the read stage is empty, because both load the tx
+  // register at the end of the cycle.
+  logic sb_valid_q;
+  logic [NUM_VCS-1:0] read_req;
+  logic [NUM_VCS-1:0] bypass_req;
+  logic [NUM_VCS-1:0] gen_payload_req;
+  logic [NUM_VCS-1:0] discard_req;
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_req
+    logic [CRD_W-1:0] have;
+    logic head_fits;
+    logic in_fits;
+
+    assign have = shared[vc/VCS_PER_CLASS] + CRD_W'(ded[vc]);
+    assign head_fits = CRD_W'(head_len[vc]) + 1'b1 <= have;
+    assign in_fits = CRD_W'(in_len) + 1'b1 <= have;
+
+    assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
+    assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&
+        ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
+    assign gen_payload_req[vc] = open_gen_q[vc];
+    assign discard_req[vc] = drain_q[vc] && (queued[vc] || in_here[vc]);
+  end
+
+  // Discards go first and keep new sends out until the read stage is empty,
+  // so a discarded tail and a tx tail never report in the same cycle.
+  logic discard_any;
+  logic discard_go;
+  logic send_ok;
+  logic [NUM_VCS-1:0] discard_gnt;
+  logic [VC_IDX_W-1:0] unused_discard_idx;
+  logic unused_discard_any;
+
+  assign discard_any = discard_req != '0;
+  assign discard_go = discard_any && !sb_valid_q;
+  assign send_ok = link_up_i && !discard_any;
+
+  csw_prio_arb #(
+      .N(NUM_VCS)
+  ) u_discard_pick (
+      .req_i(discard_req),
+      .gnt_o(discard_gnt),
+      .idx_o(unused_discard_idx),
+      .any_o(unused_discard_any)
+  );
+
+  // Arbitration
+  logic win_valid;
+  logic [NUM_CLASSES-1:0] win_cls;
+  logic win_gen;
+  logic [NUM_VCS-1:0] win_vc;
+
+  csw_egress_arb #(
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .vc_req_i   (send_ok ? (read_req | bypass_req | gen_payload_req) : '0),
+      .gen_req_i  (send_ok ? gen_offer : '0),
+      .weight_i   (csr_i.class_weight),
+      .win_valid_o(win_valid),
+      .win_cls_o  (win_cls),
+      .win_gen_o  (win_gen),
+      .win_vc_o   (win_vc)
+  );
+
+  assign gen_take = (win_valid && win_gen) ? win_cls : '0;
+
+  // Selected VC and what it does
+  logic [NUM_VCS-1:0] gen_vc_onehot;
+  logic [NUM_VCS-1:0] sel_onehot;
+  logic do_read;
+  logic do_bypass;
+  logic do_gen_payload;
+  logic do_gen_header;
+  logic do_discard_queued;
+  logic do_discard_in;
+  logic do_discard;
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_gen_vc
+    assign gen_vc_onehot[vc] = gen_take[vc/VCS_PER_CLASS] && gen_vc[vc/VCS_PER_CLASS] == vc_num[vc];
+  end
+
+  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
+  assign sel_vc = vc_index(sel_onehot);
+
+  assign do_read = (win_vc & read_req) != '0;
+  assign do_bypass = (win_vc & bypass_req) != '0;
+  assign do_gen_payload = (win_vc & gen_payload_req) != '0;
+  assign do_gen_header = win_valid && win_gen;
+  assign do_discard_queued = discard_go && (discard_gnt & queued) != '0;
+  assign do_discard_in = discard_go && (discard_gnt & ~queued) != '0;
+  assign do_discard = do_discard_queued || do_discard_in;
+
+  logic [VC_W-1:0] sel_num;
+  logic [LEN_W-1:0] sel_rem;
+  logic sel_ded;
+  hdr_t sel_gen_hdr;
+  logic sel_is_header;
+  logic [LEN_W-1:0] sel_len;
+  logic sel_last;
+  side_t sel_side;
+
+  always_comb begin
+    logic [CLS_W-1:0] cls_bits;
+    cls_bits = '0;
+    sel_num  = '0;
+    sel_rem  = '0;
+    sel_ded  = 1'b0;
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      if (sel_onehot[vc]) begin
+        cls_bits |= vc_cls[vc];
+        sel_num |= vc_num[vc];
+        sel_rem |= rem_q[vc];
+        sel_ded |= ded[vc];
+      end
+    end
+    sel_cls = cls_e'(cls_bits);
+  end
+
+  assign sel_gen_hdr = gen_hdr[sel_cls];
+  assign sel_is_header = do_gen_header || ((do_read || do_bypass) && sel_rem == '0);
+  assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? head_len[sel_vc] : in_len);
+  assign sel_last = sel_is_header ? sel_len == '0 : sel_rem == LEN_W'(1);
+
+  assign spend = do_read || do_bypass || do_gen_payload || do_gen_header;
+  assign reserve_add = (spend && sel_is_header) ? sel_len : '0;
+  assign reserve_sub = spend && !sel_is_header;
+
+  always_comb begin
+    sel_side.cls  = sel_cls;
+    sel_side.vc   = sel_num;
+    sel_side.last = sel_last;
+    sel_side.pool = sel_ded ? POOL_DED : class_pool[sel_cls];
+  end
+
+  // Open message update
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_open_update
+    always_comb begin
+      rem_d[vc] = rem_q[vc];
+      open_gen_d[vc] = open_gen_q[vc];
+      drain_d[vc] = drain_q[vc];
+
+      if (sel_onehot[vc]) begin
+        if (spend && sel_is_header) begin
+          rem_d[vc] = sel_len;
+          open_gen_d[vc] = do_gen_header && sel_len != '0;
+        end else if (spend || do_discard) begin
+          rem_d[vc] = rem_q[vc] - 1'b1;
+          if (rem_q[vc] == LEN_W'(1)) begin
+            open_gen_d[vc] = 1'b0;
+            drain_d[vc] = 1'b0;
+          end
+        end
+      end
+
+      // On link down a generated message just stops, and the rest of a
+      // fabric message is drained from the buffer and the fabric.
+      if (!link_up_i && rem_d[vc] != '0 && !drain_d[vc]) begin
+        if (open_gen_d[vc]) begin
+          rem_d[vc] = '0;
+          open_gen_d[vc] = 1'b0;
+        end else begin
+          drain_d[vc] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        rem_q[vc] <= '0;
+      end
+      open_gen_q <= '0;
+      drain_q <= '0;
+    end else begin
+      rem_q <= rem_d;
+      open_gen_q <= open_gen_d;
+      drain_q <= drain_d;
+    end
+  end
+
+  // Buffer control
+  assign buf_push = in_valid && !do_bypass && !do_discard_in;
+  assign buf_pop = do_read || do_discard_queued;
+  assign buf_pop_read = do_read;
+
+  // Read stage, for buffered and generated flits
+  logic sb_valid_d;
+  logic sb_gen_d, sb_gen_q;
+  logic sb_header_d, sb_header_q;
+  side_t sb_side_d, sb_side_q;
+  hdr_t sb_hdr_d, sb_hdr_q;
+  logic [LEN_W-1:0] sb_len_q;
+
+  assign sb_valid_d = do_read || do_gen_payload || do_gen_header;
+  assign sb_gen_d = do_gen_payload || do_gen_header;
+  assign sb_header_d = sel_is_header;
+  assign sb_side_d = sel_side;
+  assign sb_hdr_d = do_gen_header ? sel_gen_hdr : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_valid_q <= 1'b0;
+      sb_gen_q <= 1'b0;
+      sb_header_q <= 1'b0;
+      sb_side_q <= '0;
+      sb_hdr_q <= '0;
+      sb_len_q <= '0;
+    end else begin
+      sb_valid_q <= sb_valid_d;
+      if (sb_valid_d) begin
+        sb_gen_q <= sb_gen_d;
+        sb_header_q <= sb_header_d;
+        sb_side_q <= sb_side_d;
+        sb_hdr_q <= sb_hdr_d;
+        sb_len_q <= sel_len;
+      end
+    end
+  end
+
+  // Tx register load
+  logic load;
+  logic [FLIT_W-1:0] load_data;
+  side_t load_side;
+  logic load_header;
+  logic [PORT_W-1:0] load_src;
+  hdr_t load_hdr;
+
+  assign load = do_bypass || sb_valid_q;
+
+  always_comb begin
+    if (do_bypass) begin
+      load_data = fab_data_i;
+      load_side = sel_side;
+      load_header = sel_is_header;
+      load_src = fab_meta_i.src_port;
+    end else if (sb_gen_q) begin
+      load_data = '0;
+      load_data[HDR_W-1:0] = sb_hdr_q;
+      load_side = sb_side_q;
+      load_header = sb_header_q;
+      load_src = PORT_W'(PORT_ID);
+    end else begin
+      load_data = buf_read_data;
+      load_side = sb_side_q;
+      load_header = sb_header_q;
+      load_src = buf_read_src;
+    end
+  end
+
+  assign load_hdr = hdr_t'(load_data[HDR_W-1:0]);
+
+  logic tx_valid_q;
+  logic [FLIT_W-1:0] tx_data_q;
+  side_t tx_side_q;
+
+  // Flits picked before the link went down are not shown on tx
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_valid_q <= 1'b0;
+      tx_side_q  <= '0;
+    end else begin
+      tx_valid_q <= load && link_up_i;
+      if (load) begin
+        tx_side_q <= load_side;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      tx_data_q <= load_data;
+    end
+  end
+
+  assign tx_valid_o = tx_valid_q;
+  assign tx_data_o  = tx_data_q;
+  assign tx_side_o  = tx_side_q;
+  assign tx_flit_o  = tx_valid_q;
+
+  // Header of each open data message, for its departure
+  hdr_t keep_hdr_d[VCS_PER_CLASS];
+  hdr_t keep_hdr_q[VCS_PER_CLASS];
+  logic [PORT_W-1:0] keep_src_d[VCS_PER_CLASS];
+  logic [PORT_W-1:0] keep_src_q[VCS_PER_CLASS];
+
+  always_comb begin
+    keep_hdr_d = keep_hdr_q;
+    keep_src_d = keep_src_q;
+    for (int unsigned vc = 0; vc < VCS_PER_CLASS; vc++) begin
+      if (load && load_header && !load_side.last && load_side.cls == CLS_DAT &&
+          load_side.vc == VC_W'(vc)) begin
+        keep_hdr_d[vc] = load_hdr;
+        keep_src_d[vc] = load_src;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned vc = 0; vc < VCS_PER_CLASS; vc++) begin
+        keep_hdr_q[vc] <= '0;
+        keep_src_q[vc] <= '0;
+      end
+    end else begin
+      keep_hdr_q <= keep_hdr_d;
+      keep_src_q <= keep_src_d;
+    end
+  end
+
+  // Departure report. A discarded tail reports too, so that ordering
+  // counts still drain after a link down.
+  logic load_tail;
+  logic discard_tail;
+  logic [VC_W-1:0] depart_num;
+  depart_t depart_d, depart_q;
+
+  assign load_tail = load && load_side.last;
+  assign discard_tail = do_discard && sel_rem == LEN_W'(1);
+  assign depart_num = load_tail ? load_side.vc : sel_num;
+
+  always_comb begin
+    depart_d.valid = load_tail || discard_tail;
+    depart_d.egr_port = PORT_W'(PORT_ID);
+    if (load_tail && load_header) begin
+      depart_d.src_port = load_src;
+      depart_d.hdr = load_hdr;
+    end else begin
+      depart_d.src_port = '0;
+      depart_d.hdr = '0;
+      for (int unsigned vc = 0; vc < VCS_PER_CLASS; vc++) begin
+        if (depart_num == VC_W'(vc)) begin
+          depart_d.src_port = keep_src_q[vc];
+          depart_d.hdr = keep_hdr_q[vc];
+        end
+      end
+    end
+  end
+
+  // Buffer credit for every flit that leaves the buffer or skips it
+  buf_crd_t buf_crd_d, buf_crd_q;
+
+  always_comb begin
+    buf_crd_d.valid = do_read || do_bypass || do_discard;
+    buf_crd_d.cls = sel_cls;
+    buf_crd_d.vc = sel_num;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      depart_q  <= '0;
+      buf_crd_q <= '0;
+    end else begin
+      depart_q  <= depart_d;
+      buf_crd_q <= buf_crd_d;
+    end
+  end
+
+  assign depart_o  = depart_q;
+  assign buf_crd_o = buf_crd_q;
+
+  // Only the class weights are used here
+  logic unused_csr;
+  assign unused_csr = ^{csr_i.age_limit, csr_i.head_timeout, csr_i.trk_timeout};
+
+  // Checks
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      NUM_PORTS >= 8 && NUM_PORTS <= MAX_PORTS && PORT_ID < NUM_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && (FLIT_W == 256 || FLIT_W == 512))
+
+  `CSW_ASSERT(FabricForThisPort, in_valid |-> fab_meta_i.dst_port == PORT_W'(PORT_ID))
+  `CSW_ASSERT(FabricVcInRange, in_valid |-> in_here != '0)
+  `CSW_ASSERT(FabricPayloadOnlyData,
+              in_valid && fab_meta_i.head && in_hdr.len != '0 |-> fab_meta_i.cls == CLS_DAT)
+  `CSW_ASSERT(OneSelect, $onehot0(sel_onehot))
+  `CSW_ASSERT(OneAction, $onehot0({do_read, do_bypass, do_gen_payload, do_gen_header,
+                                   do_discard_queued, do_discard_in}))
+  `CSW_ASSERT(OneTxLoad, !(do_bypass && sb_valid_q))
+  `CSW_ASSERT(HeaderOnIdleVc, spend && sel_is_header |-> sel_rem == '0)
+  `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
+  `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
+  `CSW_ASSERT(DepartOneSource, !(load_tail && discard_tail))
+  `CSW_ASSERT(GenOnFreeVc, do_gen_header |-> sel_rem == '0)
+  `CSW_ASSERT(OpenFlagsConsistent,
+              ((open_gen_q | drain_q) & idle) == '0 && (open_gen_q & drain_q) == '0)
+
+`ifndef SYNTHESIS
+  // Fabric flits of a VC come header first and contiguous
+  logic [LEN_W-1:0] arrive_rem_q;
+  logic [VC_IDX_W-1:0] arrive_vc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_rem_q <= '0;
+      arrive_vc_q  <= '0;
+    end else if (in_valid) begin
+      if (fab_meta_i.head) begin
+        arrive_rem_q <= in_len;
+        arrive_vc_q  <= in_vc;
+      end else begin
+        arrive_rem_q <= arrive_rem_q - 1'b1;
+      end
+    end
+  end
+
+  `CSW_ASSERT(ArriveContiguous,
+              arrive_rem_q != '0 |-> in_valid && !fab_meta_i.head && in_vc == arrive_vc_q)
+  `CSW_ASSERT(ArriveHeaderFirst, in_valid && arrive_rem_q == '0 |-> fab_meta_i.head)
+  `CSW_ASSERT(
+      ArriveLast,
+      in_valid |-> fab_meta_i.last == (fab_meta_i.head ? in_len == '0 : arrive_rem_q == LEN_W'(1)))
+
+  // Tx flits of a VC are whole messages, never interleaved
+  logic [LEN_W-1:0] tx_rem_q[NUM_VCS];
+  logic [NUM_VCS-1:0] tx_here;
+  logic [VC_IDX_W-1:0] tx_vc;
+  hdr_t tx_hdr;
+
+  assign tx_hdr = hdr_t'(tx_data_q[HDR_W-1:0]);
+
+  logic unused_tx_hdr;
+  assign unused_tx_hdr = ^tx_hdr;
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_tx_here
+    assign tx_here[vc] = tx_valid_q && tx_side_q.cls == vc_cls[vc] && tx_side_q.vc == vc_num[vc];
+  end
+  assign tx_vc = vc_index(tx_here);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        tx_rem_q[vc] <= '0;
+      end
+    end else if (!link_up_i) begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        tx_rem_q[vc] <= '0;
+      end
+    end else if (tx_valid_q) begin
+      if (tx_rem_q[tx_vc] == '0) begin
+        tx_rem_q[tx_vc] <= tx_hdr.len;
+      end else begin
+        tx_rem_q[tx_vc] <= tx_rem_q[tx_vc] - 1'b1;
+      end
+    end
+  end
+
+  `CSW_ASSERT(TxVcInRange, tx_valid_q |-> tx_here != '0)
+  `CSW_ASSERT(
+      TxLastMatches,
+      tx_valid_q && link_up_i |-> tx_side_q.last == (tx_rem_q[tx_vc] == '0 ? tx_hdr.len == '0 : tx_rem_q[tx_vc] == LEN_W'(1)))
+`endif
+
+endmodule

@@ -1,0 +1,186 @@
+// Generated-message queues of one egress
+//
+// Error responses from the port's own ingress and, in filter builds, snoop
+// copies and filtered responses from the slices each land in a two-entry
+// queue, so every ready is a register. Per class we offer one queue head
+// that fits: a VC of the class with no message open on tx and credit for all
+// its flits. The VC is the lowest free one holding its dedicated credit, else
+// the lowest free one.
+`include "csw_assert.svh"
+
+module csw_egress_gen
+  import csw_pkg::*;
+#(
+    parameter int unsigned VCS_PER_CLASS = 2,
+    localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
+    localparam int unsigned CRD_W = 7
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Sources
+    input  gen_msg_t turn_msg_i,
+    output logic     turn_ready_o,
+    input  gen_msg_t snp_msg_i   [NUM_SLICES],
+    output logic     snp_ready_o [NUM_SLICES],
+    input  gen_msg_t rsp_msg_i   [NUM_SLICES],
+    output logic     rsp_ready_o [NUM_SLICES],
+
+    // Room on tx
+    input logic [    NUM_VCS-1:0]            vc_free_i,
+    input logic [    NUM_VCS-1:0]            ded_i,
+    input logic [NUM_CLASSES-1:0][CRD_W-1:0] shared_i,
+
+    // Offer per class
+    output logic [NUM_CLASSES-1:0] req_o,
+    output hdr_t                   hdr_o [NUM_CLASSES],
+    output logic [       VC_W-1:0] vc_o  [NUM_CLASSES],
+    input  logic [NUM_CLASSES-1:0] take_i
+);
+
+  localparam int unsigned NUM_QUEUES = 1 + 2 * NUM_SLICES;
+  localparam int unsigned ENTRY_W = $bits(cls_e) + $bits(hdr_t);
+
+  typedef struct packed {
+    cls_e cls;
+    hdr_t hdr;
+  } entry_t;
+
+  // Queues, turnaround first, then snoop copies, then slice responses
+  gen_msg_t source[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] source_ready;
+  logic [NUM_QUEUES-1:0] head_valid;
+  entry_t head[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] pop;
+
+  assign source[0] = turn_msg_i;
+  assign turn_ready_o = source_ready[0];
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    assign source[1+slice] = snp_msg_i[slice];
+    assign source[1+NUM_SLICES+slice] = rsp_msg_i[slice];
+    assign snp_ready_o[slice] = source_ready[1+slice];
+    assign rsp_ready_o[slice] = source_ready[1+NUM_SLICES+slice];
+  end
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+    entry_t entry_in;
+    logic [ENTRY_W-1:0] entry_out;
+    logic [1:0] unused_count;
+
+    assign entry_in.cls = source[queue].cls;
+    assign entry_in.hdr = source[queue].hdr;
+
+    csw_fifo #(
+        .DEPTH(2),
+        .WIDTH(ENTRY_W)
+    ) u_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(source[queue].valid),
+        .ready_o(source_ready[queue]),
+        .data_i (entry_in),
+        .valid_o(head_valid[queue]),
+        .ready_i(pop[queue]),
+        .data_o (entry_out),
+        .count_o(unused_count)
+    );
+
+    assign head[queue] = entry_t'(entry_out);
+  end
+
+  // Free VC per class
+  logic [NUM_CLASSES-1:0] free_any;
+  logic [NUM_CLASSES-1:0] free_ded;
+  logic [VC_W-1:0] free_vc[NUM_CLASSES];
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_free
+    logic [VCS_PER_CLASS-1:0] free;
+    logic [VCS_PER_CLASS-1:0] free_with_ded;
+
+    assign free = vc_free_i[cls*VCS_PER_CLASS+:VCS_PER_CLASS];
+    assign free_with_ded = free & ded_i[cls*VCS_PER_CLASS+:VCS_PER_CLASS];
+    assign free_any[cls] = free != '0;
+    assign free_ded[cls] = free_with_ded != '0;
+
+    always_comb begin
+      free_vc[cls] = '0;
+      for (int vc = VCS_PER_CLASS - 1; vc >= 0; vc--) begin
+        if (free_ded[cls] ? free_with_ded[vc] : free[vc]) begin
+          free_vc[cls] = VC_W'(vc);
+        end
+      end
+    end
+  end
+
+  // Heads that fit
+  logic [NUM_QUEUES-1:0] fits;
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_fit
+    logic [CRD_W-1:0] need;
+    logic [CRD_W-1:0] have;
+
+    assign need = CRD_W'(head[queue].hdr.len) + 1'b1;
+    assign have = shared_i[head[queue].cls] + CRD_W'(free_ded[head[queue].cls]);
+    assign fits[queue] = head_valid[queue] && free_any[head[queue].cls] && need <= have;
+  end
+
+  // Pick per class
+  logic [NUM_QUEUES-1:0] class_gnt[NUM_CLASSES];
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_pick
+    logic [NUM_QUEUES-1:0] class_req;
+    logic [NUM_QUEUES-1:0] gnt;
+    logic [$clog2(NUM_QUEUES)-1:0] unused_idx;
+
+    for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_req
+      assign class_req[queue] = fits[queue] && head[queue].cls == cls_e'(cls);
+    end
+
+    csw_rr_arb #(
+        .N(NUM_QUEUES)
+    ) u_queue_arb (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (class_req),
+        .update_i(take_i[cls]),
+        .gnt_o   (gnt),
+        .idx_o   (unused_idx),
+        .any_o   (req_o[cls])
+    );
+
+    always_comb begin
+      hdr_o[cls] = '0;
+      for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+        hdr_o[cls] |= gnt[queue] ? head[queue].hdr : '0;
+      end
+    end
+
+    assign vc_o[cls] = free_vc[cls];
+    assign class_gnt[cls] = gnt;
+  end
+
+  // Pop the granted head of the class that was taken
+  always_comb begin
+    pop = '0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        pop[queue] |= take_i[cls] && class_gnt[cls][queue];
+      end
+    end
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS)
+  `CSW_ASSERT(TakeOffered, (take_i & ~req_o) == '0)
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_check
+    gen_msg_t msg;
+    assign msg = source[queue];
+
+    `CSW_ASSERT(ClassMatchesOpcode, msg.valid |-> msg.cls == opcode_class(msg.hdr.opcode))
+    `CSW_ASSERT(PayloadOnlyData, msg.valid |-> msg.hdr.len == '0 || msg.cls == CLS_DAT)
+    `CSW_ASSERT(LenInRange, msg.valid |-> msg.hdr.len <= LEN_W'(MAX_PAYLOAD_FLITS))
+    `CSW_ASSERT(SourceHeld, msg.valid && !source_ready[queue] |=> msg.valid && $stable(msg))
+  end
+
+endmodule
