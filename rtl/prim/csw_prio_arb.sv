@@ -53,19 +53,22 @@ module csw_prio_arb #(
 
 `ifndef SYNTHESIS
   // The arbiter has no clock, so the checks are deferred immediate assertions.
+  // They wait for known requests, because the inputs are X before reset.
   always_comb begin
-    GntOneHot :
-    assert final ($onehot0(gnt_o))
-    else $error("%m: grant not one-hot");
-    GntToReq :
-    assert final ((gnt_o & ~req_i) == '0)
-    else $error("%m: grant without request");
-    AnyIffReq :
-    assert final (any_o == (|req_i))
-    else $error("%m: any_o disagrees with requests");
-    GntIfAny :
-    assert final (!any_o || gnt_o[idx_o])
-    else $error("%m: index does not match grant");
+    if (!$isunknown(req_i)) begin
+      GntOneHot :
+      assert final ($onehot0(gnt_o))
+      else $error("%m: grant not one-hot");
+      GntToReq :
+      assert final ((gnt_o & ~req_i) == '0)
+      else $error("%m: grant without request");
+      AnyIffReq :
+      assert final (any_o == (|req_i))
+      else $error("%m: any_o disagrees with requests");
+      GntIfAny :
+      assert final (!any_o || gnt_o[idx_o])
+      else $error("%m: index does not match grant");
+    end
   end
 `endif
 
