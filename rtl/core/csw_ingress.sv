@@ -14,7 +14,8 @@ module csw_ingress
     parameter int unsigned NUM_PORTS = 16,
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 512,
-    parameter int unsigned PORT_ID = 0
+    parameter int unsigned PORT_ID = 0,
+    parameter bit FILTER = 1'b0
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -91,7 +92,8 @@ module csw_ingress
   logic poisoned;
 
   csw_ingress_decode #(
-      .VCS_PER_CLASS(VCS_PER_CLASS)
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .FILTER       (FILTER)
   ) u_decode (
       .hdr_i      (hdr),
       .side_i     (rx_side_q),

@@ -4,7 +4,8 @@
 module csw_ingress_decode
   import csw_pkg::*;
 #(
-    parameter int unsigned VCS_PER_CLASS = 2
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter bit          FILTER        = 1'b0
 ) (
     input  hdr_t             hdr_i,
     input  side_t            side_i,
@@ -45,7 +46,8 @@ module csw_ingress_decode
     len_ok = (side_i.cls == CLS_DAT) ?
         (hdr_i.len != '0 && 32'(hdr_i.len) <= MAX_PAYLOAD_FLITS) : (hdr_i.len == '0);
     id_ok = 1'b1;
-    if (hdr_i.dst_id == NODE_SWITCH && hdr_i.opcode != OP_BI_RSP) begin
+    // Only a filter consumes messages to the switch itself
+    if (hdr_i.dst_id == NODE_SWITCH && (!FILTER || hdr_i.opcode != OP_BI_RSP)) begin
       id_ok = 1'b0;
     end
     if (hdr_i.dst_id == NODE_BCAST &&

@@ -238,7 +238,10 @@ module csw_top
         .NUM_PORTS    (NUM_PORTS),
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W),
-        .PORT_ID      (p)
+        .PORT_ID      (p),
+        // The coherence slices are not built yet, so every build routes as
+        // one without a filter.
+        .FILTER       (1'b0)
     ) u_ingress (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
