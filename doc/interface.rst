@@ -694,5 +694,7 @@ Where requests meet
 * A route-table write and a message being routed by that entry: as in Routing.
 * An error and the clearing write of its status bit or counter: the status
   bit stays set, and the counter clear wins.
-* A credit return and a tx flit in the same cycle: the returned credit can be
-  spent from the next cycle.
+* A credit return and tx flits: the switch registers its choice of the next
+  tx flit, so a credit returned on tx in cycle t is first spent by a flit
+  presented in cycle t+2. The pool named by the flit in cycle t+1 follows the
+  credits held before the return.
