@@ -1,0 +1,55 @@
+# Synthesis of one top level at the slow corner, driven by the environment
+
+set top $env(SYNTH_TOP)
+set out $env(SYNTH_OUT)
+
+foreach lib $env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+if {[string trim $env(SYNTH_DONT_USE)] ne ""} {
+  set_dont_use $env(SYNTH_DONT_USE)
+}
+set_thread_count $env(SYNTH_THREADS)
+set_design_rules -same_polarity
+set_reset_inputs $env(SYNTH_RESET)
+
+# File list words: sources, +incdir+, -I and +define+
+proc read_file_list {path} {
+  set sources {}
+  set options {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    regsub {(//|#).*$} $line {} line
+    foreach word $line {
+      if {[regexp {^\+incdir\+(.+)$} $word -> dirs]} {
+        foreach dir [split [string trimright $dirs +] +] {
+          lappend options -include $dir
+        }
+      } elseif {[regexp {^-I(.+)$} $word -> dir]} {
+        lappend options -include $dir
+      } elseif {[regexp {^\+define\+(.+)$} $word -> defines]} {
+        foreach define [split [string trimright $defines +] +] {
+          lappend options -define $define
+        }
+      } elseif {[string index $word 0] in {+ -}} {
+        error "file list $path: unsupported word $word"
+      } else {
+        lappend sources $word
+      }
+    }
+  }
+  close $handle
+  return [list $options $sources]
+}
+
+lassign [read_file_list $env(SYNTH_FILELIST)] list_options sources
+read_rtl -top $top {*}$list_options {*}$sources
+
+read_sdc $env(SYNTH_SDC)
+synthesize
+
+report_results > $out/summary.rpt
+report_worst_slack -max > $out/slack.rpt
+report_checks -path_delay max -path_count 5 -format full > $out/timing.rpt
+report_cell_usage > $out/cells.rpt
+write_netlist $out/netlist.v

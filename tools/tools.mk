@@ -1,0 +1,48 @@
+# Team tool commands, included by the Makefile
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+TEAM_TOOLS := $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
+
+# Simulation
+#   $(call team_sim,FILELIST,TOPMODULE,PLUSARGS[,SEED[,OPTIONS]])
+# compiles and runs a testbench in one step. It exits non-zero on $error,
+# $fatal or a failed assertion. OPTIONS takes further simulator words, for
+# example -G parameters or $(call team_sim_random_start,SEED,MODULE).
+SIM_SEED ?= 1
+SIM_THREADS ?= 1
+SIM_FLAGS ?= --threads $(SIM_THREADS) --timescale 1ns/1ps
+team_sim = $(POPPY) sim $(SIM_FLAGS) --seed $(or $(strip $(4)),$(SIM_SEED)) $(5) -f $(1) --top $(2) $(3)
+
+# Random start state of every register in MODULE, drawn from SEED
+team_sim_random_start = --two-state=random:$(1) --two-state-module $(2)
+
+# Lint-only pass of the simulator over a file list
+#   $(call team_sim_lint,FILELIST,TOPMODULE[,OPTIONS])
+team_sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps $(3) -f $(1) --top $(2)
+
+# Elaboration checks
+#   $(call team_elab,FILELIST,TOPMODULE,PARAMETERS)
+# refuses latches, combinational loops and undriven or multiply driven nets.
+# PARAMETERS are NAME=VALUE words for the top. ELAB_BLACKBOXES names the
+# modules kept as boxes (clock gate cells and RAM macros).
+ELAB_BLACKBOXES ?=
+ELAB_FLAGS ?= --rules chip --no-latches
+team_elab = $(GATESYN) lint --top $(2) $(ELAB_FLAGS) \
+  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) \
+  $(addprefix -G ,$(3)) -f $(1)
+
+# Synthesis
+#   $(call team_synth,FILELIST,TOPMODULE,SDC,OUTDIR)
+# writes the netlist and the summary, slack, timing and cells reports to
+# OUTDIR. SYNTH_LIBS lists the slow-corner cell libraries with the macro
+# libraries last, since the first library sets the time unit. The file list
+# must leave out the macro models, so that macros stay library cells.
+SYNTH_THREADS ?= 8
+SYNTH_RESET ?= rst_ni
+team_synth = SYNTH_FILELIST=$(1) SYNTH_TOP=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
+  SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_RESET=$(SYNTH_RESET) \
+  $(GATESYN) tools/synth.tcl
