@@ -1,0 +1,238 @@
+# Cochineal-SW build and check targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-print-directory
+
+BUILD_DIR := build
+RTL_F := rtl/csw.f
+# Synthesis reads the RAM macros from their libraries, not from the models
+SYNTH_F := rtl/csw_synth.f
+
+-include tools/tools.mk
+-include syn/macros.mk
+-include dv/dv.mk
+-include dv/unit/unit.mk
+-include model/model.mk
+
+# Builds that lint and elab read: top module and top parameters
+coherent_TOP := csw_coherent
+coherent_PARAMS :=
+min8_TOP := csw_top
+min8_PARAMS := NUM_PORTS=8 VCS_PER_CLASS=1 FLIT_W=256 FABRIC=0 SF_ENTRIES=16384 NUM_AGENTS=4
+max32_TOP := csw_top
+max32_PARAMS := NUM_PORTS=32 VCS_PER_CLASS=4 FLIT_W=512 FABRIC=0 SF_ENTRIES=524288 NUM_AGENTS=32
+
+# The pooling build needs the multistage fabric, which is not built yet.
+# Set to 1 once it elaborates.
+LINT_POOLING ?= 0
+pooling_TOP := csw_pooling
+pooling_PARAMS :=
+
+LINT_BUILDS := coherent min8 max32 $(if $(filter 1,$(LINT_POOLING)),pooling)
+ELAB_BUILDS := coherent min8
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+SBY ?= sby
+OPEN_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(SBY)
+
+LINT_WAIVERS := lint/waivers.vlt
+VERILATOR_LINT_FLAGS := --lint-only -Wall --error-limit 100
+SLANG_LINT_FLAGS := --error-limit 100 -Werror
+
+# Slow-corner libraries for synthesis, RAM macros last
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_VT ?= RVT
+SYNTH_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_$(ASAP7_VT)_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_$(ASAP7_VT)_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
+  $(foreach macro,$(CSW_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+ELAB_BLACKBOXES = $(CSW_MACROS)
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+# Units whose rows of the mutant table run in CI, added as each unit lands
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= 2
+
+# Fails the recipe when a file that a target depends on is missing
+define require
+	@if [ ! -f $(1) ]; then \
+	  echo "error: $@ cannot run because $(1) is missing" >&2; exit 1; \
+	fi
+endef
+
+# Targets of a fragment that is missing fail with its name
+define missing_fragment
+$(2):
+	@echo "error: $$@ cannot run because $(1) is missing" >&2; exit 1
+endef
+$(if $(wildcard dv/dv.mk),,$(eval $(call missing_fragment,dv/dv.mk,dv-build dv-test dv-perf)))
+$(if $(wildcard dv/unit/unit.mk),,$(eval $(call missing_fragment,dv/unit/unit.mk,unit-test)))
+$(if $(wildcard model/model.mk),,$(eval $(call missing_fragment,model/model.mk,model)))
+
+.PHONY: help lint elab test synth model mutants mutant-units dv-build dv-test dv-perf unit-test \
+  check-tools clean \
+  $(addprefix lint-verilator-,$(LINT_BUILDS)) \
+  $(addprefix lint-slang-,$(LINT_BUILDS)) \
+  $(addprefix elab-,$(ELAB_BUILDS)) $(addprefix compile-,$(LINT_BUILDS)) \
+  lint-pooling-note compile
+
+help:
+	@echo "make lint        Verilator -Wall and slang on every build that elaborates"
+	@echo "make elab        the synthesis tool refuses latches, loops and bad nets"
+	@echo "make test        unit tests, then top-level tests, with one closing count"
+	@echo "make synth       full-size synthesis of csw_coherent at the slow corner (not in CI)"
+	@echo "make model       protocol model checks (not in CI)"
+	@echo "make compile     the simulator compiles the RTL of every lint build"
+	@echo "make mutants     run the mutant table rows of MUTANT_UNITS"
+	@echo "make check-tools checks that every tool the targets call is on PATH"
+	@echo "make clean       removes $(BUILD_DIR)/"
+
+check-tools:
+	$(call require,tools/tools.mk)
+	@missing=0; \
+	for tool in $(OPEN_TOOLS) $(TEAM_TOOLS); do \
+	  if command -v $$tool >/dev/null 2>&1; then \
+	    echo "found $$tool"; \
+	  else \
+	    echo "error: $$tool is not on PATH" >&2; missing=1; \
+	  fi; \
+	done; \
+	exit $$missing
+
+# Lint
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS)) lint-pooling-note
+
+lint-pooling-note:
+	@if [ "$(LINT_POOLING)" != 1 ]; then \
+	  echo "lint: pooling build not linted, because the multistage fabric it needs is not built yet"; \
+	fi
+
+$(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
+	$(call require,$(RTL_F))
+	$(call require,$(LINT_WAIVERS))
+	@mkdir -p $(BUILD_DIR)/lint/verilator-$*
+	@if $(VERILATOR) $(VERILATOR_LINT_FLAGS) --Mdir $(BUILD_DIR)/lint/verilator-$* \
+	    --top-module $($*_TOP) $(addprefix -G,$($*_PARAMS)) \
+	    $(LINT_WAIVERS) -f $(RTL_F) > $(BUILD_DIR)/lint/verilator-$*.log 2>&1; then \
+	  echo "lint: verilator $* clean"; \
+	else \
+	  cat $(BUILD_DIR)/lint/verilator-$*.log; \
+	  echo "lint: verilator $* failed (log in $(BUILD_DIR)/lint/verilator-$*.log)" >&2; exit 1; \
+	fi
+
+$(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
+	$(call require,$(RTL_F))
+	@mkdir -p $(BUILD_DIR)/lint
+	@if $(SLANG) $(SLANG_LINT_FLAGS) --top $($*_TOP) $(addprefix -G ,$($*_PARAMS)) \
+	    -f $(RTL_F) > $(BUILD_DIR)/lint/slang-$*.log 2>&1; then \
+	  echo "lint: slang $* clean"; \
+	else \
+	  cat $(BUILD_DIR)/lint/slang-$*.log; \
+	  echo "lint: slang $* failed (log in $(BUILD_DIR)/lint/slang-$*.log)" >&2; exit 1; \
+	fi
+
+# Elaboration checks by synthesis
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
+	$(call require,tools/tools.mk)
+	$(call require,$(RTL_F))
+	@mkdir -p $(BUILD_DIR)/elab
+	@if $(call team_elab,$(RTL_F),$($*_TOP),$($*_PARAMS)) > $(BUILD_DIR)/elab/$*.log 2>&1; then \
+	  echo "elab: $* clean"; \
+	else \
+	  cat $(BUILD_DIR)/elab/$*.log; \
+	  echo "elab: $* failed (log in $(BUILD_DIR)/elab/$*.log)" >&2; exit 1; \
+	fi
+
+# Tests
+# unit-test and dv-test each end with a line "N passed, N failed" and exit
+# non-zero when a test outside the known-issues list fails. A part that
+# prints no such line, or counts no test, fails here.
+TEST_PARTS := unit-test dv-test
+
+test:
+	@mkdir -p $(BUILD_DIR)/test
+	@passed=0; failed=0; status=0; \
+	for part in $(TEST_PARTS); do \
+	  log=$(BUILD_DIR)/test/$$part.log; \
+	  set +e; $(MAKE) $$part 2>&1 | tee $$log; part_status=$${PIPESTATUS[0]}; set -e; \
+	  line=$$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 || true); \
+	  if [ -z "$$line" ]; then \
+	    echo "test: $$part printed no closing count" >&2; status=1; continue; \
+	  fi; \
+	  part_passed=$$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed.*/\2/' <<< "$$line"); \
+	  part_failed=$$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<< "$$line"); \
+	  if [ $$((part_passed + part_failed)) -eq 0 ]; then \
+	    echo "test: $$part ran no test" >&2; status=1; \
+	  fi; \
+	  if [ $$part_status -ne 0 ]; then \
+	    echo "test: $$part failed (exit $$part_status)" >&2; status=1; \
+	  fi; \
+	  passed=$$((passed + part_passed)); failed=$$((failed + part_failed)); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	exit $$status
+
+# The simulator compiles the RTL of every lint build, which tells a build
+# error of a mutant from a test that catches it
+compile: $(addprefix compile-,$(LINT_BUILDS))
+
+$(addprefix compile-,$(LINT_BUILDS)): compile-%:
+	$(call require,tools/tools.mk)
+	$(call require,$(RTL_F))
+	@mkdir -p $(BUILD_DIR)/compile
+	@if $(call team_sim_lint,$(RTL_F),$($*_TOP),$(addprefix -G,$($*_PARAMS))) \
+	    > $(BUILD_DIR)/compile/$*.log 2>&1; then \
+	  echo "compile: $* clean"; \
+	else \
+	  cat $(BUILD_DIR)/compile/$*.log; \
+	  echo "compile: $* failed (log in $(BUILD_DIR)/compile/$*.log)" >&2; exit 1; \
+	fi
+
+# Synthesis of the coherent build, outside CI
+SYNTH_DIR := $(BUILD_DIR)/synth
+
+synth:
+	$(call require,tools/tools.mk)
+	$(call require,syn/macros.mk)
+	$(call require,$(SYNTH_F))
+	$(call require,syn/csw.sdc)
+	@mkdir -p $(SYNTH_DIR)
+	@for lib in $(SYNTH_LIBS); do \
+	  if [ ! -f $$lib ]; then echo "error: library $$lib is missing" >&2; exit 1; fi; \
+	done
+	$(call team_synth,$(SYNTH_F),csw_coherent,syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@for report in summary slack timing cells; do \
+	  if [ ! -s $(SYNTH_DIR)/$$report.rpt ]; then \
+	    echo "error: synthesis wrote no $$report report" >&2; exit 1; \
+	  fi; \
+	done
+	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYNTH_DIR)/summary.rpt); \
+	slack=$$(awk '$$1 == "worst" && $$2 == "slack" { print $$3 }' $(SYNTH_DIR)/summary.rpt); \
+	if [ -z "$$cells" ] || [ -z "$$slack" ]; then \
+	  echo "error: no cell count or worst slack in $(SYNTH_DIR)/summary.rpt" >&2; exit 1; \
+	fi; \
+	echo "synth: csw_coherent $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
+
+# Mutants
+mutants:
+	$(call require,$(MUTANT_TABLE))
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "error: mutants needs MUTANT_UNITS, the units whose rows run" >&2; exit 1; \
+	fi
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
+	  --units "$(MUTANT_UNITS)" --work $(BUILD_DIR)/mutants
+
+mutant-units:
+	@echo $(MUTANT_UNITS)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,153 @@
+Build and check flow
+====================
+
+Every check runs from the repository root through ``make``, and every build
+product lands in ``build/``, which git ignores. The commands of the team's
+synthesis, layout, simulation and equivalence tools are kept in ``tools/``,
+and ``tools/README.rst`` says which tool runs each step and gives the
+versions.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Output
+   * - ``make lint``
+     - Verilator (``--lint-only -Wall``) and slang on each build that
+       elaborates
+     - ``build/lint/``
+   * - ``make elab``
+     - the synthesis tool reads the whole design and refuses latches,
+       combinational loops and undriven or multiply driven nets
+     - ``build/elab/``
+   * - ``make test``
+     - ``unit-test``, then ``dv-test``, with one closing count
+     - ``build/test/``
+   * - ``make compile``
+     - the simulator compiles the RTL of each lint build
+     - ``build/compile/``
+   * - ``make synth``
+     - full-size synthesis of ``csw_coherent`` at the slow corner
+     - ``build/synth/``
+   * - ``make model``
+     - the Murphi protocol models
+     - set by ``model/model.mk``
+   * - ``make mutants``
+     - the mutant table rows of the units in ``MUTANT_UNITS``
+     - ``build/mutants/``
+   * - ``make check-tools``
+     - fails when a tool that the targets call is not on ``PATH``
+     -
+
+The test, model and top-level targets come from make fragments
+(``dv/dv.mk``, ``dv/unit/unit.mk`` and ``model/model.mk``). When a fragment is
+missing, its targets fail and name the file.
+
+Builds
+------
+
+Lint runs on three builds, and elab on the first two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Top
+     - Ports
+     - VCs per class
+     - Flit
+     - Fabric
+     - Filter entries
+   * - coherent
+     - ``csw_coherent``
+     - 16
+     - 2
+     - 512
+     - flat
+     - 128K
+   * - MIN8
+     - ``csw_top``
+     - 8
+     - 1
+     - 256
+     - flat
+     - 16K
+   * - MAX32
+     - ``csw_top``
+     - 32
+     - 4
+     - 512
+     - flat
+     - 512K
+
+The pooling build (``csw_pooling``) needs the multistage fabric, which is not
+built yet, so lint prints a line that says it was not linted and the README
+lists it as a known issue. ``make lint LINT_POOLING=1`` adds it once the fabric
+elaborates. MAX32 is linted with the flat fabric for the same reason.
+
+Lint waivers are kept in ``lint/waivers.vlt``, one rule to a line and each
+with its reason. Slang runs with its default warnings, and any warning fails.
+
+Tests
+-----
+
+``make test`` runs ``unit-test`` and then ``dv-test``. Each part must end with
+a line such as ``12 passed, 0 failed`` and must exit non-zero only when a test
+outside its known-issues list fails. ``make test`` then prints the sum as its
+last line. It fails when a part fails, prints no count, or counts no test at
+all.
+
+Synthesis
+---------
+
+``make synth`` maps ``csw_coherent`` onto the ASAP7 slow-corner (SS, RVT)
+libraries, with the RAM macros of ``syn/macros.mk`` as library cells, at the
+2.5 ns clock of ``syn/csw.sdc``. Its reports in ``build/synth/`` give the cell
+count, the worst setup slack and the worst paths. The target needs
+``FLOW_HOME`` to point at OpenROAD-flow-scripts, because the libraries are
+taken from its ASAP7 platform. It is not part of CI.
+
+``syn/config.mk`` holds the OpenROAD flow settings for the same design, with
+both corners and the macro views. The constraints in ``syn/csw.sdc`` use SDC
+commands that OpenROAD accepts. Every port except the clock and the reset has
+separate minimum and maximum delays, and the reset has a false path because
+it is released through the reset synchronizer.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists deliberate test bugs, one line each, which
+are applied only to a copy of the tree. ``dv/mutants/draw.py`` adds rows. It
+shuffles the candidate lines of the RTL files it is given with ``shuf`` and a
+random source made from a fixed seed, takes half of the rows from control
+logic, and picks each fault from a fixed list of operators. For example::
+
+   python3 dv/mutants/draw.py --top-test 'make dv-team-sim TEST=random SEED=16' \
+       rtl/core/csw_ingress*.sv rtl/core/csw_egress*.sv
+
+A row whose unit has its own testbench folder under ``dv/unit/`` is caught by
+that unit test, and every other row by the top-level test given.
+
+``dv/mutants/run.py`` first runs each catching test once on an unmutated copy
+and stops if one of them fails there. It then copies the tree to
+``build/mutants/<id>/`` for each row, applies the fault, checks that the RTL
+still compiles and runs the row's test. A row is killed when the test fails,
+including by its own cycle watchdog. A build error, a wall-clock time-out or a
+test that passes is no kill. The run fails on such a row unless its status
+column begins with ``waived`` or ``equivalent``, followed by the reason or the
+proof. ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``,
+which grows as each unit's tests first pass.
+
+CI
+--
+
+CI runs ``bash .ci/run`` in a fresh clone. The script installs the Debian
+packages that the targets use, checks that every tool is on ``PATH``, and
+runs ``make lint elab test`` side by side, with each target's output printed
+whole when it ends. It then runs ``make mutants`` once ``MUTANT_UNITS`` names
+a unit, and prints the closing count of the tests last. Synthesis, the model
+checks and the layout are not part of CI.

@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Apply each mutant row to a copy of the tree and run its catching test there."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import signal
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+# A row whose test does not pass for one of these reasons still counts
+ACCEPTED = ("waived", "equivalent")
+
+
+def read_rows(path):
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != 7:
+                sys.exit(f"run.py: row '{fields[0]}' of {path} has {len(fields)} columns, not 7")
+            rows.append(dict(zip(["id", "file", "line", "old", "new", "test", "status"], fields)))
+    return rows
+
+
+def in_units(row, units):
+    stem = os.path.splitext(os.path.basename(row["file"]))[0]
+    short = stem[len("csw_"):] if stem.startswith("csw_") else stem
+    for unit in units:
+        unit = unit[len("csw_"):] if unit.startswith("csw_") else unit
+        if short == unit or short.startswith(unit + "_"):
+            return True
+    return False
+
+
+def copy_tree(target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target, symlinks=True,
+                    ignore=shutil.ignore_patterns(".git", "build"))
+
+
+def apply_row(row, tree):
+    """Write the new text over the old one; False if the line is gone."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.isfile(path):
+        return False
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines):
+        return False
+    text = lines[index]
+    code, marker, comment = text.rstrip("\n").partition("//")
+    if code.strip() != row["old"]:
+        return False
+    indent = code[:len(code) - len(code.lstrip())]
+    lines[index] = indent + row["new"] + (" " + marker + comment if marker else "") + "\n"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run(command, tree, log, timeout):
+    with open(log, "w", encoding="utf-8") as handle:
+        process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def baseline(test, name, work, timeout):
+    tree = os.path.join(work, name)
+    copy_tree(tree)
+    return run(test, tree, os.path.join(tree, "test.log"), timeout) == 0
+
+
+def judge(row, work, timeout):
+    tree = os.path.join(work, row["id"])
+    copy_tree(tree)
+    if not apply_row(row, tree):
+        return "line gone"
+
+    # A mutant that does not compile is no kill
+    status = run("make -s compile", tree, os.path.join(tree, "compile.log"), timeout)
+    if status != 0:
+        return "no build" if status is not None else "time-out"
+
+    # A wall-clock time-out is no kill, the testbench's own watchdog is one
+    status = run(row["test"], tree, os.path.join(tree, "test.log"), timeout)
+    if status is None:
+        return "time-out"
+    return "survived" if status == 0 else "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default="", help="units whose rows run, blank for all")
+    parser.add_argument("--ids", default="", help="row ids to run, blank for all")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds a step may take")
+    parser.add_argument("--work", default="build/mutants")
+    args = parser.parse_args()
+
+    rows = read_rows(args.table)
+    units = args.units.split()
+    ids = args.ids.replace(",", " ").split()
+    if units:
+        rows = [row for row in rows if in_units(row, units)]
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
+    if not rows:
+        sys.exit("run.py: no row of the table matches the units or ids given")
+
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
+
+    # Every catching test must pass on the tree as it is, or its rows say nothing
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = list(pool.map(lambda pair: baseline(pair[1], f"baseline{pair[0]}", work,
+                                                        args.timeout), enumerate(tests)))
+    failing = [test for test, ok in zip(tests, baselines) if not ok]
+    for test in failing:
+        print(f"run.py: '{test}' does not pass on the unmutated tree")
+    if failing:
+        sys.exit(1)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: judge(row, work, args.timeout), rows))
+
+    unaccepted = 0
+    counts = {}
+    with open(os.path.join(work, "results.tsv"), "w", encoding="utf-8") as handle:
+        for row, result in zip(rows, results):
+            counts[result] = counts.get(result, 0) + 1
+            accepted = result == "killed" or row["status"].startswith(ACCEPTED)
+            unaccepted += not accepted
+            note = "" if accepted or result == "killed" else "  (not killed)"
+            print(f"{row['id']}\t{result}\t{row['file']}:{row['line']}\t{row['test']}{note}")
+            handle.write(f"{row['id']}\t{result}\n")
+
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    print(f"mutants: {len(rows)} rows run: {summary}")
+    sys.exit(1 if unaccepted else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,14 @@
+`verilator_config
+// Lint waivers, one rule a line, each with its reason
+
+// Reset checks in assertions sample the synchronized reset as data on the
+// clock edge. The logic itself uses it only as an asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
+
+// The package holds the limits and the register map of every unit, and some
+// of them belong to units that are not built yet.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/csw_pkg.sv"
+
+// The class of an opcode is its top two bits, so the rest are not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/csw_pkg.sv" -match "*'op'*"

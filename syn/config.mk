@@ -1,0 +1,29 @@
+# OpenROAD flow settings of csw_coherent on ASAP7
+
+CSW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+include $(CSW_ROOT)/syn/macros.mk
+
+export DESIGN_NAME = csw_coherent
+export DESIGN_NICKNAME = csw_coherent
+export PLATFORM = asap7
+
+# Sources and constraints
+export VERILOG_FILES = $(addprefix $(CSW_ROOT)/,$(shell grep -v '^[+-]' $(CSW_ROOT)/rtl/csw_synth.f))
+export VERILOG_INCLUDE_DIRS = $(CSW_ROOT)/rtl/pkg
+export SDC_FILE = $(CSW_ROOT)/syn/csw.sdc
+
+# RAM macros
+export ADDITIONAL_LEFS = $(foreach macro,$(CSW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CSW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, with the macros in both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
