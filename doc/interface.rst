@@ -174,9 +174,12 @@ lowers ``link_ready_i[p]`` and is granted the switch's allotment again when
 it raises it.
 
 The switch samples ``link_ready_i[p]`` in a register, so it sees the link go
-down one cycle after the partner's level falls. A credit it returns in that
-cycle reaches a partner that is no longer ready and must be ignored there. It
-is not lost, because the switch grants it again after the link comes up.
+down one cycle after the partner's level falls. If the level falls in cycle
+t, the switch may still present a tx flit and return a credit in cycle t+1,
+and from t+2 on it presents neither until the link is up again. The partner
+ignores both. The credit is not lost, because the switch grants it again
+after the link comes up. A message whose header the switch presented on tx
+up to cycle t+1 is lost with the link.
 
 When a link goes down while the switch is running:
 

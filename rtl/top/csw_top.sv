@@ -344,15 +344,17 @@ module csw_top
 
   // Checks
   `CSW_ASSERT(TickPeriod, tick_q |-> tick_count_q == '0, clk_i, rst_n)
-  // Checked while the synchronizer holds reset after rst_ni has risen. At the
-  // very first edge of a simulation from a random state the flops have not
-  // seen a reset edge yet, so the window with rst_ni low is left out.
+  // Reset checks hold while the synchronizer keeps reset after rst_ni has
+  // risen. At the very first edge of a simulation from a random state the
+  // flops have not seen a reset edge yet, so the window with rst_ni low is
+  // left out.
   `CSW_ASSERT(PreadyLowInReset, rst_ni && !rst_n |-> !pready_o, clk_i, 1'b1)
 
   `CSW_ASSERT(LinkUpFollowsReady, link_up_q == $past(link_ready_q & partner_ready), clk_i, rst_n)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
-    `CSW_ASSERT(QuietInReset, !rst_n |-> !link_ready_o[p] && !tx_valid_o[p] && !rx_crd_valid_o[p],
+    `CSW_ASSERT(QuietInReset,
+                rst_ni && !rst_n |-> !link_ready_o[p] && !tx_valid_o[p] && !rx_crd_valid_o[p],
                 clk_i, 1'b1)
   end
 
