@@ -1,0 +1,620 @@
+// Unit testbench of csw_alloc with its own reference model
+
+module csw_alloc_tb
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned VCS_PER_CLASS = 2
+);
+
+  localparam int N = NUM_PORTS;
+  localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
+  localparam int NUM_LEVELS = 4;
+  localparam int MAX_CYCLES = 200000;
+  localparam int MAX_ERRORS = 20;
+  localparam int DRAIN_LIMIT = 20000;
+
+  class amsg_c;
+    int id;
+    int len;
+    bit ordered;
+    int vc;
+    int since;
+  endclass
+
+  // DUT connections
+  logic clk;
+  logic rst_n;
+  alloc_req_t req[N][NUM_CLASSES][N];
+  alloc_gnt_t gnt[N];
+  buf_crd_t buf_crd[N];
+
+  csw_alloc #(
+      .NUM_IN(N),
+      .NUM_OUT(N),
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .req_i(req),
+      .gnt_o(gnt),
+      .buf_crd_i(buf_crd)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Test knobs, per mille unless noted
+  string test_name;
+  int seed;
+  int p_new;
+  int p_ordered;
+  int p_drain;
+  int drain_phase;
+  int age_cycles;
+  int p_aged_random;
+  int traffic_cycles;
+  int hot_outputs;
+  bit trace;
+
+  // Random source
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0] ^ rng_state[63:32];
+  endfunction
+
+  function automatic int urand(int n);
+    if (n <= 0) return 0;
+    return int'(rnd32() % n);
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return urand(1000) < per_mille;
+  endfunction
+
+  // Checking and reporting
+  int cyc;
+  int errors;
+  int grant_count;
+  int msg_count;
+  int cover_count[string];
+  int max_wait;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= MAX_ERRORS) $display("ERROR %s cycle %0d: %s", test_name, cyc, text);
+    if (errors == MAX_ERRORS) begin
+      $display("ERROR %s: error limit reached", test_name);
+      finish_test();
+    end
+  endtask
+
+  function automatic void cover_hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  string required_covers[$];
+
+  task automatic finish_test();
+    foreach (required_covers[i]) begin
+      if (!cover_count.exists(required_covers[i])) begin
+        errors++;
+        $display("ERROR %s: cover point %s not reached", test_name, required_covers[i]);
+      end
+    end
+    foreach (cover_count[name]) $display("cover %s %0d", name, cover_count[name]);
+    $display("%s: %0d grants, longest wait of a pair %0d cycles, %0d cycles, %0d errors", test_name,
+             grant_count, max_wait, cyc, errors);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s", test_name);
+    $fflush();
+    if (errors != 0) $fatal(1, "test failed");
+    $finish;
+  endtask
+
+  // Class helpers
+  function automatic int class_level(int cls);
+    case (cls)
+      CLS_DAT, CLS_RSP: return 1;
+      CLS_SNP: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic int max_len(int cls);
+    return (cls == CLS_DAT) ? MAX_MSG_FLITS : 1;
+  endfunction
+
+  // Stimulus: virtual output queues of every input
+  amsg_c voq[N][NUM_CLASSES][N][$];
+  int head_vis[N][NUM_CLASSES][N];
+  bit aged_random[N][NUM_CLASSES][N];
+
+  // Model state
+  int in_free[N];
+  int out_free[N];
+  int out_ptr[N][NUM_LEVELS];
+  int in_ptr_aged[N];
+  int in_ptr_all[N];
+  bit ret_valid[N];
+  int ret_vc[N];
+  int req_wait[N];
+  int req_wait_out[N];
+  int req_wait_lev[N];
+  int pair_bound;
+  int only_class;
+  int ded[N][NUM_VCS];
+  int shared_free[N];
+  int sh_cnt[N][NUM_VCS];
+  bit room[N][NUM_VCS];
+  int wait_since[N][N];
+  int wait_grants[N][N];
+
+  // Egress stand-in: flits in each output buffer per VC, with arrival cycles
+  int ebuf_at[N][NUM_VCS][$];
+  int ebuf_total[N];
+  bit drain_stall;
+  int drain_count;
+
+  function automatic int reserve(int v);
+    return max_len(v / VCS_PER_CLASS);
+  endfunction
+
+  function automatic void reset_model();
+    int total;
+    total = 0;
+    for (int v = 0; v < NUM_VCS; v++) total += reserve(v);
+    for (int o = 0; o < N; o++) begin
+      in_free[o] = 0;
+      out_free[o] = 0;
+      for (int l = 0; l < NUM_LEVELS; l++) out_ptr[o][l] = 0;
+      in_ptr_aged[o] = 0;
+      in_ptr_all[o] = 0;
+      ret_valid[o] = 1'b0;
+      req_wait[o] = 0;
+      req_wait_out[o] = -1;
+      shared_free[o] = EBUF_DEPTH - total;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        ded[o][v] = reserve(v);
+        sh_cnt[o][v] = 0;
+        room[o][v] = 1'b1;
+        ebuf_at[o][v].delete();
+      end
+      ebuf_total[o] = 0;
+      for (int i = 0; i < N; i++) begin
+        wait_since[i][o] = -1;
+        wait_grants[i][o] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void update_room();
+    for (int o = 0; o < N; o++)
+      for (int v = 0; v < NUM_VCS; v++)
+        room[o][v] = (ded[o][v] + shared_free[o] >= max_len(v / VCS_PER_CLASS));
+  endfunction
+
+  // Output VC a request would take, or -1 without room
+  function automatic int pick_vc(int o, int c, alloc_req_t r);
+    if (r.ordered) begin
+      if (int'(r.vc) < VCS_PER_CLASS && room[o][c*VCS_PER_CLASS+int'(r.vc)]) return int'(r.vc);
+      return -1;
+    end
+    for (int vc = 0; vc < VCS_PER_CLASS; vc++) if (room[o][c*VCS_PER_CLASS+vc]) return vc;
+    return -1;
+  endfunction
+
+  function automatic bit eligible(int i, int c, int o);
+    alloc_req_t r;
+    r = req[i][c][o];
+    return r.valid && cyc >= in_free[i] && cyc >= out_free[o] && pick_vc(o, c, r) >= 0;
+  endfunction
+
+  function automatic int req_level(int i, int c, int o);
+    return req[i][c][o].aged ? 0 : class_level(c);
+  endfunction
+
+  // Round robin from a pointer over a mask
+  function automatic int rr_pick(bit mask[N], int ptr);
+    for (int k = 0; k < N; k++) begin
+      if (mask[(ptr+k)%N]) return (ptr + k) % N;
+    end
+    return -1;
+  endfunction
+
+  // Model of one cycle: pair class and level, request stage, grant stage
+  int pcls[N][N];
+  int plev[N][N];
+  int req_out[N];
+  bit req_aged_ptr[N];
+  int exp_port[N];
+  int exp_cls[N];
+  int exp_vc[N];
+
+  function automatic void model_grants();
+    bit mask[N];
+    int best_aged;
+    int best_any;
+    int level;
+    int i;
+    for (i = 0; i < N; i++) begin
+      bit any_aged;
+      any_aged = 1'b0;
+      for (int o = 0; o < N; o++) begin
+        best_aged = -1;
+        best_any = -1;
+        for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+          if (!eligible(i, c, o)) continue;
+          if (best_any < 0) best_any = c;
+          if (req[i][c][o].aged && best_aged < 0) best_aged = c;
+        end
+        if (best_aged >= 0) begin
+          pcls[i][o] = best_aged;
+          plev[i][o] = 0;
+          any_aged = 1'b1;
+        end else if (best_any >= 0) begin
+          pcls[i][o] = best_any;
+          plev[i][o] = class_level(best_any);
+        end else begin
+          pcls[i][o] = -1;
+          plev[i][o] = NUM_LEVELS;
+        end
+      end
+      for (int o = 0; o < N; o++) mask[o] = any_aged ? (plev[i][o] == 0) : (plev[i][o] < NUM_LEVELS);
+      req_aged_ptr[i] = any_aged;
+      req_out[i] = rr_pick(mask, any_aged ? in_ptr_aged[i] : in_ptr_all[i]);
+    end
+
+    for (i = 0; i < N; i++) exp_port[i] = -1;
+    for (int o = 0; o < N; o++) begin
+      level = NUM_LEVELS;
+      for (i = 0; i < N; i++) if (req_out[i] == o && plev[i][o] < level) level = plev[i][o];
+      if (level == NUM_LEVELS) continue;
+      for (i = 0; i < N; i++) mask[i] = (req_out[i] == o) && (plev[i][o] == level);
+      i = rr_pick(mask, out_ptr[o][level]);
+      exp_port[i] = o;
+      exp_cls[i] = pcls[i][o];
+      exp_vc[i] = pick_vc(o, exp_cls[i], req[i][exp_cls[i]][o]);
+    end
+  endfunction
+
+  function automatic string show_grant(alloc_gnt_t g);
+    if (!g.valid) return "no grant";
+    return $sformatf("grant of output %0d class %0d vc %0d", g.port, g.cls, g.vc);
+  endfunction
+
+  // Grants of the DUT: legality, comparison with the model, state update
+  task automatic check_grants();
+    bit out_used[N];
+    int o;
+    int c;
+    int v;
+    int len;
+    int level;
+    alloc_req_t r;
+    for (int k = 0; k < N; k++) out_used[k] = 1'b0;
+    model_grants();
+
+    for (int i = 0; i < N; i++) begin
+      if (gnt[i].valid != (exp_port[i] >= 0) ||
+          (gnt[i].valid && (int'(gnt[i].port) != exp_port[i] || int'(gnt[i].cls) != exp_cls[i] ||
+                            int'(gnt[i].vc) != exp_vc[i]))) begin
+        if (exp_port[i] >= 0)
+          fail($sformatf("input %0d: expected grant of output %0d class %0d vc %0d, seen %s", i,
+                         exp_port[i], exp_cls[i], exp_vc[i], show_grant(gnt[i])));
+        else fail($sformatf("input %0d: expected no grant, seen %s", i, show_grant(gnt[i])));
+      end
+      if (!gnt[i].valid) continue;
+
+      // legality, independent of the arbitration order
+      o = int'(gnt[i].port);
+      c = int'(gnt[i].cls);
+      if (o >= N) begin
+        fail($sformatf("input %0d granted output %0d that does not exist", i, o));
+        continue;
+      end
+      r = req[i][c][o];
+      if (!r.valid) begin
+        fail($sformatf("input %0d granted (class %0d, output %0d) with no request", i, c, o));
+        continue;
+      end
+      if (cyc < in_free[i]) fail($sformatf("input %0d granted while busy until %0d", i, in_free[i]));
+      if (cyc < out_free[o]) fail($sformatf("output %0d granted while busy until %0d", o, out_free[o]));
+      if (out_used[o]) fail($sformatf("output %0d granted to two inputs", o));
+      out_used[o] = 1'b1;
+      if (int'(gnt[i].vc) >= VCS_PER_CLASS) begin
+        fail($sformatf("input %0d granted VC %0d that does not exist", i, gnt[i].vc));
+        continue;
+      end
+      if (r.ordered && gnt[i].vc != r.vc)
+        fail($sformatf("ordered request of input %0d granted VC %0d, not its VC %0d", i, gnt[i].vc, r.vc));
+      v = c * VCS_PER_CLASS + int'(gnt[i].vc);
+      if (!room[o][v]) fail($sformatf("output %0d VC %0d granted without room", o, v));
+
+      // state update from the grant that was made
+      len = int'(r.len) + 1;
+      level = plev[i][o];
+      in_free[i] = cyc + len;
+      out_free[o] = cyc + len;
+      if (level < NUM_LEVELS) out_ptr[o][level] = (i + 1) % N;
+      if (level == 0) in_ptr_aged[i] = (o + 1) % N;
+      else in_ptr_all[i] = (o + 1) % N;
+      for (int k = 0; k < len; k++) begin
+        if (ded[o][v] > 0) ded[o][v]--;
+        else begin
+          shared_free[o]--;
+          sh_cnt[o][v]++;
+        end
+        ebuf_at[o][v].push_back(cyc + 2 + k);
+      end
+      ebuf_total[o] += len;
+      if (shared_free[o] < 0) fail($sformatf("output %0d shared buffer pool overdrawn", o));
+      if (ebuf_total[o] > EBUF_DEPTH) fail($sformatf("egress buffer of output %0d overflows", o));
+      if (ebuf_total[o] == EBUF_DEPTH) cover_hit("egress_buffer_full");
+      if (level == 0) cover_hit("aged_grant");
+      for (int j = 0; j < N; j++) begin
+        if (j != i && req_out[j] == o && plev[j][o] > level && plev[j][o] < NUM_LEVELS)
+          cover_hit(level == 0 ? "aged_beats_class" : "class_priority_at_output");
+      end
+      if (r.ordered) cover_hit("ordered_grant");
+      if (len > 1) cover_hit("multi_flit_grant");
+      grant_count++;
+
+      // wait bookkeeping of the pair
+      if (wait_since[i][o] >= 0 && cyc - wait_since[i][o] > max_wait) max_wait = cyc - wait_since[i][o];
+      wait_since[i][o] = -1;
+      for (int j = 0; j < N; j++) if (j != i && wait_since[j][o] >= 0) wait_grants[j][o]++;
+
+      // the ingress offers its next head from the next cycle
+      void'(voq[i][c][o].pop_front());
+      head_vis[i][c][o] = cyc + 1;
+    end
+  endtask
+
+  // Starvation: an input that keeps requesting one output waits at most
+  // NUM_PORTS grants of it within its level, and in the fair test every pair
+  // with a waiting head is granted within NUM_PORTS * (NUM_PORTS + 1) cycles.
+  task automatic check_waits();
+    int o;
+    int winner_level[N];
+    int winner[N];
+    for (o = 0; o < N; o++) winner[o] = -1;
+    for (int j = 0; j < N; j++) begin
+      if (gnt[j].valid && int'(gnt[j].port) < N) begin
+        winner[gnt[j].port] = j;
+        winner_level[gnt[j].port] = plev[j][gnt[j].port];
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      o = req_out[i];
+      if (o < 0 || gnt[i].valid) begin
+        req_wait_out[i] = -1;
+        continue;
+      end
+      if (o != req_wait_out[i] || plev[i][o] != req_wait_lev[i]) begin
+        req_wait_out[i] = o;
+        req_wait_lev[i] = plev[i][o];
+        req_wait[i] = 0;
+      end
+      if (winner[o] >= 0 && winner[o] != i && winner_level[o] == plev[i][o]) req_wait[i]++;
+      if (req_wait[i] > N) begin
+        fail($sformatf("input %0d requested output %0d through %0d grants of it to others in its level",
+                       i, o, req_wait[i]));
+        req_wait_out[i] = -1;
+      end
+    end
+    if (pair_bound == 0) return;
+    for (int i = 0; i < N; i++) begin
+      for (o = 0; o < N; o++) begin
+        if (wait_since[i][o] >= 0 && cyc - wait_since[i][o] > pair_bound) begin
+          fail($sformatf("pair (input %0d, output %0d) waited %0d cycles, more than %0d", i, o,
+                         cyc - wait_since[i][o], pair_bound));
+          wait_since[i][o] = -1;
+        end
+      end
+    end
+  endtask
+
+  // Egress stand-in frees one flit per output per cycle at most
+  function automatic void drain(ref buf_crd_t crd[N]);
+    int cands[$];
+    int v;
+    for (int o = 0; o < N; o++) begin
+      crd[o] = '0;
+      if (drain_stall || !chance(p_drain)) continue;
+      cands.delete();
+      for (v = 0; v < NUM_VCS; v++)
+        if (ebuf_at[o][v].size() != 0 && ebuf_at[o][v][0] <= cyc) cands.push_back(v);
+      if (cands.size() == 0) continue;
+      v = cands[urand(cands.size())];
+      void'(ebuf_at[o][v].pop_front());
+      ebuf_total[o]--;
+      crd[o].valid = 1'b1;
+      crd[o].cls = cls_e'(v / VCS_PER_CLASS);
+      crd[o].vc = VC_W'(v % VCS_PER_CLASS);
+    end
+  endfunction
+
+  // Credit returns count in the room flags from two cycles on
+  function automatic void apply_returns();
+    int v;
+    for (int o = 0; o < N; o++) begin
+      if (ret_valid[o]) begin
+        v = ret_vc[o];
+        if (sh_cnt[o][v] > 0) begin
+          sh_cnt[o][v]--;
+          shared_free[o]++;
+        end else ded[o][v]++;
+      end
+      ret_valid[o] = buf_crd[o].valid;
+      ret_vc[o] = int'(buf_crd[o].cls) * VCS_PER_CLASS + int'(buf_crd[o].vc);
+    end
+  endfunction
+
+  // Stimulus: new messages and the offered heads
+  function automatic void gen_requests();
+    amsg_c msg;
+    int i;
+    int c;
+    int o;
+    if (cyc < traffic_cycles) begin
+      for (int k = 0; k < N; k++) begin
+        if (!chance(p_new)) continue;
+        i = k;
+        c = (only_class >= 0) ? only_class : urand(NUM_CLASSES);
+        o = (hot_outputs != 0) ? urand(hot_outputs) : urand(N);
+        if (voq[i][c][o].size() >= 4) continue;
+        msg = new;
+        msg.id = msg_count++;
+        msg.len = (c == CLS_DAT) ? 1 + urand(4) : 0;
+        msg.ordered = (c == CLS_REQ || c == CLS_DAT) && chance(p_ordered);
+        msg.vc = msg.ordered ? urand(VCS_PER_CLASS) : urand(4);
+        voq[i][c][o].push_back(msg);
+        if (voq[i][c][o].size() == 1 && head_vis[i][c][o] < cyc + 1) head_vis[i][c][o] = cyc + 1;
+      end
+    end
+    for (i = 0; i < N; i++) begin
+      for (c = 0; c < NUM_CLASSES; c++) begin
+        for (o = 0; o < N; o++) begin
+          alloc_req_t r;
+          r = '0;
+          if (voq[i][c][o].size() != 0 && cyc >= head_vis[i][c][o]) begin
+            msg = voq[i][c][o][0];
+            if (msg.since < head_vis[i][c][o]) msg.since = head_vis[i][c][o];
+            r.valid = 1'b1;
+            r.len = LEN_W'(msg.len);
+            r.ordered = msg.ordered;
+            r.vc = VC_W'(msg.vc);
+            r.aged = (age_cycles != 0 && cyc - msg.since >= age_cycles) || aged_random[i][c][o];
+            if (p_aged_random != 0 && chance(20)) aged_random[i][c][o] = chance(p_aged_random);
+            r.aged = r.aged || aged_random[i][c][o];
+            if (wait_since[i][o] < 0) begin
+              wait_since[i][o] = cyc;
+              wait_grants[i][o] = 0;
+            end
+          end else if (voq[i][c][o].size() == 0) begin
+            aged_random[i][c][o] = 1'b0;
+          end
+          req[i][c][o] = r;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit drained();
+    for (int o = 0; o < N; o++) begin
+      if (ebuf_total[o] != 0) return 1'b0;
+      for (int i = 0; i < N; i++)
+        for (int c = 0; c < NUM_CLASSES; c++) if (voq[i][c][o].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic configure();
+    p_new = 300;
+    p_ordered = 300;
+    p_drain = 900;
+    drain_phase = 0;
+    age_cycles = 0;
+    p_aged_random = 0;
+    traffic_cycles = 5000;
+    hot_outputs = 0;
+    pair_bound = 0;
+    only_class = -1;
+    case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
+      "andom": begin
+        age_cycles = 200;
+        required_covers = '{"multi_flit_grant", "ordered_grant", "class_priority_at_output"};
+      end
+      "redit": begin
+        p_new = 700;
+        p_drain = 400;
+        drain_phase = 300;
+        hot_outputs = 3;
+        required_covers = '{"egress_buffer_full", "multi_flit_grant"};
+      end
+      "_aged": begin
+        p_new = 600;
+        p_aged_random = 300;
+        age_cycles = 60;
+        required_covers = '{"aged_grant", "aged_beats_class"};
+      end
+      "_fair": begin
+        p_new = 1000;
+        p_drain = 1000;
+        only_class = CLS_REQ;
+        pair_bound = N * (N + 1);
+        traffic_cycles = 6000;
+        required_covers = '{"ordered_grant"};
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    // the model costs N * N work a cycle, so the large builds run fewer cycles
+    if (N >= 32) traffic_cycles = traffic_cycles * 2 / 5;
+    else if (N >= 16) traffic_cycles = traffic_cycles * 3 / 5;
+  endtask
+
+  initial begin
+    int drain_start;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "alloc_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    configure();
+    $display("%s: seed %0d, %0d x %0d, %0d VCs per class", test_name, seed, N, N, VCS_PER_CLASS);
+
+    errors = 0;
+    grant_count = 0;
+    msg_count = 0;
+    max_wait = 0;
+    drain_stall = 1'b0;
+    drain_count = 0;
+    for (int i = 0; i < N; i++) begin
+      buf_crd[i] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++)
+        for (int o = 0; o < N; o++) begin
+          req[i][c][o] = '0;
+          head_vis[i][c][o] = 0;
+          aged_random[i][c][o] = 1'b0;
+        end
+    end
+    reset_model();
+    rst_n = 1'b0;
+    cyc = 0;
+    drain_start = -1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      if (drain_phase != 0 && cyc % drain_phase == 0) drain_stall = (cyc < traffic_cycles) && !drain_stall;
+      gen_requests();
+      drain(buf_crd);
+      #1;
+      check_grants();
+      check_waits();
+      apply_returns();
+      update_room();
+
+      if (cyc >= traffic_cycles) begin
+        if (drain_start < 0) drain_start = cyc;
+        if (drained()) finish_test();
+        if (cyc >= drain_start + DRAIN_LIMIT) begin
+          fail($sformatf("watchdog: requests still waiting %0d cycles after traffic stopped", DRAIN_LIMIT));
+          finish_test();
+        end
+      end
+      if (cyc >= MAX_CYCLES - 2) begin
+        fail("watchdog: cycle limit reached");
+        finish_test();
+      end
+      cyc++;
+    end
+  end
+
+endmodule

@@ -1,0 +1,22 @@
++incdir+rtl/pkg
+rtl/pkg/csw_pkg.sv
+rtl/prim/csw_prio_arb.sv
+rtl/prim/csw_rr_arb.sv
+rtl/prim/csw_fifo.sv
+rtl/prim/csw_ram_1r1w.sv
+rtl/prim/csw_ram_1p.sv
+rtl/prim/models/fakeram7_128x64.sv
+rtl/prim/models/fakeram7_2048x39.sv
+rtl/prim/models/fakeram7_256x256.sv
+rtl/prim/models/fakeram7_256x32.sv
+rtl/prim/models/fakeram7_64x256.sv
+rtl/prim/models/fakeregfile_128x64.sv
+rtl/prim/models/fakeregfile_32x46.sv
+rtl/prim/models/fakeregfile_64x64.sv
+rtl/core/csw_route_compute.sv
+rtl/core/csw_ingress_decode.sv
+rtl/core/csw_ingress_credit.sv
+rtl/core/csw_ingress_voq.sv
+rtl/core/csw_ingress_err.sv
+rtl/core/csw_ingress.sv
+dv/unit/ingress/csw_ingress_tb.sv

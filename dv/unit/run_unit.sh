@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# Builds the unit testbenches and runs every unit test on its fixed seed
+set -uo pipefail
+
+verilator=${VERILATOR:-verilator}
+build=${UNIT_BUILD:-build/unit}
+known=dv/unit/known_failures.txt
+
+# Builds: name, top module, file list, parameters
+builds=(
+  "ing16 csw_ingress_tb dv/unit/ingress/ingress.f NUM_PORTS=16,VCS_PER_CLASS=2,FLIT_W=512,PORT_ID=5,FILTER=1"
+  "ing8 csw_ingress_tb dv/unit/ingress/ingress.f NUM_PORTS=8,VCS_PER_CLASS=1,FLIT_W=256,PORT_ID=3,FILTER=0"
+  "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
+  "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
+  "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
+)
+
+# Tests: build, test, seed
+tests=(
+  "ing16 basic 11" "ing16 errors 12" "ing16 full 13" "ing16 timeout 14" "ing16 link 15" "ing16 reset 16"
+  "ing8 basic 21" "ing8 errors 22" "ing8 full 23" "ing8 timeout 24" "ing8 link 25" "ing8 reset 26"
+  "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
+  "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"
+  "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
+)
+
+# Verilator runs its own make with two jobs, outside any parent jobserver.
+# The testbench loops are kept as loops and the C++ is built without
+# optimization, which halves the build time of the 32-port allocator.
+flags=(--binary --timing --assert -j 2 --timescale 1ns/1ps --unroll-count 1
+  -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+
+mkdir -p "$build/logs"
+declare -A built
+
+for entry in "${builds[@]}"; do
+  read -r name top list params <<< "$entry"
+  dir=$build/$name
+  binary=$dir/Vtb
+  sources=$(grep -v '^+' "$list" 2>/dev/null)
+  stale=0
+  if [ ! -f "$list" ] || [ ! -x "$binary" ]; then
+    stale=1
+  else
+    for file in $list $sources dv/unit/run_unit.sh; do
+      if [ ! -f "$file" ] || [ "$file" -nt "$binary" ]; then stale=1; fi
+    done
+  fi
+  if [ $stale -eq 1 ]; then
+    echo "unit: building $name"
+    rm -rf "$dir"
+    gparams=()
+    IFS=, read -ra plist <<< "$params"
+    for p in "${plist[@]}"; do gparams+=("-G$p"); done
+    if env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "$verilator" "${flags[@]}" --top-module "$top" \
+        "${gparams[@]}" --Mdir "$dir" -o Vtb -f "$list" > "$build/logs/build-$name.log" 2>&1; then
+      built[$name]=1
+    else
+      echo "unit: build of $name failed (log in $build/logs/build-$name.log)" >&2
+      built[$name]=0
+    fi
+  else
+    built[$name]=1
+  fi
+done
+
+passed=0
+failed=0
+status=0
+for entry in "${tests[@]}"; do
+  read -r name test seed <<< "$entry"
+  label=${name}_${test}
+  log=$build/logs/$label.log
+  result=FAIL
+  if [ "${built[$name]}" = 1 ]; then
+    timeout 300 "$build/$name/Vtb" +test="$label" +seed="$seed" > "$log" 2>&1
+    code=$?
+    if [ $code -eq 0 ] && grep -q "^TEST PASSED $label\$" "$log"; then result=PASS; fi
+  else
+    echo "not run: build of $name failed" > "$log"
+  fi
+  if [ $result = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $label"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $label (seed $seed, log in $log)"
+    grep -m 3 "^ERROR" "$log" | sed 's/^/  /'
+    if ! grep -q "^$label " "$known" 2>/dev/null; then status=1; fi
+  fi
+done
+
+echo "$passed passed, $failed failed"
+exit $status
