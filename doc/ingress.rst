@@ -200,9 +200,11 @@ When ``link_up_i`` goes low every VC becomes idle and every partly received
 message is discarded, with its credits owed. Complete messages stay in their
 VOQs and in the error queue.
 
-A header addressed to ID 62 is accepted only with opcode ``BI_RSP`` and a
-header addressed to ID 63 only with ``SNP_SHARED``, ``SNP_INV`` or
-``SNP_CUR``. Both are then routed by their route-table entry.
+A header addressed to ID 63 is accepted only with ``SNP_SHARED``,
+``SNP_INV`` or ``SNP_CUR``, and is then routed by its route-table entry. A
+header addressed to ID 62 is accepted only with opcode ``BI_RSP`` and only
+when the ``FILTER`` parameter is set. The top sets ``FILTER`` to 0 until the
+coherence slices exist.
 
 Routing
 -------
@@ -304,13 +306,6 @@ Known limitations
 
    * - Item
      - Reason
-   * - ``BI_RSP`` to ID 62 is accepted in a build without a filter
-     - the unit has no parameter that tells it whether the build has a
-       filter, and the specification makes every message to ID 62
-       malformed there
-   * - ``RSP_ERR`` sets all 32 bits of ``agent_mask``
-     - the unit does not know ``NUM_AGENTS``, and the specification says
-       "every agent"
    * - ordered messages are not pinned to the egress of their domain
      - the ordering tracker is not built yet
    * - an error-queue event can be delayed without bound by a flit on rx
