@@ -33,9 +33,21 @@ flags=(--binary --timing --assert -j 2 --timescale 1ns/1ps --unroll-count 1
 
 mkdir -p "$build/logs"
 declare -A built
+declare -A build_top build_list build_params
+
+# With UNIT_RUN set, each test is compiled and run in one step by that
+# command, in which @LIST@, @TOP@, @PARAMS@, @TEST@ and @SEED@ are replaced.
+run_cmd=${UNIT_RUN:-}
 
 for entry in "${builds[@]}"; do
   read -r name top list params <<< "$entry"
+  build_top[$name]=$top
+  build_list[$name]=$list
+  build_params[$name]=$(echo ",$params" | sed 's/,/ -G/g')
+  if [ -n "$run_cmd" ]; then
+    built[$name]=1
+    continue
+  fi
   dir=$build/$name
   binary=$dir/Vtb
   sources=$(grep -v '^+' "$list" 2>/dev/null)
@@ -74,7 +86,16 @@ for entry in "${tests[@]}"; do
   log=$build/logs/$label.log
   result=FAIL
   if [ "${built[$name]}" = 1 ]; then
-    timeout 300 "$build/$name/Vtb" +test="$label" +seed="$seed" > "$log" 2>&1
+    if [ -n "$run_cmd" ]; then
+      cmd=${run_cmd//@LIST@/${build_list[$name]}}
+      cmd=${cmd//@TOP@/${build_top[$name]}}
+      cmd=${cmd//@PARAMS@/${build_params[$name]}}
+      cmd=${cmd//@TEST@/$label}
+      cmd=${cmd//@SEED@/$seed}
+      timeout 300 bash -c "$cmd" > "$log" 2>&1
+    else
+      timeout 300 "$build/$name/Vtb" +test="$label" +seed="$seed" > "$log" 2>&1
+    fi
     code=$?
     if [ $code -eq 0 ] && grep -q "^TEST PASSED $label\$" "$log"; then result=PASS; fi
   else
