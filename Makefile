@@ -236,3 +236,12 @@ mutant-units:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# One top-level test in the team simulator from a random start state:
+# make top-test TEST=random SEED=16 BUILD=min8
+TEST ?= smoke
+SEED ?= 1
+BUILD ?= coherent
+.PHONY: top-test
+top-test:
+	$(subst @SEED@,$(SEED),$(subst @TEST@,$(TEST),$(call dv_run_team,$(BUILD),random)))

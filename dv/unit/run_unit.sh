@@ -80,8 +80,12 @@ done
 passed=0
 failed=0
 status=0
+# UNIT names one testbench folder (ingress or alloc) to run alone
+only=${UNIT:-}
+
 for entry in "${tests[@]}"; do
   read -r name test seed <<< "$entry"
+  if [ -n "$only" ] && [[ ${build_list[$name]} != dv/unit/$only/* ]]; then continue; fi
   label=${name}_${test}
   log=$build/logs/$label.log
   result=FAIL

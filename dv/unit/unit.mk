@@ -9,7 +9,7 @@ UNIT_RUN = $(call team_sim,@LIST@,@TOP@,+test=@TEST@ +seed=@SEED@,@SEED@,@PARAMS
 
 # The team simulator runs the unit tests
 unit-test:
-	@UNIT_RUN='$(UNIT_RUN)' UNIT_BUILD=$(UNIT_BUILD) bash dv/unit/run_unit.sh
+	@UNIT=$(UNIT) UNIT_RUN='$(UNIT_RUN)' UNIT_BUILD=$(UNIT_BUILD) bash dv/unit/run_unit.sh
 
 # The same tests built by Verilator, for coverage runs
 unit-test-verilator:
