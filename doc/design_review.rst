@@ -172,3 +172,58 @@ Second review
      - On expiry the home gets an error snoop response for the missing
        agents, or the requester an error completion (``coherence.rst``).
      - later, with the slices
+
+Protocol models
+---------------
+
+The Murphi models of ``coherence.rst`` found these cases in the plan. Each
+changed the coherence specification, and each has a directed case in
+``dv/tests/cases`` that runs once the slices exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PM-1
+     - A late Count of ``RSP_I`` clears the sharer bit of a reader that was
+       released before it arrived.
+     - high
+     - Whether ``RSP_I`` clears the bit is decided when the snoop is
+       processed (keep mask).
+     - ``make model`` (io_read cut), ``coh_count_after_release``
+   * - PM-2
+     - An agent re-reads a line after ``RSP_I`` and is released before its
+       own Count, which then clears its new bit.
+     - high
+     - A Lookup waits while an entry on its line expects a response from the
+       same agent.
+     - ``make model`` (io_read cut), ``coh_lookup_before_own_count``
+   * - PM-3
+     - A back-invalidate times out and a one-bit generation lets a stale
+       ``BI_RSP`` count for the next one on the same entry.
+     - high
+     - An expired back-invalidate entry stays allocated until it drains.
+     - ``make model`` (timeout cut), ``coh_bi_generation_alias``
+   * - PM-4
+     - Two Lookups allocated from the read-stage snapshot get one tracker
+       entry.
+     - high
+     - Tracker and pending table are searched and allocated in the decide
+       stage.
+     - ``make model`` (pipeline), ``coh_pipe_tracker_alloc``
+   * - PM-5
+     - Lookups in flight overflow the pending table.
+     - medium
+     - A Lookup reserves a pending entry when it is arbitrated.
+     - ``make model`` (pipeline), ``coh_pipe_pending_overflow``
+   * - PM-6
+     - A timed-out snoop copy still in an egress queue is answered late, and
+       its dirty data races the next transaction.
+     - high
+     - Copies can be cancelled until they leave on the link.
+     - ``make model`` (timeout cut)

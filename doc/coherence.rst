@@ -1,0 +1,594 @@
+Cochineal-SW coherence specification
+====================================
+
+The coherent build carries the traffic of three kinds of agents. Caching
+agents (compute chiplets, up to ``NUM_AGENTS`` of them tracked) keep lines in
+MESI states. Home agents (memory chiplets) own memory and keep no directory.
+I/O agents read and write without caching. The switch keeps a snoop filter
+of which caching agents may hold each line, and uses it to turn each home
+snoop into a multicast to those agents only. The port, header and opcode
+encodings are in the interface specification.
+
+The rules here were checked with two Murphi models before the slice RTL was
+written, and several of them were added because of what the models found
+(see `Models`_).
+
+Agents
+------
+
+Caching agents
+~~~~~~~~~~~~~~
+
+A caching agent keeps each line in one of the stable states I, S, E or M, and
+in one of the transient states below while a transaction on the line is in
+flight. It has at most one transaction per line in flight, and may have
+transactions on several lines at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - State
+     - Entered by
+     - Left by
+   * - IS_D
+     - ``RD_SHARED`` sent from I
+     - ``CMP_DATA`` (to S or E, as ``granted`` says) or ``DATA_ERR`` (to I)
+   * - IM_D
+     - ``RD_OWN`` sent from I, or an invalidating snoop in SM_D
+     - ``CMP_DATA`` (to E) or ``DATA_ERR`` (to I)
+   * - SM_D
+     - ``RD_OWN`` sent from S (the agent keeps its S copy meanwhile)
+     - ``CMP_DATA`` (to E), ``DATA_ERR`` (back to S), invalidating snoop (to IM_D)
+   * - SI_A
+     - ``CLEAN_EVICT`` sent from S or E
+     - ``CMP`` (to I)
+   * - MI_A
+     - ``WRITE_BACK`` sent from M
+     - ``CMP`` (to I)
+
+An agent in E may write the line and move to M without telling anyone. An
+agent re-requests a line it has evicted only after the eviction's ``CMP`` has
+arrived.
+
+An agent applies the messages that arrive on its link in arrival order, across
+all classes, and it answers every snoop whatever its own transactions are
+doing. The answer depends only on the line's state when the snoop is applied:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - State
+     - ``SNP_SHARED``, ``SNP_CUR``
+     - ``SNP_INV``
+     - ``BI_SNP``
+   * - I, IS_D, IM_D, SI_A
+     - ``RSP_I``, no change
+     - ``RSP_I``, no change
+     - ``BI_RSP``, no change
+   * - S
+     - ``RSP_S``, stays S
+     - ``RSP_I``, to I
+     - ``BI_RSP``, to I
+   * - E
+     - ``RSP_S``, to S
+     - ``RSP_I``, to I
+     - ``BI_RSP``, to I
+   * - M
+     - ``RSP_S_DATA``, to S
+     - ``RSP_I_DATA``, to I
+     - ``WRITE_BACK``, to MI_A, then ``BI_RSP`` on its ``CMP``
+   * - SM_D
+     - ``RSP_S``, no change
+     - ``RSP_I``, to IM_D
+     - ``BI_RSP``, to IM_D
+   * - MI_A
+     - deferred
+     - deferred
+     - deferred
+
+A snoop that finds the line in MI_A is recorded and answered when the
+writeback's ``CMP`` arrives, with ``RSP_I`` (or ``BI_RSP``). The agent keeps
+applying later arrivals meanwhile. We wait for the ``CMP`` because the
+writeback travels in the data class and the response in the response class,
+which the switch does not order. Answering at once would let the home finish
+the snooping transaction from memory before the written data reaches it.
+
+``SNP_CUR`` downgrades E to S, like ``SNP_SHARED``. An agent that kept E
+could write after answering, and the non-caching reader would get data that
+is already old when the home sends it.
+
+A response to a copy of a multicast snoop has ``mcast`` set and keeps the
+copy's ``txn_id`` and ``orig_id``. A ``BI_RSP`` goes to ID 62 and echoes the
+``txn_id`` of its ``BI_SNP``, which holds the tracker entry index and a
+generation bit (see `Back-invalidation`_).
+
+Home agents
+~~~~~~~~~~~
+
+A home handles one transaction per line at a time, apart from evictions. For
+each ``RD_SHARED``, ``RD_OWN``, ``RD_CUR`` and ``WR_POSTED`` it sends one snoop
+to ID 63 naming the requester in ``orig_id``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Request
+     - Snoop
+     - Completion
+   * - ``RD_SHARED``
+     - ``SNP_SHARED``
+     - ``CMP_DATA``, ``granted`` S if any response was ``RSP_S`` or
+       ``RSP_S_DATA``, E otherwise
+   * - ``RD_OWN``
+     - ``SNP_INV``
+     - ``CMP_DATA``, ``granted`` E
+   * - ``RD_CUR`` (I/O agent)
+     - ``SNP_CUR``
+     - ``CMP_DATA``
+   * - ``WR_POSTED`` (I/O agent)
+     - ``SNP_INV``
+     - none; memory is written once every agent is covered
+
+The home then waits until every configured caching agent is covered, by its
+own response or by the agent mask of an ``RSP_FLT`` or ``RSP_ERR`` from the
+switch. Data in ``RSP_I_DATA`` or ``RSP_S_DATA`` is written to memory as it
+arrives, and the completion carries memory's value. If any agent was covered
+by ``RSP_ERR``, a read completes with ``DATA_ERR`` and a posted write is
+dropped (an agent that did not answer may still own the line). Both are
+logged by the home.
+
+A ``CLEAN_EVICT`` or ``WRITE_BACK`` is completed with ``CMP`` at once, even
+while a transaction on the same line is in flight, and a ``WRITE_BACK``
+updates memory first.
+
+I/O agents
+~~~~~~~~~~
+
+An I/O agent reads with ``RD_CUR`` and writes whole lines with ``WR_POSTED``.
+Neither visits a slice on the way to the home. Only the home's snoop for them
+does, so the switch adds nothing to their latency.
+
+Ordering
+--------
+
+The protocol relies on exactly these orderings and no others:
+
+* An agent applies the arrivals on its link in order across classes. The
+  switch sends a message on tx only after every message it sent earlier on
+  that port, so a message sent after another's tail has left arrives after it.
+* A slice reports a caching read's Complete when the completion's tail leaves
+  on the requester's tx (not when the completion passes the switch). Any snoop
+  copy the slice sends to that agent afterwards therefore arrives after the
+  data.
+* Ordered requests and posted writes keep their order within their ordering
+  domain, as the interface specification says.
+
+Inside the switch the four classes are independent queues, and messages of
+one class between one pair of ports may be reordered across VCs. The slice
+operations of different kinds may be processed in any order relative to the
+messages that caused them. For example, the ``RSP_I`` of an agent may reach
+the home, the home may complete the next transaction, and that transaction's
+Lookup may be processed before the slice counts the ``RSP_I``. The rules in
+`Coherence tracker`_ are written so that this is harmless.
+
+Message flows
+-------------
+
+A caching read, with agent A0 reading line X that A1 holds in S:
+
+1. A0 sends ``RD_SHARED``. The ingress sends a Lookup to X's slice and holds
+   the request.
+2. The slice sets A0's sharer bit, opens a REQ entry for (X, A0) and releases
+   the request, which is then linked into its output queue and goes to the
+   home.
+3. The home sends ``SNP_SHARED`` to ID 63 with ``orig_id`` A0. The slice joins
+   it to A0's REQ entry, sends one copy to A1 and sends the home ``RSP_FLT``
+   covering every configured agent except A1.
+4. A1 answers ``RSP_S``. The ingress sends a Count to the slice and forwards
+   the response to the home.
+5. The home sends ``CMP_DATA`` with ``granted`` S. When its tail leaves on
+   A0's tx, the egress reports Complete, and the REQ entry closes once the
+   Count has also been processed.
+
+An eviction: A0 sends ``CLEAN_EVICT`` (or ``WRITE_BACK``). The home answers
+``CMP``. The ingress turns the ``CMP`` into an Evict done operation and holds
+it until the slice has cleared A0's bit, then lets it go to A0.
+
+A non-caching read: the I/O agent sends ``RD_CUR`` straight to the home. The
+home's ``SNP_CUR`` opens a SNP entry if any other agent's bit is set, and
+copies go to those agents. With no bit set, the slice answers the home with
+one ``RSP_FLT`` covering every agent and opens no entry.
+
+Slice operations
+----------------
+
+The ingress (and for Complete the egress) turns messages into operations for
+the slice of their line. Their exact effects are below. "Entry on X" means a
+valid tracker entry whose line is X.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Operation
+     - Effect
+   * - Lookup (A, X)
+     - If it must park (see the tracker rules), it enters the pending table.
+       On a hit, or a miss into a free way, A's bit is set (a new way starts
+       with A's bit only), a REQ entry (X, A) is opened and the request is
+       released. On a miss into a full set, the least recently used way not
+       locked by an entry is the victim: with no sharer bit set it is simply
+       replaced, otherwise a BI entry is opened for the victim and the Lookup
+       parks until it closes.
+   * - Snoop (X, requester R)
+     - The multicast set is every configured agent except R in broadcast mode,
+       and otherwise the sharers of X except R. If a REQ entry (X, R) exists,
+       the snoop joins it, and otherwise a SNP entry is opened (none if the
+       multicast set is empty). The entry waits for one response per agent of
+       the set and keeps a copy mask for them. A pending bit is set for each
+       target, and one ``RSP_FLT`` goes to the home covering every configured
+       agent outside the set, if there is any.
+   * - Count (A, entry)
+     - Clears A from the entry's waiting mask. An ``RSP_I`` or ``RSP_I_DATA``
+       also clears A's bit, unless A is in the entry's keep mask or A has a
+       REQ entry on the line. The entry may close.
+   * - Complete (A, X)
+     - Marks REQ entry (X, A) completed. The entry may close.
+   * - Evict done (A, X)
+     - Clears A's bit of X and releases the held ``CMP``. It never waits.
+   * - BI response (A, entry, generation)
+     - If the entry is a valid BI entry of that generation waiting for A,
+       clears A from its waiting mask, and otherwise it is dropped. The entry
+       may close.
+
+An entry closes when it waits for no response and has no pending copy, and a
+REQ entry must also be completed. A closing BI entry frees its way (valid bit
+cleared). Every close wakes the parked operations that wait for it, which
+retry as Lookups or Snoops.
+
+The first group (Count, Complete, Evict done, BI response) never waits and
+is taken first, then Snoop, then Lookup, new or retried. Snoops and Lookups
+that wait do so in the pending table, never in the input queues.
+
+Coherence tracker
+-----------------
+
+Each slice has 192 entries (64 kept for SNP and BI) and a 64-entry pending
+table (8 kept for parked snoops). An entry holds its type (REQ, SNP or BI),
+line, requester, the stored snoop (opcode, ``txn_id``, ``orig_id``), a waiting
+mask and a keep mask of ``NUM_AGENTS`` bits each, the completed flag, an
+own-snoop flag, an expired flag, a generation bit and its timer. The rules:
+
+1. A Lookup on X parks while X has a REQ or BI entry, while any entry on X
+   still waits for a response from the Lookup's own agent, while no tracker
+   entry is free, or when it misses into a set whose ways are all locked.
+   The second condition is new. Without it, an agent that answered ``RSP_I``
+   and read the line again could be released before its ``RSP_I`` was
+   counted, and the late Count would clear the bit of a line it holds.
+2. A caching read is linked into its output queue only when it is released.
+   Its Lookup is sent on arrival at the ingress. A later request of the same
+   ordered domain waits, without a Lookup, until that release. Linking at
+   arrival deadlocks even inside one slice: a port sends a read of L0 and then
+   one of L1 in the same set, the L1 Lookup is processed first and takes the
+   only free way, the L0 Lookup parks behind the locked way, and the released
+   L1 read waits in the queue behind the held L0 read. With two slices the
+   same happens across ports (port A reads X on slice 1 then Y on slice 2,
+   port B reads Z on slice 2 then W on slice 1, and W and Y are released
+   first).
+3. When a snoop joins a REQ entry, the entry's own-snoop flag is set. From then
+   until the entry's Complete, every other snoop on that line parks. Snoops
+   that arrive before the own snoop are sent at once, because the home ordered
+   them before the read. For example, A0's read of X has been snooped and its
+   ``CMP_DATA`` waits for credit on A0's link. An I/O agent's ``WR_POSTED`` to
+   X then makes the home send ``SNP_INV``. If its copy went to A0 at once, A0
+   would answer ``RSP_I`` from IS_D, the home would write the new data, and A0
+   would then install the old data. Parked until Complete, the copy follows
+   the data, and A0 drops the line it just installed.
+4. When a snoop is processed, each target that has a REQ entry on the line is
+   put in the entry's keep mask, and its invalidating response will not clear
+   its bit. Such a target answers ``RSP_I`` from IS_D or IM_D and then
+   installs its own data, so the bit must stay. Deciding this at the snoop
+   rather than at the Count is needed because the REQ entry may have closed
+   before the Count arrives.
+5. A Snoop on a line with a BI entry parks until the BI closes.
+6. Complete is reported when the completion's tail leaves on the requester's
+   tx. Counting it earlier lets a ``BI_SNP`` or a snoop copy reach the agent
+   before its data, with the agent's bit already cleared (design review
+   DR-3).
+
+Back-invalidation
+~~~~~~~~~~~~~~~~~
+
+A BI entry sends ``BI_SNP`` to each sharer of the victim, with ``src_id`` 62
+and ``txn_id`` holding the entry index and the entry's generation bit. The
+generation bit flips every time the entry closes. The allocating Lookup parks
+until the entry closes, then retries and finds the freed way. An agent that
+holds the victim in M writes it back and answers after the ``CMP``, so the
+home has the data before the filter forgets the line. Responses to a
+``BI_SNP`` are ``BI_RSP`` to ID 62, and never reach a home.
+
+An agent that is requesting the victim line itself (for example in SM_D, an
+upgrade whose Lookup arrived after the victim was chosen) answers ``BI_RSP``
+and moves to IM_D, and its parked Lookup then allocates the line afresh.
+
+Filtered responses
+~~~~~~~~~~~~~~~~~~
+
+``RSP_FLT`` is a response-class message from ID 62 to the home, with the
+snoop's ``txn_id``, ``addr`` and ``orig_id`` and an ``agent_mask`` bit set for
+each configured agent it answers for. The requester is always among them,
+because it is never a target. A home treats each masked agent as if it had
+answered ``RSP_I``.
+
+Broadcast mode
+--------------
+
+In broadcast mode every home snoop is copied to every configured agent except
+the requester, and ``RSP_FLT`` covers only the requester. Lookups, Counts,
+Evict done operations and back-invalidations work as in filter mode, so every
+line read while the filter is in broadcast mode is tracked. The sharer-bit
+invariant (every line an agent holds has its bit set) holds only in filter
+mode.
+
+The filter enters broadcast mode at reset, on an uncorrectable array error and
+on a BI timeout. Only software ends it, by writing 0 to the broadcast bit of
+``SF_CTRL``, and it may do so only once no caching agent holds a line it
+obtained before the event. The procedure is:
+
+1. Make every caching agent write back and invalidate its whole cache (or hold
+   the agents in reset), and wait until each has reported completion.
+2. After a reset of the switch, also wait for ``SF_STATUS.init_done``.
+3. Write 0 to ``SF_CTRL.broadcast``.
+
+Traffic may run throughout. Lines fetched after step 1 started are tracked
+because broadcast mode keeps allocating. Right after reset no agent holds any
+line, so step 1 is empty and software may end broadcast mode once the sweep is
+done.
+
+Timeouts
+--------
+
+Every entry has a timer, loaded from ``TRK_TIMEOUT`` when the entry opens. A
+copy stays pending, and can be cancelled, until it leaves on tx: the slice
+mirrors each port's snoop-copy queue and the egress drops a copy whose slot
+the slice has cancelled. When the timer expires the slice logs a tracker
+timeout and cancels every pending copy of the entry. Then:
+
+* A REQ or SNP entry sends the home one ``RSP_ERR`` (response class, from ID
+  62, ``status`` 3, with the snoop's ``txn_id`` and ``orig_id``) covering the
+  agents whose copies were cancelled, and drops them from its waiting mask.
+  The entry stays open for copies that already left, whose answers will come,
+  and closes as usual.
+* A BI entry puts the filter in broadcast mode and frees its way at once, and
+  the parked Lookup retries. The entry stays allocated, but locks nothing,
+  until every ``BI_RSP`` for a copy that already left has arrived, so its index
+  cannot be reused while such a response is in flight.
+* An entry that waits only for copies that already left, or for its Complete,
+  is logged and left open. An agent that never answers a copy it has received
+  is outside the protocol, and its entry stays allocated.
+
+Keeping the expired BI entry allocated replaces closing it and relying on the
+generation bit alone. A one-bit generation aliases when a stale ``BI_RSP``
+stays in flight across two reuses of the entry, and the model found such a
+case (see `Models`_). The generation check stays as a second line of defence.
+
+A read whose home stays silent is answered by the slice. If a REQ entry's
+timer expires before its own snoop has arrived, the slice sends the requester
+``DATA_ERR`` with ``status`` 3, marks the entry expired and keeps it until the
+home's completion arrives, which the ingress then drops instead of forwarding
+(it is checked against the expired entry like an Evict done). This half is not
+in the message model.
+
+Filter pipeline
+---------------
+
+The slice pipeline has five stages: arbitrate, read, check, decide and write.
+Only these stalls and rules keep it equal to the atomic operations above:
+
+* An operation whose set is in stages 2 to 5 waits in arbitrate. There is no
+  bypass. This also holds for Count, Complete, Evict done and BI responses,
+  which reach the row of their line.
+* A read waits one cycle when stage 5 writes its sub-bank in the same cycle.
+* The tracker and the pending table are searched, allocated and changed in the
+  decide stage from their current contents, not from a copy taken in the read
+  stage. Operations of different sets can be one cycle apart, and a free
+  entry seen in stage 2 may have been taken by the operation ahead.
+* A new Lookup is taken from its input queue only if a pending-table entry is
+  free for it, counting the Lookups already in the pipeline that may park. A
+  retried Lookup keeps its own pending entry until it is released.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 8 10 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200 + 4i
+     - ``AGENT[i]``, i = 0 to 31
+     - RW
+     - 0
+     - [5:0] node ID, [12:8] egress port, [31] valid. An agent is configured
+       when valid is set.
+   * - 0x300
+     - ``SF_CTRL``
+     - RW
+     - 0x1
+     - [0] broadcast: reads the current mode, write 0 to end broadcast mode
+       and 1 to enter it. [1] init: write 1 to sweep the arrays to invalid,
+       reads 0.
+   * - 0x304
+     - ``SF_STATUS``
+     - RO
+     - 0x0
+     - [0] init_done, [1] broadcast mode, [2] an uncorrectable error forced
+       broadcast mode since the last write of ``SF_CTRL``
+
+``TRK_TIMEOUT`` is in the main register map. A write of 0 to
+``SF_CTRL.broadcast`` before ``init_done`` is ignored.
+
+Models
+------
+
+``make model`` runs two rumur models (Debian package ``rumur``), each compiled
+with ``-O2 -mcx16`` and run with two threads. The target fails if a run
+reports an error, leaves a cover point unhit or runs past 300 s. It also runs
+copies of the models with one rule of this document removed and checks that
+each fails with the expected message, so we know the models can see the
+faults. These copies are deliberate test faults and the specification keeps
+every rule.
+
+Message model
+~~~~~~~~~~~~~
+
+The message model (``model/csw_msg.m``) has two caching agents, two lines, one
+home, one I/O agent, a one-way filter, and two tracker entries. Every
+operation of a slice is atomic. Each slot of the network holds at most one
+message, and a second message into a busy slot is an error, as is any message
+a state does not expect. The link from the switch to each caching agent is an
+ordered queue across all classes. Everything else is unordered. It checks:
+
+* a single writer per line;
+* that every agent holding a line holds the last value written;
+* that every held line has its sharer bit (in filter mode);
+* exactly-once delivery, through the busy-slot and unexpected-message errors;
+* that from every state all transactions can drain (a liveness property), and
+  no deadlock.
+
+The full product of these did not finish within five minutes, so the model is
+run in four cuts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Cut
+     - What runs
+     - What it leaves out
+   * - agents
+     - agent 0 on line 0, agent 1 on both lines, reads, upgrades, evictions,
+       writes, back-invalidation, broadcast mode
+     - the I/O agent, timeouts
+   * - io_write
+     - agent 0 and the I/O agent's posted writes on line 0
+     - agent 1, back-invalidation, ``RD_CUR``
+   * - io_read
+     - agent 0 on line 0, agent 1 on line 1, the I/O agent's ``RD_CUR`` on
+       line 0
+     - posted writes, agent 1 on line 0
+   * - timeout
+     - the agents cut without ``RD_OWN``, one credit stall of agent 1's snoop
+       class, tracker timeouts
+     - ``RD_OWN`` and upgrades, a second stall, the I/O agent
+
+In every cut the link queue is one message deep (the order of tx is what
+matters), generation bits and home transaction tags are held constant (with
+the draining rule no reply outlives its entry), and the silent-home half of
+the timeout is left out, as are ordered domains, poison and reset.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The pipeline model (``model/csw_pipe.m``) runs one slice cycle by cycle. It
+has two sets of one way in one sub-bank (lines 0 and 1 share a set, line 2
+has the other), two agents, two tracker entries, a two-entry pending table and
+the multicast pending bits. The arbitration priority is as above. Agents
+answer every copy at once, and all home snoops are ``SNP_INV``. It checks
+that the row an operation read is still the row the atomic model sees when it
+decides, that a write never covers a newer row, that the rows equal the atomic
+model's whenever the pipeline is empty, that no tracker entry is allocated
+twice and the pending table never overflows, and that the pipeline always
+drains. It leaves out SNP entries, broadcast mode, timeouts, LRU order across
+ways and SECDED.
+
+Results
+~~~~~~~
+
+Measured by ``make model`` (states and seconds as rumur reports them, on a
+shared machine, so the times vary). The io_read and timeout cuts are the ones
+closest to the 300 s limit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - States
+     - Time (s)
+   * - message, agents
+     - 335,710
+     - 18
+   * - message, io_write
+     - 286,228
+     - 24
+   * - message, io_read
+     - 2,853,048
+     - 222
+   * - message, timeout
+     - 3,172,226
+     - 247
+   * - pipeline
+     - 61,686
+     - 5
+
+Corner cases of the requirements, each a cover point that the run must hit:
+
+* a capacity eviction picks the line its own sharer is requesting (agents
+  cut: the victim's sharer is in SM_D with its Lookup parked);
+* request channels full while a back-invalidate must progress (agents cut:
+  both of an agent's requests are held while its ``BI_RSP`` is in flight);
+* a multicast snoop to an agent with no credit (timeout cut: one copy waits on
+  the stalled port while the other has been sent and counted).
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each became a directed top-level test in ``dv/tests/cases``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Rule removed
+     - Failure
+     - Test
+   * - park snoops after a read's own snoop (rule 3)
+     - I/O write's ``SNP_INV`` reaches the reader before its data, stale
+       ``CMP_DATA`` installed after ``RSP_I``
+     - ``coh_snoop_overtakes_read_data``
+   * - Complete at tx (rule 6)
+     - ``BI_SNP`` passes the read data, the line is held with no bit
+     - ``coh_complete_before_tx``
+   * - link on release (rule 2)
+     - deadlock of two reads of one port in one set
+     - ``coh_link_at_arrival_deadlock``
+   * - keep mask (rule 4)
+     - late Count of ``RSP_I`` clears the bit of a line the agent holds
+     - ``coh_count_after_release``
+   * - Lookup waits for own response (rule 1)
+     - agent re-reads after ``RSP_I``, the late Count clears its new bit
+     - ``coh_lookup_before_own_count``
+   * - expired BI entry stays allocated
+     - stale ``BI_RSP`` aliases a later BI on the same entry
+     - ``coh_bi_generation_alias``
+   * - same-set wait
+     - lost row update of back-to-back operations on one set
+     - ``coh_pipe_same_set``
+   * - tracker changed in decide
+     - one entry allocated to two Lookups of different sets
+     - ``coh_pipe_tracker_alloc``
+   * - pending-table reservation
+     - pending table overflows (found with a one-entry table)
+     - ``coh_pipe_pending_overflow``
+
+The generation alias was found before the draining rule was written, and it
+is not among the copies that ``make model`` runs, because that rule is not a
+switch of the model.
