@@ -1,0 +1,66 @@
+# Top-level testbench: builds, test list and performance runs
+#
+# Included by the top Makefile, or run alone from the repository root with
+# make -f dv/dv.mk dv-test. DV_SIM=team runs the team simulator, through the
+# functions of tools/tools.mk, and DV_SIM=verilator runs Verilator builds.
+
+ifndef team_sim
+-include tools/tools.mk
+endif
+
+DV_SIM          ?= team
+DV_BUILD        ?= build/dv
+DV_COMPILE_JOBS ?= 2
+DV_RUN_JOBS     ?= 4
+VERILATOR       ?= verilator
+MIN8_SF_ENTRIES ?= 0
+
+DV_BUILDS := coherent min8
+DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
+                      -GSF_ENTRIES=131072 -GNUM_AGENTS=16
+DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
+                  -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4
+
+DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
+              $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \
+              include/csw_regs.h dv/tb.f rtl/csw.f
+
+# Compiler cache, used where one is installed
+DV_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+
+# Random initial state, assertions on, timing for the testbench delays. The
+# switch flattens into very large functions, so they are split for the C++
+# compiler.
+DV_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+             --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --top-module csw_tb \
+             --output-groups 0 --output-split 20000 --output-split-cfuncs 1000 \
+             -CFLAGS "-O1 -I$(abspath include)" \
+             $(if $(DV_OBJCACHE),-MAKEFLAGS OBJCACHE=$(DV_OBJCACHE))
+
+# Command of one run, per simulator, build (1) and start state (2). The run
+# scripts put the test name and seed in place of @TEST@ and @SEED@.
+dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +verilator+seed+@SEED@ \
+  +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
+dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ dv/tb/csw_regs_dpi.c,@SEED@,\
+  $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
+DV_RUN_ENV = $(foreach b,$(DV_BUILDS),$(foreach s,random plain,\
+  DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))
+DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
+
+.PHONY: dv-build dv-test dv-perf
+
+dv-build: $(foreach b,$(DV_BUILDS),$(DV_BUILD)/$(b)/csw_tb)
+
+$(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
+	@mkdir -p $(DV_BUILD)/$*
+	$(VERILATOR) $(DV_VFLAGS) -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) \
+	  -f dv/tb.f dv/tb/csw_regs_dpi.c -Mdir $(DV_BUILD)/$* -o csw_tb \
+	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -30 $(DV_BUILD)/$*/build.log; exit 1; }
+
+# Test list on fixed seeds in both builds
+dv-test: $(DV_RUN_DEPS)
+	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+
+# Zero-load latency and saturation throughput against the requirements
+dv-perf: $(DV_RUN_DEPS)
+	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_BUILDS)

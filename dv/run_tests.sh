@@ -1,0 +1,94 @@
+#!/usr/bin/env bash
+# Runs the top-level test list on its fixed seeds in each build.
+# usage: run_tests.sh OUT_DIR JOBS BUILD...
+# The command of one run comes from DV_RUN_<build>_<start>, in which @TEST@
+# and @SEED@ stand for the test name and seed.
+set -u
+out_dir=$1
+jobs=$2
+shift 2
+builds=("$@")
+here=$(cd "$(dirname "$0")" && pwd)
+list=$here/tests/test_list.txt
+known=$here/tests/known_failures.txt
+limit=${DV_TEST_TIMEOUT:-600}
+
+if [ ! -f "$list" ] || [ ! -f "$known" ]; then
+  echo "FAIL test list or known-failures list missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+runs=$out_dir/runs
+mkdir -p "$runs"
+rm -f "$runs"/*.log "$runs"/*.rc
+
+# One line a run: build test seed start
+jobfile=$runs/jobs.txt
+: > "$jobfile"
+bad=0
+while read -r name seed start rest; do
+  case "$name" in ''|'#'*) continue ;; esac
+  if [ "$start" != random ] && [ "$start" != plain ]; then
+    echo "FAIL test list line for $name has no start state"
+    bad=$((bad + 1))
+    continue
+  fi
+  for b in "${builds[@]}"; do
+    if [ -n "$rest" ] && ! echo " $rest " | grep -q " $b "; then continue; fi
+    var=DV_RUN_${b}_${start}
+    if [ -z "${!var:-}" ]; then
+      echo "FAIL no run command for build $b ($var)"
+      bad=$((bad + 1))
+      continue
+    fi
+    echo "$b $name $seed $start" >> "$jobfile"
+  done
+done < "$list"
+
+run_one() {
+  local b=$1 name=$2 seed=$3 start=$4
+  local var=DV_RUN_${b}_${start}
+  local cmd=${!var}
+  cmd=${cmd//@TEST@/$name}
+  cmd=${cmd//@SEED@/$seed}
+  timeout "$limit" bash -c "$cmd" > "$runs/$b.$name.log" 2>&1
+  echo $? > "$runs/$b.$name.rc"
+}
+export -f run_one
+export runs limit
+for v in $(compgen -e | grep '^DV_RUN_'); do export "$v"; done
+
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$jobfile"
+
+passed=0
+failed=$bad
+expected=0
+report=()
+while read -r b name seed start; do
+  log=$runs/$b.$name.log
+  rc=$(cat "$runs/$b.$name.rc" 2>/dev/null || echo 99)
+  reason=$(awk -v t="$name" -v b="$b" '$1 == t && $2 == b { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known")
+  ok=0
+  if [ "$rc" = 0 ] && grep -q "^TEST_RESULT PASS $name " "$log"; then ok=1; fi
+  if [ $ok = 1 ]; then
+    passed=$((passed + 1))
+    [ -n "$reason" ] && report+=("XPASS $name $b seed $seed: passed, but is listed as a known failure")
+  else
+    why=$(grep -m1 -E "TB_ERROR|ERROR|%Error|%Fatal" "$log" | cut -c1-200)
+    [ "$rc" = 124 ] && why="wall-clock time-out after ${limit} s"
+    [ -z "$why" ] && why="no result line (exit $rc)"
+    if [ -n "$reason" ]; then
+      expected=$((expected + 1))
+      report+=("XFAIL $name $b seed $seed: known failure: $reason")
+    else
+      failed=$((failed + 1))
+      report+=("FAIL $name $b seed $seed: $why")
+    fi
+  fi
+done < "$jobfile"
+
+for line in "${report[@]+"${report[@]}"}"; do echo "$line"; done
+echo "$expected known failures, listed in dv/tests/known_failures.txt"
+echo "$passed passed, $failed failed"
+[ "$failed" = 0 ]

@@ -1,0 +1,6 @@
+-f rtl/csw.f
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/csw_clk_if.sv
+dv/tb/csw_tb_pkg.sv
+dv/tb/csw_tb.sv

@@ -1,0 +1,628 @@
+// Reference model and scoreboard of the switch at transaction level
+
+typedef enum int {
+  OUT_DELIVER,
+  OUT_GEN
+} out_kind_e;
+
+// One acceptable outcome of a message
+class csw_expect;
+  csw_group            grp;
+  out_kind_e           kind;
+  bit [MAX_PORTS-1:0]  ports;
+  hdr_t                hdr;
+  flit_t               flit[$];
+  int                  exp_vc;
+  cls_e                cls;
+  longint              earliest;
+  int                  err_type;
+endclass
+
+// The outcomes of one message, of which exactly one must happen
+class csw_group;
+  csw_msg    msg;
+  csw_expect alt[$];
+  bit        armed;
+  bit        done;
+  bit        lost;
+  bit        may_vanish;
+  bit        ordered;
+  string     dom_key;
+  longint    deliver_cycle;
+  int        deliver_port;
+endclass
+
+class csw_domain;
+  csw_group order[$];
+  int       inflight;
+  int       port;
+  longint   drained_at;
+
+  function new();
+    port = -1;
+    drained_at = -1000;
+  endfunction
+endclass
+
+typedef struct {
+  int     etype;
+  int     port;
+  bit [MAX_PORTS-1:0] alt_ports;
+  bit     tx;
+  bit     side_known;
+  bit     precise;
+  bit     hdr_known;
+  hdr_t   hdr;
+  longint cycle;
+} err_event_t;
+
+class csw_model;
+  localparam int PIN_GRACE = 4;
+  localparam int CAP_SLACK = 12;
+
+  csw_cfg cfg;
+
+  // Route table versions, each valid for headers from its cycle on
+  longint      rt_from[ROUTE_ENTRIES][$];
+  logic [31:0] rt_val[ROUTE_ENTRIES][$];
+
+  csw_group  by_tag[int];
+  csw_expect gen_q[MAX_PORTS][$];
+  csw_domain domains[string];
+
+  // Error registers as the specification sets them
+  int                     err_count[NUM_ERR_TYPES];
+  bit [NUM_ERR_TYPES-1:0] err_status;
+  bit [NUM_ERR_TYPES-1:0] irq_en;
+  err_event_t             cap_events[$];
+  bit                     cap_cleared;
+
+  // Timeouts are allowed only where a test sets a short head timeout
+  bit allow_timeout;
+  int head_timeout;
+  int timeouts;
+
+  longint rx_flits[MAX_PORTS];
+  longint tx_flits[MAX_PORTS];
+
+  int     delivered;
+  int     generated;
+  int     lost;
+  longint last_delivery;
+
+  function new(csw_cfg c);
+    cfg = c;
+    head_timeout = 16'h1000;
+    reset(0);
+  endfunction
+
+  // Switch reset: every message inside is lost, registers return to reset
+  function void reset(longint cycle);
+    foreach (by_tag[tag]) begin
+      csw_group g = by_tag[tag];
+      if (!g.done) begin
+        g.done = 1'b1;
+        g.lost = 1'b1;
+        lost++;
+      end
+    end
+    for (int d = 0; d < ROUTE_ENTRIES; d++) begin
+      rt_from[d].delete();
+      rt_val[d].delete();
+      rt_from[d].push_back(cycle);
+      rt_val[d].push_back(32'h0);
+    end
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      gen_q[p].delete();
+      rx_flits[p] = 0;
+      tx_flits[p] = 0;
+    end
+    domains.delete();
+    for (int t = 0; t < NUM_ERR_TYPES; t++) err_count[t] = 0;
+    err_status = '0;
+    irq_en = '0;
+    cap_events.delete();
+    head_timeout = 16'h1000;
+    timeouts = 0;
+  endfunction
+
+  // Route table
+  function void route_write(int dst, logic [31:0] value, longint cycle);
+    rt_from[dst].push_back(cycle);
+    rt_val[dst].push_back(value);
+  endfunction
+
+  function logic [31:0] route_at(int dst, longint cycle);
+    logic [31:0] value = rt_val[dst][0];
+    for (int i = 0; i < rt_from[dst].size(); i++) begin
+      if (rt_from[dst][i] <= cycle) value = rt_val[dst][i];
+    end
+    return value;
+  endfunction
+
+  function logic [31:0] route_now(int dst);
+    return rt_val[dst][rt_val[dst].size()-1];
+  endfunction
+
+  function int candidate_count(int dst);
+    int ports[$];
+    candidates(route_now(dst), ports);
+    return ports.size();
+  endfunction
+
+  // Valid candidates of an entry, in candidate order
+  function void candidates(logic [31:0] entry, ref int ports[$]);
+    ports.delete();
+    for (int i = 0; i < ROUTE_CANDS; i++) begin
+      int port = int'(entry[i*PORT_W+:PORT_W]);
+      if (entry[20+i] && port < cfg.num_ports) ports.push_back(port);
+    end
+  endfunction
+
+  // Header checks of the specification; framing is checked at the tail
+  function bit hdr_malformed(hdr_t hdr, cls_e side_cls);
+    int op = int'(hdr.opcode);
+    if (!op_known(op)) return 1'b1;
+    if (op_class(op) != int'(side_cls)) return 1'b1;
+    if (op_class(op) == CLS_DAT) begin
+      if (hdr.len < 1 || hdr.len > MAX_PAYLOAD_FLITS) return 1'b1;
+    end else if (hdr.len != 0) begin
+      return 1'b1;
+    end
+    if (hdr.dst_id == NODE_SWITCH) begin
+      if (!cfg.filter_present) return 1'b1;
+      if (hdr.opcode != OP_BI_RSP) return 1'b1;
+    end
+    if (hdr.dst_id == NODE_BCAST) begin
+      if (!(hdr.opcode inside {OP_SNP_SHARED, OP_SNP_INV, OP_SNP_CUR})) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void log_error(int etype, int port, bit tx, bit side_known, bit precise,
+                          bit hdr_known, hdr_t hdr, longint cycle,
+                          bit [MAX_PORTS-1:0] alt_ports = '0);
+    err_event_t ev;
+    if (err_count[etype] < 16'hFFFF) err_count[etype]++;
+    err_status[etype] = 1'b1;
+    ev.etype = etype;
+    ev.port = port;
+    ev.alt_ports = alt_ports;
+    ev.tx = tx;
+    ev.side_known = side_known;
+    ev.precise = precise;
+    ev.hdr_known = hdr_known;
+    ev.hdr = hdr;
+    ev.cycle = cycle;
+    cap_events.push_back(ev);
+  endfunction
+
+  // Error response made by the switch for a message it cannot deliver
+  function csw_expect error_response(csw_msg msg, int status);
+    csw_expect e = new();
+    hdr_t h = '0;
+    h.dst_id = msg.hdr.src_id;
+    h.src_id = NODE_SWITCH;
+    h.txn_id = msg.hdr.txn_id;
+    h.addr = msg.hdr.addr;
+    h.orig_id = msg.hdr.orig_id;
+    h.status = status_e'(status);
+    if (msg.side_cls == CLS_REQ) begin
+      if (msg.hdr.opcode == OP_CLEAN_EVICT) begin
+        h.opcode = OP_CMP_ERR;
+        e.cls = CLS_RSP;
+      end else begin
+        h.opcode = OP_DATA_ERR;
+        h.len = cfg.line_flits;
+        e.cls = CLS_DAT;
+      end
+    end else begin
+      h.opcode = OP_RSP_ERR;
+      h.agent_mask = cfg.all_agents();
+      e.cls = CLS_RSP;
+    end
+    e.kind = OUT_GEN;
+    e.hdr = h;
+    e.ports = '0;
+    e.ports[msg.src_port] = 1'b1;
+    e.exp_vc = -1;
+    e.err_type = (status == ST_TIMEOUT) ? ERR_HEAD_TIMEOUT : ERR_UNROUTABLE;
+    for (int i = 0; i <= h.len; i++) e.flit.push_back('0);
+    return e;
+  endfunction
+
+  function csw_domain domain(string key);
+    if (!domains.exists(key)) domains[key] = new();
+    return domains[key];
+  endfunction
+
+  // Header sent with credit: the message is known to the switch
+  function void on_header(csw_msg msg);
+    csw_group g = new();
+    g.msg = msg;
+    msg.grp = g;
+    by_tag[msg.tag] = g;
+  endfunction
+
+  // A flit of the message had no credit: it and the rest are dropped
+  function void on_refused(csw_msg msg, int index, longint cycle);
+    hdr_t h = msg.flit[0][HDR_W-1:0];
+    if (msg.grp == null) begin
+      csw_group g = new();
+      g.msg = msg;
+      msg.grp = g;
+      by_tag[msg.tag] = g;
+    end
+    msg.refused = 1'b1;
+    log_error(ERR_NO_CREDIT, msg.src_port, 1'b0, 1'b1, 1'b1, index == 0, h, cycle);
+  endfunction
+
+  // Tail sent: decide every outcome of the message
+  function void on_tail(csw_msg msg, longint cycle);
+    csw_group  g = msg.grp;
+    csw_expect e;
+    hdr_t      h = msg.hdr;
+    int        cands[$];
+    int        cls = int'(msg.side_cls);
+    bit        ordered;
+    bit        framing_bad;
+
+    if (g == null) return;
+    g.armed = 1'b1;
+    if (msg.refused) begin
+      g.done = 1'b1;
+      return;
+    end
+
+    // Malformed header or framing
+    framing_bad = (msg.last_at != int'(h.len)) || (msg.sent != msg.last_at + 1);
+    if (hdr_malformed(h, msg.side_cls) || framing_bad) begin
+      log_error(ERR_MALFORMED, msg.src_port, 1'b0, 1'b1, !framing_bad, 1'b1, h,
+                framing_bad ? cycle : msg.hdr_cycle);
+      g.done = 1'b1;
+      return;
+    end
+
+    candidates(route_at(int'(h.dst_id), msg.hdr_cycle), cands);
+
+    // Unroutable
+    if (cands.size() == 0) begin
+      log_error(ERR_UNROUTABLE, msg.src_port, 1'b0, 1'b1, 1'b1, 1'b1, h, msg.hdr_cycle + 1);
+      if (cls == CLS_REQ || cls == CLS_SNP) begin
+        e = error_response(msg, ST_UNROUTABLE);
+        add_gen(g, e);
+      end else begin
+        g.done = 1'b1;
+      end
+      return;
+    end
+
+    e = new();
+    e.grp = g;
+    e.kind = OUT_DELIVER;
+    e.hdr = h;
+    e.cls = msg.side_cls;
+    e.exp_vc = -1;
+    e.ports = '0;
+    foreach (msg.flit[i]) e.flit.push_back(msg.flit[i]);
+
+    ordered = h.ordered && msg.ordered_class();
+    if (ordered) begin
+      string     key = $sformatf("%0d/%0d/%0d/%0d", msg.src_port, cls, h.domain, h.dst_id);
+      csw_domain d = domain(key);
+      int        first = cands[0];
+      if (d.inflight > 0) begin
+        e.ports[d.port] = 1'b1;
+      end else begin
+        e.ports[first] = 1'b1;
+        // A domain that drained just before this header may still count
+        // as in flight in the switch for a cycle or two.
+        if (d.port >= 0 && msg.hdr_cycle - d.drained_at <= PIN_GRACE) e.ports[d.port] = 1'b1;
+        d.port = first;
+      end
+      d.inflight++;
+      d.order.push_back(g);
+      g.ordered = 1'b1;
+      g.dom_key = key;
+      e.exp_vc = int'(h.domain) % cfg.vcs_per_class;
+    end else begin
+      foreach (cands[i]) e.ports[cands[i]] = 1'b1;
+    end
+
+    // Poisoned data is rewritten
+    if (cls == CLS_DAT && h.poison) begin
+      e.hdr.opcode = OP_DATA_ERR;
+      e.hdr.status = ST_POISON;
+      for (int i = 1; i < e.flit.size(); i++) e.flit[i] = '0;
+      log_error(ERR_POISON, msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, h, cycle, e.ports);
+    end
+    g.alt.push_back(e);
+
+    // With a short head timeout the message may be discarded instead
+    if (allow_timeout) begin
+      if (cls == CLS_REQ || cls == CLS_SNP) begin
+        csw_expect t = error_response(msg, ST_TIMEOUT);
+        t.earliest = cycle + longint'(head_timeout) * TICK_CYCLES;
+        add_gen(g, t);
+      end else begin
+        g.may_vanish = 1'b1;
+      end
+    end
+  endfunction
+
+  function int first_port(bit [MAX_PORTS-1:0] ports);
+    for (int p = 0; p < MAX_PORTS; p++) if (ports[p]) return p;
+    return -1;
+  endfunction
+
+  function void add_gen(csw_group g, csw_expect e);
+    e.grp = g;
+    g.alt.push_back(e);
+    gen_q[first_port(e.ports)].push_back(e);
+  endfunction
+
+  // A message the switch may no longer deliver (reset or link down)
+  function void mark_lost(csw_group g, longint cycle);
+    if (g == null || g.done) return;
+    g.done = 1'b1;
+    g.lost = 1'b1;
+    lost++;
+    close_domain(g, cycle);
+  endfunction
+
+  function void close_domain(csw_group g, longint cycle);
+    csw_domain d;
+    if (!g.ordered) return;
+    d = domains[g.dom_key];
+    foreach (d.order[i]) begin
+      if (d.order[i] == g) begin
+        d.order.delete(i);
+        break;
+      end
+    end
+    d.inflight--;
+    if (d.inflight == 0) d.drained_at = cycle;
+  endfunction
+
+  // A message partly sent on tx when the link went down
+  function void tx_partial_lost(int port, flit_t first, longint cycle);
+    int   tag = flit_tag(first);
+    hdr_t h = first[HDR_W-1:0];
+    if (tag != 0 && by_tag.exists(tag)) begin
+      mark_lost(by_tag[tag], cycle);
+      return;
+    end
+    for (int i = 0; i < gen_q[port].size(); i++) begin
+      csw_expect e = gen_q[port][i];
+      if (!e.grp.done && e.hdr == h) begin
+        mark_lost(e.grp, cycle);
+        return;
+      end
+    end
+    csw_log::error($sformatf("port %0d tx: unknown message cut by link down: %s", port,
+                             hdr_str(h)));
+  endfunction
+
+  function string flit_diff(flit_t seen, flit_t want);
+    flit_t mask = cfg.flit_mask();
+    for (int i = 0; i < cfg.flit_w; i += 32) begin
+      if (seen[i+:32] != want[i+:32]) begin
+        return $sformatf("bits %0d+: seen %08h expected %08h", i, seen[i+:32], want[i+:32]);
+      end
+    end
+    return "";
+  endfunction
+
+  // A whole message seen on a tx port
+  function void on_deliver(int port, side_t side, flit_t flit[$], longint cycle);
+    hdr_t h = flit[0][HDR_W-1:0];
+    int   tag = flit_tag(flit[0]);
+    flit_t mask = cfg.flit_mask();
+
+    last_delivery = cycle;
+
+    if (tag != 0 && by_tag.exists(tag)) begin
+      csw_group  g = by_tag[tag];
+      csw_expect e = null;
+      string     diff;
+      foreach (g.alt[i]) if (g.alt[i].kind == OUT_DELIVER) e = g.alt[i];
+      if (g.done) begin
+        csw_log::error($sformatf("port %0d tx: message tag %0d delivered %s: %s", port, tag,
+                                 g.lost ? "after it was lost" :
+                                 (e == null ? "though it must be dropped" : "twice"),
+                                 hdr_str(h)));
+        return;
+      end
+      if (!g.armed) begin
+        csw_log::error($sformatf("port %0d tx: message tag %0d delivered before its tail was sent: %s",
+                                 port, tag, hdr_str(h)));
+        return;
+      end
+      if (e == null) begin
+        csw_log::error($sformatf("port %0d tx: message tag %0d delivered though it must be dropped or answered: %s",
+                                 port, tag, hdr_str(h)));
+        finish(g, cycle);
+        return;
+      end
+      if (!e.ports[port]) begin
+        int    d = int'(g.msg.hdr.dst_id);
+        int    last = rt_from[d].size() - 1;
+        string hist = "";
+        for (int i = (last > 2 ? last - 2 : 0); i <= last; i++) begin
+          hist = {hist, $sformatf(" %06h from %0d", rt_val[d][i], rt_from[d][i])};
+        end
+        csw_log::error($sformatf("port %0d tx: message tag %0d from port %0d (header cycle %0d) on a port that is not a valid choice (allowed %0h), entry%s: %s",
+                                 port, tag, g.msg.src_port, g.msg.hdr_cycle, e.ports, hist,
+                                 hdr_str(h)));
+      end
+      if (h != e.hdr) begin
+        csw_log::error($sformatf("port %0d tx: header of tag %0d\n  seen     %s\n  expected %s",
+                                 port, tag, hdr_str(h), hdr_str(e.hdr)));
+      end
+      if (side.cls != e.cls) begin
+        csw_log::error($sformatf("port %0d tx: tag %0d class %0d expected %0d", port, tag,
+                                 side.cls, e.cls));
+      end
+      if (e.exp_vc >= 0 && int'(side.vc) != e.exp_vc) begin
+        csw_log::error($sformatf("port %0d tx: ordered tag %0d on VC %0d, expected VC %0d", port,
+                                 tag, side.vc, e.exp_vc));
+      end
+      if (flit.size() != e.flit.size()) begin
+        csw_log::error($sformatf("port %0d tx: tag %0d has %0d flits, expected %0d", port, tag,
+                                 flit.size(), e.flit.size()));
+      end else begin
+        flit_t seen_high = flit[0] & mask;
+        flit_t want_high = e.flit[0] & mask;
+        seen_high[HDR_W-1:0] = '0;
+        want_high[HDR_W-1:0] = '0;
+        diff = flit_diff(seen_high, want_high);
+        if (diff != "") csw_log::error($sformatf("port %0d tx: tag %0d header flit upper bits %s",
+                                                 port, tag, diff));
+        for (int i = 1; i < flit.size(); i++) begin
+          diff = flit_diff(flit[i] & mask, e.flit[i] & mask);
+          if (diff != "") begin
+            csw_log::error($sformatf("port %0d tx: tag %0d payload flit %0d %s", port, tag, i,
+                                     diff));
+            break;
+          end
+        end
+      end
+      if (g.ordered) begin
+        csw_domain d = domains[g.dom_key];
+        if (d.order.size() == 0 || d.order[0] != g) begin
+          csw_log::error($sformatf("port %0d tx: ordered tag %0d of domain %s overtook tag %0d",
+                                   port, tag, g.dom_key,
+                                   d.order.size() ? d.order[0].msg.tag : -1));
+        end
+      end
+      delivered++;
+      finish(g, cycle, port);
+      return;
+    end
+
+    // Messages made by the switch
+    for (int i = 0; i < gen_q[port].size(); i++) begin
+      csw_expect e = gen_q[port][i];
+      hdr_t      seen = h;
+      if (e.grp.done) continue;
+      // Which agents "every agent" names is open: the build's agents or all
+      // 32 mask bits. Both are taken here, see the failure list.
+      if (e.hdr.opcode == OP_RSP_ERR && h.opcode == OP_RSP_ERR &&
+          (h.agent_mask == '1 || h.agent_mask == cfg.all_agents())) begin
+        seen.agent_mask = e.hdr.agent_mask;
+      end
+      if (e.hdr != seen) continue;
+      if (side.cls != e.cls) begin
+        csw_log::error($sformatf("port %0d tx: error response class %0d expected %0d: %s", port,
+                                 side.cls, e.cls, hdr_str(h)));
+      end
+      if (flit.size() != e.flit.size()) begin
+        csw_log::error($sformatf("port %0d tx: error response has %0d flits, expected %0d: %s",
+                                 port, flit.size(), e.flit.size(), hdr_str(h)));
+      end
+      for (int f = 1; f < flit.size(); f++) begin
+        if ((flit[f] & mask) != '0) begin
+          csw_log::error($sformatf("port %0d tx: error response payload flit %0d not zero", port,
+                                   f));
+          break;
+        end
+      end
+      if (cycle < e.earliest) begin
+        csw_log::error($sformatf("port %0d tx: timeout response %0d cycles early: %s", port,
+                                 e.earliest - cycle, hdr_str(h)));
+      end
+      if (e.err_type == ERR_HEAD_TIMEOUT) begin
+        bit [MAX_PORTS-1:0] egress = '0;
+        foreach (e.grp.alt[k]) if (e.grp.alt[k].kind == OUT_DELIVER) egress = e.grp.alt[k].ports;
+        timeouts++;
+        log_error(ERR_HEAD_TIMEOUT, e.grp.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, e.grp.msg.hdr,
+                  cycle, egress);
+      end
+      generated++;
+      finish(e.grp, cycle, port);
+      gen_q[port].delete(i);
+      return;
+    end
+
+    csw_log::error($sformatf("port %0d tx: unexpected message on class %0d VC %0d: %s", port,
+                             side.cls, side.vc, hdr_str(h)));
+  endfunction
+
+  function void finish(csw_group g, longint cycle, int port = -1);
+    g.done = 1'b1;
+    g.deliver_cycle = cycle;
+    g.deliver_port = port;
+    close_domain(g, cycle);
+  endfunction
+
+  // Messages still owed by the switch
+  function int outstanding();
+    int count = 0;
+    foreach (by_tag[tag]) begin
+      csw_group g = by_tag[tag];
+      if (g.armed && !g.done && !g.may_vanish) count++;
+    end
+    return count;
+  endfunction
+
+  function void drain_check();
+    int missing = 0;
+    foreach (by_tag[tag]) begin
+      csw_group g = by_tag[tag];
+      if (g.done) continue;
+      if (!g.armed) begin
+        csw_log::error($sformatf("message tag %0d from port %0d never finished at its sender",
+                                 tag, g.msg.src_port));
+        continue;
+      end
+      if (g.may_vanish) begin
+        // Discarded by a head timeout without an answer
+        timeouts++;
+        log_error(ERR_HEAD_TIMEOUT, g.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, g.msg.hdr, 0);
+        g.done = 1'b1;
+        continue;
+      end
+      missing++;
+      if (missing <= 10) begin
+        string where = "";
+        foreach (g.alt[i]) where = {where, $sformatf(" %s@%0h", g.alt[i].kind.name(),
+                                                     g.alt[i].ports)};
+        csw_log::error($sformatf("missing message tag %0d from port %0d (hdr cycle %0d):%s %s",
+                                 tag, g.msg.src_port, g.msg.hdr_cycle, where,
+                                 hdr_str(g.msg.hdr)));
+      end
+    end
+    if (missing > 10) csw_log::error($sformatf("%0d messages missing in all", missing));
+  endfunction
+
+  // Capture: the error the switch logs first after the capture was emptied
+  function void capture_candidates(ref err_event_t pick[$]);
+    longint first = -1;
+    bit     all_precise = 1'b1;
+    pick.delete();
+    foreach (cap_events[i]) begin
+      if (first < 0 || cap_events[i].cycle < first) first = cap_events[i].cycle;
+      if (!cap_events[i].precise) all_precise = 1'b0;
+    end
+    foreach (cap_events[i]) begin
+      if (all_precise) begin
+        if (cap_events[i].cycle == first) pick.push_back(cap_events[i]);
+      end else if (cap_events[i].cycle <= first + CAP_SLACK || !cap_events[i].precise) begin
+        pick.push_back(cap_events[i]);
+      end
+    end
+    // Several in one cycle: the lowest rx port is captured
+    if (all_precise && pick.size() > 1) begin
+      err_event_t best = pick[0];
+      foreach (pick[i]) begin
+        if (!pick[i].tx && (best.tx || pick[i].port < best.port)) best = pick[i];
+      end
+      pick.delete();
+      pick.push_back(best);
+    end
+  endfunction
+
+  function void clear_capture();
+    cap_events.delete();
+  endfunction
+endclass

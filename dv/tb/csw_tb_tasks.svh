@@ -1,0 +1,264 @@
+// Blocking helpers of the tests: APB accesses, routes, drain and end checks
+class csw_test_base;
+
+  csw_env         env;
+  csw_cfg         cfg;
+  virtual csw_clk_if vif;
+  string          test_name;
+  longint         seed;
+  logic [31:0]    route_plan[ROUTE_ENTRIES];
+  bit             skip_port_counters;
+
+  function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
+    env = e;
+    cfg = e.cfg;
+    vif = clock;
+    test_name = name;
+    seed = test_seed;
+  endfunction
+
+  task wait_cycles(int n);
+    repeat (n) @(posedge vif.clk);
+  endtask
+
+  task apb_write(int addr, logic [31:0] data, bit expect_err = 1'b0);
+    csw_apb_req r = env.apb.push(1'b1, addr, data);
+    while (!r.done) @(posedge vif.clk);
+    if (r.slverr != expect_err) begin
+      csw_log::error($sformatf("apb write %04h: pslverr %0d, expected %0d", addr, r.slverr,
+                               expect_err));
+    end
+  endtask
+
+  task apb_read(int addr, output logic [31:0] data, input bit expect_err = 1'b0);
+    csw_apb_req r = env.apb.push(1'b0, addr, '0);
+    while (!r.done) @(posedge vif.clk);
+    data = r.rdata;
+    if (r.slverr != expect_err) begin
+      csw_log::error($sformatf("apb read %04h: pslverr %0d, expected %0d", addr, r.slverr,
+                               expect_err));
+    end
+  endtask
+
+  task apb_expect(int addr, logic [31:0] want, logic [31:0] mask, string what);
+    logic [31:0] value;
+    apb_read(addr, value);
+    if ((value & mask) !== (want & mask)) begin
+      csw_log::error($sformatf("%s at %04h: read %08h, expected %08h (mask %08h)", what, addr,
+                               value, want, mask));
+    end
+  endtask
+
+  // Route entries
+  function logic [31:0] route_value(int c0, int c1, int c2, int c3, int valid);
+    return csw_route_pack(c0, c1, c2, c3, valid);
+  endfunction
+
+  function void plan_identity_routes();
+    for (int d = 0; d < ROUTE_ENTRIES; d++) begin
+      if (d == NODE_SWITCH) route_plan[d] = '0;
+      else route_plan[d] = route_value(d % cfg.num_ports, 0, 0, 0, 4'b0001);
+    end
+  endfunction
+
+  // Random entries: several candidates, some invalid or beyond the build
+  function logic [31:0] random_route(int unroutable_pct);
+    int cand[4];
+    int valid = 0;
+    int count = env.rng.range(1, 4);
+    for (int k = 0; k < 4; k++) begin
+      cand[k] = env.rng.chance(10) ? env.rng.range(cfg.num_ports, MAX_PORTS - 1) :
+                                     env.rng.below(cfg.num_ports);
+      if (k < count && env.rng.chance(85)) valid |= 1 << k;
+    end
+    if (env.rng.chance(unroutable_pct)) begin
+      valid = 0;
+    end else begin
+      // Keep at least one usable candidate
+      int k = env.rng.below(count);
+      cand[k] = env.rng.below(cfg.num_ports);
+      valid |= 1 << k;
+    end
+    return route_value(cand[0], cand[1], cand[2], cand[3], valid);
+  endfunction
+
+  function void plan_random_routes(int unroutable_pct);
+    for (int d = 0; d < ROUTE_ENTRIES; d++) begin
+      route_plan[d] = (d == NODE_SWITCH) ? '0 : random_route(unroutable_pct);
+    end
+  endfunction
+
+  task program_routes();
+    for (int d = 0; d < ROUTE_ENTRIES; d++) apb_write(env.reg_route[d], route_plan[d]);
+  endtask
+
+  task wait_links_up(int limit = 400);
+    int waited = 0;
+    bit all_up;
+    do begin
+      @(posedge vif.clk);
+      waited++;
+      all_up = 1'b1;
+      for (int p = 0; p < cfg.num_ports; p++) begin
+        if (!env.port[p].up || !env.port[p].first_credit_seen) all_up = 1'b0;
+      end
+    end while (!all_up && waited < limit);
+    if (!all_up) csw_log::error($sformatf("links not up with credit after %0d cycles", limit));
+  endtask
+
+  // Reset released, links up, routes written
+  task start_switch(bit identity = 1'b1);
+    wait_links_up();
+    if (identity) plan_identity_routes();
+    program_routes();
+  endtask
+
+  task set_sinks(int sink_lat, int ret_lat);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      env.port[p].sink_lat_max = sink_lat;
+      env.port[p].ret_lat_max = ret_lat;
+    end
+  endtask
+
+  task set_stalls(int pct, int burst);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      env.port[p].stall_pct = pct;
+      env.port[p].burst_len = burst;
+    end
+  endtask
+
+  task drain(int limit = 20000);
+    int waited = 0;
+    int calm = 0;
+    while (calm < 40 && waited < limit && !env.hung) begin
+      @(posedge vif.clk);
+      waited++;
+      if (env.quiet()) calm++;
+      else calm = 0;
+    end
+    if (calm < 40 && !env.hung) begin
+      csw_log::error($sformatf("drain: not quiet after %0d cycles, %0d messages owed", limit,
+                               env.model.outstanding()));
+    end
+  endtask
+
+  // Error status, counters, capture and interrupt against the model
+  task check_errors();
+    logic [31:0] value;
+    logic [31:0] info;
+    logic [31:0] words[4];
+    err_event_t  pick[$];
+    bit          found;
+
+    apb_read(env.reg_err_status, value);
+    if (value[NUM_ERR_TYPES-1:0] !== env.model.err_status) begin
+      csw_log::error($sformatf("ERR_STATUS %03h, expected %03h", value[NUM_ERR_TYPES-1:0],
+                               env.model.err_status));
+    end
+    for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+      apb_read(env.reg_err_count[t], value);
+      if (value[15:0] !== 16'(env.model.err_count[t])) begin
+        csw_log::error($sformatf("ERR_COUNT[%0d] %0d, expected %0d", t, value[15:0],
+                                 env.model.err_count[t]));
+      end
+    end
+
+    apb_read(env.reg_err_cap_info, info);
+    for (int w = 0; w < 4; w++) apb_read(env.reg_err_cap_hdr[w], words[w]);
+    env.model.capture_candidates(pick);
+    if (pick.size() == 0) begin
+      if (csw_cap_info_valid(info)) begin
+        csw_log::error($sformatf("ERR_CAP_INFO %08h valid with no error logged", info));
+      end
+    end else if (!csw_cap_info_valid(info)) begin
+      csw_log::error($sformatf("ERR_CAP_INFO %08h not valid after an error of type %0d", info,
+                               pick[0].etype));
+    end else begin
+      hdr_t seen = {words[3], words[2], words[1], words[0]};
+      found = 1'b0;
+      foreach (pick[i]) begin
+        bit where_ok;
+        if (csw_cap_info_type(info) != pick[i].etype) continue;
+        if (pick[i].side_known) begin
+          where_ok = csw_cap_info_port(info) == pick[i].port &&
+                     csw_cap_info_tx(info) == pick[i].tx;
+        end else begin
+          where_ok = (csw_cap_info_tx(info) == 0 && csw_cap_info_port(info) == pick[i].port) ||
+                     (csw_cap_info_tx(info) == 1 && pick[i].alt_ports[csw_cap_info_port(info)]);
+        end
+        if (!where_ok) continue;
+        if (pick[i].hdr_known && seen != pick[i].hdr) continue;
+        found = 1'b1;
+      end
+      if (!found) begin
+        csw_log::error($sformatf("capture type %0d port %0d tx %0d %s matches no first error (expected type %0d port %0d tx %0d %s)",
+                                 csw_cap_info_type(info), csw_cap_info_port(info),
+                                 csw_cap_info_tx(info), hdr_str(seen), pick[0].etype,
+                                 pick[0].port, pick[0].tx, hdr_str(pick[0].hdr)));
+      end
+    end
+
+    apb_read(env.reg_err_irq_en, value);
+    if (value[NUM_ERR_TYPES-1:0] !== env.model.irq_en) begin
+      csw_log::error($sformatf("ERR_IRQ_EN %03h, expected %03h", value[NUM_ERR_TYPES-1:0],
+                               env.model.irq_en));
+    end
+    wait_cycles(2);
+    if (env.irq !== |(env.model.err_status & env.model.irq_en)) begin
+      csw_log::error($sformatf("env.irq %b with status %03h and enable %03h", env.irq,
+                               env.model.err_status, env.model.irq_en));
+    end
+  endtask
+
+  task clear_errors();
+    apb_write(env.reg_err_status, 32'h1FF);
+    apb_write(env.reg_err_cap_info, 32'h8000_0000);
+    for (int t = 0; t < NUM_ERR_TYPES; t++) apb_write(env.reg_err_count[t], 32'h0);
+  endtask
+
+  task check_port_counters();
+    logic [31:0] value;
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      apb_read(env.reg_port_rx[p], value);
+      if (value !== 32'(env.model.rx_flits[p])) begin
+        csw_log::error($sformatf("PORT_RX_FLITS[%0d] %0d, expected %0d", p, value,
+                                 env.model.rx_flits[p]));
+      end
+      apb_read(env.reg_port_tx[p], value);
+      if (value !== 32'(env.model.tx_flits[p])) begin
+        csw_log::error($sformatf("PORT_TX_FLITS[%0d] %0d, expected %0d", p, value,
+                                 env.model.tx_flits[p]));
+      end
+    end
+  endtask
+
+  // Every test ends here: drain, then nothing owed and every credit home
+  task end_checks();
+    env.gen_on = 1'b0;
+    foreach (env.dev[i]) env.dev[i].active = 1'b0;
+    drain();
+    env.model.drain_check();
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      env.port[p].idle_check();
+      if (env.port[p].sink_blocked) begin
+        csw_log::error($sformatf("port %0d sink left blocked by the test", p));
+      end
+    end
+    check_errors();
+    if (!skip_port_counters) check_port_counters();
+  endtask
+
+  task finish_test();
+    int errors = csw_log::errors;
+    $display("TEST %s build %s seed %0d: %0d cycles, %0d delivered, %0d generated, %0d lost",
+             test_name, cfg.name, seed, env.cycle, env.model.delivered, env.model.generated,
+             env.model.lost);
+    if (errors == 0) begin
+      $display("TEST_RESULT PASS %s %s", test_name, cfg.name);
+      $finish;
+    end else begin
+      $display("TEST_RESULT FAIL %s %s errors=%0d", test_name, cfg.name, errors);
+      $fatal(1, "test %s failed with %0d errors", test_name, errors);
+    end
+  endtask
+endclass

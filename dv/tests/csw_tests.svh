@@ -1,0 +1,709 @@
+// Top-level tests, selected by +test=NAME
+class csw_tests extends csw_test_base;
+
+  function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
+    super.new(e, clock, name, test_seed);
+  endfunction
+
+  // Small mixed traffic between a few ports
+  task test_smoke();
+    start_switch();
+    for (int i = 0; i < 40; i++) begin
+      int src = i % cfg.num_ports;
+      int cls = i % NUM_CLASSES;
+      env.port[src].send(env.make_msg(env.random_op(cls), (src + 1 + i / 4) % cfg.num_ports));
+    end
+    end_checks();
+  endtask
+
+  // Identification, build, reset values, read-write fields, unmapped space
+  task test_reg_access();
+    logic [31:0] value;
+    int          unmapped[$];
+    int          build0 = csw_build0_pack(cfg.num_ports, cfg.vcs_per_class, cfg.flit_w == 512,
+                                          cfg.fabric, cfg.num_agents);
+
+    wait_links_up();
+    apb_expect(env.reg_id, csw_id_value(), '1, "ID");
+    if (csw_id_value() != CSW_ID_VALUE) csw_log::error("register header ID value differs from the specification");
+    apb_expect(env.reg_build0, build0, 32'h003F_3F3F, "BUILD0");
+    apb_expect(env.reg_build1, cfg.sf_entries / 1024, 32'h3FF, "BUILD1");
+    apb_expect(env.reg_class_weight, 32'h0404_0404, '1, "CLASS_WEIGHT reset");
+    apb_expect(env.reg_age_limit, 32'h10, 32'hFF, "AGE_LIMIT reset");
+    apb_expect(env.reg_head_timeout, 32'h1000, 32'hFFFF, "HEAD_TIMEOUT reset");
+    apb_expect(env.reg_trk_timeout, 32'h1000, 32'hFFFF, "TRK_TIMEOUT reset");
+    apb_expect(env.reg_err_status, 0, '1, "ERR_STATUS reset");
+    apb_expect(env.reg_err_irq_en, 0, '1, "ERR_IRQ_EN reset");
+    apb_expect(env.reg_err_cap_info, 0, '1, "ERR_CAP_INFO reset");
+    for (int w = 0; w < 4; w++) apb_expect(env.reg_err_cap_hdr[w], 0, '1, "ERR_CAP_HDR reset");
+    for (int t = 0; t < NUM_ERR_TYPES; t++) apb_expect(env.reg_err_count[t], 0, '1, "ERR_COUNT reset");
+    for (int d = 0; d < ROUTE_ENTRIES; d++) apb_expect(env.reg_route[d], 0, '1, "ROUTE reset");
+
+    // Read-only registers ignore writes without error
+    apb_write(env.reg_id, 32'hFFFF_FFFF);
+    apb_write(env.reg_build0, 32'h0);
+    apb_write(env.reg_build1, 32'hFFFF_FFFF);
+    apb_expect(env.reg_id, csw_id_value(), '1, "ID after write");
+    apb_expect(env.reg_build0, build0, 32'h003F_3F3F, "BUILD0 after write");
+    apb_expect(env.reg_build1, cfg.sf_entries / 1024, 32'h3FF, "BUILD1 after write");
+
+    // Read-write fields
+    for (int i = 0; i < 4; i++) begin
+      logic [31:0] pattern = env.rng.next();
+      apb_write(env.reg_class_weight, pattern);
+      apb_expect(env.reg_class_weight, pattern, '1, "CLASS_WEIGHT");
+      apb_write(env.reg_age_limit, pattern);
+      apb_expect(env.reg_age_limit, pattern, 32'hFF, "AGE_LIMIT");
+      apb_write(env.reg_head_timeout, pattern | 32'h100);
+      apb_expect(env.reg_head_timeout, pattern | 32'h100, 32'hFFFF, "HEAD_TIMEOUT");
+      apb_write(env.reg_trk_timeout, pattern);
+      apb_expect(env.reg_trk_timeout, pattern, 32'hFFFF, "TRK_TIMEOUT");
+      apb_write(env.reg_err_irq_en, pattern);
+      apb_expect(env.reg_err_irq_en, pattern, 32'h1FF, "ERR_IRQ_EN");
+    end
+    for (int d = 0; d < ROUTE_ENTRIES; d++) begin
+      logic [31:0] pattern = env.rng.next();
+      apb_write(env.reg_route[d], pattern);
+      apb_expect(env.reg_route[d], pattern, 32'h00FF_FFFF, "ROUTE");
+    end
+    apb_write(env.reg_class_weight, 32'h0404_0404);
+    apb_write(env.reg_age_limit, 32'h10);
+    apb_write(env.reg_head_timeout, 32'h1000);
+    apb_write(env.reg_err_irq_en, 32'h0);
+
+    // Unmapped: error, zero data, no effect
+    unmapped = '{16'h000C, 16'h0010, 16'h001C, 16'h0030, 16'h004C, 16'h0060, 16'h007C,
+                 16'h0080 + 4 * NUM_ERR_TYPES, 16'h00FC, 16'h0400 + 8 * cfg.num_ports,
+                 16'h0404 + 8 * cfg.num_ports, 16'h0800, 16'h1000, 16'hFFFC};
+    if (cfg.fabric == 0) unmapped.push_back(16'h0340);
+    if (cfg.sf_entries == 0) begin
+      unmapped.push_back(16'h0200);
+      unmapped.push_back(16'h0300);
+    end
+    foreach (unmapped[i]) begin
+      apb_read(unmapped[i], value, 1'b1);
+      if (value !== 32'h0) csw_log::error($sformatf("unmapped %04h read %08h", unmapped[i], value));
+      apb_write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
+    end
+    apb_expect(env.reg_class_weight, 32'h0404_0404, '1, "CLASS_WEIGHT after unmapped writes");
+    apb_expect(env.reg_err_status, 0, '1, "ERR_STATUS after unmapped writes");
+
+    plan_identity_routes();
+    program_routes();
+    end_checks();
+  endtask
+
+  // Every opcode of every class between every pair of ports
+  task test_sweep();
+    int ops[$] = '{0, 1, 2, 3, 8, 9, 10, 11, 16, 17, 18, 19, 20, 21, 22, 24, 25, 26, 27, 28, 29};
+    start_switch();
+    set_sinks(4, 4);
+    for (int src = 0; src < cfg.num_ports; src++) begin
+      for (int dst = 0; dst < cfg.num_ports; dst++) begin
+        foreach (ops[i]) begin
+          csw_msg m = env.make_msg(ops[i], dst);
+          m.hdr.poison = 1'b0;
+          env.rebuild(m);
+          env.port[src].send(m);
+        end
+      end
+    end
+    end_checks();
+  endtask
+
+  // Data of every length on every data VC, interleaved with other classes
+  task test_multiflit();
+    start_switch();
+    set_stalls(30, 6);
+    set_sinks(16, 8);
+    for (int i = 0; i < 60 * cfg.num_ports; i++) begin
+      int     src = env.rng.below(cfg.num_ports);
+      int     cls = env.rng.chance(60) ? CLS_DAT : env.rng.below(3);
+      csw_msg m = env.make_msg(env.random_op(cls), env.rng.below(cfg.num_ports),
+                               cls == CLS_DAT ? 1 + i % MAX_PAYLOAD_FLITS : 0);
+      m.hdr.poison = 1'b0;
+      env.rebuild(m);
+      if (env.rng.chance(20)) m.gap = env.rng.range(1, 4);
+      env.port[src].send(m);
+    end
+    end_checks();
+  endtask
+
+  // Long runs of messages on one VC with no gaps
+  task test_back_to_back();
+    start_switch();
+    set_sinks(0, 0);
+    for (int src = 0; src < cfg.num_ports; src++) begin
+      int cls = src % NUM_CLASSES;
+      int dst = (src + 3) % cfg.num_ports;
+      for (int i = 0; i < 60; i++) begin
+        csw_msg m = env.make_msg(env.random_op(cls), dst, cls == CLS_DAT ? 1 + i % 4 : -1);
+        m.hdr.poison = 1'b0;
+        env.rebuild(m);
+        m.vc = 0;
+        env.port[src].send(m);
+      end
+    end
+    end_checks();
+  endtask
+
+  // Random traffic with backpressure everywhere and several candidates
+  task run_random(int cycles, int stall, int sink_lat, int unroutable_pct);
+    plan_random_routes(unroutable_pct);
+    start_switch(1'b0);
+    set_stalls(stall, 8);
+    set_sinks(sink_lat, sink_lat / 2);
+    for (int d = 0; d < 64; d++) if (d != NODE_SWITCH) env.gen_dst_ids.push_back(d);
+    env.gen_ordered_pct = 40;
+    env.gen_poison_pct = 5;
+    env.gen_rate = 40;
+    env.gen_on = 1'b1;
+    for (int i = 0; i < cycles / 100; i++) begin
+      wait_cycles(100);
+      // Sinks of random ports slow down and speed up
+      env.port[env.rng.below(cfg.num_ports)].sink_lat_max = env.rng.range(0, 24);
+    end
+  endtask
+
+  task test_random();
+    run_random(6000, 25, 12, 5);
+    end_checks();
+  endtask
+
+  // Pool choice of every tx flit against the spending rule, under the
+  // device flows
+  task test_credit_spend();
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].strict_spend = 1'b1;
+    test_devices();
+  endtask
+
+  task test_random_heavy();
+    run_random(6000, 5, 24, 0);
+    end_checks();
+  endtask
+
+  // Route-table writes while traffic, ordered domains included, runs
+  task test_route_update();
+    plan_random_routes(0);
+    start_switch(1'b0);
+    set_stalls(10, 4);
+    set_sinks(12, 6);
+    for (int d = 0; d < 16; d++) env.gen_dst_ids.push_back(d);
+    env.gen_ordered_pct = 70;
+    env.gen_poison_pct = 0;
+    env.gen_rate = 50;
+    env.gen_on = 1'b1;
+    for (int i = 0; i < 120; i++) begin
+      int d = env.rng.below(16);
+      wait_cycles(env.rng.range(5, 40));
+      apb_write(env.reg_route[d], random_route(3));
+    end
+    end_checks();
+  endtask
+
+  // Unroutable request, snoop, response and data
+  task test_err_unroutable();
+    int     ops[$] = '{0, 1, 2, 3, 8, 9, 10, 11, 16, 19, 22, 24, 26, 28};
+    int     bad_ids[$] = '{40, 41, 42};
+    csw_msg m;
+
+    plan_identity_routes();
+    route_plan[40] = '0;
+    route_plan[41] = route_value(cfg.num_ports, MAX_PORTS - 1, 0, 1, 4'b0011);
+    route_plan[42] = route_value(1, 2, 3, 4, 4'b0000);
+    route_plan[NODE_BCAST] = route_value(cfg.num_ports + 1, 0, 0, 0, 4'b0001);
+    start_switch(1'b0);
+    program_routes();
+    apb_write(env.reg_err_irq_en, 32'h1);
+
+    // One at a time, the capture holds the first
+    foreach (ops[i]) begin
+      int src = (i * 5) % cfg.num_ports;
+      m = env.make_msg(ops[i], bad_ids[i % 3]);
+      m.hdr.poison = 1'b0;
+      env.rebuild(m);
+      env.port[src].send(m);
+      wait_cycles(30);
+      if (i == 0) begin
+        if (env.irq !== 1'b1) csw_log::error("env.irq low after an enabled unroutable error");
+      end
+    end
+    m = env.make_msg(OP_SNP_INV, NODE_BCAST);
+    env.port[3].send(m);
+    drain();
+    check_errors();
+
+    // Same cycle on two ports: the lower rx port is captured
+    apb_write(env.reg_err_cap_info, 32'h8000_0000);
+    apb_write(env.reg_err_status, 32'h1);
+    wait_cycles(2);
+    if (env.irq !== 1'b0) csw_log::error("env.irq high after the status was cleared");
+    env.port[5].hold = 1'b1;
+    env.port[2].hold = 1'b1;
+    env.port[5].send(env.make_msg(OP_RD_SHARED, 40));
+    env.port[2].send(env.make_msg(OP_CLEAN_EVICT, 41));
+    wait_cycles(2);
+    env.port[5].hold = 1'b0;
+    env.port[2].hold = 1'b0;
+    drain();
+    check_errors();
+    end_checks();
+  endtask
+
+  // Poisoned data becomes DATA_ERR with zero payload
+  task test_err_poison();
+    start_switch();
+    apb_write(env.reg_err_irq_en, 32'h1 << ERR_POISON);
+    for (int i = 0; i < 6 * cfg.num_ports; i++) begin
+      int     src = env.rng.below(cfg.num_ports);
+      csw_msg m = env.make_msg(env.random_op(CLS_DAT), env.rng.below(cfg.num_ports));
+      m.hdr.poison = (i % 3) == 0;
+      env.rebuild(m);
+      env.port[src].send(m);
+      if (i == 0) drain();
+    end
+    end_checks();
+  endtask
+
+  // Head timeout: a blocked egress, a short timeout, then the block lifts
+  task test_err_timeout();
+    int blocked = cfg.num_ports - 1;
+    start_switch();
+    apb_write(env.reg_err_irq_en, 32'h1 << ERR_HEAD_TIMEOUT);
+    apb_write(env.reg_head_timeout, 32'h1);
+    env.model.allow_timeout = 1'b1;
+    env.port[blocked].sink_blocked = 1'b1;
+    for (int i = 0; i < 120; i++) begin
+      int     src = i % 3;
+      int     cls = env.rng.chance(70) ? CLS_REQ : CLS_SNP;
+      csw_msg m = env.make_msg(env.random_op(cls), blocked);
+      if (m.hdr.opcode == OP_BI_SNP) m.hdr.opcode = OP_SNP_CUR;
+      env.rebuild(m);
+      env.port[src].send(m);
+    end
+    wait_cycles(1500);
+    env.port[blocked].sink_blocked = 1'b0;
+    drain();
+    apb_write(env.reg_head_timeout, 32'h0);
+    $display("head timeouts: %0d", env.model.timeouts);
+    if (env.model.timeouts == 0) csw_log::error("no head timeout fired behind a blocked egress");
+    end_checks();
+  endtask
+
+  // Flits without credit in each pool
+  task test_err_no_credit();
+    csw_msg m;
+    int     blocked = cfg.num_ports - 1;
+    start_switch();
+    apb_write(env.reg_err_irq_en, 32'h1 << ERR_NO_CREDIT);
+
+    // Request naming the protected pool
+    m = env.make_msg(OP_RD_OWN, 1);
+    m.nocredit_at = 0;
+    m.nocredit_pool = POOL_PROT;
+    env.port[2].send(m);
+    drain();
+    check_errors();
+
+    // Second flit on a VC whose dedicated credit is still out
+    m = env.make_msg(OP_RD_SHARED, 4);
+    m.vc = 0;
+    env.port[3].send(m);
+    m = env.make_msg(OP_RD_SHARED, 5);
+    m.vc = 0;
+    m.nocredit_at = 0;
+    m.nocredit_pool = POOL_DED;
+    env.port[3].send(m);
+    env.port[3].send(env.make_msg(OP_RD_CUR, 6));
+
+    // Data whose payload flit has no credit
+    m = env.make_msg(OP_CMP_DATA, 2, 3);
+    m.vc = 0;
+    m.nocredit_at = 2;
+    m.nocredit_pool = POOL_DED;
+    env.port[4].send(m);
+    env.port[4].send(env.make_msg(OP_CMP_DATA, 2, 2));
+    drain();
+
+    // General pool used up behind a blocked egress
+    env.port[blocked].sink_blocked = 1'b1;
+    for (int i = 0; i < 160; i++) env.port[1].send(env.make_msg(OP_RD_CUR, blocked));
+    wait_cycles(600);
+    m = env.make_msg(OP_RD_SHARED, 2);
+    m.nocredit_at = 0;
+    m.nocredit_pool = POOL_GEN;
+    m.vc = 0;
+    env.port[1].pend[0].push_front(m);
+    m.src_port = 1;
+    wait_cycles(50);
+    env.port[blocked].sink_blocked = 1'b0;
+    end_checks();
+  endtask
+
+  // Extra credits returned to the switch tx
+  task test_err_overflow();
+    start_switch();
+    apb_write(env.reg_err_irq_en, 32'h1 << ERR_CRD_OVERFLOW);
+    for (int i = 0; i < 40; i++) env.port[i % cfg.num_ports].send(env.make_msg(OP_RD_CUR, 2));
+    drain();
+    env.port[2].inject_overflow(POOL_DED, 0);
+    drain();
+    check_errors();
+    env.port[5].inject_overflow(POOL_PROT, 0);
+    wait_cycles(5);
+    env.port[6].inject_overflow(POOL_GEN, 1);
+    drain();
+    // The switch must not send on the dropped credits
+    for (int i = 0; i < 200; i++) begin
+      int dst = 2 + (i % 5);
+      env.port[i % cfg.num_ports].send(env.make_msg(env.random_op(i % 4), dst));
+    end
+    end_checks();
+  endtask
+
+  // Capture of a tx error on every port in turn
+  task test_err_capture();
+    start_switch();
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      apb_write(env.reg_err_cap_info, 32'h8000_0000);
+      env.port[p].inject_overflow(POOL_DED, 0);
+      drain();
+      check_errors();
+    end
+    end_checks();
+  endtask
+
+  // Malformed headers and framing, each followed by a good message
+  task send_malformed(int src, csw_msg m);
+    csw_msg      good;
+    logic [31:0] value;
+    if (m.vc < 0) m.vc = 0;
+    env.port[src].send(m);
+    good = env.make_msg(env.random_op(m.side_cls), 1);
+    good.hdr.poison = 1'b0;
+    env.rebuild(good);
+    good.vc = m.vc;
+    env.port[src].send(good);
+    drain();
+    apb_read(env.reg_err_count[ERR_MALFORMED], value);
+    if (value[15:0] != 16'(env.model.err_count[ERR_MALFORMED])) begin
+      csw_log::error($sformatf("malformed count %0d, expected %0d, after %s sideband class %0d last at flit %0d",
+                               value[15:0], env.model.err_count[ERR_MALFORMED], hdr_str(m.hdr),
+                               m.side_cls, m.last_at));
+      env.model.err_count[ERR_MALFORMED] = value[15:0];
+    end
+  endtask
+
+  task test_err_malformed();
+    csw_msg m;
+    int     bad_ops[$] = '{4, 7, 12, 15, 23, 30, 31};
+    start_switch();
+    apb_write(env.reg_err_irq_en, 32'h1 << ERR_MALFORMED);
+
+    // Opcodes not in the table
+    foreach (bad_ops[i]) begin
+      m = env.make_msg(bad_ops[i], 1, 0);
+      m.side_cls = cls_e'(op_class(bad_ops[i]));
+      if (i == 0) begin
+        send_malformed(i % cfg.num_ports, m);
+        check_errors();
+      end else begin
+        send_malformed(i % cfg.num_ports, m);
+      end
+    end
+
+    // Class of the opcode differs from the sideband
+    m = env.make_msg(OP_RD_SHARED, 1);
+    m.side_cls = CLS_RSP;
+    send_malformed(1, m);
+    m = env.make_msg(OP_CMP_DATA, 1, 1);
+    m.side_cls = CLS_SNP;
+    send_malformed(2, m);
+
+    // Length against the class rule
+    m = env.make_msg(OP_RD_CUR, 1, 1);
+    send_malformed(3, m);
+    m = env.make_msg(OP_CMP_DATA, 1, 0);
+    send_malformed(4, m);
+    m = env.make_msg(OP_WRITE_BACK, 1, 5);
+    send_malformed(5, m);
+
+    // Last early: the flit with last ends the message
+    m = env.make_msg(OP_CMP_DATA, 1, 3);
+    m.last_at = 2;
+    send_malformed(6, m);
+    m = env.make_msg(OP_RSP_I_DATA, 1, 2);
+    m.last_at = 0;
+    send_malformed(7, m);
+
+    // Last missing: flits are dropped up to the next last
+    m = env.make_msg(OP_CMP_DATA, 1, 1);
+    m.flit.push_back(env.rng.bits() & cfg.flit_mask());
+    m.flit.push_back(env.rng.bits() & cfg.flit_mask());
+    m.last_at = 3;
+    send_malformed(0, m);
+    m = env.make_msg(OP_RD_SHARED, 1);
+    m.flit.push_back(env.rng.bits() & cfg.flit_mask());
+    m.last_at = 1;
+    send_malformed(1, m);
+
+    // Switch and broadcast IDs
+    m = env.make_msg(OP_RD_SHARED, NODE_SWITCH);
+    send_malformed(2, m);
+    m = env.make_msg(OP_BI_RSP, NODE_SWITCH);
+    send_malformed(3, m);
+    m = env.make_msg(OP_RD_OWN, NODE_BCAST);
+    send_malformed(4, m);
+    m = env.make_msg(OP_BI_SNP, NODE_BCAST);
+    send_malformed(5, m);
+    m = env.make_msg(OP_CMP_DATA, NODE_BCAST, 1);
+    send_malformed(6, m);
+    end_checks();
+  endtask
+
+  // Device models running their unicast flows
+  task build_devices();
+    int homes[$];
+    int first_home = cfg.num_ports - 6 + (cfg.num_ports == 8 ? 2 : 0);
+    int io_first = cfg.num_ports - 2;
+    plan_identity_routes();
+    // Memory chiplets have two links each, so their IDs have two candidates
+    for (int p = first_home; p < io_first; p += 2) begin
+      int ports[$] = '{p, p + 1};
+      csw_home_agent h = new(env, $sformatf("home%0d", p), p, ports);
+      h.active = 1'b1;
+      env.add_device(h);
+      homes.push_back(p);
+      route_plan[p] = route_value(p, p + 1, 0, 0, 4'b0011);
+      route_plan[p + 1] = route_value(p + 1, p, 0, 0, 4'b0011);
+    end
+    for (int p = 0; p < first_home; p++) begin
+      int ports[$] = '{p};
+      csw_caching_agent c = new(env, $sformatf("cache%0d", p), p, ports, homes);
+      c.active = 1'b1;
+      env.add_device(c);
+    end
+    for (int p = io_first; p < cfg.num_ports; p++) begin
+      int ports[$] = '{p};
+      csw_io_agent a = new(env, $sformatf("io%0d", p), p, ports, homes);
+      a.active = 1'b1;
+      env.add_device(a);
+    end
+  endtask
+
+  task test_devices();
+    build_devices();
+    start_switch(1'b0);
+    set_stalls(10, 4);
+    set_sinks(8, 4);
+    wait_cycles(5000);
+    foreach (env.dev[i]) env.dev[i].active = 1'b0;
+    end_checks();
+    foreach (env.dev[i]) begin
+      if (env.dev[i].sent == 0 || env.dev[i].received == 0) begin
+        csw_log::error($sformatf("%s sent %0d and received %0d messages", env.dev[i].name,
+                                 env.dev[i].sent, env.dev[i].received));
+      end
+    end
+  endtask
+
+  // Block reset alone in mid-traffic
+  task test_reset_mid();
+    run_random(800, 10, 8, 0);
+    void'(env.start_reset(3 + env.rng.below(4)));
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b1;
+    wait_cycles(10);
+    wait_links_up();
+    check_errors();
+    apb_expect(env.reg_route[5], 0, '1, "ROUTE after reset");
+    program_routes();
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b0;
+    wait_cycles(1500);
+    end_checks();
+  endtask
+
+  // A flit and APB accesses in the first cycles after reset
+  task test_reset_first();
+    csw_apb_req early;
+    csw_apb_req late;
+    longint     rise;
+    csw_msg     m;
+    start_switch();
+    for (int i = 0; i < 40; i++) env.port[i % cfg.num_ports].send(env.make_msg(OP_RD_CUR, 1));
+    drain();
+    rise = env.start_reset(4);
+    m = env.make_msg(OP_RD_SHARED, 1);
+    env.port[0].force_at = rise + 2;
+    env.port[0].force_data = m.flit[0];
+    env.port[0].force_side = '{cls: CLS_REQ, vc: 0, last: 1'b1, pool: POOL_DED};
+    // Setup phase in the first cycle with rst_ni high, the next one after it
+    while (env.cycle < rise - 1) @(posedge vif.clk);
+    early = env.apb.push(1'b0, env.reg_id, '0);
+    early.start_at = rise;
+    late = env.apb.push(1'b0, env.reg_build1, '0);
+    while (!late.done) @(posedge vif.clk);
+    if (early.done_cycle < rise + 2) begin
+      csw_log::error($sformatf("APB access started at reset release completed in cycle %0d, before the block left reset (%0d)",
+                               early.done_cycle, rise + 2));
+    end
+    if (early.done_cycle > rise + 6) begin
+      csw_log::error($sformatf("APB access started at reset release held until cycle %0d",
+                               early.done_cycle));
+    end
+    if (early.rdata !== csw_id_value()) csw_log::error($sformatf("ID read %08h after reset", early.rdata));
+    if (late.rdata[9:0] !== 10'(cfg.sf_entries / 1024)) csw_log::error($sformatf("BUILD1 read %08h after reset", late.rdata));
+    wait_links_up();
+    check_errors();
+    start_switch();
+    for (int i = 0; i < 40; i++) env.port[i % cfg.num_ports].send(env.make_msg(env.random_op(i % 4), 2));
+    end_checks();
+  endtask
+
+  // Link partner reset alone in mid-traffic, with a flit while it is down
+  task test_link_reset();
+    csw_msg m;
+    run_random(600, 10, 8, 0);
+    for (int i = 0; i < 6; i++) begin
+      int p = env.rng.below(cfg.num_ports);
+      env.port[p].partner_down_left = env.rng.range(8, 40);
+      if (i == 2) begin
+        m = env.make_msg(OP_RD_SHARED, 1);
+        env.port[p].force_at = env.cycle + 4;
+        env.port[p].force_data = m.flit[0];
+        env.port[p].force_side = '{cls: CLS_REQ, vc: 0, last: 1'b1, pool: POOL_GEN};
+      end
+      wait_cycles(env.rng.range(20, 200));
+    end
+    wait_cycles(300);
+    end_checks();
+  endtask
+
+  // The link partners leave reset before and long after the switch
+  task test_link_stagger();
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      env.port[p].partner_down_left = (p % 3 == 0) ? 0 : env.rng.range(1, 300);
+    end
+    plan_random_routes(0);
+    for (int d = 0; d < 62; d++) env.gen_dst_ids.push_back(d);
+    env.gen_rate = 30;
+    env.gen_on = 1'b1;
+    wait_cycles(20);
+    program_routes();
+    wait_links_up(600);
+    wait_cycles(1500);
+    end_checks();
+  endtask
+
+  // Error completions never split a multi-flit message on its egress VC
+  task test_contiguity();
+    int target = 1;
+    plan_identity_routes();
+    route_plan[61] = '0;
+    start_switch(1'b0);
+    env.port[target].sink_lat_max = 20;
+    for (int i = 0; i < 40; i++) begin
+      csw_msg m = env.make_msg(OP_CMP_DATA, target, MAX_PAYLOAD_FLITS);
+      m.hdr.poison = 1'b0;
+      env.rebuild(m);
+      m.gap = 3;
+      env.port[2 + i % 3].send(m);
+      // Other classes to the same egress spread the data flits out
+      env.port[5].send(env.make_msg(env.random_op(CLS_RSP), target));
+      env.port[6].send(env.make_msg(OP_SNP_INV, target));
+      // Unroutable reads from the target answer on its own data VC
+      m = env.make_msg(env.rng.chance(50) ? OP_RD_SHARED : OP_RD_OWN, 61);
+      env.port[target].send(m);
+      wait_cycles(env.rng.range(0, 12));
+    end
+    end_checks();
+  endtask
+
+  // Zero-load latency of a single-flit request
+  task test_perf_latency();
+    int worst = 0;
+    int best = 1000;
+    start_switch();
+    set_sinks(0, 0);
+    for (int i = 0; i < 2 * cfg.num_ports; i++) begin
+      int     src = i % cfg.num_ports;
+      int     dst = (i * 7 + 3) % cfg.num_ports;
+      csw_msg m = env.make_msg(OP_RD_SHARED, dst);
+      env.port[src].send(m);
+      drain();
+      if (m.grp == null || !m.grp.done || m.grp.lost) continue;
+      worst = (m.grp.deliver_cycle - m.hdr_cycle > worst) ? m.grp.deliver_cycle - m.hdr_cycle : worst;
+      best = (m.grp.deliver_cycle - m.hdr_cycle < best) ? m.grp.deliver_cycle - m.hdr_cycle : best;
+    end
+    if (cfg.num_ports == 16) begin
+      $display("PERF latency build %s min %0d max %0d cycles, target at most 6", cfg.name, best,
+               worst);
+    end else begin
+      $display("PERF latency build %s min %0d max %0d cycles, no target for this build",
+               cfg.name, best, worst);
+    end
+    if (cfg.num_ports == 16 && worst > 6) begin
+      csw_log::error($sformatf("zero-load latency %0d cycles, target at most 6", worst));
+    end
+    end_checks();
+  endtask
+
+  // Saturation throughput under uniform random unicast traffic
+  task test_perf_throughput();
+    longint start_flits;
+    longint end_flits;
+    longint start_cycle;
+    real    percent;
+    start_switch();
+    set_sinks(0, 0);
+    set_stalls(0, 1);
+    for (int d = 0; d < cfg.num_ports; d++) env.gen_dst_ids.push_back(d);
+    env.gen_rate = 100;
+    env.gen_max_queue = 24;
+    env.gen_ordered_pct = 0;
+    env.gen_poison_pct = 0;
+    env.gen_on = 1'b1;
+    wait_cycles(500);
+    start_flits = 0;
+    for (int p = 0; p < cfg.num_ports; p++) start_flits += env.port[p].rcvd_flits;
+    start_cycle = env.cycle;
+    wait_cycles(3000);
+    end_flits = 0;
+    for (int p = 0; p < cfg.num_ports; p++) end_flits += env.port[p].rcvd_flits;
+    percent = 100.0 * real'(end_flits - start_flits) / real'((env.cycle - start_cycle) * cfg.num_ports);
+    $display("PERF throughput build %s %0.1f%% of port bandwidth, target at least 80%%",
+             cfg.name, percent);
+    if (percent < 80.0) csw_log::error($sformatf("saturation throughput %0.1f%%, target at least 80%%", percent));
+    end_checks();
+  endtask
+
+  task run_test(string name);
+    case (name)
+      "smoke":           test_smoke();
+      "reset_start":     test_smoke();
+      "reg_access":      test_reg_access();
+      "sweep":           test_sweep();
+      "multiflit":       test_multiflit();
+      "back_to_back":    test_back_to_back();
+      "random":          test_random();
+      "random_heavy":    test_random_heavy();
+      "credit_spend":    test_credit_spend();
+      "route_update":    test_route_update();
+      "err_unroutable":  test_err_unroutable();
+      "err_poison":      test_err_poison();
+      "err_timeout":     test_err_timeout();
+      "err_no_credit":   test_err_no_credit();
+      "err_overflow":    test_err_overflow();
+      "err_capture":     test_err_capture();
+      "err_malformed":   test_err_malformed();
+      "devices":         test_devices();
+      "reset_mid":       test_reset_mid();
+      "reset_first":     test_reset_first();
+      "link_reset":      test_link_reset();
+      "link_stagger":    test_link_stagger();
+      "contiguity":      test_contiguity();
+      "perf_latency":    test_perf_latency();
+      "perf_throughput": test_perf_throughput();
+      default: csw_log::error($sformatf("no test named %s", name));
+    endcase
+  endtask
+endclass
