@@ -24,6 +24,9 @@ class csw_port;
   bit     sw_ready;
   bit     up;
   bit     up_q;
+  // Up two cycles ago: the switch sees its link go down a cycle late
+  bit     up_qq;
+  bit     cut_vc[MAX_VCS];
   longint up_cycle;
   longint down_cycle;
   bit     first_credit_seen;
@@ -82,6 +85,7 @@ class csw_port;
     sink_lat_max = 12;
     ret_lat_max = 8;
     stall_pct = 0;
+    strict_spend = 1'b0;
     force_at = -1;
     clear_link();
     drive.rx_valid = 1'b0;
@@ -168,6 +172,14 @@ class csw_port;
 
     model.tx_flits[id]++;
     if (!(up || up_q)) begin
+      // A flit in the cycle after the switch saw the link fall is ignored,
+      // and a message it starts is lost with the link.
+      if (up_qq) begin
+        v = cfg.gvc(side.cls, side.vc);
+        if (!cut_vc[v]) model.tx_partial_lost(id, o.tx_data, cycle);
+        cut_vc[v] = 1'b1;
+        return;
+      end
       csw_log::error($sformatf("port %0d tx: flit while the link is down (since cycle %0d)", id,
                                down_cycle));
       return;
@@ -244,6 +256,8 @@ class csw_port;
   function void take_credit(crd_t crd);
     int v = cfg.gvc(crd.cls, crd.vc);
     if (!(up || up_q)) begin
+      // Ignored in the cycle after the switch saw the link fall
+      if (up_qq) return;
       csw_log::error($sformatf("port %0d rx: credit returned while the link is down (since cycle %0d)",
                                id, down_cycle));
       return;
@@ -283,6 +297,7 @@ class csw_port;
 
   // Sample the switch outputs of this cycle
   function void sample(port_out_t o, bit in_reset, longint cycle);
+    up_qq = up_q && !in_reset;
     up_q = up;
     sw_ready = o.link_ready;
     up = sw_ready && partner_ready && !in_reset;
@@ -385,6 +400,7 @@ class csw_port;
     down_cycle = cycle;
     // Messages cut on tx are discarded by the switch
     for (int v = 0; v < cfg.num_vcs; v++) begin
+      cut_vc[v] = asm_flit[v].size() != 0;
       if (asm_flit[v].size() != 0 && !sw_reset) model.tx_partial_lost(id, asm_flit[v][0], cycle);
     end
     // Messages cut on rx are discarded too

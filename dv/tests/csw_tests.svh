@@ -171,7 +171,7 @@ class csw_tests extends csw_test_base;
   endtask
 
   // Pool choice of every tx flit against the spending rule, under the
-  // device flows
+  // device flows with fast and slow credit returns
   task test_credit_spend();
     for (int p = 0; p < cfg.num_ports; p++) env.port[p].strict_spend = 1'b1;
     test_devices();
