@@ -71,7 +71,8 @@ First review
        message.
      - medium
      - A generated message takes only a VC with no message open on tx.
-     - top-level MIN8 contiguity test, contiguity checker in every test
+     - top-level test ``contiguity`` at 8 ports, and the contiguity check
+       in every test
    * - DR-7
      - The middle-stage wiring sends traffic to the wrong output element at 16
        ports and overloads an element at 24.
@@ -89,7 +90,8 @@ First review
        pointers reached only about 70% in a unit run, because every output
        granted the one input with data for it. Age fairness only through the
        age-limit override.
-     - saturation throughput run (``make dv-perf``)
+     - saturation throughput run (``make dv-perf``: 83.8% in the coherent
+       build), allocator unit tests
    * - DR-9
      - In the first stage every input picks the same path with most credit,
        and the argmax feeding the allocator does not fit 2.5 ns. The RAM read
@@ -149,7 +151,9 @@ Second review
        buffered, the allocator reserves egress buffer space for all of them,
        and the egress starts a message on tx only with credit for all its
        flits.
-     - top-level random tests at 8 ports with one VC per class
+     - ingress unit tests (only whole messages are offered), the tx check
+       in every top-level test that a message starts with credit for all its
+       flits, and the random tests at 8 ports with one VC per class
    * - R2-3
      - The switch alone is reset, or the two dies leave reset at different
        times, and credits granted into a reset end are lost for good.
@@ -157,7 +161,8 @@ Second review
      - A ready level in each direction of every link. Counters stay at zero
        and nothing is granted until both are high, and either falling starts
        over.
-     - top-level tests of a partner reset alone and of staggered reset release
+     - top-level tests ``link_reset`` (a partner reset alone in mid-traffic)
+       and ``link_stagger`` (the two ends leave reset at different times)
    * - R2-4
      - Caching reads held in their output queues either deadlock across two
        slices or complete one per slice round trip.
