@@ -121,7 +121,9 @@ First review
      - high
      - Three credit pools: dedicated, a 32-flit protected pool for snoop,
        response and data, and a general pool.
-     - top-level test with requests to a stalled home while responses flow
+     - ingress unit tests (every pool exhausted, requests refused the
+       protected pool); the top-level rate test with requests to a stalled
+       home is not written yet
 
 Second review
 -------------
