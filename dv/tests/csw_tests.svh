@@ -177,6 +177,12 @@ class csw_tests extends csw_test_base;
     test_devices();
   endtask
 
+  // Spending rule while link partners reset and the credits are granted again
+  task test_credit_relink();
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].strict_spend = 1'b1;
+    test_link_reset();
+  endtask
+
   task test_random_heavy();
     run_random(6000, 5, 24, 0);
     end_checks();
@@ -687,6 +693,7 @@ class csw_tests extends csw_test_base;
       "random":          test_random();
       "random_heavy":    test_random_heavy();
       "credit_spend":    test_credit_spend();
+      "credit_relink":   test_credit_relink();
       "route_update":    test_route_update();
       "err_unroutable":  test_err_unroutable();
       "err_poison":      test_err_poison();

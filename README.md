@@ -88,6 +88,6 @@ exist yet.
 | Coherence directed cases (`dv/tests/cases/coh_*.txt`) | written from the protocol models, not run, because the slices do not exist yet. |
 | Tracker entry of an agent that never answers | an agent that receives a snoop copy and never answers keeps its tracker entry allocated, because copies already sent stay counted (see `coherence.rst`). |
 | Protocol model run time | two of the four message-model cuts take close to the five minutes allowed, so a loaded machine can push them over. |
-| Spending rule on tx | with the rule checked on every tx flit, the egress sometimes names the protected or general pool while the dedicated credit of the flit's VC, returned two cycles earlier, is held (seen at 8 ports in the error, link and contiguity tests). Every flit still has credit in the pool it names. The rule is checked in `credit_spend` only, which passes on its seed. |
+| Spending rule on tx | with the rule checked on every tx flit, the egress sometimes names the protected or general pool while the dedicated credit of the flit's VC, returned two cycles earlier, is held (seen at 8 ports in the error, link and contiguity tests). Every flit still has credit in the pool it names. The rule is checked in `credit_spend`, which passes on its seed, and in `credit_relink`, which fails in both builds and is listed as a known failure. |
 | Mutant M03 | survives, and its equivalence proof (a reset value of the egress buffer's source field) was undecided after ten minutes, so the egress buffer's row does not run in CI. Two rows (M07, M11) are waived with their reasons in the table. |
 | Protected-pool rate test | the top-level test that stalls a home with requests and measures the rate of its responses is not written yet. The pools are covered by the ingress unit tests. |
