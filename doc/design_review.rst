@@ -90,7 +90,7 @@ First review
        pointers reached only about 70% in a unit run, because every output
        granted the one input with data for it. Age fairness only through the
        age-limit override.
-     - saturation throughput run (``make dv-perf``: 83.8% in the coherent
+     - saturation throughput run (``make dv-perf``: 83.7% in the coherent
        build), allocator unit tests
    * - DR-9
      - In the first stage every input picks the same path with most credit,

@@ -64,8 +64,8 @@ and `tools/README.rst` says which tool runs each step.
 |---|---|---|---|---|
 | Zero-load latency, single-flit request, rx to tx | coherent | 5 cycles | at most 6 | `make dv-perf` |
 | Zero-load latency, single-flit request, rx to tx | 8 ports, 1 VC | 5 cycles | none set | `make dv-perf` |
-| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.8% | at least 80% | `make dv-perf` |
-| Accepted load, same traffic | 8 ports, 1 VC | 89.7% | at least 80% | `make dv-perf` |
+| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.7% | at least 80% | `make dv-perf` |
+| Accepted load, same traffic | 8 ports, 1 VC | 89.0% | at least 80% | `make dv-perf` |
 | Worst setup slack at 2.5 ns, slow corner, before placement | coherent | -247 ps (synthesis estimate) | 0 or better | `make synth` |
 | Cells, coherent build without the filter | coherent | 806,250 | none set | `make synth` |
 
