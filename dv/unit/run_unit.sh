@@ -41,9 +41,12 @@ run_cmd=${UNIT_RUN:-}
 
 for entry in "${builds[@]}"; do
   read -r name top list params <<< "$entry"
+  gparams=()
+  IFS=, read -ra plist <<< "$params"
+  for p in "${plist[@]}"; do gparams+=("-G$p"); done
   build_top[$name]=$top
   build_list[$name]=$list
-  build_params[$name]=$(echo ",$params" | sed 's/,/ -G/g')
+  build_params[$name]="${gparams[*]}"
   if [ -n "$run_cmd" ]; then
     built[$name]=1
     continue
@@ -62,9 +65,6 @@ for entry in "${builds[@]}"; do
   if [ $stale -eq 1 ]; then
     echo "unit: building $name"
     rm -rf "$dir"
-    gparams=()
-    IFS=, read -ra plist <<< "$params"
-    for p in "${plist[@]}"; do gparams+=("-G$p"); done
     if env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "$verilator" "${flags[@]}" --top-module "$top" \
         "${gparams[@]}" --Mdir "$dir" -o Vtb -f "$list" > "$build/logs/build-$name.log" 2>&1; then
       built[$name]=1
