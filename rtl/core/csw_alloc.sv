@@ -236,6 +236,7 @@ module csw_alloc
       gnt_o[i].port = PORT_W'(req_idx[i]);
       gnt_o[i].cls = cls_e'(cls);
       gnt_o[i].vc = vc;
+      gnt_o[i].path = '0;
       in_len[i] = len;
     end
   end

@@ -268,6 +268,8 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].ordered = head_ordered_q[q];
     assign alloc_req_o[CLS][PORT].vc = head_vc_q[q];
     assign alloc_req_o[CLS][PORT].len = head_len_q[q];
+    assign alloc_req_o[CLS][PORT].pinned = 1'b0;
+    assign alloc_req_o[CLS][PORT].path = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,7 +300,7 @@ module csw_ingress_voq
   assign next_val_o = app_slot_i;
 
   logic unused_gnt_vc;
-  assign unused_gnt_vc = ^alloc_gnt_i.vc;
+  assign unused_gnt_vc = ^{alloc_gnt_i.vc, alloc_gnt_i.path};
 
   always_comb begin
     busy_o = 1'b0;

@@ -40,6 +40,11 @@ package csw_pkg;
   localparam int unsigned EBUF_DEPTH = 64;
   localparam int unsigned EBUF_PTR_W = 6;
 
+  // Multistage fabric: paths from an input element, one per element output
+  localparam int unsigned NUM_PATHS = 8;
+  localparam int unsigned PATH_W = 3;
+  localparam int unsigned MAX_MIDDLE = 4;
+
   // Route table
   localparam int unsigned ROUTE_ENTRIES = 64;
   localparam int unsigned ROUTE_CANDS = 4;
@@ -144,11 +149,14 @@ package csw_pkg;
 
   // One VOQ head offered to an allocator
   typedef struct packed {
-    logic             valid;
-    logic             aged;
-    logic             ordered;
-    logic [VC_W-1:0]  vc;
-    logic [LEN_W-1:0] len;
+    logic              valid;
+    logic              aged;
+    logic              ordered;
+    logic [VC_W-1:0]   vc;
+    logic [LEN_W-1:0]  len;
+    // Middle path pinned by the head's ordering domain (multistage only)
+    logic              pinned;
+    logic [PATH_W-1:0] path;
   } alloc_req_t;
 
   // Grant back to the input that offered the head
@@ -157,6 +165,8 @@ package csw_pkg;
     logic [PORT_W-1:0] port;
     cls_e              cls;
     logic [VC_W-1:0]   vc;
+    // Path the first stage took (zero in the flat fabric)
+    logic [PATH_W-1:0] path;
   } alloc_gnt_t;
 
   // Flit metadata on the fabric, beside the flit data
