@@ -103,9 +103,16 @@ The counters follow the link protocol:
 
 Each tx flit spends its VC's dedicated credit if held, else a protected
 credit if the class is not request and one is held, else a general credit,
-and ``tx_side_o.pool`` names the pool. The choice is made when the flit wins,
-one or two cycles before it is on tx, so a credit returned in cycle c can be
-spent by a flit that wins in cycle c+1.
+and ``tx_side_o.pool`` names the pool. The pool is chosen, and the counter
+lowered, in the cycle the flit is loaded into the tx register, not when it
+wins. So a credit returned in cycle c is counted by the flit on tx in cycle
+c+2, whether that flit was bypassed or read from the RAM.
+
+A buffered flit wins a cycle before it is loaded. While it sits in the read
+stage it has not spent yet, so the figures that the next pick checks
+(``ded`` and the shared credit below) are the counters less that flit, taken
+by the same rule. Its pool depends only on registers, so this adds a few
+gates ahead of the credit check and none after the pick.
 
 A message may start only when credit covers all its flits. We do this with a
 reservation ``R``, the count of payload flits of messages already started that
@@ -113,11 +120,11 @@ are still to go. A header of ``len`` payload flits on VC v starts when
 ``len + 1 <= ded[v] + S``, where ``S = prot + gen - R`` for snoop, response and
 data and ``S = min(gen, prot + gen - R)`` for request, which cannot reach the
 protected pool. The header adds ``len`` to ``R`` and each payload flit takes
-one away. The counters themselves always hold exactly the credits the partner
-has granted and not yet seen used, so a started message never waits for
-credit, and payload flits still spend by the per-flit rule above (a payload
-flit takes its VC's dedicated credit if the partner has returned it in the
-meantime).
+one away, both at the pick. The counters themselves always hold exactly the
+credits the partner has granted and not yet seen used, so a started message
+never waits for credit, and payload flits still spend by the per-flit rule
+above (a payload flit takes its VC's dedicated credit if the partner has
+returned it in the meantime).
 
 A returned credit that would take a counter above its allotment is dropped
 and reported on ``err_o`` as ``ERR_CRD_OVERFLOW`` with this port and a zero

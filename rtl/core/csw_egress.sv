@@ -137,13 +137,20 @@ module csw_egress
   );
 
   // Downstream credits
-  logic spend;
+  logic pick;
   cls_e sel_cls;
   logic [LEN_W-1:0] reserve_add;
   logic reserve_sub;
+  logic load;
+  logic spend;
+  logic [VC_IDX_W-1:0] spend_vc;
+  cls_e spend_cls;
+  pool_e spend_pool;
+  logic sb_valid_q;
+  logic [VC_IDX_W-1:0] sb_vc_q;
+  side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][CRD_W-1:0] shared;
-  pool_e class_pool[NUM_CLASSES];
 
   csw_egress_credit #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
@@ -155,13 +162,16 @@ module csw_egress
       .crd_valid_i  (tx_crd_valid_i),
       .crd_i        (tx_crd_i),
       .spend_i      (spend),
-      .spend_vc_i   (sel_vc),
-      .spend_cls_i  (sel_cls),
+      .spend_vc_i   (spend_vc),
+      .spend_cls_i  (spend_cls),
+      .spend_pool_o (spend_pool),
+      .pend_i       (sb_valid_q && link_up_i),
+      .pend_vc_i    (sb_vc_q),
+      .pend_cls_i   (sb_side_q.cls),
       .reserve_add_i(reserve_add),
       .reserve_sub_i(reserve_sub),
       .ded_o        (ded),
       .shared_o     (shared),
-      .pool_o       (class_pool),
       .egr_credit_o (egr_credit_o),
       .err_o        (err_o)
   );
@@ -195,7 +205,6 @@ module csw_egress
   // Requests per VC. A header needs credit for its whole message. A flit
   // can only bypass while the read stage is empty, because both load the tx
   // register at the end of the cycle.
-  logic sb_valid_q;
   logic [NUM_VCS-1:0] read_req;
   logic [NUM_VCS-1:0] bypass_req;
   logic [NUM_VCS-1:0] gen_payload_req;
@@ -289,7 +298,6 @@ module csw_egress
 
   logic [VC_W-1:0] sel_num;
   logic [LEN_W-1:0] sel_rem;
-  logic sel_ded;
   hdr_t sel_gen_hdr;
   logic sel_is_header;
   logic [LEN_W-1:0] sel_len;
@@ -301,13 +309,11 @@ module csw_egress
     cls_bits = '0;
     sel_num  = '0;
     sel_rem  = '0;
-    sel_ded  = 1'b0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
       if (sel_onehot[vc]) begin
         cls_bits |= vc_cls[vc];
         sel_num |= vc_num[vc];
         sel_rem |= rem_q[vc];
-        sel_ded |= ded[vc];
       end
     end
     sel_cls = cls_e'(cls_bits);
@@ -318,15 +324,16 @@ module csw_egress
   assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? head_len[sel_vc] : in_len);
   assign sel_last = sel_is_header ? sel_len == '0 : sel_rem == LEN_W'(1);
 
-  assign spend = do_read || do_bypass || do_gen_payload || do_gen_header;
-  assign reserve_add = (spend && sel_is_header) ? sel_len : '0;
-  assign reserve_sub = spend && !sel_is_header;
+  assign pick = do_read || do_bypass || do_gen_payload || do_gen_header;
+  assign reserve_add = (pick && sel_is_header) ? sel_len : '0;
+  assign reserve_sub = pick && !sel_is_header;
 
+  // The pool is named when the flit is loaded into the tx register
   always_comb begin
     sel_side.cls  = sel_cls;
     sel_side.vc   = sel_num;
     sel_side.last = sel_last;
-    sel_side.pool = sel_ded ? POOL_DED : class_pool[sel_cls];
+    sel_side.pool = POOL_DED;
   end
 
   // Open message update
@@ -337,10 +344,10 @@ module csw_egress
       drain_d[vc] = drain_q[vc];
 
       if (sel_onehot[vc]) begin
-        if (spend && sel_is_header) begin
+        if (pick && sel_is_header) begin
           rem_d[vc] = sel_len;
           open_gen_d[vc] = do_gen_header && sel_len != '0;
-        end else if (spend || do_discard) begin
+        end else if (pick || do_discard) begin
           rem_d[vc] = rem_q[vc] - 1'b1;
           if (rem_q[vc] == LEN_W'(1)) begin
             open_gen_d[vc] = 1'b0;
@@ -385,7 +392,7 @@ module csw_egress
   logic sb_valid_d;
   logic sb_gen_d, sb_gen_q;
   logic sb_header_d, sb_header_q;
-  side_t sb_side_d, sb_side_q;
+  side_t sb_side_d;
   hdr_t sb_hdr_d, sb_hdr_q;
   logic [LEN_W-1:0] sb_len_q;
 
@@ -400,6 +407,7 @@ module csw_egress
       sb_valid_q <= 1'b0;
       sb_gen_q <= 1'b0;
       sb_header_q <= 1'b0;
+      sb_vc_q <= '0;
       sb_side_q <= '0;
       sb_hdr_q <= '0;
       sb_len_q <= '0;
@@ -408,6 +416,7 @@ module csw_egress
       if (sb_valid_d) begin
         sb_gen_q <= sb_gen_d;
         sb_header_q <= sb_header_d;
+        sb_vc_q <= sel_vc;
         sb_side_q <= sb_side_d;
         sb_hdr_q <= sb_hdr_d;
         sb_len_q <= sel_len;
@@ -416,7 +425,6 @@ module csw_egress
   end
 
   // Tx register load
-  logic load;
   logic [FLIT_W-1:0] load_data;
   side_t load_side;
   logic load_header;
@@ -424,6 +432,9 @@ module csw_egress
   hdr_t load_hdr;
 
   assign load = do_bypass || sb_valid_q;
+  assign spend = load && link_up_i;
+  assign spend_vc = sb_valid_q ? sb_vc_q : sel_vc;
+  assign spend_cls = sb_valid_q ? sb_side_q.cls : sel_cls;
 
   always_comb begin
     if (do_bypass) begin
@@ -443,6 +454,7 @@ module csw_egress
       load_header = sb_header_q;
       load_src = buf_read_src;
     end
+    load_side.pool = spend_pool;
   end
 
   assign load_hdr = hdr_t'(load_data[HDR_W-1:0]);
@@ -573,7 +585,7 @@ module csw_egress
   `CSW_ASSERT(OneAction, $onehot0({do_read, do_bypass, do_gen_payload, do_gen_header,
                                    do_discard_queued, do_discard_in}))
   `CSW_ASSERT(OneTxLoad, !(do_bypass && sb_valid_q))
-  `CSW_ASSERT(HeaderOnIdleVc, spend && sel_is_header |-> sel_rem == '0)
+  `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
   `CSW_ASSERT(DepartOneSource, !(load_tail && discard_tail))

@@ -2,9 +2,11 @@
 //
 // We count the credits the link partner has granted us: one dedicated flit
 // per VC and the protected and general pools. A message is checked against
-// the whole of its length when its header goes, and its payload flits are
-// then held as a reservation on the two shared pools, so the flits are still
-// spent one at a time by the link rule while a started message never waits.
+// the whole of its length when it is picked, and its payload flits are then
+// held as a reservation on the two shared pools, so a started message never
+// waits. Each flit spends by the link rule in the cycle it is loaded into the
+// tx register, so the pool it names follows every credit returned up to two
+// cycles before it is on tx.
 `include "csw_assert.svh"
 
 module csw_egress_credit
@@ -24,17 +26,24 @@ module csw_egress_credit
     input logic crd_valid_i,
     input crd_t crd_i,
 
-    // One flit spent per cycle
-    input logic                spend_i,
-    input logic [VC_IDX_W-1:0] spend_vc_i,
-    input cls_e                spend_cls_i,
-    input logic [   LEN_W-1:0] reserve_add_i,
-    input logic                reserve_sub_i,
+    // Flit loaded into the tx register, at most one per cycle
+    input  logic                 spend_i,
+    input  logic  [VC_IDX_W-1:0] spend_vc_i,
+    input  cls_e                 spend_cls_i,
+    output pool_e                spend_pool_o,
 
-    // Credit on hand
+    // Flit in the read stage, picked last cycle and loaded in this one
+    input logic                pend_i,
+    input logic [VC_IDX_W-1:0] pend_vc_i,
+    input cls_e                pend_cls_i,
+
+    // Reservation, updated at the pick
+    input logic [LEN_W-1:0] reserve_add_i,
+    input logic             reserve_sub_i,
+
+    // Credit on hand for the next pick, after the flit in the read stage
     output logic     [    NUM_VCS-1:0]            ded_o,
     output logic     [NUM_CLASSES-1:0][CRD_W-1:0] shared_o,
-    output pool_e                                 pool_o      [NUM_CLASSES],
     output logic     [            5:0]            egr_credit_o[NUM_CLASSES],
     output err_evt_t                              err_o
 );
@@ -50,26 +59,69 @@ module csw_egress_credit
   logic [5:0] figure_q[NUM_CLASSES];
   err_evt_t err_d, err_q;
 
+  // Spend by the link rule
+  logic prot_held;
+  logic spend_ded;
+  logic spend_prot;
+  logic spend_gen;
+
+  assign prot_held  = prot_q != '0;
+  assign spend_ded  = spend_i && ded_q[spend_vc_i];
+  assign spend_prot = spend_i && !spend_ded && spend_cls_i != CLS_REQ && prot_held;
+  assign spend_gen  = spend_i && !spend_ded && !spend_prot;
+
+  always_comb begin
+    if (spend_ded) begin
+      spend_pool_o = POOL_DED;
+    end else if (spend_prot) begin
+      spend_pool_o = POOL_PROT;
+    end else begin
+      spend_pool_o = POOL_GEN;
+    end
+  end
+
+  // The flit in the read stage spends in this cycle, after its pick was
+  // checked, so the next pick sees the counters without it. Its pool only
+  // depends on registers.
+  logic pend_ded;
+  logic pend_prot;
+  logic pend_gen;
+  logic [NUM_VCS-1:0] ded_left;
+  logic [CRD_W-1:0] prot_left;
+  logic [CRD_W-1:0] gen_left;
+
+  assign pend_ded  = pend_i && ded_q[pend_vc_i];
+  assign pend_prot = pend_i && !pend_ded && pend_cls_i != CLS_REQ && prot_held;
+  assign pend_gen  = pend_i && !pend_ded && !pend_prot;
+
+  always_comb begin
+    ded_left = ded_q;
+    if (pend_ded) begin
+      ded_left[pend_vc_i] = 1'b0;
+    end
+  end
+
+  assign prot_left = prot_q - CRD_W'(pend_prot);
+  assign gen_left  = gen_q - CRD_W'(pend_gen);
+
   // Shared credit left after the open messages' reservations. Data flits
   // take protected credit before general, so a request sees only the part
   // of the general pool that the reservation cannot reach.
   logic [CRD_W-1:0] shared_any;
   logic [CRD_W-1:0] shared_req;
 
-  assign shared_any = prot_q + gen_q - reserve_q;
-  assign shared_req = (gen_q < shared_any) ? gen_q : shared_any;
+  assign shared_any = prot_left + gen_left - reserve_q;
+  assign shared_req = (gen_left < shared_any) ? gen_left : shared_any;
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     if (cls == int'(CLS_REQ)) begin : g_req
       assign shared_o[cls] = shared_req;
-      assign pool_o[cls]   = POOL_GEN;
     end else begin : g_other
       assign shared_o[cls] = shared_any;
-      assign pool_o[cls]   = (prot_q != '0) ? POOL_PROT : POOL_GEN;
     end
   end
 
-  assign ded_o = ded_q;
+  assign ded_o = ded_left;
 
   // Return decode
   logic [NUM_VCS-1:0] ded_return;
@@ -93,17 +145,6 @@ module csw_egress_credit
       (ded_overflow || (prot_return && prot_q == CRD_W'(PROT_CREDITS)) ||
        (gen_return && gen_q == CRD_W'(GEN_CREDITS)) ||
        !(crd_i.pool inside {POOL_DED, POOL_PROT, POOL_GEN}));
-
-  // Spend by the link rule
-  logic  spend_ded;
-  logic  spend_prot;
-  logic  spend_gen;
-  pool_e spend_pool;
-
-  assign spend_pool = pool_o[spend_cls_i];
-  assign spend_ded  = spend_i && ded_q[spend_vc_i];
-  assign spend_prot = spend_i && !spend_ded && spend_pool == POOL_PROT;
-  assign spend_gen  = spend_i && !spend_ded && spend_pool == POOL_GEN;
 
   always_comb begin
     ded_d = ded_q;
@@ -182,11 +223,12 @@ module csw_egress_credit
                    VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && GEN_CREDITS >= 1)
   `CSW_ASSERT(ProtInRange, prot_q <= CRD_W'(PROT_CREDITS))
   `CSW_ASSERT(GenInRange, gen_q <= CRD_W'(GEN_CREDITS))
-  `CSW_ASSERT(ReserveCovered, reserve_q <= prot_q + gen_q)
-  `CSW_ASSERT(SpendHeld,
-              spend_i |-> spend_ded || (spend_prot && prot_q != '0) || (spend_gen && gen_q != '0))
+  `CSW_ASSERT(ReserveCovered, reserve_q <= prot_left + gen_left)
+  `CSW_ASSERT(SpendHeld, spend_i |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
   `CSW_ASSERT(SpendOnlyUp, spend_i |-> link_up_i)
-  `CSW_ASSERT(ReserveSubHeld, reserve_sub_i |-> spend_i && reserve_q != '0)
+  `CSW_ASSERT(PendIsSpent,
+              pend_i |-> spend_i && spend_vc_i == pend_vc_i && spend_cls_i == pend_cls_i)
+  `CSW_ASSERT(ReserveSubHeld, reserve_sub_i |-> reserve_q != '0)
   if ((NUM_VCS & (NUM_VCS - 1)) != 0) begin : g_vc_check
     `CSW_ASSERT(SpendVcInRange, spend_i |-> spend_vc_i < VC_IDX_W'(NUM_VCS))
   end
