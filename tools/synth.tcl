@@ -52,4 +52,20 @@ report_results > $out/summary.rpt
 report_worst_slack -max > $out/slack.rpt
 report_checks -path_delay max -path_count 5 -format full > $out/timing.rpt
 report_cell_usage > $out/cells.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_checks -path_count 1000000 -slack_max 0 -format end > $out/endpoints.rpt
+
+# Worst path into each unit, from name=pattern words on instance names
+set handle [open $out/units.rpt w]
+close $handle
+if {[info exists env(SYNTH_UNITS)]} {
+  foreach unit $env(SYNTH_UNITS) {
+    lassign [split $unit =] name pattern
+    set handle [open $out/units.rpt a]
+    puts $handle "Unit $name ($pattern)"
+    close $handle
+    report_checks -to $pattern -format full >> $out/units.rpt
+  }
+}
+
 write_netlist $out/netlist.v

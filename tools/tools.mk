@@ -36,13 +36,14 @@ team_elab = $(GATESYN) lint --top $(2) $(ELAB_FLAGS) \
 
 # Synthesis
 #   $(call team_synth,FILELIST,TOPMODULE,SDC,OUTDIR)
-# writes the netlist and the summary, slack, timing and cells reports to
-# OUTDIR. SYNTH_LIBS lists the slow-corner cell libraries with the macro
+# writes the netlist and the summary, slack, timing, cells, estimate,
+# endpoints and units reports to OUTDIR. SYNTH_UNITS lists name=pattern
+# words, and the units report holds the worst path into each pattern. SYNTH_LIBS lists the slow-corner cell libraries with the macro
 # libraries last, since the first library sets the time unit. The file list
 # must leave out the macro models, so that macros stay library cells.
 SYNTH_THREADS ?= 8
 SYNTH_RESET ?= rst_ni
 team_synth = SYNTH_FILELIST=$(1) SYNTH_TOP=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
   SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_RESET=$(SYNTH_RESET) \
+  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_RESET=$(SYNTH_RESET) SYNTH_UNITS="$(SYNTH_UNITS)" \
   $(GATESYN) tools/synth.tcl
