@@ -53,6 +53,22 @@ SYNTH_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
   $(foreach macro,$(CSW_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# Units whose worst path synthesis reports, as name=instance pattern
+SYNTH_UNITS := \
+  ingress_route=u_top.g_ingress*.u_ingress.u_route.* \
+  ingress_voq=u_top.g_ingress*.u_ingress.u_voq.* \
+  ingress_credit=u_top.g_ingress*.u_ingress.u_credit.* \
+  ingress=u_top.g_ingress* \
+  alloc=u_top.u_alloc.* \
+  xbar=u_top.u_xbar.* \
+  egress_buf=u_top.g_egress*.u_egress.u_buf.* \
+  egress_credit=u_top.g_egress*.u_egress.u_credit.* \
+  egress_arb=u_top.g_egress*.u_egress.u_arb.* \
+  egress_gen=u_top.g_egress*.u_egress.u_gen.* \
+  egress=u_top.g_egress* \
+  regs=u_top.u_regs.* \
+  route_table=u_top.u_route_table.* \
+  err=u_top.u_err.*
 ELAB_BLACKBOXES = $(CSW_MACROS)
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
@@ -211,7 +227,7 @@ synth:
 	  if [ ! -f $$lib ]; then echo "error: library $$lib is missing" >&2; exit 1; fi; \
 	done
 	$(call team_synth,$(SYNTH_F),csw_coherent,syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
-	@for report in summary slack timing cells; do \
+	@for report in summary slack timing cells estimate units; do \
 	  if [ ! -s $(SYNTH_DIR)/$$report.rpt ]; then \
 	    echo "error: synthesis wrote no $$report report" >&2; exit 1; \
 	  fi; \
