@@ -3,13 +3,19 @@ Switch allocator and flat crossbar
 
 The allocator (``csw_alloc``) decides, once per cycle, which virtual output
 queue head of which input crosses the fabric to which output. It is a
-separable allocator with one request stage and one grant stage, both
-combinational, so a head offered in cycle t is granted in cycle t. Each input
-requests one output, and each output grants one of the inputs that requested
-it. Because an input never holds two grants, no grant is wasted, and a single
-pass matches nearly every output under uniform load. The same module serves
-the flat crossbar (``NUM_IN = NUM_OUT = NUM_PORTS``) and each 8x8 element of
-the multistage fabric.
+separable, input-first allocator that makes one pass per cycle: a request
+stage at the inputs and a grant stage at the outputs, both combinational, so
+a head offered in cycle t is granted in cycle t. Each input requests one
+output, and each output grants one of the inputs that requested it. Because
+an input never holds two grants, every grant is used, and there is no accept
+stage and no second iteration. An output that no input picked in a cycle
+stays idle in that cycle even when some input holds a head for it. The same
+module serves the flat crossbar (``NUM_IN = NUM_OUT = NUM_PORTS``) and each
+8x8 element of the multistage fabric.
+
+The matching efficiency of one pass is not a design figure. The saturation
+throughput that the requirements set is measured at the top level by
+``make dv-perf``.
 
 A granted message of ``len + 1`` flits is then streamed by its input, one
 flit per cycle, through the crossbar (``csw_xbar``) into the egress buffer of

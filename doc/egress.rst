@@ -32,9 +32,16 @@ Buffer
 ------
 
 Every flit that arrives from the fabric is written into the RAM slot picked
-from the free map (lowest free slot), whether or not it is later linked. A
-flit that goes to tx straight from the fabric register is not linked, so its
-slot stays free. Otherwise the slot is appended to the queue of the flit's VC.
+from the free map, whether or not it is later linked. A flit that goes to tx
+straight from the fabric register is not linked, so its slot stays free.
+Otherwise the slot is appended to the queue of the flit's VC.
+
+The write slot is picked a cycle ahead: the lowest slot that is free and is
+not the one being written, registered. A slot freed in a cycle only joins the
+pick in the next one. That is early enough, because its buffer credit reaches
+the allocator two cycles later and no flit granted on it can arrive sooner.
+The tx pick reaches the buffer as one-hot push and pop vectors per VC, so
+within the cycle it only steers the pointer muxes and the RAM read address.
 The next-pointer array, the per-slot source port and, for each link, the
 ``len`` field of the following flit are kept in flops, so the header length at
 the head of every queue is known without a RAM read.
@@ -78,7 +85,10 @@ the following cycle, that flit is written and read (one cycle lost on tx)
 rather than bypassed.
 
 The tx register is loaded only while ``link_up_i`` is high. ``tx_flit_o`` is
-``tx_valid_o``.
+``tx_valid_o``. Its data bits are steered by the read stage alone (fabric
+data when the read stage is empty) and also load a fabric flit that goes to
+the buffer, so the wide data mux does not wait for the tx pick. The data is
+only meaningful while ``tx_valid_o`` is high.
 
 Downstream credits
 ------------------

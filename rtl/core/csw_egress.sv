@@ -106,10 +106,9 @@ module csw_egress
   end
 
   // Buffer
-  logic buf_push;
-  logic buf_pop;
+  logic [NUM_VCS-1:0] buf_push;
+  logic [NUM_VCS-1:0] buf_pop;
   logic buf_pop_read;
-  logic [VC_IDX_W-1:0] sel_vc;
   logic [FLIT_W-1:0] buf_read_data;
   logic [PORT_W-1:0] buf_read_src;
   logic [NUM_VCS-1:0] queued;
@@ -126,9 +125,7 @@ module csw_egress
       .write_len_i (in_len),
       .write_src_i (fab_meta_i.src_port),
       .push_i      (buf_push),
-      .push_vc_i   (in_vc),
       .pop_i       (buf_pop),
-      .pop_vc_i    (sel_vc),
       .pop_read_i  (buf_pop_read),
       .read_data_o (buf_read_data),
       .read_src_o  (buf_read_src),
@@ -142,12 +139,11 @@ module csw_egress
   logic [LEN_W-1:0] reserve_add;
   logic reserve_sub;
   logic load;
-  logic spend;
-  logic [VC_IDX_W-1:0] spend_vc;
-  cls_e spend_cls;
+  logic [NUM_VCS-1:0] spend;
+  logic [NUM_VCS-1:0] pend;
   pool_e spend_pool;
   logic sb_valid_q;
-  logic [VC_IDX_W-1:0] sb_vc_q;
+  logic [NUM_VCS-1:0] sb_vc_q;
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][CRD_W-1:0] shared;
@@ -162,12 +158,8 @@ module csw_egress
       .crd_valid_i  (tx_crd_valid_i),
       .crd_i        (tx_crd_i),
       .spend_i      (spend),
-      .spend_vc_i   (spend_vc),
-      .spend_cls_i  (spend_cls),
       .spend_pool_o (spend_pool),
-      .pend_i       (sb_valid_q && link_up_i),
-      .pend_vc_i    (sb_vc_q),
-      .pend_cls_i   (sb_side_q.cls),
+      .pend_i       (pend),
       .reserve_add_i(reserve_add),
       .reserve_sub_i(reserve_sub),
       .ded_o        (ded),
@@ -285,19 +277,29 @@ module csw_egress
     assign gen_vc_onehot[vc] = gen_take[vc/VCS_PER_CLASS] && gen_vc[vc/VCS_PER_CLASS] == vc_num[vc];
   end
 
-  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
-  assign sel_vc = vc_index(sel_onehot);
+  logic [NUM_VCS-1:0] read_take;
+  logic [NUM_VCS-1:0] bypass_take;
+  logic [NUM_VCS-1:0] discard_queued_take;
+  logic [NUM_VCS-1:0] discard_in_take;
 
-  assign do_read = (win_vc & read_req) != '0;
-  assign do_bypass = (win_vc & bypass_req) != '0;
+  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
+
+  assign read_take = win_vc & read_req;
+  assign bypass_take = win_vc & bypass_req;
+  assign discard_queued_take = discard_go ? (discard_gnt & queued) : '0;
+  assign discard_in_take = discard_go ? (discard_gnt & ~queued) : '0;
+
+  assign do_read = read_take != '0;
+  assign do_bypass = bypass_take != '0;
   assign do_gen_payload = (win_vc & gen_payload_req) != '0;
   assign do_gen_header = win_valid && win_gen;
-  assign do_discard_queued = discard_go && (discard_gnt & queued) != '0;
-  assign do_discard_in = discard_go && (discard_gnt & ~queued) != '0;
+  assign do_discard_queued = discard_queued_take != '0;
+  assign do_discard_in = discard_in_take != '0;
   assign do_discard = do_discard_queued || do_discard_in;
 
   logic [VC_W-1:0] sel_num;
   logic [LEN_W-1:0] sel_rem;
+  logic [LEN_W-1:0] sel_head_len;
   hdr_t sel_gen_hdr;
   logic sel_is_header;
   logic [LEN_W-1:0] sel_len;
@@ -307,13 +309,15 @@ module csw_egress
   always_comb begin
     logic [CLS_W-1:0] cls_bits;
     cls_bits = '0;
-    sel_num  = '0;
-    sel_rem  = '0;
+    sel_num = '0;
+    sel_rem = '0;
+    sel_head_len = '0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
       if (sel_onehot[vc]) begin
         cls_bits |= vc_cls[vc];
         sel_num |= vc_num[vc];
         sel_rem |= rem_q[vc];
+        sel_head_len |= head_len[vc];
       end
     end
     sel_cls = cls_e'(cls_bits);
@@ -321,7 +325,7 @@ module csw_egress
 
   assign sel_gen_hdr = gen_hdr[sel_cls];
   assign sel_is_header = do_gen_header || ((do_read || do_bypass) && sel_rem == '0);
-  assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? head_len[sel_vc] : in_len);
+  assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? sel_head_len : in_len);
   assign sel_last = sel_is_header ? sel_len == '0 : sel_rem == LEN_W'(1);
 
   assign pick = do_read || do_bypass || do_gen_payload || do_gen_header;
@@ -384,8 +388,8 @@ module csw_egress
   end
 
   // Buffer control
-  assign buf_push = in_valid && !do_bypass && !do_discard_in;
-  assign buf_pop = do_read || do_discard_queued;
+  assign buf_push = in_here & ~bypass_take & ~discard_in_take;
+  assign buf_pop = read_take | discard_queued_take;
   assign buf_pop_read = do_read;
 
   // Read stage, for buffered and generated flits
@@ -416,7 +420,7 @@ module csw_egress
       if (sb_valid_d) begin
         sb_gen_q <= sb_gen_d;
         sb_header_q <= sb_header_d;
-        sb_vc_q <= sel_vc;
+        sb_vc_q <= sel_onehot;
         sb_side_q <= sb_side_d;
         sb_hdr_q <= sb_hdr_d;
         sb_len_q <= sel_len;
@@ -431,13 +435,15 @@ module csw_egress
   logic [PORT_W-1:0] load_src;
   hdr_t load_hdr;
 
-  assign load = do_bypass || sb_valid_q;
-  assign spend = load && link_up_i;
-  assign spend_vc = sb_valid_q ? sb_vc_q : sel_vc;
-  assign spend_cls = sb_valid_q ? sb_side_q.cls : sel_cls;
+  assign load  = do_bypass || sb_valid_q;
+  assign pend  = (sb_valid_q && link_up_i) ? sb_vc_q : '0;
+  assign spend = link_up_i ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
 
+  // A bypass only happens with the read stage empty, so the data mux is
+  // steered by the read stage alone, and the data register also takes fabric
+  // flits that go to the buffer. Neither waits for the tx pick.
   always_comb begin
-    if (do_bypass) begin
+    if (!sb_valid_q) begin
       load_data = fab_data_i;
       load_side = sel_side;
       load_header = sel_is_header;
@@ -477,7 +483,7 @@ module csw_egress
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (sb_valid_q || in_valid) begin
       tx_data_q <= load_data;
     end
   end

@@ -3,35 +3,34 @@
 // Every flit that reaches the egress is written into a free slot of the
 // 64-flit RAM, and slots are linked into one queue per VC by a next-pointer
 // array in flops. The allocator has reserved a slot for every flit, so we
-// never check for room here and only assert it. A pop hands the head slot
-// back to the free map at once and can issue the RAM read in the same cycle.
+// never check for room here and only assert it. The write slot is picked a
+// cycle ahead, and push and pop come in one-hot per VC, so the tx pick only
+// steers muxes here. A pop hands the head slot back to the free map at once
+// and can issue the RAM read in the same cycle.
 `include "csw_assert.svh"
 
 module csw_egress_buf
   import csw_pkg::*;
 #(
-    parameter  int unsigned NUM_VCS  = 8,
-    parameter  int unsigned FLIT_W   = 512,
-    localparam int unsigned VC_IDX_W = $clog2(NUM_VCS),
-    localparam int unsigned COUNT_W  = $clog2(EBUF_DEPTH + 1)
+    parameter  int unsigned NUM_VCS = 8,
+    parameter  int unsigned FLIT_W  = 512,
+    localparam int unsigned COUNT_W = $clog2(EBUF_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Incoming flit
-    input logic                write_i,
-    input logic [  FLIT_W-1:0] write_data_i,
-    input logic [   LEN_W-1:0] write_len_i,
-    input logic [  PORT_W-1:0] write_src_i,
-    input logic                push_i,
-    input logic [VC_IDX_W-1:0] push_vc_i,
+    input logic               write_i,
+    input logic [ FLIT_W-1:0] write_data_i,
+    input logic [  LEN_W-1:0] write_len_i,
+    input logic [ PORT_W-1:0] write_src_i,
+    input logic [NUM_VCS-1:0] push_i,
 
     // Head removal
-    input  logic                pop_i,
-    input  logic [VC_IDX_W-1:0] pop_vc_i,
-    input  logic                pop_read_i,
-    output logic [  FLIT_W-1:0] read_data_o,
-    output logic [  PORT_W-1:0] read_src_o,
+    input  logic [NUM_VCS-1:0] pop_i,
+    input  logic               pop_read_i,
+    output logic [ FLIT_W-1:0] read_data_o,
+    output logic [ PORT_W-1:0] read_src_o,
 
     // Queue state
     output logic [NUM_VCS-1:0] nonempty_o,
@@ -62,32 +61,66 @@ module csw_egress_buf
 
   logic [PORT_W-1:0] read_src_q;
 
-  // Free slot pick
-  logic [SLOTS-1:0] free_gnt;
-  logic [SLOT_W-1:0] write_slot;
-  logic free_any;
+  // Write slot, picked a cycle ahead from the slots that stay free. The slot
+  // written in this cycle is left out whether or not it is linked. A slot
+  // freed in this cycle only joins the pick next cycle, which is early enough
+  // because the allocator sees its credit several cycles later.
+  logic [SLOTS-1:0] slot_hot_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic slot_valid_q;
+  logic [SLOTS-1:0] pick_from;
+  logic [SLOTS-1:0] pick_hot;
+  logic [SLOT_W-1:0] pick_idx;
+  logic pick_any;
+
+  assign pick_from = free_q & ~(write_i ? slot_hot_q : '0);
 
   csw_prio_arb #(
       .N(SLOTS)
   ) u_free_pick (
-      .req_i(free_q),
-      .gnt_o(free_gnt),
-      .idx_o(write_slot),
-      .any_o(free_any)
+      .req_i(pick_from),
+      .gnt_o(pick_hot),
+      .idx_o(pick_idx),
+      .any_o(pick_any)
   );
 
-  // Head slot and its successor
-  logic [ SLOT_W-1:0] pop_slot;
-  logic [ SLOT_W-1:0] pop_next;
-  logic [  LEN_W-1:0] pop_next_len;
-  logic [ SLOT_W-1:0] push_tail;
-  logic [COUNT_W-1:0] push_count;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_hot_q <= SLOTS'(1);
+      slot_q <= '0;
+      slot_valid_q <= 1'b1;
+    end else begin
+      slot_hot_q <= pick_hot;
+      slot_q <= pick_idx;
+      slot_valid_q <= pick_any;
+    end
+  end
 
-  assign pop_slot = head_q[pop_vc_i];
+  // Popped slot and its successor
+  logic push_any;
+  logic pop_any;
+  logic [SLOT_W-1:0] pop_slot;
+  logic [SLOT_W-1:0] pop_next;
+  logic [LEN_W-1:0] pop_next_len;
+  logic [SLOT_W-1:0] push_tail;
+  logic push_linked;
+
+  assign push_any = push_i != '0;
+  assign pop_any  = pop_i != '0;
+
+  always_comb begin
+    pop_slot = '0;
+    push_tail = '0;
+    push_linked = 1'b0;
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      pop_slot |= pop_i[vc] ? head_q[vc] : '0;
+      push_tail |= push_i[vc] ? tail_q[vc] : '0;
+      push_linked |= push_i[vc] && count_q[vc] != '0;
+    end
+  end
+
   assign pop_next = next_q[pop_slot];
   assign pop_next_len = next_len_q[pop_slot];
-  assign push_tail = tail_q[push_vc_i];
-  assign push_count = count_q[push_vc_i];
 
   // Slot updates
   always_comb begin
@@ -96,29 +129,29 @@ module csw_egress_buf
     next_len_d = next_len_q;
     src_d = src_q;
 
-    if (push_i) begin
-      free_d[write_slot] = 1'b0;
-      src_d[write_slot]  = write_src_i;
-      if (push_count != '0) begin
-        next_d[push_tail] = write_slot;
+    if (push_any) begin
+      free_d = free_d & ~slot_hot_q;
+      src_d[slot_q] = write_src_i;
+      if (push_linked) begin
+        next_d[push_tail] = slot_q;
         next_len_d[push_tail] = write_len_i;
       end
     end
 
-    if (pop_i) begin
+    if (pop_any) begin
       free_d[pop_slot] = 1'b1;
     end
   end
 
   // Queue updates
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_queue
-    logic push_here;
-    logic pop_here;
     logic last_one;
+    logic [COUNT_W-1:0] count_up;
+    logic [COUNT_W-1:0] count_down;
 
-    assign push_here = push_i && push_vc_i == VC_IDX_W'(vc);
-    assign pop_here  = pop_i && pop_vc_i == VC_IDX_W'(vc);
-    assign last_one  = count_q[vc] == COUNT_W'(1);
+    assign last_one   = count_q[vc] == COUNT_W'(1);
+    assign count_up   = count_q[vc] + 1'b1;
+    assign count_down = count_q[vc] - 1'b1;
 
     always_comb begin
       head_d[vc] = head_q[vc];
@@ -126,24 +159,24 @@ module csw_egress_buf
       head_len_d[vc] = head_len_q[vc];
       count_d[vc] = count_q[vc];
 
-      if (push_here) begin
-        tail_d[vc] = write_slot;
+      if (push_i[vc]) begin
+        tail_d[vc] = slot_q;
       end
 
       // The pushed flit becomes the head when the queue is empty, or when
       // the only queued flit leaves in the same cycle.
-      if (push_here && (count_q[vc] == '0 || (pop_here && last_one))) begin
-        head_d[vc] = write_slot;
+      if (push_i[vc] && (count_q[vc] == '0 || (pop_i[vc] && last_one))) begin
+        head_d[vc] = slot_q;
         head_len_d[vc] = write_len_i;
-      end else if (pop_here && !last_one) begin
+      end else if (pop_i[vc] && !last_one) begin
         head_d[vc] = pop_next;
         head_len_d[vc] = pop_next_len;
       end
 
-      if (push_here && !pop_here) begin
-        count_d[vc] = count_q[vc] + 1'b1;
-      end else if (pop_here && !push_here) begin
-        count_d[vc] = count_q[vc] - 1'b1;
+      if (push_i[vc] && !pop_i[vc]) begin
+        count_d[vc] = count_up;
+      end else if (pop_i[vc] && !push_i[vc]) begin
+        count_d[vc] = count_down;
       end
     end
 
@@ -175,7 +208,7 @@ module csw_egress_buf
       tail_q <= tail_d;
       count_q <= count_d;
       head_len_q <= head_len_d;
-      if (pop_i && pop_read_i) begin
+      if (pop_read_i) begin
         read_src_q <= src_q[pop_slot];
       end
     end
@@ -190,26 +223,23 @@ module csw_egress_buf
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (write_i),
-      .waddr_i(write_slot),
+      .waddr_i(slot_q),
       .wdata_i(write_data_i),
-      .re_i   (pop_i && pop_read_i),
+      .re_i   (pop_read_i),
       .raddr_i(pop_slot),
       .rdata_o(read_data_o)
   );
 
-  logic unused_free_gnt;
-  assign unused_free_gnt = ^free_gnt;
-
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, NUM_VCS >= 2 && NUM_VCS <= MAX_VCS)
-  `CSW_ASSERT(NoOverflow, write_i |-> free_any)
-  `CSW_ASSERT(PushIsWritten, push_i |-> write_i)
-  `CSW_ASSERT(PopNotEmpty, pop_i |-> count_q[pop_vc_i] != '0)
-  if ((NUM_VCS & (NUM_VCS - 1)) != 0) begin : g_vc_check
-    `CSW_ASSERT(PushVcInRange, push_i |-> push_vc_i < VC_IDX_W'(NUM_VCS))
-    `CSW_ASSERT(PopVcInRange, pop_i |-> pop_vc_i < VC_IDX_W'(NUM_VCS))
-  end
-  `CSW_ASSERT(PopSlotInUse, pop_i |-> !free_q[pop_slot])
+  `CSW_ASSERT(NoOverflow, write_i |-> slot_valid_q && free_q[slot_q])
+  `CSW_ASSERT(SlotOneHot, slot_valid_q |-> slot_hot_q == SLOTS'(1) << slot_q)
+  `CSW_ASSERT(PushOneHot, $onehot0(push_i))
+  `CSW_ASSERT(PopOneHot, $onehot0(pop_i))
+  `CSW_ASSERT(PushIsWritten, push_any |-> write_i)
+  `CSW_ASSERT(PopReadIsPop, pop_read_i |-> pop_any)
+  `CSW_ASSERT(PopNotEmpty, pop_any |-> (pop_i & nonempty_o) == pop_i)
+  `CSW_ASSERT(PopSlotInUse, pop_any |-> !free_q[pop_slot])
 
 `ifndef SYNTHESIS
   // Occupancy of the queues matches the slots in use

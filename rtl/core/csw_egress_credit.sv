@@ -15,7 +15,6 @@ module csw_egress_credit
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned PORT_ID = 0,
     localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
-    localparam int unsigned VC_IDX_W = $clog2(NUM_VCS),
     localparam int unsigned CRD_W = 7
 ) (
     input logic clk_i,
@@ -26,16 +25,13 @@ module csw_egress_credit
     input logic crd_valid_i,
     input crd_t crd_i,
 
-    // Flit loaded into the tx register, at most one per cycle
-    input  logic                 spend_i,
-    input  logic  [VC_IDX_W-1:0] spend_vc_i,
-    input  cls_e                 spend_cls_i,
-    output pool_e                spend_pool_o,
+    // Flit loaded into the tx register, at most one per cycle, as a one-hot
+    // VC
+    input  logic  [NUM_VCS-1:0] spend_i,
+    output pool_e               spend_pool_o,
 
     // Flit in the read stage, picked last cycle and loaded in this one
-    input logic                pend_i,
-    input logic [VC_IDX_W-1:0] pend_vc_i,
-    input cls_e                pend_cls_i,
+    input logic [NUM_VCS-1:0] pend_i,
 
     // Reservation, updated at the pick
     input logic [LEN_W-1:0] reserve_add_i,
@@ -59,16 +55,21 @@ module csw_egress_credit
   logic [5:0] figure_q[NUM_CLASSES];
   err_evt_t err_d, err_q;
 
+  // Request VCs, which cannot take the protected pool
+  localparam logic [NUM_VCS-1:0] REQ_VCS = NUM_VCS'((1 << VCS_PER_CLASS) - 1);
+
   // Spend by the link rule
   logic prot_held;
+  logic spend_any;
   logic spend_ded;
   logic spend_prot;
   logic spend_gen;
 
   assign prot_held  = prot_q != '0;
-  assign spend_ded  = spend_i && ded_q[spend_vc_i];
-  assign spend_prot = spend_i && !spend_ded && spend_cls_i != CLS_REQ && prot_held;
-  assign spend_gen  = spend_i && !spend_ded && !spend_prot;
+  assign spend_any  = spend_i != '0;
+  assign spend_ded  = (spend_i & ded_q) != '0;
+  assign spend_prot = spend_any && !spend_ded && (spend_i & REQ_VCS) == '0 && prot_held;
+  assign spend_gen  = spend_any && !spend_ded && !spend_prot;
 
   always_comb begin
     if (spend_ded) begin
@@ -90,16 +91,10 @@ module csw_egress_credit
   logic [CRD_W-1:0] prot_left;
   logic [CRD_W-1:0] gen_left;
 
-  assign pend_ded  = pend_i && ded_q[pend_vc_i];
-  assign pend_prot = pend_i && !pend_ded && pend_cls_i != CLS_REQ && prot_held;
-  assign pend_gen  = pend_i && !pend_ded && !pend_prot;
-
-  always_comb begin
-    ded_left = ded_q;
-    if (pend_ded) begin
-      ded_left[pend_vc_i] = 1'b0;
-    end
-  end
+  assign pend_ded  = (pend_i & ded_q) != '0;
+  assign pend_prot = pend_i != '0 && !pend_ded && (pend_i & REQ_VCS) == '0 && prot_held;
+  assign pend_gen  = pend_i != '0 && !pend_ded && !pend_prot;
+  assign ded_left  = ded_q & ~pend_i;
 
   assign prot_left = prot_q - CRD_W'(pend_prot);
   assign gen_left  = gen_q - CRD_W'(pend_gen);
@@ -152,9 +147,7 @@ module csw_egress_credit
     gen_d = gen_q;
     reserve_d = reserve_q + CRD_W'(reserve_add_i) - CRD_W'(reserve_sub_i);
 
-    if (spend_ded) begin
-      ded_d[spend_vc_i] = 1'b0;
-    end
+    ded_d = ded_d & ~spend_i;
     if (!overflow) begin
       ded_d = ded_d | ded_return;
     end
@@ -224,14 +217,11 @@ module csw_egress_credit
   `CSW_ASSERT(ProtInRange, prot_q <= CRD_W'(PROT_CREDITS))
   `CSW_ASSERT(GenInRange, gen_q <= CRD_W'(GEN_CREDITS))
   `CSW_ASSERT(ReserveCovered, reserve_q <= prot_left + gen_left)
-  `CSW_ASSERT(SpendHeld, spend_i |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
-  `CSW_ASSERT(SpendOnlyUp, spend_i |-> link_up_i)
-  `CSW_ASSERT(PendIsSpent,
-              pend_i |-> spend_i && spend_vc_i == pend_vc_i && spend_cls_i == pend_cls_i)
+  `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))
+  `CSW_ASSERT(SpendHeld, spend_any |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
+  `CSW_ASSERT(SpendOnlyUp, spend_any |-> link_up_i)
+  `CSW_ASSERT(PendIsSpent, pend_i != '0 |-> spend_i == pend_i)
   `CSW_ASSERT(ReserveSubHeld, reserve_sub_i |-> reserve_q != '0)
-  if ((NUM_VCS & (NUM_VCS - 1)) != 0) begin : g_vc_check
-    `CSW_ASSERT(SpendVcInRange, spend_i |-> spend_vc_i < VC_IDX_W'(NUM_VCS))
-  end
   `CSW_ASSERT(ZeroWhileDown,
               !link_up_i |=> ded_q == '0 && prot_q == '0 && gen_q == '0 && reserve_q == '0)
 
