@@ -121,8 +121,7 @@ c+2, whether that flit was bypassed or read from the RAM.
 A buffered flit wins a cycle before it is loaded. While it sits in the read
 stage it has not spent yet, so the figures that the next pick checks
 (``ded`` and the shared credit below) are the counters less that flit, taken
-by the same rule. Its pool depends only on registers, so this adds a few
-gates ahead of the credit check and none after the pick.
+by the same rule. Its pool depends only on registers.
 
 A message may start only when credit covers all its flits. We do this with a
 reservation ``R``, the count of payload flits of messages already started that
@@ -130,7 +129,20 @@ are still to go. A header of ``len`` payload flits on VC v starts when
 ``len + 1 <= ded[v] + S``, where ``S = prot + gen - R`` for snoop, response and
 data and ``S = min(gen, prot + gen - R)`` for request, which cannot reach the
 protected pool. The header adds ``len`` to ``R`` and each payload flit takes
-one away, both at the pick. The counters themselves always hold exactly the
+one away, both at the pick.
+
+The pick does no arithmetic on the counters. ``S`` for the other classes is
+kept as its own register (``spare``, equal to ``prot + gen - R``) and updated
+by the same returns, spends and reservations, and registered flags say
+whether ``spare`` and ``gen`` reach each threshold from 1 to 6. The pick reads
+the flag for ``len + 1`` flits, or ``len`` with the dedicated credit held, one
+threshold higher while the read stage holds a flit that takes shared credit.
+For example, a data header with ``len`` 1 on a VC without its dedicated
+credit, behind a read-stage flit that takes a protected credit, needs the
+flag for ``spare >= 3``. The generated-message queues get the same figure as
+a count saturated at 5.
+
+The counters themselves always hold exactly the
 credits the partner has granted and not yet seen used, so a started message
 never waits for credit, and payload flits still spend by the per-flit rule
 above (a payload flit takes its VC's dedicated credit if the partner has

@@ -147,6 +147,7 @@ module csw_egress
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][CRD_W-1:0] shared;
+  logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
 
   csw_egress_credit #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
@@ -163,6 +164,7 @@ module csw_egress
       .reserve_add_i(reserve_add),
       .reserve_sub_i(reserve_sub),
       .ded_o        (ded),
+      .room_o       (room),
       .shared_o     (shared),
       .egr_credit_o (egr_credit_o),
       .err_o        (err_o)
@@ -202,14 +204,26 @@ module csw_egress
   logic [NUM_VCS-1:0] gen_payload_req;
   logic [NUM_VCS-1:0] discard_req;
 
+  // A message of len payload flits fits when the shared credit covers len
+  // flits besides a held dedicated credit, or len + 1 without one.
+  function automatic logic fits(logic [MAX_MSG_FLITS:0] room_flags, logic [LEN_W-1:0] len,
+                                logic ded_held);
+    logic [LEN_W:0] need;
+    logic ok;
+    need = (LEN_W + 1)'(len) + (LEN_W + 1)'(!ded_held);
+    ok   = 1'b0;
+    for (int unsigned step = 0; step <= MAX_MSG_FLITS; step++) begin
+      ok |= need == (LEN_W + 1)'(step) && room_flags[step];
+    end
+    return ok;
+  endfunction
+
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_req
-    logic [CRD_W-1:0] have;
     logic head_fits;
     logic in_fits;
 
-    assign have = shared[vc/VCS_PER_CLASS] + CRD_W'(ded[vc]);
-    assign head_fits = CRD_W'(head_len[vc]) + 1'b1 <= have;
-    assign in_fits = CRD_W'(in_len) + 1'b1 <= have;
+    assign head_fits = fits(room[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
+    assign in_fits = fits(room[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
     assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&

@@ -14,7 +14,9 @@ module csw_egress_buf
 #(
     parameter  int unsigned NUM_VCS = 8,
     parameter  int unsigned FLIT_W  = 512,
-    localparam int unsigned COUNT_W = $clog2(EBUF_DEPTH + 1)
+    parameter  int unsigned SLOTS   = EBUF_DEPTH,
+    localparam int unsigned SLOT_W  = $clog2(SLOTS),
+    localparam int unsigned COUNT_W = $clog2(SLOTS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,9 +38,6 @@ module csw_egress_buf
     output logic [NUM_VCS-1:0] nonempty_o,
     output logic [  LEN_W-1:0] head_len_o[NUM_VCS]
 );
-
-  localparam int unsigned SLOTS = EBUF_DEPTH;
-  localparam int unsigned SLOT_W = EBUF_PTR_W;
 
   // Slot state
   logic [SLOTS-1:0] free_d, free_q;
@@ -231,7 +230,7 @@ module csw_egress_buf
   );
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, NUM_VCS >= 2 && NUM_VCS <= MAX_VCS)
+  `CSW_ASSERT_INIT(ParamCheck, NUM_VCS >= 2 && NUM_VCS <= MAX_VCS && SLOTS >= 2)
   `CSW_ASSERT(NoOverflow, write_i |-> slot_valid_q && free_q[slot_q])
   `CSW_ASSERT(SlotOneHot, slot_valid_q |-> slot_hot_q == SLOTS'(1) << slot_q)
   `CSW_ASSERT(PushOneHot, $onehot0(push_i))

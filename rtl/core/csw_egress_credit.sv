@@ -37,11 +37,14 @@ module csw_egress_credit
     input logic [LEN_W-1:0] reserve_add_i,
     input logic             reserve_sub_i,
 
-    // Credit on hand for the next pick, after the flit in the read stage
-    output logic     [    NUM_VCS-1:0]            ded_o,
-    output logic     [NUM_CLASSES-1:0][CRD_W-1:0] shared_o,
-    output logic     [            5:0]            egr_credit_o[NUM_CLASSES],
-    output err_evt_t                              err_o
+    // Credit on hand for the next pick, after the flit in the read stage.
+    // Bit j of room_o[c] is set when class c holds at least j shared
+    // credits, and shared_o is that count saturated at the longest message.
+    output logic     [    NUM_VCS-1:0]                  ded_o,
+    output logic     [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
+    output logic     [NUM_CLASSES-1:0][      CRD_W-1:0] shared_o,
+    output logic     [            5:0]                  egr_credit_o[NUM_CLASSES],
+    output err_evt_t                                    err_o
 );
 
   localparam int unsigned GEN_CREDITS = IBUF_DEPTH - NUM_VCS - PROT_CREDITS;
@@ -51,6 +54,7 @@ module csw_egress_credit
   logic [CRD_W-1:0] prot_d, prot_q;
   logic [CRD_W-1:0] gen_d, gen_q;
   logic [CRD_W-1:0] reserve_d, reserve_q;
+  logic [CRD_W-1:0] spare_d, spare_q;
   logic [5:0] figure_d[NUM_CLASSES];
   logic [5:0] figure_q[NUM_CLASSES];
   err_evt_t err_d, err_q;
@@ -88,32 +92,55 @@ module csw_egress_credit
   logic pend_prot;
   logic pend_gen;
   logic [NUM_VCS-1:0] ded_left;
-  logic [CRD_W-1:0] prot_left;
-  logic [CRD_W-1:0] gen_left;
 
-  assign pend_ded  = (pend_i & ded_q) != '0;
-  assign pend_prot = pend_i != '0 && !pend_ded && (pend_i & REQ_VCS) == '0 && prot_held;
-  assign pend_gen  = pend_i != '0 && !pend_ded && !pend_prot;
-  assign ded_left  = ded_q & ~pend_i;
+  logic pend_shared;
 
-  assign prot_left = prot_q - CRD_W'(pend_prot);
-  assign gen_left  = gen_q - CRD_W'(pend_gen);
+  assign pend_ded = (pend_i & ded_q) != '0;
+  assign pend_shared = pend_i != '0 && !pend_ded;
+  assign pend_prot = pend_shared && (pend_i & REQ_VCS) == '0 && prot_held;
+  assign pend_gen = pend_shared && !pend_prot;
+  assign ded_left = ded_q & ~pend_i;
 
-  // Shared credit left after the open messages' reservations. Data flits
+  // Shared credit left after the open messages' reservations (spare), kept
+  // as its own register with threshold flags, so the pick only reads flags.
+  // The flit in the read stage moves each threshold up by one. Data flits
   // take protected credit before general, so a request sees only the part
   // of the general pool that the reservation cannot reach.
-  logic [CRD_W-1:0] shared_any;
-  logic [CRD_W-1:0] shared_req;
+  localparam int unsigned STEPS = MAX_MSG_FLITS + 1;
 
-  assign shared_any = prot_left + gen_left - reserve_q;
-  assign shared_req = (gen_left < shared_any) ? gen_left : shared_any;
+  logic [STEPS:1] spare_ge_d, spare_ge_q;
+  logic [STEPS:1] gen_ge_d, gen_ge_q;
+  logic [MAX_MSG_FLITS:0] room_any;
+  logic [MAX_MSG_FLITS:0] room_req;
+
+  assign room_any[0] = 1'b1;
+  assign room_req[0] = 1'b1;
+  for (genvar step = 1; step <= MAX_MSG_FLITS; step++) begin : g_room
+    logic spare_ok;
+    logic gen_ok;
+    assign spare_ok = pend_shared ? spare_ge_q[step+1] : spare_ge_q[step];
+    assign gen_ok = pend_gen ? gen_ge_q[step+1] : gen_ge_q[step];
+    assign room_any[step] = spare_ok;
+    assign room_req[step] = spare_ok && gen_ok;
+  end
+
+  // Saturated count for the generated-message queues
+  function automatic logic [CRD_W-1:0] count_steps(logic [MAX_MSG_FLITS:0] room);
+    logic [CRD_W-1:0] count;
+    count = '0;
+    for (int unsigned step = 1; step <= MAX_MSG_FLITS; step++) begin
+      count += CRD_W'(room[step]);
+    end
+    return count;
+  endfunction
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     if (cls == int'(CLS_REQ)) begin : g_req
-      assign shared_o[cls] = shared_req;
+      assign room_o[cls] = room_req;
     end else begin : g_other
-      assign shared_o[cls] = shared_any;
+      assign room_o[cls] = room_any;
     end
+    assign shared_o[cls] = count_steps(room_o[cls]);
   end
 
   assign ded_o = ded_left;
@@ -146,6 +173,8 @@ module csw_egress_credit
     prot_d = prot_q;
     gen_d = gen_q;
     reserve_d = reserve_q + CRD_W'(reserve_add_i) - CRD_W'(reserve_sub_i);
+    spare_d = spare_q + CRD_W'((prot_return || gen_return) && !overflow) -
+        CRD_W'(spend_prot || spend_gen) - CRD_W'(reserve_add_i) + CRD_W'(reserve_sub_i);
 
     ded_d = ded_d & ~spend_i;
     if (!overflow) begin
@@ -162,6 +191,12 @@ module csw_egress_credit
       prot_d = '0;
       gen_d = '0;
       reserve_d = '0;
+      spare_d = '0;
+    end
+
+    for (int unsigned step = 1; step <= STEPS; step++) begin
+      spare_ge_d[step] = spare_d >= CRD_W'(step);
+      gen_ge_d[step]   = gen_d >= CRD_W'(step);
     end
   end
 
@@ -194,6 +229,9 @@ module csw_egress_credit
       prot_q <= '0;
       gen_q <= '0;
       reserve_q <= '0;
+      spare_q <= '0;
+      spare_ge_q <= '0;
+      gen_ge_q <= '0;
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         figure_q[cls] <= '0;
       end
@@ -203,6 +241,9 @@ module csw_egress_credit
       prot_q <= prot_d;
       gen_q <= gen_d;
       reserve_q <= reserve_d;
+      spare_q <= spare_d;
+      spare_ge_q <= spare_ge_d;
+      gen_ge_q <= gen_ge_d;
       figure_q <= figure_d;
       err_q <= err_d;
     end
@@ -216,7 +257,8 @@ module csw_egress_credit
                    VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && GEN_CREDITS >= 1)
   `CSW_ASSERT(ProtInRange, prot_q <= CRD_W'(PROT_CREDITS))
   `CSW_ASSERT(GenInRange, gen_q <= CRD_W'(GEN_CREDITS))
-  `CSW_ASSERT(ReserveCovered, reserve_q <= prot_left + gen_left)
+  `CSW_ASSERT(ReserveCovered, reserve_q + CRD_W'(pend_shared) <= prot_q + gen_q)
+  `CSW_ASSERT(SpareMatches, spare_q == prot_q + gen_q - reserve_q)
   `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))
   `CSW_ASSERT(SpendHeld, spend_any |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
   `CSW_ASSERT(SpendOnlyUp, spend_any |-> link_up_i)
