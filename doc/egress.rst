@@ -131,7 +131,10 @@ data and ``S = min(gen, prot + gen - R)`` for request, which cannot reach the
 protected pool. The header adds ``len`` to ``R`` and each payload flit takes
 one away, both at the pick.
 
-The pick does no arithmetic on the counters. ``S`` for the other classes is
+The pick does no arithmetic on the counters, and neither does the path
+from the pick to the flags of the next cycle: the early sums are compared with
+every threshold the late spend and reservation can ask for, and the late
+terms only select among those compares. ``S`` for the other classes is
 kept as its own register (``spare``, equal to ``prot + gen - R``) and updated
 by the same returns, spends and reservations, and registered flags say
 whether ``spare`` and ``gen`` reach each threshold from 1 to 6. The pick reads

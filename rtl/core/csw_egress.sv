@@ -208,12 +208,12 @@ module csw_egress
   // flits besides a held dedicated credit, or len + 1 without one.
   function automatic logic fits(logic [MAX_MSG_FLITS:0] room_flags, logic [LEN_W-1:0] len,
                                 logic ded_held);
-    logic [LEN_W:0] need;
+    logic [MAX_MSG_FLITS:0] need_len;
     logic ok;
-    need = (LEN_W + 1)'(len) + (LEN_W + 1)'(!ded_held);
-    ok   = 1'b0;
+    need_len = ded_held ? room_flags : room_flags >> 1;
+    ok = 1'b0;
     for (int unsigned step = 0; step <= MAX_MSG_FLITS; step++) begin
-      ok |= need == (LEN_W + 1)'(step) && room_flags[step];
+      ok |= len == LEN_W'(step) && need_len[step];
     end
     return ok;
   endfunction

@@ -194,9 +194,33 @@ module csw_egress_credit
       spare_d = '0;
     end
 
+  end
+
+  // Flags for the next cycle. This cycle's spend and reservation come late,
+  // so they only select among compares made on the early sums.
+  localparam int unsigned TAKES = MAX_MSG_FLITS + 2;
+
+  logic [CRD_W-1:0] spare_base;
+  logic [CRD_W-1:0] gen_base;
+  logic [2:0] spare_take;
+
+  assign spare_base = spare_q + CRD_W'((prot_return || gen_return) && !overflow);
+  assign gen_base   = gen_q + CRD_W'(gen_return && !overflow);
+
+  // Shared credits taken, plus one so that a payload flit's release is 0
+  assign spare_take = 3'(reserve_add_i) + 3'(spend_prot || spend_gen) + 3'(!reserve_sub_i);
+
+  always_comb begin
     for (int unsigned step = 1; step <= STEPS; step++) begin
-      spare_ge_d[step] = spare_d >= CRD_W'(step);
-      gen_ge_d[step]   = gen_d >= CRD_W'(step);
+      spare_ge_d[step] = 1'b0;
+      for (int unsigned take = 0; take < TAKES; take++) begin
+        spare_ge_d[step] |= spare_take == 3'(take) && spare_base + CRD_W'(1) >= CRD_W'(step + take);
+      end
+      gen_ge_d[step] = spend_gen ? gen_base >= CRD_W'(step + 1) : gen_base >= CRD_W'(step);
+      if (!link_up_i) begin
+        spare_ge_d[step] = 1'b0;
+        gen_ge_d[step]   = 1'b0;
+      end
     end
   end
 
@@ -259,6 +283,12 @@ module csw_egress_credit
   `CSW_ASSERT(GenInRange, gen_q <= CRD_W'(GEN_CREDITS))
   `CSW_ASSERT(ReserveCovered, reserve_q + CRD_W'(pend_shared) <= prot_q + gen_q)
   `CSW_ASSERT(SpareMatches, spare_q == prot_q + gen_q - reserve_q)
+  for (genvar step = 1; step <= STEPS; step++) begin : g_flag_check
+    `CSW_ASSERT(SpareFlag, spare_ge_q[step] == (spare_q >= CRD_W'(step)))
+    `CSW_ASSERT(GenFlag, gen_ge_q[step] == (gen_q >= CRD_W'(step)))
+  end
+  `CSW_ASSERT(TakeInRange,
+              4'(reserve_add_i) + 4'(spend_prot || spend_gen) + 4'(!reserve_sub_i) < 4'(TAKES))
   `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))
   `CSW_ASSERT(SpendHeld, spend_any |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
   `CSW_ASSERT(SpendOnlyUp, spend_any |-> link_up_i)
