@@ -1,5 +1,8 @@
 #!/usr/bin/env bash
-# Prove one mutant row equivalent with eqy: ./prove.sh M14
+# Prove one mutant row equivalent: ./prove.sh M14
+# A row with an .eqy file runs eqy. A row with an .sby file runs SymbiYosys on
+# its miter, which instantiates the mutated module's copies as <module>_gold
+# and <module>_gate.
 set -euo pipefail
 
 id=${1:?usage: prove.sh <mutant id>}
@@ -17,7 +20,11 @@ rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 cp -r "$root/rtl" "$work/gold/"
 cp -r "$root/rtl" "$work/gate/"
-cp "$here/$id.eqy" "$work/"
+if [[ -f $here/$id.sby ]]; then
+  cp "$here/$id.sby" "$here/${id}_miter.sv" "$work/"
+else
+  cp "$here/$id.eqy" "$work/"
+fi
 
 # Apply the row at its line only
 python3 - "$work/gate/$file" "$line" "$old" "$new" <<'PY'
@@ -32,7 +39,17 @@ PY
 
 cd "$work"
 status=0
-eqy -f "$id.eqy" -d out || status=$?
-[[ -f out/PASS ]] || status=1
-[[ $status -eq 0 ]] && echo "$id: proved equivalent" || echo "$id: not proved (see $work/out)"
+if [[ -f $id.sby ]]; then
+  module=$(basename "$file" .sv)
+  sed -i "s/^module $module\$/module ${module}_gold/" "gold/$file"
+  sed -i "s/^module $module\$/module ${module}_gate/" "gate/$file"
+  sby -f "$id.sby" || status=$?
+  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z0-9_][a-z0-9_]*$/p}' "$id.sby"); do
+    [[ -f ${id}_$task/PASS ]] || status=1
+  done
+else
+  eqy -f "$id.eqy" -d out || status=$?
+  [[ -f out/PASS ]] || status=1
+fi
+[[ $status -eq 0 ]] && echo "$id: proved equivalent" || echo "$id: not proved (see $work)"
 exit $status
