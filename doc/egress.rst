@@ -34,7 +34,10 @@ Buffer
 Every flit that arrives from the fabric is written into the RAM slot picked
 from the free map, whether or not it is later linked. A flit that goes to tx
 straight from the fabric register is not linked, so its slot stays free.
-Otherwise the slot is appended to the queue of the flit's VC.
+Otherwise the slot is appended to the queue of the flit's VC. The
+next-pointer array, the per-slot source port and, for each link, the ``len``
+field of the following flit are kept in flops, so the header length at the
+head of every queue is known without a RAM read.
 
 The write slot is picked a cycle ahead: the lowest slot that is free and is
 not the one being written, registered. A slot freed in a cycle only joins the
@@ -42,9 +45,6 @@ pick in the next one. That is early enough, because its buffer credit reaches
 the allocator two cycles later and no flit granted on it can arrive sooner.
 The tx pick reaches the buffer as one-hot push and pop vectors per VC, so
 within the cycle it only steers the pointer muxes and the RAM read address.
-The next-pointer array, the per-slot source port and, for each link, the
-``len`` field of the following flit are kept in flops, so the header length at
-the head of every queue is known without a RAM read.
 
 The allocator reserves buffer room for each message it grants, so the egress
 never refuses a flit. It only asserts that a free slot exists and that the
@@ -145,11 +145,11 @@ credit, behind a read-stage flit that takes a protected credit, needs the
 flag for ``spare >= 3``. The generated-message queues get the same figure as
 a count saturated at 5.
 
-The counters themselves always hold exactly the
-credits the partner has granted and not yet seen used, so a started message
-never waits for credit, and payload flits still spend by the per-flit rule
-above (a payload flit takes its VC's dedicated credit if the partner has
-returned it in the meantime).
+The counters themselves always hold exactly the credits the partner has
+granted and not yet seen used, so a started message never waits for credit,
+and payload flits still spend by the per-flit rule above (a payload flit
+takes its VC's dedicated credit if the partner has returned it in the
+meantime).
 
 A returned credit that would take a counter above its allotment is dropped
 and reported on ``err_o`` as ``ERR_CRD_OVERFLOW`` with this port and a zero
@@ -183,6 +183,9 @@ when no class that can send has deficit left. For example, with weights 4, 1,
 3, 4 and the snoop and response classes backlogged, they send 1 and 3 flits
 per round. Inside the class a round-robin arbiter picks among its VCs and the
 class's generated-message slot. Its pointer moves only when the class wins.
+While the link is down or a drain step is pending, the arbiter still picks
+but its winner is dropped and no pointer or deficit moves. The requests are
+not gated, because ``link_up_i`` reaches every egress through a wide fan-out.
 
 Flits of different VCs interleave freely on tx. A VC never interleaves,
 because a header is only eligible on a VC with no open message.

@@ -254,7 +254,12 @@ module csw_egress
       .any_o(unused_discard_any)
   );
 
-  // Arbitration
+  // Arbitration. The link state and drains gate the winner rather than the
+  // requests, because link_up_i has a wide fan-out and arrives late.
+  logic arb_valid;
+  logic [NUM_CLASSES-1:0] arb_cls;
+  logic arb_gen;
+  logic [NUM_VCS-1:0] arb_vc;
   logic win_valid;
   logic [NUM_CLASSES-1:0] win_cls;
   logic win_gen;
@@ -265,14 +270,20 @@ module csw_egress
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .vc_req_i   (send_ok ? (read_req | bypass_req | gen_payload_req) : '0),
-      .gen_req_i  (send_ok ? gen_offer : '0),
+      .vc_req_i   (read_req | bypass_req | gen_payload_req),
+      .gen_req_i  (gen_offer),
       .weight_i   (csr_i.class_weight),
-      .win_valid_o(win_valid),
-      .win_cls_o  (win_cls),
-      .win_gen_o  (win_gen),
-      .win_vc_o   (win_vc)
+      .take_i     (send_ok),
+      .win_valid_o(arb_valid),
+      .win_cls_o  (arb_cls),
+      .win_gen_o  (arb_gen),
+      .win_vc_o   (arb_vc)
   );
+
+  assign win_valid = arb_valid && send_ok;
+  assign win_cls = send_ok ? arb_cls : '0;
+  assign win_gen = arb_gen && send_ok;
+  assign win_vc = send_ok ? arb_vc : '0;
 
   assign gen_take = (win_valid && win_gen) ? win_cls : '0;
 

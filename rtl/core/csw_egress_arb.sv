@@ -5,7 +5,7 @@
 // class arbiter has one slot per VC and one more for the class's generated
 // messages. A class keeps the turn while it has requests and deficit left,
 // and a new round reloads every class with its weight once no requesting
-// class has deficit.
+// class has deficit. The state moves only when the user takes the winner.
 `include "csw_assert.svh"
 
 module csw_egress_arb
@@ -20,6 +20,7 @@ module csw_egress_arb
     input  logic [    NUM_VCS-1:0]               vc_req_i,
     input  logic [NUM_CLASSES-1:0]               gen_req_i,
     input  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] weight_i,
+    input  logic                                 take_i,
     output logic                                 win_valid_o,
     output logic [NUM_CLASSES-1:0]               win_cls_o,
     output logic                                 win_gen_o,
@@ -45,7 +46,7 @@ module csw_egress_arb
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .req_i   (slot_req),
-        .update_i(win_cls_o[cls]),
+        .update_i(take_i && win_cls_o[cls]),
         .gnt_o   (slot_gnt[cls]),
         .idx_o   (unused_idx),
         .any_o   (class_req[cls])
@@ -98,7 +99,7 @@ module csw_egress_arb
   always_comb begin
     deficit_d = deficit_q;
     turn_d = turn_q;
-    if (win_valid_o) begin
+    if (win_valid_o && take_i) begin
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         if (new_round) begin
           deficit_d[cls] = (weight_i[cls] == '0) ? WEIGHT_W'(1) : weight_i[cls];
