@@ -65,8 +65,10 @@ A head (i, c, o) is eligible in cycle t when all of these hold:
   this is VC ``vc`` of class c, and ``vc`` must be below ``VCS_PER_CLASS``.
   For any other head it is any VC of class c.
 
-Everything except ``valid`` comes from registers, so eligibility is a few
-gates deep.
+The busy and room flags are registers, so eligibility is a few gates deep
+once the heads are known. The heads come from registers in the ingress,
+except ``aged``, which the ingress forms by comparing each head's age with
+``AGE_LIMIT`` in the same cycle.
 
 Pair class and level
 ~~~~~~~~~~~~~~~~~~~~
@@ -237,6 +239,13 @@ sets are registers, and the only logic behind the grant is their next-state
 logic. The room flags are corrected for a single-flit grant of the current
 cycle by a small mux, and the counters are charged from a registered copy of
 the grant in the next cycle.
+
+In the coherent build ``make synth`` puts the allocator's worst path at
+-95 ps at the slow corner with ideal wires and no repair, 46 cells deep, and
+its layout estimate meets 2.5 ns with 40 ps to spare on the same path. It
+starts at the ``AGE_LIMIT`` register, and about 0.6 ns of it is the ingress
+compare that forms ``aged``. Registering ``aged`` in the ingress would take
+that off the grant path.
 
 Assertions
 ----------

@@ -243,6 +243,43 @@ generated message. The header of an open data message is held per data VC
 from its header flit to its tail. A generated message closed by a link down
 reports no departure.
 
+Timing
+------
+
+Within one cycle the requests are formed from registers and the registered
+fabric flit, the deficit round robin picks, and the pick then only steers
+muxes: the queue pointers, the RAM read address, the read stage and the tx
+register. No arithmetic runs after the pick except the reservation and the
+``spare`` count, whose flags are selected from compares made before it.
+
+In the coherent build ``make synth`` gives these worst paths at the slow
+corner with ideal wires and no repair. The layout estimate of the same run
+meets 2.5 ns across the block with 40 ps to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Worst path
+     - Slack
+     - Cells on it
+   * - ``csw_egress_buf``
+     - read-stage valid, tx pick, pop, queue head pointer
+     - -420 ps
+     - 41
+   * - ``csw_egress_credit``
+     - read-stage valid, tx pick, reservation, ``spare`` flags
+     - -412 ps
+     - 42
+   * - ``csw_egress_arb``
+     - read-stage valid, tx pick, deficit counter
+     - +296 ps
+     - 32
+   * - ``csw_egress_gen``
+     - read-stage valid, tx pick, queue count
+     - +322 ps
+     - 40
+
 Checks in the RTL
 -----------------
 
