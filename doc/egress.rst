@@ -249,8 +249,8 @@ Timing
 Within one cycle the requests are formed from registers and the registered
 fabric flit, the deficit round robin picks, and the pick then only steers
 muxes: the queue pointers, the RAM read address, the read stage and the tx
-register. No arithmetic runs after the pick except the reservation and the
-``spare`` count, whose flags are selected from compares made before it.
+register. After the pick only counters step by one or by ``len``, and the
+``spare`` flags of the next cycle are selected from compares made before it.
 
 In the coherent build ``make synth`` gives these worst paths at the slow
 corner with ideal wires and no repair. The layout estimate of the same run
