@@ -452,18 +452,7 @@ unroutable.
 
 An unordered message goes to the valid candidate with the most downstream
 credit for its class, as published by the egresses, and ties go to the lowest
-candidate index. An ordered message goes to the first valid candidate, and
-while any message of its ordering domain is in flight it stays on the egress
-of that domain, even after its route-table entry changes.
-
-The ordered bit is honoured in the request and data classes only and is
-ignored elsewhere. An ordering domain is (rx port, class, ``domain``,
-``dst_id``). A source must send every message of a domain on one VC. The
-switch delivers the messages of a domain in the order it received them, on
-tx VC ``domain mod VCS_PER_CLASS`` of the class. Apart from ordering domains,
-order is free: two unordered messages of one source, class and destination may
-leave in either order, because they can take different egress VCs or
-different candidate ports.
+candidate index.
 
 A route-table write takes effect for messages routed from the cycle after
 the APB access phase. A message routed in the same cycle as the write uses
@@ -474,6 +463,81 @@ are multicast as ``coherence.rst`` describes. In a build without a filter,
 ID 63 is routed by its route-table entry like any other ID, and messages to
 ID 62 are malformed.
 
+Ordering domains
+~~~~~~~~~~~~~~~~
+
+A request or data message with ``ordered`` set belongs to the ordering domain
+(rx port, class, ``domain``, ``dst_id``). The ordered bit is ignored in the
+snoop and response classes. The switch presents the messages of a domain on
+tx in the order their headers were received, and always on tx VC ``domain mod
+VCS_PER_CLASS`` of the class, whatever VC they arrived on. A source must send
+every message of a domain on one rx VC; if it does not, the order of that
+domain is not kept.
+
+Order is kept only within a domain. Two domains, even of one source and
+destination, are independent, and order across classes is never kept,
+because a data message must be able to pass a blocked request. Two unordered
+messages of one source, class and destination may leave in either order.
+
+A domain is *in flight* from the cycle its first message is routed until no
+routed message of it is left in the switch. A message stops counting when its
+tail has been presented on tx, when it is discarded after a head timeout, or
+when its egress discards it because the egress link went down. Each rx port
+tracks at most four request domains and four data domains in flight at a
+time.
+
+Routing of ordered messages follows these rules:
+
+#. While its domain is in flight, an ordered message goes to the egress port
+   of that domain (the domain is *pinned*), whatever the route table says
+   now. This holds across any number of route-table writes, and even when
+   the entry has no valid candidate left.
+#. When its domain is not in flight, an ordered message goes to the first
+   valid candidate of the route-table entry as it is when the message is
+   routed, and the domain is pinned to that port. With no valid candidate it
+   is unroutable.
+#. The pin lasts until the domain has drained. A domain whose last message
+   had its tail presented on tx in cycle d is still pinned for a header
+   presented on rx up to cycle d, and is routed by the table for a header
+   presented on rx in cycle d+2 or later. A header in cycle d+1 may see
+   either.
+
+For example, port 3 receives ordered requests A1, A2 and A3 of domain 5 to
+node 9, whose entry names port 6. A1 and A2 are waiting for the link of port
+6 when software rewrites entry 9 to name port 7. A3, and every later message
+of the domain received before A1 and A2 have left, also goes to port 6 and
+leaves after A2. A message of the domain received after A3 has left goes to
+port 7. A message of domain 6 to node 9 that is not in flight goes to port 7
+at once.
+
+Waiting for a tracker entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An ordered message whose domain is not in flight, while four other domains
+of its class from its rx port are in flight, waits unrouted at its ingress.
+It waits in a per-port, per-class queue of ordered messages, and while that
+queue is not empty every later ordered message of that class received on
+that port joins it behind, even one whose domain is in flight. Unordered
+messages and the other classes of the port are never held up by it.
+
+Whenever the head of the queue can be routed by the rules above (its domain
+is in flight, or fewer than four domains of its class are), it is routed,
+with the route table as it is then, and leaves the queue. The queue is
+served in order, so messages of one domain stay in order and a message in
+the queue never passes an earlier one of its class. A message waiting in
+this queue is not at the head of a virtual output queue and is not subject
+to the head timeout. The queue holds whole messages, so a multi-flit data
+message joins it only once its tail has arrived.
+
+Every in-flight domain drains in time: its messages are granted as their
+egress has credit, or are discarded by the head timeout, so the queue moves
+again once a domain of its class has drained.
+
+In the pooling build an ordered message also keeps the middle path of its
+domain while earlier messages of the domain are inside the fabric, and
+chooses afresh once none is. A fenced middle element therefore holds a
+domain back only until the messages already inside it have left.
+
 Performance
 -----------
 
@@ -481,8 +545,9 @@ A single-flit message that finds its path idle and its egress holding
 credit is presented on tx five cycles after it was presented on rx (a flit on
 rx in cycle t leaves on tx in cycle t+5). A multi-flit message is forwarded
 once its tail has arrived, so its header leaves five cycles after its tail
-arrived, and its flits then leave one per cycle while credit lasts. The
-requirements' targets are at most 6 cycles in the coherent build and 10 in
+arrived, and its flits then leave one per cycle while credit lasts. An
+ordered message has the same latency, unless it waits for a tracker entry.
+The requirements' targets are at most 6 cycles in the coherent build and 10 in
 the pooling build, and at least 80% of port bandwidth accepted under uniform
 random traffic with sinks always ready.
 
@@ -695,6 +760,7 @@ Where requests meet
 * Generated messages and fabric messages at one egress: the order between
   them is free, and neither splits the other.
 * A route-table write and a message being routed by that entry: as in Routing.
+  A write never moves a domain that is in flight.
 * An error and the clearing write of its status bit or counter: the status
   bit stays set, and the counter clear wins.
 * A credit return and tx flits: the switch registers its choice of the next
