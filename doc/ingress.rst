@@ -28,6 +28,10 @@ The unit is split into these modules:
      - virtual output queues, head age, head timeout, allocator requests
    * - ``csw_ingress_err``
      - error queue, header copy, error responses, error events
+   * - ``csw_order``
+     - ordering tracker: domain entries, their counts and egress pins
+   * - ``csw_order_queue``
+     - per-class queues of ordered messages waiting for a tracker entry
 
 Normal operation
 ----------------
@@ -93,12 +97,15 @@ in flops:
 * a flit-next pointer per slot, which chains the flits of a message;
 * a message-next pointer per header slot, which chains messages into a VOQ
   or into the error queue;
-* per header slot the message's ``len``, ordered bit and output VC, and per
-  slot the rx VC that the flit was charged to;
+* per header slot the message's ``len``, ordered bit, output VC, tracker
+  entry, ``domain`` and ``dst_id``, and per slot the rx VC that the flit was
+  charged to;
 * an open bit per slot for flits of a message whose tail has not arrived.
 
-Each VOQ keeps its head slot, its second slot, their ``len``, ordered bit and
-VC, and its tail slot. When a VOQ is popped the second moves up. The new
+Each VOQ keeps its head slot, its second slot, their ``len``, ordered bit,
+VC and tracker entry, and its tail slot. A VOQ takes up to two messages in
+one cycle: one released from a wait queue, which is linked first, and one
+from rx. When a VOQ is popped the second moves up. The new
 second is read from the message-next pointers in the next cycle, and until
 then that read stands in for the second's flops, so no lookup sits behind
 the grant.
@@ -211,12 +218,79 @@ Routing
 
 ``csw_route_compute`` reads the route-table entry of ``dst_id`` in cycle
 t+1. A candidate is valid when its valid bit is set and its port is below
-``NUM_PORTS``. An ordered request or data message takes the first valid
-candidate. Any other message takes the valid candidate with the highest
-``egr_credit_i[port][class]``, ties to the lower candidate index. With no
-valid candidate the message is unroutable. Until the ordering tracker
-exists an ordered message is not pinned, so a route-table change can move a
-domain that still has messages in flight.
+``NUM_PORTS``. An unordered message takes the valid candidate with the
+highest ``egr_credit_i[port][class]``, ties to the lower candidate index.
+With no valid candidate the message is unroutable. Ordered request and data
+messages are routed with the ordering tracker, as below.
+
+Ordering tracker
+----------------
+
+The tracker has eight entries, 0 to 3 for request domains and 4 to 7 for
+data domains. An entry holds a key (``domain``, ``dst_id``), the egress port
+the domain is pinned to, the middle path of its last grant and two counts:
+
+* ``count``, the domain's messages linked into a VOQ and not yet gone;
+* ``granted``, those of them granted by the allocator and not yet gone.
+
+An entry is *live* while ``count`` is above zero or while an rx VC is
+receiving a multi-flit message routed to it. Only live entries are matched,
+and no two live entries share a key. In cycle t+1 the header of an ordered
+message is compared with the four entries of its class in parallel with the
+route-table read:
+
+* a live entry with its key gives the egress (``pinned_off_table`` in the
+  unit test covers a pin that the table no longer names);
+* otherwise the lowest entry that is not live is opened with the first
+  valid candidate, or the message is unroutable if there is none;
+* with neither, or while the wait queue of its class is busy, the message
+  waits (below).
+
+``count`` goes up when the message is linked into its VOQ (at its tail), so a
+message dropped while it is received never counts, and its entry is held only
+by its rx VC until then. ``granted`` goes up with the grant, and the grant's
+``path`` is recorded. A VOQ head offered to the allocator carries ``pinned``
+while the head is ordered and its entry's ``granted`` is above zero, and
+``path`` from the entry, both from registers.
+
+Both counts go down when the egress of the entry reports the message's
+departure on ``depart_i``. Each entry compares the report of its own egress
+port with its key (``src_port`` equal to ``PORT_ID``, ordered, class,
+``domain`` and ``dst_id``). An egress reports one departure per cycle, so
+every entry sees at most one per cycle and none is lost however many
+egresses report in a cycle. The match is registered and applied a cycle
+later, so the count seen by a header in cycle d+2 includes a departure
+reported in cycle d. ``count`` also goes down, with the same delay, when a
+VOQ head of the entry is moved to the error queue by the head timeout. Both
+late decrements only keep a pin a little longer.
+
+Wait queues
+~~~~~~~~~~~
+
+Each class has a queue of ordered messages that are not yet routed, linked
+through the message-next pointers. A message joins at its tail, and its
+header decides whether it will: it joins when its class queue already holds
+a message or a message still being received for it, or when no entry has
+its key and no entry of its class is free. While the queue is busy every
+later ordered message of that class joins, so a domain never overtakes
+itself.
+
+The head's key, ``len`` and VC are kept in flops. Each cycle each head is
+looked up in the tracker and its route-table entry is read, and a head is
+released when its key is live or an entry of its class is free. At most one
+head is released per cycle, alternating between the classes when both can
+go. A released head takes its pin, or opens an entry with the first valid
+candidate of the table in that cycle, and is linked into its VOQ through the
+VOQ's second append port, ahead of an rx message of the same cycle. If its
+entry has no valid candidate and its key is not live, it goes to the error
+queue as unroutable instead, with its event logged from there (type 0) and
+an error response for a request. That job uses the rx job port of the error
+queue, so such a release waits for a cycle without an rx job.
+
+A released head is offered to the allocator in the cycle after its release.
+A message that joins an empty queue can be released in the cycle after it
+joined, so an ordered single-flit request that waits for one cycle reaches
+the allocator one cycle later than one that finds its entry.
 
 Error queue and responses
 -------------------------
@@ -306,8 +380,10 @@ Known limitations
 
    * - Item
      - Reason
-   * - ordered messages are not pinned to the egress of their domain
-     - the ordering tracker is not built yet
+   * - the tracker lookup, the route-table read and the VOQ append sit in
+       one cycle, and no timing report of the ingress with the tracker has
+       been run
+     - synthesis of the changed ingress was not run
    * - an error-queue event can be delayed without bound by a flit on rx
        with an error in every cycle
      - rx events take ``err_o`` first so that none is lost

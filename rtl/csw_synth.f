@@ -19,6 +19,8 @@ rtl/core/csw_ingress_credit.sv
 rtl/core/csw_ingress_decode.sv
 rtl/core/csw_ingress_err.sv
 rtl/core/csw_ingress_voq.sv
+rtl/core/csw_order.sv
+rtl/core/csw_order_queue.sv
 rtl/core/csw_regs.sv
 rtl/core/csw_route_compute.sv
 rtl/core/csw_route_table.sv

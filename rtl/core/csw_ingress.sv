@@ -5,7 +5,9 @@
 // the shared 64-flit buffer and chained into their message. A message joins
 // the virtual output queue of its (class, egress port) when its tail arrives,
 // so only whole messages are offered to the allocator. A grant streams the
-// message from the buffer one flit per cycle onto the fabric.
+// message from the buffer one flit per cycle onto the fabric. Ordered
+// messages take the egress of their domain from the ordering tracker, or wait
+// unrouted in a per-class queue while the tracker has no entry for them.
 `include "csw_assert.svh"
 
 module csw_ingress
@@ -31,6 +33,7 @@ module csw_ingress
     input  logic                      tick_i,
     output alloc_req_t                alloc_req_o   [  NUM_CLASSES][  NUM_PORTS],
     input  alloc_gnt_t                alloc_gnt_i,
+    input  depart_t                   depart_i      [    NUM_PORTS],
     output fab_meta_t                 fab_meta_o,
     output logic         [FLIT_W-1:0] fab_data_o,
     output gen_msg_t                  turn_msg_o,
@@ -118,6 +121,94 @@ module csw_ingress
       .unroutable_o (unroutable)
   );
 
+  // Ordering tracker, looked up by the rx header and by both wait-queue heads
+
+  localparam int unsigned RX_LOOKUP = 0;
+  localparam int unsigned NUM_LOOKUPS = 3;
+  localparam int unsigned WAIT_PORT = 0;
+  localparam int unsigned RX_PORT = 1;
+
+  logic [NUM_LOOKUPS-1:0] lookup_data;
+  logic [DOMAIN_W-1:0] lookup_domain[NUM_LOOKUPS];
+  logic [NODE_W-1:0] lookup_dst[NUM_LOOKUPS];
+  logic [NUM_LOOKUPS-1:0] order_hit;
+  logic [ORDER_IDX_W-1:0] order_hit_idx[NUM_LOOKUPS];
+  logic [PORT_W-1:0] order_hit_port[NUM_LOOKUPS];
+  logic [1:0] order_free;
+  logic [ORDER_IDX_W-1:0] order_free_idx[2];
+  logic [1:0] open_valid;
+  logic [ORDER_IDX_W-1:0] open_idx[2];
+  logic [DOMAIN_W-1:0] open_domain[2];
+  logic [NODE_W-1:0] open_dst[2];
+  logic [PORT_W-1:0] open_port[2];
+  logic [ORDER_ENTRIES-1:0] order_hold;
+  logic [1:0] inc_valid;
+  logic [ORDER_IDX_W-1:0] inc_idx[2];
+  logic [ORDER_ENTRIES-1:0] entry_pinned;
+  logic [PATH_W-1:0] entry_path[ORDER_ENTRIES];
+  logic order_busy;
+  logic gnt_ordered;
+  logic [ORDER_IDX_W-1:0] gnt_entry;
+  logic tmo_valid;
+  logic tmo_ordered;
+  logic [ORDER_IDX_W-1:0] tmo_entry;
+  logic [1:0] wait_valid;
+
+  logic rx_data_cls;
+  assign rx_data_cls = rx_side_q.cls == CLS_DAT;
+
+  csw_order #(
+      .NUM_PORTS  (NUM_PORTS),
+      .PORT_ID    (PORT_ID),
+      .NUM_LOOKUPS(NUM_LOOKUPS)
+  ) u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_data_i  (lookup_data),
+      .lookup_domain_i(lookup_domain),
+      .lookup_dst_i   (lookup_dst),
+      .hit_o          (order_hit),
+      .hit_idx_o      (order_hit_idx),
+      .hit_port_o     (order_hit_port),
+      .free_any_o     (order_free),
+      .free_idx_o     (order_free_idx),
+      .open_valid_i   (open_valid),
+      .open_idx_i     (open_idx),
+      .open_domain_i  (open_domain),
+      .open_dst_i     (open_dst),
+      .open_port_i    (open_port),
+      .hold_i         (order_hold),
+      .inc_valid_i    (inc_valid),
+      .inc_idx_i      (inc_idx),
+      .discard_valid_i(tmo_valid && tmo_ordered),
+      .discard_idx_i  (tmo_entry),
+      .gnt_valid_i    (alloc_gnt_i.valid && gnt_ordered),
+      .gnt_idx_i      (gnt_entry),
+      .gnt_path_i     (alloc_gnt_i.path),
+      .depart_i       (depart_i),
+      .pinned_o       (entry_pinned),
+      .path_o         (entry_path),
+      .busy_o         (order_busy)
+  );
+
+  // Rx header: an ordered message waits while its class queue is busy or no
+  // entry can take its domain, and otherwise follows a live entry's pin.
+  logic [1:0] wait_busy;
+  logic ord_wait, ord_hit, rx_unroutable;
+  logic [PORT_W-1:0] rx_port;
+  logic [ORDER_IDX_W-1:0] rx_entry;
+
+  assign lookup_data[RX_LOOKUP] = rx_data_cls;
+  assign lookup_domain[RX_LOOKUP] = hdr.domain;
+  assign lookup_dst[RX_LOOKUP] = hdr.dst_id;
+
+  assign ord_hit = hdr_ordered && order_hit[RX_LOOKUP];
+  assign ord_wait = hdr_ordered &&
+      (wait_busy[rx_data_cls] || (!order_hit[RX_LOOKUP] && !order_free[rx_data_cls]));
+  assign rx_port = ord_hit ? order_hit_port[RX_LOOKUP] : route_port;
+  assign rx_unroutable = unroutable && !ord_hit && !ord_wait;
+  assign rx_entry = order_hit[RX_LOOKUP] ? order_hit_idx[RX_LOOKUP] : order_free_idx[rx_data_cls];
+
 
   // Credit check and return
 
@@ -162,6 +253,9 @@ module csw_ingress
   logic [LEN_W-1:0] msg_len_q[IBUF_DEPTH];
   logic msg_ordered_q[IBUF_DEPTH];
   logic [VC_W-1:0] msg_vc_q[IBUF_DEPTH];
+  logic [ORDER_IDX_W-1:0] msg_entry_q[IBUF_DEPTH];
+  logic [DOMAIN_W-1:0] msg_domain_q[IBUF_DEPTH];
+  logic [NODE_W-1:0] msg_dst_id_q[IBUF_DEPTH];
   logic [VC_IDX_W-1:0] slot_vc_q[IBUF_DEPTH];
 
   // Receive state per VC
@@ -175,6 +269,10 @@ module csw_ingress
   logic [PORT_W-1:0] port_q[NUM_VCS];
   logic ordered_q[NUM_VCS];
   logic [VC_W-1:0] out_vc_q[NUM_VCS];
+  logic wait_q[NUM_VCS];
+  logic [ORDER_IDX_W-1:0] entry_q[NUM_VCS];
+  logic [DOMAIN_W-1:0] domain_q[NUM_VCS];
+  logic [NODE_W-1:0] dst_id_q[NUM_VCS];
 
   // Rx decisions of this cycle
   logic store, store_head, store_open, store_zero, store_poison;
@@ -185,6 +283,11 @@ module csw_ingress
   logic [LEN_W-1:0] app_len;
   logic app_ordered;
   logic [VC_W-1:0] app_vc;
+  logic [ORDER_IDX_W-1:0] app_entry;
+  logic wait_app;
+  logic [DOMAIN_W-1:0] app_domain;
+  logic [NODE_W-1:0] app_dst_id;
+  logic rx_open_entry;
   logic job_valid, job_partial;
   logic [IBUF_PTR_W-1:0] job_slot;
   err_e job_type;
@@ -205,11 +308,16 @@ module csw_ingress
     start_msg = 1'b0;
     link_flit = 1'b0;
     app_valid = 1'b0;
-    app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(route_port));
+    app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(rx_port));
     app_slot = alloc_slot;
     app_len = hdr.len;
     app_ordered = hdr_ordered;
     app_vc = hdr_vc;
+    app_entry = rx_entry;
+    app_domain = hdr.domain;
+    app_dst_id = hdr.dst_id;
+    wait_app = 1'b0;
+    rx_open_entry = 1'b0;
     job_valid = 1'b0;
     job_partial = 1'b0;
     job_slot = alloc_slot;
@@ -239,7 +347,7 @@ module csw_ingress
               rx_err.etype = ERR_MALFORMED;
               drop_credit  = 1'b1;
               next_state   = last ? RX_IDLE : RX_DROP;
-            end else if (unroutable && (rx_side_q.cls == CLS_RSP || rx_side_q.cls == CLS_DAT)) begin
+            end else if (rx_unroutable && (rx_side_q.cls == CLS_RSP || rx_side_q.cls == CLS_DAT)) begin
               rx_err.valid = 1'b1;
               rx_err.etype = ERR_UNROUTABLE;
               drop_credit  = 1'b1;
@@ -248,7 +356,7 @@ module csw_ingress
               store = 1'b1;
               store_head = 1'b1;
               store_poison = poisoned;
-              if (unroutable) begin
+              if (rx_unroutable) begin
                 // Request or snoop, so a single flit
                 rx_err.valid = 1'b1;
                 rx_err.etype = ERR_UNROUTABLE;
@@ -257,8 +365,10 @@ module csw_ingress
               end else begin
                 rx_err.valid = poisoned;
                 rx_err.etype = ERR_POISON;
+                rx_open_entry = hdr_ordered && !ord_wait && !ord_hit;
                 if (last) begin
-                  app_valid = 1'b1;
+                  app_valid = !ord_wait;
+                  wait_app  = ord_wait;
                 end else begin
                   store_open = 1'b1;
                   start_msg  = 1'b1;
@@ -274,6 +384,9 @@ module csw_ingress
             app_len = len_q[rx_vc];
             app_ordered = ordered_q[rx_vc];
             app_vc = out_vc_q[rx_vc];
+            app_entry = entry_q[rx_vc];
+            app_domain = domain_q[rx_vc];
+            app_dst_id = dst_id_q[rx_vc];
             job_slot = head_slot_q[rx_vc];
             if (!crd_ok) begin
               job_valid = 1'b1;
@@ -294,7 +407,8 @@ module csw_ingress
               store_zero = poison_q[rx_vc];
               link_flit = 1'b1;
               if (last) begin
-                app_valid  = 1'b1;
+                app_valid  = !wait_q[rx_vc];
+                wait_app   = wait_q[rx_vc];
                 clear_open = 1'b1;
                 next_state = RX_IDLE;
               end else begin
@@ -338,6 +452,10 @@ module csw_ingress
         port_q[v] <= '0;
         ordered_q[v] <= 1'b0;
         out_vc_q[v] <= '0;
+        wait_q[v] <= 1'b0;
+        entry_q[v] <= '0;
+        domain_q[v] <= '0;
+        dst_id_q[v] <= '0;
       end else begin
         state_q[v] <= state_d[v];
         if (this_vc && start_msg) begin
@@ -346,9 +464,13 @@ module csw_ingress
           count_q[v] <= LEN_W'(1);
           len_q[v] <= hdr.len;
           poison_q[v] <= poisoned;
-          port_q[v] <= route_port;
+          port_q[v] <= rx_port;
           ordered_q[v] <= hdr_ordered;
           out_vc_q[v] <= hdr_vc;
+          wait_q[v] <= ord_wait;
+          entry_q[v] <= rx_entry;
+          domain_q[v] <= hdr.domain;
+          dst_id_q[v] <= hdr.dst_id;
         end else if (this_vc && link_flit) begin
           last_slot_q[v] <= alloc_slot;
           count_q[v] <= count_q[v] + 1'b1;
@@ -393,13 +515,166 @@ module csw_ingress
       .rdata_o(fab_data_o)
   );
 
+  // Entries held by messages still being received, and wait queues busy
+  // with a message in the queue or one still being received for it
+  always_comb begin
+    order_hold = '0;
+    wait_busy  = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (state_q[v] == RX_OPEN && ordered_q[v]) begin
+        if (wait_q[v]) begin
+          wait_busy[v/VCS_PER_CLASS==32'(CLS_DAT)] = 1'b1;
+        end else begin
+          order_hold[entry_q[v]] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned c = 0; c < 2; c++) begin
+      wait_busy[c] |= wait_valid[c];
+    end
+  end
+
+  // Wait queues
+
+  logic [1:0] wait_pop;
+  logic [IBUF_PTR_W-1:0] wait_slot[2];
+  logic [DOMAIN_W-1:0] wait_domain[2];
+  logic [NODE_W-1:0] wait_dst_id[2];
+  logic [LEN_W-1:0] wait_len[2];
+  logic [VC_W-1:0] wait_vc[2];
+  logic wait_next_we;
+  logic [IBUF_PTR_W-1:0] wait_next_idx, wait_next_val;
+
+  csw_order_queue u_wait (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .app_valid_i  (wait_app),
+      .app_data_i   (rx_data_cls),
+      .app_slot_i   (app_slot),
+      .app_domain_i (app_domain),
+      .app_dst_id_i (app_dst_id),
+      .app_len_i    (app_len),
+      .app_vc_i     (app_vc),
+      .msg_next_i   (msg_next_q),
+      .msg_domain_i (msg_domain_q),
+      .msg_dst_id_i (msg_dst_id_q),
+      .msg_len_i    (msg_len_q),
+      .msg_vc_i     (msg_vc_q),
+      .next_we_o    (wait_next_we),
+      .next_idx_o   (wait_next_idx),
+      .next_val_o   (wait_next_val),
+      .pop_i        (wait_pop),
+      .valid_o      (wait_valid),
+      .head_slot_o  (wait_slot),
+      .head_domain_o(wait_domain),
+      .head_dst_id_o(wait_dst_id),
+      .head_len_o   (wait_len),
+      .head_vc_o    (wait_vc)
+  );
+
+  // Release of a wait-queue head, one per cycle. A head is routed when its
+  // domain is live or an entry of its class is free. A head that turns out
+  // unroutable goes to the error queue, in a cycle without an rx job.
+  logic [1:0] wait_can, wait_hit, wait_unroutable;
+  logic [PORT_W-1:0] wait_port[2];
+  logic wait_prio_q;
+  logic rel_valid, rel_cls, rel_route, rel_job, rel_open;
+  logic [PORT_W-1:0] rel_port;
+  logic [ORDER_IDX_W-1:0] rel_entry;
+
+  for (genvar c = 0; c < 2; c++) begin : g_release
+    localparam cls_e CLS = c ? CLS_DAT : CLS_REQ;
+    logic [PORT_W-1:0] first_port;
+    logic no_candidate;
+
+    assign lookup_data[1+c] = 1'(c);
+    assign lookup_domain[1+c] = wait_domain[c];
+    assign lookup_dst[1+c] = wait_dst_id[c];
+
+    csw_route_compute #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_wait_route (
+        .dst_id_i     (wait_dst_id[c]),
+        .cls_i        (CLS),
+        .ordered_i    (1'b1),
+        .route_table_i(route_table_i),
+        .egr_credit_i (egr_credit_i),
+        .port_o       (first_port),
+        .unroutable_o (no_candidate)
+    );
+
+    assign wait_hit[c] = order_hit[1+c];
+    assign wait_unroutable[c] = !order_hit[1+c] && no_candidate;
+    assign wait_port[c] = order_hit[1+c] ? order_hit_port[1+c] : first_port;
+    assign wait_can[c] = wait_valid[c] && (order_hit[1+c] || order_free[c]) &&
+        !(wait_unroutable[c] && job_valid);
+  end
+
+  assign rel_valid = wait_can != '0;
+  assign rel_cls = (&wait_can) ? wait_prio_q : wait_can[1];
+  assign rel_job = rel_valid && wait_unroutable[rel_cls];
+  assign rel_route = rel_valid && !wait_unroutable[rel_cls];
+  assign rel_open = rel_route && !wait_hit[rel_cls];
+  assign rel_port = wait_port[rel_cls];
+  assign rel_entry = wait_hit[rel_cls] ? order_hit_idx[1+rel_cls] : order_free_idx[rel_cls];
+  assign wait_pop = rel_valid ? (rel_cls ? 2'b10 : 2'b01) : 2'b00;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_prio_q <= 1'b0;
+    end else if (&wait_can) begin
+      wait_prio_q <= !rel_cls;
+    end
+  end
+
+  // Tracker updates
+  assign open_valid[RX_PORT] = store_head && rx_open_entry;
+  assign open_idx[RX_PORT] = order_free_idx[rx_data_cls];
+  assign open_domain[RX_PORT] = hdr.domain;
+  assign open_dst[RX_PORT] = hdr.dst_id;
+  assign open_port[RX_PORT] = route_port;
+  assign open_valid[WAIT_PORT] = rel_open;
+  assign open_idx[WAIT_PORT] = order_free_idx[rel_cls];
+  assign open_domain[WAIT_PORT] = wait_domain[rel_cls];
+  assign open_dst[WAIT_PORT] = wait_dst_id[rel_cls];
+  assign open_port[WAIT_PORT] = rel_port;
+
+  assign inc_valid[RX_PORT] = app_valid && app_ordered;
+  assign inc_idx[RX_PORT] = app_entry;
+  assign inc_valid[WAIT_PORT] = rel_route;
+  assign inc_idx[WAIT_PORT] = rel_entry;
+
   // Queues and error jobs
 
-  logic voq_next_we;
-  logic [IBUF_PTR_W-1:0] voq_next_idx, voq_next_val;
+  logic [1:0] voq_app_valid;
+  logic [VOQ_W-1:0] voq_app_voq[2];
+  logic [IBUF_PTR_W-1:0] voq_app_slot[2];
+  logic [LEN_W-1:0] voq_app_len[2];
+  logic [1:0] voq_app_ordered;
+  logic [VC_W-1:0] voq_app_vc[2];
+  logic [ORDER_IDX_W-1:0] voq_app_entry[2];
+
+  assign voq_app_valid[WAIT_PORT] = rel_route;
+  assign voq_app_voq[WAIT_PORT] = VOQ_W'(32'(rel_cls ? CLS_DAT : CLS_REQ) * NUM_PORTS +
+                                         32'(rel_port));
+  assign voq_app_slot[WAIT_PORT] = wait_slot[rel_cls];
+  assign voq_app_len[WAIT_PORT] = wait_len[rel_cls];
+  assign voq_app_ordered[WAIT_PORT] = 1'b1;
+  assign voq_app_vc[WAIT_PORT] = wait_vc[rel_cls];
+  assign voq_app_entry[WAIT_PORT] = rel_entry;
+  assign voq_app_valid[RX_PORT] = app_valid;
+  assign voq_app_voq[RX_PORT] = app_voq;
+  assign voq_app_slot[RX_PORT] = app_slot;
+  assign voq_app_len[RX_PORT] = app_len;
+  assign voq_app_ordered[RX_PORT] = app_ordered;
+  assign voq_app_vc[RX_PORT] = app_vc;
+  assign voq_app_entry[RX_PORT] = app_entry;
+
+  logic [1:0] voq_next_we;
+  logic [IBUF_PTR_W-1:0] voq_next_idx[2];
+  logic [IBUF_PTR_W-1:0] voq_next_val[2];
   logic [IBUF_PTR_W-1:0] gnt_slot;
   logic [LEN_W-1:0] gnt_len;
-  logic tmo_valid;
   logic [IBUF_PTR_W-1:0] tmo_slot;
   logic voq_busy, err_busy;
 
@@ -411,25 +686,33 @@ module csw_ingress
       .age_limit_i   (csr_i.age_limit),
       .head_timeout_i(csr_i.head_timeout),
       .tick_i        (tick_i),
-      .app_valid_i   (app_valid),
-      .app_voq_i     (app_voq),
-      .app_slot_i    (app_slot),
-      .app_len_i     (app_len),
-      .app_ordered_i (app_ordered),
-      .app_vc_i      (app_vc),
+      .app_valid_i   (voq_app_valid),
+      .app_voq_i     (voq_app_voq),
+      .app_slot_i    (voq_app_slot),
+      .app_len_i     (voq_app_len),
+      .app_ordered_i (voq_app_ordered),
+      .app_vc_i      (voq_app_vc),
+      .app_entry_i   (voq_app_entry),
       .msg_next_i    (msg_next_q),
       .msg_len_i     (msg_len_q),
       .msg_ordered_i (msg_ordered_q),
       .msg_vc_i      (msg_vc_q),
+      .msg_entry_i   (msg_entry_q),
       .next_we_o     (voq_next_we),
       .next_idx_o    (voq_next_idx),
       .next_val_o    (voq_next_val),
+      .entry_pinned_i(entry_pinned),
+      .entry_path_i  (entry_path),
       .alloc_req_o   (alloc_req_o),
       .alloc_gnt_i   (alloc_gnt_i),
       .gnt_slot_o    (gnt_slot),
       .gnt_len_o     (gnt_len),
+      .gnt_ordered_o (gnt_ordered),
+      .gnt_entry_o   (gnt_entry),
       .tmo_valid_o   (tmo_valid),
       .tmo_slot_o    (tmo_slot),
+      .tmo_ordered_o (tmo_ordered),
+      .tmo_entry_o   (tmo_entry),
       .busy_o        (voq_busy)
   );
 
@@ -448,9 +731,10 @@ module csw_ingress
       .hdr_we_i       (store && store_head),
       .hdr_waddr_i    (alloc_slot),
       .hdr_wdata_i    (hdr),
-      .rx_job_valid_i (job_valid),
-      .rx_job_slot_i  (job_slot),
-      .rx_job_type_i  (job_type),
+      .rx_job_valid_i (job_valid || rel_job),
+      .rx_job_slot_i  (job_valid ? job_slot : wait_slot[rel_cls]),
+      .rx_job_type_i  (job_valid ? job_type : ERR_UNROUTABLE),
+      .rx_job_log_i   (!job_valid),
       .tmo_job_valid_i(tmo_valid),
       .tmo_job_slot_i (tmo_slot),
       .msg_next_i     (msg_next_q),
@@ -588,6 +872,9 @@ module csw_ingress
         msg_len_q[s] <= '0;
         msg_ordered_q[s] <= 1'b0;
         msg_vc_q[s] <= '0;
+        msg_entry_q[s] <= '0;
+        msg_domain_q[s] <= '0;
+        msg_dst_id_q[s] <= '0;
         slot_vc_q[s] <= '0;
       end
     end else begin
@@ -598,6 +885,12 @@ module csw_ingress
         msg_len_q[alloc_slot] <= hdr.len;
         msg_ordered_q[alloc_slot] <= hdr_ordered;
         msg_vc_q[alloc_slot] <= hdr_vc;
+        msg_entry_q[alloc_slot] <= rx_entry;
+        msg_domain_q[alloc_slot] <= hdr.domain;
+        msg_dst_id_q[alloc_slot] <= hdr.dst_id;
+      end
+      if (rel_route) begin
+        msg_entry_q[wait_slot[rel_cls]] <= rel_entry;
       end
       if (job_partial) begin
         // Only the flits already stored are chained behind the header.
@@ -606,13 +899,16 @@ module csw_ingress
       if (store && link_flit) begin
         flit_next_q[last_slot_q[rx_vc]] <= alloc_slot;
       end
-      if (voq_next_we) begin
-        msg_next_q[voq_next_idx] <= voq_next_val;
-      end
       for (int unsigned l = 0; l < 2; l++) begin
+        if (voq_next_we[l]) begin
+          msg_next_q[voq_next_idx[l]] <= voq_next_val[l];
+        end
         if (err_next_we[l]) begin
           msg_next_q[err_next_idx[l]] <= err_next_val[l];
         end
+      end
+      if (wait_next_we) begin
+        msg_next_q[wait_next_idx] <= wait_next_val;
       end
     end
   end
@@ -638,7 +934,7 @@ module csw_ingress
   assign unused_inputs = ^{coh_op_ready_i, coh_rel_i, csr_i.class_weight, csr_i.trk_timeout};
 
   logic unused_alloc_gnt;
-  assign unused_alloc_gnt = ^alloc_gnt;
+  assign unused_alloc_gnt = ^{alloc_gnt, order_busy};
 
   // Checks
 
@@ -655,9 +951,28 @@ module csw_ingress
       FreesApart,
       (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0)
   `CSW_ASSERT(GrantAfterTail, alloc_gnt_i.valid |-> !rd_more)
-  `CSW_ASSERT(
-      NextWritesApart,
-      (!voq_next_we || !err_next_we[0] || voq_next_idx != err_next_idx[0]) && (!voq_next_we || !err_next_we[1] || voq_next_idx != err_next_idx[1]) && (!err_next_we[0] || !err_next_we[1] || err_next_idx[0] != err_next_idx[1]))
+  // Every writer of the message-next pointers targets its own slot
+  logic [4:0] next_we_all;
+  logic [IBUF_PTR_W-1:0] next_idx_all[5];
+  logic next_writes_apart;
+
+  assign next_we_all = {wait_next_we, err_next_we, voq_next_we};
+  assign next_idx_all = '{voq_next_idx[0], voq_next_idx[1], err_next_idx[0], err_next_idx[1],
+                          wait_next_idx};
+
+  always_comb begin
+    next_writes_apart = 1'b1;
+    for (int unsigned i = 0; i < 5; i++) begin
+      for (int unsigned j = i + 1; j < 5; j++) begin
+        if (next_we_all[i] && next_we_all[j] && next_idx_all[i] == next_idx_all[j]) begin
+          next_writes_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  `CSW_ASSERT(NextWritesApart, next_writes_apart)
+  `CSW_ASSERT(ReleaseJobAlone, rel_job |-> !job_valid)
   `CSW_ASSERT(RxKnown, !$isunknown({rx_valid_i, link_up_i}))
 
 `ifndef SYNTHESIS
@@ -684,7 +999,8 @@ module csw_ingress
   end
 
   `CSW_ASSERT(FreePlusUsed, $countones(free_q) + used_count_q == IBUF_DEPTH)
-  `CSW_ASSERT(NoLeak, rx_idle && !voq_busy && !err_busy && !rd_valid_q |-> free_q == '1)
+  `CSW_ASSERT(NoLeak,
+              rx_idle && !voq_busy && !err_busy && !rd_valid_q && wait_valid == '0 |-> free_q == '1)
 `endif
 
 endmodule

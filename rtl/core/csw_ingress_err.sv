@@ -25,6 +25,8 @@ module csw_ingress_err
     input  logic                      rx_job_valid_i,
     input  logic     [IBUF_PTR_W-1:0] rx_job_slot_i,
     input  err_e                      rx_job_type_i,
+    // the job's event is logged here rather than on the rx path
+    input  logic                      rx_job_log_i,
     input  logic                      tmo_job_valid_i,
     input  logic     [IBUF_PTR_W-1:0] tmo_job_slot_i,
     // buffer lists
@@ -51,18 +53,22 @@ module csw_ingress_err
 
   // Job type per header slot
   err_e job_type_q[IBUF_DEPTH];
+  logic job_log_q[IBUF_DEPTH];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
         job_type_q[s] <= ERR_UNROUTABLE;
+        job_log_q[s]  <= 1'b0;
       end
     end else begin
       if (rx_job_valid_i) begin
         job_type_q[rx_job_slot_i] <= rx_job_type_i;
+        job_log_q[rx_job_slot_i]  <= rx_job_log_i || rx_job_type_i != ERR_UNROUTABLE;
       end
       if (tmo_job_valid_i) begin
         job_type_q[tmo_job_slot_i] <= ERR_HEAD_TIMEOUT;
+        job_log_q[tmo_job_slot_i]  <= 1'b1;
       end
     end
   end
@@ -142,6 +148,7 @@ module csw_ingress_err
   logic [LEN_W-1:0] job_len_d, job_len_q;
   logic job_logged_d, job_logged_q;
   logic job_sent_d, job_sent_q;
+  logic job_log_d, job_log_cur_q;
 
   logic walk_valid_d, walk_valid_q;
   logic [IBUF_PTR_W-1:0] walk_slot_d, walk_slot_q;
@@ -158,7 +165,7 @@ module csw_ingress_err
   logic issue_tmo;
 
   assign job_cls = opcode_class(hdr.opcode);
-  assign need_log = job_type_cur_q != ERR_UNROUTABLE;
+  assign need_log = job_log_cur_q;
   assign need_resp = (job_type_cur_q == ERR_UNROUTABLE || job_type_cur_q == ERR_HEAD_TIMEOUT) &&
       (job_cls == CLS_REQ || job_cls == CLS_SNP);
   assign turn_free = !turn_q.valid || turn_ready_i;
@@ -207,6 +214,7 @@ module csw_ingress_err
     job_valid_d = job_valid_q;
     job_slot_d = job_slot_q;
     job_type_d = job_type_cur_q;
+    job_log_d = job_log_cur_q;
     job_len_d = job_len_q;
     job_logged_d = job_logged_q || log_fire;
     job_sent_d = job_sent_q || resp_fire;
@@ -242,6 +250,7 @@ module csw_ingress_err
       job_valid_d = 1'b1;
       job_slot_d = hdr_raddr;
       job_type_d = job_type_q[hdr_raddr];
+      job_log_d = job_log_q[hdr_raddr];
       job_len_d = msg_len_i[hdr_raddr];
       job_logged_d = 1'b0;
       job_sent_d = 1'b0;
@@ -283,6 +292,7 @@ module csw_ingress_err
       job_valid_q <= 1'b0;
       job_slot_q <= '0;
       job_type_cur_q <= ERR_UNROUTABLE;
+      job_log_cur_q <= 1'b0;
       job_len_q <= '0;
       job_logged_q <= 1'b0;
       job_sent_q <= 1'b0;
@@ -297,6 +307,7 @@ module csw_ingress_err
       job_valid_q <= job_valid_d;
       job_slot_q <= job_slot_d;
       job_type_cur_q <= job_type_d;
+      job_log_cur_q <= job_log_d;
       job_len_q <= job_len_d;
       job_logged_q <= job_logged_d;
       job_sent_q <= job_sent_d;

@@ -5,7 +5,9 @@
 // queue in flops, so a grant can move the second up without any lookup and a
 // queue can be granted on consecutive cycles. After a pop the new second is
 // looked up in the next cycle from registers (one fix-up per pop source),
-// and until then the looked-up value stands in for the second's flops.
+// and until then the looked-up value stands in for the second's flops. Two
+// messages can be appended in one cycle: one released from the ordering wait
+// queue (port 0, linked first) and one from rx (port 1).
 `include "csw_assert.svh"
 
 module csw_ingress_voq
@@ -13,37 +15,47 @@ module csw_ingress_voq
 #(
     parameter int unsigned NUM_PORTS = 16,
     localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS,
-    localparam int unsigned VOQ_W = $clog2(NUM_VOQS)
+    localparam int unsigned VOQ_W = $clog2(NUM_VOQS),
+    localparam int unsigned NUM_APPS = 2
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic       [           7:0] age_limit_i,
     input  logic       [          15:0] head_timeout_i,
     input  logic                        tick_i,
-    // message appended at its tail
-    input  logic                        app_valid_i,
-    input  logic       [     VOQ_W-1:0] app_voq_i,
-    input  logic       [IBUF_PTR_W-1:0] app_slot_i,
-    input  logic       [     LEN_W-1:0] app_len_i,
-    input  logic                        app_ordered_i,
-    input  logic       [      VC_W-1:0] app_vc_i,
+    // messages appended at their tail
+    input  logic       [   NUM_APPS-1:0] app_valid_i,
+    input  logic       [      VOQ_W-1:0] app_voq_i     [     NUM_APPS],
+    input  logic       [ IBUF_PTR_W-1:0] app_slot_i    [     NUM_APPS],
+    input  logic       [      LEN_W-1:0] app_len_i     [     NUM_APPS],
+    input  logic       [   NUM_APPS-1:0] app_ordered_i,
+    input  logic       [       VC_W-1:0] app_vc_i      [     NUM_APPS],
+    input  logic       [ORDER_IDX_W-1:0] app_entry_i   [     NUM_APPS],
     // message lists of the buffer
-    input  logic       [IBUF_PTR_W-1:0] msg_next_i    [ IBUF_DEPTH],
-    input  logic       [     LEN_W-1:0] msg_len_i     [ IBUF_DEPTH],
-    input  logic                        msg_ordered_i [ IBUF_DEPTH],
-    input  logic       [      VC_W-1:0] msg_vc_i      [ IBUF_DEPTH],
-    output logic                        next_we_o,
-    output logic       [IBUF_PTR_W-1:0] next_idx_o,
-    output logic       [IBUF_PTR_W-1:0] next_val_o,
+    input  logic       [ IBUF_PTR_W-1:0] msg_next_i    [   IBUF_DEPTH],
+    input  logic       [      LEN_W-1:0] msg_len_i     [   IBUF_DEPTH],
+    input  logic                         msg_ordered_i [   IBUF_DEPTH],
+    input  logic       [       VC_W-1:0] msg_vc_i      [   IBUF_DEPTH],
+    input  logic       [ORDER_IDX_W-1:0] msg_entry_i   [   IBUF_DEPTH],
+    output logic       [   NUM_APPS-1:0] next_we_o,
+    output logic       [ IBUF_PTR_W-1:0] next_idx_o    [     NUM_APPS],
+    output logic       [ IBUF_PTR_W-1:0] next_val_o    [     NUM_APPS],
+    // middle-path pin of each tracker entry
+    input  logic     [ORDER_ENTRIES-1:0] entry_pinned_i,
+    input  logic       [     PATH_W-1:0] entry_path_i  [ORDER_ENTRIES],
     // allocator
-    output alloc_req_t                  alloc_req_o   [NUM_CLASSES][NUM_PORTS],
-    input  alloc_gnt_t                  alloc_gnt_i,
-    output logic       [IBUF_PTR_W-1:0] gnt_slot_o,
-    output logic       [     LEN_W-1:0] gnt_len_o,
+    output alloc_req_t                   alloc_req_o   [  NUM_CLASSES] [NUM_PORTS],
+    input  alloc_gnt_t                   alloc_gnt_i,
+    output logic       [ IBUF_PTR_W-1:0] gnt_slot_o,
+    output logic       [      LEN_W-1:0] gnt_len_o,
+    output logic                         gnt_ordered_o,
+    output logic       [ORDER_IDX_W-1:0] gnt_entry_o,
     // head timeout
-    output logic                        tmo_valid_o,
-    output logic       [IBUF_PTR_W-1:0] tmo_slot_o,
-    output logic                        busy_o
+    output logic                         tmo_valid_o,
+    output logic       [ IBUF_PTR_W-1:0] tmo_slot_o,
+    output logic                         tmo_ordered_o,
+    output logic       [ORDER_IDX_W-1:0] tmo_entry_o,
+    output logic                         busy_o
 );
 
   localparam int unsigned AGE_W = 16;
@@ -54,11 +66,13 @@ module csw_ingress_voq
   logic [LEN_W-1:0] head_len_d[NUM_VOQS], head_len_q[NUM_VOQS];
   logic head_ordered_d[NUM_VOQS], head_ordered_q[NUM_VOQS];
   logic [VC_W-1:0] head_vc_d[NUM_VOQS], head_vc_q[NUM_VOQS];
+  logic [ORDER_IDX_W-1:0] head_entry_d[NUM_VOQS], head_entry_q[NUM_VOQS];
   logic second_valid_d[NUM_VOQS], second_valid_q[NUM_VOQS];
   logic [IBUF_PTR_W-1:0] second_d[NUM_VOQS], second_q[NUM_VOQS];
   logic [LEN_W-1:0] second_len_d[NUM_VOQS], second_len_q[NUM_VOQS];
   logic second_ordered_d[NUM_VOQS], second_ordered_q[NUM_VOQS];
   logic [VC_W-1:0] second_vc_d[NUM_VOQS], second_vc_q[NUM_VOQS];
+  logic [ORDER_IDX_W-1:0] second_entry_d[NUM_VOQS], second_entry_q[NUM_VOQS];
   logic [IBUF_PTR_W-1:0] tail_d[NUM_VOQS], tail_q[NUM_VOQS];
   logic [AGE_W-1:0] age_d[NUM_VOQS], age_q[NUM_VOQS];
   logic timed_out_d[NUM_VOQS], timed_out_q[NUM_VOQS];
@@ -69,11 +83,15 @@ module csw_ingress_voq
 
   always_comb begin
     gnt_slot_o = '0;
-    gnt_len_o  = '0;
+    gnt_len_o = '0;
+    gnt_ordered_o = 1'b0;
+    gnt_entry_o = '0;
     for (int unsigned q = 0; q < NUM_VOQS; q++) begin
       if (gnt_voq == VOQ_W'(q)) begin
         gnt_slot_o = head_q[q];
-        gnt_len_o  = head_len_q[q];
+        gnt_len_o = head_len_q[q];
+        gnt_ordered_o = head_ordered_q[q];
+        gnt_entry_o = head_entry_q[q];
       end
     end
   end
@@ -98,9 +116,13 @@ module csw_ingress_voq
 
   always_comb begin
     tmo_slot_o = '0;
+    tmo_ordered_o = 1'b0;
+    tmo_entry_o = '0;
     for (int unsigned q = 0; q < NUM_VOQS; q++) begin
       if (tmo_gnt[q]) begin
         tmo_slot_o = head_q[q];
+        tmo_ordered_o = head_ordered_q[q];
+        tmo_entry_o = head_entry_q[q];
       end
     end
   end
@@ -142,6 +164,7 @@ module csw_ingress_voq
   logic [LEN_W-1:0] eff_len[NUM_VOQS];
   logic eff_ordered[NUM_VOQS];
   logic [VC_W-1:0] eff_vc[NUM_VOQS];
+  logic [ORDER_IDX_W-1:0] eff_entry[NUM_VOQS];
 
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_eff
     always_comb begin
@@ -150,27 +173,40 @@ module csw_ingress_voq
       eff_len[q] = second_len_q[q];
       eff_ordered[q] = second_ordered_q[q];
       eff_vc[q] = second_vc_q[q];
+      eff_entry[q] = second_entry_q[q];
       if (gnt_fix_valid_q && gnt_fix_voq_q == VOQ_W'(q)) begin
         eff_sv[q] = gnt_fix_sv;
         eff_second[q] = gnt_fix_slot;
         eff_len[q] = msg_len_i[gnt_fix_slot];
         eff_ordered[q] = msg_ordered_i[gnt_fix_slot];
         eff_vc[q] = msg_vc_i[gnt_fix_slot];
+        eff_entry[q] = msg_entry_i[gnt_fix_slot];
       end else if (tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q)) begin
         eff_sv[q] = tmo_fix_sv;
         eff_second[q] = tmo_fix_slot;
         eff_len[q] = msg_len_i[tmo_fix_slot];
         eff_ordered[q] = msg_ordered_i[tmo_fix_slot];
         eff_vc[q] = msg_vc_i[tmo_fix_slot];
+        eff_entry[q] = msg_entry_i[tmo_fix_slot];
       end
     end
   end
 
   // Queue update
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_queue
-    logic pop, append;
+    logic pop;
+    logic [NUM_APPS-1:0] append;
+    logic first_port;
+    logic incoming, two;
+
     assign pop = (alloc_gnt_i.valid && gnt_voq == VOQ_W'(q)) || tmo_gnt[q];
-    assign append = app_valid_i && app_voq_i == VOQ_W'(q);
+    for (genvar a = 0; a < NUM_APPS; a++) begin : g_append
+      assign append[a] = app_valid_i[a] && app_voq_i[a] == VOQ_W'(q);
+    end
+    // The released message goes ahead of the rx one
+    assign first_port = !append[0];
+    assign incoming = append != '0;
+    assign two = &append;
 
     always_comb begin
       head_valid_d[q] = head_valid_q[q];
@@ -178,42 +214,52 @@ module csw_ingress_voq
       head_len_d[q] = head_len_q[q];
       head_ordered_d[q] = head_ordered_q[q];
       head_vc_d[q] = head_vc_q[q];
+      head_entry_d[q] = head_entry_q[q];
       second_valid_d[q] = eff_sv[q];
       second_d[q] = eff_second[q];
       second_len_d[q] = eff_len[q];
       second_ordered_d[q] = eff_ordered[q];
       second_vc_d[q] = eff_vc[q];
-      tail_d[q] = append ? app_slot_i : tail_q[q];
+      second_entry_d[q] = eff_entry[q];
+      tail_d[q] = append[1] ? app_slot_i[1] : (append[0] ? app_slot_i[0] : tail_q[q]);
       age_d[q] = age_q[q];
       timed_out_d[q] = timed_out_q[q];
 
       if (pop) begin
         // The second moves up; the next second is fixed up next cycle.
-        head_valid_d[q] = eff_sv[q] || append;
-        head_d[q] = eff_sv[q] ? eff_second[q] : app_slot_i;
-        head_len_d[q] = eff_sv[q] ? eff_len[q] : app_len_i;
-        head_ordered_d[q] = eff_sv[q] ? eff_ordered[q] : app_ordered_i;
-        head_vc_d[q] = eff_sv[q] ? eff_vc[q] : app_vc_i;
+        head_valid_d[q] = eff_sv[q] || incoming;
+        head_d[q] = eff_sv[q] ? eff_second[q] : app_slot_i[first_port];
+        head_len_d[q] = eff_sv[q] ? eff_len[q] : app_len_i[first_port];
+        head_ordered_d[q] = eff_sv[q] ? eff_ordered[q] : app_ordered_i[first_port];
+        head_vc_d[q] = eff_sv[q] ? eff_vc[q] : app_vc_i[first_port];
+        head_entry_d[q] = eff_sv[q] ? eff_entry[q] : app_entry_i[first_port];
         second_valid_d[q] = 1'b0;
         age_d[q] = '0;
         timed_out_d[q] = 1'b0;
       end else if (!head_valid_q[q]) begin
-        if (append) begin
+        if (incoming) begin
           head_valid_d[q] = 1'b1;
-          head_d[q] = app_slot_i;
-          head_len_d[q] = app_len_i;
-          head_ordered_d[q] = app_ordered_i;
-          head_vc_d[q] = app_vc_i;
+          head_d[q] = app_slot_i[first_port];
+          head_len_d[q] = app_len_i[first_port];
+          head_ordered_d[q] = app_ordered_i[first_port];
+          head_vc_d[q] = app_vc_i[first_port];
+          head_entry_d[q] = app_entry_i[first_port];
           age_d[q] = '0;
         end
-        second_valid_d[q] = 1'b0;
+        second_valid_d[q] = two;
+        second_d[q] = app_slot_i[1];
+        second_len_d[q] = app_len_i[1];
+        second_ordered_d[q] = app_ordered_i[1];
+        second_vc_d[q] = app_vc_i[1];
+        second_entry_d[q] = app_entry_i[1];
       end else begin
-        if (append && !eff_sv[q]) begin
+        if (incoming && !eff_sv[q]) begin
           second_valid_d[q] = 1'b1;
-          second_d[q] = app_slot_i;
-          second_len_d[q] = app_len_i;
-          second_ordered_d[q] = app_ordered_i;
-          second_vc_d[q] = app_vc_i;
+          second_d[q] = app_slot_i[first_port];
+          second_len_d[q] = app_len_i[first_port];
+          second_ordered_d[q] = app_ordered_i[first_port];
+          second_vc_d[q] = app_vc_i[first_port];
+          second_entry_d[q] = app_entry_i[first_port];
         end
 
         // Head age in ticks
@@ -235,11 +281,13 @@ module csw_ingress_voq
         head_len_q[q] <= '0;
         head_ordered_q[q] <= 1'b0;
         head_vc_q[q] <= '0;
+        head_entry_q[q] <= '0;
         second_valid_q[q] <= 1'b0;
         second_q[q] <= '0;
         second_len_q[q] <= '0;
         second_ordered_q[q] <= 1'b0;
         second_vc_q[q] <= '0;
+        second_entry_q[q] <= '0;
         tail_q[q] <= '0;
         age_q[q] <= '0;
         timed_out_q[q] <= 1'b0;
@@ -249,11 +297,13 @@ module csw_ingress_voq
         head_len_q[q] <= head_len_d[q];
         head_ordered_q[q] <= head_ordered_d[q];
         head_vc_q[q] <= head_vc_d[q];
+        head_entry_q[q] <= head_entry_d[q];
         second_valid_q[q] <= second_valid_d[q];
         second_q[q] <= second_d[q];
         second_len_q[q] <= second_len_d[q];
         second_ordered_q[q] <= second_ordered_d[q];
         second_vc_q[q] <= second_vc_d[q];
+        second_entry_q[q] <= second_entry_d[q];
         tail_q[q] <= tail_d[q];
         age_q[q] <= age_d[q];
         timed_out_q[q] <= timed_out_d[q];
@@ -268,8 +318,8 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].ordered = head_ordered_q[q];
     assign alloc_req_o[CLS][PORT].vc = head_vc_q[q];
     assign alloc_req_o[CLS][PORT].len = head_len_q[q];
-    assign alloc_req_o[CLS][PORT].pinned = 1'b0;
-    assign alloc_req_o[CLS][PORT].path = '0;
+    assign alloc_req_o[CLS][PORT].pinned = head_ordered_q[q] && entry_pinned_i[head_entry_q[q]];
+    assign alloc_req_o[CLS][PORT].path = entry_path_i[head_entry_q[q]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,18 +336,36 @@ module csw_ingress_voq
     end
   end
 
-  // Link behind the old tail
+  // Link behind the old tail, or behind the released message when both
+  // appends go to one queue
+  logic [IBUF_PTR_W-1:0] app_old_tail[NUM_APPS];
+  logic [NUM_APPS-1:0] app_nonempty;
+
   always_comb begin
-    next_we_o  = 1'b0;
-    next_idx_o = '0;
-    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
-      if (app_voq_i == VOQ_W'(q)) begin
-        next_we_o  = app_valid_i && head_valid_q[q];
-        next_idx_o = tail_q[q];
+    for (int unsigned a = 0; a < NUM_APPS; a++) begin
+      app_old_tail[a] = '0;
+      app_nonempty[a] = 1'b0;
+      for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+        if (app_voq_i[a] == VOQ_W'(q)) begin
+          app_old_tail[a] = tail_q[q];
+          app_nonempty[a] = head_valid_q[q];
+        end
       end
     end
+
+    next_we_o[0] = app_valid_i[0] && app_nonempty[0];
+    next_idx_o[0] = app_old_tail[0];
+    next_val_o[0] = app_slot_i[0];
+
+    if (&app_valid_i && app_voq_i[0] == app_voq_i[1]) begin
+      next_we_o[1]  = 1'b1;
+      next_idx_o[1] = app_slot_i[0];
+    end else begin
+      next_we_o[1]  = app_valid_i[1] && app_nonempty[1];
+      next_idx_o[1] = app_old_tail[1];
+    end
+    next_val_o[1] = app_slot_i[1];
   end
-  assign next_val_o = app_slot_i;
 
   logic unused_gnt_vc;
   assign unused_gnt_vc = ^{alloc_gnt_i.vc, alloc_gnt_i.path};
@@ -317,5 +385,6 @@ module csw_ingress_voq
   `CSW_ASSERT(FixSourcesApart,
               gnt_fix_valid_q && tmo_fix_valid_q |-> gnt_fix_voq_q != tmo_fix_voq_q)
   `CSW_ASSERT(GrantKnown, !$isunknown(alloc_gnt_i.valid))
+  `CSW_ASSERT(AppendsApart, &app_valid_i |-> app_slot_i[0] != app_slot_i[1])
 
 endmodule

@@ -49,6 +49,11 @@ package csw_pkg;
   localparam int unsigned ROUTE_ENTRIES = 64;
   localparam int unsigned ROUTE_CANDS = 4;
 
+  // Ordering tracker: entries 0 to 3 hold request domains, 4 to 7 data domains
+  localparam int unsigned ORDER_PER_CLASS = 4;
+  localparam int unsigned ORDER_ENTRIES = 2 * ORDER_PER_CLASS;
+  localparam int unsigned ORDER_IDX_W = 3;
+
   // Timers count in ticks of this many cycles
   localparam int unsigned TICK_CYCLES = 16;
 

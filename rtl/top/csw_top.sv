@@ -257,6 +257,7 @@ module csw_top
         .tick_i        (tick_q),
         .alloc_req_o   (alloc_req[p]),
         .alloc_gnt_i   (alloc_gnt[p]),
+        .depart_i      (depart),
         .fab_meta_o    (in_meta[p]),
         .fab_data_o    (in_data[p]),
         .turn_msg_o    (turn_msg[p]),
@@ -328,14 +329,13 @@ module csw_top
     );
   end
 
-  // Slice-side outputs and departures have no consumer until the slices and
-  // the ordering tracker are built.
+  // Slice-side outputs have no consumer until the slices are built.
   logic unused_slice;
 
   always_comb begin
     unused_slice = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      unused_slice ^= ^{coh_op[p], depart[p]};
+      unused_slice ^= ^coh_op[p];
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         unused_slice ^= snp_ready[p][s] ^ rsp_ready[p][s];
       end

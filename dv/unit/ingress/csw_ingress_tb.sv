@@ -49,6 +49,8 @@ module csw_ingress_tb
     int resp_group;
     int early_freed;
     int presented_at;
+    int okey;
+    bit waiting;
   endclass
 
   class tx_flit_c;
@@ -85,6 +87,7 @@ module csw_ingress_tb
   logic tick;
   alloc_req_t alloc_req[NUM_CLASSES][NUM_PORTS];
   alloc_gnt_t alloc_gnt;
+  depart_t depart[NUM_PORTS];
   fab_meta_t fab_meta;
   flit_t fab_data;
   gen_msg_t turn_msg;
@@ -116,6 +119,7 @@ module csw_ingress_tb
       .tick_i(tick),
       .alloc_req_o(alloc_req),
       .alloc_gnt_i(alloc_gnt),
+      .depart_i(depart),
       .fab_meta_o(fab_meta),
       .fab_data_o(fab_data),
       .turn_msg_o(turn_msg),
@@ -143,7 +147,12 @@ module csw_ingress_tb
   int p_poison;
   int p_route_change;
   int grant_phase;
+  int depart_delay;
   int link_toggle;
+  int p_ordered;
+  int ord_domains;
+  int ord_dst[$];
+  int frozen_routes;
   int reset_at;
   int traffic_cycles;
   int age_limit;
@@ -292,6 +301,105 @@ module csw_ingress_tb
   int link_up_at;
   int reset_start;
   int cut_pool[NUM_VCS][3];
+
+  // Model state: ordering tracker. Count changes carry the cycle from which
+  // the tracker sees them.
+  localparam int ORDER_PER_CLASS_M = 4;
+  int dom_port[int];
+  int dom_path[int];
+  int dom_count[int];
+  int dom_granted[int];
+  int dom_ev_key[$];
+  int dom_ev_at[$];
+  int dom_ev_count[$];
+  int dom_ev_granted[$];
+  msg_c wait_list[2][$];
+  int wait_from[2][$];
+  bit wait_prio;
+  bit held_snap[int];
+  bit wait_busy_snap[2];
+  bit rx_job_now;
+  msg_c rx_pushed;
+  depart_t depart_plan[int][NUM_PORTS];
+
+  function automatic int order_key(cls_e cls, hdr_t hdr);
+    return (cls == CLS_DAT ? 1024 : 0) + int'(hdr.domain) * 64 + int'(hdr.dst_id);
+  endfunction
+
+  function automatic void dom_event(int key, int at, int count, int granted);
+    dom_ev_key.push_back(key);
+    dom_ev_at.push_back(at);
+    dom_ev_count.push_back(count);
+    dom_ev_granted.push_back(granted);
+  endfunction
+
+  function automatic int count_at(int key, int at, bit granted);
+    int n;
+    n = granted ? (dom_granted.exists(key) ? dom_granted[key] : 0) :
+        (dom_count.exists(key) ? dom_count[key] : 0);
+    foreach (dom_ev_key[i])
+      if (dom_ev_key[i] == key && dom_ev_at[i] <= at) n += granted ? dom_ev_granted[i] : dom_ev_count[i];
+    return n;
+  endfunction
+
+  // Fold events that every later cycle sees into the counts
+  function automatic void dom_fold();
+    for (int i = dom_ev_key.size() - 1; i >= 0; i--) begin
+      if (dom_ev_at[i] <= cyc) begin
+        int key;
+        key = dom_ev_key[i];
+        if (!dom_count.exists(key)) dom_count[key] = 0;
+        if (!dom_granted.exists(key)) dom_granted[key] = 0;
+        dom_count[key] += dom_ev_count[i];
+        dom_granted[key] += dom_ev_granted[i];
+        if (dom_count[key] < 0 || dom_granted[key] < 0)
+          fail($sformatf("model: count of ordering key %0h below zero", key));
+        dom_ev_key.delete(i);
+        dom_ev_at.delete(i);
+        dom_ev_count.delete(i);
+        dom_ev_granted.delete(i);
+      end
+    end
+  endfunction
+
+  // Keys held by a message still being received, as the tracker sees them
+  function automatic void snap_held();
+    held_snap.delete();
+    for (int v = 0; v < NUM_VCS; v++)
+      if (vc_state[v] == VC_RECV && vc_msg[v].ordered && !vc_msg[v].waiting) held_snap[vc_msg[v].okey] = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      wait_busy_snap[c] = wait_list[c].size() != 0;
+      for (int v = 0; v < NUM_VCS; v++)
+        if (vc_state[v] == VC_RECV && vc_msg[v].waiting && (vc_msg[v].cls == CLS_DAT) == c)
+          wait_busy_snap[c] = 1'b1;
+    end
+  endfunction
+
+  function automatic bit key_live(int key, int at);
+    return held_snap.exists(key) || count_at(key, at, 1'b0) > 0;
+  endfunction
+
+  function automatic bit class_free(int c, int at);
+    int live;
+    bit seen[int];
+    live = 0;
+    foreach (dom_port[key]) if ((key >= 1024) == c && key_live(key, at)) seen[key] = 1'b1;
+    foreach (held_snap[key]) if ((key >= 1024) == c) seen[key] = 1'b1;
+    return seen.size() < ORDER_PER_CLASS_M;
+  endfunction
+
+  // Departure of a message's tail on its egress, some cycles after the fabric
+  function automatic void plan_departure(msg_c msg, int earliest);
+    int at;
+    at = earliest;
+    while (depart_plan.exists(at) && depart_plan[at][msg.egress].valid) at++;
+    if (!depart_plan.exists(at)) for (int p = 0; p < NUM_PORTS; p++) depart_plan[at][p] = '0;
+    depart_plan[at][msg.egress].valid = 1'b1;
+    depart_plan[at][msg.egress].src_port = PORT_W'(PORT_ID);
+    depart_plan[at][msg.egress].egr_port = PORT_W'(msg.egress);
+    depart_plan[at][msg.egress].hdr = msg.flit[0][HDR_W-1:0];
+    if (msg.ordered) dom_event(msg.okey, at + 2, -1, -1);
+  endfunction
 
   // Model helpers: opcodes and headers
   function automatic bit opcode_known(logic [4:0] op);
@@ -733,6 +841,7 @@ module csw_ingress_tb
     msg.need_resp = (msg.cls == CLS_REQ || msg.cls == CLS_SNP);
     lock_msg(msg);
     add_flex(ERR_HEAD_TIMEOUT, msg.hdr, tick_cycle + 5, msg);
+    if (msg.ordered) dom_event(msg.okey, tick_cycle + 3 + count, -1, 0);
     if (msg.need_resp) begin
       msg.resp = error_response(msg.hdr, msg.cls, ST_TIMEOUT);
       msg.resp_earliest = tick_cycle + 4;
@@ -741,16 +850,89 @@ module csw_ingress_tb
     end
   endfunction
 
+  // A whole message goes to its VOQ, or to the wait queue of its class
+  function automatic void order_append(msg_c msg, int t);
+    if (msg.waiting) begin
+      wait_list[msg.cls == CLS_DAT].push_back(msg);
+      wait_from[msg.cls == CLS_DAT].push_back(t + 2);
+      return;
+    end
+    voq_push(msg, t);
+    rx_pushed = msg;
+    if (msg.ordered) dom_event(msg.okey, t + 2, 1, 0);
+  endfunction
+
+  // Release of a wait-queue head in this cycle, after the rx flit was modelled
+  function automatic void release_model();
+    bit can[2];
+    bit live[2];
+    bit unroutable[2];
+    int port[2];
+    int c;
+    msg_c msg;
+    for (int k = 0; k < 2; k++) begin
+      can[k] = 1'b0;
+      if (wait_list[k].size() == 0 || wait_from[k][0] > cyc) continue;
+      msg = wait_list[k][0];
+      live[k] = key_live(msg.okey, cyc);
+      port[k] = live[k] ? dom_port[msg.okey] : route_pick(msg.hdr, msg.cls, unroutable[k]);
+      if (live[k]) unroutable[k] = 1'b0;
+      can[k] = (live[k] || class_free(k, cyc)) && !(unroutable[k] && rx_job_now);
+    end
+    if (!can[0] && !can[1]) return;
+    c = (can[0] && can[1]) ? int'(wait_prio) : int'(can[1]);
+    if (can[0] && can[1]) wait_prio = !c;
+    msg = wait_list[c].pop_front();
+    void'(wait_from[c].pop_front());
+    msg.waiting = 1'b0;
+    cover_hit("ordered_released");
+    if (unroutable[c]) begin
+      cover_hit("released_unroutable");
+      msg.need_event = 1'b1;
+      msg.need_resp = (msg.cls == CLS_REQ);
+      lock_msg(msg);
+      add_flex(ERR_UNROUTABLE, msg.hdr, cyc + 4, msg);
+      if (msg.need_resp) begin
+        msg.resp = error_response(msg.hdr, msg.cls, ST_UNROUTABLE);
+        msg.resp_earliest = cyc + 3;
+        msg.resp_group = cyc - 1;
+        resp_q[LIST_RX].push_back(msg);
+      end
+      return;
+    end
+    msg.egress = port[c];
+    if (!live[c]) dom_port[msg.okey] = port[c];
+    begin
+      int q;
+      q = int'(msg.cls) * NUM_PORTS + msg.egress;
+      // A released message is linked ahead of an rx message of the same cycle
+      if (rx_pushed != null && int'(rx_pushed.cls) * NUM_PORTS + rx_pushed.egress == q) begin
+        msg.vis = cyc + 1;
+        voq[q].insert(voq[q].size() - 1, msg);
+        set_head(q);
+        cover_hit("release_beside_rx");
+      end else begin
+        voq_push(msg, cyc - 1);
+      end
+    end
+    dom_event(msg.okey, cyc + 1, 1, 0);
+  endfunction
+
   // Model of one rx flit, run in the cycle after it was on rx
   task automatic rx_model(int t, flit_t data, side_t side, bit credit);
     int v;
     int check;
     bit unroutable;
+    bit ord_wait;
+    bit ord_live;
+    bit ord_table_unroutable;
     int egress;
     hdr_t hdr;
     msg_c msg;
     flit_t stored;
 
+    ord_wait = 1'b0;
+    ord_live = 1'b0;
     if (trace)
       $display("trace %0d: rx flit of %0d cls %0d vc %0d last %0b pool %0d credit %0b hdr %h", cyc, t,
                side.cls, side.vc, side.last, side.pool, credit, data[HDR_W-1:0]);
@@ -786,6 +968,19 @@ module csw_ingress_tb
           return;
         end
         egress = route_pick(hdr, side.cls, unroutable);
+        if (hdr.ordered && (side.cls == CLS_REQ || side.cls == CLS_DAT)) begin
+          int key;
+          int c;
+          key = order_key(side.cls, hdr);
+          c = (side.cls == CLS_DAT);
+          ord_wait = wait_busy_snap[c] || (!key_live(key, t + 1) && !class_free(c, t + 1));
+          ord_live = !ord_wait && key_live(key, t + 1);
+          if (ord_live) egress = dom_port[key];
+          if (ord_wait || ord_live) unroutable = 1'b0;
+          if (ord_wait) cover_hit("ordered_waits");
+          if (ord_live && egress != route_pick(hdr, side.cls, ord_table_unroutable))
+            cover_hit("pinned_off_table");
+        end
         if (unroutable && (side.cls == CLS_RSP || side.cls == CLS_DAT)) begin
           add_exact(t + 2, ERR_UNROUTABLE, hdr);
           cover_hit("unroutable_dropped");
@@ -801,6 +996,8 @@ module csw_ingress_tb
         msg.egress = egress;
         msg.ordered = hdr.ordered && (side.cls == CLS_REQ || side.cls == CLS_DAT);
         msg.vc = VC_W'(int'(hdr.domain) % VCS_PER_CLASS);
+        msg.okey = order_key(side.cls, hdr);
+        msg.waiting = msg.ordered && ord_wait;
         stored = data;
         if (side.cls == CLS_DAT && hdr.poison) begin
           hdr_t rewritten;
@@ -824,9 +1021,11 @@ module csw_ingress_tb
           msg.resp_group = t;
           lock_msg(msg);
           resp_q[LIST_RX].push_back(msg);
+          rx_job_now = 1'b1;
           return;
         end
-        if (side.last) voq_push(msg, t);
+        if (msg.ordered && !msg.waiting && !ord_live) dom_port[msg.okey] = egress;
+        if (side.last) order_append(msg, t);
         else begin
           vc_state[v] = VC_RECV;
           vc_msg[v] = msg;
@@ -837,6 +1036,7 @@ module csw_ingress_tb
       default: begin
         msg = vc_msg[v];
         if (!credit) begin
+          rx_job_now = 1'b1;
           discard_msg(msg, ERR_NO_CREDIT, t);
           cover_hit("payload_without_credit");
           vc_state[v] = side.last ? VC_IDLE : VC_DROP;
@@ -844,6 +1044,7 @@ module csw_ingress_tb
         end
         if ((vc_k[v] == int'(msg.hdr.len)) != side.last) begin
           free_flit(v, t + 3);
+          rx_job_now = 1'b1;
           discard_msg(msg, ERR_MALFORMED, t);
           cover_hit(side.last ? "early_last" : "missing_last");
           vc_state[v] = side.last ? VC_IDLE : VC_DROP;
@@ -855,7 +1056,7 @@ module csw_ingress_tb
         stored_flits++;
         vc_k[v]++;
         if (side.last) begin
-          voq_push(msg, t);
+          order_append(msg, t);
           vc_state[v] = VC_IDLE;
         end
       end
@@ -942,6 +1143,20 @@ module csw_ingress_tb
     resp_q[1].delete();
     prev_turn = '0;
     prev_turn_ready = 1'b0;
+    dom_port.delete();
+    dom_path.delete();
+    dom_count.delete();
+    dom_granted.delete();
+    dom_ev_key.delete();
+    dom_ev_at.delete();
+    dom_ev_count.delete();
+    dom_ev_granted.delete();
+    wait_list[0].delete();
+    wait_list[1].delete();
+    wait_from[0].delete();
+    wait_from[1].delete();
+    wait_prio = 1'b0;
+    depart_plan.delete();
   endfunction
 
   // Stimulus: route table with routable, unroutable and mixed entries
@@ -1039,6 +1254,20 @@ module csw_ingress_tb
       endcase
     end
 
+    // Ordered traffic uses its own keys. Every other destination is sent
+    // unordered, so that an error that changes the destination never meets
+    // a pinned domain in a test whose route entries of those keys are frozen.
+    if (cls == CLS_REQ || cls == CLS_DAT) begin
+      if (!err) begin
+        hdr.ordered = chance(p_ordered);
+        if (hdr.ordered) begin
+          hdr.domain = DOMAIN_W'(urand(ord_domains));
+          hdr.dst_id = NODE_W'(ord_dst[urand(ord_dst.size())]);
+        end
+      end
+      if (!(hdr.dst_id inside {ord_dst})) hdr.ordered = 1'b0;
+    end
+
     for (int i = 0; i < flits; i++) begin
       flit = new;
       data = rand_flit();
@@ -1075,6 +1304,7 @@ module csw_ingress_tb
     gnt.port = PORT_W'(o);
     gnt.cls = cls_e'(c);
     gnt.vc = alloc_req[c][o].ordered ? alloc_req[c][o].vc : VC_W'(urand(VCS_PER_CLASS));
+    gnt.path = PATH_W'(urand(NUM_PATHS));
     return gnt;
   endfunction
 
@@ -1086,6 +1316,10 @@ module csw_ingress_tb
     q = int'(gnt.cls) * NUM_PORTS + int'(gnt.port);
     msg = voq[q].pop_front();
     flits = msg.flit.size();
+    if (msg.ordered) begin
+      dom_event(msg.okey, cyc + 1, 0, 1);
+      dom_path[msg.okey] = int'(gnt.path);
+    end
     for (int k = 0; k < flits; k++) begin
       expect_flit = new;
       expect_flit.msg = msg;
@@ -1166,7 +1400,10 @@ module csw_ingress_tb
         fail($sformatf("fab_data_o of message %0d flit %0d differs: %h, expected %h",
                        expect_flit.msg.id, expect_flit.k, fab_data[HDR_W-1:0], data_exp[HDR_W-1:0]));
       end
-      if (expect_flit.k == expect_flit.msg.flit.size() - 1) stored_flits -= expect_flit.msg.flit.size();
+      if (expect_flit.k == expect_flit.msg.flit.size() - 1) begin
+        stored_flits -= expect_flit.msg.flit.size();
+        plan_departure(expect_flit.msg, cyc + 1 + urand(depart_delay));
+      end
       fab_exp.delete(cyc);
     end else if (fab_meta.valid) begin
       fail($sformatf("fab_meta_o valid with no granted flit due (%p)", fab_meta));
@@ -1215,6 +1452,13 @@ module csw_ingress_tb
                          q / NUM_PORTS, q % NUM_PORTS, msg.id, head_exact[q]));
         continue;
       end
+      if (req.pinned != (msg.ordered && count_at(msg.okey, cyc, 1'b1) > 0) ||
+          (req.pinned && int'(req.path) != dom_path[msg.okey])) begin
+        fail($sformatf("VOQ (class %0d, egress %0d) offers pinned %0b path %0d for message %0d, expected pinned %0b",
+                       q / NUM_PORTS, q % NUM_PORTS, req.pinned, req.path, msg.id,
+                       msg.ordered && count_at(msg.okey, cyc, 1'b1) > 0));
+      end
+      if (req.pinned) cover_hit("path_pinned");
       if (req.len != msg.hdr.len || req.ordered != msg.ordered || (msg.ordered && req.vc != msg.vc)) begin
         fail($sformatf("VOQ (class %0d, egress %0d) offers %p, expected message %0d len %0d ordered %0b vc %0d",
                        q / NUM_PORTS, q % NUM_PORTS, req, msg.id, msg.hdr.len, msg.ordered, msg.vc));
@@ -1351,6 +1595,11 @@ module csw_ingress_tb
     p_badvc = 0;
     p_poison = 30;
     p_route_change = 5;
+    p_ordered = 400;
+    ord_domains = 2;
+    ord_dst = '{0, 1};
+    frozen_routes = 2;
+    depart_delay = 30;
     grant_phase = 0;
     link_toggle = 0;
     reset_at = 0;
@@ -1399,6 +1648,20 @@ module csw_ingress_tb
         p_nocredit = 10;
         traffic_cycles = 12000;
         required_covers = '{"link_down", "link_down_cut_message", "flit_without_link_or_vc"};
+      end
+      "order": begin
+        // Many keys on few destinations whose entries change often, so that
+        // domains stay pinned across writes and wait for entries
+        p_ordered = 850;
+        ord_domains = 6;
+        ord_dst = '{2, 3, 4, 60};
+        frozen_routes = 0;
+        p_route_change = 60;
+        depart_delay = 120;
+        age_limit = 0;
+        traffic_cycles = 10000;
+        required_covers = '{"ordered_waits", "ordered_released", "released_unroutable",
+                            "pinned_off_table", "path_pinned"};
       end
       "reset": begin
         reset_at = 3000;
@@ -1451,6 +1714,7 @@ module csw_ingress_tb
       link_up = 1'b0;
       rx_valid = 1'b0;
       alloc_gnt = '0;
+      foreach (depart[p]) depart[p] = '0;
       tick_cum[cyc] = (cyc > 0) ? tick_cum[cyc-1] : 0;
       tick = 1'b0;
       sent_v[cyc] = -1;
@@ -1504,7 +1768,8 @@ module csw_ingress_tb
     if (chance(p_route_change)) begin
       int dst;
       dst = urand(ROUTE_ENTRIES);
-      route_table[dst] = rand_route(dst);
+      if (p_ordered != 0 && frozen_routes == 0 && chance(700)) dst = ord_dst[urand(ord_dst.size())];
+      if (dst >= frozen_routes) route_table[dst] = rand_route(dst);
     end
     for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < NUM_CLASSES; c++)
@@ -1545,7 +1810,28 @@ module csw_ingress_tb
     if (gnt.valid) apply_grant(gnt);
     if (link_hist[cyc-1] && !link_hist[cyc]) link_down_model();
     if (tick) tick_model(gnt);
+    dom_fold();
+    snap_held();
+    rx_job_now = 1'b0;
+    rx_pushed = null;
     if (prev_rx_valid) rx_model(cyc - 1, prev_rx_data, prev_rx_side, prev_rx_credit);
+    release_model();
+
+    // departures of this cycle, with unrelated ones from other sources
+    foreach (depart[p]) depart[p] = '0;
+    if (depart_plan.exists(cyc)) begin
+      foreach (depart[p]) depart[p] = depart_plan[cyc][p];
+      depart_plan.delete(cyc);
+    end
+    if (chance(100)) begin
+      int p;
+      p = urand(NUM_PORTS);
+      if (!depart[p].valid) begin
+        depart[p] = depart_t'({rnd32(), rnd32(), rnd32(), rnd32(), rnd32()});
+        depart[p].valid = 1'b1;
+        if (depart[p].src_port == PORT_W'(PORT_ID)) depart[p].hdr.ordered = 1'b0;
+      end
+    end
 
     // new messages
     if (traffic) begin
@@ -1618,6 +1904,7 @@ module csw_ingress_tb
     if (pend_free_v.size() != 0 || flex_q.size() != 0 || fab_exp.size() != 0) return 1'b0;
     if (resp_q[0].size() != 0 || resp_q[1].size() != 0 || exact_evt.size() != 0) return 1'b0;
     for (int q = 0; q < NUM_VOQS; q++) if (voq[q].size() != 0) return 1'b0;
+    if (wait_list[0].size() != 0 || wait_list[1].size() != 0) return 1'b0;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (send_q[v].size() != 0 || vc_state[v] != VC_IDLE) return 1'b0;
       if (held_ded[v] != 1) return 1'b0;
@@ -1626,6 +1913,8 @@ module csw_ingress_tb
   endfunction
 
   function automatic void report_leftovers();
+    for (int c = 0; c < 2; c++)
+      if (wait_list[c].size() != 0) $display("  wait queue %0d still holds %0d messages", c, wait_list[c].size());
     for (int q = 0; q < NUM_VOQS; q++)
       if (voq[q].size() != 0)
         $display("  VOQ (class %0d, egress %0d) still holds %0d messages", q / NUM_PORTS,
@@ -1669,6 +1958,7 @@ module csw_ingress_tb
     rx_data = '0;
     rx_side = '0;
     alloc_gnt = '0;
+    foreach (depart[p]) depart[p] = '0;
     turn_ready = 1'b0;
     tick = 1'b0;
     rst_n = 1'b0;
