@@ -30,7 +30,11 @@ First review
      - Ordering entries are split per class (4 request, 4 data). An ordered
        message with no free entry waits unrouted in a per-class pre-route
        queue, which later ordered messages of that class join.
-     - later, with the ordering tracker
+     - unit tests ``ing16_order`` and ``ing8_order`` (wait queues with
+       every entry of a class live, release into a changed table,
+       pins off the table); top-level ``route_update`` (a known failure
+       until its model follows the wait rule); the DR-1 stall test of the
+       top level is not written yet
    * - DR-2
      - A domain pinned through a middle element has one message inside it and
        one still queued when the element is fenced. The queued one may not
@@ -38,7 +42,9 @@ First review
      - high
      - Two counts per entry: routed and not departed (pins the egress), and
        granted into the first stage and not departed (pins the middle path).
-     - later, with the multistage fabric
+     - ordering half: unit tests ``ing16_order`` and ``ing8_order`` check
+       ``pinned`` and ``path`` of every offered head against their model;
+       the fence half comes with the multistage fabric
    * - DR-3
      - A read completes at the home's ingress and its tracker entry closes
        while the data still waits in the requester's egress. A later snoop
@@ -64,7 +70,12 @@ First review
      - Held heads are exempt from the head timeout, releases carry slot and
        generation, and every discard of a routed ordered message decrements
        its entry.
-     - later, with the slices and the ordering tracker
+     - ordering half: unit tests ``ing16_timeout`` and ``ing8_timeout`` time
+       out ordered heads while the tracker counts are checked by assertion
+       (no underflow, no overflow); top-level ``err_timeout`` and
+       ``link_reset`` pass with the tracker in; a top-level test that repeats
+       the timeout past the entry count is not written yet; the slice half
+       comes with the slices
    * - DR-6
      - At 8 ports with one data VC, an error completion from the turnaround
        queue is sent on the data VC between the header and payload of another

@@ -459,9 +459,9 @@ the APB access phase. A message routed in the same cycle as the write uses
 the old entry.
 
 Snoops addressed to ID 63 go to the snoop filter in a build that has one and
-are multicast as ``coherence.rst`` describes. In a build without a filter,
-ID 63 is routed by its route-table entry like any other ID, and messages to
-ID 62 are malformed.
+are multicast as ``coherence.rst`` describes (see `Messages that visit a
+slice`_). In a build without a filter, ID 63 is routed by its route-table
+entry like any other ID, and messages to ID 62 are malformed.
 
 Ordering domains
 ~~~~~~~~~~~~~~~~
@@ -537,6 +537,118 @@ In the pooling build an ordered message also keeps the middle path of its
 domain while earlier messages of the domain are inside the fabric, and
 chooses afresh once none is. A fenced middle element therefore holds a
 domain back only until the messages already inside it have left.
+
+Messages that visit a slice
+---------------------------
+
+In a build with a filter (``SF_ENTRIES`` not 0) the ingress turns some
+messages into operations for the slice of their line, which is picked by
+``addr[1:0]``. The ingress recognises them by their header alone, after the
+malformed checks, as this table gives. Every other message is routed as
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Message on rx
+     - Operation
+     - What happens to the message
+   * - ``RD_SHARED`` or ``RD_OWN``
+     - Lookup
+     - routed on arrival, then held until its slice releases it, and only
+       then queued for its egress
+   * - ``SNP_SHARED``, ``SNP_INV`` or ``SNP_CUR`` to ID 63
+     - Snoop
+     - consumed; the slice sends the copies and ``RSP_FLT``
+   * - ``RSP_I`` or ``RSP_S`` (response class), ``RSP_I_DATA`` or
+       ``RSP_S_DATA`` (data class), each with ``mcast`` set
+     - Count
+     - routed and forwarded as usual
+   * - ``CMP``
+     - Evict done
+     - routed on arrival, then held until its slice releases it
+   * - ``BI_RSP`` to ID 62
+     - BI response
+     - consumed
+
+The switch itself never sends ``CMP``, and homes send it only to complete a
+``CLEAN_EVICT`` or a ``WRITE_BACK``, so every ``CMP`` is taken as the
+completion of an eviction. A ``BI_RSP`` to any other ID, and a snoop response
+without ``mcast``, is routed like any message and makes no operation.
+
+The operation carries the header as received, before a poison rewrite, so a
+poisoned ``RSP_I_DATA`` still counts and is delivered as ``DATA_ERR``. A
+message that is dropped on arrival (malformed, without credit, unroutable
+response or data, or partly received) makes no operation. An unroutable
+``RD_SHARED`` or ``RD_OWN`` is answered with an error completion as in
+`Errors`_ and makes no Lookup, because it never reaches a home.
+
+A held message is not at the head of a queue, so the head timeout does not
+apply to it. Held messages are kept when the rx link goes down and are lost
+with a reset, like every complete message. A caching read that is released
+leaves on tx with the same latency as any message queued at that time.
+
+An ordered ``RD_SHARED`` or ``RD_OWN`` keeps its domain in flight while it is
+held. Until it is released, every later ordered request of that domain waits
+unrouted, as described in `Waiting for a tracker entry`_, and so does every
+later ordered request of the port that arrives while that queue is not
+empty. Its own Lookup is sent only once it leaves the queue. An ordered read
+that waits in the queue sends its Lookup when it leaves the queue.
+
+Operations to the slices
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ingress has one operation output to the port-to-slice network,
+``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i``, and one release input,
+``coh_rel_i`` (``coh_rel_t``). These are internal to the switch, between the
+ingress and the slices, and are given here because the two sides are built
+apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``valid``
+     - an operation is offered
+   * - ``kind``
+     - ``COP_LOOKUP``, ``COP_SNOOP``, ``COP_COUNT``, ``COP_EVICT_DONE`` or
+       ``COP_BI_RSP`` (``COP_COMPLETE`` comes from the egress)
+   * - ``port``
+     - the rx port (``PORT_ID``)
+   * - ``slot``, ``gen``
+     - buffer slot of the message's header and its generation bit; a release
+       must echo both (meaningful for Lookup and Evict done only)
+   * - ``hdr``
+     - the header as received on rx
+
+An operation is transferred in a cycle in which ``valid`` and
+``coh_op_ready_i`` are both high, at most one per cycle. The ingress keeps
+Lookups apart from the other kinds and offers another kind first whenever it
+has one. An offered operation other than a Lookup stays on ``coh_op_o``,
+unchanged, until it is transferred. An offered Lookup that is not
+transferred may be replaced in the next cycle by an operation of another
+kind, and is offered again later. ``coh_op_ready_i`` may depend on ``kind``,
+and the network must accept an operation other than a Lookup within a
+bounded time whatever the state of the Lookup queues, because a message's
+slot is kept until its operation has been transferred and the port's rx
+stops once its buffer is full.
+
+Operations other than Lookups leave a port in the order of their messages'
+arrival. Lookups may leave in another order, and the order between kinds is
+free. An operation is offered at the earliest four cycles after its
+message's tail was presented on rx.
+
+A release names a buffer slot and a generation bit. It is applied when a
+message held in that slot was offered with that generation bit, and it is
+ignored otherwise, so a stale or repeated release does no harm. The
+generation bit of a slot flips every time a message held in it is released.
+At most one release arrives per cycle. A released message is offered to the
+allocator at the earliest three cycles after the release was presented, so
+a released single-flit read leaves on tx at the earliest six cycles after
+its release, when its path is idle.
 
 Performance
 -----------

@@ -141,6 +141,9 @@ module csw_order
         report.src_port == PORT_W'(PORT_ID) && report.hdr.ordered &&
         opcode_class(report.hdr.opcode) == ENTRY_CLS && report.hdr.domain == domain_q[e] &&
         report.hdr.dst_id == dst_q[e];
+
+    logic unused_report;
+    assign unused_report = ^{report.egr_port, report.hdr};
   end
 
   // Counts

@@ -841,7 +841,10 @@ module csw_ingress_tb
     msg.need_resp = (msg.cls == CLS_REQ || msg.cls == CLS_SNP);
     lock_msg(msg);
     add_flex(ERR_HEAD_TIMEOUT, msg.hdr, tick_cycle + 5, msg);
-    if (msg.ordered) dom_event(msg.okey, tick_cycle + 3 + count, -1, 0);
+    if (msg.ordered) begin
+      dom_event(msg.okey, tick_cycle + 3 + count, -1, 0);
+      cover_hit("ordered_timeout");
+    end
     if (msg.need_resp) begin
       msg.resp = error_response(msg.hdr, msg.cls, ST_TIMEOUT);
       msg.resp_earliest = tick_cycle + 4;
@@ -1640,7 +1643,7 @@ module csw_ingress_tb
         p_turn_ready = 500;
         traffic_cycles = 10000;
         required_covers = '{"timeout_with_response", "timeout_dropped", "aged_head",
-                            "grant_in_timeout_tick"};
+                            "grant_in_timeout_tick", "ordered_timeout"};
       end
       "_link": begin
         link_toggle = 600;
