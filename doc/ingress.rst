@@ -32,6 +32,8 @@ The unit is split into these modules:
      - ordering tracker: domain entries, their counts and egress pins
    * - ``csw_order_queue``
      - per-class queues of ordered messages waiting for a tracker entry
+   * - ``csw_ingress_coh``
+     - slice operations and held messages, present only with ``FILTER`` set
 
 Normal operation
 ----------------
@@ -208,10 +210,11 @@ message is discarded, with its credits owed. Complete messages stay in their
 VOQs and in the error queue.
 
 A header addressed to ID 63 is accepted only with ``SNP_SHARED``,
-``SNP_INV`` or ``SNP_CUR``, and is then routed by its route-table entry. A
+``SNP_INV`` or ``SNP_CUR``. With ``FILTER`` clear it is then routed by its
+route-table entry, and with ``FILTER`` set it becomes a Snoop operation. A
 header addressed to ID 62 is accepted only with opcode ``BI_RSP`` and only
-when the ``FILTER`` parameter is set. The top sets ``FILTER`` to 0 until the
-coherence slices exist.
+when ``FILTER`` is set. The top sets ``FILTER`` to 0 until the coherence
+slices exist.
 
 Routing
 -------
@@ -365,12 +368,59 @@ is dropped with its event only. Since ticks come every 16 cycles, the
 timeout fires between ``HEAD_TIMEOUT`` and ``HEAD_TIMEOUT + 1`` ticks after
 the message reached the head.
 
-Coherence slice ports
----------------------
+Slice operations
+----------------
 
-The coherence slices are not built yet. ``coh_op_o`` is driven to zero and
-``coh_rel_i`` and ``coh_op_ready_i`` are ignored, so no message is held at
-its queue head and every head is subject to the timeout.
+With ``FILTER`` set, ``csw_ingress_decode`` names the operation of each
+header as the interface specification lists it (Lookup, Snoop, Count, Evict
+done, BI response) and ``csw_ingress_coh`` sends them. With ``FILTER`` clear
+that module is absent, ``coh_op_o`` is zero, releases are ignored and the
+unit behaves as if no message made an operation.
+
+On arrival a message with an operation is handled as below. Its header goes
+into a 64 x 128 header copy inside ``csw_ingress_coh`` (a second copy beside
+the one of the error queue, so the two never compete for a read port).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Buffer and queues
+   * - Snoop, BI response
+     - stored, never routed and never unroutable; the slot is freed when
+       the operation is taken
+   * - Lookup, Evict done
+     - routed (a Lookup of an ordered read through the tracker), stored and
+       held; not linked into a VOQ until released
+   * - Count
+     - routed and linked at its tail as usual; the header slot is kept until
+       both the operation has been taken and the header flit has gone to the
+       fabric, whichever is later
+
+Operations wait in three lists linked through next pointers of their own, so
+a Count message can be in its VOQ and in an operation list at once: other
+kinds, Lookups from rx, and Lookups of ordered reads that left the wait
+queue. Each cycle one list head is read from the header copy into one of two
+2-deep output queues, the other kinds first, and the Lookup lists take turns.
+The output shows the head of the queue of other kinds whenever it holds one,
+so a Lookup that is not taken may be replaced by another kind in the next
+cycle, and a blocked Lookup never delays the other kinds. A message whose
+tail is on rx in cycle t has its operation offered in cycle t+4 at the
+earliest.
+
+Each slot has a generation bit, sent with the operation. A release in cycle
+r is registered, compared with the held bit and the generation of its slot
+in cycle r+1, and a match is linked into the message's VOQ in cycle r+2
+through the first append port, which the wait queues then leave for a
+cycle. The message is offered in cycle r+3, and the slot's generation flips.
+A release that matches no held message does nothing.
+
+An ordered caching read that is held sets the held bit of its tracker
+entry. While it is set, the entry still pins, but a later ordered request of
+the domain waits in the wait queue, and the queue's head is not released.
+The release of the read clears the bit. A read that leaves the wait queue
+sends its Lookup then, through the third list, and is held like one from
+rx.
 
 Known limitations
 -----------------

@@ -17,7 +17,7 @@ builds=(
 
 # Tests: build, test, seed
 tests=(
-  "ing16 basic 11" "ing16 errors 12" "ing16 full 13" "ing16 timeout 14" "ing16 link 15" "ing16 reset 16" "ing16 order 17"
+  "ing16 basic 11" "ing16 errors 12" "ing16 full 13" "ing16 timeout 14" "ing16 link 15" "ing16 reset 16" "ing16 order 17" "ing16 slice 18"
   "ing8 basic 21" "ing8 errors 22" "ing8 full 23" "ing8 timeout 24" "ing8 link 25" "ing8 reset 26" "ing8 order 27"
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"

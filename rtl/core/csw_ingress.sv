@@ -93,6 +93,8 @@ module csw_ingress
   logic hdr_ordered;
   logic [VC_W-1:0] hdr_vc;
   logic poisoned;
+  logic cop_valid, cop_consume, cop_hold;
+  cop_e cop_kind;
 
   csw_ingress_decode #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
@@ -102,8 +104,12 @@ module csw_ingress
       .side_i     (rx_side_q),
       .malformed_o(malformed),
       .ordered_o  (hdr_ordered),
-      .vc_o       (hdr_vc),
-      .poisoned_o (poisoned)
+      .vc_o         (hdr_vc),
+      .poisoned_o   (poisoned),
+      .cop_valid_o  (cop_valid),
+      .cop_kind_o   (cop_kind),
+      .cop_consume_o(cop_consume),
+      .cop_hold_o   (cop_hold)
   );
 
   logic [PORT_W-1:0] route_port;
@@ -145,6 +151,13 @@ module csw_ingress
   logic [1:0] inc_valid;
   logic [ORDER_IDX_W-1:0] inc_idx[2];
   logic [ORDER_ENTRIES-1:0] entry_pinned;
+  logic [1:0] held_set;
+  logic [ORDER_IDX_W-1:0] held_set_idx[2];
+  logic held_clear;
+  logic [ORDER_IDX_W-1:0] held_clear_idx;
+  logic [ORDER_ENTRIES-1:0] entry_held;
+  logic coh_link_valid;
+  logic [IBUF_PTR_W-1:0] coh_link_slot;
   logic [PATH_W-1:0] entry_path[ORDER_ENTRIES];
   logic order_busy;
   logic gnt_ordered;
@@ -180,6 +193,11 @@ module csw_ingress
       .hold_i         (order_hold),
       .inc_valid_i    (inc_valid),
       .inc_idx_i      (inc_idx),
+      .held_set_i     (held_set),
+      .held_set_idx_i (held_set_idx),
+      .held_clear_i   (held_clear),
+      .held_clear_idx_i(held_clear_idx),
+      .held_o         (entry_held),
       .discard_valid_i(tmo_valid && tmo_ordered),
       .discard_idx_i  (tmo_entry),
       .gnt_valid_i    (alloc_gnt_i.valid && gnt_ordered),
@@ -203,8 +221,10 @@ module csw_ingress
   assign lookup_dst[RX_LOOKUP] = hdr.dst_id;
 
   assign ord_hit = hdr_ordered && order_hit[RX_LOOKUP];
+  // A live domain whose caching read is held for its slice also waits.
   assign ord_wait = hdr_ordered &&
-      (wait_busy[rx_data_cls] || (!order_hit[RX_LOOKUP] && !order_free[rx_data_cls]));
+      (wait_busy[rx_data_cls] || (!order_hit[RX_LOOKUP] && !order_free[rx_data_cls]) ||
+       (order_hit[RX_LOOKUP] && entry_held[order_hit_idx[RX_LOOKUP]]));
   assign rx_port = ord_hit ? order_hit_port[RX_LOOKUP] : route_port;
   assign rx_unroutable = unroutable && !ord_hit && !ord_wait;
   assign rx_entry = order_hit[RX_LOOKUP] ? order_hit_idx[RX_LOOKUP] : order_free_idx[rx_data_cls];
@@ -256,6 +276,8 @@ module csw_ingress
   logic [ORDER_IDX_W-1:0] msg_entry_q[IBUF_DEPTH];
   logic [DOMAIN_W-1:0] msg_domain_q[IBUF_DEPTH];
   logic [NODE_W-1:0] msg_dst_id_q[IBUF_DEPTH];
+  logic [VOQ_W-1:0] msg_voq_q[IBUF_DEPTH];
+  logic msg_lookup_q[IBUF_DEPTH];
   logic [VC_IDX_W-1:0] slot_vc_q[IBUF_DEPTH];
 
   // Receive state per VC
@@ -273,6 +295,7 @@ module csw_ingress
   logic [ORDER_IDX_W-1:0] entry_q[NUM_VCS];
   logic [DOMAIN_W-1:0] domain_q[NUM_VCS];
   logic [NODE_W-1:0] dst_id_q[NUM_VCS];
+  logic count_op_q[NUM_VCS];
 
   // Rx decisions of this cycle
   logic store, store_head, store_open, store_zero, store_poison;
@@ -285,6 +308,9 @@ module csw_ingress
   logic [VC_W-1:0] app_vc;
   logic [ORDER_IDX_W-1:0] app_entry;
   logic wait_app;
+  logic hold_app;
+  logic coh_app;
+  cop_e coh_kind;
   logic [DOMAIN_W-1:0] app_domain;
   logic [NODE_W-1:0] app_dst_id;
   logic rx_open_entry;
@@ -317,6 +343,9 @@ module csw_ingress
     app_domain = hdr.domain;
     app_dst_id = hdr.dst_id;
     wait_app = 1'b0;
+    hold_app = 1'b0;
+    coh_app = 1'b0;
+    coh_kind = cop_kind;
     rx_open_entry = 1'b0;
     job_valid = 1'b0;
     job_partial = 1'b0;
@@ -347,7 +376,8 @@ module csw_ingress
               rx_err.etype = ERR_MALFORMED;
               drop_credit  = 1'b1;
               next_state   = last ? RX_IDLE : RX_DROP;
-            end else if (rx_unroutable && (rx_side_q.cls == CLS_RSP || rx_side_q.cls == CLS_DAT)) begin
+            end else if (rx_unroutable && !cop_consume &&
+                         (rx_side_q.cls == CLS_RSP || rx_side_q.cls == CLS_DAT)) begin
               rx_err.valid = 1'b1;
               rx_err.etype = ERR_UNROUTABLE;
               drop_credit  = 1'b1;
@@ -356,7 +386,7 @@ module csw_ingress
               store = 1'b1;
               store_head = 1'b1;
               store_poison = poisoned;
-              if (rx_unroutable) begin
+              if (rx_unroutable && !cop_consume) begin
                 // Request or snoop, so a single flit
                 rx_err.valid = 1'b1;
                 rx_err.etype = ERR_UNROUTABLE;
@@ -366,9 +396,14 @@ module csw_ingress
                 rx_err.valid = poisoned;
                 rx_err.etype = ERR_POISON;
                 rx_open_entry = hdr_ordered && !ord_wait && !ord_hit;
-                if (last) begin
-                  app_valid = !ord_wait;
+                if (cop_consume) begin
+                  // Snoops and BI responses of a slice are single flits
+                  coh_app = 1'b1;
+                end else if (last) begin
+                  app_valid = !ord_wait && !cop_hold;
                   wait_app  = ord_wait;
+                  hold_app  = !ord_wait && cop_hold;
+                  coh_app   = cop_valid && !ord_wait;
                 end else begin
                   store_open = 1'b1;
                   start_msg  = 1'b1;
@@ -409,6 +444,8 @@ module csw_ingress
               if (last) begin
                 app_valid  = !wait_q[rx_vc];
                 wait_app   = wait_q[rx_vc];
+                coh_app    = count_op_q[rx_vc];
+                coh_kind   = COP_COUNT;
                 clear_open = 1'b1;
                 next_state = RX_IDLE;
               end else begin
@@ -453,6 +490,7 @@ module csw_ingress
         ordered_q[v] <= 1'b0;
         out_vc_q[v] <= '0;
         wait_q[v] <= 1'b0;
+        count_op_q[v] <= 1'b0;
         entry_q[v] <= '0;
         domain_q[v] <= '0;
         dst_id_q[v] <= '0;
@@ -468,6 +506,7 @@ module csw_ingress
           ordered_q[v] <= hdr_ordered;
           out_vc_q[v] <= hdr_vc;
           wait_q[v] <= ord_wait;
+          count_op_q[v] <= cop_valid && cop_kind == COP_COUNT;
           entry_q[v] <= rx_entry;
           domain_q[v] <= hdr.domain;
           dst_id_q[v] <= hdr.dst_id;
@@ -578,7 +617,7 @@ module csw_ingress
   logic [1:0] wait_can, wait_hit, wait_unroutable;
   logic [PORT_W-1:0] wait_port[2];
   logic wait_prio_q;
-  logic rel_valid, rel_cls, rel_route, rel_job, rel_open;
+  logic rel_valid, rel_cls, rel_route, rel_job, rel_open, rel_lookup;
   logic [PORT_W-1:0] rel_port;
   logic [ORDER_IDX_W-1:0] rel_entry;
 
@@ -606,7 +645,8 @@ module csw_ingress
     assign wait_hit[c] = order_hit[1+c];
     assign wait_unroutable[c] = !order_hit[1+c] && no_candidate;
     assign wait_port[c] = order_hit[1+c] ? order_hit_port[1+c] : first_port;
-    assign wait_can[c] = wait_valid[c] && (order_hit[1+c] || order_free[c]) &&
+    assign wait_can[c] = wait_valid[c] && !coh_link_valid &&
+        ((order_hit[1+c] && !entry_held[order_hit_idx[1+c]]) || (!order_hit[1+c] && order_free[c])) &&
         !(wait_unroutable[c] && job_valid);
   end
 
@@ -615,6 +655,8 @@ module csw_ingress
   assign rel_job = rel_valid && wait_unroutable[rel_cls];
   assign rel_route = rel_valid && !wait_unroutable[rel_cls];
   assign rel_open = rel_route && !wait_hit[rel_cls];
+  // A caching read leaving the wait queue sends its Lookup and is held
+  assign rel_lookup = rel_route && !rel_cls && msg_lookup_q[wait_slot[0]];
   assign rel_port = wait_port[rel_cls];
   assign rel_entry = wait_hit[rel_cls] ? order_hit_idx[1+rel_cls] : order_free_idx[rel_cls];
   assign wait_pop = rel_valid ? (rel_cls ? 2'b10 : 2'b01) : 2'b00;
@@ -639,10 +681,17 @@ module csw_ingress
   assign open_dst[WAIT_PORT] = wait_dst_id[rel_cls];
   assign open_port[WAIT_PORT] = rel_port;
 
-  assign inc_valid[RX_PORT] = app_valid && app_ordered;
+  assign inc_valid[RX_PORT] = (app_valid || hold_app) && app_ordered;
   assign inc_idx[RX_PORT] = app_entry;
   assign inc_valid[WAIT_PORT] = rel_route;
   assign inc_idx[WAIT_PORT] = rel_entry;
+
+  assign held_set[RX_PORT] = hold_app && app_ordered;
+  assign held_set_idx[RX_PORT] = app_entry;
+  assign held_set[WAIT_PORT] = rel_lookup;
+  assign held_set_idx[WAIT_PORT] = rel_entry;
+  assign held_clear = coh_link_valid && msg_ordered_q[coh_link_slot];
+  assign held_clear_idx = msg_entry_q[coh_link_slot];
 
   // Queues and error jobs
 
@@ -654,21 +703,39 @@ module csw_ingress
   logic [VC_W-1:0] voq_app_vc[2];
   logic [ORDER_IDX_W-1:0] voq_app_entry[2];
 
-  assign voq_app_valid[WAIT_PORT] = rel_route;
-  assign voq_app_voq[WAIT_PORT] = VOQ_W'(32'(rel_cls ? CLS_DAT : CLS_REQ) * NUM_PORTS +
-                                         32'(rel_port));
-  assign voq_app_slot[WAIT_PORT] = wait_slot[rel_cls];
-  assign voq_app_len[WAIT_PORT] = wait_len[rel_cls];
-  assign voq_app_ordered[WAIT_PORT] = 1'b1;
-  assign voq_app_vc[WAIT_PORT] = wait_vc[rel_cls];
-  assign voq_app_entry[WAIT_PORT] = rel_entry;
-  assign voq_app_valid[RX_PORT] = app_valid;
-  assign voq_app_voq[RX_PORT] = app_voq;
-  assign voq_app_slot[RX_PORT] = app_slot;
-  assign voq_app_len[RX_PORT] = app_len;
-  assign voq_app_ordered[RX_PORT] = app_ordered;
-  assign voq_app_vc[RX_PORT] = app_vc;
-  assign voq_app_entry[RX_PORT] = app_entry;
+  // A release from a slice takes the first append port ahead of the wait
+  // queues, which then hold their heads for a cycle.
+  logic [VOQ_W-1:0] rel_voq;
+
+  assign rel_voq = VOQ_W'(32'(rel_cls ? CLS_DAT : CLS_REQ) * NUM_PORTS + 32'(rel_port));
+
+  always_comb begin
+    if (coh_link_valid) begin
+      voq_app_valid[WAIT_PORT] = 1'b1;
+      voq_app_voq[WAIT_PORT] = msg_voq_q[coh_link_slot];
+      voq_app_slot[WAIT_PORT] = coh_link_slot;
+      voq_app_len[WAIT_PORT] = msg_len_q[coh_link_slot];
+      voq_app_ordered[WAIT_PORT] = msg_ordered_q[coh_link_slot];
+      voq_app_vc[WAIT_PORT] = msg_vc_q[coh_link_slot];
+      voq_app_entry[WAIT_PORT] = msg_entry_q[coh_link_slot];
+    end else begin
+      voq_app_valid[WAIT_PORT] = rel_route && !rel_lookup;
+      voq_app_voq[WAIT_PORT] = rel_voq;
+      voq_app_slot[WAIT_PORT] = wait_slot[rel_cls];
+      voq_app_len[WAIT_PORT] = wait_len[rel_cls];
+      voq_app_ordered[WAIT_PORT] = 1'b1;
+      voq_app_vc[WAIT_PORT] = wait_vc[rel_cls];
+      voq_app_entry[WAIT_PORT] = rel_entry;
+    end
+
+    voq_app_valid[RX_PORT] = app_valid;
+    voq_app_voq[RX_PORT] = app_voq;
+    voq_app_slot[RX_PORT] = app_slot;
+    voq_app_len[RX_PORT] = app_len;
+    voq_app_ordered[RX_PORT] = app_ordered;
+    voq_app_vc[RX_PORT] = app_vc;
+    voq_app_entry[RX_PORT] = app_entry;
+  end
 
   logic [1:0] voq_next_we;
   logic [IBUF_PTR_W-1:0] voq_next_idx[2];
@@ -803,23 +870,77 @@ module csw_ingress
     fab_meta_o.last = rd_left_q == '0;
   end
 
+  // Slice operations, in builds with a filter
+
+  logic coh_read_keep;
+  logic coh_free_valid;
+  logic [IBUF_PTR_W-1:0] coh_free_slot;
+  logic coh_busy;
+
+  if (FILTER) begin : g_coh
+    csw_ingress_coh #(
+        .PORT_ID(PORT_ID)
+    ) u_coh (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .hdr_we_i      (store && store_head),
+        .hdr_waddr_i   (alloc_slot),
+        .hdr_wdata_i   (hdr),
+        .rx_app_i      (coh_app),
+        .rx_slot_i     (app_slot),
+        .rx_kind_i     (coh_kind),
+        .wait_app_i    (rel_lookup),
+        .wait_slot_i   (wait_slot[0]),
+        .read_i        (rd_valid_q && rd_head_q),
+        .read_slot_i   (rd_slot_q),
+        .read_keep_o   (coh_read_keep),
+        .free_valid_o  (coh_free_valid),
+        .free_slot_o   (coh_free_slot),
+        .coh_op_o      (coh_op_o),
+        .coh_op_ready_i(coh_op_ready_i),
+        .coh_rel_i     (coh_rel_i),
+        .link_valid_o  (coh_link_valid),
+        .link_slot_o   (coh_link_slot),
+        .busy_o        (coh_busy)
+    );
+  end else begin : g_no_coh
+    assign coh_read_keep = 1'b0;
+    assign coh_free_valid = 1'b0;
+    assign coh_free_slot = '0;
+    assign coh_link_valid = 1'b0;
+    assign coh_link_slot = '0;
+    assign coh_busy = 1'b0;
+    assign coh_op_o = '0;
+
+    logic unused_coh;
+    assign unused_coh = ^{coh_op_ready_i, coh_rel_i, coh_app, coh_kind, rel_lookup};
+  end
+
   // Slot bookkeeping
 
-  logic [IBUF_DEPTH-1:0] rd_free_vec, err_free_vec, store_vec, discard_vec, vc_slots;
+  logic [IBUF_DEPTH-1:0] rd_free_vec, err_free_vec, coh_free_vec, store_vec, discard_vec, vc_slots;
+  logic rd_frees;
+
+  // A counted message keeps its header slot until its operation has gone
+  assign rd_frees = rd_valid_q && !(rd_head_q && coh_read_keep);
 
   always_comb begin
     rd_free_vec = '0;
     err_free_vec = '0;
+    coh_free_vec = '0;
     store_vec = '0;
-    rd_free_vec[rd_slot_q] = rd_valid_q;
+    rd_free_vec[rd_slot_q] = rd_frees;
     err_free_vec[err_free_slot] = err_free_valid;
+    for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
+      coh_free_vec[s] = coh_free_valid && coh_free_slot == IBUF_PTR_W'(s);
+    end
     store_vec[alloc_slot] = store;
     for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
       vc_slots[s] = slot_vc_q[s] == rx_vc;
     end
     discard_vec = link_up_i ? '0 : open_q;
 
-    free_d = (free_q & ~store_vec) | rd_free_vec | err_free_vec | discard_vec;
+    free_d = (free_q & ~store_vec) | rd_free_vec | err_free_vec | coh_free_vec | discard_vec;
 
     open_d = open_q;
     if (!link_up_i) begin
@@ -838,7 +959,10 @@ module csw_ingress
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       free_inc[v] = '0;
-      if (rd_valid_q && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
+      if (rd_frees && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
+        free_inc[v] = free_inc[v] + 1'b1;
+      end
+      if (coh_free_valid && slot_vc_q[coh_free_slot] == VC_IDX_W'(v)) begin
         free_inc[v] = free_inc[v] + 1'b1;
       end
       if (err_free_valid && slot_vc_q[err_free_slot] == VC_IDX_W'(v)) begin
@@ -875,6 +999,8 @@ module csw_ingress
         msg_entry_q[s] <= '0;
         msg_domain_q[s] <= '0;
         msg_dst_id_q[s] <= '0;
+        msg_voq_q[s] <= '0;
+        msg_lookup_q[s] <= 1'b0;
         slot_vc_q[s] <= '0;
       end
     end else begin
@@ -888,9 +1014,14 @@ module csw_ingress
         msg_entry_q[alloc_slot] <= rx_entry;
         msg_domain_q[alloc_slot] <= hdr.domain;
         msg_dst_id_q[alloc_slot] <= hdr.dst_id;
+        msg_lookup_q[alloc_slot] <= cop_valid && cop_kind == COP_LOOKUP;
       end
       if (rel_route) begin
         msg_entry_q[wait_slot[rel_cls]] <= rel_entry;
+        msg_voq_q[wait_slot[rel_cls]] <= rel_voq;
+      end
+      if (hold_app) begin
+        msg_voq_q[alloc_slot] <= app_voq;
       end
       if (job_partial) begin
         // Only the flits already stored are chained behind the header.
@@ -913,7 +1044,7 @@ module csw_ingress
     end
   end
 
-  // Counters and unused slice ports
+  // Counters and unused inputs
 
   logic rx_flit_q;
 
@@ -927,11 +1058,8 @@ module csw_ingress
 
   assign rx_flit_o = rx_flit_q;
 
-  // Coherence slices do not exist yet, so no operation is issued.
-  assign coh_op_o  = '0;
-
   logic unused_inputs;
-  assign unused_inputs = ^{coh_op_ready_i, coh_rel_i, csr_i.class_weight, csr_i.trk_timeout};
+  assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
 
   logic unused_alloc_gnt;
   assign unused_alloc_gnt = ^{alloc_gnt, order_busy};
@@ -945,11 +1073,12 @@ module csw_ingress
   `CSW_ASSERT(StoreHasSlot, store |-> alloc_any)
   `CSW_ASSERT(StoreOnlyWithCredit, store |-> crd_ok)
   `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])
+  `CSW_ASSERT(CohFreeNotFree, coh_free_valid |-> !free_q[coh_free_slot])
   `CSW_ASSERT(ErrFreeNotFree, err_free_valid |-> !free_q[err_free_slot])
   `CSW_ASSERT(DiscardNotFree, (discard_vec & free_q) == '0)
   `CSW_ASSERT(
       FreesApart,
-      (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0)
+      (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0 && (coh_free_vec & (rd_free_vec | err_free_vec | discard_vec)) == '0)
   `CSW_ASSERT(GrantAfterTail, alloc_gnt_i.valid |-> !rd_more)
   // Every writer of the message-next pointers targets its own slot
   logic [4:0] next_we_all;
@@ -985,7 +1114,7 @@ module csw_ingress
       used_count_q <= 0;
     end else begin
       used_count_q <= used_count_q + 32'(store) - $countones(rd_free_vec) -
-          $countones(err_free_vec) - $countones(discard_vec);
+          $countones(err_free_vec) - $countones(coh_free_vec) - $countones(discard_vec);
     end
   end
 
@@ -1000,7 +1129,8 @@ module csw_ingress
 
   `CSW_ASSERT(FreePlusUsed, $countones(free_q) + used_count_q == IBUF_DEPTH)
   `CSW_ASSERT(NoLeak,
-              rx_idle && !voq_busy && !err_busy && !rd_valid_q && wait_valid == '0 |-> free_q == '1)
+              rx_idle && !voq_busy && !err_busy && !rd_valid_q && wait_valid == '0 && !coh_busy |->
+              free_q == '1)
 `endif
 
 endmodule

@@ -12,7 +12,12 @@ module csw_ingress_decode
     output logic             malformed_o,
     output logic             ordered_o,
     output logic  [VC_W-1:0] vc_o,
-    output logic             poisoned_o
+    output logic             poisoned_o,
+    // slice operation of the message, filter builds only
+    output logic             cop_valid_o,
+    output cop_e             cop_kind_o,
+    output logic             cop_consume_o,
+    output logic             cop_hold_o
 );
 
   localparam int unsigned NUM_DOMAINS = 2 ** DOMAIN_W;
@@ -61,6 +66,35 @@ module csw_ingress_decode
   assign ordered_o = hdr_i.ordered && (side_i.cls == CLS_REQ || side_i.cls == CLS_DAT);
   assign vc_o = domain_vc(hdr_i.domain);
   assign poisoned_o = (side_i.cls == CLS_DAT) && hdr_i.poison;
+
+  // Slice operations
+  always_comb begin
+    cop_valid_o = 1'b0;
+    cop_kind_o  = COP_LOOKUP;
+    if (FILTER) begin
+      if (hdr_i.opcode inside {OP_RD_SHARED, OP_RD_OWN}) begin
+        cop_valid_o = 1'b1;
+        cop_kind_o  = COP_LOOKUP;
+      end else if (hdr_i.dst_id == NODE_BCAST &&
+                   hdr_i.opcode inside {OP_SNP_SHARED, OP_SNP_INV, OP_SNP_CUR}) begin
+        cop_valid_o = 1'b1;
+        cop_kind_o  = COP_SNOOP;
+      end else if (hdr_i.mcast &&
+                   hdr_i.opcode inside {OP_RSP_I, OP_RSP_S, OP_RSP_I_DATA, OP_RSP_S_DATA}) begin
+        cop_valid_o = 1'b1;
+        cop_kind_o  = COP_COUNT;
+      end else if (hdr_i.opcode == OP_CMP) begin
+        cop_valid_o = 1'b1;
+        cop_kind_o  = COP_EVICT_DONE;
+      end else if (hdr_i.dst_id == NODE_SWITCH && hdr_i.opcode == OP_BI_RSP) begin
+        cop_valid_o = 1'b1;
+        cop_kind_o  = COP_BI_RSP;
+      end
+    end
+  end
+
+  assign cop_consume_o = cop_valid_o && (cop_kind_o == COP_SNOOP || cop_kind_o == COP_BI_RSP);
+  assign cop_hold_o = cop_valid_o && (cop_kind_o == COP_LOOKUP || cop_kind_o == COP_EVICT_DONE);
 
   logic unused_fields;
   assign unused_fields = ^{hdr_i, side_i};

@@ -44,6 +44,12 @@ module csw_order
     // VOQ head discarded by the head timeout
     input  logic                                          discard_valid_i,
     input  logic                        [ORDER_IDX_W-1:0] discard_idx_i,
+    // ordered caching read held for its slice, set when it is counted
+    input  logic                        [  NUM_OPENS-1:0] held_set_i,
+    input  logic                        [ORDER_IDX_W-1:0] held_set_idx_i [NUM_OPENS],
+    input  logic                                          held_clear_i,
+    input  logic                        [ORDER_IDX_W-1:0] held_clear_idx_i,
+    output logic                      [ORDER_ENTRIES-1:0] held_o,
     // grant into the first stage
     input  logic                                          gnt_valid_i,
     input  logic                        [ORDER_IDX_W-1:0] gnt_idx_i,
@@ -69,6 +75,7 @@ module csw_order
   logic [ORDER_ENTRIES-1:0] live;
   logic [ORDER_ENTRIES-1:0] depart_d, depart_q;
   logic [ORDER_ENTRIES-1:0] discard_q;
+  logic [ORDER_ENTRIES-1:0] held_q;
 
   for (genvar e = 0; e < ORDER_ENTRIES; e++) begin : g_live
     assign live[e] = count_q[e] != '0 || hold_i[e];
@@ -123,27 +130,45 @@ module csw_order
   end
 
   // Departure match against the report of the pinned egress, applied a cycle
-  // later. The late decrement only keeps a pin one cycle longer.
+  // later. The late decrement only keeps a pin one cycle longer. Each report
+  // is cut down to the key fields first, so the per-entry muxes stay narrow.
+  typedef struct packed {
+    logic                mine;
+    logic                data;
+    logic [DOMAIN_W-1:0] domain;
+    logic [NODE_W-1:0]   dst_id;
+  } report_t;
+
+  report_t report[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_report
+    cls_e cls;
+    assign cls = opcode_class(depart_i[p].hdr.opcode);
+    assign report[p].mine = depart_i[p].valid && depart_i[p].src_port == PORT_W'(PORT_ID) &&
+        depart_i[p].hdr.ordered && (cls == CLS_REQ || cls == CLS_DAT);
+    assign report[p].data = cls == CLS_DAT;
+    assign report[p].domain = depart_i[p].hdr.domain;
+    assign report[p].dst_id = depart_i[p].hdr.dst_id;
+
+    logic unused_report;
+    assign unused_report = ^{depart_i[p].egr_port, depart_i[p].hdr};
+  end
+
   for (genvar e = 0; e < ORDER_ENTRIES; e++) begin : g_depart
-    localparam cls_e ENTRY_CLS = (e >= ORDER_PER_CLASS) ? CLS_DAT : CLS_REQ;
-    depart_t report;
+    localparam bit IS_DATA = e >= ORDER_PER_CLASS;
+    report_t seen;
 
     always_comb begin
-      report = '0;
+      seen = '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (port_q[e] == PORT_W'(p)) begin
-          report = depart_i[p];
+          seen = report[p];
         end
       end
     end
 
-    assign depart_d[e] = count_q[e] != '0 && report.valid &&
-        report.src_port == PORT_W'(PORT_ID) && report.hdr.ordered &&
-        opcode_class(report.hdr.opcode) == ENTRY_CLS && report.hdr.domain == domain_q[e] &&
-        report.hdr.dst_id == dst_q[e];
-
-    logic unused_report;
-    assign unused_report = ^{report.egr_port, report.hdr};
+    assign depart_d[e] = count_q[e] != '0 && seen.mine && seen.data == IS_DATA &&
+        seen.domain == domain_q[e] && seen.dst_id == dst_q[e];
   end
 
   // Counts
@@ -179,6 +204,7 @@ module csw_order
         granted_q[e] <= '0;
         depart_q[e] <= 1'b0;
         discard_q[e] <= 1'b0;
+        held_q[e] <= 1'b0;
       end else begin
         count_q[e] <= count_d[e];
         granted_q[e] <= granted_d[e];
@@ -194,10 +220,23 @@ module csw_order
         if (gnt_valid_i && gnt_idx_i == ORDER_IDX_W'(e)) begin
           path_q[e] <= gnt_path_i;
         end
+        if (held_clear_i && held_clear_idx_i == ORDER_IDX_W'(e)) begin
+          held_q[e] <= 1'b0;
+        end
+        for (int unsigned o = 0; o < NUM_OPENS; o++) begin
+          if (held_set_i[o] && held_set_idx_i[o] == ORDER_IDX_W'(e)) begin
+            held_q[e] <= 1'b1;
+          end
+        end
       end
     end
 
     assign pinned_o[e] = granted_q[e] != '0;
+    assign held_o[e] = held_q[e];
+
+    `CSW_ASSERT(HeldCounted, held_q[e] |-> count_q[e] != '0)
+    `CSW_ASSERT(HeldOnce, held_q[e] |-> !(held_set_i[0] && held_set_idx_i[0] == ORDER_IDX_W'(e)) &&
+                                     !(held_set_i[1] && held_set_idx_i[1] == ORDER_IDX_W'(e)))
     assign path_o[e]   = path_q[e];
 
     `CSW_ASSERT(OpenIdle, open |-> !live[e] && !depart_q[e] && !discard_q[e])

@@ -51,6 +51,13 @@ module csw_ingress_tb
     int presented_at;
     int okey;
     bit waiting;
+    int op_kind;
+    int op_slot;
+    bit op_gen;
+    int op_taken_at;
+    int read_at;
+    int release_at;
+    int op_at;
   endclass
 
   class tx_flit_c;
@@ -319,8 +326,75 @@ module csw_ingress_tb
   bit held_snap[int];
   bit wait_busy_snap[2];
   bit rx_job_now;
+  bit traffic_now;
   msg_c rx_pushed;
   depart_t depart_plan[int][NUM_PORTS];
+
+  // Model state: slice operations (filter builds)
+  msg_c op_other_q[$];
+  msg_c op_lookup_q[$];
+  msg_c held_msgs[$];
+  msg_c link_due[int];
+  int held_ev_key[$];
+  int held_ev_at[$];
+  bit held_ev_val[$];
+  coh_op_t prev_op;
+  bit prev_op_ready;
+  bit lookup_stall;
+  int p_op_ready;
+  int release_delay;
+  int other_taken_at;
+
+  // Operation of a well-formed header, or -1
+  function automatic int cop_of(hdr_t hdr);
+    if (!FILTER) return -1;
+    if (hdr.opcode == OP_RD_SHARED || hdr.opcode == OP_RD_OWN) return int'(COP_LOOKUP);
+    if (hdr.dst_id == NODE_BCAST &&
+        (hdr.opcode == OP_SNP_SHARED || hdr.opcode == OP_SNP_INV || hdr.opcode == OP_SNP_CUR))
+      return int'(COP_SNOOP);
+    if (hdr.mcast && (hdr.opcode == OP_RSP_I || hdr.opcode == OP_RSP_S ||
+                      hdr.opcode == OP_RSP_I_DATA || hdr.opcode == OP_RSP_S_DATA))
+      return int'(COP_COUNT);
+    if (hdr.opcode == OP_CMP) return int'(COP_EVICT_DONE);
+    if (hdr.dst_id == NODE_SWITCH && hdr.opcode == OP_BI_RSP) return int'(COP_BI_RSP);
+    return -1;
+  endfunction
+
+  function automatic bit key_held(int key, int at);
+    bit held;
+    int last_at;
+    held = 1'b0;
+    last_at = -1;
+    foreach (held_ev_key[i])
+      if (held_ev_key[i] == key && held_ev_at[i] <= at && held_ev_at[i] >= last_at) begin
+        held = held_ev_val[i];
+        last_at = held_ev_at[i];
+      end
+    return held;
+  endfunction
+
+  function automatic void held_event(int key, int at, bit value);
+    held_ev_key.push_back(key);
+    held_ev_at.push_back(at);
+    held_ev_val.push_back(value);
+  endfunction
+
+  // An operation expected on coh_op_o
+  function automatic void expect_op(msg_c msg, int kind);
+    msg.op_kind = kind;
+    msg.op_at = cyc;
+    msg.op_taken_at = -1;
+    msg.read_at = -1;
+    if (kind == int'(COP_LOOKUP)) op_lookup_q.push_back(msg);
+    else op_other_q.push_back(msg);
+    if (trace) $display("trace %0d: message %0d expects operation %0d", cyc, msg.id, kind);
+  endfunction
+
+  // A counted message keeps its header flit until its operation has gone
+  function automatic void count_free(msg_c msg);
+    if (msg.op_taken_at < 0 || msg.read_at < 0) return;
+    free_flit(msg.gvc, (msg.op_taken_at > msg.read_at ? msg.op_taken_at : msg.read_at) + 2);
+  endfunction
 
   function automatic int order_key(cls_e cls, hdr_t hdr);
     return (cls == CLS_DAT ? 1024 : 0) + int'(hdr.domain) * 64 + int'(hdr.dst_id);
@@ -343,7 +417,7 @@ module csw_ingress_tb
   endfunction
 
   // Fold events that every later cycle sees into the counts
-  function automatic void dom_fold();
+  task automatic dom_fold();
     for (int i = dom_ev_key.size() - 1; i >= 0; i--) begin
       if (dom_ev_at[i] <= cyc) begin
         int key;
@@ -360,7 +434,7 @@ module csw_ingress_tb
         dom_ev_granted.delete(i);
       end
     end
-  endfunction
+  endtask
 
   // Keys held by a message still being received, as the tracker sees them
   function automatic void snap_held();
@@ -855,6 +929,10 @@ module csw_ingress_tb
 
   // A whole message goes to its VOQ, or to the wait queue of its class
   function automatic void order_append(msg_c msg, int t);
+    if (msg.op_kind == int'(COP_COUNT)) begin
+      cover_hit("op_count");
+      expect_op(msg, msg.op_kind);
+    end
     if (msg.waiting) begin
       wait_list[msg.cls == CLS_DAT].push_back(msg);
       wait_from[msg.cls == CLS_DAT].push_back(t + 2);
@@ -873,6 +951,23 @@ module csw_ingress_tb
     int port[2];
     int c;
     msg_c msg;
+    if (link_due.exists(cyc)) begin
+      int q;
+      msg = link_due[cyc];
+      link_due.delete(cyc);
+      q = int'(msg.cls) * NUM_PORTS + msg.egress;
+      if (msg.ordered) held_event(msg.okey, cyc + 1, 1'b0);
+      if (rx_pushed != null && int'(rx_pushed.cls) * NUM_PORTS + rx_pushed.egress == q) begin
+        msg.vis = cyc + 1;
+        voq[q].insert(voq[q].size() - 1, msg);
+        set_head(q);
+        cover_hit("link_beside_rx");
+      end else begin
+        voq_push(msg, cyc - 1);
+      end
+      if (wait_list[0].size() != 0 || wait_list[1].size() != 0) cover_hit("link_blocks_wait");
+      return;
+    end
     for (int k = 0; k < 2; k++) begin
       can[k] = 1'b0;
       if (wait_list[k].size() == 0 || wait_from[k][0] > cyc) continue;
@@ -880,7 +975,8 @@ module csw_ingress_tb
       live[k] = key_live(msg.okey, cyc);
       port[k] = live[k] ? dom_port[msg.okey] : route_pick(msg.hdr, msg.cls, unroutable[k]);
       if (live[k]) unroutable[k] = 1'b0;
-      can[k] = (live[k] || class_free(k, cyc)) && !(unroutable[k] && rx_job_now);
+      can[k] = ((live[k] && !key_held(msg.okey, cyc)) || (!live[k] && class_free(k, cyc))) &&
+               !(unroutable[k] && rx_job_now);
     end
     if (!can[0] && !can[1]) return;
     c = (can[0] && can[1]) ? int'(wait_prio) : int'(can[1]);
@@ -905,6 +1001,13 @@ module csw_ingress_tb
     end
     msg.egress = port[c];
     if (!live[c]) dom_port[msg.okey] = port[c];
+    if (msg.op_kind == int'(COP_LOOKUP)) begin
+      cover_hit("lookup_after_wait");
+      expect_op(msg, msg.op_kind);
+      dom_event(msg.okey, cyc + 1, 1, 0);
+      held_event(msg.okey, cyc + 1, 1'b1);
+      return;
+    end
     begin
       int q;
       q = int'(msg.cls) * NUM_PORTS + msg.egress;
@@ -926,6 +1029,9 @@ module csw_ingress_tb
     int v;
     int check;
     bit unroutable;
+    int kind;
+    bit consume;
+    bit hold;
     bit ord_wait;
     bit ord_live;
     bit ord_table_unroutable;
@@ -971,12 +1077,17 @@ module csw_ingress_tb
           return;
         end
         egress = route_pick(hdr, side.cls, unroutable);
+        kind = cop_of(hdr);
+        consume = kind == int'(COP_SNOOP) || kind == int'(COP_BI_RSP);
+        hold = kind == int'(COP_LOOKUP) || kind == int'(COP_EVICT_DONE);
+        if (consume) unroutable = 1'b0;
         if (hdr.ordered && (side.cls == CLS_REQ || side.cls == CLS_DAT)) begin
           int key;
           int c;
           key = order_key(side.cls, hdr);
           c = (side.cls == CLS_DAT);
-          ord_wait = wait_busy_snap[c] || (!key_live(key, t + 1) && !class_free(c, t + 1));
+          ord_wait = wait_busy_snap[c] || (!key_live(key, t + 1) && !class_free(c, t + 1)) ||
+                     (key_live(key, t + 1) && key_held(key, t + 1));
           ord_live = !ord_wait && key_live(key, t + 1);
           if (ord_live) egress = dom_port[key];
           if (ord_wait || ord_live) unroutable = 1'b0;
@@ -1001,6 +1112,7 @@ module csw_ingress_tb
         msg.vc = VC_W'(int'(hdr.domain) % VCS_PER_CLASS);
         msg.okey = order_key(side.cls, hdr);
         msg.waiting = msg.ordered && ord_wait;
+        msg.op_kind = kind;
         stored = data;
         if (side.cls == CLS_DAT && hdr.poison) begin
           hdr_t rewritten;
@@ -1028,6 +1140,21 @@ module csw_ingress_tb
           return;
         end
         if (msg.ordered && !msg.waiting && !ord_live) dom_port[msg.okey] = egress;
+        if (consume) begin
+          cover_hit(kind == int'(COP_SNOOP) ? "op_snoop" : "op_bi_response");
+          expect_op(msg, kind);
+          return;
+        end
+        if (hold && !msg.waiting) begin
+          cover_hit(kind == int'(COP_LOOKUP) ? "op_lookup" : "op_evict_done");
+          expect_op(msg, kind);
+          if (msg.ordered) begin
+            dom_event(msg.okey, t + 2, 1, 0);
+            held_event(msg.okey, t + 2, 1'b1);
+            cover_hit("ordered_read_held");
+          end
+          return;
+        end
         if (side.last) order_append(msg, t);
         else begin
           vc_state[v] = VC_RECV;
@@ -1160,6 +1287,15 @@ module csw_ingress_tb
     wait_from[1].delete();
     wait_prio = 1'b0;
     depart_plan.delete();
+    op_other_q.delete();
+    op_lookup_q.delete();
+    held_msgs.delete();
+    link_due.delete();
+    held_ev_key.delete();
+    held_ev_at.delete();
+    held_ev_val.delete();
+    prev_op = '0;
+    prev_op_ready = 1'b0;
   endfunction
 
   // Stimulus: route table with routable, unroutable and mixed entries
@@ -1329,7 +1465,12 @@ module csw_ingress_tb
       expect_flit.k = k;
       expect_flit.vc = gnt.vc;
       fab_exp[cyc+1+k] = expect_flit;
-      free_flit(msg.gvc, cyc + 3 + k);
+      if (k == 0 && msg.op_kind == int'(COP_COUNT)) begin
+        msg.read_at = cyc + 1;
+        count_free(msg);
+      end else begin
+        free_flit(msg.gvc, cyc + 3 + k);
+      end
     end
     input_free_at = cyc + flits;
     gate_may[q] = cyc + 1;
@@ -1412,7 +1553,7 @@ module csw_ingress_tb
       fail($sformatf("fab_meta_o valid with no granted flit due (%p)", fab_meta));
     end
 
-    if (coh_op.valid) fail("coh_op_o valid in a build without slices");
+    if (!FILTER && coh_op.valid) fail("coh_op_o valid in a build without slices");
 
     // error responses
     if (prev_turn.valid && !prev_turn_ready && turn_msg != prev_turn) begin
@@ -1603,6 +1744,8 @@ module csw_ingress_tb
     ord_dst = '{0, 1};
     frozen_routes = 2;
     depart_delay = 30;
+    p_op_ready = 700;
+    release_delay = 40;
     grant_phase = 0;
     link_toggle = 0;
     reset_at = 0;
@@ -1666,6 +1809,22 @@ module csw_ingress_tb
         required_covers = '{"ordered_waits", "ordered_released", "released_unroutable",
                             "pinned_off_table", "path_pinned"};
       end
+      "slice": begin
+        // Slow operation output and late releases, with ordered caching reads
+        if (!FILTER) $fatal(1, "test %s needs a build with FILTER set", test_name);
+        p_op_ready = 300;
+        release_delay = 200;
+        p_ordered = 500;
+        ord_domains = 3;
+        ord_dst = '{2, 3};
+        frozen_routes = 0;
+        p_route_change = 20;
+        traffic_cycles = 10000;
+        required_covers = '{"op_lookup", "op_snoop", "op_count", "op_evict_done",
+                            "op_bi_response", "ordered_read_held", "lookup_after_wait",
+                            "lookup_offer_replaced", "stale_release", "link_blocks_wait",
+                            "buffer_full"};
+      end
       "reset": begin
         reset_at = 3000;
         p_err = 50;
@@ -1678,6 +1837,97 @@ module csw_ingress_tb
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+  endtask
+
+  // Operation taken in this cycle, and the releases the slice stand-in sends
+  task automatic op_model();
+    msg_c msg;
+    int index;
+    if (prev_op.valid && !prev_op_ready && prev_op.kind != COP_LOOKUP && coh_op != prev_op)
+      fail("coh_op_o changed before its operation was taken");
+    if (prev_op.valid && !prev_op_ready && prev_op.kind == COP_LOOKUP && coh_op != prev_op)
+      cover_hit("lookup_offer_replaced");
+    // Another kind is offered ahead of Lookups once it is through the read stage
+    if (coh_op.valid && coh_op.kind == COP_LOOKUP && op_other_q.size() != 0 &&
+        cyc - (op_other_q[0].op_at > other_taken_at ? op_other_q[0].op_at : other_taken_at) > 6)
+      fail($sformatf("Lookup offered while message %0d has waited %0d cycles for its operation",
+                     op_other_q[0].id, cyc - op_other_q[0].op_at));
+    coh_op_ready = !traffic_now ? 1'b1 : (chance(p_op_ready) &&
+        !(lookup_stall && coh_op.valid && coh_op.kind == COP_LOOKUP));
+    prev_op = coh_op;
+    prev_op_ready = coh_op_ready;
+    if (!coh_op.valid || !coh_op_ready) return;
+    if (coh_op.port != PORT_W'(PORT_ID)) fail($sformatf("coh_op_o port %0d", coh_op.port));
+    index = -1;
+    if (coh_op.kind == COP_LOOKUP) begin
+      foreach (op_lookup_q[i]) if (index < 0 && op_lookup_q[i].hdr == coh_op.hdr) index = i;
+      if (index >= 0) begin
+        msg = op_lookup_q[index];
+        op_lookup_q.delete(index);
+        if (index != 0) cover_hit("lookups_out_of_order");
+      end
+    end else if (op_other_q.size() != 0 && op_other_q[0].hdr == coh_op.hdr &&
+                 int'(coh_op.kind) == op_other_q[0].op_kind) begin
+      msg = op_other_q.pop_front();
+      index = 0;
+      other_taken_at = cyc;
+    end
+    if (index < 0) begin
+      fail($sformatf("unexpected operation kind %0d hdr %h", coh_op.kind, coh_op.hdr));
+      if (op_other_q.size() != 0)
+        $display("  next other operation: kind %0d hdr %h", op_other_q[0].op_kind, op_other_q[0].hdr);
+      return;
+    end
+    if (trace) $display("trace %0d: operation of message %0d taken, slot %0d gen %0b", cyc, msg.id,
+                        coh_op.slot, coh_op.gen);
+    msg.op_slot = int'(coh_op.slot);
+    msg.op_gen = coh_op.gen;
+    msg.op_taken_at = cyc;
+    case (coh_op.kind)
+      COP_SNOOP, COP_BI_RSP: begin
+        free_flit(msg.gvc, cyc + 2);
+        stored_flits--;
+      end
+      COP_COUNT: count_free(msg);
+      default: begin
+        msg.release_at = cyc + 1 + urand(release_delay);
+        held_msgs.push_back(msg);
+      end
+    endcase
+  endtask
+
+  task automatic release_drive();
+    msg_c msg;
+    coh_rel = '0;
+    foreach (held_msgs[i]) begin
+      if (held_msgs[i].release_at <= cyc) begin
+        msg = held_msgs[i];
+        held_msgs.delete(i);
+        break;
+      end
+    end
+    if (msg != null) begin
+      coh_rel.valid = 1'b1;
+      coh_rel.slot = IBUF_PTR_W'(msg.op_slot);
+      coh_rel.gen = msg.op_gen;
+      link_due[cyc+2] = msg;
+      if (trace) $display("trace %0d: release of message %0d, linked at %0d", cyc, msg.id, cyc + 2);
+      return;
+    end
+    // A release that names no held message is ignored
+    if (chance(20)) begin
+      bit stale;
+      coh_rel.valid = 1'b1;
+      coh_rel.slot = IBUF_PTR_W'(urand(IBUF_DEPTH));
+      coh_rel.gen = 1'(urand(2));
+      stale = 1'b1;
+      foreach (held_msgs[i])
+        if (held_msgs[i].op_slot == int'(coh_rel.slot) && held_msgs[i].op_gen == coh_rel.gen) stale = 1'b0;
+      foreach (op_lookup_q[i]) stale = 1'b0;
+      foreach (op_other_q[i]) if (op_other_q[i].op_kind == int'(COP_EVICT_DONE)) stale = 1'b0;
+      if (!stale) coh_rel = '0;
+      else cover_hit("stale_release");
+    end
   endtask
 
   // Inputs and model, once per cycle at the falling edge
@@ -1695,6 +1945,7 @@ module csw_ingress_tb
     static bit prev_rx_credit;
 
     traffic = (cyc < traffic_cycles);
+    traffic_now = traffic;
 
     // reset, mid-traffic too
     if (reset_at != 0 && cyc == reset_at) begin
@@ -1718,6 +1969,8 @@ module csw_ingress_tb
       rx_valid = 1'b0;
       alloc_gnt = '0;
       foreach (depart[p]) depart[p] = '0;
+      coh_rel = '0;
+      coh_op_ready = 1'b0;
       tick_cum[cyc] = (cyc > 0) ? tick_cum[cyc-1] : 0;
       tick = 1'b0;
       sent_v[cyc] = -1;
@@ -1813,12 +2066,17 @@ module csw_ingress_tb
     if (gnt.valid) apply_grant(gnt);
     if (link_hist[cyc-1] && !link_hist[cyc]) link_down_model();
     if (tick) tick_model(gnt);
+    if (FILTER) begin
+      if (cyc % 500 == 0) lookup_stall = traffic && chance(400);
+      op_model();
+    end
     dom_fold();
     snap_held();
     rx_job_now = 1'b0;
     rx_pushed = null;
     if (prev_rx_valid) rx_model(cyc - 1, prev_rx_data, prev_rx_side, prev_rx_credit);
     release_model();
+    if (FILTER) release_drive();
 
     // departures of this cycle, with unrelated ones from other sources
     foreach (depart[p]) depart[p] = '0;
@@ -1908,6 +2166,8 @@ module csw_ingress_tb
     if (resp_q[0].size() != 0 || resp_q[1].size() != 0 || exact_evt.size() != 0) return 1'b0;
     for (int q = 0; q < NUM_VOQS; q++) if (voq[q].size() != 0) return 1'b0;
     if (wait_list[0].size() != 0 || wait_list[1].size() != 0) return 1'b0;
+    if (op_other_q.size() != 0 || op_lookup_q.size() != 0 || held_msgs.size() != 0) return 1'b0;
+    if (link_due.size() != 0) return 1'b0;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (send_q[v].size() != 0 || vc_state[v] != VC_IDLE) return 1'b0;
       if (held_ded[v] != 1) return 1'b0;
@@ -1918,6 +2178,8 @@ module csw_ingress_tb
   function automatic void report_leftovers();
     for (int c = 0; c < 2; c++)
       if (wait_list[c].size() != 0) $display("  wait queue %0d still holds %0d messages", c, wait_list[c].size());
+    $display("  operations expected: %0d other, %0d Lookups; %0d held", op_other_q.size(),
+             op_lookup_q.size(), held_msgs.size());
     for (int q = 0; q < NUM_VOQS; q++)
       if (voq[q].size() != 0)
         $display("  VOQ (class %0d, egress %0d) still holds %0d messages", q / NUM_PORTS,

@@ -20,5 +20,6 @@ rtl/core/csw_ingress_voq.sv
 rtl/core/csw_order.sv
 rtl/core/csw_order_queue.sv
 rtl/core/csw_ingress_err.sv
+rtl/core/csw_ingress_coh.sv
 rtl/core/csw_ingress.sv
 dv/unit/ingress/csw_ingress_tb.sv

@@ -1,0 +1,339 @@
+// Slice operations of one ingress, in builds with a snoop filter
+//
+// A message that makes an operation joins one of three lists linked through
+// next pointers of our own: other operations, Lookups from rx, and Lookups of
+// ordered reads leaving the wait queue. Each cycle one list head is read from
+// a copy of the headers into one of two small output queues, one for Lookups
+// and one for the rest, and the rest are offered first. A held message waits
+// for a release that names its slot and generation bit, and a matching
+// release is handed back to be linked into the message's VOQ.
+`include "csw_assert.svh"
+
+module csw_ingress_coh
+  import csw_pkg::*;
+#(
+    parameter int unsigned PORT_ID = 0
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // header copy, written with every stored header
+    input  logic                  hdr_we_i,
+    input  logic [IBUF_PTR_W-1:0] hdr_waddr_i,
+    input  hdr_t                  hdr_wdata_i,
+    // operation of a message from rx
+    input  logic                  rx_app_i,
+    input  logic [IBUF_PTR_W-1:0] rx_slot_i,
+    input  cop_e                  rx_kind_i,
+    // Lookup of an ordered read leaving the wait queue
+    input  logic                  wait_app_i,
+    input  logic [IBUF_PTR_W-1:0] wait_slot_i,
+    // header flit read to the fabric
+    input  logic                  read_i,
+    input  logic [IBUF_PTR_W-1:0] read_slot_i,
+    output logic                  read_keep_o,
+    // slot freed once its operation has gone
+    output logic                  free_valid_o,
+    output logic [IBUF_PTR_W-1:0] free_slot_o,
+    // slices
+    output coh_op_t               coh_op_o,
+    input  logic                  coh_op_ready_i,
+    input  coh_rel_t              coh_rel_i,
+    // released message, to be linked into its VOQ
+    output logic                  link_valid_o,
+    output logic [IBUF_PTR_W-1:0] link_slot_o,
+    output logic                  busy_o
+);
+
+  localparam int unsigned NUM_LISTS = 3;
+  localparam int unsigned LIST_OTHER = 0;
+  localparam int unsigned LIST_RX_LOOKUP = 1;
+  localparam int unsigned LIST_WAIT_LOOKUP = 2;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef struct packed {
+    cop_e                  kind;
+    logic [IBUF_PTR_W-1:0] slot;
+    logic                  gen;
+    hdr_t                  hdr;
+  } out_op_t;
+
+  localparam int unsigned OUT_W = $bits(out_op_t);
+
+  // Per-slot state
+  logic [IBUF_PTR_W-1:0] op_next_q[IBUF_DEPTH];
+  cop_e kind_q[IBUF_DEPTH];
+  logic [IBUF_DEPTH-1:0] held_q, gen_q, keep_q, read_done_q;
+
+  // Lists
+  logic [NUM_LISTS-1:0] list_app, list_pop;
+  logic [IBUF_PTR_W-1:0] list_slot[NUM_LISTS];
+  logic list_valid_d[NUM_LISTS], list_valid_q[NUM_LISTS];
+  logic [IBUF_PTR_W-1:0] list_head_d[NUM_LISTS], list_head_q[NUM_LISTS];
+  logic [IBUF_PTR_W-1:0] list_tail_d[NUM_LISTS], list_tail_q[NUM_LISTS];
+
+  assign list_app[LIST_OTHER] = rx_app_i && rx_kind_i != COP_LOOKUP;
+  assign list_app[LIST_RX_LOOKUP] = rx_app_i && rx_kind_i == COP_LOOKUP;
+  assign list_app[LIST_WAIT_LOOKUP] = wait_app_i;
+  assign list_slot[LIST_OTHER] = rx_slot_i;
+  assign list_slot[LIST_RX_LOOKUP] = rx_slot_i;
+  assign list_slot[LIST_WAIT_LOOKUP] = wait_slot_i;
+
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
+    always_comb begin
+      list_valid_d[l] = list_valid_q[l];
+      list_head_d[l]  = list_head_q[l];
+      list_tail_d[l]  = list_app[l] ? list_slot[l] : list_tail_q[l];
+      if ((list_pop[l] && list_head_q[l] == list_tail_q[l]) || !list_valid_q[l]) begin
+        list_valid_d[l] = list_app[l];
+        list_head_d[l]  = list_slot[l];
+      end else if (list_pop[l]) begin
+        list_head_d[l] = op_next_q[list_head_q[l]];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        list_valid_q[l] <= 1'b0;
+        list_head_q[l]  <= '0;
+        list_tail_q[l]  <= '0;
+      end else begin
+        list_valid_q[l] <= list_valid_d[l];
+        list_head_q[l]  <= list_head_d[l];
+        list_tail_q[l]  <= list_tail_d[l];
+      end
+    end
+
+    `CSW_ASSERT(PopNonEmpty, list_pop[l] |-> list_valid_q[l])
+  end
+
+  // Issue: one list head per cycle is read from the header copy
+  logic issue, issue_lookup, issue_wait, wait_prio_q;
+  logic [IBUF_PTR_W-1:0] issue_slot;
+  logic iss_valid_q, iss_lookup_q;
+  logic [IBUF_PTR_W-1:0] iss_slot_q;
+  logic [OUT_CNT_W-1:0] other_count, lookup_count;
+  logic other_room, lookup_room;
+  logic lookup_ready;
+
+  assign other_room = 32'(other_count) + 32'(iss_valid_q && !iss_lookup_q) < OUT_DEPTH;
+  assign lookup_room = 32'(lookup_count) + 32'(iss_valid_q && iss_lookup_q) < OUT_DEPTH;
+  assign lookup_ready = lookup_room &&
+      (list_valid_q[LIST_RX_LOOKUP] || list_valid_q[LIST_WAIT_LOOKUP]);
+  assign issue_wait = list_valid_q[LIST_WAIT_LOOKUP] &&
+      (wait_prio_q || !list_valid_q[LIST_RX_LOOKUP]);
+  assign issue_lookup = !(other_room && list_valid_q[LIST_OTHER]) && lookup_ready;
+  assign issue = (other_room && list_valid_q[LIST_OTHER]) || lookup_ready;
+
+  always_comb begin
+    list_pop = '0;
+    issue_slot = list_head_q[LIST_OTHER];
+    if (issue && !issue_lookup) begin
+      list_pop[LIST_OTHER] = 1'b1;
+    end else if (issue && issue_wait) begin
+      list_pop[LIST_WAIT_LOOKUP] = 1'b1;
+      issue_slot = list_head_q[LIST_WAIT_LOOKUP];
+    end else if (issue) begin
+      list_pop[LIST_RX_LOOKUP] = 1'b1;
+      issue_slot = list_head_q[LIST_RX_LOOKUP];
+    end
+  end
+
+  hdr_t read_hdr;
+
+  csw_ram_1r1w #(
+      .DEPTH(IBUF_DEPTH),
+      .WIDTH(HDR_W)
+  ) u_hdr_ram (
+      .clk_i  (clk_i),
+      .we_i   (hdr_we_i),
+      .waddr_i(hdr_waddr_i),
+      .wdata_i(hdr_wdata_i),
+      .re_i   (issue),
+      .raddr_i(issue_slot),
+      .rdata_o(read_hdr)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_valid_q  <= 1'b0;
+      iss_lookup_q <= 1'b0;
+      iss_slot_q   <= '0;
+      wait_prio_q  <= 1'b0;
+    end else begin
+      iss_valid_q  <= issue;
+      iss_lookup_q <= issue_lookup;
+      iss_slot_q   <= issue_slot;
+      if (issue_lookup && list_valid_q[LIST_RX_LOOKUP] && list_valid_q[LIST_WAIT_LOOKUP]) begin
+        wait_prio_q <= !issue_wait;
+      end
+    end
+  end
+
+  // Output queues, the other kinds ahead of Lookups
+  out_op_t read_op, other_head, lookup_head;
+  logic other_valid, lookup_valid, other_take, lookup_take;
+  logic other_room_unused, lookup_room_unused;
+
+  always_comb begin
+    read_op.kind = kind_q[iss_slot_q];
+    read_op.slot = iss_slot_q;
+    read_op.gen = gen_q[iss_slot_q];
+    read_op.hdr = read_hdr;
+  end
+
+  csw_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_other_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(iss_valid_q && !iss_lookup_q),
+      .ready_o(other_room_unused),
+      .data_i (read_op),
+      .valid_o(other_valid),
+      .ready_i(other_take),
+      .data_o (other_head),
+      .count_o(other_count)
+  );
+
+  csw_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_lookup_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(iss_valid_q && iss_lookup_q),
+      .ready_o(lookup_room_unused),
+      .data_i (read_op),
+      .valid_o(lookup_valid),
+      .ready_i(lookup_take),
+      .data_o (lookup_head),
+      .count_o(lookup_count)
+  );
+
+  out_op_t offer;
+
+  assign offer = other_valid ? other_head : lookup_head;
+  assign other_take = other_valid && coh_op_ready_i;
+  assign lookup_take = !other_valid && lookup_valid && coh_op_ready_i;
+
+  always_comb begin
+    coh_op_o = '0;
+    coh_op_o.valid = other_valid || lookup_valid;
+    coh_op_o.kind = offer.kind;
+    coh_op_o.port = PORT_W'(PORT_ID);
+    coh_op_o.slot = offer.slot;
+    coh_op_o.gen = offer.gen;
+    coh_op_o.hdr = offer.hdr;
+  end
+
+  // Operation taken: consumed messages are freed, and a counted message is
+  // freed here when its header flit has already gone to the fabric
+  logic taken, read_now;
+
+  assign taken = coh_op_o.valid && coh_op_ready_i;
+  assign read_now = read_i && read_slot_i == offer.slot;
+  assign read_keep_o = keep_q[read_slot_i];
+
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_slot_o  = offer.slot;
+    if (taken) begin
+      unique case (offer.kind)
+        COP_SNOOP, COP_BI_RSP: free_valid_o = 1'b1;
+        COP_COUNT: free_valid_o = read_done_q[offer.slot] || read_now;
+        default: free_valid_o = 1'b0;
+      endcase
+    end
+  end
+
+  // Release, registered and then checked against the held slot
+  coh_rel_t rel_q;
+  logic rel_match;
+  logic link_valid_q;
+  logic [IBUF_PTR_W-1:0] link_slot_q;
+
+  assign rel_match = rel_q.valid && held_q[rel_q.slot] && gen_q[rel_q.slot] == rel_q.gen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_q <= '0;
+      link_valid_q <= 1'b0;
+      link_slot_q <= '0;
+    end else begin
+      rel_q <= coh_rel_i;
+      link_valid_q <= rel_match;
+      link_slot_q <= rel_q.slot;
+    end
+  end
+
+  assign link_valid_o = link_valid_q;
+  assign link_slot_o  = link_slot_q;
+
+  // Per-slot updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
+        op_next_q[s] <= '0;
+        kind_q[s] <= COP_LOOKUP;
+      end
+      held_q <= '0;
+      gen_q <= '0;
+      keep_q <= '0;
+      read_done_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LISTS; l++) begin
+        if (list_app[l] && list_valid_q[l] && !(list_pop[l] && list_head_q[l] == list_tail_q[l]))
+        begin
+          op_next_q[list_tail_q[l]] <= list_slot[l];
+        end
+      end
+      if (rx_app_i) begin
+        kind_q[rx_slot_i] <= rx_kind_i;
+        held_q[rx_slot_i] <= rx_kind_i == COP_LOOKUP || rx_kind_i == COP_EVICT_DONE;
+        keep_q[rx_slot_i] <= rx_kind_i == COP_COUNT;
+        read_done_q[rx_slot_i] <= 1'b0;
+      end
+      if (wait_app_i) begin
+        kind_q[wait_slot_i] <= COP_LOOKUP;
+        held_q[wait_slot_i] <= 1'b1;
+      end
+      if (read_i && keep_q[read_slot_i]) begin
+        read_done_q[read_slot_i] <= 1'b1;
+      end
+      if (taken && offer.kind == COP_COUNT) begin
+        keep_q[offer.slot] <= 1'b0;
+        read_done_q[offer.slot] <= 1'b0;
+      end
+      if (rel_match) begin
+        held_q[rel_q.slot] <= 1'b0;
+        gen_q[rel_q.slot]  <= !gen_q[rel_q.slot];
+      end
+    end
+  end
+
+  always_comb begin
+    busy_o = iss_valid_q || other_valid || lookup_valid || link_valid_q || held_q != '0 ||
+        keep_q != '0;
+    for (int unsigned l = 0; l < NUM_LISTS; l++) begin
+      busy_o |= list_valid_q[l];
+    end
+  end
+
+  logic unused_room;
+  assign unused_room = other_room_unused ^ lookup_room_unused;
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, PORT_ID < MAX_PORTS)
+  `CSW_ASSERT(AppendsApart, rx_app_i && wait_app_i |-> rx_slot_i != wait_slot_i)
+  `CSW_ASSERT(OtherRoom, iss_valid_q && !iss_lookup_q |-> other_room_unused)
+  `CSW_ASSERT(LookupRoom, iss_valid_q && iss_lookup_q |-> lookup_room_unused)
+  `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i && coh_op_o.kind != COP_LOOKUP |=>
+                         coh_op_o.valid && $stable(coh_op_o))
+  `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i] && !keep_q[rx_slot_i])
+  `CSW_ASSERT(WaitHoldFree, wait_app_i |-> !held_q[wait_slot_i])
+  `CSW_ASSERT(KeptNotHeld, (keep_q & held_q) == '0)
+  `CSW_ASSERT(ReleaseKnown, !$isunknown({coh_rel_i.valid, coh_op_ready_i}))
+
+endmodule
