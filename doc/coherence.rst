@@ -100,9 +100,9 @@ could write after answering, and the non-caching reader would get data that
 is already old when the home sends it.
 
 A response to a copy of a multicast snoop has ``mcast`` set and keeps the
-copy's ``txn_id`` and ``orig_id``. A ``BI_RSP`` goes to ID 62 and echoes the
-``txn_id`` of its ``BI_SNP``, which holds the tracker entry index and a
-generation bit (see `Back-invalidation`_).
+copy's ``txn_id``, ``orig_id`` and ``agent_mask``. A ``BI_RSP`` goes to ID 62
+and echoes the ``txn_id`` and ``agent_mask`` of its ``BI_SNP``. The
+``agent_mask`` of a copy holds the slice's tag (see `Timeouts`_).
 
 Home agents
 ~~~~~~~~~~~
@@ -187,8 +187,8 @@ A caching read, with agent A0 reading line X that A1 holds in S:
 3. The home sends ``SNP_SHARED`` to ID 63 with ``orig_id`` A0. The slice joins
    it to A0's REQ entry, sends one copy to A1 and sends the home ``RSP_FLT``
    covering every configured agent except A1.
-4. A1 answers ``RSP_S``. The ingress sends a Count to the slice and forwards
-   the response to the home.
+4. A1 answers ``RSP_S``. The ingress sends a Count to the slice, holds the
+   response until the slice has counted it, and then forwards it to the home.
 5. The home sends ``CMP_DATA`` with ``granted`` S. When its tail leaves on
    A0's tx, the egress reports Complete, and the REQ entry closes once the
    Count has also been processed.
@@ -231,16 +231,17 @@ valid tracker entry whose line is X.
        the set and keeps a copy mask for them. A pending bit is set for each
        target, and one ``RSP_FLT`` goes to the home covering every configured
        agent outside the set, if there is any.
-   * - Count (A, entry)
-     - Clears A from the entry's waiting mask. An ``RSP_I`` or ``RSP_I_DATA``
+   * - Count (A, tag)
+     - A late Count (see `Timeouts`_) is dropped with its response.
+       Otherwise it clears A from the entry's waiting mask. An ``RSP_I`` or ``RSP_I_DATA``
        also clears A's bit, unless A is in the entry's keep mask or A has a
        REQ entry on the line. The entry may close.
    * - Complete (A, X)
      - Marks REQ entry (X, A) completed. The entry may close.
    * - Evict done (A, X)
      - Clears A's bit of X and releases the held ``CMP``. It never waits.
-   * - BI response (A, entry, generation)
-     - If the entry is a valid BI entry of that generation waiting for A,
+   * - BI response (A, tag)
+     - If the tag names a valid BI entry of that generation waiting for A,
        clears A from its waiting mask, and otherwise it is dropped. The entry
        may close.
 
@@ -260,7 +261,7 @@ Each slice has 192 entries (64 kept for SNP and BI) and a 64-entry pending
 table (8 kept for parked snoops). An entry holds its type (REQ, SNP or BI),
 line, requester, the stored snoop (opcode, ``txn_id``, ``orig_id``), a waiting
 mask and a keep mask of ``NUM_AGENTS`` bits each, the completed flag, an
-own-snoop flag, an expired flag, a generation bit and its timer. The rules:
+own-snoop flag, a 24-bit generation and its timer. The rules:
 
 1. A Lookup on X parks while X has a REQ or BI entry, while any entry on X
    still waits for a response from the Lookup's own agent, while no tracker
@@ -302,9 +303,9 @@ own-snoop flag, an expired flag, a generation bit and its timer. The rules:
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
 
-A BI entry sends ``BI_SNP`` to each sharer of the victim, with ``src_id`` 62
-and ``txn_id`` holding the entry index and the entry's generation bit. The
-generation bit flips every time the entry closes. The allocating Lookup parks
+A BI entry sends ``BI_SNP`` to each sharer of the victim, with ``src_id`` 62,
+``txn_id`` holding the entry index and ``agent_mask`` the entry's tag (see
+`Timeouts`_). The allocating Lookup parks
 until the entry closes, then retries and finds the freed way. An agent that
 holds the victim in M writes it back and answers after the ``CMP``, so the
 home has the data before the filter forgets the line. Responses to a
@@ -351,36 +352,56 @@ done.
 Timeouts
 --------
 
-Every entry has a timer, loaded from ``TRK_TIMEOUT`` when the entry opens. A
-copy stays pending, and can be cancelled, until it leaves on tx: the slice
-mirrors each port's snoop-copy queue and the egress drops a copy whose slot
-the slice has cancelled. When the timer expires the slice logs a tracker
-timeout and cancels every pending copy of the entry. Then:
+Every entry has a timer, loaded from ``TRK_TIMEOUT`` when the entry opens.
+It expires between ``TRK_TIMEOUT`` and ``TRK_TIMEOUT + 1`` ticks later. An
+expired entry gives every missing answer up at once, so a die that stops
+answering costs one logged error per transaction and never keeps an entry,
+a way or a home waiting. When the timer expires the slice logs a tracker
+timeout and cancels every copy of the entry that has not left on tx. Then:
 
-* A REQ or SNP entry sends the home one ``RSP_ERR`` (response class, from ID
-  62, ``status`` 3, with the snoop's ``txn_id`` and ``orig_id``) covering the
-  agents whose copies were cancelled, and drops them from its waiting mask.
-  The entry stays open for copies that already left, whose answers will come,
-  and closes as usual.
-* A BI entry puts the filter in broadcast mode and frees its way at once, and
-  the parked Lookup retries. The entry stays allocated, but locks nothing,
-  until every ``BI_RSP`` for a copy that already left has arrived, so its index
-  cannot be reused while such a response is in flight.
-* An entry that waits only for copies that already left, or for its Complete,
-  is logged and left open. An agent that never answers a copy it has received
-  is outside the protocol, and its entry stays allocated.
+* A SNP entry, or a REQ entry whose own snoop has arrived, sends the home one
+  ``RSP_ERR`` (response class, from ID 62, ``status`` 3, with the snoop's
+  ``txn_id``, ``addr`` and ``orig_id``) whose ``agent_mask`` covers every
+  agent still in the waiting mask, whether its copy left or was cancelled.
+  The home completes the transaction with an error, as `Home agents`_ says.
+* A REQ entry whose own snoop has not arrived (the home is silent) sends the
+  requester ``DATA_ERR`` with ``status`` 3, ``len`` of one line and zero
+  payload, from ID 62 with the read's ``txn_id`` and ``addr``.
+* A BI entry puts the filter in broadcast mode, because a sharer may still
+  hold the victim, and frees its way, and the parked Lookup retries.
+* The entry then closes, its generation advances, and the operations parked
+  on it wake. An entry is therefore free again within ``TRK_TIMEOUT + 2``
+  ticks of opening. The one exception is a REQ entry that waits only for its
+  Complete: that wait is on the switch's own tx, which drains whenever the
+  requester's link moves or is reset (a discarded completion also reports
+  Complete), so the entry is logged at expiry and stays until then.
 
-Keeping the expired BI entry allocated replaces closing it and relying on the
-generation bit alone. A one-bit generation aliases when a stale ``BI_RSP``
-stays in flight across two reuses of the entry, and the model found such a
-case (see `Models`_). The generation check stays as a second line of defence.
+Late answers are recognised by a tag. Every copy a slice sends (home snoop
+copies and ``BI_SNP``) carries the tag of its entry in ``agent_mask``: bits
+7:0 hold the entry index and bits 31:8 the entry's 24-bit generation, which
+advances every time the entry closes. A caching agent copies ``agent_mask``
+of a copy into its answer (``RSP_I``, ``RSP_S``, ``RSP_I_DATA``,
+``RSP_S_DATA`` with ``mcast`` set, and ``BI_RSP``). Homes ignore
+``agent_mask`` in these responses. The ingress holds such an answer until its
+slice has checked it, and then forwards it (``BI_RSP`` is consumed). An
+answer whose entry is not open with that generation, or does not wait for the
+answering agent, is late: the slice counts nothing and the ingress drops it
+instead of forwarding it. A tag can alias only after its entry has closed
+2^24 times, and every use of an entry lasts at least 8 cycles, so an answer
+up to 134 million cycles (about 0.3 s at 400 MHz) late is always recognised.
+An answer later than that is outside the protocol.
 
-A read whose home stays silent is answered by the slice. If a REQ entry's
-timer expires before its own snoop has arrived, the slice sends the requester
-``DATA_ERR`` with ``status`` 3, marks the entry expired and keeps it until the
-home's completion arrives, which the ingress then drops instead of forwarding
-(it is checked against the expired entry like an Evict done). This half is not
-in the message model.
+A home that is silent past the timeout may still answer later. Its snoop is
+then handled as any other snoop, and its completion reaches the requester
+after the ``DATA_ERR``. A caching agent drops a completion whose ``txn_id``
+names no read it has in flight, and it does not reuse the ``txn_id`` of a
+read that ended in an error completion for 134 million cycles.
+
+A timeout is an error of a die, and the data of the line is not protected
+across it. An agent whose late ``RSP_I_DATA`` is dropped has given up its
+dirty data, which the home never sees. The home completes the transaction
+with ``DATA_ERR`` or drops the posted write, and logs it, so software sees the
+loss.
 
 Filter pipeline
 ---------------

@@ -242,9 +242,10 @@ package csw_pkg;
     hdr_t                  hdr;
   } coh_op_t;
 
-  // Slice release of a held message
+  // Slice verdict on a held message: forward it, or drop a late answer
   typedef struct packed {
     logic                  valid;
+    logic                  drop;
     logic [IBUF_PTR_W-1:0] slot;
     logic                  gen;
   } coh_rel_t;
