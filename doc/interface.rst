@@ -245,6 +245,14 @@ So the allotment is 24 general credits in the coherent build (8 VCs), 28 at 8
 ports with one VC per class, and 16 with four VCs per class. Both directions
 use the same allotment.
 
+Because requests never take the protected pool, requests that stall at a
+receiver can hold at most the general pool and their own dedicated credits.
+The snoop, response and data classes then still have the 32 protected credits
+and their dedicated ones, so a link whose requests are blocked moves at least
+33 flits of those classes per credit round trip. With the 40-cycle round trip
+that the buffer is sized for, that is 33 flits every 40 cycles (82% of the
+link) in every build.
+
 The sender keeps a dedicated counter per VC and one counter each for the
 protected and general pools. For each flit it spends the flit's dedicated
 credit if it holds it, otherwise a protected credit if the class is not

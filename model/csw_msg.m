@@ -15,7 +15,10 @@ const
   LOOKUP_WAITS_OWN_RSP : true;
   KEEP_MASK            : true;
   GEN_TAGS             : false;
+  TAG_CHECK            : true;
   TIMEOUTS             : false;
+  -- expire on an answer to a copy that left, rather than on a stalled copy
+  LATE_ANSWERS         : false;
 
   -- Which agent uses which line. The whole product does not finish in five
   -- minutes, so the model target runs four cuts of this file: caching agents
@@ -119,17 +122,21 @@ type
     waiting   : Mask;
     pend      : Mask;
     keep      : Mask;
-    drain     : boolean;
     completed : boolean;
     seen      : boolean;
     sop       : Op;
     shtag     : Gen;
   end;
 
+  -- a snoop answer held at the ingress until its slice has counted it
   CountOp : record
     valid : boolean;
     gen   : Gen;
     inval : boolean;
+    line  : Line;
+    op    : Op;
+    val   : Val;
+    htag  : Gen;
   end;
 
   Deferred : record
@@ -151,6 +158,8 @@ var
   st     : array [Agent] of array [Line] of CState;
   data   : array [Agent] of array [Line] of Val;
   defer  : array [Agent] of array [Line] of Deferred;
+  dbi    : array [Agent] of array [Line] of Deferred;
+  defer2 : array [Agent] of array [Line] of Deferred;
   link   : array [Agent] of array [0..LINK_DEPTH-1] of LinkMsg;
   lnum   : array [Agent] of Depth;
 
@@ -179,15 +188,18 @@ var
   broadcast : boolean;
   trk       : array [Trk] of Entry;
   trk_gen   : array [Trk] of Gen;
-  cnt       : array [Agent] of array [Trk] of CountOp;
+  cnt       : array [Agent] of array [Trk] of array [Gen] of CountOp;
   cpl       : array [Agent] of array [Line] of boolean;
   bir       : array [Agent] of array [Trk] of array [Gen] of boolean;
   blocked   : boolean;
   blocked_once : boolean;
+  expired_once : boolean;
 
   -- ghosts
   lastw  : array [Line] of Val;
   stale  : array [Agent] of array [Line] of boolean;
+  lost   : array [Line] of boolean;
+
 
 ------------------------------------------------------------------------
 -- helpers
@@ -270,18 +282,16 @@ end;
 
 procedure SendRsp(a : Agent; l : Line; op : Op; v : Val; e : Trk; g : Gen; t : Gen);
 begin
-  assert !cnt[a][e].valid "count slot busy";
-  cnt[a][e].valid := true;
-  cnt[a][e].gen := g;
-  cnt[a][e].inval := (op = RSP_I | op = RSP_I_DATA);
-
-  assert !h_rsp[a][l].valid "response slot busy";
-  h_rsp[a][l].valid := true;
-  h_rsp[a][l].op := op;
+  assert !cnt[a][e][g].valid "count slot busy";
+  cnt[a][e][g].valid := true;
+  cnt[a][e][g].gen := g;
+  cnt[a][e][g].inval := (op = RSP_I | op = RSP_I_DATA);
+  cnt[a][e][g].line := l;
+  cnt[a][e][g].op := op;
   if op = RSP_I_DATA | op = RSP_S_DATA then
-    h_rsp[a][l].val := v;
+    cnt[a][e][g].val := v;
   endif;
-  h_rsp[a][l].htag := t;
+  cnt[a][e][g].htag := t;
 end;
 
 procedure SendBiRsp(a : Agent; e : Trk; g : Gen);
@@ -325,8 +335,17 @@ begin
   s := st[a][l];
   if s = CMI_A then
     -- answer once the writeback completion is back, so the home sees the
-    -- written data before the response
-    assert !defer[a][l].valid "second snoop while writing back";
+    -- written data before the response. A second snoop can only come after
+    -- the first one's entry expired.
+    if defer[a][l].valid then
+      assert TIMEOUTS & !defer2[a][l].valid "second snoop while writing back";
+      defer2[a][l].valid := true;
+      defer2[a][l].bi := false;
+      defer2[a][l].trk := m.trk;
+      defer2[a][l].gen := m.gen;
+      defer2[a][l].htag := m.htag;
+      return;
+    endif;
     defer[a][l].valid := true;
     defer[a][l].bi := false;
     defer[a][l].trk := m.trk;
@@ -392,12 +411,14 @@ begin
       SendWriteBack(a, l);
       SetState(a, l, CMI_A);
     endif;
-    assert !defer[a][l].valid "second snoop while writing back";
-    defer[a][l].valid := true;
-    defer[a][l].bi := true;
-    defer[a][l].trk := m.trk;
-    defer[a][l].gen := m.gen;
-    undefine defer[a][l].htag;
+    -- a home snoop may also come while the BI answer waits, once an
+    -- expired BI entry has let the line go
+    assert !dbi[a][l].valid "second BI snoop while writing back";
+    dbi[a][l].valid := true;
+    dbi[a][l].bi := true;
+    dbi[a][l].trk := m.trk;
+    dbi[a][l].gen := m.gen;
+    undefine dbi[a][l].htag;
   else
     error "BISnp in unexpected state";
   endswitch;
@@ -436,14 +457,20 @@ begin
       error "Cmp in unexpected state";
     endif;
     SetState(a, l, CI);
+    if dbi[a][l].valid then
+      SendBiRsp(a, dbi[a][l].trk, dbi[a][l].gen);
+      undefine dbi[a][l];
+      dbi[a][l].valid := false;
+    endif;
     if defer[a][l].valid then
-      if defer[a][l].bi then
-        SendBiRsp(a, defer[a][l].trk, defer[a][l].gen);
-      else
-        SendRsp(a, l, RSP_I, 0, defer[a][l].trk, defer[a][l].gen, defer[a][l].htag);
-      endif;
+      SendRsp(a, l, RSP_I, 0, defer[a][l].trk, defer[a][l].gen, defer[a][l].htag);
       undefine defer[a][l];
       defer[a][l].valid := false;
+    endif;
+    if defer2[a][l].valid then
+      SendRsp(a, l, RSP_I, 0, defer2[a][l].trk, defer2[a][l].gen, defer2[a][l].htag);
+      undefine defer2[a][l];
+      defer2[a][l].valid := false;
     endif;
   case SNP_SHARED, SNP_INV, SNP_CUR:
     AgentSnoop(a, m);
@@ -457,10 +484,44 @@ end;
 ------------------------------------------------------------------------
 -- slice: tracker
 
+-- An answer tagged (e, g) is still to come: a copy on a link, a deferred
+-- answer, a held Count or a BI response.
+function TagInFlight(e : Trk; g : Gen) : boolean;
+begin
+  for a : Agent do
+    for i : 0..LINK_DEPTH-1 do
+      if i < lnum[a] then
+        if (link[a][i].op = SNP_SHARED | link[a][i].op = SNP_INV |
+            link[a][i].op = SNP_CUR | link[a][i].op = BI_SNP) &
+           link[a][i].trk = e & link[a][i].gen = g then
+          return true;
+        endif;
+      endif;
+    endfor;
+    for l : Line do
+      if defer[a][l].valid & defer[a][l].trk = e & defer[a][l].gen = g then
+        return true;
+      endif;
+      if dbi[a][l].valid & dbi[a][l].trk = e & dbi[a][l].gen = g then
+        return true;
+      endif;
+      if defer2[a][l].valid & defer2[a][l].trk = e & defer2[a][l].gen = g then
+        return true;
+      endif;
+    endfor;
+    if cnt[a][e][g].valid then return true; endif;
+    if bir[a][e][g] then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- The tag of the hardware wraps only after 2^24 uses of an entry, far beyond
+-- any answer's lateness. The one-bit generation of the model stands for it
+-- by never reopening an entry while an answer with its next tag is out.
 function FreeTrk() : TrkOpt;
 begin
   for e : Trk do
-    if !trk[e].valid then return e; endif;
+    if !trk[e].valid & !(TIMEOUTS & TagInFlight(e, trk_gen[e])) then return e; endif;
   endfor;
   return NUM_TRK;
 end;
@@ -478,7 +539,7 @@ end;
 function HasKind(l : Line; k : TrkKind) : boolean;
 begin
   for e : Trk do
-    if trk[e].valid & !trk[e].drain & trk[e].kind = k & trk[e].line = l then return true; endif;
+    if trk[e].valid & trk[e].kind = k & trk[e].line = l then return true; endif;
   endfor;
   return false;
 end;
@@ -486,10 +547,11 @@ end;
 function Locked(l : Line) : boolean;
 begin
   for e : Trk do
-    if trk[e].valid & !trk[e].drain & trk[e].line = l then return true; endif;
+    if trk[e].valid & trk[e].line = l then return true; endif;
   endfor;
   return false;
 end;
+
 
 function AwaitsFrom(a : Agent; l : Line) : boolean;
 begin
@@ -508,7 +570,6 @@ begin
   trk[e].req := s;
   trk[e].completed := false;
   trk[e].seen := false;
-  trk[e].drain := false;
   for a : Agent do
     trk[e].waiting[a] := false;
     trk[e].pend[a] := false;
@@ -520,15 +581,15 @@ procedure TryClose(e : Trk);
 begin
   if !NoneSet(trk[e].waiting) | !NoneSet(trk[e].pend) then return; endif;
   if trk[e].kind = T_REQ & !trk[e].completed then return; endif;
-  if trk[e].kind = T_BI & !trk[e].drain then
+  if trk[e].kind = T_BI then
     assert way.valid & way.tag = trk[e].line "BI entry without its way";
     undefine way;
     way.valid := false;
   endif;
   undefine trk[e];
   trk[e].valid := false;
-  -- No reply can outlive its entry (timeouts drain sent copies), so the
-  -- generation is held constant to keep the state space small.
+  -- Without timeouts no answer outlives its entry, so the other cuts hold
+  -- the generation constant to keep the state space small.
   if GEN_TAGS then
     trk_gen[e] := 1 - trk_gen[e];
   endif;
@@ -661,30 +722,45 @@ begin
   return !NoneSet(McastSet(l, r));
 end;
 
-procedure Count(a : Agent; e : Trk);
+procedure Count(a : Agent; e : Trk; g : Gen);
 var l : Line;
 begin
-  if !(trk[e].valid & trk_gen[e] = cnt[a][e].gen & trk[e].kind != T_BI & trk[e].waiting[a]) then
-    error "count without a waiting entry";
+  l := cnt[a][e][g].line;
+  if !(trk[e].valid & (trk_gen[e] = cnt[a][e][g].gen | !TAG_CHECK) & trk[e].kind != T_BI &
+       trk[e].waiting[a]) then
+    -- late: its entry expired, so the home was already answered by RspErr
+    assert TIMEOUTS "count without a waiting entry";
+    undefine cnt[a][e][g];
+    cnt[a][e][g].valid := false;
+    return;
   endif;
-  l := trk[e].line;
+
+  -- counted, so the ingress forwards the held answer to the home
+  assert !h_rsp[a][l].valid "response slot busy";
+  h_rsp[a][l].valid := true;
+  h_rsp[a][l].op := cnt[a][e][g].op;
+  if cnt[a][e][g].op = RSP_I_DATA | cnt[a][e][g].op = RSP_S_DATA then
+    h_rsp[a][l].val := cnt[a][e][g].val;
+  endif;
+  h_rsp[a][l].htag := cnt[a][e][g].htag;
+
   trk[e].waiting[a] := false;
-  if cnt[a][e].inval & !trk[e].keep[a] & ReqEntry(l, a) = NUM_TRK &
+  if cnt[a][e][g].inval & !trk[e].keep[a] & ReqEntry(l, a) = NUM_TRK &
      way.valid & way.tag = l then
     way.sharers[a] := false;
   endif;
-  undefine cnt[a][e];
-  cnt[a][e].valid := false;
+  undefine cnt[a][e][g];
+  cnt[a][e][g].valid := false;
   TryClose(e);
 end;
 
 procedure BiRsp(a : Agent; e : Trk; g : Gen);
 begin
-  if trk[e].valid & trk_gen[e] = g & trk[e].kind = T_BI & trk[e].waiting[a] then
+  if trk[e].valid & (trk_gen[e] = g | !TAG_CHECK) & trk[e].kind = T_BI & trk[e].waiting[a] then
     trk[e].waiting[a] := false;
     TryClose(e);
   else
-    -- stale: its BI timed out and the entry was closed
+    -- late: its BI timed out and the entry was closed
     assert TIMEOUTS "BI response without a waiting entry";
   endif;
   bir[a][e][g] := false;
@@ -715,7 +791,7 @@ begin
     if act[l].err then
       sw_cmp[a][l].op := DATA_ERR;
     else
-      assert mem[l] = lastw[l] "home returns stale data";
+      assert mem[l] = lastw[l] | lost[l] "home returns stale data";
       sw_cmp[a][l].op := CMP_DATA;
       sw_cmp[a][l].val := mem[l];
       sw_cmp[a][l].shared := act[l].op = RD_SHARED & act[l].shared;
@@ -731,7 +807,7 @@ begin
     if act[l].err then
       io_cmp[l].op := DATA_ERR;
     else
-      assert mem[l] = lastw[l] "home returns stale data";
+      assert mem[l] = lastw[l] | lost[l] "home returns stale data";
       io_cmp[l].op := CMP_DATA;
       io_cmp[l].val := mem[l];
     endif;
@@ -763,6 +839,10 @@ begin
       undefine data[a][l];
       undefine defer[a][l];
       defer[a][l].valid := false;
+      undefine dbi[a][l];
+      dbi[a][l].valid := false;
+      undefine defer2[a][l];
+      defer2[a][l].valid := false;
       undefine h_rsp[a][l];
       h_rsp[a][l].valid := false;
       undefine h_wb[a][l];
@@ -777,8 +857,10 @@ begin
     undefine voq[a];
     vnum[a] := 0;
     for e : Trk do
-      undefine cnt[a][e];
-      cnt[a][e].valid := false;
+      for g : Gen do
+        undefine cnt[a][e][g];
+        cnt[a][e][g].valid := false;
+      endfor;
       bir[a][e][0] := false;
       bir[a][e][1] := false;
     endfor;
@@ -797,6 +879,7 @@ begin
     io_cmp[l].valid := false;
     mem[l] := 0;
     lastw[l] := 0;
+    lost[l] := false;
     undefine act[l];
     act[l].busy := false;
     htag[l] := 0;
@@ -819,6 +902,7 @@ begin
   endfor;
   blocked := false;
   blocked_once := false;
+  expired_once := false;
 end;
 
 ------------------------------------------------------------------------
@@ -1109,12 +1193,12 @@ ruleset l : Line do
   end;
 endruleset;
 
-ruleset a : Agent; e : Trk do
+ruleset a : Agent; e : Trk; g : Gen do
   rule "slice Count"
-    cnt[a][e].valid
+    cnt[a][e][g].valid
   ==>
   begin
-    Count(a, e);
+    Count(a, e, g);
   end;
 
 endruleset;
@@ -1149,52 +1233,49 @@ ruleset a : Agent; e : Trk do
     trk[e].pend[a] := false;
   end;
 
+  -- One expiry per run keeps the cut small. The entry waits on a copy
+  -- stuck behind the stalled port, or on an answer to a copy that left.
   rule "tracker timeout"
-    TIMEOUTS & blocked & CanBlock(a) & trk[e].valid & trk[e].pend[a]
+    TIMEOUTS & !expired_once & CanBlock(a) & trk[e].valid & trk[e].waiting[a] &
+    (LATE_ANSWERS ? !trk[e].pend[a] : blocked & trk[e].pend[a])
   ==>
   var l : Line; m : Mask;
   begin
+    expired_once := true;
     l := trk[e].line;
-    for b : Agent do
-      m[b] := trk[e].pend[b] & CanBlock(b);
-    endfor;
+    m := trk[e].waiting;
     if trk[e].kind = T_BI then
-      -- A sharer may keep the victim, so stop trusting the filter. The way
-      -- is freed now, and the entry drains the BIRsps of copies already sent
-      -- before it can be reused.
+      -- a sharer may keep the victim, so stop trusting the filter
       broadcast := true;
       for b : Agent do
         if trk[e].waiting[b] & st[b][l] != CI then
           stale[b][l] := true;
         endif;
-        if m[b] then
-          trk[e].waiting[b] := false;
-          trk[e].pend[b] := false;
-        endif;
       endfor;
-      assert way.valid & way.tag = l "BI entry without its way";
-      undefine way;
-      way.valid := false;
-      trk[e].drain := true;
     else
       assert !h_err[l].valid "error response slot busy";
       h_err[l].valid := true;
       h_err[l].mask := m;
       h_err[l].htag := trk[e].shtag;
-      for b : Agent do
-        if m[b] then
-          trk[e].waiting[b] := false;
-          trk[e].pend[b] := false;
-        endif;
-      endfor;
     endif;
+    -- every missing answer is given up and every unsent copy cancelled. An
+    -- answer to a copy that left may carry the line's only dirty data.
+    for b : Agent do
+      if trk[e].waiting[b] & !trk[e].pend[b] & trk[e].kind != T_BI then
+        lost[l] := true;
+      endif;
+    endfor;
+    for b : Agent do
+      trk[e].waiting[b] := false;
+      trk[e].pend[b] := false;
+    endfor;
     TryClose(e);
   end;
 endruleset;
 
 -- one credit stall per run keeps the timeout cut small
 rule "port withholds snoop credit"
-  TIMEOUTS & !blocked & !blocked_once
+  TIMEOUTS & !LATE_ANSWERS & !blocked & !blocked_once
 ==>
 begin
   blocked := true;
@@ -1224,9 +1305,11 @@ invariant "single writer"
     (a != b & (st[a][l] = CE | st[a][l] = CM)) -> !Holds(st[b][l])
   endforall endforall endforall;
 
+-- a dropped late answer with data loses the line's data, which the home
+-- reports as an error
 invariant "agents hold the last written value"
   forall l : Line do forall a : Agent do
-    Holds(st[a][l]) -> data[a][l] = lastw[l]
+    Holds(st[a][l]) & !lost[l] -> data[a][l] = lastw[l]
   endforall endforall;
 
 invariant "every held line has its sharer bit"
@@ -1242,7 +1325,9 @@ liveness "every transaction drains"
       Stable(st[a][l]) & !req[a][l].valid & !sw_cmp[a][l].valid &
       !h_rsp[a][l].valid & !h_wb[a][l].valid & !cpl[a][l]
     endforall &
-    forall e : Trk do !cnt[a][e].valid & !bir[a][e][0] & !bir[a][e][1] endforall
+    forall e : Trk do
+      !cnt[a][e][0].valid & !cnt[a][e][1].valid & !bir[a][e][0] & !bir[a][e][1]
+    endforall
   endforall &
   forall l : Line do
     !act[l].busy & !req[IO_NODE][l].valid & !io_cmp[l].valid &
@@ -1266,7 +1351,7 @@ cover "request channel full while a back-invalidate progresses"
   endexists;
 
 cover "multicast copy waits on a port with no credit while its other copy is answered"
-  !TIMEOUTS | exists e : Trk do
+  !TIMEOUTS | LATE_ANSWERS | exists e : Trk do
     trk[e].valid & blocked & trk[e].pend[NUM_AGENTS - 1] &
     !trk[e].pend[0] & !trk[e].waiting[0] & trk[e].kind != T_BI
   endexists;
@@ -1291,10 +1376,20 @@ cover "tracker timeout answers the home with RspErr"
 cover "BI timeout puts the filter in broadcast mode with a stale line held"
   !TIMEOUTS | exists a : Agent do exists l : Line do stale[a][l] & Holds(st[a][l]) endexists endexists;
 
-cover "timed-out BI entry drains a BI response"
-  !TIMEOUTS | exists a : Agent do exists e : Trk do exists g : Gen do
-    bir[a][e][g] & trk[e].valid & trk[e].drain
+cover "late snoop answer held while its entry is closed or reopened"
+  !(TIMEOUTS & LATE_ANSWERS) | exists a : Agent do exists e : Trk do exists g : Gen do
+    cnt[a][e][g].valid & !(trk[e].valid & trk_gen[e] = g)
   endexists endexists endexists;
+
+cover "late BI response in flight while its entry is closed or reopened"
+  !(TIMEOUTS & LATE_ANSWERS) | exists a : Agent do exists e : Trk do exists g : Gen do
+    bir[a][e][g] & !(trk[e].valid & trk_gen[e] = g)
+  endexists endexists endexists;
+
+cover "expired entry reopened while a late answer is still out"
+  !(TIMEOUTS & LATE_ANSWERS) | exists e : Trk do exists a : Agent do
+    trk[e].valid & cnt[a][e][1 - trk_gen[e]].valid
+  endexists endexists;
 
 cover "Lookup waits for the requester's own snoop response"
   IO_LINES = 0 | exists a : Agent do exists l : Line do

@@ -16,7 +16,7 @@ msg_io_write_SET := IO_LINES=1 AGENT1_FIRST=2 IO_READS=false
 msg_io_read_SRC := model/csw_msg.m
 msg_io_read_SET := IO_LINES=1 AGENT1_FIRST=1 IO_WRITES=false
 msg_timeout_SRC := model/csw_msg.m
-msg_timeout_SET := TIMEOUTS=true OWN_LINES=0
+msg_timeout_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true
 pipe_SRC := model/csw_pipe.m
 pipe_SET :=
 
