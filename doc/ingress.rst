@@ -389,17 +389,12 @@ the one of the error queue, so the two never compete for a read port).
    * - Snoop, BI response
      - stored, never routed and never unroutable; the slot is freed when
        the operation is taken
-   * - Lookup, Evict done
+   * - Lookup, Count, Evict done
      - routed (a Lookup of an ordered read through the tracker), stored and
-       held; not linked into a VOQ until released
-   * - Count
-     - routed and linked at its tail as usual; the header slot is kept until
-       both the operation has been taken and the header flit has gone to the
-       fabric, whichever is later
+       held at the tail; not linked into a VOQ until the verdict
 
-Operations wait in three lists linked through next pointers of their own, so
-a Count message can be in its VOQ and in an operation list at once: other
-kinds, Lookups from rx, and Lookups of ordered reads that left the wait
+Operations wait in three lists linked through next pointers of their own:
+other kinds, Lookups from rx, and Lookups of ordered reads that left the wait
 queue. Each cycle one list head is read from the header copy into one of two
 2-deep output queues, the other kinds first, and the Lookup lists take turns.
 The output shows the head of the queue of other kinds whenever it holds one,
@@ -408,12 +403,21 @@ cycle, and a blocked Lookup never delays the other kinds. A message whose
 tail is on rx in cycle t has its operation offered in cycle t+4 at the
 earliest.
 
-Each slot has a generation bit, sent with the operation. A release in cycle
+Each slot has a generation bit, sent with the operation. A verdict in cycle
 r is registered, compared with the held bit and the generation of its slot
 in cycle r+1, and a match is linked into the message's VOQ in cycle r+2
 through the first append port, which the wait queues then leave for a
 cycle. The message is offered in cycle r+3, and the slot's generation flips.
-A release that matches no held message does nothing.
+A verdict that matches no held message does nothing. A drop verdict for a
+Count puts the message on a discard queue, linked through the same next
+pointers (the message has left its operation list by then), and a walk
+frees its flits one per cycle from cycle r+2, returning their credits.
+Operation frees and discard frees use separate ports, so the per-VC free
+count of the credit unit is four bits wide.
+
+With ``FILTER`` set the decode ignores the ordered bit of a data message
+with ``mcast`` set, and the tracker ignores departures of such messages, so
+the egress needs no knowledge of the rule.
 
 An ordered caching read that is held sets the held bit of its tracker
 entry. While it is set, the entry still pins, but a later ordered request of

@@ -572,7 +572,8 @@ above.
    * - ``RSP_I`` or ``RSP_S`` (response class), ``RSP_I_DATA`` or
        ``RSP_S_DATA`` (data class), each with ``mcast`` set
      - Count
-     - routed and forwarded as usual
+     - routed on arrival, then held until its slice has counted it;
+       forwarded, or discarded when the slice finds it late
    * - ``CMP``
      - Evict done
      - routed on arrival, then held until its slice releases it
@@ -594,8 +595,14 @@ response or data, or partly received) makes no operation. An unroutable
 
 A held message is not at the head of a queue, so the head timeout does not
 apply to it. Held messages are kept when the rx link goes down and are lost
-with a reset, like every complete message. A caching read that is released
-leaves on tx with the same latency as any message queued at that time.
+with a reset, like every complete message. A released message leaves on tx
+with the same latency as any message queued at that time. A snoop answer
+that the slice finds late is discarded without an error event, and its
+credits are returned.
+
+In a build with a filter, a data message with ``mcast`` set is a snoop
+answer and is never ordered, whatever its ``ordered`` bit says. Its
+ordering fields are carried unchanged.
 
 An ordered ``RD_SHARED`` or ``RD_OWN`` keeps its domain in flight while it is
 held. Until it is released, every later ordered request of that domain waits
@@ -608,7 +615,7 @@ Operations to the slices
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each ingress has one operation output to the port-to-slice network,
-``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i``, and one release input,
+``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i``, and one verdict input,
 ``coh_rel_i`` (``coh_rel_t``). These are internal to the switch, between the
 ingress and the slices, and are given here because the two sides are built
 apart.
@@ -627,8 +634,8 @@ apart.
    * - ``port``
      - the rx port (``PORT_ID``)
    * - ``slot``, ``gen``
-     - buffer slot of the message's header and its generation bit; a release
-       must echo both (meaningful for Lookup and Evict done only)
+     - buffer slot of the message's header and its generation bit; a verdict
+       must echo both (meaningful for Lookup, Count and Evict done only)
    * - ``hdr``
      - the header as received on rx
 
@@ -640,23 +647,27 @@ unchanged, until it is transferred. An offered Lookup that is not
 transferred may be replaced in the next cycle by an operation of another
 kind, and is offered again later. ``coh_op_ready_i`` may depend on ``kind``,
 and the network must accept an operation other than a Lookup within a
-bounded time whatever the state of the Lookup queues, because a message's
-slot is kept until its operation has been transferred and the port's rx
-stops once its buffer is full.
+bounded time whatever the state of the Lookup queues, and must give its
+verdict on a Count in bounded time, because a message's slots are kept
+until then and the port's rx stops once its buffer is full.
 
 Operations other than Lookups leave a port in the order of their messages'
 arrival. Lookups may leave in another order, and the order between kinds is
 free. An operation is offered at the earliest four cycles after its
 message's tail was presented on rx.
 
-A release names a buffer slot and a generation bit. It is applied when a
-message held in that slot was offered with that generation bit, and it is
-ignored otherwise, so a stale or repeated release does no harm. The
-generation bit of a slot flips every time a message held in it is released.
-At most one release arrives per cycle. A released message is offered to the
-allocator at the earliest three cycles after the release was presented, so
-a released single-flit read leaves on tx at the earliest six cycles after
-its release, when its path is idle.
+A verdict on ``coh_rel_i`` names a buffer slot and a generation bit, and
+``drop`` says whether the held message is forwarded (0) or discarded (1). It
+is applied when a message held in that slot was offered with that generation
+bit, and it is ignored otherwise, so a stale or repeated verdict does no
+harm. A slice sends a verdict only after the message's operation has been
+transferred. Only a Count can be discarded: a verdict with ``drop`` set for a
+held Lookup or Evict done forwards it. The generation bit of a slot flips
+every time a verdict is applied to it. At most one verdict arrives per
+cycle. A forwarded message is offered to the allocator at the earliest
+three cycles after its verdict was presented, so a released single-flit read
+leaves on tx at the earliest six cycles after its verdict, when its path is
+idle.
 
 Performance
 -----------

@@ -49,7 +49,7 @@ module csw_ingress
   localparam int unsigned VC_IDX_W = $clog2(NUM_VCS);
   localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS;
   localparam int unsigned VOQ_W = $clog2(NUM_VOQS);
-  localparam int unsigned INC_W = 3;
+  localparam int unsigned INC_W = 4;
 
   typedef enum logic [1:0] {
     RX_IDLE = 2'd0,
@@ -120,7 +120,7 @@ module csw_ingress
   ) u_route (
       .dst_id_i     (hdr.dst_id),
       .cls_i        (rx_side_q.cls),
-      .ordered_i    (hdr.ordered),
+      .ordered_i    (hdr_ordered),
       .route_table_i(route_table_i),
       .egr_credit_i (egr_credit_i),
       .port_o       (route_port),
@@ -173,7 +173,8 @@ module csw_ingress
   csw_order #(
       .NUM_PORTS  (NUM_PORTS),
       .PORT_ID    (PORT_ID),
-      .NUM_LOOKUPS(NUM_LOOKUPS)
+      .NUM_LOOKUPS(NUM_LOOKUPS),
+      .FILTER     (FILTER)
   ) u_order (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -442,8 +443,10 @@ module csw_ingress
               store_zero = poison_q[rx_vc];
               link_flit = 1'b1;
               if (last) begin
-                app_valid  = !wait_q[rx_vc];
+                // A multi-flit snoop answer is held for its Count
+                app_valid  = !wait_q[rx_vc] && !count_op_q[rx_vc];
                 wait_app   = wait_q[rx_vc];
+                hold_app   = count_op_q[rx_vc];
                 coh_app    = count_op_q[rx_vc];
                 coh_kind   = COP_COUNT;
                 clear_open = 1'b1;
@@ -872,9 +875,8 @@ module csw_ingress
 
   // Slice operations, in builds with a filter
 
-  logic coh_read_keep;
-  logic coh_free_valid;
-  logic [IBUF_PTR_W-1:0] coh_free_slot;
+  logic coh_free_valid, coh_drop_valid;
+  logic [IBUF_PTR_W-1:0] coh_free_slot, coh_drop_slot;
   logic coh_busy;
 
   if (FILTER) begin : g_coh
@@ -891,11 +893,12 @@ module csw_ingress
         .rx_kind_i     (coh_kind),
         .wait_app_i    (rel_lookup),
         .wait_slot_i   (wait_slot[0]),
-        .read_i        (rd_valid_q && rd_head_q),
-        .read_slot_i   (rd_slot_q),
-        .read_keep_o   (coh_read_keep),
+        .flit_next_i   (flit_next_q),
+        .msg_len_i     (msg_len_q),
         .free_valid_o  (coh_free_valid),
         .free_slot_o   (coh_free_slot),
+        .drop_free_valid_o(coh_drop_valid),
+        .drop_free_slot_o(coh_drop_slot),
         .coh_op_o      (coh_op_o),
         .coh_op_ready_i(coh_op_ready_i),
         .coh_rel_i     (coh_rel_i),
@@ -904,9 +907,10 @@ module csw_ingress
         .busy_o        (coh_busy)
     );
   end else begin : g_no_coh
-    assign coh_read_keep = 1'b0;
     assign coh_free_valid = 1'b0;
     assign coh_free_slot = '0;
+    assign coh_drop_valid = 1'b0;
+    assign coh_drop_slot = '0;
     assign coh_link_valid = 1'b0;
     assign coh_link_slot = '0;
     assign coh_busy = 1'b0;
@@ -919,20 +923,17 @@ module csw_ingress
   // Slot bookkeeping
 
   logic [IBUF_DEPTH-1:0] rd_free_vec, err_free_vec, coh_free_vec, store_vec, discard_vec, vc_slots;
-  logic rd_frees;
-
-  // A counted message keeps its header slot until its operation has gone
-  assign rd_frees = rd_valid_q && !(rd_head_q && coh_read_keep);
 
   always_comb begin
     rd_free_vec = '0;
     err_free_vec = '0;
     coh_free_vec = '0;
     store_vec = '0;
-    rd_free_vec[rd_slot_q] = rd_frees;
+    rd_free_vec[rd_slot_q] = rd_valid_q;
     err_free_vec[err_free_slot] = err_free_valid;
     for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
-      coh_free_vec[s] = coh_free_valid && coh_free_slot == IBUF_PTR_W'(s);
+      coh_free_vec[s] = (coh_free_valid && coh_free_slot == IBUF_PTR_W'(s)) ||
+          (coh_drop_valid && coh_drop_slot == IBUF_PTR_W'(s));
     end
     store_vec[alloc_slot] = store;
     for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
@@ -959,10 +960,13 @@ module csw_ingress
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       free_inc[v] = '0;
-      if (rd_frees && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
+      if (rd_valid_q && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
         free_inc[v] = free_inc[v] + 1'b1;
       end
       if (coh_free_valid && slot_vc_q[coh_free_slot] == VC_IDX_W'(v)) begin
+        free_inc[v] = free_inc[v] + 1'b1;
+      end
+      if (coh_drop_valid && slot_vc_q[coh_drop_slot] == VC_IDX_W'(v)) begin
         free_inc[v] = free_inc[v] + 1'b1;
       end
       if (err_free_valid && slot_vc_q[err_free_slot] == VC_IDX_W'(v)) begin
@@ -1021,7 +1025,7 @@ module csw_ingress
         msg_voq_q[wait_slot[rel_cls]] <= rel_voq;
       end
       if (hold_app) begin
-        msg_voq_q[alloc_slot] <= app_voq;
+        msg_voq_q[app_slot] <= app_voq;
       end
       if (job_partial) begin
         // Only the flits already stored are chained behind the header.
@@ -1074,6 +1078,7 @@ module csw_ingress
   `CSW_ASSERT(StoreOnlyWithCredit, store |-> crd_ok)
   `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])
   `CSW_ASSERT(CohFreeNotFree, coh_free_valid |-> !free_q[coh_free_slot])
+  `CSW_ASSERT(DropFreeNotFree, coh_drop_valid |-> !free_q[coh_drop_slot])
   `CSW_ASSERT(ErrFreeNotFree, err_free_valid |-> !free_q[err_free_slot])
   `CSW_ASSERT(DiscardNotFree, (discard_vec & free_q) == '0)
   `CSW_ASSERT(

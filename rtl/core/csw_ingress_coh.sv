@@ -5,8 +5,9 @@
 // ordered reads leaving the wait queue. Each cycle one list head is read from
 // a copy of the headers into one of two small output queues, one for Lookups
 // and one for the rest, and the rest are offered first. A held message waits
-// for a release that names its slot and generation bit, and a matching
-// release is handed back to be linked into the message's VOQ.
+// for a verdict that names its slot and generation bit. A matching verdict
+// is handed back to be linked into the message's VOQ, or, for a late snoop
+// answer, the message is discarded flit by flit.
 `include "csw_assert.svh"
 
 module csw_ingress_coh
@@ -27,13 +28,15 @@ module csw_ingress_coh
     // Lookup of an ordered read leaving the wait queue
     input  logic                  wait_app_i,
     input  logic [IBUF_PTR_W-1:0] wait_slot_i,
-    // header flit read to the fabric
-    input  logic                  read_i,
-    input  logic [IBUF_PTR_W-1:0] read_slot_i,
-    output logic                  read_keep_o,
-    // slot freed once its operation has gone
+    // flit lists of the buffer, for discards
+    input  logic [IBUF_PTR_W-1:0] flit_next_i[IBUF_DEPTH],
+    input  logic [     LEN_W-1:0] msg_len_i  [IBUF_DEPTH],
+    // slot of a consumed message, freed once its operation has gone
     output logic                  free_valid_o,
     output logic [IBUF_PTR_W-1:0] free_slot_o,
+    // flit of a discarded snoop answer
+    output logic                  drop_free_valid_o,
+    output logic [IBUF_PTR_W-1:0] drop_free_slot_o,
     // slices
     output coh_op_t               coh_op_o,
     input  logic                  coh_op_ready_i,
@@ -63,7 +66,7 @@ module csw_ingress_coh
   // Per-slot state
   logic [IBUF_PTR_W-1:0] op_next_q[IBUF_DEPTH];
   cop_e kind_q[IBUF_DEPTH];
-  logic [IBUF_DEPTH-1:0] held_q, gen_q, keep_q, read_done_q;
+  logic [IBUF_DEPTH-1:0] held_q, gen_q;
 
   // Lists
   logic [NUM_LISTS-1:0] list_app, list_pop;
@@ -228,33 +231,23 @@ module csw_ingress_coh
     coh_op_o.hdr = offer.hdr;
   end
 
-  // Operation taken: consumed messages are freed, and a counted message is
-  // freed here when its header flit has already gone to the fabric
-  logic taken, read_now;
+  // Operation taken: a consumed message is freed
+  logic taken;
 
   assign taken = coh_op_o.valid && coh_op_ready_i;
-  assign read_now = read_i && read_slot_i == offer.slot;
-  assign read_keep_o = keep_q[read_slot_i];
+  assign free_valid_o = taken && (offer.kind == COP_SNOOP || offer.kind == COP_BI_RSP);
+  assign free_slot_o = offer.slot;
 
-  always_comb begin
-    free_valid_o = 1'b0;
-    free_slot_o  = offer.slot;
-    if (taken) begin
-      unique case (offer.kind)
-        COP_SNOOP, COP_BI_RSP: free_valid_o = 1'b1;
-        COP_COUNT: free_valid_o = read_done_q[offer.slot] || read_now;
-        default: free_valid_o = 1'b0;
-      endcase
-    end
-  end
-
-  // Release, registered and then checked against the held slot
+  // Verdict, registered and then checked against the held slot. Only a snoop
+  // answer can be dropped, and a drop verdict for any other held message
+  // releases it.
   coh_rel_t rel_q;
-  logic rel_match;
+  logic rel_match, rel_drop;
   logic link_valid_q;
   logic [IBUF_PTR_W-1:0] link_slot_q;
 
   assign rel_match = rel_q.valid && held_q[rel_q.slot] && gen_q[rel_q.slot] == rel_q.gen;
+  assign rel_drop = rel_q.drop && kind_q[rel_q.slot] == COP_COUNT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,13 +256,60 @@ module csw_ingress_coh
       link_slot_q <= '0;
     end else begin
       rel_q <= coh_rel_i;
-      link_valid_q <= rel_match;
+      link_valid_q <= rel_match && !rel_drop;
       link_slot_q <= rel_q.slot;
     end
   end
 
   assign link_valid_o = link_valid_q;
   assign link_slot_o  = link_slot_q;
+
+  // Discards, queued through the next pointers and freed one flit a cycle
+  logic drop_app, drop_pop, drop_valid_q;
+  logic [IBUF_PTR_W-1:0] drop_head_q, drop_tail_q;
+  logic walk_valid_q;
+  logic [IBUF_PTR_W-1:0] walk_slot_q;
+  logic [LEN_W-1:0] walk_left_q;
+  logic walk_last;
+
+  assign drop_app = rel_match && rel_drop;
+  assign walk_last = walk_valid_q && walk_left_q == '0;
+  assign drop_pop = drop_valid_q && (!walk_valid_q || walk_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= 1'b0;
+      drop_head_q  <= '0;
+      drop_tail_q  <= '0;
+      walk_valid_q <= 1'b0;
+      walk_slot_q  <= '0;
+      walk_left_q  <= '0;
+    end else begin
+      if (drop_app) begin
+        drop_tail_q <= rel_q.slot;
+      end
+      if ((drop_pop && drop_head_q == drop_tail_q) || !drop_valid_q) begin
+        drop_valid_q <= drop_app;
+        drop_head_q  <= rel_q.slot;
+      end else if (drop_pop) begin
+        drop_head_q <= op_next_q[drop_head_q];
+      end
+
+      if (drop_pop) begin
+        walk_valid_q <= 1'b1;
+        walk_slot_q  <= drop_head_q;
+        walk_left_q  <= msg_len_i[drop_head_q];
+      end else if (walk_last) begin
+        walk_valid_q <= 1'b0;
+      end else if (walk_valid_q) begin
+        walk_slot_q <= flit_next_i[walk_slot_q];
+        walk_left_q <= walk_left_q - 1'b1;
+      end
+    end
+  end
+
+  assign drop_free_valid_o = walk_valid_q;
+  assign drop_free_slot_o  = walk_slot_q;
 
   // Per-slot updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,8 +320,6 @@ module csw_ingress_coh
       end
       held_q <= '0;
       gen_q <= '0;
-      keep_q <= '0;
-      read_done_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NUM_LISTS; l++) begin
         if (list_app[l] && list_valid_q[l] && !(list_pop[l] && list_head_q[l] == list_tail_q[l]))
@@ -289,22 +327,18 @@ module csw_ingress_coh
           op_next_q[list_tail_q[l]] <= list_slot[l];
         end
       end
+      // A held message has left its operation list, so the discard queue
+      // can reuse its next pointer.
+      if (drop_app && drop_valid_q && !(drop_pop && drop_head_q == drop_tail_q)) begin
+        op_next_q[drop_tail_q] <= rel_q.slot;
+      end
       if (rx_app_i) begin
         kind_q[rx_slot_i] <= rx_kind_i;
-        held_q[rx_slot_i] <= rx_kind_i == COP_LOOKUP || rx_kind_i == COP_EVICT_DONE;
-        keep_q[rx_slot_i] <= rx_kind_i == COP_COUNT;
-        read_done_q[rx_slot_i] <= 1'b0;
+        held_q[rx_slot_i] <= rx_kind_i != COP_SNOOP && rx_kind_i != COP_BI_RSP;
       end
       if (wait_app_i) begin
         kind_q[wait_slot_i] <= COP_LOOKUP;
         held_q[wait_slot_i] <= 1'b1;
-      end
-      if (read_i && keep_q[read_slot_i]) begin
-        read_done_q[read_slot_i] <= 1'b1;
-      end
-      if (taken && offer.kind == COP_COUNT) begin
-        keep_q[offer.slot] <= 1'b0;
-        read_done_q[offer.slot] <= 1'b0;
       end
       if (rel_match) begin
         held_q[rel_q.slot] <= 1'b0;
@@ -315,7 +349,7 @@ module csw_ingress_coh
 
   always_comb begin
     busy_o = iss_valid_q || other_valid || lookup_valid || link_valid_q || held_q != '0 ||
-        keep_q != '0;
+        drop_valid_q || walk_valid_q;
     for (int unsigned l = 0; l < NUM_LISTS; l++) begin
       busy_o |= list_valid_q[l];
     end
@@ -331,9 +365,10 @@ module csw_ingress_coh
   `CSW_ASSERT(LookupRoom, iss_valid_q && iss_lookup_q |-> lookup_room_unused)
   `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i && coh_op_o.kind != COP_LOOKUP |=>
                          coh_op_o.valid && $stable(coh_op_o))
-  `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i] && !keep_q[rx_slot_i])
+  `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i])
   `CSW_ASSERT(WaitHoldFree, wait_app_i |-> !held_q[wait_slot_i])
-  `CSW_ASSERT(KeptNotHeld, (keep_q & held_q) == '0)
+  `CSW_ASSERT(FreesApart, free_valid_o && drop_free_valid_o |-> free_slot_o != drop_free_slot_o)
+  `CSW_ASSERT(DropNotWhileListed, drop_app |-> !(drop_valid_q && drop_tail_q == rel_q.slot))
   `CSW_ASSERT(ReleaseKnown, !$isunknown({coh_rel_i.valid, coh_op_ready_i}))
 
 endmodule

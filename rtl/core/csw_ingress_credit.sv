@@ -14,7 +14,7 @@ module csw_ingress_credit
     parameter int unsigned VCS_PER_CLASS = 2,
     localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
     localparam int unsigned VC_IDX_W = $clog2(NUM_VCS),
-    localparam int unsigned INC_W = 3
+    localparam int unsigned INC_W = 4
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,

@@ -63,7 +63,10 @@ module csw_ingress_decode
         !len_ok || (side_i.last != (hdr_i.len == '0)) || !id_ok;
   end
 
-  assign ordered_o = hdr_i.ordered && (side_i.cls == CLS_REQ || side_i.cls == CLS_DAT);
+  // With a filter, a data message with mcast set is a snoop answer and is
+  // never ordered. The ordering tracker applies the same rule to departures.
+  assign ordered_o = hdr_i.ordered &&
+      (side_i.cls == CLS_REQ || (side_i.cls == CLS_DAT && !(FILTER && hdr_i.mcast)));
   assign vc_o = domain_vc(hdr_i.domain);
   assign poisoned_o = (side_i.cls == CLS_DAT) && hdr_i.poison;
 
@@ -94,7 +97,8 @@ module csw_ingress_decode
   end
 
   assign cop_consume_o = cop_valid_o && (cop_kind_o == COP_SNOOP || cop_kind_o == COP_BI_RSP);
-  assign cop_hold_o = cop_valid_o && (cop_kind_o == COP_LOOKUP || cop_kind_o == COP_EVICT_DONE);
+  assign cop_hold_o = cop_valid_o &&
+      (cop_kind_o == COP_LOOKUP || cop_kind_o == COP_COUNT || cop_kind_o == COP_EVICT_DONE);
 
   logic unused_fields;
   assign unused_fields = ^{hdr_i, side_i};

@@ -15,6 +15,7 @@ module csw_order
     parameter int unsigned NUM_PORTS = 16,
     parameter int unsigned PORT_ID = 0,
     parameter int unsigned NUM_LOOKUPS = 3,
+    parameter bit FILTER = 1'b0,
     localparam int unsigned NUM_OPENS = 2,
     localparam int unsigned NUM_INCS = 2
 ) (
@@ -145,7 +146,8 @@ module csw_order
     cls_e cls;
     assign cls = opcode_class(depart_i[p].hdr.opcode);
     assign report[p].mine = depart_i[p].valid && depart_i[p].src_port == PORT_W'(PORT_ID) &&
-        depart_i[p].hdr.ordered && (cls == CLS_REQ || cls == CLS_DAT);
+        depart_i[p].hdr.ordered &&
+        (cls == CLS_REQ || (cls == CLS_DAT && !(FILTER && depart_i[p].hdr.mcast)));
     assign report[p].data = cls == CLS_DAT;
     assign report[p].domain = depart_i[p].hdr.domain;
     assign report[p].dst_id = depart_i[p].hdr.dst_id;

@@ -390,11 +390,6 @@ module csw_ingress_tb
     if (trace) $display("trace %0d: message %0d expects operation %0d", cyc, msg.id, kind);
   endfunction
 
-  // A counted message keeps its header flit until its operation has gone
-  function automatic void count_free(msg_c msg);
-    if (msg.op_taken_at < 0 || msg.read_at < 0) return;
-    free_flit(msg.gvc, (msg.op_taken_at > msg.read_at ? msg.op_taken_at : msg.read_at) + 2);
-  endfunction
 
   function automatic int order_key(cls_e cls, hdr_t hdr);
     return (cls == CLS_DAT ? 1024 : 0) + int'(hdr.domain) * 64 + int'(hdr.dst_id);
@@ -512,13 +507,19 @@ module csw_ingress_tb
     return 0;
   endfunction
 
+  // The ordered bit counts in the request and data classes, and, with a
+  // filter, not on a data message with mcast set
+  function automatic bit ordered_of(hdr_t hdr, cls_e cls);
+    return hdr.ordered && (cls == CLS_REQ || (cls == CLS_DAT && !(FILTER && hdr.mcast)));
+  endfunction
+
   function automatic int route_pick(hdr_t hdr, cls_e cls, output bit unroutable);
     route_entry_t entry;
     int best;
     int best_credit;
     bit ordered;
     entry = route_table[hdr.dst_id];
-    ordered = hdr.ordered && (cls == CLS_REQ || cls == CLS_DAT);
+    ordered = ordered_of(hdr, cls);
     best = -1;
     best_credit = -1;
     for (int i = 0; i < ROUTE_CANDS; i++) begin
@@ -932,6 +933,7 @@ module csw_ingress_tb
     if (msg.op_kind == int'(COP_COUNT)) begin
       cover_hit("op_count");
       expect_op(msg, msg.op_kind);
+      return;
     end
     if (msg.waiting) begin
       wait_list[msg.cls == CLS_DAT].push_back(msg);
@@ -1081,7 +1083,7 @@ module csw_ingress_tb
         consume = kind == int'(COP_SNOOP) || kind == int'(COP_BI_RSP);
         hold = kind == int'(COP_LOOKUP) || kind == int'(COP_EVICT_DONE);
         if (consume) unroutable = 1'b0;
-        if (hdr.ordered && (side.cls == CLS_REQ || side.cls == CLS_DAT)) begin
+        if (ordered_of(hdr, side.cls)) begin
           int key;
           int c;
           key = order_key(side.cls, hdr);
@@ -1108,7 +1110,7 @@ module csw_ingress_tb
         msg.cls = side.cls;
         msg.hdr = hdr;
         msg.egress = egress;
-        msg.ordered = hdr.ordered && (side.cls == CLS_REQ || side.cls == CLS_DAT);
+        msg.ordered = ordered_of(hdr, side.cls);
         msg.vc = VC_W'(int'(hdr.domain) % VCS_PER_CLASS);
         msg.okey = order_key(side.cls, hdr);
         msg.waiting = msg.ordered && ord_wait;
@@ -1465,12 +1467,7 @@ module csw_ingress_tb
       expect_flit.k = k;
       expect_flit.vc = gnt.vc;
       fab_exp[cyc+1+k] = expect_flit;
-      if (k == 0 && msg.op_kind == int'(COP_COUNT)) begin
-        msg.read_at = cyc + 1;
-        count_free(msg);
-      end else begin
-        free_flit(msg.gvc, cyc + 3 + k);
-      end
+      free_flit(msg.gvc, cyc + 3 + k);
     end
     input_free_at = cyc + flits;
     gate_may[q] = cyc + 1;
@@ -1823,7 +1820,8 @@ module csw_ingress_tb
         required_covers = '{"op_lookup", "op_snoop", "op_count", "op_evict_done",
                             "op_bi_response", "ordered_read_held", "lookup_after_wait",
                             "lookup_offer_replaced", "stale_release", "link_blocks_wait",
-                            "buffer_full"};
+                            "buffer_full", "count_dropped", "count_dropped_with_data",
+                            "drop_on_request_ignored"};
       end
       "reset": begin
         reset_at = 3000;
@@ -1888,7 +1886,6 @@ module csw_ingress_tb
         free_flit(msg.gvc, cyc + 2);
         stored_flits--;
       end
-      COP_COUNT: count_free(msg);
       default: begin
         msg.release_at = cyc + 1 + urand(release_delay);
         held_msgs.push_back(msg);
@@ -1910,6 +1907,19 @@ module csw_ingress_tb
       coh_rel.valid = 1'b1;
       coh_rel.slot = IBUF_PTR_W'(msg.op_slot);
       coh_rel.gen = msg.op_gen;
+      coh_rel.drop = chance(msg.op_kind == int'(COP_COUNT) ? 300 : 50);
+      if (coh_rel.drop && msg.op_kind == int'(COP_COUNT)) begin
+        // A late snoop answer: its flits are freed by the discard walk
+        cover_hit("count_dropped");
+        if (msg.flit.size() > 1) cover_hit("count_dropped_with_data");
+        msg.need_event = 1'b0;
+        msg.need_resp = 1'b0;
+        lock_msg(msg);
+        release_if_done(msg);
+        if (trace) $display("trace %0d: drop of message %0d", cyc, msg.id);
+        return;
+      end
+      if (coh_rel.drop) cover_hit("drop_on_request_ignored");
       link_due[cyc+2] = msg;
       if (trace) $display("trace %0d: release of message %0d, linked at %0d", cyc, msg.id, cyc + 2);
       return;
@@ -1920,6 +1930,7 @@ module csw_ingress_tb
       coh_rel.valid = 1'b1;
       coh_rel.slot = IBUF_PTR_W'(urand(IBUF_DEPTH));
       coh_rel.gen = 1'(urand(2));
+      coh_rel.drop = 1'(urand(2));
       stale = 1'b1;
       foreach (held_msgs[i])
         if (held_msgs[i].op_slot == int'(coh_rel.slot) && held_msgs[i].op_gen == coh_rel.gen) stale = 1'b0;
