@@ -74,8 +74,11 @@ First review
        out ordered heads while the tracker counts are checked by assertion
        (no underflow, no overflow); top-level ``err_timeout`` and
        ``link_reset`` pass with the tracker in; a top-level test that repeats
-       the timeout past the entry count is not written yet; the slice half
-       comes with the slices
+       the timeout past the entry count is not written yet. Ingress side of
+       the slice half: unit tests ``ing16_slice`` and ``ing16_timeout``
+       (held messages are outside the VOQs, so a head timeout of two ticks
+       never discards them; stale verdicts with random slot and generation
+       are ignored); the slice side comes with the slices
    * - DR-6
      - At 8 ports with one data VC, an error completion from the turnaround
        queue is sent on the data VC between the header and payload of another
