@@ -537,9 +537,14 @@ this queue is not at the head of a virtual output queue and is not subject
 to the head timeout. The queue holds whole messages, so a multi-flit data
 message joins it only once its tail has arrived.
 
-Every in-flight domain drains in time: its messages are granted as their
-egress has credit, or are discarded by the head timeout, so the queue moves
-again once a domain of its class has drained.
+The queue moves again once a domain of its class has drained. A domain
+drains as its egress sends. Its messages that wait at the head of a virtual
+output queue are discarded by the head timeout, but those already granted
+into the egress wait there for the egress link, so a domain pinned to an
+egress whose partner returns no credit stays in flight until credit comes.
+For example, with four request domains pinned to such an egress, every later
+ordered request of the port waits in the queue, none of them times out, and
+they all move once the partner returns credit.
 
 In the pooling build an ordered message also keeps the middle path of its
 domain while earlier messages of the domain are inside the fabric, and
