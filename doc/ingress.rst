@@ -249,9 +249,9 @@ route-table read:
 * with neither, or while the wait queue of its class is busy, the message
   waits (below).
 
-``count`` goes up when the message is linked into its VOQ (at its tail), so a
-message dropped while it is received never counts, and its entry is held only
-by its rx VC until then. ``granted`` goes up with the grant, and the grant's
+``count`` goes up when the message is linked into its VOQ (at its tail), or
+held for its slice, so a message dropped while it is received never counts,
+and its entry is held only by its rx VC until then. ``granted`` goes up with the grant, and the grant's
 ``path`` is recorded. A VOQ head offered to the allocator carries ``pinned``
 while the head is ordered and its entry's ``granted`` is above zero, and
 ``path`` from the entry, both from registers.
@@ -280,7 +280,9 @@ itself.
 
 The head's key, ``len`` and VC are kept in flops. Each cycle each head is
 looked up in the tracker and its route-table entry is read, and a head is
-released when its key is live or an entry of its class is free. At most one
+released when its key is live without a held read (see `Slice operations`_)
+or an entry of its class is free, in a cycle in which no slice release
+takes the VOQ's first append port. At most one
 head is released per cycle, alternating between the classes when both can
 go. A released head takes its pin, or opens an entry with the first valid
 candidate of the table in that cycle, and is linked into its VOQ through the
