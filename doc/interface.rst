@@ -667,8 +667,8 @@ is applied when a message held in that slot was offered with that generation
 bit, and it is ignored otherwise, so a stale or repeated verdict does no
 harm. A slice sends a verdict only after the message's operation has been
 transferred. Only a Count can be discarded: a verdict with ``drop`` set for a
-held Lookup or Evict done forwards it. The generation bit of a slot flips
-every time a verdict is applied to it. At most one verdict arrives per
+held Lookup or Evict done forwards it. The generation bit of every slot is 0
+after reset and flips every time a verdict is applied to the slot. At most one verdict arrives per
 cycle. A forwarded message is offered to the allocator at the earliest
 three cycles after its verdict was presented, so a released single-flit read
 leaves on tx at the earliest six cycles after its verdict, when its path is

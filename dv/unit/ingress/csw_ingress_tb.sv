@@ -344,6 +344,7 @@ module csw_ingress_tb
   int p_op_ready;
   int release_delay;
   int other_taken_at;
+  bit slot_gen[IBUF_DEPTH];
 
   // Operation of a well-formed header, or -1
   function automatic int cop_of(hdr_t hdr);
@@ -1298,6 +1299,7 @@ module csw_ingress_tb
     held_ev_val.delete();
     prev_op = '0;
     prev_op_ready = 1'b0;
+    foreach (slot_gen[i]) slot_gen[i] = 1'b0;
   endfunction
 
   // Stimulus: route table with routable, unroutable and mixed entries
@@ -1880,6 +1882,9 @@ module csw_ingress_tb
                         coh_op.slot, coh_op.gen);
     msg.op_slot = int'(coh_op.slot);
     msg.op_gen = coh_op.gen;
+    if (coh_op.gen != slot_gen[msg.op_slot])
+      fail($sformatf("operation of message %0d from slot %0d has generation %0b, expected %0b",
+                     msg.id, msg.op_slot, coh_op.gen, slot_gen[msg.op_slot]));
     msg.op_taken_at = cyc;
     case (coh_op.kind)
       COP_SNOOP, COP_BI_RSP: begin
@@ -1908,6 +1913,7 @@ module csw_ingress_tb
       coh_rel.slot = IBUF_PTR_W'(msg.op_slot);
       coh_rel.gen = msg.op_gen;
       coh_rel.drop = chance(msg.op_kind == int'(COP_COUNT) ? 300 : 50);
+      slot_gen[msg.op_slot] = !slot_gen[msg.op_slot];
       if (coh_rel.drop && msg.op_kind == int'(COP_COUNT)) begin
         // A late snoop answer: its flits are freed by the discard walk
         cover_hit("count_dropped");
