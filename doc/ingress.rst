@@ -94,8 +94,10 @@ Buffer
 The buffer is a 64 x ``FLIT_W`` one-read, one-write RAM. Beside it we keep,
 in flops:
 
-* a free mask of the 64 slots, from which the lowest free slot is taken for
-  each stored flit;
+* a free mask of the 64 slots, and a register holding the slot for the next
+  stored flit, picked in the cycle before as the lowest free slot (the
+  second lowest if a flit is stored in that cycle), so that a slot freed in
+  one cycle can be taken from the next;
 * a flit-next pointer per slot, which chains the flits of a message;
 * a message-next pointer per header slot, which chains messages into a VOQ
   or into the error queue;

@@ -252,22 +252,54 @@ module csw_ingress
       .rx_crd_o      (rx_crd_o)
   );
 
-  // Buffer slots
+  // Buffer slots. The slot of the next stored flit is picked a cycle ahead
+  // from the registered free mask, so that the many per-slot writes start at
+  // a flop. A slot freed in this cycle can be picked from the next one.
 
   logic [IBUF_DEPTH-1:0] free_d, free_q;
   logic [IBUF_DEPTH-1:0] open_d, open_q;
-  logic [IBUF_DEPTH-1:0] alloc_gnt;
-  logic [IBUF_PTR_W-1:0] alloc_slot;
-  logic alloc_any;
+  logic [IBUF_DEPTH-1:0] pick_gnt, spare_gnt, alloc_vec;
+  logic [IBUF_PTR_W-1:0] pick_slot, spare_slot;
+  logic pick_any, spare_any;
+  logic [IBUF_PTR_W-1:0] alloc_slot_q, alloc_slot;
+  logic alloc_any_q, alloc_any;
+  logic store;
+
+  always_comb begin
+    alloc_vec = '0;
+    alloc_vec[alloc_slot_q] = 1'b1;
+  end
 
   csw_prio_arb #(
       .N(IBUF_DEPTH)
   ) u_alloc_pick (
       .req_i(free_q),
-      .gnt_o(alloc_gnt),
-      .idx_o(alloc_slot),
-      .any_o(alloc_any)
+      .gnt_o(pick_gnt),
+      .idx_o(pick_slot),
+      .any_o(pick_any)
   );
+
+  csw_prio_arb #(
+      .N(IBUF_DEPTH)
+  ) u_alloc_spare (
+      .req_i(free_q & ~alloc_vec),
+      .gnt_o(spare_gnt),
+      .idx_o(spare_slot),
+      .any_o(spare_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_slot_q <= '0;
+      alloc_any_q  <= 1'b1;
+    end else begin
+      alloc_slot_q <= store ? spare_slot : pick_slot;
+      alloc_any_q  <= store ? spare_any : pick_any;
+    end
+  end
+
+  assign alloc_slot = alloc_slot_q;
+  assign alloc_any  = alloc_any_q;
 
   logic [IBUF_PTR_W-1:0] flit_next_q[IBUF_DEPTH];
   logic [IBUF_PTR_W-1:0] msg_next_q[IBUF_DEPTH];
@@ -299,7 +331,7 @@ module csw_ingress
   logic count_op_q[NUM_VCS];
 
   // Rx decisions of this cycle
-  logic store, store_head, store_open, store_zero, store_poison;
+  logic store_head, store_open, store_zero, store_poison;
   logic drop_credit, clear_open, start_msg, link_flit;
   logic app_valid;
   logic [VOQ_W-1:0] app_voq;
@@ -1066,7 +1098,7 @@ module csw_ingress
   assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
 
   logic unused_alloc_gnt;
-  assign unused_alloc_gnt = ^{alloc_gnt, order_busy};
+  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy};
 
   // Checks
 
@@ -1074,7 +1106,7 @@ module csw_ingress
       ParamCheck,
       NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && (FLIT_W == 256 || FLIT_W == 512) && PORT_ID < NUM_PORTS)
 
-  `CSW_ASSERT(StoreHasSlot, store |-> alloc_any)
+  `CSW_ASSERT(StoreHasSlot, store |-> alloc_any && free_q[alloc_slot])
   `CSW_ASSERT(StoreOnlyWithCredit, store |-> crd_ok)
   `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])
   `CSW_ASSERT(CohFreeNotFree, coh_free_valid |-> !free_q[coh_free_slot])
