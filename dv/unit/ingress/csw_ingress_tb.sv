@@ -328,7 +328,8 @@ module csw_ingress_tb
   bit rx_job_now;
   bit traffic_now;
   msg_c rx_pushed;
-  depart_t depart_plan[int][NUM_PORTS];
+  // Planned departures, keyed by cycle * MAX_PORTS + egress
+  depart_t depart_plan[longint];
 
   // Model state: slice operations (filter builds)
   msg_c op_other_q[$];
@@ -461,13 +462,15 @@ module csw_ingress_tb
   // Departure of a message's tail on its egress, some cycles after the fabric
   function automatic void plan_departure(msg_c msg, int earliest);
     int at;
+    depart_t report;
     at = earliest;
-    while (depart_plan.exists(at) && depart_plan[at][msg.egress].valid) at++;
-    if (!depart_plan.exists(at)) for (int p = 0; p < NUM_PORTS; p++) depart_plan[at][p] = '0;
-    depart_plan[at][msg.egress].valid = 1'b1;
-    depart_plan[at][msg.egress].src_port = PORT_W'(PORT_ID);
-    depart_plan[at][msg.egress].egr_port = PORT_W'(msg.egress);
-    depart_plan[at][msg.egress].hdr = msg.flit[0][HDR_W-1:0];
+    while (depart_plan.exists(longint'(at) * MAX_PORTS + msg.egress)) at++;
+    report = '0;
+    report.valid = 1'b1;
+    report.src_port = PORT_W'(PORT_ID);
+    report.egr_port = PORT_W'(msg.egress);
+    report.hdr = msg.flit[0][HDR_W-1:0];
+    depart_plan[longint'(at) * MAX_PORTS + msg.egress] = report;
     if (msg.ordered) dom_event(msg.okey, at + 2, -1, -1);
   endfunction
 
@@ -1900,13 +1903,14 @@ module csw_ingress_tb
 
   task automatic release_drive();
     msg_c msg;
+    int index;
+    msg = null;
     coh_rel = '0;
-    foreach (held_msgs[i]) begin
-      if (held_msgs[i].release_at <= cyc) begin
-        msg = held_msgs[i];
-        held_msgs.delete(i);
-        break;
-      end
+    index = -1;
+    foreach (held_msgs[i]) if (index < 0 && held_msgs[i].release_at <= cyc) index = i;
+    if (index >= 0) begin
+      msg = held_msgs[index];
+      held_msgs.delete(index);
     end
     if (msg != null) begin
       coh_rel.valid = 1'b1;
@@ -2097,9 +2101,11 @@ module csw_ingress_tb
 
     // departures of this cycle, with unrelated ones from other sources
     foreach (depart[p]) depart[p] = '0;
-    if (depart_plan.exists(cyc)) begin
-      foreach (depart[p]) depart[p] = depart_plan[cyc][p];
-      depart_plan.delete(cyc);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (depart_plan.exists(longint'(cyc) * MAX_PORTS + p)) begin
+        depart[p] = depart_plan[longint'(cyc) * MAX_PORTS + p];
+        depart_plan.delete(longint'(cyc) * MAX_PORTS + p);
+      end
     end
     if (chance(100)) begin
       int p;
