@@ -100,10 +100,10 @@ module csw_ingress
       .VCS_PER_CLASS(VCS_PER_CLASS),
       .FILTER       (FILTER)
   ) u_decode (
-      .hdr_i      (hdr),
-      .side_i     (rx_side_q),
-      .malformed_o(malformed),
-      .ordered_o  (hdr_ordered),
+      .hdr_i        (hdr),
+      .side_i       (rx_side_q),
+      .malformed_o  (malformed),
+      .ordered_o    (hdr_ordered),
       .vc_o         (hdr_vc),
       .poisoned_o   (poisoned),
       .cop_valid_o  (cop_valid),
@@ -176,38 +176,38 @@ module csw_ingress
       .NUM_LOOKUPS(NUM_LOOKUPS),
       .FILTER     (FILTER)
   ) u_order (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_data_i  (lookup_data),
-      .lookup_domain_i(lookup_domain),
-      .lookup_dst_i   (lookup_dst),
-      .hit_o          (order_hit),
-      .hit_idx_o      (order_hit_idx),
-      .hit_port_o     (order_hit_port),
-      .free_any_o     (order_free),
-      .free_idx_o     (order_free_idx),
-      .open_valid_i   (open_valid),
-      .open_idx_i     (open_idx),
-      .open_domain_i  (open_domain),
-      .open_dst_i     (open_dst),
-      .open_port_i    (open_port),
-      .hold_i         (order_hold),
-      .inc_valid_i    (inc_valid),
-      .inc_idx_i      (inc_idx),
-      .held_set_i     (held_set),
-      .held_set_idx_i (held_set_idx),
-      .held_clear_i   (held_clear),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_data_i   (lookup_data),
+      .lookup_domain_i (lookup_domain),
+      .lookup_dst_i    (lookup_dst),
+      .hit_o           (order_hit),
+      .hit_idx_o       (order_hit_idx),
+      .hit_port_o      (order_hit_port),
+      .free_any_o      (order_free),
+      .free_idx_o      (order_free_idx),
+      .open_valid_i    (open_valid),
+      .open_idx_i      (open_idx),
+      .open_domain_i   (open_domain),
+      .open_dst_i      (open_dst),
+      .open_port_i     (open_port),
+      .hold_i          (order_hold),
+      .inc_valid_i     (inc_valid),
+      .inc_idx_i       (inc_idx),
+      .held_set_i      (held_set),
+      .held_set_idx_i  (held_set_idx),
+      .held_clear_i    (held_clear),
       .held_clear_idx_i(held_clear_idx),
-      .held_o         (entry_held),
-      .discard_valid_i(tmo_valid && tmo_ordered),
-      .discard_idx_i  (tmo_entry),
-      .gnt_valid_i    (alloc_gnt_i.valid && gnt_ordered),
-      .gnt_idx_i      (gnt_entry),
-      .gnt_path_i     (alloc_gnt_i.path),
-      .depart_i       (depart_i),
-      .pinned_o       (entry_pinned),
-      .path_o         (entry_path),
-      .busy_o         (order_busy)
+      .held_o          (entry_held),
+      .discard_valid_i (tmo_valid && tmo_ordered),
+      .discard_idx_i   (tmo_entry),
+      .gnt_valid_i     (alloc_gnt_i.valid && gnt_ordered),
+      .gnt_idx_i       (gnt_entry),
+      .gnt_path_i      (alloc_gnt_i.path),
+      .depart_i        (depart_i),
+      .pinned_o        (entry_pinned),
+      .path_o          (entry_path),
+      .busy_o          (order_busy)
   );
 
   // Rx header: an ordered message waits while its class queue is busy or no
@@ -426,8 +426,8 @@ module csw_ingress
                 job_valid = 1'b1;
                 job_type = ERR_UNROUTABLE;
               end else begin
-                rx_err.valid = poisoned;
-                rx_err.etype = ERR_POISON;
+                rx_err.valid  = poisoned;
+                rx_err.etype  = ERR_POISON;
                 rx_open_entry = hdr_ordered && !ord_wait && !ord_hit;
                 if (cop_consume) begin
                   // Snoops and BI responses of a slice are single flits
@@ -915,28 +915,28 @@ module csw_ingress
     csw_ingress_coh #(
         .PORT_ID(PORT_ID)
     ) u_coh (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .hdr_we_i      (store && store_head),
-        .hdr_waddr_i   (alloc_slot),
-        .hdr_wdata_i   (hdr),
-        .rx_app_i      (coh_app),
-        .rx_slot_i     (app_slot),
-        .rx_kind_i     (coh_kind),
-        .wait_app_i    (rel_lookup),
-        .wait_slot_i   (wait_slot[0]),
-        .flit_next_i   (flit_next_q),
-        .msg_len_i     (msg_len_q),
-        .free_valid_o  (coh_free_valid),
-        .free_slot_o   (coh_free_slot),
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .hdr_we_i         (store && store_head),
+        .hdr_waddr_i      (alloc_slot),
+        .hdr_wdata_i      (hdr),
+        .rx_app_i         (coh_app),
+        .rx_slot_i        (app_slot),
+        .rx_kind_i        (coh_kind),
+        .wait_app_i       (rel_lookup),
+        .wait_slot_i      (wait_slot[0]),
+        .flit_next_i      (flit_next_q),
+        .msg_len_i        (msg_len_q),
+        .free_valid_o     (coh_free_valid),
+        .free_slot_o      (coh_free_slot),
         .drop_free_valid_o(coh_drop_valid),
-        .drop_free_slot_o(coh_drop_slot),
-        .coh_op_o      (coh_op_o),
-        .coh_op_ready_i(coh_op_ready_i),
-        .coh_rel_i     (coh_rel_i),
-        .link_valid_o  (coh_link_valid),
-        .link_slot_o   (coh_link_slot),
-        .busy_o        (coh_busy)
+        .drop_free_slot_o (coh_drop_slot),
+        .coh_op_o         (coh_op_o),
+        .coh_op_ready_i   (coh_op_ready_i),
+        .coh_rel_i        (coh_rel_i),
+        .link_valid_o     (coh_link_valid),
+        .link_slot_o      (coh_link_slot),
+        .busy_o           (coh_busy)
     );
   end else begin : g_no_coh
     assign coh_free_valid = 1'b0;
@@ -1054,7 +1054,7 @@ module csw_ingress
       end
       if (rel_route) begin
         msg_entry_q[wait_slot[rel_cls]] <= rel_entry;
-        msg_voq_q[wait_slot[rel_cls]] <= rel_voq;
+        msg_voq_q[wait_slot[rel_cls]]   <= rel_voq;
       end
       if (hold_app) begin
         msg_voq_q[app_slot] <= app_voq;
@@ -1123,8 +1123,13 @@ module csw_ingress
   logic next_writes_apart;
 
   assign next_we_all = {wait_next_we, err_next_we, voq_next_we};
-  assign next_idx_all = '{voq_next_idx[0], voq_next_idx[1], err_next_idx[0], err_next_idx[1],
-                          wait_next_idx};
+  assign next_idx_all = '{
+          voq_next_idx[0],
+          voq_next_idx[1],
+          err_next_idx[0],
+          err_next_idx[1],
+          wait_next_idx
+      };
 
   always_comb begin
     next_writes_apart = 1'b1;
@@ -1165,9 +1170,9 @@ module csw_ingress
   end
 
   `CSW_ASSERT(FreePlusUsed, $countones(free_q) + used_count_q == IBUF_DEPTH)
-  `CSW_ASSERT(NoLeak,
-              rx_idle && !voq_busy && !err_busy && !rd_valid_q && wait_valid == '0 && !coh_busy |->
-              free_q == '1)
+  `CSW_ASSERT(
+      NoLeak,
+      rx_idle && !voq_busy && !err_busy && !rd_valid_q && wait_valid == '0 && !coh_busy |-> free_q == '1)
 `endif
 
 endmodule

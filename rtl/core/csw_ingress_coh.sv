@@ -15,36 +15,36 @@ module csw_ingress_coh
 #(
     parameter int unsigned PORT_ID = 0
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // header copy, written with every stored header
-    input  logic                  hdr_we_i,
-    input  logic [IBUF_PTR_W-1:0] hdr_waddr_i,
-    input  hdr_t                  hdr_wdata_i,
+    input  logic                      hdr_we_i,
+    input  logic     [IBUF_PTR_W-1:0] hdr_waddr_i,
+    input  hdr_t                      hdr_wdata_i,
     // operation of a message from rx
-    input  logic                  rx_app_i,
-    input  logic [IBUF_PTR_W-1:0] rx_slot_i,
-    input  cop_e                  rx_kind_i,
+    input  logic                      rx_app_i,
+    input  logic     [IBUF_PTR_W-1:0] rx_slot_i,
+    input  cop_e                      rx_kind_i,
     // Lookup of an ordered read leaving the wait queue
-    input  logic                  wait_app_i,
-    input  logic [IBUF_PTR_W-1:0] wait_slot_i,
+    input  logic                      wait_app_i,
+    input  logic     [IBUF_PTR_W-1:0] wait_slot_i,
     // flit lists of the buffer, for discards
-    input  logic [IBUF_PTR_W-1:0] flit_next_i[IBUF_DEPTH],
-    input  logic [     LEN_W-1:0] msg_len_i  [IBUF_DEPTH],
+    input  logic     [IBUF_PTR_W-1:0] flit_next_i      [IBUF_DEPTH],
+    input  logic     [     LEN_W-1:0] msg_len_i        [IBUF_DEPTH],
     // slot of a consumed message, freed once its operation has gone
-    output logic                  free_valid_o,
-    output logic [IBUF_PTR_W-1:0] free_slot_o,
+    output logic                      free_valid_o,
+    output logic     [IBUF_PTR_W-1:0] free_slot_o,
     // flit of a discarded snoop answer
-    output logic                  drop_free_valid_o,
-    output logic [IBUF_PTR_W-1:0] drop_free_slot_o,
+    output logic                      drop_free_valid_o,
+    output logic     [IBUF_PTR_W-1:0] drop_free_slot_o,
     // slices
-    output coh_op_t               coh_op_o,
-    input  logic                  coh_op_ready_i,
-    input  coh_rel_t              coh_rel_i,
+    output coh_op_t                   coh_op_o,
+    input  logic                      coh_op_ready_i,
+    input  coh_rel_t                  coh_rel_i,
     // released message, to be linked into its VOQ
-    output logic                  link_valid_o,
-    output logic [IBUF_PTR_W-1:0] link_slot_o,
-    output logic                  busy_o
+    output logic                      link_valid_o,
+    output logic     [IBUF_PTR_W-1:0] link_slot_o,
+    output logic                      busy_o
 );
 
   localparam int unsigned NUM_LISTS = 3;
@@ -129,7 +129,7 @@ module csw_ingress_coh
   assign issue = (other_room && list_valid_q[LIST_OTHER]) || lookup_ready;
 
   always_comb begin
-    list_pop = '0;
+    list_pop   = '0;
     issue_slot = list_head_q[LIST_OTHER];
     if (issue && !issue_lookup) begin
       list_pop[LIST_OTHER] = 1'b1;
@@ -181,8 +181,8 @@ module csw_ingress_coh
   always_comb begin
     read_op.kind = kind_q[iss_slot_q];
     read_op.slot = iss_slot_q;
-    read_op.gen = gen_q[iss_slot_q];
-    read_op.hdr = read_hdr;
+    read_op.gen  = gen_q[iss_slot_q];
+    read_op.hdr  = read_hdr;
   end
 
   csw_fifo #(
@@ -247,7 +247,7 @@ module csw_ingress_coh
   logic [IBUF_PTR_W-1:0] link_slot_q;
 
   assign rel_match = rel_q.valid && held_q[rel_q.slot] && gen_q[rel_q.slot] == rel_q.gen;
-  assign rel_drop = rel_q.drop && kind_q[rel_q.slot] == COP_COUNT;
+  assign rel_drop  = rel_q.drop && kind_q[rel_q.slot] == COP_COUNT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,9 +272,9 @@ module csw_ingress_coh
   logic [LEN_W-1:0] walk_left_q;
   logic walk_last;
 
-  assign drop_app = rel_match && rel_drop;
+  assign drop_app  = rel_match && rel_drop;
   assign walk_last = walk_valid_q && walk_left_q == '0;
-  assign drop_pop = drop_valid_q && (!walk_valid_q || walk_last);
+  assign drop_pop  = drop_valid_q && (!walk_valid_q || walk_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,7 +319,7 @@ module csw_ingress_coh
         kind_q[s] <= COP_LOOKUP;
       end
       held_q <= '0;
-      gen_q <= '0;
+      gen_q  <= '0;
     end else begin
       for (int unsigned l = 0; l < NUM_LISTS; l++) begin
         if (list_app[l] && list_valid_q[l] && !(list_pop[l] && list_head_q[l] == list_tail_q[l]))
@@ -363,8 +363,10 @@ module csw_ingress_coh
   `CSW_ASSERT(AppendsApart, rx_app_i && wait_app_i |-> rx_slot_i != wait_slot_i)
   `CSW_ASSERT(OtherRoom, iss_valid_q && !iss_lookup_q |-> other_room_unused)
   `CSW_ASSERT(LookupRoom, iss_valid_q && iss_lookup_q |-> lookup_room_unused)
-  `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i && coh_op_o.kind != COP_LOOKUP |=>
-                         coh_op_o.valid && $stable(coh_op_o))
+  `CSW_ASSERT(
+      OfferHeld,
+      coh_op_o.valid && !coh_op_ready_i && coh_op_o.kind != COP_LOOKUP |=> coh_op_o.valid && $stable
+      (coh_op_o))
   `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i])
   `CSW_ASSERT(WaitHoldFree, wait_app_i |-> !held_q[wait_slot_i])
   `CSW_ASSERT(FreesApart, free_valid_o && drop_free_valid_o |-> free_slot_o != drop_free_slot_o)

@@ -53,7 +53,7 @@ module csw_ingress_err
 
   // Job type per header slot
   err_e job_type_q[IBUF_DEPTH];
-  logic job_log_q[IBUF_DEPTH];
+  logic job_log_q [IBUF_DEPTH];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

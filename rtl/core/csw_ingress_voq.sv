@@ -18,44 +18,44 @@ module csw_ingress_voq
     localparam int unsigned VOQ_W = $clog2(NUM_VOQS),
     localparam int unsigned NUM_APPS = 2
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic       [           7:0] age_limit_i,
-    input  logic       [          15:0] head_timeout_i,
-    input  logic                        tick_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic       [              7:0] age_limit_i,
+    input  logic       [             15:0] head_timeout_i,
+    input  logic                           tick_i,
     // messages appended at their tail
-    input  logic       [   NUM_APPS-1:0] app_valid_i,
-    input  logic       [      VOQ_W-1:0] app_voq_i     [     NUM_APPS],
-    input  logic       [ IBUF_PTR_W-1:0] app_slot_i    [     NUM_APPS],
-    input  logic       [      LEN_W-1:0] app_len_i     [     NUM_APPS],
-    input  logic       [   NUM_APPS-1:0] app_ordered_i,
-    input  logic       [       VC_W-1:0] app_vc_i      [     NUM_APPS],
-    input  logic       [ORDER_IDX_W-1:0] app_entry_i   [     NUM_APPS],
+    input  logic       [     NUM_APPS-1:0] app_valid_i,
+    input  logic       [        VOQ_W-1:0] app_voq_i     [     NUM_APPS],
+    input  logic       [   IBUF_PTR_W-1:0] app_slot_i    [     NUM_APPS],
+    input  logic       [        LEN_W-1:0] app_len_i     [     NUM_APPS],
+    input  logic       [     NUM_APPS-1:0] app_ordered_i,
+    input  logic       [         VC_W-1:0] app_vc_i      [     NUM_APPS],
+    input  logic       [  ORDER_IDX_W-1:0] app_entry_i   [     NUM_APPS],
     // message lists of the buffer
-    input  logic       [ IBUF_PTR_W-1:0] msg_next_i    [   IBUF_DEPTH],
-    input  logic       [      LEN_W-1:0] msg_len_i     [   IBUF_DEPTH],
-    input  logic                         msg_ordered_i [   IBUF_DEPTH],
-    input  logic       [       VC_W-1:0] msg_vc_i      [   IBUF_DEPTH],
-    input  logic       [ORDER_IDX_W-1:0] msg_entry_i   [   IBUF_DEPTH],
-    output logic       [   NUM_APPS-1:0] next_we_o,
-    output logic       [ IBUF_PTR_W-1:0] next_idx_o    [     NUM_APPS],
-    output logic       [ IBUF_PTR_W-1:0] next_val_o    [     NUM_APPS],
+    input  logic       [   IBUF_PTR_W-1:0] msg_next_i    [   IBUF_DEPTH],
+    input  logic       [        LEN_W-1:0] msg_len_i     [   IBUF_DEPTH],
+    input  logic                           msg_ordered_i [   IBUF_DEPTH],
+    input  logic       [         VC_W-1:0] msg_vc_i      [   IBUF_DEPTH],
+    input  logic       [  ORDER_IDX_W-1:0] msg_entry_i   [   IBUF_DEPTH],
+    output logic       [     NUM_APPS-1:0] next_we_o,
+    output logic       [   IBUF_PTR_W-1:0] next_idx_o    [     NUM_APPS],
+    output logic       [   IBUF_PTR_W-1:0] next_val_o    [     NUM_APPS],
     // middle-path pin of each tracker entry
-    input  logic     [ORDER_ENTRIES-1:0] entry_pinned_i,
-    input  logic       [     PATH_W-1:0] entry_path_i  [ORDER_ENTRIES],
+    input  logic       [ORDER_ENTRIES-1:0] entry_pinned_i,
+    input  logic       [       PATH_W-1:0] entry_path_i  [ORDER_ENTRIES],
     // allocator
-    output alloc_req_t                   alloc_req_o   [  NUM_CLASSES] [NUM_PORTS],
-    input  alloc_gnt_t                   alloc_gnt_i,
-    output logic       [ IBUF_PTR_W-1:0] gnt_slot_o,
-    output logic       [      LEN_W-1:0] gnt_len_o,
-    output logic                         gnt_ordered_o,
-    output logic       [ORDER_IDX_W-1:0] gnt_entry_o,
+    output alloc_req_t                     alloc_req_o   [  NUM_CLASSES][NUM_PORTS],
+    input  alloc_gnt_t                     alloc_gnt_i,
+    output logic       [   IBUF_PTR_W-1:0] gnt_slot_o,
+    output logic       [        LEN_W-1:0] gnt_len_o,
+    output logic                           gnt_ordered_o,
+    output logic       [  ORDER_IDX_W-1:0] gnt_entry_o,
     // head timeout
-    output logic                         tmo_valid_o,
-    output logic       [ IBUF_PTR_W-1:0] tmo_slot_o,
-    output logic                         tmo_ordered_o,
-    output logic       [ORDER_IDX_W-1:0] tmo_entry_o,
-    output logic                         busy_o
+    output logic                           tmo_valid_o,
+    output logic       [   IBUF_PTR_W-1:0] tmo_slot_o,
+    output logic                           tmo_ordered_o,
+    output logic       [  ORDER_IDX_W-1:0] tmo_entry_o,
+    output logic                           busy_o
 );
 
   localparam int unsigned AGE_W = 16;
@@ -338,8 +338,8 @@ module csw_ingress_voq
 
   // Link behind the old tail, or behind the released message when both
   // appends go to one queue
-  logic [IBUF_PTR_W-1:0] app_old_tail[NUM_APPS];
-  logic [NUM_APPS-1:0] app_nonempty;
+  logic [IBUF_PTR_W-1:0] app_old_tail [NUM_APPS];
+  logic [  NUM_APPS-1:0] app_nonempty;
 
   always_comb begin
     for (int unsigned a = 0; a < NUM_APPS; a++) begin
@@ -353,7 +353,7 @@ module csw_ingress_voq
       end
     end
 
-    next_we_o[0] = app_valid_i[0] && app_nonempty[0];
+    next_we_o[0]  = app_valid_i[0] && app_nonempty[0];
     next_idx_o[0] = app_old_tail[0];
     next_val_o[0] = app_slot_i[0];
 

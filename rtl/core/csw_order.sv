@@ -19,48 +19,48 @@ module csw_order
     localparam int unsigned NUM_OPENS = 2,
     localparam int unsigned NUM_INCS = 2
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // lookups, class bit 0 for request and 1 for data
-    input  logic                        [NUM_LOOKUPS-1:0] lookup_data_i,
-    input  logic                        [   DOMAIN_W-1:0] lookup_domain_i[NUM_LOOKUPS],
-    input  logic                        [     NODE_W-1:0] lookup_dst_i   [NUM_LOOKUPS],
-    output logic                        [NUM_LOOKUPS-1:0] hit_o,
-    output logic                        [ORDER_IDX_W-1:0] hit_idx_o      [NUM_LOOKUPS],
-    output logic                        [     PORT_W-1:0] hit_port_o     [NUM_LOOKUPS],
+    input  logic    [  NUM_LOOKUPS-1:0] lookup_data_i,
+    input  logic    [     DOMAIN_W-1:0] lookup_domain_i [  NUM_LOOKUPS],
+    input  logic    [       NODE_W-1:0] lookup_dst_i    [  NUM_LOOKUPS],
+    output logic    [  NUM_LOOKUPS-1:0] hit_o,
+    output logic    [  ORDER_IDX_W-1:0] hit_idx_o       [  NUM_LOOKUPS],
+    output logic    [       PORT_W-1:0] hit_port_o      [  NUM_LOOKUPS],
     // lowest entry that is not live, per class
-    output logic                        [              1:0] free_any_o,
-    output logic                        [ORDER_IDX_W-1:0] free_idx_o     [2],
+    output logic    [              1:0] free_any_o,
+    output logic    [  ORDER_IDX_W-1:0] free_idx_o      [            2],
     // entry opened for a new domain
-    input  logic                        [  NUM_OPENS-1:0] open_valid_i,
-    input  logic                        [ORDER_IDX_W-1:0] open_idx_i     [NUM_OPENS],
-    input  logic                        [   DOMAIN_W-1:0] open_domain_i  [NUM_OPENS],
-    input  logic                        [     NODE_W-1:0] open_dst_i     [NUM_OPENS],
-    input  logic                        [     PORT_W-1:0] open_port_i    [NUM_OPENS],
+    input  logic    [    NUM_OPENS-1:0] open_valid_i,
+    input  logic    [  ORDER_IDX_W-1:0] open_idx_i      [    NUM_OPENS],
+    input  logic    [     DOMAIN_W-1:0] open_domain_i   [    NUM_OPENS],
+    input  logic    [       NODE_W-1:0] open_dst_i      [    NUM_OPENS],
+    input  logic    [       PORT_W-1:0] open_port_i     [    NUM_OPENS],
     // entries held by messages still being received
-    input  logic                      [ORDER_ENTRIES-1:0] hold_i,
+    input  logic    [ORDER_ENTRIES-1:0] hold_i,
     // message linked into a VOQ
-    input  logic                        [   NUM_INCS-1:0] inc_valid_i,
-    input  logic                        [ORDER_IDX_W-1:0] inc_idx_i      [NUM_INCS],
+    input  logic    [     NUM_INCS-1:0] inc_valid_i,
+    input  logic    [  ORDER_IDX_W-1:0] inc_idx_i       [     NUM_INCS],
     // VOQ head discarded by the head timeout
-    input  logic                                          discard_valid_i,
-    input  logic                        [ORDER_IDX_W-1:0] discard_idx_i,
+    input  logic                        discard_valid_i,
+    input  logic    [  ORDER_IDX_W-1:0] discard_idx_i,
     // ordered caching read held for its slice, set when it is counted
-    input  logic                        [  NUM_OPENS-1:0] held_set_i,
-    input  logic                        [ORDER_IDX_W-1:0] held_set_idx_i [NUM_OPENS],
-    input  logic                                          held_clear_i,
-    input  logic                        [ORDER_IDX_W-1:0] held_clear_idx_i,
-    output logic                      [ORDER_ENTRIES-1:0] held_o,
+    input  logic    [    NUM_OPENS-1:0] held_set_i,
+    input  logic    [  ORDER_IDX_W-1:0] held_set_idx_i  [    NUM_OPENS],
+    input  logic                        held_clear_i,
+    input  logic    [  ORDER_IDX_W-1:0] held_clear_idx_i,
+    output logic    [ORDER_ENTRIES-1:0] held_o,
     // grant into the first stage
-    input  logic                                          gnt_valid_i,
-    input  logic                        [ORDER_IDX_W-1:0] gnt_idx_i,
-    input  logic                        [     PATH_W-1:0] gnt_path_i,
+    input  logic                        gnt_valid_i,
+    input  logic    [  ORDER_IDX_W-1:0] gnt_idx_i,
+    input  logic    [       PATH_W-1:0] gnt_path_i,
     // departures of every egress
-    input  depart_t                                       depart_i       [  NUM_PORTS],
+    input  depart_t                     depart_i        [    NUM_PORTS],
     // middle-path pin per entry
-    output logic                      [ORDER_ENTRIES-1:0] pinned_o,
-    output logic                        [     PATH_W-1:0] path_o         [ORDER_ENTRIES],
-    output logic                                          busy_o
+    output logic    [ORDER_ENTRIES-1:0] pinned_o,
+    output logic    [       PATH_W-1:0] path_o          [ORDER_ENTRIES],
+    output logic                        busy_o
 );
 
   // Wide enough for every buffer slot of the ingress, the fabric and the egress
@@ -208,9 +208,9 @@ module csw_order
         discard_q[e] <= 1'b0;
         held_q[e] <= 1'b0;
       end else begin
-        count_q[e] <= count_d[e];
+        count_q[e]   <= count_d[e];
         granted_q[e] <= granted_d[e];
-        depart_q[e] <= depart_d[e];
+        depart_q[e]  <= depart_d[e];
         discard_q[e] <= discard_valid_i && discard_idx_i == ORDER_IDX_W'(e);
         for (int unsigned o = 0; o < NUM_OPENS; o++) begin
           if (open_valid_i[o] && open_idx_i[o] == ORDER_IDX_W'(e)) begin
@@ -234,12 +234,13 @@ module csw_order
     end
 
     assign pinned_o[e] = granted_q[e] != '0;
-    assign held_o[e] = held_q[e];
+    assign held_o[e]   = held_q[e];
 
     `CSW_ASSERT(HeldCounted, held_q[e] |-> count_q[e] != '0)
-    `CSW_ASSERT(HeldOnce, held_q[e] |-> !(held_set_i[0] && held_set_idx_i[0] == ORDER_IDX_W'(e)) &&
+    `CSW_ASSERT(HeldOnce,
+                held_q[e] |-> !(held_set_i[0] && held_set_idx_i[0] == ORDER_IDX_W'(e)) &&
                                      !(held_set_i[1] && held_set_idx_i[1] == ORDER_IDX_W'(e)))
-    assign path_o[e]   = path_q[e];
+    assign path_o[e] = path_q[e];
 
     `CSW_ASSERT(OpenIdle, open |-> !live[e] && !depart_q[e] && !discard_q[e])
     `CSW_ASSERT(CountNoOverflow, count_q[e] <= COUNT_MAX - 2)
@@ -258,10 +259,10 @@ module csw_order
   end
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck,
-                   NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && PORT_ID < NUM_PORTS && NUM_LOOKUPS >= 1)
-  `CSW_ASSERT(OpensApart,
-              &open_valid_i |-> open_idx_i[0] != open_idx_i[1])
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && PORT_ID < NUM_PORTS && NUM_LOOKUPS >= 1)
+  `CSW_ASSERT(OpensApart, &open_valid_i |-> open_idx_i[0] != open_idx_i[1])
   `CSW_ASSERT(DiscardKnown, !$isunknown({discard_valid_i, gnt_valid_i, inc_valid_i, open_valid_i}))
 
 endmodule

@@ -11,33 +11,33 @@ module csw_order_queue
 #(
     localparam int unsigned NUM_QUEUES = 2
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // message appended, class bit 0 for request and 1 for data
-    input  logic                                    app_valid_i,
-    input  logic                                    app_data_i,
-    input  logic                   [IBUF_PTR_W-1:0] app_slot_i,
-    input  logic                   [  DOMAIN_W-1:0] app_domain_i,
-    input  logic                   [    NODE_W-1:0] app_dst_id_i,
-    input  logic                   [     LEN_W-1:0] app_len_i,
-    input  logic                   [      VC_W-1:0] app_vc_i,
+    input  logic                  app_valid_i,
+    input  logic                  app_data_i,
+    input  logic [IBUF_PTR_W-1:0] app_slot_i,
+    input  logic [  DOMAIN_W-1:0] app_domain_i,
+    input  logic [    NODE_W-1:0] app_dst_id_i,
+    input  logic [     LEN_W-1:0] app_len_i,
+    input  logic [      VC_W-1:0] app_vc_i,
     // message lists and facts of the buffer
-    input  logic                   [IBUF_PTR_W-1:0] msg_next_i   [IBUF_DEPTH],
-    input  logic                   [  DOMAIN_W-1:0] msg_domain_i [IBUF_DEPTH],
-    input  logic                   [    NODE_W-1:0] msg_dst_id_i [IBUF_DEPTH],
-    input  logic                   [     LEN_W-1:0] msg_len_i    [IBUF_DEPTH],
-    input  logic                   [      VC_W-1:0] msg_vc_i     [IBUF_DEPTH],
-    output logic                                    next_we_o,
-    output logic                   [IBUF_PTR_W-1:0] next_idx_o,
-    output logic                   [IBUF_PTR_W-1:0] next_val_o,
+    input  logic [IBUF_PTR_W-1:0] msg_next_i   [IBUF_DEPTH],
+    input  logic [  DOMAIN_W-1:0] msg_domain_i [IBUF_DEPTH],
+    input  logic [    NODE_W-1:0] msg_dst_id_i [IBUF_DEPTH],
+    input  logic [     LEN_W-1:0] msg_len_i    [IBUF_DEPTH],
+    input  logic [      VC_W-1:0] msg_vc_i     [IBUF_DEPTH],
+    output logic                  next_we_o,
+    output logic [IBUF_PTR_W-1:0] next_idx_o,
+    output logic [IBUF_PTR_W-1:0] next_val_o,
     // heads
-    input  logic                   [NUM_QUEUES-1:0] pop_i,
-    output logic                   [NUM_QUEUES-1:0] valid_o,
-    output logic                   [IBUF_PTR_W-1:0] head_slot_o  [NUM_QUEUES],
-    output logic                   [  DOMAIN_W-1:0] head_domain_o[NUM_QUEUES],
-    output logic                   [    NODE_W-1:0] head_dst_id_o[NUM_QUEUES],
-    output logic                   [     LEN_W-1:0] head_len_o   [NUM_QUEUES],
-    output logic                   [      VC_W-1:0] head_vc_o    [NUM_QUEUES]
+    input  logic [NUM_QUEUES-1:0] pop_i,
+    output logic [NUM_QUEUES-1:0] valid_o,
+    output logic [IBUF_PTR_W-1:0] head_slot_o  [NUM_QUEUES],
+    output logic [  DOMAIN_W-1:0] head_domain_o[NUM_QUEUES],
+    output logic [    NODE_W-1:0] head_dst_id_o[NUM_QUEUES],
+    output logic [     LEN_W-1:0] head_len_o   [NUM_QUEUES],
+    output logic [      VC_W-1:0] head_vc_o    [NUM_QUEUES]
 );
 
   logic valid_d[NUM_QUEUES], valid_q[NUM_QUEUES];
@@ -53,7 +53,7 @@ module csw_order_queue
     logic [IBUF_PTR_W-1:0] next;
 
     assign append = app_valid_i && app_data_i == 1'(c);
-    assign next = msg_next_i[head_q[c]];
+    assign next   = msg_next_i[head_q[c]];
 
     always_comb begin
       valid_d[c] = valid_q[c];
