@@ -37,6 +37,7 @@ class csw_env;
   int     gen_max_queue;
   int     gen_dst_ids[$];
   int     gen_ordered_pct;
+  int     gen_domains;
   int     gen_poison_pct;
   int     gen_cls_weight[NUM_CLASSES];
   bit     gen_uniform_ports;
@@ -76,6 +77,7 @@ class csw_env;
     hang_limit = 5000;
     gen_rate = 30;
     gen_max_queue = 8;
+    gen_domains = 4;
     foreach (gen_cls_weight[i]) gen_cls_weight[i] = 1;
     read_offsets();
   endfunction
@@ -208,7 +210,7 @@ class csw_env;
     if (cls == CLS_REQ || cls == CLS_DAT) begin
       if (rng.chance(gen_ordered_pct)) begin
         m.hdr.ordered = 1'b1;
-        m.hdr.domain = rng.below(4);
+        m.hdr.domain = rng.below(gen_domains);
       end
     end
     if (cls == CLS_DAT) m.hdr.poison = rng.chance(gen_poison_pct);

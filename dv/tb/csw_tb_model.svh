@@ -16,6 +16,10 @@ class csw_expect;
   cls_e                cls;
   longint              earliest;
   int                  err_type;
+  // Ports of an ordered message are checked when it is delivered
+  bit                  ordered_route;
+  // An unroutable answer found after the header, logged when it is seen
+  bit                  late_log;
 endclass
 
 // The outcomes of one message, of which exactly one must happen
@@ -30,17 +34,37 @@ class csw_group;
   string     dom_key;
   longint    deliver_cycle;
   int        deliver_port;
+
+  // Ordering domain: place in the domain, and whether the message may have
+  // waited for a tracker entry and so been routed later than its header
+  int        seq;
+  bit        may_wait;
+  bit        unrouted_drop;
 endclass
 
+// One ordering domain (rx port, class, domain, destination)
 class csw_domain;
-  csw_group order[$];
-  int       inflight;
-  int       port;
+  int       src_port;
+  int       cls;
+  int       dst;
+  csw_group live[$];
+  int       next_seq;
+  int       delivered_seq;
+  int       finished_seq;
+  // Tail cycle and egress of the last routed message that left or was
+  // discarded; pin_port is -1 where the egress of a discarded one is unknown
   longint   drained_at;
+  int       pin_port;
+  // Headers up to this cycle may find the domain drained or still pinned,
+  // because a message of it was discarded at a cycle not seen on tx
+  longint   fuzzy_until;
 
   function new();
-    port = -1;
+    fuzzy_until = -1000;
+    delivered_seq = -1;
+    finished_seq = -1;
     drained_at = -1000;
+    pin_port = -1;
   endfunction
 endclass
 
@@ -57,7 +81,10 @@ typedef struct {
 } err_event_t;
 
 class csw_model;
-  localparam int PIN_GRACE = 4;
+  localparam int TRACKER_ENTRIES = 4;
+  // Cycles by which the model's count of domains in flight may lag the
+  // switch, so a message near the limit may or may not wait for an entry
+  localparam int WAIT_GRACE = 2;
   localparam int CAP_SLACK = 12;
 
   csw_cfg cfg;
@@ -69,6 +96,10 @@ class csw_model;
   csw_group  by_tag[int];
   csw_expect gen_q[MAX_PORTS][$];
   csw_domain domains[string];
+  // Domains of each (rx port, class), and ordered messages that may still
+  // wait in the per-class queue of their port
+  csw_domain port_domains[MAX_PORTS][NUM_CLASSES][$];
+  csw_group  may_wait_q[MAX_PORTS][NUM_CLASSES][$];
 
   // Error registers as the specification sets them
   int                     err_count[NUM_ERR_TYPES];
@@ -118,6 +149,12 @@ class csw_model;
       tx_flits[p] = 0;
     end
     domains.delete();
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        port_domains[p][c].delete();
+        may_wait_q[p][c].delete();
+      end
+    end
     for (int t = 0; t < NUM_ERR_TYPES; t++) err_count[t] = 0;
     err_status = '0;
     irq_en = '0;
@@ -128,8 +165,38 @@ class csw_model;
 
   // Route table
   function void route_write(int dst, logic [31:0] value, longint cycle);
+    int cands[$];
     rt_from[dst].push_back(cycle);
     rt_val[dst].push_back(value);
+
+    // A message still waiting for a tracker entry is routed by the entry as
+    // it is when it leaves the queue, so it may now turn out unroutable
+    candidates(value, cands);
+    if (cands.size() != 0) return;
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int i = 0; i < may_wait_q[p][c].size(); i++) begin
+          csw_group g = may_wait_q[p][c][i];
+          if (!g.done && g.armed && int'(g.msg.hdr.dst_id) == dst) add_unroutable(g, 1'b1);
+        end
+      end
+    end
+  endfunction
+
+  // Unroutable outcome of an ordered message: an error answer for a
+  // request, a silent drop for data
+  function void add_unroutable(csw_group g, bit late);
+    csw_expect e;
+    if (g.unrouted_drop) return;
+    foreach (g.alt[i]) if (g.alt[i].kind == OUT_GEN && g.alt[i].err_type == ERR_UNROUTABLE) return;
+    if (g.msg.side_cls == CLS_REQ) begin
+      e = error_response(g.msg, ST_UNROUTABLE);
+      e.late_log = late;
+      add_gen(g, e);
+    end else begin
+      g.unrouted_drop = 1'b1;
+      g.may_vanish = 1'b1;
+    end
   endfunction
 
   function logic [31:0] route_at(int dst, longint cycle);
@@ -231,9 +298,32 @@ class csw_model;
     return e;
   endfunction
 
-  function csw_domain domain(string key);
-    if (!domains.exists(key)) domains[key] = new();
+  function csw_domain domain_of(csw_msg msg, output string key);
+    int cls = int'(msg.side_cls);
+    key = $sformatf("%0d/%0d/%0d/%0d", msg.src_port, cls, msg.hdr.domain, msg.hdr.dst_id);
+    if (!domains.exists(key)) begin
+      csw_domain d = new();
+      d.src_port = msg.src_port;
+      d.cls = cls;
+      d.dst = int'(msg.hdr.dst_id);
+      domains[key] = d;
+      port_domains[msg.src_port][cls].push_back(d);
+    end
     return domains[key];
+  endfunction
+
+  // Domains of the port and class, other than one, that may be in flight
+  // for a header in cycle h
+  function int domains_in_flight(int port, int cls, csw_domain self, longint h);
+    int count = 0;
+    for (int i = 0; i < port_domains[port][cls].size(); i++) begin
+      csw_domain d = port_domains[port][cls][i];
+      bit        busy = d.drained_at >= h - WAIT_GRACE || d.fuzzy_until >= h;
+      if (d == self) continue;
+      foreach (d.live[k]) if (d.live[k].msg.hdr_cycle <= h) busy = 1'b1;
+      if (busy) count++;
+    end
+    return count;
   endfunction
 
   // Header sent with credit: the message is known to the switch
@@ -242,6 +332,19 @@ class csw_model;
     g.msg = msg;
     msg.grp = g;
     by_tag[msg.tag] = g;
+    if (msg.hdr.ordered && msg.ordered_class()) begin
+      csw_domain d = domain_of(msg, g.dom_key);
+      g.ordered = 1'b1;
+      g.seq = d.next_seq;
+      d.next_seq++;
+      d.live.push_back(g);
+    end
+  endfunction
+
+  // A message that ends without being routed
+  function void drop(csw_group g, longint cycle);
+    g.done = 1'b1;
+    close_domain(g, cycle, 1'b0, -1, 1'b1);
   endfunction
 
   // A flit of the message had no credit: it and the rest are dropped
@@ -266,11 +369,13 @@ class csw_model;
     int        cls = int'(msg.side_cls);
     bit        ordered;
     bit        framing_bad;
+    bit        earlier_live;
+    bit        maybe_pinned;
 
     if (g == null) return;
     g.armed = 1'b1;
     if (msg.refused) begin
-      g.done = 1'b1;
+      drop(g, cycle);
       return;
     end
 
@@ -279,20 +384,40 @@ class csw_model;
     if (hdr_malformed(h, msg.side_cls) || framing_bad) begin
       log_error(ERR_MALFORMED, msg.src_port, 1'b0, 1'b1, !framing_bad, 1'b1, h,
                 framing_bad ? cycle : msg.hdr_cycle);
-      g.done = 1'b1;
+      drop(g, cycle);
       return;
     end
 
     candidates(route_at(int'(h.dst_id), msg.hdr_cycle), cands);
 
+    // Ordered: the domain may be pinned, or the message may wait for a
+    // tracker entry and be routed by a later table
+    ordered = h.ordered && msg.ordered_class();
+    if (ordered) begin
+      csw_domain d = domains[g.dom_key];
+      int        waiting = 0;
+      foreach (d.live[i]) if (d.live[i] != g && d.live[i].seq < g.seq) earlier_live = 1'b1;
+      maybe_pinned = earlier_live || msg.hdr_cycle <= d.drained_at + 1 ||
+                     msg.hdr_cycle <= d.fuzzy_until;
+      for (int i = may_wait_q[msg.src_port][cls].size() - 1; i >= 0; i--) begin
+        if (may_wait_q[msg.src_port][cls][i].done) may_wait_q[msg.src_port][cls].delete(i);
+      end
+      waiting = may_wait_q[msg.src_port][cls].size();
+      if (waiting != 0 || (!earlier_live &&
+          domains_in_flight(msg.src_port, cls, d, msg.hdr_cycle) >= TRACKER_ENTRIES)) begin
+        g.may_wait = 1'b1;
+        may_wait_q[msg.src_port][cls].push_back(g);
+      end
+    end
+
     // Unroutable
-    if (cands.size() == 0) begin
+    if (cands.size() == 0 && !(ordered && (maybe_pinned || g.may_wait))) begin
       log_error(ERR_UNROUTABLE, msg.src_port, 1'b0, 1'b1, 1'b1, 1'b1, h, msg.hdr_cycle + 1);
       if (cls == CLS_REQ || cls == CLS_SNP) begin
         e = error_response(msg, ST_UNROUTABLE);
         add_gen(g, e);
       end else begin
-        g.done = 1'b1;
+        drop(g, cycle);
       end
       return;
     end
@@ -306,25 +431,12 @@ class csw_model;
     e.ports = '0;
     foreach (msg.flit[i]) e.flit.push_back(msg.flit[i]);
 
-    ordered = h.ordered && msg.ordered_class();
     if (ordered) begin
-      string     key = $sformatf("%0d/%0d/%0d/%0d", msg.src_port, cls, h.domain, h.dst_id);
-      csw_domain d = domain(key);
-      int        first = cands[0];
-      if (d.inflight > 0) begin
-        e.ports[d.port] = 1'b1;
-      end else begin
-        e.ports[first] = 1'b1;
-        // A domain that drained just before this header may still count
-        // as in flight in the switch for a cycle or two.
-        if (d.port >= 0 && msg.hdr_cycle - d.drained_at <= PIN_GRACE) e.ports[d.port] = 1'b1;
-        d.port = first;
-      end
-      d.inflight++;
-      d.order.push_back(g);
-      g.ordered = 1'b1;
-      g.dom_key = key;
+      e.ordered_route = 1'b1;
+      e.ports = '1;
       e.exp_vc = int'(h.domain) % cfg.vcs_per_class;
+      // Unroutable now, unless the domain turns out to be pinned
+      if (cands.size() == 0 && !earlier_live) add_unroutable(g, 1'b1);
     end else begin
       foreach (cands[i]) e.ports[cands[i]] = 1'b1;
     end
@@ -361,27 +473,109 @@ class csw_model;
     gen_q[first_port(e.ports)].push_back(e);
   endfunction
 
-  // A message the switch may no longer deliver (reset or link down)
-  function void mark_lost(csw_group g, longint cycle);
+  // A message the switch may no longer deliver (reset or link down). One
+  // cut on tx was routed to that egress; one cut on rx may or may not have
+  // been routed.
+  function void mark_lost(csw_group g, longint cycle, int tx_port = -1);
     if (g == null || g.done) return;
     g.done = 1'b1;
     g.lost = 1'b1;
     lost++;
-    close_domain(g, cycle);
+    close_domain(g, cycle, 1'b1, tx_port, tx_port >= 0);
   endfunction
 
-  function void close_domain(csw_group g, longint cycle);
+  // A message of a domain has ended: left on tx, discarded, or never routed
+  function void close_domain(csw_group g, longint cycle, bit routed, int port, bit exact);
     csw_domain d;
     if (!g.ordered) return;
     d = domains[g.dom_key];
-    foreach (d.order[i]) begin
-      if (d.order[i] == g) begin
-        d.order.delete(i);
+    foreach (d.live[i]) begin
+      if (d.live[i] == g) begin
+        d.live.delete(i);
         break;
       end
     end
-    d.inflight--;
-    if (d.inflight == 0) d.drained_at = cycle;
+    if (!routed) return;
+    if (!exact) begin
+      if (cycle > d.fuzzy_until) d.fuzzy_until = cycle;
+      port = -1;
+    end else if (cycle > d.drained_at) begin
+      d.drained_at = cycle;
+    end
+    if (g.seq >= d.finished_seq) begin
+      d.finished_seq = g.seq;
+      d.pin_port = port;
+    end
+  endfunction
+
+  // Discarded without a trace on tx: by a head timeout, or as unroutable
+  // after waiting for a tracker entry
+  function void vanish(csw_group g, longint cycle);
+    if (g.unrouted_drop) begin
+      log_error(ERR_UNROUTABLE, g.msg.src_port, 1'b0, 1'b1, 1'b0, 1'b1, g.msg.hdr, cycle);
+    end else begin
+      timeouts++;
+      log_error(ERR_HEAD_TIMEOUT, g.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, g.msg.hdr, cycle);
+    end
+    g.done = 1'b1;
+    close_domain(g, cycle, !g.unrouted_drop, -1, 1'b0);
+  endfunction
+
+  // Egresses an ordered message may leave on, from its domain's history:
+  // the pinned egress while an earlier message of the domain was in flight
+  // when it was routed, otherwise the first valid candidate of the table
+  // when it was routed
+  function bit [MAX_PORTS-1:0] ordered_ports(csw_group g, longint cycle, output string why);
+    csw_domain          d = domains[g.dom_key];
+    longint             h = g.msg.hdr_cycle;
+    longint             f = d.drained_at;
+    bit                 unsure = h <= d.fuzzy_until;
+    bit                 pinned_ok;
+    bit                 table_ok;
+    bit [MAX_PORTS-1:0] ports = '0;
+    int                 dst = int'(g.msg.hdr.dst_id);
+
+    for (int i = d.live.size() - 1; i >= 0; i--) begin
+      csw_group x = d.live[i];
+      if (x == g || x.seq > g.seq) continue;
+      if (x.may_vanish) begin
+        vanish(x, cycle);
+        unsure = 1'b1;
+      end else begin
+        foreach (x.alt[k]) if (x.alt[k].kind == OUT_GEN) unsure = 1'b1;
+      end
+    end
+    f = d.drained_at;
+
+    pinned_ok = unsure || h <= f + 1;
+    table_ok = unsure || h >= f + 1 || g.may_wait;
+    if (pinned_ok) begin
+      if (d.pin_port >= 0) ports[d.pin_port] = 1'b1;
+      else ports = '1;
+    end
+    if (table_ok) begin
+      int     cands[$];
+      longint from = h;
+      if (g.may_wait || unsure) begin
+        // Routed at any time up to now, after the domain drained
+        if (!unsure && f > from) from = f;
+        candidates(route_at(dst, from), cands);
+        if (cands.size() != 0) ports[cands[0]] = 1'b1;
+        for (int i = 0; i < rt_from[dst].size(); i++) begin
+          if (rt_from[dst][i] > from && rt_from[dst][i] <= cycle) begin
+            candidates(rt_val[dst][i], cands);
+            if (cands.size() != 0) ports[cands[0]] = 1'b1;
+          end
+        end
+      end else begin
+        candidates(route_at(dst, h), cands);
+        if (cands.size() != 0) ports[cands[0]] = 1'b1;
+      end
+    end
+    why = $sformatf("domain %s header cycle %0d, last drained %0d on port %0d%s%s", g.dom_key, h,
+                    f, d.pin_port, g.may_wait ? ", may have waited for an entry" : "",
+                    unsure ? ", after a discard" : "");
+    return ports;
   endfunction
 
   // A message partly sent on tx when the link went down
@@ -389,7 +583,7 @@ class csw_model;
     int   tag = flit_tag(first);
     hdr_t h = first[HDR_W-1:0];
     if (tag != 0 && by_tag.exists(tag)) begin
-      mark_lost(by_tag[tag], cycle);
+      mark_lost(by_tag[tag], cycle, port);
       return;
     end
     for (int i = 0; i < gen_q[port].size(); i++) begin
@@ -442,9 +636,33 @@ class csw_model;
         csw_log::error($sformatf("port %0d tx: message tag %0d delivered though it must be dropped or answered: %s",
                                  port, tag, hdr_str(h)));
         finish(g, cycle);
+        close_domain(g, cycle, 1'b1, port, 1'b1);
         return;
       end
-      if (!e.ports[port]) begin
+      if (e.ordered_route) begin
+        string why;
+        csw_domain d = domains[g.dom_key];
+        bit [MAX_PORTS-1:0] ok = ordered_ports(g, cycle, why);
+        if (!ok[port]) begin
+          csw_log::error($sformatf("port %0d tx: ordered tag %0d from port %0d on a port that is not allowed (allowed %0h), %s: %s",
+                                   port, tag, g.msg.src_port, ok, why, hdr_str(h)));
+        end
+        if (g.seq < d.delivered_seq) begin
+          csw_log::error($sformatf("port %0d tx: ordered tag %0d of domain %s delivered after a later message of its domain",
+                                   port, tag, g.dom_key));
+        end
+        foreach (d.live[i]) begin
+          csw_group x = d.live[i];
+          bit       other = 1'b0;
+          foreach (x.alt[k]) if (x.alt[k].kind == OUT_GEN) other = 1'b1;
+          if (x != g && x.seq < g.seq && !other) begin
+            csw_log::error($sformatf("port %0d tx: ordered tag %0d of domain %s overtook tag %0d",
+                                     port, tag, g.dom_key, x.msg.tag));
+            break;
+          end
+        end
+        if (g.seq > d.delivered_seq) d.delivered_seq = g.seq;
+      end else if (!e.ports[port]) begin
         int    d = int'(g.msg.hdr.dst_id);
         int    last = rt_from[d].size() - 1;
         string hist = "";
@@ -487,16 +705,9 @@ class csw_model;
           end
         end
       end
-      if (g.ordered) begin
-        csw_domain d = domains[g.dom_key];
-        if (d.order.size() == 0 || d.order[0] != g) begin
-          csw_log::error($sformatf("port %0d tx: ordered tag %0d of domain %s overtook tag %0d",
-                                   port, tag, g.dom_key,
-                                   d.order.size() ? d.order[0].msg.tag : -1));
-        end
-      end
       delivered++;
       finish(g, cycle, port);
+      close_domain(g, cycle, 1'b1, port, 1'b1);
       return;
     end
 
@@ -537,9 +748,13 @@ class csw_model;
         timeouts++;
         log_error(ERR_HEAD_TIMEOUT, e.grp.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, e.grp.msg.hdr,
                   cycle, egress);
+      end else if (e.late_log) begin
+        log_error(ERR_UNROUTABLE, e.grp.msg.src_port, 1'b0, 1'b1, 1'b0, 1'b1, e.grp.msg.hdr,
+                  cycle);
       end
       generated++;
       finish(e.grp, cycle, port);
+      close_domain(e.grp, cycle, e.err_type == ERR_HEAD_TIMEOUT, -1, 1'b0);
       gen_q[port].delete(i);
       return;
     end
@@ -552,7 +767,15 @@ class csw_model;
     g.done = 1'b1;
     g.deliver_cycle = cycle;
     g.deliver_port = port;
-    close_domain(g, cycle);
+  endfunction
+
+  // Once the switch has drained, every message that may have been
+  // discarded silently was discarded
+  function void settle(longint cycle);
+    foreach (by_tag[tag]) begin
+      csw_group g = by_tag[tag];
+      if (g.armed && !g.done && g.may_vanish) vanish(g, cycle);
+    end
   endfunction
 
   // Messages still owed by the switch
@@ -576,10 +799,7 @@ class csw_model;
         continue;
       end
       if (g.may_vanish) begin
-        // Discarded by a head timeout without an answer
-        timeouts++;
-        log_error(ERR_HEAD_TIMEOUT, g.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, g.msg.hdr, 0);
-        g.done = 1'b1;
+        vanish(g, 0);
         continue;
       end
       missing++;

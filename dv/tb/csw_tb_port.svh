@@ -69,10 +69,15 @@ class csw_port;
   side_t       asm_side[MAX_VCS];
   int          asm_need[MAX_VCS];
   bit          strict_spend;
+  int          sink_lat_min;
   int          sink_lat_max;
+  int          ret_lat_min;
   int          ret_lat_max;
   bit          sink_blocked;
+  // Classes whose flits the device stops consuming, so their credits stay out
+  bit          sink_hold[NUM_CLASSES];
   longint      rcvd_flits;
+  longint      rcvd_cls_flits[NUM_CLASSES];
   longint      last_tx_cycle;
 
   // Values driven in the next cycle
@@ -149,6 +154,11 @@ class csw_port;
     return count;
   endfunction
 
+  function bit holding();
+    foreach (sink_hold[c]) if (sink_hold[c]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function bit sink_idle();
     return sink.size() == 0 && crd_q.size() == 0 && !crd_now_valid;
   endfunction
@@ -190,6 +200,7 @@ class csw_port;
     end
     v = cfg.gvc(side.cls, side.vc);
     rcvd_flits++;
+    rcvd_cls_flits[side.cls]++;
     last_tx_cycle = cycle;
 
     // Spending rule and credit, on the credits held two cycles before
@@ -233,7 +244,7 @@ class csw_port;
     if (side.pool <= POOL_GEN) begin
       charged[v][side.pool]++;
       sink.push_back('{gvc: v, pool: side.pool,
-                       leave: cycle + (sink_lat_max > 0 ? rng.range(0, sink_lat_max) : 0)});
+                       leave: cycle + (sink_lat_max > 0 ? rng.range(sink_lat_min, sink_lat_max) : 0)});
     end
 
     // Message assembly per VC
@@ -355,11 +366,18 @@ class csw_port;
     end
     if (!up && up_q) link_down(cycle, in_reset);
 
-    // Flits leave our sink buffer, and their credits go back
-    while (!sink_blocked && sink.size() != 0 && sink[0].leave <= cycle) begin
-      sink_entry_t s = sink.pop_front();
+    // Flits leave our sink buffer in order, except that flits of held
+    // classes stay behind, and their credits go back
+    for (int i = 0; !sink_blocked && i < sink.size();) begin
+      sink_entry_t s = sink[i];
       crd_entry_t  c;
       pool_e       pool;
+      if (sink_hold[s.gvc / cfg.vcs_per_class]) begin
+        i++;
+        continue;
+      end
+      if (s.leave > cycle) break;
+      sink.delete(i);
       if (charged[s.gvc][POOL_GEN] > 0) pool = POOL_GEN;
       else if (charged[s.gvc][POOL_PROT] > 0) pool = POOL_PROT;
       else pool = POOL_DED;
@@ -367,7 +385,7 @@ class csw_port;
       c.crd.cls = cls_e'(s.gvc / cfg.vcs_per_class);
       c.crd.vc = s.gvc % cfg.vcs_per_class;
       c.crd.pool = pool;
-      c.ready = cycle + 1 + (ret_lat_max > 0 ? rng.range(0, ret_lat_max) : 0);
+      c.ready = cycle + 1 + (ret_lat_max > 0 ? rng.range(ret_lat_min, ret_lat_max) : 0);
       c.overflow = 1'b0;
       crd_q.push_back(c);
     end

@@ -240,7 +240,7 @@ class csw_test_base;
     env.model.drain_check();
     for (int p = 0; p < cfg.num_ports; p++) begin
       env.port[p].idle_check();
-      if (env.port[p].sink_blocked) begin
+      if (env.port[p].sink_blocked || env.port[p].holding()) begin
         csw_log::error($sformatf("port %0d sink left blocked by the test", p));
       end
     end

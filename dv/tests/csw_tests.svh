@@ -655,6 +655,10 @@ class csw_tests extends csw_test_base;
 
   // Saturation throughput under uniform random unicast traffic
   task test_perf_throughput();
+    perf_saturation("", 1'b1);
+  endtask
+
+  task perf_saturation(string label, bit target);
     longint start_flits;
     longint end_flits;
     longint start_cycle;
@@ -676,11 +680,18 @@ class csw_tests extends csw_test_base;
     end_flits = 0;
     for (int p = 0; p < cfg.num_ports; p++) end_flits += env.port[p].rcvd_flits;
     percent = 100.0 * real'(end_flits - start_flits) / real'((env.cycle - start_cycle) * cfg.num_ports);
-    $display("PERF throughput build %s %0.1f%% of port bandwidth, target at least 80%%",
-             cfg.name, percent);
-    if (percent < 80.0) csw_log::error($sformatf("saturation throughput %0.1f%%, target at least 80%%", percent));
+    if (target) begin
+      $display("PERF throughput build %s %0.1f%% of port bandwidth, target at least 80%%",
+               cfg.name, percent);
+      if (percent < 80.0) csw_log::error($sformatf("saturation throughput %0.1f%%, target at least 80%%", percent));
+    end else begin
+      $display("PERF throughput %s build %s %0.1f%% of port bandwidth, information only", label,
+               cfg.name, percent);
+    end
     end_checks();
   endtask
+
+  `include "csw_tests_order.svh"
 
   task run_test(string name);
     case (name)
@@ -710,6 +721,14 @@ class csw_tests extends csw_test_base;
       "contiguity":      test_contiguity();
       "perf_latency":    test_perf_latency();
       "perf_throughput": test_perf_throughput();
+      "perf_throughput_single": test_perf_throughput_single();
+      "order_pin":       test_order_pin();
+      "order_full":      test_order_full();
+      "order_timeout":   test_order_timeout();
+      "order_link_cut":  test_order_link_cut();
+      "order_reset":     test_order_reset();
+      "order_random":    test_order_random();
+      "protected_pool":  test_protected_pool();
       default: csw_log::error($sformatf("no test named %s", name));
     endcase
   endtask

@@ -1,0 +1,478 @@
+// Ordering-domain and protected-pool tests, included in the csw_tests class
+
+  function csw_msg plain_msg(int op, int dst, int len = -1);
+    csw_msg m = env.make_msg(op, dst, len);
+    m.hdr.poison = 1'b0;
+    env.rebuild(m);
+    return m;
+  endfunction
+
+  function csw_msg ordered_msg(int op, int dst, int domain, int len = -1);
+    csw_msg m = env.make_msg(op, dst, len);
+    m.hdr.ordered = 1'b1;
+    m.hdr.domain = domain;
+    m.hdr.poison = 1'b0;
+    env.rebuild(m);
+    return m;
+  endfunction
+
+  function void expect_done(csw_msg m, string what);
+    if (m.grp == null || !m.grp.done) begin
+      csw_log::error($sformatf("%s: tag %0d from port %0d not delivered yet: %s", what, m.tag,
+                               m.src_port, hdr_str(m.hdr)));
+    end
+  endfunction
+
+  function void expect_waiting(csw_msg m, string what);
+    if (m.grp != null && m.grp.done) begin
+      csw_log::error($sformatf("%s: tag %0d from port %0d already left on port %0d: %s", what,
+                               m.tag, m.src_port, m.grp.deliver_port, hdr_str(m.hdr)));
+    end
+  endfunction
+
+  function void expect_port(csw_msg m, int port, string what);
+    if (m.grp == null || !m.grp.done || m.grp.deliver_port != port) begin
+      csw_log::error($sformatf("%s: tag %0d from port %0d left on port %0d, expected port %0d: %s",
+                               what, m.tag, m.src_port,
+                               (m.grp == null || !m.grp.done) ? -1 : m.grp.deliver_port, port,
+                               hdr_str(m.hdr)));
+    end
+  endfunction
+
+  // Single-flit responses from one port take the tx credits of another
+  task use_tx_credits(int from, int port);
+    for (int i = 0; i < 70; i++) env.port[from].send(plain_msg(env.random_op(CLS_RSP), port));
+    wait_cycles(100);
+  endtask
+
+  function bit tx_partial(int port);
+    for (int v = 0; v < cfg.num_vcs; v++) if (env.port[port].asm_flit[v].size() != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Two route-table writes hit a request domain and a data domain that are
+  // pinned, with their messages spread among other traffic in the ingress
+  task test_order_pin();
+    int     src = 1;
+    int     node = 5;
+    int     first = 5;
+    int     second = 6;
+    int     third = 7;
+    csw_msg m;
+    csw_msg pinned[$];
+    csw_msg fresh[$];
+    csw_msg moved[$];
+
+    start_switch();
+    set_sinks(4, 4);
+    env.port[first].sink_blocked = 1'b1;
+    use_tx_credits(2, first);
+
+    for (int i = 0; i < 6; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      env.port[src].send(plain_msg(OP_RD_CUR, 3));
+      env.port[src].send(plain_msg(OP_SNP_CUR, node));
+      m = ordered_msg(OP_WR_POSTED, node, 3, 1 + i % MAX_PAYLOAD_FLITS);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      env.port[src].send(plain_msg(OP_CMP_DATA, 0, 2));
+    end
+    wait_cycles(60);
+    expect_waiting(pinned[pinned.size()-1], "data domain behind a blocked egress");
+    expect_waiting(pinned[pinned.size()-2], "request domain behind a blocked egress");
+
+    // First write: the entry no longer names the pinned egress
+    apb_write(env.reg_route[node], route_value(second, first, 0, 0, 4'b0001));
+    for (int i = 0; i < 4; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      m = ordered_msg(OP_WR_POSTED, node, 3, 1 + i);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      env.port[src].send(plain_msg(OP_RSP_I, 2));
+    end
+
+    // Domains that are not in flight take the new entry at once
+    for (int i = 0; i < 3; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 6);
+      env.port[src].send(m);
+      fresh.push_back(m);
+      m = ordered_msg(OP_WR_POSTED, node, 4, 2);
+      env.port[src].send(m);
+      fresh.push_back(m);
+    end
+    wait_cycles(100);
+    foreach (fresh[i]) expect_port(fresh[i], second, "domain not in flight after a route write");
+
+    // Second write while the first pin still holds
+    apb_write(env.reg_route[node], route_value(third, 0, 0, 0, 4'b0001));
+    for (int i = 0; i < 3; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      m = ordered_msg(OP_WR_POSTED, node, 3, 4);
+      env.port[src].send(m);
+      pinned.push_back(m);
+    end
+    wait_cycles(40);
+    expect_waiting(pinned[pinned.size()-1], "data domain behind a blocked egress");
+    expect_waiting(pinned[pinned.size()-2], "request domain behind a blocked egress");
+    env.port[first].sink_blocked = 1'b0;
+    drain();
+    foreach (pinned[i]) expect_port(pinned[i], first, "pinned domain after two route writes");
+
+    // Drained, so both domains follow the table again
+    for (int i = 0; i < 3; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      moved.push_back(m);
+      m = ordered_msg(OP_WR_POSTED, node, 3, 1);
+      env.port[src].send(m);
+      moved.push_back(m);
+    end
+    drain();
+    foreach (moved[i]) expect_port(moved[i], third, "drained domain after route writes");
+    end_checks();
+  endtask
+
+  // Every tracker entry of one class held by domains to a home that stopped
+  // taking that class. Other traffic of the port keeps moving, and a new
+  // domain waits unrouted until an entry frees.
+  task order_full_phase(int cls, int other, int moved_to);
+    int     src = 0;
+    int     home = 3;
+    int     op = (cls == CLS_REQ) ? OP_RD_CUR : OP_WR_POSTED;
+    int     len = (cls == CLS_REQ) ? 0 : 1;
+    int     other_op = (cls == CLS_REQ) ? OP_WR_POSTED : OP_RD_CUR;
+    csw_msg m;
+    csw_msg held[$];
+    csw_msg moving[$];
+    csw_msg waiting[$];
+
+    env.port[home].sink_hold[cls] = 1'b1;
+    for (int i = 0; i < 40; i++) env.port[2].send(plain_msg(op, home));
+    wait_cycles(150);
+
+    for (int domain = 0; domain < 4; domain++) begin
+      for (int i = 0; i < 2; i++) begin
+        m = ordered_msg(op, home, domain, len);
+        env.port[src].send(m);
+        held.push_back(m);
+      end
+    end
+    wait_cycles(60);
+
+    // A fifth domain waits, and a message of a held domain queues behind it
+    m = ordered_msg(op, other, 9, len);
+    env.port[src].send(m);
+    waiting.push_back(m);
+    m = ordered_msg(op, home, 0, len);
+    env.port[src].send(m);
+    held.push_back(m);
+    m = ordered_msg(op, other, 10, len);
+    env.port[src].send(m);
+    waiting.push_back(m);
+
+    // Unordered traffic of the class, the other ordered class, snoops,
+    // responses, and traffic from the home itself
+    for (int i = 0; i < 4; i++) begin
+      m = plain_msg(op, other);
+      env.port[src].send(m);
+      moving.push_back(m);
+      m = ordered_msg(other_op, other, i);
+      env.port[src].send(m);
+      moving.push_back(m);
+      m = plain_msg(OP_SNP_INV, (cls == CLS_REQ) ? home : other);
+      env.port[src].send(m);
+      moving.push_back(m);
+      m = plain_msg(OP_RSP_S, (cls == CLS_REQ) ? home : other);
+      env.port[src].send(m);
+      moving.push_back(m);
+      m = plain_msg(OP_CMP, src);
+      env.port[home].send(m);
+      moving.push_back(m);
+      m = plain_msg(OP_CMP_DATA, src);
+      env.port[home].send(m);
+      moving.push_back(m);
+      if (cls == CLS_REQ) begin
+        m = plain_msg(OP_RSP_I_DATA, home);
+        env.port[src].send(m);
+        moving.push_back(m);
+      end
+    end
+    wait_cycles(300);
+    foreach (moving[i]) expect_done(moving[i], "traffic beside full tracker entries");
+    foreach (waiting[i]) expect_waiting(waiting[i], "domain with every tracker entry taken");
+    expect_waiting(held[held.size()-1], "domain to a stalled home");
+
+    // The waiting domains are routed by the entry as it is when they leave
+    // the queue
+    apb_write(env.reg_route[other], route_value(moved_to, 0, 0, 0, 4'b0001));
+    wait_cycles(50);
+    foreach (waiting[i]) expect_waiting(waiting[i], "domain with every tracker entry taken");
+    env.port[home].sink_hold[cls] = 1'b0;
+    drain();
+    foreach (waiting[i]) expect_port(waiting[i], moved_to, "domain that waited for an entry");
+    foreach (held[i]) expect_port(held[i], home, "domain to a stalled home");
+  endtask
+
+  task test_order_full();
+    start_switch();
+    set_sinks(4, 4);
+    order_full_phase(CLS_REQ, 6, 7);
+    order_full_phase(CLS_DAT, 5, 2);
+    end_checks();
+  endtask
+
+  // Routed ordered messages discarded by the head timeout, over and over,
+  // must still drain their domains, so that a route write moves them all
+  task test_order_timeout();
+    int     src = 1;
+    int     target = 4;
+    int     next = 6;
+    csw_msg m;
+    csw_msg moved[$];
+
+    start_switch();
+    set_sinks(4, 4);
+    env.port[target].sink_blocked = 1'b1;
+    use_tx_credits(2, target);
+    apb_write(env.reg_head_timeout, 32'h1);
+    env.model.allow_timeout = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      for (int domain = 0; domain < 8; domain++) begin
+        env.port[src].send(ordered_msg(OP_RD_CUR, target, domain));
+        env.port[src].send(ordered_msg(OP_WR_POSTED, target, domain, 1));
+      end
+    end
+    wait_cycles(2000);
+    env.port[target].sink_blocked = 1'b0;
+    drain();
+    apb_write(env.reg_head_timeout, 32'h0);
+    wait_cycles(100);
+    env.model.settle(env.cycle);
+    env.model.allow_timeout = 1'b0;
+    $display("head timeouts: %0d", env.model.timeouts);
+    if (env.model.timeouts < 3 * csw_model::TRACKER_ENTRIES) begin
+      csw_log::error($sformatf("%0d head timeouts behind the blocked egress, expected at least %0d",
+                               env.model.timeouts, 3 * csw_model::TRACKER_ENTRIES));
+    end
+
+    apb_write(env.reg_route[target], route_value(next, 0, 0, 0, 4'b0001));
+    for (int domain = 0; domain < 8; domain++) begin
+      m = ordered_msg(OP_RD_CUR, target, domain);
+      env.port[src].send(m);
+      moved.push_back(m);
+      m = ordered_msg(OP_WR_POSTED, target, domain, 2);
+      env.port[src].send(m);
+      moved.push_back(m);
+    end
+    drain();
+    foreach (moved[i]) expect_port(moved[i], next, "domain drained by head timeouts");
+    end_checks();
+  endtask
+
+  // Ordered messages cut on tx by a link partner reset still drain their
+  // domains
+  task test_order_link_cut();
+    int     target = 5;
+    int     next = 6;
+    int     cuts = 0;
+    csw_msg m;
+    csw_msg moved[$];
+
+    start_switch();
+    set_sinks(2, 2);
+    for (int round = 0; round < 6; round++) begin
+      int waited = 0;
+      for (int i = 0; i < 9; i++) begin
+        env.port[i % 3].send(ordered_msg(OP_WR_POSTED, target, i % 4, MAX_PAYLOAD_FLITS));
+        env.port[i % 3].send(ordered_msg(OP_RD_CUR, target, i % 4));
+      end
+      while (!tx_partial(target) && waited < 300) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (tx_partial(target)) begin
+        env.port[target].partner_down_left = env.rng.range(8, 30);
+        cuts++;
+      end
+      wait_cycles(150);
+    end
+    drain();
+    if (env.model.lost == 0) csw_log::error($sformatf("no message was cut on tx in %0d link resets", cuts));
+
+    apb_write(env.reg_route[target], route_value(next, 0, 0, 0, 4'b0001));
+    for (int p = 0; p < 3; p++) begin
+      for (int domain = 0; domain < 4; domain++) begin
+        m = ordered_msg(OP_WR_POSTED, target, domain, 1);
+        env.port[p].send(m);
+        moved.push_back(m);
+        m = ordered_msg(OP_RD_CUR, target, domain);
+        env.port[p].send(m);
+        moved.push_back(m);
+      end
+    end
+    drain();
+    foreach (moved[i]) expect_port(moved[i], next, "domain drained by a link reset");
+    end_checks();
+  endtask
+
+  // Block reset with domains in flight and waiting, and a route write in the
+  // first cycle after reset
+  task test_order_reset();
+    int         target = 3;
+    int         next = 6;
+    longint     rise;
+    csw_apb_req early;
+    csw_msg     m;
+    csw_msg     moved[$];
+
+    start_switch();
+    set_sinks(4, 4);
+    env.port[target].sink_blocked = 1'b1;
+    use_tx_credits(2, target);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p == target || p == 2) continue;
+      for (int domain = 0; domain < 6; domain++) begin
+        env.port[p].send(ordered_msg(OP_RD_CUR, target, domain));
+        env.port[p].send(ordered_msg(OP_WR_POSTED, target, domain, 1 + domain % 4));
+        env.port[p].send(plain_msg(env.random_op(domain % NUM_CLASSES), (p + 1) % cfg.num_ports));
+      end
+    end
+    wait_cycles(200);
+
+    rise = env.start_reset(4);
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b1;
+    env.port[target].sink_blocked = 1'b0;
+    while (env.cycle < rise - 1) @(posedge vif.clk);
+    early = env.apb.push(1'b1, env.reg_route[target], route_value(next, 0, 0, 0, 4'b0001));
+    early.start_at = rise;
+    while (!early.done) @(posedge vif.clk);
+    if (early.done_cycle < rise + 2 || early.slverr) begin
+      csw_log::error($sformatf("route write started at reset release completed in cycle %0d (release %0d), pslverr %0d",
+                               early.done_cycle, rise, early.slverr));
+    end
+    wait_links_up();
+    apb_expect(env.reg_route[target], route_value(next, 0, 0, 0, 4'b0001), '1,
+               "route written in the first cycle after reset");
+    plan_identity_routes();
+    route_plan[target] = route_value(next, 0, 0, 0, 4'b0001);
+    program_routes();
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b0;
+
+    // The tracker starts empty, so the domains of before take the new entry
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p == target) continue;
+      for (int domain = 0; domain < 6; domain++) begin
+        m = ordered_msg(OP_RD_CUR, target, domain);
+        env.port[p].send(m);
+        moved.push_back(m);
+      end
+    end
+    drain();
+    foreach (moved[i]) expect_port(moved[i], next, "domain after a block reset");
+    end_checks();
+  endtask
+
+  // Mostly ordered random traffic over a few destinations and many domains,
+  // with route writes throughout
+  task test_order_random();
+    plan_random_routes(0);
+    start_switch(1'b0);
+    set_stalls(10, 4);
+    set_sinks(16, 8);
+    for (int d = 0; d < 6; d++) env.gen_dst_ids.push_back(d);
+    env.gen_ordered_pct = 85;
+    env.gen_domains = 16;
+    env.gen_poison_pct = 0;
+    env.gen_cls_weight[CLS_REQ] = 3;
+    env.gen_cls_weight[CLS_DAT] = 3;
+    env.gen_rate = 50;
+    env.gen_on = 1'b1;
+    for (int i = 0; i < 150; i++) begin
+      wait_cycles(env.rng.range(5, 40));
+      apb_write(env.reg_route[env.rng.below(6)], random_route(0));
+      if (i % 10 == 0) env.port[env.rng.below(cfg.num_ports)].sink_lat_max = env.rng.range(0, 60);
+    end
+    end_checks();
+  endtask
+
+  // A home whose device stops taking requests, flooded with requests from
+  // every port. Snoops, responses and data to the home must still flow
+  // through the protected pool. The specification states no rate, so the
+  // check is 33 flits (the protected pool and one dedicated credit) per
+  // 40-cycle credit round trip; the home's adapter is set to a round trip
+  // just under 40 cycles.
+  task test_protected_pool();
+    int     home = cfg.num_ports - 1;
+    int     window = 2000;
+    longint start_flits;
+    longint start_req;
+    longint flits;
+    real    per_round_trip;
+    int     from_home = 0;
+    csw_msg sent_home[$];
+
+    start_switch();
+    set_sinks(2, 2);
+    env.port[home].sink_lat_min = 18;
+    env.port[home].sink_lat_max = 18;
+    env.port[home].ret_lat_min = 16;
+    env.port[home].ret_lat_max = 16;
+    env.port[home].sink_hold[CLS_REQ] = 1'b1;
+
+    for (int c = 0; c < 500 + window; c++) begin
+      for (int p = 0; p < cfg.num_ports - 1; p++) begin
+        int requests = 0;
+        for (int v = 0; v < cfg.vcs_per_class; v++) requests += env.port[p].pend[cfg.gvc(CLS_REQ, v)].size();
+        if (requests < 4) begin
+          env.port[p].send(plain_msg(OP_RD_CUR, home));
+        end
+        if (p < 4 && env.port[p].queued() < 12) begin
+          int cls = 1 + env.rng.below(3);
+          env.port[p].send(plain_msg(env.random_op(cls), home, cls == CLS_DAT ? 1 : -1));
+        end
+      end
+      if (env.port[home].queued() < 4) begin
+        csw_msg m = plain_msg(env.rng.chance(50) ? OP_CMP : OP_CMP_DATA, env.rng.below(home));
+        env.port[home].send(m);
+        sent_home.push_back(m);
+      end
+      if (c == 500) begin
+        start_flits = env.port[home].rcvd_flits - env.port[home].rcvd_cls_flits[CLS_REQ];
+        start_req = env.port[home].rcvd_cls_flits[CLS_REQ];
+      end
+      wait_cycles(1);
+    end
+    flits = env.port[home].rcvd_flits - env.port[home].rcvd_cls_flits[CLS_REQ] - start_flits;
+    per_round_trip = 40.0 * real'(flits) / real'(window);
+    $display("PERF protected pool build %s %0.1f snoop, response and data flits per 40 cycles into a port whose requests are blocked, check at least 33",
+             cfg.name, per_round_trip);
+    if (per_round_trip < 33.0) begin
+      csw_log::error($sformatf("%0.1f flits per 40 cycles through the protected pool, expected at least 33",
+                               per_round_trip));
+    end
+    $display("requests into the home during the window: %0d flits",
+             env.port[home].rcvd_cls_flits[CLS_REQ] - start_req);
+    foreach (sent_home[i]) begin
+      if (sent_home[i].hdr_cycle >= 0 && sent_home[i].hdr_cycle < env.cycle - 200) begin
+        expect_done(sent_home[i], "traffic from the home");
+        from_home++;
+      end
+    end
+    if (from_home == 0) csw_log::error("the home sent nothing during the request flood");
+
+    env.port[home].sink_hold[CLS_REQ] = 1'b0;
+    end_checks();
+  endtask
+
+  // Saturation throughput of single-flit messages only, reported without a
+  // target
+  task test_perf_throughput_single();
+    env.gen_cls_weight[CLS_DAT] = 0;
+    perf_saturation("single-flit", 1'b0);
+  endtask
