@@ -1,0 +1,147 @@
+// Buffered 8x8 crossbar element of the multistage fabric
+//
+// Each input has its own 64-flit buffer queued by (class, output), and the
+// element allocator matches whole messages to outputs with the same rules as
+// the flat fabric: class priority, round robin, the age override, and a
+// whole message charged against the downstream buffer at grant. A message
+// arrives with its output in in_tag_i, is granted in its tail's arrival cycle
+// at the earliest, and crosses the crossbar in the next cycle into the output
+// register, so an idle element adds two cycles.
+`include "csw_assert.svh"
+
+module csw_fab_elem
+  import csw_pkg::*;
+#(
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W = 256,
+    localparam int unsigned NUM_PORTS = 8,
+    localparam int unsigned TAG_W = 3
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic      [       7:0] age_limit_i,
+    input  logic                   tick_i,
+    // Inputs from the upstream stage
+    input  fab_meta_t              in_meta_i [NUM_PORTS],
+    input  logic      [FLIT_W-1:0] in_data_i [NUM_PORTS],
+    input  logic      [ TAG_W-1:0] in_tag_i  [NUM_PORTS],
+    output buf_crd_t               crd_o     [NUM_PORTS],
+    // Outputs to the downstream stage
+    output fab_meta_t              out_meta_o[NUM_PORTS],
+    output logic      [FLIT_W-1:0] out_data_o[NUM_PORTS],
+    input  buf_crd_t               buf_crd_i [NUM_PORTS],
+    // Holds no flit
+    output logic                   empty_o
+);
+
+  // Input buffers
+  alloc_req_t req[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
+  alloc_gnt_t gnt[NUM_PORTS];
+  fab_meta_t rd_meta[NUM_PORTS];
+  logic [FLIT_W-1:0] rd_data[NUM_PORTS];
+  logic [TAG_W-1:0] rd_out[NUM_PORTS];
+  logic [NUM_PORTS-1:0] in_empty;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    csw_fab_in #(
+        .FLIT_W(FLIT_W)
+    ) u_in (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .age_limit_i(age_limit_i),
+        .tick_i     (tick_i),
+        .in_meta_i  (in_meta_i[i]),
+        .in_data_i  (in_data_i[i]),
+        .in_tag_i   (in_tag_i[i]),
+        .crd_o      (crd_o[i]),
+        .req_o      (req[i]),
+        .gnt_i      (gnt[i]),
+        .rd_meta_o  (rd_meta[i]),
+        .rd_data_o  (rd_data[i]),
+        .rd_out_o   (rd_out[i]),
+        .empty_o    (in_empty[i])
+    );
+  end
+
+  // Allocation
+  csw_alloc #(
+      .NUM_IN       (NUM_PORTS),
+      .NUM_OUT      (NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_alloc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req),
+      .gnt_o    (gnt),
+      .buf_crd_i(buf_crd_i)
+  );
+
+  // Crossbar and output registers
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] sel;
+  logic [NUM_PORTS-1:0] out_valid;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        sel[o][i] = rd_meta[i].valid && rd_out[i] == TAG_W'(o);
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+    fab_meta_t meta_d, meta_q;
+    logic [FLIT_W-1:0] data_d, data_q;
+
+    always_comb begin
+      meta_d = '0;
+      data_d = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        meta_d |= sel[o][i] ? rd_meta[i] : '0;
+        data_d |= sel[o][i] ? rd_data[i] : '0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        meta_q <= '0;
+      end else begin
+        meta_q <= meta_d;
+      end
+    end
+
+    // Data carries no reset and holds while no flit crosses.
+    always_ff @(posedge clk_i) begin
+      if (sel[o] != '0) begin
+        data_q <= data_d;
+      end
+    end
+
+    assign out_meta_o[o] = meta_q;
+    assign out_data_o[o] = data_q;
+    assign out_valid[o]  = meta_q.valid;
+
+    `CSW_ASSERT(OneInputPerOutput, $onehot0(sel[o]))
+  end
+
+  assign empty_o = &in_empty && out_valid == '0;
+
+  // Checks
+  `CSW_ASSERT_INIT(VcRange, VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS)
+
+  // Every output link carries whole messages, header first
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_link_check
+    logic open_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q <= 1'b0;
+      end else if (out_meta_o[o].valid) begin
+        open_q <= !out_meta_o[o].last;
+      end
+    end
+
+    `CSW_ASSERT(HeaderOpensLink, out_meta_o[o].valid |-> out_meta_o[o].head == !open_q)
+    `CSW_ASSERT(OpenLinkContinues, open_q |-> out_meta_o[o].valid)
+  end
+
+endmodule

@@ -1,0 +1,421 @@
+// Input buffer of one fabric element input, queued by (class, element output)
+//
+// Flits are written to a 64-flit buffer and chained into their message, and a
+// message joins the queue of its (class, output) when its tail arrives. The
+// head of every queue is offered to the element allocator, and so is a whole
+// message in its tail's arrival cycle when its queue is empty, which lets a
+// message cross the element in two cycles. A grant streams the message out
+// one flit per cycle and every flit that leaves returns a credit upstream.
+// Each queue keeps its head and second message in flops, and a pop is fixed
+// up from the message lists in the next cycle.
+`include "csw_assert.svh"
+
+module csw_fab_in
+  import csw_pkg::*;
+#(
+    parameter int unsigned FLIT_W = 256,
+    localparam int unsigned NUM_OUT = 8,
+    localparam int unsigned OUT_W = 3
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic       [        7:0] age_limit_i,
+    input  logic                     tick_i,
+    // Upstream link
+    input  fab_meta_t                in_meta_i,
+    input  logic       [ FLIT_W-1:0] in_data_i,
+    input  logic       [  OUT_W-1:0] in_tag_i,
+    output buf_crd_t                 crd_o,
+    // Allocator
+    output alloc_req_t               req_o     [NUM_CLASSES][NUM_OUT],
+    input  alloc_gnt_t               gnt_i,
+    // Read stream toward the crossbar
+    output fab_meta_t                rd_meta_o,
+    output logic       [ FLIT_W-1:0] rd_data_o,
+    output logic       [  OUT_W-1:0] rd_out_o,
+    output logic                     empty_o
+);
+
+  localparam int unsigned DEPTH = EBUF_DEPTH;
+  localparam int unsigned PTR_W = EBUF_PTR_W;
+  localparam int unsigned NUM_Q = NUM_CLASSES * NUM_OUT;
+  localparam int unsigned Q_W = CLS_W + OUT_W;
+  localparam int unsigned CNT_W = PTR_W + 1;
+  localparam int unsigned AGE_W = 8;
+
+  // Message information, kept at its head slot
+  typedef struct packed {
+    logic [LEN_W-1:0]  len;
+    logic              ordered;
+    logic [VC_W-1:0]   vc;
+    logic [PORT_W-1:0] src;
+    logic [PORT_W-1:0] dst;
+  } msg_info_t;
+
+  // Arrival
+  hdr_t in_hdr;
+  logic arrive, arrive_head, arrive_last;
+  logic [PTR_W-1:0] alloc_slot;
+  logic [DEPTH-1:0] free_q, free_d;
+  logic free_any;
+
+  assign in_hdr = hdr_t'(in_data_i[HDR_W-1:0]);
+  assign arrive = in_meta_i.valid;
+  assign arrive_head = arrive && in_meta_i.head;
+  assign arrive_last = arrive && in_meta_i.last;
+
+  always_comb begin
+    alloc_slot = '0;
+    free_any = 1'b0;
+    for (int unsigned s = DEPTH; s > 0; s--) begin
+      if (free_q[s-1]) begin
+        alloc_slot = PTR_W'(s - 1);
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  // Open message, at most one because a link never interleaves messages
+  logic open_q;
+  logic [PTR_W-1:0] open_head_q, open_last_q;
+  logic [Q_W-1:0] open_q_idx_q;
+  msg_info_t open_info_q;
+  msg_info_t head_arrival_info;
+
+  always_comb begin
+    head_arrival_info.len = in_hdr.len;
+    head_arrival_info.ordered = in_hdr.ordered;
+    head_arrival_info.vc = in_meta_i.vc;
+    head_arrival_info.src = in_meta_i.src_port;
+    head_arrival_info.dst = in_meta_i.dst_port;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      open_head_q <= '0;
+      open_last_q <= '0;
+      open_q_idx_q <= '0;
+      open_info_q <= '0;
+    end else if (arrive) begin
+      open_q <= !in_meta_i.last;
+      open_last_q <= alloc_slot;
+      if (in_meta_i.head) begin
+        open_head_q  <= alloc_slot;
+        open_q_idx_q <= {in_meta_i.cls, in_tag_i};
+        open_info_q  <= head_arrival_info;
+      end
+    end
+  end
+
+  // A message completed in this cycle
+  logic [Q_W-1:0] done_q_idx;
+  logic [PTR_W-1:0] done_slot;
+  msg_info_t done_info;
+
+  assign done_q_idx = in_meta_i.head ? Q_W'({in_meta_i.cls, in_tag_i}) : open_q_idx_q;
+  assign done_slot = in_meta_i.head ? alloc_slot : open_head_q;
+  assign done_info = in_meta_i.head ? head_arrival_info : open_info_q;
+
+  // Buffer lists
+  logic [PTR_W-1:0] flit_next_q[DEPTH];
+  logic [PTR_W-1:0] msg_next_q[DEPTH];
+  msg_info_t info_q[DEPTH];
+  logic msg_next_we;
+  logic [PTR_W-1:0] msg_next_idx;
+
+  always_ff @(posedge clk_i) begin
+    if (arrive && !in_meta_i.head) begin
+      flit_next_q[open_last_q] <= alloc_slot;
+    end
+    if (arrive_head) begin
+      info_q[alloc_slot] <= head_arrival_info;
+    end
+    if (msg_next_we) begin
+      msg_next_q[msg_next_idx] <= done_slot;
+    end
+  end
+
+  // Queues
+  logic [CNT_W-1:0] count_q[NUM_Q], count_d[NUM_Q];
+  logic [PTR_W-1:0] head_q[NUM_Q], head_d[NUM_Q];
+  logic [PTR_W-1:0] second_q[NUM_Q], second_d[NUM_Q];
+  logic [PTR_W-1:0] tail_q[NUM_Q], tail_d[NUM_Q];
+  msg_info_t head_info_q[NUM_Q], head_info_d[NUM_Q];
+  msg_info_t second_info_q[NUM_Q], second_info_d[NUM_Q];
+  logic [AGE_W-1:0] age_q[NUM_Q], age_d[NUM_Q];
+
+  // Fix-up of the second after a pop, from the lists
+  logic fix_valid_q, fix_valid_d;
+  logic [Q_W-1:0] fix_q_idx_q, fix_q_idx_d;
+  logic [PTR_W-1:0] fix_second;
+  msg_info_t fix_second_info;
+
+  assign fix_second = msg_next_q[head_q[fix_q_idx_q]];
+  assign fix_second_info = info_q[fix_second];
+
+  // Grant decode
+  logic [Q_W-1:0] gnt_q_idx;
+  logic gnt_from_queue, gnt_from_arrival;
+  logic [PTR_W-1:0] gnt_slot;
+  msg_info_t gnt_info;
+  logic append;
+
+  assign gnt_q_idx = Q_W'({gnt_i.cls, OUT_W'(gnt_i.port)});
+  assign gnt_from_queue = gnt_i.valid && count_q[gnt_q_idx] != '0;
+  assign gnt_from_arrival = gnt_i.valid && count_q[gnt_q_idx] == '0;
+  assign gnt_slot = gnt_from_queue ? head_q[gnt_q_idx] : done_slot;
+  assign gnt_info = gnt_from_queue ? head_info_q[gnt_q_idx] : done_info;
+  assign append = arrive_last && !gnt_from_arrival;
+
+  always_comb begin
+    msg_next_we  = 1'b0;
+    msg_next_idx = '0;
+    fix_valid_d  = 1'b0;
+    fix_q_idx_d  = gnt_q_idx;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      logic pop, push, fixing;
+      logic [PTR_W-1:0] second_now;
+      msg_info_t second_info_now;
+
+      pop = gnt_from_queue && gnt_q_idx == Q_W'(q);
+      push = append && done_q_idx == Q_W'(q);
+      fixing = fix_valid_q && fix_q_idx_q == Q_W'(q);
+      second_now = fixing ? fix_second : second_q[q];
+      second_info_now = fixing ? fix_second_info : second_info_q[q];
+
+      count_d[q] = count_q[q] + CNT_W'(push) - CNT_W'(pop);
+      head_d[q] = head_q[q];
+      head_info_d[q] = head_info_q[q];
+      second_d[q] = fixing ? fix_second : second_q[q];
+      second_info_d[q] = fixing ? fix_second_info : second_info_q[q];
+      tail_d[q] = push ? done_slot : tail_q[q];
+
+      // The new head comes from the second, or from the message that
+      // arrives when the queue holds only the popped one
+      if (pop && count_q[q] != CNT_W'(1)) begin
+        head_d[q] = second_now;
+        head_info_d[q] = second_info_now;
+      end else if (push && count_d[q] == CNT_W'(1)) begin
+        head_d[q] = done_slot;
+        head_info_d[q] = done_info;
+      end
+
+      // The second after this cycle is the arriving message, or is looked
+      // up in the next cycle when a pop leaves two or more behind
+      if (push && count_d[q] == CNT_W'(2)) begin
+        second_d[q] = done_slot;
+        second_info_d[q] = done_info;
+      end else if (pop && count_q[q] >= CNT_W'(3)) begin
+        fix_valid_d = 1'b1;
+      end
+
+      // Link behind the old tail
+      if (push && count_q[q] != '0 && !(pop && count_q[q] == CNT_W'(1))) begin
+        msg_next_we  = 1'b1;
+        msg_next_idx = tail_q[q];
+      end
+
+      if (pop || count_q[q] == '0) begin
+        age_d[q] = '0;
+      end else if (tick_i && age_q[q] != '1) begin
+        age_d[q] = age_q[q] + 1'b1;
+      end else begin
+        age_d[q] = age_q[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NUM_Q; q++) begin
+        count_q[q] <= '0;
+        head_q[q] <= '0;
+        second_q[q] <= '0;
+        tail_q[q] <= '0;
+        head_info_q[q] <= '0;
+        second_info_q[q] <= '0;
+        age_q[q] <= '0;
+      end
+      fix_valid_q <= 1'b0;
+      fix_q_idx_q <= '0;
+    end else begin
+      count_q <= count_d;
+      head_q <= head_d;
+      second_q <= second_d;
+      tail_q <= tail_d;
+      head_info_q <= head_info_d;
+      second_info_q <= second_info_d;
+      age_q <= age_d;
+      fix_valid_q <= fix_valid_d;
+      fix_q_idx_q <= fix_q_idx_d;
+    end
+  end
+
+  // Requests: the queue head, or the message completed in this cycle
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_req_cls
+    for (genvar o = 0; o < NUM_OUT; o++) begin : g_req_out
+      localparam int unsigned Q = c * NUM_OUT + o;
+      logic from_queue, from_arrival;
+
+      assign from_queue = count_q[Q] != '0;
+      assign from_arrival = arrive_last && done_q_idx == Q_W'(Q);
+
+      always_comb begin
+        req_o[c][o] = '0;
+        if (from_queue) begin
+          req_o[c][o].valid = 1'b1;
+          req_o[c][o].aged = age_limit_i != '0 && age_q[Q] >= age_limit_i;
+          req_o[c][o].ordered = head_info_q[Q].ordered;
+          req_o[c][o].vc = head_info_q[Q].vc;
+          req_o[c][o].len = head_info_q[Q].len;
+        end else if (from_arrival) begin
+          req_o[c][o].valid = 1'b1;
+          req_o[c][o].ordered = done_info.ordered;
+          req_o[c][o].vc = done_info.vc;
+          req_o[c][o].len = done_info.len;
+        end
+      end
+    end
+  end
+
+  // Read stream, one flit per cycle from the grant on. A single flit granted
+  // in its arrival cycle is taken from the bypass register, because the RAM
+  // returns old data for a read in the cycle of its write.
+  logic rd_valid_q, rd_head_q, rd_bypass_q, rd_more;
+  logic [PTR_W-1:0] rd_slot_q;
+  logic [LEN_W-1:0] rd_left_q;
+  logic [OUT_W-1:0] rd_out_q;
+  cls_e rd_cls_q;
+  logic [VC_W-1:0] rd_vc_q, rd_in_vc_q;
+  logic [PORT_W-1:0] rd_src_q, rd_dst_q;
+  logic gnt_bypass;
+  logic ram_re;
+  logic [PTR_W-1:0] ram_raddr;
+  logic [FLIT_W-1:0] ram_rdata, bypass_data_q;
+
+  assign rd_more = rd_valid_q && rd_left_q != '0;
+  assign gnt_bypass = gnt_from_arrival && in_meta_i.head;
+  assign ram_re = (gnt_i.valid && !gnt_bypass) || rd_more;
+  assign ram_raddr = gnt_i.valid ? gnt_slot : flit_next_q[rd_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_head_q <= 1'b0;
+      rd_bypass_q <= 1'b0;
+      rd_slot_q <= '0;
+      rd_left_q <= '0;
+      rd_out_q <= '0;
+      rd_cls_q <= CLS_REQ;
+      rd_vc_q <= '0;
+      rd_in_vc_q <= '0;
+      rd_src_q <= '0;
+      rd_dst_q <= '0;
+    end else if (gnt_i.valid) begin
+      rd_valid_q <= 1'b1;
+      rd_head_q <= 1'b1;
+      rd_bypass_q <= gnt_bypass;
+      rd_slot_q <= gnt_slot;
+      rd_left_q <= gnt_info.len;
+      rd_out_q <= OUT_W'(gnt_i.port);
+      rd_cls_q <= gnt_i.cls;
+      rd_vc_q <= gnt_i.vc;
+      rd_in_vc_q <= gnt_info.vc;
+      rd_src_q <= gnt_info.src;
+      rd_dst_q <= gnt_info.dst;
+    end else if (rd_more) begin
+      rd_head_q <= 1'b0;
+      rd_bypass_q <= 1'b0;
+      rd_slot_q <= flit_next_q[rd_slot_q];
+      rd_left_q <= rd_left_q - 1'b1;
+    end else begin
+      rd_valid_q  <= 1'b0;
+      rd_bypass_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrive) begin
+      bypass_data_q <= in_data_i;
+    end
+  end
+
+  csw_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(FLIT_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (arrive),
+      .waddr_i(alloc_slot),
+      .wdata_i(in_data_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  always_comb begin
+    rd_meta_o = '0;
+    rd_meta_o.valid = rd_valid_q;
+    rd_meta_o.src_port = rd_src_q;
+    rd_meta_o.dst_port = rd_dst_q;
+    rd_meta_o.cls = rd_cls_q;
+    rd_meta_o.vc = rd_vc_q;
+    rd_meta_o.head = rd_head_q;
+    rd_meta_o.last = rd_left_q == '0;
+  end
+
+  assign rd_data_o = rd_bypass_q ? bypass_data_q : ram_rdata;
+  assign rd_out_o  = rd_out_q;
+
+  // Slots and credits
+  logic [DEPTH-1:0] alloc_vec, release_vec;
+  buf_crd_t crd_q;
+
+  always_comb begin
+    alloc_vec   = '0;
+    release_vec = '0;
+    alloc_vec[alloc_slot] = arrive;
+    release_vec[rd_slot_q] = rd_valid_q;
+    free_d = (free_q & ~alloc_vec) | release_vec;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      crd_q  <= '0;
+    end else begin
+      free_q <= free_d;
+      crd_q.valid <= rd_valid_q;
+      crd_q.cls <= rd_cls_q;
+      crd_q.vc <= rd_in_vc_q;
+    end
+  end
+
+  assign crd_o   = crd_q;
+  assign empty_o = &free_q && !rd_valid_q;
+
+  // The grant's path, the header fields other than length and order, and the
+  // granted message's order bit are not needed here
+  logic unused_fields;
+  assign unused_fields = ^{gnt_i.path, gnt_i.port[PORT_W-1:OUT_W], in_hdr, gnt_info.ordered};
+
+  // Checks
+  `CSW_ASSERT(SlotOnArrival, arrive |-> free_any)
+  `CSW_ASSERT(HeadOpensMessage, arrive |-> in_meta_i.head == !open_q)
+  `CSW_ASSERT(ArrivalKnown, !$isunknown(in_meta_i.valid))
+  `CSW_ASSERT(LastMatchesLength,
+              arrive_head |-> in_meta_i.last == (in_hdr.len == '0))
+  `CSW_ASSERT(PayloadOnlyForData,
+              arrive_head && in_hdr.len != '0 |-> in_meta_i.cls == CLS_DAT)
+  `CSW_ASSERT(ArrivalGrantMatches,
+              gnt_from_arrival |-> arrive_last && done_q_idx == gnt_q_idx)
+  `CSW_ASSERT(GrantAfterTail, gnt_i.valid |-> !rd_more)
+  `CSW_ASSERT(TagInRange, arrive_head |-> !$isunknown(in_tag_i))
+  `CSW_ASSERT(FreedSlotWasUsed, rd_valid_q |-> !free_q[rd_slot_q])
+
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_q_check
+    `CSW_ASSERT(CountInRange, count_q[q] <= CNT_W'(DEPTH))
+  end
+
+endmodule
