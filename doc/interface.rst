@@ -481,8 +481,11 @@ A single-flit message that finds its path idle and its egress holding
 credit is presented on tx five cycles after it was presented on rx (a flit on
 rx in cycle t leaves on tx in cycle t+5). A multi-flit message is forwarded
 once its tail has arrived, so its header leaves five cycles after its tail
-arrived, and its flits then leave one per cycle while credit lasts. The
-requirements' targets are at most 6 cycles in the coherent build and 10 in
+arrived, and its flits then leave one per cycle while credit lasts. In the
+multistage fabric (``FABRIC = 1``) a single-flit message takes nine cycles
+(t+9), and a message with n payload flits leaves 9 + 2n cycles after its
+tail arrived, because each of the two buffered stages also waits for the
+tail. The requirements' targets are at most 6 cycles in the coherent build and 10 in
 the pooling build, and at least 80% of port bandwidth accepted under uniform
 random traffic with sinks always ready.
 
@@ -658,11 +661,23 @@ read-only registers are ignored without error. The C header
      - RW
      - 0
      - filter builds, see ``coherence.rst``
-   * - 0x340 to 0x34C
-     - fence and fence status
+   * - 0x340
+     - ``FENCE``
      - RW
      - 0
-     - multistage builds
+     - multistage builds: bit m fences middle element m, m = 0 to
+       ``NUM_PORTS/8 - 1``; higher bits read 0. From the second cycle after
+       the write, no new message enters a fenced element, and every message
+       already granted into it is delivered once. See ``fabric.rst``.
+   * - 0x344
+     - ``FENCE_EMPTY``
+     - RO
+     - one bit per element
+     - multistage builds: bit m set while middle element m holds no flit and
+       none is on its way to it. After a write sets bit m of ``FENCE``, bit m
+       rises within 528 cycles, provided that the element's outputs find
+       downstream room for every flit; each cycle an output waits for room
+       adds to the bound.
    * - 0x400 + 8p
      - ``PORT_RX_FLITS[p]``
      - RW

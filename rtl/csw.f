@@ -24,6 +24,8 @@ rtl/core/csw_egress_gen.sv
 rtl/core/csw_err.sv
 rtl/core/csw_fab_in.sv
 rtl/core/csw_fab_elem.sv
+rtl/core/csw_fab_first.sv
+rtl/core/csw_fab.sv
 rtl/core/csw_ingress.sv
 rtl/core/csw_ingress_credit.sv
 rtl/core/csw_ingress_decode.sv

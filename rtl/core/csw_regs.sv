@@ -51,7 +51,10 @@ module csw_regs
     input  hdr_t                                     err_capture_hdr_i,
     // Port flit counters
     input  logic         [            NUM_PORTS-1:0] rx_flit_i,
-    input  logic         [            NUM_PORTS-1:0] tx_flit_i
+    input  logic         [            NUM_PORTS-1:0] tx_flit_i,
+    // Middle-element fences of the multistage fabric
+    output logic         [           MAX_MIDDLE-1:0] fence_o,
+    input  logic         [           MAX_MIDDLE-1:0] fence_empty_i
 );
 
   localparam int unsigned DATA_W = 32;
@@ -67,6 +70,12 @@ module csw_regs
   localparam logic [7:0] AGE_LIMIT_RESET = 8'h10;
   localparam logic [15:0] HEAD_TIMEOUT_RESET = 16'h1000;
   localparam logic [15:0] TRK_TIMEOUT_RESET = 16'h1000;
+
+  // Fence registers and the middle elements they cover
+  localparam logic [15:0] REG_FENCE = REG_FENCE_BASE;
+  localparam logic [15:0] REG_FENCE_EMPTY = REG_FENCE_BASE + 16'h4;
+  localparam int unsigned NUM_MIDDLE = FABRIC == 1 ? NUM_PORTS / 8 : 0;
+  localparam logic [MAX_MIDDLE-1:0] FENCE_MASK = MAX_MIDDLE'((1 << NUM_MIDDLE) - 1);
 
   // Build identification
   localparam logic [31:0] BUILD0_VALUE = {
@@ -85,7 +94,7 @@ module csw_regs
   // ERR_CAP_INFO fields
   localparam int unsigned CAP_VALID_BIT = 31;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SEL_NONE,
     SEL_ID,
     SEL_BUILD0,
@@ -101,7 +110,9 @@ module csw_regs
     SEL_ERR_COUNT,
     SEL_ROUTE,
     SEL_PORT_RX,
-    SEL_PORT_TX
+    SEL_PORT_TX,
+    SEL_FENCE,
+    SEL_FENCE_EMPTY
   } reg_sel_e;
 
   // Address decode
@@ -147,9 +158,16 @@ module csw_regs
             sel = paddr_i[2] ? SEL_PORT_TX : SEL_PORT_RX;
           end
         end
-        // Agent table, filter and fence ranges are not built yet
+        // Agent table and filter ranges are not built yet
         default: sel = SEL_NONE;
       endcase
+      // Fence registers, in multistage builds only
+      if (FABRIC == 1 && paddr_i == REG_FENCE) begin
+        sel = SEL_FENCE;
+      end
+      if (FABRIC == 1 && paddr_i == REG_FENCE_EMPTY) begin
+        sel = SEL_FENCE_EMPTY;
+      end
     end
   end
 
@@ -222,6 +240,19 @@ module csw_regs
       endcase
     end
   end
+
+  // Fences
+  logic [MAX_MIDDLE-1:0] fence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= '0;
+    end else if (write && write_sel_q == SEL_FENCE) begin
+      fence_q <= pwdata_i[MAX_MIDDLE-1:0] & FENCE_MASK;
+    end
+  end
+
+  assign fence_o = fence_q;
 
   assign csr_o.class_weight = class_weight_q;
   assign csr_o.age_limit    = age_limit_q;
@@ -324,6 +355,8 @@ module csw_regs
       SEL_ROUTE:        rdata_d = route_word;
       SEL_PORT_RX:      rdata_d = rx_count_word;
       SEL_PORT_TX:      rdata_d = tx_count_word;
+      SEL_FENCE:        rdata_d = DATA_W'(fence_q);
+      SEL_FENCE_EMPTY:  rdata_d = DATA_W'(fence_empty_i & FENCE_MASK);
       default:          rdata_d = '0;
     endcase
   end

@@ -1,7 +1,7 @@
 // Switch top level: ports, fabric, registers and error containment
 //
 // One ingress and one egress per port meet through the allocator and the flat
-// crossbar. The reset is synchronized here and every unit below runs on the
+// crossbar, or through the multistage fabric. The reset is synchronized here and every unit below runs on the
 // synchronized reset. A link is up one cycle after both ends show ready.
 `include "csw_assert.svh"
 
@@ -49,8 +49,11 @@ module csw_top
   localparam int unsigned TICK_W = $clog2(TICK_CYCLES);
 
   // Build checks
-  if (FABRIC != 0) begin : g_fabric_check
-    $fatal(1, "csw_top: FABRIC = %0d, the multistage fabric is not built, use FABRIC = 0", FABRIC);
+  if (FABRIC > 1) begin : g_fabric_check
+    $fatal(1, "csw_top: FABRIC = %0d is neither 0 (flat) nor 1 (multistage)", FABRIC);
+  end
+  if (FABRIC == 1 && NUM_PORTS != 16 && NUM_PORTS != 32) begin : g_multistage_check
+    $fatal(1, "csw_top: FABRIC = 1 needs NUM_PORTS of 16 or 32, not %0d", NUM_PORTS);
   end
   if (NUM_PORTS < 8 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
     $fatal(1, "csw_top: NUM_PORTS = %0d is outside 8 to 32", NUM_PORTS);
@@ -133,6 +136,8 @@ module csw_top
   hdr_t err_capture_hdr;
   logic [NUM_PORTS-1:0] rx_flit;
   logic [NUM_PORTS-1:0] tx_flit;
+  logic [MAX_MIDDLE-1:0] fence;
+  logic [MAX_MIDDLE-1:0] fence_empty;
 
   csw_regs #(
       .NUM_PORTS    (NUM_PORTS),
@@ -171,7 +176,9 @@ module csw_top
       .err_capture_tx_i   (err_capture_tx),
       .err_capture_hdr_i  (err_capture_hdr),
       .rx_flit_i          (rx_flit),
-      .tx_flit_i          (tx_flit)
+      .tx_flit_i          (tx_flit),
+      .fence_o            (fence),
+      .fence_empty_i      (fence_empty)
   );
 
   csw_route_table u_route_table (
@@ -270,30 +277,58 @@ module csw_top
   end
 
   // Allocation and crossbar
-  csw_alloc #(
-      .NUM_IN       (NUM_PORTS),
-      .NUM_OUT      (NUM_PORTS),
-      .VCS_PER_CLASS(VCS_PER_CLASS)
-  ) u_alloc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .req_i    (alloc_req),
-      .gnt_o    (alloc_gnt),
-      .buf_crd_i(buf_crd)
-  );
+  if (FABRIC == 0) begin : g_flat
+    csw_alloc #(
+        .NUM_IN       (NUM_PORTS),
+        .NUM_OUT      (NUM_PORTS),
+        .VCS_PER_CLASS(VCS_PER_CLASS)
+    ) u_alloc (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_n),
+        .req_i    (alloc_req),
+        .gnt_o    (alloc_gnt),
+        .buf_crd_i(buf_crd)
+    );
 
-  csw_xbar #(
-      .NUM_IN (NUM_PORTS),
-      .NUM_OUT(NUM_PORTS),
-      .FLIT_W (FLIT_W)
-  ) u_xbar (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .in_meta_i (in_meta),
-      .in_data_i (in_data),
-      .out_meta_o(out_meta),
-      .out_data_o(out_data)
-  );
+    csw_xbar #(
+        .NUM_IN (NUM_PORTS),
+        .NUM_OUT(NUM_PORTS),
+        .FLIT_W (FLIT_W)
+    ) u_xbar (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .in_meta_i (in_meta),
+        .in_data_i (in_data),
+        .out_meta_o(out_meta),
+        .out_data_o(out_data)
+    );
+
+    // No middle elements, so the fence bits are unused
+    assign fence_empty = '0;
+
+    logic unused_fence;
+    assign unused_fence = ^fence;
+  end else begin : g_multistage
+    csw_fab #(
+        .NUM_PORTS    (NUM_PORTS),
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .FLIT_W       (FLIT_W)
+    ) u_fab (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .age_limit_i(csr.age_limit),
+        .tick_i     (tick_q),
+        .fence_i    (fence),
+        .empty_o    (fence_empty),
+        .alloc_req_i(alloc_req),
+        .alloc_gnt_o(alloc_gnt),
+        .in_meta_i  (in_meta),
+        .in_data_i  (in_data),
+        .out_meta_o (out_meta),
+        .out_data_o (out_data),
+        .buf_crd_i  (buf_crd)
+    );
+  end
 
   // Egress
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_egress

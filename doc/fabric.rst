@@ -1,0 +1,307 @@
+Multistage fabric
+=================
+
+The pooling build replaces the flat crossbar with three stages of buffered
+8x8 crossbar elements (``FABRIC = 1``). With ``P = NUM_PORTS`` there are
+``E = P/8`` elements per stage and ``L = 8/E`` planes. Input element k serves
+ports 8k to 8k+7 and output element j serves ports 8j to 8j+7. Output o of
+input element k goes to middle element ``m = o mod E`` on plane ``l = o div
+E`` and arrives on that element's input ``k*L + l``. The middle element sends
+plane l traffic for output element j out of its output ``j*L + l``, which
+arrives on input ``m*L + l`` of output element j. Every input-output pair
+therefore has eight paths, one per output of its input element: at 32 ports
+two planes through each of four middle elements, and at 16 ports four planes
+through each of two.
+
+As an example at 32 ports, a message from port 5 to port 27 leaves input
+element 0. If it takes path 6, it goes to middle element 2 on plane 1 (input
+1 of that element), leaves the middle element on output 3*2 + 1 = 7, and
+enters output element 3 on input 2*2 + 1 = 5, which sends it to its output
+3, that is egress port 27.
+
+The multistage fabric is built for 16 and 32 ports only. ``FABRIC = 1`` with
+any other ``NUM_PORTS`` stops elaboration with an error, because an 8-input
+element cannot take the links of a 24-port network.
+
+Each stage routes on its own tag, following the inter-stage bit-permutation
+model of "Multipath self-routing model of sorting-concentrator networks"
+(section 2.2): the path in stage one, the high bits of the egress port
+together with the plane in stage two, and the low three bits of the egress
+port in stage three.
+
+=====================  ==================================================
+Stage                  Element output
+=====================  ==================================================
+one (input)            the path chosen at grant, 0 to 7
+two (middle)           ``(egress port div 8) * L + plane of the input``
+three (output)         ``egress port mod 8``
+=====================  ==================================================
+
+Flow through the stages
+-----------------------
+
+Every stage works on whole messages. A message is offered to an allocator
+only once its tail is in the buffer, a grant streams all of its flits on
+consecutive cycles, and the granted output link carries nothing else until
+the tail has gone. So messages never interleave on a link, and a VC is locked
+to one message from its header to its tail without any extra state. The
+grant also charges the whole message against the downstream buffer, so a
+stage never sends a flit that has no room.
+
+The ingress buffer of each port is the input buffer of stage one, and the
+ingress queue heads are its requests. The egress buffer of each port is the
+output buffer of stage three, and the egress ``buf_crd_o`` credits go to the
+stage-three allocator. Middle and output elements have a 64-flit input buffer
+on each input.
+
+Every link between stages uses the credit model of the egress buffer (see
+``allocator.rst``, section Egress-buffer credits). The receiving buffer holds
+64 flits, with a reserve of one flit per VC (five per data VC) and a shared
+rest. The sending allocator keeps the counters and returns room only for a
+whole message, and the receiver returns one credit, naming class and VC, for
+every flit that leaves its buffer.
+
+The VC of a message can change at each stage, since every allocator picks a
+VC of the message's class with room on its own downstream link. An ordered
+message keeps the VC given by its domain (domain modulo ``VCS_PER_CLASS``)
+through every stage, so the egress sends it on that VC.
+
+Order
+-----
+
+All messages of one ordering domain that are pinned to one path take the
+same element queue at every stage: stage one grants them to their path only,
+stage two sends them to one output by its tag, and stage three to their
+egress port. Each element queue is first in, first out per (class, output),
+so messages of a domain leave in the order they entered. Across paths there
+is no order, which is why the ordering tracker pins the path while a domain
+has a message in the fabric.
+
+The element
+-----------
+
+``csw_fab_elem`` is one 8x8 element of stage two or three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock and asynchronous reset, active low
+   * - ``age_limit_i``
+     - in
+     - 8
+     - ``AGE_LIMIT`` register, in ticks; 0 turns the age override off
+   * - ``tick_i``
+     - in
+     - 1
+     - one cycle in every 16, the unit of queue-head ages
+   * - ``in_meta_i[i]``
+     - in
+     - ``fab_meta_t``
+     - flit on input i (``valid``, ``src_port``, ``dst_port``, ``cls``,
+       ``vc``, ``head``, ``last``)
+   * - ``in_data_i[i]``
+     - in
+     - ``FLIT_W``
+     - flit data; the header is in the low 128 bits of a head flit
+   * - ``in_tag_i[i]``
+     - in
+     - 3
+     - element output of the message, read with its head flit
+   * - ``crd_o[i]``
+     - out
+     - ``buf_crd_t``
+     - one flit of input i's buffer freed (``valid``, ``cls``, and the
+       ``vc`` the flit arrived on), registered
+   * - ``out_meta_o[o]``
+     - out
+     - ``fab_meta_t``
+     - flit on output o, registered; ``vc`` is the VC granted here
+   * - ``out_data_o[o]``
+     - out
+     - ``FLIT_W``
+     - flit data, registered, unchanged from the input
+   * - ``buf_crd_i[o]``
+     - in
+     - ``buf_crd_t``
+     - one flit of the downstream buffer on output o freed
+   * - ``empty_o``
+     - out
+     - 1
+     - no flit in any input buffer, being read or in an output register
+
+The parameters are ``VCS_PER_CLASS`` (1 to 4) and ``FLIT_W`` (256 or 512).
+
+An upstream sender must keep these rules, and the element asserts them:
+
+* the flits of a message arrive on one input on consecutive cycles, header
+  first, and the header's length field gives the count of payload flits;
+* only data messages have payload;
+* no more than 64 flits are outstanding on an input (sent and not returned
+  by ``crd_o``), and a message is sent only when its VC has room for it under
+  the credit model above.
+
+Each input writes every arriving flit into its buffer, chains the flits of a
+message, and queues the message by (class, output) when its tail arrives.
+That gives 32 queues per input, so a blocked output never holds up traffic
+for another. The allocator is ``csw_alloc`` with eight inputs and eight
+outputs (see ``allocator.rst``): every input offers one queue head per cycle,
+every output grants one input, with aged heads first, then data and response
+before snoop before request, round robin within a level. A grant of a
+message of n flits keeps its input and output busy for the next n - 1
+cycles.
+
+A message whose queue is empty is offered in the cycle its tail arrives. A
+single-flit message granted in that cycle is read from a bypass register
+rather than the RAM, which returns old data for a read in the cycle of its
+write. The granted flit is read in the next cycle and crosses the 8-to-1
+output multiplexer into the output register. An idle element therefore adds
+two cycles: a flit presented on an input in cycle t is presented on its
+output in cycle t+2.
+
+Stage one and the path choice
+-----------------------------
+
+``csw_fab_first`` is the allocator and crossbar of one input element. Its
+requests are the ingress queue heads of its eight ports, one per (class,
+egress port), and its outputs are the eight paths.
+
+Each input first picks one head per class, round robin over the egress ports,
+among the heads that have at least one path open to them in this cycle (an
+aged head wins over the others). That head then requests paths:
+
+* An unpinned head requests every unfenced path that holds at least 16 free
+  flits of credit. The credit count is registered, so the flags are a cycle
+  old. If no unfenced path is above the threshold, it requests every
+  unfenced path.
+* A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
+  and waits while that path's middle element is fenced.
+* A path is open to a head when the head's VC, or any VC of its class for an
+  unordered head, has room for its message on that path, and the path is not
+  busy with a longer message.
+
+The allocation then follows ``csw_alloc``: each input offers one path,
+round robin over the paths it may take with its aged pairs first, and each
+path grants one input by class. Because each input's round-robin pointer
+moves only when its offer is granted, the inputs spread over the paths
+instead of all choosing the one with the most credit. The grant names the
+egress port in ``alloc_gnt_t.port`` and the path in ``alloc_gnt_t.path``,
+which the ordering tracker records for a pinned domain. A pinned head whose
+path is fenced waits until its domain has no message left in the fabric, the
+tracker drops the pin, and the head then chooses afresh.
+
+Each input keeps the path of its last grant in a register, which steers the
+message the ingress streams in the following cycles through the stage-one
+crossbar into its output register.
+
+Fencing
+-------
+
+The fence register has one bit per middle element, as in the extra-stage
+network of "Research on novel multistage interconnection networks" (its
+part on the extra-stage network and fault tolerance), where one extra stage
+gives every pair more than one path and survives one faulty element. Setting
+bit m takes middle element m out of service: two cycles after the write, no
+stage-one allocator grants a message onto a path through it. Messages already
+granted, partly sent, or inside the element finish normally, so no flit is
+lost or sent twice, and because the other paths never carry a pinned domain's
+messages until its pin drops, order within a domain holds. Fencing one of
+four middle elements leaves six of the eight paths of every pair, and one of
+two leaves four. Clearing the bit puts the element back into service from the
+next grant.
+
+The empty bit of element m is set when the element holds no flit, nothing is
+being read inside it or sits in its output registers, and every stage-one
+path into it has all its credits back (every flit ever sent toward it has
+left its buffers). The bit is registered. It can also be set while the
+element is in service and idle, and in a fenced element it stays set until
+the fence is cleared.
+
+The empty bit rises within 528 cycles of the end of the write that sets the
+fence, provided that every output link of the fenced element has downstream
+room for each flit it offers. The bound is the element's whole buffer
+(8 inputs of 64 flits, 512 cycles at one flit per cycle) plus 16 cycles for
+the fence to take effect, the last granted messages to arrive, their
+credits to return and the status register. The element sends at least one
+flit in every cycle in which it holds one and its downstream has room,
+because some input always offers an eligible head and its output grants. When
+the output elements are slowed by their egress ports (tx credit or other
+traffic for the same output), each cycle of such a stall adds to the bound.
+
+Registers
+~~~~~~~~~
+
+The fence registers exist in multistage builds only, and their addresses are
+unmapped in flat builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x340
+     - ``FENCE``
+     - RW
+     - 0
+     - bit m fences middle element m, m = 0 to E - 1; higher bits read 0
+   * - 0x344
+     - ``FENCE_EMPTY``
+     - RO
+     - one bit per element
+     - bit m set while middle element m is empty; higher bits read 0
+
+Latency
+-------
+
+The zero-load path of a single-flit message, counted from rx to tx:
+
+======================================  =====
+Step                                    Cycles
+======================================  =====
+rx capture and credit check             1
+decode, route                           1
+stage-one allocation                    1
+ingress read and stage-one crossbar     1
+middle element                          2
+output element                          2
+egress to tx register                   1
+Total                                   9
+======================================  =====
+
+The requirement is at most 10 cycles in the pooling build.
+
+Measured figures
+----------------
+
+These were measured in the 32-port pooling build (``NUM_PORTS = 32``,
+``VCS_PER_CLASS = 2``, ``FLIT_W = 256``) with the top-level performance tests
+run by ``make top-test BUILD=pooling TEST=perf_latency`` and ``TEST=
+perf_throughput``. The fenced throughput and the 32-port corner with four VCs
+and 512-bit flits have not been measured yet.
+
+==========================================  ========  ==========
+Figure                                      Measured  Target
+==========================================  ========  ==========
+zero-load latency, single-flit request      9 cycles  at most 10
+uniform random, saturation, all classes     89.8%     at least 80%
+==========================================  ========  ==========
+
+Checks
+------
+
+The elements and stage one carry concurrent assertions: one input per
+output of each crossbar, whole messages header first on every output link,
+a free slot for every arriving flit, a grant only after the last flit of the
+previous message has been read, no grant onto a fenced path, a pinned head
+granted only its own path, an ordered head only its own VC, no credit
+returned that was not owed, and every flit leaving stage three on the egress
+port it names. A fenced element that is empty stays empty.

@@ -1,0 +1,251 @@
+// Three-stage fabric of buffered 8x8 elements for 16 or 32 ports
+//
+// With E = NUM_PORTS/8 elements per stage and L = 8/E planes, output o of
+// input element k goes to middle element o mod E on plane o div E, and a
+// middle element sends plane l traffic for output element j out of its
+// output j*L + l. So each input-output pair has eight paths. The tags follow
+// the bit-permutation self-routing model: the path in stage one, the high
+// egress port bits with the plane in stage two, the low three bits in stage
+// three. A fenced middle element takes no new message from stage one.
+`include "csw_assert.svh"
+
+module csw_fab
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W = 256
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic       [           7:0] age_limit_i,
+    input  logic                        tick_i,
+    // Fence control and status, one bit per middle element
+    input  logic       [MAX_MIDDLE-1:0] fence_i,
+    output logic       [MAX_MIDDLE-1:0] empty_o,
+    // Ingress side
+    input  alloc_req_t                  alloc_req_i[NUM_PORTS][NUM_CLASSES][NUM_PORTS],
+    output alloc_gnt_t                  alloc_gnt_o[NUM_PORTS],
+    input  fab_meta_t                   in_meta_i  [NUM_PORTS],
+    input  logic       [    FLIT_W-1:0] in_data_i  [NUM_PORTS],
+    // Egress side
+    output fab_meta_t                   out_meta_o [NUM_PORTS],
+    output logic       [    FLIT_W-1:0] out_data_o [NUM_PORTS],
+    input  buf_crd_t                    buf_crd_i  [NUM_PORTS]
+);
+
+  localparam int unsigned ELEM_PORTS = 8;
+  localparam int unsigned TAG_W = 3;
+  localparam int unsigned NUM_ELEMS = NUM_PORTS / ELEM_PORTS;
+  localparam int unsigned NUM_PLANES = ELEM_PORTS / NUM_ELEMS;
+  localparam int unsigned PLANE_W = $clog2(NUM_PLANES);
+
+  if (NUM_PORTS != 16 && NUM_PORTS != 32) begin : g_ports_check
+    $fatal(1, "csw_fab: NUM_PORTS = %0d, the multistage fabric is built for 16 or 32 ports",
+           NUM_PORTS);
+  end
+
+  // Fence bits, registered once more so that the grant logic sees a flop
+  logic [NUM_ELEMS-1:0] fence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= '0;
+    end else begin
+      fence_q <= fence_i[NUM_ELEMS-1:0];
+    end
+  end
+
+  // Stage nets, indexed by element and element port
+  fab_meta_t first_meta[NUM_ELEMS][ELEM_PORTS];
+  logic [FLIT_W-1:0] first_data[NUM_ELEMS][ELEM_PORTS];
+  buf_crd_t first_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [NUM_ELEMS-1:0][ELEM_PORTS-1:0] first_idle;
+
+  fab_meta_t middle_in_meta[NUM_ELEMS][ELEM_PORTS];
+  logic [FLIT_W-1:0] middle_in_data[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] middle_in_tag[NUM_ELEMS][ELEM_PORTS];
+  buf_crd_t middle_in_crd[NUM_ELEMS][ELEM_PORTS];
+  fab_meta_t middle_out_meta[NUM_ELEMS][ELEM_PORTS];
+  logic [FLIT_W-1:0] middle_out_data[NUM_ELEMS][ELEM_PORTS];
+  buf_crd_t middle_out_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [NUM_ELEMS-1:0] middle_empty;
+
+  fab_meta_t last_in_meta[NUM_ELEMS][ELEM_PORTS];
+  logic [FLIT_W-1:0] last_in_data[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] last_in_tag[NUM_ELEMS][ELEM_PORTS];
+  buf_crd_t last_in_crd[NUM_ELEMS][ELEM_PORTS];
+  fab_meta_t last_out_meta[NUM_ELEMS][ELEM_PORTS];
+  logic [FLIT_W-1:0] last_out_data[NUM_ELEMS][ELEM_PORTS];
+  buf_crd_t last_out_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [NUM_ELEMS-1:0] last_empty;
+
+  // Stage one
+  for (genvar k = 0; k < NUM_ELEMS; k++) begin : g_first
+    alloc_req_t req[ELEM_PORTS][NUM_CLASSES][NUM_PORTS];
+    alloc_gnt_t gnt[ELEM_PORTS];
+    fab_meta_t meta[ELEM_PORTS];
+    logic [FLIT_W-1:0] data[ELEM_PORTS];
+
+    for (genvar p = 0; p < ELEM_PORTS; p++) begin : g_port
+      assign req[p] = alloc_req_i[k*ELEM_PORTS+p];
+      assign alloc_gnt_o[k*ELEM_PORTS+p] = gnt[p];
+      assign meta[p] = in_meta_i[k*ELEM_PORTS+p];
+      assign data[p] = in_data_i[k*ELEM_PORTS+p];
+    end
+
+    csw_fab_first #(
+        .NUM_PORTS    (NUM_PORTS),
+        .NUM_MIDDLE   (NUM_ELEMS),
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .FLIT_W       (FLIT_W)
+    ) u_first (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .fence_i    (fence_q),
+        .req_i      (req),
+        .gnt_o      (gnt),
+        .in_meta_i  (meta),
+        .in_data_i  (data),
+        .out_meta_o (first_meta[k]),
+        .out_data_o (first_data[k]),
+        .buf_crd_i  (first_crd[k]),
+        .path_idle_o(first_idle[k])
+    );
+  end
+
+  // Stage one to stage two: path o of input element k is plane o div E of
+  // middle element o mod E, on its input k*L + plane
+  for (genvar k = 0; k < NUM_ELEMS; k++) begin : g_first_link
+    for (genvar o = 0; o < ELEM_PORTS; o++) begin : g_path
+      localparam int unsigned MIDDLE = o % NUM_ELEMS;
+      localparam int unsigned PLANE = o / NUM_ELEMS;
+      localparam int unsigned MIDDLE_IN = k * NUM_PLANES + PLANE;
+
+      assign middle_in_meta[MIDDLE][MIDDLE_IN] = first_meta[k][o];
+      assign middle_in_data[MIDDLE][MIDDLE_IN] = first_data[k][o];
+      assign first_crd[k][o] = middle_in_crd[MIDDLE][MIDDLE_IN];
+    end
+  end
+
+  // Stage two tag: output element with the plane of the input
+  for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_middle_tag
+    for (genvar i = 0; i < ELEM_PORTS; i++) begin : g_in
+      localparam logic [PLANE_W-1:0] PLANE = PLANE_W'(i % NUM_PLANES);
+      logic [PORT_W-1:0] dst;
+
+      assign dst = middle_in_meta[m][i].dst_port;
+      assign middle_in_tag[m][i] = TAG_W'({dst >> 3, PLANE});
+    end
+  end
+
+  // Stage two
+  for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_middle
+    csw_fab_elem #(
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .FLIT_W       (FLIT_W)
+    ) u_elem (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .age_limit_i(age_limit_i),
+        .tick_i     (tick_i),
+        .in_meta_i  (middle_in_meta[m]),
+        .in_data_i  (middle_in_data[m]),
+        .in_tag_i   (middle_in_tag[m]),
+        .crd_o      (middle_in_crd[m]),
+        .out_meta_o (middle_out_meta[m]),
+        .out_data_o (middle_out_data[m]),
+        .buf_crd_i  (middle_out_crd[m]),
+        .empty_o    (middle_empty[m])
+    );
+  end
+
+  // Stage two to stage three: output j*L + l of middle element m is input
+  // m*L + l of output element j
+  for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_middle_link
+    for (genvar o = 0; o < ELEM_PORTS; o++) begin : g_out
+      localparam int unsigned LAST = o / NUM_PLANES;
+      localparam int unsigned PLANE = o % NUM_PLANES;
+      localparam int unsigned LAST_IN = m * NUM_PLANES + PLANE;
+
+      assign last_in_meta[LAST][LAST_IN] = middle_out_meta[m][o];
+      assign last_in_data[LAST][LAST_IN] = middle_out_data[m][o];
+      assign middle_out_crd[m][o] = last_in_crd[LAST][LAST_IN];
+    end
+  end
+
+  // Stage three tag: the low bits of the egress port
+  for (genvar j = 0; j < NUM_ELEMS; j++) begin : g_last_tag
+    for (genvar i = 0; i < ELEM_PORTS; i++) begin : g_in
+      assign last_in_tag[j][i] = last_in_meta[j][i].dst_port[TAG_W-1:0];
+    end
+  end
+
+  // Stage three
+  for (genvar j = 0; j < NUM_ELEMS; j++) begin : g_last
+    for (genvar q = 0; q < ELEM_PORTS; q++) begin : g_port
+      assign out_meta_o[j*ELEM_PORTS+q] = last_out_meta[j][q];
+      assign out_data_o[j*ELEM_PORTS+q] = last_out_data[j][q];
+      assign last_out_crd[j][q] = buf_crd_i[j*ELEM_PORTS+q];
+    end
+
+    csw_fab_elem #(
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .FLIT_W       (FLIT_W)
+    ) u_elem (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .age_limit_i(age_limit_i),
+        .tick_i     (tick_i),
+        .in_meta_i  (last_in_meta[j]),
+        .in_data_i  (last_in_data[j]),
+        .in_tag_i   (last_in_tag[j]),
+        .crd_o      (last_in_crd[j]),
+        .out_meta_o (last_out_meta[j]),
+        .out_data_o (last_out_data[j]),
+        .buf_crd_i  (last_out_crd[j]),
+        .empty_o    (last_empty[j])
+    );
+  end
+
+  // Empty status: the middle element holds nothing and every stage-one path
+  // into it has all its credits back
+  logic [NUM_ELEMS-1:0] empty_d, empty_q;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_ELEMS; m++) begin
+      empty_d[m] = middle_empty[m];
+      for (int unsigned k = 0; k < NUM_ELEMS; k++) begin
+        for (int unsigned o = 0; o < ELEM_PORTS; o++) begin
+          if (o % NUM_ELEMS == m) begin
+            empty_d[m] &= first_idle[k][o];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= '1;
+    end else begin
+      empty_q <= empty_d;
+    end
+  end
+
+  assign empty_o = MAX_MIDDLE'(empty_q);
+
+  logic unused_last_empty;
+  assign unused_last_empty = ^last_empty;
+
+  // Checks
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    `CSW_ASSERT(EgressGetsOwnFlits, out_meta_o[p].valid |-> out_meta_o[p].dst_port == PORT_W'(p))
+  end
+
+  for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_fence_check
+    // A fenced element that has drained stays empty until the fence clears
+    `CSW_ASSERT(FencedStaysEmpty, fence_q[m] && empty_q[m] && $past(fence_q[m]) |=> empty_q[m])
+  end
+
+endmodule

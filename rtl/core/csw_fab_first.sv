@@ -1,0 +1,490 @@
+// First stage of the multistage fabric: allocator and crossbar of one input
+// element, whose input buffers are the ingress queues of its eight ports
+//
+// Any of the eight element outputs (paths) reaches every egress port, so the
+// path is chosen here at grant time. Each input first picks one head per
+// class, round robin over its egress ports among heads that can go anywhere,
+// and that head requests every path it may take: a pinned head only its own
+// path, an unpinned one every unfenced path whose registered credit is above
+// the threshold (every unfenced path when none is). The rest is the element
+// allocator: inputs offer one path each, outputs grant by class.
+`include "csw_assert.svh"
+
+module csw_fab_first
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned NUM_MIDDLE = 4,
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W = 256,
+    // A path is preferred while it holds at least this many free flits
+    parameter int unsigned CREDIT_THRESHOLD = 16,
+    localparam int unsigned NUM_IN = 8
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic       [NUM_MIDDLE-1:0] fence_i,
+    // Ingress queue heads and their grants
+    input  alloc_req_t                  req_i      [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    output alloc_gnt_t                  gnt_o      [   NUM_IN],
+    // Ingress read streams
+    input  fab_meta_t                   in_meta_i  [   NUM_IN],
+    input  logic       [    FLIT_W-1:0] in_data_i  [   NUM_IN],
+    // Paths toward the middle elements
+    output fab_meta_t                   out_meta_o [NUM_PATHS],
+    output logic       [    FLIT_W-1:0] out_data_o [NUM_PATHS],
+    input  buf_crd_t                    buf_crd_i  [NUM_PATHS],
+    // No flit of this element is on its way through the path
+    output logic       [ NUM_PATHS-1:0] path_idle_o
+);
+
+  localparam int unsigned EGR_W = $clog2(NUM_PORTS);
+  localparam int unsigned IN_W = $clog2(NUM_IN);
+  localparam int unsigned OCC_W = $clog2(EBUF_DEPTH + 1);
+
+  localparam int unsigned NUM_REQ_LEVELS = 2;
+  localparam int unsigned REQ_AGED = 0;
+  localparam int unsigned REQ_ANY = 1;
+
+  localparam int unsigned NUM_LEVELS = 4;
+  localparam int unsigned LVL_AGED = 0;
+  localparam int unsigned LVL_DATA_RSP = 1;
+  localparam int unsigned LVL_SNP = 2;
+  localparam int unsigned LVL_REQ = 3;
+
+  // Path credits
+  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room;
+  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0] room_any;
+  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
+  logic [NUM_PATHS-1:0] out_granted;
+  logic [NUM_PATHS-1:0][CLS_W-1:0] out_cls;
+  logic [NUM_PATHS-1:0][VC_W-1:0] out_vc;
+  logic [NUM_PATHS-1:0][LEN_W-1:0] out_len;
+
+  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_credit
+    csw_alloc_credit #(
+        .VCS_PER_CLASS(VCS_PER_CLASS)
+    ) u_credit (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .crd_i      (buf_crd_i[o]),
+        .gnt_valid_i(out_granted[o]),
+        .gnt_cls_i  (cls_e'(out_cls[o])),
+        .gnt_vc_i   (out_vc[o]),
+        .gnt_len_i  (out_len[o]),
+        .room_o     (room[o]),
+        .room_any_o (room_any[o]),
+        .low_vc_o   (low_vc[o])
+    );
+  end
+
+  // Flits owed by each path, and the registered threshold flags
+  logic [NUM_PATHS-1:0][OCC_W-1:0] owed_q, owed_d;
+  logic [NUM_PATHS-1:0] above_q, above_d;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      owed_d[o] = owed_q[o] - OCC_W'(buf_crd_i[o].valid);
+      if (out_granted[o]) begin
+        owed_d[o] += OCC_W'(out_len[o]) + OCC_W'(1);
+      end
+      above_d[o] = owed_d[o] <= OCC_W'(EBUF_DEPTH - CREDIT_THRESHOLD);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q  <= '0;
+      above_q <= '1;
+    end else begin
+      owed_q  <= owed_d;
+      above_q <= above_d;
+    end
+  end
+
+  // Paths an unpinned head may take
+  logic [NUM_PATHS-1:0] path_open, path_preferred, path_choice;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      path_open[o] = !fence_i[o%NUM_MIDDLE];
+    end
+    path_preferred = path_open & above_q;
+    path_choice = (path_preferred != '0) ? path_preferred : path_open;
+  end
+
+  // Busy windows, as in the flat allocator
+  logic [NUM_IN-1:0] in_busy_q;
+  logic [NUM_PATHS-1:0] out_busy_q;
+
+  // Paths each head can take in this cycle
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_elig, head_aged;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          logic [NUM_PATHS-1:0] vc_room, allowed;
+          for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+            vc_room[o] = room_any[o][c];
+            if (req_i[i][c][e].ordered) begin
+              vc_room[o] = 1'b0;
+              for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
+                vc_room[o] |= room[o][c][v] && req_i[i][c][e].vc == VC_W'(v);
+              end
+            end
+          end
+          if (req_i[i][c][e].pinned) begin
+            allowed = path_open & (NUM_PATHS'(1) << req_i[i][c][e].path);
+          end else begin
+            allowed = path_choice;
+          end
+          head_paths[i][c][e] = allowed & vc_room & ~out_busy_q;
+          head_elig[i][c][e] = req_i[i][c][e].valid && !in_busy_q[i] && head_paths[i][c][e] != '0;
+          head_aged[i][c][e] = head_elig[i][c][e] && req_i[i][c][e].aged;
+        end
+      end
+    end
+  end
+
+  // One head per (input, class), aged heads first
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] pick_req, pick_sel;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][EGR_W-1:0] pick_level_idx;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0] pick_any, pick_update;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] pick_onehot;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][EGR_W-1:0] pick_idx;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PATHS-1:0] pick_paths;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0] pick_aged;
+  alloc_req_t pick_head[NUM_IN][NUM_CLASSES];
+  logic [NUM_IN-1:0] in_granted;
+  logic [NUM_IN-1:0][CLS_W-1:0] in_cls;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_pick_in
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pick_cls
+      assign pick_req[i][c][REQ_AGED] = head_aged[i][c];
+      assign pick_req[i][c][REQ_ANY]  = head_elig[i][c];
+
+      for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
+        csw_rr_arb #(
+            .N(NUM_PORTS)
+        ) u_arb (
+            .clk_i   (clk_i),
+            .rst_ni  (rst_ni),
+            .req_i   (pick_req[i][c][l]),
+            .update_i(pick_update[i][c][l]),
+            .gnt_o   (pick_sel[i][c][l]),
+            .idx_o   (pick_level_idx[i][c][l]),
+            .any_o   (pick_any[i][c][l])
+        );
+      end
+
+      assign pick_aged[i][c] = pick_any[i][c][REQ_AGED];
+      assign pick_onehot[i][c] = pick_aged[i][c] ? pick_sel[i][c][REQ_AGED] :
+                                 pick_sel[i][c][REQ_ANY];
+      assign pick_idx[i][c] = pick_aged[i][c] ? pick_level_idx[i][c][REQ_AGED] :
+                              pick_level_idx[i][c][REQ_ANY];
+      assign pick_update[i][c][REQ_AGED] = in_granted[i] && in_cls[i] == CLS_W'(c) &&
+                                           pick_aged[i][c];
+      assign pick_update[i][c][REQ_ANY] = in_granted[i] && in_cls[i] == CLS_W'(c) &&
+                                          !pick_aged[i][c];
+
+      always_comb begin
+        pick_paths[i][c] = '0;
+        pick_head[i][c]  = '0;
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          pick_paths[i][c] |= pick_onehot[i][c][e] ? head_paths[i][c][e] : '0;
+          pick_head[i][c]  |= pick_onehot[i][c][e] ? req_i[i][c][e] : '0;
+        end
+      end
+    end
+  end
+
+  // Class and level of each (input, path) pair
+  logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] pair_cls;
+  logic [NUM_IN-1:0][NUM_PATHS-1:0][NUM_LEVELS-1:0] pair_level;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        logic [NUM_CLASSES-1:0] elig, elig_aged, pick_from;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          elig[c] = pick_paths[i][c][o];
+          elig_aged[c] = elig[c] && pick_aged[i][c];
+        end
+        pick_from = (elig_aged != '0) ? elig_aged : elig;
+        pair_cls[i][o] = '0;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (pick_from[c]) begin
+            pair_cls[i][o] = CLS_W'(c);
+          end
+        end
+        pair_level[i][o] = '0;
+        if (elig_aged != '0) begin
+          pair_level[i][o][LVL_AGED] = 1'b1;
+        end else if (elig[CLS_DAT] || elig[CLS_RSP]) begin
+          pair_level[i][o][LVL_DATA_RSP] = 1'b1;
+        end else if (elig[CLS_SNP]) begin
+          pair_level[i][o][LVL_SNP] = 1'b1;
+        end else if (elig[CLS_REQ]) begin
+          pair_level[i][o][LVL_REQ] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Request stage, one path per input
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_PATHS-1:0] req_level_req, req_level_sel;
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][PATH_W-1:0] req_level_idx;
+  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_any, req_level_update;
+  logic [NUM_IN-1:0][NUM_PATHS-1:0] req_sel;
+  logic [NUM_IN-1:0][PATH_W-1:0] req_idx;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_req
+    for (genvar o = 0; o < NUM_PATHS; o++) begin : g_pair
+      assign req_level_req[i][REQ_AGED][o] = pair_level[i][o][LVL_AGED];
+      assign req_level_req[i][REQ_ANY][o]  = pair_level[i][o] != '0;
+    end
+
+    for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
+      csw_rr_arb #(
+          .N(NUM_PATHS)
+      ) u_arb (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .req_i   (req_level_req[i][l]),
+          .update_i(req_level_update[i][l]),
+          .gnt_o   (req_level_sel[i][l]),
+          .idx_o   (req_level_idx[i][l]),
+          .any_o   (req_level_any[i][l])
+      );
+    end
+
+    assign req_sel[i] = req_level_any[i][REQ_AGED] ? req_level_sel[i][REQ_AGED] :
+                        req_level_sel[i][REQ_ANY];
+    assign req_idx[i] = req_level_any[i][REQ_AGED] ? req_level_idx[i][REQ_AGED] :
+                        req_level_idx[i][REQ_ANY];
+    assign req_level_update[i][REQ_AGED] = in_granted[i] && req_level_any[i][REQ_AGED];
+    assign req_level_update[i][REQ_ANY]  = in_granted[i] && !req_level_any[i][REQ_AGED];
+  end
+
+  // Grant stage
+  logic [NUM_PATHS-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_req, level_gnt;
+  logic [NUM_PATHS-1:0][NUM_LEVELS-1:0][IN_W-1:0] level_idx;
+  logic [NUM_PATHS-1:0][NUM_LEVELS-1:0] level_any, level_win;
+  logic [NUM_PATHS-1:0][NUM_IN-1:0] out_gnt;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        for (int unsigned i = 0; i < NUM_IN; i++) begin
+          level_req[o][l][i] = req_sel[i][o] && pair_level[i][o][l];
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_out
+    for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
+      csw_rr_arb #(
+          .N(NUM_IN)
+      ) u_arb (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .req_i   (level_req[o][l]),
+          .update_i(level_win[o][l]),
+          .gnt_o   (level_gnt[o][l]),
+          .idx_o   (level_idx[o][l]),
+          .any_o   (level_any[o][l])
+      );
+    end
+
+    always_comb begin
+      logic found;
+      found = 1'b0;
+      out_gnt[o] = '0;
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        level_win[o][l] = level_any[o][l] && !found;
+        if (level_win[o][l]) begin
+          out_gnt[o] = level_gnt[o][l];
+        end
+        found |= level_any[o][l];
+      end
+    end
+
+    assign out_granted[o] = level_any[o] != '0;
+
+    logic unused_level_idx;
+    assign unused_level_idx = ^level_idx[o];
+  end
+
+  // Grants to the inputs
+  logic [NUM_IN-1:0][LEN_W-1:0] in_len;
+  logic [NUM_IN-1:0][VC_W-1:0] in_vc;
+  alloc_req_t in_head[NUM_IN];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      logic [CLS_W-1:0] cls;
+      cls = '0;
+      in_granted[i] = 1'b0;
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        cls |= req_sel[i][o] ? pair_cls[i][o] : '0;
+        in_granted[i] |= out_gnt[o][i];
+      end
+      in_head[i] = pick_head[i][cls];
+      in_cls[i] = cls;
+      in_len[i] = in_head[i].len;
+      in_vc[i] = in_head[i].ordered ? in_head[i].vc : low_vc[req_idx[i]][cls];
+      gnt_o[i].valid = in_granted[i];
+      gnt_o[i].port = PORT_W'(pick_idx[i][cls]);
+      gnt_o[i].cls = cls_e'(cls);
+      gnt_o[i].vc = in_vc[i];
+      gnt_o[i].path = req_idx[i];
+    end
+  end
+
+  // Grants seen from the paths
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      out_cls[o] = '0;
+      out_vc[o]  = '0;
+      out_len[o] = '0;
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        out_cls[o] |= out_gnt[o][i] ? in_cls[i] : '0;
+        out_vc[o]  |= out_gnt[o][i] ? in_vc[i] : '0;
+        out_len[o] |= out_gnt[o][i] ? in_len[i] : '0;
+      end
+    end
+  end
+
+  // Busy windows. A message of len+1 flits granted in cycle g keeps its input
+  // and path busy in cycles g+1 to g+len.
+  logic [NUM_IN-1:0][LEN_W-1:0] in_left_q, in_left_d;
+  logic [NUM_PATHS-1:0][LEN_W-1:0] out_left_q, out_left_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      if (in_granted[i]) begin
+        in_left_d[i] = in_len[i];
+      end else begin
+        in_left_d[i] = (in_left_q[i] != '0) ? in_left_q[i] - LEN_W'(1) : '0;
+      end
+    end
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      if (out_granted[o]) begin
+        out_left_d[o] = out_len[o];
+      end else begin
+        out_left_d[o] = (out_left_q[o] != '0) ? out_left_q[o] - LEN_W'(1) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_left_q  <= '0;
+      in_busy_q  <= '0;
+      out_left_q <= '0;
+      out_busy_q <= '0;
+    end else begin
+      in_left_q <= in_left_d;
+      out_left_q <= out_left_d;
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        in_busy_q[i] <= in_left_d[i] != '0;
+      end
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        out_busy_q[o] <= out_left_d[o] != '0;
+      end
+    end
+  end
+
+  // Crossbar. Each input keeps the path of its last grant, and the ingress
+  // streams that message in the cycles after it.
+  logic [NUM_IN-1:0][PATH_W-1:0] route_q;
+  logic [NUM_PATHS-1:0][NUM_IN-1:0] sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        if (in_granted[i]) begin
+          route_q[i] <= req_idx[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        sel[o][i] = in_meta_i[i].valid && route_q[i] == PATH_W'(o);
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_xbar
+    fab_meta_t meta_d, meta_q;
+    logic [FLIT_W-1:0] data_d, data_q;
+
+    always_comb begin
+      meta_d = '0;
+      data_d = '0;
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        meta_d |= sel[o][i] ? in_meta_i[i] : '0;
+        data_d |= sel[o][i] ? in_data_i[i] : '0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        meta_q <= '0;
+      end else begin
+        meta_q <= meta_d;
+      end
+    end
+
+    // Data carries no reset and holds while no flit crosses.
+    always_ff @(posedge clk_i) begin
+      if (sel[o] != '0) begin
+        data_q <= data_d;
+      end
+    end
+
+    assign out_meta_o[o] = meta_q;
+    assign out_data_o[o] = data_q;
+    assign path_idle_o[o] = owed_q[o] == '0 && !out_granted[o];
+
+    `CSW_ASSERT(OneInputPerPath, $onehot0(sel[o]))
+    `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(EBUF_DEPTH))
+    `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> !fence_i[o%NUM_MIDDLE])
+    `CSW_ASSERT(NoCreditUnowed, buf_crd_i[o].valid |-> owed_q[o] != '0)
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck,
+                   (NUM_PORTS == 16 || NUM_PORTS == 32) && NUM_MIDDLE == NUM_PORTS / 8 &&
+                   CREDIT_THRESHOLD < EBUF_DEPTH)
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_in_check
+    `CSW_ASSERT(PinnedGrantOnPin,
+                gnt_o[i].valid && in_head[i].pinned |-> gnt_o[i].path == in_head[i].path)
+    `CSW_ASSERT(OrderedKeepsVc,
+                gnt_o[i].valid && in_head[i].ordered |-> gnt_o[i].vc == in_head[i].vc)
+    `CSW_ASSERT(GrantedHeadValid,
+                gnt_o[i].valid |-> req_i[i][in_cls[i]][gnt_o[i].port[EGR_W-1:0]].valid)
+    `CSW_ASSERT(StreamFollowsGrant,
+                in_meta_i[i].valid && in_meta_i[i].head |-> $past(in_granted[i]))
+  end
+
+  // Head fields that only the checks read
+  logic unused_head;
+
+  always_comb begin
+    unused_head = 1'b0;
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      unused_head ^= ^{in_head[i].valid, in_head[i].aged, in_head[i].pinned, in_head[i].path};
+    end
+  end
+
+endmodule
