@@ -22,11 +22,11 @@ coherent_PARAMS :=
 min8_TOP := csw_top
 min8_PARAMS := NUM_PORTS=8 VCS_PER_CLASS=1 FLIT_W=256 FABRIC=0 SF_ENTRIES=16384 NUM_AGENTS=4
 max32_TOP := csw_top
-max32_PARAMS := NUM_PORTS=32 VCS_PER_CLASS=4 FLIT_W=512 FABRIC=0 SF_ENTRIES=524288 NUM_AGENTS=32
+max32_PARAMS := NUM_PORTS=32 VCS_PER_CLASS=4 FLIT_W=512 FABRIC=1 SF_ENTRIES=524288 NUM_AGENTS=32
 
-# The pooling build needs the multistage fabric, which is not built yet.
-# Set to 1 once it elaborates.
-LINT_POOLING ?= 0
+# Verilator takes several minutes on each 32-port multistage build, so
+# LINT_POOLING=0 leaves the pooling build out of a quick local lint.
+LINT_POOLING ?= 1
 pooling_TOP := csw_pooling
 pooling_PARAMS :=
 
@@ -128,7 +128,7 @@ lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT
 
 lint-pooling-note:
 	@if [ "$(LINT_POOLING)" != 1 ]; then \
-	  echo "lint: pooling build not linted, because the multistage fabric it needs is not built yet"; \
+	  echo "lint: pooling build not linted (LINT_POOLING=$(LINT_POOLING)), so this lint is incomplete"; \
 	fi
 
 $(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
