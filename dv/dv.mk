@@ -15,11 +15,17 @@ DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 0
 
-DV_BUILDS := coherent min8
+DV_BUILDS := coherent min8 pooling ms16
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
                       -GSF_ENTRIES=131072 -GNUM_AGENTS=16
 DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
                   -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4
+
+# Multistage fabric: the pooling build, and 16 ports with one VC per class
+DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
+                     -GSF_ENTRIES=0 -GNUM_AGENTS=4
+DV_PARAMS_ms16 := -GNUM_PORTS=16 -GVCS_PER_CLASS=1 -GFLIT_W=512 -GFABRIC=1 \
+                  -GSF_ENTRIES=0 -GNUM_AGENTS=4
 
 DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \
@@ -39,9 +45,9 @@ DV_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 
 # Command of one run, per simulator, build (1) and start state (2). The run
 # scripts put the test name and seed in place of @TEST@ and @SEED@.
-dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +verilator+seed+@SEED@ \
+dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1) +verilator+seed+@SEED@ \
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
-dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ dv/tb/csw_regs_dpi.c,@SEED@,\
+dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ +build=$(1) dv/tb/csw_regs_dpi.c,@SEED@,\
   $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
 DV_RUN_ENV = $(foreach b,$(DV_BUILDS),$(foreach s,random plain,\
   DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))

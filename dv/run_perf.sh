@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Measures zero-load latency and saturation throughput in each build.
+# Runs the perf_ tests of the test list in each build that the list gives them.
 # usage: run_perf.sh OUT_DIR BUILD...
 # The command of one run comes from DV_RUN_<build>_plain, as in run_tests.sh.
 set -u
@@ -15,7 +15,15 @@ for b in "$@"; do
     status=1
     continue
   fi
-  for t in perf_latency perf_throughput; do
+  # The perf_ tests of the test list that this build runs
+  tests=$(awk -v b="$b" '$1 ~ /^perf_/ && (NF <= 3 || index(" " $0 " ", " " b " ")) { print $1 }' \
+    "$(dirname "$0")/tests/test_list.txt")
+  if [ -z "$tests" ]; then
+    echo "$b: no perf_ test in the test list"
+    status=1
+    continue
+  fi
+  for t in $tests; do
     cmd=${!var}
     cmd=${cmd//@TEST@/$t}
     cmd=${cmd//@SEED@/1}

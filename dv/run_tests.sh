@@ -68,7 +68,7 @@ report=()
 while read -r b name seed start; do
   log=$runs/$b.$name.log
   rc=$(cat "$runs/$b.$name.rc" 2>/dev/null || echo 99)
-  reason=$(awk -v t="$name" -v b="$b" '$1 == t && $2 == b { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known")
+  reason=$(awk -v t="$name" -v b="$b" '($1 == t || $1 == "*") && $2 == b { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known")
   ok=0
   if [ "$rc" = 0 ] && grep -q "^TEST_RESULT PASS $name " "$log"; then ok=1; fi
   if [ $ok = 1 ]; then

@@ -23,6 +23,25 @@ int csw_reg_port_rx_flits(int port) { return (int)CSW_PORT_RX_FLITS((unsigned)po
 int csw_reg_port_tx_flits(int port) { return (int)CSW_PORT_TX_FLITS((unsigned)port); }
 int csw_id_value(void) { return (int)CSW_ID_VALUE; }
 
+/* Multistage builds; -1 where the header has no such register */
+int csw_reg_fence(void)
+{
+#ifdef CSW_FENCE
+  return (int)CSW_FENCE;
+#else
+  return -1;
+#endif
+}
+
+int csw_reg_fence_empty(void)
+{
+#ifdef CSW_FENCE_EMPTY
+  return (int)CSW_FENCE_EMPTY;
+#else
+  return -1;
+#endif
+}
+
 int csw_route_pack(int cand0, int cand1, int cand2, int cand3, int valid)
 {
   unsigned cand[CSW_ROUTE_CANDS] = {(unsigned)cand0, (unsigned)cand1, (unsigned)cand2,

@@ -72,11 +72,11 @@ module csw_tb;
       .irq_o         (irq_o)
   );
 
-  csw_cfg   cfg;
-  csw_env   env;
-  csw_tests test;
-  string    test_name;
-  longint   seed;
+  csw_cfg       cfg;
+  csw_env       env;
+  csw_tests_fab test;
+  string        test_name;
+  longint       seed;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;

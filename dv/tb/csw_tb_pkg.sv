@@ -81,5 +81,6 @@ package csw_tb_pkg;
   `include "csw_tb_env.svh"
   `include "csw_tb_tasks.svh"
   `include "csw_tests.svh"
+  `include "csw_tests_fab.svh"
 
 endpackage

@@ -628,6 +628,7 @@ class csw_tests extends csw_test_base;
   task test_perf_latency();
     int worst = 0;
     int best = 1000;
+    int target = 0;
     start_switch();
     set_sinks(0, 0);
     for (int i = 0; i < 2 * cfg.num_ports; i++) begin
@@ -640,15 +641,21 @@ class csw_tests extends csw_test_base;
       worst = (m.grp.deliver_cycle - m.hdr_cycle > worst) ? m.grp.deliver_cycle - m.hdr_cycle : worst;
       best = (m.grp.deliver_cycle - m.hdr_cycle < best) ? m.grp.deliver_cycle - m.hdr_cycle : best;
     end
-    if (cfg.num_ports == 16) begin
-      $display("PERF latency build %s min %0d max %0d cycles, target at most 6", cfg.name, best,
-               worst);
+    // Targets of the coherent build (flat, 16 ports) and the pooling build
+    // (multistage, 32 ports, 2 VCs per class, 256-bit flits)
+    if (cfg.fabric == 0 && cfg.num_ports == 16) target = 6;
+    if (cfg.fabric != 0 && cfg.num_ports == 32 && cfg.vcs_per_class == 2 && cfg.flit_w == 256) begin
+      target = 10;
+    end
+    if (target > 0) begin
+      $display("PERF latency build %s min %0d max %0d cycles, target at most %0d", cfg.name, best,
+               worst, target);
     end else begin
       $display("PERF latency build %s min %0d max %0d cycles, no target for this build",
                cfg.name, best, worst);
     end
-    if (cfg.num_ports == 16 && worst > 6) begin
-      csw_log::error($sformatf("zero-load latency %0d cycles, target at most 6", worst));
+    if (target > 0 && worst > target) begin
+      csw_log::error($sformatf("zero-load latency %0d cycles, target at most %0d", worst, target));
     end
     end_checks();
   endtask

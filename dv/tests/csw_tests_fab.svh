@@ -1,0 +1,278 @@
+// Tests of the multistage fabric: middle-element fences, all pairs, fenced load
+
+// Cycles within which a fenced middle element must show empty
+localparam int FENCE_EMPTY_BOUND = 256;
+
+import "DPI-C" function int csw_reg_fence();
+import "DPI-C" function int csw_reg_fence_empty();
+
+class csw_tests_fab extends csw_tests;
+
+  int    middles;
+  int    reg_fence;
+  int    reg_fence_empty;
+  int    empty_bound;
+  string build_name;
+
+  function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
+    super.new(e, clock, name, test_seed);
+    middles = (cfg.fabric != 0) ? cfg.num_ports / 8 : 0;
+    reg_fence = csw_reg_fence();
+    reg_fence_empty = csw_reg_fence_empty();
+    empty_bound = FENCE_EMPTY_BOUND;
+    if (!$value$plusargs("build=%s", build_name)) build_name = cfg.name;
+  endfunction
+
+  // A fabric test that cannot run fails
+  function bit fabric_present();
+    if (middles == 0) begin
+      csw_log::error("this test needs the multistage fabric (FABRIC = 1)");
+      return 1'b0;
+    end
+    if (reg_fence < 0 || reg_fence_empty < 0) begin
+      csw_log::error("the register header has no fence or empty register");
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function logic [31:0] all_middles();
+    return (32'h1 << middles) - 1;
+  endfunction
+
+  // Fence write; returns the first cycle in which it holds
+  task set_fence(logic [31:0] mask, output longint from);
+    csw_apb_req r = env.apb.push(1'b1, reg_fence, mask);
+    while (!r.done) @(posedge vif.clk);
+    if (r.slverr) csw_log::error($sformatf("fence write %08h answered with an error", mask));
+    from = r.done_cycle + 1;
+  endtask
+
+  // Empty bits read at the cycle the access completes
+  task read_empty(output logic [31:0] value, output longint at);
+    csw_apb_req r = env.apb.push(1'b0, reg_fence_empty, '0);
+    while (!r.done) @(posedge vif.clk);
+    if (r.slverr) csw_log::error("read of the empty bits answered with an error");
+    value = r.rdata;
+    at = r.done_cycle;
+  endtask
+
+  // The empty bits of mask must all be set within the bound from cycle from
+  task expect_empty(logic [31:0] mask, longint from, string what);
+    logic [31:0] value;
+    longint      at;
+    do read_empty(value, at); while ((value & mask) != mask && at <= from + empty_bound && !env.hung);
+    if ((value & mask) != mask) begin
+      csw_log::error($sformatf("%s: empty bits %0h of %0h still clear %0d cycles after cycle %0d, bound %0d",
+                               what, ~value & mask, mask, at - from, from, empty_bound));
+    end else begin
+      csw_log::note($sformatf("%s: empty within %0d cycles", what, at - from));
+    end
+  endtask
+
+  // Ordered domains busy on every port, a few destinations, slow sinks
+  task start_ordered_traffic(int dests, int ordered_pct);
+    plan_random_routes(0);
+    start_switch(1'b0);
+    set_stalls(10, 4);
+    set_sinks(10, 4);
+    env.gen_dst_ids.delete();
+    for (int d = 0; d < dests; d++) env.gen_dst_ids.push_back(env.rng.below(NODE_SWITCH));
+    env.gen_ordered_pct = ordered_pct;
+    env.gen_poison_pct = 2;
+    env.gen_rate = 45;
+    env.gen_on = 1'b1;
+  endtask
+
+  // Each middle element fenced in turn under random ordered traffic
+  task test_fab_fence_each();
+    longint from;
+    logic [31:0] value;
+    longint at;
+    if (!fabric_present()) return;
+    start_ordered_traffic(12, 60);
+    wait_cycles(400);
+    for (int m = 0; m < middles; m++) begin
+      set_fence(32'h1 << m, from);
+      // Sinks keep up while the element drains, so the bound applies
+      set_sinks(0, 0);
+      expect_empty(32'h1 << m, from, $sformatf("middle %0d fenced under traffic", m));
+      set_sinks(10, 4);
+      // Nothing enters a fenced element
+      for (int i = 0; i < 8; i++) begin
+        wait_cycles(env.rng.range(20, 60));
+        read_empty(value, at);
+        if (!value[m]) csw_log::error($sformatf("middle %0d not empty at cycle %0d while fenced", m, at));
+      end
+      set_fence(32'h0, from);
+      wait_cycles(env.rng.range(100, 300));
+    end
+    end_checks();
+  endtask
+
+  // Fence while one egress is blocked, so the element holds flits of ordered
+  // domains and more of them wait behind it at the ingress
+  task test_fab_fence_stuck();
+    longint from;
+    int     target;
+    plan_identity_routes();
+    if (!fabric_present()) return;
+    start_switch(1'b0);
+    set_sinks(4, 2);
+    for (int m = 0; m < middles; m++) begin
+      target = env.rng.below(cfg.num_ports);
+      env.port[target].sink_blocked = 1'b1;
+      for (int i = 0; i < 6 * cfg.num_ports; i++) begin
+        int     src = env.rng.below(cfg.num_ports);
+        int     cls = env.rng.chance(50) ? CLS_REQ : CLS_DAT;
+        csw_msg msg = env.make_msg(env.random_op(cls), target);
+        msg.hdr.ordered = 1'b1;
+        msg.hdr.domain = env.rng.below(4);
+        msg.hdr.poison = 1'b0;
+        env.rebuild(msg);
+        env.port[src].send(msg);
+      end
+      wait_cycles(300);
+      set_fence(32'h1 << m, from);
+      // More of the same domains arrive behind the fence
+      for (int i = 0; i < 2 * cfg.num_ports; i++) begin
+        csw_msg msg = env.make_msg(OP_RD_CUR, target);
+        msg.hdr.ordered = 1'b1;
+        msg.hdr.domain = env.rng.below(4);
+        env.rebuild(msg);
+        env.port[env.rng.below(cfg.num_ports)].send(msg);
+      end
+      wait_cycles(200);
+      env.port[target].sink_blocked = 1'b0;
+      set_sinks(0, 0);
+      expect_empty(32'h1 << m, env.cycle, $sformatf("middle %0d fenced behind blocked port %0d", m,
+                                                    target));
+      drain();
+      set_fence(32'h0, from);
+      set_sinks(4, 2);
+    end
+    end_checks();
+  endtask
+
+  // Every source to every destination, unfenced and with each middle fenced
+  task test_fab_all_pairs();
+    longint from;
+    if (!fabric_present()) return;
+    start_switch();
+    set_sinks(6, 3);
+    set_stalls(10, 4);
+    for (int phase = 0; phase <= middles; phase++) begin
+      set_fence(phase == 0 ? 32'h0 : 32'h1 << (phase - 1), from);
+      for (int round = 0; round < 2; round++) begin
+        for (int src = 0; src < cfg.num_ports; src++) begin
+          for (int dst = 0; dst < cfg.num_ports; dst++) begin
+            for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+              csw_msg msg = env.make_msg(env.random_op(cls), dst);
+              if (cls == CLS_SNP && msg.hdr.opcode == OP_BI_SNP) msg.hdr.opcode = OP_SNP_INV;
+              msg.hdr.poison = 1'b0;
+              msg.hdr.ordered = env.rng.chance(30);
+              env.rebuild(msg);
+              env.port[src].send(msg);
+            end
+          end
+        end
+        drain(60000);
+      end
+    end
+    set_fence(32'h0, from);
+    end_checks();
+  endtask
+
+  // Fence and empty registers through the C header
+  task test_fab_fence_regs();
+    logic [31:0] value;
+    longint      at;
+    longint      from;
+    if (!fabric_present()) return;
+    wait_links_up();
+    apb_expect(reg_fence, 32'h0, '1, "fence reset");
+    read_empty(value, at);
+    if (value !== all_middles()) begin
+      csw_log::error($sformatf("empty bits %08h in an idle switch, expected %08h", value,
+                               all_middles()));
+    end
+    for (int i = 0; i < 6; i++) begin
+      logic [31:0] pattern = env.rng.next();
+      set_fence(pattern, from);
+      apb_expect(reg_fence, pattern, all_middles(), "fence read back");
+      apb_expect(reg_fence, 32'h0, ~all_middles(), "fence bits beyond the middle elements");
+    end
+    set_fence(all_middles(), from);
+    apb_write(reg_fence_empty, 32'h0);
+    read_empty(value, at);
+    if (value !== all_middles()) begin
+      csw_log::error($sformatf("empty bits %08h after a write to them, expected %08h", value,
+                               all_middles()));
+    end
+    set_fence(32'h0, from);
+    plan_identity_routes();
+    program_routes();
+    for (int i = 0; i < 40; i++) begin
+      env.port[i % cfg.num_ports].send(env.make_msg(env.random_op(i % 4), (i * 5) % cfg.num_ports));
+    end
+    end_checks();
+    read_empty(value, at);
+    if (value !== all_middles()) begin
+      csw_log::error($sformatf("empty bits %08h after the drain, expected %08h", value,
+                               all_middles()));
+    end
+  endtask
+
+  // Accepted load with one middle element fenced, against the unfenced load
+  task measure_load(int cycles, output real percent);
+    longint start_flits = 0;
+    longint end_flits = 0;
+    longint start_cycle = env.cycle;
+    for (int p = 0; p < cfg.num_ports; p++) start_flits += env.port[p].rcvd_flits;
+    wait_cycles(cycles);
+    for (int p = 0; p < cfg.num_ports; p++) end_flits += env.port[p].rcvd_flits;
+    percent = 100.0 * real'(end_flits - start_flits) /
+        real'((env.cycle - start_cycle) * cfg.num_ports);
+  endtask
+
+  task test_perf_fenced();
+    real    open_load;
+    real    fenced_load;
+    real    ratio;
+    longint from;
+    if (!fabric_present()) return;
+    start_switch();
+    set_sinks(0, 0);
+    set_stalls(0, 1);
+    for (int d = 0; d < cfg.num_ports; d++) env.gen_dst_ids.push_back(d);
+    env.gen_rate = 100;
+    env.gen_max_queue = 24;
+    env.gen_ordered_pct = 0;
+    env.gen_poison_pct = 0;
+    env.gen_on = 1'b1;
+    wait_cycles(500);
+    measure_load(3000, open_load);
+    set_fence(32'h1, from);
+    wait_cycles(500);
+    measure_load(3000, fenced_load);
+    ratio = 100.0 * fenced_load / open_load;
+    $display("PERF | Accepted load, one of %0d middle elements fenced, relative to unfenced | %s | %0.1f%% (%0.1f%% of %0.1f%%) | at least 70%% | make dv-perf",
+             middles, build_name, ratio, fenced_load, open_load);
+    if (ratio < 70.0) csw_log::error($sformatf("fenced load %0.1f%% of unfenced, target at least 70%%", ratio));
+    env.gen_on = 1'b0;
+    drain();
+    set_fence(32'h0, from);
+    end_checks();
+  endtask
+
+  task run_test(string name);
+    case (name)
+      "fab_fence_each":  test_fab_fence_each();
+      "fab_fence_stuck": test_fab_fence_stuck();
+      "fab_all_pairs":   test_fab_all_pairs();
+      "fab_fence_regs":  test_fab_fence_regs();
+      "perf_fenced":     test_perf_fenced();
+      default:           super.run_test(name);
+    endcase
+  endtask
+endclass
