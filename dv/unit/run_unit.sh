@@ -13,6 +13,9 @@ builds=(
   "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
   "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
   "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
+  "fab1 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=1,FLIT_W=256"
+  "fab2 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=2,FLIT_W=256"
+  "fab4 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=4,FLIT_W=512"
 )
 
 # Tests: build, test, seed
@@ -22,6 +25,9 @@ tests=(
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
+  "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64"
+  "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74"
+  "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -80,7 +86,7 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress or alloc) to run alone
+# UNIT names one testbench folder (ingress, alloc or fab) to run alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

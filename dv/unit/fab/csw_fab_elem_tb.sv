@@ -1,0 +1,734 @@
+// Unit testbench of csw_fab_elem with its own reference model
+
+module csw_fab_elem_tb
+  import csw_pkg::*;
+#(
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned FLIT_W = 256
+);
+
+  localparam int N = 8;
+  localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
+  localparam int BUF_DEPTH = 64;
+  localparam int MAX_CYCLES = 300000;
+  localparam int MAX_ERRORS = 20;
+  localparam int DRAIN_LIMIT = 20000;
+  localparam int ELEM_LATENCY = 2;
+  localparam int EMPTY_SLACK = 3;
+  localparam logic [15:0] ID_MARK = 16'hFAB8;
+
+  typedef logic [FLIT_W-1:0] flit_t;
+
+  class fmsg_c;
+    int    id;
+    int    src;
+    int    out;
+    int    cls;
+    int    vc;
+    int    len;
+    int    src_port;
+    int    dst_port;
+    flit_t flit[$];
+    int    sent;
+    int    head_in;
+    int    tail_in;
+    int    head_out;
+    int    out_vc;
+    int    got;
+  endclass
+
+  // DUT connections
+  logic      clk;
+  logic      rst_n;
+  logic [7:0] age_limit;
+  logic      tick;
+  fab_meta_t in_meta [N];
+  flit_t     in_data [N];
+  logic [2:0] in_tag [N];
+  buf_crd_t  crd     [N];
+  fab_meta_t out_meta[N];
+  flit_t     out_data[N];
+  buf_crd_t  buf_crd [N];
+  logic      empty;
+
+  csw_fab_elem #(
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .FLIT_W(FLIT_W)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .age_limit_i(age_limit),
+      .tick_i(tick),
+      .in_meta_i(in_meta),
+      .in_data_i(in_data),
+      .in_tag_i(in_tag),
+      .crd_o(crd),
+      .out_meta_o(out_meta),
+      .out_data_o(out_data),
+      .buf_crd_i(buf_crd),
+      .empty_o(empty)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Test knobs, per mille unless noted
+  string test_name;
+  int    seed;
+  int    p_new;
+  int    p_gap;
+  int    traffic_cycles;
+  int    hot_outputs;
+  int    only_class;
+  int    sink_lat;
+  int    stall_period;
+  int    stall_len;
+  bit    exact_room;
+  bit    trace;
+
+  // Random source
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0] ^ rng_state[63:32];
+  endfunction
+
+  function automatic int urand(int n);
+    if (n <= 0) return 0;
+    return int'(rnd32() % n);
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return urand(1000) < per_mille;
+  endfunction
+
+  function automatic flit_t rand_flit();
+    flit_t value;
+    for (int i = 0; i < FLIT_W / 32; i++) value[i*32+:32] = rnd32();
+    return value;
+  endfunction
+
+  // Checking and reporting
+  int    cyc;
+  int    errors;
+  int    msg_count;
+  int    delivered;
+  int    cover_count[string];
+  string required_covers[$];
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= MAX_ERRORS) $display("ERROR %s cycle %0d: %s", test_name, cyc, text);
+    if (errors == MAX_ERRORS) begin
+      $display("ERROR %s: error limit reached", test_name);
+      finish_test();
+    end
+  endtask
+
+  function automatic void cover_hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  task automatic finish_test();
+    foreach (required_covers[i]) begin
+      if (!cover_count.exists(required_covers[i])) begin
+        errors++;
+        $display("ERROR %s: cover point %s not reached", test_name, required_covers[i]);
+      end
+    end
+    foreach (cover_count[name]) $display("cover %s %0d", name, cover_count[name]);
+    $display("%s: %0d messages sent, %0d delivered, %0d cycles, %0d errors", test_name, msg_count,
+             delivered, cyc, errors);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s", test_name);
+    $fflush();
+    if (errors != 0) $fatal(1, "test failed");
+    $finish;
+  endtask
+
+  // Buffer credit rules of the element's own buffers and of the downstream
+  // buffer: a reserve per VC that covers its longest message, and a shared
+  // pool. A freed flit goes back to the shared pool while its VC has flits
+  // charged there.
+  function automatic int max_len(int cls);
+    return (cls == CLS_DAT) ? MAX_MSG_FLITS : 1;
+  endfunction
+
+  function automatic int reserve_of(int v);
+    return max_len(v / VCS_PER_CLASS);
+  endfunction
+
+  function automatic int shared_size();
+    int total = 0;
+    for (int v = 0; v < NUM_VCS; v++) total += reserve_of(v);
+    return BUF_DEPTH - total;
+  endfunction
+
+  // Upstream senders: credit view of each input buffer
+  int     in_res     [N][NUM_VCS];
+  int     in_charged [N][NUM_VCS];
+  int     in_shared  [N];
+  int     in_held    [N][NUM_VCS];
+  fmsg_c  in_q       [N][$];
+  fmsg_c  in_cur     [N];
+
+  // Downstream buffers: flits held per VC, each with its leave cycle
+  int     dn_res     [N][NUM_VCS];
+  int     dn_charged [N][NUM_VCS];
+  int     dn_shared  [N];
+  int     dn_leave   [N][NUM_VCS][$];
+  bit     dn_stall   [N];
+
+  // Expected order per (input, class, output), and the open message per output
+  fmsg_c  fifo       [N][NUM_CLASSES][N][$];
+  fmsg_c  by_id      [int];
+  fmsg_c  out_open   [N];
+  fmsg_c  vc_open    [N][NUM_VCS];
+  int     held_flits;
+  int     held_since;
+  int     empty_since;
+
+  function automatic int in_total(int i);
+    int total = 0;
+    for (int v = 0; v < NUM_VCS; v++) total += in_held[i][v];
+    return total;
+  endfunction
+
+  function automatic bit room_in(int i, int v, int len);
+    int need = exact_room ? len : max_len(v / VCS_PER_CLASS);
+    return in_res[i][v] + in_shared[i] >= need;
+  endfunction
+
+  function automatic void take_room(ref int res[N][NUM_VCS], ref int charged[N][NUM_VCS],
+                                    ref int shared[N], input int p, input int v);
+    if (res[p][v] > 0) res[p][v]--;
+    else begin
+      shared[p]--;
+      charged[p][v]++;
+    end
+  endfunction
+
+  function automatic void give_room(ref int res[N][NUM_VCS], ref int charged[N][NUM_VCS],
+                                    ref int shared[N], input int p, input int v);
+    if (charged[p][v] > 0) begin
+      charged[p][v]--;
+      shared[p]++;
+    end else res[p][v]++;
+  endfunction
+
+  function automatic void reset_model();
+    for (int p = 0; p < N; p++) begin
+      in_shared[p] = shared_size();
+      dn_shared[p] = shared_size();
+      in_cur[p] = null;
+      in_q[p].delete();
+      out_open[p] = null;
+      dn_stall[p] = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        in_res[p][v] = reserve_of(v);
+        in_charged[p][v] = 0;
+        in_held[p][v] = 0;
+        dn_res[p][v] = reserve_of(v);
+        dn_charged[p][v] = 0;
+        dn_leave[p][v].delete();
+        vc_open[p][v] = null;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < N; o++) fifo[p][c][o].delete();
+    end
+    by_id.delete();
+    held_flits = 0;
+    held_since = 0;
+    empty_since = 0;
+  endfunction
+
+  // New message at input i for output o
+  function automatic fmsg_c make_msg(int i, int c, int o, int len = -1);
+    fmsg_c m = new;
+    hdr_t  h = '0;
+    flit_t f;
+    int    ops[$];
+    case (c)
+      CLS_REQ: ops = '{0, 1, 2, 3};
+      CLS_SNP: ops = '{8, 9, 10, 11};
+      CLS_RSP: ops = '{16, 17, 18, 19, 20, 21, 22};
+      default: ops = '{24, 25, 26, 27, 28, 29};
+    endcase
+    m.id = msg_count++;
+    m.src = i;
+    m.out = o;
+    m.cls = c;
+    m.len = (len >= 0) ? len : ((c == CLS_DAT) ? 1 + urand(MAX_PAYLOAD_FLITS) : 0);
+    m.src_port = urand(MAX_PORTS);
+    m.dst_port = (urand(MAX_PORTS / N) * N) + o;
+    m.vc = -1;
+    m.head_in = -1;
+    m.tail_in = -1;
+    m.head_out = -1;
+    m.got = 0;
+    h.opcode = opcode_e'(ops[urand(ops.size())]);
+    h.dst_id = NODE_W'(urand(62));
+    h.src_id = NODE_W'(urand(62));
+    h.txn_id = TXN_W'(rnd32());
+    h.addr = {rnd32(), rnd32()};
+    h.len = LEN_W'(m.len);
+    h.ordered = (c == CLS_REQ || c == CLS_DAT) && chance(300);
+    h.domain = DOMAIN_W'(urand(16));
+    f = rand_flit();
+    f[HDR_W-1:0] = h;
+    f[HDR_W+:32] = m.id;
+    f[HDR_W+32+:16] = ID_MARK;
+    m.flit.push_back(f);
+    for (int k = 1; k <= m.len; k++) begin
+      f = rand_flit();
+      f[31:0] = m.id;
+      f[39:32] = 8'(k);
+      m.flit.push_back(f);
+    end
+    by_id[m.id] = m;
+    return m;
+  endfunction
+
+  // Upstream: one message at a time on each input, whole, on a VC with room
+  task automatic drive_inputs();
+    for (int i = 0; i < N; i++) begin
+      fmsg_c m;
+      int    k;
+      in_meta[i] = '0;
+      in_data[i] = rand_flit();
+      in_tag[i] = 3'(urand(N));
+      if (in_cur[i] == null && in_q[i].size() != 0) begin
+        int vcs[$];
+        m = in_q[i][0];
+        for (int vc = 0; vc < VCS_PER_CLASS; vc++) begin
+          if (room_in(i, m.cls * VCS_PER_CLASS + vc, m.len + 1)) vcs.push_back(vc);
+        end
+        if (vcs.size() != 0) begin
+          void'(in_q[i].pop_front());
+          m.vc = vcs[urand(vcs.size())];
+          in_cur[i] = m;
+          for (k = 0; k <= m.len; k++) begin
+            take_room(in_res, in_charged, in_shared, i, m.cls * VCS_PER_CLASS + m.vc);
+          end
+        end
+      end
+      m = in_cur[i];
+      if (m == null) continue;
+      if (m.sent != 0 && p_gap != 0 && chance(p_gap)) begin
+        cover_hit("gap_in_message");
+        continue;
+      end
+      k = m.sent;
+      in_meta[i].valid = 1'b1;
+      in_meta[i].src_port = PORT_W'(m.src_port);
+      in_meta[i].dst_port = PORT_W'(m.dst_port);
+      in_meta[i].cls = cls_e'(m.cls);
+      in_meta[i].vc = VC_W'(m.vc);
+      in_meta[i].head = (k == 0);
+      in_meta[i].last = (k == m.len);
+      in_data[i] = m.flit[k];
+      if (k == 0) begin
+        in_tag[i] = 3'(m.out);
+        m.head_in = cyc;
+        fifo[i][m.cls][m.out].push_back(m);
+      end
+      in_held[i][m.cls*VCS_PER_CLASS+m.vc]++;
+      if (in_total(i) == BUF_DEPTH) cover_hit("input_buffer_full");
+      held_flits++;
+      m.sent++;
+      if (k == m.len) begin
+        m.tail_in = cyc;
+        in_cur[i] = null;
+      end
+    end
+  endtask
+
+  // Credits of the input buffers coming back
+  task automatic take_input_credits();
+    for (int i = 0; i < N; i++) begin
+      int v;
+      if (crd[i].valid !== 1'b1) continue;
+      if (int'(crd[i].vc) >= VCS_PER_CLASS) begin
+        fail($sformatf("input %0d credit for VC %0d beyond the build", i, crd[i].vc));
+        continue;
+      end
+      v = int'(crd[i].cls) * VCS_PER_CLASS + int'(crd[i].vc);
+      if (in_held[i][v] == 0) begin
+        fail($sformatf("input %0d credit for VC %0d.%0d with no flit of it in the buffer", i,
+                       crd[i].cls, crd[i].vc));
+        continue;
+      end
+      in_held[i][v]--;
+      give_room(in_res, in_charged, in_shared, i, v);
+    end
+  endtask
+
+  // Downstream: flits leave after a random delay, one credit per cycle
+  function automatic void drive_credits();
+    for (int o = 0; o < N; o++) begin
+      int cands[$];
+      int v;
+      buf_crd[o] = '0;
+      if (stall_period != 0 && cyc % stall_period == o * 7 % stall_period) dn_stall[o] = 1'b1;
+      if (stall_period != 0 && cyc % stall_period == (o * 7 + stall_len) % stall_period) begin
+        dn_stall[o] = 1'b0;
+      end
+      if (dn_stall[o]) begin
+        cover_hit("downstream_stall");
+        continue;
+      end
+      for (v = 0; v < NUM_VCS; v++) begin
+        if (dn_leave[o][v].size() != 0 && dn_leave[o][v][0] <= cyc) cands.push_back(v);
+      end
+      if (cands.size() == 0) continue;
+      v = cands[urand(cands.size())];
+      void'(dn_leave[o][v].pop_front());
+      give_room(dn_res, dn_charged, dn_shared, o, v);
+      buf_crd[o].valid = 1'b1;
+      buf_crd[o].cls = cls_e'(v / VCS_PER_CLASS);
+      buf_crd[o].vc = VC_W'(v % VCS_PER_CLASS);
+    end
+  endfunction
+
+  function automatic bit dn_full(int o);
+    int total = 0;
+    for (int v = 0; v < NUM_VCS; v++) total += dn_leave[o][v].size();
+    return total == BUF_DEPTH;
+  endfunction
+
+  // Outputs: whole messages, on credit, in order, with their data
+  task automatic check_outputs();
+    for (int o = 0; o < N; o++) begin
+      fab_meta_t mt = out_meta[o];
+      fmsg_c     m;
+      int        v;
+      int        id;
+      if (mt.valid === 1'b0) begin
+        if (out_open[o] != null) begin
+          fail($sformatf("output %0d: gap inside message %0d after flit %0d", o, out_open[o].id,
+                         out_open[o].got));
+          out_open[o] = null;
+        end
+        continue;
+      end
+      if ($isunknown(mt)) begin
+        fail($sformatf("output %0d: unknown meta %p", o, mt));
+        continue;
+      end
+      if (int'(mt.vc) >= VCS_PER_CLASS) begin
+        fail($sformatf("output %0d: VC %0d beyond the build", o, mt.vc));
+        continue;
+      end
+      v = int'(mt.cls) * VCS_PER_CLASS + int'(mt.vc);
+      held_flits--;
+
+      if (mt.head) begin
+        hdr_t h = out_data[o][HDR_W-1:0];
+        if (out_open[o] != null) fail($sformatf("output %0d: header inside message %0d", o, out_open[o].id));
+        if (vc_open[o][v] != null) begin
+          fail($sformatf("output %0d: header on VC %0d while message %0d is open on it", o, v,
+                         vc_open[o][v].id));
+        end
+        if (out_data[o][HDR_W+32+:16] != ID_MARK || !by_id.exists(int'(out_data[o][HDR_W+:32]))) begin
+          fail($sformatf("output %0d: header of no message sent: %h", o, out_data[o]));
+          out_open[o] = null;
+          continue;
+        end
+        id = int'(out_data[o][HDR_W+:32]);
+        m = by_id[id];
+        if (m.head_out >= 0) begin
+          fail($sformatf("output %0d: message %0d delivered twice", o, id));
+          continue;
+        end
+        if (m.out != o) fail($sformatf("message %0d for output %0d left on output %0d", id, m.out, o));
+        if (int'(mt.cls) != m.cls) fail($sformatf("message %0d of class %0d left on class %0d", id, m.cls, mt.cls));
+        if (m.tail_in < 0 || cyc < m.tail_in + ELEM_LATENCY) begin
+          fail($sformatf("message %0d header out in cycle %0d, tail in at %0d: not whole", id, cyc,
+                         m.tail_in));
+        end
+        if (fifo[m.src][m.cls][m.out].size() == 0 || fifo[m.src][m.cls][m.out][0] != m) begin
+          fail($sformatf("message %0d from input %0d class %0d overtook message %0d to output %0d",
+                         id, m.src, m.cls,
+                         fifo[m.src][m.cls][m.out].size() ? fifo[m.src][m.cls][m.out][0].id : -1, o));
+          for (int k = 0; k < fifo[m.src][m.cls][m.out].size(); k++) begin
+            if (fifo[m.src][m.cls][m.out][k] == m) fifo[m.src][m.cls][m.out].delete(k);
+          end
+        end else begin
+          void'(fifo[m.src][m.cls][m.out].pop_front());
+        end
+        // Downstream room for the whole message, on the most generous view
+        if (dn_res[o][v] + dn_shared[o] < m.len + 1) begin
+          fail($sformatf("output %0d: message %0d of %0d flits on VC %0d with room for %0d", o, id,
+                         m.len + 1, v, dn_res[o][v] + dn_shared[o]));
+        end
+        m.head_out = cyc;
+        m.out_vc = int'(mt.vc);
+        out_open[o] = m;
+        vc_open[o][v] = m;
+        if (m.len > 0) cover_hit("multi_flit_message");
+        if (cyc == m.tail_in + ELEM_LATENCY) cover_hit("cut_through_idle");
+      end
+
+      m = out_open[o];
+      if (m == null) begin
+        fail($sformatf("output %0d: payload flit with no open message", o));
+        continue;
+      end
+      if (int'(mt.vc) != m.out_vc || int'(mt.cls) != m.cls) begin
+        fail($sformatf("output %0d: flit %0d of message %0d on VC %0d.%0d, header on %0d.%0d", o,
+                       m.got, m.id, mt.cls, mt.vc, m.cls, m.out_vc));
+      end
+      if (mt.head != (m.got == 0) || mt.last != (m.got == m.len)) begin
+        fail($sformatf("output %0d: flit %0d of %0d-flit message %0d has head %0d last %0d", o,
+                       m.got, m.len + 1, m.id, mt.head, mt.last));
+      end
+      if (int'(mt.src_port) != m.src_port || int'(mt.dst_port) != m.dst_port) begin
+        fail($sformatf("output %0d: message %0d ports %0d->%0d, sent as %0d->%0d", o, m.id,
+                       mt.src_port, mt.dst_port, m.src_port, m.dst_port));
+      end
+      if (out_data[o] !== m.flit[m.got]) begin
+        fail($sformatf("output %0d: flit %0d of message %0d data differs", o, m.got, m.id));
+      end
+      take_room(dn_res, dn_charged, dn_shared, o, v);
+      dn_leave[o][v].push_back(cyc + 1 + (sink_lat > 0 ? urand(sink_lat + 1) : 0));
+      if (dn_full(o)) cover_hit("downstream_full");
+      m.got++;
+      if (m.got == m.len + 1) begin
+        out_open[o] = null;
+        vc_open[o][v] = null;
+        delivered++;
+      end
+    end
+  endtask
+
+  // Empty flag against the flits the model holds, with a little slack
+  task automatic check_empty();
+    if (held_flits < 0) fail("more flits left than entered");
+    if (held_flits == 0) held_since = cyc;
+    else empty_since = cyc;
+    if (cyc - held_since > EMPTY_SLACK && empty !== 1'b0) begin
+      fail($sformatf("empty_o is %b with %0d flits inside since cycle %0d", empty, held_flits,
+                     held_since));
+    end
+    if (cyc - empty_since > EMPTY_SLACK && empty !== 1'b1) begin
+      fail($sformatf("empty_o is %b with no flit held_flits since cycle %0d", empty, empty_since));
+    end
+  endtask
+
+  function automatic void gen_traffic();
+    if (cyc >= traffic_cycles) return;
+    for (int i = 0; i < N; i++) begin
+      int c;
+      int o;
+      if (!chance(p_new) || in_q[i].size() >= 6) continue;
+      c = (only_class >= 0) ? only_class : urand(NUM_CLASSES);
+      o = (hot_outputs != 0) ? urand(hot_outputs) : urand(N);
+      in_q[i].push_back(make_msg(i, c, o));
+    end
+  endfunction
+
+  function automatic bit drained();
+    if (held_flits != 0) return 1'b0;
+    for (int p = 0; p < N; p++) begin
+      if (in_q[p].size() != 0 || in_cur[p] != null) return 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) if (dn_leave[p][v].size() != 0 || in_held[p][v] != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Everything delivered, every credit home
+  task automatic end_checks();
+    foreach (by_id[id]) begin
+      if (by_id[id].head_out < 0 || by_id[id].got != by_id[id].len + 1) begin
+        fail($sformatf("message %0d from input %0d to output %0d not delivered whole", id,
+                       by_id[id].src, by_id[id].out));
+      end
+    end
+    for (int p = 0; p < N; p++) begin
+      if (in_shared[p] != shared_size()) fail($sformatf("input %0d: shared credits %0d of %0d", p, in_shared[p], shared_size()));
+      if (dn_shared[p] != shared_size()) fail($sformatf("output %0d: shared room %0d of %0d", p, dn_shared[p], shared_size()));
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (in_res[p][v] != reserve_of(v)) fail($sformatf("input %0d VC %0d: reserve %0d of %0d", p, v, in_res[p][v], reserve_of(v)));
+      end
+    end
+    if (empty !== 1'b1) fail("empty_o low after the drain");
+  endtask
+
+  // One cycle of the bench
+  task automatic step();
+    @(negedge clk);
+    check_outputs();
+    take_input_credits();
+    check_empty();
+    gen_traffic();
+    drive_inputs();
+    drive_credits();
+    tick = (cyc % TICK_CYCLES) == 0;
+    cyc++;
+  endtask
+
+  // Class priority and the age override at one output. Inputs 0 and 1 keep
+  // the output busy with data, input 2 offers one request.
+  task automatic run_priority();
+    fmsg_c req;
+    int    o = 5;
+    int    waited;
+    int    aged_at;
+    for (int round = 0; round < 4; round++) begin
+      age_limit = 8'(round == 0 ? 0 : 1 + round);
+      // data streams first, then the request once they are flowing
+      for (int k = 0; k < 6; k++) begin
+        in_q[0].push_back(make_msg(0, CLS_DAT, o, MAX_PAYLOAD_FLITS - 1));
+        in_q[1].push_back(make_msg(1, CLS_DAT, o, MAX_PAYLOAD_FLITS - 1));
+      end
+      repeat (12) step();
+      req = make_msg(2, CLS_REQ, o);
+      in_q[2].push_back(req);
+      waited = 0;
+      while (req.head_out < 0 && waited < 4000) begin
+        if (in_q[0].size() < 2) in_q[0].push_back(make_msg(0, CLS_DAT, o, MAX_PAYLOAD_FLITS - 1));
+        if (in_q[1].size() < 2) in_q[1].push_back(make_msg(1, CLS_DAT, o, MAX_PAYLOAD_FLITS - 1));
+        step();
+        waited++;
+      end
+      // Age counts whole ticks, so the first tick can come one cycle after
+      // the request arrived
+      aged_at = req.tail_in + (int'(age_limit) + 1) * TICK_CYCLES;
+      if (age_limit == 0) begin
+        if (req.head_out >= 0) fail("request granted over a steady data stream with the age override off");
+        else cover_hit("class_priority_held");
+      end else if (req.head_out < 0) begin
+        fail($sformatf("request at input 2 never granted with age limit %0d", age_limit));
+      end else begin
+        if (req.head_out < req.tail_in + (int'(age_limit) - 1) * TICK_CYCLES) begin
+          fail($sformatf("request granted in cycle %0d over steady data before it aged (arrived %0d, limit %0d ticks)",
+                         req.head_out, req.tail_in, age_limit));
+        end
+        if (req.head_out > aged_at + MAX_MSG_FLITS + ELEM_LATENCY + 2) begin
+          fail($sformatf("aged request granted in cycle %0d, later than %0d", req.head_out,
+                         aged_at + MAX_MSG_FLITS + ELEM_LATENCY + 2));
+        end
+        cover_hit("aged_request_granted");
+      end
+      // let everything go
+      if (req.head_out < 0) age_limit = 8'd1;
+      waited = 0;
+      while (!drained() && waited < DRAIN_LIMIT) begin
+        step();
+        waited++;
+      end
+    end
+  endtask
+
+  // A single message into an idle element leaves two cycles after its tail
+  task automatic run_latency();
+    fmsg_c m;
+    for (int k = 0; k < 40; k++) begin
+      int i = urand(N);
+      int c = urand(NUM_CLASSES);
+      m = make_msg(i, c, urand(N));
+      in_q[i].push_back(m);
+      repeat (MAX_MSG_FLITS + 8) step();
+      if (m.head_out != m.tail_in + ELEM_LATENCY) begin
+        fail($sformatf("idle element: message %0d of %0d flits left %0d cycles after its tail, expected %0d",
+                       m.id, m.len + 1, m.head_out - m.tail_in, ELEM_LATENCY));
+      end
+    end
+  endtask
+
+  task automatic configure();
+    p_new = 250;
+    p_gap = 0;
+    traffic_cycles = 8000;
+    hot_outputs = 0;
+    only_class = -1;
+    sink_lat = 4;
+    stall_period = 0;
+    stall_len = 0;
+    exact_room = 1'b0;
+    age_limit = 8'h10;
+    case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
+      "andom": begin
+        required_covers = '{"multi_flit_message", "cut_through_idle"};
+      end
+      "stall": begin
+        p_new = 600;
+        hot_outputs = 3;
+        sink_lat = 12;
+        stall_period = 400;
+        stall_len = 150;
+        exact_room = 1'b1;
+        required_covers = '{"downstream_full", "downstream_stall", "multi_flit_message",
+                           "input_buffer_full"};
+      end
+      "ority": begin
+        traffic_cycles = 0;
+        sink_lat = 0;
+        required_covers = '{"class_priority_held", "aged_request_granted"};
+      end
+      "tency": begin
+        traffic_cycles = 0;
+        sink_lat = 0;
+        required_covers = '{"cut_through_idle"};
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  initial begin
+    int drain_start;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fab_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    configure();
+    $display("%s: seed %0d, 8 x 8 element, %0d VCs per class, %0d-bit flits", test_name, seed,
+             VCS_PER_CLASS, FLIT_W);
+
+    errors = 0;
+    msg_count = 0;
+    delivered = 0;
+    tick = 1'b0;
+    for (int p = 0; p < N; p++) begin
+      in_meta[p] = '0;
+      in_data[p] = '0;
+      in_tag[p] = '0;
+      buf_crd[p] = '0;
+    end
+    reset_model();
+    rst_n = 1'b0;
+    cyc = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "ority") run_priority();
+    if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "tency") run_latency();
+
+    drain_start = -1;
+    forever begin
+      step();
+      if (cyc >= traffic_cycles) begin
+        if (drain_start < 0) drain_start = cyc;
+        if (drained()) begin
+          repeat (EMPTY_SLACK + 2) step();
+          end_checks();
+          finish_test();
+        end
+        if (cyc >= drain_start + DRAIN_LIMIT) begin
+          fail($sformatf("watchdog: %0d flits still held_flits %0d cycles after traffic stopped",
+                         held_flits, DRAIN_LIMIT));
+          end_checks();
+          finish_test();
+        end
+      end
+      if (cyc >= MAX_CYCLES - 2) begin
+        fail("watchdog: cycle limit reached");
+        finish_test();
+      end
+    end
+  end
+
+endmodule
