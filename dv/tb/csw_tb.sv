@@ -129,6 +129,15 @@ module csw_tb;
 
   csw_clk_if u_clk_if (.clk(clk_i));
 
+  // Paths taken through the multistage fabric, for the all-pairs test
+  bind csw_fab_elem csw_fab_mon #(
+      .FLIT_W(FLIT_W)
+  ) u_fab_mon (
+      .clk_i    (clk_i),
+      .in_meta_i(in_meta_i),
+      .in_data_i(in_data_i)
+  );
+
   initial begin
     // Reset falls after time zero, so the asynchronous reset sees an edge
     rst_ni = 1'b1;

@@ -6,6 +6,24 @@ localparam int FENCE_EMPTY_BOUND = 256;
 import "DPI-C" function int csw_reg_fence();
 import "DPI-C" function int csw_reg_fence_empty();
 
+// Elements and inputs that each tagged header passed, in order
+class csw_fab_paths;
+  static string hops[int][$];
+
+  static function void seen(string element, int input_index, flit_t data);
+    int tag = flit_tag(data);
+    if (tag == 0) return;
+    hops[tag].push_back($sformatf("%s.%0d", element, input_index));
+  endfunction
+
+  static function string path_of(int tag);
+    string path = "";
+    if (!hops.exists(tag)) return "";
+    foreach (hops[tag][i]) path = {path, " ", hops[tag][i]};
+    return path;
+  endfunction
+endclass
+
 class csw_tests_fab extends csw_tests;
 
   int    middles;
@@ -94,10 +112,13 @@ class csw_tests_fab extends csw_tests;
     wait_cycles(400);
     for (int m = 0; m < middles; m++) begin
       set_fence(32'h1 << m, from);
-      // Sinks keep up while the element drains, so the bound applies
+      // No new traffic and sinks that keep up while the element drains, so
+      // that the bound applies
+      env.gen_on = 1'b0;
       set_sinks(0, 0);
       expect_empty(32'h1 << m, from, $sformatf("middle %0d fenced under traffic", m));
       set_sinks(10, 4);
+      env.gen_on = 1'b1;
       // Nothing enters a fenced element
       for (int i = 0; i < 8; i++) begin
         wait_cycles(env.rng.range(20, 60));
@@ -154,33 +175,84 @@ class csw_tests_fab extends csw_tests;
     end_checks();
   endtask
 
-  // Every source to every destination, unfenced and with each middle fenced
+  // Distinct paths each (source, destination) pair has taken so far
+  function int count_paths(ref int fewest_src, ref int fewest_dst);
+    bit seen[string];
+    int count[int];
+    int fewest = NUM_PATHS + 1;
+    foreach (env.model.by_tag[tag]) begin
+      csw_group g = env.model.by_tag[tag];
+      string    path;
+      int       pair;
+      if (!g.done || g.lost || g.deliver_port < 0) continue;
+      path = csw_fab_paths::path_of(tag);
+      if (path == "") continue;
+      pair = g.msg.src_port * MAX_PORTS + g.deliver_port;
+      if (seen.exists($sformatf("%0d%s", pair, path))) continue;
+      seen[$sformatf("%0d%s", pair, path)] = 1'b1;
+      if (count.exists(pair)) count[pair]++;
+      else count[pair] = 1;
+    end
+    for (int s = 0; s < cfg.num_ports; s++) begin
+      for (int d = 0; d < cfg.num_ports; d++) begin
+        int n = count.exists(s * MAX_PORTS + d) ? count[s*MAX_PORTS+d] : 0;
+        if (n < fewest) begin
+          fewest = n;
+          fewest_src = s;
+          fewest_dst = d;
+        end
+      end
+    end
+    return fewest;
+  endfunction
+
+  // Every source to every destination, unfenced and with each middle fenced,
+  // until every pair has taken each of its paths
   task test_fab_all_pairs();
     longint from;
+    int     fewest;
+    int     src;
+    int     dst;
+    int     rounds;
     if (!fabric_present()) return;
     start_switch();
     set_sinks(6, 3);
     set_stalls(10, 4);
     for (int phase = 0; phase <= middles; phase++) begin
       set_fence(phase == 0 ? 32'h0 : 32'h1 << (phase - 1), from);
-      for (int round = 0; round < 2; round++) begin
-        for (int src = 0; src < cfg.num_ports; src++) begin
-          for (int dst = 0; dst < cfg.num_ports; dst++) begin
-            for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-              csw_msg msg = env.make_msg(env.random_op(cls), dst);
-              if (cls == CLS_SNP && msg.hdr.opcode == OP_BI_SNP) msg.hdr.opcode = OP_SNP_INV;
-              msg.hdr.poison = 1'b0;
-              msg.hdr.ordered = env.rng.chance(30);
-              env.rebuild(msg);
-              env.port[src].send(msg);
-            end
-          end
-        end
-        drain(60000);
-      end
+      for (int round = 0; round < 2; round++) send_all_pairs();
     end
     set_fence(32'h0, from);
+    fewest = count_paths(src, dst);
+    rounds = 0;
+    while (fewest < NUM_PATHS && rounds < 12) begin
+      send_all_pairs();
+      fewest = count_paths(src, dst);
+      rounds++;
+    end
+    $display("all pairs: at least %0d distinct paths per pair after %0d extra rounds (fewest: port %0d to %0d)",
+             fewest, rounds, src, dst);
+    if (fewest < NUM_PATHS) begin
+      csw_log::error($sformatf("port %0d to port %0d took %0d of its %0d paths", src, dst, fewest,
+                               NUM_PATHS));
+    end
     end_checks();
+  endtask
+
+  task send_all_pairs();
+    for (int src = 0; src < cfg.num_ports; src++) begin
+      for (int dst = 0; dst < cfg.num_ports; dst++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          csw_msg msg = env.make_msg(env.random_op(cls), dst);
+          if (cls == CLS_SNP && msg.hdr.opcode == OP_BI_SNP) msg.hdr.opcode = OP_SNP_INV;
+          msg.hdr.poison = 1'b0;
+          msg.hdr.ordered = env.rng.chance(30);
+          env.rebuild(msg);
+          env.port[src].send(msg);
+        end
+      end
+    end
+    drain(60000);
   endtask
 
   // Fence and empty registers through the C header
