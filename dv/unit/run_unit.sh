@@ -25,9 +25,9 @@ tests=(
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
-  "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64"
-  "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74"
-  "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84"
+  "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64" "fab1 fair 65" "fab1 reset 66"
+  "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74" "fab2 fair 75" "fab2 reset 76"
+  "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84" "fab4 fair 85" "fab4 reset 86"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.

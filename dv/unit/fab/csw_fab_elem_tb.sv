@@ -35,6 +35,7 @@ module csw_fab_elem_tb
     int    head_out;
     int    out_vc;
     int    got;
+    bit    lost;
   endclass
 
   // DUT connections
@@ -81,6 +82,8 @@ module csw_fab_elem_tb
   int    hot_outputs;
   int    only_class;
   int    sink_lat;
+  int    fair_bound;
+  int    reset_period;
   int    stall_period;
   int    stall_len;
   bit    exact_room;
@@ -116,6 +119,7 @@ module csw_fab_elem_tb
   int    errors;
   int    msg_count;
   int    delivered;
+  int    lost_count;
   int    cover_count[string];
   string required_covers[$];
 
@@ -141,8 +145,8 @@ module csw_fab_elem_tb
       end
     end
     foreach (cover_count[name]) $display("cover %s %0d", name, cover_count[name]);
-    $display("%s: %0d messages sent, %0d delivered, %0d cycles, %0d errors", test_name, msg_count,
-             delivered, cyc, errors);
+    $display("%s: %0d messages sent, %0d delivered, %0d lost to reset, %0d cycles, %0d errors",
+             test_name, msg_count, delivered, lost_count, cyc, errors);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s", test_name);
     $fflush();
@@ -189,6 +193,7 @@ module csw_fab_elem_tb
   fmsg_c  out_open   [N];
   fmsg_c  vc_open    [N][NUM_VCS];
   int     held_flits;
+  int     last_departure[N];
   int     held_since;
   int     empty_since;
 
@@ -226,6 +231,7 @@ module csw_fab_elem_tb
       dn_shared[p] = shared_size();
       in_cur[p] = null;
       in_q[p].delete();
+      last_departure[p] = -1;
       out_open[p] = null;
       dn_stall[p] = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -439,6 +445,10 @@ module csw_fab_elem_tb
         end
         id = int'(out_data[o][HDR_W+:32]);
         m = by_id[id];
+        if (m.lost) begin
+          fail($sformatf("output %0d: message %0d delivered after a reset lost it", o, id));
+          continue;
+        end
         if (m.head_out >= 0) begin
           fail($sformatf("output %0d: message %0d delivered twice", o, id));
           continue;
@@ -464,6 +474,17 @@ module csw_fab_elem_tb
           fail($sformatf("output %0d: message %0d of %0d flits on VC %0d with room for %0d", o, id,
                          m.len + 1, v, dn_res[o][v] + dn_shared[o]));
         end
+        // Round robin: an input with a whole message waiting is served
+        // within one turn of every other input
+        if (fair_bound != 0 && last_departure[m.src] >= 0 &&
+            m.tail_in + ELEM_LATENCY <= last_departure[m.src]) begin
+          cover_hit("round_robin_checked");
+          if (cyc - last_departure[m.src] > fair_bound) begin
+            fail($sformatf("input %0d: %0d cycles between its messages to output %0d, bound %0d",
+                           m.src, cyc - last_departure[m.src], o, fair_bound));
+          end
+        end
+        last_departure[m.src] = cyc;
         m.head_out = cyc;
         m.out_vc = int'(mt.vc);
         out_open[o] = m;
@@ -542,6 +563,7 @@ module csw_fab_elem_tb
   // Everything delivered, every credit home
   task automatic end_checks();
     foreach (by_id[id]) begin
+      if (by_id[id].lost) continue;
       if (by_id[id].head_out < 0 || by_id[id].got != by_id[id].len + 1) begin
         fail($sformatf("message %0d from input %0d to output %0d not delivered whole", id,
                        by_id[id].src, by_id[id].out));
@@ -557,9 +579,72 @@ module csw_fab_elem_tb
     if (empty !== 1'b1) fail("empty_o low after the drain");
   endtask
 
+  // Reset in mid-traffic: every flit inside is lost, the upstream and
+  // downstream buffers of the stages around are reset with it
+  function automatic void reset_lost();
+    foreach (by_id[id]) begin
+      fmsg_c m = by_id[id];
+      if (m.head_in >= 0 && m.got != m.len + 1 && !m.lost) begin
+        m.lost = 1'b1;
+        lost_count++;
+      end
+    end
+    for (int p = 0; p < N; p++) begin
+      in_cur[p] = null;
+      out_open[p] = null;
+      last_departure[p] = -1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        in_res[p][v] = reserve_of(v);
+        in_charged[p][v] = 0;
+        in_held[p][v] = 0;
+        dn_res[p][v] = reserve_of(v);
+        dn_charged[p][v] = 0;
+        dn_leave[p][v].delete();
+        vc_open[p][v] = null;
+      end
+      in_shared[p] = shared_size();
+      dn_shared[p] = shared_size();
+      for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < N; o++) fifo[p][c][o].delete();
+    end
+    held_flits = 0;
+  endfunction
+
+  task automatic reset_step();
+    @(negedge clk);
+    for (int p = 0; p < N; p++) begin
+      if (out_meta[p].valid !== 1'b0 || crd[p].valid !== 1'b0) begin
+        fail($sformatf("port %0d: output flit or credit during reset", p));
+      end
+      in_meta[p] = '0;
+      buf_crd[p] = '0;
+    end
+    cyc++;
+  endtask
+
   // One cycle of the bench
   task automatic step();
     @(negedge clk);
+    if (reset_period != 0 && cyc % reset_period == reset_period / 2 && cyc < traffic_cycles) begin
+      // The stages around reset with the element, so their registered
+      // outputs clear at once
+      rst_n = 1'b0;
+      for (int p = 0; p < N; p++) begin
+        in_meta[p] = '0;
+        buf_crd[p] = '0;
+      end
+      reset_lost();
+      cover_hit("reset_in_traffic");
+      repeat (3 + urand(4)) reset_step();
+      @(negedge clk);
+      rst_n = 1'b1;
+      $display("reset released at cycle %0d, time %0t", cyc, $time);
+      // A flit on every input in the first cycle after reset
+      for (int i = 0; i < N; i++) if (in_q[i].size() == 0) in_q[i].push_back(make_msg(i, urand(NUM_CLASSES), urand(N)));
+      drive_inputs();
+      drive_credits();
+      cyc++;
+      return;
+    end
     check_outputs();
     take_input_credits();
     check_empty();
@@ -646,6 +731,8 @@ module csw_fab_elem_tb
     hot_outputs = 0;
     only_class = -1;
     sink_lat = 4;
+    fair_bound = 0;
+    reset_period = 0;
     stall_period = 0;
     stall_len = 0;
     exact_room = 1'b0;
@@ -669,6 +756,21 @@ module csw_fab_elem_tb
         sink_lat = 0;
         required_covers = '{"class_priority_held", "aged_request_granted"};
       end
+      "_fair": begin
+        p_new = 1000;
+        only_class = CLS_REQ;
+        hot_outputs = 1;
+        sink_lat = 0;
+        traffic_cycles = 4000;
+        fair_bound = N + 2;
+        required_covers = '{"round_robin_checked"};
+      end
+      "reset": begin
+        p_new = 400;
+        reset_period = 1500;
+        sink_lat = 6;
+        required_covers = '{"reset_in_traffic", "multi_flit_message"};
+      end
       "tency": begin
         traffic_cycles = 0;
         sink_lat = 0;
@@ -691,6 +793,7 @@ module csw_fab_elem_tb
     errors = 0;
     msg_count = 0;
     delivered = 0;
+    lost_count = 0;
     tick = 1'b0;
     for (int p = 0; p < N; p++) begin
       in_meta[p] = '0;
