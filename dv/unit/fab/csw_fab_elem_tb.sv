@@ -15,6 +15,7 @@ module csw_fab_elem_tb
   localparam int DRAIN_LIMIT = 20000;
   localparam int ELEM_LATENCY = 2;
   localparam int EMPTY_SLACK = 3;
+  localparam int IDLE_LIMIT = 64;
   localparam logic [15:0] ID_MARK = 16'hFAB8;
 
   typedef logic [FLIT_W-1:0] flit_t;
@@ -194,6 +195,8 @@ module csw_fab_elem_tb
   fmsg_c  vc_open    [N][NUM_VCS];
   int     held_flits;
   int     last_departure[N];
+  int     last_out[N];
+  int     room_since[N][NUM_VCS];
   int     held_since;
   int     empty_since;
 
@@ -232,6 +235,8 @@ module csw_fab_elem_tb
       in_cur[p] = null;
       in_q[p].delete();
       last_departure[p] = -1;
+      last_out[p] = 0;
+      for (int v = 0; v < NUM_VCS; v++) room_since[p][v] = -1;
       out_open[p] = null;
       dn_stall[p] = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -430,6 +435,7 @@ module csw_fab_elem_tb
       end
       v = int'(mt.cls) * VCS_PER_CLASS + int'(mt.vc);
       held_flits--;
+      last_out[o] = cyc;
 
       if (mt.head) begin
         hdr_t h = out_data[o][HDR_W-1:0];
@@ -525,6 +531,37 @@ module csw_fab_elem_tb
     end
   endtask
 
+  // Progress: an output that has been idle for a while has no whole message
+  // waiting for it while a VC of its class has room by the allocator's rule.
+  // Lost downstream credits or a stuck queue show up here.
+  task automatic check_progress();
+    for (int o = 0; o < N; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (dn_res[o][v] + dn_shared[o] < max_len(v / VCS_PER_CLASS)) room_since[o][v] = -1;
+        else if (room_since[o][v] < 0) room_since[o][v] = cyc;
+      end
+      if (cyc - last_out[o] < IDLE_LIMIT) continue;
+      for (int i = 0; i < N; i++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          fmsg_c m;
+          if (fifo[i][c][o].size() == 0) continue;
+          m = fifo[i][c][o][0];
+          if (m.tail_in < 0 || m.tail_in + ELEM_LATENCY > last_out[o]) continue;
+          for (int vc = 0; vc < VCS_PER_CLASS; vc++) begin
+            int v = c * VCS_PER_CLASS + vc;
+            if (room_since[o][v] >= 0 && cyc - room_since[o][v] >= IDLE_LIMIT) begin
+              fail($sformatf("output %0d idle for %0d cycles while message %0d from input %0d waits and VC %0d.%0d has room for %0d",
+                             o, cyc - last_out[o], m.id, i, c, vc, dn_res[o][v] + dn_shared[o]));
+              last_out[o] = cyc;
+              return;
+            end
+          end
+          cover_hit("idle_output_without_room");
+        end
+      end
+    end
+  endtask
+
   // Empty flag against the flits the model holds, with a little slack
   task automatic check_empty();
     if (held_flits < 0) fail("more flits left than entered");
@@ -593,6 +630,7 @@ module csw_fab_elem_tb
       in_cur[p] = null;
       out_open[p] = null;
       last_departure[p] = -1;
+      last_out[p] = cyc;
       for (int v = 0; v < NUM_VCS; v++) begin
         in_res[p][v] = reserve_of(v);
         in_charged[p][v] = 0;
@@ -648,6 +686,7 @@ module csw_fab_elem_tb
     check_outputs();
     take_input_credits();
     check_empty();
+    check_progress();
     gen_traffic();
     drive_inputs();
     drive_credits();
