@@ -100,9 +100,11 @@
 #define CSW_SF_BASE                     0x300u
 #define CSW_SF_LAST                     0x33Cu
 
-/* Multistage builds */
+/* Multistage builds, bit m for middle element m */
 #define CSW_FENCE_BASE                  0x340u
 #define CSW_FENCE_LAST                  0x34Cu
+#define CSW_FENCE                       0x340u
+#define CSW_FENCE_EMPTY                 0x344u
 
 /* Port flit counters, 32 bits, wrapping */
 #define CSW_PORT_RX_FLITS(p)            (0x400u + 8u * (p))
