@@ -1,7 +1,8 @@
 // Tests of the multistage fabric: middle-element fences, all pairs, fenced load
 
-// Cycles within which a fenced middle element must show empty
-localparam int FENCE_EMPTY_BOUND = 256;
+// Cycles from the end of the fence write to the empty bit, while the
+// element's outputs find downstream room
+localparam int FENCE_EMPTY_BOUND = 528;
 
 import "DPI-C" function int csw_reg_fence();
 import "DPI-C" function int csw_reg_fence_empty();
@@ -282,6 +283,9 @@ class csw_tests_fab extends csw_tests;
                                all_middles()));
     end
     set_fence(32'h0, from);
+    // Only the two fence registers are mapped
+    apb_read(reg_fence_empty + 4, value, 1'b1);
+    apb_read(reg_fence_empty + 8, value, 1'b1);
     plan_identity_routes();
     program_routes();
     for (int i = 0; i < 40; i++) begin

@@ -37,6 +37,8 @@ module csw_fab_elem_tb
     int    out_vc;
     int    got;
     bit    lost;
+    bit    ordered;
+    int    domain_vc;
   endclass
 
   // DUT connections
@@ -78,7 +80,6 @@ module csw_fab_elem_tb
   string test_name;
   int    seed;
   int    p_new;
-  int    p_gap;
   int    traffic_cycles;
   int    hot_outputs;
   int    only_class;
@@ -288,6 +289,8 @@ module csw_fab_elem_tb
     h.len = LEN_W'(m.len);
     h.ordered = (c == CLS_REQ || c == CLS_DAT) && chance(300);
     h.domain = DOMAIN_W'(urand(16));
+    m.ordered = h.ordered;
+    m.domain_vc = int'(h.domain) % VCS_PER_CLASS;
     f = rand_flit();
     f[HDR_W-1:0] = h;
     f[HDR_W+:32] = m.id;
@@ -314,7 +317,9 @@ module csw_fab_elem_tb
       if (in_cur[i] == null && in_q[i].size() != 0) begin
         int vcs[$];
         m = in_q[i][0];
+        // An ordered message travels on its domain's VC at every stage
         for (int vc = 0; vc < VCS_PER_CLASS; vc++) begin
+          if (m.ordered && vc != m.domain_vc) continue;
           if (room_in(i, m.cls * VCS_PER_CLASS + vc, m.len + 1)) vcs.push_back(vc);
         end
         if (vcs.size() != 0) begin
@@ -328,10 +333,6 @@ module csw_fab_elem_tb
       end
       m = in_cur[i];
       if (m == null) continue;
-      if (m.sent != 0 && p_gap != 0 && chance(p_gap)) begin
-        cover_hit("gap_in_message");
-        continue;
-      end
       k = m.sent;
       in_meta[i].valid = 1'b1;
       in_meta[i].src_port = PORT_W'(m.src_port);
@@ -491,6 +492,13 @@ module csw_fab_elem_tb
           end
         end
         last_departure[m.src] = cyc;
+        if (m.ordered) begin
+          cover_hit("ordered_message");
+          if (int'(mt.vc) != m.domain_vc) begin
+            fail($sformatf("output %0d: ordered message %0d left on VC %0d, its domain's VC is %0d",
+                           o, id, mt.vc, m.domain_vc));
+          end
+        end
         m.head_out = cyc;
         m.out_vc = int'(mt.vc);
         out_open[o] = m;
@@ -549,6 +557,7 @@ module csw_fab_elem_tb
           if (m.tail_in < 0 || m.tail_in + ELEM_LATENCY > last_out[o]) continue;
           for (int vc = 0; vc < VCS_PER_CLASS; vc++) begin
             int v = c * VCS_PER_CLASS + vc;
+            if (m.ordered && vc != m.domain_vc) continue;
             if (room_since[o][v] >= 0 && cyc - room_since[o][v] >= IDLE_LIMIT) begin
               fail($sformatf("output %0d idle for %0d cycles while message %0d from input %0d waits and VC %0d.%0d has room for %0d",
                              o, cyc - last_out[o], m.id, i, c, vc, dn_res[o][v] + dn_shared[o]));
@@ -765,7 +774,6 @@ module csw_fab_elem_tb
 
   task automatic configure();
     p_new = 250;
-    p_gap = 0;
     traffic_cycles = 8000;
     hot_outputs = 0;
     only_class = -1;
@@ -778,7 +786,7 @@ module csw_fab_elem_tb
     age_limit = 8'h10;
     case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
       "andom": begin
-        required_covers = '{"multi_flit_message", "cut_through_idle"};
+        required_covers = '{"multi_flit_message", "cut_through_idle", "ordered_message"};
       end
       "stall": begin
         p_new = 600;
