@@ -169,10 +169,11 @@ The protocol relies on exactly these orderings and no others:
 Inside the switch the four classes are independent queues, and messages of
 one class between one pair of ports may be reordered across VCs. The slice
 operations of different kinds may be processed in any order relative to the
-messages that caused them. For example, the ``RSP_I`` of an agent may reach
-the home, the home may complete the next transaction, and that transaction's
-Lookup may be processed before the slice counts the ``RSP_I``. The rules in
-`Coherence tracker`_ are written so that this is harmless.
+messages that caused them. For example, the Lookup of an agent's next read
+may be processed before the Count of that agent's ``RSP_I`` to an earlier
+snoop on the line, when the answer waited in its ingress behind other
+operations. The rules in `Coherence tracker`_ are written so that this is
+harmless.
 
 Message flows
 -------------
@@ -485,7 +486,7 @@ ordered queue across all classes. Everything else is unordered. It checks:
   no deadlock.
 
 The full product of these did not finish within five minutes, so the model is
-run in four cuts:
+run in five cuts:
 
 .. list-table::
    :header-rows: 1
@@ -506,14 +507,26 @@ run in four cuts:
        line 0
      - posted writes, agent 1 on line 0
    * - timeout
-     - the agents cut without ``RD_OWN``, one credit stall of agent 1's snoop
-       class, tracker timeouts
-     - ``RD_OWN`` and upgrades, a second stall, the I/O agent
+     - agent 0 on line 0 and agent 1 on line 1, one credit stall of agent 1's
+       snoop class, and one expiry of an entry whose copy to agent 1 waits
+       behind the stall
+     - ``RD_OWN`` and upgrades, sharing of one line by both agents outside
+       broadcast mode, a second stall or expiry, the I/O agent
+   * - late
+     - as timeout, without the stall, and one expiry of an entry whose copy
+       to agent 1 has left, so that its answer comes late
+     - as timeout
 
 In every cut the link queue is one message deep (the order of tx is what
-matters), generation bits and home transaction tags are held constant (with
-the draining rule no reply outlives its entry), and the silent-home half of
-the timeout is left out, as are ordered domains, poison and reset.
+matters) and home transaction tags are held constant. Entry generations are
+held constant except in the two timeout cuts, where they advance on every
+close after the expiry. The tag of the RTL wraps only after 2^24 uses of an
+entry, and the model stands for that bound with a one-bit generation and the
+rule that an entry is not reopened while an answer carrying its next tag is
+still out. The silent-home half of the timeout is left out, as are ordered
+domains, poison and reset. Data lost by a dropped late answer is marked in
+the model, and the data checks skip that line for the rest of the run, since
+the specification does not protect the data of a line across a timeout.
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -534,8 +547,7 @@ Results
 ~~~~~~~
 
 Measured by ``make model`` (states and seconds as rumur reports them, on a
-shared machine, so the times vary). The io_read and timeout cuts are the ones
-closest to the 300 s limit:
+shared and heavily loaded machine, so the times vary):
 
 .. list-table::
    :header-rows: 1
@@ -545,20 +557,28 @@ closest to the 300 s limit:
      - States
      - Time (s)
    * - message, agents
-     - 335,710
-     - 18
+     - 193,654
+     - 13
    * - message, io_write
-     - 286,228
-     - 24
+     - 16,944
+     - 1
    * - message, io_read
-     - 2,853,048
-     - 222
+     - 334,567
+     - 23
    * - message, timeout
-     - 3,172,226
-     - 247
+     - 188,390
+     - 13
+   * - message, late
+     - 576,642
+     - 41
    * - pipeline
      - 61,686
      - 5
+
+Holding snoop answers until they are counted cut the io_read cut from 2.9
+million states to a third of a million. The timeout cuts were cut down to one
+agent per line, because with agent 1 on both lines they ran past the five
+minutes with more than six million states.
 
 Corner cases of the requirements, each a cover point that the run must hit:
 
@@ -572,7 +592,15 @@ Corner cases of the requirements, each a cover point that the run must hit:
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each became a directed top-level test in ``dv/tests/cases``.
+Each became a directed top-level test in ``dv/tests/cases``. Two of them no
+longer fail: since the ingress holds a snoop answer until its slice has
+counted it, no home can move on before the Count, so a REQ entry cannot close
+before the Count of a snoop on its line and an agent cannot read the line
+again before its own answer is counted. With the keep mask (rule 4) or the
+second condition of rule 1 removed the model now finds no error, so
+``make model`` no longer runs those two copies (``cex_keep`` and
+``cex_lookup`` stay defined in ``model/model.mk``). Both rules stay in the
+specification as a second line of defence, and their directed tests stay.
 
 .. list-table::
    :header-rows: 1
@@ -597,9 +625,13 @@ Each became a directed top-level test in ``dv/tests/cases``.
    * - Lookup waits for own response (rule 1)
      - agent re-reads after ``RSP_I``, the late Count clears its new bit
      - ``coh_lookup_before_own_count``
-   * - expired BI entry stays allocated
+   * - expired BI entry stays allocated (the rule before the tags)
      - stale ``BI_RSP`` aliases a later BI on the same entry
      - ``coh_bi_generation_alias``
+   * - tag check of late answers
+     - a late ``RSP_I`` is counted by the next use of its entry and reaches
+       the home as an answer to the next transaction
+     - ``coh_late_answer_alias``
    * - same-set wait
      - lost row update of back-to-back operations on one set
      - ``coh_pipe_same_set``
@@ -610,6 +642,7 @@ Each became a directed top-level test in ``dv/tests/cases``.
      - pending table overflows (found with a one-entry table)
      - ``coh_pipe_pending_overflow``
 
-The generation alias was found before the draining rule was written, and it
-is not among the copies that ``make model`` runs, because that rule is not a
-switch of the model.
+The BI alias was found with a one-bit generation, and a rule that kept an
+expired BI entry allocated until its answers had drained fixed it then. The
+24-bit tag replaced that rule, and ``cex_tag`` checks that the model sees an
+alias as soon as the tag check is removed.

@@ -19,6 +19,9 @@ const
   TIMEOUTS             : false;
   -- expire on an answer to a copy that left, rather than on a stalled copy
   LATE_ANSWERS         : false;
+  -- which entries may expire: BI entries, or REQ and SNP entries
+  EXPIRE_BI            : true;
+  EXPIRE_REQ           : true;
 
   -- Which agent uses which line. The whole product does not finish in five
   -- minutes, so the model target runs four cuts of this file: caching agents
@@ -588,9 +591,9 @@ begin
   endif;
   undefine trk[e];
   trk[e].valid := false;
-  -- Without timeouts no answer outlives its entry, so the other cuts hold
-  -- the generation constant to keep the state space small.
-  if GEN_TAGS then
+  -- Until an entry has expired no answer outlives its entry, so the
+  -- generation is held constant until then to keep the state space small.
+  if GEN_TAGS & expired_once then
     trk_gen[e] := 1 - trk_gen[e];
   endif;
 end;
@@ -1237,6 +1240,7 @@ ruleset a : Agent; e : Trk do
   -- stuck behind the stalled port, or on an answer to a copy that left.
   rule "tracker timeout"
     TIMEOUTS & !expired_once & CanBlock(a) & trk[e].valid & trk[e].waiting[a] &
+    (trk[e].kind = T_BI ? EXPIRE_BI : EXPIRE_REQ) &
     (LATE_ANSWERS ? !trk[e].pend[a] : blocked & trk[e].pend[a])
   ==>
   var l : Line; m : Mask;
@@ -1337,7 +1341,7 @@ liveness "every transaction drains"
 
 -- corner cases of the requirements
 cover "capacity eviction picks the line its own sharer is requesting"
-  IO_LINES > 0 | exists e : Trk do
+  IO_LINES > 0 | TIMEOUTS | exists e : Trk do
     trk[e].valid & trk[e].kind = T_BI &
     exists a : Agent do
       trk[e].waiting[a] & req[a][trk[e].line].valid & req[a][trk[e].line].phase = RQ_LOOKUP
@@ -1345,7 +1349,7 @@ cover "capacity eviction picks the line its own sharer is requesting"
   endexists;
 
 cover "request channel full while a back-invalidate progresses"
-  IO_LINES > 0 | exists a : Agent do
+  IO_LINES > 0 | TIMEOUTS | exists a : Agent do
     (forall l : Line do req[a][l].valid & req[a][l].phase = RQ_LOOKUP endforall) &
     exists e : Trk do bir[a][e][0] | bir[a][e][1] endexists
   endexists;
@@ -1371,23 +1375,23 @@ cover "snoop reaches a reader before its data and is ordered ahead of it"
   endexists endexists;
 
 cover "tracker timeout answers the home with RspErr"
-  !TIMEOUTS | exists l : Line do h_err[l].valid endexists;
+  !TIMEOUTS | !EXPIRE_REQ | exists l : Line do h_err[l].valid endexists;
 
 cover "BI timeout puts the filter in broadcast mode with a stale line held"
-  !TIMEOUTS | exists a : Agent do exists l : Line do stale[a][l] & Holds(st[a][l]) endexists endexists;
+  !TIMEOUTS | !EXPIRE_BI | exists a : Agent do exists l : Line do stale[a][l] & Holds(st[a][l]) endexists endexists;
 
 cover "late snoop answer held while its entry is closed or reopened"
-  !(TIMEOUTS & LATE_ANSWERS) | exists a : Agent do exists e : Trk do exists g : Gen do
+  !(TIMEOUTS & LATE_ANSWERS & EXPIRE_REQ) | exists a : Agent do exists e : Trk do exists g : Gen do
     cnt[a][e][g].valid & !(trk[e].valid & trk_gen[e] = g)
   endexists endexists endexists;
 
 cover "late BI response in flight while its entry is closed or reopened"
-  !(TIMEOUTS & LATE_ANSWERS) | exists a : Agent do exists e : Trk do exists g : Gen do
+  !(TIMEOUTS & LATE_ANSWERS & EXPIRE_BI) | exists a : Agent do exists e : Trk do exists g : Gen do
     bir[a][e][g] & !(trk[e].valid & trk_gen[e] = g)
   endexists endexists endexists;
 
 cover "expired entry reopened while a late answer is still out"
-  !(TIMEOUTS & LATE_ANSWERS) | exists e : Trk do exists a : Agent do
+  !(TIMEOUTS & LATE_ANSWERS & EXPIRE_REQ) | exists e : Trk do exists a : Agent do
     trk[e].valid & cnt[a][e][1 - trk_gen[e]].valid
   endexists endexists;
 

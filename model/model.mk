@@ -7,7 +7,7 @@ MODEL_TIME_LIMIT ?= 300
 MODEL_BUILD := $(BUILD_DIR)/model
 
 # Checked cuts. Each is a copy of its model with the constants given.
-MODEL_RUNS := msg_agents msg_io_write msg_io_read msg_timeout pipe
+MODEL_RUNS := msg_agents msg_io_write msg_io_read msg_timeout msg_late pipe
 
 msg_agents_SRC := model/csw_msg.m
 msg_agents_SET :=
@@ -16,13 +16,17 @@ msg_io_write_SET := IO_LINES=1 AGENT1_FIRST=2 IO_READS=false
 msg_io_read_SRC := model/csw_msg.m
 msg_io_read_SET := IO_LINES=1 AGENT1_FIRST=1 IO_WRITES=false
 msg_timeout_SRC := model/csw_msg.m
-msg_timeout_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true
+msg_timeout_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true AGENT1_FIRST=1
+msg_late_SRC := model/csw_msg.m
+msg_late_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true AGENT1_FIRST=1 LATE_ANSWERS=true
 pipe_SRC := model/csw_pipe.m
 pipe_SET :=
 
 # Counterexamples. Each copy drops one rule of the specification and must
 # fail with the given message, so the models are known to see the fault.
-MODEL_CEX := cex_park cex_complete cex_link cex_keep cex_lookup \
+# cex_keep and cex_lookup no longer fail since snoop answers are held until
+# counted (doc/coherence.rst, Counterexamples), so they are kept here but not run.
+MODEL_CEX := cex_park cex_complete cex_link cex_tag \
   cex_pipe_set cex_pipe_tracker cex_pipe_pending
 
 cex_park_SRC := model/csw_msg.m
@@ -40,6 +44,9 @@ cex_keep_EXPECT := every held line has its sharer bit
 cex_lookup_SRC := model/csw_msg.m
 cex_lookup_SET := IO_LINES=1 AGENT1_FIRST=2 IO_WRITES=false LOOKUP_WAITS_OWN_RSP=false
 cex_lookup_EXPECT := every held line has its sharer bit
+cex_tag_SRC := model/csw_msg.m
+cex_tag_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true AGENT1_FIRST=1 LATE_ANSWERS=true TAG_CHECK=false
+cex_tag_EXPECT := snoop response the home does not expect
 cex_pipe_set_SRC := model/csw_pipe.m
 cex_pipe_set_SET := SAME_SET_WAIT=false
 cex_pipe_set_EXPECT := row changed between read and decide
