@@ -103,6 +103,8 @@
 /* Multistage builds */
 #define CSW_FENCE_BASE                  0x340u
 #define CSW_FENCE_LAST                  0x34Cu
+#define CSW_FENCE                       0x340u
+#define CSW_FENCE_EMPTY                 0x344u
 
 /* Port flit counters, 32 bits, wrapping */
 #define CSW_PORT_RX_FLITS(p)            (0x400u + 8u * (p))
