@@ -31,7 +31,7 @@ pooling_TOP := csw_pooling
 pooling_PARAMS :=
 
 LINT_BUILDS := coherent min8 max32 $(if $(filter 1,$(LINT_POOLING)),pooling)
-ELAB_BUILDS := coherent min8
+ELAB_BUILDS := coherent min8 pooling max32
 
 VERILATOR ?= verilator
 SLANG ?= slang
