@@ -31,6 +31,10 @@ pooling_TOP := csw_pooling
 pooling_PARAMS :=
 
 LINT_BUILDS := coherent min8 max32 $(if $(filter 1,$(LINT_POOLING)),pooling)
+# Verilator's -Wall pass over MAX32 takes about 14 minutes, well past the CI
+# budget, so that corner is linted by slang alone. make lint-verilator-max32
+# still runs it.
+VERILATOR_LINT_BUILDS := $(filter-out max32,$(LINT_BUILDS))
 ELAB_BUILDS := coherent min8
 
 VERILATOR ?= verilator
@@ -85,7 +89,7 @@ $(if $(wildcard model/model.mk),,$(eval $(call missing_fragment,model/model.mk,m
   lint-pooling-note compile
 
 help:
-	@echo "make lint        Verilator -Wall and slang on every build that elaborates"
+	@echo "make lint        Verilator -Wall and slang on every build that elaborates (MAX32 slang only)"
 	@echo "make elab        the synthesis tool refuses latches, loops and bad nets"
 	@echo "make test        unit tests, then top-level tests, with one closing count"
 	@echo "make synth       full-size synthesis of csw_coherent at the slow corner (not in CI)"
@@ -108,7 +112,8 @@ check-tools:
 	exit $$missing
 
 # Lint
-lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS)) lint-pooling-note
+lint: $(addprefix lint-verilator-,$(VERILATOR_LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS)) \
+  lint-pooling-note
 
 lint-pooling-note:
 	@if [ "$(LINT_POOLING)" != 1 ]; then \
@@ -154,17 +159,24 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	fi
 
 # Tests
-# unit-test and dv-test each end with a line "N passed, N failed" and exit
-# non-zero when a test outside the known-issues list fails. A part that
-# prints no such line, or counts no test, fails here.
-TEST_PARTS := unit-test dv-test
+# Each part ends with a line "N passed, N failed" and exits non-zero when a
+# test outside its known-issues list fails. The parts run side by side, and
+# each log is printed whole once all have ended. A part that prints no such
+# line, or counts no test, fails here.
+TEST_PARTS := unit-test dv-test dv-verilator-smoke
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
-	@passed=0; failed=0; status=0; \
+	@for part in $(TEST_PARTS); do \
+	  ( set +e; $(MAKE) $$part > $(BUILD_DIR)/test/$$part.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/test/$$part.rc ) & \
+	done; \
+	wait; \
+	passed=0; failed=0; status=0; \
 	for part in $(TEST_PARTS); do \
 	  log=$(BUILD_DIR)/test/$$part.log; \
-	  set +e; $(MAKE) $$part 2>&1 | tee $$log; part_status=$${PIPESTATUS[0]}; set -e; \
+	  cat $$log; \
+	  part_status=$$(cat $(BUILD_DIR)/test/$$part.rc 2>/dev/null || echo 99); \
 	  line=$$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then \
 	    echo "test: $$part printed no closing count" >&2; status=1; continue; \

@@ -9,17 +9,23 @@ ifndef team_sim
 endif
 
 DV_SIM          ?= team
-DV_BUILD        ?= build/dv
+DV_BUILD        ?= $(or $(BUILD_DIR),build)/dv
 DV_COMPILE_JOBS ?= 2
 DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 0
+# The 32-port corner runs the flat fabric and no filter until the
+# multistage fabric and the slices are built
+MAX32_FABRIC ?= 0
+MAX32_SF_ENTRIES ?= 0
 
-DV_BUILDS := coherent min8
+DV_BUILDS ?= coherent min8 max32
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
                       -GSF_ENTRIES=131072 -GNUM_AGENTS=16
 DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
                   -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4
+DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX32_FABRIC) \
+                   -GSF_ENTRIES=$(MAX32_SF_ENTRIES) -GNUM_AGENTS=32
 
 DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \
@@ -61,6 +67,24 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 dv-test: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
-# Zero-load latency and saturation throughput against the requirements
+# Zero-load latency and saturation throughput against the requirements, and
+# single-flit saturation throughput in the coherent build for information
+DV_PERF_BUILDS ?= coherent min8
 dv-perf: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_BUILDS)
+	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_PERF_BUILDS)
+
+# One test in the Verilator build of the smallest corner, which keeps the
+# testbench building in Verilator for the coverage runs
+DV_SMOKE_BUILD ?= min8
+.PHONY: dv-verilator-smoke
+dv-verilator-smoke: $(DV_BUILD)/$(DV_SMOKE_BUILD)/csw_tb
+	@log=$(DV_BUILD)/$(DV_SMOKE_BUILD)/smoke.log; \
+	if $(subst @SEED@,11,$(subst @TEST@,smoke,$(call dv_run_verilator,$(DV_SMOKE_BUILD),random))) \
+	    > $$log 2>&1 && grep -q '^TEST_RESULT PASS smoke ' $$log; then \
+	  echo "PASS smoke $(DV_SMOKE_BUILD) in Verilator"; \
+	  echo "dv-verilator: 1 passed, 0 failed"; \
+	else \
+	  tail -20 $$log; \
+	  echo "FAIL smoke $(DV_SMOKE_BUILD) in Verilator (log in $$log)"; \
+	  echo "dv-verilator: 0 passed, 1 failed"; exit 1; \
+	fi

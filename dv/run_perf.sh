@@ -15,7 +15,9 @@ for b in "$@"; do
     status=1
     continue
   fi
-  for t in perf_latency perf_throughput; do
+  tests="perf_latency perf_throughput"
+  [ "$b" = coherent ] && tests="$tests perf_throughput_single"
+  for t in $tests; do
     cmd=${!var}
     cmd=${cmd//@TEST@/$t}
     cmd=${cmd//@SEED@/1}

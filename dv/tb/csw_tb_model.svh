@@ -370,6 +370,7 @@ class csw_model;
     bit        ordered;
     bit        framing_bad;
     bit        earlier_live;
+    bit        surely_pinned;
     bit        maybe_pinned;
 
     if (g == null) return;
@@ -396,7 +397,20 @@ class csw_model;
     if (ordered) begin
       csw_domain d = domains[g.dom_key];
       int        waiting = 0;
-      foreach (d.live[i]) if (d.live[i] != g && d.live[i].seq < g.seq) earlier_live = 1'b1;
+      // Earlier messages of the domain that may be, or surely are, routed
+      // and still in the switch
+      foreach (d.live[i]) begin
+        csw_group x = d.live[i];
+        bit       deliver = 1'b0;
+        bit       other = x.may_vanish || x.may_wait;
+        if (x == g || x.seq > g.seq) continue;
+        foreach (x.alt[k]) begin
+          if (x.alt[k].kind == OUT_DELIVER) deliver = 1'b1;
+          else other = 1'b1;
+        end
+        if (deliver) earlier_live = 1'b1;
+        if (deliver && !other) surely_pinned = 1'b1;
+      end
       maybe_pinned = earlier_live || msg.hdr_cycle <= d.drained_at + 1 ||
                      msg.hdr_cycle <= d.fuzzy_until;
       for (int i = may_wait_q[msg.src_port][cls].size() - 1; i >= 0; i--) begin
@@ -436,7 +450,7 @@ class csw_model;
       e.ports = '1;
       e.exp_vc = int'(h.domain) % cfg.vcs_per_class;
       // Unroutable now, unless the domain turns out to be pinned
-      if (cands.size() == 0 && !earlier_live) add_unroutable(g, 1'b1);
+      if (cands.size() == 0 && !surely_pinned) add_unroutable(g, 1'b1);
     end else begin
       foreach (cands[i]) e.ports[cands[i]] = 1'b1;
     end

@@ -78,6 +78,9 @@ class csw_port;
   bit          sink_hold[NUM_CLASSES];
   longint      rcvd_flits;
   longint      rcvd_cls_flits[NUM_CLASSES];
+  // Cycles with no tx flit while the switch held protected credit for any
+  // message
+  longint      idle_with_prot;
   longint      last_tx_cycle;
 
   // Values driven in the next cycle
@@ -323,6 +326,7 @@ class csw_port;
     end
 
     if (o.tx_valid === 1'b1) take_tx(o, cycle);
+    else if (up && up_q && sw_prot - fresh_prot >= MAX_MSG_FLITS) idle_with_prot++;
 
     // Our credit presented this cycle can be spent from the cycle after next
     foreach (fresh_ded[i]) fresh_ded[i] = 0;

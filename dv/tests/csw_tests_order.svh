@@ -402,16 +402,18 @@
   endtask
 
   // A home whose device stops taking requests, flooded with requests from
-  // every port. Snoops, responses and data to the home must still flow
-  // through the protected pool. The specification states no rate, so the
-  // check is 33 flits (the protected pool and one dedicated credit) per
-  // 40-cycle credit round trip; the home's adapter is set to a round trip
-  // just under 40 cycles.
+  // every port. Snoops, responses and data to the home must still move at
+  // 33 flits per credit round trip. The home's adapter returns each credit
+  // so that the switch can spend it again 40 cycles after it spent it (the
+  // adapter's 38 cycles and the switch's two), so the check is 33 flits
+  // every 40 cycles.
   task test_protected_pool();
     int     home = cfg.num_ports - 1;
     int     window = 2000;
     longint start_flits;
     longint start_req;
+    longint start_idle;
+    int     owed;
     longint flits;
     real    per_round_trip;
     int     from_home = 0;
@@ -421,8 +423,8 @@
     set_sinks(2, 2);
     env.port[home].sink_lat_min = 18;
     env.port[home].sink_lat_max = 18;
-    env.port[home].ret_lat_min = 16;
-    env.port[home].ret_lat_max = 16;
+    env.port[home].ret_lat_min = 19;
+    env.port[home].ret_lat_max = 19;
     env.port[home].sink_hold[CLS_REQ] = 1'b1;
 
     for (int c = 0; c < 500 + window; c++) begin
@@ -445,6 +447,7 @@
       if (c == 500) begin
         start_flits = env.port[home].rcvd_flits - env.port[home].rcvd_cls_flits[CLS_REQ];
         start_req = env.port[home].rcvd_cls_flits[CLS_REQ];
+        start_idle = env.port[home].idle_with_prot;
       end
       wait_cycles(1);
     end
@@ -456,8 +459,14 @@
       csw_log::error($sformatf("%0.1f flits per 40 cycles through the protected pool, expected at least 33",
                                per_round_trip));
     end
-    $display("requests into the home during the window: %0d flits",
-             env.port[home].rcvd_cls_flits[CLS_REQ] - start_req);
+    owed = 0;
+    foreach (env.model.by_tag[tag]) begin
+      csw_group g = env.model.by_tag[tag];
+      if (g.armed && !g.done && g.msg.side_cls != CLS_REQ && int'(g.msg.hdr.dst_id) == home) owed++;
+    end
+    $display("window: %0d request flits into the home, %0d cycles without a tx flit while the switch held protected credit for a whole message, %0d other messages for the home in the switch at the end",
+             env.port[home].rcvd_cls_flits[CLS_REQ] - start_req,
+             env.port[home].idle_with_prot - start_idle, owed);
     foreach (sent_home[i]) begin
       if (sent_home[i].hdr_cycle >= 0 && sent_home[i].hdr_cycle < env.cycle - 200) begin
         expect_done(sent_home[i], "traffic from the home");
