@@ -834,9 +834,10 @@ class csw_model;
     longint first = -1;
     bit     all_precise = 1'b1;
     pick.delete();
+    // An imprecise event may carry a cycle after the real one, or none
     foreach (cap_events[i]) begin
-      if (first < 0 || cap_events[i].cycle < first) first = cap_events[i].cycle;
       if (!cap_events[i].precise) all_precise = 1'b0;
+      else if (first < 0 || cap_events[i].cycle < first) first = cap_events[i].cycle;
     end
     foreach (cap_events[i]) begin
       if (all_precise) begin

@@ -195,6 +195,16 @@ class csw_test_base;
                                  csw_cap_info_type(info), csw_cap_info_port(info),
                                  csw_cap_info_tx(info), hdr_str(seen), pick[0].etype,
                                  pick[0].port, pick[0].tx, hdr_str(pick[0].hdr)));
+        foreach (pick[i]) begin
+          $display("  candidate type %0d port %0d tx %0d cycle %0d precise %0d", pick[i].etype,
+                   pick[i].port, pick[i].tx, pick[i].cycle, pick[i].precise);
+        end
+        foreach (env.model.cap_events[i]) begin
+          if (env.model.cap_events[i].hdr == seen) begin
+            $display("  the captured header was logged by the model in cycle %0d, precise %0d",
+                     env.model.cap_events[i].cycle, env.model.cap_events[i].precise);
+          end
+        end
       end
     end
 

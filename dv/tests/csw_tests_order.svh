@@ -39,10 +39,11 @@
     end
   endfunction
 
-  // Single-flit responses from one port take the tx credits of another
-  task use_tx_credits(int from, int port);
-    for (int i = 0; i < 70; i++) env.port[from].send(plain_msg(env.random_op(CLS_RSP), port));
-    wait_cycles(100);
+  // Single-flit responses from one port take the tx credits of another,
+  // and with more of them its egress buffer too
+  task use_tx_credits(int from, int port, int count = 70);
+    for (int i = 0; i < count; i++) env.port[from].send(plain_msg(env.random_op(CLS_RSP), port));
+    wait_cycles(count + 30);
   endtask
 
   function bit tx_partial(int port);
@@ -238,10 +239,12 @@
 
     start_switch();
     set_sinks(4, 4);
-    env.port[target].sink_blocked = 1'b1;
-    use_tx_credits(2, target);
-    apb_write(env.reg_head_timeout, 32'h1);
+    // A full egress buffer keeps the routed messages at their queue heads,
+    // where the head timeout applies
     env.model.allow_timeout = 1'b1;
+    env.port[target].sink_blocked = 1'b1;
+    use_tx_credits(2, target, 160);
+    apb_write(env.reg_head_timeout, 32'h1);
     for (int round = 0; round < 8; round++) begin
       for (int domain = 0; domain < 8; domain++) begin
         env.port[src].send(ordered_msg(OP_RD_CUR, target, domain));
