@@ -50,7 +50,7 @@ missing, its targets fail and name the file.
 Builds
 ------
 
-Lint runs on three builds, and elab on the first two.
+Lint runs on four builds and elab on the first two.
 
 .. list-table::
    :header-rows: 1
@@ -81,13 +81,21 @@ Lint runs on three builds, and elab on the first two.
      - 32
      - 4
      - 512
-     - flat
+     - multistage
      - 512K
+   * - pooling
+     - ``csw_pooling``
+     - 32
+     - 2
+     - 256
+     - multistage
+     - none
 
-The pooling build (``csw_pooling``) needs the multistage fabric, which is not
-built yet, so lint prints a line that says it was not linted and the README
-lists it as a known issue. ``make lint LINT_POOLING=1`` adds it once the fabric
-elaborates. MAX32 is linted with the flat fabric for the same reason.
+Verilator's ``-Wall`` pass over MAX32 took 14 minutes here
+(``make lint-verilator-max32``, flat fabric), more than the whole CI budget,
+so ``make lint`` lints MAX32 with slang alone. The shipped builds and MIN8
+get both linters. ``make lint LINT_POOLING=0`` leaves the pooling build out
+of a quick local lint and says so.
 
 Lint waivers are kept in ``lint/waivers.vlt``, one rule to a line and each
 with its reason. Slang runs with its default warnings, and any warning fails.
@@ -95,11 +103,20 @@ with its reason. Slang runs with its default warnings, and any warning fails.
 Tests
 -----
 
-``make test`` runs ``unit-test`` and then ``dv-test``. Each part must end with
-a line such as ``12 passed, 0 failed`` and must exit non-zero only when a test
-outside its known-issues list fails. ``make test`` then prints the sum as its
-last line. It fails when a part fails, prints no count, or counts no test at
-all.
+``make test`` runs three parts side by side and prints each part's log once
+all have ended:
+
+* ``unit-test``, the unit testbenches in the team simulator;
+* ``dv-test``, the top-level test list in every build of ``dv/dv.mk``
+  (coherent, MIN8, MAX32, pooling, and 16 ports with the multistage fabric);
+* ``dv-verilator-smoke``, which builds the top-level testbench in Verilator
+  for MIN8 and runs ``smoke`` there, so that the Verilator build that the
+  coverage runs need keeps working.
+
+Each part must end with a line such as ``12 passed, 0 failed`` and must exit
+non-zero only when a test outside its known-issues list fails. ``make test``
+then prints the sum as its last line. It fails when a part fails, prints no
+count, or counts no test at all.
 
 Synthesis
 ---------
