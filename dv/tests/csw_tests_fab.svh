@@ -4,6 +4,10 @@
 // element's outputs find downstream room
 localparam int FENCE_EMPTY_BOUND = 528;
 
+// Cycles from the last delivery of a message that may have crossed a fenced
+// element to its empty bit: credits back, status registered, and the read
+localparam int EMPTY_AFTER_DRAIN = 32;
+
 import "DPI-C" function int csw_reg_fence();
 import "DPI-C" function int csw_reg_fence_empty();
 
@@ -76,14 +80,14 @@ class csw_tests_fab extends csw_tests;
     at = r.done_cycle;
   endtask
 
-  // The empty bits of mask must all be set within the bound from cycle from
-  task expect_empty(logic [31:0] mask, longint from, string what);
+  // The empty bits of mask must all be set by cycle deadline
+  task expect_empty(logic [31:0] mask, longint from, longint deadline, string what);
     logic [31:0] value;
     longint      at;
-    do read_empty(value, at); while ((value & mask) != mask && at <= from + empty_bound && !env.hung);
+    do read_empty(value, at); while ((value & mask) != mask && at <= deadline && !env.hung);
     if ((value & mask) != mask) begin
       csw_log::error($sformatf("%s: empty bits %0h of %0h still clear %0d cycles after cycle %0d, bound %0d",
-                               what, ~value & mask, mask, at - from, from, empty_bound));
+                               what, ~value & mask, mask, at - from, from, deadline - from));
     end else begin
       csw_log::note($sformatf("%s: empty within %0d cycles", what, at - from));
     end
@@ -117,7 +121,7 @@ class csw_tests_fab extends csw_tests;
       // that the bound applies
       env.gen_on = 1'b0;
       set_sinks(0, 0);
-      expect_empty(32'h1 << m, from, $sformatf("middle %0d fenced under traffic", m));
+      expect_fenced_empty(m, from, $sformatf("middle %0d fenced under traffic", m));
       set_sinks(10, 4);
       env.gen_on = 1'b1;
       // Nothing enters a fenced element
@@ -132,11 +136,62 @@ class csw_tests_fab extends csw_tests;
     end_checks();
   endtask
 
-  // Fence while one egress is blocked, so the element holds flits of ordered
-  // domains and more of them wait behind it at the ingress
+  // Cycle by which every message whose header was sent before cycle c has
+  // left the switch
+  task wait_sent_before(longint c, output longint done_at);
+    int waited = 0;
+    bit open;
+    do begin
+      open = 1'b0;
+      foreach (env.model.by_tag[tag]) begin
+        csw_group g = env.model.by_tag[tag];
+        if (g.msg.hdr_cycle >= 0 && g.msg.hdr_cycle < c && !g.done) begin
+          open = 1'b1;
+          break;
+        end
+      end
+      if (open) wait_cycles(4);
+      waited += 4;
+    end while (open && waited < 40000 && !env.hung);
+    done_at = env.cycle;
+  endtask
+
+  // Each cycle a fenced element waits for downstream room adds to the bound,
+  // so its empty bit must rise by the later of the bound and the delivery of
+  // every message that may have entered it
+  task expect_fenced_empty(int m, longint from, string what);
+    longint done_at;
+    longint deadline;
+    wait_sent_before(from, done_at);
+    deadline = from + empty_bound;
+    if (done_at + EMPTY_AFTER_DRAIN > deadline) deadline = done_at + EMPTY_AFTER_DRAIN;
+    expect_empty(32'h1 << m, from, deadline, what);
+  endtask
+
+  // Ordered messages of a few domains from every port to one port, about
+  // flits flits in all
+  task send_ordered_to(int target, int flits);
+    while (flits > 0) begin
+      int     cls = env.rng.chance(60) ? CLS_DAT : CLS_REQ;
+      csw_msg msg = env.make_msg(env.random_op(cls), target);
+      msg.hdr.ordered = 1'b1;
+      msg.hdr.domain = env.rng.below(4);
+      msg.hdr.poison = 1'b0;
+      env.rebuild(msg);
+      env.port[env.rng.below(cfg.num_ports)].send(msg);
+      flits -= int'(msg.hdr.len) + 1;
+    end
+  endtask
+
+  // Fence each middle element in turn while a blocked egress holds ordered
+  // domains inside it, with more of their messages waiting at the ingress.
+  // The blocked port takes more flits than its egress buffer and the whole
+  // output element hold, so the rest backs up into the middle elements.
   task test_fab_fence_stuck();
-    longint from;
-    int     target;
+    longint      from;
+    logic [31:0] value;
+    longint      at;
+    int          target;
     plan_identity_routes();
     if (!fabric_present()) return;
     start_switch(1'b0);
@@ -144,31 +199,21 @@ class csw_tests_fab extends csw_tests;
     for (int m = 0; m < middles; m++) begin
       target = env.rng.below(cfg.num_ports);
       env.port[target].sink_blocked = 1'b1;
-      for (int i = 0; i < 6 * cfg.num_ports; i++) begin
-        int     src = env.rng.below(cfg.num_ports);
-        int     cls = env.rng.chance(50) ? CLS_REQ : CLS_DAT;
-        csw_msg msg = env.make_msg(env.random_op(cls), target);
-        msg.hdr.ordered = 1'b1;
-        msg.hdr.domain = env.rng.below(4);
-        msg.hdr.poison = 1'b0;
-        env.rebuild(msg);
-        env.port[src].send(msg);
+      send_ordered_to(target, 64 * 10 + 16 * cfg.num_ports);
+      wait_cycles(800);
+      read_empty(value, at);
+      if (value[m]) begin
+        csw_log::error($sformatf("middle %0d holds no flit behind blocked port %0d, so the test did not reach its case",
+                                 m, target));
       end
-      wait_cycles(300);
       set_fence(32'h1 << m, from);
-      // More of the same domains arrive behind the fence
-      for (int i = 0; i < 2 * cfg.num_ports; i++) begin
-        csw_msg msg = env.make_msg(OP_RD_CUR, target);
-        msg.hdr.ordered = 1'b1;
-        msg.hdr.domain = env.rng.below(4);
-        env.rebuild(msg);
-        env.port[env.rng.below(cfg.num_ports)].send(msg);
-      end
+      send_ordered_to(target, 8 * cfg.num_ports);
       wait_cycles(200);
+      read_empty(value, at);
+      if (value[m]) csw_log::error($sformatf("middle %0d empty while its egress is blocked", m));
       env.port[target].sink_blocked = 1'b0;
       set_sinks(0, 0);
-      expect_empty(32'h1 << m, env.cycle, $sformatf("middle %0d fenced behind blocked port %0d", m,
-                                                    target));
+      expect_fenced_empty(m, from, $sformatf("middle %0d fenced behind blocked port %0d", m, target));
       drain();
       set_fence(32'h0, from);
       set_sinks(4, 2);
