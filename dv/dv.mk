@@ -15,7 +15,7 @@ DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 0
 
-DV_BUILDS := coherent min8 pooling ms16
+DV_BUILDS := coherent min8 pooling ms16 max32
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
                       -GSF_ENTRIES=131072 -GNUM_AGENTS=16
 DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
@@ -26,6 +26,10 @@ DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
                      -GSF_ENTRIES=0 -GNUM_AGENTS=4
 DV_PARAMS_ms16 := -GNUM_PORTS=16 -GVCS_PER_CLASS=1 -GFLIT_W=512 -GFABRIC=1 \
                   -GSF_ENTRIES=0 -GNUM_AGENTS=4
+
+# The 32-port corner: four VCs per class, 512-bit flits, multistage fabric
+DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=1 \
+                   -GSF_ENTRIES=524288 -GNUM_AGENTS=32
 
 DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \

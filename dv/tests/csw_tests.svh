@@ -624,6 +624,13 @@ class csw_tests extends csw_test_base;
     end_checks();
   endtask
 
+  // A measured figure as a row of the README's results table
+  function void perf_row(string figure, string result, string target);
+    string build;
+    if (!$value$plusargs("build=%s", build)) build = cfg.name;
+    $display("PERF | %s | %s | %s | %s | `make dv-perf` |", figure, build, result, target);
+  endfunction
+
   // Zero-load latency of a single-flit request
   task test_perf_latency();
     int worst = 0;
@@ -647,13 +654,9 @@ class csw_tests extends csw_test_base;
     if (cfg.fabric != 0 && cfg.num_ports == 32 && cfg.vcs_per_class == 2 && cfg.flit_w == 256) begin
       target = 10;
     end
-    if (target > 0) begin
-      $display("PERF latency build %s min %0d max %0d cycles, target at most %0d", cfg.name, best,
-               worst, target);
-    end else begin
-      $display("PERF latency build %s min %0d max %0d cycles, no target for this build",
-               cfg.name, best, worst);
-    end
+    perf_row("Zero-load latency, single-flit request, rx to tx",
+             $sformatf("%0d cycles (min %0d)", worst, best),
+             target > 0 ? $sformatf("at most %0d", target) : "none set");
     if (target > 0 && worst > target) begin
       csw_log::error($sformatf("zero-load latency %0d cycles, target at most %0d", worst, target));
     end
@@ -688,12 +691,11 @@ class csw_tests extends csw_test_base;
     for (int p = 0; p < cfg.num_ports; p++) end_flits += env.port[p].rcvd_flits;
     percent = 100.0 * real'(end_flits - start_flits) / real'((env.cycle - start_cycle) * cfg.num_ports);
     if (target) begin
-      $display("PERF throughput build %s %0.1f%% of port bandwidth, target at least 80%%",
-               cfg.name, percent);
+      perf_row("Accepted load, uniform random unicast, four classes, sinks always ready",
+               $sformatf("%0.1f%%", percent), "at least 80%");
       if (percent < 80.0) csw_log::error($sformatf("saturation throughput %0.1f%%, target at least 80%%", percent));
     end else begin
-      $display("PERF throughput %s build %s %0.1f%% of port bandwidth, information only", label,
-               cfg.name, percent);
+      perf_row($sformatf("Accepted load, %s", label), $sformatf("%0.1f%%", percent), "none set");
     end
     end_checks();
   endtask

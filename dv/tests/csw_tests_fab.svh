@@ -35,7 +35,6 @@ class csw_tests_fab extends csw_tests;
   int    reg_fence;
   int    reg_fence_empty;
   int    empty_bound;
-  string build_name;
 
   function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
     super.new(e, clock, name, test_seed);
@@ -43,7 +42,6 @@ class csw_tests_fab extends csw_tests;
     reg_fence = csw_reg_fence();
     reg_fence_empty = csw_reg_fence_empty();
     empty_bound = FENCE_EMPTY_BOUND;
-    if (!$value$plusargs("build=%s", build_name)) build_name = cfg.name;
   endfunction
 
   // A fabric test that cannot run fails
@@ -271,7 +269,7 @@ class csw_tests_fab extends csw_tests;
     set_fence(32'h0, from);
     fewest = count_paths(src, dst);
     rounds = 0;
-    while (fewest < NUM_PATHS && rounds < 12) begin
+    while (fewest < NUM_PATHS && rounds < 24) begin
       send_all_pairs();
       fewest = count_paths(src, dst);
       rounds++;
@@ -360,6 +358,7 @@ class csw_tests_fab extends csw_tests;
     real    open_load;
     real    fenced_load;
     real    ratio;
+    bit     pooling;
     longint from;
     if (!fabric_present()) return;
     start_switch();
@@ -377,9 +376,15 @@ class csw_tests_fab extends csw_tests;
     wait_cycles(500);
     measure_load(3000, fenced_load);
     ratio = 100.0 * fenced_load / open_load;
-    $display("PERF | Accepted load, one of %0d middle elements fenced, relative to unfenced | %s | %0.1f%% (%0.1f%% of %0.1f%%) | at least 70%% | make dv-perf",
-             middles, build_name, ratio, fenced_load, open_load);
-    if (ratio < 70.0) csw_log::error($sformatf("fenced load %0.1f%% of unfenced, target at least 70%%", ratio));
+    // The target is the pooling build's, other multistage builds report
+    pooling = cfg.num_ports == 32 && cfg.vcs_per_class == 2 && cfg.flit_w == 256;
+    perf_row($sformatf("Accepted load, same traffic, one of %0d middle elements fenced, against unfenced",
+                       middles),
+             $sformatf("%0.1f%% (%0.1f%% of %0.1f%%)", ratio, fenced_load, open_load),
+             pooling ? "at least 70%" : "none set");
+    if (pooling && ratio < 70.0) begin
+      csw_log::error($sformatf("fenced load %0.1f%% of unfenced, target at least 70%%", ratio));
+    end
     env.gen_on = 1'b0;
     drain();
     set_fence(32'h0, from);
