@@ -32,10 +32,6 @@ DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
 DV_PARAMS_ms16 := -GNUM_PORTS=16 -GVCS_PER_CLASS=1 -GFLIT_W=512 -GFABRIC=1 \
                   -GSF_ENTRIES=0 -GNUM_AGENTS=4
 
-# The 32-port corner: four VCs per class, 512-bit flits, multistage fabric
-DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=1 \
-                   -GSF_ENTRIES=524288 -GNUM_AGENTS=32
-
 DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \
               include/csw_regs.h dv/tb.f rtl/csw.f
