@@ -42,9 +42,14 @@ First review
      - high
      - Two counts per entry: routed and not departed (pins the egress), and
        granted into the first stage and not departed (pins the middle path).
+       The first stage offers a pinned head only its own path and waits
+       while that path is fenced, and grants nothing onto a fenced path.
      - ordering half: unit tests ``ing16_order`` and ``ing8_order`` check
        ``pinned`` and ``path`` of every offered head against their model;
-       the fence half comes with the multistage fabric
+       fence half: assertions ``PinnedGrantOnPin`` and ``NoGrantIntoFence``
+       of ``csw_fab_first`` hold in every multistage run. The top-level
+       test that fences an element with a domain inside it and queued
+       behind it is not written yet
    * - DR-3
      - A read completes at the home's ingress and its tracker entry closes
        while the data still waits in the requester's egress. A later snoop
@@ -89,8 +94,14 @@ First review
        ports and overloads an element at 24.
      - medium
      - Wiring given for E elements and 8/E planes. Multistage sizes are 16
-       and 32 only.
-     - later, with the multistage fabric
+       and 32 only, and ``FABRIC = 1`` at any other port count stops
+       elaboration.
+     - ``smoke``, ``sweep``, ``multiflit`` and ``contiguity`` pass at 16 and
+       32 ports with the multistage fabric (``make top-test`` with those
+       parameters), and the assertion ``EgressGetsOwnFlits`` checks every
+       flit out of the third stage. A test list entry for the 16-port
+       multistage configuration and the all-pairs test over every path are
+       not in the suite yet
    * - DR-8
      - Output arbitration by class and age makes every output grant the same
        oldest input, so one iteration matches about 64% of a 16 x 16 switch.
@@ -110,8 +121,14 @@ First review
      - high
      - Unordered heads request every non-fenced path above a credit threshold.
        In the flat fabric the grant drives the buffer read address in its own
-       cycle, so no bypass register is needed for the 5-cycle latency.
-     - zero-load latency run (``make dv-perf``); multistage part later
+       cycle, so no bypass register is needed for the 5-cycle latency. The
+       fabric elements take a message in its tail's arrival cycle and keep a
+       bypass register for a single flit granted then, so each adds two
+       cycles.
+     - zero-load latency run (``make dv-perf``); in the pooling build
+       ``perf_latency`` gives 9 cycles and ``perf_throughput`` 89.8%
+       (``make top-test``, ``BUILD=pooling``). The timing of the first-stage
+       allocator has not been synthesized yet
    * - DR-10
      - A caching read holds its tracker entry for over 110 cycles, so 56
        entries carry only half a lookup per bank per cycle.
