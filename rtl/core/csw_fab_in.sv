@@ -341,9 +341,12 @@ module csw_fab_in
     end
   end
 
+  // The collision check is ours, so that it sleeps in reset, where the
+  // enables can come from a random start state before the first reset edge
   csw_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(FLIT_W)
+      .DEPTH          (DEPTH),
+      .WIDTH          (FLIT_W),
+      .CHECK_COLLISION(1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (arrive),
@@ -413,6 +416,7 @@ module csw_fab_in
   `CSW_ASSERT(GrantAfterTail, gnt_i.valid |-> !rd_more)
   `CSW_ASSERT(TagInRange, arrive_head |-> !$isunknown(in_tag_i))
   `CSW_ASSERT(FreedSlotWasUsed, rd_valid_q |-> !free_q[rd_slot_q])
+  `CSW_ASSERT(NoReadWriteCollision, !(arrive && ram_re && alloc_slot == ram_raddr))
 
   for (genvar q = 0; q < NUM_Q; q++) begin : g_q_check
     `CSW_ASSERT(CountInRange, count_q[q] <= CNT_W'(DEPTH))
