@@ -287,4 +287,59 @@ package csw_pkg;
     return cls_e'(op[4:3]);
   endfunction
 
+  // ------------------------------------------------------------------
+  // Coherence slice
+
+  // Tracker and pending table sizes
+  localparam int unsigned TRK_ENTRIES = 192;
+  localparam int unsigned TRK_KEPT = 64;
+  localparam int unsigned TRK_IDX_W = 8;
+  localparam int unsigned PEND_ENTRIES = 64;
+  localparam int unsigned PEND_KEPT = 8;
+  localparam int unsigned PEND_IDX_W = 6;
+
+  // Filter geometry
+  localparam int unsigned SF_WAYS = 16;
+  localparam int unsigned SF_WAY_W = 4;
+  localparam int unsigned SF_RANK_W = 4;
+  localparam int unsigned AGENT_W = 5;
+
+  // Tag of a back-invalidate snoop, carried in txn_id and echoed by BI_RSP
+  localparam int unsigned BI_GEN_BIT = TRK_IDX_W;
+
+  // One agent table entry
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    logic [NODE_W-1:0] node;
+  } agent_cfg_t;
+
+  // Release of a held message, with the port that holds it
+  typedef struct packed {
+    logic                  valid;
+    logic [PORT_W-1:0]     port;
+    logic [IBUF_PTR_W-1:0] slot;
+    logic                  gen;
+  } slice_rel_t;
+
+  // Snoop of a tracker entry handed to the multicast engine
+  typedef struct packed {
+    logic                  valid;
+    logic [TRK_IDX_W-1:0]  entry;
+    logic [MAX_AGENTS-1:0] targets;
+    hdr_t                  hdr;
+  } mc_load_t;
+
+  // Cancel of an entry's pending copies, and the engine's answer
+  typedef struct packed {
+    logic                 valid;
+    logic [TRK_IDX_W-1:0] entry;
+  } mc_cancel_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [TRK_IDX_W-1:0]  entry;
+    logic [MAX_AGENTS-1:0] agents;
+  } mc_cancelled_t;
+
 endpackage

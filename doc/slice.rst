@@ -1,0 +1,391 @@
+Coherence slice core
+====================
+
+Each of the four coherence slices owns a quarter of the line addresses. Its
+core (``csw_slice_core``) holds one bank of the snoop filter, the coherence
+tracker and the pending table, and runs every slice operation through one
+five-stage pipeline. The slice wrapper puts the core beside the snoop
+multicast engine, the port-to-slice operation network and the filter
+registers. The rules the core implements are those of the coherence
+specification. This document gives the core's ports and its inner design.
+
+Address map
+-----------
+
+Line address bits 1:0 select the slice. The next ``SET_W`` bits select the
+set within the slice's bank, and the rest of the line address is the tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``SF_ENTRIES``
+     - Sets per bank
+     - Set bits
+     - Tag bits
+     - ``NUM_AGENTS``
+   * - 8-port corner
+     - 16K
+     - 256
+     - 9:2
+     - 39:10
+     - 4
+   * - coherent
+     - 128K
+     - 2048
+     - 12:2
+     - 39:13
+     - 16
+   * - 32-port corner
+     - 512K
+     - 8192
+     - 14:2
+     - 39:15
+     - 32
+
+Sets alternate between two one-port sub-banks by set bit 0 (line address
+bit 2), so a stream of lines with consecutive addresses in one slice
+alternates sub-banks.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``upd_op_i``, ``upd_ready_o``
+     - in, out
+     - ``coh_op_t``
+     - Count, Complete, Evict done and BI response operations
+   * - ``snp_op_i``, ``snp_ready_o``
+     - in, out
+     - ``coh_op_t``
+     - Snoop operations
+   * - ``lkp_op_i``, ``lkp_ready_o``
+     - in, out
+     - ``coh_op_t``
+     - Lookup operations
+   * - ``agent_cfg_i``
+     - in
+     - ``agent_cfg_t [32]``
+     - agent table, node ID, egress port and valid per agent index
+   * - ``sf_bcast_i``
+     - in
+     - logic
+     - the filter is in broadcast mode
+   * - ``sf_init_i``
+     - in
+     - logic
+     - one-cycle pulse, sweep the bank to invalid
+   * - ``sf_init_done_o``
+     - out
+     - logic
+     - no sweep is running, operations are accepted
+   * - ``sf_uncorr_o``
+     - out
+     - logic
+     - one-cycle pulse, an uncorrectable array error was found
+   * - ``sf_bi_timeout_o``
+     - out
+     - logic
+     - one-cycle pulse, a BI entry timed out
+   * - ``trk_timeout_i``
+     - in
+     - logic [15:0]
+     - ``TRK_TIMEOUT`` in ticks
+   * - ``tick_i``
+     - in
+     - logic
+     - one-cycle pulse every 16 cycles
+   * - ``err_evt_o``
+     - out
+     - ``err_evt_t``
+     - error event, one per cycle at most
+   * - ``rel_o``, ``rel_ready_i``
+     - out, in
+     - ``slice_rel_t``
+     - release of a held Lookup or Evict done message
+   * - ``mc_load_o``
+     - out
+     - ``mc_load_t``
+     - snoop of a tracker entry and its targets, for the multicast engine
+   * - ``mc_cancel_o``
+     - out
+     - ``mc_cancel_t``
+     - cancel the pending copies of an entry
+   * - ``mc_cancelled_i``
+     - in
+     - ``mc_cancelled_t``
+     - the engine's answer to a cancel
+   * - ``gen_o``, ``gen_ready_i``
+     - out, in
+     - ``gen_msg_t``
+     - generated response, routed by its ``dst_id``
+
+The parameters are ``SLICE`` (the slice index, 0 to 3), ``FLIT_W``,
+``SF_ENTRIES`` and ``NUM_AGENTS``.
+
+Operation queues
+~~~~~~~~~~~~~~~~
+
+The three operation inputs are valid/ready interfaces, with valid in
+``coh_op_t.valid``. An operation moves in a cycle in which both are high. A
+sender must hold an offered operation unchanged until it moves, and must not
+derive valid from ready. The ready of a queue depends on the offered
+operation's set and on the valid of the queues ahead of it, because the core
+starts at most one operation per cycle. The order is: updates, retried
+snoops, new snoops, retried Lookups, new Lookups, with the core's own timeout
+work ahead of all of them.
+
+A queue is not ready while ``sf_init_done_o`` is low. Besides that:
+
+* The update queue is ready unless the operation's set is in the pipeline, or
+  it is an Evict done and the release queue has no room.
+* The snoop queue is ready only if the pending table has an entry free for a
+  snoop and the response queue has room, besides the set check.
+* The Lookup queue is ready only if the pending table has one of the
+  Lookups' 56 entries free, counting Lookups in the pipeline that may park,
+  and the release queue has room.
+
+The fields each kind uses are below. The agent of an operation is the lowest
+valid agent table entry whose node ID equals the named node. A Lookup whose
+requester is not in the table is released at once and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Kind
+     - Queue
+     - Fields used
+   * - Lookup
+     - Lookup
+     - ``port``, ``slot``, ``gen``; ``hdr.addr``, ``hdr.src_id`` (requester),
+       ``hdr.txn_id``
+   * - Snoop
+     - snoop
+     - ``hdr.opcode``, ``hdr.addr``, ``hdr.src_id`` (home), ``hdr.txn_id``,
+       ``hdr.orig_id`` (requester)
+   * - Count
+     - update
+     - ``hdr.opcode``, ``hdr.addr``, ``hdr.src_id`` (responder),
+       ``hdr.dst_id`` (home), ``hdr.txn_id``, ``hdr.orig_id``
+   * - Complete
+     - update
+     - ``hdr.addr``, ``hdr.dst_id`` (requester)
+   * - Evict done
+     - update
+     - ``port``, ``slot``, ``gen``; ``hdr.addr``, ``hdr.dst_id`` (the evicting
+       agent)
+   * - BI response
+     - update
+     - ``hdr.addr``, ``hdr.src_id`` (responder), ``hdr.txn_id``
+
+A Count finds its entry by line, ``txn_id``, ``orig_id`` and home, among the
+entries still waiting for the responder. A BI response names its entry in
+``txn_id`` (see below) and must also carry the victim's line address, which
+the agent copies from the ``BI_SNP``. A Count, Complete or BI response that
+finds no entry is dropped.
+
+Releases and generated responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rel_o`` and ``gen_o`` are the heads of two small queues (8 entries each),
+valid/ready with valid in the structure. The core reserves room in them before
+it starts an operation that may push, so the pipeline never waits for them. A
+Lookup that is released at once leaves ``rel_o`` four cycles after it was
+accepted (accepted in cycle t, ``rel_o`` valid in cycle t+4).
+
+The generated responses are single-header messages from ID 62. Fields that
+are not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Opcode
+     - Class
+     - Fields
+   * - ``RSP_FLT``
+     - response
+     - ``dst_id`` the home (the snoop's ``src_id``), the snoop's ``txn_id``,
+       ``addr`` and ``orig_id``, ``agent_mask`` the agents it answers for
+   * - ``RSP_ERR``
+     - response
+     - as ``RSP_FLT``, with ``status`` 3
+   * - ``DATA_ERR``
+     - data
+     - ``dst_id`` the requester, the Lookup's ``txn_id`` and ``addr``,
+       ``status`` 3, ``len`` the payload flits of one line
+
+Multicast engine
+~~~~~~~~~~~~~~~~
+
+``mc_load_o`` is valid for one cycle and the engine must take it in that
+cycle. It names a tracker entry (0 to 191), the agents to copy to (bits of
+agent indexes, never the requester) and the header to copy. The engine keeps
+``opcode``, ``src_id``, ``txn_id``, ``addr`` and ``orig_id`` of it, and sets
+``dst_id`` and ``mcast`` per copy. An entry is loaded at most once while it is
+allocated, and an index is loaded again only after every copy of its last
+load has been sent or cancelled.
+
+A ``BI_SNP`` has ``src_id`` and ``orig_id`` 62 and ``txn_id`` with the entry
+index in bits 7:0 and the entry's generation bit in bit 8.
+
+``mc_cancel_o`` asks the engine to drop every copy of the entry that has not
+left on tx. The engine answers exactly once, one or more cycles later, with
+``mc_cancelled_i`` naming the entry and the agents whose copies it dropped
+(possibly none). The core has at most one cancel outstanding.
+
+Errors and filter control
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``err_evt_o`` reports one error per cycle: ``ERR_SF_CORR`` or
+``ERR_SF_UNCORR`` with the header of the operation whose row read found it
+(one event per row, however many ways were bad), and ``ERR_TRK_TIMEOUT`` with
+a header naming the entry's line, ``txn_id`` and ``orig_id``. ``port`` is the
+operation's port, and 0 for a timeout.
+
+Broadcast mode is kept by the filter registers for all four slices, since an
+error in one bank must put the whole filter into broadcast mode. The core
+reads it on ``sf_bcast_i`` and asks for it with ``sf_uncorr_o`` and
+``sf_bi_timeout_o``. ``sf_init_i`` starts a sweep: the core stops taking
+operations, waits until its pipeline is empty, then writes every row invalid,
+one row per cycle in each sub-bank, and raises ``sf_init_done_o`` when done. A
+reset starts the same sweep. The tracker and the pending table are not
+cleared by a sweep.
+
+Pipeline
+--------
+
+Stage 1, arbitrate, picks one operation from the candidates in the order
+above. A candidate whose set is held by an operation in stages 2 to 5 is
+skipped, and there is no bypass. Stage 2, read, reads the row of the set from
+its sub-bank and compares the line with every tracker entry. Stage 3, check,
+corrects and checks each way, compares tags, finds the hit way and the victim,
+and reduces the tracker compare to the few entries the operation can touch.
+Stage 4, decide, applies the operation: it builds the new row, changes the
+tracker and the pending table, and pushes releases, multicast loads and
+generated responses. Stage 5, write, encodes the row and writes it back if it
+changed or if a way was corrected.
+
+A one-port sub-bank can read or write in a cycle, not both. When the
+operation in stage 2 uses the sub-bank that stage 5 writes, it holds in stage
+2 for a cycle and stage 3 gets a bubble. Operations three apart meet this way
+only if they use the same sub-bank, so a conflict-free stream (alternating
+sub-banks, no set repeated within five operations) runs at one operation per
+cycle.
+
+Only operations of the same set touch tracker entries of lines in that set,
+and those never overlap in the pipeline. The stage 2 compare is therefore
+still exact when the operation decides. Free tracker and pending entries are
+taken in stage 4 from the current state, because operations of other sets one
+cycle apart compete for them.
+
+Row format
+~~~~~~~~~~
+
+A row holds the 16 ways of a set, way 0 in the low bits. Each way is a SECDED
+code word over its data (valid, tag, sharer vector and LRU rank, valid in the
+top bit). The code is a Hamming code with the parity bits at the power-of-two
+positions of the word, plus an overall parity bit on top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Way data bits
+     - Way code bits
+     - Row bits
+   * - 8-port corner
+     - 39
+     - 46
+     - 736
+   * - coherent
+     - 48
+     - 55
+     - 880
+   * - 32-port corner
+     - 62
+     - 70
+     - 1120
+
+A single-bit error is corrected, counted and written back corrected. A way
+with a double-bit error is logged as uncorrectable and written back invalid,
+and the filter enters broadcast mode. The sweep writes every way invalid with
+rank equal to its way number, so the ranks of a set are always a permutation
+of 0 to 15.
+
+Replacement
+~~~~~~~~~~~
+
+Rank 0 is the most recently used way. A Lookup that hits or allocates a way
+moves it to rank 0 and ages the ways that were more recent. A miss takes an
+invalid way if the set has one, and otherwise the valid way of highest rank
+that no tracker entry locks. A tracker entry locks the way of its line for as
+long as it is allocated, except a BI entry after its timeout.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+In simulation the testbench can flip stored bits of a row with the task
+``inject(sub_bank, row, mask)`` of the bank instance
+(``u_bank`` in the core). The mask is XORed into the row as read from the
+array until the row is next written, as a stored bit error would be. The row
+index is the set number shifted right by one. The task does not exist in
+synthesis.
+
+Tracker
+-------
+
+The tracker has 192 entries, of which REQ entries may take at most 128. The
+line, kind, way and flags of every entry are in flops, so the stage 2 compare
+covers all entries at once. Each entry keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - kind
+     - REQ, SNP or BI
+   * - line, way
+     - the line and, while it locks one, its way
+   * - requester
+     - agent index and ``txn_id`` of a REQ entry's Lookup
+   * - snoop
+     - ``opcode``, ``src_id``, ``txn_id`` and ``orig_id`` of its snoop
+   * - waiting, keep
+     - agent masks
+   * - completed, own snoop, expired, generation
+     - flags
+   * - start
+     - tick count when the entry opened
+
+Pending table
+~~~~~~~~~~~~~
+
+The pending table has 64 entries, of which Lookups may hold at most 56. A
+parked operation keeps its whole ``coh_op_t`` in a RAM and, in flops, the
+tracker entry it waits for (or any close, when it parked for want of a free
+tracker entry or an unlocked way). Any decide on an entry wakes the
+operations waiting for it, and any close wakes those waiting for any close.
+One woken operation per cycle is read from the RAM into a retry register,
+snoops first, and competes in arbitration from there. A retried operation
+keeps its pending entry until it is released, and parks again in the same
+entry if it is still blocked.
+
+Timeouts
+~~~~~~~~
+
+A tick counter runs in the core, and a scanner compares 16 entries per cycle
+with ``trk_timeout_i``, so every entry is checked about once a tick. An entry
+that has been open for ``trk_timeout_i`` ticks is marked expired, and a timeout
+operation for its line enters the pipeline ahead of all others, so it is
+ordered with the operations of its set like any other. A ``TRK_TIMEOUT`` of 0
+disables the timeout.
