@@ -31,6 +31,9 @@ rtl/core/csw_regs.sv
 rtl/core/csw_route_compute.sv
 rtl/core/csw_route_table.sv
 rtl/core/csw_xbar.sv
+rtl/core/csw_sf_secded_pkg.sv
+rtl/core/csw_sf_secded_enc.sv
+rtl/core/csw_sf_secded_dec.sv
 rtl/core/csw_slice_core.sv
 rtl/top/csw_top.sv
 rtl/top/csw_coherent.sv
