@@ -26,6 +26,10 @@ rtl/core/csw_xbar.sv
 rtl/core/csw_sf_secded_pkg.sv
 rtl/core/csw_sf_secded_enc.sv
 rtl/core/csw_sf_secded_dec.sv
+rtl/core/csw_sf_bank.sv
+rtl/core/csw_trk.sv
+rtl/core/csw_trk_pend.sv
+rtl/core/csw_slice_decide.sv
 rtl/core/csw_slice_core.sv
 rtl/top/csw_top.sv
 rtl/top/csw_coherent.sv

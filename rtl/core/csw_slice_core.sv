@@ -1,10 +1,12 @@
 // Coherence slice core: filter pipeline and coherence tracker of one bank
 //
-// Operations from the ports enter a five-stage pipeline (arbitrate, read,
-// check, decide, write) that reads the set's row of the filter bank, searches
-// the tracker by line, and in the decide stage updates the row, the tracker
-// and the pending table together. Releases and generated responses leave
-// through queues whose room is reserved when the operation is started.
+// Operations from the ports and the core's own timeout work enter a
+// five-stage pipeline: arbitrate, read (row and tracker compare), check
+// (SECDED, tags, victim, tracker summaries), decide and write. An operation
+// waits in arbitrate while its set is in the pipeline, so each decide sees
+// the row and the entries of its line as the atomic rules would. Releases
+// and generated responses leave through queues whose room is reserved when
+// the operation is started, so nothing after arbitrate ever stalls.
 `include "csw_assert.svh"
 
 module csw_slice_core
@@ -46,25 +48,763 @@ module csw_slice_core
     input  logic                              gen_ready_i
 );
 
-  // Interface stub: accepts nothing and drives every output idle
-  assign upd_ready_o     = 1'b0;
-  assign snp_ready_o     = 1'b0;
-  assign lkp_ready_o     = 1'b0;
-  assign sf_init_done_o  = 1'b0;
-  assign sf_uncorr_o     = 1'b0;
-  assign sf_bi_timeout_o = 1'b0;
-  assign err_evt_o       = '0;
-  assign rel_o           = '0;
-  assign mc_load_o       = '0;
-  assign mc_cancel_o     = '0;
-  assign gen_o           = '0;
+  localparam int unsigned SETS = SF_ENTRIES / NUM_SLICES / SF_WAYS;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_W = ADDR_W - SLICE_W - SET_W;
+  localparam int unsigned WAY_W = 1 + TAG_W + NUM_AGENTS + SF_RANK_W;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned PCNT_W = PEND_IDX_W + 1;
+  localparam int unsigned NUM_CANDS = 7;
+  localparam int unsigned CAND_W = 3;
+  localparam int unsigned IN_FLIGHT = 3;
 
-  logic unused_inputs;
-  assign unused_inputs = ^{upd_op_i, snp_op_i, lkp_op_i, agent_cfg_i, sf_bcast_i, sf_init_i,
-                           trk_timeout_i, tick_i, rel_ready_i, mc_cancelled_i, gen_ready_i};
+  typedef struct packed {
+    logic                  valid;
+    logic [TAG_W-1:0]      tag;
+    logic [NUM_AGENTS-1:0] sharers;
+    logic [SF_RANK_W-1:0]  rank;
+  } way_t;
+
+  // Candidates in priority order
+  localparam int unsigned CAND_CXL = 0;
+  localparam int unsigned CAND_TMO = 1;
+  localparam int unsigned CAND_UPD = 2;
+  localparam int unsigned CAND_SNP_RETRY = 3;
+  localparam int unsigned CAND_SNP = 4;
+  localparam int unsigned CAND_LKP_RETRY = 5;
+  localparam int unsigned CAND_LKP = 6;
+
+  function automatic logic [SET_W-1:0] set_of(logic [ADDR_W-1:0] addr);
+    logic unused_bits;
+    unused_bits = ^{addr[ADDR_W-1:SLICE_W+SET_W], addr[SLICE_W-1:0]};
+    return addr[SLICE_W+:SET_W];
+  endfunction
+
+  function automatic slice_op_t from_port(coh_op_t op);
+    slice_op_t result;
+    result          = '0;
+    result.valid    = op.valid;
+    result.kind     = slice_op_e'(op.kind);
+    result.port     = op.port;
+    result.slot     = op.slot;
+    result.gen      = op.gen;
+    result.hdr      = op.hdr;
+    return result;
+  endfunction
+
+  function automatic logic needs_rel(slice_op_e kind);
+    return kind inside {SOP_LOOKUP, SOP_EVICT_DONE};
+  endfunction
+
+  function automatic logic needs_gen(slice_op_e kind);
+    return kind inside {SOP_SNOOP, SOP_TIMEOUT, SOP_CANCELLED};
+  endfunction
+
+  // Configured agents
+  logic [NUM_AGENTS-1:0] configured;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      configured[a] = agent_cfg_i[a].valid;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Pipeline registers and stage signals
+
+  slice_op_t s2_q, s3_q, s4_q;
+  logic s5_valid_q;
+  logic s5_write_q;
+  logic [SET_W-1:0] s5_set_q;
+  way_t [SF_WAYS-1:0] s5_ways_q;
+
+  logic s2_stall;
+  logic pipe_empty;
+
+  assign pipe_empty = !s2_q.valid && !s3_q.valid && !s4_q.valid && !s5_valid_q;
+
+  // Filter bank
+  logic sweep_start;
+  logic sweep_busy;
+  logic init_wait_q;
+  logic [SF_WAYS-1:0][WAY_W-1:0] rd_ways;
+  logic [SF_WAYS-1:0] rd_corr;
+  logic [SF_WAYS-1:0] rd_uncorr;
+
+  // A sweep waits for the pipeline to drain, and nothing starts meanwhile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_wait_q <= 1'b0;
+    end else if (sf_init_i) begin
+      init_wait_q <= 1'b1;
+    end else if (sweep_start) begin
+      init_wait_q <= 1'b0;
+    end
+  end
+
+  assign sweep_start    = init_wait_q && pipe_empty;
+  assign sf_init_done_o = !sweep_busy && !init_wait_q;
+
+  csw_sf_bank #(
+      .SF_ENTRIES(SF_ENTRIES),
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_bank (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sweep_i     (sweep_start),
+      .sweep_busy_o(sweep_busy),
+      .rd_i        (s2_q.valid && !s2_stall),
+      .rd_set_i    (set_of(s2_q.hdr.addr)),
+      .rd_ways_o   (rd_ways),
+      .rd_corr_o   (rd_corr),
+      .rd_uncorr_o (rd_uncorr),
+      .wr_i        (s5_valid_q && s5_write_q),
+      .wr_set_i    (s5_set_q),
+      .wr_ways_i   (s5_ways_q)
+  );
+
+  // ------------------------------------------------------------------
+  // Tracker and pending table
+
+  logic [TRK_ENTRIES-1:0] line_hit;
+  logic [TRK_ENTRIES-1:0] snp_hit;
+  logic [SF_WAYS-1:0] lock_ways;
+  logic blk_valid, wait_valid, cnt_valid;
+  logic [TRK_IDX_W-1:0] blk_idx, wait_idx, cnt_idx;
+  logic [TRK_IDX_W-1:0] tgt_idx;
+  logic tgt_valid;
+  logic tgt_gen;
+  trk_entry_t tgt_entry;
+  trk_entry_t blk_entry;
+  logic dec_expired;
+  logic free_any, free_req;
+  logic [TRK_IDX_W-1:0] free_idx;
+  logic free_gen;
+  logic trk_alloc, trk_upd, trk_close;
+  trk_entry_t alloc_entry, upd_entry;
+  logic tmo_enable;
+  logic tmo_valid;
+  logic [TRK_IDX_W-1:0] tmo_idx;
+  logic [LINE_W-1:0] tmo_line;
+  logic tmo_take;
+
+  logic [TRK_IDX_W-1:0] s4_tgt_idx_q;
+
+  // Stage 3 registers the tracker search of stage 2
+  logic [TRK_ENTRIES-1:0] s3_line_hit_q;
+  logic [TRK_ENTRIES-1:0] s3_snp_hit_q;
+  logic [SF_WAYS-1:0] s3_lock_q;
+  logic s3_agent_ok_q;
+  logic [AGENT_W-1:0] s3_agent_q;
+
+  csw_trk #(
+      .NUM_AGENTS(NUM_AGENTS),
+      .SET_W     (SET_W)
+  ) u_trk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .srch_line_i  (s2_q.hdr.addr[ADDR_W-1:SLICE_W]),
+      .srch_txn_i   (s2_q.hdr.txn_id),
+      .srch_orig_i  (s2_q.hdr.orig_id),
+      .srch_home_i  (s2_q.hdr.dst_id),
+      .line_hit_o   (line_hit),
+      .snp_hit_o    (snp_hit),
+      .lock_ways_o  (lock_ways),
+      .line_hit_i   (s3_line_hit_q),
+      .snp_hit_i    (s3_snp_hit_q),
+      .agent_i      (s3_agent_q),
+      .blk_valid_o  (blk_valid),
+      .blk_idx_o    (blk_idx),
+      .wait_valid_o (wait_valid),
+      .wait_idx_o   (wait_idx),
+      .cnt_valid_o  (cnt_valid),
+      .cnt_idx_o    (cnt_idx),
+      .rd_idx_i     (tgt_idx),
+      .rd_valid_o   (tgt_valid),
+      .rd_gen_o     (tgt_gen),
+      .rd_entry_o   (tgt_entry),
+      .blk_entry_o  (blk_entry),
+      .dec_idx_i    (s4_tgt_idx_q),
+      .dec_expired_o(dec_expired),
+      .free_any_o   (free_any),
+      .free_req_o   (free_req),
+      .free_idx_o   (free_idx),
+      .free_gen_o   (free_gen),
+      .alloc_i      (trk_alloc),
+      .alloc_entry_i(alloc_entry),
+      .upd_i        (trk_upd),
+      .upd_idx_i    (s4_tgt_idx_q),
+      .upd_entry_i  (upd_entry),
+      .close_i      (trk_close),
+      .tick_i       (tick_i),
+      .timeout_i    (trk_timeout_i),
+      .tmo_enable_i (tmo_enable),
+      .tmo_valid_o  (tmo_valid),
+      .tmo_idx_o    (tmo_idx),
+      .tmo_line_o   (tmo_line),
+      .tmo_take_i   (tmo_take)
+  );
+
+  logic [PCNT_W-1:0] pend_used;
+  logic [PCNT_W-1:0] pend_lkp_used;
+  logic pend_park, pend_park_any, pend_done, pend_wake, pend_wake_any;
+  logic [TRK_IDX_W-1:0] pend_wait;
+  slice_op_t retry_op;
+  logic retry_take;
+
+  csw_trk_pend u_pend (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .used_o      (pend_used),
+      .lkp_used_o  (pend_lkp_used),
+      .park_i      (pend_park),
+      .park_op_i   (s4_q),
+      .park_any_i  (pend_park_any),
+      .park_wait_i (pend_wait),
+      .done_i      (pend_done),
+      .done_idx_i  (s4_q.pend_idx),
+      .wake_i      (pend_wake),
+      .wake_idx_i  (s4_tgt_idx_q),
+      .wake_any_i  (pend_wake_any),
+      .retry_op_o  (retry_op),
+      .retry_take_i(retry_take)
+  );
+
+  // ------------------------------------------------------------------
+  // Cancels and timeout events
+
+  logic cxl_out_q;
+  logic [LINE_W-1:0] cxl_line_q;
+  slice_op_t cxl_op_q;
+  logic cxl_take;
+  mc_cancel_t dec_cancel;
+  err_evt_t tmo_evt;
+  err_evt_t tmo_evt_q;
+  err_evt_t ecc_evt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cxl_out_q  <= 1'b0;
+      cxl_line_q <= '0;
+      cxl_op_q   <= '0;
+    end else begin
+      if (dec_cancel.valid) begin
+        cxl_out_q  <= 1'b1;
+        cxl_line_q <= s4_q.hdr.addr[ADDR_W-1:SLICE_W];
+      end
+      if (mc_cancelled_i.valid) begin
+        cxl_out_q             <= 1'b0;
+        cxl_op_q              <= '0;
+        cxl_op_q.valid        <= 1'b1;
+        cxl_op_q.kind         <= SOP_CANCELLED;
+        cxl_op_q.hdr.addr     <= {cxl_line_q, SLICE_W'(SLICE)};
+        cxl_op_q.entry        <= mc_cancelled_i.entry;
+        cxl_op_q.agents       <= mc_cancelled_i.agents;
+      end else if (cxl_take) begin
+        cxl_op_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  assign mc_cancel_o = dec_cancel;
+
+  // Timeout work runs one at a time
+  logic tmo_in_flight;
+  assign tmo_in_flight = (s2_q.valid && s2_q.kind inside {SOP_TIMEOUT, SOP_CANCELLED}) ||
+      (s3_q.valid && s3_q.kind inside {SOP_TIMEOUT, SOP_CANCELLED}) ||
+      (s4_q.valid && s4_q.kind inside {SOP_TIMEOUT, SOP_CANCELLED});
+  assign tmo_enable = !tmo_in_flight && !cxl_out_q && !cxl_op_q.valid && !tmo_evt_q.valid &&
+      sf_init_done_o;
+
+  // ------------------------------------------------------------------
+  // Stage 1, arbitrate
+
+  slice_op_t [NUM_CANDS-1:0] cand;
+  logic [NUM_CANDS-1:0] cand_ok;
+  logic [NUM_CANDS-1:0] cand_gnt;
+  logic [CAND_W-1:0] cand_idx;
+  logic cand_any;
+  logic accept;
+  slice_op_t tmo_op;
+
+  always_comb begin
+    tmo_op          = '0;
+    tmo_op.valid    = tmo_valid;
+    tmo_op.kind     = SOP_TIMEOUT;
+    tmo_op.hdr.addr = {tmo_line, SLICE_W'(SLICE)};
+    tmo_op.entry    = tmo_idx;
+  end
+
+  assign cand[CAND_CXL]       = cxl_op_q;
+  assign cand[CAND_TMO]       = tmo_op;
+  assign cand[CAND_UPD]       = from_port(upd_op_i);
+  assign cand[CAND_SNP_RETRY] = (retry_op.kind == SOP_SNOOP) ? retry_op : '0;
+  assign cand[CAND_SNP]       = from_port(snp_op_i);
+  assign cand[CAND_LKP_RETRY] = (retry_op.kind == SOP_LOOKUP) ? retry_op : '0;
+  assign cand[CAND_LKP]       = from_port(lkp_op_i);
+
+  // Room in the output queues and the pending table
+  logic [QCNT_W-1:0] rel_count, gen_count;
+  logic [1:0] rel_in_flight, gen_in_flight, lkp_new_in_flight, snp_new_in_flight;
+  logic rel_room, gen_room, pend_room_lkp, pend_room_snp;
+
+  always_comb begin
+    slice_op_t [IN_FLIGHT-1:0] ops;
+    ops = {s4_q, s3_q, s2_q};
+    rel_in_flight     = '0;
+    gen_in_flight     = '0;
+    lkp_new_in_flight = '0;
+    snp_new_in_flight = '0;
+    for (int unsigned stage = 0; stage < IN_FLIGHT; stage++) begin
+      if (ops[stage].valid && needs_rel(ops[stage].kind)) begin
+        rel_in_flight = rel_in_flight + 1'b1;
+      end
+      if (ops[stage].valid && needs_gen(ops[stage].kind)) begin
+        gen_in_flight = gen_in_flight + 1'b1;
+      end
+      if (ops[stage].valid && !ops[stage].retry && ops[stage].kind == SOP_LOOKUP) begin
+        lkp_new_in_flight = lkp_new_in_flight + 1'b1;
+      end
+      if (ops[stage].valid && !ops[stage].retry && ops[stage].kind == SOP_SNOOP) begin
+        snp_new_in_flight = snp_new_in_flight + 1'b1;
+      end
+    end
+  end
+
+  assign rel_room = 32'(rel_count) + 32'(rel_in_flight) < QUEUE_DEPTH;
+  assign gen_room = 32'(gen_count) + 32'(gen_in_flight) < QUEUE_DEPTH;
+  assign pend_room_snp = 32'(pend_used) + 32'(lkp_new_in_flight) + 32'(snp_new_in_flight) <
+      PEND_ENTRIES;
+  assign pend_room_lkp = pend_room_snp &&
+      32'(pend_lkp_used) + 32'(lkp_new_in_flight) < PEND_ENTRIES - PEND_KEPT;
+
+  // Set held by an operation in stages 2 to 5
+  function automatic logic set_busy(logic [SET_W-1:0] set);
+    return (s2_q.valid && set_of(s2_q.hdr.addr) == set) ||
+        (s3_q.valid && set_of(s3_q.hdr.addr) == set) ||
+        (s4_q.valid && set_of(s4_q.hdr.addr) == set) ||
+        (s5_valid_q && s5_set_q == set);
+  endfunction
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CANDS; c++) begin
+      cand_ok[c] = cand[c].valid && !set_busy(set_of(cand[c].hdr.addr)) &&
+          (!needs_rel(cand[c].kind) || rel_room) && (!needs_gen(cand[c].kind) || gen_room);
+    end
+    cand_ok[CAND_SNP] = cand_ok[CAND_SNP] && pend_room_snp;
+    cand_ok[CAND_LKP] = cand_ok[CAND_LKP] && pend_room_lkp;
+  end
+
+  csw_prio_arb #(
+      .N(NUM_CANDS)
+  ) u_arb (
+      .req_i(cand_ok),
+      .gnt_o(cand_gnt),
+      .idx_o(cand_idx),
+      .any_o(cand_any)
+  );
+
+  assign accept = cand_any && sf_init_done_o && !init_wait_q && !s2_stall;
+
+  assign cxl_take    = accept && cand_gnt[CAND_CXL];
+  assign tmo_take    = accept && cand_gnt[CAND_TMO];
+  assign upd_ready_o = accept && cand_gnt[CAND_UPD];
+  assign snp_ready_o = accept && cand_gnt[CAND_SNP];
+  assign lkp_ready_o = accept && cand_gnt[CAND_LKP];
+  assign retry_take  = accept && (cand_gnt[CAND_SNP_RETRY] || cand_gnt[CAND_LKP_RETRY]);
+
+  // ------------------------------------------------------------------
+  // Stage 2, read
+
+  // The read waits while stage 5 writes the same sub-bank
+  assign s2_stall = s2_q.valid && s5_valid_q && s5_write_q &&
+      s5_set_q[0] == set_of(s2_q.hdr.addr)[0];
+
+  // Agent of the operation
+  logic [NODE_W-1:0] s2_node;
+  logic [MAX_AGENTS-1:0] s2_node_match;
+  logic [$clog2(MAX_AGENTS)-1:0] s2_agent;
+  logic s2_agent_ok;
+  logic [MAX_AGENTS-1:0] agent_gnt;
+
+  always_comb begin
+    unique case (s2_q.kind)
+      SOP_SNOOP:                      s2_node = s2_q.hdr.orig_id;
+      SOP_COMPLETE, SOP_EVICT_DONE:   s2_node = s2_q.hdr.dst_id;
+      default:                        s2_node = s2_q.hdr.src_id;
+    endcase
+    for (int unsigned a = 0; a < MAX_AGENTS; a++) begin
+      s2_node_match[a] = a < NUM_AGENTS && agent_cfg_i[a].valid &&
+          agent_cfg_i[a].node == s2_node;
+    end
+  end
+
+  csw_prio_arb #(
+      .N(MAX_AGENTS)
+  ) u_agent_pick (
+      .req_i(s2_node_match),
+      .gnt_o(agent_gnt),
+      .idx_o(s2_agent),
+      .any_o(s2_agent_ok)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
+    end else if (accept) begin
+      s2_q <= cand[cand_idx];
+    end else if (!s2_stall) begin
+      s2_q.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_q          <= '0;
+      s3_agent_ok_q <= 1'b0;
+      s3_agent_q    <= '0;
+    end else begin
+      s3_q          <= s2_q;
+      s3_q.valid    <= s2_q.valid && !s2_stall;
+      s3_agent_ok_q <= s2_agent_ok;
+      s3_agent_q    <= AGENT_W'(s2_agent);
+    end
+  end
+
+  // Hit vectors are only read while their operation is valid
+  always_ff @(posedge clk_i) begin
+    s3_line_hit_q <= line_hit;
+    s3_snp_hit_q  <= snp_hit;
+    s3_lock_q     <= lock_ways;
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 3, check
+
+  way_t [SF_WAYS-1:0] s3_ways;
+  logic [SF_WAYS-1:0] s3_hits;
+  logic s3_hit;
+  logic [SF_WAY_W-1:0] s3_hit_way;
+  logic s3_victim_ok;
+  logic [SF_WAY_W-1:0] s3_victim_way;
+  logic [TAG_W-1:0] s3_tag;
+  logic s3_tgt_found;
+  logic [SF_WAYS-1:0] hit_gnt;
+
+  assign s3_tag = s3_q.hdr.addr[ADDR_W-1-:TAG_W];
+
+  // A way with an uncorrectable error is dropped, so the row is written
+  // back with that way invalid.
+  always_comb begin
+    for (int unsigned w = 0; w < SF_WAYS; w++) begin
+      s3_ways[w] = rd_ways[w];
+      if (rd_uncorr[w]) begin
+        s3_ways[w].valid   = 1'b0;
+        s3_ways[w].sharers = '0;
+      end
+      s3_hits[w] = s3_ways[w].valid && s3_ways[w].tag == s3_tag;
+    end
+  end
+
+  csw_prio_arb #(
+      .N(SF_WAYS)
+  ) u_hit_pick (
+      .req_i(s3_hits),
+      .gnt_o(hit_gnt),
+      .idx_o(s3_hit_way),
+      .any_o(s3_hit)
+  );
+
+  // Victim: an unlocked way of highest {invalid, rank}, by a tournament
+  always_comb begin
+    logic [SF_WAYS-1:0] ok;
+    logic [SF_WAYS-1:0][SF_RANK_W:0] key;
+    logic [SF_WAYS-1:0][SF_WAY_W-1:0] idx;
+    for (int unsigned w = 0; w < SF_WAYS; w++) begin
+      ok[w]  = !s3_lock_q[w];
+      key[w] = {!s3_ways[w].valid, s3_ways[w].rank};
+      idx[w] = SF_WAY_W'(w);
+    end
+    for (int unsigned span = 1; span < SF_WAYS; span = span * 2) begin
+      for (int unsigned w = 0; w < SF_WAYS; w = w + 2 * span) begin
+        if (ok[w+span] && (!ok[w] || key[w+span] > key[w])) begin
+          ok[w]  = 1'b1;
+          key[w] = key[w+span];
+          idx[w] = idx[w+span];
+        end
+      end
+    end
+    s3_victim_ok  = ok[0];
+    s3_victim_way = idx[0];
+  end
+
+  // Entry the operation works on
+  always_comb begin
+    tgt_idx      = blk_idx;
+    s3_tgt_found = blk_valid;
+    unique case (s3_q.kind)
+      SOP_LOOKUP: begin
+        tgt_idx      = blk_valid ? blk_idx : wait_idx;
+        s3_tgt_found = blk_valid || wait_valid;
+      end
+      SOP_COUNT: begin
+        tgt_idx      = cnt_idx;
+        s3_tgt_found = cnt_valid;
+      end
+      SOP_BI_RSP: begin
+        tgt_idx      = s3_q.hdr.txn_id[TRK_IDX_W-1:0];
+        s3_tgt_found = tgt_valid;
+      end
+      SOP_TIMEOUT, SOP_CANCELLED: begin
+        tgt_idx      = s3_q.entry;
+        s3_tgt_found = tgt_valid;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Stage 4 registers
+  logic s4_agent_ok_q;
+  logic [AGENT_W-1:0] s4_agent_q;
+  way_t [SF_WAYS-1:0] s4_ways_q;
+  logic s4_corr_q;
+  logic s4_uncorr_q;
+  logic s4_hit_q;
+  logic [SF_WAY_W-1:0] s4_hit_way_q;
+  logic s4_victim_ok_q;
+  logic [SF_WAY_W-1:0] s4_victim_way_q;
+  logic s4_blk_valid_q;
+  logic [TRK_IDX_W-1:0] s4_blk_idx_q;
+  trk_entry_t s4_blk_entry_q;
+  logic s4_tgt_found_q;
+  logic s4_tgt_gen_q;
+  trk_entry_t s4_tgt_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_q <= '0;
+    end else begin
+      s4_q <= s3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_agent_ok_q   <= s3_agent_ok_q;
+    s4_agent_q      <= s3_agent_q;
+    s4_ways_q       <= s3_ways;
+    s4_corr_q       <= |rd_corr;
+    s4_uncorr_q     <= |rd_uncorr;
+    s4_hit_q        <= s3_hit;
+    s4_hit_way_q    <= s3_hit_way;
+    s4_victim_ok_q  <= s3_victim_ok;
+    s4_victim_way_q <= s3_victim_way;
+    s4_blk_valid_q  <= blk_valid;
+    s4_blk_idx_q    <= blk_idx;
+    s4_blk_entry_q  <= blk_entry;
+    s4_tgt_found_q  <= s3_tgt_found;
+    s4_tgt_idx_q    <= tgt_idx;
+    s4_tgt_gen_q    <= tgt_gen;
+    s4_tgt_entry_q  <= tgt_entry;
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 4, decide
+
+  logic dec_row_write;
+  way_t [SF_WAYS-1:0] dec_ways;
+  logic [SF_WAYS-1:0][WAY_W-1:0] dec_ways_flat;
+  slice_rel_t dec_rel;
+  gen_msg_t dec_gen;
+  mc_load_t dec_load;
+  logic dec_bi_timeout;
+  logic dec_park, dec_done, dec_wake;
+  logic trk_alloc_raw, trk_upd_raw, pend_wake_any_raw;
+  mc_cancel_t dec_cancel_raw;
+  err_evt_t tmo_evt_raw;
+
+  csw_slice_decide #(
+      .SLICE     (SLICE),
+      .FLIT_W    (FLIT_W),
+      .NUM_AGENTS(NUM_AGENTS),
+      .SET_W     (SET_W)
+  ) u_decide (
+      .op_i         (s4_q),
+      .agent_ok_i   (s4_agent_ok_q),
+      .agent_i      (s4_agent_q),
+      .configured_i (configured),
+      .bcast_i      (sf_bcast_i),
+      .ways_i       (s4_ways_q),
+      .fix_i        (s4_corr_q || s4_uncorr_q),
+      .hit_i        (s4_hit_q),
+      .hit_way_i    (s4_hit_way_q),
+      .victim_ok_i  (s4_victim_ok_q),
+      .victim_way_i (s4_victim_way_q),
+      .blk_valid_i  (s4_blk_valid_q),
+      .blk_idx_i    (s4_blk_idx_q),
+      .blk_entry_i  (s4_blk_entry_q),
+      .tgt_found_i  (s4_tgt_found_q),
+      .tgt_idx_i    (s4_tgt_idx_q),
+      .tgt_gen_i    (s4_tgt_gen_q),
+      .tgt_entry_i  (s4_tgt_entry_q),
+      .tgt_expired_i(dec_expired),
+      .free_any_i   (free_any),
+      .free_req_i   (free_req),
+      .free_idx_i   (free_idx),
+      .free_gen_i   (free_gen),
+      .row_write_o  (dec_row_write),
+      .row_ways_o   (dec_ways_flat),
+      .alloc_o      (trk_alloc_raw),
+      .alloc_entry_o(alloc_entry),
+      .upd_o        (trk_upd_raw),
+      .upd_entry_o  (upd_entry),
+      .close_o      (trk_close),
+      .park_o       (dec_park),
+      .park_any_o   (pend_park_any),
+      .park_wait_o  (pend_wait),
+      .done_o       (dec_done),
+      .wake_o       (dec_wake),
+      .wake_any_o   (pend_wake_any_raw),
+      .rel_o        (dec_rel),
+      .gen_o        (dec_gen),
+      .mc_load_o    (dec_load),
+      .mc_cancel_o  (dec_cancel_raw),
+      .tmo_evt_o    (tmo_evt_raw),
+      .bi_timeout_o (dec_bi_timeout)
+  );
+
+  // Decide results count only for a valid operation
+  assign dec_ways       = dec_ways_flat;
+  assign trk_alloc      = s4_q.valid && trk_alloc_raw;
+  assign trk_upd        = s4_q.valid && trk_upd_raw;
+  assign pend_park      = s4_q.valid && dec_park;
+  assign pend_done      = s4_q.valid && dec_done;
+  assign pend_wake      = s4_q.valid && dec_wake;
+  assign pend_wake_any  = s4_q.valid && pend_wake_any_raw;
+  assign dec_cancel     = s4_q.valid ? dec_cancel_raw : '0;
+  assign tmo_evt        = s4_q.valid ? tmo_evt_raw : '0;
+  assign mc_load_o      = s4_q.valid ? dec_load : '0;
+  assign sf_bi_timeout_o = s4_q.valid && dec_bi_timeout;
+  assign sf_uncorr_o    = s4_q.valid && s4_uncorr_q;
+
+  // Array errors, one event per row
+  always_comb begin
+    ecc_evt       = '0;
+    ecc_evt.valid = s4_q.valid && (s4_corr_q || s4_uncorr_q);
+    ecc_evt.etype = s4_uncorr_q ? ERR_SF_UNCORR : ERR_SF_CORR;
+    ecc_evt.port  = s4_q.port;
+    ecc_evt.hdr   = s4_q.hdr;
+  end
+
+  // A timeout event in the cycle of an array error waits a cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmo_evt_q <= '0;
+    end else if (tmo_evt.valid && ecc_evt.valid) begin
+      tmo_evt_q <= tmo_evt;
+    end else if (!ecc_evt.valid) begin
+      tmo_evt_q <= '0;
+    end
+  end
+
+  always_comb begin
+    if (ecc_evt.valid) begin
+      err_evt_o = ecc_evt;
+    end else if (tmo_evt_q.valid) begin
+      err_evt_o = tmo_evt_q;
+    end else begin
+      err_evt_o = tmo_evt;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 5, write
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+      s5_write_q <= 1'b0;
+      s5_set_q   <= '0;
+    end else begin
+      s5_valid_q <= s4_q.valid;
+      s5_write_q <= s4_q.valid && dec_row_write;
+      s5_set_q   <= set_of(s4_q.hdr.addr);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s5_ways_q <= dec_ways;
+  end
+
+  // ------------------------------------------------------------------
+  // Output queues
+
+  logic rel_valid, gen_valid;
+  logic rel_fifo_ready, gen_fifo_ready;
+  slice_rel_t rel_data;
+  gen_msg_t gen_data;
+
+  csw_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(slice_rel_t))
+  ) u_rel_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s4_q.valid && dec_rel.valid),
+      .ready_o(rel_fifo_ready),
+      .data_i (dec_rel),
+      .valid_o(rel_valid),
+      .ready_i(rel_ready_i),
+      .data_o (rel_data),
+      .count_o(rel_count)
+  );
+
+  csw_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(gen_msg_t))
+  ) u_gen_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s4_q.valid && dec_gen.valid),
+      .ready_o(gen_fifo_ready),
+      .data_i (dec_gen),
+      .valid_o(gen_valid),
+      .ready_i(gen_ready_i),
+      .data_o (gen_data),
+      .count_o(gen_count)
+  );
+
+  always_comb begin
+    rel_o       = rel_data;
+    rel_o.valid = rel_valid;
+    gen_o       = gen_data;
+    gen_o.valid = gen_valid;
+  end
+
+  // Room in the queues is reserved in arbitrate, so their ready is not used
+  logic unused_signals;
+  assign unused_signals = ^{agent_gnt, hit_gnt, rel_fifo_ready, gen_fifo_ready};
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, SLICE < NUM_SLICES && NUM_AGENTS <= MAX_AGENTS &&
                    SF_ENTRIES >= 16384 && (SF_ENTRIES & (SF_ENTRIES - 1)) == 0)
+  `CSW_ASSERT(NoOpBeforeInit, !sf_init_done_o |-> !upd_ready_o && !snp_ready_o && !lkp_ready_o)
+  `CSW_ASSERT(UpdOpKind, upd_op_i.valid |-> upd_op_i.kind inside
+              {COP_COUNT, COP_COMPLETE, COP_EVICT_DONE, COP_BI_RSP})
+  `CSW_ASSERT(SnpOpKind, snp_op_i.valid |-> snp_op_i.kind == COP_SNOOP)
+  `CSW_ASSERT(LkpOpKind, lkp_op_i.valid |-> lkp_op_i.kind == COP_LOOKUP)
+  `CSW_ASSERT(OpSlice, s2_q.valid && s2_q.kind inside {SOP_LOOKUP, SOP_SNOOP, SOP_COUNT,
+              SOP_COMPLETE, SOP_EVICT_DONE, SOP_BI_RSP} |->
+              s2_q.hdr.addr[SLICE_W-1:0] == SLICE_W'(SLICE))
+  `CSW_ASSERT(UpdHeld, upd_op_i.valid && !upd_ready_o |=> upd_op_i.valid && $stable(upd_op_i))
+  `CSW_ASSERT(SnpHeld, snp_op_i.valid && !snp_ready_o |=> snp_op_i.valid && $stable(snp_op_i))
+  `CSW_ASSERT(LkpHeld, lkp_op_i.valid && !lkp_ready_o |=> lkp_op_i.valid && $stable(lkp_op_i))
+  `CSW_ASSERT(RelRoom, s4_q.valid && dec_rel.valid |-> rel_count < QCNT_W'(QUEUE_DEPTH))
+  `CSW_ASSERT(GenRoom, s4_q.valid && dec_gen.valid |-> gen_count < QCNT_W'(QUEUE_DEPTH))
+  `CSW_ASSERT(OneCancel, dec_cancel.valid |-> !cxl_out_q)
+  `CSW_ASSERT(CancelExpected, mc_cancelled_i.valid |-> cxl_out_q)
+  `CSW_ASSERT(NoSameSetInFlight, s2_q.valid && s3_q.valid |->
+              set_of(s2_q.hdr.addr) != set_of(s3_q.hdr.addr))
 
 endmodule

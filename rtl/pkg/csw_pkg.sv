@@ -342,4 +342,58 @@ package csw_pkg;
     logic [MAX_AGENTS-1:0] agents;
   } mc_cancelled_t;
 
+  // Line address without the slice bits, as the tracker keeps it
+  localparam int unsigned LINE_W = ADDR_W - SLICE_W;
+
+  // Operation kinds inside a slice, the port kinds plus the slice's own
+  typedef enum logic [2:0] {
+    SOP_LOOKUP     = 3'd0,
+    SOP_SNOOP      = 3'd1,
+    SOP_COUNT      = 3'd2,
+    SOP_COMPLETE   = 3'd3,
+    SOP_EVICT_DONE = 3'd4,
+    SOP_BI_RSP     = 3'd5,
+    SOP_TIMEOUT    = 3'd6,
+    SOP_CANCELLED  = 3'd7
+  } slice_op_e;
+
+  typedef enum logic [1:0] {
+    TRK_REQ = 2'd0,
+    TRK_SNP = 2'd1,
+    TRK_BI  = 2'd2
+  } trk_kind_e;
+
+  // Tracker entry state besides valid, generation, expired and start
+  typedef struct packed {
+    trk_kind_e             kind;
+    logic [LINE_W-1:0]     line;
+    logic [SF_WAY_W-1:0]   way;
+    logic                  way_valid;
+    logic [AGENT_W-1:0]    req_agent;
+    logic [NODE_W-1:0]     req_node;
+    logic [TXN_W-1:0]      req_txn;
+    opcode_e               snp_opcode;
+    logic [NODE_W-1:0]     snp_src;
+    logic [TXN_W-1:0]      snp_txn;
+    logic [NODE_W-1:0]     snp_orig;
+    logic [MAX_AGENTS-1:0] waiting;
+    logic [MAX_AGENTS-1:0] keep;
+    logic                  completed;
+    logic                  own_snoop;
+  } trk_entry_t;
+
+  // An operation in the slice pipeline
+  typedef struct packed {
+    logic                   valid;
+    slice_op_e              kind;
+    logic                   retry;
+    logic [PEND_IDX_W-1:0]  pend_idx;
+    logic [PORT_W-1:0]      port;
+    logic [IBUF_PTR_W-1:0]  slot;
+    logic                   gen;
+    hdr_t                   hdr;
+    logic [TRK_IDX_W-1:0]   entry;
+    logic [MAX_AGENTS-1:0]  agents;
+  } slice_op_t;
+
 endpackage

@@ -1,0 +1,286 @@
+// Coherence tracker of one slice
+//
+// Entries live in flops so that the read stage can compare a line with all
+// 192 of them at once. The check stage reduces the compare to the entries an
+// operation can touch, and the decide stage allocates a free entry and writes
+// back at most one changed entry per cycle. A scanner checks eight entries
+// per cycle against the timeout and hands expired ones to the pipeline.
+`include "csw_assert.svh"
+
+module csw_trk
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS = 16,
+    parameter int unsigned SET_W      = 11
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Read stage search
+    input  logic       [    LINE_W-1:0] srch_line_i,
+    input  logic       [     TXN_W-1:0] srch_txn_i,
+    input  logic       [    NODE_W-1:0] srch_orig_i,
+    input  logic       [    NODE_W-1:0] srch_home_i,
+    output logic       [TRK_ENTRIES-1:0] line_hit_o,
+    output logic       [TRK_ENTRIES-1:0] snp_hit_o,
+    output logic       [   SF_WAYS-1:0] lock_ways_o,
+    // Check stage summaries and entry reads
+    input  logic       [TRK_ENTRIES-1:0] line_hit_i,
+    input  logic       [TRK_ENTRIES-1:0] snp_hit_i,
+    input  logic       [   AGENT_W-1:0] agent_i,
+    output logic                        blk_valid_o,
+    output logic       [ TRK_IDX_W-1:0] blk_idx_o,
+    output logic                        wait_valid_o,
+    output logic       [ TRK_IDX_W-1:0] wait_idx_o,
+    output logic                        cnt_valid_o,
+    output logic       [ TRK_IDX_W-1:0] cnt_idx_o,
+    input  logic       [ TRK_IDX_W-1:0] rd_idx_i,
+    output logic                        rd_valid_o,
+    output logic                        rd_gen_o,
+    output trk_entry_t                  rd_entry_o,
+    output trk_entry_t                  blk_entry_o,
+    // Decide stage
+    input  logic       [ TRK_IDX_W-1:0] dec_idx_i,
+    output logic                        dec_expired_o,
+    output logic                        free_any_o,
+    output logic                        free_req_o,
+    output logic       [ TRK_IDX_W-1:0] free_idx_o,
+    output logic                        free_gen_o,
+    input  logic                        alloc_i,
+    input  trk_entry_t                  alloc_entry_i,
+    input  logic                        upd_i,
+    input  logic       [ TRK_IDX_W-1:0] upd_idx_i,
+    input  trk_entry_t                  upd_entry_i,
+    input  logic                        close_i,
+    // Timeouts
+    input  logic                        tick_i,
+    input  logic       [          15:0] timeout_i,
+    input  logic                        tmo_enable_i,
+    output logic                        tmo_valid_o,
+    output logic       [ TRK_IDX_W-1:0] tmo_idx_o,
+    output logic       [    LINE_W-1:0] tmo_line_o,
+    input  logic                        tmo_take_i
+);
+
+  localparam int unsigned REQ_LIMIT = TRK_ENTRIES - TRK_KEPT;
+  localparam int unsigned CNT_W = $clog2(TRK_ENTRIES + 1);
+  localparam int unsigned SCAN_WIDTH = 8;
+  localparam int unsigned SCAN_GROUPS = TRK_ENTRIES / SCAN_WIDTH;
+  localparam int unsigned GROUP_W = $clog2(SCAN_GROUPS);
+  localparam int unsigned TICKS_W = 16;
+
+  // Entry state
+  logic       [TRK_ENTRIES-1:0] valid_q;
+  logic       [TRK_ENTRIES-1:0] gen_q;
+  logic       [TRK_ENTRIES-1:0] expired_q;
+  logic       [TRK_ENTRIES-1:0][TICKS_W-1:0] start_q;
+  trk_entry_t [TRK_ENTRIES-1:0] entry_q;
+  logic       [CNT_W-1:0] req_count_q;
+  logic       [TICKS_W-1:0] now_q;
+
+  // Read stage compare
+  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_search
+    logic line_match;
+    assign line_match    = valid_q[e] && entry_q[e].line == srch_line_i;
+    assign line_hit_o[e] = line_match;
+    assign snp_hit_o[e]  = line_match && entry_q[e].kind != TRK_BI &&
+        entry_q[e].snp_txn == srch_txn_i && entry_q[e].snp_orig == srch_orig_i &&
+        entry_q[e].snp_src == srch_home_i;
+  end
+
+  // Ways of the set that entries lock
+  always_comb begin
+    lock_ways_o = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      if (valid_q[e] && entry_q[e].way_valid &&
+          entry_q[e].line[SET_W-1:0] == srch_line_i[SET_W-1:0]) begin
+        lock_ways_o[entry_q[e].way] = 1'b1;
+      end
+    end
+  end
+
+  // Check stage summaries
+  logic [TRK_ENTRIES-1:0] blk_req;
+  logic [TRK_ENTRIES-1:0] wait_req;
+  logic [TRK_ENTRIES-1:0] cnt_req;
+  logic [TRK_ENTRIES-1:0] blk_gnt;
+  logic [TRK_ENTRIES-1:0] wait_gnt;
+  logic [TRK_ENTRIES-1:0] cnt_gnt;
+
+  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_summary
+    assign blk_req[e] = line_hit_i[e] &&
+        (entry_q[e].kind == TRK_REQ || (entry_q[e].kind == TRK_BI && entry_q[e].way_valid));
+    assign wait_req[e] = line_hit_i[e] && entry_q[e].waiting[agent_i];
+    assign cnt_req[e] = snp_hit_i[e] && entry_q[e].waiting[agent_i];
+  end
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_blk_pick (
+      .req_i(blk_req),
+      .gnt_o(blk_gnt),
+      .idx_o(blk_idx_o),
+      .any_o(blk_valid_o)
+  );
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_wait_pick (
+      .req_i(wait_req),
+      .gnt_o(wait_gnt),
+      .idx_o(wait_idx_o),
+      .any_o(wait_valid_o)
+  );
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_cnt_pick (
+      .req_i(cnt_req),
+      .gnt_o(cnt_gnt),
+      .idx_o(cnt_idx_o),
+      .any_o(cnt_valid_o)
+  );
+
+  // Entry reads, out-of-range indexes read as invalid
+  logic rd_in_range;
+  assign rd_in_range = rd_idx_i < TRK_IDX_W'(TRK_ENTRIES);
+  assign rd_valid_o  = rd_in_range && valid_q[rd_idx_i];
+  assign rd_gen_o    = rd_in_range && gen_q[rd_idx_i];
+  assign rd_entry_o  = rd_in_range ? entry_q[rd_idx_i] : '0;
+  assign blk_entry_o = entry_q[blk_idx_o];
+
+  assign dec_expired_o = dec_idx_i < TRK_IDX_W'(TRK_ENTRIES) && expired_q[dec_idx_i];
+
+  // Free entry, REQ entries limited so that SNP and BI always find one
+  logic free_found;
+  logic [TRK_ENTRIES-1:0] free_gnt;
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_free_pick (
+      .req_i(~valid_q),
+      .gnt_o(free_gnt),
+      .idx_o(free_idx_o),
+      .any_o(free_found)
+  );
+
+  assign free_gen_o = gen_q[free_idx_o];
+  assign free_any_o = free_found;
+  assign free_req_o = free_found && req_count_q < CNT_W'(REQ_LIMIT);
+
+  // Timeout scan
+  logic [GROUP_W-1:0] scan_group_q;
+  logic [SCAN_WIDTH-1:0] scan_hit;
+  logic [SCAN_WIDTH-1:0] scan_gnt;
+  logic [$clog2(SCAN_WIDTH)-1:0] scan_pick;
+  logic scan_any;
+  logic tmo_valid_q;
+  logic [TRK_IDX_W-1:0] tmo_idx_q;
+  logic [LINE_W-1:0] tmo_line_q;
+  logic [TRK_IDX_W-1:0] scan_idx;
+  logic tmo_fire;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
+      int unsigned e;
+      logic [TICKS_W-1:0] age;
+      e = int'(scan_group_q) * SCAN_WIDTH + i;
+      age = now_q - start_q[e];
+      scan_hit[i] = valid_q[e] && !expired_q[e] && timeout_i != '0 && age >= timeout_i;
+    end
+  end
+
+  csw_prio_arb #(
+      .N(SCAN_WIDTH)
+  ) u_scan_pick (
+      .req_i(scan_hit),
+      .gnt_o(scan_gnt),
+      .idx_o(scan_pick),
+      .any_o(scan_any)
+  );
+
+  assign scan_idx = TRK_IDX_W'(int'(scan_group_q) * SCAN_WIDTH + int'(scan_pick));
+  assign tmo_fire = scan_any && tmo_enable_i && !tmo_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_group_q <= '0;
+      now_q        <= '0;
+      tmo_valid_q  <= 1'b0;
+      tmo_idx_q    <= '0;
+      tmo_line_q   <= '0;
+    end else begin
+      scan_group_q <= (scan_group_q == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_q + 1'b1;
+      if (tick_i) begin
+        now_q <= now_q + 1'b1;
+      end
+      if (tmo_fire) begin
+        tmo_valid_q <= 1'b1;
+        tmo_idx_q   <= scan_idx;
+        tmo_line_q  <= entry_q[scan_idx].line;
+      end else if (tmo_take_i) begin
+        tmo_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign tmo_valid_o = tmo_valid_q;
+  assign tmo_idx_o   = tmo_idx_q;
+  assign tmo_line_o  = tmo_line_q;
+
+  // Entry changes
+  logic req_inc;
+  logic req_dec;
+
+  assign req_inc = alloc_i && alloc_entry_i.kind == TRK_REQ;
+  assign req_dec = upd_i && close_i && entry_q[upd_idx_i].kind == TRK_REQ;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      gen_q       <= '0;
+      expired_q   <= '0;
+      req_count_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        valid_q[free_idx_o]   <= 1'b1;
+        expired_q[free_idx_o] <= 1'b0;
+      end
+      if (upd_i && close_i) begin
+        valid_q[upd_idx_i] <= 1'b0;
+        gen_q[upd_idx_i]   <= !gen_q[upd_idx_i];
+      end
+      if (tmo_fire) begin
+        expired_q[scan_idx] <= 1'b1;
+      end
+      if (req_inc && !req_dec) begin
+        req_count_q <= req_count_q + 1'b1;
+      end else if (req_dec && !req_inc) begin
+        req_count_q <= req_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Entry fields are only read while valid, so they need no reset
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      entry_q[free_idx_o] <= alloc_entry_i;
+      start_q[free_idx_o] <= now_q;
+    end
+    if (upd_i) begin
+      entry_q[upd_idx_i] <= upd_entry_i;
+    end
+  end
+
+  // The pickers' one-hot grants are not needed, only their indexes
+  logic unused_grants;
+  assign unused_grants = ^{blk_gnt, wait_gnt, cnt_gnt, free_gnt, scan_gnt};
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, TRK_ENTRIES % SCAN_WIDTH == 0 && NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT(AllocFree, alloc_i |-> free_any_o)
+  `CSW_ASSERT(AllocReqLimit, alloc_i && alloc_entry_i.kind == TRK_REQ |-> free_req_o)
+  `CSW_ASSERT(UpdValid, upd_i |-> valid_q[upd_idx_i])
+  `CSW_ASSERT(AllocNotUpd, alloc_i && upd_i |-> free_idx_o != upd_idx_i)
+  `CSW_ASSERT(ReqCountInRange, req_count_q <= CNT_W'(REQ_LIMIT))
+
+endmodule
