@@ -209,7 +209,10 @@ module csw_trk
       tmo_idx_q    <= '0;
       tmo_line_q   <= '0;
     end else begin
-      scan_group_q <= (scan_group_q == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_q + 1'b1;
+      // The scan stays on a group until its expired entries are taken
+      if (!scan_any || tmo_fire) begin
+        scan_group_q <= (scan_group_q == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_q + 1'b1;
+      end
       if (tick_i) begin
         now_q <= now_q + 1'b1;
       end

@@ -1,0 +1,444 @@
+// Directed smoke test of the slice core, expectations from the coherence
+// specification's operation rules
+`timescale 1ns / 1ps
+
+module csw_slice_smoke_tb;
+  import csw_pkg::*;
+
+  localparam int unsigned SF_ENTRIES = 16384;
+  localparam int unsigned NUM_AGENTS = 4;
+  localparam int unsigned SET_W = 8;
+  localparam logic [NODE_W-1:0] HOME = 6'd40;
+  localparam logic [NODE_W-1:0] IO = 6'd41;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = !clk;
+
+  coh_op_t upd_op, snp_op, lkp_op;
+  logic upd_ready, snp_ready, lkp_ready;
+  agent_cfg_t [MAX_AGENTS-1:0] agent_cfg;
+  logic bcast;
+  logic init;
+  logic init_done, uncorr, bi_timeout;
+  logic [15:0] timeout;
+  logic tick;
+  err_evt_t err_evt;
+  slice_rel_t rel;
+  mc_load_t mc_load;
+  mc_cancel_t mc_cancel;
+  mc_cancelled_t mc_cancelled;
+  gen_msg_t gen;
+
+  csw_slice_core #(
+      .SLICE     (0),
+      .FLIT_W    (256),
+      .SF_ENTRIES(SF_ENTRIES),
+      .NUM_AGENTS(NUM_AGENTS)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .upd_op_i       (upd_op),
+      .upd_ready_o    (upd_ready),
+      .snp_op_i       (snp_op),
+      .snp_ready_o    (snp_ready),
+      .lkp_op_i       (lkp_op),
+      .lkp_ready_o    (lkp_ready),
+      .agent_cfg_i    (agent_cfg),
+      .sf_bcast_i     (bcast),
+      .sf_init_i      (init),
+      .sf_init_done_o (init_done),
+      .sf_uncorr_o    (uncorr),
+      .sf_bi_timeout_o(bi_timeout),
+      .trk_timeout_i  (timeout),
+      .tick_i         (tick),
+      .err_evt_o      (err_evt),
+      .rel_o          (rel),
+      .rel_ready_i    (1'b1),
+      .mc_load_o      (mc_load),
+      .mc_cancel_o    (mc_cancel),
+      .mc_cancelled_i (mc_cancelled),
+      .gen_o          (gen),
+      .gen_ready_i    (1'b1)
+  );
+
+  // Observations
+  int cycle = 0;
+  int errors = 0;
+  slice_rel_t rels[$];
+  gen_msg_t gens[$];
+  mc_load_t loads[$];
+  err_evt_t evts[$];
+  int rel_cycles[$];
+  logic [MAX_AGENTS-1:0] load_targets[int];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    tick  <= (cycle % 16) == 15;
+    if (rel.valid) begin
+      rels.push_back(rel);
+      rel_cycles.push_back(cycle);
+    end
+    if (gen.valid) gens.push_back(gen);
+    if (mc_load.valid) begin
+      loads.push_back(mc_load);
+      load_targets[int'(mc_load.entry)] = mc_load.targets;
+    end
+    if (err_evt.valid) evts.push_back(err_evt);
+  end
+
+  // The engine cancels every copy of the entry three cycles later
+  always @(posedge clk) begin
+    mc_cancelled <= '0;
+    if (mc_cancel.valid) begin
+      mc_cancelled_t answer;
+      answer.valid  = 1'b1;
+      answer.entry  = mc_cancel.entry;
+      answer.agents = load_targets.exists(int'(mc_cancel.entry)) ?
+          load_targets[int'(mc_cancel.entry)] : '0;
+      fork
+        begin
+          repeat (3) @(posedge clk);
+          mc_cancelled <= answer;
+          @(posedge clk);
+          mc_cancelled <= '0;
+        end
+      join_none
+    end
+  end
+
+  function automatic logic [ADDR_W-1:0] line_addr(int unsigned tag, int unsigned set);
+    return {ADDR_W'(tag) << (SET_W + SLICE_W)} | (ADDR_W'(set) << SLICE_W);
+  endfunction
+
+  function automatic logic [NODE_W-1:0] node(int unsigned agent);
+    return NODE_W'(10 + agent);
+  endfunction
+
+  function automatic coh_op_t op(cop_e kind, opcode_e opcode, logic [ADDR_W-1:0] addr,
+                                 logic [NODE_W-1:0] src, logic [NODE_W-1:0] dst,
+                                 logic [TXN_W-1:0] txn, logic [NODE_W-1:0] orig,
+                                 int unsigned slot);
+    coh_op_t o;
+    o = '0;
+    o.valid = 1'b1;
+    o.kind = kind;
+    o.port = PORT_W'(slot % 8);
+    o.slot = IBUF_PTR_W'(slot);
+    o.hdr.opcode = opcode;
+    o.hdr.addr = addr;
+    o.hdr.src_id = src;
+    o.hdr.dst_id = dst;
+    o.hdr.txn_id = txn;
+    o.hdr.orig_id = orig;
+    return o;
+  endfunction
+
+  // The testbench drives a little after each rising edge and samples ready
+  // at the falling edge
+  task automatic step(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic send(coh_op_t o);
+    if ($test$plusargs("trace")) $display("%0d send %s %h", cycle, o.kind.name(), o.hdr.addr);
+    if (o.kind == COP_LOOKUP) lkp_op = o;
+    else if (o.kind == COP_SNOOP) snp_op = o;
+    else upd_op = o;
+    forever begin
+      @(negedge clk);
+      if ((o.kind == COP_LOOKUP && lkp_ready) || (o.kind == COP_SNOOP && snp_ready) ||
+          (o.kind != COP_LOOKUP && o.kind != COP_SNOOP && upd_ready)) break;
+    end
+    step(1);
+    if (o.kind == COP_LOOKUP) lkp_op = '0;
+    else if (o.kind == COP_SNOOP) snp_op = '0;
+    else upd_op = '0;
+  endtask
+
+  task automatic lookup(int unsigned agent, logic [ADDR_W-1:0] addr, int unsigned slot);
+    send(op(COP_LOOKUP, OP_RD_SHARED, addr, node(agent), HOME, TXN_W'(slot), '0, slot));
+  endtask
+
+  task automatic snoop(opcode_e opcode, logic [ADDR_W-1:0] addr, logic [NODE_W-1:0] orig,
+                       int unsigned txn);
+    send(op(COP_SNOOP, opcode, addr, HOME, NODE_BCAST, TXN_W'(txn), orig, 0));
+  endtask
+
+  task automatic count(int unsigned agent, opcode_e opcode, logic [ADDR_W-1:0] addr,
+                       logic [NODE_W-1:0] orig, int unsigned txn);
+    send(op(COP_COUNT, opcode, addr, node(agent), HOME, TXN_W'(txn), orig, 0));
+  endtask
+
+  task automatic complete(int unsigned agent, logic [ADDR_W-1:0] addr);
+    send(op(COP_COMPLETE, OP_CMP_DATA, addr, HOME, node(agent), '0, '0, 0));
+  endtask
+
+  task automatic evict_done(int unsigned agent, logic [ADDR_W-1:0] addr, int unsigned slot);
+    send(op(COP_EVICT_DONE, OP_CMP, addr, HOME, node(agent), '0, '0, slot));
+  endtask
+
+  task automatic bi_rsp(int unsigned agent, logic [ADDR_W-1:0] addr, logic [TXN_W-1:0] txn);
+    send(op(COP_BI_RSP, OP_BI_RSP, addr, node(agent), NODE_SWITCH, txn, '0, 0));
+  endtask
+
+  task automatic settle();
+    step(12);
+  endtask
+
+  task automatic check(bit cond, string what);
+    if (!cond) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic expect_rel(int unsigned slot, string what);
+    check(rels.size() == 1 && rels[0].slot == IBUF_PTR_W'(slot),
+          $sformatf("%s: release of slot %0d, saw %0d releases", what, slot, rels.size()));
+    rels.delete();
+    rel_cycles.delete();
+  endtask
+
+  task automatic expect_flt(logic [MAX_AGENTS-1:0] mask, string what);
+    check(gens.size() == 1 && gens[0].hdr.opcode == OP_RSP_FLT && gens[0].hdr.dst_id == HOME &&
+          gens[0].hdr.agent_mask == mask,
+          $sformatf("%s: RSP_FLT mask %b, saw %0d messages (mask %b)", what, mask, gens.size(),
+                    gens.size() ? gens[0].hdr.agent_mask : '0));
+    gens.delete();
+  endtask
+
+  task automatic expect_load(logic [MAX_AGENTS-1:0] targets, opcode_e opcode, string what);
+    check(loads.size() == 1 && loads[0].targets == targets && loads[0].hdr.opcode == opcode,
+          $sformatf("%s: load of %b, saw %0d loads (targets %b)", what, targets, loads.size(),
+                    loads.size() ? loads[0].targets : '0));
+  endtask
+
+  task automatic expect_quiet(string what);
+    check(rels.size() == 0 && gens.size() == 0 && loads.size() == 0,
+          $sformatf("%s: expected nothing, saw %0d releases %0d messages %0d loads", what,
+                    rels.size(), gens.size(), loads.size()));
+    rels.delete();
+    gens.delete();
+    loads.delete();
+  endtask
+
+  string label = "slice_smoke";
+  logic [ADDR_W-1:0] x, y;
+  logic [TXN_W-1:0] bi_txn;
+  int first_cycle;
+
+  initial begin
+    rst_n = 1'b0;
+    void'($value$plusargs("test=%s", label));
+    upd_op = '0;
+    snp_op = '0;
+    lkp_op = '0;
+    agent_cfg = '0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      agent_cfg[a].valid = 1'b1;
+      agent_cfg[a].node = node(a);
+      agent_cfg[a].port = PORT_W'(a + 1);
+    end
+    bcast = 1'b0;
+    init = 1'b0;
+    timeout = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (init_done);
+    step(1);
+
+    // Read with no sharers: released, own snoop joins, filtered for all
+    x = line_addr(5, 3);
+    lookup(0, x, 1);
+    settle();
+    expect_rel(1, "first read");
+    snoop(OP_SNP_SHARED, x, node(0), 100);
+    settle();
+    expect_flt(4'b1111, "own snoop, no sharer");
+    check(loads.size() == 0, "own snoop, no sharer: no load");
+    complete(0, x);
+    settle();
+    expect_quiet("complete closes");
+
+    // Second reader: one copy to agent 0, its RSP_I clears the bit
+    lookup(1, x, 2);
+    settle();
+    expect_rel(2, "second read");
+    snoop(OP_SNP_INV, x, node(1), 101);
+    settle();
+    expect_flt(4'b1110, "snoop of agent 1's read");
+    expect_load(4'b0001, OP_SNP_INV, "snoop of agent 1's read");
+    loads.delete();
+    count(0, OP_RSP_I, x, node(1), 101);
+    complete(1, x);
+    settle();
+    expect_quiet("count and complete");
+
+    // An I/O snoop now reaches agent 1 only, and opens a SNP entry
+    snoop(OP_SNP_CUR, x, IO, 102);
+    settle();
+    expect_flt(4'b1101, "I/O snoop");
+    expect_load(4'b0010, OP_SNP_CUR, "I/O snoop");
+    loads.delete();
+    count(1, OP_RSP_S, x, IO, 102);
+    settle();
+    expect_quiet("I/O snoop count");
+
+    // A Lookup blocked by a REQ entry parks and retries after Complete
+    lookup(2, x, 3);
+    settle();
+    expect_rel(3, "third read");
+    lookup(3, x, 4);
+    settle();
+    expect_quiet("fourth read parks");
+    snoop(OP_SNP_SHARED, x, node(2), 103);
+    settle();
+    expect_flt(4'b1101, "snoop of agent 2's read");
+    expect_load(4'b0010, OP_SNP_SHARED, "snoop of agent 2's read");
+    loads.delete();
+    count(1, OP_RSP_S, x, node(2), 103);
+    complete(2, x);
+    settle();
+    expect_rel(4, "parked read retried");
+    snoop(OP_SNP_SHARED, x, node(3), 104);
+    settle();
+    expect_flt(4'b1001, "snoop of agent 3's read");
+    expect_load(4'b0110, OP_SNP_SHARED, "snoop of agent 3's read");
+    loads.delete();
+    count(1, OP_RSP_S, x, node(3), 104);
+    count(2, OP_RSP_S, x, node(3), 104);
+    complete(3, x);
+    settle();
+    expect_quiet("fourth read closes");
+
+    // Evict done clears the bit and releases
+    evict_done(3, x, 9);
+    settle();
+    expect_rel(9, "evict done");
+
+    // Fill set 7 with agent 2, the next miss evicts the LRU way (the first)
+    for (int t = 0; t < SF_WAYS; t++) begin
+      y = line_addr(100 + t, 7);
+      lookup(2, y, 10 + t % 8);
+      settle();
+      expect_rel(10 + t % 8, "fill");
+      snoop(OP_SNP_SHARED, y, node(2), 200 + t);
+      complete(2, y);
+      settle();
+      gens.delete();
+    end
+    y = line_addr(200, 7);
+    lookup(1, y, 30);
+    settle();
+    check(rels.size() == 0, "capacity miss parks");
+    expect_load(4'b0100, OP_BI_SNP, "back-invalidation");
+    check(loads.size() == 1 && loads[0].hdr.addr == line_addr(100, 7),
+          "back-invalidation of the least recently used line");
+    bi_txn = loads.size() ? loads[0].hdr.txn_id : '0;
+    loads.delete();
+    bi_rsp(2, line_addr(100, 7), bi_txn ^ TXN_W'(1 << BI_GEN_BIT));
+    settle();
+    expect_quiet("BI response of the wrong generation is dropped");
+    bi_rsp(2, line_addr(100, 7), bi_txn);
+    settle();
+    expect_rel(30, "capacity miss retried");
+
+    // Broadcast mode: every configured agent except the requester
+    bcast = 1'b1;
+    snoop(OP_SNP_INV, line_addr(77, 9), IO, 300);
+    settle();
+    check(gens.size() == 0, "broadcast snoop of an I/O agent: no RSP_FLT");
+    expect_load(4'b1111, OP_SNP_INV, "broadcast snoop");
+    loads.delete();
+    for (int a = 0; a < NUM_AGENTS; a++) count(a, OP_RSP_I, line_addr(77, 9), IO, 300);
+    settle();
+    bcast = 1'b0;
+    expect_quiet("broadcast counts");
+
+    // Conflict-free Lookup stream, one per cycle
+    first_cycle = cycle;
+    fork
+      begin
+        for (int i = 0; i < 32; i++) begin
+          lkp_op = op(COP_LOOKUP, OP_RD_OWN, line_addr(300 + i, 20 + i), node(i % 4), HOME,
+                      TXN_W'(i), '0, i);
+          do @(negedge clk); while (!lkp_ready);
+          step(1);
+        end
+        lkp_op = '0;
+      end
+    join
+    settle();
+    check(rels.size() == 32, $sformatf("stream: %0d releases", rels.size()));
+    check(rel_cycles.size() == 32 && rel_cycles[31] - rel_cycles[0] == 31,
+          $sformatf("stream: releases over %0d cycles",
+                    rel_cycles.size() ? rel_cycles[rel_cycles.size()-1] - rel_cycles[0] : 0));
+    rels.delete();
+    rel_cycles.delete();
+
+    // Stored bit errors: one corrected, two logged as uncorrectable
+    x = line_addr(5, 3);
+    dut.u_bank.inject(1'b1, 7'd1, 880'(1) << 3);
+    lookup(0, x, 40);
+    settle();
+    check(evts.size() == 1 && evts[0].etype == ERR_SF_CORR, "single-bit error corrected");
+    evts.delete();
+    expect_rel(40, "read after a corrected error");
+    dut.u_bank.inject(1'b1, 7'd1, 880'(3) << 60);
+    snoop(OP_SNP_SHARED, x, node(0), 400);
+    settle();
+    check(evts.size() == 1 && evts[0].etype == ERR_SF_UNCORR, "double-bit error");
+    evts.delete();
+    gens.delete();
+    loads.delete();
+    complete(0, x);
+    settle();
+
+    // Silent home: the requester gets DATA_ERR after the timeout. Every
+    // read above that never saw its snoop (the stream and the capacity
+    // miss) times out as well, and the snoop of the last read of x, whose
+    // copies were never answered, ends with RSP_ERR for agents 1 and 2.
+    timeout = 16'd2;
+    y = line_addr(9, 50);
+    lookup(0, y, 41);
+    step(600);
+    expect_rel(41, "read before timeout");
+    begin
+      int data_errs;
+      int own;
+      int rsp_errs;
+      data_errs = 0;
+      own = 0;
+      rsp_errs = 0;
+      foreach (gens[i]) begin
+        if (gens[i].hdr.opcode == OP_DATA_ERR && gens[i].hdr.status == ST_TIMEOUT) data_errs++;
+        if (gens[i].hdr.opcode == OP_DATA_ERR && gens[i].hdr.dst_id == node(0) &&
+            gens[i].hdr.txn_id == TXN_W'(41) && gens[i].hdr.addr == y) own++;
+        if (gens[i].hdr.opcode == OP_RSP_ERR && gens[i].hdr.dst_id == HOME &&
+            gens[i].hdr.txn_id == TXN_W'(400) && gens[i].hdr.agent_mask == 32'b0110) rsp_errs++;
+      end
+      check(own == 1 && data_errs == 34 && rsp_errs == 1 && gens.size() == 35,
+            $sformatf("timeouts: %0d DATA_ERR for the read, %0d in all, %0d RSP_ERR, %0d messages",
+                      own, data_errs, rsp_errs, gens.size()));
+      check(evts.size() == 35 && evts[0].etype == ERR_TRK_TIMEOUT,
+            $sformatf("timeouts logged: %0d", evts.size()));
+    end
+    gens.delete();
+    evts.delete();
+    timeout = '0;
+
+    step(20);
+    if (errors == 0) $display("TEST PASSED %s", label);
+    else $error("TEST FAILED %s with %0d errors", label, errors);
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $error("ERROR watchdog: the test did not finish in 100000 cycles");
+    $finish;
+  end
+
+endmodule
