@@ -72,11 +72,11 @@ module csw_tb;
       .irq_o         (irq_o)
   );
 
-  csw_cfg   cfg;
-  csw_env   env;
-  csw_tests test;
-  string    test_name;
-  longint   seed;
+  csw_cfg       cfg;
+  csw_env       env;
+  csw_tests_fab test;
+  string        test_name;
+  longint       seed;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -128,6 +128,15 @@ module csw_tb;
   endtask
 
   csw_clk_if u_clk_if (.clk(clk_i));
+
+  // Paths taken through the multistage fabric, for the all-pairs test
+  bind csw_fab_elem csw_fab_mon #(
+      .FLIT_W(FLIT_W)
+  ) u_fab_mon (
+      .clk_i    (clk_i),
+      .in_meta_i(in_meta_i),
+      .in_data_i(in_data_i)
+  );
 
   initial begin
     // Reset falls after time zero, so the asynchronous reset sees an edge
