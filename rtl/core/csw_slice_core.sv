@@ -42,7 +42,6 @@ module csw_slice_core
     // Multicast engine
     output mc_load_t                          mc_load_o,
     output mc_cancel_t                        mc_cancel_o,
-    input  mc_cancelled_t                     mc_cancelled_i,
     // Generated responses
     output gen_msg_t                          gen_o,
     input  logic                              gen_ready_i
@@ -55,7 +54,8 @@ module csw_slice_core
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned PCNT_W = PEND_IDX_W + 1;
-  localparam int unsigned NUM_CANDS = 7;
+  localparam int unsigned NUM_CANDS = 6;
+  localparam int unsigned TMO_EVT_DEPTH = 4;
   localparam int unsigned CAND_W = 3;
   localparam int unsigned IN_FLIGHT = 3;
 
@@ -67,13 +67,12 @@ module csw_slice_core
   } way_t;
 
   // Candidates in priority order
-  localparam int unsigned CAND_CXL = 0;
-  localparam int unsigned CAND_TMO = 1;
-  localparam int unsigned CAND_UPD = 2;
-  localparam int unsigned CAND_SNP_RETRY = 3;
-  localparam int unsigned CAND_SNP = 4;
-  localparam int unsigned CAND_LKP_RETRY = 5;
-  localparam int unsigned CAND_LKP = 6;
+  localparam int unsigned CAND_TMO = 0;
+  localparam int unsigned CAND_UPD = 1;
+  localparam int unsigned CAND_SNP_RETRY = 2;
+  localparam int unsigned CAND_SNP = 3;
+  localparam int unsigned CAND_LKP_RETRY = 4;
+  localparam int unsigned CAND_LKP = 5;
 
   function automatic logic [SET_W-1:0] set_of(logic [ADDR_W-1:0] addr);
     logic unused_bits;
@@ -94,11 +93,11 @@ module csw_slice_core
   endfunction
 
   function automatic logic needs_rel(slice_op_e kind);
-    return kind inside {SOP_LOOKUP, SOP_EVICT_DONE};
+    return kind inside {SOP_LOOKUP, SOP_COUNT, SOP_EVICT_DONE};
   endfunction
 
   function automatic logic needs_gen(slice_op_e kind);
-    return kind inside {SOP_SNOOP, SOP_TIMEOUT, SOP_CANCELLED};
+    return kind inside {SOP_SNOOP, SOP_TIMEOUT};
   endfunction
 
   // Configured agents
@@ -168,24 +167,24 @@ module csw_slice_core
   // Tracker and pending table
 
   logic [TRK_ENTRIES-1:0] line_hit;
-  logic [TRK_ENTRIES-1:0] snp_hit;
   logic [SF_WAYS-1:0] lock_ways;
-  logic blk_valid, wait_valid, cnt_valid;
-  logic [TRK_IDX_W-1:0] blk_idx, wait_idx, cnt_idx;
+  logic blk_valid, wait_valid;
+  logic [TRK_IDX_W-1:0] blk_idx, wait_idx;
   logic [TRK_IDX_W-1:0] tgt_idx;
   logic tgt_valid;
-  logic tgt_gen;
+  logic [TRK_GEN_W-1:0] tgt_gen;
   trk_entry_t tgt_entry;
   trk_entry_t blk_entry;
   logic dec_expired;
   logic free_any, free_req;
   logic [TRK_IDX_W-1:0] free_idx;
-  logic free_gen;
+  logic [TRK_GEN_W-1:0] free_gen;
   logic trk_alloc, trk_upd, trk_close;
   trk_entry_t alloc_entry, upd_entry;
   logic tmo_enable;
   logic tmo_valid;
   logic [TRK_IDX_W-1:0] tmo_idx;
+  logic [TRK_GEN_W-1:0] tmo_gen;
   logic [LINE_W-1:0] tmo_line;
   logic tmo_take;
 
@@ -193,7 +192,6 @@ module csw_slice_core
 
   // Stage 3 registers the tracker search of stage 2
   logic [TRK_ENTRIES-1:0] s3_line_hit_q;
-  logic [TRK_ENTRIES-1:0] s3_snp_hit_q;
   logic [SF_WAYS-1:0] s3_lock_q;
   logic s3_agent_ok_q;
   logic [AGENT_W-1:0] s3_agent_q;
@@ -205,21 +203,14 @@ module csw_slice_core
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .srch_line_i  (s2_q.hdr.addr[ADDR_W-1:SLICE_W]),
-      .srch_txn_i   (s2_q.hdr.txn_id),
-      .srch_orig_i  (s2_q.hdr.orig_id),
-      .srch_home_i  (s2_q.hdr.dst_id),
       .line_hit_o   (line_hit),
-      .snp_hit_o    (snp_hit),
       .lock_ways_o  (lock_ways),
       .line_hit_i   (s3_line_hit_q),
-      .snp_hit_i    (s3_snp_hit_q),
       .agent_i      (s3_agent_q),
       .blk_valid_o  (blk_valid),
       .blk_idx_o    (blk_idx),
       .wait_valid_o (wait_valid),
       .wait_idx_o   (wait_idx),
-      .cnt_valid_o  (cnt_valid),
-      .cnt_idx_o    (cnt_idx),
       .rd_idx_i     (tgt_idx),
       .rd_valid_o   (tgt_valid),
       .rd_gen_o     (tgt_gen),
@@ -242,6 +233,7 @@ module csw_slice_core
       .tmo_enable_i (tmo_enable),
       .tmo_valid_o  (tmo_valid),
       .tmo_idx_o    (tmo_idx),
+      .tmo_gen_o    (tmo_gen),
       .tmo_line_o   (tmo_line),
       .tmo_take_i   (tmo_take)
   );
@@ -272,50 +264,48 @@ module csw_slice_core
   );
 
   // ------------------------------------------------------------------
-  // Cancels and timeout events
+  // Timeout events
 
-  logic cxl_out_q;
-  logic [LINE_W-1:0] cxl_line_q;
-  slice_op_t cxl_op_q;
-  logic cxl_take;
   mc_cancel_t dec_cancel;
   err_evt_t tmo_evt;
-  err_evt_t tmo_evt_q;
+  err_evt_t tmo_evt_head;
   err_evt_t ecc_evt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cxl_out_q  <= 1'b0;
-      cxl_line_q <= '0;
-      cxl_op_q   <= '0;
-    end else begin
-      if (dec_cancel.valid) begin
-        cxl_out_q  <= 1'b1;
-        cxl_line_q <= s4_q.hdr.addr[ADDR_W-1:SLICE_W];
-      end
-      if (mc_cancelled_i.valid) begin
-        cxl_out_q             <= 1'b0;
-        cxl_op_q              <= '0;
-        cxl_op_q.valid        <= 1'b1;
-        cxl_op_q.kind         <= SOP_CANCELLED;
-        cxl_op_q.hdr.addr     <= {cxl_line_q, SLICE_W'(SLICE)};
-        cxl_op_q.entry        <= mc_cancelled_i.entry;
-        cxl_op_q.agents       <= mc_cancelled_i.agents;
-      end else if (cxl_take) begin
-        cxl_op_q.valid <= 1'b0;
-      end
-    end
-  end
+  logic tmo_evt_valid;
+  logic tmo_evt_room;
+  logic tmo_evt_fifo_ready;
+  logic [$clog2(TMO_EVT_DEPTH+1)-1:0] tmo_evt_count;
+  logic [1:0] tmo_in_flight;
 
   assign mc_cancel_o = dec_cancel;
+  assign tmo_enable  = sf_init_done_o;
 
-  // Timeout work runs one at a time
-  logic tmo_in_flight;
-  assign tmo_in_flight = (s2_q.valid && s2_q.kind inside {SOP_TIMEOUT, SOP_CANCELLED}) ||
-      (s3_q.valid && s3_q.kind inside {SOP_TIMEOUT, SOP_CANCELLED}) ||
-      (s4_q.valid && s4_q.kind inside {SOP_TIMEOUT, SOP_CANCELLED});
-  assign tmo_enable = !tmo_in_flight && !cxl_out_q && !cxl_op_q.valid && !tmo_evt_q.valid &&
-      sf_init_done_o;
+  // Timeout events wait behind array errors in a small queue, whose room is
+  // reserved like that of the output queues
+  csw_fifo #(
+      .DEPTH(TMO_EVT_DEPTH),
+      .WIDTH($bits(err_evt_t))
+  ) u_tmo_evt_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(tmo_evt.valid),
+      .ready_o(tmo_evt_fifo_ready),
+      .data_i (tmo_evt),
+      .valid_o(tmo_evt_valid),
+      .ready_i(!ecc_evt.valid),
+      .data_o (tmo_evt_head),
+      .count_o(tmo_evt_count)
+  );
+
+  always_comb begin
+    if (ecc_evt.valid) begin
+      err_evt_o = ecc_evt;
+    end else if (tmo_evt_valid) begin
+      err_evt_o       = tmo_evt_head;
+      err_evt_o.valid = 1'b1;
+    end else begin
+      err_evt_o = '0;
+    end
+  end
 
   // ------------------------------------------------------------------
   // Stage 1, arbitrate
@@ -334,9 +324,9 @@ module csw_slice_core
     tmo_op.kind     = SOP_TIMEOUT;
     tmo_op.hdr.addr = {tmo_line, SLICE_W'(SLICE)};
     tmo_op.entry    = tmo_idx;
+    tmo_op.entry_gen = tmo_gen;
   end
 
-  assign cand[CAND_CXL]       = cxl_op_q;
   assign cand[CAND_TMO]       = tmo_op;
   assign cand[CAND_UPD]       = from_port(upd_op_i);
   assign cand[CAND_SNP_RETRY] = (retry_op.kind == SOP_SNOOP) ? retry_op : '0;
@@ -356,6 +346,7 @@ module csw_slice_core
     gen_in_flight     = '0;
     lkp_new_in_flight = '0;
     snp_new_in_flight = '0;
+    tmo_in_flight     = '0;
     for (int unsigned stage = 0; stage < IN_FLIGHT; stage++) begin
       if (ops[stage].valid && needs_rel(ops[stage].kind)) begin
         rel_in_flight = rel_in_flight + 1'b1;
@@ -369,6 +360,9 @@ module csw_slice_core
       if (ops[stage].valid && !ops[stage].retry && ops[stage].kind == SOP_SNOOP) begin
         snp_new_in_flight = snp_new_in_flight + 1'b1;
       end
+      if (ops[stage].valid && ops[stage].kind == SOP_TIMEOUT) begin
+        tmo_in_flight = tmo_in_flight + 1'b1;
+      end
     end
   end
 
@@ -376,6 +370,7 @@ module csw_slice_core
   assign gen_room = 32'(gen_count) + 32'(gen_in_flight) < QUEUE_DEPTH;
   assign pend_room_snp = 32'(pend_used) + 32'(lkp_new_in_flight) + 32'(snp_new_in_flight) <
       PEND_ENTRIES;
+  assign tmo_evt_room = 32'(tmo_evt_count) + 32'(tmo_in_flight) < TMO_EVT_DEPTH;
   assign pend_room_lkp = pend_room_snp &&
       32'(pend_lkp_used) + 32'(lkp_new_in_flight) < PEND_ENTRIES - PEND_KEPT;
 
@@ -392,6 +387,7 @@ module csw_slice_core
       cand_ok[c] = cand[c].valid && !set_busy(set_of(cand[c].hdr.addr)) &&
           (!needs_rel(cand[c].kind) || rel_room) && (!needs_gen(cand[c].kind) || gen_room);
     end
+    cand_ok[CAND_TMO] = cand_ok[CAND_TMO] && tmo_evt_room;
     cand_ok[CAND_SNP] = cand_ok[CAND_SNP] && pend_room_snp;
     cand_ok[CAND_LKP] = cand_ok[CAND_LKP] && pend_room_lkp;
   end
@@ -407,7 +403,6 @@ module csw_slice_core
 
   assign accept = cand_any && sf_init_done_o && !init_wait_q && !s2_stall;
 
-  assign cxl_take    = accept && cand_gnt[CAND_CXL];
   assign tmo_take    = accept && cand_gnt[CAND_TMO];
   assign upd_ready_o = accept && cand_gnt[CAND_UPD];
   assign snp_ready_o = accept && cand_gnt[CAND_SNP];
@@ -475,7 +470,6 @@ module csw_slice_core
   // Hit vectors are only read while their operation is valid
   always_ff @(posedge clk_i) begin
     s3_line_hit_q <= line_hit;
-    s3_snp_hit_q  <= snp_hit;
     s3_lock_q     <= lock_ways;
   end
 
@@ -548,15 +542,11 @@ module csw_slice_core
         tgt_idx      = blk_valid ? blk_idx : wait_idx;
         s3_tgt_found = blk_valid || wait_valid;
       end
-      SOP_COUNT: begin
-        tgt_idx      = cnt_idx;
-        s3_tgt_found = cnt_valid;
-      end
-      SOP_BI_RSP: begin
-        tgt_idx      = s3_q.hdr.txn_id[TRK_IDX_W-1:0];
+      SOP_COUNT, SOP_BI_RSP: begin
+        tgt_idx      = s3_q.hdr.agent_mask[TRK_IDX_W-1:0];
         s3_tgt_found = tgt_valid;
       end
-      SOP_TIMEOUT, SOP_CANCELLED: begin
+      SOP_TIMEOUT: begin
         tgt_idx      = s3_q.entry;
         s3_tgt_found = tgt_valid;
       end
@@ -576,10 +566,9 @@ module csw_slice_core
   logic s4_victim_ok_q;
   logic [SF_WAY_W-1:0] s4_victim_way_q;
   logic s4_blk_valid_q;
-  logic [TRK_IDX_W-1:0] s4_blk_idx_q;
   trk_entry_t s4_blk_entry_q;
   logic s4_tgt_found_q;
-  logic s4_tgt_gen_q;
+  logic [TRK_GEN_W-1:0] s4_tgt_gen_q;
   trk_entry_t s4_tgt_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,7 +590,6 @@ module csw_slice_core
     s4_victim_ok_q  <= s3_victim_ok;
     s4_victim_way_q <= s3_victim_way;
     s4_blk_valid_q  <= blk_valid;
-    s4_blk_idx_q    <= blk_idx;
     s4_blk_entry_q  <= blk_entry;
     s4_tgt_found_q  <= s3_tgt_found;
     s4_tgt_idx_q    <= tgt_idx;
@@ -637,12 +625,12 @@ module csw_slice_core
       .bcast_i      (sf_bcast_i),
       .ways_i       (s4_ways_q),
       .fix_i        (s4_corr_q || s4_uncorr_q),
+      .uncorr_i     (s4_uncorr_q),
       .hit_i        (s4_hit_q),
       .hit_way_i    (s4_hit_way_q),
       .victim_ok_i  (s4_victim_ok_q),
       .victim_way_i (s4_victim_way_q),
       .blk_valid_i  (s4_blk_valid_q),
-      .blk_idx_i    (s4_blk_idx_q),
       .blk_entry_i  (s4_blk_entry_q),
       .tgt_found_i  (s4_tgt_found_q),
       .tgt_idx_i    (s4_tgt_idx_q),
@@ -695,27 +683,6 @@ module csw_slice_core
     ecc_evt.etype = s4_uncorr_q ? ERR_SF_UNCORR : ERR_SF_CORR;
     ecc_evt.port  = s4_q.port;
     ecc_evt.hdr   = s4_q.hdr;
-  end
-
-  // A timeout event in the cycle of an array error waits a cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tmo_evt_q <= '0;
-    end else if (tmo_evt.valid && ecc_evt.valid) begin
-      tmo_evt_q <= tmo_evt;
-    end else if (!ecc_evt.valid) begin
-      tmo_evt_q <= '0;
-    end
-  end
-
-  always_comb begin
-    if (ecc_evt.valid) begin
-      err_evt_o = ecc_evt;
-    end else if (tmo_evt_q.valid) begin
-      err_evt_o = tmo_evt_q;
-    end else begin
-      err_evt_o = tmo_evt;
-    end
   end
 
   // ------------------------------------------------------------------
@@ -784,7 +751,8 @@ module csw_slice_core
 
   // Room in the queues is reserved in arbitrate, so their ready is not used
   logic unused_signals;
-  assign unused_signals = ^{agent_gnt, hit_gnt, rel_fifo_ready, gen_fifo_ready};
+  assign unused_signals = ^{agent_gnt, hit_gnt, rel_fifo_ready, gen_fifo_ready,
+                            tmo_evt_fifo_ready};
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, SLICE < NUM_SLICES && NUM_AGENTS <= MAX_AGENTS &&
@@ -802,8 +770,7 @@ module csw_slice_core
   `CSW_ASSERT(LkpHeld, lkp_op_i.valid && !lkp_ready_o |=> lkp_op_i.valid && $stable(lkp_op_i))
   `CSW_ASSERT(RelRoom, s4_q.valid && dec_rel.valid |-> rel_count < QCNT_W'(QUEUE_DEPTH))
   `CSW_ASSERT(GenRoom, s4_q.valid && dec_gen.valid |-> gen_count < QCNT_W'(QUEUE_DEPTH))
-  `CSW_ASSERT(OneCancel, dec_cancel.valid |-> !cxl_out_q)
-  `CSW_ASSERT(CancelExpected, mc_cancelled_i.valid |-> cxl_out_q)
+  `CSW_ASSERT(TmoEvtRoom, tmo_evt.valid |-> 32'(tmo_evt_count) < TMO_EVT_DEPTH)
   `CSW_ASSERT(NoSameSetInFlight, s2_q.valid && s3_q.valid |->
               set_of(s2_q.hdr.addr) != set_of(s3_q.hdr.addr))
 

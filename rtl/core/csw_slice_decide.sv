@@ -26,24 +26,24 @@ module csw_slice_decide
     // Row from the check stage
     input  logic       [SF_WAYS-1:0][WAY_W-1:0] ways_i,
     input  logic                          fix_i,
+    input  logic                          uncorr_i,
     input  logic                          hit_i,
     input  logic       [    SF_WAY_W-1:0] hit_way_i,
     input  logic                          victim_ok_i,
     input  logic       [    SF_WAY_W-1:0] victim_way_i,
     // Tracker entries from the check stage
     input  logic                          blk_valid_i,
-    input  logic       [   TRK_IDX_W-1:0] blk_idx_i,
     input  trk_entry_t                    blk_entry_i,
     input  logic                          tgt_found_i,
     input  logic       [   TRK_IDX_W-1:0] tgt_idx_i,
-    input  logic                          tgt_gen_i,
+    input  logic       [   TRK_GEN_W-1:0] tgt_gen_i,
     input  trk_entry_t                    tgt_entry_i,
     input  logic                          tgt_expired_i,
     // Free tracker entry, now
     input  logic                          free_any_i,
     input  logic                          free_req_i,
     input  logic       [   TRK_IDX_W-1:0] free_idx_i,
-    input  logic                          free_gen_i,
+    input  logic       [   TRK_GEN_W-1:0] free_gen_i,
     // Row write
     output logic                          row_write_o,
     output logic       [SF_WAYS-1:0][WAY_W-1:0] row_ways_o,
@@ -104,9 +104,6 @@ module csw_slice_decide
   way_t victim;
   logic [NUM_AGENTS-1:0] victim_live;
   logic is_inval;
-  logic bi_ok;
-  logic tmo_ok;
-  logic cxl_ok;
 
   assign line      = op_i.hdr.addr[ADDR_W-1:SLICE_W];
   assign set       = op_i.hdr.addr[SLICE_W+:SET_W];
@@ -117,14 +114,26 @@ module csw_slice_decide
   assign victim_live = victim.sharers & configured_i;
   assign is_inval  = op_i.hdr.opcode inside {OP_RSP_I, OP_RSP_I_DATA};
 
-  // Entry checks of the operations that name their entry
-  assign bi_ok = tgt_found_i && tgt_entry_i.kind == TRK_BI && agent_ok_i &&
-      tgt_gen_i == op_i.hdr.txn_id[BI_GEN_BIT] && tgt_entry_i.line == line &&
-      tgt_entry_i.waiting[agent_i];
-  assign tmo_ok = tgt_found_i && tgt_expired_i && tgt_entry_i.line == line;
-  assign cxl_ok = tgt_found_i && tgt_entry_i.line == line;
+  // Tags of the answers and of the slice's own timeout work
+  logic [TRK_GEN_W-1:0] answer_gen;
+  logic tag_ok;
+  logic count_ok;
+  logic bi_ok;
+  logic tmo_ok;
+  logic complete_ok;
 
-  // Snoop targets
+  assign answer_gen  = op_i.hdr.agent_mask[TRK_IDX_W+:TRK_GEN_W];
+  assign tag_ok      = tgt_found_i && agent_ok_i && tgt_gen_i == answer_gen &&
+      tgt_entry_i.line == line && tgt_entry_i.waiting[agent_i];
+  assign count_ok    = tag_ok && tgt_entry_i.kind != TRK_BI;
+  assign bi_ok       = tag_ok && tgt_entry_i.kind == TRK_BI;
+  assign tmo_ok      = tgt_found_i && tgt_expired_i && tgt_entry_i.line == line &&
+      tgt_gen_i == op_i.entry_gen;
+  assign complete_ok = blk_valid_i && agent_ok_i && blk_entry_i.kind == TRK_REQ &&
+      blk_entry_i.req_agent == agent_i && blk_entry_i.req_txn == op_i.hdr.txn_id;
+
+  // Snoop targets. A row with an uncorrectable way may have lost sharers, so
+  // the snoop that finds it goes to everyone, as in broadcast mode.
   logic [NUM_AGENTS-1:0] requester_bit;
   logic [NUM_AGENTS-1:0] targets;
   logic [NUM_AGENTS-1:0] holder_bit;
@@ -135,7 +144,7 @@ module csw_slice_decide
   assign requester_bit = agent_bit;
   assign blk_is_req    = blk_valid_i && blk_entry_i.kind == TRK_REQ;
   assign holder_bit    = blk_is_req ? NUM_AGENTS'(1) << blk_entry_i.req_agent : '0;
-  assign targets       = bcast_i ? (configured_i & ~requester_bit) :
+  assign targets       = (bcast_i || uncorr_i) ? (configured_i & ~requester_bit) :
       (hit_i ? (hit_way.sharers & configured_i & ~requester_bit) : '0);
   assign snoop_join    = blk_is_req && agent_ok_i && blk_entry_i.req_agent == agent_i &&
       !blk_entry_i.own_snoop;
@@ -158,7 +167,12 @@ module csw_slice_decide
   endfunction
 
   logic [ADDR_W-1:0] victim_addr;
+  logic [MAX_AGENTS-1:0] free_tag;
+  logic [MAX_AGENTS-1:0] tgt_tag;
+
   assign victim_addr = {victim.tag, set, SLICE_W'(SLICE)};
+  assign free_tag    = {free_gen_i, free_idx_i};
+  assign tgt_tag     = {tgt_gen_i, tgt_idx_i};
 
   always_comb begin
     way_t [SF_WAYS-1:0] row;
@@ -166,13 +180,11 @@ module csw_slice_decide
     trk_entry_t fresh;
     logic [NUM_AGENTS-1:0] waiting;
     logic [NUM_AGENTS-1:0] covered;
-    logic [NUM_AGENTS-1:0] cancelled;
     logic [SF_WAY_W-1:0] way;
     hdr_t snoop_hdr;
 
-    covered   = configured_i & ~targets;
-    cancelled = op_i.agents[NUM_AGENTS-1:0] & tgt_entry_i.waiting[NUM_AGENTS-1:0];
-    way       = hit_i ? hit_way_i : victim_way_i;
+    covered = configured_i & ~targets;
+    way     = hit_i ? hit_way_i : victim_way_i;
 
     snoop_hdr         = '0;
     snoop_hdr.opcode  = op_i.hdr.opcode;
@@ -191,7 +203,6 @@ module csw_slice_decide
     park_wait_o  = tgt_idx_i;
     done_o       = 1'b0;
     wake_o       = 1'b0;
-    wake_any_o   = 1'b0;
     rel_o        = '0;
     gen_o        = '0;
     mc_load_o    = '0;
@@ -229,37 +240,39 @@ module csw_slice_decide
               row[way].tag     = tag;
               row[way].sharers = agent_bit;
             end
-            row               = touch(row, way);
-            row_write_o       = 1'b1;
-            alloc_o           = 1'b1;
-            fresh.kind        = TRK_REQ;
-            fresh.way         = way;
-            fresh.way_valid   = 1'b1;
-            fresh.req_node    = op_i.hdr.src_id;
-            fresh.req_txn     = op_i.hdr.txn_id;
-            rel_o.valid       = 1'b1;
+            row             = touch(row, way);
+            row_write_o     = 1'b1;
+            alloc_o         = 1'b1;
+            fresh.kind      = TRK_REQ;
+            fresh.way       = way;
+            fresh.way_valid = 1'b1;
+            fresh.req_node  = op_i.hdr.src_id;
+            fresh.req_txn   = op_i.hdr.txn_id;
+            rel_o.valid     = 1'b1;
           end
         end else if (!victim_ok_i || !free_any_i) begin
           // Every way locked, or no entry for the back-invalidation
           park_o     = 1'b1;
           park_any_o = 1'b1;
         end else begin
-          alloc_o             = 1'b1;
-          fresh.kind          = TRK_BI;
-          fresh.line          = victim_addr[ADDR_W-1:SLICE_W];
-          fresh.way           = victim_way_i;
-          fresh.way_valid     = 1'b1;
-          fresh.snp_opcode    = OP_BI_SNP;
-          fresh.snp_src       = NODE_SWITCH;
-          fresh.snp_orig      = NODE_SWITCH;
-          fresh.snp_txn       = TXN_W'({free_gen_i, free_idx_i});
-          fresh.waiting       = MAX_AGENTS'(victim_live);
-          mc_load_o.valid     = 1'b1;
-          mc_load_o.entry     = free_idx_i;
-          mc_load_o.targets   = MAX_AGENTS'(victim_live);
-          mc_load_o.hdr       = switch_hdr(OP_BI_SNP, '0, fresh.snp_txn, victim_addr, NODE_SWITCH);
-          park_o              = 1'b1;
-          park_wait_o         = free_idx_i;
+          alloc_o                  = 1'b1;
+          fresh.kind               = TRK_BI;
+          fresh.line               = victim_addr[ADDR_W-1:SLICE_W];
+          fresh.way                = victim_way_i;
+          fresh.way_valid          = 1'b1;
+          fresh.snp_opcode         = OP_BI_SNP;
+          fresh.snp_src            = NODE_SWITCH;
+          fresh.snp_orig           = NODE_SWITCH;
+          fresh.snp_txn            = TXN_W'(free_idx_i);
+          fresh.waiting            = MAX_AGENTS'(victim_live);
+          mc_load_o.valid          = 1'b1;
+          mc_load_o.entry          = free_idx_i;
+          mc_load_o.targets        = MAX_AGENTS'(victim_live);
+          mc_load_o.hdr            = switch_hdr(OP_BI_SNP, '0, fresh.snp_txn, victim_addr,
+                                                NODE_SWITCH);
+          mc_load_o.hdr.agent_mask = free_tag;
+          park_o                   = 1'b1;
+          park_wait_o              = free_idx_i;
         end
         done_o = op_i.retry && rel_o.valid;
       end
@@ -287,6 +300,7 @@ module csw_slice_decide
             entry.snp_orig       = op_i.hdr.orig_id;
             entry.waiting        = entry.waiting | MAX_AGENTS'(targets);
             mc_load_o.entry      = tgt_idx_i;
+            snoop_hdr.agent_mask = tgt_tag;
           end else if (targets != '0) begin
             alloc_o              = 1'b1;
             fresh.kind           = TRK_SNP;
@@ -299,6 +313,7 @@ module csw_slice_decide
             fresh.waiting        = MAX_AGENTS'(targets);
             fresh.keep           = MAX_AGENTS'(targets & holder_bit);
             mc_load_o.entry      = free_idx_i;
+            snoop_hdr.agent_mask = free_tag;
           end
           mc_load_o.valid   = targets != '0;
           mc_load_o.targets = MAX_AGENTS'(targets);
@@ -308,7 +323,10 @@ module csw_slice_decide
       end
 
       SOP_COUNT: begin
-        if (tgt_found_i && agent_ok_i) begin
+        // The held answer is forwarded if it counts, and dropped if late
+        rel_o.valid = 1'b1;
+        rel_o.drop  = !count_ok;
+        if (count_ok) begin
           waiting = waiting & ~agent_bit;
           if (is_inval && hit_i && !tgt_entry_i.keep[agent_i] &&
               !(blk_is_req && blk_entry_i.req_agent == agent_i)) begin
@@ -318,13 +336,11 @@ module csw_slice_decide
           upd_o         = 1'b1;
           entry.waiting = MAX_AGENTS'(waiting);
           close_o       = waiting == '0 && (entry.kind != TRK_REQ || entry.completed);
-          wake_o        = 1'b1;
         end
       end
 
       SOP_COMPLETE: begin
-        if (tgt_found_i && agent_ok_i && tgt_entry_i.kind == TRK_REQ &&
-            tgt_entry_i.req_agent == agent_i) begin
+        if (complete_ok) begin
           upd_o           = 1'b1;
           entry.completed = 1'b1;
           close_o         = waiting == '0;
@@ -346,7 +362,6 @@ module csw_slice_decide
           upd_o         = 1'b1;
           entry.waiting = MAX_AGENTS'(waiting);
           close_o       = waiting == '0;
-          wake_o        = 1'b1;
           if (close_o && entry.way_valid && hit_i) begin
             row[hit_way_i].valid   = 1'b0;
             row[hit_way_i].sharers = '0;
@@ -357,52 +372,53 @@ module csw_slice_decide
 
       SOP_TIMEOUT: begin
         if (tmo_ok) begin
-          tmo_evt_o.valid = 1'b1;
-          tmo_evt_o.etype = ERR_TRK_TIMEOUT;
-          tmo_evt_o.hdr   = switch_hdr(entry.snp_opcode, entry.snp_src, entry.snp_txn,
-                                       op_i.hdr.addr, entry.snp_orig);
-          if (entry.kind == TRK_REQ && !entry.own_snoop) begin
-            // The home has not snooped yet, so the requester is answered
-            gen_o.valid      = 1'b1;
-            gen_o.cls        = CLS_DAT;
-            gen_o.hdr        = switch_hdr(OP_DATA_ERR, entry.req_node, entry.req_txn,
-                                          op_i.hdr.addr, entry.req_node);
-            gen_o.hdr.len    = LEN_W'(LINE_FLITS);
-            gen_o.hdr.status = ST_TIMEOUT;
-            tmo_evt_o.hdr    = gen_o.hdr;
-          end else if (waiting != '0) begin
-            mc_cancel_o.valid = 1'b1;
-            mc_cancel_o.entry = tgt_idx_i;
-          end
-          if (entry.kind == TRK_BI) begin
-            bi_timeout_o    = 1'b1;
-            upd_o           = 1'b1;
-            entry.way_valid = 1'b0;
-            wake_o          = 1'b1;
-            if (tgt_entry_i.way_valid && hit_i) begin
-              row[hit_way_i].valid   = 1'b0;
-              row[hit_way_i].sharers = '0;
-              row_write_o = 1'b1;
+          upd_o             = 1'b1;
+          tmo_evt_o.valid   = 1'b1;
+          tmo_evt_o.etype   = ERR_TRK_TIMEOUT;
+          tmo_evt_o.hdr     = switch_hdr(entry.snp_opcode, entry.snp_src, entry.snp_txn,
+                                         op_i.hdr.addr, entry.snp_orig);
+          mc_cancel_o.valid = waiting != '0;
+          mc_cancel_o.entry = tgt_idx_i;
+          unique case (entry.kind)
+            TRK_REQ: begin
+              if (!entry.own_snoop) begin
+                // The home has not snooped, so the requester is answered
+                gen_o.valid      = 1'b1;
+                gen_o.cls        = CLS_DAT;
+                gen_o.hdr        = switch_hdr(OP_DATA_ERR, entry.req_node, entry.req_txn,
+                                              op_i.hdr.addr, '0);
+                gen_o.hdr.len    = LEN_W'(LINE_FLITS);
+                gen_o.hdr.status = ST_TIMEOUT;
+                tmo_evt_o.hdr    = gen_o.hdr;
+                close_o          = 1'b1;
+              end else begin
+                // Still owed a Complete, the entry stays until it comes
+                close_o = entry.completed;
+              end
             end
-          end
-        end
-      end
-
-      SOP_CANCELLED: begin
-        if (cxl_ok) begin
-          waiting       = waiting & ~cancelled;
-          upd_o         = 1'b1;
-          entry.waiting = MAX_AGENTS'(waiting);
-          close_o       = waiting == '0 && (entry.kind != TRK_REQ || entry.completed);
-          wake_o        = 1'b1;
-          if (cancelled != '0 && entry.kind != TRK_BI) begin
-            gen_o.valid = 1'b1;
-            gen_o.cls   = CLS_RSP;
-            gen_o.hdr   = switch_hdr(OP_RSP_ERR, entry.snp_src, entry.snp_txn,
-                                     op_i.hdr.addr, entry.snp_orig);
+            TRK_BI: begin
+              bi_timeout_o = 1'b1;
+              close_o      = 1'b1;
+              if (entry.way_valid && hit_i) begin
+                row[hit_way_i].valid   = 1'b0;
+                row[hit_way_i].sharers = '0;
+                row_write_o = 1'b1;
+              end
+            end
+            default: begin
+              close_o = 1'b1;
+            end
+          endcase
+          if ((entry.kind == TRK_SNP || (entry.kind == TRK_REQ && entry.own_snoop)) &&
+              waiting != '0) begin
+            gen_o.valid          = 1'b1;
+            gen_o.cls            = CLS_RSP;
+            gen_o.hdr            = switch_hdr(OP_RSP_ERR, entry.snp_src, entry.snp_txn,
+                                              op_i.hdr.addr, entry.snp_orig);
             gen_o.hdr.status     = ST_TIMEOUT;
-            gen_o.hdr.agent_mask = MAX_AGENTS'(cancelled);
+            gen_o.hdr.agent_mask = MAX_AGENTS'(waiting);
           end
+          entry.waiting = '0;
         end
       end
 
@@ -411,6 +427,8 @@ module csw_slice_decide
 
     endcase
 
+    // Every close wakes the operations parked on the entry or on any close
+    wake_o        = wake_o || close_o;
     wake_any_o    = close_o;
     row_ways_o    = row;
     alloc_entry_o = fresh;
@@ -419,7 +437,7 @@ module csw_slice_decide
 
   // The snoop's own fields and the block entry's counters are not needed here
   logic unused_inputs;
-  assign unused_inputs = ^{blk_idx_i, blk_entry_i, op_i, hit_way, victim};
+  assign unused_inputs = ^{blk_entry_i, op_i, hit_way, victim};
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, WAY_W == 1 + TAG_W + NUM_AGENTS + SF_RANK_W)

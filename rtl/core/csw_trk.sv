@@ -3,8 +3,8 @@
 // Entries live in flops so that the read stage can compare a line with all
 // 192 of them at once. The check stage reduces the compare to the entries an
 // operation can touch, and the decide stage allocates a free entry and writes
-// back at most one changed entry per cycle. A scanner checks eight entries
-// per cycle against the timeout and hands expired ones to the pipeline.
+// back at most one changed entry per cycle. A scanner checks 16 entries per
+// cycle against the timeout and hands expired ones to the pipeline.
 `include "csw_assert.svh"
 
 module csw_trk
@@ -17,25 +17,18 @@ module csw_trk
     input  logic                        rst_ni,
     // Read stage search
     input  logic       [    LINE_W-1:0] srch_line_i,
-    input  logic       [     TXN_W-1:0] srch_txn_i,
-    input  logic       [    NODE_W-1:0] srch_orig_i,
-    input  logic       [    NODE_W-1:0] srch_home_i,
     output logic       [TRK_ENTRIES-1:0] line_hit_o,
-    output logic       [TRK_ENTRIES-1:0] snp_hit_o,
     output logic       [   SF_WAYS-1:0] lock_ways_o,
     // Check stage summaries and entry reads
     input  logic       [TRK_ENTRIES-1:0] line_hit_i,
-    input  logic       [TRK_ENTRIES-1:0] snp_hit_i,
     input  logic       [   AGENT_W-1:0] agent_i,
     output logic                        blk_valid_o,
     output logic       [ TRK_IDX_W-1:0] blk_idx_o,
     output logic                        wait_valid_o,
     output logic       [ TRK_IDX_W-1:0] wait_idx_o,
-    output logic                        cnt_valid_o,
-    output logic       [ TRK_IDX_W-1:0] cnt_idx_o,
     input  logic       [ TRK_IDX_W-1:0] rd_idx_i,
     output logic                        rd_valid_o,
-    output logic                        rd_gen_o,
+    output logic       [ TRK_GEN_W-1:0] rd_gen_o,
     output trk_entry_t                  rd_entry_o,
     output trk_entry_t                  blk_entry_o,
     // Decide stage
@@ -44,7 +37,7 @@ module csw_trk
     output logic                        free_any_o,
     output logic                        free_req_o,
     output logic       [ TRK_IDX_W-1:0] free_idx_o,
-    output logic                        free_gen_o,
+    output logic       [ TRK_GEN_W-1:0] free_gen_o,
     input  logic                        alloc_i,
     input  trk_entry_t                  alloc_entry_i,
     input  logic                        upd_i,
@@ -57,20 +50,21 @@ module csw_trk
     input  logic                        tmo_enable_i,
     output logic                        tmo_valid_o,
     output logic       [ TRK_IDX_W-1:0] tmo_idx_o,
+    output logic       [ TRK_GEN_W-1:0] tmo_gen_o,
     output logic       [    LINE_W-1:0] tmo_line_o,
     input  logic                        tmo_take_i
 );
 
   localparam int unsigned REQ_LIMIT = TRK_ENTRIES - TRK_KEPT;
   localparam int unsigned CNT_W = $clog2(TRK_ENTRIES + 1);
-  localparam int unsigned SCAN_WIDTH = 8;
+  localparam int unsigned SCAN_WIDTH = 16;
   localparam int unsigned SCAN_GROUPS = TRK_ENTRIES / SCAN_WIDTH;
   localparam int unsigned GROUP_W = $clog2(SCAN_GROUPS);
   localparam int unsigned TICKS_W = 16;
 
   // Entry state
   logic       [TRK_ENTRIES-1:0] valid_q;
-  logic       [TRK_ENTRIES-1:0] gen_q;
+  logic       [TRK_ENTRIES-1:0][TRK_GEN_W-1:0] gen_q;
   logic       [TRK_ENTRIES-1:0] expired_q;
   logic       [TRK_ENTRIES-1:0][TICKS_W-1:0] start_q;
   trk_entry_t [TRK_ENTRIES-1:0] entry_q;
@@ -79,12 +73,7 @@ module csw_trk
 
   // Read stage compare
   for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_search
-    logic line_match;
-    assign line_match    = valid_q[e] && entry_q[e].line == srch_line_i;
-    assign line_hit_o[e] = line_match;
-    assign snp_hit_o[e]  = line_match && entry_q[e].kind != TRK_BI &&
-        entry_q[e].snp_txn == srch_txn_i && entry_q[e].snp_orig == srch_orig_i &&
-        entry_q[e].snp_src == srch_home_i;
+    assign line_hit_o[e] = valid_q[e] && entry_q[e].line == srch_line_i;
   end
 
   // Ways of the set that entries lock
@@ -101,16 +90,13 @@ module csw_trk
   // Check stage summaries
   logic [TRK_ENTRIES-1:0] blk_req;
   logic [TRK_ENTRIES-1:0] wait_req;
-  logic [TRK_ENTRIES-1:0] cnt_req;
   logic [TRK_ENTRIES-1:0] blk_gnt;
   logic [TRK_ENTRIES-1:0] wait_gnt;
-  logic [TRK_ENTRIES-1:0] cnt_gnt;
 
   for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_summary
     assign blk_req[e] = line_hit_i[e] &&
         (entry_q[e].kind == TRK_REQ || (entry_q[e].kind == TRK_BI && entry_q[e].way_valid));
     assign wait_req[e] = line_hit_i[e] && entry_q[e].waiting[agent_i];
-    assign cnt_req[e] = snp_hit_i[e] && entry_q[e].waiting[agent_i];
   end
 
   csw_prio_arb #(
@@ -131,20 +117,11 @@ module csw_trk
       .any_o(wait_valid_o)
   );
 
-  csw_prio_arb #(
-      .N(TRK_ENTRIES)
-  ) u_cnt_pick (
-      .req_i(cnt_req),
-      .gnt_o(cnt_gnt),
-      .idx_o(cnt_idx_o),
-      .any_o(cnt_valid_o)
-  );
-
   // Entry reads, out-of-range indexes read as invalid
   logic rd_in_range;
   assign rd_in_range = rd_idx_i < TRK_IDX_W'(TRK_ENTRIES);
   assign rd_valid_o  = rd_in_range && valid_q[rd_idx_i];
-  assign rd_gen_o    = rd_in_range && gen_q[rd_idx_i];
+  assign rd_gen_o    = rd_in_range ? gen_q[rd_idx_i] : '0;
   assign rd_entry_o  = rd_in_range ? entry_q[rd_idx_i] : '0;
   assign blk_entry_o = entry_q[blk_idx_o];
 
@@ -176,6 +153,7 @@ module csw_trk
   logic tmo_valid_q;
   logic [TRK_IDX_W-1:0] tmo_idx_q;
   logic [LINE_W-1:0] tmo_line_q;
+  logic [TRK_GEN_W-1:0] tmo_gen_q;
   logic [TRK_IDX_W-1:0] scan_idx;
   logic tmo_fire;
 
@@ -208,6 +186,7 @@ module csw_trk
       tmo_valid_q  <= 1'b0;
       tmo_idx_q    <= '0;
       tmo_line_q   <= '0;
+      tmo_gen_q    <= '0;
     end else begin
       // The scan stays on a group until its expired entries are taken
       if (!scan_any || tmo_fire) begin
@@ -220,6 +199,7 @@ module csw_trk
         tmo_valid_q <= 1'b1;
         tmo_idx_q   <= scan_idx;
         tmo_line_q  <= entry_q[scan_idx].line;
+        tmo_gen_q   <= gen_q[scan_idx];
       end else if (tmo_take_i) begin
         tmo_valid_q <= 1'b0;
       end
@@ -229,6 +209,7 @@ module csw_trk
   assign tmo_valid_o = tmo_valid_q;
   assign tmo_idx_o   = tmo_idx_q;
   assign tmo_line_o  = tmo_line_q;
+  assign tmo_gen_o   = tmo_gen_q;
 
   // Entry changes
   logic req_inc;
@@ -250,7 +231,7 @@ module csw_trk
       end
       if (upd_i && close_i) begin
         valid_q[upd_idx_i] <= 1'b0;
-        gen_q[upd_idx_i]   <= !gen_q[upd_idx_i];
+        gen_q[upd_idx_i]   <= gen_q[upd_idx_i] + 1'b1;
       end
       if (tmo_fire) begin
         expired_q[scan_idx] <= 1'b1;
@@ -276,7 +257,7 @@ module csw_trk
 
   // The pickers' one-hot grants are not needed, only their indexes
   logic unused_grants;
-  assign unused_grants = ^{blk_gnt, wait_gnt, cnt_gnt, free_gnt, scan_gnt};
+  assign unused_grants = ^{blk_gnt, wait_gnt, free_gnt, scan_gnt};
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, TRK_ENTRIES % SCAN_WIDTH == 0 && NUM_AGENTS <= MAX_AGENTS)

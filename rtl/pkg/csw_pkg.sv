@@ -310,8 +310,9 @@ package csw_pkg;
   localparam int unsigned SF_RANK_W = 4;
   localparam int unsigned AGENT_W = 5;
 
-  // Tag of a back-invalidate snoop, carried in txn_id and echoed by BI_RSP
-  localparam int unsigned BI_GEN_BIT = TRK_IDX_W;
+  // Tag of a tracker entry, carried in agent_mask of every copy and echoed
+  // by the answers: entry index in the low bits, generation above
+  localparam int unsigned TRK_GEN_W = MAX_AGENTS - TRK_IDX_W;
 
   // One agent table entry
   typedef struct packed {
@@ -323,6 +324,7 @@ package csw_pkg;
   // Release of a held message, with the port that holds it
   typedef struct packed {
     logic                  valid;
+    logic                  drop;
     logic [PORT_W-1:0]     port;
     logic [IBUF_PTR_W-1:0] slot;
     logic                  gen;
@@ -336,12 +338,13 @@ package csw_pkg;
     hdr_t                  hdr;
   } mc_load_t;
 
-  // Cancel of an entry's pending copies, and the engine's answer
+  // Cancel of an entry's copies that have not left on tx
   typedef struct packed {
     logic                 valid;
     logic [TRK_IDX_W-1:0] entry;
   } mc_cancel_t;
 
+  // The engine's report of the copies a cancel removed
   typedef struct packed {
     logic                  valid;
     logic [TRK_IDX_W-1:0]  entry;
@@ -359,8 +362,7 @@ package csw_pkg;
     SOP_COMPLETE   = 3'd3,
     SOP_EVICT_DONE = 3'd4,
     SOP_BI_RSP     = 3'd5,
-    SOP_TIMEOUT    = 3'd6,
-    SOP_CANCELLED  = 3'd7
+    SOP_TIMEOUT    = 3'd6
   } slice_op_e;
 
   typedef enum logic [1:0] {
@@ -399,7 +401,7 @@ package csw_pkg;
     logic                   gen;
     hdr_t                   hdr;
     logic [TRK_IDX_W-1:0]   entry;
-    logic [MAX_AGENTS-1:0]  agents;
+    logic [TRK_GEN_W-1:0]   entry_gen;
   } slice_op_t;
 
 endpackage

@@ -27,7 +27,6 @@ module csw_slice_smoke_tb;
   slice_rel_t rel;
   mc_load_t mc_load;
   mc_cancel_t mc_cancel;
-  mc_cancelled_t mc_cancelled;
   gen_msg_t gen;
 
   csw_slice_core #(
@@ -57,7 +56,6 @@ module csw_slice_smoke_tb;
       .rel_ready_i    (1'b1),
       .mc_load_o      (mc_load),
       .mc_cancel_o    (mc_cancel),
-      .mc_cancelled_i (mc_cancelled),
       .gen_o          (gen),
       .gen_ready_i    (1'b1)
   );
@@ -70,7 +68,7 @@ module csw_slice_smoke_tb;
   mc_load_t loads[$];
   err_evt_t evts[$];
   int rel_cycles[$];
-  logic [MAX_AGENTS-1:0] load_targets[int];
+  int cancels = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -80,31 +78,9 @@ module csw_slice_smoke_tb;
       rel_cycles.push_back(cycle);
     end
     if (gen.valid) gens.push_back(gen);
-    if (mc_load.valid) begin
-      loads.push_back(mc_load);
-      load_targets[int'(mc_load.entry)] = mc_load.targets;
-    end
+    if (mc_load.valid) loads.push_back(mc_load);
+    if (mc_cancel.valid) cancels++;
     if (err_evt.valid) evts.push_back(err_evt);
-  end
-
-  // The engine cancels every copy of the entry three cycles later
-  always @(posedge clk) begin
-    mc_cancelled <= '0;
-    if (mc_cancel.valid) begin
-      mc_cancelled_t answer;
-      answer.valid  = 1'b1;
-      answer.entry  = mc_cancel.entry;
-      answer.agents = load_targets.exists(int'(mc_cancel.entry)) ?
-          load_targets[int'(mc_cancel.entry)] : '0;
-      fork
-        begin
-          repeat (3) @(posedge clk);
-          mc_cancelled <= answer;
-          @(posedge clk);
-          mc_cancelled <= '0;
-        end
-      join_none
-    end
   end
 
   function automatic logic [ADDR_W-1:0] line_addr(int unsigned tag, int unsigned set);
@@ -166,21 +142,30 @@ module csw_slice_smoke_tb;
     send(op(COP_SNOOP, opcode, addr, HOME, NODE_BCAST, TXN_W'(txn), orig, 0));
   endtask
 
+  // Answers carry the tag of the copy they answer in agent_mask
   task automatic count(int unsigned agent, opcode_e opcode, logic [ADDR_W-1:0] addr,
-                       logic [NODE_W-1:0] orig, int unsigned txn);
-    send(op(COP_COUNT, opcode, addr, node(agent), HOME, TXN_W'(txn), orig, 0));
+                       logic [NODE_W-1:0] orig, int unsigned txn, logic [MAX_AGENTS-1:0] tag);
+    coh_op_t o;
+    o = op(COP_COUNT, opcode, addr, node(agent), HOME, TXN_W'(txn), orig, 50);
+    o.hdr.agent_mask = tag;
+    o.hdr.mcast = 1'b1;
+    send(o);
   endtask
 
-  task automatic complete(int unsigned agent, logic [ADDR_W-1:0] addr);
-    send(op(COP_COMPLETE, OP_CMP_DATA, addr, HOME, node(agent), '0, '0, 0));
+  task automatic complete(int unsigned agent, logic [ADDR_W-1:0] addr, int unsigned txn);
+    send(op(COP_COMPLETE, OP_CMP_DATA, addr, HOME, node(agent), TXN_W'(txn), '0, 0));
   endtask
 
   task automatic evict_done(int unsigned agent, logic [ADDR_W-1:0] addr, int unsigned slot);
     send(op(COP_EVICT_DONE, OP_CMP, addr, HOME, node(agent), '0, '0, slot));
   endtask
 
-  task automatic bi_rsp(int unsigned agent, logic [ADDR_W-1:0] addr, logic [TXN_W-1:0] txn);
-    send(op(COP_BI_RSP, OP_BI_RSP, addr, node(agent), NODE_SWITCH, txn, '0, 0));
+  task automatic bi_rsp(int unsigned agent, logic [ADDR_W-1:0] addr, logic [TXN_W-1:0] txn,
+                        logic [MAX_AGENTS-1:0] tag);
+    coh_op_t o;
+    o = op(COP_BI_RSP, OP_BI_RSP, addr, node(agent), NODE_SWITCH, txn, '0, 0);
+    o.hdr.agent_mask = tag;
+    send(o);
   endtask
 
   task automatic settle();
@@ -195,8 +180,25 @@ module csw_slice_smoke_tb;
   endtask
 
   task automatic expect_rel(int unsigned slot, string what);
-    check(rels.size() == 1 && rels[0].slot == IBUF_PTR_W'(slot),
+    check(rels.size() == 1 && rels[0].slot == IBUF_PTR_W'(slot) && !rels[0].drop,
           $sformatf("%s: release of slot %0d, saw %0d releases", what, slot, rels.size()));
+    rels.delete();
+    rel_cycles.delete();
+  endtask
+
+  // Verdicts on held answers: forward (drop low) or drop
+  task automatic expect_verdicts(int unsigned forwarded, int unsigned dropped, string what);
+    int f;
+    int d;
+    f = 0;
+    d = 0;
+    foreach (rels[i]) begin
+      if (rels[i].drop) d++;
+      else f++;
+    end
+    check(f == forwarded && d == dropped && rels.size() == forwarded + dropped,
+          $sformatf("%s: %0d forwarded and %0d dropped, saw %0d and %0d", what, forwarded,
+                    dropped, f, d));
     rels.delete();
     rel_cycles.delete();
   endtask
@@ -209,10 +211,14 @@ module csw_slice_smoke_tb;
     gens.delete();
   endtask
 
+  logic [MAX_AGENTS-1:0] tag;
+
   task automatic expect_load(logic [MAX_AGENTS-1:0] targets, opcode_e opcode, string what);
-    check(loads.size() == 1 && loads[0].targets == targets && loads[0].hdr.opcode == opcode,
+    check(loads.size() == 1 && loads[0].targets == targets && loads[0].hdr.opcode == opcode &&
+          loads[0].hdr.agent_mask[7:0] == loads[0].entry,
           $sformatf("%s: load of %b, saw %0d loads (targets %b)", what, targets, loads.size(),
                     loads.size() ? loads[0].targets : '0));
+    tag = loads.size() ? loads[0].hdr.agent_mask : '0;
   endtask
 
   task automatic expect_quiet(string what);
@@ -258,7 +264,7 @@ module csw_slice_smoke_tb;
     settle();
     expect_flt(4'b1111, "own snoop, no sharer");
     check(loads.size() == 0, "own snoop, no sharer: no load");
-    complete(0, x);
+    complete(0, x, 1);
     settle();
     expect_quiet("complete closes");
 
@@ -271,10 +277,14 @@ module csw_slice_smoke_tb;
     expect_flt(4'b1110, "snoop of agent 1's read");
     expect_load(4'b0001, OP_SNP_INV, "snoop of agent 1's read");
     loads.delete();
-    count(0, OP_RSP_I, x, node(1), 101);
-    complete(1, x);
+    count(0, OP_RSP_I, x, node(1), 101, tag);
+    complete(1, x, 2);
     settle();
+    expect_verdicts(1, 0, "count");
     expect_quiet("count and complete");
+    count(0, OP_RSP_I, x, node(1), 101, tag);
+    settle();
+    expect_verdicts(0, 1, "late count of a closed entry");
 
     // An I/O snoop now reaches agent 1 only, and opens a SNP entry
     snoop(OP_SNP_CUR, x, IO, 102);
@@ -282,8 +292,9 @@ module csw_slice_smoke_tb;
     expect_flt(4'b1101, "I/O snoop");
     expect_load(4'b0010, OP_SNP_CUR, "I/O snoop");
     loads.delete();
-    count(1, OP_RSP_S, x, IO, 102);
+    count(1, OP_RSP_S, x, IO, 102, tag);
     settle();
+    expect_verdicts(1, 0, "I/O snoop count");
     expect_quiet("I/O snoop count");
 
     // A Lookup blocked by a REQ entry parks and retries after Complete
@@ -298,19 +309,22 @@ module csw_slice_smoke_tb;
     expect_flt(4'b1101, "snoop of agent 2's read");
     expect_load(4'b0010, OP_SNP_SHARED, "snoop of agent 2's read");
     loads.delete();
-    count(1, OP_RSP_S, x, node(2), 103);
-    complete(2, x);
+    count(1, OP_RSP_S, x, node(2), 103, tag);
+    complete(2, x, 3);
     settle();
-    expect_rel(4, "parked read retried");
+    check(rels.size() == 2 && rels[0].slot == 50 && rels[1].slot == 4,
+          "count, then the parked read retried");
+    rels.delete();
     snoop(OP_SNP_SHARED, x, node(3), 104);
     settle();
     expect_flt(4'b1001, "snoop of agent 3's read");
     expect_load(4'b0110, OP_SNP_SHARED, "snoop of agent 3's read");
     loads.delete();
-    count(1, OP_RSP_S, x, node(3), 104);
-    count(2, OP_RSP_S, x, node(3), 104);
-    complete(3, x);
+    count(1, OP_RSP_S, x, node(3), 104, tag);
+    count(2, OP_RSP_S, x, node(3), 104, tag);
+    complete(3, x, 4);
     settle();
+    expect_verdicts(2, 0, "fourth read's counts");
     expect_quiet("fourth read closes");
 
     // Evict done clears the bit and releases
@@ -325,7 +339,7 @@ module csw_slice_smoke_tb;
       settle();
       expect_rel(10 + t % 8, "fill");
       snoop(OP_SNP_SHARED, y, node(2), 200 + t);
-      complete(2, y);
+      complete(2, y, 10 + t % 8);
       settle();
       gens.delete();
     end
@@ -337,11 +351,12 @@ module csw_slice_smoke_tb;
     check(loads.size() == 1 && loads[0].hdr.addr == line_addr(100, 7),
           "back-invalidation of the least recently used line");
     bi_txn = loads.size() ? loads[0].hdr.txn_id : '0;
+    check(bi_txn == TXN_W'(tag[7:0]), "BI_SNP names its entry in txn_id");
     loads.delete();
-    bi_rsp(2, line_addr(100, 7), bi_txn ^ TXN_W'(1 << BI_GEN_BIT));
+    bi_rsp(2, line_addr(100, 7), bi_txn, tag ^ 32'h100);
     settle();
     expect_quiet("BI response of the wrong generation is dropped");
-    bi_rsp(2, line_addr(100, 7), bi_txn);
+    bi_rsp(2, line_addr(100, 7), bi_txn, tag);
     settle();
     expect_rel(30, "capacity miss retried");
 
@@ -352,9 +367,10 @@ module csw_slice_smoke_tb;
     check(gens.size() == 0, "broadcast snoop of an I/O agent: no RSP_FLT");
     expect_load(4'b1111, OP_SNP_INV, "broadcast snoop");
     loads.delete();
-    for (int a = 0; a < NUM_AGENTS; a++) count(a, OP_RSP_I, line_addr(77, 9), IO, 300);
+    for (int a = 0; a < NUM_AGENTS; a++) count(a, OP_RSP_I, line_addr(77, 9), IO, 300, tag);
     settle();
     bcast = 1'b0;
+    expect_verdicts(4, 0, "broadcast counts");
     expect_quiet("broadcast counts");
 
     // Conflict-free Lookup stream, one per cycle
@@ -391,15 +407,17 @@ module csw_slice_smoke_tb;
     settle();
     check(evts.size() == 1 && evts[0].etype == ERR_SF_UNCORR, "double-bit error");
     evts.delete();
-    gens.delete();
+    expect_flt(4'b0001, "snoop that finds an uncorrectable way");
+    expect_load(4'b1110, OP_SNP_SHARED, "snoop that finds an uncorrectable way goes to all");
     loads.delete();
-    complete(0, x);
+    complete(0, x, 40);
     settle();
 
     // Silent home: the requester gets DATA_ERR after the timeout. Every
     // read above that never saw its snoop (the stream and the capacity
     // miss) times out as well, and the snoop of the last read of x, whose
-    // copies were never answered, ends with RSP_ERR for agents 1 and 2.
+    // copies were never answered, ends with RSP_ERR for agents 1 to 3 and a
+    // cancel of its copies.
     timeout = 16'd2;
     y = line_addr(9, 50);
     lookup(0, y, 41);
@@ -417,13 +435,14 @@ module csw_slice_smoke_tb;
         if (gens[i].hdr.opcode == OP_DATA_ERR && gens[i].hdr.dst_id == node(0) &&
             gens[i].hdr.txn_id == TXN_W'(41) && gens[i].hdr.addr == y) own++;
         if (gens[i].hdr.opcode == OP_RSP_ERR && gens[i].hdr.dst_id == HOME &&
-            gens[i].hdr.txn_id == TXN_W'(400) && gens[i].hdr.agent_mask == 32'b0110) rsp_errs++;
+            gens[i].hdr.txn_id == TXN_W'(400) && gens[i].hdr.agent_mask == 32'b1110) rsp_errs++;
       end
       check(own == 1 && data_errs == 34 && rsp_errs == 1 && gens.size() == 35,
             $sformatf("timeouts: %0d DATA_ERR for the read, %0d in all, %0d RSP_ERR, %0d messages",
                       own, data_errs, rsp_errs, gens.size()));
       check(evts.size() == 35 && evts[0].etype == ERR_TRK_TIMEOUT,
             $sformatf("timeouts logged: %0d", evts.size()));
+      check(cancels == 1, $sformatf("cancels: %0d", cancels));
     end
     gens.delete();
     evts.delete();
