@@ -334,6 +334,12 @@ line read while the filter is in broadcast mode is tracked. The sharer-bit
 invariant (every line an agent holds has its bit set) holds only in filter
 mode.
 
+An operation whose row read finds an uncorrectable way cannot trust that
+row. The way is written back invalid, so a Lookup of its line allocates
+afresh, and a Count or Evict done changes no bit of it. A Snoop that finds
+such a row is copied to every configured agent except the requester, as in
+broadcast mode, because the lost way may have held the snooped line.
+
 The filter enters broadcast mode at reset, on an uncorrectable array error and
 on a BI timeout. Only software ends it, by writing 0 to the broadcast bit of
 ``SF_CTRL``, and it may do so only once no caching agent holds a line it
@@ -353,7 +359,8 @@ Timeouts
 --------
 
 Every entry has a timer, loaded from ``TRK_TIMEOUT`` when the entry opens.
-It expires between ``TRK_TIMEOUT`` and ``TRK_TIMEOUT + 1`` ticks later. An
+It expires between ``TRK_TIMEOUT`` and ``TRK_TIMEOUT + 1`` ticks later. A
+``TRK_TIMEOUT`` of 0 disables the timer. An
 expired entry gives every missing answer up at once, so a die that stops
 answering costs one logged error per transaction and never keeps an entry,
 a way or a home waiting. When the timer expires the slice logs a tracker

@@ -98,10 +98,6 @@ Ports
      - in
      - logic [15:0]
      - ``TRK_TIMEOUT`` in ticks
-   * - ``tick_i``
-     - in
-     - logic
-     - one-cycle pulse every 16 cycles
    * - ``err_evt_o``
      - out
      - ``err_evt_t``
@@ -109,7 +105,8 @@ Ports
    * - ``rel_o``, ``rel_ready_i``
      - out, in
      - ``slice_rel_t``
-     - release of a held Lookup or Evict done message
+     - verdict on a held message: release a Lookup's read or an Evict done's
+       ``CMP``, forward or drop a counted answer
    * - ``mc_load_o``
      - out
      - ``mc_load_t``
@@ -117,11 +114,7 @@ Ports
    * - ``mc_cancel_o``
      - out
      - ``mc_cancel_t``
-     - cancel the pending copies of an entry
-   * - ``mc_cancelled_i``
-     - in
-     - ``mc_cancelled_t``
-     - the engine's answer to a cancel
+     - cancel the copies of an entry that have not left
    * - ``gen_o``, ``gen_ready_i``
      - out, in
      - ``gen_msg_t``
@@ -145,7 +138,7 @@ work ahead of all of them.
 A queue is not ready while ``sf_init_done_o`` is low. Besides that:
 
 * The update queue is ready unless the operation's set is in the pipeline, or
-  it is an Evict done and the release queue has no room.
+  it is a Count or an Evict done and the release queue has no room.
 * The snoop queue is ready only if the pending table has an entry free for a
   snoop and the response queue has room, besides the set check.
 * The Lookup queue is ready only if the pending table has one of the
@@ -173,24 +166,27 @@ requester is not in the table is released at once and changes nothing.
        ``hdr.orig_id`` (requester)
    * - Count
      - update
-     - ``hdr.opcode``, ``hdr.addr``, ``hdr.src_id`` (responder),
-       ``hdr.dst_id`` (home), ``hdr.txn_id``, ``hdr.orig_id``
+     - ``port``, ``slot``, ``gen``; ``hdr.opcode``, ``hdr.addr``,
+       ``hdr.src_id`` (responder), ``hdr.agent_mask`` (tag)
    * - Complete
      - update
-     - ``hdr.addr``, ``hdr.dst_id`` (requester)
+     - ``hdr.addr``, ``hdr.dst_id`` (requester), ``hdr.txn_id`` (the read's)
    * - Evict done
      - update
      - ``port``, ``slot``, ``gen``; ``hdr.addr``, ``hdr.dst_id`` (the evicting
        agent)
    * - BI response
      - update
-     - ``hdr.addr``, ``hdr.src_id`` (responder), ``hdr.txn_id``
+     - ``hdr.addr``, ``hdr.src_id`` (responder), ``hdr.agent_mask`` (tag)
 
-A Count finds its entry by line, ``txn_id``, ``orig_id`` and home, among the
-entries still waiting for the responder. A BI response names its entry in
-``txn_id`` (see below) and must also carry the victim's line address, which
-the agent copies from the ``BI_SNP``. A Count, Complete or BI response that
-finds no entry is dropped.
+Every copy the slice sends carries the tag of its tracker entry in
+``agent_mask``, with the entry index in bits 7:0 and the entry's 24-bit
+generation in bits 31:8, and the answers echo it. A Count or BI response
+counts only if its tag names a valid entry of that generation, on the
+operation's line, that still waits for the responder (not a BI entry for a
+Count, a BI entry for a BI response). Otherwise it is late and changes
+nothing. A Complete counts only for the REQ entry of its line whose requester
+and ``txn_id`` it names.
 
 Releases and generated responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -200,6 +196,11 @@ valid/ready with valid in the structure. The core reserves room in them before
 it starts an operation that may push, so the pipeline never waits for them. A
 Lookup that is released at once leaves ``rel_o`` four cycles after it was
 accepted (accepted in cycle t, ``rel_o`` valid in cycle t+4).
+
+Every Lookup that is released, every Evict done and every Count gets one
+entry on ``rel_o``, naming the port, slot and slot generation of the held
+message. ``drop`` is set only for a late Count, whose answer the ingress then
+discards. A parked Lookup gets its release when it is retried and succeeds.
 
 The generated responses are single-header messages from ID 62. Fields that
 are not listed are zero.
@@ -228,19 +229,19 @@ Multicast engine
 
 ``mc_load_o`` is valid for one cycle and the engine must take it in that
 cycle. It names a tracker entry (0 to 191), the agents to copy to (bits of
-agent indexes, never the requester) and the header to copy. The engine keeps
-``opcode``, ``src_id``, ``txn_id``, ``addr`` and ``orig_id`` of it, and sets
-``dst_id`` and ``mcast`` per copy. An entry is loaded at most once while it is
-allocated, and an index is loaded again only after every copy of its last
-load has been sent or cancelled.
+agent indexes, never the requester) and the header of the copies. A copy is
+that header with ``dst_id`` set to the agent's node ID and ``mcast`` set. The
+header holds the snoop's ``opcode``, ``src_id`` (the home), ``txn_id``,
+``addr`` and ``orig_id``, the entry's tag in ``agent_mask``, and zero
+elsewhere. An entry is loaded at most once while it is allocated.
 
-A ``BI_SNP`` has ``src_id`` and ``orig_id`` 62 and ``txn_id`` with the entry
-index in bits 7:0 and the entry's generation bit in bit 8.
+A ``BI_SNP`` has ``src_id`` and ``orig_id`` 62, ``txn_id`` equal to the
+entry index and ``addr`` the victim line.
 
-``mc_cancel_o`` asks the engine to drop every copy of the entry that has not
-left on tx. The engine answers exactly once, one or more cycles later, with
-``mc_cancelled_i`` naming the entry and the agents whose copies it dropped
-(possibly none). The core has at most one cancel outstanding.
+``mc_cancel_o`` asks the engine, for one cycle, to drop every copy of the
+entry that has not left on tx. The core expects no answer. The entry closes
+in the same cycle, and the engine must apply the cancel before any later load
+of that entry index, which comes one cycle later at the earliest.
 
 Errors and filter control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -317,7 +318,8 @@ positions of the word, plus an overall parity bit on top.
 
 A single-bit error is corrected, counted and written back corrected. A way
 with a double-bit error is logged as uncorrectable and written back invalid,
-and the filter enters broadcast mode. The sweep writes every way invalid with
+the filter enters broadcast mode, and a Snoop that read the row goes to every
+configured agent but the requester. The sweep writes every way invalid with
 rank equal to its way number, so the ranks of a set are always a permutation
 of 0 to 15.
 
@@ -371,10 +373,13 @@ Pending table
 ~~~~~~~~~~~~~
 
 The pending table has 64 entries, of which Lookups may hold at most 56. A
-parked operation keeps its whole ``coh_op_t`` in a RAM and, in flops, the
+parked operation keeps its whole operation in a RAM and, in flops, the
 tracker entry it waits for (or any close, when it parked for want of a free
-tracker entry or an unlocked way). Any decide on an entry wakes the
-operations waiting for it, and any close wakes those waiting for any close.
+tracker entry or an unlocked way). A close of an entry wakes the operations
+waiting for it and those waiting for any close, and a Complete wakes those
+waiting for its entry (the snoops held behind a read's own snoop). A Lookup
+that opened a BI entry waits for that entry, so it retries only once the
+victim's way is free.
 One woken operation per cycle is read from the RAM into a retry register,
 snoops first, and competes in arbitration from there. A retried operation
 keeps its pending entry until it is released, and parks again in the same
@@ -383,9 +388,12 @@ entry if it is still blocked.
 Timeouts
 ~~~~~~~~
 
-A tick counter runs in the core, and a scanner compares 16 entries per cycle
-with ``trk_timeout_i``, so every entry is checked about once a tick. An entry
-that has been open for ``trk_timeout_i`` ticks is marked expired, and a timeout
-operation for its line enters the pipeline ahead of all others, so it is
-ordered with the operations of its set like any other. A ``TRK_TIMEOUT`` of 0
-disables the timeout.
+The core keeps the age of every entry in cycles, and a scanner compares 16
+entries per cycle with ``trk_timeout_i`` ticks of 16 cycles, so an entry is
+found within 12 cycles of falling due. The scan stops on a group until its
+expired entries have been handed on. An expired entry is marked, and a
+timeout operation for its line enters the pipeline ahead of all others, so it
+is ordered with the operations of its set like any other. Its decide logs the
+timeout, cancels the entry's copies and gives up the missing answers as the
+coherence specification says. Timeout events wait behind array errors in a
+four-entry queue whose room is reserved at arbitrate.

@@ -34,7 +34,6 @@ module csw_slice_core
     output logic                              sf_uncorr_o,
     output logic                              sf_bi_timeout_o,
     input  logic          [            15:0]  trk_timeout_i,
-    input  logic                              tick_i,
     output err_evt_t                          err_evt_o,
     // Releases
     output slice_rel_t                        rel_o,
@@ -228,7 +227,6 @@ module csw_slice_core
       .upd_idx_i    (s4_tgt_idx_q),
       .upd_entry_i  (upd_entry),
       .close_i      (trk_close),
-      .tick_i       (tick_i),
       .timeout_i    (trk_timeout_i),
       .tmo_enable_i (tmo_enable),
       .tmo_valid_o  (tmo_valid),

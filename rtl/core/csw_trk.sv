@@ -45,7 +45,6 @@ module csw_trk
     input  trk_entry_t                  upd_entry_i,
     input  logic                        close_i,
     // Timeouts
-    input  logic                        tick_i,
     input  logic       [          15:0] timeout_i,
     input  logic                        tmo_enable_i,
     output logic                        tmo_valid_o,
@@ -60,7 +59,10 @@ module csw_trk
   localparam int unsigned SCAN_WIDTH = 16;
   localparam int unsigned SCAN_GROUPS = TRK_ENTRIES / SCAN_WIDTH;
   localparam int unsigned GROUP_W = $clog2(SCAN_GROUPS);
-  localparam int unsigned TICKS_W = 16;
+  // Entry ages are kept in cycles, so that the timeout fires within a scan
+  // of the tick in which it falls due
+  localparam int unsigned TICK_LOG = $clog2(TICK_CYCLES);
+  localparam int unsigned TICKS_W = 16 + TICK_LOG;
 
   // Entry state
   logic       [TRK_ENTRIES-1:0] valid_q;
@@ -163,7 +165,8 @@ module csw_trk
       logic [TICKS_W-1:0] age;
       e = int'(scan_group_q) * SCAN_WIDTH + i;
       age = now_q - start_q[e];
-      scan_hit[i] = valid_q[e] && !expired_q[e] && timeout_i != '0 && age >= timeout_i;
+      scan_hit[i] = valid_q[e] && !expired_q[e] && timeout_i != '0 &&
+          age >= {timeout_i, TICK_LOG'(0)};
     end
   end
 
@@ -192,9 +195,7 @@ module csw_trk
       if (!scan_any || tmo_fire) begin
         scan_group_q <= (scan_group_q == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_q + 1'b1;
       end
-      if (tick_i) begin
-        now_q <= now_q + 1'b1;
-      end
+      now_q <= now_q + 1'b1;
       if (tmo_fire) begin
         tmo_valid_q <= 1'b1;
         tmo_idx_q   <= scan_idx;

@@ -22,7 +22,6 @@ module csw_slice_smoke_tb;
   logic init;
   logic init_done, uncorr, bi_timeout;
   logic [15:0] timeout;
-  logic tick;
   err_evt_t err_evt;
   slice_rel_t rel;
   mc_load_t mc_load;
@@ -50,7 +49,6 @@ module csw_slice_smoke_tb;
       .sf_uncorr_o    (uncorr),
       .sf_bi_timeout_o(bi_timeout),
       .trk_timeout_i  (timeout),
-      .tick_i         (tick),
       .err_evt_o      (err_evt),
       .rel_o          (rel),
       .rel_ready_i    (1'b1),
@@ -72,7 +70,6 @@ module csw_slice_smoke_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    tick  <= (cycle % 16) == 15;
     if (rel.valid) begin
       rels.push_back(rel);
       rel_cycles.push_back(cycle);
