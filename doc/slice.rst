@@ -345,9 +345,9 @@ synthesis.
 Tracker
 -------
 
-The tracker has 192 entries, of which REQ entries may take at most 128. The
-line, kind, way and flags of every entry are in flops, so the stage 2 compare
-covers all entries at once. Each entry keeps:
+The tracker has 192 entries, of which REQ entries may take at most 128. Every
+entry is in flops, so the stage 2 compare covers all entries at once. Each
+entry keeps:
 
 .. list-table::
    :header-rows: 1
@@ -359,15 +359,17 @@ covers all entries at once. Each entry keeps:
    * - line, way
      - the line and, while it locks one, its way
    * - requester
-     - agent index and ``txn_id`` of a REQ entry's Lookup
+     - agent index, node ID and ``txn_id`` of a REQ entry's Lookup
    * - snoop
      - ``opcode``, ``src_id``, ``txn_id`` and ``orig_id`` of its snoop
    * - waiting, keep
      - agent masks
-   * - completed, own snoop, expired, generation
+   * - completed, own snoop, expired
      - flags
+   * - generation
+     - 24 bits, advanced by every close
    * - start
-     - tick count when the entry opened
+     - cycle count when the entry opened
 
 Pending table
 ~~~~~~~~~~~~~
