@@ -188,6 +188,7 @@ module csw_slice_core
   logic tmo_take;
 
   logic [TRK_IDX_W-1:0] s4_tgt_idx_q;
+  logic [TRK_GEN_W-1:0] s4_tgt_gen_q;
 
   // Stage 3 registers the tracker search of stage 2
   logic [TRK_ENTRIES-1:0] s3_line_hit_q;
@@ -226,6 +227,7 @@ module csw_slice_core
       .upd_i        (trk_upd),
       .upd_idx_i    (s4_tgt_idx_q),
       .upd_entry_i  (upd_entry),
+      .upd_gen_i    (s4_tgt_gen_q),
       .close_i      (trk_close),
       .timeout_i    (trk_timeout_i),
       .tmo_enable_i (tmo_enable),
@@ -399,6 +401,16 @@ module csw_slice_core
       .any_o(cand_any)
   );
 
+  // Picked candidate, an OR over the one-hot grant
+  slice_op_t cand_pick;
+
+  always_comb begin
+    cand_pick = '0;
+    for (int unsigned c = 0; c < NUM_CANDS; c++) begin
+      cand_pick = cand_pick | (cand_gnt[c] ? cand[c] : '0);
+    end
+  end
+
   assign accept = cand_any && sf_init_done_o && !init_wait_q && !s2_stall;
 
   assign tmo_take    = accept && cand_gnt[CAND_TMO];
@@ -446,7 +458,7 @@ module csw_slice_core
     if (!rst_ni) begin
       s2_q <= '0;
     end else if (accept) begin
-      s2_q <= cand[cand_idx];
+      s2_q <= cand_pick;
     end else if (!s2_stall) begin
       s2_q.valid <= 1'b0;
     end
@@ -566,7 +578,6 @@ module csw_slice_core
   logic s4_blk_valid_q;
   trk_entry_t s4_blk_entry_q;
   logic s4_tgt_found_q;
-  logic [TRK_GEN_W-1:0] s4_tgt_gen_q;
   trk_entry_t s4_tgt_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -749,7 +760,7 @@ module csw_slice_core
 
   // Room in the queues is reserved in arbitrate, so their ready is not used
   logic unused_signals;
-  assign unused_signals = ^{agent_gnt, hit_gnt, rel_fifo_ready, gen_fifo_ready,
+  assign unused_signals = ^{cand_idx, agent_gnt, hit_gnt, rel_fifo_ready, gen_fifo_ready,
                             tmo_evt_fifo_ready};
 
   // Checks

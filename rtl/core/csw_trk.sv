@@ -43,6 +43,7 @@ module csw_trk
     input  logic                        upd_i,
     input  logic       [ TRK_IDX_W-1:0] upd_idx_i,
     input  trk_entry_t                  upd_entry_i,
+    input  logic       [ TRK_GEN_W-1:0] upd_gen_i,
     input  logic                        close_i,
     // Timeouts
     input  logic       [          15:0] timeout_i,
@@ -119,15 +120,33 @@ module csw_trk
       .any_o(wait_valid_o)
   );
 
-  // Entry reads, out-of-range indexes read as invalid
-  logic rd_in_range;
-  assign rd_in_range = rd_idx_i < TRK_IDX_W'(TRK_ENTRIES);
-  assign rd_valid_o  = rd_in_range && valid_q[rd_idx_i];
-  assign rd_gen_o    = rd_in_range ? gen_q[rd_idx_i] : '0;
-  assign rd_entry_o  = rd_in_range ? entry_q[rd_idx_i] : '0;
-  assign blk_entry_o = entry_q[blk_idx_o];
+  // Entry reads, as AND-OR muxes, so that an index past the last entry
+  // reads as an invalid entry
+  always_comb begin
+    rd_valid_o  = 1'b0;
+    rd_gen_o    = '0;
+    rd_entry_o  = '0;
+    blk_entry_o = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      if (rd_idx_i == TRK_IDX_W'(e)) begin
+        rd_valid_o = valid_q[e];
+        rd_gen_o   = gen_q[e];
+        rd_entry_o = entry_q[e];
+      end
+      if (blk_idx_o == TRK_IDX_W'(e)) begin
+        blk_entry_o = entry_q[e];
+      end
+    end
+  end
 
-  assign dec_expired_o = dec_idx_i < TRK_IDX_W'(TRK_ENTRIES) && expired_q[dec_idx_i];
+  always_comb begin
+    dec_expired_o = 1'b0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      if (dec_idx_i == TRK_IDX_W'(e)) begin
+        dec_expired_o = expired_q[e];
+      end
+    end
+  end
 
   // Free entry, REQ entries limited so that SNP and BI always find one
   logic free_found;
@@ -142,7 +161,14 @@ module csw_trk
       .any_o(free_found)
   );
 
-  assign free_gen_o = gen_q[free_idx_o];
+  always_comb begin
+    free_gen_o = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      if (free_idx_o == TRK_IDX_W'(e)) begin
+        free_gen_o = gen_q[e];
+      end
+    end
+  end
   assign free_any_o = free_found;
   assign free_req_o = free_found && req_count_q < CNT_W'(REQ_LIMIT);
 
@@ -160,13 +186,17 @@ module csw_trk
   logic tmo_fire;
 
   always_comb begin
-    for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
-      int unsigned e;
-      logic [TICKS_W-1:0] age;
-      e = int'(scan_group_q) * SCAN_WIDTH + i;
-      age = now_q - start_q[e];
-      scan_hit[i] = valid_q[e] && !expired_q[e] && timeout_i != '0 &&
-          age >= {timeout_i, TICK_LOG'(0)};
+    logic [TICKS_W-1:0] age;
+    scan_hit = '0;
+    age      = '0;
+    for (int unsigned g = 0; g < SCAN_GROUPS; g++) begin
+      if (scan_group_q == GROUP_W'(g)) begin
+        for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
+          age = now_q - start_q[g*SCAN_WIDTH+i];
+          scan_hit[i] = valid_q[g*SCAN_WIDTH+i] && !expired_q[g*SCAN_WIDTH+i] &&
+              timeout_i != '0 && age >= {timeout_i, TICK_LOG'(0)};
+        end
+      end
     end
   end
 
@@ -181,6 +211,20 @@ module csw_trk
 
   assign scan_idx = TRK_IDX_W'(int'(scan_group_q) * SCAN_WIDTH + int'(scan_pick));
   assign tmo_fire = scan_any && tmo_enable_i && !tmo_valid_q;
+
+  logic [LINE_W-1:0] scan_line;
+  logic [TRK_GEN_W-1:0] scan_gen;
+
+  always_comb begin
+    scan_line = '0;
+    scan_gen  = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      if (scan_idx == TRK_IDX_W'(e)) begin
+        scan_line = entry_q[e].line;
+        scan_gen  = gen_q[e];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,8 +243,8 @@ module csw_trk
       if (tmo_fire) begin
         tmo_valid_q <= 1'b1;
         tmo_idx_q   <= scan_idx;
-        tmo_line_q  <= entry_q[scan_idx].line;
-        tmo_gen_q   <= gen_q[scan_idx];
+        tmo_line_q  <= scan_line;
+        tmo_gen_q   <= scan_gen;
       end else if (tmo_take_i) begin
         tmo_valid_q <= 1'b0;
       end
@@ -217,7 +261,7 @@ module csw_trk
   logic req_dec;
 
   assign req_inc = alloc_i && alloc_entry_i.kind == TRK_REQ;
-  assign req_dec = upd_i && close_i && entry_q[upd_idx_i].kind == TRK_REQ;
+  assign req_dec = upd_i && close_i && upd_entry_i.kind == TRK_REQ;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,7 +276,7 @@ module csw_trk
       end
       if (upd_i && close_i) begin
         valid_q[upd_idx_i] <= 1'b0;
-        gen_q[upd_idx_i]   <= gen_q[upd_idx_i] + 1'b1;
+        gen_q[upd_idx_i]   <= upd_gen_i + 1'b1;
       end
       if (tmo_fire) begin
         expired_q[scan_idx] <= 1'b1;
@@ -265,6 +309,7 @@ module csw_trk
   `CSW_ASSERT(AllocFree, alloc_i |-> free_any_o)
   `CSW_ASSERT(AllocReqLimit, alloc_i && alloc_entry_i.kind == TRK_REQ |-> free_req_o)
   `CSW_ASSERT(UpdValid, upd_i |-> valid_q[upd_idx_i])
+  `CSW_ASSERT(UpdGen, upd_i |-> gen_q[upd_idx_i] == upd_gen_i)
   `CSW_ASSERT(AllocNotUpd, alloc_i && upd_i |-> free_idx_o != upd_idx_i)
   `CSW_ASSERT(ReqCountInRange, req_count_q <= CNT_W'(REQ_LIMIT))
 
