@@ -210,7 +210,7 @@ module csw_trk
   );
 
   assign scan_idx = TRK_IDX_W'(int'(scan_group_q) * SCAN_WIDTH + int'(scan_pick));
-  assign tmo_fire = scan_any && tmo_enable_i && !tmo_valid_q;
+  assign tmo_fire = scan_any && tmo_enable_i && (!tmo_valid_q || tmo_take_i);
 
   logic [LINE_W-1:0] scan_line;
   logic [TRK_GEN_W-1:0] scan_gen;
@@ -236,7 +236,7 @@ module csw_trk
       tmo_gen_q    <= '0;
     end else begin
       // The scan stays on a group until its expired entries are taken
-      if (!scan_any || tmo_fire) begin
+      if (!scan_any) begin
         scan_group_q <= (scan_group_q == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_q + 1'b1;
       end
       now_q <= now_q + 1'b1;

@@ -446,6 +446,50 @@ module csw_slice_smoke_tb;
     evts.delete();
     timeout = '0;
 
+    // Array errors on every row read while many entries time out: timeout
+    // events wait behind the array errors and none is lost. The 12 reads
+    // that time out and the stream both alternate sub-banks, so they run
+    // with no bubble and nearly every cycle reports an array error. The
+    // reads of the stream time out later.
+    for (int i = 0; i < 12; i++) lookup(i % 4, line_addr(600 + i, 60 + i), i);
+    settle();
+    rels.delete();
+    for (int i = 0; i < 12; i++) dut.u_bank.inject(1'((60 + i) % 2), 7'((60 + i) / 2), 736'(1) << 5);
+    for (int i = 0; i < 60; i++) dut.u_bank.inject(1'((100 + i) % 2), 7'((100 + i) / 2), 736'(1) << 7);
+    evts.delete();
+    gens.delete();
+    timeout = 16'd1;
+    fork
+      begin
+        for (int i = 0; i < 60; i++) begin
+          lkp_op = op(COP_LOOKUP, OP_RD_SHARED, line_addr(700 + i, 100 + i), node(i % 4),
+                      HOME, TXN_W'(i), '0, i);
+          do @(negedge clk); while (!lkp_ready);
+          step(1);
+        end
+        lkp_op = '0;
+      end
+    join
+    step(1500);
+    timeout = '0;
+    begin
+      int corr;
+      int tmo;
+      corr = 0;
+      tmo = 0;
+      foreach (evts[i]) begin
+        if (evts[i].etype == ERR_SF_CORR) corr++;
+        if (evts[i].etype == ERR_TRK_TIMEOUT) tmo++;
+      end
+      check(corr == 72 && tmo == 72 && evts.size() == 144 && gens.size() == 72 &&
+            rels.size() == 60,
+            $sformatf("error events: %0d corrected, %0d timeouts, %0d in all, %0d DATA_ERR, %0d releases",
+                      corr, tmo, evts.size(), gens.size(), rels.size()));
+    end
+    evts.delete();
+    gens.delete();
+    rels.delete();
+
     // Releases held back: the core stops taking Lookups once the release
     // queue and the Lookups in flight would fill it, and loses none
     rel_ready = 1'b0;
@@ -471,48 +515,6 @@ module csw_slice_smoke_tb;
     end
     rels.delete();
     rel_cycles.delete();
-
-    // Array errors on every row read while many entries time out: timeout
-    // events wait behind the array errors and none is lost. The reads of the
-    // last section, the 12 below and the 60 of the stream all time out.
-    for (int i = 0; i < 12; i++) lookup(i % 4, line_addr(600 + i, 60 + i), i);
-    settle();
-    rels.delete();
-    for (int i = 0; i < 12; i++) dut.u_bank.inject(1'((60 + i) % 2), 7'((60 + i) / 2), 736'(1) << 5);
-    for (int i = 0; i < 60; i++) dut.u_bank.inject(1'((100 + i) % 2), 7'((100 + i) / 2), 736'(1) << 7);
-    evts.delete();
-    gens.delete();
-    timeout = 16'd1;
-    fork
-      begin
-        for (int i = 0; i < 60; i++) begin
-          lkp_op = op(COP_LOOKUP, OP_RD_SHARED, line_addr(700 + i, 100 + i), node(i % 4), HOME,
-                      TXN_W'(i), '0, i);
-          do @(negedge clk); while (!lkp_ready);
-          step(1);
-        end
-        lkp_op = '0;
-      end
-    join
-    step(1500);
-    timeout = '0;
-    begin
-      int corr;
-      int tmo;
-      corr = 0;
-      tmo = 0;
-      foreach (evts[i]) begin
-        if (evts[i].etype == ERR_SF_CORR) corr++;
-        if (evts[i].etype == ERR_TRK_TIMEOUT) tmo++;
-      end
-      check(corr == 72 && tmo == 92 && evts.size() == 164 && gens.size() == 92 &&
-            rels.size() == 60,
-            $sformatf("error events: %0d corrected, %0d timeouts, %0d in all, %0d DATA_ERR, %0d releases",
-                      corr, tmo, evts.size(), gens.size(), rels.size()));
-    end
-    evts.delete();
-    gens.delete();
-    rels.delete();
 
     step(20);
     if (errors == 0) $display("TEST PASSED %s", label);
