@@ -56,7 +56,6 @@ module csw_slice_core
   localparam int unsigned NUM_CANDS = 6;
   localparam int unsigned TMO_EVT_DEPTH = 4;
   localparam int unsigned CAND_W = 3;
-  localparam int unsigned IN_FLIGHT = 3;
 
   typedef struct packed {
     logic                  valid;
@@ -168,13 +167,15 @@ module csw_slice_core
   logic [TRK_ENTRIES-1:0] line_hit;
   logic [SF_WAYS-1:0] lock_ways;
   logic blk_valid, wait_valid;
+  logic [TRK_ENTRIES-1:0] blk_gnt, wait_gnt;
   logic [TRK_IDX_W-1:0] blk_idx, wait_idx;
+  logic [TRK_ENTRIES-1:0] tgt_sel;
   logic [TRK_IDX_W-1:0] tgt_idx;
   logic tgt_valid;
+  logic tgt_expired;
   logic [TRK_GEN_W-1:0] tgt_gen;
   trk_entry_t tgt_entry;
   trk_entry_t blk_entry;
-  logic dec_expired;
   logic free_any, free_req;
   logic [TRK_IDX_W-1:0] free_idx;
   logic [TRK_GEN_W-1:0] free_gen;
@@ -208,16 +209,17 @@ module csw_slice_core
       .line_hit_i   (s3_line_hit_q),
       .agent_i      (s3_agent_q),
       .blk_valid_o  (blk_valid),
+      .blk_gnt_o    (blk_gnt),
       .blk_idx_o    (blk_idx),
       .wait_valid_o (wait_valid),
+      .wait_gnt_o   (wait_gnt),
       .wait_idx_o   (wait_idx),
-      .rd_idx_i     (tgt_idx),
+      .rd_sel_i     (tgt_sel),
       .rd_valid_o   (tgt_valid),
+      .rd_expired_o (tgt_expired),
       .rd_gen_o     (tgt_gen),
       .rd_entry_o   (tgt_entry),
       .blk_entry_o  (blk_entry),
-      .dec_idx_i    (s4_tgt_idx_q),
-      .dec_expired_o(dec_expired),
       .free_any_o   (free_any),
       .free_req_o   (free_req),
       .free_idx_o   (free_idx),
@@ -238,8 +240,6 @@ module csw_slice_core
       .tmo_take_i   (tmo_take)
   );
 
-  logic [PCNT_W-1:0] pend_used;
-  logic [PCNT_W-1:0] pend_lkp_used;
   logic pend_park, pend_park_any, pend_done, pend_wake, pend_wake_any;
   logic [TRK_IDX_W-1:0] pend_wait;
   slice_op_t retry_op;
@@ -248,8 +248,6 @@ module csw_slice_core
   csw_trk_pend u_pend (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .used_o      (pend_used),
-      .lkp_used_o  (pend_lkp_used),
       .park_i      (pend_park),
       .park_op_i   (s4_q),
       .park_any_i  (pend_park_any),
@@ -274,9 +272,7 @@ module csw_slice_core
   logic tmo_evt_room;
   logic tmo_evt_fifo_ready;
   logic [$clog2(TMO_EVT_DEPTH+1)-1:0] tmo_evt_count;
-  logic [1:0] tmo_in_flight;
 
-  assign mc_cancel_o = dec_cancel;
   assign tmo_enable  = sf_init_done_o;
 
   // Timeout events wait behind array errors in a small queue, whose room is
@@ -334,45 +330,25 @@ module csw_slice_core
   assign cand[CAND_LKP_RETRY] = (retry_op.kind == SOP_LOOKUP) ? retry_op : '0;
   assign cand[CAND_LKP]       = from_port(lkp_op_i);
 
-  // Room in the output queues and the pending table
+  // Room in the output queues and the pending table. Each count holds the
+  // entries taken plus those reserved by operations in flight. An operation
+  // reserves when it is accepted, and gives the reservation back at decide
+  // if it pushes nothing (or does not park).
   logic [QCNT_W-1:0] rel_count, gen_count;
-  logic [1:0] rel_in_flight, gen_in_flight, lkp_new_in_flight, snp_new_in_flight;
+  logic rel_valid, gen_valid;
+  logic [QCNT_W-1:0] rel_resv_q, gen_resv_q;
+  logic [$clog2(TMO_EVT_DEPTH+1)-1:0] tmo_resv_q;
+  logic [PCNT_W-1:0] pend_resv_q, lkp_resv_q;
   logic rel_room, gen_room, pend_room_lkp, pend_room_snp;
+  logic take_rel, take_gen, take_tmo, take_pend, take_lkp;
+  logic back_rel, back_gen, back_tmo, back_pend, back_lkp;
+  logic pop_rel, pop_gen, pop_tmo;
 
-  always_comb begin
-    slice_op_t [IN_FLIGHT-1:0] ops;
-    ops = {s4_q, s3_q, s2_q};
-    rel_in_flight     = '0;
-    gen_in_flight     = '0;
-    lkp_new_in_flight = '0;
-    snp_new_in_flight = '0;
-    tmo_in_flight     = '0;
-    for (int unsigned stage = 0; stage < IN_FLIGHT; stage++) begin
-      if (ops[stage].valid && needs_rel(ops[stage].kind)) begin
-        rel_in_flight = rel_in_flight + 1'b1;
-      end
-      if (ops[stage].valid && needs_gen(ops[stage].kind)) begin
-        gen_in_flight = gen_in_flight + 1'b1;
-      end
-      if (ops[stage].valid && !ops[stage].retry && ops[stage].kind == SOP_LOOKUP) begin
-        lkp_new_in_flight = lkp_new_in_flight + 1'b1;
-      end
-      if (ops[stage].valid && !ops[stage].retry && ops[stage].kind == SOP_SNOOP) begin
-        snp_new_in_flight = snp_new_in_flight + 1'b1;
-      end
-      if (ops[stage].valid && ops[stage].kind == SOP_TIMEOUT) begin
-        tmo_in_flight = tmo_in_flight + 1'b1;
-      end
-    end
-  end
-
-  assign rel_room = 32'(rel_count) + 32'(rel_in_flight) < QUEUE_DEPTH;
-  assign gen_room = 32'(gen_count) + 32'(gen_in_flight) < QUEUE_DEPTH;
-  assign pend_room_snp = 32'(pend_used) + 32'(lkp_new_in_flight) + 32'(snp_new_in_flight) <
-      PEND_ENTRIES;
-  assign tmo_evt_room = 32'(tmo_evt_count) + 32'(tmo_in_flight) < TMO_EVT_DEPTH;
-  assign pend_room_lkp = pend_room_snp &&
-      32'(pend_lkp_used) + 32'(lkp_new_in_flight) < PEND_ENTRIES - PEND_KEPT;
+  assign rel_room      = rel_resv_q < QCNT_W'(QUEUE_DEPTH);
+  assign gen_room      = gen_resv_q < QCNT_W'(QUEUE_DEPTH);
+  assign tmo_evt_room  = 32'(tmo_resv_q) < TMO_EVT_DEPTH;
+  assign pend_room_snp = pend_resv_q < PCNT_W'(PEND_ENTRIES);
+  assign pend_room_lkp = pend_room_snp && lkp_resv_q < PCNT_W'(PEND_ENTRIES - PEND_KEPT);
 
   // Set held by an operation in stages 2 to 5
   function automatic logic set_busy(logic [SET_W-1:0] set);
@@ -543,20 +519,35 @@ module csw_slice_core
     s3_victim_way = idx[0];
   end
 
-  // Entry the operation works on
+  // Entry the operation works on, selected one-hot so that the entry read
+  // needs no index decode after the pickers
+  logic [TRK_ENTRIES-1:0] tag_sel;
+  logic [TRK_ENTRIES-1:0] entry_sel;
+
   always_comb begin
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      tag_sel[e]   = s3_q.hdr.agent_mask[TRK_IDX_W-1:0] == TRK_IDX_W'(e);
+      entry_sel[e] = s3_q.entry == TRK_IDX_W'(e);
+    end
+  end
+
+  always_comb begin
+    tgt_sel      = blk_gnt;
     tgt_idx      = blk_idx;
     s3_tgt_found = blk_valid;
     unique case (s3_q.kind)
       SOP_LOOKUP: begin
+        tgt_sel      = blk_valid ? blk_gnt : wait_gnt;
         tgt_idx      = blk_valid ? blk_idx : wait_idx;
         s3_tgt_found = blk_valid || wait_valid;
       end
       SOP_COUNT, SOP_BI_RSP: begin
+        tgt_sel      = tag_sel;
         tgt_idx      = s3_q.hdr.agent_mask[TRK_IDX_W-1:0];
         s3_tgt_found = tgt_valid;
       end
       SOP_TIMEOUT: begin
+        tgt_sel      = entry_sel;
         tgt_idx      = s3_q.entry;
         s3_tgt_found = tgt_valid;
       end
@@ -578,6 +569,7 @@ module csw_slice_core
   logic s4_blk_valid_q;
   trk_entry_t s4_blk_entry_q;
   logic s4_tgt_found_q;
+  logic s4_tgt_expired_q;
   trk_entry_t s4_tgt_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,6 +593,7 @@ module csw_slice_core
     s4_blk_valid_q  <= blk_valid;
     s4_blk_entry_q  <= blk_entry;
     s4_tgt_found_q  <= s3_tgt_found;
+    s4_tgt_expired_q <= tgt_expired;
     s4_tgt_idx_q    <= tgt_idx;
     s4_tgt_gen_q    <= tgt_gen;
     s4_tgt_entry_q  <= tgt_entry;
@@ -645,7 +638,7 @@ module csw_slice_core
       .tgt_idx_i    (s4_tgt_idx_q),
       .tgt_gen_i    (s4_tgt_gen_q),
       .tgt_entry_i  (s4_tgt_entry_q),
-      .tgt_expired_i(dec_expired),
+      .tgt_expired_i(s4_tgt_expired_q),
       .free_any_i   (free_any),
       .free_req_i   (free_req),
       .free_idx_i   (free_idx),
@@ -681,9 +674,51 @@ module csw_slice_core
   assign pend_wake_any  = s4_q.valid && pend_wake_any_raw;
   assign dec_cancel     = s4_q.valid ? dec_cancel_raw : '0;
   assign tmo_evt        = s4_q.valid ? tmo_evt_raw : '0;
-  assign mc_load_o      = s4_q.valid ? dec_load : '0;
+  // The engine sees loads and cancels a cycle after decide, in decide order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_load_o   <= '0;
+      mc_cancel_o <= '0;
+    end else begin
+      mc_load_o   <= s4_q.valid ? dec_load : '0;
+      mc_cancel_o <= dec_cancel;
+    end
+  end
   assign sf_bi_timeout_o = s4_q.valid && dec_bi_timeout;
   assign sf_uncorr_o    = s4_q.valid && s4_uncorr_q;
+
+  // Reservations
+  assign take_rel  = accept && needs_rel(cand_pick.kind);
+  assign take_gen  = accept && needs_gen(cand_pick.kind);
+  assign take_tmo  = accept && cand_pick.kind == SOP_TIMEOUT;
+  assign take_pend = accept && !cand_pick.retry && cand_pick.kind inside {SOP_LOOKUP, SOP_SNOOP};
+  assign take_lkp  = accept && !cand_pick.retry && cand_pick.kind == SOP_LOOKUP;
+  assign back_rel  = s4_q.valid && needs_rel(s4_q.kind) && !dec_rel.valid;
+  assign back_gen  = s4_q.valid && needs_gen(s4_q.kind) && !dec_gen.valid;
+  assign back_tmo  = s4_q.valid && s4_q.kind == SOP_TIMEOUT && !tmo_evt_raw.valid;
+  assign back_pend = s4_q.valid && (s4_q.retry ? dec_done : !dec_park) &&
+      s4_q.kind inside {SOP_LOOKUP, SOP_SNOOP};
+  assign back_lkp  = back_pend && s4_q.kind == SOP_LOOKUP;
+  assign pop_rel   = rel_valid && rel_ready_i;
+  assign pop_gen   = gen_valid && gen_ready_i;
+  assign pop_tmo   = tmo_evt_valid && !ecc_evt.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_resv_q  <= '0;
+      gen_resv_q  <= '0;
+      tmo_resv_q  <= '0;
+      pend_resv_q <= '0;
+      lkp_resv_q  <= '0;
+    end else begin
+      rel_resv_q  <= rel_resv_q + QCNT_W'(take_rel) - QCNT_W'(back_rel) - QCNT_W'(pop_rel);
+      gen_resv_q  <= gen_resv_q + QCNT_W'(take_gen) - QCNT_W'(back_gen) - QCNT_W'(pop_gen);
+      tmo_resv_q  <= tmo_resv_q + $bits(tmo_resv_q)'(take_tmo) - $bits(tmo_resv_q)'(back_tmo) -
+          $bits(tmo_resv_q)'(pop_tmo);
+      pend_resv_q <= pend_resv_q + PCNT_W'(take_pend) - PCNT_W'(back_pend);
+      lkp_resv_q  <= lkp_resv_q + PCNT_W'(take_lkp) - PCNT_W'(back_lkp);
+    end
+  end
 
   // Array errors, one event per row
   always_comb begin
@@ -716,7 +751,6 @@ module csw_slice_core
   // ------------------------------------------------------------------
   // Output queues
 
-  logic rel_valid, gen_valid;
   logic rel_fifo_ready, gen_fifo_ready;
   slice_rel_t rel_data;
   gen_msg_t gen_data;

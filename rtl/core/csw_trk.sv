@@ -23,17 +23,18 @@ module csw_trk
     input  logic       [TRK_ENTRIES-1:0] line_hit_i,
     input  logic       [   AGENT_W-1:0] agent_i,
     output logic                        blk_valid_o,
+    output logic       [TRK_ENTRIES-1:0] blk_gnt_o,
     output logic       [ TRK_IDX_W-1:0] blk_idx_o,
     output logic                        wait_valid_o,
+    output logic       [TRK_ENTRIES-1:0] wait_gnt_o,
     output logic       [ TRK_IDX_W-1:0] wait_idx_o,
-    input  logic       [ TRK_IDX_W-1:0] rd_idx_i,
+    input  logic       [TRK_ENTRIES-1:0] rd_sel_i,
     output logic                        rd_valid_o,
+    output logic                        rd_expired_o,
     output logic       [ TRK_GEN_W-1:0] rd_gen_o,
     output trk_entry_t                  rd_entry_o,
     output trk_entry_t                  blk_entry_o,
     // Decide stage
-    input  logic       [ TRK_IDX_W-1:0] dec_idx_i,
-    output logic                        dec_expired_o,
     output logic                        free_any_o,
     output logic                        free_req_o,
     output logic       [ TRK_IDX_W-1:0] free_idx_o,
@@ -93,8 +94,6 @@ module csw_trk
   // Check stage summaries
   logic [TRK_ENTRIES-1:0] blk_req;
   logic [TRK_ENTRIES-1:0] wait_req;
-  logic [TRK_ENTRIES-1:0] blk_gnt;
-  logic [TRK_ENTRIES-1:0] wait_gnt;
 
   for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_summary
     assign blk_req[e] = line_hit_i[e] &&
@@ -106,7 +105,7 @@ module csw_trk
       .N(TRK_ENTRIES)
   ) u_blk_pick (
       .req_i(blk_req),
-      .gnt_o(blk_gnt),
+      .gnt_o(blk_gnt_o),
       .idx_o(blk_idx_o),
       .any_o(blk_valid_o)
   );
@@ -115,36 +114,25 @@ module csw_trk
       .N(TRK_ENTRIES)
   ) u_wait_pick (
       .req_i(wait_req),
-      .gnt_o(wait_gnt),
+      .gnt_o(wait_gnt_o),
       .idx_o(wait_idx_o),
       .any_o(wait_valid_o)
   );
 
-  // Entry reads, as AND-OR muxes, so that an index past the last entry
-  // reads as an invalid entry
+  // Entry reads, AND-OR muxes over one-hot selects. An empty select reads
+  // as an invalid entry.
   always_comb begin
-    rd_valid_o  = 1'b0;
-    rd_gen_o    = '0;
-    rd_entry_o  = '0;
-    blk_entry_o = '0;
+    rd_valid_o   = 1'b0;
+    rd_expired_o = 1'b0;
+    rd_gen_o     = '0;
+    rd_entry_o   = '0;
+    blk_entry_o  = '0;
     for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
-      if (rd_idx_i == TRK_IDX_W'(e)) begin
-        rd_valid_o = valid_q[e];
-        rd_gen_o   = gen_q[e];
-        rd_entry_o = entry_q[e];
-      end
-      if (blk_idx_o == TRK_IDX_W'(e)) begin
-        blk_entry_o = entry_q[e];
-      end
-    end
-  end
-
-  always_comb begin
-    dec_expired_o = 1'b0;
-    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
-      if (dec_idx_i == TRK_IDX_W'(e)) begin
-        dec_expired_o = expired_q[e];
-      end
+      rd_valid_o   = rd_valid_o | (rd_sel_i[e] & valid_q[e]);
+      rd_expired_o = rd_expired_o | (rd_sel_i[e] & expired_q[e]);
+      rd_gen_o     = rd_gen_o | (rd_sel_i[e] ? gen_q[e] : '0);
+      rd_entry_o   = rd_entry_o | (rd_sel_i[e] ? entry_q[e] : '0);
+      blk_entry_o  = blk_entry_o | (blk_gnt_o[e] ? entry_q[e] : '0);
     end
   end
 
@@ -164,9 +152,7 @@ module csw_trk
   always_comb begin
     free_gen_o = '0;
     for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
-      if (free_idx_o == TRK_IDX_W'(e)) begin
-        free_gen_o = gen_q[e];
-      end
+      free_gen_o = free_gen_o | (free_gnt[e] ? gen_q[e] : '0);
     end
   end
   assign free_any_o = free_found;
@@ -185,19 +171,21 @@ module csw_trk
   logic [TRK_IDX_W-1:0] scan_idx;
   logic tmo_fire;
 
+  logic [SCAN_GROUPS-1:0] group_sel;
+
   always_comb begin
     logic [TICKS_W-1:0] age;
     scan_hit = '0;
     age      = '0;
     for (int unsigned g = 0; g < SCAN_GROUPS; g++) begin
-      if (scan_group_q == GROUP_W'(g)) begin
-        for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
-          age = now_q - start_q[g*SCAN_WIDTH+i];
-          scan_hit[i] = valid_q[g*SCAN_WIDTH+i] && !expired_q[g*SCAN_WIDTH+i] &&
-              timeout_i != '0 && age >= {timeout_i, TICK_LOG'(0)};
-        end
+      group_sel[g] = scan_group_q == GROUP_W'(g);
+      for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
+        age = now_q - start_q[g*SCAN_WIDTH+i];
+        scan_hit[i] = scan_hit[i] | (group_sel[g] & valid_q[g*SCAN_WIDTH+i] &
+            !expired_q[g*SCAN_WIDTH+i] & (age >= {timeout_i, TICK_LOG'(0)}));
       end
     end
+    scan_hit = (timeout_i != '0) ? scan_hit : '0;
   end
 
   csw_prio_arb #(
@@ -218,10 +206,11 @@ module csw_trk
   always_comb begin
     scan_line = '0;
     scan_gen  = '0;
-    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
-      if (scan_idx == TRK_IDX_W'(e)) begin
-        scan_line = entry_q[e].line;
-        scan_gen  = gen_q[e];
+    for (int unsigned g = 0; g < SCAN_GROUPS; g++) begin
+      for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
+        scan_line = scan_line |
+            ((group_sel[g] & scan_gnt[i]) ? entry_q[g*SCAN_WIDTH+i].line : '0);
+        scan_gen = scan_gen | ((group_sel[g] & scan_gnt[i]) ? gen_q[g*SCAN_WIDTH+i] : '0);
       end
     end
   end
@@ -302,7 +291,7 @@ module csw_trk
 
   // The pickers' one-hot grants are not needed, only their indexes
   logic unused_grants;
-  assign unused_grants = ^{blk_gnt, wait_gnt, free_gnt, scan_gnt};
+  assign unused_grants = ^{free_gnt};
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, TRK_ENTRIES % SCAN_WIDTH == 0 && NUM_AGENTS <= MAX_AGENTS)

@@ -12,9 +12,6 @@ module csw_trk_pend
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    // Occupancy
-    output logic [  PEND_IDX_W:0]   used_o,
-    output logic [  PEND_IDX_W:0]   lkp_used_o,
     // Decide stage
     input  logic                    park_i,
     input  slice_op_t               park_op_i,
@@ -154,8 +151,6 @@ module csw_trk_pend
     end
   end
 
-  assign used_o     = used_q;
-  assign lkp_used_o = lkp_used_q;
 
   // Parked operations
   csw_ram_1r1w #(
