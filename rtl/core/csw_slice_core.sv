@@ -52,10 +52,7 @@ module csw_slice_core
   localparam int unsigned WAY_W = 1 + TAG_W + NUM_AGENTS + SF_RANK_W;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned PCNT_W = PEND_IDX_W + 1;
-  localparam int unsigned NUM_CANDS = 6;
   localparam int unsigned TMO_EVT_DEPTH = 4;
-  localparam int unsigned CAND_W = 3;
 
   typedef struct packed {
     logic                  valid;
@@ -64,38 +61,10 @@ module csw_slice_core
     logic [SF_RANK_W-1:0]  rank;
   } way_t;
 
-  // Candidates in priority order
-  localparam int unsigned CAND_TMO = 0;
-  localparam int unsigned CAND_UPD = 1;
-  localparam int unsigned CAND_SNP_RETRY = 2;
-  localparam int unsigned CAND_SNP = 3;
-  localparam int unsigned CAND_LKP_RETRY = 4;
-  localparam int unsigned CAND_LKP = 5;
-
   function automatic logic [SET_W-1:0] set_of(logic [ADDR_W-1:0] addr);
     logic unused_bits;
     unused_bits = ^{addr[ADDR_W-1:SLICE_W+SET_W], addr[SLICE_W-1:0]};
     return addr[SLICE_W+:SET_W];
-  endfunction
-
-  function automatic slice_op_t from_port(coh_op_t op);
-    slice_op_t result;
-    result          = '0;
-    result.valid    = op.valid;
-    result.kind     = slice_op_e'(op.kind);
-    result.port     = op.port;
-    result.slot     = op.slot;
-    result.gen      = op.gen;
-    result.hdr      = op.hdr;
-    return result;
-  endfunction
-
-  function automatic logic needs_rel(slice_op_e kind);
-    return kind inside {SOP_LOOKUP, SOP_COUNT, SOP_EVICT_DONE};
-  endfunction
-
-  function automatic logic needs_gen(slice_op_e kind);
-    return kind inside {SOP_SNOOP, SOP_TIMEOUT};
   endfunction
 
   // Configured agents
@@ -269,7 +238,6 @@ module csw_slice_core
   err_evt_t tmo_evt_head;
   err_evt_t ecc_evt;
   logic tmo_evt_valid;
-  logic tmo_evt_room;
   logic tmo_evt_fifo_ready;
   logic [$clog2(TMO_EVT_DEPTH+1)-1:0] tmo_evt_count;
 
@@ -306,94 +274,60 @@ module csw_slice_core
   // ------------------------------------------------------------------
   // Stage 1, arbitrate
 
-  slice_op_t [NUM_CANDS-1:0] cand;
-  logic [NUM_CANDS-1:0] cand_ok;
-  logic [NUM_CANDS-1:0] cand_gnt;
-  logic [CAND_W-1:0] cand_idx;
-  logic cand_any;
-  logic accept;
   slice_op_t tmo_op;
+  slice_op_t cand_pick;
+  logic accept;
+  logic [QCNT_W-1:0] rel_count, gen_count;
+  logic rel_valid, gen_valid;
+  logic back_rel, back_gen, back_tmo, back_pend, back_lkp;
+  logic pop_rel, pop_gen, pop_tmo;
+  logic [SLICE_BUSY_STAGES-1:0] busy;
+  logic [SLICE_BUSY_STAGES-1:0][SET_W-1:0] busy_set;
 
   always_comb begin
-    tmo_op          = '0;
-    tmo_op.valid    = tmo_valid;
-    tmo_op.kind     = SOP_TIMEOUT;
-    tmo_op.hdr.addr = {tmo_line, SLICE_W'(SLICE)};
-    tmo_op.entry    = tmo_idx;
+    tmo_op           = '0;
+    tmo_op.valid     = tmo_valid;
+    tmo_op.kind      = SOP_TIMEOUT;
+    tmo_op.hdr.addr  = {tmo_line, SLICE_W'(SLICE)};
+    tmo_op.entry     = tmo_idx;
     tmo_op.entry_gen = tmo_gen;
   end
 
-  assign cand[CAND_TMO]       = tmo_op;
-  assign cand[CAND_UPD]       = from_port(upd_op_i);
-  assign cand[CAND_SNP_RETRY] = (retry_op.kind == SOP_SNOOP) ? retry_op : '0;
-  assign cand[CAND_SNP]       = from_port(snp_op_i);
-  assign cand[CAND_LKP_RETRY] = (retry_op.kind == SOP_LOOKUP) ? retry_op : '0;
-  assign cand[CAND_LKP]       = from_port(lkp_op_i);
+  assign busy     = {s5_valid_q, s4_q.valid, s3_q.valid, s2_q.valid};
+  assign busy_set = {s5_set_q, set_of(s4_q.hdr.addr), set_of(s3_q.hdr.addr),
+                     set_of(s2_q.hdr.addr)};
 
-  // Room in the output queues and the pending table. Each count holds the
-  // entries taken plus those reserved by operations in flight. An operation
-  // reserves when it is accepted, and gives the reservation back at decide
-  // if it pushes nothing (or does not park).
-  logic [QCNT_W-1:0] rel_count, gen_count;
-  logic rel_valid, gen_valid;
-  logic [QCNT_W-1:0] rel_resv_q, gen_resv_q;
-  logic [$clog2(TMO_EVT_DEPTH+1)-1:0] tmo_resv_q;
-  logic [PCNT_W-1:0] pend_resv_q, lkp_resv_q;
-  logic rel_room, gen_room, pend_room_lkp, pend_room_snp;
-  logic take_rel, take_gen, take_tmo, take_pend, take_lkp;
-  logic back_rel, back_gen, back_tmo, back_pend, back_lkp;
-  logic pop_rel, pop_gen, pop_tmo;
-
-  assign rel_room      = rel_resv_q < QCNT_W'(QUEUE_DEPTH);
-  assign gen_room      = gen_resv_q < QCNT_W'(QUEUE_DEPTH);
-  assign tmo_evt_room  = 32'(tmo_resv_q) < TMO_EVT_DEPTH;
-  assign pend_room_snp = pend_resv_q < PCNT_W'(PEND_ENTRIES);
-  assign pend_room_lkp = pend_room_snp && lkp_resv_q < PCNT_W'(PEND_ENTRIES - PEND_KEPT);
-
-  // Set held by an operation in stages 2 to 5
-  function automatic logic set_busy(logic [SET_W-1:0] set);
-    return (s2_q.valid && set_of(s2_q.hdr.addr) == set) ||
-        (s3_q.valid && set_of(s3_q.hdr.addr) == set) ||
-        (s4_q.valid && set_of(s4_q.hdr.addr) == set) ||
-        (s5_valid_q && s5_set_q == set);
-  endfunction
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CANDS; c++) begin
-      cand_ok[c] = cand[c].valid && !set_busy(set_of(cand[c].hdr.addr)) &&
-          (!needs_rel(cand[c].kind) || rel_room) && (!needs_gen(cand[c].kind) || gen_room);
-    end
-    cand_ok[CAND_TMO] = cand_ok[CAND_TMO] && tmo_evt_room;
-    cand_ok[CAND_SNP] = cand_ok[CAND_SNP] && pend_room_snp;
-    cand_ok[CAND_LKP] = cand_ok[CAND_LKP] && pend_room_lkp;
-  end
-
-  csw_prio_arb #(
-      .N(NUM_CANDS)
+  csw_slice_arb #(
+      .SET_W        (SET_W),
+      .QUEUE_DEPTH  (QUEUE_DEPTH),
+      .TMO_EVT_DEPTH(TMO_EVT_DEPTH)
   ) u_arb (
-      .req_i(cand_ok),
-      .gnt_o(cand_gnt),
-      .idx_o(cand_idx),
-      .any_o(cand_any)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tmo_op_i    (tmo_op),
+      .upd_op_i    (upd_op_i),
+      .retry_op_i  (retry_op),
+      .snp_op_i    (snp_op_i),
+      .lkp_op_i    (lkp_op_i),
+      .enable_i    (sf_init_done_o && !init_wait_q && !s2_stall),
+      .busy_i      (busy),
+      .busy_set_i  (busy_set),
+      .back_rel_i  (back_rel),
+      .back_gen_i  (back_gen),
+      .back_tmo_i  (back_tmo),
+      .back_pend_i (back_pend),
+      .back_lkp_i  (back_lkp),
+      .pop_rel_i   (pop_rel),
+      .pop_gen_i   (pop_gen),
+      .pop_tmo_i   (pop_tmo),
+      .accept_o    (accept),
+      .pick_o      (cand_pick),
+      .tmo_take_o  (tmo_take),
+      .upd_ready_o (upd_ready_o),
+      .snp_ready_o (snp_ready_o),
+      .lkp_ready_o (lkp_ready_o),
+      .retry_take_o(retry_take)
   );
-
-  // Picked candidate, an OR over the one-hot grant
-  slice_op_t cand_pick;
-
-  always_comb begin
-    cand_pick = '0;
-    for (int unsigned c = 0; c < NUM_CANDS; c++) begin
-      cand_pick = cand_pick | (cand_gnt[c] ? cand[c] : '0);
-    end
-  end
-
-  assign accept = cand_any && sf_init_done_o && !init_wait_q && !s2_stall;
-
-  assign tmo_take    = accept && cand_gnt[CAND_TMO];
-  assign upd_ready_o = accept && cand_gnt[CAND_UPD];
-  assign snp_ready_o = accept && cand_gnt[CAND_SNP];
-  assign lkp_ready_o = accept && cand_gnt[CAND_LKP];
-  assign retry_take  = accept && (cand_gnt[CAND_SNP_RETRY] || cand_gnt[CAND_LKP_RETRY]);
 
   // ------------------------------------------------------------------
   // Stage 2, read
@@ -462,62 +396,30 @@ module csw_slice_core
   // ------------------------------------------------------------------
   // Stage 3, check
 
-  way_t [SF_WAYS-1:0] s3_ways;
-  logic [SF_WAYS-1:0] s3_hits;
+  logic [SF_WAYS-1:0][WAY_W-1:0] s3_ways;
   logic s3_hit;
   logic [SF_WAY_W-1:0] s3_hit_way;
   logic s3_victim_ok;
   logic [SF_WAY_W-1:0] s3_victim_way;
   logic [TAG_W-1:0] s3_tag;
   logic s3_tgt_found;
-  logic [SF_WAYS-1:0] hit_gnt;
 
   assign s3_tag = s3_q.hdr.addr[ADDR_W-1-:TAG_W];
 
-  // A way with an uncorrectable error is dropped, so the row is written
-  // back with that way invalid.
-  always_comb begin
-    for (int unsigned w = 0; w < SF_WAYS; w++) begin
-      s3_ways[w] = rd_ways[w];
-      if (rd_uncorr[w]) begin
-        s3_ways[w].valid   = 1'b0;
-        s3_ways[w].sharers = '0;
-      end
-      s3_hits[w] = s3_ways[w].valid && s3_ways[w].tag == s3_tag;
-    end
-  end
-
-  csw_prio_arb #(
-      .N(SF_WAYS)
-  ) u_hit_pick (
-      .req_i(s3_hits),
-      .gnt_o(hit_gnt),
-      .idx_o(s3_hit_way),
-      .any_o(s3_hit)
+  csw_sf_check #(
+      .NUM_AGENTS(NUM_AGENTS),
+      .TAG_W     (TAG_W)
+  ) u_check (
+      .ways_i      (rd_ways),
+      .uncorr_i    (rd_uncorr),
+      .lock_i      (s3_lock_q),
+      .tag_i       (s3_tag),
+      .ways_o      (s3_ways),
+      .hit_o       (s3_hit),
+      .hit_way_o   (s3_hit_way),
+      .victim_ok_o (s3_victim_ok),
+      .victim_way_o(s3_victim_way)
   );
-
-  // Victim: an unlocked way of highest {invalid, rank}, by a tournament
-  always_comb begin
-    logic [SF_WAYS-1:0] ok;
-    logic [SF_WAYS-1:0][SF_RANK_W:0] key;
-    logic [SF_WAYS-1:0][SF_WAY_W-1:0] idx;
-    for (int unsigned w = 0; w < SF_WAYS; w++) begin
-      ok[w]  = !s3_lock_q[w];
-      key[w] = {!s3_ways[w].valid, s3_ways[w].rank};
-      idx[w] = SF_WAY_W'(w);
-    end
-    for (int unsigned span = 1; span < SF_WAYS; span = span * 2) begin
-      for (int unsigned w = 0; w < SF_WAYS; w = w + 2 * span) begin
-        if (ok[w+span] && (!ok[w] || key[w+span] > key[w])) begin
-          ok[w]  = 1'b1;
-          key[w] = key[w+span];
-          idx[w] = idx[w+span];
-        end
-      end
-    end
-    s3_victim_ok  = ok[0];
-    s3_victim_way = idx[0];
-  end
 
   // Entry the operation works on, selected one-hot so that the entry read
   // needs no index decode after the pickers
@@ -687,14 +589,9 @@ module csw_slice_core
   assign sf_bi_timeout_o = s4_q.valid && dec_bi_timeout;
   assign sf_uncorr_o    = s4_q.valid && s4_uncorr_q;
 
-  // Reservations
-  assign take_rel  = accept && needs_rel(cand_pick.kind);
-  assign take_gen  = accept && needs_gen(cand_pick.kind);
-  assign take_tmo  = accept && cand_pick.kind == SOP_TIMEOUT;
-  assign take_pend = accept && !cand_pick.retry && cand_pick.kind inside {SOP_LOOKUP, SOP_SNOOP};
-  assign take_lkp  = accept && !cand_pick.retry && cand_pick.kind == SOP_LOOKUP;
-  assign back_rel  = s4_q.valid && needs_rel(s4_q.kind) && !dec_rel.valid;
-  assign back_gen  = s4_q.valid && needs_gen(s4_q.kind) && !dec_gen.valid;
+  // Reservations given back at decide, and queue pops
+  assign back_rel  = s4_q.valid && slice_op_releases(s4_q.kind) && !dec_rel.valid;
+  assign back_gen  = s4_q.valid && slice_op_generates(s4_q.kind) && !dec_gen.valid;
   assign back_tmo  = s4_q.valid && s4_q.kind == SOP_TIMEOUT && !tmo_evt_raw.valid;
   assign back_pend = s4_q.valid && (s4_q.retry ? dec_done : !dec_park) &&
       s4_q.kind inside {SOP_LOOKUP, SOP_SNOOP};
@@ -702,23 +599,6 @@ module csw_slice_core
   assign pop_rel   = rel_valid && rel_ready_i;
   assign pop_gen   = gen_valid && gen_ready_i;
   assign pop_tmo   = tmo_evt_valid && !ecc_evt.valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_resv_q  <= '0;
-      gen_resv_q  <= '0;
-      tmo_resv_q  <= '0;
-      pend_resv_q <= '0;
-      lkp_resv_q  <= '0;
-    end else begin
-      rel_resv_q  <= rel_resv_q + QCNT_W'(take_rel) - QCNT_W'(back_rel) - QCNT_W'(pop_rel);
-      gen_resv_q  <= gen_resv_q + QCNT_W'(take_gen) - QCNT_W'(back_gen) - QCNT_W'(pop_gen);
-      tmo_resv_q  <= tmo_resv_q + $bits(tmo_resv_q)'(take_tmo) - $bits(tmo_resv_q)'(back_tmo) -
-          $bits(tmo_resv_q)'(pop_tmo);
-      pend_resv_q <= pend_resv_q + PCNT_W'(take_pend) - PCNT_W'(back_pend);
-      lkp_resv_q  <= lkp_resv_q + PCNT_W'(take_lkp) - PCNT_W'(back_lkp);
-    end
-  end
 
   // Array errors, one event per row
   always_comb begin
@@ -794,7 +674,7 @@ module csw_slice_core
 
   // Room in the queues is reserved in arbitrate, so their ready is not used
   logic unused_signals;
-  assign unused_signals = ^{cand_idx, agent_gnt, hit_gnt, rel_fifo_ready, gen_fifo_ready,
+  assign unused_signals = ^{agent_gnt, rel_fifo_ready, gen_fifo_ready,
                             tmo_evt_fifo_ready};
 
   // Checks
@@ -808,9 +688,6 @@ module csw_slice_core
   `CSW_ASSERT(OpSlice, s2_q.valid && s2_q.kind inside {SOP_LOOKUP, SOP_SNOOP, SOP_COUNT,
               SOP_COMPLETE, SOP_EVICT_DONE, SOP_BI_RSP} |->
               s2_q.hdr.addr[SLICE_W-1:0] == SLICE_W'(SLICE))
-  `CSW_ASSERT(UpdHeld, upd_op_i.valid && !upd_ready_o |=> upd_op_i.valid && $stable(upd_op_i))
-  `CSW_ASSERT(SnpHeld, snp_op_i.valid && !snp_ready_o |=> snp_op_i.valid && $stable(snp_op_i))
-  `CSW_ASSERT(LkpHeld, lkp_op_i.valid && !lkp_ready_o |=> lkp_op_i.valid && $stable(lkp_op_i))
   `CSW_ASSERT(RelRoom, s4_q.valid && dec_rel.valid |-> rel_count < QCNT_W'(QUEUE_DEPTH))
   `CSW_ASSERT(GenRoom, s4_q.valid && dec_gen.valid |-> gen_count < QCNT_W'(QUEUE_DEPTH))
   `CSW_ASSERT(TmoEvtRoom, tmo_evt.valid |-> 32'(tmo_evt_count) < TMO_EVT_DEPTH)

@@ -390,6 +390,18 @@ package csw_pkg;
     logic                  own_snoop;
   } trk_entry_t;
 
+  // Pipeline stages after arbitrate, which hold a set
+  localparam int unsigned SLICE_BUSY_STAGES = 4;
+
+  // Slice operations that may push a release, and a generated response
+  function automatic logic slice_op_releases(slice_op_e kind);
+    return kind inside {SOP_LOOKUP, SOP_COUNT, SOP_EVICT_DONE};
+  endfunction
+
+  function automatic logic slice_op_generates(slice_op_e kind);
+    return kind inside {SOP_SNOOP, SOP_TIMEOUT};
+  endfunction
+
   // An operation in the slice pipeline
   typedef struct packed {
     logic                   valid;
