@@ -61,17 +61,17 @@ module csw_sf_bank
 
   assign sweep_busy_o = sweep_q;
 
-  // Write data, an invalid row with ranks 0 to 15 while sweeping
-  logic [SF_WAYS-1:0][WAY_W-1:0] enc_in;
+  // Write data, and an invalid row with ranks 0 to 15 for the sweep. The
+  // sweep row is encoded apart (to constants), so the sweep flag selects
+  // after the encoders instead of feeding their XOR trees.
+  logic [SF_WAYS-1:0][WAY_W-1:0] sweep_ways;
+  logic [ROW_W-1:0] data_row;
+  logic [ROW_W-1:0] sweep_row;
   logic [ROW_W-1:0] wr_row;
 
   always_comb begin
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      if (sweep_q) begin
-        enc_in[way] = WAY_W'(way);
-      end else begin
-        enc_in[way] = wr_ways_i[way];
-      end
+      sweep_ways[way] = WAY_W'(way);
     end
   end
 
@@ -79,10 +79,19 @@ module csw_sf_bank
     csw_sf_secded_enc #(
         .DATA_W(WAY_W)
     ) u_enc (
-        .data_i(enc_in[way]),
-        .code_o(wr_row[way*CODE_W+:CODE_W])
+        .data_i(wr_ways_i[way]),
+        .code_o(data_row[way*CODE_W+:CODE_W])
+    );
+
+    csw_sf_secded_enc #(
+        .DATA_W(WAY_W)
+    ) u_sweep_enc (
+        .data_i(sweep_ways[way]),
+        .code_o(sweep_row[way*CODE_W+:CODE_W])
     );
   end
+
+  assign wr_row = sweep_q ? sweep_row : data_row;
 
   // Sub-banks
   logic [NUM_SUBS-1:0][ROW_W-1:0] sub_rdata;
