@@ -227,7 +227,8 @@ are not listed are zero.
 Multicast engine
 ~~~~~~~~~~~~~~~~
 
-``mc_load_o`` is valid for one cycle and the engine must take it in that
+``mc_load_o`` is registered. It is valid for one cycle, in the cycle after
+the decide stage handled the snoop, and the engine must take it in that
 cycle. It names a tracker entry (0 to 191), the agents to copy to (bits of
 agent indexes, never the requester) and the header of the copies. A copy is
 that header with ``dst_id`` set to the agent's node ID and ``mcast`` set. The
@@ -238,8 +239,8 @@ elsewhere. An entry is loaded at most once while it is allocated.
 A ``BI_SNP`` has ``src_id`` and ``orig_id`` 62, ``txn_id`` equal to the
 entry index and ``addr`` the victim line.
 
-``mc_cancel_o`` asks the engine, for one cycle, to drop every copy of the
-entry that has not left on tx. The core expects no answer. The entry closes
+``mc_cancel_o`` is registered like ``mc_load_o`` and asks the engine, for
+one cycle, to drop every copy of the entry that has not left on tx. The core expects no answer. The entry closes
 in the same cycle, and the engine must apply the cancel before any later load
 of that entry index, which comes one cycle later at the earliest.
 
@@ -264,15 +265,16 @@ cleared by a sweep.
 Pipeline
 --------
 
-Stage 1, arbitrate, picks one operation from the candidates in the order
-above. A candidate whose set is held by an operation in stages 2 to 5 is
+Stage 1, arbitrate (``csw_slice_arb``), picks one operation from the
+candidates in the order above. A candidate whose set is held by an operation in stages 2 to 5 is
 skipped, and there is no bypass. Stage 2, read, reads the row of the set from
 its sub-bank and compares the line with every tracker entry. Stage 3, check,
-corrects and checks each way, compares tags, finds the hit way and the victim,
-and reduces the tracker compare to the few entries the operation can touch.
-Stage 4, decide, applies the operation: it builds the new row, changes the
-tracker and the pending table, and pushes releases, multicast loads and
-generated responses. Stage 5, write, encodes the row and writes it back if it
+corrects and checks each way in the bank's decoders, compares tags and finds
+the hit way and the victim (``csw_sf_check``), and reduces the tracker compare
+to the one entry the operation works on, which it reads.
+Stage 4, decide (``csw_slice_decide``), applies the operation: it builds the
+new row, changes the tracker and the pending table, and pushes releases,
+multicast loads and generated responses. Stage 5, write, encodes the row and writes it back if it
 changed or if a way was corrected.
 
 A one-port sub-bank can read or write in a cycle, not both. When the
@@ -281,6 +283,13 @@ operation in stage 2 uses the sub-bank that stage 5 writes, it holds in stage
 only if they use the same sub-bank, so a conflict-free stream (alternating
 sub-banks, no set repeated within five operations) runs at one operation per
 cycle.
+
+The room in the release, response and timeout-event queues and in the
+pending table is kept as counts in stage 1. A count rises when an operation
+that may need an entry is accepted, and falls when the entry is popped or
+when the decide stage finds that the operation needs none (a Lookup that
+parks, a snoop with no ``RSP_FLT``). Arbitration compares registered counts
+only.
 
 Only operations of the same set touch tracker entries of lines in that set,
 and those never overlap in the pipeline. The stage 2 compare is therefore
