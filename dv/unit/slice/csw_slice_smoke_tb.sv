@@ -71,14 +71,15 @@ module csw_slice_smoke_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rel.valid && rel_ready) begin
+    // Outputs are watched only out of reset
+    if (rst_n && rel.valid && rel_ready) begin
       rels.push_back(rel);
       rel_cycles.push_back(cycle);
     end
-    if (gen.valid) gens.push_back(gen);
-    if (mc_load.valid) loads.push_back(mc_load);
-    if (mc_cancel.valid) cancels++;
-    if (err_evt.valid) evts.push_back(err_evt);
+    if (rst_n && gen.valid) gens.push_back(gen);
+    if (rst_n && mc_load.valid) loads.push_back(mc_load);
+    if (rst_n && mc_cancel.valid) cancels++;
+    if (rst_n && err_evt.valid) evts.push_back(err_evt);
   end
 
   function automatic logic [ADDR_W-1:0] line_addr(int unsigned tag, int unsigned set);
