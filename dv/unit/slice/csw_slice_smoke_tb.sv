@@ -517,6 +517,48 @@ module csw_slice_smoke_tb;
     rels.delete();
     rel_cycles.delete();
 
+    // Reset in mid-traffic. A Lookup offered from the first cycle after the
+    // reset is taken only once the sweep is done, and is then released.
+    fork
+      begin
+        for (int i = 0; i < 8; i++) begin
+          lkp_op = op(COP_LOOKUP, OP_RD_SHARED, line_addr(900 + i, 200 + i), node(i % 4), HOME,
+                      TXN_W'(i), '0, i);
+          do @(negedge clk); while (!lkp_ready);
+          step(1);
+        end
+      end
+      begin
+        step(4);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    lkp_op = '0;
+    step(3);
+    rst_n = 1'b1;
+    lkp_op = op(COP_LOOKUP, OP_RD_SHARED, line_addr(950, 210), node(1), HOME, TXN_W'(60), '0, 60);
+    rels.delete();
+    begin
+      int taken_cycle;
+      int done_cycle;
+      taken_cycle = -1;
+      done_cycle = -1;
+      while (taken_cycle < 0) begin
+        @(negedge clk);
+        if (init_done && done_cycle < 0) done_cycle = cycle;
+        if (lkp_ready) taken_cycle = cycle;
+        if (cycle > 2000 + first_cycle + 100000) break;
+      end
+      step(1);
+      lkp_op = '0;
+      check(taken_cycle >= 0 && done_cycle >= 0 && taken_cycle >= done_cycle,
+            $sformatf("Lookup after reset taken in cycle %0d, sweep done in cycle %0d",
+                      taken_cycle, done_cycle));
+    end
+    settle();
+    expect_rel(60, "Lookup after reset");
+
     step(20);
     if (errors == 0) $display("TEST PASSED %s", label);
     else $error("TEST FAILED %s with %0d errors", label, errors);
