@@ -227,7 +227,10 @@ $(addprefix compile-,$(LINT_BUILDS)): compile-%:
 	fi
 
 # Synthesis of the coherent build, outside CI
-SYNTH_DIR := $(BUILD_DIR)/synth
+# The top is the coherent build unless SYNTH_TOP names a unit (its defaults
+# are then its parameters), whose reports go to a folder of their own
+SYNTH_TOP ?= csw_coherent
+SYNTH_DIR := $(BUILD_DIR)/synth$(if $(filter-out csw_coherent,$(SYNTH_TOP)),-$(SYNTH_TOP))
 
 synth:
 	$(call require,tools/tools.mk)
@@ -238,7 +241,7 @@ synth:
 	@for lib in $(SYNTH_LIBS); do \
 	  if [ ! -f $$lib ]; then echo "error: library $$lib is missing" >&2; exit 1; fi; \
 	done
-	$(call team_synth,$(SYNTH_F),csw_coherent,syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	$(call team_synth,$(SYNTH_F),$(SYNTH_TOP),syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in summary slack timing cells estimate units; do \
 	  if [ ! -s $(SYNTH_DIR)/$$report.rpt ]; then \
 	    echo "error: synthesis wrote no $$report report" >&2; exit 1; \
@@ -249,7 +252,7 @@ synth:
 	if [ -z "$$cells" ] || [ -z "$$slack" ]; then \
 	  echo "error: no cell count or worst slack in $(SYNTH_DIR)/summary.rpt" >&2; exit 1; \
 	fi; \
-	echo "synth: csw_coherent $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
+	echo "synth: $(SYNTH_TOP) $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
 
 # Mutants
 mutants:
