@@ -240,9 +240,11 @@ A ``BI_SNP`` has ``src_id`` and ``orig_id`` 62, ``txn_id`` equal to the
 entry index and ``addr`` the victim line.
 
 ``mc_cancel_o`` is registered like ``mc_load_o`` and asks the engine, for
-one cycle, to drop every copy of the entry that has not left on tx. The core expects no answer. The entry closes
-in the same cycle, and the engine must apply the cancel before any later load
-of that entry index, which comes one cycle later at the earliest.
+one cycle, to drop every copy of the entry that has not left on tx. The core
+expects no answer, because it gives up every missing answer of the entry in
+the same decide. The entry closes then, or at its Complete, and a later load
+of the same index comes one cycle after the cancel at the earliest. The
+engine must apply the cancel before such a load.
 
 Errors and filter control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
