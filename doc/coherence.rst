@@ -403,6 +403,10 @@ Only these stalls and rules keep it equal to the atomic operations above:
 Registers
 ---------
 
+The filter's registers exist only in builds with a filter. In a build without
+one, the whole agent table and filter range is unmapped and answers with
+``pslverr_o``.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 20 8 10 44
@@ -413,11 +417,10 @@ Registers
      - Reset
      - Fields
    * - 0x200 + 4i
-     - ``AGENT[i]``, i = 0 to 31
+     - ``AGENT[i]``, i = 0 to ``NUM_AGENTS`` - 1
      - RW
      - 0
-     - [5:0] node ID, [12:8] egress port, [31] valid. An agent is configured
-       when valid is set.
+     - [5:0] node ID, [12:8] egress port, [31] valid
    * - 0x300
      - ``SF_CTRL``
      - RW
@@ -428,12 +431,37 @@ Registers
    * - 0x304
      - ``SF_STATUS``
      - RO
-     - 0x0
+     - 0x2
      - [0] init_done, [1] broadcast mode, [2] an uncorrectable error forced
-       broadcast mode since the last write of ``SF_CTRL``
+       broadcast mode since the last write of ``SF_CTRL``, [3] a
+       back-invalidation timeout forced broadcast mode since the last write
+       of ``SF_CTRL``
 
-``TRK_TIMEOUT`` is in the main register map. A write of 0 to
-``SF_CTRL.broadcast`` before ``init_done`` is ignored.
+Other bits read 0 and ignore writes. ``AGENT[i]`` for i of ``NUM_AGENTS`` and
+above, and the rest of the range up to 0x33C, are unmapped.
+
+Agent index i is the bit position of the agent in sharer vectors and in
+``agent_mask``. An agent is *configured* when its valid bit is set and its
+egress port is below ``NUM_PORTS``. The node ID identifies the agent in the
+``src_id`` of its requests and responses and is the ``dst_id`` of its snoop
+copies, which leave on the agent's egress port. Several agents may share one
+egress port (for example two caches behind one die-to-die adapter). Each then
+gets its own copy, and the copies wait for the port's snoop-copy queue in
+turn. Two configured agents must not have the same node ID. A copy takes the
+node ID and port that the table holds when the copy is sent, so software
+changes the table only while no snoop is in flight, for example before it ends
+broadcast mode.
+
+Writing 1 to ``SF_CTRL.init`` also enters broadcast mode, because the swept
+filter no longer knows the lines the agents hold. ``init_done`` reads 0 from
+that write until every slice has finished its sweep, and after reset until
+the first sweep is done. A write of 0 to ``SF_CTRL.broadcast`` before
+``init_done`` is ignored. An uncorrectable error or a BI timeout in the cycle
+of such a write wins, and the filter stays in broadcast mode.
+
+The filter's correctable and uncorrectable errors are counted in
+``ERR_COUNT[6]`` and ``ERR_COUNT[7]`` of the main register map, and
+``TRK_TIMEOUT`` is there too.
 
 Models
 ------

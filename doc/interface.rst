@@ -648,15 +648,20 @@ read-only registers are ignored without error. The C header
      - 0
      - [4:0] candidate 0, [9:5] candidate 1, [14:10] candidate 2, [19:15]
        candidate 3, [23:20] valid bit of candidates 0 to 3
-   * - 0x200 to 0x2FC
-     - agent table
+   * - 0x200 + 4i
+     - ``AGENT[i]``, i = 0 to ``NUM_AGENTS`` - 1
      - RW
      - 0
      - filter builds, see ``coherence.rst``
-   * - 0x300 to 0x33C
-     - filter control and status
+   * - 0x300
+     - ``SF_CTRL``
      - RW
-     - 0
+     - 0x1
+     - filter builds, see ``coherence.rst``
+   * - 0x304
+     - ``SF_STATUS``
+     - RO
+     - 0x2
      - filter builds, see ``coherence.rst``
    * - 0x340 to 0x34C
      - fence and fence status

@@ -94,11 +94,37 @@
 #define CSW_ROUTE_VALID_SHIFT(k)        (20u + (k))
 #define CSW_ROUTE_VALID_MASK(k)         (1u << CSW_ROUTE_VALID_SHIFT(k))
 
-/* Filter builds */
+/* Filter builds: agent table, one word per agent index */
 #define CSW_AGENT_BASE                  0x200u
 #define CSW_AGENT_LAST                  0x2FCu
+#define CSW_AGENT(i)                    (0x200u + 4u * (i))
+#define CSW_AGENT_NODE_SHIFT            0u
+#define CSW_AGENT_NODE_MASK             0x0000003Fu
+#define CSW_AGENT_PORT_SHIFT            8u
+#define CSW_AGENT_PORT_MASK             0x00001F00u
+#define CSW_AGENT_VALID_SHIFT           31u
+#define CSW_AGENT_VALID_MASK            0x80000000u
+
+/* Filter builds: control and status */
 #define CSW_SF_BASE                     0x300u
 #define CSW_SF_LAST                     0x33Cu
+
+#define CSW_SF_CTRL                     0x300u
+#define CSW_SF_CTRL_RESET               0x00000001u
+#define CSW_SF_CTRL_BROADCAST_SHIFT     0u
+#define CSW_SF_CTRL_BROADCAST_MASK      0x00000001u
+#define CSW_SF_CTRL_INIT_SHIFT          1u
+#define CSW_SF_CTRL_INIT_MASK           0x00000002u
+
+#define CSW_SF_STATUS                   0x304u
+#define CSW_SF_STATUS_INIT_DONE_SHIFT   0u
+#define CSW_SF_STATUS_INIT_DONE_MASK    0x00000001u
+#define CSW_SF_STATUS_BROADCAST_SHIFT   1u
+#define CSW_SF_STATUS_BROADCAST_MASK    0x00000002u
+#define CSW_SF_STATUS_UNCORR_SHIFT      2u
+#define CSW_SF_STATUS_UNCORR_MASK       0x00000004u
+#define CSW_SF_STATUS_BI_TIMEOUT_SHIFT  3u
+#define CSW_SF_STATUS_BI_TIMEOUT_MASK   0x00000008u
 
 /* Multistage builds */
 #define CSW_FENCE_BASE                  0x340u

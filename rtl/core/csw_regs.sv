@@ -51,7 +51,14 @@ module csw_regs
     input  hdr_t                                     err_capture_hdr_i,
     // Port flit counters
     input  logic         [            NUM_PORTS-1:0] rx_flit_i,
-    input  logic         [            NUM_PORTS-1:0] tx_flit_i
+    input  logic         [            NUM_PORTS-1:0] tx_flit_i,
+    // Agent table and filter control
+    output agent_t                                   agent_o            [NUM_AGENTS],
+    output logic                                     sf_broadcast_o,
+    output logic                                     sf_init_o,
+    input  logic         [           NUM_SLICES-1:0] sf_init_done_i,
+    input  logic         [           NUM_SLICES-1:0] sf_uncorr_i,
+    input  logic         [           NUM_SLICES-1:0] sf_bi_timeout_i
 );
 
   localparam int unsigned DATA_W = 32;
@@ -61,6 +68,8 @@ module csw_regs
   localparam int unsigned ERR_INDEX_W = $clog2(NUM_ERR_TYPES);
   localparam int unsigned ERR_INDEX_SLOTS = 2 ** ERR_INDEX_W;
   localparam int unsigned CAP_HDR_WORDS = HDR_W / DATA_W;
+  localparam bit FILTER = SF_ENTRIES != 0;
+  localparam int unsigned AGENT_INDEX_W = $clog2(MAX_AGENTS);
 
   // Reset values
   localparam logic [31:0] CLASS_WEIGHT_RESET = 32'h0404_0404;
@@ -85,7 +94,13 @@ module csw_regs
   // ERR_CAP_INFO fields
   localparam int unsigned CAP_VALID_BIT = 31;
 
-  typedef enum logic [3:0] {
+  // AGENT, SF_CTRL and SF_STATUS fields
+  localparam int unsigned AGENT_PORT_LSB = 8;
+  localparam int unsigned AGENT_VALID_BIT = 31;
+  localparam int unsigned SF_CTRL_BCAST_BIT = 0;
+  localparam int unsigned SF_CTRL_INIT_BIT = 1;
+
+  typedef enum logic [4:0] {
     SEL_NONE,
     SEL_ID,
     SEL_BUILD0,
@@ -101,7 +116,10 @@ module csw_regs
     SEL_ERR_COUNT,
     SEL_ROUTE,
     SEL_PORT_RX,
-    SEL_PORT_TX
+    SEL_PORT_TX,
+    SEL_AGENT,
+    SEL_SF_CTRL,
+    SEL_SF_STATUS
   } reg_sel_e;
 
   // Address decode
@@ -110,7 +128,9 @@ module csw_regs
   logic [PORT_W-1:0] port_index;
   logic [1:0] cap_hdr_index;
   logic [ERR_INDEX_W-1:0] err_index;
+  logic [AGENT_INDEX_W-1:0] agent_index;
 
+  assign agent_index   = paddr_i[2+:AGENT_INDEX_W];
   assign route_index   = paddr_i[2+:ROUTE_INDEX_W];
   assign port_index    = paddr_i[3+:PORT_W];
   assign cap_hdr_index = paddr_i[3:2];
@@ -147,7 +167,19 @@ module csw_regs
             sel = paddr_i[2] ? SEL_PORT_TX : SEL_PORT_RX;
           end
         end
-        // Agent table, filter and fence ranges are not built yet
+        REG_AGENT[15:8]: begin
+          if (FILTER && paddr_i[7] == 1'b0 && 32'(agent_index) < NUM_AGENTS) begin
+            sel = SEL_AGENT;
+          end
+        end
+        REG_SF_BASE[15:8]: begin
+          if (FILTER && paddr_i[7:0] == REG_SF_CTRL[7:0]) begin
+            sel = SEL_SF_CTRL;
+          end else if (FILTER && paddr_i[7:0] == REG_SF_STATUS[7:0]) begin
+            sel = SEL_SF_STATUS;
+          end
+        end
+        // The fence range is not built yet
         default: sel = SEL_NONE;
       endcase
     end
@@ -182,6 +214,7 @@ module csw_regs
   logic [ROUTE_INDEX_W-1:0] write_route_index_q;
   logic [PORT_W-1:0] write_port_q;
   logic [ERR_INDEX_W-1:0] write_err_index_q;
+  logic [AGENT_INDEX_W-1:0] write_agent_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,11 +222,13 @@ module csw_regs
       write_route_index_q <= '0;
       write_port_q        <= '0;
       write_err_index_q   <= '0;
+      write_agent_index_q <= '0;
     end else if (setup_or_wait) begin
       write_sel_q         <= sel;
       write_route_index_q <= route_index;
       write_port_q        <= port_index;
       write_err_index_q   <= err_index;
+      write_agent_index_q <= agent_index;
     end
   end
 
@@ -277,6 +312,129 @@ module csw_regs
     end
   end
 
+  // Agent table and filter control
+  logic [DATA_W-1:0] agent_word;
+  logic [DATA_W-1:0] sf_ctrl_word;
+  logic [DATA_W-1:0] sf_status_word;
+
+  if (FILTER) begin : g_filter
+    agent_t agent_q[NUM_AGENTS];
+    logic broadcast_d, broadcast_q;
+    logic uncorr_seen_q;
+    logic bi_timeout_seen_q;
+    logic init_q;
+    logic init_pending_q;
+    logic init_done;
+    logic ctrl_write;
+    logic enter;
+    logic leave;
+
+    for (genvar i = 0; i < NUM_AGENTS; i++) begin : g_agent
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          agent_q[i] <= '0;
+        end else if (write && write_sel_q == SEL_AGENT && 32'(write_agent_index_q) == i) begin
+          agent_q[i].node  <= pwdata_i[NODE_W-1:0];
+          agent_q[i].port  <= pwdata_i[AGENT_PORT_LSB+:PORT_W];
+          agent_q[i].valid <= pwdata_i[AGENT_VALID_BIT];
+        end
+      end
+
+      // An agent behind a port the build does not have is not configured
+      assign agent_o[i].node  = agent_q[i].node;
+      assign agent_o[i].port  = agent_q[i].port;
+      assign agent_o[i].valid = agent_q[i].valid && 32'(agent_q[i].port) < NUM_PORTS;
+    end
+
+    // Broadcast mode. Hardware events and a write of 1 enter it, and they
+    // win over a write of 0 in the same cycle. A write of 0 ends it only once
+    // the sweep is done.
+    assign ctrl_write = write && write_sel_q == SEL_SF_CTRL;
+    assign enter = sf_uncorr_i != '0 || sf_bi_timeout_i != '0 ||
+        (ctrl_write && (pwdata_i[SF_CTRL_BCAST_BIT] || pwdata_i[SF_CTRL_INIT_BIT]));
+    assign leave = ctrl_write && !pwdata_i[SF_CTRL_BCAST_BIT] && init_done;
+
+    always_comb begin
+      broadcast_d = broadcast_q;
+      if (enter) begin
+        broadcast_d = 1'b1;
+      end else if (leave) begin
+        broadcast_d = 1'b0;
+      end
+    end
+
+    // The slices lower their done flags a few cycles after the init pulse,
+    // so init_done is held low until we have seen one of them low.
+    assign init_done = !init_pending_q && sf_init_done_i == '1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        broadcast_q       <= 1'b1;
+        uncorr_seen_q     <= 1'b0;
+        bi_timeout_seen_q <= 1'b0;
+        init_q            <= 1'b0;
+        init_pending_q    <= 1'b0;
+      end else begin
+        broadcast_q <= broadcast_d;
+        init_q      <= ctrl_write && pwdata_i[SF_CTRL_INIT_BIT];
+        if (sf_uncorr_i != '0) begin
+          uncorr_seen_q <= 1'b1;
+        end else if (ctrl_write) begin
+          uncorr_seen_q <= 1'b0;
+        end
+        if (sf_bi_timeout_i != '0) begin
+          bi_timeout_seen_q <= 1'b1;
+        end else if (ctrl_write) begin
+          bi_timeout_seen_q <= 1'b0;
+        end
+        if (ctrl_write && pwdata_i[SF_CTRL_INIT_BIT]) begin
+          init_pending_q <= 1'b1;
+        end else if (sf_init_done_i != '1) begin
+          init_pending_q <= 1'b0;
+        end
+      end
+    end
+
+    assign sf_broadcast_o = broadcast_q;
+    assign sf_init_o = init_q;
+
+    always_comb begin
+      agent_word = '0;
+      for (int unsigned i = 0; i < NUM_AGENTS; i++) begin
+        if (32'(agent_index) == i) begin
+          agent_word[NODE_W-1:0]                 = agent_q[i].node;
+          agent_word[AGENT_PORT_LSB+:PORT_W]     = agent_q[i].port;
+          agent_word[AGENT_VALID_BIT]            = agent_q[i].valid;
+        end
+      end
+    end
+
+    always_comb begin
+      sf_ctrl_word                    = '0;
+      sf_ctrl_word[SF_CTRL_BCAST_BIT] = broadcast_q;
+      sf_status_word                  = '0;
+      sf_status_word[0]               = init_done;
+      sf_status_word[1]               = broadcast_q;
+      sf_status_word[2]               = uncorr_seen_q;
+      sf_status_word[3]               = bi_timeout_seen_q;
+    end
+
+    `CSW_ASSERT(EventEntersBroadcast, sf_uncorr_i != '0 || sf_bi_timeout_i != '0 |=> broadcast_q)
+    `CSW_ASSERT(LeaveOnlyAfterInit, $fell(broadcast_q) |-> $past(init_done && ctrl_write))
+  end else begin : g_no_filter
+    for (genvar i = 0; i < NUM_AGENTS; i++) begin : g_agent
+      assign agent_o[i] = '0;
+    end
+    assign sf_broadcast_o = 1'b0;
+    assign sf_init_o      = 1'b0;
+    assign agent_word     = '0;
+    assign sf_ctrl_word   = '0;
+    assign sf_status_word = '0;
+
+    logic unused_filter;
+    assign unused_filter = ^{sf_init_done_i, sf_uncorr_i, sf_bi_timeout_i, write_agent_index_q};
+  end
+
   // Read mux
   logic [DATA_W-1:0] route_word, rx_count_word, tx_count_word, cap_info_word, cap_hdr_word;
   logic [ERR_INDEX_SLOTS-1:0][ERR_COUNT_W-1:0] err_count;
@@ -324,6 +482,9 @@ module csw_regs
       SEL_ROUTE:        rdata_d = route_word;
       SEL_PORT_RX:      rdata_d = rx_count_word;
       SEL_PORT_TX:      rdata_d = tx_count_word;
+      SEL_AGENT:        rdata_d = agent_word;
+      SEL_SF_CTRL:      rdata_d = sf_ctrl_word;
+      SEL_SF_STATUS:    rdata_d = sf_status_word;
       default:          rdata_d = '0;
     endcase
   end

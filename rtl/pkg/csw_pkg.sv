@@ -249,6 +249,13 @@ package csw_pkg;
     logic                  gen;
   } coh_rel_t;
 
+  // Agent table entry, one per tracked caching agent
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    logic [NODE_W-1:0] node;
+  } agent_t;
+
   // Control and status between registers and units
   typedef struct packed {
     logic [NUM_CLASSES-1:0][7:0] class_weight;
@@ -273,6 +280,8 @@ package csw_pkg;
   localparam logic [15:0] REG_ROUTE        = 16'h0100;
   localparam logic [15:0] REG_AGENT        = 16'h0200;
   localparam logic [15:0] REG_SF_BASE      = 16'h0300;
+  localparam logic [15:0] REG_SF_CTRL      = 16'h0300;
+  localparam logic [15:0] REG_SF_STATUS    = 16'h0304;
   localparam logic [15:0] REG_FENCE_BASE   = 16'h0340;
   localparam logic [15:0] REG_PORT_COUNT   = 16'h0400;
 

@@ -133,6 +133,12 @@ module csw_top
   hdr_t err_capture_hdr;
   logic [NUM_PORTS-1:0] rx_flit;
   logic [NUM_PORTS-1:0] tx_flit;
+  agent_t agent[NUM_AGENTS];
+  logic sf_broadcast;
+  logic sf_init;
+  logic [NUM_SLICES-1:0] sf_init_done;
+  logic [NUM_SLICES-1:0] sf_uncorr;
+  logic [NUM_SLICES-1:0] sf_bi_timeout;
 
   csw_regs #(
       .NUM_PORTS    (NUM_PORTS),
@@ -171,7 +177,13 @@ module csw_top
       .err_capture_tx_i   (err_capture_tx),
       .err_capture_hdr_i  (err_capture_hdr),
       .rx_flit_i          (rx_flit),
-      .tx_flit_i          (tx_flit)
+      .tx_flit_i          (tx_flit),
+      .agent_o            (agent),
+      .sf_broadcast_o     (sf_broadcast),
+      .sf_init_o          (sf_init),
+      .sf_init_done_i     (sf_init_done),
+      .sf_uncorr_i        (sf_uncorr),
+      .sf_bi_timeout_i    (sf_bi_timeout)
   );
 
   csw_route_table u_route_table (
@@ -231,6 +243,10 @@ module csw_top
     assign slice_msg_none[s] = '0;
     assign err_evt[2*NUM_PORTS+s] = '0;
   end
+
+  assign sf_init_done  = '0;
+  assign sf_uncorr     = '0;
+  assign sf_bi_timeout = '0;
 
   // Ingress
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ingress
@@ -334,8 +350,11 @@ module csw_top
 
   always_comb begin
     unused_slice = 1'b0;
+    for (int unsigned i = 0; i < NUM_AGENTS; i++) begin
+      unused_slice ^= ^agent[i];
+    end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      unused_slice ^= ^{coh_op[p], depart[p]};
+      unused_slice ^= ^{coh_op[p], depart[p], sf_broadcast, sf_init};
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         unused_slice ^= snp_ready[p][s] ^ rsp_ready[p][s];
       end
