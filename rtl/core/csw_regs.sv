@@ -53,7 +53,7 @@ module csw_regs
     input  logic         [            NUM_PORTS-1:0] rx_flit_i,
     input  logic         [            NUM_PORTS-1:0] tx_flit_i,
     // Agent table and filter control
-    output agent_t                                   agent_o            [NUM_AGENTS],
+    output agent_cfg_t                                   agent_o            [NUM_AGENTS],
     output logic                                     sf_broadcast_o,
     output logic                                     sf_init_o,
     input  logic         [           NUM_SLICES-1:0] sf_init_done_i,
@@ -318,7 +318,7 @@ module csw_regs
   logic [DATA_W-1:0] sf_status_word;
 
   if (FILTER) begin : g_filter
-    agent_t agent_q[NUM_AGENTS];
+    agent_cfg_t agent_q[NUM_AGENTS];
     logic broadcast_d, broadcast_q;
     logic uncorr_seen_q;
     logic bi_timeout_seen_q;

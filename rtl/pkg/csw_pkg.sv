@@ -250,13 +250,6 @@ package csw_pkg;
     logic                  gen;
   } coh_rel_t;
 
-  // Agent table entry, one per tracked caching agent
-  typedef struct packed {
-    logic              valid;
-    logic [PORT_W-1:0] port;
-    logic [NODE_W-1:0] node;
-  } agent_t;
-
   // Control and status between registers and units
   typedef struct packed {
     logic [NUM_CLASSES-1:0][7:0] class_weight;
@@ -327,6 +320,7 @@ package csw_pkg;
   // Release of a held message, with the port that holds it
   typedef struct packed {
     logic                  valid;
+    logic                  drop;
     logic [PORT_W-1:0]     port;
     logic [IBUF_PTR_W-1:0] slot;
     logic                  gen;

@@ -133,7 +133,7 @@ module csw_top
   hdr_t err_capture_hdr;
   logic [NUM_PORTS-1:0] rx_flit;
   logic [NUM_PORTS-1:0] tx_flit;
-  agent_t agent[NUM_AGENTS];
+  agent_cfg_t agent[NUM_AGENTS];
   logic sf_broadcast;
   logic sf_init;
   logic [NUM_SLICES-1:0] sf_init_done;
