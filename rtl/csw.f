@@ -15,6 +15,8 @@ rtl/prim/models/fakeregfile_128x64.sv
 rtl/prim/models/fakeregfile_32x46.sv
 rtl/prim/models/fakeregfile_64x64.sv
 rtl/core/csw_alloc.sv
+rtl/core/csw_coh_net.sv
+rtl/core/csw_snp_mcast.sv
 rtl/core/csw_alloc_credit.sv
 rtl/core/csw_egress.sv
 rtl/core/csw_egress_arb.sv

@@ -7,6 +7,8 @@ rtl/prim/csw_fifo.sv
 rtl/prim/csw_ram_1r1w.sv
 rtl/prim/csw_ram_1p.sv
 rtl/core/csw_alloc.sv
+rtl/core/csw_coh_net.sv
+rtl/core/csw_snp_mcast.sv
 rtl/core/csw_alloc_credit.sv
 rtl/core/csw_egress.sv
 rtl/core/csw_egress_arb.sv

@@ -37,8 +37,10 @@ module csw_egress
     // Generated messages
     input  gen_msg_t turn_msg_i,
     output logic     turn_ready_o,
-    input  gen_msg_t snp_msg_i   [NUM_SLICES],
-    output logic     snp_ready_o [NUM_SLICES],
+    input  gen_msg_t         snp_msg_i   [NUM_SLICES],
+    input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
+    output logic             snp_pop_o   [NUM_SLICES],
+    output logic             snp_sent_o  [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
 
@@ -180,7 +182,9 @@ module csw_egress
       .turn_msg_i  (turn_msg_i),
       .turn_ready_o(turn_ready_o),
       .snp_msg_i   (snp_msg_i),
-      .snp_ready_o (snp_ready_o),
+      .snp_cancel_i(snp_cancel_i),
+      .snp_pop_o   (snp_pop_o),
+      .snp_sent_o  (snp_sent_o),
       .rsp_msg_i   (rsp_msg_i),
       .rsp_ready_o (rsp_ready_o),
       .vc_free_i   (idle),

@@ -5,7 +5,9 @@
 // queue, so every ready is a register. Per class we offer one queue head
 // that fits: a VC of the class with no message open on tx and credit for all
 // its flits. The VC is the lowest free one holding its dedicated credit, else
-// the lowest free one.
+// the lowest free one. A snoop-copy queue is a two-slot ring that its slice
+// mirrors: the slice pushes only into a free slot, may cancel a slot until
+// the copy is taken, and hears of every copy that leaves, sent or dropped.
 `include "csw_assert.svh"
 
 module csw_egress_gen
@@ -21,8 +23,10 @@ module csw_egress_gen
     // Sources
     input  gen_msg_t turn_msg_i,
     output logic     turn_ready_o,
-    input  gen_msg_t snp_msg_i   [NUM_SLICES],
-    output logic     snp_ready_o [NUM_SLICES],
+    input  gen_msg_t         snp_msg_i   [NUM_SLICES],
+    input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
+    output logic             snp_pop_o   [NUM_SLICES],
+    output logic             snp_sent_o  [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
 
@@ -58,34 +62,87 @@ module csw_egress_gen
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     assign source[1+slice] = snp_msg_i[slice];
     assign source[1+NUM_SLICES+slice] = rsp_msg_i[slice];
-    assign snp_ready_o[slice] = source_ready[1+slice];
     assign rsp_ready_o[slice] = source_ready[1+NUM_SLICES+slice];
   end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
     entry_t entry_in;
-    logic [ENTRY_W-1:0] entry_out;
-    logic [1:0] unused_count;
 
     assign entry_in.cls = source[queue].cls;
     assign entry_in.hdr = source[queue].hdr;
 
-    csw_fifo #(
-        .DEPTH(2),
-        .WIDTH(ENTRY_W)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(source[queue].valid),
-        .ready_o(source_ready[queue]),
-        .data_i (entry_in),
-        .valid_o(head_valid[queue]),
-        .ready_i(pop[queue]),
-        .data_o (entry_out),
-        .count_o(unused_count)
-    );
+    if (queue >= 1 && queue <= NUM_SLICES) begin : g_ring
+      localparam int unsigned SLICE = queue - 1;
 
-    assign head[queue] = entry_t'(entry_out);
+      entry_t slot_q[2];
+      logic [1:0] valid_q;
+      logic wr_ptr_q;
+      logic rd_ptr_q;
+      logic drop;
+      logic leave;
+      logic pop_q;
+      logic sent_q;
+
+      // A cancelled head is dropped at once and never offered
+      assign drop  = valid_q[rd_ptr_q] && snp_cancel_i[SLICE][rd_ptr_q];
+      assign leave = pop[queue] || drop;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q  <= '0;
+          wr_ptr_q <= 1'b0;
+          rd_ptr_q <= 1'b0;
+          pop_q    <= 1'b0;
+          sent_q   <= 1'b0;
+        end else begin
+          if (source[queue].valid) begin
+            valid_q[wr_ptr_q] <= 1'b1;
+            wr_ptr_q <= !wr_ptr_q;
+          end
+          if (leave) begin
+            valid_q[rd_ptr_q] <= 1'b0;
+            rd_ptr_q <= !rd_ptr_q;
+          end
+          pop_q  <= leave;
+          sent_q <= pop[queue];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (source[queue].valid) begin
+          slot_q[wr_ptr_q] <= entry_in;
+        end
+      end
+
+      assign source_ready[queue] = !valid_q[wr_ptr_q];
+      assign head_valid[queue] = valid_q[rd_ptr_q] && !snp_cancel_i[SLICE][rd_ptr_q];
+      assign head[queue] = slot_q[rd_ptr_q];
+      assign snp_pop_o[SLICE] = pop_q;
+      assign snp_sent_o[SLICE] = sent_q;
+
+      `CSW_ASSERT(PushIntoFreeSlot, source[queue].valid |-> !valid_q[wr_ptr_q])
+      `CSW_ASSERT(DropNotTaken, drop |-> !pop[queue])
+    end else begin : g_fifo
+      logic [ENTRY_W-1:0] entry_out;
+      logic [1:0] unused_count;
+
+      csw_fifo #(
+          .DEPTH(2),
+          .WIDTH(ENTRY_W)
+      ) u_fifo (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(source[queue].valid),
+          .ready_o(source_ready[queue]),
+          .data_i (entry_in),
+          .valid_o(head_valid[queue]),
+          .ready_i(pop[queue]),
+          .data_o (entry_out),
+          .count_o(unused_count)
+      );
+
+      assign head[queue] = entry_t'(entry_out);
+    end
   end
 
   // Free VC per class
@@ -180,7 +237,9 @@ module csw_egress_gen
     `CSW_ASSERT(ClassMatchesOpcode, msg.valid |-> msg.cls == opcode_class(msg.hdr.opcode))
     `CSW_ASSERT(PayloadOnlyData, msg.valid |-> msg.hdr.len == '0 || msg.cls == CLS_DAT)
     `CSW_ASSERT(LenInRange, msg.valid |-> msg.hdr.len <= LEN_W'(MAX_PAYLOAD_FLITS))
-    `CSW_ASSERT(SourceHeld, msg.valid && !source_ready[queue] |=> msg.valid && $stable(msg))
+    if (queue < 1 || queue > NUM_SLICES) begin : g_held
+      `CSW_ASSERT(SourceHeld, msg.valid && !source_ready[queue] |=> msg.valid && $stable(msg))
+    end
   end
 
 endmodule

@@ -235,12 +235,15 @@ module csw_top
   // accepted, nothing is released and no slice message reaches an egress.
   gen_msg_t slice_msg_none[NUM_SLICES];
   coh_op_t coh_op[NUM_PORTS];
-  logic snp_ready[NUM_PORTS][NUM_SLICES];
+  logic [1:0] snp_cancel_none[NUM_SLICES];
+  logic snp_pop[NUM_PORTS][NUM_SLICES];
+  logic snp_sent[NUM_PORTS][NUM_SLICES];
   logic rsp_ready[NUM_PORTS][NUM_SLICES];
   depart_t depart[NUM_PORTS];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_none
     assign slice_msg_none[s] = '0;
+    assign snp_cancel_none[s] = '0;
     assign err_evt[2*NUM_PORTS+s] = '0;
   end
 
@@ -335,7 +338,9 @@ module csw_top
         .turn_msg_i    (turn_msg[p]),
         .turn_ready_o  (turn_ready[p]),
         .snp_msg_i     (slice_msg_none),
-        .snp_ready_o   (snp_ready[p]),
+        .snp_cancel_i  (snp_cancel_none),
+        .snp_pop_o     (snp_pop[p]),
+        .snp_sent_o    (snp_sent[p]),
         .rsp_msg_i     (slice_msg_none),
         .rsp_ready_o   (rsp_ready[p]),
         .depart_o      (depart[p]),
@@ -356,7 +361,7 @@ module csw_top
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       unused_slice ^= ^{coh_op[p], depart[p], sf_broadcast, sf_init};
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        unused_slice ^= snp_ready[p][s] ^ rsp_ready[p][s];
+        unused_slice ^= snp_pop[p][s] ^ snp_sent[p][s] ^ rsp_ready[p][s];
       end
     end
   end

@@ -1,0 +1,363 @@
+// Port-to-slice operation network and slice-to-port releases
+//
+// Every slice has three operation queues (updates, snoops, Lookups), each
+// filled by a round-robin arbiter over the ports, so a full Lookup queue never
+// holds up the other two. Completes made from the egress departures wait in a
+// small queue per port and compete for the update queues beside the ports.
+// Releases from the slices set a bit per (port, generation, slot), and each
+// port takes one of its bits per cycle, so releases that meet are never lost.
+`include "csw_assert.svh"
+
+module csw_coh_net
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS  = 16,
+    parameter int unsigned NUM_AGENTS = 16,
+    parameter int unsigned OP_DEPTH   = 4,
+    parameter int unsigned CMP_DEPTH  = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ports
+    input  coh_op_t           op_i      [NUM_PORTS],
+    output logic              op_ready_o[NUM_PORTS],
+    input  depart_t           depart_i  [NUM_PORTS],
+    output coh_rel_t          rel_o     [NUM_PORTS],
+
+    // Agent table
+    input agent_cfg_t [MAX_AGENTS-1:0] agent_cfg_i,
+
+    // Slices
+    output coh_op_t                  upd_op_o   [NUM_SLICES],
+    input  logic    [NUM_SLICES-1:0] upd_ready_i,
+    output coh_op_t                  snp_op_o   [NUM_SLICES],
+    input  logic    [NUM_SLICES-1:0] snp_ready_i,
+    output coh_op_t                  lkp_op_o   [NUM_SLICES],
+    input  logic    [NUM_SLICES-1:0] lkp_ready_i,
+    input  slice_rel_t               slice_rel_i[NUM_SLICES],
+    output logic    [NUM_SLICES-1:0] slice_rel_ready_o
+);
+
+  localparam int unsigned NUM_GROUPS = 3;
+  localparam int unsigned GRP_UPD = 0;
+  localparam int unsigned GRP_SNP = 1;
+  localparam int unsigned GRP_LKP = 2;
+  localparam int unsigned OP_W = $bits(coh_op_t);
+  localparam int unsigned REL_SLOTS = 2 * IBUF_DEPTH;
+  localparam int unsigned REL_IDX_W = IBUF_PTR_W + 1;
+
+  function automatic int unsigned group_of(cop_e kind);
+    case (kind)
+      COP_LOOKUP: return GRP_LKP;
+      COP_SNOOP:  return GRP_SNP;
+      default:    return GRP_UPD;
+    endcase
+  endfunction
+
+  // Node IDs of configured agents
+  logic [NUM_NODES-1:0] node_is_agent_d, node_is_agent_q;
+
+  always_comb begin
+    node_is_agent_d = '0;
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      if (agent_cfg_i[a].valid) begin
+        node_is_agent_d[agent_cfg_i[a].node] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_is_agent_q <= '0;
+    end else begin
+      node_is_agent_q <= node_is_agent_d;
+    end
+  end
+
+  // Completes from departures
+  typedef struct packed {
+    opcode_e             opcode;
+    logic [NODE_W-1:0]   dst_id;
+    logic [TXN_W-1:0]    txn_id;
+    logic [ADDR_W-1:0]   addr;
+  } complete_t;
+
+  depart_t depart_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] cmp_push;
+  logic [NUM_PORTS-1:0] cmp_room;
+  logic [NUM_PORTS-1:0] cmp_valid;
+  logic [NUM_PORTS-1:0] cmp_pop;
+  complete_t cmp_head[NUM_PORTS];
+  coh_op_t cmp_op[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_complete
+    complete_t entry_in;
+    logic [$bits(complete_t)-1:0] entry_out;
+    logic [$clog2(CMP_DEPTH+1)-1:0] unused_count;
+    hdr_t hdr;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        depart_q[p] <= '0;
+      end else begin
+        depart_q[p] <= depart_i[p];
+      end
+    end
+
+    // The tail of a read completion to a caching agent, sent or discarded
+    assign hdr = depart_q[p].hdr;
+    assign cmp_push[p] = depart_q[p].valid && (hdr.opcode == OP_CMP_DATA ||
+        hdr.opcode == OP_DATA_ERR) && node_is_agent_q[hdr.dst_id];
+
+    assign entry_in.opcode = hdr.opcode;
+    assign entry_in.dst_id = hdr.dst_id;
+    assign entry_in.txn_id = hdr.txn_id;
+    assign entry_in.addr   = hdr.addr;
+
+    csw_fifo #(
+        .DEPTH(CMP_DEPTH),
+        .WIDTH($bits(complete_t))
+    ) u_cmp_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cmp_push[p]),
+        .ready_o(cmp_room[p]),
+        .data_i (entry_in),
+        .valid_o(cmp_valid[p]),
+        .ready_i(cmp_pop[p]),
+        .data_o (entry_out),
+        .count_o(unused_count)
+    );
+
+    assign cmp_head[p] = complete_t'(entry_out);
+
+    always_comb begin
+      cmp_op[p]            = '0;
+      cmp_op[p].valid      = cmp_valid[p];
+      cmp_op[p].kind       = COP_COMPLETE;
+      cmp_op[p].port       = PORT_W'(p);
+      cmp_op[p].hdr.opcode = cmp_head[p].opcode;
+      cmp_op[p].hdr.dst_id = cmp_head[p].dst_id;
+      cmp_op[p].hdr.src_id = NODE_SWITCH;
+      cmp_op[p].hdr.txn_id = cmp_head[p].txn_id;
+      cmp_op[p].hdr.addr   = cmp_head[p].addr;
+    end
+
+    `CSW_ASSERT(CompleteNotLost, cmp_push[p] |-> cmp_room[p])
+  end
+
+  // Operation queues per slice and group
+  logic [NUM_PORTS-1:0] port_gnt[NUM_SLICES][NUM_GROUPS];
+  logic [NUM_PORTS-1:0] cmp_gnt[NUM_SLICES];
+  coh_op_t queue_head[NUM_SLICES][NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] queue_ready[NUM_SLICES];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+      localparam int unsigned NUM_REQ = (g == GRP_UPD) ? 2 * NUM_PORTS : NUM_PORTS;
+
+      logic [NUM_REQ-1:0] req;
+      logic [NUM_REQ-1:0] gnt;
+      logic [$clog2(NUM_REQ)-1:0] unused_idx;
+      logic any;
+      logic room;
+      coh_op_t push_op;
+      logic [OP_W-1:0] head_bits;
+      logic head_valid;
+      logic pop;
+      logic [$clog2(OP_DEPTH+1)-1:0] unused_count;
+
+      // Port requests, and the Completes beside them in the update group
+      for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
+        assign req[p] = room && op_i[p].valid && op_i[p].hdr.addr[SLICE_W-1:0] == SLICE_W'(s) &&
+            group_of(op_i[p].kind) == g;
+        if (g == GRP_UPD) begin : g_cmp_req
+          assign req[NUM_PORTS+p] = room && cmp_valid[p] &&
+              cmp_head[p].addr[SLICE_W-1:0] == SLICE_W'(s);
+        end
+      end
+
+      csw_rr_arb #(
+          .N(NUM_REQ)
+      ) u_arb (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .req_i   (req),
+          .update_i(any),
+          .gnt_o   (gnt),
+          .idx_o   (unused_idx),
+          .any_o   (any)
+      );
+
+      assign port_gnt[s][g] = gnt[NUM_PORTS-1:0];
+      if (g == GRP_UPD) begin : g_cmp_gnt
+        assign cmp_gnt[s] = gnt[2*NUM_PORTS-1:NUM_PORTS];
+      end
+
+      always_comb begin
+        push_op = '0;
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          push_op |= gnt[p] ? op_i[p] : '0;
+        end
+        if (g == GRP_UPD) begin
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            push_op |= gnt[NUM_PORTS+p] ? cmp_op[p] : '0;
+          end
+        end
+      end
+
+      csw_fifo #(
+          .DEPTH(OP_DEPTH),
+          .WIDTH(OP_W)
+      ) u_fifo (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(any),
+          .ready_o(room),
+          .data_i (push_op),
+          .valid_o(head_valid),
+          .ready_i(pop),
+          .data_o (head_bits),
+          .count_o(unused_count)
+      );
+
+      always_comb begin
+        queue_head[s][g] = coh_op_t'(head_bits);
+        queue_head[s][g].valid = head_valid;
+      end
+
+      assign queue_ready[s][g] = room;
+
+      if (g == GRP_UPD) begin : g_pop_upd
+        assign pop = upd_ready_i[s];
+      end else if (g == GRP_SNP) begin : g_pop_snp
+        assign pop = snp_ready_i[s];
+      end else begin : g_pop_lkp
+        assign pop = lkp_ready_i[s];
+      end
+
+      `CSW_ASSERT(PushHasRoom, any |-> room)
+    end
+
+    assign upd_op_o[s] = queue_head[s][GRP_UPD];
+    assign snp_op_o[s] = queue_head[s][GRP_SNP];
+    assign lkp_op_o[s] = queue_head[s][GRP_LKP];
+  end
+
+  // Port readies and Complete pops
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      op_ready_o[p] = 1'b0;
+      cmp_pop[p] = 1'b0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        cmp_pop[p] |= cmp_gnt[s][p];
+        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+          op_ready_o[p] |= port_gnt[s][g][p];
+        end
+      end
+    end
+  end
+
+  // Releases, registered at the slices
+  slice_rel_t slice_rel_q[NUM_SLICES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        slice_rel_q[s] <= '0;
+      end
+    end else begin
+      slice_rel_q <= slice_rel_i;
+    end
+  end
+
+  // The bit array never fills, so the slices may always release
+  assign slice_rel_ready_o = '1;
+
+  // One release bit per (generation, slot) of each port. A held message has
+  // one release, and a stale release of an earlier message in the slot can
+  // only differ from it in the generation, so no two releases share a bit.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_release
+    logic [REL_SLOTS-1:0] set;
+    logic [REL_SLOTS-1:0] set_drop;
+    logic [REL_SLOTS-1:0] pend_d, pend_q;
+    logic [REL_SLOTS-1:0] drop_d, drop_q;
+    logic [REL_SLOTS-1:0] gnt;
+    logic [REL_IDX_W-1:0] idx;
+    logic any;
+    coh_rel_t rel_d, rel_q;
+
+    always_comb begin
+      set = '0;
+      set_drop = '0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (slice_rel_q[s].valid && slice_rel_q[s].port == PORT_W'(p)) begin
+          set[{slice_rel_q[s].gen, slice_rel_q[s].slot}] = 1'b1;
+          set_drop[{slice_rel_q[s].gen, slice_rel_q[s].slot}] = slice_rel_q[s].drop;
+        end
+      end
+    end
+
+    csw_rr_arb #(
+        .N(REL_SLOTS)
+    ) u_arb (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (pend_q),
+        .update_i(any),
+        .gnt_o   (gnt),
+        .idx_o   (idx),
+        .any_o   (any)
+    );
+
+    assign pend_d = (pend_q & ~gnt) | set;
+    assign drop_d = (drop_q & ~set) | set_drop;
+
+    always_comb begin
+      rel_d       = '0;
+      rel_d.valid = any;
+      rel_d.drop  = drop_q[idx];
+      rel_d.slot  = idx[IBUF_PTR_W-1:0];
+      rel_d.gen   = idx[IBUF_PTR_W];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_q <= '0;
+        drop_q <= '0;
+        rel_q  <= '0;
+      end else begin
+        pend_q <= pend_d;
+        drop_q <= drop_d;
+        rel_q  <= rel_d;
+      end
+    end
+
+    assign rel_o[p] = rel_q;
+
+    `CSW_ASSERT(ReleaseOnce, (set & pend_q & ~gnt) == '0)
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS <= MAX_PORTS && NUM_AGENTS <= MAX_AGENTS &&
+                   OP_DEPTH >= 2 && CMP_DEPTH >= 1)
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    `CSW_ASSERT(OpHeld, op_i[p].valid && !op_ready_o[p] |=> op_i[p].valid && $stable(op_i[p]))
+    `CSW_ASSERT(OpKnown, op_i[p].valid |-> !$isunknown(op_i[p]))
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
+    `CSW_ASSERT(ReleasePortInRange,
+                slice_rel_i[s].valid |-> 32'(slice_rel_i[s].port) < NUM_PORTS)
+    for (genvar t = s + 1; t < NUM_SLICES; t++) begin : g_pair
+      `CSW_ASSERT(ReleasesDiffer,
+                  !(slice_rel_i[s].valid && slice_rel_i[t].valid &&
+                    slice_rel_i[s].port == slice_rel_i[t].port &&
+                    slice_rel_i[s].slot == slice_rel_i[t].slot &&
+                    slice_rel_i[s].gen == slice_rel_i[t].gen))
+    end
+  end
+
+endmodule

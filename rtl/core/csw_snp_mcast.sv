@@ -1,0 +1,410 @@
+// Snoop multicast engine of one slice
+//
+// A load sets one pending bit per (target agent, tracker entry) and stores
+// the snoop in a RAM. Each cycle we pick, round robin, an agent that has a
+// pending bit and whose egress has a free slot in this slice's two-slot
+// snoop-copy queue, take that agent's next entry, read the snoop and send the
+// copy, so a copy waits only on its own port. We mirror every port's queue
+// until the egress reports that the copy left on tx, which lets a cancel drop
+// copies that are still queued.
+`include "csw_assert.svh"
+
+module csw_snp_mcast
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS  = 16,
+    parameter int unsigned NUM_AGENTS = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slice core
+    input  mc_load_t      load_i,
+    input  mc_cancel_t    cancel_i,
+    output mc_cancelled_t cancelled_o,
+
+    // Agent table
+    input agent_cfg_t [MAX_AGENTS-1:0] agent_cfg_i,
+
+    // Snoop-copy queues of the egresses
+    output hdr_t                 copy_hdr_o,
+    output logic [NUM_PORTS-1:0] copy_valid_o,
+    output logic [          1:0] copy_cancel_o[NUM_PORTS],
+    input  logic [NUM_PORTS-1:0] copy_pop_i,
+    input  logic [NUM_PORTS-1:0] copy_sent_i
+);
+
+  localparam int unsigned ENTRIES = TRK_ENTRIES;
+  localparam int unsigned ENTRY_W = TRK_IDX_W;
+  localparam int unsigned AGENT_IDX_W = NUM_AGENTS > 1 ? $clog2(NUM_AGENTS) : 1;
+  localparam int unsigned SLOTS = 2;
+
+  // Snoop fields kept per entry
+  typedef struct packed {
+    opcode_e               opcode;
+    logic [NODE_W-1:0]     src_id;
+    logic [TXN_W-1:0]      txn_id;
+    logic [ADDR_W-1:0]     addr;
+    logic [NODE_W-1:0]     orig_id;
+    logic [MAX_AGENTS-1:0] agent_mask;
+  } snoop_t;
+
+  // Core requests, registered
+  mc_load_t load_q;
+  mc_cancel_t cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q   <= '0;
+      cancel_q <= '0;
+    end else begin
+      load_q   <= load_i;
+      cancel_q <= cancel_i;
+    end
+  end
+
+  // Column masks of this cycle's load and cancel
+  logic [ENTRIES-1:0] load_col;
+  logic [ENTRIES-1:0] cancel_col;
+
+  always_comb begin
+    load_col   = '0;
+    cancel_col = '0;
+    if (load_q.valid) begin
+      load_col[load_q.entry] = 1'b1;
+    end
+    if (cancel_q.valid) begin
+      cancel_col[cancel_q.entry] = 1'b1;
+    end
+  end
+
+  // Mirror of the egress queues
+  logic [SLOTS-1:0] slot_valid_q[NUM_PORTS];
+  logic [SLOTS-1:0] slot_cancel_q[NUM_PORTS];
+  logic [ENTRY_W-1:0] slot_entry_q[NUM_PORTS][SLOTS];
+  logic [AGENT_IDX_W-1:0] slot_agent_q[NUM_PORTS][SLOTS];
+  logic [NUM_PORTS-1:0] wr_ptr_q;
+  logic [NUM_PORTS-1:0] rd_ptr_q;
+  logic [NUM_PORTS-1:0] room;
+  logic [MAX_PORTS-1:0] room_wide;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room
+    assign room[p] = !slot_valid_q[p][wr_ptr_q[p]];
+  end
+
+  always_comb begin
+    room_wide = '0;
+    room_wide[NUM_PORTS-1:0] = room;
+  end
+
+  // Agent pick
+  logic [ENTRIES-1:0] pending_q[NUM_AGENTS];
+  logic [ENTRY_W-1:0] next_q[NUM_AGENTS];
+  logic [NUM_AGENTS-1:0] next_valid_q;
+  logic [NUM_AGENTS-1:0] agent_req;
+  logic [NUM_AGENTS-1:0] agent_gnt;
+  logic [AGENT_IDX_W-1:0] pick_agent;
+  logic pick;
+  logic [ENTRY_W-1:0] pick_entry;
+  logic [PORT_W-1:0] pick_port;
+
+  for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent_req
+    assign agent_req[a] = next_valid_q[a] && agent_cfg_i[a].valid &&
+        room_wide[agent_cfg_i[a].port];
+  end
+
+  csw_rr_arb #(
+      .N(NUM_AGENTS)
+  ) u_agent_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (agent_req),
+      .update_i(pick),
+      .gnt_o   (agent_gnt),
+      .idx_o   (pick_agent),
+      .any_o   (pick)
+  );
+
+  assign pick_entry = next_q[pick_agent];
+  assign pick_port  = agent_cfg_i[pick_agent].port;
+
+  // Pending bits and the next entry of each agent. The next entry is found a
+  // cycle ahead, round robin from the last one, once for the case where the
+  // agent is picked now and once for the case where it is not, so the pick
+  // only selects between them.
+  for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
+    logic [ENTRIES-1:0] current;
+    logic [ENTRIES-1:0] others;
+    logic [ENTRIES-1:0] after;
+    logic [2*ENTRIES-1:0] wide_req;
+    logic [2*ENTRIES-1:0] unused_wide_gnt;
+    logic [$clog2(2*ENTRIES)-1:0] wide_idx;
+    logic others_any;
+    logic [ENTRY_W-1:0] others_next;
+    logic current_kept;
+    logic picked;
+    logic [ENTRIES-1:0] pending_d;
+
+    always_comb begin
+      current = '0;
+      if (next_valid_q[a]) begin
+        current[next_q[a]] = 1'b1;
+      end
+    end
+
+    assign others = (pending_q[a] & ~current & ~cancel_col) | (load_q.targets[a] ? load_col : '0);
+
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_after
+      assign after[e] = ENTRY_W'(e) > next_q[a];
+    end
+
+    assign wide_req = {others, others & after};
+
+    csw_prio_arb #(
+        .N(2 * ENTRIES)
+    ) u_next (
+        .req_i(wide_req),
+        .gnt_o(unused_wide_gnt),
+        .idx_o(wide_idx),
+        .any_o(others_any)
+    );
+
+    assign others_next = wide_idx >= ENTRIES ? ENTRY_W'(wide_idx - ENTRIES) : ENTRY_W'(wide_idx);
+    assign picked = pick && agent_gnt[a];
+    assign current_kept = next_valid_q[a] && !cancel_col[next_q[a]] && !picked;
+    assign pending_d = (pending_q[a] & ~(picked ? current : '0) & ~cancel_col) |
+        (load_q.targets[a] ? load_col : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[a]    <= '0;
+        next_q[a]       <= '0;
+        next_valid_q[a] <= 1'b0;
+      end else begin
+        pending_q[a] <= pending_d;
+        if (!current_kept) begin
+          next_q[a]       <= others_next;
+          next_valid_q[a] <= others_any;
+        end
+      end
+    end
+
+    `CSW_ASSERT(NextIsPending, next_valid_q[a] |-> pending_q[a][next_q[a]])
+    `CSW_ASSERT(NextWhenPending, pending_q[a] != '0 |-> next_valid_q[a])
+    `CSW_ASSERT(LoadOnIdle, load_q.valid && load_q.targets[a] |-> !pending_q[a][load_q.entry])
+  end
+
+  if (NUM_AGENTS < MAX_AGENTS) begin : g_unused_targets
+    logic unused_targets;
+    assign unused_targets = ^{load_q.targets[MAX_AGENTS-1:NUM_AGENTS], agent_cfg_i[MAX_AGENTS-1:NUM_AGENTS]};
+  end
+
+  // Snoop store
+  snoop_t store_in;
+  logic [$bits(snoop_t)-1:0] store_out;
+
+  assign store_in.opcode     = load_q.hdr.opcode;
+  assign store_in.src_id     = load_q.hdr.src_id;
+  assign store_in.txn_id     = load_q.hdr.txn_id;
+  assign store_in.addr       = load_q.hdr.addr;
+  assign store_in.orig_id    = load_q.hdr.orig_id;
+  assign store_in.agent_mask = load_q.hdr.agent_mask;
+
+  csw_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(snoop_t))
+  ) u_store (
+      .clk_i  (clk_i),
+      .we_i   (load_q.valid),
+      .waddr_i(load_q.entry),
+      .wdata_i(store_in),
+      .re_i   (pick),
+      .raddr_i(pick_entry),
+      .rdata_o(store_out)
+  );
+
+  // Read stage
+  logic read_valid_q;
+  logic [PORT_W-1:0] read_port_q;
+  logic [NODE_W-1:0] read_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_port_q  <= '0;
+      read_node_q  <= '0;
+    end else begin
+      read_valid_q <= pick;
+      if (pick) begin
+        read_port_q <= pick_port;
+        read_node_q <= agent_cfg_i[pick_agent].node;
+      end
+    end
+  end
+
+  // Copy register, one header for all ports
+  snoop_t store_word;
+  hdr_t copy_hdr_d, copy_hdr_q;
+  logic [NUM_PORTS-1:0] copy_valid_q;
+
+  assign store_word = snoop_t'(store_out);
+
+  always_comb begin
+    copy_hdr_d            = '0;
+    copy_hdr_d.opcode     = store_word.opcode;
+    copy_hdr_d.dst_id     = read_node_q;
+    copy_hdr_d.src_id     = store_word.src_id;
+    copy_hdr_d.txn_id     = store_word.txn_id;
+    copy_hdr_d.addr       = store_word.addr;
+    copy_hdr_d.orig_id    = store_word.orig_id;
+    copy_hdr_d.agent_mask = store_word.agent_mask;
+    copy_hdr_d.mcast      = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        copy_valid_q[p] <= read_valid_q && read_port_q == PORT_W'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      copy_hdr_q <= copy_hdr_d;
+    end
+  end
+
+  assign copy_hdr_o   = copy_hdr_q;
+  assign copy_valid_o = copy_valid_q;
+
+  // Mirror update. A slot is taken at the pick and freed when the egress
+  // reports the copy gone. A cancel marks the entry's slots, and the egress
+  // drops a marked copy from the cycle after, so the only marked copy that can
+  // still leave is one the egress took in the cycle of the cancel. Its report
+  // comes a cycle later, and the answer to the core waits for it.
+  logic [SLOTS-1:0] marked_d[NUM_PORTS];
+  logic [SLOTS-1:0] marked_q[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mirror
+    logic reserve;
+    logic [SLOTS-1:0] take;
+    logic [SLOTS-1:0] free;
+    logic [SLOTS-1:0] valid_d;
+    logic [SLOTS-1:0] cancel_d;
+
+    assign reserve = pick && pick_port == PORT_W'(p);
+
+    always_comb begin
+      take = '0;
+      free = '0;
+      take[wr_ptr_q[p]] = reserve;
+      free[rd_ptr_q[p]] = copy_pop_i[p];
+      valid_d = (slot_valid_q[p] & ~free) | take;
+      cancel_d = slot_cancel_q[p] & ~free;
+      marked_d[p] = '0;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (cancel_q.valid && slot_valid_q[p][slot] && !free[slot] && !slot_cancel_q[p][slot] &&
+            slot_entry_q[p][slot] == cancel_q.entry) begin
+          marked_d[p][slot] = 1'b1;
+          cancel_d[slot] = 1'b1;
+        end
+      end
+      // A copy picked in the cycle of its entry's cancel was counted as
+      // pending, so its slot starts out cancelled and its report is ignored.
+      if (reserve && cancel_col[pick_entry]) begin
+        cancel_d[wr_ptr_q[p]] = 1'b1;
+      end else if (reserve) begin
+        cancel_d[wr_ptr_q[p]] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[p]  <= '0;
+        slot_cancel_q[p] <= '0;
+        marked_q[p]      <= '0;
+        wr_ptr_q[p]      <= 1'b0;
+        rd_ptr_q[p]      <= 1'b0;
+      end else begin
+        slot_valid_q[p]  <= valid_d;
+        slot_cancel_q[p] <= cancel_d;
+        marked_q[p]      <= marked_d[p];
+        if (reserve) begin
+          wr_ptr_q[p] <= !wr_ptr_q[p];
+        end
+        if (copy_pop_i[p]) begin
+          rd_ptr_q[p] <= !rd_ptr_q[p];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (reserve) begin
+        slot_entry_q[p][wr_ptr_q[p]] <= pick_entry;
+        slot_agent_q[p][wr_ptr_q[p]] <= pick_agent;
+      end
+    end
+
+    assign copy_cancel_o[p] = slot_cancel_q[p];
+
+    `CSW_ASSERT(PopFromMirror, copy_pop_i[p] |-> slot_valid_q[p][rd_ptr_q[p]])
+    `CSW_ASSERT(CancelledNotSent,
+                copy_pop_i[p] && copy_sent_i[p] && slot_cancel_q[p][rd_ptr_q[p]] |->
+                $past(!slot_cancel_q[p][rd_ptr_q[p]]))
+    `CSW_ASSERT(ReserveHasRoom, reserve |-> room[p])
+  end
+
+  // Cancel answer, one cycle after the cancel
+  logic answer_valid_q;
+  logic [ENTRY_W-1:0] answer_entry_q;
+  logic [MAX_AGENTS-1:0] answer_pending_q;
+  logic [MAX_AGENTS-1:0] answer_queued;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q   <= 1'b0;
+      answer_entry_q   <= '0;
+      answer_pending_q <= '0;
+    end else begin
+      answer_valid_q <= cancel_q.valid;
+      if (cancel_q.valid) begin
+        answer_entry_q <= cancel_q.entry;
+        for (int unsigned a = 0; a < MAX_AGENTS; a++) begin
+          answer_pending_q[a] <= a < NUM_AGENTS && pending_q[a%NUM_AGENTS][cancel_q.entry];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    answer_queued = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (marked_q[p][slot] && !(copy_pop_i[p] && copy_sent_i[p] && rd_ptr_q[p] == 1'(slot))) begin
+          answer_queued[slot_agent_q[p][slot]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cancelled_o        = '0;
+    cancelled_o.valid  = answer_valid_q;
+    cancelled_o.entry  = answer_entry_q;
+    cancelled_o.agents = answer_valid_q ? (answer_pending_q | answer_queued) : '0;
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS &&
+                   NUM_AGENTS >= 1 && NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT(LoadEntryInRange, load_i.valid |-> 32'(load_i.entry) < ENTRIES)
+  `CSW_ASSERT(CancelEntryInRange, cancel_i.valid |-> 32'(cancel_i.entry) < ENTRIES)
+  `CSW_ASSERT(LoadSnoopClass, load_i.valid |-> opcode_class(load_i.hdr.opcode) == CLS_SNP)
+  `CSW_ASSERT(PickedPortInRange, pick |-> 32'(pick_port) < NUM_PORTS)
+  `CSW_ASSERT(PickNotLoaded, !(pick && load_q.valid && pick_entry == load_q.entry))
+  `CSW_ASSERT(OneCopyPerCycle, $onehot0(copy_valid_q))
+
+endmodule
