@@ -29,6 +29,7 @@ rtl/core/csw_sf_secded_pkg.sv
 rtl/core/csw_sf_secded_enc.sv
 rtl/core/csw_sf_secded_dec.sv
 rtl/core/csw_slice_core.sv
+rtl/core/csw_slice.sv
 rtl/top/csw_top.sv
 rtl/top/csw_coherent.sv
 rtl/top/csw_pooling.sv

@@ -13,6 +13,8 @@ builds=(
   "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
   "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
   "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
+  "mc16 csw_snp_mcast_tb dv/unit/mcast/mcast.f NUM_PORTS=16,NUM_AGENTS=16"
+  "mc8 csw_snp_mcast_tb dv/unit/mcast/mcast.f NUM_PORTS=8,NUM_AGENTS=16"
 )
 
 # Tests: build, test, seed
@@ -22,6 +24,8 @@ tests=(
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
+  "mc16 random 61" "mc16 stall 62" "mc16 cancel 63"
+  "mc8 random 71" "mc8 stall 72" "mc8 cancel 73"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -80,7 +84,7 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress or alloc) to run alone
+# UNIT names one testbench folder (ingress, alloc or mcast) to run alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

@@ -83,7 +83,8 @@ module csw_coh_net
     logic [ADDR_W-1:0]   addr;
   } complete_t;
 
-  depart_t depart_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] depart_valid_q;
+  complete_t depart_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] cmp_push;
   logic [NUM_PORTS-1:0] cmp_room;
   logic [NUM_PORTS-1:0] cmp_valid;
@@ -92,28 +93,28 @@ module csw_coh_net
   coh_op_t cmp_op[NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_complete
-    complete_t entry_in;
     logic [$bits(complete_t)-1:0] entry_out;
     logic [$clog2(CMP_DEPTH+1)-1:0] unused_count;
-    hdr_t hdr;
+    logic unused_depart;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        depart_q[p] <= '0;
+        depart_valid_q[p] <= 1'b0;
+        depart_q[p]       <= '0;
       end else begin
-        depart_q[p] <= depart_i[p];
+        depart_valid_q[p]  <= depart_i[p].valid;
+        depart_q[p].opcode <= depart_i[p].hdr.opcode;
+        depart_q[p].dst_id <= depart_i[p].hdr.dst_id;
+        depart_q[p].txn_id <= depart_i[p].hdr.txn_id;
+        depart_q[p].addr   <= depart_i[p].hdr.addr;
       end
     end
 
-    // The tail of a read completion to a caching agent, sent or discarded
-    assign hdr = depart_q[p].hdr;
-    assign cmp_push[p] = depart_q[p].valid && (hdr.opcode == OP_CMP_DATA ||
-        hdr.opcode == OP_DATA_ERR) && node_is_agent_q[hdr.dst_id];
+    assign unused_depart = ^{depart_i[p].src_port, depart_i[p].egr_port, depart_i[p].hdr};
 
-    assign entry_in.opcode = hdr.opcode;
-    assign entry_in.dst_id = hdr.dst_id;
-    assign entry_in.txn_id = hdr.txn_id;
-    assign entry_in.addr   = hdr.addr;
+    // The tail of a read completion to a caching agent, sent or discarded
+    assign cmp_push[p] = depart_valid_q[p] && (depart_q[p].opcode == OP_CMP_DATA ||
+        depart_q[p].opcode == OP_DATA_ERR) && node_is_agent_q[depart_q[p].dst_id];
 
     csw_fifo #(
         .DEPTH(CMP_DEPTH),
@@ -123,7 +124,7 @@ module csw_coh_net
         .rst_ni (rst_ni),
         .valid_i(cmp_push[p]),
         .ready_o(cmp_room[p]),
-        .data_i (entry_in),
+        .data_i (depart_q[p]),
         .valid_o(cmp_valid[p]),
         .ready_i(cmp_pop[p]),
         .data_o (entry_out),
@@ -151,7 +152,6 @@ module csw_coh_net
   logic [NUM_PORTS-1:0] port_gnt[NUM_SLICES][NUM_GROUPS];
   logic [NUM_PORTS-1:0] cmp_gnt[NUM_SLICES];
   coh_op_t queue_head[NUM_SLICES][NUM_GROUPS];
-  logic [NUM_GROUPS-1:0] queue_ready[NUM_SLICES];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
@@ -226,8 +226,6 @@ module csw_coh_net
         queue_head[s][g] = coh_op_t'(head_bits);
         queue_head[s][g].valid = head_valid;
       end
-
-      assign queue_ready[s][g] = room;
 
       if (g == GRP_UPD) begin : g_pop_upd
         assign pop = upd_ready_i[s];
@@ -344,8 +342,13 @@ module csw_coh_net
                    OP_DEPTH >= 2 && CMP_DEPTH >= 1)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
-    `CSW_ASSERT(OpHeld, op_i[p].valid && !op_ready_o[p] |=> op_i[p].valid && $stable(op_i[p]))
-    `CSW_ASSERT(OpKnown, op_i[p].valid |-> !$isunknown(op_i[p]))
+    coh_op_t op;
+    logic ready;
+    assign op = op_i[p];
+    assign ready = op_ready_o[p];
+
+    `CSW_ASSERT(OpHeld, op.valid && !ready |=> op.valid && $stable(op))
+    `CSW_ASSERT(OpKnown, op.valid |-> !$isunknown(op))
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check

@@ -154,7 +154,8 @@ module csw_snp_mcast
 
     assign others = (pending_q[a] & ~current & ~cancel_col) | (load_q.targets[a] ? load_col : '0);
 
-    for (genvar e = 0; e < ENTRIES; e++) begin : g_after
+    assign after[0] = 1'b0;
+    for (genvar e = 1; e < ENTRIES; e++) begin : g_after
       assign after[e] = ENTRY_W'(e) > next_q[a];
     end
 
@@ -169,7 +170,8 @@ module csw_snp_mcast
         .any_o(others_any)
     );
 
-    assign others_next = wide_idx >= ENTRIES ? ENTRY_W'(wide_idx - ENTRIES) : ENTRY_W'(wide_idx);
+    assign others_next = 32'(wide_idx) >= ENTRIES ? ENTRY_W'(32'(wide_idx) - ENTRIES) :
+        ENTRY_W'(wide_idx);
     assign picked = pick && agent_gnt[a];
     assign current_kept = next_valid_q[a] && !cancel_col[next_q[a]] && !picked;
     assign pending_d = (pending_q[a] & ~(picked ? current : '0) & ~cancel_col) |
@@ -210,8 +212,10 @@ module csw_snp_mcast
   assign store_in.orig_id    = load_q.hdr.orig_id;
   assign store_in.agent_mask = load_q.hdr.agent_mask;
 
+  // The store is a power of two deep, which takes the same macros as 192
+  // rows and keeps a random start state's addresses in range.
   csw_ram_1r1w #(
-      .DEPTH(ENTRIES),
+      .DEPTH(2 ** ENTRY_W),
       .WIDTH($bits(snoop_t))
   ) u_store (
       .clk_i  (clk_i),
@@ -350,10 +354,15 @@ module csw_snp_mcast
 
     assign copy_cancel_o[p] = slot_cancel_q[p];
 
+    // A report names the slot the mirror's read pointer points to now, and
+    // the egress saw that slot's cancel a cycle earlier.
+    logic [SLOTS-1:0] cancel_now;
+    logic [SLOTS-1:0] report_slot;
+    assign cancel_now = slot_cancel_q[p];
+    assign report_slot = rd_ptr_q[p] ? 2'b10 : 2'b01;
+
     `CSW_ASSERT(PopFromMirror, copy_pop_i[p] |-> slot_valid_q[p][rd_ptr_q[p]])
-    `CSW_ASSERT(CancelledNotSent,
-                copy_pop_i[p] && copy_sent_i[p] && slot_cancel_q[p][rd_ptr_q[p]] |->
-                $past(!slot_cancel_q[p][rd_ptr_q[p]]))
+    `CSW_ASSERT(CancelledNotSent, copy_pop_i[p] && copy_sent_i[p] |-> ($past(cancel_now) & report_slot) == '0)
     `CSW_ASSERT(ReserveHasRoom, reserve |-> room[p])
   end
 
@@ -384,7 +393,7 @@ module csw_snp_mcast
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         if (marked_q[p][slot] && !(copy_pop_i[p] && copy_sent_i[p] && rd_ptr_q[p] == 1'(slot))) begin
-          answer_queued[slot_agent_q[p][slot]] = 1'b1;
+          answer_queued[AGENT_W'(slot_agent_q[p][slot])] = 1'b1;
         end
       end
     end

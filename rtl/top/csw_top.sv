@@ -47,6 +47,7 @@ module csw_top
 
   localparam int unsigned NUM_ERR_SRC = 2 * NUM_PORTS + NUM_SLICES;
   localparam int unsigned TICK_W = $clog2(TICK_CYCLES);
+  localparam bit FILTER = SF_ENTRIES != 0;
 
   // Build checks
   if (FABRIC != 0) begin : g_fabric_check
@@ -231,25 +232,161 @@ module csw_top
   gen_msg_t turn_msg[NUM_PORTS];
   logic turn_ready[NUM_PORTS];
 
-  // Coherence slices are not built yet, so their operations are never
-  // accepted, nothing is released and no slice message reaches an egress.
-  gen_msg_t slice_msg_none[NUM_SLICES];
+  // Coherence nets
   coh_op_t coh_op[NUM_PORTS];
-  logic [1:0] snp_cancel_none[NUM_SLICES];
+  logic coh_op_ready[NUM_PORTS];
+  coh_rel_t coh_rel[NUM_PORTS];
+  gen_msg_t snp_msg[NUM_PORTS][NUM_SLICES];
+  logic [1:0] snp_cancel[NUM_PORTS][NUM_SLICES];
   logic snp_pop[NUM_PORTS][NUM_SLICES];
   logic snp_sent[NUM_PORTS][NUM_SLICES];
+  gen_msg_t rsp_msg[NUM_PORTS][NUM_SLICES];
   logic rsp_ready[NUM_PORTS][NUM_SLICES];
   depart_t depart[NUM_PORTS];
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_none
-    assign slice_msg_none[s] = '0;
-    assign snp_cancel_none[s] = '0;
-    assign err_evt[2*NUM_PORTS+s] = '0;
-  end
+  if (FILTER) begin : g_filter
+    agent_cfg_t [MAX_AGENTS-1:0] agent_cfg;
+    coh_op_t upd_op[NUM_SLICES];
+    coh_op_t snp_op[NUM_SLICES];
+    coh_op_t lkp_op[NUM_SLICES];
+    logic [NUM_SLICES-1:0] upd_ready;
+    logic [NUM_SLICES-1:0] snp_ready;
+    logic [NUM_SLICES-1:0] lkp_ready;
+    slice_rel_t slice_rel[NUM_SLICES];
+    logic [NUM_SLICES-1:0] slice_rel_ready;
 
-  assign sf_init_done  = '0;
-  assign sf_uncorr     = '0;
-  assign sf_bi_timeout = '0;
+    always_comb begin
+      agent_cfg = '0;
+      for (int unsigned i = 0; i < NUM_AGENTS; i++) begin
+        agent_cfg[i] = agent[i];
+      end
+    end
+
+    csw_coh_net #(
+        .NUM_PORTS (NUM_PORTS),
+        .NUM_AGENTS(NUM_AGENTS)
+    ) u_coh_net (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .op_i             (coh_op),
+        .op_ready_o       (coh_op_ready),
+        .depart_i         (depart),
+        .rel_o            (coh_rel),
+        .agent_cfg_i      (agent_cfg),
+        .upd_op_o         (upd_op),
+        .upd_ready_i      (upd_ready),
+        .snp_op_o         (snp_op),
+        .snp_ready_i      (snp_ready),
+        .lkp_op_o         (lkp_op),
+        .lkp_ready_i      (lkp_ready),
+        .slice_rel_i      (slice_rel),
+        .slice_rel_ready_o(slice_rel_ready)
+    );
+
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+      hdr_t copy_hdr;
+      logic [NUM_PORTS-1:0] copy_valid;
+      logic [1:0] copy_cancel[NUM_PORTS];
+      logic [NUM_PORTS-1:0] copy_pop;
+      logic [NUM_PORTS-1:0] copy_sent;
+      gen_msg_t slice_rsp;
+      logic [NUM_PORTS-1:0] slice_rsp_valid;
+      logic [NUM_PORTS-1:0] slice_rsp_ready;
+
+      csw_slice #(
+          .SLICE     (s),
+          .NUM_PORTS (NUM_PORTS),
+          .FLIT_W    (FLIT_W),
+          .SF_ENTRIES(SF_ENTRIES),
+          .NUM_AGENTS(NUM_AGENTS)
+      ) u_slice (
+          .clk_i          (clk_i),
+          .rst_ni         (rst_n),
+          .upd_op_i       (upd_op[s]),
+          .upd_ready_o    (upd_ready[s]),
+          .snp_op_i       (snp_op[s]),
+          .snp_ready_o    (snp_ready[s]),
+          .lkp_op_i       (lkp_op[s]),
+          .lkp_ready_o    (lkp_ready[s]),
+          .rel_o          (slice_rel[s]),
+          .rel_ready_i    (slice_rel_ready[s]),
+          .agent_cfg_i    (agent_cfg),
+          .route_table_i  (route_table),
+          .sf_bcast_i     (sf_broadcast),
+          .sf_init_i      (sf_init),
+          .sf_init_done_o (sf_init_done[s]),
+          .sf_uncorr_o    (sf_uncorr[s]),
+          .sf_bi_timeout_o(sf_bi_timeout[s]),
+          .trk_timeout_i  (csr.trk_timeout),
+          .tick_i         (tick_q),
+          .err_evt_o      (err_evt[2*NUM_PORTS+s]),
+          .copy_hdr_o     (copy_hdr),
+          .copy_valid_o   (copy_valid),
+          .copy_cancel_o  (copy_cancel),
+          .copy_pop_i     (copy_pop),
+          .copy_sent_i    (copy_sent),
+          .rsp_msg_o      (slice_rsp),
+          .rsp_valid_o    (slice_rsp_valid),
+          .rsp_ready_i    (slice_rsp_ready)
+      );
+
+      for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+        assign snp_msg[p][s].valid = copy_valid[p];
+        assign snp_msg[p][s].cls   = CLS_SNP;
+        assign snp_msg[p][s].hdr   = copy_hdr;
+        assign snp_cancel[p][s]    = copy_cancel[p];
+        assign copy_pop[p]         = snp_pop[p][s];
+        assign copy_sent[p]        = snp_sent[p][s];
+        assign rsp_msg[p][s].valid = slice_rsp_valid[p];
+        assign rsp_msg[p][s].cls   = slice_rsp.cls;
+        assign rsp_msg[p][s].hdr   = slice_rsp.hdr;
+        assign slice_rsp_ready[p]  = rsp_ready[p][s];
+      end
+
+      logic unused_rsp_valid;
+      assign unused_rsp_valid = slice_rsp.valid;
+    end
+
+    if (NUM_AGENTS < MAX_AGENTS) begin : g_unused_agents
+      logic unused_agent_cfg;
+      assign unused_agent_cfg = ^agent_cfg[MAX_AGENTS-1:NUM_AGENTS];
+    end
+  end else begin : g_no_filter
+    // Without a filter no operation is accepted, nothing is released and no
+    // slice message reaches an egress.
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign coh_op_ready[p] = 1'b0;
+      assign coh_rel[p] = '0;
+      for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+        assign snp_msg[p][s] = '0;
+        assign snp_cancel[p][s] = '0;
+        assign rsp_msg[p][s] = '0;
+      end
+    end
+
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+      assign err_evt[2*NUM_PORTS+s] = '0;
+    end
+
+    assign sf_init_done  = '0;
+    assign sf_uncorr     = '0;
+    assign sf_bi_timeout = '0;
+
+    logic unused_slice;
+
+    always_comb begin
+      unused_slice = sf_broadcast ^ sf_init;
+      for (int unsigned i = 0; i < NUM_AGENTS; i++) begin
+        unused_slice ^= ^agent[i];
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        unused_slice ^= ^{coh_op[p], depart[p]};
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          unused_slice ^= snp_pop[p][s] ^ snp_sent[p][s] ^ rsp_ready[p][s];
+        end
+      end
+    end
+  end
 
   // Ingress
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ingress
@@ -258,9 +395,7 @@ module csw_top
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W),
         .PORT_ID      (p),
-        // The coherence slices are not built yet, so every build routes as
-        // one without a filter.
-        .FILTER       (1'b0)
+        .FILTER       (FILTER)
     ) u_ingress (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
@@ -283,8 +418,8 @@ module csw_top
         .err_o         (err_evt[p]),
         .rx_flit_o     (rx_flit[p]),
         .coh_op_o      (coh_op[p]),
-        .coh_op_ready_i(1'b0),
-        .coh_rel_i     ('0)
+        .coh_op_ready_i(coh_op_ready[p]),
+        .coh_rel_i     (coh_rel[p])
     );
   end
 
@@ -337,33 +472,16 @@ module csw_top
         .csr_i         (csr),
         .turn_msg_i    (turn_msg[p]),
         .turn_ready_o  (turn_ready[p]),
-        .snp_msg_i     (slice_msg_none),
-        .snp_cancel_i  (snp_cancel_none),
+        .snp_msg_i     (snp_msg[p]),
+        .snp_cancel_i  (snp_cancel[p]),
         .snp_pop_o     (snp_pop[p]),
         .snp_sent_o    (snp_sent[p]),
-        .rsp_msg_i     (slice_msg_none),
+        .rsp_msg_i     (rsp_msg[p]),
         .rsp_ready_o   (rsp_ready[p]),
         .depart_o      (depart[p]),
         .err_o         (err_evt[NUM_PORTS+p]),
         .tx_flit_o     (tx_flit[p])
     );
-  end
-
-  // Slice-side outputs and departures have no consumer until the slices and
-  // the ordering tracker are built.
-  logic unused_slice;
-
-  always_comb begin
-    unused_slice = 1'b0;
-    for (int unsigned i = 0; i < NUM_AGENTS; i++) begin
-      unused_slice ^= ^agent[i];
-    end
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      unused_slice ^= ^{coh_op[p], depart[p], sf_broadcast, sf_init};
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        unused_slice ^= snp_pop[p][s] ^ snp_sent[p][s] ^ rsp_ready[p][s];
-      end
-    end
   end
 
   // Checks
