@@ -206,8 +206,10 @@ Slice operations
 ----------------
 
 The ingress (and for Complete the egress) turns messages into operations for
-the slice of their line. Their exact effects are below. "Entry on X" means a
-valid tracker entry whose line is X.
+the slice of their line. Bits 1:0 of the line address select the slice, for
+every kind of operation, so a ``BI_RSP`` must carry the address of its
+``BI_SNP``. Their exact effects are below. "Entry on X" means a valid tracker
+entry whose line is X.
 
 .. list-table::
    :header-rows: 1
@@ -236,8 +238,9 @@ valid tracker entry whose line is X.
        Otherwise it clears A from the entry's waiting mask. An ``RSP_I`` or ``RSP_I_DATA``
        also clears A's bit, unless A is in the entry's keep mask or A has a
        REQ entry on the line. The entry may close.
-   * - Complete (A, X)
-     - Marks REQ entry (X, A) completed. The entry may close.
+   * - Complete (A, X, txn_id)
+     - Marks REQ entry (X, A) of that ``txn_id`` completed. The entry may
+       close. A Complete that finds no such entry is dropped.
    * - Evict done (A, X)
      - Clears A's bit of X and releases the held ``CMP``. It never waits.
    * - BI response (A, tag)
@@ -253,6 +256,32 @@ retry as Lookups or Snoops.
 The first group (Count, Complete, Evict done, BI response) never waits and
 is taken first, then Snoop, then Lookup, new or retried. Snoops and Lookups
 that wait do so in the pending table, never in the input queues.
+
+Operations from the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice has three input queues, one for the first group, one for Snoops
+and one for Lookups. A round-robin arbiter per queue takes at most one
+operation per cycle from the ports that offer one for it, so a port whose
+Lookup waits for a full Lookup queue can still pass a Count or a Snoop, and
+the order in which operations of different ports or different queues reach a
+slice is free.
+
+The egress reports the tail of every ``CMP_DATA`` and ``DATA_ERR`` that leaves
+on tx, or is discarded by a link reset, and a Complete is made from it when
+its ``dst_id`` is the node ID of a configured agent. The Complete names that
+agent, the line and the completion's ``txn_id``, which is the read's. So a
+Complete is also made for an error completion of a read, for the slice's own
+``DATA_ERR`` and for a late completion from a silent home. The ``txn_id``
+match keeps these from completing a later read of the same agent, because an
+agent does not reuse the ``txn_id`` of a read that ended in an error (see
+`Timeouts`_). The Completes of one port wait in a queue of four, and compete
+for the first queue of their slice beside the ports' operations.
+
+A release (or a drop verdict) for a held message reaches its port three
+cycles after the slice makes it, when no other release waits for that port.
+Releases from several slices to one port are kept per buffer slot and
+generation and delivered one per cycle, in no particular order.
 
 Coherence tracker
 -----------------
@@ -323,6 +352,33 @@ snoop's ``txn_id``, ``addr`` and ``orig_id`` and an ``agent_mask`` bit set for
 each configured agent it answers for. The requester is always among them,
 because it is never a target. A home treats each masked agent as if it had
 answered ``RSP_I``.
+
+Snoop copies
+~~~~~~~~~~~~
+
+Every copy, of a home snoop or a ``BI_SNP``, keeps the snoop's ``opcode``,
+``src_id``, ``txn_id``, ``addr``, ``orig_id`` and ``agent_mask`` (the tag),
+has ``dst_id`` set to the target agent's node ID and ``mcast`` set, and has
+every other field zero. It leaves on the target agent's egress port, in the
+snoop class, on a VC with no message open on tx.
+
+The slice keeps a pending bit per (agent, tracker entry). Processing a snoop
+sets the bits of all its targets in one cycle, and each cycle the slice sends
+one copy, taking round robin an agent that has a pending bit and whose port
+has room in the slice's two-slot snoop-copy queue, and for that agent its
+entries round robin. A copy for a port that holds no credit therefore waits
+in that port's queue, and copies for other ports and later snoops go on.
+Copies of one snoop may leave their ports in any order, and copies of
+different snoops to one agent may too. For example, a ``SNP_INV`` from slice 0
+to A1 and a ``BI_SNP`` from slice 2 to A1 reach A1 in either order.
+
+Agents that share an egress port each get their own copy, and their copies
+take turns in that port's queues.
+
+A cancel (see `Timeouts`_) clears the entry's pending bits and drops every
+copy of the entry that is still in an egress queue. A copy is sent on tx only
+if the egress took it before the cancel, and the slice learns which copies
+were dropped.
 
 Broadcast mode
 --------------

@@ -101,11 +101,13 @@ module csw_snp_mcast
   logic [ENTRIES-1:0] pending_q[NUM_AGENTS];
   logic [ENTRY_W-1:0] next_q[NUM_AGENTS];
   logic [NUM_AGENTS-1:0] next_valid_q;
+  logic [NUM_AGENTS-1:0] cancel_column;
   logic [NUM_AGENTS-1:0] agent_req;
   logic [NUM_AGENTS-1:0] agent_gnt;
   logic [AGENT_IDX_W-1:0] pick_agent;
   logic pick;
   logic [ENTRY_W-1:0] pick_entry;
+  logic pick_cancelled;
   logic [PORT_W-1:0] pick_port;
 
   for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent_req
@@ -126,6 +128,7 @@ module csw_snp_mcast
   );
 
   assign pick_entry = next_q[pick_agent];
+  assign pick_cancelled = cancel_q.valid && cancel_q.entry == pick_entry;
   assign pick_port  = agent_cfg_i[pick_agent].port;
 
   // Pending bits and the next entry of each agent. The next entry is found a
@@ -173,7 +176,8 @@ module csw_snp_mcast
     assign others_next = 32'(wide_idx) >= ENTRIES ? ENTRY_W'(32'(wide_idx) - ENTRIES) :
         ENTRY_W'(wide_idx);
     assign picked = pick && agent_gnt[a];
-    assign current_kept = next_valid_q[a] && !cancel_col[next_q[a]] && !picked;
+    assign current_kept = next_valid_q[a] && !(cancel_q.valid && cancel_q.entry == next_q[a]) &&
+        !picked;
     assign pending_d = (pending_q[a] & ~(picked ? current : '0) & ~cancel_col) |
         (load_q.targets[a] ? load_col : '0);
 
@@ -191,9 +195,19 @@ module csw_snp_mcast
       end
     end
 
-    `CSW_ASSERT(NextIsPending, next_valid_q[a] |-> pending_q[a][next_q[a]])
+    // Column read for a cancel, padded so that no index passes the end
+    logic [2**ENTRY_W-1:0] pending_wide;
+
+    always_comb begin
+      pending_wide = '0;
+      pending_wide[ENTRIES-1:0] = pending_q[a];
+    end
+
+    assign cancel_column[a] = pending_wide[cancel_q.entry];
+
+    `CSW_ASSERT(NextIsPending, next_valid_q[a] |-> pending_wide[next_q[a]])
     `CSW_ASSERT(NextWhenPending, pending_q[a] != '0 |-> next_valid_q[a])
-    `CSW_ASSERT(LoadOnIdle, load_q.valid && load_q.targets[a] |-> !pending_q[a][load_q.entry])
+    `CSW_ASSERT(LoadOnIdle, load_q.valid && load_q.targets[a] |-> !pending_wide[load_q.entry])
   end
 
   if (NUM_AGENTS < MAX_AGENTS) begin : g_unused_targets
@@ -316,9 +330,9 @@ module csw_snp_mcast
           cancel_d[slot] = 1'b1;
         end
       end
-      // A copy picked in the cycle of its entry's cancel was counted as
-      // pending, so its slot starts out cancelled and its report is ignored.
-      if (reserve && cancel_col[pick_entry]) begin
+      // A copy picked in the cycle of its entry's cancel was answered as
+      // pending, so its slot starts out cancelled.
+      if (reserve && pick_cancelled) begin
         cancel_d[wr_ptr_q[p]] = 1'b1;
       end else if (reserve) begin
         cancel_d[wr_ptr_q[p]] = 1'b0;
@@ -381,9 +395,7 @@ module csw_snp_mcast
       answer_valid_q <= cancel_q.valid;
       if (cancel_q.valid) begin
         answer_entry_q <= cancel_q.entry;
-        for (int unsigned a = 0; a < MAX_AGENTS; a++) begin
-          answer_pending_q[a] <= a < NUM_AGENTS && pending_q[a%NUM_AGENTS][cancel_q.entry];
-        end
+        answer_pending_q <= MAX_AGENTS'(cancel_column);
       end
     end
   end
