@@ -275,8 +275,11 @@ Complete is also made for an error completion of a read, for the slice's own
 ``DATA_ERR`` and for a late completion from a silent home. The ``txn_id``
 match keeps these from completing a later read of the same agent, because an
 agent does not reuse the ``txn_id`` of a read that ended in an error (see
-`Timeouts`_). The Completes of one port wait in a queue of four, and compete
-for the first queue of their slice beside the ports' operations.
+`Timeouts`_). The Completes of one port wait in a small queue and compete for
+the first queue of their slice beside the ports' operations. While two
+Completes of a port wait, that port starts no new flit on tx, so a burst of
+completions to one slice slows their ports down instead of losing a
+Complete.
 
 A release (or a drop verdict) for a held message reaches its port three
 cycles after the slice makes it, when no other release waits for that port.

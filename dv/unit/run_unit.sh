@@ -13,8 +13,10 @@ builds=(
   "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
   "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
   "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
-  "mc16 csw_snp_mcast_tb dv/unit/mcast/mcast.f NUM_PORTS=16,NUM_AGENTS=16"
-  "mc8 csw_snp_mcast_tb dv/unit/mcast/mcast.f NUM_PORTS=8,NUM_AGENTS=16"
+  "mc16 csw_snp_mcast_tb dv/unit/snp_mcast/snp_mcast.f NUM_PORTS=16,NUM_AGENTS=16"
+  "mc8 csw_snp_mcast_tb dv/unit/snp_mcast/snp_mcast.f NUM_PORTS=8,NUM_AGENTS=16"
+  "net16 csw_coh_net_tb dv/unit/coh_net/coh_net.f NUM_PORTS=16,NUM_AGENTS=16"
+  "net32 csw_coh_net_tb dv/unit/coh_net/coh_net.f NUM_PORTS=32,NUM_AGENTS=32"
 )
 
 # Tests: build, test, seed
@@ -26,6 +28,8 @@ tests=(
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
   "mc16 random 61" "mc16 stall 62" "mc16 cancel 63"
   "mc8 random 71" "mc8 stall 72" "mc8 cancel 73"
+  "net16 random 81" "net16 stall 82" "net16 burst 83"
+  "net32 random 91" "net32 stall 92"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -84,7 +88,7 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress, alloc or mcast) to run alone
+# UNIT names one testbench folder (ingress, alloc, snp_mcast or coh_net) to run alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

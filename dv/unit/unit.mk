@@ -1,4 +1,5 @@
-# Unit testbenches of the ingress, the allocator and the snoop multicast engine
+# Unit testbenches of the ingress, the allocator, the snoop multicast engine
+# and the port-to-slice network
 
 UNIT_BUILD = $(or $(BUILD_DIR),build)/unit
 

@@ -3,18 +3,19 @@
 // Every slice has three operation queues (updates, snoops, Lookups), each
 // filled by a round-robin arbiter over the ports, so a full Lookup queue never
 // holds up the other two. Completes made from the egress departures wait in a
-// small queue per port and compete for the update queues beside the ports.
-// Releases from the slices set a bit per (port, generation, slot), and each
-// port takes one of its bits per cycle, so releases that meet are never lost.
+// small queue per port and compete for the update queues beside the ports,
+// and a port whose queue fills holds its tx until the queue drains. Releases
+// from the slices set a bit per (port, generation, slot), and each port takes
+// one of its bits per cycle, so releases that meet are never lost.
 `include "csw_assert.svh"
 
 module csw_coh_net
   import csw_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS  = 16,
-    parameter int unsigned NUM_AGENTS = 16,
-    parameter int unsigned OP_DEPTH   = 4,
-    parameter int unsigned CMP_DEPTH  = 4
+    parameter int unsigned NUM_PORTS     = 16,
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter int unsigned NUM_AGENTS    = 16,
+    parameter int unsigned OP_DEPTH      = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +24,7 @@ module csw_coh_net
     input  coh_op_t           op_i      [NUM_PORTS],
     output logic              op_ready_o[NUM_PORTS],
     input  depart_t           depart_i  [NUM_PORTS],
+    output logic              cmp_hold_o[NUM_PORTS],
     output coh_rel_t          rel_o     [NUM_PORTS],
 
     // Agent table
@@ -46,6 +48,14 @@ module csw_coh_net
   localparam int unsigned OP_W = $bits(coh_op_t);
   localparam int unsigned REL_SLOTS = 2 * IBUF_DEPTH;
   localparam int unsigned REL_IDX_W = IBUF_PTR_W + 1;
+
+  // A port's tx is held while CMP_HOLD Completes wait. Up to three tails that
+  // won tx before the hold took effect still arrive, and so does the tail of
+  // every data message that a link down drains, one per data VC, because the
+  // hold does not stop a drain.
+  localparam int unsigned CMP_HOLD = 2;
+  localparam int unsigned CMP_DEPTH = CMP_HOLD + 3 + VCS_PER_CLASS;
+  localparam int unsigned CMP_COUNT_W = $clog2(CMP_DEPTH + 1);
 
   function automatic int unsigned group_of(cop_e kind);
     case (kind)
@@ -94,7 +104,7 @@ module csw_coh_net
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_complete
     logic [$bits(complete_t)-1:0] entry_out;
-    logic [$clog2(CMP_DEPTH+1)-1:0] unused_count;
+    logic [CMP_COUNT_W-1:0] count;
     logic unused_depart;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,10 +138,11 @@ module csw_coh_net
         .valid_o(cmp_valid[p]),
         .ready_i(cmp_pop[p]),
         .data_o (entry_out),
-        .count_o(unused_count)
+        .count_o(count)
     );
 
     assign cmp_head[p] = complete_t'(entry_out);
+    assign cmp_hold_o[p] = count >= CMP_COUNT_W'(CMP_HOLD);
 
     always_comb begin
       cmp_op[p]            = '0;
@@ -339,7 +350,7 @@ module csw_coh_net
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS <= MAX_PORTS && NUM_AGENTS <= MAX_AGENTS &&
-                   OP_DEPTH >= 2 && CMP_DEPTH >= 1)
+                   VCS_PER_CLASS <= MAX_VCS_PER_CLASS && OP_DEPTH >= 2)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     coh_op_t op;
@@ -347,7 +358,8 @@ module csw_coh_net
     assign op = op_i[p];
     assign ready = op_ready_o[p];
 
-    `CSW_ASSERT(OpHeld, op.valid && !ready |=> op.valid && $stable(op))
+    // A Lookup that waits may be replaced by another kind, the rest are held
+    `CSW_ASSERT(OpHeld, op.valid && op.kind != COP_LOOKUP && !ready |=> op.valid && $stable(op))
     `CSW_ASSERT(OpKnown, op.valid |-> !$isunknown(op))
   end
 

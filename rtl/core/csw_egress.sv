@@ -19,6 +19,8 @@ module csw_egress
     input logic clk_i,
     input logic rst_ni,
     input logic link_up_i,
+    // Hold tx while the Completes of this port wait for their slices
+    input logic cmp_hold_i,
 
     // Fabric
     input  fab_meta_t              fab_meta_i,
@@ -232,7 +234,7 @@ module csw_egress
 
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && !discard_any;
+  assign send_ok = link_up_i && !discard_any && !cmp_hold_i;
 
   csw_prio_arb #(
       .N(NUM_VCS)

@@ -243,6 +243,7 @@ module csw_top
   gen_msg_t rsp_msg[NUM_PORTS][NUM_SLICES];
   logic rsp_ready[NUM_PORTS][NUM_SLICES];
   depart_t depart[NUM_PORTS];
+  logic cmp_hold[NUM_PORTS];
 
   if (FILTER) begin : g_filter
     agent_cfg_t [MAX_AGENTS-1:0] agent_cfg;
@@ -263,14 +264,16 @@ module csw_top
     end
 
     csw_coh_net #(
-        .NUM_PORTS (NUM_PORTS),
-        .NUM_AGENTS(NUM_AGENTS)
+        .NUM_PORTS    (NUM_PORTS),
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .NUM_AGENTS   (NUM_AGENTS)
     ) u_coh_net (
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
         .op_i             (coh_op),
         .op_ready_o       (coh_op_ready),
         .depart_i         (depart),
+        .cmp_hold_o       (cmp_hold),
         .rel_o            (coh_rel),
         .agent_cfg_i      (agent_cfg),
         .upd_op_o         (upd_op),
@@ -356,6 +359,7 @@ module csw_top
     // slice message reaches an egress.
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       assign coh_op_ready[p] = 1'b0;
+      assign cmp_hold[p] = 1'b0;
       assign coh_rel[p] = '0;
       for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
         assign snp_msg[p][s] = '0;
@@ -460,6 +464,7 @@ module csw_top
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .link_up_i     (link_up_q[p]),
+        .cmp_hold_i    (cmp_hold[p]),
         .fab_meta_i    (out_meta[p]),
         .fab_data_i    (out_data[p]),
         .buf_crd_o     (buf_crd[p]),

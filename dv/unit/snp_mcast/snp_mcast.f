@@ -7,4 +7,4 @@ rtl/prim/models/fakeregfile_128x64.sv
 rtl/prim/models/fakeregfile_32x46.sv
 rtl/prim/models/fakeregfile_64x64.sv
 rtl/core/csw_snp_mcast.sv
-dv/unit/mcast/csw_snp_mcast_tb.sv
+dv/unit/snp_mcast/csw_snp_mcast_tb.sv
