@@ -159,10 +159,24 @@ Generated messages
 ------------------
 
 The turnaround queue from the port's own ingress (``turn_msg_i``) and the
-snoop-copy and response queues of each slice (``snp_msg_i``, ``rsp_msg_i``)
-are two entries deep, so every ``*_ready_o`` depends only on a queue count. A
-generated message is a header built from ``hdr`` (bits above 127 zero)
-followed by ``hdr.len`` zero payload flits, in class ``cls``.
+response queue of each slice (``rsp_msg_i``) are two entries deep, so every
+``*_ready_o`` depends only on a queue count. A generated message is a header
+built from ``hdr`` (bits above 127 zero) followed by ``hdr.len`` zero payload
+flits, in class ``cls``.
+
+The snoop-copy queue of each slice (``snp_msg_i``) is a ring of two slots that
+the slice mirrors, so it has no ready. The slice writes a copy only into a
+slot it knows to be free, and both sides step their write pointer on every
+copy. ``snp_cancel_i`` has one bit per slot. A head whose slot is cancelled is
+never offered and leaves the ring in that cycle. ``snp_pop_o`` pulses (one
+cycle late, registered) for every copy that leaves the ring, with
+``snp_sent_o`` high if it was taken for tx and low if it was dropped. A cancel
+therefore stops every copy that the egress has not taken by the cycle the
+cancel bit rises.
+
+``cmp_hold_i`` from the port-to-slice network stops new sends as a down link
+does, but starts no drain. It is high while the Completes made
+from this port's departures wait for their slices.
 
 Per class, a queue head is offered when some VC of the class has no message
 open on tx and credit covers ``hdr.len + 1`` flits on it. Among the queues

@@ -38,6 +38,10 @@ module csw_snp_mcast
   localparam int unsigned ENTRY_W = TRK_IDX_W;
   localparam int unsigned AGENT_IDX_W = NUM_AGENTS > 1 ? $clog2(NUM_AGENTS) : 1;
   localparam int unsigned SLOTS = 2;
+  localparam int unsigned GROUP = 16;
+  localparam int unsigned LOW_W = 4;
+  localparam int unsigned NUM_GROUPS = ENTRIES / GROUP;
+  localparam int unsigned GROUP_W = ENTRY_W - LOW_W;
 
   // Snoop fields kept per entry
   typedef struct packed {
@@ -132,16 +136,27 @@ module csw_snp_mcast
   assign pick_port  = agent_cfg_i[pick_agent].port;
 
   // Pending bits and the next entry of each agent. The next entry is found a
-  // cycle ahead, round robin from the last one, once for the case where the
-  // agent is picked now and once for the case where it is not, so the pick
-  // only selects between them.
+  // cycle ahead among the agent's pending bits other than the current one,
+  // round robin from the current one, so a pick only has to move to it. The
+  // search runs over groups of 16 entries and then within the chosen group,
+  // which costs far less than a flat round robin over all the entries.
   for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
     logic [ENTRIES-1:0] current;
     logic [ENTRIES-1:0] others;
-    logic [ENTRIES-1:0] after;
-    logic [2*ENTRIES-1:0] wide_req;
-    logic [2*ENTRIES-1:0] unused_wide_gnt;
-    logic [$clog2(2*ENTRIES)-1:0] wide_idx;
+    logic [NUM_GROUPS-1:0][GROUP-1:0] group_bits;
+    logic [2**GROUP_W-1:0][GROUP-1:0] group_pad;
+    logic [GROUP_W-1:0] ptr_group;
+    logic [GROUP-1:0] low_after;
+    logic [NUM_GROUPS-1:0] group_any;
+    logic [NUM_GROUPS-1:0] group_after;
+    logic [2*NUM_GROUPS-1:0] unused_group_gnt;
+    logic [$clog2(2*NUM_GROUPS)-1:0] group_idx;
+    logic wrapped;
+    logic [GROUP_W-1:0] next_group;
+    logic [GROUP-1:0] low_req;
+    logic [GROUP-1:0] unused_low_gnt;
+    logic [LOW_W-1:0] next_low;
+    logic unused_low_any;
     logic others_any;
     logic [ENTRY_W-1:0] others_next;
     logic current_kept;
@@ -156,25 +171,50 @@ module csw_snp_mcast
     end
 
     assign others = (pending_q[a] & ~current & ~cancel_col) | (load_q.targets[a] ? load_col : '0);
+    assign group_bits = others;
+    assign ptr_group = next_q[a][ENTRY_W-1:LOW_W];
 
-    assign after[0] = 1'b0;
-    for (genvar e = 1; e < ENTRIES; e++) begin : g_after
-      assign after[e] = ENTRY_W'(e) > next_q[a];
+    for (genvar i = 0; i < GROUP; i++) begin : g_low_after
+      assign low_after[i] = LOW_W'(i) > next_q[a][LOW_W-1:0];
     end
 
-    assign wide_req = {others, others & after};
+    // Groups after the current entry first, then all groups from the start
+    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+      assign group_any[g] = group_bits[g] != '0;
+      assign group_after[g] = GROUP_W'(g) > ptr_group ? group_any[g] :
+          (GROUP_W'(g) == ptr_group && (group_bits[g] & low_after) != '0);
+    end
 
     csw_prio_arb #(
-        .N(2 * ENTRIES)
-    ) u_next (
-        .req_i(wide_req),
-        .gnt_o(unused_wide_gnt),
-        .idx_o(wide_idx),
+        .N(2 * NUM_GROUPS)
+    ) u_group (
+        .req_i({group_any, group_after}),
+        .gnt_o(unused_group_gnt),
+        .idx_o(group_idx),
         .any_o(others_any)
     );
 
-    assign others_next = 32'(wide_idx) >= ENTRIES ? ENTRY_W'(32'(wide_idx) - ENTRIES) :
-        ENTRY_W'(wide_idx);
+    assign wrapped = 32'(group_idx) >= NUM_GROUPS;
+    assign next_group = wrapped ? GROUP_W'(32'(group_idx) - NUM_GROUPS) : GROUP_W'(group_idx);
+    // Padded to a power of two so that the index never passes the end
+    always_comb begin
+      group_pad = '0;
+      group_pad[NUM_GROUPS-1:0] = group_bits;
+    end
+
+    assign low_req = group_pad[next_group] &
+        ((!wrapped && next_group == ptr_group) ? low_after : '1);
+
+    csw_prio_arb #(
+        .N(GROUP)
+    ) u_low (
+        .req_i(low_req),
+        .gnt_o(unused_low_gnt),
+        .idx_o(next_low),
+        .any_o(unused_low_any)
+    );
+
+    assign others_next = {next_group, next_low};
     assign picked = pick && agent_gnt[a];
     assign current_kept = next_valid_q[a] && !(cancel_q.valid && cancel_q.entry == next_q[a]) &&
         !picked;
@@ -419,7 +459,7 @@ module csw_snp_mcast
   end
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS &&
+  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && ENTRIES % GROUP == 0 &&
                    NUM_AGENTS >= 1 && NUM_AGENTS <= MAX_AGENTS)
   `CSW_ASSERT(LoadEntryInRange, load_i.valid |-> 32'(load_i.entry) < ENTRIES)
   `CSW_ASSERT(CancelEntryInRange, cancel_i.valid |-> 32'(cancel_i.entry) < ENTRIES)
