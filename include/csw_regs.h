@@ -126,9 +126,11 @@
 #define CSW_SF_STATUS_BI_TIMEOUT_SHIFT  3u
 #define CSW_SF_STATUS_BI_TIMEOUT_MASK   0x00000008u
 
-/* Multistage builds */
+/* Multistage builds, bit m for middle element m */
 #define CSW_FENCE_BASE                  0x340u
 #define CSW_FENCE_LAST                  0x34Cu
+#define CSW_FENCE                       0x340u
+#define CSW_FENCE_EMPTY                 0x344u
 
 /* Port flit counters, 32 bits, wrapping */
 #define CSW_PORT_RX_FLITS(p)            (0x400u + 8u * (p))

@@ -16,11 +16,18 @@ rtl/core/csw_egress_buf.sv
 rtl/core/csw_egress_credit.sv
 rtl/core/csw_egress_gen.sv
 rtl/core/csw_err.sv
+rtl/core/csw_fab_in.sv
+rtl/core/csw_fab_elem.sv
+rtl/core/csw_fab_first.sv
+rtl/core/csw_fab.sv
 rtl/core/csw_ingress.sv
 rtl/core/csw_ingress_credit.sv
 rtl/core/csw_ingress_decode.sv
 rtl/core/csw_ingress_err.sv
+rtl/core/csw_ingress_coh.sv
 rtl/core/csw_ingress_voq.sv
+rtl/core/csw_order.sv
+rtl/core/csw_order_queue.sv
 rtl/core/csw_regs.sv
 rtl/core/csw_route_compute.sv
 rtl/core/csw_route_table.sv

@@ -13,6 +13,9 @@ builds=(
   "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
   "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
   "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
+  "fab1 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=1,FLIT_W=256"
+  "fab2 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=2,FLIT_W=256"
+  "fab4 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=4,FLIT_W=512"
   "mc16 csw_snp_mcast_tb dv/unit/snp_mcast/snp_mcast.f NUM_PORTS=16,NUM_AGENTS=16"
   "mc8 csw_snp_mcast_tb dv/unit/snp_mcast/snp_mcast.f NUM_PORTS=8,NUM_AGENTS=16"
   "net16 csw_coh_net_tb dv/unit/coh_net/coh_net.f NUM_PORTS=16,NUM_AGENTS=16"
@@ -21,15 +24,18 @@ builds=(
 
 # Tests: build, test, seed
 tests=(
-  "ing16 basic 11" "ing16 errors 12" "ing16 full 13" "ing16 timeout 14" "ing16 link 15" "ing16 reset 16"
-  "ing8 basic 21" "ing8 errors 22" "ing8 full 23" "ing8 timeout 24" "ing8 link 25" "ing8 reset 26"
+  "ing16 basic 11" "ing16 errors 12" "ing16 full 13" "ing16 timeout 14" "ing16 link 15" "ing16 reset 16" "ing16 order 17" "ing16 slice 18"
+  "ing8 basic 21" "ing8 errors 22" "ing8 full 23" "ing8 timeout 24" "ing8 link 25" "ing8 reset 26" "ing8 order 27"
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
-  "mc16 random 61" "mc16 stall 62" "mc16 cancel 63"
-  "mc8 random 71" "mc8 stall 72" "mc8 cancel 73"
-  "net16 random 81" "net16 stall 82" "net16 burst 83"
-  "net32 random 91" "net32 stall 92"
+  "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64" "fab1 fair 65" "fab1 reset 66"
+  "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74" "fab2 fair 75" "fab2 reset 76"
+  "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84" "fab4 fair 85" "fab4 reset 86"
+  "mc16 random 101" "mc16 stall 102" "mc16 cancel 103"
+  "mc8 random 111" "mc8 stall 112" "mc8 cancel 113"
+  "net16 random 121" "net16 stall 122" "net16 burst 123"
+  "net32 random 131" "net32 stall 132"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -88,7 +94,8 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress, alloc, snp_mcast or coh_net) to run alone
+# UNIT names one testbench folder (ingress, alloc, fab, snp_mcast or coh_net) to run
+# alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

@@ -58,7 +58,10 @@ module csw_regs
     output logic                                     sf_init_o,
     input  logic         [           NUM_SLICES-1:0] sf_init_done_i,
     input  logic         [           NUM_SLICES-1:0] sf_uncorr_i,
-    input  logic         [           NUM_SLICES-1:0] sf_bi_timeout_i
+    input  logic         [           NUM_SLICES-1:0] sf_bi_timeout_i,
+    // Middle-element fences of the multistage fabric
+    output logic         [           MAX_MIDDLE-1:0] fence_o,
+    input  logic         [           MAX_MIDDLE-1:0] fence_empty_i
 );
 
   localparam int unsigned DATA_W = 32;
@@ -76,6 +79,12 @@ module csw_regs
   localparam logic [7:0] AGE_LIMIT_RESET = 8'h10;
   localparam logic [15:0] HEAD_TIMEOUT_RESET = 16'h1000;
   localparam logic [15:0] TRK_TIMEOUT_RESET = 16'h1000;
+
+  // Fence registers and the middle elements they cover
+  localparam logic [15:0] REG_FENCE = REG_FENCE_BASE;
+  localparam logic [15:0] REG_FENCE_EMPTY = REG_FENCE_BASE + 16'h4;
+  localparam int unsigned NUM_MIDDLE = FABRIC == 1 ? NUM_PORTS / 8 : 0;
+  localparam logic [MAX_MIDDLE-1:0] FENCE_MASK = MAX_MIDDLE'((1 << NUM_MIDDLE) - 1);
 
   // Build identification
   localparam logic [31:0] BUILD0_VALUE = {
@@ -119,7 +128,9 @@ module csw_regs
     SEL_PORT_TX,
     SEL_AGENT,
     SEL_SF_CTRL,
-    SEL_SF_STATUS
+    SEL_SF_STATUS,
+    SEL_FENCE,
+    SEL_FENCE_EMPTY
   } reg_sel_e;
 
   // Address decode
@@ -179,9 +190,15 @@ module csw_regs
             sel = SEL_SF_STATUS;
           end
         end
-        // The fence range is not built yet
         default: sel = SEL_NONE;
       endcase
+      // Fence registers, in multistage builds only
+      if (FABRIC == 1 && paddr_i == REG_FENCE) begin
+        sel = SEL_FENCE;
+      end
+      if (FABRIC == 1 && paddr_i == REG_FENCE_EMPTY) begin
+        sel = SEL_FENCE_EMPTY;
+      end
     end
   end
 
@@ -257,6 +274,19 @@ module csw_regs
       endcase
     end
   end
+
+  // Fences
+  logic [MAX_MIDDLE-1:0] fence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= '0;
+    end else if (write && write_sel_q == SEL_FENCE) begin
+      fence_q <= pwdata_i[MAX_MIDDLE-1:0] & FENCE_MASK;
+    end
+  end
+
+  assign fence_o = fence_q;
 
   assign csr_o.class_weight = class_weight_q;
   assign csr_o.age_limit    = age_limit_q;
@@ -485,6 +515,8 @@ module csw_regs
       SEL_AGENT:        rdata_d = agent_word;
       SEL_SF_CTRL:      rdata_d = sf_ctrl_word;
       SEL_SF_STATUS:    rdata_d = sf_status_word;
+      SEL_FENCE:        rdata_d = DATA_W'(fence_q);
+      SEL_FENCE_EMPTY:  rdata_d = DATA_W'(fence_empty_i & FENCE_MASK);
       default:          rdata_d = '0;
     endcase
   end

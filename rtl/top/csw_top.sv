@@ -1,7 +1,7 @@
 // Switch top level: ports, fabric, registers and error containment
 //
 // One ingress and one egress per port meet through the allocator and the flat
-// crossbar. The reset is synchronized here and every unit below runs on the
+// crossbar, or through the multistage fabric. The reset is synchronized here and every unit below runs on the
 // synchronized reset. A link is up one cycle after both ends show ready.
 `include "csw_assert.svh"
 
@@ -50,8 +50,11 @@ module csw_top
   localparam bit FILTER = SF_ENTRIES != 0;
 
   // Build checks
-  if (FABRIC != 0) begin : g_fabric_check
-    $fatal(1, "csw_top: FABRIC = %0d, the multistage fabric is not built, use FABRIC = 0", FABRIC);
+  if (FABRIC > 1) begin : g_fabric_check
+    $fatal(1, "csw_top: FABRIC = %0d is neither 0 (flat) nor 1 (multistage)", FABRIC);
+  end
+  if (FABRIC == 1 && NUM_PORTS != 16 && NUM_PORTS != 32) begin : g_multistage_check
+    $fatal(1, "csw_top: FABRIC = 1 needs NUM_PORTS of 16 or 32, not %0d", NUM_PORTS);
   end
   if (NUM_PORTS < 8 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
     $fatal(1, "csw_top: NUM_PORTS = %0d is outside 8 to 32", NUM_PORTS);
@@ -140,6 +143,8 @@ module csw_top
   logic [NUM_SLICES-1:0] sf_init_done;
   logic [NUM_SLICES-1:0] sf_uncorr;
   logic [NUM_SLICES-1:0] sf_bi_timeout;
+  logic [MAX_MIDDLE-1:0] fence;
+  logic [MAX_MIDDLE-1:0] fence_empty;
 
   csw_regs #(
       .NUM_PORTS    (NUM_PORTS),
@@ -184,7 +189,9 @@ module csw_top
       .sf_init_o          (sf_init),
       .sf_init_done_i     (sf_init_done),
       .sf_uncorr_i        (sf_uncorr),
-      .sf_bi_timeout_i    (sf_bi_timeout)
+      .sf_bi_timeout_i    (sf_bi_timeout),
+      .fence_o            (fence),
+      .fence_empty_i      (fence_empty)
   );
 
   csw_route_table u_route_table (
@@ -384,7 +391,7 @@ module csw_top
         unused_slice ^= ^agent[i];
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        unused_slice ^= ^{coh_op[p], depart[p]};
+        unused_slice ^= ^coh_op[p];
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
           unused_slice ^= snp_pop[p][s] ^ snp_sent[p][s] ^ rsp_ready[p][s];
         end
@@ -415,6 +422,7 @@ module csw_top
         .tick_i        (tick_q),
         .alloc_req_o   (alloc_req[p]),
         .alloc_gnt_i   (alloc_gnt[p]),
+        .depart_i      (depart),
         .fab_meta_o    (in_meta[p]),
         .fab_data_o    (in_data[p]),
         .turn_msg_o    (turn_msg[p]),
@@ -428,30 +436,58 @@ module csw_top
   end
 
   // Allocation and crossbar
-  csw_alloc #(
-      .NUM_IN       (NUM_PORTS),
-      .NUM_OUT      (NUM_PORTS),
-      .VCS_PER_CLASS(VCS_PER_CLASS)
-  ) u_alloc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .req_i    (alloc_req),
-      .gnt_o    (alloc_gnt),
-      .buf_crd_i(buf_crd)
-  );
+  if (FABRIC == 0) begin : g_flat
+    csw_alloc #(
+        .NUM_IN       (NUM_PORTS),
+        .NUM_OUT      (NUM_PORTS),
+        .VCS_PER_CLASS(VCS_PER_CLASS)
+    ) u_alloc (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_n),
+        .req_i    (alloc_req),
+        .gnt_o    (alloc_gnt),
+        .buf_crd_i(buf_crd)
+    );
 
-  csw_xbar #(
-      .NUM_IN (NUM_PORTS),
-      .NUM_OUT(NUM_PORTS),
-      .FLIT_W (FLIT_W)
-  ) u_xbar (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .in_meta_i (in_meta),
-      .in_data_i (in_data),
-      .out_meta_o(out_meta),
-      .out_data_o(out_data)
-  );
+    csw_xbar #(
+        .NUM_IN (NUM_PORTS),
+        .NUM_OUT(NUM_PORTS),
+        .FLIT_W (FLIT_W)
+    ) u_xbar (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .in_meta_i (in_meta),
+        .in_data_i (in_data),
+        .out_meta_o(out_meta),
+        .out_data_o(out_data)
+    );
+
+    // No middle elements, so the fence bits are unused
+    assign fence_empty = '0;
+
+    logic unused_fence;
+    assign unused_fence = ^fence;
+  end else begin : g_multistage
+    csw_fab #(
+        .NUM_PORTS    (NUM_PORTS),
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .FLIT_W       (FLIT_W)
+    ) u_fab (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .age_limit_i(csr.age_limit),
+        .tick_i     (tick_q),
+        .fence_i    (fence),
+        .empty_o    (fence_empty),
+        .alloc_req_i(alloc_req),
+        .alloc_gnt_o(alloc_gnt),
+        .in_meta_i  (in_meta),
+        .in_data_i  (in_data),
+        .out_meta_o (out_meta),
+        .out_data_o (out_data),
+        .buf_crd_i  (buf_crd)
+    );
+  end
 
   // Egress
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_egress
