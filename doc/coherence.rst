@@ -379,9 +379,10 @@ Agents that share an egress port each get their own copy, and their copies
 take turns in that port's queues.
 
 A cancel (see `Timeouts`_) clears the entry's pending bits and drops every
-copy of the entry that is still in an egress queue. A copy is sent on tx only
-if the egress took it before the cancel, and the slice learns which copies
-were dropped.
+copy of the entry that is still in an egress queue. A copy that the egress
+took for tx before the cancel still leaves, and its answer is late. The entry
+may be loaded again with a new snoop in the cycle after the cancel, and the
+new copies are not dropped.
 
 Broadcast mode
 --------------
@@ -392,6 +393,12 @@ Evict done operations and back-invalidations work as in filter mode, so every
 line read while the filter is in broadcast mode is tracked. The sharer-bit
 invariant (every line an agent holds has its bit set) holds only in filter
 mode.
+
+An operation whose row read finds an uncorrectable way cannot trust that
+row. The way is written back invalid, so a Lookup of its line allocates
+afresh, and a Count or Evict done changes no bit of it. A Snoop that finds
+such a row is copied to every configured agent except the requester, as in
+broadcast mode, because the lost way may have held the snooped line.
 
 The filter enters broadcast mode at reset, on an uncorrectable array error and
 on a BI timeout. Only software ends it, by writing 0 to the broadcast bit of
@@ -412,7 +419,8 @@ Timeouts
 --------
 
 Every entry has a timer, loaded from ``TRK_TIMEOUT`` when the entry opens.
-It expires between ``TRK_TIMEOUT`` and ``TRK_TIMEOUT + 1`` ticks later. An
+It expires between ``TRK_TIMEOUT`` and ``TRK_TIMEOUT + 1`` ticks later. A
+``TRK_TIMEOUT`` of 0 disables the timer. An
 expired entry gives every missing answer up at once, so a die that stops
 answering costs one logged error per transaction and never keeps an entry,
 a way or a home waiting. When the timer expires the slice logs a tracker

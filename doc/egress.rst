@@ -176,10 +176,9 @@ the slice mirrors, so it has no ready. The slice writes a copy only into a
 slot it knows to be free, and both sides step their write pointer on every
 copy. ``snp_cancel_i`` has one bit per slot. A head whose slot is cancelled is
 never offered and leaves the ring in that cycle. ``snp_pop_o`` pulses (one
-cycle late, registered) for every copy that leaves the ring, with
-``snp_sent_o`` high if it was taken for tx and low if it was dropped. A cancel
-therefore stops every copy that the egress has not taken by the cycle the
-cancel bit rises.
+cycle late, registered) for every copy that leaves the ring, taken for tx or
+dropped. A cancel therefore stops every copy that the egress has not taken by
+the cycle the cancel bit rises.
 
 ``cmp_hold_i`` from the port-to-slice network stops new sends as a down link
 does, but starts no drain. It is high while the Completes made

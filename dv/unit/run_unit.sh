@@ -16,6 +16,7 @@ builds=(
   "fab1 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=1,FLIT_W=256"
   "fab2 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=2,FLIT_W=256"
   "fab4 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=4,FLIT_W=512"
+  "slice8 csw_slice_smoke_tb dv/unit/slice/slice.f"
   "mc16 csw_snp_mcast_tb dv/unit/snp_mcast/snp_mcast.f NUM_PORTS=16,NUM_AGENTS=16"
   "mc8 csw_snp_mcast_tb dv/unit/snp_mcast/snp_mcast.f NUM_PORTS=8,NUM_AGENTS=16"
   "net16 csw_coh_net_tb dv/unit/coh_net/coh_net.f NUM_PORTS=16,NUM_AGENTS=16"
@@ -32,6 +33,7 @@ tests=(
   "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64" "fab1 fair 65" "fab1 reset 66"
   "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74" "fab2 fair 75" "fab2 reset 76"
   "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84" "fab4 fair 85" "fab4 reset 86"
+  "slice8 smoke 91"
   "mc16 random 101" "mc16 stall 102" "mc16 cancel 103"
   "mc8 random 111" "mc8 stall 112" "mc8 cancel 113"
   "net16 random 121" "net16 stall 122" "net16 burst 123"
@@ -94,8 +96,8 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress, alloc, fab, snp_mcast or coh_net) to run
-# alone
+# UNIT names one testbench folder (ingress, alloc, fab, slice, snp_mcast or
+# coh_net) to run alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

@@ -42,7 +42,6 @@ module csw_egress
     input  gen_msg_t         snp_msg_i   [NUM_SLICES],
     input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
     output logic             snp_pop_o   [NUM_SLICES],
-    output logic             snp_sent_o  [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
 
@@ -196,7 +195,6 @@ module csw_egress
       .snp_msg_i   (snp_msg_i),
       .snp_cancel_i(snp_cancel_i),
       .snp_pop_o   (snp_pop_o),
-      .snp_sent_o  (snp_sent_o),
       .rsp_msg_i   (rsp_msg_i),
       .rsp_ready_o (rsp_ready_o),
       .vc_free_i   (idle),

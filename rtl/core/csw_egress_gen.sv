@@ -26,7 +26,6 @@ module csw_egress_gen
     input  gen_msg_t         snp_msg_i   [NUM_SLICES],
     input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
     output logic             snp_pop_o   [NUM_SLICES],
-    output logic             snp_sent_o  [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
 
@@ -81,7 +80,6 @@ module csw_egress_gen
       logic drop;
       logic leave;
       logic pop_q;
-      logic sent_q;
 
       // A cancelled head is dropped at once and never offered
       assign drop  = valid_q[rd_ptr_q] && snp_cancel_i[SLICE][rd_ptr_q];
@@ -93,7 +91,6 @@ module csw_egress_gen
           wr_ptr_q <= 1'b0;
           rd_ptr_q <= 1'b0;
           pop_q    <= 1'b0;
-          sent_q   <= 1'b0;
         end else begin
           if (source[queue].valid) begin
             valid_q[wr_ptr_q] <= 1'b1;
@@ -103,8 +100,7 @@ module csw_egress_gen
             valid_q[rd_ptr_q] <= 1'b0;
             rd_ptr_q <= !rd_ptr_q;
           end
-          pop_q  <= leave;
-          sent_q <= pop[queue];
+          pop_q <= leave;
         end
       end
 
@@ -118,7 +114,6 @@ module csw_egress_gen
       assign head_valid[queue] = valid_q[rd_ptr_q] && !snp_cancel_i[SLICE][rd_ptr_q];
       assign head[queue] = slot_q[rd_ptr_q];
       assign snp_pop_o[SLICE] = pop_q;
-      assign snp_sent_o[SLICE] = sent_q;
 
       `CSW_ASSERT(PushIntoFreeSlot, source[queue].valid |-> !valid_q[wr_ptr_q])
       `CSW_ASSERT(DropNotTaken, drop |-> !pop[queue])

@@ -38,7 +38,6 @@ module csw_slice
     output logic                          sf_uncorr_o,
     output logic                          sf_bi_timeout_o,
     input  logic         [          15:0] trk_timeout_i,
-    input  logic                          tick_i,
     output err_evt_t                      err_evt_o,
 
     // Snoop-copy queues of the egresses
@@ -46,7 +45,6 @@ module csw_slice
     output logic [NUM_PORTS-1:0] copy_valid_o,
     output logic [          1:0] copy_cancel_o[NUM_PORTS],
     input  logic [NUM_PORTS-1:0] copy_pop_i,
-    input  logic [NUM_PORTS-1:0] copy_sent_i,
 
     // Response queues of the egresses
     output gen_msg_t             rsp_msg_o,
@@ -57,7 +55,6 @@ module csw_slice
   // Core
   mc_load_t mc_load;
   mc_cancel_t mc_cancel;
-  mc_cancelled_t mc_cancelled;
   gen_msg_t gen;
   logic gen_ready;
 
@@ -82,13 +79,11 @@ module csw_slice
       .sf_uncorr_o    (sf_uncorr_o),
       .sf_bi_timeout_o(sf_bi_timeout_o),
       .trk_timeout_i  (trk_timeout_i),
-      .tick_i         (tick_i),
       .err_evt_o      (err_evt_o),
       .rel_o          (rel_o),
       .rel_ready_i    (rel_ready_i),
       .mc_load_o      (mc_load),
       .mc_cancel_o    (mc_cancel),
-      .mc_cancelled_i (mc_cancelled),
       .gen_o          (gen),
       .gen_ready_i    (gen_ready)
   );
@@ -102,13 +97,11 @@ module csw_slice
       .rst_ni       (rst_ni),
       .load_i       (mc_load),
       .cancel_i     (mc_cancel),
-      .cancelled_o  (mc_cancelled),
       .agent_cfg_i  (agent_cfg_i),
       .copy_hdr_o   (copy_hdr_o),
       .copy_valid_o (copy_valid_o),
       .copy_cancel_o(copy_cancel_o),
-      .copy_pop_i   (copy_pop_i),
-      .copy_sent_i  (copy_sent_i)
+      .copy_pop_i   (copy_pop_i)
   );
 
   // Response route, first valid candidate of the destination

@@ -5,8 +5,8 @@
 // pending bit and whose egress has a free slot in this slice's two-slot
 // snoop-copy queue, take that agent's next entry, read the snoop and send the
 // copy, so a copy waits only on its own port. We mirror every port's queue
-// until the egress reports that the copy left on tx, which lets a cancel drop
-// copies that are still queued.
+// until the egress reports that the copy left, which lets a cancel mark the
+// copies that are still queued, and the egress drops a marked copy.
 `include "csw_assert.svh"
 
 module csw_snp_mcast
@@ -21,7 +21,6 @@ module csw_snp_mcast
     // Slice core
     input  mc_load_t      load_i,
     input  mc_cancel_t    cancel_i,
-    output mc_cancelled_t cancelled_o,
 
     // Agent table
     input agent_cfg_t [MAX_AGENTS-1:0] agent_cfg_i,
@@ -30,8 +29,7 @@ module csw_snp_mcast
     output hdr_t                 copy_hdr_o,
     output logic [NUM_PORTS-1:0] copy_valid_o,
     output logic [          1:0] copy_cancel_o[NUM_PORTS],
-    input  logic [NUM_PORTS-1:0] copy_pop_i,
-    input  logic [NUM_PORTS-1:0] copy_sent_i
+    input  logic [NUM_PORTS-1:0] copy_pop_i
 );
 
   localparam int unsigned ENTRIES = TRK_ENTRIES;
@@ -86,7 +84,6 @@ module csw_snp_mcast
   logic [SLOTS-1:0] slot_valid_q[NUM_PORTS];
   logic [SLOTS-1:0] slot_cancel_q[NUM_PORTS];
   logic [ENTRY_W-1:0] slot_entry_q[NUM_PORTS][SLOTS];
-  logic [AGENT_IDX_W-1:0] slot_agent_q[NUM_PORTS][SLOTS];
   logic [NUM_PORTS-1:0] wr_ptr_q;
   logic [NUM_PORTS-1:0] rd_ptr_q;
   logic [NUM_PORTS-1:0] room;
@@ -105,7 +102,6 @@ module csw_snp_mcast
   logic [ENTRIES-1:0] pending_q[NUM_AGENTS];
   logic [ENTRY_W-1:0] next_q[NUM_AGENTS];
   logic [NUM_AGENTS-1:0] next_valid_q;
-  logic [NUM_AGENTS-1:0] cancel_column;
   logic [NUM_AGENTS-1:0] agent_req;
   logic [NUM_AGENTS-1:0] agent_gnt;
   logic [AGENT_IDX_W-1:0] pick_agent;
@@ -235,15 +231,13 @@ module csw_snp_mcast
       end
     end
 
-    // Column read for a cancel, padded so that no index passes the end
+    // Padded for the checks, so that no index passes the end
     logic [2**ENTRY_W-1:0] pending_wide;
 
     always_comb begin
       pending_wide = '0;
       pending_wide[ENTRIES-1:0] = pending_q[a];
     end
-
-    assign cancel_column[a] = pending_wide[cancel_q.entry];
 
     `CSW_ASSERT(NextIsPending, next_valid_q[a] |-> pending_wide[next_q[a]])
     `CSW_ASSERT(NextWhenPending, pending_q[a] != '0 |-> next_valid_q[a])
@@ -339,13 +333,10 @@ module csw_snp_mcast
   assign copy_valid_o = copy_valid_q;
 
   // Mirror update. A slot is taken at the pick and freed when the egress
-  // reports the copy gone. A cancel marks the entry's slots, and the egress
-  // drops a marked copy from the cycle after, so the only marked copy that can
-  // still leave is one the egress took in the cycle of the cancel. Its report
-  // comes a cycle later, and the answer to the core waits for it.
-  logic [SLOTS-1:0] marked_d[NUM_PORTS];
-  logic [SLOTS-1:0] marked_q[NUM_PORTS];
-
+  // reports the copy gone. A cancel marks the entry's slots, and from the
+  // next cycle the egress drops a marked copy instead of sending it. The core
+  // may load the entry again a cycle after the cancel reaches us, and the new
+  // copies take other slots.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mirror
     logic reserve;
     logic [SLOTS-1:0] take;
@@ -362,16 +353,13 @@ module csw_snp_mcast
       free[rd_ptr_q[p]] = copy_pop_i[p];
       valid_d = (slot_valid_q[p] & ~free) | take;
       cancel_d = slot_cancel_q[p] & ~free;
-      marked_d[p] = '0;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (cancel_q.valid && slot_valid_q[p][slot] && !free[slot] && !slot_cancel_q[p][slot] &&
+        if (cancel_q.valid && slot_valid_q[p][slot] && !free[slot] &&
             slot_entry_q[p][slot] == cancel_q.entry) begin
-          marked_d[p][slot] = 1'b1;
           cancel_d[slot] = 1'b1;
         end
       end
-      // A copy picked in the cycle of its entry's cancel was answered as
-      // pending, so its slot starts out cancelled.
+      // A copy picked in the cycle of its entry's cancel starts out cancelled
       if (reserve && pick_cancelled) begin
         cancel_d[wr_ptr_q[p]] = 1'b1;
       end else if (reserve) begin
@@ -383,13 +371,11 @@ module csw_snp_mcast
       if (!rst_ni) begin
         slot_valid_q[p]  <= '0;
         slot_cancel_q[p] <= '0;
-        marked_q[p]      <= '0;
         wr_ptr_q[p]      <= 1'b0;
         rd_ptr_q[p]      <= 1'b0;
       end else begin
         slot_valid_q[p]  <= valid_d;
         slot_cancel_q[p] <= cancel_d;
-        marked_q[p]      <= marked_d[p];
         if (reserve) begin
           wr_ptr_q[p] <= !wr_ptr_q[p];
         end
@@ -402,60 +388,13 @@ module csw_snp_mcast
     always_ff @(posedge clk_i) begin
       if (reserve) begin
         slot_entry_q[p][wr_ptr_q[p]] <= pick_entry;
-        slot_agent_q[p][wr_ptr_q[p]] <= pick_agent;
       end
     end
 
     assign copy_cancel_o[p] = slot_cancel_q[p];
 
-    // A report names the slot the mirror's read pointer points to now, and
-    // the egress saw that slot's cancel a cycle earlier.
-    logic [SLOTS-1:0] cancel_now;
-    logic [SLOTS-1:0] report_slot;
-    assign cancel_now = slot_cancel_q[p];
-    assign report_slot = rd_ptr_q[p] ? 2'b10 : 2'b01;
-
     `CSW_ASSERT(PopFromMirror, copy_pop_i[p] |-> slot_valid_q[p][rd_ptr_q[p]])
-    `CSW_ASSERT(CancelledNotSent, copy_pop_i[p] && copy_sent_i[p] |-> ($past(cancel_now) & report_slot) == '0)
     `CSW_ASSERT(ReserveHasRoom, reserve |-> room[p])
-  end
-
-  // Cancel answer, one cycle after the cancel
-  logic answer_valid_q;
-  logic [ENTRY_W-1:0] answer_entry_q;
-  logic [MAX_AGENTS-1:0] answer_pending_q;
-  logic [MAX_AGENTS-1:0] answer_queued;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_valid_q   <= 1'b0;
-      answer_entry_q   <= '0;
-      answer_pending_q <= '0;
-    end else begin
-      answer_valid_q <= cancel_q.valid;
-      if (cancel_q.valid) begin
-        answer_entry_q <= cancel_q.entry;
-        answer_pending_q <= MAX_AGENTS'(cancel_column);
-      end
-    end
-  end
-
-  always_comb begin
-    answer_queued = '0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (marked_q[p][slot] && !(copy_pop_i[p] && copy_sent_i[p] && rd_ptr_q[p] == 1'(slot))) begin
-          answer_queued[AGENT_W'(slot_agent_q[p][slot])] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    cancelled_o        = '0;
-    cancelled_o.valid  = answer_valid_q;
-    cancelled_o.entry  = answer_entry_q;
-    cancelled_o.agents = answer_valid_q ? (answer_pending_q | answer_queued) : '0;
   end
 
   // Checks

@@ -246,7 +246,6 @@ module csw_top
   gen_msg_t snp_msg[NUM_PORTS][NUM_SLICES];
   logic [1:0] snp_cancel[NUM_PORTS][NUM_SLICES];
   logic snp_pop[NUM_PORTS][NUM_SLICES];
-  logic snp_sent[NUM_PORTS][NUM_SLICES];
   gen_msg_t rsp_msg[NUM_PORTS][NUM_SLICES];
   logic rsp_ready[NUM_PORTS][NUM_SLICES];
   depart_t depart[NUM_PORTS];
@@ -298,7 +297,6 @@ module csw_top
       logic [NUM_PORTS-1:0] copy_valid;
       logic [1:0] copy_cancel[NUM_PORTS];
       logic [NUM_PORTS-1:0] copy_pop;
-      logic [NUM_PORTS-1:0] copy_sent;
       gen_msg_t slice_rsp;
       logic [NUM_PORTS-1:0] slice_rsp_valid;
       logic [NUM_PORTS-1:0] slice_rsp_ready;
@@ -328,13 +326,11 @@ module csw_top
           .sf_uncorr_o    (sf_uncorr[s]),
           .sf_bi_timeout_o(sf_bi_timeout[s]),
           .trk_timeout_i  (csr.trk_timeout),
-          .tick_i         (tick_q),
           .err_evt_o      (err_evt[2*NUM_PORTS+s]),
           .copy_hdr_o     (copy_hdr),
           .copy_valid_o   (copy_valid),
           .copy_cancel_o  (copy_cancel),
           .copy_pop_i     (copy_pop),
-          .copy_sent_i    (copy_sent),
           .rsp_msg_o      (slice_rsp),
           .rsp_valid_o    (slice_rsp_valid),
           .rsp_ready_i    (slice_rsp_ready)
@@ -346,7 +342,6 @@ module csw_top
         assign snp_msg[p][s].hdr   = copy_hdr;
         assign snp_cancel[p][s]    = copy_cancel[p];
         assign copy_pop[p]         = snp_pop[p][s];
-        assign copy_sent[p]        = snp_sent[p][s];
         assign rsp_msg[p][s].valid = slice_rsp_valid[p];
         assign rsp_msg[p][s].cls   = slice_rsp.cls;
         assign rsp_msg[p][s].hdr   = slice_rsp.hdr;
@@ -393,7 +388,7 @@ module csw_top
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         unused_slice ^= ^coh_op[p];
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-          unused_slice ^= snp_pop[p][s] ^ snp_sent[p][s] ^ rsp_ready[p][s];
+          unused_slice ^= snp_pop[p][s] ^ rsp_ready[p][s];
         end
       end
     end
@@ -516,7 +511,6 @@ module csw_top
         .snp_msg_i     (snp_msg[p]),
         .snp_cancel_i  (snp_cancel[p]),
         .snp_pop_o     (snp_pop[p]),
-        .snp_sent_o    (snp_sent[p]),
         .rsp_msg_i     (rsp_msg[p]),
         .rsp_ready_o   (rsp_ready[p]),
         .depart_o      (depart[p]),

@@ -16,13 +16,11 @@ module csw_snp_mcast_tb
   logic rst_n;
   mc_load_t load;
   mc_cancel_t cancel;
-  mc_cancelled_t cancelled;
   agent_cfg_t [MAX_AGENTS-1:0] agent_cfg;
   hdr_t copy_hdr;
   logic [NUM_PORTS-1:0] copy_valid;
   logic [1:0] copy_cancel[NUM_PORTS];
   logic [NUM_PORTS-1:0] copy_pop;
-  logic [NUM_PORTS-1:0] copy_sent;
 
   csw_snp_mcast #(
       .NUM_PORTS (NUM_PORTS),
@@ -32,13 +30,11 @@ module csw_snp_mcast_tb
       .rst_ni       (rst_n),
       .load_i       (load),
       .cancel_i     (cancel),
-      .cancelled_o  (cancelled),
       .agent_cfg_i  (agent_cfg),
       .copy_hdr_o   (copy_hdr),
       .copy_valid_o (copy_valid),
       .copy_cancel_o(copy_cancel),
-      .copy_pop_i   (copy_pop),
-      .copy_sent_i  (copy_sent)
+      .copy_pop_i   (copy_pop)
   );
 
   initial clk = 1'b0;
@@ -72,10 +68,12 @@ module csw_snp_mcast_tb
   logic busy[ENTRIES];
   hdr_t snoop[ENTRIES];
   logic [MAX_AGENTS-1:0] owed[ENTRIES];
-  logic [MAX_AGENTS-1:0] sent_to[ENTRIES];
-  int cancel_entry;
-  bit cancel_wait;
-  int loads, copies, cancels, cancelled_copies;
+  // A cancelled load's copies may still leave up to the cycle the egress
+  // sees the cancel, two cycles after the core gave it
+  logic [MAX_AGENTS-1:0] old_mask[ENTRIES];
+  logic [MAX_AGENTS-1:0] old_owed[ENTRIES];
+  int old_until[ENTRIES];
+  int loads, copies, cancels, late_copies;
 
   // Egress rings of the model, with reports one cycle late
   hdr_t ring_hdr[NUM_PORTS][2];
@@ -83,7 +81,6 @@ module csw_snp_mcast_tb
   bit ring_wr[NUM_PORTS];
   bit ring_rd[NUM_PORTS];
   bit report_pop[NUM_PORTS];
-  bit report_sent[NUM_PORTS];
 
   function automatic int agent_of_node(logic [NODE_W-1:0] node);
     for (int a = 0; a < NUM_AGENTS; a++) begin
@@ -103,8 +100,18 @@ module csw_snp_mcast_tb
       return;
     end
     if (int'(agent_cfg[a].port) != port) fail($sformatf("copy for agent %0d on port %0d", a, port));
-    if (e >= ENTRIES || !busy[e]) begin
-      fail($sformatf("copy of idle entry %0d", e));
+    if (e >= ENTRIES) begin
+      fail($sformatf("copy of entry %0d", e));
+      return;
+    end
+    if (h.agent_mask == old_mask[e] && old_owed[e][a]) begin
+      if (cycle > old_until[e]) fail($sformatf("copy of entry %0d sent after its cancel", e));
+      old_owed[e][a] = 1'b0;
+      late_copies++;
+      return;
+    end
+    if (!busy[e] || h.agent_mask != snoop[e].agent_mask) begin
+      fail($sformatf("copy of entry %0d that is not loaded", e));
       return;
     end
     if (!owed[e][a]) fail($sformatf("copy of entry %0d to agent %0d not owed", e, a));
@@ -117,14 +124,25 @@ module csw_snp_mcast_tb
       fail($sformatf("copy of entry %0d has wrong fixed fields", e));
     end
     owed[e][a] = 1'b0;
-    sent_to[e][a] = 1'b1;
     copies++;
   endtask
 
   task automatic free_if_done(int e);
-    if (busy[e] && owed[e] == '0 && !(cancel_wait && cancel_entry == e)) begin
+    if (busy[e] && owed[e] == '0) begin
       busy[e] = 1'b0;
     end
+  endtask
+
+  // The core closes a cancelled entry at once and may load it again
+  task automatic cancel_entry(int e);
+    cancel.valid = 1'b1;
+    cancel.entry = TRK_IDX_W'(e);
+    old_mask[e] = snoop[e].agent_mask;
+    old_owed[e] = owed[e];
+    old_until[e] = cycle + 1;
+    owed[e] = '0;
+    busy[e] = 1'b0;
+    cancels++;
   endtask
 
   // One cycle of the egress rings: take or drop the head, then push
@@ -133,9 +151,7 @@ module csw_snp_mcast_tb
       bit rd;
       rd = ring_rd[p];
       copy_pop[p] = report_pop[p];
-      copy_sent[p] = report_sent[p];
       report_pop[p] = 1'b0;
-      report_sent[p] = 1'b0;
       if (ring_valid[p][rd]) begin
         if (copy_cancel[p][rd]) begin
           ring_valid[p][rd] = 1'b0;
@@ -147,7 +163,6 @@ module csw_snp_mcast_tb
           ring_valid[p][rd] = 1'b0;
           ring_rd[p] = !rd;
           report_pop[p] = 1'b1;
-          report_sent[p] = 1'b1;
         end
       end
       if (copy_valid[p]) begin
@@ -159,37 +174,15 @@ module csw_snp_mcast_tb
     end
   endtask
 
-  // One cycle of the core: answers, then a load or a cancel
+  // One cycle of the core: a cancel, then a load
   task automatic core_step(bit allow_new);
     load = '0;
     cancel = '0;
-    if (cancelled.valid) begin
-      logic [MAX_AGENTS-1:0] expect_agents;
-      if (!cancel_wait || int'(cancelled.entry) != cancel_entry) begin
-        fail("cancel answer without a cancel");
-      end else begin
-        expect_agents = owed[cancel_entry];
-        if (cancelled.agents != expect_agents) begin
-          fail($sformatf("cancel of entry %0d answered %h, copies not sent %h", cancel_entry,
-                         cancelled.agents, expect_agents));
-        end
-        cancelled_copies += $countones(cancelled.agents);
-        owed[cancel_entry] = '0;
-        cancel_wait = 1'b0;
-        busy[cancel_entry] = 1'b0;
-      end
-    end
     if (!allow_new) return;
-    if (!cancel_wait && urand(1000) < p_cancel) begin
+    if (urand(1000) < p_cancel) begin
       int e;
       e = urand(ENTRIES);
-      if (busy[e]) begin
-        cancel.valid = 1'b1;
-        cancel.entry = TRK_IDX_W'(e);
-        cancel_entry = e;
-        cancel_wait = 1'b1;
-        cancels++;
-      end
+      if (busy[e]) cancel_entry(e);
     end
     if (urand(1000) < p_load) begin
       int e;
@@ -208,6 +201,7 @@ module csw_snp_mcast_tb
         h.addr = {$urandom(), 8'($urandom())};
         h.orig_id = NODE_W'(urand(40));
         h.agent_mask = {24'($urandom()), 8'(e)};
+        if (h.agent_mask == old_mask[e]) h.agent_mask[8] = !h.agent_mask[8];
         load.valid = 1'b1;
         load.entry = TRK_IDX_W'(e);
         load.targets = targets;
@@ -215,7 +209,6 @@ module csw_snp_mcast_tb
         busy[e] = 1'b1;
         snoop[e] = h;
         owed[e] = targets;
-        sent_to[e] = '0;
         loads++;
       end
     end
@@ -223,7 +216,7 @@ module csw_snp_mcast_tb
 
   function automatic bit all_idle();
     for (int e = 0; e < ENTRIES; e++) if (busy[e]) return 1'b0;
-    return !cancel_wait;
+    return 1'b1;
   endfunction
 
   initial begin
@@ -235,8 +228,7 @@ module csw_snp_mcast_tb
     loads = 0;
     copies = 0;
     cancels = 0;
-    cancelled_copies = 0;
-    cancel_wait = 1'b0;
+    late_copies = 0;
     stalled_port = -1;
     p_load = 300;
     p_cancel = 0;
@@ -260,18 +252,19 @@ module csw_snp_mcast_tb
     for (int e = 0; e < ENTRIES; e++) begin
       busy[e] = 1'b0;
       owed[e] = '0;
+      old_mask[e] = '0;
+      old_owed[e] = '0;
+      old_until[e] = 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       ring_valid[p] = '{1'b0, 1'b0};
       ring_wr[p] = 1'b0;
       ring_rd[p] = 1'b0;
       report_pop[p] = 1'b0;
-      report_sent[p] = 1'b0;
     end
     load = '0;
     cancel = '0;
     copy_pop = '0;
-    copy_sent = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -296,24 +289,19 @@ module csw_snp_mcast_tb
       egress_step();
       #1;
       core_step(1'b0);
-      if (!cancel_wait) begin
-        for (int e = 0; e < ENTRIES; e++) begin
-          if (busy[e] && (stalled_port >= 0 || c > DRAIN_LIMIT / 2)) begin
-            cancel.valid = 1'b1;
-            cancel.entry = TRK_IDX_W'(e);
-            cancel_entry = e;
-            cancel_wait = 1'b1;
-            cancels++;
-            break;
-          end
+      cancel = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (busy[e] && (stalled_port >= 0 || c > DRAIN_LIMIT / 2)) begin
+          cancel_entry(e);
+          break;
         end
       end
     end
     if (!all_idle()) fail("entries still busy after the drain");
     if (loads < 100 || copies < 100) fail($sformatf("too little traffic: %0d loads, %0d copies", loads, copies));
 
-    $display("%s: %0d loads, %0d copies, %0d cancels, %0d copies cancelled", test_name, loads, copies,
-             cancels, cancelled_copies);
+    $display("%s: %0d loads, %0d copies, %0d cancels, %0d copies sent before their cancel", test_name,
+             loads, copies, cancels, late_copies);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s", test_name);
     $finish;
