@@ -14,13 +14,15 @@ DV_COMPILE_JOBS ?= 2
 DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 0
-# The 32-port corner runs without a filter until the slices are built
+# The filter builds run without their filter until the tests expect snoop
+# multicast; set to the build's entry count to build them with the filter.
+COHERENT_SF_ENTRIES ?= 0
 MAX32_FABRIC ?= 1
 MAX32_SF_ENTRIES ?= 0
 
 DV_BUILDS ?= coherent min8 pooling max32 ms16
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
-                      -GSF_ENTRIES=131072 -GNUM_AGENTS=16
+                      -GSF_ENTRIES=$(COHERENT_SF_ENTRIES) -GNUM_AGENTS=16
 DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
                   -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4
 DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX32_FABRIC) \

@@ -279,6 +279,8 @@ package csw_pkg;
   localparam logic [15:0] REG_ROUTE        = 16'h0100;
   localparam logic [15:0] REG_AGENT        = 16'h0200;
   localparam logic [15:0] REG_SF_BASE      = 16'h0300;
+  localparam logic [15:0] REG_SF_CTRL      = 16'h0300;
+  localparam logic [15:0] REG_SF_STATUS    = 16'h0304;
   localparam logic [15:0] REG_FENCE_BASE   = 16'h0340;
   localparam logic [15:0] REG_PORT_COUNT   = 16'h0400;
 
