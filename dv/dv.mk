@@ -14,12 +14,16 @@ DV_COMPILE_JOBS ?= 2
 DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 0
+# 1 once the coherence slices are wired into the top level
+DV_FILTER_BUILT ?= 0
 
 DV_BUILDS := coherent min8
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
-                      -GSF_ENTRIES=131072 -GNUM_AGENTS=16
+                      -GSF_ENTRIES=131072 -GNUM_AGENTS=16 -GFILTER_BUILT=$(DV_FILTER_BUILT)
 DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
-                  -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4
+                  -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4 -GFILTER_BUILT=$(DV_FILTER_BUILT)
+DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=1 \
+                   -GSF_ENTRIES=524288 -GNUM_AGENTS=32 -GFILTER_BUILT=$(DV_FILTER_BUILT)
 
 DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \

@@ -23,6 +23,11 @@ int csw_reg_port_rx_flits(int port) { return (int)CSW_PORT_RX_FLITS((unsigned)po
 int csw_reg_port_tx_flits(int port) { return (int)CSW_PORT_TX_FLITS((unsigned)port); }
 int csw_id_value(void) { return (int)CSW_ID_VALUE; }
 
+/* Filter builds: agent table words, then filter control and status */
+int csw_reg_agent(int index) { return (int)(CSW_AGENT_BASE + 4u * (unsigned)index); }
+int csw_reg_sf_ctrl(void) { return (int)CSW_SF_BASE; }
+int csw_reg_sf_status(void) { return (int)(CSW_SF_BASE + 4u); }
+
 int csw_route_pack(int cand0, int cand1, int cand2, int cand3, int valid)
 {
   unsigned cand[CSW_ROUTE_CANDS] = {(unsigned)cand0, (unsigned)cand1, (unsigned)cand2,

@@ -10,6 +10,9 @@ module csw_tb;
   parameter int FABRIC = 0;
   parameter int SF_ENTRIES = 131072;
   parameter int NUM_AGENTS = 16;
+  // Set while the switch is built with its coherence slices; the model then
+  // follows SF_ENTRIES, and +filter=0 or +filter=1 overrides it
+  parameter int FILTER_BUILT = 1;
 
   logic              clk_i;
   logic              rst_ni;
@@ -77,6 +80,7 @@ module csw_tb;
   csw_tests test;
   string    test_name;
   longint   seed;
+  int       filter_arg;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -151,6 +155,8 @@ module csw_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     cfg = new(NUM_PORTS, VCS_PER_CLASS, FLIT_W, FABRIC, SF_ENTRIES, NUM_AGENTS);
+    cfg.filter_present = (SF_ENTRIES != 0) && (FILTER_BUILT != 0);
+    if ($value$plusargs("filter=%d", filter_arg)) cfg.filter_present = filter_arg != 0;
     env = new(cfg, seed);
     $display("TEST %s build %s seed %0d", test_name, cfg.name, seed);
 

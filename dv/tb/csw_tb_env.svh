@@ -4,6 +4,7 @@ class csw_env;
   csw_cfg    cfg;
   csw_rng    rng;
   csw_model  model;
+  csw_coh    coh;
   csw_port   port[MAX_PORTS];
   csw_apb    apb;
   csw_device dev[$];
@@ -57,6 +58,9 @@ class csw_env;
   int reg_route[ROUTE_ENTRIES];
   int reg_port_rx[MAX_PORTS];
   int reg_port_tx[MAX_PORTS];
+  int reg_agent[MAX_AGENTS];
+  int reg_sf_ctrl;
+  int reg_sf_status;
 
   function new(csw_cfg c, longint unsigned seed);
     cfg = c;
@@ -78,6 +82,8 @@ class csw_env;
     gen_max_queue = 8;
     foreach (gen_cls_weight[i]) gen_cls_weight[i] = 1;
     read_offsets();
+    coh = new(this);
+    model.coh = coh;
   endfunction
 
   function void read_offsets();
@@ -98,6 +104,9 @@ class csw_env;
       reg_port_rx[p] = csw_reg_port_rx_flits(p);
       reg_port_tx[p] = csw_reg_port_tx_flits(p);
     end
+    for (int a = 0; a < MAX_AGENTS; a++) reg_agent[a] = csw_reg_agent(a);
+    reg_sf_ctrl = csw_reg_sf_ctrl();
+    reg_sf_status = csw_reg_sf_status();
   endfunction
 
   function void add_device(csw_device d);
@@ -116,6 +125,7 @@ class csw_env;
   function void apb_done(csw_apb_req r, longint at);
     int a = int'(r.addr);
     if (!r.write || r.slverr) return;
+    if (cfg.filter_present) coh.on_apb_write(a, r.wdata, at);
     if (a >= reg_route[0] && a <= reg_route[ROUTE_ENTRIES-1] && ((a - reg_route[0]) % 4) == 0) begin
       model.route_write((a - reg_route[0]) / 4, r.wdata & 32'h00FF_FFFF, at);
     end else if (a == reg_err_status) begin
@@ -234,6 +244,7 @@ class csw_env;
     for (int p = 0; p < cfg.num_ports; p++) begin
       if (!port[p].idle() || !port[p].sink_idle()) return 1'b0;
     end
+    if (cfg.filter_present && !coh.quiet()) return 1'b0;
     return model.outstanding() == 0 && apb.q.size() == 0 && apb.cur == null;
   endfunction
 
@@ -274,6 +285,8 @@ class csw_env;
         model.reset(cycle + 1);
         apb.abandon();
         foreach (dev[i]) dev[i].on_reset();
+        coh.on_reset();
+        coh.after_agent_reset(cycle + 1);
       end
       rst_n = 1'b0;
       rst_low_left--;

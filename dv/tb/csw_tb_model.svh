@@ -56,11 +56,14 @@ typedef struct {
   longint cycle;
 } err_event_t;
 
+typedef class csw_coh;
+
 class csw_model;
   localparam int PIN_GRACE = 4;
   localparam int CAP_SLACK = 12;
 
   csw_cfg cfg;
+  csw_coh coh;
 
   // Route table versions, each valid for headers from its cycle on
   longint      rt_from[ROUTE_ENTRIES][$];
@@ -142,6 +145,13 @@ class csw_model;
 
   function logic [31:0] route_now(int dst);
     return rt_val[dst][rt_val[dst].size()-1];
+  endfunction
+
+  function bit route_has(int dst, int port);
+    int ports[$];
+    candidates(route_now(dst), ports);
+    foreach (ports[i]) if (ports[i] == port) return 1'b1;
+    return 1'b0;
   endfunction
 
   function int candidate_count(int dst);
@@ -281,6 +291,20 @@ class csw_model;
                 framing_bad ? cycle : msg.hdr_cycle);
       g.done = 1'b1;
       return;
+    end
+
+    // Home snoops and back-invalidate responses end in the filter
+    if (cfg.filter_present && coh != null) begin
+      if (h.dst_id == NODE_BCAST) begin
+        coh.on_home_snoop(msg, cycle);
+        g.done = 1'b1;
+        return;
+      end
+      if (h.dst_id == NODE_SWITCH) begin
+        coh.bi_responses++;
+        g.done = 1'b1;
+        return;
+      end
     end
 
     candidates(route_at(int'(h.dst_id), msg.hdr_cycle), cands);
@@ -544,6 +568,12 @@ class csw_model;
       return;
     end
 
+    // Snoop copies and answers made by the filter
+    if (cfg.filter_present && coh != null && coh.on_generated(port, side, flit, cycle)) begin
+      generated++;
+      return;
+    end
+
     csw_log::error($sformatf("port %0d tx: unexpected message on class %0d VC %0d: %s", port,
                              side.cls, side.vc, hdr_str(h)));
   endfunction
@@ -593,6 +623,7 @@ class csw_model;
       end
     end
     if (missing > 10) csw_log::error($sformatf("%0d messages missing in all", missing));
+    if (cfg.filter_present && coh != null) coh.drain_check();
   endfunction
 
   // Capture: the error the switch logs first after the capture was emptied

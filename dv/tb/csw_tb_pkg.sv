@@ -68,6 +68,9 @@ package csw_tb_pkg;
   import "DPI-C" function int csw_cap_info_port(input int value);
   import "DPI-C" function int csw_cap_info_tx(input int value);
   import "DPI-C" function int csw_cap_info_valid(input int value);
+  import "DPI-C" function int csw_reg_agent(input int index);
+  import "DPI-C" function int csw_reg_sf_ctrl();
+  import "DPI-C" function int csw_reg_sf_status();
   import "DPI-C" function int csw_build0_pack(input int ports, input int vcs, input int wide,
                                               input int multistage, input int agents);
 
@@ -78,8 +81,10 @@ package csw_tb_pkg;
   `include "csw_tb_port.svh"
   `include "csw_tb_apb.svh"
   `include "csw_tb_devices.svh"
+  `include "csw_tb_coh.svh"
   `include "csw_tb_env.svh"
   `include "csw_tb_tasks.svh"
+  `include "csw_tests_coh.svh"
   `include "csw_tests.svh"
 
 endpackage

@@ -72,6 +72,10 @@ class csw_port;
   int          sink_lat_max;
   int          ret_lat_max;
   bit          sink_blocked;
+  // Credits kept back from the switch: dedicated ones per class, and the
+  // protected and general pools
+  bit          crd_hold_cls[NUM_CLASSES];
+  bit          crd_hold_shared;
   longint      rcvd_flits;
   longint      last_tx_cycle;
 
@@ -476,11 +480,15 @@ class csw_port;
     if (!up || in_reset || !partner_ready) return;
 
     // Credit return, one per cycle
-    if (crd_q.size() != 0 && crd_q[0].ready <= next) begin
-      crd_now = crd_q.pop_front();
+    foreach (crd_q[i]) begin
+      if (crd_q[i].ready > next) break;
+      if (crd_q[i].crd.pool == POOL_DED ? crd_hold_cls[crd_q[i].crd.cls] : crd_hold_shared) continue;
+      crd_now = crd_q[i];
+      crd_q.delete(i);
       crd_now_valid = 1'b1;
       drive.tx_crd_valid = 1'b1;
       drive.tx_crd = crd_now.crd;
+      break;
     end
 
     // Stalls come in bursts

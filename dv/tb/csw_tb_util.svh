@@ -61,8 +61,7 @@ class csw_cfg;
     fabric         = fabric_kind;
     sf_entries     = entries;
     num_agents     = agents;
-    // The coherence slices are not built yet, so every build is modelled as
-    // one without a filter: ID 63 is routed by its table entry.
+    // The testbench top sets this from the build
     filter_present = 1'b0;
     prot_credits   = PROT_CREDITS;
     gen_credits    = IBUF_DEPTH - num_vcs - PROT_CREDITS;

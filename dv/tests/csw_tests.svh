@@ -1,5 +1,5 @@
 // Top-level tests, selected by +test=NAME
-class csw_tests extends csw_test_base;
+class csw_tests extends csw_tests_coh;
 
   function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
     super.new(e, clock, name, test_seed);
@@ -710,7 +710,11 @@ class csw_tests extends csw_test_base;
       "contiguity":      test_contiguity();
       "perf_latency":    test_perf_latency();
       "perf_throughput": test_perf_throughput();
-      default: csw_log::error($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        run_coh_test(name, found);
+        if (!found) csw_log::error($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 endclass
