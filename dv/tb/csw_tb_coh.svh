@@ -68,6 +68,7 @@ class csw_coh;
   csw_coh_line  lines[logic [ADDR_W-1:0]];
   csw_coh_agent agents[$];
   csw_coh_home  homes[$];
+  int           home_map[logic [ADDR_W-1:0]];
 
   function new(csw_env e);
     env = e;
@@ -493,6 +494,7 @@ class csw_coh_agent extends csw_device;
   int                installs;
   int                snoops_seen;
   int                bi_seen;
+  int                bi_in_upgrade;
   int                errors_seen;
 
   function new(csw_env e, string n, int node_id, int port_list[$], int home_ids[$]);
@@ -508,6 +510,7 @@ class csw_coh_agent extends csw_device;
   endfunction
 
   function int home_of(logic [ADDR_W-1:0] addr);
+    if (env.coh.home_map.exists(addr)) return env.coh.home_map[addr];
     return homes[int'(addr[9:2]) % homes.size()];
   endfunction
 
@@ -567,6 +570,19 @@ class csw_coh_agent extends csw_device;
     txn = new_txn(addr);
     outstanding++;
     send(protocol_msg(op, home_of(addr), addr, txn, node, GR_I, value));
+  endfunction
+
+  // Write back and drop every line held, as the broadcast-mode exit asks
+  function void flush();
+    logic [ADDR_W-1:0] addrs[$];
+    foreach (state[addr]) addrs.push_back(addr);
+    foreach (addrs[i]) begin
+      case (state[addrs[i]])
+        CL_S, CL_E: request(OP_CLEAN_EVICT, addrs[i]);
+        CL_M:       request(OP_WRITE_BACK, addrs[i]);
+        default: ;
+      endcase
+    end
   endfunction
 
   function void write_line(logic [ADDR_W-1:0] addr);
@@ -694,6 +710,7 @@ class csw_coh_agent extends csw_device;
     opcode_e           clean_i = bi ? OP_BI_RSP : OP_RSP_I;
     snoops_seen++;
     if (bi) bi_seen++;
+    if (bi && st == CL_SM_D) bi_in_upgrade++;
     case (st)
       CL_I, CL_IS_D, CL_IM_D, CL_SI_A: answer(port, h, clean_i, '0);
       CL_S: begin
@@ -744,6 +761,14 @@ class csw_coh_home extends csw_device;
   } txn_t;
 
   bit     dead;
+  // Requests kept unstarted until the test lets them go, and a delay on
+  // eviction completions, so that tests can order events at the home
+  bit     hold_requests;
+  txn_t   held[$];
+  int     evict_delay;
+  hdr_t   evict_q[$];
+  int     evict_port[$];
+  longint evict_at[$];
   txn_t   active[logic [ADDR_W-1:0]];
   txn_t   waiting[logic [ADDR_W-1:0]][$];
   int     completed;
@@ -761,6 +786,44 @@ class csw_coh_home extends csw_device;
     waiting.delete();
     delayed.delete();
     delayed_at.delete();
+    held.delete();
+    evict_q.delete();
+    evict_port.delete();
+    evict_at.delete();
+  endfunction
+
+  // Start a held request (the first one for the line when addr is given)
+  function bit release_held(logic [ADDR_W-1:0] addr = '1, int src = -1);
+    foreach (held[i]) begin
+      if (addr != '1 && held[i].req.addr != addr) continue;
+      if (src >= 0 && int'(held[i].req.src_id) != src) continue;
+      accept(held[i]);
+      held.delete(i);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void release_all();
+    hold_requests = 1'b0;
+    while (held.size() != 0) begin
+      accept(held.pop_front());
+    end
+  endfunction
+
+  function void accept(txn_t t);
+    if (active.exists(t.req.addr)) waiting[t.req.addr].push_back(t);
+    else start(t);
+  endfunction
+
+  function void evict_reply(hdr_t h, int port);
+    if (evict_delay == 0) begin
+      reply(OP_CMP, h, port, GR_I);
+      return;
+    end
+    evict_q.push_back(h);
+    evict_port.push_back(port);
+    evict_at.push_back(env.cycle + evict_delay);
   endfunction
 
   function line_t read_line(logic [ADDR_W-1:0] addr);
@@ -769,7 +832,7 @@ class csw_coh_home extends csw_device;
   endfunction
 
   function bit busy();
-    return active.size() != 0 || delayed.size() != 0;
+    return active.size() != 0 || delayed.size() != 0 || held.size() != 0 || evict_q.size() != 0;
   endfunction
 
   virtual function void receive(int port, side_t side, flit_t flit[$]);
@@ -782,13 +845,13 @@ class csw_coh_home extends csw_device;
         t.req = h;
         t.port = port;
         t.wdata = (h.opcode == OP_WR_POSTED) ? flits_line(flit) : '0;
-        if (active.exists(h.addr)) waiting[h.addr].push_back(t);
-        else start(t);
+        if (hold_requests) held.push_back(t);
+        else accept(t);
       end
-      OP_CLEAN_EVICT: reply(OP_CMP, h, port, GR_I);
+      OP_CLEAN_EVICT: evict_reply(h, port);
       OP_WRITE_BACK: begin
         mem[h.addr] = flits_line(flit);
-        reply(OP_CMP, h, port, GR_I);
+        evict_reply(h, port);
       end
       OP_RSP_I, OP_RSP_S, OP_RSP_I_DATA, OP_RSP_S_DATA: begin
         int a = env.coh.agent_of_node(int'(h.src_id));
@@ -879,6 +942,10 @@ class csw_coh_home extends csw_device;
   endfunction
 
   virtual function void tick(longint cycle);
+    while (evict_q.size() != 0 && evict_at[0] <= cycle) begin
+      void'(evict_at.pop_front());
+      reply(OP_CMP, evict_q.pop_front(), evict_port.pop_front(), GR_I);
+    end
     while (delayed.size() != 0 && delayed_at[0] <= cycle) begin
       void'(delayed_at.pop_front());
       complete(delayed.pop_front());
@@ -903,6 +970,7 @@ class csw_coh_io extends csw_device;
   endfunction
 
   function int home_of(logic [ADDR_W-1:0] addr);
+    if (env.coh.home_map.exists(addr)) return env.coh.home_map[addr];
     return homes[int'(addr[9:2]) % homes.size()];
   endfunction
 

@@ -1,11 +1,815 @@
 // Coherent top-level tests, selected by +test=coh_*
 class csw_tests_coh extends csw_test_base;
 
+  csw_coh_agent agent[$];
+  csw_coh_home  home[$];
+  csw_coh_io    io[$];
+
   function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
     super.new(e, clock, name, test_seed);
   endfunction
 
+  // Line of a given slice, set and tag. The slice is taken from the two low
+  // bits of the line address and the set from the bits above them.
+  function int sets_per_bank();
+    return cfg.sf_entries / NUM_SLICES / 16;
+  endfunction
+
+  function logic [ADDR_W-1:0] line_addr(int slice, int set, int tag);
+    logic [ADDR_W-1:0] addr = (longint'(tag) * sets_per_bank() + set) * NUM_SLICES + slice;
+    return addr;
+  endfunction
+
+  // Devices: caching agents on the low ports, homes with two links each,
+  // then two I/O agents
+  task coh_build(int lines);
+    int home_ports = (cfg.num_ports == 8) ? 2 : ((cfg.num_ports == 16) ? 4 : 6);
+    int first_home;
+    int io_first = cfg.num_ports - 2;
+    int count;
+    int homes[$];
+    logic [ADDR_W-1:0] pool[$];
+
+    first_home = io_first - home_ports;
+    count = (first_home < cfg.num_agents) ? first_home : cfg.num_agents;
+    plan_identity_routes();
+    for (int p = first_home; p < io_first; p += 2) begin
+      int ports[$] = '{p, p + 1};
+      csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
+      env.add_device(h);
+      env.coh.homes.push_back(h);
+      home.push_back(h);
+      homes.push_back(p);
+      route_plan[p] = route_value(p, p + 1, 0, 0, 4'b0011);
+      route_plan[p + 1] = route_value(p + 1, p, 0, 0, 4'b0011);
+    end
+    for (int i = 0; i < lines; i++) pool.push_back(line_addr(i % NUM_SLICES, 3 + i / NUM_SLICES, 1));
+    for (int p = 0; p < count; p++) begin
+      int ports[$] = '{p};
+      csw_coh_agent a = new(env, $sformatf("agent%0d", p), p, ports, homes);
+      foreach (pool[i]) a.pool.push_back(pool[i]);
+      env.add_device(a);
+      env.coh.agents.push_back(a);
+      agent.push_back(a);
+    end
+    for (int p = io_first; p < cfg.num_ports; p++) begin
+      int ports[$] = '{p};
+      csw_coh_io d = new(env, $sformatf("io%0d", p), p, ports, homes);
+      foreach (pool[i]) d.pool.push_back(pool[i]);
+      env.add_device(d);
+      io.push_back(d);
+    end
+  endtask
+
+  task program_agents();
+    foreach (agent[a]) begin
+      apb_write(env.reg_agent[a], (32'(agent[a].node) & 32'h3F) | (32'(agent[a].ports[0]) << 8) |
+                                  32'h8000_0000);
+    end
+  endtask
+
+  task wait_init_done(int limit = 20000);
+    logic [31:0] value;
+    int          waited = 0;
+    do begin
+      apb_read(env.reg_sf_status, value);
+      waited += 4;
+    end while (!value[0] && waited < limit);
+    if (!value[0]) csw_log::error($sformatf("SF_STATUS.init_done not set after %0d cycles", limit));
+  endtask
+
+  // Links up, routes and agents written, sweep done; filter mode unless the
+  // test stays in broadcast mode
+  task coh_start(bit filter_mode = 1'b1);
+    if (!cfg.filter_present) begin
+      csw_log::error("this build has no snoop filter");
+      return;
+    end
+    start_switch(1'b0);
+    program_agents();
+    wait_init_done();
+    if (filter_mode) apb_write(env.reg_sf_ctrl, 32'h0);
+  endtask
+
+  task devices_on(bit on);
+    foreach (agent[i]) agent[i].active = on;
+    foreach (io[i]) io[i].active = on;
+  endtask
+
+  // Caching-agent link partner reset with some credits kept back, so that
+  // the switch starts again from what the partner then grants
+  task starve_port(int port, bit [NUM_CLASSES-1:0] ded_cls, bit shared);
+    for (int c = 0; c < NUM_CLASSES; c++) env.port[port].crd_hold_cls[c] = ded_cls[c];
+    env.port[port].crd_hold_shared = shared;
+    env.port[port].partner_down_left = 12;
+    wait_cycles(20);
+    while (!env.port[port].up) wait_cycles(1);
+    wait_cycles(10);
+  endtask
+
+  task feed_port(int port);
+    for (int c = 0; c < NUM_CLASSES; c++) env.port[port].crd_hold_cls[c] = 1'b0;
+    env.port[port].crd_hold_shared = 1'b0;
+  endtask
+
+  task wait_line(csw_coh_agent a, logic [ADDR_W-1:0] addr, coh_state_e st, int limit = 4000);
+    int waited = 0;
+    while (a.state_of(addr) != st && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (a.state_of(addr) != st) begin
+      csw_log::error($sformatf("%s: line %0h in %s after %0d cycles, expected %s", a.name, addr,
+                               a.state_of(addr).name(), limit, st.name()));
+    end
+  endtask
+
+  // Until the line leaves its transient state
+  task wait_stable(csw_coh_agent a, logic [ADDR_W-1:0] addr, int limit = 4000);
+    int waited = 0;
+    while (!(a.state_of(addr) inside {CL_I, CL_S, CL_E, CL_M}) && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!(a.state_of(addr) inside {CL_I, CL_S, CL_E, CL_M})) begin
+      csw_log::error($sformatf("%s: line %0h still in %s after %0d cycles", a.name, addr,
+                               a.state_of(addr).name(), limit));
+    end
+  endtask
+
+  task wait_held(csw_coh_home h, int count, int limit = 2000);
+    int waited = 0;
+    while (h.held.size() < count && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (h.held.size() < count) begin
+      csw_log::error($sformatf("%s: %0d requests arrived, expected %0d", h.name, h.held.size(), count));
+    end
+  endtask
+
+  function void report_coh();
+    int installs = 0;
+    int bi = 0;
+    int upgrade = 0;
+    foreach (agent[i]) begin
+      installs += agent[i].installs;
+      bi += agent[i].bi_seen;
+      upgrade += agent[i].bi_in_upgrade;
+    end
+    $display("COH %s: %0d installs, %0d copies, %0d RSP_FLT, %0d invariant checks, %0d BI_SNP (%0d in an upgrade), %0d BI_RSP",
+             test_name, installs, env.coh.copies_seen, env.coh.flt_seen, env.coh.invariant_checks,
+             bi, upgrade, env.coh.bi_responses);
+  endfunction
+
+  task coh_end();
+    devices_on(1'b0);
+    end_checks();
+    report_coh();
+  endtask
+
+  // Random coherent traffic, many agents on few lines
+  task test_coh_random(int lines, int cycles, int stall);
+    coh_build(lines);
+    coh_start();
+    set_stalls(stall, 4);
+    set_sinks(8, 4);
+    foreach (agent[i]) agent[i].issue_pct = 15;
+    devices_on(1'b1);
+    wait_cycles(cycles);
+    coh_end();
+    if (env.coh.copies_seen == 0 || env.coh.flt_seen == 0) begin
+      csw_log::error("coherent traffic made no snoop copy or no RSP_FLT");
+    end
+  endtask
+
+  // Broadcast mode from reset, then the exit procedure under traffic
+  task test_coh_broadcast();
+    logic [31:0] value;
+    coh_build(6);
+    coh_start(1'b0);
+    apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after reset");
+    set_stalls(10, 4);
+    devices_on(1'b1);
+    wait_cycles(2000);
+
+    // Exit: agents write back and drop their lines, then software clears it
+    foreach (agent[i]) agent[i].active = 1'b0;
+    drain();
+    foreach (agent[i]) agent[i].flush();
+    drain();
+    apb_write(env.reg_sf_ctrl, 32'h0);
+    apb_expect(env.reg_sf_status, 32'h0, 32'h2, "SF_STATUS.broadcast after the exit");
+    devices_on(1'b1);
+    wait_cycles(2000);
+
+    // Software enters broadcast mode again and leaves it once more
+    apb_write(env.reg_sf_ctrl, 32'h1);
+    apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after entering");
+    wait_cycles(800);
+    foreach (agent[i]) agent[i].active = 1'b0;
+    drain();
+    foreach (agent[i]) agent[i].flush();
+    drain();
+    apb_write(env.reg_sf_ctrl, 32'h0);
+    devices_on(1'b1);
+    wait_cycles(800);
+    coh_end();
+  endtask
+
+  // Lines of one set of one slice, more of them than the set has ways
+  function void set_pool(logic [ADDR_W-1:0] lines[$]);
+    foreach (agent[i]) begin
+      agent[i].pool.delete();
+      foreach (lines[k]) agent[i].pool.push_back(lines[k]);
+    end
+    foreach (io[i]) begin
+      io[i].pool.delete();
+      foreach (lines[k]) io[i].pool.push_back(lines[k]);
+    end
+  endfunction
+
+  // Capacity evictions under random traffic on one set, and the victim
+  // chosen while its own sharer upgrades it
+  task test_coh_capacity();
+    logic [ADDR_W-1:0] lines[$];
+    csw_coh_agent      a0;
+    csw_coh_agent      a1;
+    int                hits = 0;
+    coh_build(4);
+    coh_start();
+    for (int t = 0; t < 20; t++) lines.push_back(line_addr(1, 5, 2 + t));
+    set_pool(lines);
+    foreach (agent[i]) begin
+      agent[i].capacity = 12;
+      agent[i].issue_pct = 20;
+      agent[i].upgrade_pct = 50;
+    end
+    foreach (io[i]) io[i].issue_pct = 2;
+    set_stalls(10, 4);
+    devices_on(1'b1);
+    wait_cycles(4000);
+    devices_on(1'b0);
+    drain();
+
+    // Directed: agents 0 and 2 share the 16 ways, agent 1 misses into the
+    // set while agent 0 upgrades the least recently used line
+    a0 = agent[0];
+    a1 = agent[1];
+    foreach (agent[i]) agent[i].flush();
+    drain();
+    for (int round = 0; round < 8; round++) begin
+      int                base = 40 + 20 * round;
+      logic [ADDR_W-1:0] victim = line_addr(2, 9, base);
+      for (int t = 0; t < 16; t++) begin
+        agent[2].request(OP_RD_SHARED, line_addr(2, 9, base + t));
+        wait_stable(agent[2], line_addr(2, 9, base + t));
+        a0.request(OP_RD_SHARED, line_addr(2, 9, base + t));
+        wait_stable(a0, line_addr(2, 9, base + t));
+      end
+      a1.request(OP_RD_SHARED, line_addr(2, 9, base + 16));
+      wait_cycles(round);
+      if (a0.state_of(victim) == CL_S) a0.request(OP_RD_OWN, victim);
+      drain();
+      foreach (agent[i]) agent[i].flush();
+      drain();
+    end
+    coh_end();
+    if (a0.bi_in_upgrade == 0) begin
+      csw_log::error("no back-invalidate found its sharer in an upgrade");
+    end
+  endtask
+
+  // Requests of one agent stuck behind a home that takes no requests while
+  // a back-invalidate to that agent must complete
+  task test_coh_bi_reqfull();
+    logic [ADDR_W-1:0] set_lines[$];
+    csw_coh_agent      a0;
+    csw_coh_agent      a1;
+    csw_coh_home       blocked;
+    csw_coh_home       open;
+    coh_build(4);
+    coh_start();
+    a0 = agent[0];
+    a1 = agent[1];
+    blocked = home[1];
+    open = home[0];
+    for (int t = 0; t < 17; t++) begin
+      set_lines.push_back(line_addr(3, 11, 60 + t));
+      env.coh.home_map[set_lines[t]] = open.node;
+    end
+    // Agent 0 fills the set
+    for (int t = 0; t < 16; t++) begin
+      a0.request(OP_RD_SHARED, set_lines[t]);
+      wait_stable(a0, set_lines[t]);
+    end
+    // The other home takes no request and returns no request credit
+    foreach (blocked.ports[i]) begin
+      env.port[blocked.ports[i]].crd_hold_cls[CLS_REQ] = 1'b1;
+      env.port[blocked.ports[i]].crd_hold_shared = 1'b1;
+      env.port[blocked.ports[i]].partner_down_left = 12;
+    end
+    wait_cycles(40);
+    a0.max_outstanding = 64;
+    for (int i = 0; i < 40; i++) begin
+      logic [ADDR_W-1:0] addr = line_addr(i % 4, 200 + i, 7);
+      env.coh.home_map[addr] = blocked.node;
+      a0.request(OP_RD_SHARED, addr);
+    end
+    wait_cycles(300);
+    // Miss into the full set: the victim is one of agent 0's lines
+    a1.request(OP_RD_SHARED, set_lines[16]);
+    wait_stable(a1, set_lines[16], 3000);
+    if (a0.bi_seen == 0) csw_log::error("agent 0 saw no back-invalidate");
+    foreach (blocked.ports[i]) feed_port(blocked.ports[i]);
+    coh_end();
+  endtask
+
+  // A multicast copy to a port without credit while snoops for other ports
+  // complete
+  task test_coh_zero_credit();
+    logic [ADDR_W-1:0] x = line_addr(0, 21, 3);
+    logic [ADDR_W-1:0] y = line_addr(0, 22, 3);
+    csw_coh_agent      stuck;
+    csw_coh_home       hx;
+    csw_coh_home       hy;
+    int                done_y;
+    coh_build(2);
+    coh_start();
+    stuck = agent[1];
+    env.coh.home_map[x] = home[0].node;
+    env.coh.home_map[y] = home[home.size()-1].node;
+    hx = home[0];
+    hy = home[home.size()-1];
+    agent[1].request(OP_RD_SHARED, x);
+    agent[2].request(OP_RD_SHARED, x);
+    agent[3].request(OP_RD_SHARED, y);
+    agent[0].request(OP_RD_SHARED, y);
+    drain();
+    starve_port(stuck.ports[0], 4'b1111, 1'b1);
+    io[0].issue(OP_WR_POSTED, x);
+    wait_cycles(60);
+    // Other snoops of the same slices and homes keep going
+    for (int i = 0; i < 6; i++) begin
+      io[1].issue(OP_WR_POSTED, y);
+      agent[3].request(OP_RD_SHARED, y);
+      wait_stable(agent[3], y, 3000);
+      if (agent[3].holds(y)) agent[3].request(OP_CLEAN_EVICT, y);
+      wait_stable(agent[3], y, 3000);
+    end
+    if (stuck.snoops_seen != 0) csw_log::error("a snoop copy reached the port that has no credit");
+    if (env.coh.open_snoops() != 1) begin
+      csw_log::error($sformatf("%0d home snoops open while one copy waits for credit, expected 1",
+                               env.coh.open_snoops()));
+    end
+    feed_port(stuck.ports[0]);
+    coh_end();
+  endtask
+
+  // Short tracker timeout: a caching agent that returns no credit, and a
+  // home that never answers
+  task test_coh_timeout();
+    logic [ADDR_W-1:0] x = line_addr(0, 31, 4);
+    logic [ADDR_W-1:0] z = line_addr(2, 32, 4);
+    logic [31:0]       value;
+    csw_coh_agent      deaf;
+    coh_build(2);
+    coh_start();
+    deaf = agent[1];
+    env.coh.home_map[x] = home[0].node;
+    env.coh.home_map[z] = home[home.size()-1].node;
+    apb_write(env.reg_trk_timeout, 32'h8);
+    env.coh.allow_trk_timeout = 1'b1;
+    env.coh.mode_known = 1'b0;
+    deaf.request(OP_RD_SHARED, x);
+    agent[2].request(OP_RD_SHARED, x);
+    drain();
+
+    // The agent stops taking flits: its copy is cancelled and answered
+    starve_port(deaf.ports[0], 4'b1111, 1'b1);
+    deaf.dead = 1'b1;
+    io[0].issue(OP_WR_POSTED, x);
+    wait_cycles(600);
+    if (env.coh.trk_errors == 0) csw_log::error("no RSP_ERR after the tracker timeout");
+
+    // A home that never answers: the read is answered by the switch
+    home[home.size()-1].dead = 1'b1;
+    agent[0].request(OP_RD_SHARED, z);
+    wait_cycles(600);
+    if (agent[0].errors_seen == 0) csw_log::error("read to a silent home got no DATA_ERR");
+    apb_read(env.reg_err_status, value);
+    if (!value[ERR_TRK_TIMEOUT]) csw_log::error("ERR_STATUS shows no tracker timeout");
+
+    // The expired read stays in the tracker, so the silent home's line is
+    // left alone from here on; the counts of timeouts are not predicted
+    feed_port(deaf.ports[0]);
+    deaf.dead = 1'b0;
+    drain();
+    apb_write(env.reg_trk_timeout, 32'h1000);
+    clear_errors();
+    env.model.err_status = '0;
+    foreach (env.model.err_count[t]) env.model.err_count[t] = 0;
+    env.model.clear_capture();
+    home[home.size()-1].dead = 1'b0;
+    coh_end();
+  endtask
+
+  // Block reset in mid coherent traffic, and accesses in the first cycles
+  task test_coh_reset();
+    longint     rise;
+    csw_apb_req early;
+    coh_build(6);
+    coh_start();
+    set_stalls(10, 4);
+    devices_on(1'b1);
+    wait_cycles(1500);
+    // Agents are reset with the switch, so they stop issuing until it is
+    // set up again
+    devices_on(1'b0);
+    rise = env.start_reset(4);
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b1;
+    while (env.cycle < rise - 1) @(posedge vif.clk);
+    early = env.apb.push(1'b0, env.reg_sf_status, '0);
+    early.start_at = rise;
+    while (!early.done) @(posedge vif.clk);
+    if (early.rdata[1] !== 1'b1) begin
+      csw_log::error($sformatf("SF_STATUS %08h in the first cycles after reset, broadcast expected",
+                               early.rdata));
+    end
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      for (int v = 0; v < MAX_VCS; v++) env.port[p].pend[v].delete();
+      env.port[p].hold = 1'b0;
+    end
+    wait_links_up();
+    check_errors();
+    apb_expect(env.reg_sf_ctrl, 32'h1, 32'h3, "SF_CTRL after reset");
+    program_routes();
+    program_agents();
+    wait_init_done();
+    apb_write(env.reg_sf_ctrl, 32'h0);
+    devices_on(1'b1);
+    wait_cycles(1500);
+    coh_end();
+  endtask
+
+  // Agent table, filter control and status through the C header
+  task test_coh_regs();
+    logic [31:0] value;
+    wait_links_up();
+    if (!cfg.filter_present) begin
+      csw_log::error("this build has no snoop filter");
+      return;
+    end
+    apb_expect(env.reg_sf_ctrl, 32'h1, 32'h3, "SF_CTRL reset");
+    apb_expect(env.reg_sf_status, 32'h2, 32'h6, "SF_STATUS reset");
+    // Leaving broadcast mode before the sweep is done is ignored
+    apb_read(env.reg_sf_status, value);
+    if (!value[0]) begin
+      apb_write(env.reg_sf_ctrl, 32'h0);
+      apb_expect(env.reg_sf_ctrl, 32'h1, 32'h1, "SF_CTRL.broadcast after an early write");
+    end
+    for (int a = 0; a < cfg.num_agents; a++) apb_expect(env.reg_agent[a], 0, '1, "AGENT reset");
+    for (int a = 0; a < cfg.num_agents; a++) begin
+      logic [31:0] pattern = env.rng.next();
+      apb_write(env.reg_agent[a], pattern);
+      apb_expect(env.reg_agent[a], pattern, 32'h8000_1F3F, "AGENT");
+    end
+    for (int a = 0; a < cfg.num_agents; a++) apb_write(env.reg_agent[a], 32'h0);
+    wait_init_done();
+    apb_write(env.reg_sf_ctrl, 32'h0);
+    apb_expect(env.reg_sf_ctrl, 32'h0, 32'h3, "SF_CTRL after leaving broadcast mode");
+    apb_expect(env.reg_sf_status, 32'h1, 32'h3, "SF_STATUS in filter mode");
+    apb_write(env.reg_sf_ctrl, 32'h1);
+    apb_expect(env.reg_sf_status, 32'h3, 32'h3, "SF_STATUS after entering broadcast mode");
+    // A new sweep clears init_done until it is over
+    apb_write(env.reg_sf_ctrl, 32'h3);
+    apb_expect(env.reg_sf_ctrl, 32'h1, 32'h2, "SF_CTRL.init reads 0");
+    wait_init_done();
+    apb_expect(env.reg_sf_status, 32'h3, 32'h3, "SF_STATUS after a second sweep");
+    plan_identity_routes();
+    program_routes();
+    end_checks();
+  endtask
+
+  // Lookups per cycle on a conflict-free stream of reads, seen as released
+  // reads arriving at the homes
+  task test_coh_perf_rate();
+    int     readers = cfg.num_ports / 2;
+    int     released;
+    int     start_count;
+    longint start_cycle;
+    int     window = 100;
+    real    per_bank;
+    int     homes_list[$];
+    if (!cfg.filter_present) begin
+      csw_log::error("this build has no snoop filter");
+      return;
+    end
+    plan_identity_routes();
+    for (int p = readers; p < cfg.num_ports; p++) begin
+      int ports[$] = '{p};
+      csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
+      h.hold_requests = 1'b1;
+      env.add_device(h);
+      env.coh.homes.push_back(h);
+      home.push_back(h);
+      homes_list.push_back(p);
+    end
+    for (int p = 0; p < readers && p < cfg.num_agents; p++) begin
+      int ports[$] = '{p};
+      csw_coh_agent a = new(env, $sformatf("agent%0d", p), p, ports, homes_list);
+      a.max_outstanding = 4096;
+      env.add_device(a);
+      env.coh.agents.push_back(a);
+      agent.push_back(a);
+    end
+    coh_start();
+    set_sinks(0, 0);
+    // In cycle j, reader k reads line 8j + k: every slice gets two lines of
+    // neighbouring sets, so sub-banks alternate and no set repeats
+    for (int j = 0; j < 160; j++) begin
+      foreach (agent[k]) begin
+        logic [ADDR_W-1:0] addr = line_addr(0, 0, 4) + longint'(j) * agent.size() + k;
+        env.coh.home_map[addr] = homes_list[k % homes_list.size()];
+        agent[k].request(OP_RD_SHARED, addr);
+      end
+    end
+    released = 0;
+    while (released < 4 * 20) begin
+      wait_cycles(1);
+      released = 0;
+      foreach (home[h]) released += home[h].held.size();
+    end
+    start_count = released;
+    start_cycle = env.cycle;
+    wait_cycles(window);
+    released = 0;
+    foreach (home[h]) released += home[h].held.size();
+    per_bank = real'(released - start_count) / real'(NUM_SLICES * window);
+    $display("PERF filter rate build %s %0.2f lookups per bank per cycle over %0d cycles, target 1",
+             cfg.name, per_bank, window);
+    if (released - start_count < NUM_SLICES * (window - 1)) begin
+      csw_log::error($sformatf("filter rate %0.2f lookups per bank per cycle, target 1", per_bank));
+    end
+    foreach (home[h]) home[h].release_all();
+    coh_end();
+  endtask
+
+  // Directed cases of the protocol models
+  // An I/O write's snoop must not pass read data on the reader's link
+  task test_coh_snoop_overtakes_read_data();
+    logic [ADDR_W-1:0] l0 = line_addr(0, 41, 5);
+    csw_coh_agent      a0;
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    starve_port(a0.ports[0], 4'b1000, 1'b1);
+    a0.request(OP_RD_SHARED, l0);
+    wait_cycles(300);
+    io[0].issue(OP_WR_POSTED, l0);
+    wait_cycles(300);
+    if (a0.snoops_seen != 0) csw_log::error("a snoop copy reached agent 0 before its read data");
+    feed_port(a0.ports[0]);
+    drain();
+    if (a0.state_of(l0) != CL_I) csw_log::error($sformatf("agent 0 holds line %0h after the write", l0));
+    a0.request(OP_RD_SHARED, l0);
+    coh_end();
+  endtask
+
+  // Complete at tx: a back-invalidate must not pass read data
+  task test_coh_complete_before_tx();
+    csw_coh_agent a0;
+    csw_coh_agent a1;
+    csw_coh_agent a2;
+    logic [ADDR_W-1:0] l0 = line_addr(1, 43, 100);
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    a1 = agent[1];
+    a2 = agent[2];
+    starve_port(a0.ports[0], 4'b1000, 1'b1);
+    a0.request(OP_RD_SHARED, l0);
+    wait_cycles(300);
+    for (int t = 0; t < 15; t++) begin
+      a2.request(OP_RD_SHARED, line_addr(1, 43, 101 + t));
+      wait_stable(a2, line_addr(1, 43, 101 + t));
+    end
+    a1.request(OP_RD_SHARED, line_addr(1, 43, 116));
+    wait_cycles(400);
+    if (a0.bi_seen != 0) csw_log::error("a back-invalidate reached agent 0 before its read data");
+    feed_port(a0.ports[0]);
+    drain();
+    io[0].issue(OP_RD_CUR, l0);
+    coh_end();
+  endtask
+
+  // Keep mask: a late Count of RSP_I must not clear the bit of a reader
+  task test_coh_count_after_release();
+    logic [ADDR_W-1:0] l0 = line_addr(2, 45, 6);
+    csw_coh_agent      a0;
+    csw_coh_home       h;
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    env.coh.home_map[l0] = home[0].node;
+    h = home[0];
+    h.hold_requests = 1'b1;
+    a0.request(OP_RD_SHARED, l0);
+    wait_held(h, 1);
+    io[0].issue(OP_RD_CUR, l0);
+    wait_held(h, 2);
+    void'(h.release_held(l0, io[0].node));
+    void'(h.release_held(l0, a0.node));
+    h.hold_requests = 1'b0;
+    drain();
+    if (!a0.holds(l0)) csw_log::error("agent 0 does not hold the line it read");
+    io[0].issue(OP_WR_POSTED, l0);
+    drain();
+    if (a0.holds(l0)) csw_log::error("agent 0 kept its line through the I/O write");
+    coh_end();
+  endtask
+
+  // A read may not be released while the slice waits for the reader's answer
+  task test_coh_lookup_before_own_count();
+    logic [ADDR_W-1:0] l0 = line_addr(3, 47, 7);
+    csw_coh_agent      a0;
+    csw_coh_home       h;
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    env.coh.home_map[l0] = home[0].node;
+    h = home[0];
+    a0.request(OP_RD_SHARED, l0);
+    drain();
+    // The eviction's CMP waits at the home while the I/O read is snooped,
+    // and the copy to agent 0 waits for snoop credit
+    h.evict_delay = 200;
+    starve_port(a0.ports[0], 4'b0010, 1'b1);
+    a0.request(a0.state_of(l0) == CL_M ? OP_WRITE_BACK : OP_CLEAN_EVICT, l0);
+    wait_cycles(20);
+    io[0].issue(OP_RD_CUR, l0);
+    wait_line(a0, l0, CL_I, 1000);
+    h.evict_delay = 0;
+    a0.request(OP_RD_SHARED, l0);
+    wait_cycles(200);
+    feed_port(a0.ports[0]);
+    drain();
+    if (!a0.holds(l0)) csw_log::error("agent 0 does not hold the line it read again");
+    io[0].issue(OP_WR_POSTED, l0);
+    coh_end();
+  endtask
+
+  // Two reads of one port into one set with one way free must both complete
+  task test_coh_link_at_arrival_deadlock();
+    csw_coh_agent a1;
+    csw_coh_agent a2;
+    coh_build(2);
+    coh_start();
+    a1 = agent[1];
+    a2 = agent[2];
+    // Agent 2's fifteen reads of the set keep their ways locked
+    starve_port(a2.ports[0], 4'b1000, 1'b1);
+    a2.max_outstanding = 32;
+    for (int t = 0; t < 15; t++) a2.request(OP_RD_SHARED, line_addr(2, 49, 200 + t));
+    wait_cycles(400);
+    a1.request(OP_RD_SHARED, line_addr(2, 49, 215));
+    a1.request(OP_RD_SHARED, line_addr(2, 49, 216));
+    wait_cycles(1500);
+    if (a1.outstanding != 0) csw_log::error($sformatf("agent 1 has %0d reads open", a1.outstanding));
+    feed_port(a2.ports[0]);
+    coh_end();
+  endtask
+
+  // A stale BI_RSP of a timed-out BI must not count for a later BI
+  task test_coh_bi_generation_alias();
+    csw_coh_agent a0;
+    csw_coh_agent a1;
+    csw_coh_agent a2;
+    logic [ADDR_W-1:0] l0 = line_addr(3, 51, 300);
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    a1 = agent[1];
+    a2 = agent[2];
+    apb_write(env.reg_trk_timeout, 32'h10);
+    env.coh.allow_trk_timeout = 1'b1;
+    env.coh.mode_known = 1'b0;
+    a0.request(OP_RD_SHARED, l0);
+    drain();
+    a1.request(OP_RD_SHARED, l0);
+    drain();
+    for (int t = 1; t < 16; t++) begin
+      a2.request(OP_RD_SHARED, line_addr(3, 51, 300 + t));
+      drain();
+    end
+    apb_write(env.reg_trk_timeout, 32'h10);
+    starve_port(a1.ports[0], 4'b0010, 1'b1);
+    a2.request(OP_RD_SHARED, line_addr(3, 51, 316));
+    wait_cycles(800);
+    apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after a BI timeout");
+    feed_port(a1.ports[0]);
+    drain();
+    // Further evictions of the set complete on their own answers
+    for (int t = 0; t < 20; t++) begin
+      a2.request(OP_RD_SHARED, line_addr(3, 51, 320 + t));
+      drain();
+    end
+    apb_write(env.reg_trk_timeout, 32'h1000);
+    clear_errors();
+    env.model.err_status = '0;
+    foreach (env.model.err_count[t]) env.model.err_count[t] = 0;
+    env.model.clear_capture();
+    coh_end();
+  endtask
+
+  // Operations of one set back to back
+  task test_coh_pipe_same_set();
+    csw_coh_agent a0;
+    csw_coh_agent a1;
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    a1 = agent[1];
+    for (int gap = 0; gap < 8; gap++) begin
+      logic [ADDR_W-1:0] l0 = line_addr(0, 53, 400 + 2 * gap);
+      logic [ADDR_W-1:0] l1 = line_addr(0, 53, 401 + 2 * gap);
+      a1.request(OP_RD_SHARED, l1);
+      drain();
+      a1.request(a1.state_of(l1) == CL_M ? OP_WRITE_BACK : OP_CLEAN_EVICT, l1);
+      wait_cycles(gap);
+      a0.request(OP_RD_SHARED, l0);
+      drain();
+      io[0].issue(OP_RD_CUR, l0);
+      io[0].issue(OP_RD_CUR, l1);
+      drain();
+    end
+    coh_end();
+  endtask
+
+  // Two Lookups in different sets one cycle apart take their own entries
+  task test_coh_pipe_tracker_alloc();
+    csw_coh_agent a0;
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    for (int i = 0; i < 8; i++) begin
+      a0.request(OP_RD_SHARED, line_addr(1, 60 + 2 * i, 8));
+      a0.request(OP_RD_SHARED, line_addr(1, 61 + 2 * i, 8));
+      drain();
+      a0.request(OP_RD_SHARED, line_addr(1, 90 + i, 8));
+      drain();
+    end
+    coh_end();
+  endtask
+
+  // Many parked Lookups behind open reads, more than the pending table holds
+  task test_coh_pipe_pending_overflow();
+    logic [ADDR_W-1:0] lines[$];
+    csw_coh_agent      a0;
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    for (int i = 0; i < 8; i++) lines.push_back(line_addr(i % 4, 70 + i, 9));
+    starve_port(a0.ports[0], 4'b1000, 1'b1);
+    foreach (lines[i]) a0.request(OP_RD_SHARED, lines[i]);
+    wait_cycles(300);
+    for (int k = 1; k < agent.size(); k++) begin
+      agent[k].max_outstanding = 16;
+      foreach (lines[i]) agent[k].request(OP_RD_SHARED, lines[i]);
+    end
+    wait_cycles(600);
+    feed_port(a0.ports[0]);
+    coh_end();
+  endtask
+
   task run_coh_test(string name, output bit found);
-    found = 1'b0;
+    found = name.substr(0, 3) == "coh_";
+    if (found && !cfg.filter_present) begin
+      csw_log::error($sformatf("%s needs a build with the snoop filter", name));
+      return;
+    end
+    found = 1'b1;
+    case (name)
+      "coh_flows":                     test_coh_random(16, 3000, 5);
+      "coh_random":                    test_coh_random(4, 6000, 20);
+      "coh_broadcast":                 test_coh_broadcast();
+      "coh_capacity":                  test_coh_capacity();
+      "coh_bi_reqfull":                test_coh_bi_reqfull();
+      "coh_zero_credit":               test_coh_zero_credit();
+      "coh_timeout":                   test_coh_timeout();
+      "coh_reset":                     test_coh_reset();
+      "coh_regs":                      test_coh_regs();
+      "coh_perf_rate":                 test_coh_perf_rate();
+      "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();
+      "coh_complete_before_tx":        test_coh_complete_before_tx();
+      "coh_count_after_release":       test_coh_count_after_release();
+      "coh_lookup_before_own_count":   test_coh_lookup_before_own_count();
+      "coh_link_at_arrival_deadlock":  test_coh_link_at_arrival_deadlock();
+      "coh_bi_generation_alias":       test_coh_bi_generation_alias();
+      "coh_pipe_same_set":             test_coh_pipe_same_set();
+      "coh_pipe_tracker_alloc":        test_coh_pipe_tracker_alloc();
+      "coh_pipe_pending_overflow":     test_coh_pipe_pending_overflow();
+      default:                         found = 1'b0;
+    endcase
   endtask
 endclass
