@@ -251,7 +251,8 @@ class csw_coh;
   endfunction
 
   function void cover_agents(csw_coh_snoop s, bit [MAX_AGENTS-1:0] mask, string what);
-    bit [MAX_AGENTS-1:0] prior = s.copies | s.flt | s.err;
+    // An RSP_ERR also answers for agents whose copy left and was not answered
+    bit [MAX_AGENTS-1:0] prior = (what == "RSP_ERR") ? (s.flt | s.err) : (s.copies | s.flt | s.err);
     if ((prior & mask) != '0) begin
       csw_log::error($sformatf("coherence: %s covers agents %0h already covered (%0h) for %s", what,
                                mask & prior, prior, hdr_str(s.hdr)));
@@ -295,9 +296,11 @@ class csw_coh;
     s = find_snoop(h, int'(h.src_id), 1'b1);
     if (s == null) return 1'b0;
     copies_seen++;
+    // The copy carries the slice's tag of its entry in agent_mask
     want = s.hdr;
     want.dst_id = h.dst_id;
     want.mcast = 1'b1;
+    want.agent_mask = h.agent_mask;
     if (h != want) begin
       csw_log::error($sformatf("coherence: snoop copy on port %0d\n  seen     %s\n  expected %s",
                                port, hdr_str(h), hdr_str(want)));
@@ -445,7 +448,9 @@ class csw_coh;
   // Nothing owed by the coherent devices or the filter
   function bit quiet();
     if (open_snoops() != 0) return 1'b0;
-    foreach (agents[i]) if (!agents[i].dead && agents[i].outstanding != 0) return 1'b0;
+    foreach (agents[i]) begin
+      if (!agents[i].dead && (agents[i].outstanding != 0 || agents[i].late_q.size() != 0)) return 1'b0;
+    end
     foreach (homes[i]) if (!homes[i].dead && homes[i].busy()) return 1'b0;
     return 1'b1;
   endfunction
@@ -489,8 +494,16 @@ class csw_coh_agent extends csw_device;
   coh_state_e        state[logic [ADDR_W-1:0]];
   line_t             data[logic [ADDR_W-1:0]];
   logic [ADDR_W-1:0] txn_addr[int];
+  // Reads that ended in an error completion: their txn_id is not reused, and
+  // a completion that still comes for one is dropped
+  bit                retired[int];
   hdr_t              deferred[logic [ADDR_W-1:0]][$];
   bit                dead;
+  // Snoop answers held back for this many cycles, to make them late
+  int                answer_delay;
+  csw_msg            late_q[$];
+  int                late_port[$];
+  longint            late_at[$];
   int                installs;
   int                snoops_seen;
   int                bi_seen;
@@ -539,6 +552,9 @@ class csw_coh_agent extends csw_device;
     data.delete();
     txn_addr.delete();
     deferred.delete();
+    late_q.delete();
+    late_port.delete();
+    late_at.delete();
   endfunction
 
   function int new_txn(logic [ADDR_W-1:0] addr);
@@ -546,7 +562,7 @@ class csw_coh_agent extends csw_device;
     do begin
       txn = next_txn;
       next_txn = (next_txn + 1) % 4096;
-    end while (txn_addr.exists(txn));
+    end while (txn_addr.exists(txn) || retired.exists(txn));
     txn_addr[txn] = addr;
     return txn;
   endfunction
@@ -595,6 +611,10 @@ class csw_coh_agent extends csw_device;
 
   virtual function void tick(longint cycle);
     logic [ADDR_W-1:0] addr;
+    while (late_q.size() != 0 && late_at[0] <= cycle) begin
+      void'(late_at.pop_front());
+      send(late_q.pop_front(), late_port.pop_front());
+    end
     if (!active || pool.size() == 0 || outstanding >= max_outstanding) return;
     if (!env.rng.chance(issue_pct)) return;
     addr = pool[env.rng.below(pool.size())];
@@ -643,7 +663,7 @@ class csw_coh_agent extends csw_device;
       return;
     end
     if (!txn_addr.exists(int'(h.txn_id))) begin
-      complain($sformatf("message for no transaction: %s", hdr_str(h)));
+      if (!retired.exists(int'(h.txn_id))) complain($sformatf("message for no transaction: %s", hdr_str(h)));
       return;
     end
     addr = txn_addr[int'(h.txn_id)];
@@ -676,6 +696,7 @@ class csw_coh_agent extends csw_device;
       end
       OP_DATA_ERR: begin
         errors_seen++;
+        retired[int'(h.txn_id)] = 1'b1;
         state[addr] = (st == CL_SM_D) ? CL_S : CL_I;
       end
       OP_CMP, OP_CMP_ERR: begin
@@ -697,7 +718,14 @@ class csw_coh_agent extends csw_device;
     csw_msg m = protocol_msg(op, (op == OP_BI_RSP) ? NODE_SWITCH : int'(s.src_id), s.addr,
                              int'(s.txn_id), int'(s.orig_id), GR_I, value);
     m.hdr.mcast = s.mcast;
+    m.hdr.agent_mask = s.agent_mask;
     m.flit[0][HDR_W-1:0] = m.hdr;
+    if (answer_delay > 0) begin
+      late_q.push_back(m);
+      late_port.push_back(port);
+      late_at.push_back(env.cycle + answer_delay);
+      return;
+    end
     send(m, port);
   endfunction
 

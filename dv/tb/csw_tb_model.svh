@@ -26,6 +26,7 @@ class csw_group;
   bit        done;
   bit        lost;
   bit        may_vanish;
+  bit        late_ok;
   bit        ordered;
   string     dom_key;
   longint    deliver_cycle;
@@ -293,8 +294,10 @@ class csw_model;
       return;
     end
 
-    // Home snoops and back-invalidate responses end in the filter
+    // Home snoops and back-invalidate responses end in the filter, and a
+    // snoop answer that comes after its entry timed out is dropped
     if (cfg.filter_present && coh != null) begin
+      if (h.mcast && cls inside {CLS_RSP, CLS_DAT} && coh.allow_trk_timeout) g.late_ok = 1'b1;
       if (h.dst_id == NODE_BCAST) begin
         coh.on_home_snoop(msg, cycle);
         g.done = 1'b1;
@@ -590,7 +593,7 @@ class csw_model;
     int count = 0;
     foreach (by_tag[tag]) begin
       csw_group g = by_tag[tag];
-      if (g.armed && !g.done && !g.may_vanish) count++;
+      if (g.armed && !g.done && !g.may_vanish && !g.late_ok) count++;
     end
     return count;
   endfunction
@@ -599,7 +602,7 @@ class csw_model;
     int missing = 0;
     foreach (by_tag[tag]) begin
       csw_group g = by_tag[tag];
-      if (g.done) continue;
+      if (g.done || (g.armed && g.late_ok)) continue;
       if (!g.armed) begin
         csw_log::error($sformatf("message tag %0d from port %0d never finished at its sender",
                                  tag, g.msg.src_port));

@@ -455,13 +455,14 @@ class csw_tests_coh extends csw_test_base;
   // Agent table, filter control and status through the C header
   task test_coh_regs();
     logic [31:0] value;
+    int          unmapped[$];
     wait_links_up();
     if (!cfg.filter_present) begin
       csw_log::error("this build has no snoop filter");
       return;
     end
     apb_expect(env.reg_sf_ctrl, 32'h1, 32'h3, "SF_CTRL reset");
-    apb_expect(env.reg_sf_status, 32'h2, 32'h6, "SF_STATUS reset");
+    apb_expect(env.reg_sf_status, 32'h2, 32'hE, "SF_STATUS reset");
     // Leaving broadcast mode before the sweep is done is ignored
     apb_read(env.reg_sf_status, value);
     if (!value[0]) begin
@@ -475,17 +476,26 @@ class csw_tests_coh extends csw_test_base;
       apb_expect(env.reg_agent[a], pattern, 32'h8000_1F3F, "AGENT");
     end
     for (int a = 0; a < cfg.num_agents; a++) apb_write(env.reg_agent[a], 32'h0);
+    // Agent words beyond the build and the rest of the filter range
+    if (cfg.num_agents < MAX_AGENTS) unmapped.push_back(env.reg_agent[cfg.num_agents]);
+    unmapped.push_back(env.reg_sf_status + 4);
+    unmapped.push_back(env.reg_sf_ctrl + 'h3C);
+    foreach (unmapped[i]) begin
+      apb_read(unmapped[i], value, 1'b1);
+      apb_write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
+    end
     wait_init_done();
     apb_write(env.reg_sf_ctrl, 32'h0);
     apb_expect(env.reg_sf_ctrl, 32'h0, 32'h3, "SF_CTRL after leaving broadcast mode");
     apb_expect(env.reg_sf_status, 32'h1, 32'h3, "SF_STATUS in filter mode");
     apb_write(env.reg_sf_ctrl, 32'h1);
     apb_expect(env.reg_sf_status, 32'h3, 32'h3, "SF_STATUS after entering broadcast mode");
-    // A new sweep clears init_done until it is over
-    apb_write(env.reg_sf_ctrl, 32'h3);
-    apb_expect(env.reg_sf_ctrl, 32'h1, 32'h2, "SF_CTRL.init reads 0");
+    // A new sweep enters broadcast mode and clears init_done until it is over
+    apb_write(env.reg_sf_ctrl, 32'h0);
+    apb_write(env.reg_sf_ctrl, 32'h2);
+    apb_expect(env.reg_sf_ctrl, 32'h1, 32'h3, "SF_CTRL after an init write");
     wait_init_done();
-    apb_expect(env.reg_sf_status, 32'h3, 32'h3, "SF_STATUS after a second sweep");
+    apb_expect(env.reg_sf_status, 32'h3, 32'hF, "SF_STATUS after a second sweep");
     plan_identity_routes();
     program_routes();
     end_checks();
@@ -703,11 +713,12 @@ class csw_tests_coh extends csw_test_base;
       drain();
     end
     apb_write(env.reg_trk_timeout, 32'h10);
-    starve_port(a1.ports[0], 4'b0010, 1'b1);
+    // Agent 1 answers its BI_SNP long after the entry timed out
+    a1.answer_delay = 1200;
     a2.request(OP_RD_SHARED, line_addr(3, 51, 316));
     wait_cycles(800);
-    apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after a BI timeout");
-    feed_port(a1.ports[0]);
+    apb_expect(env.reg_sf_status, 32'h0A, 32'h0A, "SF_STATUS after a BI timeout");
+    a1.answer_delay = 0;
     drain();
     // Further evictions of the set complete on their own answers
     for (int t = 0; t < 20; t++) begin

@@ -1,0 +1,760 @@
+// Unit testbench of csw_slice_core with its own model of the slice
+
+module csw_sf_tb
+  import csw_pkg::*;
+#(
+    parameter int unsigned SLICE      = 1,
+    parameter int unsigned FLIT_W     = 512,
+    parameter int unsigned SF_ENTRIES = 131072,
+    parameter int unsigned NUM_AGENTS = 16
+);
+
+  localparam int SETS = SF_ENTRIES / NUM_SLICES / SF_WAYS;
+  localparam int MAX_ERRORS = 20;
+  localparam int SETTLE = 24;
+  localparam int NODE_BASE = 8;
+  localparam int HOME = 50;
+
+  `include "csw_sf_model.svh"
+
+  logic          clk;
+  logic          rst_n;
+  coh_op_t       upd_op;
+  coh_op_t       snp_op;
+  coh_op_t       lkp_op;
+  logic          upd_ready;
+  logic          snp_ready;
+  logic          lkp_ready;
+  agent_cfg_t    [MAX_AGENTS-1:0] agent_cfg;
+  logic          sf_bcast;
+  logic          sf_init;
+  logic          sf_init_done;
+  logic          sf_uncorr;
+  logic          sf_bi_timeout;
+  logic [15:0]   trk_timeout;
+  logic          tick;
+  err_evt_t      err_evt;
+  slice_rel_t    rel;
+  logic          rel_ready;
+  mc_load_t      mc_load;
+  mc_cancel_t    mc_cancel;
+  mc_cancelled_t mc_cancelled;
+  gen_msg_t      gen;
+  logic          gen_ready;
+
+  csw_slice_core #(
+      .SLICE     (SLICE),
+      .FLIT_W    (FLIT_W),
+      .SF_ENTRIES(SF_ENTRIES),
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .upd_op_i       (upd_op),
+      .upd_ready_o    (upd_ready),
+      .snp_op_i       (snp_op),
+      .snp_ready_o    (snp_ready),
+      .lkp_op_i       (lkp_op),
+      .lkp_ready_o    (lkp_ready),
+      .agent_cfg_i    (agent_cfg),
+      .sf_bcast_i     (sf_bcast),
+      .sf_init_i      (sf_init),
+      .sf_init_done_o (sf_init_done),
+      .sf_uncorr_o    (sf_uncorr),
+      .sf_bi_timeout_o(sf_bi_timeout),
+      .trk_timeout_i  (trk_timeout),
+      .tick_i         (tick),
+      .err_evt_o      (err_evt),
+      .rel_o          (rel),
+      .rel_ready_i    (rel_ready),
+      .mc_load_o      (mc_load),
+      .mc_cancel_o    (mc_cancel),
+      .mc_cancelled_i (mc_cancelled),
+      .gen_o          (gen),
+      .gen_ready_i    (gen_ready)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  string   test_name;
+  int      seed;
+  int      errors;
+  longint  cyc;
+  sf_model model;
+
+  // Inputs waiting to be offered, per queue
+  coh_op_t upd_q[$];
+  coh_op_t snp_q[$];
+  coh_op_t lkp_q[$];
+  longint  lkp_accept_at[$];
+
+  // What the core did
+  slice_rel_t    obs_rel[$];
+  gen_msg_t      obs_gen[$];
+  mc_load_t      obs_mc[$];
+  err_evt_t      obs_err[$];
+  int            uncorr_pulses;
+  int            bi_timeout_pulses;
+  longint        last_activity;
+  longint        rel_at[$];
+
+  // Multicast engine: copies not yet sent, per entry, and stalled agents
+  bit [MAX_AGENTS-1:0] mc_left[int];
+  bit [MAX_AGENTS-1:0] mc_stalled;
+  hdr_t                mc_hdr[int];
+  int                  cancel_q[$];
+  longint              cancel_at[$];
+  mc_load_t            bi_seen[$];
+  int                  rel_backpressure;
+  int                  gen_backpressure;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= MAX_ERRORS) $display("ERROR %s cycle %0d: %s", test_name, cyc, text);
+    if (errors == MAX_ERRORS) $display("ERROR %s: error limit reached", test_name);
+  endtask
+
+  // Lines of this slice
+  function automatic longint line_of(int set, int tag);
+    return ((longint'(tag) * SETS + set) * NUM_SLICES) + SLICE;
+  endfunction
+
+  function automatic int node_of(int agent);
+    return NODE_BASE + agent;
+  endfunction
+
+  function automatic coh_op_t make_op(cop_e kind, longint line, int src, int dst, int txn,
+                                      opcode_e opcode = OP_RD_SHARED, int orig = 0);
+    coh_op_t op = '0;
+    op.valid = 1'b1;
+    op.kind = kind;
+    op.port = 5'($urandom_range(0, 15));
+    op.slot = 6'($urandom_range(0, 63));
+    op.gen = 1'($urandom_range(0, 1));
+    op.hdr.opcode = opcode;
+    op.hdr.addr = line;
+    op.hdr.src_id = src;
+    op.hdr.dst_id = dst;
+    op.hdr.txn_id = txn;
+    op.hdr.orig_id = orig;
+    return op;
+  endfunction
+
+  // Operations as the ports make them, each also applied to the model
+  task automatic put(coh_op_t op, bit to_model = 1'b1);
+    case (op.kind)
+      COP_LOOKUP: lkp_q.push_back(op);
+      COP_SNOOP:  snp_q.push_back(op);
+      default:    upd_q.push_back(op);
+    endcase
+    if (to_model) model.apply(op);
+  endtask
+
+  task automatic read_line(int agent, longint line, int txn);
+    put(make_op(COP_LOOKUP, line, node_of(agent), HOME, txn, OP_RD_SHARED));
+  endtask
+
+  task automatic home_snoop(opcode_e opcode, longint line, int orig, int txn);
+    put(make_op(COP_SNOOP, line, HOME, NODE_BCAST, txn, opcode, orig));
+  endtask
+
+  task automatic answer(opcode_e opcode, int agent, longint line, int orig, int txn);
+    put(make_op(COP_COUNT, line, node_of(agent), HOME, txn, opcode, orig));
+  endtask
+
+  task automatic completed(int agent, longint line, int txn);
+    put(make_op(COP_COMPLETE, line, HOME, node_of(agent), txn, OP_CMP_DATA));
+  endtask
+
+  task automatic evicted(int agent, longint line, int txn);
+    put(make_op(COP_EVICT_DONE, line, HOME, node_of(agent), txn, OP_CMP));
+  endtask
+
+  // A read that is released, snooped, answered by every copy and completed.
+  // Each step waits for the core, because the queues are served by priority.
+  task automatic full_read(int agent, longint line, int txn);
+    bit [MAX_AGENTS-1:0] targets;
+    read_line(agent, line, txn);
+    settle();
+    targets = model.bcast ? model.configured() : model.sharers[line];
+    targets[agent] = 1'b0;
+    home_snoop(OP_SNP_SHARED, line, node_of(agent), 100 + txn);
+    settle();
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (targets[a]) answer(OP_RSP_S, a, line, node_of(agent), 100 + txn);
+    end
+    completed(agent, line, txn);
+    settle();
+  endtask
+
+  // Answers to every BI_SNP seen, from every target
+  task automatic answer_bi();
+    foreach (bi_seen[i]) begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        if (bi_seen[i].targets[a]) begin
+          put(make_op(COP_BI_RSP, bi_seen[i].hdr.addr, node_of(a), NODE_SWITCH,
+                      int'(bi_seen[i].hdr.txn_id), OP_BI_RSP));
+        end
+      end
+    end
+    bi_seen.delete();
+  endtask
+
+  // Inputs one time unit after the edge, checks at the edge
+  always @(posedge clk) begin
+    cyc++;
+    if (rst_n) begin
+      if (upd_op.valid && upd_ready) begin
+        void'(upd_q.pop_front());
+        last_activity = cyc;
+      end
+      if (snp_op.valid && snp_ready) begin
+        void'(snp_q.pop_front());
+        last_activity = cyc;
+      end
+      if (lkp_op.valid && lkp_ready) begin
+        void'(lkp_q.pop_front());
+        lkp_accept_at.push_back(cyc);
+        last_activity = cyc;
+      end
+      if (rel.valid && rel_ready) begin
+        obs_rel.push_back(rel);
+        rel_at.push_back(cyc);
+        last_activity = cyc;
+      end
+      if (gen.valid && gen_ready) begin
+        obs_gen.push_back(gen);
+        last_activity = cyc;
+      end
+      if (mc_load.valid) begin
+        obs_mc.push_back(mc_load);
+        if (mc_left.exists(int'(mc_load.entry)) && mc_left[int'(mc_load.entry)] != '0) begin
+          fail($sformatf("entry %0d loaded again with copies still pending", mc_load.entry));
+        end
+        mc_left[int'(mc_load.entry)] = mc_load.targets;
+        mc_hdr[int'(mc_load.entry)] = mc_load.hdr;
+        last_activity = cyc;
+      end
+      if (mc_cancel.valid) begin
+        cancel_q.push_back(int'(mc_cancel.entry));
+        cancel_at.push_back(cyc + 2);
+        last_activity = cyc;
+      end
+      if (err_evt.valid) begin
+        obs_err.push_back(err_evt);
+        last_activity = cyc;
+      end
+      if (sf_uncorr) uncorr_pulses++;
+      if (sf_bi_timeout) bi_timeout_pulses++;
+    end
+
+    // Engine: copies leave unless their agent is stalled
+    foreach (mc_left[e]) mc_left[e] &= mc_stalled;
+    #1;
+    upd_op = (upd_q.size() != 0) ? upd_q[0] : '0;
+    snp_op = (snp_q.size() != 0) ? snp_q[0] : '0;
+    lkp_op = (lkp_q.size() != 0) ? lkp_q[0] : '0;
+    rel_ready = rel_backpressure == 0 || $urandom_range(0, 99) >= rel_backpressure;
+    gen_ready = gen_backpressure == 0 || $urandom_range(0, 99) >= gen_backpressure;
+    tick = (cyc % TICK_CYCLES) == 0;
+    mc_cancelled = '0;
+    if (cancel_q.size() != 0 && cancel_at[0] <= cyc) begin
+      int e = cancel_q.pop_front();
+      void'(cancel_at.pop_front());
+      mc_cancelled.valid = 1'b1;
+      mc_cancelled.entry = e;
+      mc_cancelled.agents = mc_left.exists(e) ? mc_left[e] : '0;
+      mc_left[e] = '0;
+    end
+  end
+
+  // Wait until nothing is offered and nothing came out for a while
+  task automatic settle(int limit = 4000);
+    int waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while ((upd_q.size() != 0 || snp_q.size() != 0 || lkp_q.size() != 0 ||
+                cyc - last_activity < SETTLE) && waited < limit);
+    if (waited >= limit) fail($sformatf("core not idle after %0d cycles (%0d %0d %0d queued)", limit,
+                                        upd_q.size(), snp_q.size(), lkp_q.size()));
+    compare();
+  endtask
+
+  function automatic string op_str(hdr_t h);
+    return $sformatf("%s dst=%0d src=%0d txn=%0h addr=%0h orig=%0d mask=%0h st=%0d len=%0d",
+                     h.opcode.name(), h.dst_id, h.src_id, h.txn_id, h.addr, h.orig_id,
+                     h.agent_mask, h.status, h.len);
+  endfunction
+
+  // Everything the model expects, in any order, and nothing else
+  task automatic compare();
+    foreach (model.exp_rel[i]) begin
+      bit found = 1'b0;
+      foreach (obs_rel[k]) begin
+        if (obs_rel[k].port == model.exp_rel[i].port && obs_rel[k].slot == model.exp_rel[i].slot &&
+            obs_rel[k].gen == model.exp_rel[i].gen) begin
+          obs_rel.delete(k);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) fail($sformatf("release of port %0d slot %0d missing", model.exp_rel[i].port,
+                                 model.exp_rel[i].slot));
+    end
+    foreach (obs_rel[k]) fail($sformatf("unexpected release of port %0d slot %0d", obs_rel[k].port,
+                                        obs_rel[k].slot));
+    foreach (model.exp_gen[i]) begin
+      bit found = 1'b0;
+      foreach (obs_gen[k]) begin
+        if (obs_gen[k].hdr == model.exp_gen[i].hdr && obs_gen[k].cls == model.exp_gen[i].cls) begin
+          obs_gen.delete(k);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) fail($sformatf("generated response missing: %s", op_str(model.exp_gen[i].hdr)));
+    end
+    foreach (obs_gen[k]) fail($sformatf("unexpected generated response: %s", op_str(obs_gen[k].hdr)));
+    foreach (model.exp_mc[i]) begin
+      mc_load_t want = model.exp_mc[i];
+      bit       found = 1'b0;
+      foreach (obs_mc[k]) begin
+        mc_load_t seen = obs_mc[k];
+        hdr_t     h = '0;
+        if (seen.targets != want.targets || seen.hdr.opcode != want.hdr.opcode ||
+            seen.hdr.addr != want.hdr.addr) continue;
+        if (want.hdr.opcode == OP_BI_SNP) begin
+          if (seen.hdr.txn_id[TRK_IDX_W-1:0] != seen.entry || seen.hdr.src_id != NODE_SWITCH ||
+              seen.hdr.orig_id != NODE_SWITCH) begin
+            fail($sformatf("BI_SNP of entry %0d with header %s", seen.entry, op_str(seen.hdr)));
+          end
+          model.exp_mc_entry[i].dut_idx = int'(seen.entry);
+          bi_seen.push_back(seen);
+        end else if (seen.hdr.src_id != want.hdr.src_id || seen.hdr.txn_id != want.hdr.txn_id ||
+                     seen.hdr.orig_id != want.hdr.orig_id) begin
+          continue;
+        end
+        obs_mc.delete(k);
+        found = 1'b1;
+        break;
+      end
+      if (!found) fail($sformatf("multicast load missing: targets %0h %s", want.targets,
+                                 op_str(want.hdr)));
+    end
+    foreach (obs_mc[k]) fail($sformatf("unexpected multicast load: entry %0d targets %0h %s",
+                                       obs_mc[k].entry, obs_mc[k].targets, op_str(obs_mc[k].hdr)));
+    model.exp_rel.delete();
+    model.exp_gen.delete();
+    model.exp_mc.delete();
+    model.exp_mc_entry.delete();
+    obs_rel.delete();
+    obs_gen.delete();
+    obs_mc.delete();
+  endtask
+
+  // Wait for the core without comparing, for steps whose order is free
+  task automatic wait_idle(int limit = 4000);
+    int waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while ((upd_q.size() != 0 || snp_q.size() != 0 || lkp_q.size() != 0 ||
+                cyc - last_activity < SETTLE) && waited < limit);
+  endtask
+
+  task automatic expect_no_errors();
+    foreach (obs_err[i]) fail($sformatf("error event type %0d", obs_err[i].etype));
+    obs_err.delete();
+  endtask
+
+  task automatic wait_init_done(int limit);
+    int waited = 0;
+    while (!sf_init_done && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!sf_init_done) fail($sformatf("init_done not set after %0d cycles", limit));
+  endtask
+
+  // Tests
+  // Sweep after reset and after sf_init: nothing accepted until it is done
+  task automatic test_sweep();
+    longint  start = cyc;
+    longint  took;
+    coh_op_t early = make_op(COP_LOOKUP, line_of(1, 1), node_of(0), HOME, 1);
+    lkp_q.push_back(early);
+    while (!sf_init_done && cyc - start < 4 * SETS) begin
+      @(posedge clk);
+      if (lkp_q.size() == 0) begin
+        fail("Lookup taken before the sweep was done");
+        break;
+      end
+    end
+    took = cyc - start;
+    $display("sweep took %0d cycles for %0d sets", took, SETS);
+    if (!sf_init_done) fail("sweep did not finish");
+    if (took < SETS / 2) fail($sformatf("sweep of %0d sets took only %0d cycles", SETS, took));
+    model.apply(early);
+    settle();
+    completed(0, line_of(1, 1), 1);
+    settle();
+    full_read(1, line_of(2, 1), 2);
+    // A second sweep forgets the line: a snoop then finds no sharer
+    @(posedge clk);
+    #1 sf_init = 1'b1;
+    @(posedge clk);
+    #1 sf_init = 1'b0;
+    @(posedge clk);
+    if (sf_init_done) fail("init_done still set after sf_init");
+    wait_init_done(4 * SETS);
+    model.sweep();
+    home_snoop(OP_SNP_INV, line_of(2, 1), 99, 7);
+    settle();
+  endtask
+
+  // Hits, misses and the LRU victim of a full set
+  task automatic test_lookup();
+    longint lines[$];
+    for (int t = 0; t < SF_WAYS; t++) lines.push_back(line_of(5, 10 + t));
+    foreach (lines[t]) full_read(t % NUM_AGENTS, lines[t], 10 + t);
+    // Hits from other agents refresh ways 0 to 3, so way 4 is the victim
+    for (int t = 0; t < 4; t++) full_read((t + 1) % NUM_AGENTS, lines[t], 40 + t);
+    read_line(0, line_of(5, 30), 60);
+    settle();
+    answer_bi();
+    settle();
+    home_snoop(OP_SNP_SHARED, line_of(5, 30), node_of(0), 61);
+    settle();
+    completed(0, line_of(5, 30), 60);
+    settle();
+    // The victim's old sharer is no longer tracked
+    home_snoop(OP_SNP_INV, lines[4], 99, 62);
+    settle();
+    expect_no_errors();
+  endtask
+
+  // Eviction of a line whose sharer is requesting it; the allocating
+  // Lookup is held until every BI response is in
+  task automatic test_capacity();
+    longint lines[$];
+    for (int t = 0; t < SF_WAYS; t++) lines.push_back(line_of(9, 20 + t));
+    foreach (lines[t]) begin
+      full_read(0, lines[t], 10 + t);
+      full_read(1, lines[t], 30 + t);
+    end
+    // Agent 1 upgrades line 0 while agent 2 misses into the set
+    read_line(2 % NUM_AGENTS, line_of(9, 60), 70);
+    settle();
+    put(make_op(COP_LOOKUP, lines[0], node_of(1), HOME, 71, OP_RD_OWN));
+    settle();
+    // One BI response is not enough
+    if (bi_seen.size() != 1) fail($sformatf("%0d BI_SNP loads, expected 1", bi_seen.size()));
+    begin
+      mc_load_t bi = bi_seen[0];
+      put(make_op(COP_BI_RSP, bi.hdr.addr, node_of(0), NODE_SWITCH, int'(bi.hdr.txn_id),
+                  OP_BI_RSP));
+      settle();
+      put(make_op(COP_BI_RSP, bi.hdr.addr, node_of(1), NODE_SWITCH, int'(bi.hdr.txn_id),
+                  OP_BI_RSP));
+      bi_seen.delete();
+    end
+    // The two parked Lookups retry in either order, and the second one
+    // evicts again; the outputs are compared once all is done
+    wait_idle();
+    foreach (obs_mc[i]) if (obs_mc[i].hdr.opcode == OP_BI_SNP) bi_seen.push_back(obs_mc[i]);
+    answer_bi();
+    settle();
+    home_snoop(OP_SNP_SHARED, line_of(9, 60), node_of(2 % NUM_AGENTS), 80);
+    settle();
+    answer(OP_RSP_S, 0, line_of(9, 60), node_of(2 % NUM_AGENTS), 80);
+    completed(2 % NUM_AGENTS, line_of(9, 60), 70);
+    settle();
+    // The upgrade allocated the line afresh
+    home_snoop(OP_SNP_INV, lines[0], node_of(1), 81);
+    settle();
+    completed(1, lines[0], 71);
+    settle();
+    // A stale BI response of a closed entry is dropped
+    put(make_op(COP_BI_RSP, lines[0], node_of(0), NODE_SWITCH, 0, OP_BI_RSP));
+    settle();
+    expect_no_errors();
+  endtask
+
+  // Same-line Lookups wait in the pending table, and the own-snoop rule
+  task automatic test_pending();
+    longint x = line_of(12, 3);
+    read_line(0, x, 1);
+    read_line(1, x, 2);
+    settle();
+    // Own snoop joins agent 0's entry; an I/O snoop then waits for Complete
+    home_snoop(OP_SNP_SHARED, x, node_of(0), 10);
+    home_snoop(OP_SNP_INV, x, 99, 11);
+    settle();
+    completed(0, x, 1);
+    settle();
+    answer(OP_RSP_I, 0, x, 99, 11);
+    settle();
+    home_snoop(OP_SNP_SHARED, x, node_of(1), 12);
+    settle();
+    completed(1, x, 2);
+    settle();
+    expect_no_errors();
+  endtask
+
+  // Count with the keep mask, and a reader that waits for its own answer
+  task automatic test_count();
+    longint x = line_of(14, 4);
+    full_read(0, x, 1);
+    read_line(1, x, 2);
+    settle();
+    // I/O read: agent 1 has a read open and keeps its bit through RSP_I
+    home_snoop(OP_SNP_CUR, x, 99, 20);
+    settle();
+    answer(OP_RSP_S, 0, x, 99, 20);
+    answer(OP_RSP_I, 1, x, 99, 20);
+    settle();
+    home_snoop(OP_SNP_SHARED, x, node_of(1), 21);
+    settle();
+    answer(OP_RSP_S, 0, x, node_of(1), 21);
+    completed(1, x, 2);
+    settle();
+    // Agent 0 evicts, but a snoop copy to it is still unanswered
+    home_snoop(OP_SNP_CUR, x, 98, 22);
+    settle();
+    evicted(0, x, 3);
+    read_line(0, x, 4);
+    settle();
+    answer(OP_RSP_I, 0, x, 98, 22);
+    answer(OP_RSP_S, 1, x, 98, 22);
+    settle();
+    home_snoop(OP_SNP_SHARED, x, node_of(0), 23);
+    settle();
+    answer(OP_RSP_S, 1, x, node_of(0), 23);
+    completed(0, x, 4);
+    settle();
+    home_snoop(OP_SNP_INV, x, 97, 24);
+    settle();
+    expect_no_errors();
+  endtask
+
+  // Evict done releases the held completion and clears the bit
+  task automatic test_evict();
+    longint x = line_of(16, 5);
+    full_read(0, x, 1);
+    full_read(1, x, 2);
+    evicted(0, x, 3);
+    evicted(1, x, 4);
+    settle();
+    home_snoop(OP_SNP_INV, x, 99, 5);
+    settle();
+    evicted(2 % NUM_AGENTS, line_of(17, 5), 6);
+    settle();
+    expect_no_errors();
+  endtask
+
+  // Broadcast mode and its exit
+  task automatic test_bcast();
+    longint x = line_of(18, 6);
+    full_read(0, x, 1);
+    #1 sf_bcast = 1'b1;
+    model.bcast = 1'b1;
+    home_snoop(OP_SNP_SHARED, line_of(19, 6), node_of(1), 10);
+    settle();
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (a != 1) answer(OP_RSP_I, a, line_of(19, 6), node_of(1), 10);
+    end
+    completed(1, line_of(19, 6), 0);
+    settle();
+    full_read(2 % NUM_AGENTS, line_of(20, 6), 11);
+    #1 sf_bcast = 1'b0;
+    model.bcast = 1'b0;
+    home_snoop(OP_SNP_INV, line_of(20, 6), 99, 12);
+    settle();
+    expect_no_errors();
+  endtask
+
+  // Flip stored bits: one per way is corrected, two per way drop the way
+  task automatic test_ecc();
+    longint x = line_of(22, 7);
+    full_read(0, x, 1);
+    inject_row(22, 1);
+    full_read(1, x, 2);
+    if (obs_err.size() != 1 || obs_err[0].etype != ERR_SF_CORR) begin
+      fail($sformatf("%0d error events after a single-bit error, expected one correctable",
+                     obs_err.size()));
+    end
+    obs_err.delete();
+    // The corrected row was written back: no further event
+    full_read(2 % NUM_AGENTS, x, 3);
+    expect_no_errors();
+    inject_row(22, 2);
+    model.drop(x);
+    home_snoop(OP_SNP_INV, x, 99, 4);
+    settle();
+    if (obs_err.size() != 1 || obs_err[0].etype != ERR_SF_UNCORR) begin
+      fail($sformatf("%0d error events after a double-bit error, expected one uncorrectable",
+                     obs_err.size()));
+    end
+    if (uncorr_pulses != 1) fail($sformatf("%0d sf_uncorr pulses, expected 1", uncorr_pulses));
+    obs_err.delete();
+    full_read(0, x, 5);
+    expect_no_errors();
+  endtask
+
+  // Tracker timeouts: a copy that cannot leave, and a BI that never ends
+  task automatic test_timeout();
+    longint  x = line_of(24, 8);
+    coh_op_t parked;
+    bit      found;
+    full_read(0, x, 1);
+    full_read(1, x, 2);
+    mc_stalled = '0;
+    mc_stalled[1] = 1'b1;
+    home_snoop(OP_SNP_INV, x, 99, 3);
+    settle();
+    answer(OP_RSP_I, 0, x, 99, 3);
+    settle();
+    #1 trk_timeout = 16'd4;
+    repeat (300) @(posedge clk);
+    #1 trk_timeout = 16'd0;
+    found = 1'b0;
+    foreach (obs_gen[i]) begin
+      if (obs_gen[i].hdr.opcode == OP_RSP_ERR && obs_gen[i].hdr.status == ST_TIMEOUT &&
+          obs_gen[i].hdr.agent_mask == (32'h1 << 1) && obs_gen[i].hdr.txn_id == 3) found = 1'b1;
+    end
+    if (!found) fail("no RSP_ERR for the cancelled copy");
+    if (obs_err.size() == 0 || obs_err[0].etype != ERR_TRK_TIMEOUT) fail("no tracker timeout logged");
+    obs_gen.delete();
+    obs_err.delete();
+    model.cancel(x, 1);
+    mc_stalled = '0;
+
+    // BI with a copy that cannot leave: BI timeout, and the Lookup goes on
+    for (int t = 0; t < SF_WAYS; t++) full_read(1, line_of(26, 30 + t), 10 + t);
+    mc_stalled[1] = 1'b1;
+    parked = make_op(COP_LOOKUP, line_of(26, 90), node_of(0), HOME, 60);
+    lkp_q.push_back(parked);
+    #1 trk_timeout = 16'd4;
+    repeat (300) @(posedge clk);
+    if (bi_timeout_pulses == 0) fail("no BI timeout");
+    found = 1'b0;
+    foreach (obs_rel[i]) begin
+      if (obs_rel[i].port == parked.port && obs_rel[i].slot == parked.slot) found = 1'b1;
+    end
+    if (!found) fail("Lookup held by a timed-out BI was not released");
+    found = 1'b0;
+    foreach (obs_err[i]) if (obs_err[i].etype == ERR_TRK_TIMEOUT) found = 1'b1;
+    if (!found) fail("BI timeout not logged");
+    obs_rel.delete();
+    obs_gen.delete();
+    obs_mc.delete();
+    obs_err.delete();
+  endtask
+
+  // One Lookup per cycle on a conflict-free stream
+  task automatic test_rate();
+    int     count = 120;
+    longint first;
+    longint last;
+    real    rate;
+    for (int i = 0; i < count; i++) begin
+      coh_op_t op = make_op(COP_LOOKUP, line_of(100 + i, 1), node_of(i % NUM_AGENTS), HOME, i);
+      op.port = i % 16;
+      op.slot = i % 64;
+      lkp_q.push_back(op);
+    end
+    lkp_accept_at.delete();
+    rel_at.delete();
+    while (lkp_q.size() != 0 && cyc < 100000) @(posedge clk);
+    repeat (SETTLE) @(posedge clk);
+    first = lkp_accept_at[0];
+    last = lkp_accept_at[lkp_accept_at.size()-1];
+    rate = real'(lkp_accept_at.size() - 1) / real'(last - first);
+    $display("PERF slice Lookups accepted %0d in %0d cycles, %0.3f per cycle, target 1",
+             lkp_accept_at.size(), last - first + 1, rate);
+    if (last - first + 1 > count) fail($sformatf("%0d Lookups took %0d cycles", count, last - first + 1));
+    if (obs_rel.size() != count) fail($sformatf("%0d releases for %0d Lookups", obs_rel.size(), count));
+    if (rel_at.size() == count && rel_at[count-1] - rel_at[0] + 1 > count) begin
+      fail($sformatf("releases spread over %0d cycles", rel_at[count-1] - rel_at[0] + 1));
+    end
+    obs_rel.delete();
+  endtask
+
+  // Row bits of one set flipped: per way, 'flips' bits of its code word
+  task automatic inject_row(int set, int flips);
+    logic [SF_WAYS*sf_way_bits()-1:0] mask = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      for (int f = 0; f < flips; f++) mask[w*sf_way_bits()+3+7*f] = 1'b1;
+    end
+    u_dut.u_bank.inject(set & 1, set >> 1, mask);
+  endtask
+
+  function automatic int sf_way_bits();
+    // Way data is valid, tag, sharers and rank; SECDED adds the parity bits
+    int data = 1 + (40 - 2 - $clog2(SETS)) + NUM_AGENTS + SF_RANK_W;
+    int parity = 0;
+    while ((1 << parity) < data + parity + 1) parity++;
+    return data + parity + 1;
+  endfunction
+
+  task automatic configure();
+    agent_cfg = '0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      agent_cfg[a].valid = 1'b1;
+      agent_cfg[a].node = node_of(a);
+      agent_cfg[a].port = a % 16;
+      model.table_cfg[a] = agent_cfg[a];
+    end
+  endtask
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sf16_lookup";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model = new(SETS, NUM_AGENTS, 512 / FLIT_W);
+    rst_n = 1'b0;
+    upd_op = '0;
+    snp_op = '0;
+    lkp_op = '0;
+    sf_bcast = 1'b0;
+    sf_init = 1'b0;
+    trk_timeout = 16'd0;
+    tick = 1'b0;
+    rel_ready = 1'b1;
+    gen_ready = 1'b1;
+    mc_cancelled = '0;
+    mc_stalled = '0;
+    configure();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    name = test_name.substr(test_name.len() >= 5 ? 5 : 0, test_name.len() - 1);
+    if (name != "sweep") wait_init_done(4 * SETS + 100);
+    case (name)
+      "sweep":   test_sweep();
+      "lookup":  test_lookup();
+      "capacity": test_capacity();
+      "pending": test_pending();
+      "count":   test_count();
+      "evict":   test_evict();
+      "bcast":   test_bcast();
+      "ecc":     test_ecc();
+      "timeout": test_timeout();
+      "rate":    test_rate();
+      "backpressure": begin
+        rel_backpressure = 60;
+        gen_backpressure = 60;
+        test_pending();
+        test_count();
+      end
+      default:   fail($sformatf("no test named %s", name));
+    endcase
+    repeat (10) @(posedge clk);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
+    if (errors != 0) $fatal(1, "test failed");
+    $finish;
+  end
+endmodule
