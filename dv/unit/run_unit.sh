@@ -13,6 +13,8 @@ builds=(
   "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
   "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
   "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
+  "sf16 csw_sf_tb dv/unit/sf/sf.f SLICE=1,FLIT_W=512,SF_ENTRIES=131072,NUM_AGENTS=16"
+  "sf8 csw_sf_tb dv/unit/sf/sf.f SLICE=2,FLIT_W=256,SF_ENTRIES=16384,NUM_AGENTS=4"
 )
 
 # Tests: build, test, seed
@@ -22,6 +24,11 @@ tests=(
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
+  "sf16 sweep 61" "sf16 lookup 62" "sf16 capacity 63" "sf16 pending 64" "sf16 count 65"
+  "sf16 evict 66" "sf16 bcast 67" "sf16 ecc 68" "sf16 timeout 69" "sf16 rate 70"
+  "sf16 backpressure 71"
+  "sf8 sweep 81" "sf8 lookup 82" "sf8 capacity 83" "sf8 pending 84" "sf8 count 85"
+  "sf8 evict 86" "sf8 bcast 87" "sf8 ecc 88" "sf8 timeout 89" "sf8 rate 90"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -80,7 +87,7 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress or alloc) to run alone
+# UNIT names one testbench folder (ingress, alloc or sf) to run alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

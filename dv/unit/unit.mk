@@ -1,4 +1,4 @@
-# Unit testbenches of the ingress and the allocator
+# Unit testbenches of the ingress, the allocator and the slice core
 
 UNIT_BUILD = $(or $(BUILD_DIR),build)/unit
 

@@ -107,7 +107,8 @@ class sf_model;
 
   function void touch(longint line);
     int s = set_of(line);
-    foreach (lru[s][i]) begin
+    if (!lru.exists(s)) lru[s] = {};
+    for (int i = 0; i < lru[s].size(); i++) begin
       if (lru[s][i] == line) begin
         lru[s].delete(i);
         break;
@@ -118,8 +119,9 @@ class sf_model;
 
   function void drop(longint line);
     int s = set_of(line);
+    if (!lru.exists(s)) lru[s] = {};
     sharers.delete(line);
-    foreach (lru[s][i]) begin
+    for (int i = 0; i < lru[s].size(); i++) begin
       if (lru[s][i] == line) begin
         lru[s].delete(i);
         break;
@@ -204,6 +206,7 @@ class sf_model;
       park(op, null);
       return;
     end
+    if (!lru.exists(s)) lru[s] = {};
     if (!present(x) && lru[s].size() >= SF_WAYS) begin
       longint victim = -1;
       for (int i = lru[s].size() - 1; i >= 0; i--) begin

@@ -81,6 +81,10 @@ module csw_sf_tb
   int      seed;
   int      errors;
   longint  cyc;
+  bit      trace;
+  int      checked_rel;
+  int      checked_gen;
+  int      checked_mc;
   sf_model model;
 
   // Inputs waiting to be offered, per queue
@@ -203,8 +207,15 @@ module csw_sf_tb
 
   // Inputs one time unit after the edge, checks at the edge
   always @(posedge clk) begin
+    static int e;
     cyc++;
     if (rst_n) begin
+      if (trace && upd_op.valid && upd_ready) $display("[%0d] upd %s %s", cyc, upd_op.kind.name(), op_str(upd_op.hdr));
+      if (trace && snp_op.valid && snp_ready) $display("[%0d] snp %s", cyc, op_str(snp_op.hdr));
+      if (trace && lkp_op.valid && lkp_ready) $display("[%0d] lkp port %0d slot %0d %s", cyc, lkp_op.port, lkp_op.slot, op_str(lkp_op.hdr));
+      if (trace && rel.valid && rel_ready) $display("[%0d] rel port %0d slot %0d", cyc, rel.port, rel.slot);
+      if (trace && gen.valid && gen_ready) $display("[%0d] gen %s", cyc, op_str(gen.hdr));
+      if (trace && mc_load.valid) $display("[%0d] mc entry %0d targets %0h %s", cyc, mc_load.entry, mc_load.targets, op_str(mc_load.hdr));
       if (upd_op.valid && upd_ready) begin
         void'(upd_q.pop_front());
         last_activity = cyc;
@@ -260,7 +271,7 @@ module csw_sf_tb
     tick = (cyc % TICK_CYCLES) == 0;
     mc_cancelled = '0;
     if (cancel_q.size() != 0 && cancel_at[0] <= cyc) begin
-      int e = cancel_q.pop_front();
+      e = cancel_q.pop_front();
       void'(cancel_at.pop_front());
       mc_cancelled.valid = 1'b1;
       mc_cancelled.entry = e;
@@ -297,6 +308,7 @@ module csw_sf_tb
             obs_rel[k].gen == model.exp_rel[i].gen) begin
           obs_rel.delete(k);
           found = 1'b1;
+          checked_rel++;
           break;
         end
       end
@@ -311,6 +323,7 @@ module csw_sf_tb
         if (obs_gen[k].hdr == model.exp_gen[i].hdr && obs_gen[k].cls == model.exp_gen[i].cls) begin
           obs_gen.delete(k);
           found = 1'b1;
+          checked_gen++;
           break;
         end
       end
@@ -338,6 +351,7 @@ module csw_sf_tb
         end
         obs_mc.delete(k);
         found = 1'b1;
+        checked_mc++;
         break;
       end
       if (!found) fail($sformatf("multicast load missing: targets %0h %s", want.targets,
@@ -713,6 +727,7 @@ module csw_sf_tb
     string name;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf16_lookup";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     model = new(SETS, NUM_AGENTS, 512 / FLIT_W);
     rst_n = 1'b0;
@@ -730,7 +745,13 @@ module csw_sf_tb
     configure();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
-    name = test_name.substr(test_name.len() >= 5 ? 5 : 0, test_name.len() - 1);
+    name = test_name;
+    for (int i = 0; i < test_name.len(); i++) begin
+      if (test_name[i] == "_") begin
+        name = test_name.substr(i + 1, test_name.len() - 1);
+        break;
+      end
+    end
     if (name != "sweep") wait_init_done(4 * SETS + 100);
     case (name)
       "sweep":   test_sweep();
@@ -752,6 +773,8 @@ module csw_sf_tb
       default:   fail($sformatf("no test named %s", name));
     endcase
     repeat (10) @(posedge clk);
+    $display("%s: %0d cycles, %0d releases, %0d responses and %0d multicast loads checked",
+             test_name, cyc, checked_rel, checked_gen, checked_mc);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     if (errors != 0) $fatal(1, "test failed");
