@@ -523,8 +523,10 @@ class csw_coh_agent extends csw_device;
   endfunction
 
   function int home_of(logic [ADDR_W-1:0] addr);
+    int count = homes.size();
+    int index = int'(addr[9:2]) % count;
     if (env.coh.home_map.exists(addr)) return env.coh.home_map[addr];
-    return homes[int'(addr[9:2]) % homes.size()];
+    return homes[index];
   endfunction
 
   function coh_state_e state_of(logic [ADDR_W-1:0] addr);
@@ -998,8 +1000,10 @@ class csw_coh_io extends csw_device;
   endfunction
 
   function int home_of(logic [ADDR_W-1:0] addr);
+    int count = homes.size();
+    int index = int'(addr[9:2]) % count;
     if (env.coh.home_map.exists(addr)) return env.coh.home_map[addr];
-    return homes[int'(addr[9:2]) % homes.size()];
+    return homes[index];
   endfunction
 
   virtual function void on_reset();

@@ -159,8 +159,9 @@ module csw_sf_tb
     put(make_op(COP_LOOKUP, line, node_of(agent), HOME, txn, OP_RD_SHARED));
   endtask
 
-  task automatic home_snoop(opcode_e opcode, longint line, int orig, int txn);
-    put(make_op(COP_SNOOP, line, HOME, NODE_BCAST, txn, opcode, orig));
+  task automatic home_snoop(opcode_e opcode, longint line, int orig, int txn,
+                            bit to_model = 1'b1);
+    put(make_op(COP_SNOOP, line, HOME, NODE_BCAST, txn, opcode, orig), to_model);
   endtask
 
   task automatic answer(opcode_e opcode, int agent, longint line, int orig, int txn);
@@ -667,6 +668,81 @@ module csw_sf_tb
     obs_err.delete();
   endtask
 
+  // More parked Lookups than the pending table holds: the queue stops
+  // taking them, snoops still get their kept entries, and none is lost
+  task automatic test_pending_full();
+    longint  x = line_of(30, 1);
+    longint  y = line_of(31, 1);
+    coh_op_t flood[$];
+    int      released = 0;
+    int      guard = 0;
+    read_line(0, x, 1);
+    settle();
+    for (int i = 0; i < 70; i++) begin
+      coh_op_t op = make_op(COP_LOOKUP, x, node_of(1 + i % (NUM_AGENTS - 1)), HOME, 200 + i);
+      op.port = i % 16;
+      op.slot = 10 + i / 16;
+      flood.push_back(op);
+      put(op, 1'b0);
+    end
+    repeat (400) @(posedge clk);
+    if (lkp_q.size() != 70 - (PEND_ENTRIES - PEND_KEPT)) begin
+      fail($sformatf("%0d Lookups taken into a full pending table, expected %0d", 70 - lkp_q.size(),
+                     PEND_ENTRIES - PEND_KEPT));
+    end
+    if (obs_rel.size() != 0) fail("a Lookup parked behind an open read was released");
+    home_snoop(OP_SNP_INV, y, 99, 5);
+    wait_idle();
+    if (obs_gen.size() != 1) fail("snoop not answered while the Lookups fill the pending table");
+    obs_gen.delete();
+
+    // Close each read in turn; every flooded Lookup is released once
+    home_snoop(OP_SNP_SHARED, x, node_of(0), 6, 1'b0);
+    wait_idle();
+    completed(0, x, 1);
+    while (released < 70 && guard < 200) begin
+      slice_rel_t rels[$];
+      guard++;
+      wait_idle();
+      foreach (obs_rel[i]) rels.push_back(obs_rel[i]);
+      obs_rel.delete();
+      obs_mc.delete();
+      obs_gen.delete();
+      foreach (rels[r]) begin
+        int agent = -1;
+        foreach (flood[i]) begin
+          if (flood[i].port == rels[r].port && flood[i].slot == rels[r].slot) begin
+            agent = int'(flood[i].hdr.src_id) - NODE_BASE;
+            flood.delete(i);
+            break;
+          end
+        end
+        if (agent < 0) begin
+          fail($sformatf("release of port %0d slot %0d, which is no waiting Lookup", rels[r].port,
+                         rels[r].slot));
+          continue;
+        end
+        released++;
+        put(make_op(COP_SNOOP, x, HOME, NODE_BCAST, 300 + released, OP_SNP_SHARED, node_of(agent)),
+            1'b0);
+        wait_idle();
+        foreach (obs_mc[m]) begin
+          for (int a = 0; a < NUM_AGENTS; a++) begin
+            if (obs_mc[m].targets[a]) begin
+              put(make_op(COP_COUNT, x, node_of(a), HOME, 300 + released, OP_RSP_S, node_of(agent)),
+                  1'b0);
+            end
+          end
+        end
+        obs_mc.delete();
+        put(make_op(COP_COMPLETE, x, HOME, node_of(agent), 0, OP_CMP_DATA), 1'b0);
+      end
+    end
+    if (released != 70) fail($sformatf("%0d of 70 parked Lookups released", released));
+    obs_gen.delete();
+    expect_no_errors();
+  endtask
+
   // One Lookup per cycle on a conflict-free stream
   task automatic test_rate();
     int     count = 120;
@@ -764,6 +840,7 @@ module csw_sf_tb
       "ecc":     test_ecc();
       "timeout": test_timeout();
       "rate":    test_rate();
+      "pending_full": test_pending_full();
       "backpressure": begin
         rel_backpressure = 60;
         gen_backpressure = 60;
