@@ -120,13 +120,13 @@ class csw_coh;
 
   function bit [MAX_AGENTS-1:0] configured();
     bit [MAX_AGENTS-1:0] mask = '0;
-    for (int a = 0; a < cfg.num_agents; a++) mask[a] = agent_valid[a];
+    for (int a = 0; a < cfg.num_agents; a++) mask[a] = agent_valid[a] && agent_port[a] < cfg.num_ports;
     return mask;
   endfunction
 
   function int agent_of_node(int node);
     for (int a = 0; a < cfg.num_agents; a++) begin
-      if (agent_valid[a] && agent_node[a] == node) return a;
+      if (agent_valid[a] && agent_port[a] < cfg.num_ports && agent_node[a] == node) return a;
     end
     return -1;
   endfunction
@@ -434,6 +434,12 @@ class csw_coh;
     if (h.len != cfg.line_flits || flit.size() != cfg.line_flits + 1) begin
       csw_log::error($sformatf("coherence: DATA_ERR of the switch with %0d flits: %s", flit.size(),
                                hdr_str(h)));
+    end
+    for (int f = 1; f < flit.size(); f++) begin
+      if ((flit[f] & cfg.flit_mask()) != '0) begin
+        csw_log::error($sformatf("coherence: DATA_ERR of the switch with payload: %s", hdr_str(h)));
+        break;
+      end
     end
     trk_errors++;
     return 1'b1;

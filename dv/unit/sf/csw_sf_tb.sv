@@ -710,9 +710,11 @@ module csw_sf_tb
       obs_gen.delete();
       foreach (rels[r]) begin
         int agent = -1;
+        int txn = 0;
         foreach (flood[i]) begin
           if (flood[i].port == rels[r].port && flood[i].slot == rels[r].slot) begin
             agent = int'(flood[i].hdr.src_id) - NODE_BASE;
+            txn = int'(flood[i].hdr.txn_id);
             flood.delete(i);
             break;
           end
@@ -735,7 +737,7 @@ module csw_sf_tb
           end
         end
         obs_mc.delete();
-        put(make_op(COP_COMPLETE, x, HOME, node_of(agent), 0, OP_CMP_DATA), 1'b0);
+        put(make_op(COP_COMPLETE, x, HOME, node_of(agent), txn, OP_CMP_DATA), 1'b0);
       end
     end
     if (released != 70) fail($sformatf("%0d of 70 parked Lookups released", released));
