@@ -113,8 +113,8 @@ class csw_coh;
       agent_port[a] = int'(data[12:8]);
       agent_valid[a] = data[31];
     end else if (addr == env.reg_sf_ctrl) begin
-      if (data[1]) mode_known = 1'b0;
-      bcast = data[0];
+      // A sweep also enters broadcast mode
+      bcast = data[0] | data[1];
     end
   endfunction
 

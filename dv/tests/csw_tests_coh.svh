@@ -33,15 +33,21 @@ class csw_tests_coh extends csw_test_base;
     first_home = io_first - home_ports;
     count = (first_home < cfg.num_agents) ? first_home : cfg.num_agents;
     plan_identity_routes();
-    for (int p = first_home; p < io_first; p += 2) begin
-      int ports[$] = '{p, p + 1};
-      csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
+    // Two homes at least: the 8-port build has two with one link each
+    for (int p = first_home; p < io_first; p += (cfg.num_ports == 8) ? 1 : 2) begin
+      int ports[$];
+      csw_coh_home h;
+      ports.push_back(p);
+      if (cfg.num_ports != 8) begin
+        ports.push_back(p + 1);
+        route_plan[p] = route_value(p, p + 1, 0, 0, 4'b0011);
+        route_plan[p + 1] = route_value(p + 1, p, 0, 0, 4'b0011);
+      end
+      h = new(env, $sformatf("home%0d", p), p, ports);
       env.add_device(h);
       env.coh.homes.push_back(h);
       home.push_back(h);
       homes.push_back(p);
-      route_plan[p] = route_value(p, p + 1, 0, 0, 4'b0011);
-      route_plan[p + 1] = route_value(p + 1, p, 0, 0, 4'b0011);
     end
     for (int i = 0; i < lines; i++) pool.push_back(line_addr(i % NUM_SLICES, 3 + i / NUM_SLICES, 1));
     for (int p = 0; p < count; p++) begin
@@ -349,14 +355,14 @@ class csw_tests_coh extends csw_test_base;
     starve_port(stuck.ports[0], 4'b1111, 1'b1);
     io[0].issue(OP_WR_POSTED, x);
     wait_cycles(60);
-    // Other snoops of the same slices and homes keep going
+    // Other snoops of the same slice and homes keep going
     for (int i = 0; i < 6; i++) begin
       io[1].issue(OP_WR_POSTED, y);
-      agent[3].request(OP_RD_SHARED, y);
-      wait_stable(agent[3], y, 3000);
       if (agent[3].holds(y)) agent[3].request(OP_CLEAN_EVICT, y);
+      else if (agent[3].state_of(y) == CL_I) agent[3].request(OP_RD_SHARED, y);
       wait_stable(agent[3], y, 3000);
     end
+    wait_cycles(400);
     if (stuck.snoops_seen != 0) csw_log::error("a snoop copy reached the port that has no credit");
     if (env.coh.open_snoops() != 1) begin
       csw_log::error($sformatf("%0d home snoops open while one copy waits for credit, expected 1",
