@@ -110,6 +110,9 @@ module csw_sf_tb
   int                  cancel_q[$];
   longint              cancel_at[$];
   mc_load_t            bi_seen[$];
+  // Tag of each snoop's entry as its copies carry it, by snoop txn_id, for
+  // the answers to echo
+  logic [MAX_AGENTS-1:0] snoop_tag[int];
   int                  rel_backpressure;
   int                  gen_backpressure;
 
@@ -165,7 +168,10 @@ module csw_sf_tb
   endtask
 
   task automatic answer(opcode_e opcode, int agent, longint line, int orig, int txn);
-    put(make_op(COP_COUNT, line, node_of(agent), HOME, txn, opcode, orig));
+    coh_op_t op = make_op(COP_COUNT, line, node_of(agent), HOME, txn, opcode, orig);
+    if (snoop_tag.exists(txn)) op.hdr.agent_mask = snoop_tag[txn];
+    op.hdr.mcast = 1'b1;
+    put(op);
   endtask
 
   task automatic completed(int agent, longint line, int txn);
@@ -198,8 +204,10 @@ module csw_sf_tb
     foreach (bi_seen[i]) begin
       for (int a = 0; a < NUM_AGENTS; a++) begin
         if (bi_seen[i].targets[a]) begin
-          put(make_op(COP_BI_RSP, bi_seen[i].hdr.addr, node_of(a), NODE_SWITCH,
-                      int'(bi_seen[i].hdr.txn_id), OP_BI_RSP));
+          coh_op_t op = make_op(COP_BI_RSP, bi_seen[i].hdr.addr, node_of(a), NODE_SWITCH,
+                                int'(bi_seen[i].hdr.txn_id), OP_BI_RSP);
+          op.hdr.agent_mask = bi_seen[i].hdr.agent_mask;
+          put(op);
         end
       end
     end
@@ -349,6 +357,8 @@ module csw_sf_tb
         end else if (seen.hdr.src_id != want.hdr.src_id || seen.hdr.txn_id != want.hdr.txn_id ||
                      seen.hdr.orig_id != want.hdr.orig_id) begin
           continue;
+        end else begin
+          snoop_tag[int'(seen.hdr.txn_id)] = seen.hdr.agent_mask;
         end
         obs_mc.delete(k);
         found = 1'b1;
@@ -468,11 +478,15 @@ module csw_sf_tb
     if (bi_seen.size() != 1) fail($sformatf("%0d BI_SNP loads, expected 1", bi_seen.size()));
     begin
       mc_load_t bi = bi_seen[0];
-      put(make_op(COP_BI_RSP, bi.hdr.addr, node_of(0), NODE_SWITCH, int'(bi.hdr.txn_id),
-                  OP_BI_RSP));
+      coh_op_t op = make_op(COP_BI_RSP, bi.hdr.addr, node_of(0), NODE_SWITCH,
+                            int'(bi.hdr.txn_id), OP_BI_RSP);
+      op.hdr.agent_mask = bi.hdr.agent_mask;
+      put(op);
       settle();
-      put(make_op(COP_BI_RSP, bi.hdr.addr, node_of(1), NODE_SWITCH, int'(bi.hdr.txn_id),
-                  OP_BI_RSP));
+      op = make_op(COP_BI_RSP, bi.hdr.addr, node_of(1), NODE_SWITCH, int'(bi.hdr.txn_id),
+                   OP_BI_RSP);
+      op.hdr.agent_mask = bi.hdr.agent_mask;
+      put(op);
       bi_seen.delete();
     end
     // The two parked Lookups retry in either order, and the second one
