@@ -682,6 +682,41 @@ module csw_sf_tb
     obs_err.delete();
   endtask
 
+  // Operations back to back on one set, and on neighbouring sets, as the
+  // pipeline counterexamples of the protocol models have them
+  task automatic test_pipe();
+    for (int gap = 0; gap < 6; gap++) begin
+      longint l0 = line_of(40 + 2 * gap, 1);
+      longint l1 = line_of(40 + 2 * gap, 2);
+      longint l2 = line_of(41 + 2 * gap, 1);
+      full_read(1, l1, 10 * gap + 1);
+      // Evict done of one line and a Lookup of another in the same set
+      evicted(1, l1, 10 * gap + 2);
+      repeat (gap) begin
+        @(posedge clk);
+      end
+      read_line(0, l0, 10 * gap + 3);
+      settle();
+      home_snoop(OP_SNP_SHARED, l0, node_of(0), 10 * gap + 4);
+      settle();
+      completed(0, l0, 10 * gap + 3);
+      settle();
+      home_snoop(OP_SNP_INV, l1, 99, 10 * gap + 5);
+      settle();
+      // Lookups of two sets one cycle apart take their own entries
+      read_line(2 % NUM_AGENTS, l2, 10 * gap + 6);
+      read_line(2 % NUM_AGENTS, line_of(60 + gap, 1), 10 * gap + 7);
+      settle();
+      home_snoop(OP_SNP_SHARED, l2, node_of(2 % NUM_AGENTS), 10 * gap + 8);
+      home_snoop(OP_SNP_SHARED, line_of(60 + gap, 1), node_of(2 % NUM_AGENTS), 10 * gap + 9);
+      settle();
+      completed(2 % NUM_AGENTS, l2, 10 * gap + 6);
+      completed(2 % NUM_AGENTS, line_of(60 + gap, 1), 10 * gap + 7);
+      settle();
+    end
+    expect_no_errors();
+  endtask
+
   // More parked Lookups than the pending table holds: the queue stops
   // taking them, snoops still get their kept entries, and none is lost
   task automatic test_pending_full();
@@ -857,6 +892,7 @@ module csw_sf_tb
       "timeout": test_timeout();
       "rate":    test_rate();
       "pending_full": test_pending_full();
+      "pipe":    test_pipe();
       "backpressure": begin
         rel_backpressure = 60;
         gen_backpressure = 60;
