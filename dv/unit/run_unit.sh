@@ -26,9 +26,9 @@ tests=(
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
   "sf16 sweep 61" "sf16 lookup 62" "sf16 capacity 63" "sf16 pending 64" "sf16 count 65"
   "sf16 evict 66" "sf16 bcast 67" "sf16 ecc 68" "sf16 timeout 69" "sf16 rate 70"
-  "sf16 backpressure 71" "sf16 pending_full 72" "sf16 pipe 73"
+  "sf16 backpressure 71" "sf16 pending_full 72" "sf16 pipe 73" "sf16 random 74" "sf16 random 75"
   "sf8 sweep 81" "sf8 lookup 82" "sf8 capacity 83" "sf8 pending 84" "sf8 count 85"
-  "sf8 evict 86" "sf8 bcast 87" "sf8 ecc 88" "sf8 timeout 89" "sf8 rate 90" "sf8 pending_full 91" "sf8 pipe 92"
+  "sf8 evict 86" "sf8 bcast 87" "sf8 ecc 88" "sf8 timeout 89" "sf8 rate 90" "sf8 pending_full 91" "sf8 pipe 92" "sf8 random 93"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.

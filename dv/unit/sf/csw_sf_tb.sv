@@ -682,6 +682,121 @@ module csw_sf_tb
     obs_err.delete();
   endtask
 
+  // Random transactions, one step at a time, on more lines of one set than
+  // it has ways: reads, own and I/O snoops with their answers, evictions
+  // and back-invalidations. At most one Lookup is parked at a time, so the
+  // order of retries is never open.
+  task automatic test_random(int steps);
+    localparam int HOLD = 2;
+    localparam int OPEN = 1;
+    localparam int PARKED = 3;
+    longint lines[$];
+    int     agents = (NUM_AGENTS < 6) ? NUM_AGENTS : 6;
+    int     st[longint][MAX_AGENTS];
+    int     reader[longint];
+    int     read_txn[longint];
+    int     parked_agent = -1;
+    longint parked_line;
+    int     txn = 1000;
+    int     done_reads = 0;
+    int     done_bi = 0;
+
+    for (int t = 0; t < 20; t++) lines.push_back(line_of(70, 200 + t));
+    for (int t = 0; t < 4; t++) lines.push_back(line_of(71, 200 + t));
+    foreach (lines[i]) begin
+      reader[lines[i]] = -1;
+      for (int a = 0; a < MAX_AGENTS; a++) st[lines[i]][a] = 0;
+    end
+
+    for (int step = 0; step < steps && errors == 0; step++) begin
+      longint x = lines[$urandom_range(0, lines.size() - 1)];
+      int     action = $urandom_range(0, 3);
+      int     a = $urandom_range(0, agents - 1);
+      txn++;
+
+      // The parked read is released once a close wakes it
+      if (parked_agent >= 0 && model.find(ENT_REQ, parked_line, parked_agent) != null) begin
+        st[parked_line][parked_agent] = OPEN;
+        reader[parked_line] = parked_agent;
+        parked_agent = -1;
+      end
+
+      case (action)
+        0: begin
+          bit busy = reader[x] >= 0 || parked_agent >= 0;
+          if (busy || st[x][a] != 0) continue;
+          read_txn[x] = txn;
+          read_line(a, x, txn);
+          settle();
+          while (bi_seen.size() != 0) begin
+            foreach (bi_seen[i]) begin
+              for (int b = 0; b < NUM_AGENTS; b++) begin
+                if (bi_seen[i].targets[b] && st[bi_seen[i].hdr.addr][b] == HOLD) begin
+                  st[bi_seen[i].hdr.addr][b] = 0;
+                end
+              end
+            end
+            done_bi++;
+            answer_bi();
+            settle();
+          end
+          if (model.find(ENT_REQ, x, a) != null) begin
+            st[x][a] = OPEN;
+            reader[x] = a;
+          end else begin
+            st[x][a] = PARKED;
+            parked_agent = a;
+            parked_line = x;
+          end
+        end
+        1: begin
+          int                  r = reader[x];
+          bit                  inv = $urandom_range(0, 1);
+          bit [MAX_AGENTS-1:0] targets;
+          if (r < 0) continue;
+          targets = model.sharers[x];
+          targets[r] = 1'b0;
+          home_snoop(inv ? OP_SNP_INV : OP_SNP_SHARED, x, node_of(r), txn);
+          settle();
+          for (int b = 0; b < NUM_AGENTS; b++) begin
+            if (!targets[b]) continue;
+            answer((st[x][b] == HOLD && !inv) ? OP_RSP_S : OP_RSP_I, b, x, node_of(r), txn);
+            if (inv && st[x][b] == HOLD) st[x][b] = 0;
+          end
+          settle();
+          completed(r, x, read_txn[x]);
+          settle();
+          st[x][r] = HOLD;
+          reader[x] = -1;
+          done_reads++;
+        end
+        2: begin
+          bit                  inv = $urandom_range(0, 1);
+          bit [MAX_AGENTS-1:0] targets;
+          if (reader[x] >= 0 || (parked_agent >= 0 && parked_line == x)) continue;
+          targets = model.present(x) ? model.sharers[x] : '0;
+          home_snoop(inv ? OP_SNP_INV : OP_SNP_CUR, x, 99, txn);
+          settle();
+          for (int b = 0; b < NUM_AGENTS; b++) begin
+            if (!targets[b]) continue;
+            answer((st[x][b] == HOLD && !inv) ? OP_RSP_S : OP_RSP_I, b, x, 99, txn);
+            if (inv && st[x][b] == HOLD) st[x][b] = 0;
+          end
+          settle();
+        end
+        default: begin
+          if (st[x][a] != HOLD) continue;
+          evicted(a, x, txn);
+          settle();
+          st[x][a] = 0;
+        end
+      endcase
+    end
+    $display("random: %0d reads completed, %0d back-invalidations", done_reads, done_bi);
+    if (done_reads == 0 || done_bi == 0) fail("random run made no read or no back-invalidation");
+    expect_no_errors();
+  endtask
+
   // Operations back to back on one set, and on neighbouring sets, as the
   // pipeline counterexamples of the protocol models have them
   task automatic test_pipe();
@@ -893,6 +1008,7 @@ module csw_sf_tb
       "rate":    test_rate();
       "pending_full": test_pending_full();
       "pipe":    test_pipe();
+      "random":  test_random(2000);
       "backpressure": begin
         rel_backpressure = 60;
         gen_backpressure = 60;
