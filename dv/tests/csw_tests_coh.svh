@@ -331,30 +331,28 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
-  // A multicast copy to a port without credit while snoops for other ports
-  // complete
+  // Copies of eight snoops wait for a port without credit, while snoops of
+  // the same slice for other ports complete
   task test_coh_zero_credit();
-    logic [ADDR_W-1:0] x = line_addr(0, 21, 3);
+    logic [ADDR_W-1:0] xs[$];
     logic [ADDR_W-1:0] y = line_addr(0, 22, 3);
     csw_coh_agent      stuck;
-    csw_coh_home       hx;
-    csw_coh_home       hy;
-    int                done_y;
     coh_build(2);
     coh_start();
     stuck = agent[1];
-    env.coh.home_map[x] = home[0].node;
+    for (int k = 0; k < 8; k++) begin
+      xs.push_back(line_addr(0, 24 + k, 3));
+      env.coh.home_map[xs[k]] = home[0].node;
+      agent[1].request(OP_RD_SHARED, xs[k]);
+      agent[2].request(OP_RD_SHARED, xs[k]);
+    end
     env.coh.home_map[y] = home[home.size()-1].node;
-    hx = home[0];
-    hy = home[home.size()-1];
-    agent[1].request(OP_RD_SHARED, x);
-    agent[2].request(OP_RD_SHARED, x);
     agent[3].request(OP_RD_SHARED, y);
     agent[0].request(OP_RD_SHARED, y);
     drain();
     starve_port(stuck.ports[0], 4'b1111, 1'b1);
-    io[0].issue(OP_WR_POSTED, x);
-    wait_cycles(60);
+    foreach (xs[k]) io[0].issue(OP_WR_POSTED, xs[k]);
+    wait_cycles(100);
     // Other snoops of the same slice and homes keep going
     for (int i = 0; i < 6; i++) begin
       io[1].issue(OP_WR_POSTED, y);
@@ -364,9 +362,9 @@ class csw_tests_coh extends csw_test_base;
     end
     wait_cycles(400);
     if (stuck.snoops_seen != 0) csw_log::error("a snoop copy reached the port that has no credit");
-    if (env.coh.open_snoops() != 1) begin
-      csw_log::error($sformatf("%0d home snoops open while one copy waits for credit, expected 1",
-                               env.coh.open_snoops()));
+    if (env.coh.open_snoops() != xs.size()) begin
+      csw_log::error($sformatf("%0d home snoops open while %0d copies wait for credit",
+                               env.coh.open_snoops(), xs.size()));
     end
     feed_port(stuck.ports[0]);
     coh_end();
