@@ -618,9 +618,14 @@ module csw_sf_tb
     // The corrected row was written back: no further event
     full_read(2 % NUM_AGENTS, x, 3);
     expect_no_errors();
+    // The snoop that finds the uncorrectable row no longer knows the
+    // sharers, so it must reach every agent, as in broadcast mode; an
+    // RSP_FLT for an agent that holds the line would leave it stale
     inject_row(22, 2);
     model.drop(x);
+    model.bcast = 1'b1;
     home_snoop(OP_SNP_INV, x, 99, 4);
+    model.bcast = 1'b0;
     settle();
     if (obs_err.size() != 1 || obs_err[0].etype != ERR_SF_UNCORR) begin
       fail($sformatf("%0d error events after a double-bit error, expected one uncorrectable",
@@ -628,7 +633,14 @@ module csw_sf_tb
     end
     if (uncorr_pulses != 1) fail($sformatf("%0d sf_uncorr pulses, expected 1", uncorr_pulses));
     obs_err.delete();
+    for (int a = 0; a < NUM_AGENTS; a++) answer(OP_RSP_I, a, x, 99, 4);
+    settle();
+    // The registers put the filter into broadcast mode
+    #1 sf_bcast = 1'b1;
+    model.bcast = 1'b1;
     full_read(0, x, 5);
+    #1 sf_bcast = 1'b0;
+    model.bcast = 1'b0;
     expect_no_errors();
   endtask
 
