@@ -3,4 +3,5 @@
 +incdir+dv/tests
 dv/tb/csw_clk_if.sv
 dv/tb/csw_tb_pkg.sv
+dv/tb/csw_tb_sf_probe.sv
 dv/tb/csw_tb.sv

@@ -133,6 +133,9 @@ module csw_tb;
 
   csw_clk_if u_clk_if (.clk(clk_i));
 
+  // Filter array errors are injected through a probe in every bank
+  bind csw_sf_bank csw_tb_sf_probe u_sf_probe (.clk_i(clk_i));
+
   initial begin
     // Reset falls after time zero, so the asynchronous reset sees an edge
     rst_ni = 1'b1;

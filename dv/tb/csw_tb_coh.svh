@@ -12,6 +12,33 @@ typedef enum int {
   CL_MI_A
 } coh_state_e;
 
+// Requests to flip stored bits of a filter row, taken by the bank probes
+class csw_sf_inject;
+  static int               slice_q[$];
+  static int               sub_q[$];
+  static int               row_q[$];
+  static logic [2047:0]    mask_q[$];
+
+  // One or two bits of every way of the row of a set
+  static function void flip(csw_cfg cfg, int slice, int set, int flips);
+    int          sets = cfg.sf_entries / NUM_SLICES / SF_WAYS;
+    int          set_w = $clog2(sets);
+    int          data = 1 + (ADDR_W - SLICE_W - set_w) + cfg.num_agents + SF_RANK_W;
+    int          parity = 0;
+    int          way_w;
+    logic [2047:0] mask = '0;
+    while ((1 << parity) < data + parity + 1) parity++;
+    way_w = data + parity + 1;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      for (int f = 0; f < flips; f++) mask[w*way_w+3+7*f] = 1'b1;
+    end
+    slice_q.push_back(slice);
+    sub_q.push_back(set & 1);
+    row_q.push_back(set >> 1);
+    mask_q.push_back(mask);
+  endfunction
+endclass
+
 typedef class csw_coh_agent;
 typedef class csw_coh_home;
 

@@ -418,6 +418,55 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
+  // Single and double errors in a filter row under traffic, broadcast mode
+  // and the exit procedure
+  task test_coh_ecc();
+    logic [ADDR_W-1:0] x = line_addr(1, 77, 5);
+    bit [MAX_PORTS-1:0] any_port = '1;
+    coh_build(4);
+    coh_start();
+    agent[0].request(OP_RD_SHARED, x);
+    drain();
+    agent[1].request(OP_RD_SHARED, x);
+    drain();
+
+    // One bit in every way: corrected and counted, traffic unchanged
+    csw_sf_inject::flip(cfg, 1, 77, 1);
+    wait_cycles(2);
+    io[0].issue(OP_RD_CUR, x);
+    drain();
+    env.model.log_error(ERR_SF_CORR, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
+    apb_expect(env.reg_err_count[ERR_SF_CORR], 1, 32'hFFFF, "ERR_COUNT of correctable errors");
+
+    // Two bits in every way: the sharers are lost and the filter goes to
+    // broadcast mode; the agents holding the line must still be snooped
+    csw_sf_inject::flip(cfg, 1, 77, 2);
+    wait_cycles(2);
+    env.coh.mode_known = 1'b0;
+    io[0].issue(OP_WR_POSTED, x);
+    drain();
+    env.model.log_error(ERR_SF_UNCORR, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
+    if (agent[0].holds(x) || agent[1].holds(x)) begin
+      csw_log::error("an agent kept its line through a posted write after an uncorrectable error");
+    end
+    apb_expect(env.reg_sf_status, 32'h7, 32'h7, "SF_STATUS after an uncorrectable error");
+    apb_expect(env.reg_err_count[ERR_SF_UNCORR], 1, 32'hFFFF, "ERR_COUNT of uncorrectable errors");
+
+    // Traffic in broadcast mode, then the exit procedure
+    devices_on(1'b1);
+    wait_cycles(1500);
+    foreach (agent[i]) agent[i].active = 1'b0;
+    drain();
+    foreach (agent[i]) agent[i].flush();
+    drain();
+    apb_write(env.reg_sf_ctrl, 32'h0);
+    env.coh.mode_known = 1'b1;
+    apb_expect(env.reg_sf_status, 32'h1, 32'h7, "SF_STATUS after leaving broadcast mode");
+    devices_on(1'b1);
+    wait_cycles(1500);
+    coh_end();
+  endtask
+
   // Block reset in mid coherent traffic, and accesses in the first cycles
   task test_coh_reset();
     longint     rise;
@@ -813,6 +862,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_zero_credit":               test_coh_zero_credit();
       "coh_timeout":                   test_coh_timeout();
       "coh_reset":                     test_coh_reset();
+      "coh_ecc":                       test_coh_ecc();
       "coh_regs":                      test_coh_regs();
       "coh_perf_rate":                 test_coh_perf_rate();
       "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();
