@@ -120,6 +120,7 @@ class csw_tests_coh extends csw_test_base;
 
   task wait_line(csw_coh_agent a, logic [ADDR_W-1:0] addr, coh_state_e st, int limit = 4000);
     int waited = 0;
+    if (csw_log::errors != 0) return;
     while (a.state_of(addr) != st && waited < limit) begin
       wait_cycles(1);
       waited++;
@@ -133,6 +134,7 @@ class csw_tests_coh extends csw_test_base;
   // Until the line leaves its transient state
   task wait_stable(csw_coh_agent a, logic [ADDR_W-1:0] addr, int limit = 4000);
     int waited = 0;
+    if (csw_log::errors != 0) return;
     while (!(a.state_of(addr) inside {CL_I, CL_S, CL_E, CL_M}) && waited < limit) begin
       wait_cycles(1);
       waited++;
@@ -145,6 +147,7 @@ class csw_tests_coh extends csw_test_base;
 
   task wait_held(csw_coh_home h, int count, int limit = 2000);
     int waited = 0;
+    if (csw_log::errors != 0) return;
     while (h.held.size() < count && waited < limit) begin
       wait_cycles(1);
       waited++;
@@ -167,6 +170,12 @@ class csw_tests_coh extends csw_test_base;
              test_name, installs, env.coh.copies_seen, env.coh.flt_seen, env.coh.invariant_checks,
              bi, upgrade, env.coh.bi_responses);
   endfunction
+
+  // Drain between steps; once a test has failed the rest only runs out, so
+  // that a broken switch does not keep the test list waiting
+  task coh_drain();
+    if (csw_log::errors == 0) drain(6000);
+  endtask
 
   task coh_end();
     devices_on(1'b0);
@@ -201,9 +210,9 @@ class csw_tests_coh extends csw_test_base;
 
     // Exit: agents write back and drop their lines, then software clears it
     foreach (agent[i]) agent[i].active = 1'b0;
-    drain();
+    coh_drain();
     foreach (agent[i]) agent[i].flush();
-    drain();
+    coh_drain();
     apb_write(env.reg_sf_ctrl, 32'h0);
     apb_expect(env.reg_sf_status, 32'h0, 32'h2, "SF_STATUS.broadcast after the exit");
     devices_on(1'b1);
@@ -214,9 +223,9 @@ class csw_tests_coh extends csw_test_base;
     apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after entering");
     wait_cycles(800);
     foreach (agent[i]) agent[i].active = 1'b0;
-    drain();
+    coh_drain();
     foreach (agent[i]) agent[i].flush();
-    drain();
+    coh_drain();
     apb_write(env.reg_sf_ctrl, 32'h0);
     devices_on(1'b1);
     wait_cycles(800);
@@ -256,14 +265,14 @@ class csw_tests_coh extends csw_test_base;
     devices_on(1'b1);
     wait_cycles(4000);
     devices_on(1'b0);
-    drain();
+    coh_drain();
 
     // Directed: agents 0 and 2 share the 16 ways, agent 1 misses into the
     // set while agent 0 upgrades the least recently used line
     a0 = agent[0];
     a1 = agent[1];
     foreach (agent[i]) agent[i].flush();
-    drain();
+    coh_drain();
     for (int round = 0; round < 8; round++) begin
       int                base = 40 + 20 * round;
       logic [ADDR_W-1:0] victim = line_addr(2, 9, base);
@@ -276,9 +285,9 @@ class csw_tests_coh extends csw_test_base;
       a1.request(OP_RD_SHARED, line_addr(2, 9, base + 16));
       wait_cycles(round);
       if (a0.state_of(victim) == CL_S) a0.request(OP_RD_OWN, victim);
-      drain();
+      coh_drain();
       foreach (agent[i]) agent[i].flush();
-      drain();
+      coh_drain();
     end
     coh_end();
     if (a0.bi_in_upgrade == 0) begin
@@ -349,7 +358,7 @@ class csw_tests_coh extends csw_test_base;
     env.coh.home_map[y] = home[home.size()-1].node;
     agent[3].request(OP_RD_SHARED, y);
     agent[0].request(OP_RD_SHARED, y);
-    drain();
+    coh_drain();
     starve_port(stuck.ports[0], 4'b1111, 1'b1);
     foreach (xs[k]) io[0].issue(OP_WR_POSTED, xs[k]);
     wait_cycles(100);
@@ -387,7 +396,7 @@ class csw_tests_coh extends csw_test_base;
     env.coh.mode_known = 1'b0;
     deaf.request(OP_RD_SHARED, x);
     agent[2].request(OP_RD_SHARED, x);
-    drain();
+    coh_drain();
 
     // The agent stops taking flits: its copy is cancelled and answered
     starve_port(deaf.ports[0], 4'b1111, 1'b1);
@@ -408,7 +417,7 @@ class csw_tests_coh extends csw_test_base;
     // left alone from here on; the counts of timeouts are not predicted
     feed_port(deaf.ports[0]);
     deaf.dead = 1'b0;
-    drain();
+    coh_drain();
     apb_write(env.reg_trk_timeout, 32'h1000);
     clear_errors();
     env.model.err_status = '0;
@@ -426,15 +435,15 @@ class csw_tests_coh extends csw_test_base;
     coh_build(4);
     coh_start();
     agent[0].request(OP_RD_SHARED, x);
-    drain();
+    coh_drain();
     agent[1].request(OP_RD_SHARED, x);
-    drain();
+    coh_drain();
 
     // One bit in every way: corrected and counted, traffic unchanged
     csw_sf_inject::flip(cfg, 1, 77, 1);
     wait_cycles(2);
     io[0].issue(OP_RD_CUR, x);
-    drain();
+    coh_drain();
     env.model.log_error(ERR_SF_CORR, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
     apb_expect(env.reg_err_count[ERR_SF_CORR], 1, 32'hFFFF, "ERR_COUNT of correctable errors");
 
@@ -444,7 +453,7 @@ class csw_tests_coh extends csw_test_base;
     wait_cycles(2);
     env.coh.mode_known = 1'b0;
     io[0].issue(OP_WR_POSTED, x);
-    drain();
+    coh_drain();
     env.model.log_error(ERR_SF_UNCORR, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
     if (agent[0].holds(x) || agent[1].holds(x)) begin
       csw_log::error("an agent kept its line through a posted write after an uncorrectable error");
@@ -456,9 +465,9 @@ class csw_tests_coh extends csw_test_base;
     devices_on(1'b1);
     wait_cycles(1500);
     foreach (agent[i]) agent[i].active = 1'b0;
-    drain();
+    coh_drain();
     foreach (agent[i]) agent[i].flush();
-    drain();
+    coh_drain();
     apb_write(env.reg_sf_ctrl, 32'h0);
     env.coh.mode_known = 1'b1;
     apb_expect(env.reg_sf_status, 32'h1, 32'h7, "SF_STATUS after leaving broadcast mode");
@@ -633,7 +642,7 @@ class csw_tests_coh extends csw_test_base;
     wait_cycles(300);
     if (a0.snoops_seen != 0) csw_log::error("a snoop copy reached agent 0 before its read data");
     feed_port(a0.ports[0]);
-    drain();
+    coh_drain();
     if (a0.state_of(l0) != CL_I) csw_log::error($sformatf("agent 0 holds line %0h after the write", l0));
     a0.request(OP_RD_SHARED, l0);
     coh_end();
@@ -661,7 +670,7 @@ class csw_tests_coh extends csw_test_base;
     wait_cycles(400);
     if (a0.bi_seen != 0) csw_log::error("a back-invalidate reached agent 0 before its read data");
     feed_port(a0.ports[0]);
-    drain();
+    coh_drain();
     io[0].issue(OP_RD_CUR, l0);
     coh_end();
   endtask
@@ -684,10 +693,10 @@ class csw_tests_coh extends csw_test_base;
     void'(h.release_held(l0, io[0].node));
     void'(h.release_held(l0, a0.node));
     h.hold_requests = 1'b0;
-    drain();
+    coh_drain();
     if (!a0.holds(l0)) csw_log::error("agent 0 does not hold the line it read");
     io[0].issue(OP_WR_POSTED, l0);
-    drain();
+    coh_drain();
     if (a0.holds(l0)) csw_log::error("agent 0 kept its line through the I/O write");
     coh_end();
   endtask
@@ -703,7 +712,7 @@ class csw_tests_coh extends csw_test_base;
     env.coh.home_map[l0] = home[0].node;
     h = home[0];
     a0.request(OP_RD_SHARED, l0);
-    drain();
+    coh_drain();
     // The eviction's CMP waits at the home while the I/O read is snooped,
     // and the copy to agent 0 waits for snoop credit
     h.evict_delay = 200;
@@ -716,7 +725,7 @@ class csw_tests_coh extends csw_test_base;
     a0.request(OP_RD_SHARED, l0);
     wait_cycles(200);
     feed_port(a0.ports[0]);
-    drain();
+    coh_drain();
     if (!a0.holds(l0)) csw_log::error("agent 0 does not hold the line it read again");
     io[0].issue(OP_WR_POSTED, l0);
     coh_end();
@@ -758,12 +767,12 @@ class csw_tests_coh extends csw_test_base;
     env.coh.allow_trk_timeout = 1'b1;
     env.coh.mode_known = 1'b0;
     a0.request(OP_RD_SHARED, l0);
-    drain();
+    coh_drain();
     a1.request(OP_RD_SHARED, l0);
-    drain();
+    coh_drain();
     for (int t = 1; t < 16; t++) begin
       a2.request(OP_RD_SHARED, line_addr(3, 51, 300 + t));
-      drain();
+      coh_drain();
     end
     apb_write(env.reg_trk_timeout, 32'h10);
     // Agent 1 answers its BI_SNP long after the entry timed out
@@ -772,11 +781,11 @@ class csw_tests_coh extends csw_test_base;
     wait_cycles(800);
     apb_expect(env.reg_sf_status, 32'h0A, 32'h0A, "SF_STATUS after a BI timeout");
     a1.answer_delay = 0;
-    drain();
+    coh_drain();
     // Further evictions of the set complete on their own answers
     for (int t = 0; t < 20; t++) begin
       a2.request(OP_RD_SHARED, line_addr(3, 51, 320 + t));
-      drain();
+      coh_drain();
     end
     apb_write(env.reg_trk_timeout, 32'h1000);
     clear_errors();
@@ -798,14 +807,14 @@ class csw_tests_coh extends csw_test_base;
       logic [ADDR_W-1:0] l0 = line_addr(0, 53, 400 + 2 * gap);
       logic [ADDR_W-1:0] l1 = line_addr(0, 53, 401 + 2 * gap);
       a1.request(OP_RD_SHARED, l1);
-      drain();
+      coh_drain();
       a1.request(a1.state_of(l1) == CL_M ? OP_WRITE_BACK : OP_CLEAN_EVICT, l1);
       wait_cycles(gap);
       a0.request(OP_RD_SHARED, l0);
-      drain();
+      coh_drain();
       io[0].issue(OP_RD_CUR, l0);
       io[0].issue(OP_RD_CUR, l1);
-      drain();
+      coh_drain();
     end
     coh_end();
   endtask
@@ -819,9 +828,9 @@ class csw_tests_coh extends csw_test_base;
     for (int i = 0; i < 8; i++) begin
       a0.request(OP_RD_SHARED, line_addr(1, 60 + 2 * i, 8));
       a0.request(OP_RD_SHARED, line_addr(1, 61 + 2 * i, 8));
-      drain();
+      coh_drain();
       a0.request(OP_RD_SHARED, line_addr(1, 90 + i, 8));
-      drain();
+      coh_drain();
     end
     coh_end();
   endtask
