@@ -692,6 +692,27 @@ module csw_sf_tb
     obs_gen.delete();
     obs_mc.delete();
     obs_err.delete();
+
+    // A read whose home stays silent is answered with DATA_ERR
+    #1 trk_timeout = 16'd0;
+    mc_stalled = '0;
+    parked = make_op(COP_LOOKUP, line_of(27, 91), node_of(2 % NUM_AGENTS), HOME, 77);
+    lkp_q.push_back(parked);
+    wait_idle();
+    #1 trk_timeout = 16'd4;
+    repeat (300) @(posedge clk);
+    found = 1'b0;
+    foreach (obs_gen[i]) begin
+      hdr_t h = obs_gen[i].hdr;
+      if (h.opcode == OP_DATA_ERR && h.status == ST_TIMEOUT && h.dst_id == node_of(2 % NUM_AGENTS) &&
+          h.src_id == NODE_SWITCH && h.txn_id == 77 && h.addr == line_of(27, 91) &&
+          h.len == 512 / FLIT_W && obs_gen[i].cls == CLS_DAT) found = 1'b1;
+    end
+    if (!found) fail("no DATA_ERR for the read of a silent home");
+    obs_rel.delete();
+    obs_gen.delete();
+    obs_mc.delete();
+    obs_err.delete();
   endtask
 
   // Random transactions, one step at a time, on more lines of one set than
