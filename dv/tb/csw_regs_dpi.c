@@ -27,6 +27,24 @@ int csw_id_value(void) { return (int)CSW_ID_VALUE; }
 int csw_reg_agent(int index) { return (int)(CSW_AGENT_BASE + 4u * (unsigned)index); }
 int csw_reg_sf_ctrl(void) { return (int)CSW_SF_BASE; }
 int csw_reg_sf_status(void) { return (int)(CSW_SF_BASE + 4u); }
+/* Multistage builds; -1 where the header has no such register */
+int csw_reg_fence(void)
+{
+#ifdef CSW_FENCE
+  return (int)CSW_FENCE;
+#else
+  return -1;
+#endif
+}
+
+int csw_reg_fence_empty(void)
+{
+#ifdef CSW_FENCE_EMPTY
+  return (int)CSW_FENCE_EMPTY;
+#else
+  return -1;
+#endif
+}
 
 int csw_route_pack(int cand0, int cand1, int cand2, int cand3, int valid)
 {

@@ -75,12 +75,12 @@ module csw_tb;
       .irq_o         (irq_o)
   );
 
-  csw_cfg   cfg;
-  csw_env   env;
-  csw_tests test;
-  string    test_name;
-  longint   seed;
-  int       filter_arg;
+  csw_cfg       cfg;
+  csw_env       env;
+  csw_tests_fab test;
+  string        test_name;
+  longint       seed;
+  int           filter_arg;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -133,6 +133,14 @@ module csw_tb;
 
   csw_clk_if u_clk_if (.clk(clk_i));
 
+  // Paths taken through the multistage fabric, for the all-pairs test
+  bind csw_fab_elem csw_fab_mon #(
+      .FLIT_W(FLIT_W)
+  ) u_fab_mon (
+      .clk_i    (clk_i),
+      .in_meta_i(in_meta_i),
+      .in_data_i(in_data_i)
+  );
   // Filter array errors are injected through a probe in every bank
   bind csw_sf_bank csw_tb_sf_probe u_sf_probe (.clk_i(clk_i));
 

@@ -13,6 +13,10 @@ builds=(
   "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
   "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
   "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
+  "fab1 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=1,FLIT_W=256"
+  "fab2 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=2,FLIT_W=256"
+  "fab4 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=4,FLIT_W=512"
+  "slice8 csw_slice_smoke_tb dv/unit/slice/slice.f"
   "sf16 csw_sf_tb dv/unit/sf/sf.f SLICE=1,FLIT_W=512,SF_ENTRIES=131072,NUM_AGENTS=16"
   "sf8 csw_sf_tb dv/unit/sf/sf.f SLICE=2,FLIT_W=256,SF_ENTRIES=16384,NUM_AGENTS=4"
 )
@@ -24,11 +28,15 @@ tests=(
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44"
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54"
-  "sf16 sweep 61" "sf16 lookup 62" "sf16 capacity 63" "sf16 pending 64" "sf16 count 65"
-  "sf16 evict 66" "sf16 bcast 67" "sf16 ecc 68" "sf16 timeout 69" "sf16 rate 70"
-  "sf16 backpressure 71" "sf16 pending_full 72" "sf16 pipe 73" "sf16 random 74" "sf16 random 75"
-  "sf8 sweep 81" "sf8 lookup 82" "sf8 capacity 83" "sf8 pending 84" "sf8 count 85"
-  "sf8 evict 86" "sf8 bcast 87" "sf8 ecc 88" "sf8 timeout 89" "sf8 rate 90" "sf8 pending_full 91" "sf8 pipe 92" "sf8 random 93"
+  "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64" "fab1 fair 65" "fab1 reset 66"
+  "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74" "fab2 fair 75" "fab2 reset 76"
+  "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84" "fab4 fair 85" "fab4 reset 86"
+  "slice8 smoke 91"
+  "sf16 sweep 101" "sf16 lookup 102" "sf16 capacity 103" "sf16 pending 104" "sf16 count 105"
+  "sf16 evict 106" "sf16 bcast 107" "sf16 ecc 108" "sf16 timeout 109" "sf16 rate 110"
+  "sf16 backpressure 111" "sf16 pending_full 112" "sf16 pipe 113" "sf16 random 114"
+  "sf8 sweep 121" "sf8 lookup 122" "sf8 capacity 123" "sf8 pending 124" "sf8 count 125"
+  "sf8 evict 126" "sf8 bcast 127" "sf8 ecc 128" "sf8 timeout 129" "sf8 rate 130" "sf8 pending_full 131" "sf8 pipe 132" "sf8 random 133"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -87,7 +95,7 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress, alloc or sf) to run alone
+# UNIT names one testbench folder (ingress, alloc, fab, slice or sf) to run alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

@@ -1,4 +1,5 @@
-# Unit testbenches of the ingress, the allocator and the slice core
+# Unit testbenches of the ingress, the allocator, the fabric element and the
+# slice core
 
 UNIT_BUILD = $(or $(BUILD_DIR),build)/unit
 
