@@ -129,9 +129,10 @@ class sf_model;
     end
   endfunction
 
-  function void release_op(coh_op_t op);
+  function void release_op(coh_op_t op, bit drop = 1'b0);
     slice_rel_t r;
     r.valid = 1'b1;
+    r.drop = drop;
     r.port = op.port;
     r.slot = op.slot;
     r.gen = op.gen;
@@ -287,10 +288,15 @@ class sf_model;
     if ((configured() & ~targets) != '0) respond(OP_RSP_FLT, op.hdr, configured() & ~targets);
   endfunction
 
+  // A Count is answered with a verdict: forward the held answer, or drop it
+  // when no open entry waits for it
   function void count(coh_op_t op);
     longint x = op.hdr.addr;
     int     a = agent_of(int'(op.hdr.src_id));
-    if (a < 0) return;
+    if (a < 0) begin
+      release_op(op, 1'b1);
+      return;
+    end
     foreach (entries[i]) begin
       sf_entry e = entries[i];
       if (e.line != x || !e.has_snoop || !e.waiting[a]) continue;
@@ -301,9 +307,11 @@ class sf_model;
           find(ENT_REQ, x, a) == null && present(x)) begin
         sharers[x][a] = 1'b0;
       end
+      release_op(op);
       close_check(e);
       return;
     end
+    release_op(op, 1'b1);
   endfunction
 
   function void complete(coh_op_t op);

@@ -38,7 +38,6 @@ module csw_sf_tb
   logic          rel_ready;
   mc_load_t      mc_load;
   mc_cancel_t    mc_cancel;
-  mc_cancelled_t mc_cancelled;
   gen_msg_t      gen;
   logic          gen_ready;
 
@@ -69,7 +68,6 @@ module csw_sf_tb
       .rel_ready_i    (rel_ready),
       .mc_load_o      (mc_load),
       .mc_cancel_o    (mc_cancel),
-      .mc_cancelled_i (mc_cancelled),
       .gen_o          (gen),
       .gen_ready_i    (gen_ready)
   );
@@ -107,8 +105,6 @@ module csw_sf_tb
   bit [MAX_AGENTS-1:0] mc_left[int];
   bit [MAX_AGENTS-1:0] mc_stalled;
   hdr_t                mc_hdr[int];
-  int                  cancel_q[$];
-  longint              cancel_at[$];
   mc_load_t            bi_seen[$];
   // Tag of each snoop's entry as its copies carry it, by snoop txn_id, for
   // the answers to echo
@@ -216,7 +212,6 @@ module csw_sf_tb
 
   // Inputs one time unit after the edge, checks at the edge
   always @(posedge clk) begin
-    static int e;
     cyc++;
     if (rst_n) begin
       if (trace && upd_op.valid && upd_ready) $display("[%0d] upd %s %s", cyc, upd_op.kind.name(), op_str(upd_op.hdr));
@@ -257,8 +252,7 @@ module csw_sf_tb
         last_activity = cyc;
       end
       if (mc_cancel.valid) begin
-        cancel_q.push_back(int'(mc_cancel.entry));
-        cancel_at.push_back(cyc + 2);
+        mc_left[int'(mc_cancel.entry)] = '0;
         last_activity = cyc;
       end
       if (err_evt.valid) begin
@@ -278,15 +272,6 @@ module csw_sf_tb
     rel_ready = rel_backpressure == 0 || $urandom_range(0, 99) >= rel_backpressure;
     gen_ready = gen_backpressure == 0 || $urandom_range(0, 99) >= gen_backpressure;
     tick = (cyc % TICK_CYCLES) == 0;
-    mc_cancelled = '0;
-    if (cancel_q.size() != 0 && cancel_at[0] <= cyc) begin
-      e = cancel_q.pop_front();
-      void'(cancel_at.pop_front());
-      mc_cancelled.valid = 1'b1;
-      mc_cancelled.entry = e;
-      mc_cancelled.agents = mc_left.exists(e) ? mc_left[e] : '0;
-      mc_left[e] = '0;
-    end
   end
 
   // Wait until nothing is offered and nothing came out for a while
@@ -314,18 +299,19 @@ module csw_sf_tb
       bit found = 1'b0;
       foreach (obs_rel[k]) begin
         if (obs_rel[k].port == model.exp_rel[i].port && obs_rel[k].slot == model.exp_rel[i].slot &&
-            obs_rel[k].gen == model.exp_rel[i].gen) begin
+            obs_rel[k].gen == model.exp_rel[i].gen && obs_rel[k].drop == model.exp_rel[i].drop) begin
           obs_rel.delete(k);
           found = 1'b1;
           checked_rel++;
           break;
         end
       end
-      if (!found) fail($sformatf("release of port %0d slot %0d missing", model.exp_rel[i].port,
-                                 model.exp_rel[i].slot));
+      if (!found) fail($sformatf("release of port %0d slot %0d drop %0d missing",
+                                 model.exp_rel[i].port, model.exp_rel[i].slot,
+                                 model.exp_rel[i].drop));
     end
-    foreach (obs_rel[k]) fail($sformatf("unexpected release of port %0d slot %0d", obs_rel[k].port,
-                                        obs_rel[k].slot));
+    foreach (obs_rel[k]) fail($sformatf("unexpected release of port %0d slot %0d drop %0d",
+                                        obs_rel[k].port, obs_rel[k].slot, obs_rel[k].drop));
     foreach (model.exp_gen[i]) begin
       bit found = 1'b0;
       foreach (obs_gen[k]) begin
@@ -347,6 +333,9 @@ module csw_sf_tb
         hdr_t     h = '0;
         if (seen.targets != want.targets || seen.hdr.opcode != want.hdr.opcode ||
             seen.hdr.addr != want.hdr.addr) continue;
+        if (seen.hdr.agent_mask[TRK_IDX_W-1:0] != seen.entry) begin
+          fail($sformatf("load of entry %0d carries tag %0h", seen.entry, seen.hdr.agent_mask));
+        end
         if (want.hdr.opcode == OP_BI_SNP) begin
           if (seen.hdr.txn_id[TRK_IDX_W-1:0] != seen.entry || seen.hdr.src_id != NODE_SWITCH ||
               seen.hdr.orig_id != NODE_SWITCH) begin
@@ -671,6 +660,10 @@ module csw_sf_tb
     obs_err.delete();
     model.cancel(x, 1);
     mc_stalled = '0;
+    // The stalled agent's answer comes late: its tag no longer names an
+    // open entry, so the verdict drops it
+    answer(OP_RSP_I, 1, x, 99, 3);
+    settle();
 
     // BI with a copy that cannot leave: BI timeout, and the Lookup goes on
     for (int t = 0; t < SF_WAYS; t++) full_read(1, line_of(26, 30 + t), 10 + t);
@@ -871,6 +864,7 @@ module csw_sf_tb
     longint  x = line_of(30, 1);
     longint  y = line_of(31, 1);
     coh_op_t flood[$];
+    coh_op_t counts[$];
     int      released = 0;
     int      guard = 0;
     read_line(0, x, 1);
@@ -908,6 +902,18 @@ module csw_sf_tb
       foreach (rels[r]) begin
         int agent = -1;
         int txn = 0;
+        bit verdict = 1'b0;
+        // Verdicts on the answers counted below
+        foreach (counts[i]) begin
+          if (counts[i].port == rels[r].port && counts[i].slot == rels[r].slot &&
+              counts[i].gen == rels[r].gen) begin
+            if (rels[r].drop) fail("an answer of an open entry was dropped");
+            counts.delete(i);
+            verdict = 1'b1;
+            break;
+          end
+        end
+        if (verdict) continue;
         foreach (flood[i]) begin
           if (flood[i].port == rels[r].port && flood[i].slot == rels[r].slot) begin
             agent = int'(flood[i].hdr.src_id) - NODE_BASE;
@@ -928,8 +934,14 @@ module csw_sf_tb
         foreach (obs_mc[m]) begin
           for (int a = 0; a < NUM_AGENTS; a++) begin
             if (obs_mc[m].targets[a]) begin
-              put(make_op(COP_COUNT, x, node_of(a), HOME, 300 + released, OP_RSP_S, node_of(agent)),
-                  1'b0);
+              coh_op_t count = make_op(COP_COUNT, x, node_of(a), HOME, 300 + released, OP_RSP_S,
+                                       node_of(agent));
+              count.hdr.agent_mask = obs_mc[m].hdr.agent_mask;
+              count.hdr.mcast = 1'b1;
+              count.port = 20 + a % 12;
+              count.slot = released % 64;
+              counts.push_back(count);
+              put(count, 1'b0);
             end
           end
         end
@@ -1015,7 +1027,6 @@ module csw_sf_tb
     tick = 1'b0;
     rel_ready = 1'b1;
     gen_ready = 1'b1;
-    mc_cancelled = '0;
     mc_stalled = '0;
     configure();
     repeat (3) @(posedge clk);
