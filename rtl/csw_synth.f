@@ -7,6 +7,8 @@ rtl/prim/csw_fifo.sv
 rtl/prim/csw_ram_1r1w.sv
 rtl/prim/csw_ram_1p.sv
 rtl/core/csw_alloc.sv
+rtl/core/csw_coh_net.sv
+rtl/core/csw_snp_mcast.sv
 rtl/core/csw_alloc_credit.sv
 rtl/core/csw_egress.sv
 rtl/core/csw_egress_arb.sv
@@ -38,6 +40,7 @@ rtl/core/csw_trk.sv
 rtl/core/csw_trk_pend.sv
 rtl/core/csw_slice_decide.sv
 rtl/core/csw_slice_core.sv
+rtl/core/csw_slice.sv
 rtl/top/csw_top.sv
 rtl/top/csw_coherent.sv
 rtl/top/csw_pooling.sv

@@ -19,6 +19,8 @@ module csw_egress
     input logic clk_i,
     input logic rst_ni,
     input logic link_up_i,
+    // Hold tx while the Completes of this port wait for their slices
+    input logic cmp_hold_i,
 
     // Fabric
     input  fab_meta_t              fab_meta_i,
@@ -37,8 +39,9 @@ module csw_egress
     // Generated messages
     input  gen_msg_t turn_msg_i,
     output logic     turn_ready_o,
-    input  gen_msg_t snp_msg_i   [NUM_SLICES],
-    output logic     snp_ready_o [NUM_SLICES],
+    input  gen_msg_t         snp_msg_i   [NUM_SLICES],
+    input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
+    output logic             snp_pop_o   [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
 
@@ -190,7 +193,8 @@ module csw_egress
       .turn_msg_i  (turn_msg_i),
       .turn_ready_o(turn_ready_o),
       .snp_msg_i   (snp_msg_i),
-      .snp_ready_o (snp_ready_o),
+      .snp_cancel_i(snp_cancel_i),
+      .snp_pop_o   (snp_pop_o),
       .rsp_msg_i   (rsp_msg_i),
       .rsp_ready_o (rsp_ready_o),
       .vc_free_i   (idle),
@@ -237,7 +241,7 @@ module csw_egress
 
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && !discard_any;
+  assign send_ok = link_up_i && !discard_any && !cmp_hold_i;
 
   csw_prio_arb #(
       .N(NUM_VCS)
