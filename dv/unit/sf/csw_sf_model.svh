@@ -10,6 +10,7 @@ class sf_entry;
   sf_kind_e            kind;
   longint              line;
   int                  requester;
+  logic [TXN_W-1:0]    req_txn;
   hdr_t                snoop;
   bit                  has_snoop;
   bit [MAX_AGENTS-1:0] waiting;
@@ -239,6 +240,7 @@ class sf_model;
     touch(x);
     e = open(ENT_REQ, x);
     e.requester = a;
+    e.req_txn = op.hdr.txn_id;
     release_op(op);
   endfunction
 
@@ -314,14 +316,25 @@ class sf_model;
     release_op(op, 1'b1);
   endfunction
 
+  // A Complete counts only for the read it names; the snoops held behind the
+  // read's own snoop retry at once
   function void complete(coh_op_t op);
-    int      a = agent_of(int'(op.hdr.dst_id));
-    sf_entry e;
+    int       a = agent_of(int'(op.hdr.dst_id));
+    sf_entry  e;
+    sf_parked woken[$];
     if (a < 0) return;
     e = find(ENT_REQ, op.hdr.addr, a);
-    if (e == null) return;
+    if (e == null || e.req_txn != op.hdr.txn_id) return;
     e.completed = 1'b1;
     close_check(e);
+    for (int i = 0; i < parked.size(); i++) begin
+      if (parked[i].waits_for == e && parked[i].op.kind == COP_SNOOP) begin
+        woken.push_back(parked[i]);
+        parked.delete(i);
+        i--;
+      end
+    end
+    foreach (woken[i]) apply(woken[i].op);
   endfunction
 
   function void evict_done(coh_op_t op);

@@ -32,7 +32,6 @@ module csw_sf_tb
   logic          sf_uncorr;
   logic          sf_bi_timeout;
   logic [15:0]   trk_timeout;
-  logic          tick;
   err_evt_t      err_evt;
   slice_rel_t    rel;
   logic          rel_ready;
@@ -62,7 +61,6 @@ module csw_sf_tb
       .sf_uncorr_o    (sf_uncorr),
       .sf_bi_timeout_o(sf_bi_timeout),
       .trk_timeout_i  (trk_timeout),
-      .tick_i         (tick),
       .err_evt_o      (err_evt),
       .rel_o          (rel),
       .rel_ready_i    (rel_ready),
@@ -271,7 +269,6 @@ module csw_sf_tb
     lkp_op = (lkp_q.size() != 0) ? lkp_q[0] : '0;
     rel_ready = rel_backpressure == 0 || $urandom_range(0, 99) >= rel_backpressure;
     gen_ready = gen_backpressure == 0 || $urandom_range(0, 99) >= gen_backpressure;
-    tick = (cyc % TICK_CYCLES) == 0;
   end
 
   // Wait until nothing is offered and nothing came out for a while
@@ -517,6 +514,24 @@ module csw_sf_tb
     home_snoop(OP_SNP_SHARED, x, node_of(1), 12);
     settle();
     completed(1, x, 2);
+    settle();
+
+    // A Complete that comes before the own snoop's answers lets the held
+    // snoop go, and the reader keeps its bit through its RSP_I
+    full_read(2 % NUM_AGENTS, line_of(13, 3), 20);
+    read_line(0, line_of(13, 3), 21);
+    settle();
+    home_snoop(OP_SNP_SHARED, line_of(13, 3), node_of(0), 22);
+    home_snoop(OP_SNP_INV, line_of(13, 3), 99, 23);
+    settle();
+    completed(0, line_of(13, 3), 21);
+    settle();
+    answer(OP_RSP_S, 2 % NUM_AGENTS, line_of(13, 3), node_of(0), 22);
+    settle();
+    answer(OP_RSP_I, 0, line_of(13, 3), 99, 23);
+    answer(OP_RSP_I, 2 % NUM_AGENTS, line_of(13, 3), 99, 23);
+    settle();
+    home_snoop(OP_SNP_INV, line_of(13, 3), 98, 24);
     settle();
     expect_no_errors();
   endtask
@@ -1024,7 +1039,6 @@ module csw_sf_tb
     sf_bcast = 1'b0;
     sf_init = 1'b0;
     trk_timeout = 16'd0;
-    tick = 1'b0;
     rel_ready = 1'b1;
     gen_ready = 1'b1;
     mc_stalled = '0;
