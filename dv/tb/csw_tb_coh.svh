@@ -83,6 +83,10 @@ class csw_coh;
   // known, copies are only checked against the agent table.
   bit  bcast;
   bit  mode_known;
+  // A mode change reaches the slices a few cycles after the register write,
+  // and a snoop parked in a slice may be processed long after it arrived, so
+  // snoops open at a change or arriving just after it may see either mode
+  longint mode_settled_at;
   bit  allow_trk_timeout;
   int  trk_errors;
   int  bi_snoops;
@@ -141,7 +145,17 @@ class csw_coh;
       agent_valid[a] = data[31];
     end else if (addr == env.reg_sf_ctrl) begin
       // A sweep also enters broadcast mode
-      bcast = data[0] | data[1];
+      bit now = data[0] | data[1];
+      if (now != bcast) mode_change(cycle);
+      bcast = now;
+    end
+  endfunction
+
+  function void mode_change(longint cycle);
+    mode_settled_at = cycle + 32;
+    foreach (snoops[i]) begin
+      snoops[i].bcast_known = 1'b0;
+      snoops[i].filter_known = 1'b0;
     end
   endfunction
 
@@ -253,8 +267,8 @@ class csw_coh;
     s.cycle = cycle;
     s.requester = agent_of_node(int'(msg.hdr.orig_id));
     s.configured = configured();
-    s.bcast_known = mode_known && bcast;
-    s.filter_known = mode_known && !bcast;
+    s.bcast_known = mode_known && bcast && cycle >= mode_settled_at;
+    s.filter_known = mode_known && !bcast && cycle >= mode_settled_at;
     if (s.configured == '0) s.closed = 1'b1;
     else snoops.push_back(s);
   endfunction

@@ -209,7 +209,7 @@ class csw_tests_coh extends csw_test_base;
     wait_cycles(2000);
 
     // Exit: agents write back and drop their lines, then software clears it
-    foreach (agent[i]) agent[i].active = 1'b0;
+    devices_on(1'b0);
     coh_drain();
     foreach (agent[i]) agent[i].flush();
     coh_drain();
@@ -222,7 +222,7 @@ class csw_tests_coh extends csw_test_base;
     apb_write(env.reg_sf_ctrl, 32'h1);
     apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after entering");
     wait_cycles(800);
-    foreach (agent[i]) agent[i].active = 1'b0;
+    devices_on(1'b0);
     coh_drain();
     foreach (agent[i]) agent[i].flush();
     coh_drain();
@@ -346,6 +346,7 @@ class csw_tests_coh extends csw_test_base;
     logic [ADDR_W-1:0] xs[$];
     logic [ADDR_W-1:0] y = line_addr(0, 22, 3);
     csw_coh_agent      stuck;
+    int                seen_before;
     coh_build(2);
     coh_start();
     stuck = agent[1];
@@ -360,6 +361,7 @@ class csw_tests_coh extends csw_test_base;
     agent[0].request(OP_RD_SHARED, y);
     coh_drain();
     starve_port(stuck.ports[0], 4'b1111, 1'b1);
+    seen_before = stuck.snoops_seen;
     foreach (xs[k]) io[0].issue(OP_WR_POSTED, xs[k]);
     wait_cycles(100);
     // Other snoops of the same slice and homes keep going
@@ -370,7 +372,9 @@ class csw_tests_coh extends csw_test_base;
       wait_stable(agent[3], y, 3000);
     end
     wait_cycles(400);
-    if (stuck.snoops_seen != 0) csw_log::error("a snoop copy reached the port that has no credit");
+    if (stuck.snoops_seen != seen_before) begin
+      csw_log::error("a snoop copy reached the port that has no credit");
+    end
     if (env.coh.open_snoops() != xs.size()) begin
       csw_log::error($sformatf("%0d home snoops open while %0d copies wait for credit",
                                env.coh.open_snoops(), xs.size()));
@@ -452,6 +456,7 @@ class csw_tests_coh extends csw_test_base;
     csw_sf_inject::flip(cfg, 1, 77, 2);
     wait_cycles(2);
     env.coh.mode_known = 1'b0;
+    env.coh.bcast = 1'b1;
     io[0].issue(OP_WR_POSTED, x);
     coh_drain();
     env.model.log_error(ERR_SF_UNCORR, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
@@ -464,12 +469,12 @@ class csw_tests_coh extends csw_test_base;
     // Traffic in broadcast mode, then the exit procedure
     devices_on(1'b1);
     wait_cycles(1500);
-    foreach (agent[i]) agent[i].active = 1'b0;
+    devices_on(1'b0);
     coh_drain();
     foreach (agent[i]) agent[i].flush();
     coh_drain();
-    apb_write(env.reg_sf_ctrl, 32'h0);
     env.coh.mode_known = 1'b1;
+    apb_write(env.reg_sf_ctrl, 32'h0);
     apb_expect(env.reg_sf_status, 32'h1, 32'h7, "SF_STATUS after leaving broadcast mode");
     devices_on(1'b1);
     wait_cycles(1500);
@@ -640,7 +645,9 @@ class csw_tests_coh extends csw_test_base;
     wait_cycles(300);
     io[0].issue(OP_WR_POSTED, l0);
     wait_cycles(300);
-    if (a0.snoops_seen != 0) csw_log::error("a snoop copy reached agent 0 before its read data");
+    if (a0.snoops_seen != 0 || a0.installs != 0) begin
+      csw_log::error("a snoop copy or the data reached agent 0 while it returned no data credit");
+    end
     feed_port(a0.ports[0]);
     coh_drain();
     if (a0.state_of(l0) != CL_I) csw_log::error($sformatf("agent 0 holds line %0h after the write", l0));
