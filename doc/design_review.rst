@@ -128,7 +128,7 @@ First review
      - 192 tracker entries per slice (64 kept for snoops and
        back-invalidates) and a 64-entry pending table.
      - unit tests ``sf16_rate`` and ``sf8_rate`` (one Lookup accepted per
-       cycle); top-level ``coh_perf_rate`` written, not yet passing: the
+       cycle); top-level ``perf_filter_rate`` written, not yet passing: the
        slices are not wired into the top level
    * - DR-11
      - A port without credit holds the multicast window, and a snoop for

@@ -880,7 +880,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_reset":                     test_coh_reset();
       "coh_ecc":                       test_coh_ecc();
       "coh_regs":                      test_coh_regs();
-      "coh_perf_rate":                 test_coh_perf_rate();
+      "perf_filter_rate":              test_coh_perf_rate();
       "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();
       "coh_complete_before_tx":        test_coh_complete_before_tx();
       "coh_count_after_release":       test_coh_count_after_release();
