@@ -23,6 +23,10 @@ int csw_reg_port_rx_flits(int port) { return (int)CSW_PORT_RX_FLITS((unsigned)po
 int csw_reg_port_tx_flits(int port) { return (int)CSW_PORT_TX_FLITS((unsigned)port); }
 int csw_id_value(void) { return (int)CSW_ID_VALUE; }
 
+/* Filter builds: agent table words, then filter control and status */
+int csw_reg_agent(int index) { return (int)(CSW_AGENT_BASE + 4u * (unsigned)index); }
+int csw_reg_sf_ctrl(void) { return (int)CSW_SF_BASE; }
+int csw_reg_sf_status(void) { return (int)(CSW_SF_BASE + 4u); }
 /* Multistage builds; -1 where the header has no such register */
 int csw_reg_fence(void)
 {

@@ -1,5 +1,5 @@
 // Top-level tests, selected by +test=NAME
-class csw_tests extends csw_test_base;
+class csw_tests extends csw_tests_coh;
 
   function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
     super.new(e, clock, name, test_seed);
@@ -738,7 +738,11 @@ class csw_tests extends csw_test_base;
       "order_reset":     test_order_reset();
       "order_random":    test_order_random();
       "protected_pool":  test_protected_pool();
-      default: csw_log::error($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        run_coh_test(name, found);
+        if (!found) csw_log::error($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 endclass

@@ -21,6 +21,8 @@ builds=(
   "mc8 csw_snp_mcast_tb dv/unit/snp_mcast/snp_mcast.f NUM_PORTS=8,NUM_AGENTS=16"
   "net16 csw_coh_net_tb dv/unit/coh_net/coh_net.f NUM_PORTS=16,NUM_AGENTS=16"
   "net32 csw_coh_net_tb dv/unit/coh_net/coh_net.f NUM_PORTS=32,NUM_AGENTS=32"
+  "sf16 csw_sf_tb dv/unit/sf/sf.f SLICE=1,FLIT_W=512,SF_ENTRIES=131072,NUM_AGENTS=16"
+  "sf8 csw_sf_tb dv/unit/sf/sf.f SLICE=2,FLIT_W=256,SF_ENTRIES=16384,NUM_AGENTS=4"
 )
 
 # Tests: build, test, seed
@@ -38,6 +40,11 @@ tests=(
   "mc8 random 111" "mc8 stall 112" "mc8 cancel 113"
   "net16 random 121" "net16 stall 122" "net16 burst 123"
   "net32 random 131" "net32 stall 132"
+  "sf16 sweep 201" "sf16 lookup 202" "sf16 capacity 203" "sf16 pending 204" "sf16 count 205"
+  "sf16 evict 206" "sf16 bcast 207" "sf16 ecc 208" "sf16 timeout 209" "sf16 rate 210"
+  "sf16 backpressure 211" "sf16 pending_full 212" "sf16 pipe 213" "sf16 random 214"
+  "sf8 sweep 221" "sf8 lookup 222" "sf8 capacity 223" "sf8 pending 224" "sf8 count 225"
+  "sf8 evict 226" "sf8 bcast 227" "sf8 ecc 228" "sf8 timeout 229" "sf8 rate 230" "sf8 pending_full 231" "sf8 pipe 232" "sf8 random 233"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -96,8 +103,8 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress, alloc, fab, slice, snp_mcast or
-# coh_net) to run alone
+# UNIT names one testbench folder (ingress, alloc, fab, slice, snp_mcast,
+# coh_net or sf) to run alone
 only=${UNIT:-}
 
 for entry in "${tests[@]}"; do

@@ -1,5 +1,5 @@
 # Unit testbenches of the ingress, the allocator, the fabric element, the
-# snoop multicast engine and the port-to-slice network
+# snoop multicast engine, the port-to-slice network and the slice core
 
 UNIT_BUILD = $(or $(BUILD_DIR),build)/unit
 
