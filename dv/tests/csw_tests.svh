@@ -1,5 +1,5 @@
 // Top-level tests, selected by +test=NAME
-class csw_tests extends csw_test_base;
+class csw_tests extends csw_tests_coh;
 
   function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
     super.new(e, clock, name, test_seed);
@@ -624,10 +624,18 @@ class csw_tests extends csw_test_base;
     end_checks();
   endtask
 
+  // A measured figure as a row of the README's results table
+  function void perf_row(string figure, string result, string target);
+    string build;
+    if (!$value$plusargs("build=%s", build)) build = cfg.name;
+    $display("PERF | %s | %s | %s | %s | `make dv-perf` |", figure, build, result, target);
+  endfunction
+
   // Zero-load latency of a single-flit request
   task test_perf_latency();
     int worst = 0;
     int best = 1000;
+    int target = 0;
     start_switch();
     set_sinks(0, 0);
     for (int i = 0; i < 2 * cfg.num_ports; i++) begin
@@ -640,21 +648,27 @@ class csw_tests extends csw_test_base;
       worst = (m.grp.deliver_cycle - m.hdr_cycle > worst) ? m.grp.deliver_cycle - m.hdr_cycle : worst;
       best = (m.grp.deliver_cycle - m.hdr_cycle < best) ? m.grp.deliver_cycle - m.hdr_cycle : best;
     end
-    if (cfg.num_ports == 16) begin
-      $display("PERF latency build %s min %0d max %0d cycles, target at most 6", cfg.name, best,
-               worst);
-    end else begin
-      $display("PERF latency build %s min %0d max %0d cycles, no target for this build",
-               cfg.name, best, worst);
+    // Targets of the coherent build (flat, 16 ports) and the pooling build
+    // (multistage, 32 ports, 2 VCs per class, 256-bit flits)
+    if (cfg.fabric == 0 && cfg.num_ports == 16) target = 6;
+    if (cfg.fabric != 0 && cfg.num_ports == 32 && cfg.vcs_per_class == 2 && cfg.flit_w == 256) begin
+      target = 10;
     end
-    if (cfg.num_ports == 16 && worst > 6) begin
-      csw_log::error($sformatf("zero-load latency %0d cycles, target at most 6", worst));
+    perf_row("Zero-load latency, single-flit request, rx to tx",
+             $sformatf("%0d cycles (min %0d)", worst, best),
+             target > 0 ? $sformatf("at most %0d", target) : "none set");
+    if (target > 0 && worst > target) begin
+      csw_log::error($sformatf("zero-load latency %0d cycles, target at most %0d", worst, target));
     end
     end_checks();
   endtask
 
   // Saturation throughput under uniform random unicast traffic
   task test_perf_throughput();
+    perf_saturation("", 1'b1);
+  endtask
+
+  task perf_saturation(string label, bit target);
     longint start_flits;
     longint end_flits;
     longint start_cycle;
@@ -676,11 +690,17 @@ class csw_tests extends csw_test_base;
     end_flits = 0;
     for (int p = 0; p < cfg.num_ports; p++) end_flits += env.port[p].rcvd_flits;
     percent = 100.0 * real'(end_flits - start_flits) / real'((env.cycle - start_cycle) * cfg.num_ports);
-    $display("PERF throughput build %s %0.1f%% of port bandwidth, target at least 80%%",
-             cfg.name, percent);
-    if (percent < 80.0) csw_log::error($sformatf("saturation throughput %0.1f%%, target at least 80%%", percent));
+    if (target) begin
+      perf_row("Accepted load, uniform random unicast, four classes, sinks always ready",
+               $sformatf("%0.1f%%", percent), "at least 80%");
+      if (percent < 80.0) csw_log::error($sformatf("saturation throughput %0.1f%%, target at least 80%%", percent));
+    end else begin
+      perf_row($sformatf("Accepted load, %s", label), $sformatf("%0.1f%%", percent), "none set");
+    end
     end_checks();
   endtask
+
+  `include "csw_tests_order.svh"
 
   task run_test(string name);
     case (name)
@@ -710,7 +730,19 @@ class csw_tests extends csw_test_base;
       "contiguity":      test_contiguity();
       "perf_latency":    test_perf_latency();
       "perf_throughput": test_perf_throughput();
-      default: csw_log::error($sformatf("no test named %s", name));
+      "perf_throughput_single": test_perf_throughput_single();
+      "order_pin":       test_order_pin();
+      "order_full":      test_order_full();
+      "order_timeout":   test_order_timeout();
+      "order_link_cut":  test_order_link_cut();
+      "order_reset":     test_order_reset();
+      "order_random":    test_order_random();
+      "protected_pool":  test_protected_pool();
+      default: begin
+        bit found;
+        run_coh_test(name, found);
+        if (!found) csw_log::error($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 endclass

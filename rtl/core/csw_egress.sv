@@ -19,6 +19,8 @@ module csw_egress
     input logic clk_i,
     input logic rst_ni,
     input logic link_up_i,
+    // Hold tx while the Completes of this port wait for their slices
+    input logic cmp_hold_i,
 
     // Fabric
     input  fab_meta_t              fab_meta_i,
@@ -37,8 +39,9 @@ module csw_egress
     // Generated messages
     input  gen_msg_t turn_msg_i,
     output logic     turn_ready_o,
-    input  gen_msg_t snp_msg_i   [NUM_SLICES],
-    output logic     snp_ready_o [NUM_SLICES],
+    input  gen_msg_t         snp_msg_i   [NUM_SLICES],
+    input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
+    output logic             snp_pop_o   [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
 
@@ -106,10 +109,9 @@ module csw_egress
   end
 
   // Buffer
-  logic buf_push;
-  logic buf_pop;
+  logic [NUM_VCS-1:0] buf_push;
+  logic [NUM_VCS-1:0] buf_pop;
   logic buf_pop_read;
-  logic [VC_IDX_W-1:0] sel_vc;
   logic [FLIT_W-1:0] buf_read_data;
   logic [PORT_W-1:0] buf_read_src;
   logic [NUM_VCS-1:0] queued;
@@ -126,9 +128,7 @@ module csw_egress
       .write_len_i (in_len),
       .write_src_i (fab_meta_i.src_port),
       .push_i      (buf_push),
-      .push_vc_i   (in_vc),
       .pop_i       (buf_pop),
-      .pop_vc_i    (sel_vc),
       .pop_read_i  (buf_pop_read),
       .read_data_o (buf_read_data),
       .read_src_o  (buf_read_src),
@@ -142,15 +142,15 @@ module csw_egress
   logic [LEN_W-1:0] reserve_add;
   logic reserve_sub;
   logic load;
-  logic spend;
-  logic [VC_IDX_W-1:0] spend_vc;
-  cls_e spend_cls;
+  logic [NUM_VCS-1:0] spend;
+  logic [NUM_VCS-1:0] pend;
   pool_e spend_pool;
   logic sb_valid_q;
-  logic [VC_IDX_W-1:0] sb_vc_q;
+  logic [NUM_VCS-1:0] sb_vc_q;
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][CRD_W-1:0] shared;
+  logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
 
   csw_egress_credit #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
@@ -162,15 +162,12 @@ module csw_egress
       .crd_valid_i  (tx_crd_valid_i),
       .crd_i        (tx_crd_i),
       .spend_i      (spend),
-      .spend_vc_i   (spend_vc),
-      .spend_cls_i  (spend_cls),
       .spend_pool_o (spend_pool),
-      .pend_i       (sb_valid_q && link_up_i),
-      .pend_vc_i    (sb_vc_q),
-      .pend_cls_i   (sb_side_q.cls),
+      .pend_i       (pend),
       .reserve_add_i(reserve_add),
       .reserve_sub_i(reserve_sub),
       .ded_o        (ded),
+      .room_o       (room),
       .shared_o     (shared),
       .egr_credit_o (egr_credit_o),
       .err_o        (err_o)
@@ -190,7 +187,8 @@ module csw_egress
       .turn_msg_i  (turn_msg_i),
       .turn_ready_o(turn_ready_o),
       .snp_msg_i   (snp_msg_i),
-      .snp_ready_o (snp_ready_o),
+      .snp_cancel_i(snp_cancel_i),
+      .snp_pop_o   (snp_pop_o),
       .rsp_msg_i   (rsp_msg_i),
       .rsp_ready_o (rsp_ready_o),
       .vc_free_i   (idle),
@@ -210,14 +208,26 @@ module csw_egress
   logic [NUM_VCS-1:0] gen_payload_req;
   logic [NUM_VCS-1:0] discard_req;
 
+  // A message of len payload flits fits when the shared credit covers len
+  // flits besides a held dedicated credit, or len + 1 without one.
+  function automatic logic fits(logic [MAX_MSG_FLITS:0] room_flags, logic [LEN_W-1:0] len,
+                                logic ded_held);
+    logic [LEN_W:0] need;
+    logic ok;
+    need = (LEN_W + 1)'(len) + (LEN_W + 1)'(!ded_held);
+    ok   = 1'b0;
+    for (int unsigned step = 0; step <= MAX_MSG_FLITS; step++) begin
+      ok |= need == (LEN_W + 1)'(step) && room_flags[step];
+    end
+    return ok;
+  endfunction
+
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_req
-    logic [CRD_W-1:0] have;
     logic head_fits;
     logic in_fits;
 
-    assign have = shared[vc/VCS_PER_CLASS] + CRD_W'(ded[vc]);
-    assign head_fits = CRD_W'(head_len[vc]) + 1'b1 <= have;
-    assign in_fits = CRD_W'(in_len) + 1'b1 <= have;
+    assign head_fits = fits(room[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
+    assign in_fits = fits(room[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
     assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&
@@ -237,7 +247,7 @@ module csw_egress
 
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && !discard_any;
+  assign send_ok = link_up_i && !discard_any && !cmp_hold_i;
 
   csw_prio_arb #(
       .N(NUM_VCS)
@@ -285,19 +295,29 @@ module csw_egress
     assign gen_vc_onehot[vc] = gen_take[vc/VCS_PER_CLASS] && gen_vc[vc/VCS_PER_CLASS] == vc_num[vc];
   end
 
-  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
-  assign sel_vc = vc_index(sel_onehot);
+  logic [NUM_VCS-1:0] read_take;
+  logic [NUM_VCS-1:0] bypass_take;
+  logic [NUM_VCS-1:0] discard_queued_take;
+  logic [NUM_VCS-1:0] discard_in_take;
 
-  assign do_read = (win_vc & read_req) != '0;
-  assign do_bypass = (win_vc & bypass_req) != '0;
+  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
+
+  assign read_take = win_vc & read_req;
+  assign bypass_take = win_vc & bypass_req;
+  assign discard_queued_take = discard_go ? (discard_gnt & queued) : '0;
+  assign discard_in_take = discard_go ? (discard_gnt & ~queued) : '0;
+
+  assign do_read = read_take != '0;
+  assign do_bypass = bypass_take != '0;
   assign do_gen_payload = (win_vc & gen_payload_req) != '0;
   assign do_gen_header = win_valid && win_gen;
-  assign do_discard_queued = discard_go && (discard_gnt & queued) != '0;
-  assign do_discard_in = discard_go && (discard_gnt & ~queued) != '0;
+  assign do_discard_queued = discard_queued_take != '0;
+  assign do_discard_in = discard_in_take != '0;
   assign do_discard = do_discard_queued || do_discard_in;
 
   logic [VC_W-1:0] sel_num;
   logic [LEN_W-1:0] sel_rem;
+  logic [LEN_W-1:0] sel_head_len;
   hdr_t sel_gen_hdr;
   logic sel_is_header;
   logic [LEN_W-1:0] sel_len;
@@ -307,13 +327,15 @@ module csw_egress
   always_comb begin
     logic [CLS_W-1:0] cls_bits;
     cls_bits = '0;
-    sel_num  = '0;
-    sel_rem  = '0;
+    sel_num = '0;
+    sel_rem = '0;
+    sel_head_len = '0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
       if (sel_onehot[vc]) begin
         cls_bits |= vc_cls[vc];
         sel_num |= vc_num[vc];
         sel_rem |= rem_q[vc];
+        sel_head_len |= head_len[vc];
       end
     end
     sel_cls = cls_e'(cls_bits);
@@ -321,7 +343,7 @@ module csw_egress
 
   assign sel_gen_hdr = gen_hdr[sel_cls];
   assign sel_is_header = do_gen_header || ((do_read || do_bypass) && sel_rem == '0);
-  assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? head_len[sel_vc] : in_len);
+  assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? sel_head_len : in_len);
   assign sel_last = sel_is_header ? sel_len == '0 : sel_rem == LEN_W'(1);
 
   assign pick = do_read || do_bypass || do_gen_payload || do_gen_header;
@@ -384,8 +406,8 @@ module csw_egress
   end
 
   // Buffer control
-  assign buf_push = in_valid && !do_bypass && !do_discard_in;
-  assign buf_pop = do_read || do_discard_queued;
+  assign buf_push = in_here & ~bypass_take & ~discard_in_take;
+  assign buf_pop = read_take | discard_queued_take;
   assign buf_pop_read = do_read;
 
   // Read stage, for buffered and generated flits
@@ -416,7 +438,7 @@ module csw_egress
       if (sb_valid_d) begin
         sb_gen_q <= sb_gen_d;
         sb_header_q <= sb_header_d;
-        sb_vc_q <= sel_vc;
+        sb_vc_q <= sel_onehot;
         sb_side_q <= sb_side_d;
         sb_hdr_q <= sb_hdr_d;
         sb_len_q <= sel_len;
@@ -431,13 +453,15 @@ module csw_egress
   logic [PORT_W-1:0] load_src;
   hdr_t load_hdr;
 
-  assign load = do_bypass || sb_valid_q;
-  assign spend = load && link_up_i;
-  assign spend_vc = sb_valid_q ? sb_vc_q : sel_vc;
-  assign spend_cls = sb_valid_q ? sb_side_q.cls : sel_cls;
+  assign load  = do_bypass || sb_valid_q;
+  assign pend  = (sb_valid_q && link_up_i) ? sb_vc_q : '0;
+  assign spend = link_up_i ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
 
+  // A bypass only happens with the read stage empty, so the data mux is
+  // steered by the read stage alone, and the data register also takes fabric
+  // flits that go to the buffer. Neither waits for the tx pick.
   always_comb begin
-    if (do_bypass) begin
+    if (!sb_valid_q) begin
       load_data = fab_data_i;
       load_side = sel_side;
       load_header = sel_is_header;
@@ -477,7 +501,7 @@ module csw_egress
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (sb_valid_q || in_valid) begin
       tx_data_q <= load_data;
     end
   end

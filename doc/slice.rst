@@ -1,0 +1,436 @@
+Coherence slice core
+====================
+
+Each of the four coherence slices owns a quarter of the line addresses. Its
+core (``csw_slice_core``) holds one bank of the snoop filter, the coherence
+tracker and the pending table, and runs every slice operation through one
+five-stage pipeline. The slice wrapper puts the core beside the snoop
+multicast engine, the port-to-slice operation network and the filter
+registers. The rules the core implements are those of the coherence
+specification. This document gives the core's ports and its inner design.
+
+Address map
+-----------
+
+Line address bits 1:0 select the slice. The next ``SET_W`` bits select the
+set within the slice's bank, and the rest of the line address is the tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``SF_ENTRIES``
+     - Sets per bank
+     - Set bits
+     - Tag bits
+     - ``NUM_AGENTS``
+   * - 8-port corner
+     - 16K
+     - 256
+     - 9:2
+     - 39:10
+     - 4
+   * - coherent
+     - 128K
+     - 2048
+     - 12:2
+     - 39:13
+     - 16
+   * - 32-port corner
+     - 512K
+     - 8192
+     - 14:2
+     - 39:15
+     - 32
+
+Sets alternate between two one-port sub-banks by set bit 0 (line address
+bit 2), so a stream of lines with consecutive addresses in one slice
+alternates sub-banks.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``upd_op_i``, ``upd_ready_o``
+     - in, out
+     - ``coh_op_t``
+     - Count, Complete, Evict done and BI response operations
+   * - ``snp_op_i``, ``snp_ready_o``
+     - in, out
+     - ``coh_op_t``
+     - Snoop operations
+   * - ``lkp_op_i``, ``lkp_ready_o``
+     - in, out
+     - ``coh_op_t``
+     - Lookup operations
+   * - ``agent_cfg_i``
+     - in
+     - ``agent_cfg_t [32]``
+     - agent table, node ID, egress port and valid per agent index
+   * - ``sf_bcast_i``
+     - in
+     - logic
+     - the filter is in broadcast mode
+   * - ``sf_init_i``
+     - in
+     - logic
+     - one-cycle pulse, sweep the bank to invalid
+   * - ``sf_init_done_o``
+     - out
+     - logic
+     - no sweep is running, operations are accepted
+   * - ``sf_uncorr_o``
+     - out
+     - logic
+     - one-cycle pulse, an uncorrectable array error was found
+   * - ``sf_bi_timeout_o``
+     - out
+     - logic
+     - one-cycle pulse, a BI entry timed out
+   * - ``trk_timeout_i``
+     - in
+     - logic [15:0]
+     - ``TRK_TIMEOUT`` in ticks
+   * - ``err_evt_o``
+     - out
+     - ``err_evt_t``
+     - error event, one per cycle at most
+   * - ``rel_o``, ``rel_ready_i``
+     - out, in
+     - ``slice_rel_t``
+     - verdict on a held message: release a Lookup's read or an Evict done's
+       ``CMP``, forward or drop a counted answer
+   * - ``mc_load_o``
+     - out
+     - ``mc_load_t``
+     - snoop of a tracker entry and its targets, for the multicast engine
+   * - ``mc_cancel_o``
+     - out
+     - ``mc_cancel_t``
+     - cancel the copies of an entry that have not left
+   * - ``gen_o``, ``gen_ready_i``
+     - out, in
+     - ``gen_msg_t``
+     - generated response, routed by its ``dst_id``
+
+The parameters are ``SLICE`` (the slice index, 0 to 3), ``FLIT_W``,
+``SF_ENTRIES`` and ``NUM_AGENTS``.
+
+Operation queues
+~~~~~~~~~~~~~~~~
+
+The three operation inputs are valid/ready interfaces, with valid in
+``coh_op_t.valid``. An operation moves in a cycle in which both are high. A
+sender must hold an offered operation unchanged until it moves, and must not
+derive valid from ready. The ready of a queue depends on the offered
+operation's set and on the valid of the queues ahead of it, because the core
+starts at most one operation per cycle. The order is: updates, retried
+snoops, new snoops, retried Lookups, new Lookups, with the core's own timeout
+work ahead of all of them.
+
+A queue is not ready while ``sf_init_done_o`` is low. Besides that:
+
+* The update queue is ready unless the operation's set is in the pipeline, or
+  it is a Count or an Evict done and the release queue has no room.
+* The snoop queue is ready only if the pending table has an entry free for a
+  snoop and the response queue has room, besides the set check.
+* The Lookup queue is ready only if the pending table has one of the
+  Lookups' 56 entries free, counting Lookups in the pipeline that may park,
+  and the release queue has room.
+
+The fields each kind uses are below. The agent of an operation is the lowest
+valid agent table entry whose node ID equals the named node. A Lookup whose
+requester is not in the table is released at once and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Kind
+     - Queue
+     - Fields used
+   * - Lookup
+     - Lookup
+     - ``port``, ``slot``, ``gen``; ``hdr.addr``, ``hdr.src_id`` (requester),
+       ``hdr.txn_id``
+   * - Snoop
+     - snoop
+     - ``hdr.opcode``, ``hdr.addr``, ``hdr.src_id`` (home), ``hdr.txn_id``,
+       ``hdr.orig_id`` (requester)
+   * - Count
+     - update
+     - ``port``, ``slot``, ``gen``; ``hdr.opcode``, ``hdr.addr``,
+       ``hdr.src_id`` (responder), ``hdr.agent_mask`` (tag)
+   * - Complete
+     - update
+     - ``hdr.addr``, ``hdr.dst_id`` (requester), ``hdr.txn_id`` (the read's)
+   * - Evict done
+     - update
+     - ``port``, ``slot``, ``gen``; ``hdr.addr``, ``hdr.dst_id`` (the evicting
+       agent)
+   * - BI response
+     - update
+     - ``hdr.addr``, ``hdr.src_id`` (responder), ``hdr.agent_mask`` (tag)
+
+Every copy the slice sends carries the tag of its tracker entry in
+``agent_mask``, with the entry index in bits 7:0 and the entry's 24-bit
+generation in bits 31:8, and the answers echo it. A Count or BI response
+counts only if its tag names a valid entry of that generation, on the
+operation's line, that still waits for the responder (not a BI entry for a
+Count, a BI entry for a BI response). Otherwise it is late and changes
+nothing. A Complete counts only for the REQ entry of its line whose requester
+and ``txn_id`` it names.
+
+Releases and generated responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rel_o`` and ``gen_o`` are the heads of two small queues (8 entries each),
+valid/ready with valid in the structure. The core reserves room in them before
+it starts an operation that may push, so the pipeline never waits for them. A
+Lookup that is released at once leaves ``rel_o`` four cycles after it was
+accepted (accepted in cycle t, ``rel_o`` valid in cycle t+4).
+
+Every Lookup that is released, every Evict done and every Count gets one
+entry on ``rel_o``, naming the port, slot and slot generation of the held
+message. ``drop`` is set only for a late Count, whose answer the ingress then
+discards. A parked Lookup gets its release when it is retried and succeeds.
+
+The generated responses are single-header messages from ID 62. Fields that
+are not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Opcode
+     - Class
+     - Fields
+   * - ``RSP_FLT``
+     - response
+     - ``dst_id`` the home (the snoop's ``src_id``), the snoop's ``txn_id``,
+       ``addr`` and ``orig_id``, ``agent_mask`` the agents it answers for
+   * - ``RSP_ERR``
+     - response
+     - as ``RSP_FLT``, with ``status`` 3
+   * - ``DATA_ERR``
+     - data
+     - ``dst_id`` the requester, the Lookup's ``txn_id`` and ``addr``,
+       ``status`` 3, ``len`` the payload flits of one line
+
+Multicast engine
+~~~~~~~~~~~~~~~~
+
+``mc_load_o`` is registered. It is valid for one cycle, in the cycle after
+the decide stage handled the snoop, and the engine must take it in that
+cycle. It names a tracker entry (0 to 191), the agents to copy to (bits of
+agent indexes, never the requester) and the header of the copies. A copy is
+that header with ``dst_id`` set to the agent's node ID and ``mcast`` set. The
+header holds the snoop's ``opcode``, ``src_id`` (the home), ``txn_id``,
+``addr`` and ``orig_id``, the entry's tag in ``agent_mask``, and zero
+elsewhere. An entry is loaded at most once while it is allocated.
+
+A ``BI_SNP`` has ``src_id`` and ``orig_id`` 62, ``txn_id`` equal to the
+entry index and ``addr`` the victim line.
+
+``mc_cancel_o`` is registered like ``mc_load_o`` and asks the engine, for
+one cycle, to drop every copy of the entry that has not left on tx. The core
+expects no answer, because it gives up every missing answer of the entry in
+the same decide. The entry closes then, or at its Complete, and a later load
+of the same index comes one cycle after the cancel at the earliest. The
+engine must apply the cancel before such a load.
+
+Errors and filter control
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``err_evt_o`` reports one error per cycle: ``ERR_SF_CORR`` or
+``ERR_SF_UNCORR`` with the header of the operation whose row read found it
+(one event per row, however many ways were bad), and ``ERR_TRK_TIMEOUT`` with
+a header naming the entry's line, ``txn_id`` and ``orig_id``. ``port`` is the
+operation's port, and 0 for a timeout.
+
+Broadcast mode is kept by the filter registers for all four slices, since an
+error in one bank must put the whole filter into broadcast mode. The core
+reads it on ``sf_bcast_i`` and asks for it with ``sf_uncorr_o`` and
+``sf_bi_timeout_o``. ``sf_init_i`` starts a sweep: the core stops taking
+operations, waits until its pipeline is empty, then writes every row invalid,
+one row per cycle in each sub-bank, and raises ``sf_init_done_o`` when done. A
+reset starts the same sweep. The tracker and the pending table are not
+cleared by a sweep.
+
+Pipeline
+--------
+
+Stage 1, arbitrate (``csw_slice_arb``), picks one operation from the
+candidates in the order above. A candidate whose set is held by an operation in stages 2 to 5 is
+skipped, and there is no bypass. Stage 2, read, reads the row of the set from
+its sub-bank and compares the line with every tracker entry. Stage 3, check,
+corrects and checks each way in the bank's decoders, compares tags and finds
+the hit way and the victim (``csw_sf_check``), and reduces the tracker compare
+to the one entry the operation works on, which it reads.
+Stage 4, decide (``csw_slice_decide``), applies the operation: it builds the
+new row, changes the tracker and the pending table, and pushes releases,
+multicast loads and generated responses. Stage 5, write, encodes the row and writes it back if it
+changed or if a way was corrected.
+
+A one-port sub-bank can read or write in a cycle, not both. When the
+operation in stage 2 uses the sub-bank that stage 5 writes, it holds in stage
+2 for a cycle and stage 3 gets a bubble. Operations three apart meet this way
+only if they use the same sub-bank, so a conflict-free stream (alternating
+sub-banks, no set repeated within five operations) runs at one operation per
+cycle.
+
+The room in the release, response and timeout-event queues and in the
+pending table is kept as counts in stage 1. A count rises when an operation
+that may need an entry is accepted, and falls when the entry is popped or
+when the decide stage finds that the operation needs none (a Lookup that
+parks, a snoop with no ``RSP_FLT``). Arbitration compares registered counts
+only.
+
+Only operations of the same set touch tracker entries of lines in that set,
+and those never overlap in the pipeline. The stage 2 compare is therefore
+still exact when the operation decides. Free tracker and pending entries are
+taken in stage 4 from the current state, because operations of other sets one
+cycle apart compete for them.
+
+Row format
+~~~~~~~~~~
+
+A row holds the 16 ways of a set, way 0 in the low bits. Each way is a SECDED
+code word over its data (valid, tag, sharer vector and LRU rank, valid in the
+top bit). The code is a Hamming code with the parity bits at the power-of-two
+positions of the word, plus an overall parity bit on top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Way data bits
+     - Way code bits
+     - Row bits
+   * - 8-port corner
+     - 39
+     - 46
+     - 736
+   * - coherent
+     - 48
+     - 55
+     - 880
+   * - 32-port corner
+     - 62
+     - 70
+     - 1120
+
+A single-bit error is corrected, counted and written back corrected. A way
+with a double-bit error is logged as uncorrectable and written back invalid,
+the filter enters broadcast mode, and a Snoop that read the row goes to every
+configured agent but the requester. The sweep writes every way invalid with
+rank equal to its way number, so the ranks of a set are always a permutation
+of 0 to 15.
+
+Replacement
+~~~~~~~~~~~
+
+Rank 0 is the most recently used way. A Lookup that hits or allocates a way
+moves it to rank 0 and ages the ways that were more recent. A miss takes an
+invalid way if the set has one, and otherwise the valid way of highest rank
+that no tracker entry locks. A tracker entry locks the way of its line for as
+long as it is allocated, except a BI entry after its timeout.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+In simulation the testbench can flip stored bits of a row with the task
+``inject(sub_bank, row, mask)`` of the bank instance
+(``u_bank`` in the core). The mask is XORed into the row as read from the
+array until the row is next written, as a stored bit error would be. The row
+index is the set number shifted right by one. The task does not exist in
+synthesis.
+
+Tracker
+-------
+
+The tracker has 192 entries, of which REQ entries may take at most 128. Every
+entry is in flops, so the stage 2 compare covers all entries at once. Each
+entry keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - kind
+     - REQ, SNP or BI
+   * - line, way
+     - the line and, while it locks one, its way
+   * - requester
+     - agent index, node ID and ``txn_id`` of a REQ entry's Lookup
+   * - snoop
+     - ``opcode``, ``src_id``, ``txn_id`` and ``orig_id`` of its snoop
+   * - waiting, keep
+     - agent masks
+   * - completed, own snoop, expired
+     - flags
+   * - generation
+     - 24 bits, advanced by every close
+   * - start
+     - cycle count when the entry opened
+
+Pending table
+~~~~~~~~~~~~~
+
+The pending table has 64 entries, of which Lookups may hold at most 56. A
+parked operation keeps its whole operation in a RAM and, in flops, the
+tracker entry it waits for (or any close, when it parked for want of a free
+tracker entry or an unlocked way). A close of an entry wakes the operations
+waiting for it and those waiting for any close, and a Complete wakes those
+waiting for its entry (the snoops held behind a read's own snoop). A Lookup
+that opened a BI entry waits for that entry, so it retries only once the
+victim's way is free.
+One woken operation per cycle is read from the RAM into a retry register,
+snoops first, and competes in arbitration from there. A retried operation
+keeps its pending entry until it is released, and parks again in the same
+entry if it is still blocked.
+
+Timeouts
+~~~~~~~~
+
+The core keeps the age of every entry in cycles, and a scanner compares 16
+entries per cycle with ``trk_timeout_i`` ticks of 16 cycles, so an entry is
+found within 12 cycles of falling due. The scan stops on a group until its
+expired entries have been handed on. An expired entry is marked, and a
+timeout operation for its line enters the pipeline ahead of all others, so it
+is ordered with the operations of its set like any other. Its decide logs the
+timeout, cancels the entry's copies and gives up the missing answers as the
+coherence specification says. Timeout events wait behind array errors in a
+four-entry queue whose room is reserved at arbitrate.
+
+Results
+-------
+
+The core alone was synthesized at its default parameters (the coherent size,
+128K entries and 16 agents) by ``make synth SYNTH_TOP=csw_slice_core``,
+against the 2.5 ns clock of ``syn/csw.sdc`` at the slow corner. No layout was
+run on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 223,426
+   * - registers
+     - 45,001
+   * - worst setup slack before layout
+     - +42 ps
+
+The tracker is about a fifth of the cells, because every entry is in flops.
+The conflict-free Lookup stream of the smoke test (``make unit-test
+UNIT=slice``) is taken at one Lookup per cycle, 32 in 32 cycles.

@@ -1,0 +1,410 @@
+// Snoop multicast engine of one slice
+//
+// A load sets one pending bit per (target agent, tracker entry) and stores
+// the snoop in a RAM. Each cycle we pick, round robin, an agent that has a
+// pending bit and whose egress has a free slot in this slice's two-slot
+// snoop-copy queue, take that agent's next entry, read the snoop and send the
+// copy, so a copy waits only on its own port. We mirror every port's queue
+// until the egress reports that the copy left, which lets a cancel mark the
+// copies that are still queued, and the egress drops a marked copy.
+`include "csw_assert.svh"
+
+module csw_snp_mcast
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS  = 16,
+    parameter int unsigned NUM_AGENTS = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slice core
+    input  mc_load_t      load_i,
+    input  mc_cancel_t    cancel_i,
+
+    // Agent table
+    input agent_cfg_t [MAX_AGENTS-1:0] agent_cfg_i,
+
+    // Snoop-copy queues of the egresses
+    output hdr_t                 copy_hdr_o,
+    output logic [NUM_PORTS-1:0] copy_valid_o,
+    output logic [          1:0] copy_cancel_o[NUM_PORTS],
+    input  logic [NUM_PORTS-1:0] copy_pop_i
+);
+
+  localparam int unsigned ENTRIES = TRK_ENTRIES;
+  localparam int unsigned ENTRY_W = TRK_IDX_W;
+  localparam int unsigned AGENT_IDX_W = NUM_AGENTS > 1 ? $clog2(NUM_AGENTS) : 1;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned GROUP = 16;
+  localparam int unsigned LOW_W = 4;
+  localparam int unsigned NUM_GROUPS = ENTRIES / GROUP;
+  localparam int unsigned GROUP_W = ENTRY_W - LOW_W;
+
+  // Snoop fields kept per entry
+  typedef struct packed {
+    opcode_e               opcode;
+    logic [NODE_W-1:0]     src_id;
+    logic [TXN_W-1:0]      txn_id;
+    logic [ADDR_W-1:0]     addr;
+    logic [NODE_W-1:0]     orig_id;
+    logic [MAX_AGENTS-1:0] agent_mask;
+  } snoop_t;
+
+  // Core requests, registered
+  mc_load_t load_q;
+  mc_cancel_t cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q   <= '0;
+      cancel_q <= '0;
+    end else begin
+      load_q   <= load_i;
+      cancel_q <= cancel_i;
+    end
+  end
+
+  // Column masks of this cycle's load and cancel
+  logic [ENTRIES-1:0] load_col;
+  logic [ENTRIES-1:0] cancel_col;
+
+  always_comb begin
+    load_col   = '0;
+    cancel_col = '0;
+    if (load_q.valid) begin
+      load_col[load_q.entry] = 1'b1;
+    end
+    if (cancel_q.valid) begin
+      cancel_col[cancel_q.entry] = 1'b1;
+    end
+  end
+
+  // Mirror of the egress queues
+  logic [SLOTS-1:0] slot_valid_q[NUM_PORTS];
+  logic [SLOTS-1:0] slot_cancel_q[NUM_PORTS];
+  logic [ENTRY_W-1:0] slot_entry_q[NUM_PORTS][SLOTS];
+  logic [NUM_PORTS-1:0] wr_ptr_q;
+  logic [NUM_PORTS-1:0] rd_ptr_q;
+  logic [NUM_PORTS-1:0] room;
+  logic [MAX_PORTS-1:0] room_wide;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room
+    assign room[p] = !slot_valid_q[p][wr_ptr_q[p]];
+  end
+
+  always_comb begin
+    room_wide = '0;
+    room_wide[NUM_PORTS-1:0] = room;
+  end
+
+  // Agent pick
+  logic [ENTRIES-1:0] pending_q[NUM_AGENTS];
+  logic [ENTRY_W-1:0] next_q[NUM_AGENTS];
+  logic [NUM_AGENTS-1:0] next_valid_q;
+  logic [NUM_AGENTS-1:0] agent_req;
+  logic [NUM_AGENTS-1:0] agent_gnt;
+  logic [AGENT_IDX_W-1:0] pick_agent;
+  logic pick;
+  logic [ENTRY_W-1:0] pick_entry;
+  logic pick_cancelled;
+  logic [PORT_W-1:0] pick_port;
+
+  for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent_req
+    assign agent_req[a] = next_valid_q[a] && agent_cfg_i[a].valid &&
+        room_wide[agent_cfg_i[a].port];
+  end
+
+  csw_rr_arb #(
+      .N(NUM_AGENTS)
+  ) u_agent_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (agent_req),
+      .update_i(pick),
+      .gnt_o   (agent_gnt),
+      .idx_o   (pick_agent),
+      .any_o   (pick)
+  );
+
+  assign pick_entry = next_q[pick_agent];
+  assign pick_cancelled = cancel_q.valid && cancel_q.entry == pick_entry;
+  assign pick_port  = agent_cfg_i[pick_agent].port;
+
+  // Pending bits and the next entry of each agent. The next entry is found a
+  // cycle ahead among the agent's pending bits other than the current one,
+  // round robin from the current one, so a pick only has to move to it. The
+  // search runs over groups of 16 entries and then within the chosen group,
+  // which costs far less than a flat round robin over all the entries.
+  for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
+    logic [ENTRIES-1:0] current;
+    logic [ENTRIES-1:0] others;
+    logic [NUM_GROUPS-1:0][GROUP-1:0] group_bits;
+    logic [2**GROUP_W-1:0][GROUP-1:0] group_pad;
+    logic [GROUP_W-1:0] ptr_group;
+    logic [GROUP-1:0] low_after;
+    logic [NUM_GROUPS-1:0] group_any;
+    logic [NUM_GROUPS-1:0] group_after;
+    logic [2*NUM_GROUPS-1:0] unused_group_gnt;
+    logic [$clog2(2*NUM_GROUPS)-1:0] group_idx;
+    logic wrapped;
+    logic [GROUP_W-1:0] next_group;
+    logic [GROUP-1:0] low_req;
+    logic [GROUP-1:0] unused_low_gnt;
+    logic [LOW_W-1:0] next_low;
+    logic unused_low_any;
+    logic others_any;
+    logic [ENTRY_W-1:0] others_next;
+    logic current_kept;
+    logic picked;
+    logic [ENTRIES-1:0] pending_d;
+
+    always_comb begin
+      current = '0;
+      if (next_valid_q[a]) begin
+        current[next_q[a]] = 1'b1;
+      end
+    end
+
+    assign others = (pending_q[a] & ~current & ~cancel_col) | (load_q.targets[a] ? load_col : '0);
+    assign group_bits = others;
+    assign ptr_group = next_q[a][ENTRY_W-1:LOW_W];
+
+    for (genvar i = 0; i < GROUP; i++) begin : g_low_after
+      assign low_after[i] = LOW_W'(i) > next_q[a][LOW_W-1:0];
+    end
+
+    // Groups after the current entry first, then all groups from the start
+    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+      assign group_any[g] = group_bits[g] != '0;
+      assign group_after[g] = GROUP_W'(g) > ptr_group ? group_any[g] :
+          (GROUP_W'(g) == ptr_group && (group_bits[g] & low_after) != '0);
+    end
+
+    csw_prio_arb #(
+        .N(2 * NUM_GROUPS)
+    ) u_group (
+        .req_i({group_any, group_after}),
+        .gnt_o(unused_group_gnt),
+        .idx_o(group_idx),
+        .any_o(others_any)
+    );
+
+    assign wrapped = 32'(group_idx) >= NUM_GROUPS;
+    assign next_group = wrapped ? GROUP_W'(32'(group_idx) - NUM_GROUPS) : GROUP_W'(group_idx);
+    // Padded to a power of two so that the index never passes the end
+    always_comb begin
+      group_pad = '0;
+      group_pad[NUM_GROUPS-1:0] = group_bits;
+    end
+
+    assign low_req = group_pad[next_group] &
+        ((!wrapped && next_group == ptr_group) ? low_after : '1);
+
+    csw_prio_arb #(
+        .N(GROUP)
+    ) u_low (
+        .req_i(low_req),
+        .gnt_o(unused_low_gnt),
+        .idx_o(next_low),
+        .any_o(unused_low_any)
+    );
+
+    assign others_next = {next_group, next_low};
+    assign picked = pick && agent_gnt[a];
+    assign current_kept = next_valid_q[a] && !(cancel_q.valid && cancel_q.entry == next_q[a]) &&
+        !picked;
+    assign pending_d = (pending_q[a] & ~(picked ? current : '0) & ~cancel_col) |
+        (load_q.targets[a] ? load_col : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[a]    <= '0;
+        next_q[a]       <= '0;
+        next_valid_q[a] <= 1'b0;
+      end else begin
+        pending_q[a] <= pending_d;
+        if (!current_kept) begin
+          next_q[a]       <= others_next;
+          next_valid_q[a] <= others_any;
+        end
+      end
+    end
+
+    // Padded for the checks, so that no index passes the end
+    logic [2**ENTRY_W-1:0] pending_wide;
+
+    always_comb begin
+      pending_wide = '0;
+      pending_wide[ENTRIES-1:0] = pending_q[a];
+    end
+
+    `CSW_ASSERT(NextIsPending, next_valid_q[a] |-> pending_wide[next_q[a]])
+    `CSW_ASSERT(NextWhenPending, pending_q[a] != '0 |-> next_valid_q[a])
+    `CSW_ASSERT(LoadOnIdle, load_q.valid && load_q.targets[a] |-> !pending_wide[load_q.entry])
+  end
+
+  if (NUM_AGENTS < MAX_AGENTS) begin : g_unused_targets
+    logic unused_targets;
+    assign unused_targets = ^{load_q.targets[MAX_AGENTS-1:NUM_AGENTS], agent_cfg_i[MAX_AGENTS-1:NUM_AGENTS]};
+  end
+
+  // Snoop store
+  snoop_t store_in;
+  logic [$bits(snoop_t)-1:0] store_out;
+
+  assign store_in.opcode     = load_q.hdr.opcode;
+  assign store_in.src_id     = load_q.hdr.src_id;
+  assign store_in.txn_id     = load_q.hdr.txn_id;
+  assign store_in.addr       = load_q.hdr.addr;
+  assign store_in.orig_id    = load_q.hdr.orig_id;
+  assign store_in.agent_mask = load_q.hdr.agent_mask;
+
+  // The store is a power of two deep, which takes the same macros as 192
+  // rows and keeps a random start state's addresses in range.
+  csw_ram_1r1w #(
+      .DEPTH(2 ** ENTRY_W),
+      .WIDTH($bits(snoop_t))
+  ) u_store (
+      .clk_i  (clk_i),
+      .we_i   (load_q.valid),
+      .waddr_i(load_q.entry),
+      .wdata_i(store_in),
+      .re_i   (pick),
+      .raddr_i(pick_entry),
+      .rdata_o(store_out)
+  );
+
+  // Read stage
+  logic read_valid_q;
+  logic [PORT_W-1:0] read_port_q;
+  logic [NODE_W-1:0] read_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_port_q  <= '0;
+      read_node_q  <= '0;
+    end else begin
+      read_valid_q <= pick;
+      if (pick) begin
+        read_port_q <= pick_port;
+        read_node_q <= agent_cfg_i[pick_agent].node;
+      end
+    end
+  end
+
+  // Copy register, one header for all ports
+  snoop_t store_word;
+  hdr_t copy_hdr_d, copy_hdr_q;
+  logic [NUM_PORTS-1:0] copy_valid_q;
+
+  assign store_word = snoop_t'(store_out);
+
+  always_comb begin
+    copy_hdr_d            = '0;
+    copy_hdr_d.opcode     = store_word.opcode;
+    copy_hdr_d.dst_id     = read_node_q;
+    copy_hdr_d.src_id     = store_word.src_id;
+    copy_hdr_d.txn_id     = store_word.txn_id;
+    copy_hdr_d.addr       = store_word.addr;
+    copy_hdr_d.orig_id    = store_word.orig_id;
+    copy_hdr_d.agent_mask = store_word.agent_mask;
+    copy_hdr_d.mcast      = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        copy_valid_q[p] <= read_valid_q && read_port_q == PORT_W'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      copy_hdr_q <= copy_hdr_d;
+    end
+  end
+
+  assign copy_hdr_o   = copy_hdr_q;
+  assign copy_valid_o = copy_valid_q;
+
+  // Mirror update. A slot is taken at the pick and freed when the egress
+  // reports the copy gone. A cancel marks the entry's slots, and from the
+  // next cycle the egress drops a marked copy instead of sending it. The core
+  // may load the entry again a cycle after the cancel reaches us, and the new
+  // copies take other slots.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mirror
+    logic reserve;
+    logic [SLOTS-1:0] take;
+    logic [SLOTS-1:0] free;
+    logic [SLOTS-1:0] valid_d;
+    logic [SLOTS-1:0] cancel_d;
+
+    assign reserve = pick && pick_port == PORT_W'(p);
+
+    always_comb begin
+      take = '0;
+      free = '0;
+      take[wr_ptr_q[p]] = reserve;
+      free[rd_ptr_q[p]] = copy_pop_i[p];
+      valid_d = (slot_valid_q[p] & ~free) | take;
+      cancel_d = slot_cancel_q[p] & ~free;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (cancel_q.valid && slot_valid_q[p][slot] && !free[slot] &&
+            slot_entry_q[p][slot] == cancel_q.entry) begin
+          cancel_d[slot] = 1'b1;
+        end
+      end
+      // A copy picked in the cycle of its entry's cancel starts out cancelled
+      if (reserve && pick_cancelled) begin
+        cancel_d[wr_ptr_q[p]] = 1'b1;
+      end else if (reserve) begin
+        cancel_d[wr_ptr_q[p]] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[p]  <= '0;
+        slot_cancel_q[p] <= '0;
+        wr_ptr_q[p]      <= 1'b0;
+        rd_ptr_q[p]      <= 1'b0;
+      end else begin
+        slot_valid_q[p]  <= valid_d;
+        slot_cancel_q[p] <= cancel_d;
+        if (reserve) begin
+          wr_ptr_q[p] <= !wr_ptr_q[p];
+        end
+        if (copy_pop_i[p]) begin
+          rd_ptr_q[p] <= !rd_ptr_q[p];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (reserve) begin
+        slot_entry_q[p][wr_ptr_q[p]] <= pick_entry;
+      end
+    end
+
+    assign copy_cancel_o[p] = slot_cancel_q[p];
+
+    `CSW_ASSERT(PopFromMirror, copy_pop_i[p] |-> slot_valid_q[p][rd_ptr_q[p]])
+    `CSW_ASSERT(ReserveHasRoom, reserve |-> room[p])
+  end
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && ENTRIES % GROUP == 0 &&
+                   NUM_AGENTS >= 1 && NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT(LoadEntryInRange, load_i.valid |-> 32'(load_i.entry) < ENTRIES)
+  `CSW_ASSERT(CancelEntryInRange, cancel_i.valid |-> 32'(cancel_i.entry) < ENTRIES)
+  `CSW_ASSERT(LoadSnoopClass, load_i.valid |-> opcode_class(load_i.hdr.opcode) == CLS_SNP)
+  `CSW_ASSERT(PickedPortInRange, pick |-> 32'(pick_port) < NUM_PORTS)
+  `CSW_ASSERT(PickNotLoaded, !(pick && load_q.valid && pick_entry == load_q.entry))
+  `CSW_ASSERT(OneCopyPerCycle, $onehot0(copy_valid_q))
+
+endmodule
