@@ -48,6 +48,10 @@ module csw_coh_net
   localparam int unsigned OP_W = $bits(coh_op_t);
   localparam int unsigned REL_SLOTS = 2 * IBUF_DEPTH;
   localparam int unsigned REL_IDX_W = IBUF_PTR_W + 1;
+  localparam int unsigned REL_LOW = 16;
+  localparam int unsigned REL_LOW_W = 4;
+  localparam int unsigned REL_GROUPS = REL_SLOTS / REL_LOW;
+  localparam int unsigned REL_GROUP_W = REL_IDX_W - REL_LOW_W;
 
   // A port's tx is held while CMP_HOLD Completes wait. Up to three tails that
   // won tx before the hold took effect still arrive, and so does the tail of
@@ -287,12 +291,32 @@ module csw_coh_net
   // One release bit per (generation, slot) of each port. A held message has
   // one release, and a stale release of an earlier message in the slot can
   // only differ from it in the generation, so no two releases share a bit.
+  logic [REL_SLOTS-1:0] rel_onehot[NUM_SLICES];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rel_decode
+    always_comb begin
+      rel_onehot[s] = '0;
+      rel_onehot[s][{slice_rel_q[s].gen, slice_rel_q[s].slot}] = slice_rel_q[s].valid;
+    end
+  end
+
+  // Each port takes one bit per cycle, round robin over groups of sixteen
+  // bits and lowest first within the group. A slot is released again only
+  // after its message has left the buffer and a new one has been through a
+  // slice, which takes longer than a turn of the groups, so no bit waits
+  // without bound.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_release
     logic [REL_SLOTS-1:0] set;
     logic [REL_SLOTS-1:0] set_drop;
+    logic [REL_SLOTS-1:0] take;
     logic [REL_SLOTS-1:0] pend_d, pend_q;
     logic [REL_SLOTS-1:0] drop_d, drop_q;
-    logic [REL_SLOTS-1:0] gnt;
+    logic [REL_GROUPS-1:0] group_any;
+    logic [REL_GROUPS-1:0] unused_group_gnt;
+    logic [REL_GROUP_W-1:0] group;
+    logic [REL_LOW-1:0] unused_low_gnt;
+    logic [REL_LOW_W-1:0] low;
+    logic unused_low_any;
     logic [REL_IDX_W-1:0] idx;
     logic any;
     coh_rel_t rel_d, rel_q;
@@ -301,26 +325,46 @@ module csw_coh_net
       set = '0;
       set_drop = '0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        if (slice_rel_q[s].valid && slice_rel_q[s].port == PORT_W'(p)) begin
-          set[{slice_rel_q[s].gen, slice_rel_q[s].slot}] = 1'b1;
-          set_drop[{slice_rel_q[s].gen, slice_rel_q[s].slot}] = slice_rel_q[s].drop;
+        if (slice_rel_q[s].port == PORT_W'(p)) begin
+          set |= rel_onehot[s];
+          set_drop |= slice_rel_q[s].drop ? rel_onehot[s] : '0;
         end
       end
     end
 
+    for (genvar g = 0; g < REL_GROUPS; g++) begin : g_group
+      assign group_any[g] = pend_q[g*REL_LOW+:REL_LOW] != '0;
+    end
+
     csw_rr_arb #(
-        .N(REL_SLOTS)
-    ) u_arb (
+        .N(REL_GROUPS)
+    ) u_group_arb (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .req_i   (pend_q),
+        .req_i   (group_any),
         .update_i(any),
-        .gnt_o   (gnt),
-        .idx_o   (idx),
+        .gnt_o   (unused_group_gnt),
+        .idx_o   (group),
         .any_o   (any)
     );
 
-    assign pend_d = (pend_q & ~gnt) | set;
+    csw_prio_arb #(
+        .N(REL_LOW)
+    ) u_low_arb (
+        .req_i(pend_q[group*REL_LOW+:REL_LOW]),
+        .gnt_o(unused_low_gnt),
+        .idx_o(low),
+        .any_o(unused_low_any)
+    );
+
+    assign idx = {group, low};
+
+    always_comb begin
+      take = '0;
+      take[idx] = any;
+    end
+
+    assign pend_d = (pend_q & ~take) | set;
     assign drop_d = (drop_q & ~set) | set_drop;
 
     always_comb begin
@@ -345,7 +389,8 @@ module csw_coh_net
 
     assign rel_o[p] = rel_q;
 
-    `CSW_ASSERT(ReleaseOnce, (set & pend_q & ~gnt) == '0)
+    `CSW_ASSERT(ReleaseOnce, (set & pend_q & ~take) == '0)
+    `CSW_ASSERT(TakePending, any |-> pend_q[idx])
   end
 
   // Checks

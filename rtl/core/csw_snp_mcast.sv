@@ -170,15 +170,24 @@ module csw_snp_mcast
     assign group_bits = others;
     assign ptr_group = next_q[a][ENTRY_W-1:LOW_W];
 
-    for (genvar i = 0; i < GROUP; i++) begin : g_low_after
+    assign low_after[0] = 1'b0;
+    for (genvar i = 1; i < GROUP; i++) begin : g_low_after
       assign low_after[i] = LOW_W'(i) > next_q[a][LOW_W-1:0];
     end
 
     // Groups after the current entry first, then all groups from the start
     for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+      logic later;
+      logic same;
+
+      if (g == 0) begin : g_first
+        assign later = 1'b0;
+      end else begin : g_rest
+        assign later = GROUP_W'(g) > ptr_group;
+      end
+      assign same = GROUP_W'(g) == ptr_group;
       assign group_any[g] = group_bits[g] != '0;
-      assign group_after[g] = GROUP_W'(g) > ptr_group ? group_any[g] :
-          (GROUP_W'(g) == ptr_group && (group_bits[g] & low_after) != '0);
+      assign group_after[g] = later ? group_any[g] : (same && (group_bits[g] & low_after) != '0);
     end
 
     csw_prio_arb #(
