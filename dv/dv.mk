@@ -62,9 +62,11 @@ DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
 
 dv-build: $(foreach b,$(DV_BUILDS),$(DV_BUILD)/$(b)/csw_tb)
 
+# Verilator runs its own make with DV_COMPILE_JOBS, outside any parent
+# jobserver
 $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 	@mkdir -p $(DV_BUILD)/$*
-	$(VERILATOR) $(DV_VFLAGS) -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) \
 	  -f dv/tb.f dv/tb/csw_regs_dpi.c -Mdir $(DV_BUILD)/$* -o csw_tb \
 	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -30 $(DV_BUILD)/$*/build.log; exit 1; }
 

@@ -276,9 +276,12 @@ class csw_tests extends csw_test_base;
     int blocked = cfg.num_ports - 1;
     start_switch();
     apb_write(env.reg_err_irq_en, 32'h1 << ERR_HEAD_TIMEOUT);
-    apb_write(env.reg_head_timeout, 32'h1);
     env.model.allow_timeout = 1'b1;
     env.port[blocked].sink_blocked = 1'b1;
+    // The buffers of a multistage fabric would hold every message, so they
+    // are filled first and the messages below wait at their queue heads
+    fill_path(3, blocked);
+    apb_write(env.reg_head_timeout, 32'h1);
     for (int i = 0; i < 120; i++) begin
       int     src = i % 3;
       int     cls = env.rng.chance(70) ? CLS_REQ : CLS_SNP;
@@ -331,10 +334,10 @@ class csw_tests extends csw_test_base;
     env.port[4].send(env.make_msg(OP_CMP_DATA, 2, 2));
     drain();
 
-    // General pool used up behind a blocked egress
+    // General pool used up behind a blocked egress, past every buffer of a
+    // multistage fabric
     env.port[blocked].sink_blocked = 1'b1;
-    for (int i = 0; i < 160; i++) env.port[1].send(env.make_msg(OP_RD_CUR, blocked));
-    wait_cycles(600);
+    fill_path(1, blocked, CLS_REQ);
     m = env.make_msg(OP_RD_SHARED, 2);
     m.nocredit_at = 0;
     m.nocredit_pool = POOL_GEN;

@@ -46,6 +46,26 @@
     wait_cycles(count + 30);
   endtask
 
+  // Messages from one port to a blocked one until that port's rx stops
+  // taking them, so every buffer on the way to the blocked port is full
+  task fill_path(int from, int port, int cls = CLS_RSP);
+    longint last = env.port[from].sent_flits;
+    int     still = 0;
+    for (int c = 0; c < 5000 && still < 100; c++) begin
+      while (env.port[from].queued() < 8) begin
+        env.port[from].send(plain_msg(cls == CLS_REQ ? OP_RD_CUR : env.random_op(cls), port));
+      end
+      wait_cycles(1);
+      if (env.port[from].sent_flits != last) begin
+        last = env.port[from].sent_flits;
+        still = 0;
+      end else begin
+        still++;
+      end
+    end
+    if (still < 100) csw_log::error($sformatf("port %0d rx still took flits after 5000 cycles", from));
+  endtask
+
   function bit tx_partial(int port);
     for (int v = 0; v < cfg.num_vcs; v++) if (env.port[port].asm_flit[v].size() != 0) return 1'b1;
     return 1'b0;
@@ -239,11 +259,11 @@
 
     start_switch();
     set_sinks(4, 4);
-    // A full egress buffer keeps the routed messages at their queue heads,
+    // Full buffers on the way keep the routed messages at their queue heads,
     // where the head timeout applies
     env.model.allow_timeout = 1'b1;
     env.port[target].sink_blocked = 1'b1;
-    use_tx_credits(2, target, 160);
+    fill_path(2, target);
     apb_write(env.reg_head_timeout, 32'h1);
     for (int round = 0; round < 8; round++) begin
       for (int domain = 0; domain < 8; domain++) begin
