@@ -53,6 +53,7 @@ class csw_coh_snoop;
   bit [MAX_AGENTS-1:0] err;
   bit                  flt_seen;
   bit                  closed;
+  longint              closed_at;
   bit                  bcast_known;
   bit                  filter_known;
 endclass
@@ -271,6 +272,10 @@ class csw_coh;
     s.filter_known = mode_known && !bcast && cycle >= mode_settled_at;
     if (s.configured == '0) s.closed = 1'b1;
     else snoops.push_back(s);
+    // Closed snoops are kept a while for late timeout answers
+    while (snoops.size() != 0 && snoops[0].closed && cycle - snoops[0].closed_at > 8192) begin
+      void'(snoops.pop_front());
+    end
   endfunction
 
   function csw_coh_snoop find_snoop(hdr_t h, int home, bit copy);
@@ -307,6 +312,7 @@ class csw_coh;
   // Every configured agent covered: the requester must be among the filtered
   function void close_check(csw_coh_snoop s);
     if (((s.copies | s.flt | s.err) & s.configured) != s.configured) return;
+    if (!s.closed) s.closed_at = env.cycle;
     s.closed = 1'b1;
     if (s.requester >= 0 && !s.flt[s.requester]) begin
       csw_log::error($sformatf("coherence: requester agent %0d not covered by RSP_FLT for %s",
@@ -448,10 +454,18 @@ class csw_coh;
     return 1'b1;
   endfunction
 
+  // A timeout answers for agents whose copy left and was not answered, so
+  // the snoop may already count as covered by its copies
   function bit on_rsp_err(int port, side_t side, hdr_t h, longint cycle);
     csw_coh_snoop s;
     if (h.src_id != NODE_SWITCH || h.status != ST_TIMEOUT) return 1'b0;
     s = find_snoop(h, int'(h.dst_id), 1'b0);
+    if (s == null) begin
+      foreach (snoops[i]) begin
+        if (int'(snoops[i].hdr.src_id) == int'(h.dst_id) && snoops[i].hdr.txn_id == h.txn_id &&
+            snoops[i].hdr.addr == h.addr && snoops[i].hdr.orig_id == h.orig_id) s = snoops[i];
+      end
+    end
     if (s == null) return 1'b0;
     if (!allow_trk_timeout) begin
       csw_log::error($sformatf("coherence: tracker timeout answer with no timeout expected: %s",
