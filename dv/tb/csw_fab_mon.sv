@@ -12,13 +12,14 @@ module csw_fab_mon
 );
 
   string element;
+  flit_t data;
 
   initial element = $sformatf("%m");
 
   always @(posedge clk_i) begin
     for (int i = 0; i < 8; i++) begin
       if (in_meta_i[i].valid === 1'b1 && in_meta_i[i].head === 1'b1) begin
-        flit_t data = '0;
+        data = '0;
         data[FLIT_W-1:0] = in_data_i[i];
         csw_fab_paths::seen(element, i, data);
       end
