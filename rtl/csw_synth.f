@@ -28,6 +28,7 @@ rtl/core/csw_ingress_coh.sv
 rtl/core/csw_ingress_voq.sv
 rtl/core/csw_order.sv
 rtl/core/csw_order_queue.sv
+rtl/core/csw_order_route.sv
 rtl/core/csw_regs.sv
 rtl/core/csw_route_compute.sv
 rtl/core/csw_route_table.sv

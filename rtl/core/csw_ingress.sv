@@ -127,109 +127,38 @@ module csw_ingress
       .unroutable_o (unroutable)
   );
 
-  // Ordering tracker, looked up by the rx header and by both wait-queue heads
+  // Routing of ordered messages
 
-  localparam int unsigned RX_LOOKUP = 0;
-  localparam int unsigned NUM_LOOKUPS = 3;
   localparam int unsigned WAIT_PORT = 0;
   localparam int unsigned RX_PORT = 1;
 
-  logic [NUM_LOOKUPS-1:0] lookup_data;
-  logic [DOMAIN_W-1:0] lookup_domain[NUM_LOOKUPS];
-  logic [NODE_W-1:0] lookup_dst[NUM_LOOKUPS];
-  logic [NUM_LOOKUPS-1:0] order_hit;
-  logic [ORDER_IDX_W-1:0] order_hit_idx[NUM_LOOKUPS];
-  logic [PORT_W-1:0] order_hit_port[NUM_LOOKUPS];
-  logic [1:0] order_free;
-  logic [ORDER_IDX_W-1:0] order_free_idx[2];
-  logic [1:0] open_valid;
-  logic [ORDER_IDX_W-1:0] open_idx[2];
-  logic [DOMAIN_W-1:0] open_domain[2];
-  logic [NODE_W-1:0] open_dst[2];
-  logic [PORT_W-1:0] open_port[2];
+  logic rx_data_cls;
+  logic ord_wait, ord_hit, rx_unroutable;
+  logic [PORT_W-1:0] rx_port;
+  logic [ORDER_IDX_W-1:0] rx_entry;
   logic [ORDER_ENTRIES-1:0] order_hold;
-  logic [1:0] inc_valid;
-  logic [ORDER_IDX_W-1:0] inc_idx[2];
+  logic [1:0] wait_pending;
   logic [ORDER_ENTRIES-1:0] entry_pinned;
-  logic [1:0] held_set;
-  logic [ORDER_IDX_W-1:0] held_set_idx[2];
-  logic held_clear;
-  logic [ORDER_IDX_W-1:0] held_clear_idx;
-  logic [ORDER_ENTRIES-1:0] entry_held;
-  logic coh_link_valid;
-  logic [IBUF_PTR_W-1:0] coh_link_slot;
   logic [PATH_W-1:0] entry_path[ORDER_ENTRIES];
   logic order_busy;
+  logic coh_link_valid;
+  logic [IBUF_PTR_W-1:0] coh_link_slot;
   logic gnt_ordered;
   logic [ORDER_IDX_W-1:0] gnt_entry;
   logic tmo_valid;
   logic tmo_ordered;
   logic [ORDER_IDX_W-1:0] tmo_entry;
   logic [1:0] wait_valid;
+  logic wait_next_we;
+  logic [IBUF_PTR_W-1:0] wait_next_idx, wait_next_val;
+  logic rel_route, rel_link, rel_lookup, rel_job;
+  logic [IBUF_PTR_W-1:0] rel_slot;
+  logic [VOQ_W-1:0] rel_voq;
+  logic [LEN_W-1:0] rel_len;
+  logic [VC_W-1:0] rel_vc;
+  logic [ORDER_IDX_W-1:0] rel_entry;
 
-  logic rx_data_cls;
   assign rx_data_cls = rx_side_q.cls == CLS_DAT;
-
-  csw_order #(
-      .NUM_PORTS  (NUM_PORTS),
-      .PORT_ID    (PORT_ID),
-      .NUM_LOOKUPS(NUM_LOOKUPS),
-      .FILTER     (FILTER)
-  ) u_order (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .lookup_data_i   (lookup_data),
-      .lookup_domain_i (lookup_domain),
-      .lookup_dst_i    (lookup_dst),
-      .hit_o           (order_hit),
-      .hit_idx_o       (order_hit_idx),
-      .hit_port_o      (order_hit_port),
-      .free_any_o      (order_free),
-      .free_idx_o      (order_free_idx),
-      .open_valid_i    (open_valid),
-      .open_idx_i      (open_idx),
-      .open_domain_i   (open_domain),
-      .open_dst_i      (open_dst),
-      .open_port_i     (open_port),
-      .hold_i          (order_hold),
-      .inc_valid_i     (inc_valid),
-      .inc_idx_i       (inc_idx),
-      .held_set_i      (held_set),
-      .held_set_idx_i  (held_set_idx),
-      .held_clear_i    (held_clear),
-      .held_clear_idx_i(held_clear_idx),
-      .held_o          (entry_held),
-      .discard_valid_i (tmo_valid && tmo_ordered),
-      .discard_idx_i   (tmo_entry),
-      .gnt_valid_i     (alloc_gnt_i.valid && gnt_ordered),
-      .gnt_idx_i       (gnt_entry),
-      .gnt_path_i      (alloc_gnt_i.path),
-      .depart_i        (depart_i),
-      .pinned_o        (entry_pinned),
-      .path_o          (entry_path),
-      .busy_o          (order_busy)
-  );
-
-  // Rx header: an ordered message waits while its class queue is busy or no
-  // entry can take its domain, and otherwise follows a live entry's pin.
-  logic [1:0] wait_busy;
-  logic ord_wait, ord_hit, rx_unroutable;
-  logic [PORT_W-1:0] rx_port;
-  logic [ORDER_IDX_W-1:0] rx_entry;
-
-  assign lookup_data[RX_LOOKUP] = rx_data_cls;
-  assign lookup_domain[RX_LOOKUP] = hdr.domain;
-  assign lookup_dst[RX_LOOKUP] = hdr.dst_id;
-
-  assign ord_hit = hdr_ordered && order_hit[RX_LOOKUP];
-  // A live domain whose caching read is held for its slice also waits.
-  assign ord_wait = hdr_ordered &&
-      (wait_busy[rx_data_cls] || (!order_hit[RX_LOOKUP] && !order_free[rx_data_cls]) ||
-       (order_hit[RX_LOOKUP] && entry_held[order_hit_idx[RX_LOOKUP]]));
-  assign rx_port = ord_hit ? order_hit_port[RX_LOOKUP] : route_port;
-  assign rx_unroutable = unroutable && !ord_hit && !ord_wait;
-  assign rx_entry = order_hit[RX_LOOKUP] ? order_hit_idx[RX_LOOKUP] : order_free_idx[rx_data_cls];
-
 
   // Credit check and return
 
@@ -589,144 +518,88 @@ module csw_ingress
       .rdata_o(fab_data_o)
   );
 
-  // Entries held by messages still being received, and wait queues busy
-  // with a message in the queue or one still being received for it
+  // Entries held by messages still being received, and messages being
+  // received for a wait queue
   always_comb begin
-    order_hold = '0;
-    wait_busy  = '0;
+    order_hold   = '0;
+    wait_pending = '0;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       if (state_q[v] == RX_OPEN && ordered_q[v]) begin
         if (wait_q[v]) begin
-          wait_busy[v/VCS_PER_CLASS==32'(CLS_DAT)] = 1'b1;
+          wait_pending[v/VCS_PER_CLASS==32'(CLS_DAT)] = 1'b1;
         end else begin
           order_hold[entry_q[v]] = 1'b1;
         end
       end
     end
-    for (int unsigned c = 0; c < 2; c++) begin
-      wait_busy[c] |= wait_valid[c];
-    end
   end
 
-  // Wait queues
-
-  logic [1:0] wait_pop;
-  logic [IBUF_PTR_W-1:0] wait_slot[2];
-  logic [DOMAIN_W-1:0] wait_domain[2];
-  logic [NODE_W-1:0] wait_dst_id[2];
-  logic [LEN_W-1:0] wait_len[2];
-  logic [VC_W-1:0] wait_vc[2];
-  logic wait_next_we;
-  logic [IBUF_PTR_W-1:0] wait_next_idx, wait_next_val;
-
-  csw_order_queue u_wait (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .app_valid_i  (wait_app),
-      .app_data_i   (rx_data_cls),
-      .app_slot_i   (app_slot),
-      .app_domain_i (app_domain),
-      .app_dst_id_i (app_dst_id),
-      .app_len_i    (app_len),
-      .app_vc_i     (app_vc),
-      .msg_next_i   (msg_next_q),
-      .msg_domain_i (msg_domain_q),
-      .msg_dst_id_i (msg_dst_id_q),
-      .msg_len_i    (msg_len_q),
-      .msg_vc_i     (msg_vc_q),
-      .next_we_o    (wait_next_we),
-      .next_idx_o   (wait_next_idx),
-      .next_val_o   (wait_next_val),
-      .pop_i        (wait_pop),
-      .valid_o      (wait_valid),
-      .head_slot_o  (wait_slot),
-      .head_domain_o(wait_domain),
-      .head_dst_id_o(wait_dst_id),
-      .head_len_o   (wait_len),
-      .head_vc_o    (wait_vc)
+  csw_order_route #(
+      .NUM_PORTS(NUM_PORTS),
+      .PORT_ID  (PORT_ID),
+      .FILTER   (FILTER)
+  ) u_order_route (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hdr_ordered_i     (hdr_ordered),
+      .hdr_data_i        (rx_data_cls),
+      .hdr_domain_i      (hdr.domain),
+      .hdr_dst_id_i      (hdr.dst_id),
+      .route_port_i      (route_port),
+      .route_unroutable_i(unroutable),
+      .ord_hit_o         (ord_hit),
+      .ord_wait_o        (ord_wait),
+      .rx_port_o         (rx_port),
+      .rx_unroutable_o   (rx_unroutable),
+      .rx_entry_o        (rx_entry),
+      .rx_open_i         (store_head && rx_open_entry),
+      .rx_count_i        ((app_valid || hold_app) && app_ordered),
+      .rx_held_i         (hold_app && app_ordered),
+      .rx_count_idx_i    (app_entry),
+      .hold_i            (order_hold),
+      .wait_pending_i    (wait_pending),
+      .wait_app_i        (wait_app),
+      .wait_data_i       (rx_data_cls),
+      .wait_slot_i       (app_slot),
+      .wait_domain_i     (app_domain),
+      .wait_dst_id_i     (app_dst_id),
+      .wait_len_i        (app_len),
+      .wait_vc_i         (app_vc),
+      .msg_next_i        (msg_next_q),
+      .msg_domain_i      (msg_domain_q),
+      .msg_dst_id_i      (msg_dst_id_q),
+      .msg_len_i         (msg_len_q),
+      .msg_vc_i          (msg_vc_q),
+      .msg_lookup_i      (msg_lookup_q),
+      .next_we_o         (wait_next_we),
+      .next_idx_o        (wait_next_idx),
+      .next_val_o        (wait_next_val),
+      .job_busy_i        (job_valid),
+      .link_busy_i       (coh_link_valid),
+      .rel_route_o       (rel_route),
+      .rel_link_o        (rel_link),
+      .rel_lookup_o      (rel_lookup),
+      .rel_job_o         (rel_job),
+      .rel_slot_o        (rel_slot),
+      .rel_voq_o         (rel_voq),
+      .rel_len_o         (rel_len),
+      .rel_vc_o          (rel_vc),
+      .rel_entry_o       (rel_entry),
+      .wait_valid_o      (wait_valid),
+      .route_table_i     (route_table_i),
+      .egr_credit_i      (egr_credit_i),
+      .held_clear_i      (coh_link_valid && msg_ordered_q[coh_link_slot]),
+      .held_clear_idx_i  (msg_entry_q[coh_link_slot]),
+      .discard_valid_i   (tmo_valid && tmo_ordered),
+      .discard_idx_i     (tmo_entry),
+      .gnt_valid_i       (alloc_gnt_i.valid && gnt_ordered),
+      .gnt_idx_i         (gnt_entry),
+      .gnt_path_i        (alloc_gnt_i.path),
+      .depart_i          (depart_i),
+      .entry_pinned_o    (entry_pinned),
+      .entry_path_o      (entry_path),
+      .busy_o            (order_busy)
   );
-
-  // Release of a wait-queue head, one per cycle. A head is routed when its
-  // domain is live or an entry of its class is free. A head that turns out
-  // unroutable goes to the error queue, in a cycle without an rx job.
-  logic [1:0] wait_can, wait_hit, wait_unroutable;
-  logic [PORT_W-1:0] wait_port[2];
-  logic wait_prio_q;
-  logic rel_valid, rel_cls, rel_route, rel_job, rel_open, rel_lookup;
-  logic [PORT_W-1:0] rel_port;
-  logic [ORDER_IDX_W-1:0] rel_entry;
-
-  for (genvar c = 0; c < 2; c++) begin : g_release
-    localparam cls_e CLS = c ? CLS_DAT : CLS_REQ;
-    logic [PORT_W-1:0] first_port;
-    logic no_candidate;
-
-    assign lookup_data[1+c] = 1'(c);
-    assign lookup_domain[1+c] = wait_domain[c];
-    assign lookup_dst[1+c] = wait_dst_id[c];
-
-    csw_route_compute #(
-        .NUM_PORTS(NUM_PORTS)
-    ) u_wait_route (
-        .dst_id_i     (wait_dst_id[c]),
-        .cls_i        (CLS),
-        .ordered_i    (1'b1),
-        .route_table_i(route_table_i),
-        .egr_credit_i (egr_credit_i),
-        .port_o       (first_port),
-        .unroutable_o (no_candidate)
-    );
-
-    assign wait_hit[c] = order_hit[1+c];
-    assign wait_unroutable[c] = !order_hit[1+c] && no_candidate;
-    assign wait_port[c] = order_hit[1+c] ? order_hit_port[1+c] : first_port;
-    assign wait_can[c] = wait_valid[c] && !coh_link_valid &&
-        ((order_hit[1+c] && !entry_held[order_hit_idx[1+c]]) || (!order_hit[1+c] && order_free[c])) &&
-        !(wait_unroutable[c] && job_valid);
-  end
-
-  assign rel_valid = wait_can != '0;
-  assign rel_cls = (&wait_can) ? wait_prio_q : wait_can[1];
-  assign rel_job = rel_valid && wait_unroutable[rel_cls];
-  assign rel_route = rel_valid && !wait_unroutable[rel_cls];
-  assign rel_open = rel_route && !wait_hit[rel_cls];
-  // A caching read leaving the wait queue sends its Lookup and is held
-  assign rel_lookup = rel_route && !rel_cls && msg_lookup_q[wait_slot[0]];
-  assign rel_port = wait_port[rel_cls];
-  assign rel_entry = wait_hit[rel_cls] ? order_hit_idx[1+rel_cls] : order_free_idx[rel_cls];
-  assign wait_pop = rel_valid ? (rel_cls ? 2'b10 : 2'b01) : 2'b00;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_prio_q <= 1'b0;
-    end else if (&wait_can) begin
-      wait_prio_q <= !rel_cls;
-    end
-  end
-
-  // Tracker updates
-  assign open_valid[RX_PORT] = store_head && rx_open_entry;
-  assign open_idx[RX_PORT] = order_free_idx[rx_data_cls];
-  assign open_domain[RX_PORT] = hdr.domain;
-  assign open_dst[RX_PORT] = hdr.dst_id;
-  assign open_port[RX_PORT] = route_port;
-  assign open_valid[WAIT_PORT] = rel_open;
-  assign open_idx[WAIT_PORT] = order_free_idx[rel_cls];
-  assign open_domain[WAIT_PORT] = wait_domain[rel_cls];
-  assign open_dst[WAIT_PORT] = wait_dst_id[rel_cls];
-  assign open_port[WAIT_PORT] = rel_port;
-
-  assign inc_valid[RX_PORT] = (app_valid || hold_app) && app_ordered;
-  assign inc_idx[RX_PORT] = app_entry;
-  assign inc_valid[WAIT_PORT] = rel_route;
-  assign inc_idx[WAIT_PORT] = rel_entry;
-
-  assign held_set[RX_PORT] = hold_app && app_ordered;
-  assign held_set_idx[RX_PORT] = app_entry;
-  assign held_set[WAIT_PORT] = rel_lookup;
-  assign held_set_idx[WAIT_PORT] = rel_entry;
-  assign held_clear = coh_link_valid && msg_ordered_q[coh_link_slot];
-  assign held_clear_idx = msg_entry_q[coh_link_slot];
 
   // Queues and error jobs
 
@@ -740,9 +613,6 @@ module csw_ingress
 
   // A release from a slice takes the first append port ahead of the wait
   // queues, which then hold their heads for a cycle.
-  logic [VOQ_W-1:0] rel_voq;
-
-  assign rel_voq = VOQ_W'(32'(rel_cls ? CLS_DAT : CLS_REQ) * NUM_PORTS + 32'(rel_port));
 
   always_comb begin
     if (coh_link_valid) begin
@@ -754,12 +624,12 @@ module csw_ingress
       voq_app_vc[WAIT_PORT] = msg_vc_q[coh_link_slot];
       voq_app_entry[WAIT_PORT] = msg_entry_q[coh_link_slot];
     end else begin
-      voq_app_valid[WAIT_PORT] = rel_route && !rel_lookup;
+      voq_app_valid[WAIT_PORT] = rel_link;
       voq_app_voq[WAIT_PORT] = rel_voq;
-      voq_app_slot[WAIT_PORT] = wait_slot[rel_cls];
-      voq_app_len[WAIT_PORT] = wait_len[rel_cls];
+      voq_app_slot[WAIT_PORT] = rel_slot;
+      voq_app_len[WAIT_PORT] = rel_len;
       voq_app_ordered[WAIT_PORT] = 1'b1;
-      voq_app_vc[WAIT_PORT] = wait_vc[rel_cls];
+      voq_app_vc[WAIT_PORT] = rel_vc;
       voq_app_entry[WAIT_PORT] = rel_entry;
     end
 
@@ -834,7 +704,7 @@ module csw_ingress
       .hdr_waddr_i    (alloc_slot),
       .hdr_wdata_i    (hdr),
       .rx_job_valid_i (job_valid || rel_job),
-      .rx_job_slot_i  (job_valid ? job_slot : wait_slot[rel_cls]),
+      .rx_job_slot_i  (job_valid ? job_slot : rel_slot),
       .rx_job_type_i  (job_valid ? job_type : ERR_UNROUTABLE),
       .rx_job_log_i   (!job_valid),
       .tmo_job_valid_i(tmo_valid),
@@ -924,7 +794,7 @@ module csw_ingress
         .rx_slot_i        (app_slot),
         .rx_kind_i        (coh_kind),
         .wait_app_i       (rel_lookup),
-        .wait_slot_i      (wait_slot[0]),
+        .wait_slot_i      (rel_slot),
         .flit_next_i      (flit_next_q),
         .msg_len_i        (msg_len_q),
         .free_valid_o     (coh_free_valid),
@@ -1053,8 +923,8 @@ module csw_ingress
         msg_lookup_q[alloc_slot] <= cop_valid && cop_kind == COP_LOOKUP;
       end
       if (rel_route) begin
-        msg_entry_q[wait_slot[rel_cls]] <= rel_entry;
-        msg_voq_q[wait_slot[rel_cls]]   <= rel_voq;
+        msg_entry_q[rel_slot] <= rel_entry;
+        msg_voq_q[rel_slot]   <= rel_voq;
       end
       if (hold_app) begin
         msg_voq_q[app_slot] <= app_voq;
@@ -1143,7 +1013,6 @@ module csw_ingress
   end
 
   `CSW_ASSERT(NextWritesApart, next_writes_apart)
-  `CSW_ASSERT(ReleaseJobAlone, rel_job |-> !job_valid)
   `CSW_ASSERT(RxKnown, !$isunknown({rx_valid_i, link_up_i}))
 
 `ifndef SYNTHESIS
