@@ -28,6 +28,9 @@ The unit is split into these modules:
      - virtual output queues, head age, head timeout, allocator requests
    * - ``csw_ingress_err``
      - error queue, header copy, error responses, error events
+   * - ``csw_order_route``
+     - routing of ordered messages: tracker lookups, wait queues and their
+       release
    * - ``csw_order``
      - ordering tracker: domain entries, their counts and egress pins
    * - ``csw_order_queue``
