@@ -177,9 +177,10 @@ among the heads that have at least one path open to them in this cycle (an
 aged head wins over the others). That head then requests paths:
 
 * An unpinned head requests every unfenced path that holds at least 16 free
-  flits of credit. The credit count is registered, so the flags are a cycle
-  old. If no unfenced path is above the threshold, it requests every
-  unfenced path.
+  flits of credit. If no unfenced path is above the threshold, it requests
+  every unfenced path. The credit count and the resulting set of paths are
+  registered, to keep them out of the grant path, so the set is two cycles
+  old. The fence bits mask it again in the current cycle.
 * A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
   and waits while that path's middle element is fenced.
 * A path is open to a head when the head's VC, or any VC of its class for an

@@ -102,15 +102,26 @@ module csw_fab_first
     end
   end
 
-  // Paths an unpinned head may take
-  logic [NUM_PATHS-1:0] path_open, path_preferred, path_choice;
+  // Paths an unpinned head may take. The choice is registered to keep the
+  // threshold fallback out of the grant path, and masked again with the
+  // fence so that a path is closed from the fence's first cycle.
+  logic [NUM_PATHS-1:0] path_open, path_preferred, path_choice_d, path_choice_q, path_choice;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
       path_open[o] = !fence_i[o%NUM_MIDDLE];
     end
     path_preferred = path_open & above_q;
-    path_choice = (path_preferred != '0) ? path_preferred : path_open;
+    path_choice_d = (path_preferred != '0) ? path_preferred : path_open;
+    path_choice = path_choice_q & path_open;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_choice_q <= '1;
+    end else begin
+      path_choice_q <= path_choice_d;
+    end
   end
 
   // Busy windows, as in the flat allocator
