@@ -150,6 +150,8 @@ module csw_slice_core
   logic [TRK_GEN_W-1:0] free_gen;
   logic trk_alloc, trk_upd, trk_close;
   trk_entry_t alloc_entry, upd_entry;
+  trk_cold_t alloc_cold, upd_cold;
+  trk_cold_t s4_tgt_cold;
   logic tmo_enable;
   logic tmo_valid;
   logic [TRK_IDX_W-1:0] tmo_idx;
@@ -200,6 +202,12 @@ module csw_slice_core
       .upd_entry_i  (upd_entry),
       .upd_gen_i    (s4_tgt_gen_q),
       .close_i      (trk_close),
+      .cold_re_i    (s3_q.valid),
+      .cold_raddr_i (tgt_idx),
+      .cold_rdata_o (s4_tgt_cold),
+      .cold_we_i    (trk_alloc || trk_upd),
+      .cold_waddr_i (trk_alloc ? free_idx : s4_tgt_idx_q),
+      .cold_wdata_i (trk_alloc ? alloc_cold : upd_cold),
       .timeout_i    (trk_timeout_i),
       .tmo_enable_i (tmo_enable),
       .tmo_valid_o  (tmo_valid),
@@ -540,6 +548,7 @@ module csw_slice_core
       .tgt_idx_i    (s4_tgt_idx_q),
       .tgt_gen_i    (s4_tgt_gen_q),
       .tgt_entry_i  (s4_tgt_entry_q),
+      .tgt_cold_i   (s4_tgt_cold),
       .tgt_expired_i(s4_tgt_expired_q),
       .free_any_i   (free_any),
       .free_req_i   (free_req),
@@ -549,8 +558,10 @@ module csw_slice_core
       .row_ways_o   (dec_ways_flat),
       .alloc_o      (trk_alloc_raw),
       .alloc_entry_o(alloc_entry),
+      .alloc_cold_o (alloc_cold),
       .upd_o        (trk_upd_raw),
       .upd_entry_o  (upd_entry),
+      .upd_cold_o   (upd_cold),
       .close_o      (trk_close),
       .park_o       (dec_park),
       .park_any_o   (pend_park_any),
@@ -691,6 +702,7 @@ module csw_slice_core
   `CSW_ASSERT(RelRoom, s4_q.valid && dec_rel.valid |-> rel_count < QCNT_W'(QUEUE_DEPTH))
   `CSW_ASSERT(GenRoom, s4_q.valid && dec_gen.valid |-> gen_count < QCNT_W'(QUEUE_DEPTH))
   `CSW_ASSERT(TmoEvtRoom, tmo_evt.valid |-> 32'(tmo_evt_count) < TMO_EVT_DEPTH)
+  `CSW_ASSERT(OneTrackerWrite, !(trk_alloc && trk_upd))
   `CSW_ASSERT(NoSameSetInFlight, s2_q.valid && s3_q.valid |->
               set_of(s2_q.hdr.addr) != set_of(s3_q.hdr.addr))
 

@@ -38,6 +38,7 @@ module csw_slice_decide
     input  logic       [   TRK_IDX_W-1:0] tgt_idx_i,
     input  logic       [   TRK_GEN_W-1:0] tgt_gen_i,
     input  trk_entry_t                    tgt_entry_i,
+    input  trk_cold_t                     tgt_cold_i,
     input  logic                          tgt_expired_i,
     // Free tracker entry, now
     input  logic                          free_any_i,
@@ -50,8 +51,10 @@ module csw_slice_decide
     // Tracker changes
     output logic                          alloc_o,
     output trk_entry_t                    alloc_entry_o,
+    output trk_cold_t                     alloc_cold_o,
     output logic                          upd_o,
     output trk_entry_t                    upd_entry_o,
+    output trk_cold_t                     upd_cold_o,
     output logic                          close_o,
     // Pending table
     output logic                          park_o,
@@ -130,7 +133,7 @@ module csw_slice_decide
   assign tmo_ok      = tgt_found_i && tgt_expired_i && tgt_entry_i.line == line &&
       tgt_gen_i == op_i.entry_gen;
   assign complete_ok = blk_valid_i && agent_ok_i && blk_entry_i.kind == TRK_REQ &&
-      blk_entry_i.req_agent == agent_i && blk_entry_i.req_txn == op_i.hdr.txn_id;
+      blk_entry_i.req_agent == agent_i && tgt_cold_i.req_txn == op_i.hdr.txn_id;
 
   // Snoop targets. A row with an uncorrectable way may have lost sharers, so
   // the snoop that finds it goes to everyone, as in broadcast mode.
@@ -178,6 +181,8 @@ module csw_slice_decide
     way_t [SF_WAYS-1:0] row;
     trk_entry_t entry;
     trk_entry_t fresh;
+    trk_cold_t cold;
+    trk_cold_t fresh_cold;
     logic [NUM_AGENTS-1:0] waiting;
     logic [NUM_AGENTS-1:0] covered;
     logic [SF_WAY_W-1:0] way;
@@ -210,6 +215,8 @@ module csw_slice_decide
     tmo_evt_o    = '0;
     bi_timeout_o = 1'b0;
     entry        = tgt_entry_i;
+    cold         = tgt_cold_i;
+    fresh_cold   = '0;
     waiting      = tgt_entry_i.waiting[NUM_AGENTS-1:0];
 
     fresh           = '0;
@@ -246,8 +253,8 @@ module csw_slice_decide
             fresh.kind      = TRK_REQ;
             fresh.way       = way;
             fresh.way_valid = 1'b1;
-            fresh.req_node  = op_i.hdr.src_id;
-            fresh.req_txn   = op_i.hdr.txn_id;
+            fresh_cold.req_node = op_i.hdr.src_id;
+            fresh_cold.req_txn  = op_i.hdr.txn_id;
             rel_o.valid     = 1'b1;
           end
         end else if (!victim_ok_i || !free_any_i) begin
@@ -260,15 +267,15 @@ module csw_slice_decide
           fresh.line               = victim_addr[ADDR_W-1:SLICE_W];
           fresh.way                = victim_way_i;
           fresh.way_valid          = 1'b1;
-          fresh.snp_opcode         = OP_BI_SNP;
-          fresh.snp_src            = NODE_SWITCH;
-          fresh.snp_orig           = NODE_SWITCH;
-          fresh.snp_txn            = TXN_W'(free_idx_i);
+          fresh_cold.snp_opcode    = OP_BI_SNP;
+          fresh_cold.snp_src       = NODE_SWITCH;
+          fresh_cold.snp_orig      = NODE_SWITCH;
+          fresh_cold.snp_txn       = TXN_W'(free_idx_i);
           fresh.waiting            = MAX_AGENTS'(victim_live);
           mc_load_o.valid          = 1'b1;
           mc_load_o.entry          = free_idx_i;
           mc_load_o.targets        = MAX_AGENTS'(victim_live);
-          mc_load_o.hdr            = switch_hdr(OP_BI_SNP, '0, fresh.snp_txn, victim_addr,
+          mc_load_o.hdr            = switch_hdr(OP_BI_SNP, '0, fresh_cold.snp_txn, victim_addr,
                                                 NODE_SWITCH);
           mc_load_o.hdr.agent_mask = free_tag;
           park_o                   = 1'b1;
@@ -294,10 +301,10 @@ module csw_slice_decide
           if (snoop_join) begin
             upd_o                = 1'b1;
             entry.own_snoop      = 1'b1;
-            entry.snp_opcode     = op_i.hdr.opcode;
-            entry.snp_src        = op_i.hdr.src_id;
-            entry.snp_txn        = op_i.hdr.txn_id;
-            entry.snp_orig       = op_i.hdr.orig_id;
+            cold.snp_opcode      = op_i.hdr.opcode;
+            cold.snp_src         = op_i.hdr.src_id;
+            cold.snp_txn         = op_i.hdr.txn_id;
+            cold.snp_orig        = op_i.hdr.orig_id;
             entry.waiting        = entry.waiting | MAX_AGENTS'(targets);
             mc_load_o.entry      = tgt_idx_i;
             snoop_hdr.agent_mask = tgt_tag;
@@ -306,12 +313,12 @@ module csw_slice_decide
             fresh.kind           = TRK_SNP;
             fresh.way            = hit_way_i;
             fresh.way_valid      = hit_i;
-            fresh.snp_opcode     = op_i.hdr.opcode;
-            fresh.snp_src        = op_i.hdr.src_id;
-            fresh.snp_txn        = op_i.hdr.txn_id;
-            fresh.snp_orig       = op_i.hdr.orig_id;
+            fresh_cold.snp_opcode = op_i.hdr.opcode;
+            fresh_cold.snp_src    = op_i.hdr.src_id;
+            fresh_cold.snp_txn    = op_i.hdr.txn_id;
+            fresh_cold.snp_orig   = op_i.hdr.orig_id;
             fresh.waiting        = MAX_AGENTS'(targets);
-            fresh.keep           = MAX_AGENTS'(targets & holder_bit);
+            fresh_cold.keep      = MAX_AGENTS'(targets & holder_bit);
             mc_load_o.entry      = free_idx_i;
             snoop_hdr.agent_mask = free_tag;
           end
@@ -328,7 +335,7 @@ module csw_slice_decide
         rel_o.drop  = !count_ok;
         if (count_ok) begin
           waiting = waiting & ~agent_bit;
-          if (is_inval && hit_i && !tgt_entry_i.keep[agent_i] &&
+          if (is_inval && hit_i && !tgt_cold_i.keep[agent_i] &&
               !(blk_is_req && blk_entry_i.req_agent == agent_i)) begin
             row[hit_way_i].sharers = row[hit_way_i].sharers & ~agent_bit;
             row_write_o = 1'b1;
@@ -375,8 +382,8 @@ module csw_slice_decide
           upd_o             = 1'b1;
           tmo_evt_o.valid   = 1'b1;
           tmo_evt_o.etype   = ERR_TRK_TIMEOUT;
-          tmo_evt_o.hdr     = switch_hdr(entry.snp_opcode, entry.snp_src, entry.snp_txn,
-                                         op_i.hdr.addr, entry.snp_orig);
+          tmo_evt_o.hdr     = switch_hdr(cold.snp_opcode, cold.snp_src, cold.snp_txn,
+                                         op_i.hdr.addr, cold.snp_orig);
           mc_cancel_o.valid = waiting != '0;
           mc_cancel_o.entry = tgt_idx_i;
           unique case (entry.kind)
@@ -385,7 +392,7 @@ module csw_slice_decide
                 // The home has not snooped, so the requester is answered
                 gen_o.valid      = 1'b1;
                 gen_o.cls        = CLS_DAT;
-                gen_o.hdr        = switch_hdr(OP_DATA_ERR, entry.req_node, entry.req_txn,
+                gen_o.hdr        = switch_hdr(OP_DATA_ERR, cold.req_node, cold.req_txn,
                                               op_i.hdr.addr, '0);
                 gen_o.hdr.len    = LEN_W'(LINE_FLITS);
                 gen_o.hdr.status = ST_TIMEOUT;
@@ -413,8 +420,8 @@ module csw_slice_decide
               waiting != '0) begin
             gen_o.valid          = 1'b1;
             gen_o.cls            = CLS_RSP;
-            gen_o.hdr            = switch_hdr(OP_RSP_ERR, entry.snp_src, entry.snp_txn,
-                                              op_i.hdr.addr, entry.snp_orig);
+            gen_o.hdr            = switch_hdr(OP_RSP_ERR, cold.snp_src, cold.snp_txn,
+                                              op_i.hdr.addr, cold.snp_orig);
             gen_o.hdr.status     = ST_TIMEOUT;
             gen_o.hdr.agent_mask = MAX_AGENTS'(waiting);
           end
@@ -432,7 +439,9 @@ module csw_slice_decide
     wake_any_o    = close_o;
     row_ways_o    = row;
     alloc_entry_o = fresh;
+    alloc_cold_o  = fresh_cold;
     upd_entry_o   = entry;
+    upd_cold_o    = cold;
   end
 
   // The snoop's own fields and the block entry's counters are not needed here

@@ -46,6 +46,13 @@ module csw_trk
     input  trk_entry_t                  upd_entry_i,
     input  logic       [ TRK_GEN_W-1:0] upd_gen_i,
     input  logic                        close_i,
+    // Cold entry state, read in the check stage and written in decide
+    input  logic                        cold_re_i,
+    input  logic       [ TRK_IDX_W-1:0] cold_raddr_i,
+    output trk_cold_t                   cold_rdata_o,
+    input  logic                        cold_we_i,
+    input  logic       [ TRK_IDX_W-1:0] cold_waddr_i,
+    input  trk_cold_t                   cold_wdata_i,
     // Timeouts
     input  logic       [          15:0] timeout_i,
     input  logic                        tmo_enable_i,
@@ -292,6 +299,23 @@ module csw_trk
   // The pickers' one-hot grants are not needed, only their indexes
   logic unused_grants;
   assign unused_grants = ^{free_gnt};
+
+  // Cold state. A read and a write of one entry in the same cycle belong to
+  // operations of different sets, and the reader then drops the entry on its
+  // line check, so the old data it gets is never used.
+  csw_ram_1r1w #(
+      .DEPTH          (TRK_ENTRIES),
+      .WIDTH          ($bits(trk_cold_t)),
+      .CHECK_COLLISION(1'b0)
+  ) u_cold (
+      .clk_i  (clk_i),
+      .we_i   (cold_we_i),
+      .waddr_i(cold_waddr_i),
+      .wdata_i(cold_wdata_i),
+      .re_i   (cold_re_i),
+      .raddr_i(cold_raddr_i),
+      .rdata_o(cold_rdata_o)
+  );
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, TRK_ENTRIES % SCAN_WIDTH == 0 && NUM_AGENTS <= MAX_AGENTS)

@@ -371,24 +371,29 @@ package csw_pkg;
     TRK_BI  = 2'd2
   } trk_kind_e;
 
-  // Tracker entry state besides valid, generation, expired and start
+  // Tracker entry state that the searches read, kept in flops, besides
+  // valid, generation, expired and start
   typedef struct packed {
     trk_kind_e             kind;
     logic [LINE_W-1:0]     line;
     logic [SF_WAY_W-1:0]   way;
     logic                  way_valid;
     logic [AGENT_W-1:0]    req_agent;
+    logic [MAX_AGENTS-1:0] waiting;
+    logic                  completed;
+    logic                  own_snoop;
+  } trk_entry_t;
+
+  // Tracker entry state that only the decide stage reads, kept in a RAM
+  typedef struct packed {
     logic [NODE_W-1:0]     req_node;
     logic [TXN_W-1:0]      req_txn;
     opcode_e               snp_opcode;
     logic [NODE_W-1:0]     snp_src;
     logic [TXN_W-1:0]      snp_txn;
     logic [NODE_W-1:0]     snp_orig;
-    logic [MAX_AGENTS-1:0] waiting;
     logic [MAX_AGENTS-1:0] keep;
-    logic                  completed;
-    logic                  own_snoop;
-  } trk_entry_t;
+  } trk_cold_t;
 
   // Pipeline stages after arbitrate, which hold a set
   localparam int unsigned SLICE_BUSY_STAGES = 4;
