@@ -78,7 +78,7 @@ ELAB_BLACKBOXES = $(CSW_MACROS)
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows of the mutant table run in CI, added as each unit lands
 # The egress buffer's row stays out until its equivalence proof closes.
-MUTANT_UNITS ?= ingress alloc egress_credit regs err route_compute
+MUTANT_UNITS ?= ingress alloc egress_credit regs err route_compute coh_net snp_mcast
 MUTANT_JOBS ?= 2
 
 # Fails the recipe when a file that a target depends on is missing
