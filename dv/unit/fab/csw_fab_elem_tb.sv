@@ -851,7 +851,8 @@ module csw_fab_elem_tb
     reset_model();
     rst_n = 1'b0;
     cyc = 0;
-    repeat (3) @(negedge clk);
+    repeat (3) reset_step();
+    cyc = 0;
     rst_n = 1'b1;
 
     if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "ority") run_priority();
