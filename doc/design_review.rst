@@ -44,7 +44,11 @@ First review
        granted into the first stage and not departed (pins the middle path).
      - ordering half: unit tests ``ing16_order`` and ``ing8_order`` check
        ``pinned`` and ``path`` of every offered head against their model;
-       the fence half comes with the multistage fabric
+       fence half: top-level ``fab_fence_stuck`` fences each middle element
+       while a blocked egress holds ordered domains inside it and more wait
+       behind it, and ``fab_fence_each`` fences each in turn under ordered
+       random traffic; both pass in the pooling, 16-port multistage and
+       32-port corner builds
    * - DR-3
      - A read completes at the home's ingress and its tracker entry closes
        while the data still waits in the requester's egress. A later snoop
@@ -90,7 +94,11 @@ First review
      - medium
      - Wiring given for E elements and 8/E planes. Multistage sizes are 16
        and 32 only.
-     - later, with the multistage fabric
+     - top-level ``fab_all_pairs`` in the 16-port multistage build (and the
+       pooling and 32-port corner builds): every pair takes each of its eight
+       paths, seen by a monitor on the element inputs, unfenced and with each
+       middle element fenced. Its checks pass, and the run is a known failure
+       for an assertion that fires in reset from its random start state.
    * - DR-8
      - Output arbitration by class and age makes every output grant the same
        oldest input, so one iteration matches about 64% of a 16 x 16 switch.
@@ -111,7 +119,9 @@ First review
      - Unordered heads request every non-fenced path above a credit threshold.
        In the flat fabric the grant drives the buffer read address in its own
        cycle, so no bypass register is needed for the 5-cycle latency.
-     - zero-load latency run (``make dv-perf``); multistage part later
+     - zero-load latency run (``make dv-perf``); in the pooling build the
+       saturation and fenced-load runs of ``make dv-perf``
+       (``perf_throughput``, ``perf_fenced``)
    * - DR-10
      - A caching read holds its tracker entry for over 110 cycles, so 56
        entries carry only half a lookup per bank per cycle.
