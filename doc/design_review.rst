@@ -46,10 +46,11 @@ First review
        while that path is fenced, and grants nothing onto a fenced path.
      - ordering half: unit tests ``ing16_order`` and ``ing8_order`` check
        ``pinned`` and ``path`` of every offered head against their model;
-       fence half: assertions ``PinnedGrantOnPin`` and ``NoGrantIntoFence``
-       of ``csw_fab_first`` hold in every multistage run. The top-level
-       test that fences an element with a domain inside it and queued
-       behind it is not written yet
+       fence half: top-level ``fab_fence_stuck`` fences each middle element
+       while a blocked egress holds ordered domains inside it and more wait
+       behind it, and ``fab_fence_each`` fences each in turn under ordered
+       random traffic; both pass in the pooling, 16-port multistage and
+       32-port corner builds
    * - DR-3
      - A read completes at the home's ingress and its tracker entry closes
        while the data still waits in the requester's egress. A later snoop
@@ -105,12 +106,10 @@ First review
      - Wiring given for E elements and 8/E planes. Multistage sizes are 16
        and 32 only, and ``FABRIC = 1`` at any other port count stops
        elaboration.
-     - ``smoke``, ``sweep``, ``multiflit`` and ``contiguity`` pass at 16 and
-       32 ports with the multistage fabric (``make top-test`` with those
-       parameters), and the assertion ``EgressGetsOwnFlits`` checks every
-       flit out of the third stage. A test list entry for the 16-port
-       multistage configuration and the all-pairs test over every path are
-       not in the suite yet
+     - top-level ``fab_all_pairs`` in the 16-port multistage build (and the
+       pooling and 32-port corner builds): every pair takes each of its eight
+       paths, seen by a monitor on the element inputs, unfenced and with each
+       middle element fenced. Its checks pass.
    * - DR-8
      - Output arbitration by class and age makes every output grant the same
        oldest input, so one iteration matches about 64% of a 16 x 16 switch.
@@ -134,10 +133,9 @@ First review
        fabric elements take a message in its tail's arrival cycle and keep a
        bypass register for a single flit granted then, so each adds two
        cycles.
-     - zero-load latency run (``make dv-perf``); in the pooling build
-       ``perf_latency`` gives 9 cycles and ``perf_throughput`` 89.8%
-       (``make top-test``, ``BUILD=pooling``). The timing of the first-stage
-       allocator has not been synthesized yet
+     - zero-load latency run (``make dv-perf``); in the pooling build the
+       saturation and fenced-load runs of ``make dv-perf``
+       (``perf_throughput``, ``perf_fenced``)
    * - DR-10
      - A caching read holds its tracker entry for over 110 cycles, so 56
        entries carry only half a lookup per bank per cycle.
