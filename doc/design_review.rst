@@ -32,9 +32,9 @@ First review
        queue, which later ordered messages of that class join.
      - unit tests ``ing16_order`` and ``ing8_order`` (wait queues with
        every entry of a class live, release into a changed table,
-       pins off the table); top-level ``route_update`` (a known failure
-       until its model follows the wait rule); the DR-1 stall test of the
-       top level is not written yet
+       pins off the table); top-level ``order_full``, ``order_pin``,
+       ``order_random`` and ``route_update``, which pass in the coherent
+       and 8-port builds
    * - DR-2
      - A domain pinned through a middle element has one message inside it and
        one still queued when the element is fenced. The queued one may not
@@ -83,9 +83,10 @@ First review
        its entry.
      - ordering half: unit tests ``ing16_timeout`` and ``ing8_timeout`` time
        out ordered heads while the tracker counts are checked by assertion
-       (no underflow, no overflow); top-level ``err_timeout`` and
-       ``link_reset`` pass with the tracker in; a top-level test that repeats
-       the timeout past the entry count is not written yet. Ingress side of
+       (no underflow, no overflow); top-level ``order_timeout`` (discards
+       repeated past the entry count, then a route write moves every
+       domain), ``order_link_cut``, ``err_timeout`` and ``link_reset`` pass
+       in the coherent and 8-port builds. Ingress side of
        the slice half: unit tests ``ing16_slice`` and ``ing16_timeout``
        (held messages are outside the VOQs, so a head timeout of two ticks
        never discards them; stale verdicts with random slot and generation
