@@ -283,18 +283,54 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-These were measured in the 32-port pooling build (``NUM_PORTS = 32``,
-``VCS_PER_CLASS = 2``, ``FLIT_W = 256``) with the top-level performance tests
-run by ``make top-test BUILD=pooling TEST=perf_latency`` and ``TEST=
-perf_throughput``. The fenced throughput and the 32-port corner with four VCs
-and 512-bit flits have not been measured yet.
+These come from the top-level performance tests of ``make dv-perf``, each
+run alone with ``make top-test BUILD=<build> TEST=<test>`` on its seed of the
+test list. The pooling build is 32 ports, two VCs per class and 256-bit
+flits, the 32-port corner (``max32``) four VCs per class and 512-bit flits,
+and ``ms16`` 16 ports with one VC per class.
 
-==========================================  ========  ==========
-Figure                                      Measured  Target
-==========================================  ========  ==========
-zero-load latency, single-flit request      9 cycles  at most 10
-uniform random, saturation, all classes     89.8%     at least 80%
-==========================================  ========  ==========
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Test
+     - Build
+     - Measured
+     - Target
+   * - zero-load latency, single-flit request
+     - ``perf_latency``
+     - pooling
+     - 9 cycles
+     - at most 10
+   * - zero-load latency, single-flit request
+     - ``perf_latency``
+     - max32
+     - 9 cycles
+     - none set
+   * - uniform random traffic at saturation, all classes
+     - ``perf_throughput``
+     - pooling
+     - 89.6%
+     - at least 80%
+   * - uniform random traffic at saturation, all classes
+     - ``perf_throughput``
+     - max32
+     - 88.0%
+     - at least 80%
+   * - uniform random traffic at saturation, all classes
+     - ``perf_throughput``
+     - ms16
+     - 90.8%
+     - at least 80%
+   * - the same with middle element 0 fenced, against unfenced
+     - ``perf_fenced``
+     - pooling
+     - 78.2% (70.2% against 89.8%)
+     - at least 70%
+
+With one of four middle elements fenced, six of the eight paths out of each
+input element remain, so the first stage can carry at most 75% of port
+bandwidth. The fenced figure is close to that limit.
 
 Checks
 ------
