@@ -126,9 +126,9 @@ First review
        bypass register for a single flit granted then, so each adds two
        cycles.
      - zero-load latency run (``make dv-perf``); in the pooling build
-       ``perf_latency`` gives 9 cycles and ``perf_throughput`` 89.8%
+       ``perf_latency`` gives 9 cycles and ``perf_throughput`` 89.6%
        (``make top-test``, ``BUILD=pooling``). The timing of the first-stage
-       allocator has not been synthesized yet
+       allocator in place has not been measured yet
    * - DR-10
      - A caching read holds its tracker entry for over 110 cycles, so 56
        entries carry only half a lookup per bank per cycle.
