@@ -41,8 +41,9 @@ module csw_fab
   localparam int unsigned PLANE_W = $clog2(NUM_PLANES);
 
   if (NUM_PORTS != 16 && NUM_PORTS != 32) begin : g_ports_check
-    $fatal(1, "csw_fab: NUM_PORTS = %0d, the multistage fabric is built for 16 or 32 ports",
-           NUM_PORTS);
+    $fatal(
+        1, "csw_fab: NUM_PORTS = %0d, the multistage fabric is built for 16 or 32 ports", NUM_PORTS
+    );
   end
 
   // Fence bits, registered once more so that the grant logic sees a flop

@@ -152,8 +152,8 @@ module csw_fab_first
             allowed = path_choice;
           end
           head_paths[i][c][e] = allowed & vc_room & ~out_busy_q;
-          head_elig[i][c][e] = req_i[i][c][e].valid && !in_busy_q[i] && head_paths[i][c][e] != '0;
-          head_aged[i][c][e] = head_elig[i][c][e] && req_i[i][c][e].aged;
+          head_elig[i][c][e]  = req_i[i][c][e].valid && !in_busy_q[i] && head_paths[i][c][e] != '0;
+          head_aged[i][c][e]  = head_elig[i][c][e] && req_i[i][c][e].aged;
         end
       end
     end
@@ -205,7 +205,7 @@ module csw_fab_first
         pick_head[i][c]  = '0;
         for (int unsigned e = 0; e < NUM_PORTS; e++) begin
           pick_paths[i][c] |= pick_onehot[i][c][e] ? head_paths[i][c][e] : '0;
-          pick_head[i][c]  |= pick_onehot[i][c][e] ? req_i[i][c][e] : '0;
+          pick_head[i][c] |= pick_onehot[i][c][e] ? req_i[i][c][e] : '0;
         end
       end
     end
@@ -276,7 +276,7 @@ module csw_fab_first
     assign req_idx[i] = req_level_any[i][REQ_AGED] ? req_level_idx[i][REQ_AGED] :
                         req_level_idx[i][REQ_ANY];
     assign req_level_update[i][REQ_AGED] = in_granted[i] && req_level_any[i][REQ_AGED];
-    assign req_level_update[i][REQ_ANY]  = in_granted[i] && !req_level_any[i][REQ_AGED];
+    assign req_level_update[i][REQ_ANY] = in_granted[i] && !req_level_any[i][REQ_AGED];
   end
 
   // Grant stage
@@ -363,7 +363,7 @@ module csw_fab_first
       out_len[o] = '0;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         out_cls[o] |= out_gnt[o][i] ? in_cls[i] : '0;
-        out_vc[o]  |= out_gnt[o][i] ? in_vc[i] : '0;
+        out_vc[o] |= out_gnt[o][i] ? in_vc[i] : '0;
         out_len[o] |= out_gnt[o][i] ? in_len[i] : '0;
       end
     end
@@ -398,7 +398,7 @@ module csw_fab_first
       out_left_q <= '0;
       out_busy_q <= '0;
     end else begin
-      in_left_q <= in_left_d;
+      in_left_q  <= in_left_d;
       out_left_q <= out_left_d;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         in_busy_q[i] <= in_left_d[i] != '0;
@@ -462,8 +462,8 @@ module csw_fab_first
       end
     end
 
-    assign out_meta_o[o] = meta_q;
-    assign out_data_o[o] = data_q;
+    assign out_meta_o[o]  = meta_q;
+    assign out_data_o[o]  = data_q;
     assign path_idle_o[o] = owed_q[o] == '0 && !out_granted[o];
 
     `CSW_ASSERT(OneInputPerPath, $onehot0(sel[o]))
@@ -473,9 +473,9 @@ module csw_fab_first
   end
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck,
-                   (NUM_PORTS == 16 || NUM_PORTS == 32) && NUM_MIDDLE == NUM_PORTS / 8 &&
-                   CREDIT_THRESHOLD < EBUF_DEPTH)
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      (NUM_PORTS == 16 || NUM_PORTS == 32) && NUM_MIDDLE == NUM_PORTS / 8 && CREDIT_THRESHOLD < EBUF_DEPTH)
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in_check
     `CSW_ASSERT(PinnedGrantOnPin,

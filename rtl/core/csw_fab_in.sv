@@ -13,27 +13,27 @@
 module csw_fab_in
   import csw_pkg::*;
 #(
-    parameter int unsigned FLIT_W = 256,
+    parameter  int unsigned FLIT_W  = 256,
     localparam int unsigned NUM_OUT = 8,
-    localparam int unsigned OUT_W = 3
+    localparam int unsigned OUT_W   = 3
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic       [        7:0] age_limit_i,
-    input  logic                     tick_i,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic       [       7:0] age_limit_i,
+    input  logic                    tick_i,
     // Upstream link
-    input  fab_meta_t                in_meta_i,
-    input  logic       [ FLIT_W-1:0] in_data_i,
-    input  logic       [  OUT_W-1:0] in_tag_i,
-    output buf_crd_t                 crd_o,
+    input  fab_meta_t               in_meta_i,
+    input  logic       [FLIT_W-1:0] in_data_i,
+    input  logic       [ OUT_W-1:0] in_tag_i,
+    output buf_crd_t                crd_o,
     // Allocator
-    output alloc_req_t               req_o     [NUM_CLASSES][NUM_OUT],
-    input  alloc_gnt_t               gnt_i,
+    output alloc_req_t              req_o      [NUM_CLASSES][NUM_OUT],
+    input  alloc_gnt_t              gnt_i,
     // Read stream toward the crossbar
-    output fab_meta_t                rd_meta_o,
-    output logic       [ FLIT_W-1:0] rd_data_o,
-    output logic       [  OUT_W-1:0] rd_out_o,
-    output logic                     empty_o
+    output fab_meta_t               rd_meta_o,
+    output logic       [FLIT_W-1:0] rd_data_o,
+    output logic       [ OUT_W-1:0] rd_out_o,
+    output logic                    empty_o
 );
 
   localparam int unsigned DEPTH = EBUF_DEPTH;
@@ -66,11 +66,11 @@ module csw_fab_in
 
   always_comb begin
     alloc_slot = '0;
-    free_any = 1'b0;
+    free_any   = 1'b0;
     for (int unsigned s = DEPTH; s > 0; s--) begin
       if (free_q[s-1]) begin
         alloc_slot = PTR_W'(s - 1);
-        free_any = 1'b1;
+        free_any   = 1'b1;
       end
     end
   end
@@ -114,8 +114,8 @@ module csw_fab_in
   msg_info_t done_info;
 
   assign done_q_idx = in_meta_i.head ? Q_W'({in_meta_i.cls, in_tag_i}) : open_q_idx_q;
-  assign done_slot = in_meta_i.head ? alloc_slot : open_head_q;
-  assign done_info = in_meta_i.head ? head_arrival_info : open_info_q;
+  assign done_slot  = in_meta_i.head ? alloc_slot : open_head_q;
+  assign done_info  = in_meta_i.head ? head_arrival_info : open_info_q;
 
   // Buffer lists
   logic [PTR_W-1:0] flit_next_q[DEPTH];
@@ -258,7 +258,7 @@ module csw_fab_in
       localparam int unsigned Q = c * NUM_OUT + o;
       logic from_queue, from_arrival;
 
-      assign from_queue = count_q[Q] != '0;
+      assign from_queue   = count_q[Q] != '0;
       assign from_arrival = arrive_last && done_q_idx == Q_W'(Q);
 
       always_comb begin
@@ -325,10 +325,10 @@ module csw_fab_in
       rd_src_q <= gnt_info.src;
       rd_dst_q <= gnt_info.dst;
     end else if (rd_more) begin
-      rd_head_q <= 1'b0;
+      rd_head_q   <= 1'b0;
       rd_bypass_q <= 1'b0;
-      rd_slot_q <= flit_next_q[rd_slot_q];
-      rd_left_q <= rd_left_q - 1'b1;
+      rd_slot_q   <= flit_next_q[rd_slot_q];
+      rd_left_q   <= rd_left_q - 1'b1;
     end else begin
       rd_valid_q  <= 1'b0;
       rd_bypass_q <= 1'b0;
@@ -376,7 +376,7 @@ module csw_fab_in
   buf_crd_t crd_q;
 
   always_comb begin
-    alloc_vec   = '0;
+    alloc_vec = '0;
     release_vec = '0;
     alloc_vec[alloc_slot] = arrive;
     release_vec[rd_slot_q] = rd_valid_q;
@@ -407,12 +407,9 @@ module csw_fab_in
   `CSW_ASSERT(SlotOnArrival, arrive |-> free_any)
   `CSW_ASSERT(HeadOpensMessage, arrive |-> in_meta_i.head == !open_q)
   `CSW_ASSERT(ArrivalKnown, !$isunknown(in_meta_i.valid))
-  `CSW_ASSERT(LastMatchesLength,
-              arrive_head |-> in_meta_i.last == (in_hdr.len == '0))
-  `CSW_ASSERT(PayloadOnlyForData,
-              arrive_head && in_hdr.len != '0 |-> in_meta_i.cls == CLS_DAT)
-  `CSW_ASSERT(ArrivalGrantMatches,
-              gnt_from_arrival |-> arrive_last && done_q_idx == gnt_q_idx)
+  `CSW_ASSERT(LastMatchesLength, arrive_head |-> in_meta_i.last == (in_hdr.len == '0))
+  `CSW_ASSERT(PayloadOnlyForData, arrive_head && in_hdr.len != '0 |-> in_meta_i.cls == CLS_DAT)
+  `CSW_ASSERT(ArrivalGrantMatches, gnt_from_arrival |-> arrive_last && done_q_idx == gnt_q_idx)
   `CSW_ASSERT(GrantAfterTail, gnt_i.valid |-> !rd_more)
   `CSW_ASSERT(TagInRange, arrive_head |-> !$isunknown(in_tag_i))
   `CSW_ASSERT(FreedSlotWasUsed, rd_valid_q |-> !free_q[rd_slot_q])
