@@ -134,9 +134,10 @@ First review
        fabric elements take a message in its tail's arrival cycle and keep a
        bypass register for a single flit granted then, so each adds two
        cycles.
-     - zero-load latency run (``make dv-perf``); in the pooling build the
-       saturation and fenced-load runs of ``make dv-perf``
-       (``perf_throughput``, ``perf_fenced``)
+     - zero-load latency and saturation runs of ``make dv-perf``
+       (``perf_latency``, ``perf_throughput``, ``perf_fenced``) in the pooling
+       build. The timing of the first-stage allocator in place has not been
+       measured yet
    * - DR-10
      - A caching read holds its tracker entry for over 110 cycles, so 56
        entries carry only half a lookup per bank per cycle.
