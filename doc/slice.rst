@@ -356,9 +356,14 @@ synthesis.
 Tracker
 -------
 
-The tracker has 192 entries, of which REQ entries may take at most 128. Every
-entry is in flops, so the stage 2 compare covers all entries at once. Each
-entry keeps:
+The tracker has 192 entries, of which REQ entries may take at most 128. The
+fields that the searches read (kind, line, way, requester agent, waiting mask
+and flags) are in flops, so the stage 2 compare covers all entries at once.
+The fields that only the decide stage reads (requester node and ``txn_id``,
+the stored snoop and the keep mask) are in a 192-entry RAM, read in stage 3
+at the index of the one entry the operation works on and written in stage 4.
+A decide allocates an entry or changes one, never both, so one write port is
+enough. Each entry keeps:
 
 .. list-table::
    :header-rows: 1
@@ -425,12 +430,12 @@ run on it.
    * - Figure
      - Value
    * - cells
-     - 223,426
+     - 168,021
    * - registers
-     - 45,001
+     - 29,743
    * - worst setup slack before layout
-     - +42 ps
+     - +67 ps
 
-The tracker is about a fifth of the cells, because every entry is in flops.
-The conflict-free Lookup stream of the smoke test (``make unit-test
-UNIT=slice``) is taken at one Lookup per cycle, 32 in 32 cycles.
+Most of the registers are the tracker's searched fields and the pending
+table's flags. The conflict-free Lookup stream of the smoke test (``make
+unit-test UNIT=slice``) is taken at one Lookup per cycle, 32 in 32 cycles.
