@@ -436,6 +436,7 @@ run on it.
    * - worst setup slack before layout
      - +67 ps
 
-Most of the registers are the tracker's searched fields and the pending
-table's flags. The conflict-free Lookup stream of the smoke test (``make
-unit-test UNIT=slice``) is taken at one Lookup per cycle, 32 in 32 cycles.
+Most of the registers are the searched fields, generations and start times
+of the tracker entries. The conflict-free Lookup stream of the smoke test
+(``make unit-test UNIT=slice``) is taken at one Lookup per cycle, 32 in 32
+cycles.
