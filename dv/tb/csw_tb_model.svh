@@ -30,6 +30,7 @@ class csw_group;
   bit        done;
   bit        lost;
   bit        may_vanish;
+  bit        late_ok;
   bit        ordered;
   string     dom_key;
   longint    deliver_cycle;
@@ -80,6 +81,8 @@ typedef struct {
   longint cycle;
 } err_event_t;
 
+typedef class csw_coh;
+
 class csw_model;
   localparam int TRACKER_ENTRIES = 4;
   // Cycles by which the model's count of domains in flight may lag the
@@ -88,6 +91,7 @@ class csw_model;
   localparam int CAP_SLACK = 12;
 
   csw_cfg cfg;
+  csw_coh coh;
 
   // Route table versions, each valid for headers from its cycle on
   longint      rt_from[ROUTE_ENTRIES][$];
@@ -209,6 +213,13 @@ class csw_model;
 
   function logic [31:0] route_now(int dst);
     return rt_val[dst][rt_val[dst].size()-1];
+  endfunction
+
+  function bit route_has(int dst, int port);
+    int ports[$];
+    candidates(route_now(dst), ports);
+    foreach (ports[i]) if (ports[i] == port) return 1'b1;
+    return 1'b0;
   endfunction
 
   function int candidate_count(int dst);
@@ -387,6 +398,22 @@ class csw_model;
                 framing_bad ? cycle : msg.hdr_cycle);
       drop(g, cycle);
       return;
+    end
+
+    // Home snoops and back-invalidate responses end in the filter, and a
+    // snoop answer that comes after its entry timed out is dropped
+    if (cfg.filter_present && coh != null) begin
+      if (h.mcast && cls inside {CLS_RSP, CLS_DAT} && coh.allow_trk_timeout) g.late_ok = 1'b1;
+      if (h.dst_id == NODE_BCAST) begin
+        coh.on_home_snoop(msg, cycle);
+        g.done = 1'b1;
+        return;
+      end
+      if (h.dst_id == NODE_SWITCH) begin
+        coh.bi_responses++;
+        g.done = 1'b1;
+        return;
+      end
     end
 
     candidates(route_at(int'(h.dst_id), msg.hdr_cycle), cands);
@@ -773,6 +800,12 @@ class csw_model;
       return;
     end
 
+    // Snoop copies and answers made by the filter
+    if (cfg.filter_present && coh != null && coh.on_generated(port, side, flit, cycle)) begin
+      generated++;
+      return;
+    end
+
     csw_log::error($sformatf("port %0d tx: unexpected message on class %0d VC %0d: %s", port,
                              side.cls, side.vc, hdr_str(h)));
   endfunction
@@ -797,7 +830,7 @@ class csw_model;
     int count = 0;
     foreach (by_tag[tag]) begin
       csw_group g = by_tag[tag];
-      if (g.armed && !g.done && !g.may_vanish) count++;
+      if (g.armed && !g.done && !g.may_vanish && !g.late_ok) count++;
     end
     return count;
   endfunction
@@ -806,7 +839,7 @@ class csw_model;
     int missing = 0;
     foreach (by_tag[tag]) begin
       csw_group g = by_tag[tag];
-      if (g.done) continue;
+      if (g.done || (g.armed && g.late_ok)) continue;
       if (!g.armed) begin
         csw_log::error($sformatf("message tag %0d from port %0d never finished at its sender",
                                  tag, g.msg.src_port));
@@ -827,6 +860,7 @@ class csw_model;
       end
     end
     if (missing > 10) csw_log::error($sformatf("%0d messages missing in all", missing));
+    if (cfg.filter_present && coh != null) coh.drain_check();
   endfunction
 
   // Capture: the error the switch logs first after the capture was emptied
