@@ -15,7 +15,7 @@ module csw_coh_net
     parameter int unsigned NUM_PORTS     = 16,
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned NUM_AGENTS    = 16,
-    parameter int unsigned OP_DEPTH      = 4
+    parameter int unsigned OP_DEPTH      = 2
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -65,18 +65,29 @@ module csw_snp_mcast
     end
   end
 
-  // Column masks of this cycle's load and cancel
-  logic [ENTRIES-1:0] load_col;
-  logic [ENTRIES-1:0] cancel_col;
+  // Column masks of the load and the cancel, decoded before the register
+  // because every agent's pending row reads them
+  logic [ENTRIES-1:0] load_col_d, load_col;
+  logic [ENTRIES-1:0] cancel_col_d, cancel_col;
 
   always_comb begin
-    load_col   = '0;
-    cancel_col = '0;
-    if (load_q.valid) begin
-      load_col[load_q.entry] = 1'b1;
+    load_col_d   = '0;
+    cancel_col_d = '0;
+    if (load_i.valid) begin
+      load_col_d[load_i.entry] = 1'b1;
     end
-    if (cancel_q.valid) begin
-      cancel_col[cancel_q.entry] = 1'b1;
+    if (cancel_i.valid) begin
+      cancel_col_d[cancel_i.entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_col   <= '0;
+      cancel_col <= '0;
+    end else begin
+      load_col   <= load_col_d;
+      cancel_col <= cancel_col_d;
     end
   end
 
@@ -98,11 +109,31 @@ module csw_snp_mcast
     room_wide[NUM_PORTS-1:0] = room;
   end
 
+  // Agent table, kept here so that the pick starts from local flops. A table
+  // write reaches the copies a cycle later.
+  agent_cfg_t [NUM_AGENTS-1:0] agent_q;
+  logic [NUM_AGENTS-1:0] on_port[NUM_PORTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_q <= '0;
+    end else begin
+      agent_q <= agent_cfg_i[NUM_AGENTS-1:0];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_on_port
+    for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
+      assign on_port[p][a] = agent_q[a].port == PORT_W'(p);
+    end
+  end
+
   // Agent pick
   logic [ENTRIES-1:0] pending_q[NUM_AGENTS];
   logic [ENTRY_W-1:0] next_q[NUM_AGENTS];
   logic [NUM_AGENTS-1:0] next_valid_q;
   logic [NUM_AGENTS-1:0] agent_req;
+  logic [NUM_AGENTS-1:0] next_cancelled;
   logic [NUM_AGENTS-1:0] agent_gnt;
   logic [AGENT_IDX_W-1:0] pick_agent;
   logic pick;
@@ -111,8 +142,8 @@ module csw_snp_mcast
   logic [PORT_W-1:0] pick_port;
 
   for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent_req
-    assign agent_req[a] = next_valid_q[a] && agent_cfg_i[a].valid &&
-        room_wide[agent_cfg_i[a].port];
+    assign agent_req[a] = next_valid_q[a] && agent_q[a].valid && room_wide[agent_q[a].port];
+    assign next_cancelled[a] = cancel_q.valid && cancel_q.entry == next_q[a];
   end
 
   csw_rr_arb #(
@@ -128,14 +159,17 @@ module csw_snp_mcast
   );
 
   assign pick_entry = next_q[pick_agent];
-  assign pick_cancelled = cancel_q.valid && cancel_q.entry == pick_entry;
-  assign pick_port  = agent_cfg_i[pick_agent].port;
+  assign pick_cancelled = (agent_gnt & next_cancelled) != '0;
+  assign pick_port  = agent_q[pick_agent].port;
 
   // Pending bits and the next entry of each agent. The next entry is found a
   // cycle ahead among the agent's pending bits other than the current one,
   // round robin from the current one, so a pick only has to move to it. The
   // search runs over groups of 16 entries and then within the chosen group,
-  // which costs far less than a flat round robin over all the entries.
+  // which costs far less than a flat round robin over all the entries. A
+  // load's own bit is left out of the search and becomes the next entry only
+  // when the search finds none, which keeps the load's wide fan-out off the
+  // search path.
   for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
     logic [ENTRIES-1:0] current;
     logic [ENTRIES-1:0] others;
@@ -143,16 +177,20 @@ module csw_snp_mcast
     logic [2**GROUP_W-1:0][GROUP-1:0] group_pad;
     logic [GROUP_W-1:0] ptr_group;
     logic [GROUP-1:0] low_after;
+    logic [GROUP-1:0] low_after_d;
+    logic [ENTRY_W-1:0] next_d;
+    logic [GROUP-1:0] ptr_bits;
     logic [NUM_GROUPS-1:0] group_any;
-    logic [NUM_GROUPS-1:0] group_after;
+    logic [LOW_W-1:0] group_first[2**GROUP_W];
+    logic [LOW_W-1:0] after_first;
+    logic unused_after_any;
+    logic [NUM_GROUPS-1:0] req_after;
+    logic [NUM_GROUPS-1:0] req_wrap;
     logic [2*NUM_GROUPS-1:0] unused_group_gnt;
     logic [$clog2(2*NUM_GROUPS)-1:0] group_idx;
     logic wrapped;
     logic [GROUP_W-1:0] next_group;
-    logic [GROUP-1:0] low_req;
-    logic [GROUP-1:0] unused_low_gnt;
     logic [LOW_W-1:0] next_low;
-    logic unused_low_any;
     logic others_any;
     logic [ENTRY_W-1:0] others_next;
     logic current_kept;
@@ -166,34 +204,77 @@ module csw_snp_mcast
       end
     end
 
-    assign others = (pending_q[a] & ~current & ~cancel_col) | (load_q.targets[a] ? load_col : '0);
+    // The current entry is left out by searching its own group only above
+    // it, or from its start when the first entry there is not the current one
+    assign others = pending_q[a] & ~cancel_col;
     assign group_bits = others;
     assign ptr_group = next_q[a][ENTRY_W-1:LOW_W];
 
-    assign low_after[0] = 1'b0;
-    for (genvar i = 1; i < GROUP; i++) begin : g_low_after
-      assign low_after[i] = LOW_W'(i) > next_q[a][LOW_W-1:0];
+    always_comb begin
+      group_pad = '0;
+      group_pad[NUM_GROUPS-1:0] = group_bits;
     end
+
+    assign ptr_bits = group_pad[ptr_group];
+
+    // The entries above the current one in its group, kept decoded beside it
+    // because every group's search starts from them
+    assign next_d = others_any ? others_next : load_q.entry;
+
+    assign low_after_d[0] = 1'b0;
+    for (genvar i = 1; i < GROUP; i++) begin : g_low
+      assign low_after_d[i] = LOW_W'(i) > next_d[LOW_W-1:0];
+    end
+
+    // First entry of every group, and above and below the current one
+    for (genvar g = 0; g < 2 ** GROUP_W; g++) begin : g_first
+      if (g < NUM_GROUPS) begin : g_real
+        logic [GROUP-1:0] unused_gnt;
+
+        csw_prio_arb #(
+            .N(GROUP)
+        ) u_first (
+            .req_i(group_bits[g]),
+            .gnt_o(unused_gnt),
+            .idx_o(group_first[g]),
+            .any_o(group_any[g])
+        );
+      end else begin : g_pad
+        assign group_first[g] = '0;
+      end
+    end
+
+    logic [GROUP-1:0] unused_after_gnt;
+
+    // Needed only at the last mux, so the group pick does not wait for it
+    csw_prio_arb #(
+        .N(GROUP)
+    ) u_after (
+        .req_i(ptr_bits & low_after),
+        .gnt_o(unused_after_gnt),
+        .idx_o(after_first),
+        .any_o(unused_after_any)
+    );
 
     // Groups after the current entry first, then all groups from the start
     for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
       logic later;
       logic same;
 
-      if (g == 0) begin : g_first
+      if (g == 0) begin : g_first_group
         assign later = 1'b0;
       end else begin : g_rest
         assign later = GROUP_W'(g) > ptr_group;
       end
       assign same = GROUP_W'(g) == ptr_group;
-      assign group_any[g] = group_bits[g] != '0;
-      assign group_after[g] = later ? group_any[g] : (same && (group_bits[g] & low_after) != '0);
+      assign req_after[g] = later ? group_any[g] : (same && (group_bits[g] & low_after) != '0);
+      assign req_wrap[g] = group_any[g] && !(same && group_first[g] == next_q[a][LOW_W-1:0]);
     end
 
     csw_prio_arb #(
         .N(2 * NUM_GROUPS)
     ) u_group (
-        .req_i({group_any, group_after}),
+        .req_i({req_wrap, req_after}),
         .gnt_o(unused_group_gnt),
         .idx_o(group_idx),
         .any_o(others_any)
@@ -201,28 +282,11 @@ module csw_snp_mcast
 
     assign wrapped = 32'(group_idx) >= NUM_GROUPS;
     assign next_group = wrapped ? GROUP_W'(32'(group_idx) - NUM_GROUPS) : GROUP_W'(group_idx);
-    // Padded to a power of two so that the index never passes the end
-    always_comb begin
-      group_pad = '0;
-      group_pad[NUM_GROUPS-1:0] = group_bits;
-    end
-
-    assign low_req = group_pad[next_group] &
-        ((!wrapped && next_group == ptr_group) ? low_after : '1);
-
-    csw_prio_arb #(
-        .N(GROUP)
-    ) u_low (
-        .req_i(low_req),
-        .gnt_o(unused_low_gnt),
-        .idx_o(next_low),
-        .any_o(unused_low_any)
-    );
-
+    assign next_low = (wrapped || next_group != ptr_group) ? group_first[next_group] : after_first;
     assign others_next = {next_group, next_low};
+
     assign picked = pick && agent_gnt[a];
-    assign current_kept = next_valid_q[a] && !(cancel_q.valid && cancel_q.entry == next_q[a]) &&
-        !picked;
+    assign current_kept = next_valid_q[a] && !next_cancelled[a] && !picked;
     assign pending_d = (pending_q[a] & ~(picked ? current : '0) & ~cancel_col) |
         (load_q.targets[a] ? load_col : '0);
 
@@ -231,11 +295,14 @@ module csw_snp_mcast
         pending_q[a]    <= '0;
         next_q[a]       <= '0;
         next_valid_q[a] <= 1'b0;
+        low_after       <= '1;
+        low_after[0]    <= 1'b0;
       end else begin
         pending_q[a] <= pending_d;
         if (!current_kept) begin
-          next_q[a]       <= others_next;
-          next_valid_q[a] <= others_any;
+          next_q[a]       <= next_d;
+          next_valid_q[a] <= others_any || (load_q.valid && load_q.targets[a]);
+          low_after       <= low_after_d;
         end
       end
     end
@@ -249,13 +316,15 @@ module csw_snp_mcast
     end
 
     `CSW_ASSERT(NextIsPending, next_valid_q[a] |-> pending_wide[next_q[a]])
+    `CSW_ASSERT(AfterMatchesNext, low_after == ((GROUP'('1) << 1) << next_q[a][LOW_W-1:0]))
     `CSW_ASSERT(NextWhenPending, pending_q[a] != '0 |-> next_valid_q[a])
     `CSW_ASSERT(LoadOnIdle, load_q.valid && load_q.targets[a] |-> !pending_wide[load_q.entry])
   end
 
   if (NUM_AGENTS < MAX_AGENTS) begin : g_unused_targets
     logic unused_targets;
-    assign unused_targets = ^{load_q.targets[MAX_AGENTS-1:NUM_AGENTS], agent_cfg_i[MAX_AGENTS-1:NUM_AGENTS]};
+    assign unused_targets = ^{load_q.targets[MAX_AGENTS-1:NUM_AGENTS],
+                              agent_cfg_i[MAX_AGENTS-1:NUM_AGENTS]};
   end
 
   // Snoop store
@@ -298,7 +367,7 @@ module csw_snp_mcast
       read_valid_q <= pick;
       if (pick) begin
         read_port_q <= pick_port;
-        read_node_q <= agent_cfg_i[pick_agent].node;
+        read_node_q <= agent_q[pick_agent].node;
       end
     end
   end
@@ -353,7 +422,7 @@ module csw_snp_mcast
     logic [SLOTS-1:0] valid_d;
     logic [SLOTS-1:0] cancel_d;
 
-    assign reserve = pick && pick_port == PORT_W'(p);
+    assign reserve = (agent_gnt & on_port[p]) != '0;
 
     always_comb begin
       take = '0;

@@ -184,10 +184,11 @@ module csw_snp_mcast_tb
       e = urand(ENTRIES);
       if (busy[e]) cancel_entry(e);
     end
+    // An entry is loaded again a cycle after its cancel at the earliest
     if (urand(1000) < p_load) begin
       int e;
       e = urand(ENTRIES);
-      if (!busy[e]) begin
+      if (!busy[e] && !(cancel.valid && int'(cancel.entry) == e)) begin
         logic [MAX_AGENTS-1:0] targets;
         hdr_t h;
         targets = '0;
