@@ -26,6 +26,13 @@ DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
 DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=1 \
                    -GSF_ENTRIES=524288 -GNUM_AGENTS=32
 
+# The coherent and 8-port builds with their filters, for the coherent tests
+DV_COH_BUILDS := cohf min8f
+DV_PARAMS_cohf := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
+                  -GSF_ENTRIES=131072 -GNUM_AGENTS=16
+DV_PARAMS_min8f := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
+                   -GSF_ENTRIES=16384 -GNUM_AGENTS=4
+
 # Multistage fabric: the pooling build, and 16 ports with one VC per class
 DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
                      -GSF_ENTRIES=0 -GNUM_AGENTS=4
@@ -54,11 +61,11 @@ dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1)
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
 dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ +build=$(1) dv/tb/csw_regs_dpi.c,@SEED@,\
   $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
-DV_RUN_ENV = $(foreach b,$(DV_BUILDS),$(foreach s,random plain,\
+DV_RUN_ENV = $(foreach b,$(DV_BUILDS) $(DV_COH_BUILDS),$(foreach s,random plain,\
   DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))
 DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
 
-.PHONY: dv-build dv-test dv-perf
+.PHONY: dv-build dv-test dv-coh dv-perf
 
 dv-build: $(foreach b,$(DV_BUILDS),$(DV_BUILD)/$(b)/csw_tb)
 
@@ -73,5 +80,10 @@ dv-test: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
 # Zero-load latency and saturation throughput against the requirements
+# Coherent tests and the filter rate in the builds with a filter
+dv-coh: $(DV_RUN_DEPS)
+	@$(DV_RUN_ENV) DV_TEST_MATCH='^(coh_|perf_filter_rate$$)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
+
 dv-perf: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_BUILDS)

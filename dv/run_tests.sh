@@ -27,8 +27,11 @@ rm -f "$runs"/*.log "$runs"/*.rc
 jobfile=$runs/jobs.txt
 : > "$jobfile"
 bad=0
+# DV_TEST_MATCH, a regular expression, picks tests by name
+match=${DV_TEST_MATCH:-.}
 while read -r name seed start rest; do
   case "$name" in ''|'#'*) continue ;; esac
+  echo "$name" | grep -Eq "$match" || continue
   if [ "$start" != random ] && [ "$start" != plain ]; then
     echo "FAIL test list line for $name has no start state"
     bad=$((bad + 1))
