@@ -54,8 +54,7 @@ First review
        requester's tx (``depart_o`` of the egress). Agents apply arrivals in
        link order across classes.
      - message model; top-level tests ``coh_complete_before_tx`` and
-       ``coh_snoop_overtakes_read_data`` (written, not yet passing: the
-       slices are not wired into the top level)
+       ``coh_snoop_overtakes_read_data`` (``make dv-coh``)
    * - DR-4
      - The filter is reset or loses a back-invalidate while agents still hold
        lines, and a later snoop misses a holder.
@@ -63,11 +62,10 @@ First review
      - Broadcast mode is the reset state, keeps allocating, and is left only
        by software. A back-invalidate timeout enters it. Back-invalidates
        carry an entry index and generation.
-     - top-level tests ``coh_broadcast``, ``coh_reset``,
-       ``coh_bi_generation_alias`` and ``coh_timeout``, sharer-bit check at
-       every ``RSP_FLT`` (written, not yet passing: the slices are not wired
-       into the top level); unit tests ``sf*_ecc``, ``sf*_timeout``,
-       ``sf*_bcast``
+     - top-level tests ``coh_broadcast``, ``coh_reset``, ``coh_ecc``,
+       ``coh_bi_generation_alias`` and ``coh_timeout``, with the sharer-bit
+       check at every ``RSP_FLT`` (``make dv-coh``); unit tests ``sf*_ecc``,
+       ``sf*_timeout``, ``sf*_bcast``
    * - DR-5
      - A held read times out at its queue head while the slice still owns it,
        or an ordered message is discarded after routing and its domain count
@@ -128,16 +126,16 @@ First review
      - 192 tracker entries per slice (64 kept for snoops and
        back-invalidates) and a 64-entry pending table.
      - unit tests ``sf16_rate`` and ``sf8_rate`` (one Lookup accepted per
-       cycle); top-level ``perf_filter_rate`` written, not yet passing: the
-       slices are not wired into the top level
+       cycle); top-level ``perf_filter_rate`` in the ``cohf`` build (reads
+       released per bank per cycle, homes holding the reads so that the
+       trackers do not fill within the window)
    * - DR-11
      - A port without credit holds the multicast window, and a snoop for
        another port waits on it.
      - high
      - A pending bit per (egress port, tracker entry) and a round-robin copy
        engine over ports with room.
-     - top-level test ``coh_zero_credit`` (written, not yet passing: the
-       slices are not wired into the top level)
+     - top-level test ``coh_zero_credit`` (``make dv-coh``)
    * - DR-12
      - One reserved flit per VC lets requests to a stalled home fill the
        shared buffer, and responses then move one flit per round trip.
