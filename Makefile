@@ -178,7 +178,7 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # test outside its known-issues list fails. The parts run side by side, and
 # each log is printed whole once all have ended. A part that prints no such
 # line, or counts no test, fails here.
-TEST_PARTS := unit-test dv-test dv-verilator-smoke
+TEST_PARTS := unit-test dv-test dv-coh dv-verilator-smoke
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
