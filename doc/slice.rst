@@ -261,23 +261,23 @@ reads it on ``sf_bcast_i`` and asks for it with ``sf_uncorr_o`` and
 ``sf_bi_timeout_o``. ``sf_init_i`` starts a sweep: the core stops taking
 operations, waits until its pipeline is empty, then writes every row invalid,
 one row per cycle in each sub-bank, and raises ``sf_init_done_o`` when done. A
-reset starts the same sweep. The tracker and the pending table are not
-cleared by a sweep.
+reset starts the same sweep, and the sweep then already runs while the reset
+is asserted. The tracker and the pending table are not cleared by a sweep.
 
 Pipeline
 --------
 
 Stage 1, arbitrate (``csw_slice_arb``), picks one operation from the
-candidates in the order above. A candidate whose set is held by an operation in stages 2 to 5 is
-skipped, and there is no bypass. Stage 2, read, reads the row of the set from
-its sub-bank and compares the line with every tracker entry. Stage 3, check,
-corrects and checks each way in the bank's decoders, compares tags and finds
-the hit way and the victim (``csw_sf_check``), and reduces the tracker compare
-to the one entry the operation works on, which it reads.
-Stage 4, decide (``csw_slice_decide``), applies the operation: it builds the
-new row, changes the tracker and the pending table, and pushes releases,
-multicast loads and generated responses. Stage 5, write, encodes the row and writes it back if it
-changed or if a way was corrected.
+candidates in the order above. A candidate whose set is held by an operation
+in stages 2 to 5 is skipped, and there is no bypass. Stage 2, read, reads the
+row of the set from its sub-bank and compares the line with every tracker
+entry. Stage 3, check, corrects and checks each way in the bank's decoders,
+compares tags and finds the hit way and the victim (``csw_sf_check``), and
+reduces the tracker compare to the one entry the operation works on, which it
+reads. Stage 4, decide (``csw_slice_decide``), applies the operation: it
+builds the new row, changes the tracker and the pending table, and pushes
+releases, multicast loads and generated responses. Stage 5, write, encodes the
+row and writes it back if it changed or if a way was corrected.
 
 A one-port sub-bank can read or write in a cycle, not both. When the
 operation in stage 2 uses the sub-bank that stage 5 writes, it holds in stage
