@@ -261,8 +261,9 @@ reads it on ``sf_bcast_i`` and asks for it with ``sf_uncorr_o`` and
 ``sf_bi_timeout_o``. ``sf_init_i`` starts a sweep: the core stops taking
 operations, waits until its pipeline is empty, then writes every row invalid,
 one row per cycle in each sub-bank, and raises ``sf_init_done_o`` when done. A
-reset starts the same sweep, and the sweep then already runs while the reset
-is asserted. The tracker and the pending table are not cleared by a sweep.
+reset starts the same sweep. While the reset is asserted the sweep writes
+row 0 of both sub-banks, and it walks the rows once the reset is released.
+The tracker and the pending table are not cleared by a sweep.
 
 Pipeline
 --------
