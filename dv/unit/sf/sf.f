@@ -20,6 +20,8 @@ rtl/core/csw_sf_secded_dec.sv
 rtl/core/csw_sf_bank.sv
 rtl/core/csw_trk.sv
 rtl/core/csw_trk_pend.sv
+rtl/core/csw_sf_check.sv
+rtl/core/csw_slice_arb.sv
 rtl/core/csw_slice_decide.sv
 rtl/core/csw_slice_core.sv
 dv/unit/sf/csw_sf_tb.sv
