@@ -16,8 +16,10 @@ The unit is split into these modules:
    * - Module
      - Contents
    * - ``csw_ingress``
-     - rx register, per-VC receive state, buffer RAM, free list and per-slot
-       pointers, fabric read
+     - rx register, buffer RAM, free list and per-slot pointers, fabric
+       read
+   * - ``csw_ingress_rx``
+     - per-VC receive state and the decisions on each rx flit
    * - ``csw_ingress_decode``
      - malformed checks, ordered bit, output VC of an ordered message, poison
    * - ``csw_route_compute``

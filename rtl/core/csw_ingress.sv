@@ -51,11 +51,6 @@ module csw_ingress
   localparam int unsigned VOQ_W = $clog2(NUM_VOQS);
   localparam int unsigned INC_W = 4;
 
-  typedef enum logic [1:0] {
-    RX_IDLE = 2'd0,
-    RX_OPEN = 2'd1,
-    RX_DROP = 2'd2
-  } rx_state_e;
 
   // Rx register
 
@@ -242,26 +237,10 @@ module csw_ingress
   logic msg_lookup_q[IBUF_DEPTH];
   logic [VC_IDX_W-1:0] slot_vc_q[IBUF_DEPTH];
 
-  // Receive state per VC
+  // Receive side
 
-  rx_state_e state_d[NUM_VCS], state_q[NUM_VCS];
-  logic [IBUF_PTR_W-1:0] head_slot_q[NUM_VCS];
-  logic [IBUF_PTR_W-1:0] last_slot_q[NUM_VCS];
-  logic [LEN_W-1:0] count_q[NUM_VCS];
-  logic [LEN_W-1:0] len_q[NUM_VCS];
-  logic poison_q[NUM_VCS];
-  logic [PORT_W-1:0] port_q[NUM_VCS];
-  logic ordered_q[NUM_VCS];
-  logic [VC_W-1:0] out_vc_q[NUM_VCS];
-  logic wait_q[NUM_VCS];
-  logic [ORDER_IDX_W-1:0] entry_q[NUM_VCS];
-  logic [DOMAIN_W-1:0] domain_q[NUM_VCS];
-  logic [NODE_W-1:0] dst_id_q[NUM_VCS];
-  logic count_op_q[NUM_VCS];
-
-  // Rx decisions of this cycle
   logic store_head, store_open, store_zero, store_poison;
-  logic drop_credit, clear_open, start_msg, link_flit;
+  logic drop_credit, clear_open, link_flit;
   logic app_valid;
   logic [VOQ_W-1:0] app_voq;
   logic [IBUF_PTR_W-1:0] app_slot;
@@ -280,207 +259,74 @@ module csw_ingress
   logic [IBUF_PTR_W-1:0] job_slot;
   err_e job_type;
   err_evt_t rx_err;
-  rx_state_e next_state;
+  logic [LEN_W-1:0] partial_len;
+  logic [IBUF_PTR_W-1:0] last_slot;
+  logic [NUM_VCS-1:0][LEN_W-1:0] open_flits;
+  logic rx_idle;
 
-  always_comb begin
-    rx_state_e cur_state;
-    logic [LEN_W-1:0] flit_num;
-
-    store = 1'b0;
-    store_head = 1'b0;
-    store_open = 1'b0;
-    store_zero = 1'b0;
-    store_poison = 1'b0;
-    drop_credit = 1'b0;
-    clear_open = 1'b0;
-    start_msg = 1'b0;
-    link_flit = 1'b0;
-    app_valid = 1'b0;
-    app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(rx_port));
-    app_slot = alloc_slot;
-    app_len = hdr.len;
-    app_ordered = hdr_ordered;
-    app_vc = hdr_vc;
-    app_entry = rx_entry;
-    app_domain = hdr.domain;
-    app_dst_id = hdr.dst_id;
-    wait_app = 1'b0;
-    hold_app = 1'b0;
-    coh_app = 1'b0;
-    coh_kind = cop_kind;
-    rx_open_entry = 1'b0;
-    job_valid = 1'b0;
-    job_partial = 1'b0;
-    job_slot = alloc_slot;
-    job_type = ERR_UNROUTABLE;
-    rx_err = '0;
-    rx_err.port = PORT_W'(PORT_ID);
-    rx_err.hdr = hdr;
-
-    cur_state = state_q[rx_vc];
-    next_state = cur_state;
-    flit_num = count_q[rx_vc] + 1'b1;
-
-    if (rx_valid_q) begin
-      if (!vc_ok || !link_up_i) begin
-        // No credit can exist here, so every such flit is logged on its own.
-        rx_err.valid = 1'b1;
-        rx_err.etype = ERR_NO_CREDIT;
-      end else begin
-        unique case (cur_state)
-          RX_IDLE: begin
-            if (!crd_ok) begin
-              rx_err.valid = 1'b1;
-              rx_err.etype = ERR_NO_CREDIT;
-              next_state   = last ? RX_IDLE : RX_DROP;
-            end else if (malformed) begin
-              rx_err.valid = 1'b1;
-              rx_err.etype = ERR_MALFORMED;
-              drop_credit  = 1'b1;
-              next_state   = last ? RX_IDLE : RX_DROP;
-            end else if (rx_unroutable && !cop_consume &&
-                         (rx_side_q.cls == CLS_RSP || rx_side_q.cls == CLS_DAT)) begin
-              rx_err.valid = 1'b1;
-              rx_err.etype = ERR_UNROUTABLE;
-              drop_credit  = 1'b1;
-              next_state   = last ? RX_IDLE : RX_DROP;
-            end else begin
-              store = 1'b1;
-              store_head = 1'b1;
-              store_poison = poisoned;
-              if (rx_unroutable && !cop_consume) begin
-                // Request or snoop, so a single flit
-                rx_err.valid = 1'b1;
-                rx_err.etype = ERR_UNROUTABLE;
-                job_valid = 1'b1;
-                job_type = ERR_UNROUTABLE;
-              end else begin
-                rx_err.valid  = poisoned;
-                rx_err.etype  = ERR_POISON;
-                rx_open_entry = hdr_ordered && !ord_wait && !ord_hit;
-                if (cop_consume) begin
-                  // Snoops and BI responses of a slice are single flits
-                  coh_app = 1'b1;
-                end else if (last) begin
-                  app_valid = !ord_wait && !cop_hold;
-                  wait_app  = ord_wait;
-                  hold_app  = !ord_wait && cop_hold;
-                  coh_app   = cop_valid && !ord_wait;
-                end else begin
-                  store_open = 1'b1;
-                  start_msg  = 1'b1;
-                  next_state = RX_OPEN;
-                end
-              end
-            end
-          end
-
-          RX_OPEN: begin
-            app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(port_q[rx_vc]));
-            app_slot = head_slot_q[rx_vc];
-            app_len = len_q[rx_vc];
-            app_ordered = ordered_q[rx_vc];
-            app_vc = out_vc_q[rx_vc];
-            app_entry = entry_q[rx_vc];
-            app_domain = domain_q[rx_vc];
-            app_dst_id = dst_id_q[rx_vc];
-            job_slot = head_slot_q[rx_vc];
-            if (!crd_ok) begin
-              job_valid = 1'b1;
-              job_partial = 1'b1;
-              job_type = ERR_NO_CREDIT;
-              clear_open = 1'b1;
-              next_state = last ? RX_IDLE : RX_DROP;
-            end else if (last != (flit_num == len_q[rx_vc] + 1'b1)) begin
-              // Tail early or missing
-              job_valid = 1'b1;
-              job_partial = 1'b1;
-              job_type = ERR_MALFORMED;
-              drop_credit = 1'b1;
-              clear_open = 1'b1;
-              next_state = last ? RX_IDLE : RX_DROP;
-            end else begin
-              store = 1'b1;
-              store_zero = poison_q[rx_vc];
-              link_flit = 1'b1;
-              if (last) begin
-                // A multi-flit snoop answer is held for its Count
-                app_valid  = !wait_q[rx_vc] && !count_op_q[rx_vc];
-                wait_app   = wait_q[rx_vc];
-                hold_app   = count_op_q[rx_vc];
-                coh_app    = count_op_q[rx_vc];
-                coh_kind   = COP_COUNT;
-                clear_open = 1'b1;
-                next_state = RX_IDLE;
-              end else begin
-                store_open = 1'b1;
-              end
-            end
-          end
-
-          default: begin
-            drop_credit = crd_ok;
-            next_state  = last ? RX_IDLE : RX_DROP;
-          end
-        endcase
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      state_d[v] = state_q[v];
-      if (!link_up_i) begin
-        state_d[v] = RX_IDLE;
-      end else if (rx_valid_q && vc_ok && rx_vc == VC_IDX_W'(v)) begin
-        state_d[v] = next_state;
-      end
-    end
-  end
-
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_rx_vc
-    logic this_vc;
-    assign this_vc = rx_valid_q && vc_ok && link_up_i && rx_vc == VC_IDX_W'(v);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q[v] <= RX_IDLE;
-        head_slot_q[v] <= '0;
-        last_slot_q[v] <= '0;
-        count_q[v] <= '0;
-        len_q[v] <= '0;
-        poison_q[v] <= 1'b0;
-        port_q[v] <= '0;
-        ordered_q[v] <= 1'b0;
-        out_vc_q[v] <= '0;
-        wait_q[v] <= 1'b0;
-        count_op_q[v] <= 1'b0;
-        entry_q[v] <= '0;
-        domain_q[v] <= '0;
-        dst_id_q[v] <= '0;
-      end else begin
-        state_q[v] <= state_d[v];
-        if (this_vc && start_msg) begin
-          head_slot_q[v] <= alloc_slot;
-          last_slot_q[v] <= alloc_slot;
-          count_q[v] <= LEN_W'(1);
-          len_q[v] <= hdr.len;
-          poison_q[v] <= poisoned;
-          port_q[v] <= rx_port;
-          ordered_q[v] <= hdr_ordered;
-          out_vc_q[v] <= hdr_vc;
-          wait_q[v] <= ord_wait;
-          count_op_q[v] <= cop_valid && cop_kind == COP_COUNT;
-          entry_q[v] <= rx_entry;
-          domain_q[v] <= hdr.domain;
-          dst_id_q[v] <= hdr.dst_id;
-        end else if (this_vc && link_flit) begin
-          last_slot_q[v] <= alloc_slot;
-          count_q[v] <= count_q[v] + 1'b1;
-        end
-      end
-    end
-  end
+  csw_ingress_rx #(
+      .NUM_PORTS    (NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .PORT_ID      (PORT_ID)
+  ) u_rx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_up_i      (link_up_i),
+      .rx_valid_i     (rx_valid_q),
+      .rx_cls_i       (rx_side_q.cls),
+      .vc_ok_i        (vc_ok),
+      .rx_vc_i        (rx_vc),
+      .last_i         (last),
+      .crd_ok_i       (crd_ok),
+      .hdr_i          (hdr),
+      .malformed_i    (malformed),
+      .poisoned_i     (poisoned),
+      .hdr_ordered_i  (hdr_ordered),
+      .hdr_vc_i       (hdr_vc),
+      .cop_valid_i    (cop_valid),
+      .cop_kind_i     (cop_kind),
+      .cop_consume_i  (cop_consume),
+      .cop_hold_i     (cop_hold),
+      .rx_unroutable_i(rx_unroutable),
+      .ord_wait_i     (ord_wait),
+      .ord_hit_i      (ord_hit),
+      .rx_port_i      (rx_port),
+      .rx_entry_i     (rx_entry),
+      .alloc_slot_i   (alloc_slot),
+      .store_o        (store),
+      .store_head_o   (store_head),
+      .store_open_o   (store_open),
+      .store_zero_o   (store_zero),
+      .store_poison_o (store_poison),
+      .drop_credit_o  (drop_credit),
+      .clear_open_o   (clear_open),
+      .link_flit_o    (link_flit),
+      .app_valid_o    (app_valid),
+      .app_voq_o      (app_voq),
+      .app_slot_o     (app_slot),
+      .app_len_o      (app_len),
+      .app_ordered_o  (app_ordered),
+      .app_vc_o       (app_vc),
+      .app_entry_o    (app_entry),
+      .app_domain_o   (app_domain),
+      .app_dst_id_o   (app_dst_id),
+      .wait_app_o     (wait_app),
+      .hold_app_o     (hold_app),
+      .coh_app_o      (coh_app),
+      .coh_kind_o     (coh_kind),
+      .rx_open_entry_o(rx_open_entry),
+      .job_valid_o    (job_valid),
+      .job_partial_o  (job_partial),
+      .job_slot_o     (job_slot),
+      .job_type_o     (job_type),
+      .rx_err_o       (rx_err),
+      .partial_len_o  (partial_len),
+      .last_slot_o    (last_slot),
+      .open_flits_o   (open_flits),
+      .order_hold_o   (order_hold),
+      .wait_pending_o (wait_pending),
+      .idle_o         (rx_idle)
+  );
 
   // Buffer write
 
@@ -517,22 +363,6 @@ module csw_ingress
       .raddr_i(ram_raddr),
       .rdata_o(fab_data_o)
   );
-
-  // Entries held by messages still being received, and messages being
-  // received for a wait queue
-  always_comb begin
-    order_hold   = '0;
-    wait_pending = '0;
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (state_q[v] == RX_OPEN && ordered_q[v]) begin
-        if (wait_q[v]) begin
-          wait_pending[v/VCS_PER_CLASS==32'(CLS_DAT)] = 1'b1;
-        end else begin
-          order_hold[entry_q[v]] = 1'b1;
-        end
-      end
-    end
-  end
 
   csw_order_route #(
       .NUM_PORTS(NUM_PORTS),
@@ -877,8 +707,8 @@ module csw_ingress
       if (drop_credit && rx_vc == VC_IDX_W'(v)) begin
         free_inc[v] = free_inc[v] + 1'b1;
       end
-      if (!link_up_i && state_q[v] == RX_OPEN) begin
-        free_inc[v] = free_inc[v] + INC_W'(count_q[v]);
+      if (!link_up_i) begin
+        free_inc[v] = free_inc[v] + INC_W'(open_flits[v]);
       end
     end
   end
@@ -931,10 +761,10 @@ module csw_ingress
       end
       if (job_partial) begin
         // Only the flits already stored are chained behind the header.
-        msg_len_q[job_slot] <= count_q[rx_vc] - 1'b1;
+        msg_len_q[job_slot] <= partial_len;
       end
       if (store && link_flit) begin
-        flit_next_q[last_slot_q[rx_vc]] <= alloc_slot;
+        flit_next_q[last_slot] <= alloc_slot;
       end
       for (int unsigned l = 0; l < 2; l++) begin
         if (voq_next_we[l]) begin
@@ -977,7 +807,6 @@ module csw_ingress
       NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && (FLIT_W == 256 || FLIT_W == 512) && PORT_ID < NUM_PORTS)
 
   `CSW_ASSERT(StoreHasSlot, store |-> alloc_any && free_q[alloc_slot])
-  `CSW_ASSERT(StoreOnlyWithCredit, store |-> crd_ok)
   `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])
   `CSW_ASSERT(CohFreeNotFree, coh_free_valid |-> !free_q[coh_free_slot])
   `CSW_ASSERT(DropFreeNotFree, coh_drop_valid |-> !free_q[coh_drop_slot])
@@ -1018,7 +847,6 @@ module csw_ingress
 `ifndef SYNTHESIS
   // Slot count kept apart from the free mask, so a double free shows up
   int unsigned used_count_q;
-  logic rx_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1026,15 +854,6 @@ module csw_ingress
     end else begin
       used_count_q <= used_count_q + 32'(store) - $countones(rd_free_vec) -
           $countones(err_free_vec) - $countones(coh_free_vec) - $countones(discard_vec);
-    end
-  end
-
-  always_comb begin
-    rx_idle = 1'b1;
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (state_q[v] == RX_OPEN) begin
-        rx_idle = 1'b0;
-      end
     end
   end
 
