@@ -137,6 +137,8 @@ module csw_tb;
       .in_meta_i(in_meta_i),
       .in_data_i(in_data_i)
   );
+  // Filter array errors are injected through a probe in every bank
+  bind csw_sf_bank csw_tb_sf_probe u_sf_probe (.clk_i(clk_i));
 
   initial begin
     // Reset falls after time zero, so the asynchronous reset sees an edge
@@ -160,6 +162,7 @@ module csw_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     cfg = new(NUM_PORTS, VCS_PER_CLASS, FLIT_W, FABRIC, SF_ENTRIES, NUM_AGENTS);
+    cfg.filter_present = SF_ENTRIES != 0;
     env = new(cfg, seed);
     $display("TEST %s build %s seed %0d", test_name, cfg.name, seed);
 

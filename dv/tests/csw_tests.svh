@@ -1,5 +1,5 @@
 // Top-level tests, selected by +test=NAME
-class csw_tests extends csw_test_base;
+class csw_tests extends csw_tests_coh;
 
   function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
     super.new(e, clock, name, test_seed);
@@ -276,9 +276,12 @@ class csw_tests extends csw_test_base;
     int blocked = cfg.num_ports - 1;
     start_switch();
     apb_write(env.reg_err_irq_en, 32'h1 << ERR_HEAD_TIMEOUT);
-    apb_write(env.reg_head_timeout, 32'h1);
     env.model.allow_timeout = 1'b1;
     env.port[blocked].sink_blocked = 1'b1;
+    // The buffers of a multistage fabric would hold every message, so they
+    // are filled first and the messages below wait at their queue heads
+    fill_path(3, blocked);
+    apb_write(env.reg_head_timeout, 32'h1);
     for (int i = 0; i < 120; i++) begin
       int     src = i % 3;
       int     cls = env.rng.chance(70) ? CLS_REQ : CLS_SNP;
@@ -331,10 +334,10 @@ class csw_tests extends csw_test_base;
     env.port[4].send(env.make_msg(OP_CMP_DATA, 2, 2));
     drain();
 
-    // General pool used up behind a blocked egress
+    // General pool used up behind a blocked egress, past every buffer of a
+    // multistage fabric
     env.port[blocked].sink_blocked = 1'b1;
-    for (int i = 0; i < 160; i++) env.port[1].send(env.make_msg(OP_RD_CUR, blocked));
-    wait_cycles(600);
+    fill_path(1, blocked, CLS_REQ);
     m = env.make_msg(OP_RD_SHARED, 2);
     m.nocredit_at = 0;
     m.nocredit_pool = POOL_GEN;
@@ -738,7 +741,11 @@ class csw_tests extends csw_test_base;
       "order_reset":     test_order_reset();
       "order_random":    test_order_random();
       "protected_pool":  test_protected_pool();
-      default: csw_log::error($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        run_coh_test(name, found);
+        if (!found) csw_log::error($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 endclass

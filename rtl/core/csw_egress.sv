@@ -19,6 +19,8 @@ module csw_egress
     input logic clk_i,
     input logic rst_ni,
     input logic link_up_i,
+    // Hold tx while the Completes of this port wait for their slices
+    input logic cmp_hold_i,
 
     // Fabric
     input  fab_meta_t              fab_meta_i,
@@ -37,8 +39,9 @@ module csw_egress
     // Generated messages
     input  gen_msg_t turn_msg_i,
     output logic     turn_ready_o,
-    input  gen_msg_t snp_msg_i   [NUM_SLICES],
-    output logic     snp_ready_o [NUM_SLICES],
+    input  gen_msg_t         snp_msg_i   [NUM_SLICES],
+    input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
+    output logic             snp_pop_o   [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
 
@@ -147,6 +150,7 @@ module csw_egress
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][CRD_W-1:0] shared;
+  logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
 
   csw_egress_credit #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
@@ -163,6 +167,7 @@ module csw_egress
       .reserve_add_i(reserve_add),
       .reserve_sub_i(reserve_sub),
       .ded_o        (ded),
+      .room_o       (room),
       .shared_o     (shared),
       .egr_credit_o (egr_credit_o),
       .err_o        (err_o)
@@ -182,7 +187,8 @@ module csw_egress
       .turn_msg_i  (turn_msg_i),
       .turn_ready_o(turn_ready_o),
       .snp_msg_i   (snp_msg_i),
-      .snp_ready_o (snp_ready_o),
+      .snp_cancel_i(snp_cancel_i),
+      .snp_pop_o   (snp_pop_o),
       .rsp_msg_i   (rsp_msg_i),
       .rsp_ready_o (rsp_ready_o),
       .vc_free_i   (idle),
@@ -202,14 +208,26 @@ module csw_egress
   logic [NUM_VCS-1:0] gen_payload_req;
   logic [NUM_VCS-1:0] discard_req;
 
+  // A message of len payload flits fits when the shared credit covers len
+  // flits besides a held dedicated credit, or len + 1 without one.
+  function automatic logic fits(logic [MAX_MSG_FLITS:0] room_flags, logic [LEN_W-1:0] len,
+                                logic ded_held);
+    logic [MAX_MSG_FLITS:0] need_len;
+    logic ok;
+    need_len = ded_held ? room_flags : room_flags >> 1;
+    ok = 1'b0;
+    for (int unsigned step = 0; step <= MAX_MSG_FLITS; step++) begin
+      ok |= len == LEN_W'(step) && need_len[step];
+    end
+    return ok;
+  endfunction
+
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_req
-    logic [CRD_W-1:0] have;
     logic head_fits;
     logic in_fits;
 
-    assign have = shared[vc/VCS_PER_CLASS] + CRD_W'(ded[vc]);
-    assign head_fits = CRD_W'(head_len[vc]) + 1'b1 <= have;
-    assign in_fits = CRD_W'(in_len) + 1'b1 <= have;
+    assign head_fits = fits(room[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
+    assign in_fits = fits(room[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
     assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&
@@ -229,7 +247,7 @@ module csw_egress
 
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && !discard_any;
+  assign send_ok = link_up_i && !discard_any && !cmp_hold_i;
 
   csw_prio_arb #(
       .N(NUM_VCS)

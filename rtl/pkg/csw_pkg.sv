@@ -279,6 +279,8 @@ package csw_pkg;
   localparam logic [15:0] REG_ROUTE        = 16'h0100;
   localparam logic [15:0] REG_AGENT        = 16'h0200;
   localparam logic [15:0] REG_SF_BASE      = 16'h0300;
+  localparam logic [15:0] REG_SF_CTRL      = 16'h0300;
+  localparam logic [15:0] REG_SF_STATUS    = 16'h0304;
   localparam logic [15:0] REG_FENCE_BASE   = 16'h0340;
   localparam logic [15:0] REG_PORT_COUNT   = 16'h0400;
 
@@ -292,5 +294,133 @@ package csw_pkg;
   function automatic cls_e opcode_class(opcode_e op);
     return cls_e'(op[4:3]);
   endfunction
+
+  // ------------------------------------------------------------------
+  // Coherence slice
+
+  // Tracker and pending table sizes
+  localparam int unsigned TRK_ENTRIES = 192;
+  localparam int unsigned TRK_KEPT = 64;
+  localparam int unsigned TRK_IDX_W = 8;
+  localparam int unsigned PEND_ENTRIES = 64;
+  localparam int unsigned PEND_KEPT = 8;
+  localparam int unsigned PEND_IDX_W = 6;
+
+  // Filter geometry
+  localparam int unsigned SF_WAYS = 16;
+  localparam int unsigned SF_WAY_W = 4;
+  localparam int unsigned SF_RANK_W = 4;
+  localparam int unsigned AGENT_W = 5;
+
+  // Tag of a tracker entry, carried in agent_mask of every copy and echoed
+  // by the answers: entry index in the low bits, generation above
+  localparam int unsigned TRK_GEN_W = MAX_AGENTS - TRK_IDX_W;
+
+  // One agent table entry
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    logic [NODE_W-1:0] node;
+  } agent_cfg_t;
+
+  // Release of a held message, with the port that holds it
+  typedef struct packed {
+    logic                  valid;
+    logic                  drop;
+    logic [PORT_W-1:0]     port;
+    logic [IBUF_PTR_W-1:0] slot;
+    logic                  gen;
+  } slice_rel_t;
+
+  // Snoop of a tracker entry handed to the multicast engine
+  typedef struct packed {
+    logic                  valid;
+    logic [TRK_IDX_W-1:0]  entry;
+    logic [MAX_AGENTS-1:0] targets;
+    hdr_t                  hdr;
+  } mc_load_t;
+
+  // Cancel of an entry's copies that have not left on tx
+  typedef struct packed {
+    logic                 valid;
+    logic [TRK_IDX_W-1:0] entry;
+  } mc_cancel_t;
+
+  // The engine's report of the copies a cancel removed
+  typedef struct packed {
+    logic                  valid;
+    logic [TRK_IDX_W-1:0]  entry;
+    logic [MAX_AGENTS-1:0] agents;
+  } mc_cancelled_t;
+
+  // Line address without the slice bits, as the tracker keeps it
+  localparam int unsigned LINE_W = ADDR_W - SLICE_W;
+
+  // Operation kinds inside a slice, the port kinds plus the slice's own
+  typedef enum logic [2:0] {
+    SOP_LOOKUP     = 3'd0,
+    SOP_SNOOP      = 3'd1,
+    SOP_COUNT      = 3'd2,
+    SOP_COMPLETE   = 3'd3,
+    SOP_EVICT_DONE = 3'd4,
+    SOP_BI_RSP     = 3'd5,
+    SOP_TIMEOUT    = 3'd6
+  } slice_op_e;
+
+  typedef enum logic [1:0] {
+    TRK_REQ = 2'd0,
+    TRK_SNP = 2'd1,
+    TRK_BI  = 2'd2
+  } trk_kind_e;
+
+  // Tracker entry state that the searches read, kept in flops, besides
+  // valid, generation, expired and start
+  typedef struct packed {
+    trk_kind_e             kind;
+    logic [LINE_W-1:0]     line;
+    logic [SF_WAY_W-1:0]   way;
+    logic                  way_valid;
+    logic [AGENT_W-1:0]    req_agent;
+    logic [MAX_AGENTS-1:0] waiting;
+    logic                  completed;
+    logic                  own_snoop;
+  } trk_entry_t;
+
+  // Tracker entry state that only the decide stage reads, kept in a RAM
+  typedef struct packed {
+    logic [NODE_W-1:0]     req_node;
+    logic [TXN_W-1:0]      req_txn;
+    opcode_e               snp_opcode;
+    logic [NODE_W-1:0]     snp_src;
+    logic [TXN_W-1:0]      snp_txn;
+    logic [NODE_W-1:0]     snp_orig;
+    logic [MAX_AGENTS-1:0] keep;
+  } trk_cold_t;
+
+  // Pipeline stages after arbitrate, which hold a set
+  localparam int unsigned SLICE_BUSY_STAGES = 4;
+
+  // Slice operations that may push a release, and a generated response
+  function automatic logic slice_op_releases(slice_op_e kind);
+    return kind inside {SOP_LOOKUP, SOP_COUNT, SOP_EVICT_DONE};
+  endfunction
+
+  function automatic logic slice_op_generates(slice_op_e kind);
+    return kind inside {SOP_SNOOP, SOP_TIMEOUT};
+  endfunction
+
+  // An operation in the slice pipeline
+  typedef struct packed {
+    logic                   valid;
+    slice_op_e              kind;
+    logic                   retry;
+    logic [PEND_IDX_W-1:0]  pend_idx;
+    logic [PORT_W-1:0]      port;
+    logic [IBUF_PTR_W-1:0]  slot;
+    logic                   gen;
+    hdr_t                   hdr;
+    logic [TRK_IDX_W-1:0]   entry;
+    logic [TRK_GEN_W-1:0]   entry_gen;
+  } slice_op_t;
 
 endpackage

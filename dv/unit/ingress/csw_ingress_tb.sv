@@ -328,7 +328,8 @@ module csw_ingress_tb
   bit rx_job_now;
   bit traffic_now;
   msg_c rx_pushed;
-  depart_t depart_plan[int][NUM_PORTS];
+  // Planned departures, keyed by cycle * MAX_PORTS + egress
+  depart_t depart_plan[longint];
 
   // Model state: slice operations (filter builds)
   msg_c op_other_q[$];
@@ -344,6 +345,7 @@ module csw_ingress_tb
   int p_op_ready;
   int release_delay;
   int other_taken_at;
+  bit slot_gen[IBUF_DEPTH];
 
   // Operation of a well-formed header, or -1
   function automatic int cop_of(hdr_t hdr);
@@ -390,11 +392,6 @@ module csw_ingress_tb
     if (trace) $display("trace %0d: message %0d expects operation %0d", cyc, msg.id, kind);
   endfunction
 
-  // A counted message keeps its header flit until its operation has gone
-  function automatic void count_free(msg_c msg);
-    if (msg.op_taken_at < 0 || msg.read_at < 0) return;
-    free_flit(msg.gvc, (msg.op_taken_at > msg.read_at ? msg.op_taken_at : msg.read_at) + 2);
-  endfunction
 
   function automatic int order_key(cls_e cls, hdr_t hdr);
     return (cls == CLS_DAT ? 1024 : 0) + int'(hdr.domain) * 64 + int'(hdr.dst_id);
@@ -465,13 +462,15 @@ module csw_ingress_tb
   // Departure of a message's tail on its egress, some cycles after the fabric
   function automatic void plan_departure(msg_c msg, int earliest);
     int at;
+    depart_t report;
     at = earliest;
-    while (depart_plan.exists(at) && depart_plan[at][msg.egress].valid) at++;
-    if (!depart_plan.exists(at)) for (int p = 0; p < NUM_PORTS; p++) depart_plan[at][p] = '0;
-    depart_plan[at][msg.egress].valid = 1'b1;
-    depart_plan[at][msg.egress].src_port = PORT_W'(PORT_ID);
-    depart_plan[at][msg.egress].egr_port = PORT_W'(msg.egress);
-    depart_plan[at][msg.egress].hdr = msg.flit[0][HDR_W-1:0];
+    while (depart_plan.exists(longint'(at) * MAX_PORTS + msg.egress)) at++;
+    report = '0;
+    report.valid = 1'b1;
+    report.src_port = PORT_W'(PORT_ID);
+    report.egr_port = PORT_W'(msg.egress);
+    report.hdr = msg.flit[0][HDR_W-1:0];
+    depart_plan[longint'(at) * MAX_PORTS + msg.egress] = report;
     if (msg.ordered) dom_event(msg.okey, at + 2, -1, -1);
   endfunction
 
@@ -512,13 +511,19 @@ module csw_ingress_tb
     return 0;
   endfunction
 
+  // The ordered bit counts in the request and data classes, and, with a
+  // filter, not on a data message with mcast set
+  function automatic bit ordered_of(hdr_t hdr, cls_e cls);
+    return hdr.ordered && (cls == CLS_REQ || (cls == CLS_DAT && !(FILTER && hdr.mcast)));
+  endfunction
+
   function automatic int route_pick(hdr_t hdr, cls_e cls, output bit unroutable);
     route_entry_t entry;
     int best;
     int best_credit;
     bit ordered;
     entry = route_table[hdr.dst_id];
-    ordered = hdr.ordered && (cls == CLS_REQ || cls == CLS_DAT);
+    ordered = ordered_of(hdr, cls);
     best = -1;
     best_credit = -1;
     for (int i = 0; i < ROUTE_CANDS; i++) begin
@@ -932,6 +937,7 @@ module csw_ingress_tb
     if (msg.op_kind == int'(COP_COUNT)) begin
       cover_hit("op_count");
       expect_op(msg, msg.op_kind);
+      return;
     end
     if (msg.waiting) begin
       wait_list[msg.cls == CLS_DAT].push_back(msg);
@@ -1081,7 +1087,7 @@ module csw_ingress_tb
         consume = kind == int'(COP_SNOOP) || kind == int'(COP_BI_RSP);
         hold = kind == int'(COP_LOOKUP) || kind == int'(COP_EVICT_DONE);
         if (consume) unroutable = 1'b0;
-        if (hdr.ordered && (side.cls == CLS_REQ || side.cls == CLS_DAT)) begin
+        if (ordered_of(hdr, side.cls)) begin
           int key;
           int c;
           key = order_key(side.cls, hdr);
@@ -1108,7 +1114,7 @@ module csw_ingress_tb
         msg.cls = side.cls;
         msg.hdr = hdr;
         msg.egress = egress;
-        msg.ordered = hdr.ordered && (side.cls == CLS_REQ || side.cls == CLS_DAT);
+        msg.ordered = ordered_of(hdr, side.cls);
         msg.vc = VC_W'(int'(hdr.domain) % VCS_PER_CLASS);
         msg.okey = order_key(side.cls, hdr);
         msg.waiting = msg.ordered && ord_wait;
@@ -1296,6 +1302,7 @@ module csw_ingress_tb
     held_ev_val.delete();
     prev_op = '0;
     prev_op_ready = 1'b0;
+    foreach (slot_gen[i]) slot_gen[i] = 1'b0;
   endfunction
 
   // Stimulus: route table with routable, unroutable and mixed entries
@@ -1465,12 +1472,7 @@ module csw_ingress_tb
       expect_flit.k = k;
       expect_flit.vc = gnt.vc;
       fab_exp[cyc+1+k] = expect_flit;
-      if (k == 0 && msg.op_kind == int'(COP_COUNT)) begin
-        msg.read_at = cyc + 1;
-        count_free(msg);
-      end else begin
-        free_flit(msg.gvc, cyc + 3 + k);
-      end
+      free_flit(msg.gvc, cyc + 3 + k);
     end
     input_free_at = cyc + flits;
     gate_may[q] = cyc + 1;
@@ -1823,7 +1825,8 @@ module csw_ingress_tb
         required_covers = '{"op_lookup", "op_snoop", "op_count", "op_evict_done",
                             "op_bi_response", "ordered_read_held", "lookup_after_wait",
                             "lookup_offer_replaced", "stale_release", "link_blocks_wait",
-                            "buffer_full"};
+                            "buffer_full", "count_dropped", "count_dropped_with_data",
+                            "drop_on_request_ignored"};
       end
       "reset": begin
         reset_at = 3000;
@@ -1882,13 +1885,15 @@ module csw_ingress_tb
                         coh_op.slot, coh_op.gen);
     msg.op_slot = int'(coh_op.slot);
     msg.op_gen = coh_op.gen;
+    if (coh_op.gen != slot_gen[msg.op_slot])
+      fail($sformatf("operation of message %0d from slot %0d has generation %0b, expected %0b",
+                     msg.id, msg.op_slot, coh_op.gen, slot_gen[msg.op_slot]));
     msg.op_taken_at = cyc;
     case (coh_op.kind)
       COP_SNOOP, COP_BI_RSP: begin
         free_flit(msg.gvc, cyc + 2);
         stored_flits--;
       end
-      COP_COUNT: count_free(msg);
       default: begin
         msg.release_at = cyc + 1 + urand(release_delay);
         held_msgs.push_back(msg);
@@ -1898,18 +1903,33 @@ module csw_ingress_tb
 
   task automatic release_drive();
     msg_c msg;
+    int index;
+    msg = null;
     coh_rel = '0;
-    foreach (held_msgs[i]) begin
-      if (held_msgs[i].release_at <= cyc) begin
-        msg = held_msgs[i];
-        held_msgs.delete(i);
-        break;
-      end
+    index = -1;
+    foreach (held_msgs[i]) if (index < 0 && held_msgs[i].release_at <= cyc) index = i;
+    if (index >= 0) begin
+      msg = held_msgs[index];
+      held_msgs.delete(index);
     end
     if (msg != null) begin
       coh_rel.valid = 1'b1;
       coh_rel.slot = IBUF_PTR_W'(msg.op_slot);
       coh_rel.gen = msg.op_gen;
+      coh_rel.drop = chance(msg.op_kind == int'(COP_COUNT) ? 300 : 50);
+      slot_gen[msg.op_slot] = !slot_gen[msg.op_slot];
+      if (coh_rel.drop && msg.op_kind == int'(COP_COUNT)) begin
+        // A late snoop answer: its flits are freed by the discard walk
+        cover_hit("count_dropped");
+        if (msg.flit.size() > 1) cover_hit("count_dropped_with_data");
+        msg.need_event = 1'b0;
+        msg.need_resp = 1'b0;
+        lock_msg(msg);
+        release_if_done(msg);
+        if (trace) $display("trace %0d: drop of message %0d", cyc, msg.id);
+        return;
+      end
+      if (coh_rel.drop) cover_hit("drop_on_request_ignored");
       link_due[cyc+2] = msg;
       if (trace) $display("trace %0d: release of message %0d, linked at %0d", cyc, msg.id, cyc + 2);
       return;
@@ -1920,6 +1940,7 @@ module csw_ingress_tb
       coh_rel.valid = 1'b1;
       coh_rel.slot = IBUF_PTR_W'(urand(IBUF_DEPTH));
       coh_rel.gen = 1'(urand(2));
+      coh_rel.drop = 1'(urand(2));
       stale = 1'b1;
       foreach (held_msgs[i])
         if (held_msgs[i].op_slot == int'(coh_rel.slot) && held_msgs[i].op_gen == coh_rel.gen) stale = 1'b0;
@@ -2080,9 +2101,11 @@ module csw_ingress_tb
 
     // departures of this cycle, with unrelated ones from other sources
     foreach (depart[p]) depart[p] = '0;
-    if (depart_plan.exists(cyc)) begin
-      foreach (depart[p]) depart[p] = depart_plan[cyc][p];
-      depart_plan.delete(cyc);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (depart_plan.exists(longint'(cyc) * MAX_PORTS + p)) begin
+        depart[p] = depart_plan[longint'(cyc) * MAX_PORTS + p];
+        depart_plan.delete(longint'(cyc) * MAX_PORTS + p);
+      end
     end
     if (chance(100)) begin
       int p;
