@@ -77,8 +77,9 @@ ELAB_BLACKBOXES = $(CSW_MACROS)
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows of the mutant table run in CI, added as each unit lands
-# The egress buffer's row stays out until its equivalence proof closes.
-MUTANT_UNITS ?= ingress alloc egress_credit regs err route_compute coh_net snp_mcast
+# The egress buffer's row stays out until its equivalence proof closes, and
+# the fabric's first stage until its surviving row has a proof or a test.
+MUTANT_UNITS ?= ingress alloc egress_credit regs err route_compute coh_net snp_mcast fab_in
 MUTANT_JOBS ?= 2
 
 # Fails the recipe when a file that a target depends on is missing
