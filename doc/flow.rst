@@ -166,5 +166,47 @@ CI runs ``bash .ci/run`` in a fresh clone. The script installs the Debian
 packages that the targets use, checks that every tool is on ``PATH``, and
 runs ``make lint elab test`` side by side, with each target's output printed
 whole when it ends. It then runs ``make mutants`` once ``MUTANT_UNITS`` names
-a unit, and prints the closing count of the tests last. Synthesis, the model
-checks and the layout are not part of CI.
+a unit, and prints the closing count of the tests last. Every job count
+(``make -j``, ``DV_RUN_JOBS``, ``DV_COMPILE_JOBS`` and ``MUTANT_JOBS``) is the
+machine's core count from ``nproc``. Synthesis, the model checks and the
+layout are not part of CI.
+
+The CI budget is ten minutes on the 8-core machine the project is built on
+and well inside two hours on two cores. The figures below were taken one
+part at a time with two jobs, on that machine while other work loaded it, so
+they are CPU seconds (user and system) rather than wall time. On an idle
+machine the wall time of CI is about the CPU total divided by the cores, as
+long as no single step is longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Measured by
+     - CPU time
+   * - Verilator lint, coherent and MIN8
+     - ``make lint-verilator-coherent``, ``make lint-verilator-min8``
+     - 96 s and 30 s (one thread each)
+   * - slang lint, four builds
+     - ``make lint-slang-<build>``
+     - 5 s
+   * - elab, coherent and MIN8
+     - ``make elab-coherent``, ``make elab-min8``
+     - 32 s
+   * - top-level test, per run
+     - ``make top-test`` on samples of the list
+     - 5 to 12 s (MIN8), 20 s (coherent), 57 to 110 s (MAX32), 63 to 85 s
+       (pooling)
+   * - Verilator build of MIN8 and ``smoke``
+     - ``make dv-verilator-smoke``
+     - 521 s, nearly all of it the C++ build
+
+Not timed here: Verilator lint of the pooling build (one thread, like the
+other Verilator lints), the unit tests as they stand now, and the mutant
+run. The top-level list has about 40 tests in each of five builds. From the
+samples above, with the 16-port multistage build taken between coherent and
+pooling, it comes to about 2.5 CPU hours, most of it in MAX32 and
+pooling. CI on two cores is therefore expected to take about an hour and a
+quarter plus the parts not timed, inside the two hours allowed, and on eight
+idle cores about twenty minutes. That misses the ten minutes aimed at, and
+the README lists it.
