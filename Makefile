@@ -35,7 +35,7 @@ LINT_BUILDS := coherent min8 max32 $(if $(filter 1,$(LINT_POOLING)),pooling)
 # budget, so that corner is linted by slang alone. make lint-verilator-max32
 # still runs it.
 VERILATOR_LINT_BUILDS := $(filter-out max32,$(LINT_BUILDS))
-ELAB_BUILDS := coherent min8
+ELAB_BUILDS := coherent min8 pooling max32
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -77,8 +77,7 @@ ELAB_BLACKBOXES = $(CSW_MACROS)
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows of the mutant table run in CI, added as each unit lands
-# The egress buffer's row stays out until its equivalence proof closes.
-MUTANT_UNITS ?= ingress alloc egress_credit regs err route_compute
+MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast
 MUTANT_JOBS ?= 2
 
 # Fails the recipe when a file that a target depends on is missing
@@ -179,7 +178,7 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # test outside its known-issues list fails. The parts run side by side, and
 # each log is printed whole once all have ended. A part that prints no such
 # line, or counts no test, fails here.
-TEST_PARTS := unit-test dv-test dv-verilator-smoke
+TEST_PARTS := unit-test dv-test dv-coh dv-verilator-smoke
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
@@ -227,7 +226,10 @@ $(addprefix compile-,$(LINT_BUILDS)): compile-%:
 	fi
 
 # Synthesis of the coherent build, outside CI
-SYNTH_DIR := $(BUILD_DIR)/synth
+# The top is the coherent build unless SYNTH_TOP names a unit (its defaults
+# are then its parameters), whose reports go to a folder of their own
+SYNTH_TOP ?= csw_coherent
+SYNTH_DIR := $(BUILD_DIR)/synth$(if $(filter-out csw_coherent,$(SYNTH_TOP)),-$(SYNTH_TOP))
 
 synth:
 	$(call require,tools/tools.mk)
@@ -238,7 +240,7 @@ synth:
 	@for lib in $(SYNTH_LIBS); do \
 	  if [ ! -f $$lib ]; then echo "error: library $$lib is missing" >&2; exit 1; fi; \
 	done
-	$(call team_synth,$(SYNTH_F),csw_coherent,syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	$(call team_synth,$(SYNTH_F),$(SYNTH_TOP),syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in summary slack timing cells estimate units; do \
 	  if [ ! -s $(SYNTH_DIR)/$$report.rpt ]; then \
 	    echo "error: synthesis wrote no $$report report" >&2; exit 1; \
@@ -249,7 +251,7 @@ synth:
 	if [ -z "$$cells" ] || [ -z "$$slack" ]; then \
 	  echo "error: no cell count or worst slack in $(SYNTH_DIR)/summary.rpt" >&2; exit 1; \
 	fi; \
-	echo "synth: csw_coherent $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
+	echo "synth: $(SYNTH_TOP) $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
 
 # Mutants
 mutants:

@@ -169,10 +169,11 @@ The protocol relies on exactly these orderings and no others:
 Inside the switch the four classes are independent queues, and messages of
 one class between one pair of ports may be reordered across VCs. The slice
 operations of different kinds may be processed in any order relative to the
-messages that caused them. For example, the ``RSP_I`` of an agent may reach
-the home, the home may complete the next transaction, and that transaction's
-Lookup may be processed before the slice counts the ``RSP_I``. The rules in
-`Coherence tracker`_ are written so that this is harmless.
+messages that caused them. For example, the Lookup of an agent's next read
+may be processed before the Count of that agent's ``RSP_I`` to an earlier
+snoop on the line, when the answer waited in its ingress behind other
+operations. The rules in `Coherence tracker`_ are written so that this is
+harmless.
 
 Message flows
 -------------
@@ -206,8 +207,10 @@ Slice operations
 ----------------
 
 The ingress (and for Complete the egress) turns messages into operations for
-the slice of their line. Their exact effects are below. "Entry on X" means a
-valid tracker entry whose line is X.
+the slice of their line. Bits 1:0 of the line address select the slice, for
+every kind of operation, so a ``BI_RSP`` must carry the address of its
+``BI_SNP``. Their exact effects are below. "Entry on X" means a valid tracker
+entry whose line is X.
 
 .. list-table::
    :header-rows: 1
@@ -236,8 +239,9 @@ valid tracker entry whose line is X.
        Otherwise it clears A from the entry's waiting mask. An ``RSP_I`` or ``RSP_I_DATA``
        also clears A's bit, unless A is in the entry's keep mask or A has a
        REQ entry on the line. The entry may close.
-   * - Complete (A, X)
-     - Marks REQ entry (X, A) completed. The entry may close.
+   * - Complete (A, X, txn_id)
+     - Marks REQ entry (X, A) of that ``txn_id`` completed. The entry may
+       close. A Complete that finds no such entry is dropped.
    * - Evict done (A, X)
      - Clears A's bit of X and releases the held ``CMP``. It never waits.
    * - BI response (A, tag)
@@ -253,6 +257,35 @@ retry as Lookups or Snoops.
 The first group (Count, Complete, Evict done, BI response) never waits and
 is taken first, then Snoop, then Lookup, new or retried. Snoops and Lookups
 that wait do so in the pending table, never in the input queues.
+
+Operations from the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice has three input queues, one for the first group, one for Snoops
+and one for Lookups. A round-robin arbiter per queue takes at most one
+operation per cycle from the ports that offer one for it, so a port whose
+Lookup waits for a full Lookup queue can still pass a Count or a Snoop, and
+the order in which operations of different ports or different queues reach a
+slice is free.
+
+The egress reports the tail of every ``CMP_DATA`` and ``DATA_ERR`` that leaves
+on tx, or is discarded by a link reset, and a Complete is made from it when
+its ``dst_id`` is the node ID of a configured agent. The Complete names that
+agent, the line and the completion's ``txn_id``, which is the read's. So a
+Complete is also made for an error completion of a read, for the slice's own
+``DATA_ERR`` and for a late completion from a silent home. The ``txn_id``
+match keeps these from completing a later read of the same agent, because an
+agent does not reuse the ``txn_id`` of a read that ended in an error (see
+`Timeouts`_). The Completes of one port wait in a small queue and compete for
+the first queue of their slice beside the ports' operations. While two
+Completes of a port wait, that port starts no new flit on tx, so a burst of
+completions to one slice slows their ports down instead of losing a
+Complete.
+
+A release (or a drop verdict) for a held message reaches its port three
+cycles after the slice makes it, when no other release waits for that port.
+Releases from several slices to one port are kept per buffer slot and
+generation and delivered one per cycle, in no particular order.
 
 Coherence tracker
 -----------------
@@ -324,6 +357,34 @@ each configured agent it answers for. The requester is always among them,
 because it is never a target. A home treats each masked agent as if it had
 answered ``RSP_I``.
 
+Snoop copies
+~~~~~~~~~~~~
+
+Every copy, of a home snoop or a ``BI_SNP``, keeps the snoop's ``opcode``,
+``src_id``, ``txn_id``, ``addr``, ``orig_id`` and ``agent_mask`` (the tag),
+has ``dst_id`` set to the target agent's node ID and ``mcast`` set, and has
+every other field zero. It leaves on the target agent's egress port, in the
+snoop class, on a VC with no message open on tx.
+
+The slice keeps a pending bit per (agent, tracker entry). Processing a snoop
+sets the bits of all its targets in one cycle, and each cycle the slice sends
+one copy, taking round robin an agent that has a pending bit and whose port
+has room in the slice's two-slot snoop-copy queue, and for that agent its
+entries round robin. A copy for a port that holds no credit therefore waits
+in that port's queue, and copies for other ports and later snoops go on.
+Copies of one snoop may leave their ports in any order, and copies of
+different snoops to one agent may too. For example, a ``SNP_INV`` from slice 0
+to A1 and a ``BI_SNP`` from slice 2 to A1 reach A1 in either order.
+
+Agents that share an egress port each get their own copy, and their copies
+take turns in that port's queues.
+
+A cancel (see `Timeouts`_) clears the entry's pending bits and drops every
+copy of the entry that is still in an egress queue. A copy that the egress
+took for tx before the cancel still leaves, and its answer is late. The entry
+may be loaded again with a new snoop in the cycle after the cancel, and the
+new copies are not dropped.
+
 Broadcast mode
 --------------
 
@@ -333,6 +394,12 @@ Evict done operations and back-invalidations work as in filter mode, so every
 line read while the filter is in broadcast mode is tracked. The sharer-bit
 invariant (every line an agent holds has its bit set) holds only in filter
 mode.
+
+An operation whose row read finds an uncorrectable way cannot trust that
+row. The way is written back invalid, so a Lookup of its line allocates
+afresh, and a Count or Evict done changes no bit of it. A Snoop that finds
+such a row is copied to every configured agent except the requester, as in
+broadcast mode, because the lost way may have held the snooped line.
 
 The filter enters broadcast mode at reset, on an uncorrectable array error and
 on a BI timeout. Only software ends it, by writing 0 to the broadcast bit of
@@ -353,7 +420,8 @@ Timeouts
 --------
 
 Every entry has a timer, loaded from ``TRK_TIMEOUT`` when the entry opens.
-It expires between ``TRK_TIMEOUT`` and ``TRK_TIMEOUT + 1`` ticks later. An
+It expires between ``TRK_TIMEOUT`` and ``TRK_TIMEOUT + 1`` ticks later. A
+``TRK_TIMEOUT`` of 0 disables the timer. An
 expired entry gives every missing answer up at once, so a die that stops
 answering costs one logged error per transaction and never keeps an entry,
 a way or a home waiting. When the timer expires the slice logs a tracker
@@ -424,6 +492,10 @@ Only these stalls and rules keep it equal to the atomic operations above:
 Registers
 ---------
 
+The filter's registers exist only in builds with a filter. In a build without
+one, the whole agent table and filter range is unmapped and answers with
+``pslverr_o``.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 20 8 10 44
@@ -434,11 +506,10 @@ Registers
      - Reset
      - Fields
    * - 0x200 + 4i
-     - ``AGENT[i]``, i = 0 to 31
+     - ``AGENT[i]``, i = 0 to ``NUM_AGENTS`` - 1
      - RW
      - 0
-     - [5:0] node ID, [12:8] egress port, [31] valid. An agent is configured
-       when valid is set.
+     - [5:0] node ID, [12:8] egress port, [31] valid
    * - 0x300
      - ``SF_CTRL``
      - RW
@@ -449,12 +520,37 @@ Registers
    * - 0x304
      - ``SF_STATUS``
      - RO
-     - 0x0
+     - 0x2
      - [0] init_done, [1] broadcast mode, [2] an uncorrectable error forced
-       broadcast mode since the last write of ``SF_CTRL``
+       broadcast mode since the last write of ``SF_CTRL``, [3] a
+       back-invalidation timeout forced broadcast mode since the last write
+       of ``SF_CTRL``
 
-``TRK_TIMEOUT`` is in the main register map. A write of 0 to
-``SF_CTRL.broadcast`` before ``init_done`` is ignored.
+Other bits read 0 and ignore writes. ``AGENT[i]`` for i of ``NUM_AGENTS`` and
+above, and the rest of the range up to 0x33C, are unmapped.
+
+Agent index i is the bit position of the agent in sharer vectors and in
+``agent_mask``. An agent is *configured* when its valid bit is set and its
+egress port is below ``NUM_PORTS``. The node ID identifies the agent in the
+``src_id`` of its requests and responses and is the ``dst_id`` of its snoop
+copies, which leave on the agent's egress port. Several agents may share one
+egress port (for example two caches behind one die-to-die adapter). Each then
+gets its own copy, and the copies wait for the port's snoop-copy queue in
+turn. Two configured agents must not have the same node ID. A copy takes the
+node ID and port that the table holds when the copy is sent, so software
+changes the table only while no snoop is in flight, for example before it ends
+broadcast mode.
+
+Writing 1 to ``SF_CTRL.init`` also enters broadcast mode, because the swept
+filter no longer knows the lines the agents hold. ``init_done`` reads 0 from
+that write until every slice has finished its sweep, and after reset until
+the first sweep is done. A write of 0 to ``SF_CTRL.broadcast`` before
+``init_done`` is ignored. An uncorrectable error or a BI timeout in the cycle
+of such a write wins, and the filter stays in broadcast mode.
+
+The filter's correctable and uncorrectable errors are counted in
+``ERR_COUNT[6]`` and ``ERR_COUNT[7]`` of the main register map, and
+``TRK_TIMEOUT`` is there too.
 
 Models
 ------
@@ -485,7 +581,7 @@ ordered queue across all classes. Everything else is unordered. It checks:
   no deadlock.
 
 The full product of these did not finish within five minutes, so the model is
-run in four cuts:
+run in five cuts:
 
 .. list-table::
    :header-rows: 1
@@ -506,14 +602,26 @@ run in four cuts:
        line 0
      - posted writes, agent 1 on line 0
    * - timeout
-     - the agents cut without ``RD_OWN``, one credit stall of agent 1's snoop
-       class, tracker timeouts
-     - ``RD_OWN`` and upgrades, a second stall, the I/O agent
+     - agent 0 on line 0 and agent 1 on line 1, one credit stall of agent 1's
+       snoop class, and one expiry of an entry whose copy to agent 1 waits
+       behind the stall
+     - ``RD_OWN`` and upgrades, sharing of one line by both agents outside
+       broadcast mode, a second stall or expiry, the I/O agent
+   * - late
+     - as timeout, without the stall, and one expiry of an entry whose copy
+       to agent 1 has left, so that its answer comes late
+     - as timeout
 
 In every cut the link queue is one message deep (the order of tx is what
-matters), generation bits and home transaction tags are held constant (with
-the draining rule no reply outlives its entry), and the silent-home half of
-the timeout is left out, as are ordered domains, poison and reset.
+matters) and home transaction tags are held constant. Entry generations are
+held constant except in the two timeout cuts, where they advance on every
+close after the expiry. The tag of the RTL wraps only after 2^24 uses of an
+entry, and the model stands for that bound with a one-bit generation and the
+rule that an entry is not reopened while an answer carrying its next tag is
+still out. The silent-home half of the timeout is left out, as are ordered
+domains, poison and reset. Data lost by a dropped late answer is marked in
+the model, and the data checks skip that line for the rest of the run, since
+the specification does not protect the data of a line across a timeout.
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -534,8 +642,7 @@ Results
 ~~~~~~~
 
 Measured by ``make model`` (states and seconds as rumur reports them, on a
-shared machine, so the times vary). The io_read and timeout cuts are the ones
-closest to the 300 s limit:
+shared and heavily loaded machine, so the times vary):
 
 .. list-table::
    :header-rows: 1
@@ -545,20 +652,28 @@ closest to the 300 s limit:
      - States
      - Time (s)
    * - message, agents
-     - 335,710
-     - 18
+     - 193,654
+     - 13
    * - message, io_write
-     - 286,228
-     - 24
+     - 16,944
+     - 1
    * - message, io_read
-     - 2,853,048
-     - 222
+     - 334,567
+     - 23
    * - message, timeout
-     - 3,172,226
-     - 247
+     - 188,390
+     - 13
+   * - message, late
+     - 576,642
+     - 41
    * - pipeline
      - 61,686
      - 5
+
+Holding snoop answers until they are counted cut the io_read cut from 2.9
+million states to a third of a million. The timeout cuts were cut down to one
+agent per line, because with agent 1 on both lines they ran past the five
+minutes with more than six million states.
 
 Corner cases of the requirements, each a cover point that the run must hit:
 
@@ -572,7 +687,15 @@ Corner cases of the requirements, each a cover point that the run must hit:
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each became a directed top-level test in ``dv/tests/cases``.
+Each became a directed top-level test in ``dv/tests/cases``. Two of them no
+longer fail: since the ingress holds a snoop answer until its slice has
+counted it, no home can move on before the Count, so a REQ entry cannot close
+before the Count of a snoop on its line and an agent cannot read the line
+again before its own answer is counted. With the keep mask (rule 4) or the
+second condition of rule 1 removed the model now finds no error, so
+``make model`` no longer runs those two copies (``cex_keep`` and
+``cex_lookup`` stay defined in ``model/model.mk``). Both rules stay in the
+specification as a second line of defence, and their directed tests stay.
 
 .. list-table::
    :header-rows: 1
@@ -597,9 +720,13 @@ Each became a directed top-level test in ``dv/tests/cases``.
    * - Lookup waits for own response (rule 1)
      - agent re-reads after ``RSP_I``, the late Count clears its new bit
      - ``coh_lookup_before_own_count``
-   * - expired BI entry stays allocated
+   * - expired BI entry stays allocated (the rule before the tags)
      - stale ``BI_RSP`` aliases a later BI on the same entry
      - ``coh_bi_generation_alias``
+   * - tag check of late answers
+     - a late ``RSP_I`` is counted by the next use of its entry and reaches
+       the home as an answer to the next transaction
+     - ``coh_late_answer_alias``
    * - same-set wait
      - lost row update of back-to-back operations on one set
      - ``coh_pipe_same_set``
@@ -610,6 +737,7 @@ Each became a directed top-level test in ``dv/tests/cases``.
      - pending table overflows (found with a one-entry table)
      - ``coh_pipe_pending_overflow``
 
-The generation alias was found before the draining rule was written, and it
-is not among the copies that ``make model`` runs, because that rule is not a
-switch of the model.
+The BI alias was found with a one-bit generation, and a rule that kept an
+expired BI entry allocated until its answers had drained fixed it then. The
+24-bit tag replaced that rule, and ``cex_tag`` checks that the model sees an
+alias as soon as the tag check is removed.

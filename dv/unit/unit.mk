@@ -1,4 +1,5 @@
-# Unit testbenches of the ingress, the allocator and the fabric element
+# Unit testbenches of the ingress, the allocator, the fabric element, the
+# snoop multicast engine, the port-to-slice network and the slice core
 
 UNIT_BUILD = $(or $(BUILD_DIR),build)/unit
 
