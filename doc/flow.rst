@@ -103,12 +103,14 @@ with its reason. Slang runs with its default warnings, and any warning fails.
 Tests
 -----
 
-``make test`` runs three parts side by side and prints each part's log once
+``make test`` runs four parts side by side and prints each part's log once
 all have ended:
 
 * ``unit-test``, the unit testbenches in the team simulator;
 * ``dv-test``, the top-level test list in every build of ``dv/dv.mk``
-  (coherent, MIN8, MAX32, pooling, and 16 ports with the multistage fabric);
+  (coherent, MIN8, MAX32, pooling, and 16 ports with the multistage fabric),
+  with the subsets given under CI below;
+* ``dv-coh``, the coherence tests in the builds with a filter;
 * ``dv-verilator-smoke``, which builds the top-level testbench in Verilator
   for MIN8 and runs ``smoke`` there, so that the Verilator build that the
   coverage runs need keeps working.
@@ -172,11 +174,22 @@ machine's core count from ``nproc``. Synthesis, the model checks and the
 layout are not part of CI.
 
 The CI budget is ten minutes on the 8-core machine the project is built on
-and well inside two hours on two cores. The figures below were taken one
-part at a time with two jobs, on that machine while other work loaded it, so
-they are CPU seconds (user and system) rather than wall time. On an idle
-machine the wall time of CI is about the CPU total divided by the cores, as
-long as no single step is longer.
+and well inside two hours on two cores. The whole test list in all five
+top-level builds does not fit in that, so ``make dv-test`` runs the whole list
+in coherent, MIN8 and pooling, and a subset in MAX32 (13 tests) and in the
+16-port multistage build (8 tests), set by ``DV_CI_TESTS_max32`` and
+``DV_CI_TESTS_ms16`` in ``dv/dv.mk``. The subsets cover every class and VC,
+multi-flit data, reset, errors, ordering, fences and the figures. The run
+prints how many tests each subset left out, and ``make dv-test-full`` runs
+every test in every build outside CI. The top-level runs are also bounded by
+the free memory (two GB a run), and each has a wall-clock limit of 30
+minutes.
+
+The figures below were taken one part at a time with two jobs, on that
+machine while other work loaded it, so they are CPU seconds (user and
+system) rather than wall time. On an idle machine the wall time of CI is
+about the CPU total divided by the cores, as long as no single step is
+longer.
 
 .. list-table::
    :header-rows: 1
@@ -195,18 +208,18 @@ long as no single step is longer.
      - 32 s
    * - top-level test, per run
      - ``make top-test`` on samples of the list
-     - 5 to 12 s (MIN8), 20 s (coherent), 57 to 110 s (MAX32), 63 to 85 s
-       (pooling)
+     - 5 to 12 s (MIN8), 17 to 22 s (coherent), 22 to 34 s (16-port
+       multistage), 57 to 110 s (MAX32), 63 to 85 s (pooling)
    * - Verilator build of MIN8 and ``smoke``
      - ``make dv-verilator-smoke``
      - 521 s, nearly all of it the C++ build
 
 Not timed here: Verilator lint of the pooling build (one thread, like the
-other Verilator lints), the unit tests as they stand now, and the mutant
-run. The top-level list has about 40 tests in each of five builds. From the
-samples above, with the 16-port multistage build taken between coherent and
-pooling, it comes to about 2.5 CPU hours, most of it in MAX32 and
-pooling. CI on two cores is therefore expected to take about an hour and a
-quarter plus the parts not timed, inside the two hours allowed, and on eight
-idle cores about twenty minutes. That misses the ten minutes aimed at, and
-the README lists it.
+other Verilator lints), elab of the 32-port builds, the unit tests as they
+stand now, the coherent tests of ``dv-coh``, and the mutant run. From the
+samples above, the top-level list as CI runs it comes to about two CPU hours,
+most of it in pooling (about 45 tests at about 80 s) and MAX32. CI on two
+cores is therefore expected to take about an hour plus the parts not timed,
+and on eight idle cores about 20 minutes. That misses the ten minutes aimed
+at, and the README lists it. The long random tests in the 32-port builds are
+the first place to save more, by scaling their length with the port count.

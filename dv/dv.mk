@@ -79,8 +79,26 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 	  -f dv/tb.f dv/tb/csw_regs_dpi.c -Mdir $(DV_BUILD)/$* -o csw_tb \
 	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -30 $(DV_BUILD)/$*/build.log; exit 1; }
 
-# Test list on fixed seeds in both builds
+# The whole list in all five builds is past the two-core CI budget, so CI
+# runs a subset in the 32-port corner and in the 16-port multistage build,
+# chosen to cover every class and VC, multi-flit data, reset, errors,
+# ordering, fences and the figures. make dv-test-full runs every test in
+# every build.
+DV_CI_TESTS_max32 := smoke multiflit contiguity random_heavy reset_mid credit_relink \
+                     err_unroutable order_full protected_pool fab_fence_each fab_all_pairs \
+                     perf_latency perf_throughput
+DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
+                    fab_all_pairs perf_latency
+DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
+
+.PHONY: dv-test-full
+
+# Test list on fixed seeds in every build, with the CI subsets
 dv-test: $(DV_RUN_DEPS)
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+
+# Every test of the list in every build
+dv-test-full: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
 # Coherent tests and the filter rate in the builds with a filter

@@ -11,7 +11,8 @@ builds=("$@")
 here=$(cd "$(dirname "$0")" && pwd)
 list=$here/tests/test_list.txt
 known=$here/tests/known_failures.txt
-limit=${DV_TEST_TIMEOUT:-600}
+# Generous, because the 32-port runs share the machine with lint in CI
+limit=${DV_TEST_TIMEOUT:-1800}
 
 if [ ! -f "$list" ] || [ ! -f "$known" ]; then
   echo "FAIL test list or known-failures list missing"
@@ -22,6 +23,8 @@ fi
 runs=$out_dir/runs
 mkdir -p "$runs"
 rm -f "$runs"/*.log "$runs"/*.rc
+
+declare -A listed chosen
 
 # One line a run: build test seed start
 jobfile=$runs/jobs.txt
@@ -39,6 +42,11 @@ while read -r name seed start rest; do
   fi
   for b in "${builds[@]}"; do
     if [ -n "$rest" ] && ! echo " $rest " | grep -q " $b "; then continue; fi
+    # DV_SUBSET_<build> names the tests that run in that build, where set
+    subset=DV_SUBSET_$b
+    listed[$b]=$(( ${listed[$b]:-0} + 1 ))
+    if [ -n "${!subset:-}" ] && ! echo " ${!subset} " | grep -q " $name "; then continue; fi
+    chosen[$b]=$(( ${chosen[$b]:-0} + 1 ))
     var=DV_RUN_${b}_${start}
     if [ -z "${!var:-}" ]; then
       echo "FAIL no run command for build $b ($var)"
@@ -92,6 +100,12 @@ while read -r b name seed start; do
 done < "$jobfile"
 
 for line in "${report[@]+"${report[@]}"}"; do echo "$line"; done
+for b in "${builds[@]}"; do
+  subset=DV_SUBSET_$b
+  if [ -n "${!subset:-}" ]; then
+    echo "$b: ${chosen[$b]:-0} of ${listed[$b]:-0} tests run here, the rest run in make dv-test-full"
+  fi
+done
 echo "$expected known failures, listed in dv/tests/known_failures.txt"
 echo "$passed passed, $failed failed"
 [ "$failed" = 0 ]
