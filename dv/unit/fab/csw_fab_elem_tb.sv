@@ -89,7 +89,6 @@ module csw_fab_elem_tb
   int    stall_period;
   int    stall_len;
   bit    exact_room;
-  bit    trace;
 
   // Random source
   longint unsigned rng_state;
@@ -831,7 +830,6 @@ module csw_fab_elem_tb
     int drain_start;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fab_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    trace = $test$plusargs("trace");
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
     configure();
     $display("%s: seed %0d, 8 x 8 element, %0d VCs per class, %0d-bit flits", test_name, seed,
