@@ -22,16 +22,20 @@ coherent_PARAMS :=
 min8_TOP := csw_top
 min8_PARAMS := NUM_PORTS=8 VCS_PER_CLASS=1 FLIT_W=256 FABRIC=0 SF_ENTRIES=16384 NUM_AGENTS=4
 max32_TOP := csw_top
-max32_PARAMS := NUM_PORTS=32 VCS_PER_CLASS=4 FLIT_W=512 FABRIC=0 SF_ENTRIES=524288 NUM_AGENTS=32
+max32_PARAMS := NUM_PORTS=32 VCS_PER_CLASS=4 FLIT_W=512 FABRIC=1 SF_ENTRIES=524288 NUM_AGENTS=32
 
-# The pooling build needs the multistage fabric, which is not built yet.
-# Set to 1 once it elaborates.
-LINT_POOLING ?= 0
+# Verilator takes several minutes on each 32-port multistage build, so
+# LINT_POOLING=0 leaves the pooling build out of a quick local lint.
+LINT_POOLING ?= 1
 pooling_TOP := csw_pooling
 pooling_PARAMS :=
 
 LINT_BUILDS := coherent min8 max32 $(if $(filter 1,$(LINT_POOLING)),pooling)
-ELAB_BUILDS := coherent min8
+# Verilator's -Wall pass over MAX32 takes about 14 minutes, well past the CI
+# budget, so that corner is linted by slang alone. make lint-verilator-max32
+# still runs it.
+VERILATOR_LINT_BUILDS := $(filter-out max32,$(LINT_BUILDS))
+ELAB_BUILDS := coherent min8 pooling max32
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -73,7 +77,9 @@ ELAB_BLACKBOXES = $(CSW_MACROS)
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows of the mutant table run in CI, added as each unit lands
-MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute
+# The fabric's first stage stays out until its surviving row has a proof or a
+# test.
+MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast fab_in
 MUTANT_JOBS ?= 2
 
 # Fails the recipe when a file that a target depends on is missing
@@ -100,7 +106,7 @@ $(if $(wildcard model/model.mk),,$(eval $(call missing_fragment,model/model.mk,m
   lint-pooling-note compile
 
 help:
-	@echo "make lint        Verilator -Wall and slang on every build that elaborates"
+	@echo "make lint        Verilator -Wall and slang on every build that elaborates (MAX32 slang only)"
 	@echo "make elab        the synthesis tool refuses latches, loops and bad nets"
 	@echo "make test        unit tests, then top-level tests, with one closing count"
 	@echo "make synth       full-size synthesis of csw_coherent at the slow corner (not in CI)"
@@ -123,11 +129,12 @@ check-tools:
 	exit $$missing
 
 # Lint
-lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS)) lint-pooling-note
+lint: $(addprefix lint-verilator-,$(VERILATOR_LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS)) \
+  lint-pooling-note
 
 lint-pooling-note:
 	@if [ "$(LINT_POOLING)" != 1 ]; then \
-	  echo "lint: pooling build not linted, because the multistage fabric it needs is not built yet"; \
+	  echo "lint: pooling build not linted (LINT_POOLING=$(LINT_POOLING)), so this lint is incomplete"; \
 	fi
 
 $(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
@@ -169,17 +176,24 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	fi
 
 # Tests
-# unit-test and dv-test each end with a line "N passed, N failed" and exit
-# non-zero when a test outside the known-issues list fails. A part that
-# prints no such line, or counts no test, fails here.
-TEST_PARTS := unit-test dv-test
+# Each part ends with a line "N passed, N failed" and exits non-zero when a
+# test outside its known-issues list fails. The parts run side by side, and
+# each log is printed whole once all have ended. A part that prints no such
+# line, or counts no test, fails here.
+TEST_PARTS := unit-test dv-test dv-coh dv-verilator-smoke
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
-	@passed=0; failed=0; status=0; \
+	@for part in $(TEST_PARTS); do \
+	  ( set +e; $(MAKE) $$part > $(BUILD_DIR)/test/$$part.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/test/$$part.rc ) & \
+	done; \
+	wait; \
+	passed=0; failed=0; status=0; \
 	for part in $(TEST_PARTS); do \
 	  log=$(BUILD_DIR)/test/$$part.log; \
-	  set +e; $(MAKE) $$part 2>&1 | tee $$log; part_status=$${PIPESTATUS[0]}; set -e; \
+	  cat $$log; \
+	  part_status=$$(cat $(BUILD_DIR)/test/$$part.rc 2>/dev/null || echo 99); \
 	  line=$$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then \
 	    echo "test: $$part printed no closing count" >&2; status=1; continue; \
@@ -214,7 +228,10 @@ $(addprefix compile-,$(LINT_BUILDS)): compile-%:
 	fi
 
 # Synthesis of the coherent build, outside CI
-SYNTH_DIR := $(BUILD_DIR)/synth
+# The top is the coherent build unless SYNTH_TOP names a unit (its defaults
+# are then its parameters), whose reports go to a folder of their own
+SYNTH_TOP ?= csw_coherent
+SYNTH_DIR := $(BUILD_DIR)/synth$(if $(filter-out csw_coherent,$(SYNTH_TOP)),-$(SYNTH_TOP))
 
 synth:
 	$(call require,tools/tools.mk)
@@ -225,7 +242,7 @@ synth:
 	@for lib in $(SYNTH_LIBS); do \
 	  if [ ! -f $$lib ]; then echo "error: library $$lib is missing" >&2; exit 1; fi; \
 	done
-	$(call team_synth,$(SYNTH_F),csw_coherent,syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	$(call team_synth,$(SYNTH_F),$(SYNTH_TOP),syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in summary slack timing cells estimate units; do \
 	  if [ ! -s $(SYNTH_DIR)/$$report.rpt ]; then \
 	    echo "error: synthesis wrote no $$report report" >&2; exit 1; \
@@ -236,7 +253,7 @@ synth:
 	if [ -z "$$cells" ] || [ -z "$$slack" ]; then \
 	  echo "error: no cell count or worst slack in $(SYNTH_DIR)/summary.rpt" >&2; exit 1; \
 	fi; \
-	echo "synth: csw_coherent $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
+	echo "synth: $(SYNTH_TOP) $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
 
 # Mutants
 mutants:

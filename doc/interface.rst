@@ -245,6 +245,14 @@ So the allotment is 24 general credits in the coherent build (8 VCs), 28 at 8
 ports with one VC per class, and 16 with four VCs per class. Both directions
 use the same allotment.
 
+Because requests never take the protected pool, requests that stall at a
+receiver can hold at most the general pool and their own dedicated credits.
+The snoop, response and data classes then still have the 32 protected credits
+and their dedicated ones, so a link whose requests are blocked moves at least
+33 flits of those classes per credit round trip. With the 40-cycle round trip
+that the buffer is sized for, that is 33 flits every 40 cycles (82% of the
+link) in every build.
+
 The sender keeps a dedicated counter per VC and one counter each for the
 protected and general pools. For each flit it spends the flit's dedicated
 credit if it holds it, otherwise a protected credit if the class is not
@@ -452,27 +460,219 @@ unroutable.
 
 An unordered message goes to the valid candidate with the most downstream
 credit for its class, as published by the egresses, and ties go to the lowest
-candidate index. An ordered message goes to the first valid candidate, and
-while any message of its ordering domain is in flight it stays on the egress
-of that domain, even after its route-table entry changes.
-
-The ordered bit is honoured in the request and data classes only and is
-ignored elsewhere. An ordering domain is (rx port, class, ``domain``,
-``dst_id``). A source must send every message of a domain on one VC. The
-switch delivers the messages of a domain in the order it received them, on
-tx VC ``domain mod VCS_PER_CLASS`` of the class. Apart from ordering domains,
-order is free: two unordered messages of one source, class and destination may
-leave in either order, because they can take different egress VCs or
-different candidate ports.
+candidate index.
 
 A route-table write takes effect for messages routed from the cycle after
 the APB access phase. A message routed in the same cycle as the write uses
 the old entry.
 
 Snoops addressed to ID 63 go to the snoop filter in a build that has one and
-are multicast as ``coherence.rst`` describes. In a build without a filter,
-ID 63 is routed by its route-table entry like any other ID, and messages to
-ID 62 are malformed.
+are multicast as ``coherence.rst`` describes (see `Messages that visit a
+slice`_). In a build without a filter, ID 63 is routed by its route-table
+entry like any other ID, and messages to ID 62 are malformed.
+
+Ordering domains
+~~~~~~~~~~~~~~~~
+
+A request or data message with ``ordered`` set belongs to the ordering domain
+(rx port, class, ``domain``, ``dst_id``). The ordered bit is ignored in the
+snoop and response classes. The switch presents the messages of a domain on
+tx in the order their headers were received, and always on tx VC ``domain mod
+VCS_PER_CLASS`` of the class, whatever VC they arrived on. A source must send
+every message of a domain on one rx VC; if it does not, the order of that
+domain is not kept.
+
+Order is kept only within a domain. Two domains, even of one source and
+destination, are independent, and order across classes is never kept,
+because a data message must be able to pass a blocked request. Two unordered
+messages of one source, class and destination may leave in either order.
+
+A domain is *in flight* from the cycle its first message is routed until no
+routed message of it is left in the switch. A message stops counting when its
+tail has been presented on tx, when it is discarded after a head timeout, or
+when its egress discards it because the egress link went down. Each rx port
+tracks at most four request domains and four data domains in flight at a
+time.
+
+Routing of ordered messages follows these rules:
+
+#. While its domain is in flight, an ordered message goes to the egress port
+   of that domain (the domain is *pinned*), whatever the route table says
+   now. This holds across any number of route-table writes, and even when
+   the entry has no valid candidate left.
+#. When its domain is not in flight, an ordered message goes to the first
+   valid candidate of the route-table entry as it is when the message is
+   routed, and the domain is pinned to that port. With no valid candidate it
+   is unroutable.
+#. The pin lasts until the domain has drained. A domain whose last message
+   had its tail presented on tx in cycle d is still pinned for a header
+   presented on rx up to cycle d, and is routed by the table for a header
+   presented on rx in cycle d+2 or later. A header in cycle d+1 may see
+   either.
+
+For example, port 3 receives ordered requests A1, A2 and A3 of domain 5 to
+node 9, whose entry names port 6. A1 and A2 are waiting for the link of port
+6 when software rewrites entry 9 to name port 7. A3, and every later message
+of the domain received before A1 and A2 have left, also goes to port 6 and
+leaves after A2. A message of the domain received after A3 has left goes to
+port 7. A message of domain 6 to node 9 that is not in flight goes to port 7
+at once.
+
+Waiting for a tracker entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An ordered message whose domain is not in flight, while four other domains
+of its class from its rx port are in flight, waits unrouted at its ingress.
+It waits in a per-port, per-class queue of ordered messages, and while that
+queue is not empty every later ordered message of that class received on
+that port joins it behind, even one whose domain is in flight. Unordered
+messages and the other classes of the port are never held up by it.
+
+Whenever the head of the queue can be routed by the rules above (its domain
+is in flight, or fewer than four domains of its class are), it is routed,
+with the route table as it is then, and leaves the queue. The queue is
+served in order, so messages of one domain stay in order and a message in
+the queue never passes an earlier one of its class. A message waiting in
+this queue is not at the head of a virtual output queue and is not subject
+to the head timeout. The queue holds whole messages, so a multi-flit data
+message joins it only once its tail has arrived.
+
+The queue moves again once a domain of its class has drained. A domain
+drains as its egress sends. Its messages that wait at the head of a virtual
+output queue are discarded by the head timeout, but those already granted
+into the egress wait there for the egress link, so a domain pinned to an
+egress whose partner returns no credit stays in flight until credit comes.
+For example, with four request domains pinned to such an egress, every later
+ordered request of the port waits in the queue, none of them times out, and
+they all move once the partner returns credit.
+
+In the pooling build an ordered message also keeps the middle path of its
+domain while earlier messages of the domain are inside the fabric, and
+chooses afresh once none is. A fenced middle element therefore holds a
+domain back only until the messages already inside it have left.
+
+Messages that visit a slice
+---------------------------
+
+In a build with a filter (``SF_ENTRIES`` not 0) the ingress turns some
+messages into operations for the slice of their line, which is picked by
+``addr[1:0]``. The ingress recognises them by their header alone, after the
+malformed checks, as this table gives. Every other message is routed as
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Message on rx
+     - Operation
+     - What happens to the message
+   * - ``RD_SHARED`` or ``RD_OWN``
+     - Lookup
+     - routed on arrival, then held until its slice releases it, and only
+       then queued for its egress
+   * - ``SNP_SHARED``, ``SNP_INV`` or ``SNP_CUR`` to ID 63
+     - Snoop
+     - consumed; the slice sends the copies and ``RSP_FLT``
+   * - ``RSP_I`` or ``RSP_S`` (response class), ``RSP_I_DATA`` or
+       ``RSP_S_DATA`` (data class), each with ``mcast`` set
+     - Count
+     - routed on arrival, then held until its slice has counted it;
+       forwarded, or discarded when the slice finds it late
+   * - ``CMP``
+     - Evict done
+     - routed on arrival, then held until its slice releases it
+   * - ``BI_RSP`` to ID 62
+     - BI response
+     - consumed
+
+The switch itself never sends ``CMP``, and homes send it only to complete a
+``CLEAN_EVICT`` or a ``WRITE_BACK``, so every ``CMP`` is taken as the
+completion of an eviction. A ``BI_RSP`` to any other ID, and a snoop response
+without ``mcast``, is routed like any message and makes no operation.
+
+The operation carries the header as received, before a poison rewrite, so a
+poisoned ``RSP_I_DATA`` still counts and is delivered as ``DATA_ERR``. A
+message that is dropped on arrival (malformed, without credit, unroutable
+response or data, or partly received) makes no operation. An unroutable
+``RD_SHARED`` or ``RD_OWN`` is answered with an error completion as in
+`Errors`_ and makes no Lookup, because it never reaches a home.
+
+A held message is not at the head of a queue, so the head timeout does not
+apply to it. Held messages are kept when the rx link goes down and are lost
+with a reset, like every complete message. A released message leaves on tx
+with the same latency as any message queued at that time. A snoop answer
+that the slice finds late is discarded without an error event, and its
+credits are returned.
+
+In a build with a filter, a data message with ``mcast`` set is a snoop
+answer and is never ordered, whatever its ``ordered`` bit says. Its
+ordering fields are carried unchanged.
+
+An ordered ``RD_SHARED`` or ``RD_OWN`` keeps its domain in flight while it is
+held. Until it is released, every later ordered request of that domain waits
+unrouted, as described in `Waiting for a tracker entry`_, and so does every
+later ordered request of the port that arrives while that queue is not
+empty. Its own Lookup is sent only once it leaves the queue. An ordered read
+that waits in the queue sends its Lookup when it leaves the queue.
+
+Operations to the slices
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ingress has one operation output to the port-to-slice network,
+``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i``, and one verdict input,
+``coh_rel_i`` (``coh_rel_t``). These are internal to the switch, between the
+ingress and the slices, and are given here because the two sides are built
+apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``valid``
+     - an operation is offered
+   * - ``kind``
+     - ``COP_LOOKUP``, ``COP_SNOOP``, ``COP_COUNT``, ``COP_EVICT_DONE`` or
+       ``COP_BI_RSP`` (``COP_COMPLETE`` comes from the egress)
+   * - ``port``
+     - the rx port (``PORT_ID``)
+   * - ``slot``, ``gen``
+     - buffer slot of the message's header and its generation bit; a verdict
+       must echo both (meaningful for Lookup, Count and Evict done only)
+   * - ``hdr``
+     - the header as received on rx
+
+An operation is transferred in a cycle in which ``valid`` and
+``coh_op_ready_i`` are both high, at most one per cycle. The ingress keeps
+Lookups apart from the other kinds and offers another kind first whenever it
+has one. An offered operation other than a Lookup stays on ``coh_op_o``,
+unchanged, until it is transferred. An offered Lookup that is not
+transferred may be replaced in the next cycle by an operation of another
+kind, and is offered again later. ``coh_op_ready_i`` may depend on ``kind``,
+and the network must accept an operation other than a Lookup within a
+bounded time whatever the state of the Lookup queues, and must give its
+verdict on a Count in bounded time, because a message's slots are kept
+until then and the port's rx stops once its buffer is full.
+
+Operations other than Lookups leave a port in the order of their messages'
+arrival. Lookups may leave in another order, and the order between kinds is
+free. An operation is offered at the earliest four cycles after its
+message's tail was presented on rx.
+
+A verdict on ``coh_rel_i`` names a buffer slot and a generation bit, and
+``drop`` says whether the held message is forwarded (0) or discarded (1). It
+is applied when a message held in that slot was offered with that generation
+bit, and it is ignored otherwise, so a stale or repeated verdict does no
+harm. A slice sends a verdict only after the message's operation has been
+transferred. Only a Count can be discarded: a verdict with ``drop`` set for a
+held Lookup or Evict done forwards it. The generation bit of every slot is 0
+after reset and flips every time a verdict is applied to the slot. At most one verdict arrives per
+cycle. A forwarded message is offered to the allocator at the earliest
+three cycles after its verdict was presented, so a released single-flit read
+leaves on tx at the earliest six cycles after its verdict, when its path is
+idle.
 
 Performance
 -----------
@@ -481,8 +681,12 @@ A single-flit message that finds its path idle and its egress holding
 credit is presented on tx five cycles after it was presented on rx (a flit on
 rx in cycle t leaves on tx in cycle t+5). A multi-flit message is forwarded
 once its tail has arrived, so its header leaves five cycles after its tail
-arrived, and its flits then leave one per cycle while credit lasts. The
-requirements' targets are at most 6 cycles in the coherent build and 10 in
+arrived, and its flits then leave one per cycle while credit lasts. An
+ordered message has the same latency, unless it waits for a tracker entry.
+In the multistage fabric (``FABRIC = 1``) a single-flit message takes nine
+cycles (t+9), and a message with n payload flits leaves 9 + 2n cycles after
+its tail arrived, because each of the two buffered stages also waits for the
+tail. The requirements' targets are at most 6 cycles in the coherent build and 10 in
 the pooling build, and at least 80% of port bandwidth accepted under uniform
 random traffic with sinks always ready.
 
@@ -648,21 +852,38 @@ read-only registers are ignored without error. The C header
      - 0
      - [4:0] candidate 0, [9:5] candidate 1, [14:10] candidate 2, [19:15]
        candidate 3, [23:20] valid bit of candidates 0 to 3
-   * - 0x200 to 0x2FC
-     - agent table
+   * - 0x200 + 4i
+     - ``AGENT[i]``, i = 0 to ``NUM_AGENTS`` - 1
      - RW
      - 0
      - filter builds, see ``coherence.rst``
-   * - 0x300 to 0x33C
-     - filter control and status
+   * - 0x300
+     - ``SF_CTRL``
      - RW
-     - 0
+     - 0x1
      - filter builds, see ``coherence.rst``
-   * - 0x340 to 0x34C
-     - fence and fence status
+   * - 0x304
+     - ``SF_STATUS``
+     - RO
+     - 0x2
+     - filter builds, see ``coherence.rst``
+   * - 0x340
+     - ``FENCE``
      - RW
      - 0
-     - multistage builds
+     - multistage builds: bit m fences middle element m, m = 0 to
+       ``NUM_PORTS/8 - 1``; higher bits read 0. From the second cycle after
+       the write, no new message enters a fenced element, and every message
+       already granted into it is delivered once. See ``fabric.rst``.
+   * - 0x344
+     - ``FENCE_EMPTY``
+     - RO
+     - one bit per element
+     - multistage builds: bit m set while middle element m holds no flit and
+       none is on its way to it. After a write sets bit m of ``FENCE``, bit m
+       rises within 528 cycles, provided that the element's outputs find
+       downstream room for every flit; each cycle an output waits for room
+       adds to the bound.
    * - 0x400 + 8p
      - ``PORT_RX_FLITS[p]``
      - RW
@@ -695,6 +916,7 @@ Where requests meet
 * Generated messages and fabric messages at one egress: the order between
   them is free, and neither splits the other.
 * A route-table write and a message being routed by that entry: as in Routing.
+  A write never moves a domain that is in flight.
 * An error and the clearing write of its status bit or counter: the status
   bit stays set, and the counter clear wins.
 * A credit return and tx flits: the switch registers its choice of the next

@@ -72,11 +72,11 @@ module csw_tb;
       .irq_o         (irq_o)
   );
 
-  csw_cfg   cfg;
-  csw_env   env;
-  csw_tests test;
-  string    test_name;
-  longint   seed;
+  csw_cfg       cfg;
+  csw_env       env;
+  csw_tests_fab test;
+  string        test_name;
+  longint       seed;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -129,6 +129,17 @@ module csw_tb;
 
   csw_clk_if u_clk_if (.clk(clk_i));
 
+  // Paths taken through the multistage fabric, for the all-pairs test
+  bind csw_fab_elem csw_fab_mon #(
+      .FLIT_W(FLIT_W)
+  ) u_fab_mon (
+      .clk_i    (clk_i),
+      .in_meta_i(in_meta_i),
+      .in_data_i(in_data_i)
+  );
+  // Filter array errors are injected through a probe in every bank
+  bind csw_sf_bank csw_tb_sf_probe u_sf_probe (.clk_i(clk_i));
+
   initial begin
     // Reset falls after time zero, so the asynchronous reset sees an edge
     rst_ni = 1'b1;
@@ -151,6 +162,7 @@ module csw_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     cfg = new(NUM_PORTS, VCS_PER_CLASS, FLIT_W, FABRIC, SF_ENTRIES, NUM_AGENTS);
+    cfg.filter_present = SF_ENTRIES != 0;
     env = new(cfg, seed);
     $display("TEST %s build %s seed %0d", test_name, cfg.name, seed);
 

@@ -5,7 +5,9 @@
 // the shared 64-flit buffer and chained into their message. A message joins
 // the virtual output queue of its (class, egress port) when its tail arrives,
 // so only whole messages are offered to the allocator. A grant streams the
-// message from the buffer one flit per cycle onto the fabric.
+// message from the buffer one flit per cycle onto the fabric. Ordered
+// messages take the egress of their domain from the ordering tracker, or wait
+// unrouted in a per-class queue while the tracker has no entry for them.
 `include "csw_assert.svh"
 
 module csw_ingress
@@ -31,6 +33,7 @@ module csw_ingress
     input  logic                      tick_i,
     output alloc_req_t                alloc_req_o   [  NUM_CLASSES][  NUM_PORTS],
     input  alloc_gnt_t                alloc_gnt_i,
+    input  depart_t                   depart_i      [    NUM_PORTS],
     output fab_meta_t                 fab_meta_o,
     output logic         [FLIT_W-1:0] fab_data_o,
     output gen_msg_t                  turn_msg_o,
@@ -46,13 +49,8 @@ module csw_ingress
   localparam int unsigned VC_IDX_W = $clog2(NUM_VCS);
   localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS;
   localparam int unsigned VOQ_W = $clog2(NUM_VOQS);
-  localparam int unsigned INC_W = 3;
+  localparam int unsigned INC_W = 4;
 
-  typedef enum logic [1:0] {
-    RX_IDLE = 2'd0,
-    RX_OPEN = 2'd1,
-    RX_DROP = 2'd2
-  } rx_state_e;
 
   // Rx register
 
@@ -90,17 +88,23 @@ module csw_ingress
   logic hdr_ordered;
   logic [VC_W-1:0] hdr_vc;
   logic poisoned;
+  logic cop_valid, cop_consume, cop_hold;
+  cop_e cop_kind;
 
   csw_ingress_decode #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
       .FILTER       (FILTER)
   ) u_decode (
-      .hdr_i      (hdr),
-      .side_i     (rx_side_q),
-      .malformed_o(malformed),
-      .ordered_o  (hdr_ordered),
-      .vc_o       (hdr_vc),
-      .poisoned_o (poisoned)
+      .hdr_i        (hdr),
+      .side_i       (rx_side_q),
+      .malformed_o  (malformed),
+      .ordered_o    (hdr_ordered),
+      .vc_o         (hdr_vc),
+      .poisoned_o   (poisoned),
+      .cop_valid_o  (cop_valid),
+      .cop_kind_o   (cop_kind),
+      .cop_consume_o(cop_consume),
+      .cop_hold_o   (cop_hold)
   );
 
   logic [PORT_W-1:0] route_port;
@@ -111,13 +115,45 @@ module csw_ingress
   ) u_route (
       .dst_id_i     (hdr.dst_id),
       .cls_i        (rx_side_q.cls),
-      .ordered_i    (hdr.ordered),
+      .ordered_i    (hdr_ordered),
       .route_table_i(route_table_i),
       .egr_credit_i (egr_credit_i),
       .port_o       (route_port),
       .unroutable_o (unroutable)
   );
 
+  // Routing of ordered messages
+
+  localparam int unsigned WAIT_PORT = 0;
+  localparam int unsigned RX_PORT = 1;
+
+  logic rx_data_cls;
+  logic ord_wait, ord_hit, rx_unroutable;
+  logic [PORT_W-1:0] rx_port;
+  logic [ORDER_IDX_W-1:0] rx_entry;
+  logic [ORDER_ENTRIES-1:0] order_hold;
+  logic [1:0] wait_pending;
+  logic [ORDER_ENTRIES-1:0] entry_pinned;
+  logic [PATH_W-1:0] entry_path[ORDER_ENTRIES];
+  logic order_busy;
+  logic coh_link_valid;
+  logic [IBUF_PTR_W-1:0] coh_link_slot;
+  logic gnt_ordered;
+  logic [ORDER_IDX_W-1:0] gnt_entry;
+  logic tmo_valid;
+  logic tmo_ordered;
+  logic [ORDER_IDX_W-1:0] tmo_entry;
+  logic [1:0] wait_valid;
+  logic wait_next_we;
+  logic [IBUF_PTR_W-1:0] wait_next_idx, wait_next_val;
+  logic rel_route, rel_link, rel_lookup, rel_job;
+  logic [IBUF_PTR_W-1:0] rel_slot;
+  logic [VOQ_W-1:0] rel_voq;
+  logic [LEN_W-1:0] rel_len;
+  logic [VC_W-1:0] rel_vc;
+  logic [ORDER_IDX_W-1:0] rel_entry;
+
+  assign rx_data_cls = rx_side_q.cls == CLS_DAT;
 
   // Credit check and return
 
@@ -140,222 +176,157 @@ module csw_ingress
       .rx_crd_o      (rx_crd_o)
   );
 
-  // Buffer slots
+  // Buffer slots. The slot of the next stored flit is picked a cycle ahead
+  // from the registered free mask, so that the many per-slot writes start at
+  // a flop. A slot freed in this cycle can be picked from the next one.
 
   logic [IBUF_DEPTH-1:0] free_d, free_q;
   logic [IBUF_DEPTH-1:0] open_d, open_q;
-  logic [IBUF_DEPTH-1:0] alloc_gnt;
-  logic [IBUF_PTR_W-1:0] alloc_slot;
-  logic alloc_any;
+  logic [IBUF_DEPTH-1:0] pick_gnt, spare_gnt, alloc_vec;
+  logic [IBUF_PTR_W-1:0] pick_slot, spare_slot;
+  logic pick_any, spare_any;
+  logic [IBUF_PTR_W-1:0] alloc_slot_q, alloc_slot;
+  logic alloc_any_q, alloc_any;
+  logic store;
+
+  always_comb begin
+    alloc_vec = '0;
+    alloc_vec[alloc_slot_q] = 1'b1;
+  end
 
   csw_prio_arb #(
       .N(IBUF_DEPTH)
   ) u_alloc_pick (
       .req_i(free_q),
-      .gnt_o(alloc_gnt),
-      .idx_o(alloc_slot),
-      .any_o(alloc_any)
+      .gnt_o(pick_gnt),
+      .idx_o(pick_slot),
+      .any_o(pick_any)
   );
+
+  csw_prio_arb #(
+      .N(IBUF_DEPTH)
+  ) u_alloc_spare (
+      .req_i(free_q & ~alloc_vec),
+      .gnt_o(spare_gnt),
+      .idx_o(spare_slot),
+      .any_o(spare_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_slot_q <= '0;
+      alloc_any_q  <= 1'b1;
+    end else begin
+      alloc_slot_q <= store ? spare_slot : pick_slot;
+      alloc_any_q  <= store ? spare_any : pick_any;
+    end
+  end
+
+  assign alloc_slot = alloc_slot_q;
+  assign alloc_any  = alloc_any_q;
 
   logic [IBUF_PTR_W-1:0] flit_next_q[IBUF_DEPTH];
   logic [IBUF_PTR_W-1:0] msg_next_q[IBUF_DEPTH];
   logic [LEN_W-1:0] msg_len_q[IBUF_DEPTH];
   logic msg_ordered_q[IBUF_DEPTH];
   logic [VC_W-1:0] msg_vc_q[IBUF_DEPTH];
+  logic [ORDER_IDX_W-1:0] msg_entry_q[IBUF_DEPTH];
+  logic [DOMAIN_W-1:0] msg_domain_q[IBUF_DEPTH];
+  logic [NODE_W-1:0] msg_dst_id_q[IBUF_DEPTH];
+  logic [VOQ_W-1:0] msg_voq_q[IBUF_DEPTH];
+  logic msg_lookup_q[IBUF_DEPTH];
   logic [VC_IDX_W-1:0] slot_vc_q[IBUF_DEPTH];
 
-  // Receive state per VC
+  // Receive side
 
-  rx_state_e state_d[NUM_VCS], state_q[NUM_VCS];
-  logic [IBUF_PTR_W-1:0] head_slot_q[NUM_VCS];
-  logic [IBUF_PTR_W-1:0] last_slot_q[NUM_VCS];
-  logic [LEN_W-1:0] count_q[NUM_VCS];
-  logic [LEN_W-1:0] len_q[NUM_VCS];
-  logic poison_q[NUM_VCS];
-  logic [PORT_W-1:0] port_q[NUM_VCS];
-  logic ordered_q[NUM_VCS];
-  logic [VC_W-1:0] out_vc_q[NUM_VCS];
-
-  // Rx decisions of this cycle
-  logic store, store_head, store_open, store_zero, store_poison;
-  logic drop_credit, clear_open, start_msg, link_flit;
+  logic store_head, store_open, store_zero, store_poison;
+  logic drop_credit, clear_open, link_flit;
   logic app_valid;
   logic [VOQ_W-1:0] app_voq;
   logic [IBUF_PTR_W-1:0] app_slot;
   logic [LEN_W-1:0] app_len;
   logic app_ordered;
   logic [VC_W-1:0] app_vc;
+  logic [ORDER_IDX_W-1:0] app_entry;
+  logic wait_app;
+  logic hold_app;
+  logic coh_app;
+  cop_e coh_kind;
+  logic [DOMAIN_W-1:0] app_domain;
+  logic [NODE_W-1:0] app_dst_id;
+  logic rx_open_entry;
   logic job_valid, job_partial;
   logic [IBUF_PTR_W-1:0] job_slot;
   err_e job_type;
   err_evt_t rx_err;
-  rx_state_e next_state;
+  logic [LEN_W-1:0] partial_len;
+  logic [IBUF_PTR_W-1:0] last_slot;
+  logic [NUM_VCS-1:0][LEN_W-1:0] open_flits;
+  logic rx_idle;
 
-  always_comb begin
-    rx_state_e cur_state;
-    logic [LEN_W-1:0] flit_num;
-
-    store = 1'b0;
-    store_head = 1'b0;
-    store_open = 1'b0;
-    store_zero = 1'b0;
-    store_poison = 1'b0;
-    drop_credit = 1'b0;
-    clear_open = 1'b0;
-    start_msg = 1'b0;
-    link_flit = 1'b0;
-    app_valid = 1'b0;
-    app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(route_port));
-    app_slot = alloc_slot;
-    app_len = hdr.len;
-    app_ordered = hdr_ordered;
-    app_vc = hdr_vc;
-    job_valid = 1'b0;
-    job_partial = 1'b0;
-    job_slot = alloc_slot;
-    job_type = ERR_UNROUTABLE;
-    rx_err = '0;
-    rx_err.port = PORT_W'(PORT_ID);
-    rx_err.hdr = hdr;
-
-    cur_state = state_q[rx_vc];
-    next_state = cur_state;
-    flit_num = count_q[rx_vc] + 1'b1;
-
-    if (rx_valid_q) begin
-      if (!vc_ok || !link_up_i) begin
-        // No credit can exist here, so every such flit is logged on its own.
-        rx_err.valid = 1'b1;
-        rx_err.etype = ERR_NO_CREDIT;
-      end else begin
-        unique case (cur_state)
-          RX_IDLE: begin
-            if (!crd_ok) begin
-              rx_err.valid = 1'b1;
-              rx_err.etype = ERR_NO_CREDIT;
-              next_state   = last ? RX_IDLE : RX_DROP;
-            end else if (malformed) begin
-              rx_err.valid = 1'b1;
-              rx_err.etype = ERR_MALFORMED;
-              drop_credit  = 1'b1;
-              next_state   = last ? RX_IDLE : RX_DROP;
-            end else if (unroutable && (rx_side_q.cls == CLS_RSP || rx_side_q.cls == CLS_DAT)) begin
-              rx_err.valid = 1'b1;
-              rx_err.etype = ERR_UNROUTABLE;
-              drop_credit  = 1'b1;
-              next_state   = last ? RX_IDLE : RX_DROP;
-            end else begin
-              store = 1'b1;
-              store_head = 1'b1;
-              store_poison = poisoned;
-              if (unroutable) begin
-                // Request or snoop, so a single flit
-                rx_err.valid = 1'b1;
-                rx_err.etype = ERR_UNROUTABLE;
-                job_valid = 1'b1;
-                job_type = ERR_UNROUTABLE;
-              end else begin
-                rx_err.valid = poisoned;
-                rx_err.etype = ERR_POISON;
-                if (last) begin
-                  app_valid = 1'b1;
-                end else begin
-                  store_open = 1'b1;
-                  start_msg  = 1'b1;
-                  next_state = RX_OPEN;
-                end
-              end
-            end
-          end
-
-          RX_OPEN: begin
-            app_voq = VOQ_W'(32'(rx_side_q.cls) * NUM_PORTS + 32'(port_q[rx_vc]));
-            app_slot = head_slot_q[rx_vc];
-            app_len = len_q[rx_vc];
-            app_ordered = ordered_q[rx_vc];
-            app_vc = out_vc_q[rx_vc];
-            job_slot = head_slot_q[rx_vc];
-            if (!crd_ok) begin
-              job_valid = 1'b1;
-              job_partial = 1'b1;
-              job_type = ERR_NO_CREDIT;
-              clear_open = 1'b1;
-              next_state = last ? RX_IDLE : RX_DROP;
-            end else if (last != (flit_num == len_q[rx_vc] + 1'b1)) begin
-              // Tail early or missing
-              job_valid = 1'b1;
-              job_partial = 1'b1;
-              job_type = ERR_MALFORMED;
-              drop_credit = 1'b1;
-              clear_open = 1'b1;
-              next_state = last ? RX_IDLE : RX_DROP;
-            end else begin
-              store = 1'b1;
-              store_zero = poison_q[rx_vc];
-              link_flit = 1'b1;
-              if (last) begin
-                app_valid  = 1'b1;
-                clear_open = 1'b1;
-                next_state = RX_IDLE;
-              end else begin
-                store_open = 1'b1;
-              end
-            end
-          end
-
-          default: begin
-            drop_credit = crd_ok;
-            next_state  = last ? RX_IDLE : RX_DROP;
-          end
-        endcase
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      state_d[v] = state_q[v];
-      if (!link_up_i) begin
-        state_d[v] = RX_IDLE;
-      end else if (rx_valid_q && vc_ok && rx_vc == VC_IDX_W'(v)) begin
-        state_d[v] = next_state;
-      end
-    end
-  end
-
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_rx_vc
-    logic this_vc;
-    assign this_vc = rx_valid_q && vc_ok && link_up_i && rx_vc == VC_IDX_W'(v);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q[v] <= RX_IDLE;
-        head_slot_q[v] <= '0;
-        last_slot_q[v] <= '0;
-        count_q[v] <= '0;
-        len_q[v] <= '0;
-        poison_q[v] <= 1'b0;
-        port_q[v] <= '0;
-        ordered_q[v] <= 1'b0;
-        out_vc_q[v] <= '0;
-      end else begin
-        state_q[v] <= state_d[v];
-        if (this_vc && start_msg) begin
-          head_slot_q[v] <= alloc_slot;
-          last_slot_q[v] <= alloc_slot;
-          count_q[v] <= LEN_W'(1);
-          len_q[v] <= hdr.len;
-          poison_q[v] <= poisoned;
-          port_q[v] <= route_port;
-          ordered_q[v] <= hdr_ordered;
-          out_vc_q[v] <= hdr_vc;
-        end else if (this_vc && link_flit) begin
-          last_slot_q[v] <= alloc_slot;
-          count_q[v] <= count_q[v] + 1'b1;
-        end
-      end
-    end
-  end
+  csw_ingress_rx #(
+      .NUM_PORTS    (NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .PORT_ID      (PORT_ID)
+  ) u_rx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_up_i      (link_up_i),
+      .rx_valid_i     (rx_valid_q),
+      .rx_cls_i       (rx_side_q.cls),
+      .vc_ok_i        (vc_ok),
+      .rx_vc_i        (rx_vc),
+      .last_i         (last),
+      .crd_ok_i       (crd_ok),
+      .hdr_i          (hdr),
+      .malformed_i    (malformed),
+      .poisoned_i     (poisoned),
+      .hdr_ordered_i  (hdr_ordered),
+      .hdr_vc_i       (hdr_vc),
+      .cop_valid_i    (cop_valid),
+      .cop_kind_i     (cop_kind),
+      .cop_consume_i  (cop_consume),
+      .cop_hold_i     (cop_hold),
+      .rx_unroutable_i(rx_unroutable),
+      .ord_wait_i     (ord_wait),
+      .ord_hit_i      (ord_hit),
+      .rx_port_i      (rx_port),
+      .rx_entry_i     (rx_entry),
+      .alloc_slot_i   (alloc_slot),
+      .store_o        (store),
+      .store_head_o   (store_head),
+      .store_open_o   (store_open),
+      .store_zero_o   (store_zero),
+      .store_poison_o (store_poison),
+      .drop_credit_o  (drop_credit),
+      .clear_open_o   (clear_open),
+      .link_flit_o    (link_flit),
+      .app_valid_o    (app_valid),
+      .app_voq_o      (app_voq),
+      .app_slot_o     (app_slot),
+      .app_len_o      (app_len),
+      .app_ordered_o  (app_ordered),
+      .app_vc_o       (app_vc),
+      .app_entry_o    (app_entry),
+      .app_domain_o   (app_domain),
+      .app_dst_id_o   (app_dst_id),
+      .wait_app_o     (wait_app),
+      .hold_app_o     (hold_app),
+      .coh_app_o      (coh_app),
+      .coh_kind_o     (coh_kind),
+      .rx_open_entry_o(rx_open_entry),
+      .job_valid_o    (job_valid),
+      .job_partial_o  (job_partial),
+      .job_slot_o     (job_slot),
+      .job_type_o     (job_type),
+      .rx_err_o       (rx_err),
+      .partial_len_o  (partial_len),
+      .last_slot_o    (last_slot),
+      .open_flits_o   (open_flits),
+      .order_hold_o   (order_hold),
+      .wait_pending_o (wait_pending),
+      .idle_o         (rx_idle)
+  );
 
   // Buffer write
 
@@ -393,13 +364,119 @@ module csw_ingress
       .rdata_o(fab_data_o)
   );
 
+  csw_order_route #(
+      .NUM_PORTS(NUM_PORTS),
+      .PORT_ID  (PORT_ID),
+      .FILTER   (FILTER)
+  ) u_order_route (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hdr_ordered_i     (hdr_ordered),
+      .hdr_data_i        (rx_data_cls),
+      .hdr_domain_i      (hdr.domain),
+      .hdr_dst_id_i      (hdr.dst_id),
+      .route_port_i      (route_port),
+      .route_unroutable_i(unroutable),
+      .ord_hit_o         (ord_hit),
+      .ord_wait_o        (ord_wait),
+      .rx_port_o         (rx_port),
+      .rx_unroutable_o   (rx_unroutable),
+      .rx_entry_o        (rx_entry),
+      .rx_open_i         (store_head && rx_open_entry),
+      .rx_count_i        ((app_valid || hold_app) && app_ordered),
+      .rx_held_i         (hold_app && app_ordered),
+      .rx_count_idx_i    (app_entry),
+      .hold_i            (order_hold),
+      .wait_pending_i    (wait_pending),
+      .wait_app_i        (wait_app),
+      .wait_data_i       (rx_data_cls),
+      .wait_slot_i       (app_slot),
+      .wait_domain_i     (app_domain),
+      .wait_dst_id_i     (app_dst_id),
+      .wait_len_i        (app_len),
+      .wait_vc_i         (app_vc),
+      .msg_next_i        (msg_next_q),
+      .msg_domain_i      (msg_domain_q),
+      .msg_dst_id_i      (msg_dst_id_q),
+      .msg_len_i         (msg_len_q),
+      .msg_vc_i          (msg_vc_q),
+      .msg_lookup_i      (msg_lookup_q),
+      .next_we_o         (wait_next_we),
+      .next_idx_o        (wait_next_idx),
+      .next_val_o        (wait_next_val),
+      .job_busy_i        (job_valid),
+      .link_busy_i       (coh_link_valid),
+      .rel_route_o       (rel_route),
+      .rel_link_o        (rel_link),
+      .rel_lookup_o      (rel_lookup),
+      .rel_job_o         (rel_job),
+      .rel_slot_o        (rel_slot),
+      .rel_voq_o         (rel_voq),
+      .rel_len_o         (rel_len),
+      .rel_vc_o          (rel_vc),
+      .rel_entry_o       (rel_entry),
+      .wait_valid_o      (wait_valid),
+      .route_table_i     (route_table_i),
+      .egr_credit_i      (egr_credit_i),
+      .held_clear_i      (coh_link_valid && msg_ordered_q[coh_link_slot]),
+      .held_clear_idx_i  (msg_entry_q[coh_link_slot]),
+      .discard_valid_i   (tmo_valid && tmo_ordered),
+      .discard_idx_i     (tmo_entry),
+      .gnt_valid_i       (alloc_gnt_i.valid && gnt_ordered),
+      .gnt_idx_i         (gnt_entry),
+      .gnt_path_i        (alloc_gnt_i.path),
+      .depart_i          (depart_i),
+      .entry_pinned_o    (entry_pinned),
+      .entry_path_o      (entry_path),
+      .busy_o            (order_busy)
+  );
+
   // Queues and error jobs
 
-  logic voq_next_we;
-  logic [IBUF_PTR_W-1:0] voq_next_idx, voq_next_val;
+  logic [1:0] voq_app_valid;
+  logic [VOQ_W-1:0] voq_app_voq[2];
+  logic [IBUF_PTR_W-1:0] voq_app_slot[2];
+  logic [LEN_W-1:0] voq_app_len[2];
+  logic [1:0] voq_app_ordered;
+  logic [VC_W-1:0] voq_app_vc[2];
+  logic [ORDER_IDX_W-1:0] voq_app_entry[2];
+
+  // A release from a slice takes the first append port ahead of the wait
+  // queues, which then hold their heads for a cycle.
+
+  always_comb begin
+    if (coh_link_valid) begin
+      voq_app_valid[WAIT_PORT] = 1'b1;
+      voq_app_voq[WAIT_PORT] = msg_voq_q[coh_link_slot];
+      voq_app_slot[WAIT_PORT] = coh_link_slot;
+      voq_app_len[WAIT_PORT] = msg_len_q[coh_link_slot];
+      voq_app_ordered[WAIT_PORT] = msg_ordered_q[coh_link_slot];
+      voq_app_vc[WAIT_PORT] = msg_vc_q[coh_link_slot];
+      voq_app_entry[WAIT_PORT] = msg_entry_q[coh_link_slot];
+    end else begin
+      voq_app_valid[WAIT_PORT] = rel_link;
+      voq_app_voq[WAIT_PORT] = rel_voq;
+      voq_app_slot[WAIT_PORT] = rel_slot;
+      voq_app_len[WAIT_PORT] = rel_len;
+      voq_app_ordered[WAIT_PORT] = 1'b1;
+      voq_app_vc[WAIT_PORT] = rel_vc;
+      voq_app_entry[WAIT_PORT] = rel_entry;
+    end
+
+    voq_app_valid[RX_PORT] = app_valid;
+    voq_app_voq[RX_PORT] = app_voq;
+    voq_app_slot[RX_PORT] = app_slot;
+    voq_app_len[RX_PORT] = app_len;
+    voq_app_ordered[RX_PORT] = app_ordered;
+    voq_app_vc[RX_PORT] = app_vc;
+    voq_app_entry[RX_PORT] = app_entry;
+  end
+
+  logic [1:0] voq_next_we;
+  logic [IBUF_PTR_W-1:0] voq_next_idx[2];
+  logic [IBUF_PTR_W-1:0] voq_next_val[2];
   logic [IBUF_PTR_W-1:0] gnt_slot;
   logic [LEN_W-1:0] gnt_len;
-  logic tmo_valid;
   logic [IBUF_PTR_W-1:0] tmo_slot;
   logic voq_busy, err_busy;
 
@@ -411,25 +488,33 @@ module csw_ingress
       .age_limit_i   (csr_i.age_limit),
       .head_timeout_i(csr_i.head_timeout),
       .tick_i        (tick_i),
-      .app_valid_i   (app_valid),
-      .app_voq_i     (app_voq),
-      .app_slot_i    (app_slot),
-      .app_len_i     (app_len),
-      .app_ordered_i (app_ordered),
-      .app_vc_i      (app_vc),
+      .app_valid_i   (voq_app_valid),
+      .app_voq_i     (voq_app_voq),
+      .app_slot_i    (voq_app_slot),
+      .app_len_i     (voq_app_len),
+      .app_ordered_i (voq_app_ordered),
+      .app_vc_i      (voq_app_vc),
+      .app_entry_i   (voq_app_entry),
       .msg_next_i    (msg_next_q),
       .msg_len_i     (msg_len_q),
       .msg_ordered_i (msg_ordered_q),
       .msg_vc_i      (msg_vc_q),
+      .msg_entry_i   (msg_entry_q),
       .next_we_o     (voq_next_we),
       .next_idx_o    (voq_next_idx),
       .next_val_o    (voq_next_val),
+      .entry_pinned_i(entry_pinned),
+      .entry_path_i  (entry_path),
       .alloc_req_o   (alloc_req_o),
       .alloc_gnt_i   (alloc_gnt_i),
       .gnt_slot_o    (gnt_slot),
       .gnt_len_o     (gnt_len),
+      .gnt_ordered_o (gnt_ordered),
+      .gnt_entry_o   (gnt_entry),
       .tmo_valid_o   (tmo_valid),
       .tmo_slot_o    (tmo_slot),
+      .tmo_ordered_o (tmo_ordered),
+      .tmo_entry_o   (tmo_entry),
       .busy_o        (voq_busy)
   );
 
@@ -448,9 +533,10 @@ module csw_ingress
       .hdr_we_i       (store && store_head),
       .hdr_waddr_i    (alloc_slot),
       .hdr_wdata_i    (hdr),
-      .rx_job_valid_i (job_valid),
-      .rx_job_slot_i  (job_slot),
-      .rx_job_type_i  (job_type),
+      .rx_job_valid_i (job_valid || rel_job),
+      .rx_job_slot_i  (job_valid ? job_slot : rel_slot),
+      .rx_job_type_i  (job_valid ? job_type : ERR_UNROUTABLE),
+      .rx_job_log_i   (!job_valid),
       .tmo_job_valid_i(tmo_valid),
       .tmo_job_slot_i (tmo_slot),
       .msg_next_i     (msg_next_q),
@@ -519,23 +605,75 @@ module csw_ingress
     fab_meta_o.last = rd_left_q == '0;
   end
 
+  // Slice operations, in builds with a filter
+
+  logic coh_free_valid, coh_drop_valid;
+  logic [IBUF_PTR_W-1:0] coh_free_slot, coh_drop_slot;
+  logic coh_busy;
+
+  if (FILTER) begin : g_coh
+    csw_ingress_coh #(
+        .PORT_ID(PORT_ID)
+    ) u_coh (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .hdr_we_i         (store && store_head),
+        .hdr_waddr_i      (alloc_slot),
+        .hdr_wdata_i      (hdr),
+        .rx_app_i         (coh_app),
+        .rx_slot_i        (app_slot),
+        .rx_kind_i        (coh_kind),
+        .wait_app_i       (rel_lookup),
+        .wait_slot_i      (rel_slot),
+        .flit_next_i      (flit_next_q),
+        .msg_len_i        (msg_len_q),
+        .free_valid_o     (coh_free_valid),
+        .free_slot_o      (coh_free_slot),
+        .drop_free_valid_o(coh_drop_valid),
+        .drop_free_slot_o (coh_drop_slot),
+        .coh_op_o         (coh_op_o),
+        .coh_op_ready_i   (coh_op_ready_i),
+        .coh_rel_i        (coh_rel_i),
+        .link_valid_o     (coh_link_valid),
+        .link_slot_o      (coh_link_slot),
+        .busy_o           (coh_busy)
+    );
+  end else begin : g_no_coh
+    assign coh_free_valid = 1'b0;
+    assign coh_free_slot = '0;
+    assign coh_drop_valid = 1'b0;
+    assign coh_drop_slot = '0;
+    assign coh_link_valid = 1'b0;
+    assign coh_link_slot = '0;
+    assign coh_busy = 1'b0;
+    assign coh_op_o = '0;
+
+    logic unused_coh;
+    assign unused_coh = ^{coh_op_ready_i, coh_rel_i, coh_app, coh_kind, rel_lookup};
+  end
+
   // Slot bookkeeping
 
-  logic [IBUF_DEPTH-1:0] rd_free_vec, err_free_vec, store_vec, discard_vec, vc_slots;
+  logic [IBUF_DEPTH-1:0] rd_free_vec, err_free_vec, coh_free_vec, store_vec, discard_vec, vc_slots;
 
   always_comb begin
     rd_free_vec = '0;
     err_free_vec = '0;
+    coh_free_vec = '0;
     store_vec = '0;
     rd_free_vec[rd_slot_q] = rd_valid_q;
     err_free_vec[err_free_slot] = err_free_valid;
+    for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
+      coh_free_vec[s] = (coh_free_valid && coh_free_slot == IBUF_PTR_W'(s)) ||
+          (coh_drop_valid && coh_drop_slot == IBUF_PTR_W'(s));
+    end
     store_vec[alloc_slot] = store;
     for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
       vc_slots[s] = slot_vc_q[s] == rx_vc;
     end
     discard_vec = link_up_i ? '0 : open_q;
 
-    free_d = (free_q & ~store_vec) | rd_free_vec | err_free_vec | discard_vec;
+    free_d = (free_q & ~store_vec) | rd_free_vec | err_free_vec | coh_free_vec | discard_vec;
 
     open_d = open_q;
     if (!link_up_i) begin
@@ -557,14 +695,20 @@ module csw_ingress
       if (rd_valid_q && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
         free_inc[v] = free_inc[v] + 1'b1;
       end
+      if (coh_free_valid && slot_vc_q[coh_free_slot] == VC_IDX_W'(v)) begin
+        free_inc[v] = free_inc[v] + 1'b1;
+      end
+      if (coh_drop_valid && slot_vc_q[coh_drop_slot] == VC_IDX_W'(v)) begin
+        free_inc[v] = free_inc[v] + 1'b1;
+      end
       if (err_free_valid && slot_vc_q[err_free_slot] == VC_IDX_W'(v)) begin
         free_inc[v] = free_inc[v] + 1'b1;
       end
       if (drop_credit && rx_vc == VC_IDX_W'(v)) begin
         free_inc[v] = free_inc[v] + 1'b1;
       end
-      if (!link_up_i && state_q[v] == RX_OPEN) begin
-        free_inc[v] = free_inc[v] + INC_W'(count_q[v]);
+      if (!link_up_i) begin
+        free_inc[v] = free_inc[v] + INC_W'(open_flits[v]);
       end
     end
   end
@@ -588,6 +732,11 @@ module csw_ingress
         msg_len_q[s] <= '0;
         msg_ordered_q[s] <= 1'b0;
         msg_vc_q[s] <= '0;
+        msg_entry_q[s] <= '0;
+        msg_domain_q[s] <= '0;
+        msg_dst_id_q[s] <= '0;
+        msg_voq_q[s] <= '0;
+        msg_lookup_q[s] <= 1'b0;
         slot_vc_q[s] <= '0;
       end
     end else begin
@@ -598,26 +747,40 @@ module csw_ingress
         msg_len_q[alloc_slot] <= hdr.len;
         msg_ordered_q[alloc_slot] <= hdr_ordered;
         msg_vc_q[alloc_slot] <= hdr_vc;
+        msg_entry_q[alloc_slot] <= rx_entry;
+        msg_domain_q[alloc_slot] <= hdr.domain;
+        msg_dst_id_q[alloc_slot] <= hdr.dst_id;
+        msg_lookup_q[alloc_slot] <= cop_valid && cop_kind == COP_LOOKUP;
+      end
+      if (rel_route) begin
+        msg_entry_q[rel_slot] <= rel_entry;
+        msg_voq_q[rel_slot]   <= rel_voq;
+      end
+      if (hold_app) begin
+        msg_voq_q[app_slot] <= app_voq;
       end
       if (job_partial) begin
         // Only the flits already stored are chained behind the header.
-        msg_len_q[job_slot] <= count_q[rx_vc] - 1'b1;
+        msg_len_q[job_slot] <= partial_len;
       end
       if (store && link_flit) begin
-        flit_next_q[last_slot_q[rx_vc]] <= alloc_slot;
-      end
-      if (voq_next_we) begin
-        msg_next_q[voq_next_idx] <= voq_next_val;
+        flit_next_q[last_slot] <= alloc_slot;
       end
       for (int unsigned l = 0; l < 2; l++) begin
+        if (voq_next_we[l]) begin
+          msg_next_q[voq_next_idx[l]] <= voq_next_val[l];
+        end
         if (err_next_we[l]) begin
           msg_next_q[err_next_idx[l]] <= err_next_val[l];
         end
       end
+      if (wait_next_we) begin
+        msg_next_q[wait_next_idx] <= wait_next_val;
+      end
     end
   end
 
-  // Counters and unused slice ports
+  // Counters and unused inputs
 
   logic rx_flit_q;
 
@@ -631,14 +794,11 @@ module csw_ingress
 
   assign rx_flit_o = rx_flit_q;
 
-  // Coherence slices do not exist yet, so no operation is issued.
-  assign coh_op_o  = '0;
-
   logic unused_inputs;
-  assign unused_inputs = ^{coh_op_ready_i, coh_rel_i, csr_i.class_weight, csr_i.trk_timeout};
+  assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
 
   logic unused_alloc_gnt;
-  assign unused_alloc_gnt = ^alloc_gnt;
+  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy};
 
   // Checks
 
@@ -646,45 +806,61 @@ module csw_ingress
       ParamCheck,
       NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && (FLIT_W == 256 || FLIT_W == 512) && PORT_ID < NUM_PORTS)
 
-  `CSW_ASSERT(StoreHasSlot, store |-> alloc_any)
-  `CSW_ASSERT(StoreOnlyWithCredit, store |-> crd_ok)
+  `CSW_ASSERT(StoreHasSlot, store |-> alloc_any && free_q[alloc_slot])
   `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])
+  `CSW_ASSERT(CohFreeNotFree, coh_free_valid |-> !free_q[coh_free_slot])
+  `CSW_ASSERT(DropFreeNotFree, coh_drop_valid |-> !free_q[coh_drop_slot])
   `CSW_ASSERT(ErrFreeNotFree, err_free_valid |-> !free_q[err_free_slot])
   `CSW_ASSERT(DiscardNotFree, (discard_vec & free_q) == '0)
   `CSW_ASSERT(
       FreesApart,
-      (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0)
+      (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0 && (coh_free_vec & (rd_free_vec | err_free_vec | discard_vec)) == '0)
   `CSW_ASSERT(GrantAfterTail, alloc_gnt_i.valid |-> !rd_more)
-  `CSW_ASSERT(
-      NextWritesApart,
-      (!voq_next_we || !err_next_we[0] || voq_next_idx != err_next_idx[0]) && (!voq_next_we || !err_next_we[1] || voq_next_idx != err_next_idx[1]) && (!err_next_we[0] || !err_next_we[1] || err_next_idx[0] != err_next_idx[1]))
+  // Every writer of the message-next pointers targets its own slot
+  logic [4:0] next_we_all;
+  logic [IBUF_PTR_W-1:0] next_idx_all[5];
+  logic next_writes_apart;
+
+  assign next_we_all = {wait_next_we, err_next_we, voq_next_we};
+  assign next_idx_all = '{
+          voq_next_idx[0],
+          voq_next_idx[1],
+          err_next_idx[0],
+          err_next_idx[1],
+          wait_next_idx
+      };
+
+  always_comb begin
+    next_writes_apart = 1'b1;
+    for (int unsigned i = 0; i < 5; i++) begin
+      for (int unsigned j = i + 1; j < 5; j++) begin
+        if (next_we_all[i] && next_we_all[j] && next_idx_all[i] == next_idx_all[j]) begin
+          next_writes_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  `CSW_ASSERT(NextWritesApart, next_writes_apart)
   `CSW_ASSERT(RxKnown, !$isunknown({rx_valid_i, link_up_i}))
 
 `ifndef SYNTHESIS
   // Slot count kept apart from the free mask, so a double free shows up
   int unsigned used_count_q;
-  logic rx_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_count_q <= 0;
     end else begin
       used_count_q <= used_count_q + 32'(store) - $countones(rd_free_vec) -
-          $countones(err_free_vec) - $countones(discard_vec);
-    end
-  end
-
-  always_comb begin
-    rx_idle = 1'b1;
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (state_q[v] == RX_OPEN) begin
-        rx_idle = 1'b0;
-      end
+          $countones(err_free_vec) - $countones(coh_free_vec) - $countones(discard_vec);
     end
   end
 
   `CSW_ASSERT(FreePlusUsed, $countones(free_q) + used_count_q == IBUF_DEPTH)
-  `CSW_ASSERT(NoLeak, rx_idle && !voq_busy && !err_busy && !rd_valid_q |-> free_q == '1)
+  `CSW_ASSERT(
+      NoLeak,
+      rx_idle && !voq_busy && !err_busy && !rd_valid_q && wait_valid == '0 && !coh_busy |-> free_q == '1)
 `endif
 
 endmodule
