@@ -357,6 +357,13 @@ each configured agent it answers for. The requester is always among them,
 because it is never a target. A home treats each masked agent as if it had
 answered ``RSP_I``.
 
+Every response a slice generates (``RSP_FLT``, ``RSP_ERR`` and ``DATA_ERR``)
+leaves on the first valid candidate port of the route-table entry of its
+``dst_id``. A response whose ``dst_id`` has no valid candidate is dropped and
+not logged. The responses of one slice leave the slice in order, so one that
+waits for the full response queue of its port holds up the slice's later
+responses until that port sends.
+
 Snoop copies
 ~~~~~~~~~~~~
 
