@@ -181,9 +181,9 @@ in coherent, MIN8 and pooling, and a subset in MAX32 (13 tests) and in the
 ``DV_CI_TESTS_ms16`` in ``dv/dv.mk``. The subsets cover every class and VC,
 multi-flit data, reset, errors, ordering, fences and the figures. The run
 prints how many tests each subset left out, and ``make dv-test-full`` runs
-every test in every build outside CI. The top-level runs are also bounded by
-the free memory (two GB a run), and each has a wall-clock limit of 30
-minutes.
+every test in every build outside CI. ``dv-test`` and ``dv-coh`` run side by
+side, each with as many jobs as the cores allow and the free memory gives at
+two GB a run, and every run has a wall-clock limit of 30 minutes.
 
 The figures below were taken one part at a time with two jobs, on that
 machine while other work loaded it, so they are CPU seconds (user and
