@@ -160,8 +160,10 @@ First review
      - Three credit pools: dedicated, a 32-flit protected pool for snoop,
        response and data, and a general pool.
      - ingress unit tests (every pool exhausted, requests refused the
-       protected pool); the top-level rate test with requests to a stalled
-       home is not written yet
+       protected pool); top-level ``protected_pool`` (every port floods a
+       home that takes no requests; at least 33 snoop, response and data
+       flits per 40-cycle round trip reach it), which fails at 8 ports with
+       32.7 and is listed as a known failure
 
 Second review
 -------------
