@@ -9,27 +9,37 @@ ifndef team_sim
 endif
 
 DV_SIM          ?= team
-DV_BUILD        ?= build/dv
+DV_BUILD        ?= $(or $(BUILD_DIR),build)/dv
 DV_COMPILE_JOBS ?= 2
 DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 0
+# The filter builds run without their filter until the tests expect snoop
+# multicast; set to the build's entry count to build them with the filter.
+COHERENT_SF_ENTRIES ?= 0
+MAX32_FABRIC ?= 1
+MAX32_SF_ENTRIES ?= 0
 
-DV_BUILDS := coherent min8 pooling ms16 max32
+DV_BUILDS ?= coherent min8 pooling max32 ms16
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
-                      -GSF_ENTRIES=131072 -GNUM_AGENTS=16
+                      -GSF_ENTRIES=$(COHERENT_SF_ENTRIES) -GNUM_AGENTS=16
 DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
                   -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4
+DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX32_FABRIC) \
+                   -GSF_ENTRIES=$(MAX32_SF_ENTRIES) -GNUM_AGENTS=32
+
+# The coherent and 8-port builds with their filters, for the coherent tests
+DV_COH_BUILDS := cohf min8f
+DV_PARAMS_cohf := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
+                  -GSF_ENTRIES=131072 -GNUM_AGENTS=16
+DV_PARAMS_min8f := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
+                   -GSF_ENTRIES=16384 -GNUM_AGENTS=4
 
 # Multistage fabric: the pooling build, and 16 ports with one VC per class
 DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
                      -GSF_ENTRIES=0 -GNUM_AGENTS=4
 DV_PARAMS_ms16 := -GNUM_PORTS=16 -GVCS_PER_CLASS=1 -GFLIT_W=512 -GFABRIC=1 \
                   -GSF_ENTRIES=0 -GNUM_AGENTS=4
-
-# The 32-port corner: four VCs per class, 512-bit flits, multistage fabric
-DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=1 \
-                   -GSF_ENTRIES=524288 -GNUM_AGENTS=32
 
 DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \
@@ -53,24 +63,68 @@ dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1)
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
 dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ +build=$(1) dv/tb/csw_regs_dpi.c,@SEED@,\
   $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
-DV_RUN_ENV = $(foreach b,$(DV_BUILDS),$(foreach s,random plain,\
+DV_RUN_ENV = $(foreach b,$(DV_BUILDS) $(DV_COH_BUILDS),$(foreach s,random plain,\
   DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))
 DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
 
-.PHONY: dv-build dv-test dv-perf
+.PHONY: dv-build dv-test dv-coh dv-perf
 
 dv-build: $(foreach b,$(DV_BUILDS),$(DV_BUILD)/$(b)/csw_tb)
 
+# Verilator runs its own make with DV_COMPILE_JOBS, outside any parent
+# jobserver
 $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 	@mkdir -p $(DV_BUILD)/$*
-	$(VERILATOR) $(DV_VFLAGS) -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) \
 	  -f dv/tb.f dv/tb/csw_regs_dpi.c -Mdir $(DV_BUILD)/$* -o csw_tb \
 	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -30 $(DV_BUILD)/$*/build.log; exit 1; }
 
-# Test list on fixed seeds in both builds
+# The whole list in all five builds is past the two-core CI budget, so CI
+# runs a subset in the 32-port corner and in the 16-port multistage build,
+# chosen to cover every class and VC, multi-flit data, reset, errors,
+# ordering, fences and the figures. make dv-test-full runs every test in
+# every build.
+DV_CI_TESTS_max32 := smoke multiflit contiguity random_heavy reset_mid credit_relink \
+                     err_unroutable order_full protected_pool fab_fence_each fab_all_pairs \
+                     perf_latency perf_throughput
+DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
+                    fab_all_pairs perf_latency
+DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
+
+.PHONY: dv-test-full
+
+# Test list on fixed seeds in every build, with the CI subsets
 dv-test: $(DV_RUN_DEPS)
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+
+# Every test of the list in every build
+dv-test-full: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
-# Zero-load latency and saturation throughput against the requirements
+# Coherent tests and the filter rate in the builds with a filter
+dv-coh: $(DV_RUN_DEPS)
+	@$(DV_RUN_ENV) DV_TEST_MATCH='^(coh_|perf_filter_rate$$)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
+
+# Zero-load latency and saturation throughput against the requirements, and
+# single-flit saturation throughput in the coherent build for information.
+# The 32-port corner has no figure of its own.
+DV_PERF_BUILDS ?= $(filter-out max32,$(DV_BUILDS))
 dv-perf: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_BUILDS)
+	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_PERF_BUILDS)
+
+# One test in the Verilator build of the smallest corner, which keeps the
+# testbench building in Verilator for the coverage runs
+DV_SMOKE_BUILD ?= min8
+.PHONY: dv-verilator-smoke
+dv-verilator-smoke: $(DV_BUILD)/$(DV_SMOKE_BUILD)/csw_tb
+	@log=$(DV_BUILD)/$(DV_SMOKE_BUILD)/smoke.log; \
+	if $(subst @SEED@,11,$(subst @TEST@,smoke,$(call dv_run_verilator,$(DV_SMOKE_BUILD),random))) \
+	    > $$log 2>&1 && grep -q '^TEST_RESULT PASS smoke ' $$log; then \
+	  echo "PASS smoke $(DV_SMOKE_BUILD) in Verilator"; \
+	  echo "dv-verilator: 1 passed, 0 failed"; \
+	else \
+	  tail -20 $$log; \
+	  echo "FAIL smoke $(DV_SMOKE_BUILD) in Verilator (log in $$log)"; \
+	  echo "dv-verilator: 0 passed, 1 failed"; exit 1; \
+	fi

@@ -1,0 +1,329 @@
+// Coherence tracker of one slice
+//
+// Entries live in flops so that the read stage can compare a line with all
+// 192 of them at once. The check stage reduces the compare to the entries an
+// operation can touch, and the decide stage allocates a free entry and writes
+// back at most one changed entry per cycle. A scanner checks 16 entries per
+// cycle against the timeout and hands expired ones to the pipeline.
+`include "csw_assert.svh"
+
+module csw_trk
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS = 16,
+    parameter int unsigned SET_W      = 11
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Read stage search
+    input  logic       [    LINE_W-1:0] srch_line_i,
+    output logic       [TRK_ENTRIES-1:0] line_hit_o,
+    output logic       [   SF_WAYS-1:0] lock_ways_o,
+    // Check stage summaries and entry reads
+    input  logic       [TRK_ENTRIES-1:0] line_hit_i,
+    input  logic       [   AGENT_W-1:0] agent_i,
+    output logic                        blk_valid_o,
+    output logic       [TRK_ENTRIES-1:0] blk_gnt_o,
+    output logic       [ TRK_IDX_W-1:0] blk_idx_o,
+    output logic                        wait_valid_o,
+    output logic       [TRK_ENTRIES-1:0] wait_gnt_o,
+    output logic       [ TRK_IDX_W-1:0] wait_idx_o,
+    input  logic       [TRK_ENTRIES-1:0] rd_sel_i,
+    output logic                        rd_valid_o,
+    output logic                        rd_expired_o,
+    output logic       [ TRK_GEN_W-1:0] rd_gen_o,
+    output trk_entry_t                  rd_entry_o,
+    output trk_entry_t                  blk_entry_o,
+    // Decide stage
+    output logic                        free_any_o,
+    output logic                        free_req_o,
+    output logic       [ TRK_IDX_W-1:0] free_idx_o,
+    output logic       [ TRK_GEN_W-1:0] free_gen_o,
+    input  logic                        alloc_i,
+    input  trk_entry_t                  alloc_entry_i,
+    input  logic                        upd_i,
+    input  logic       [ TRK_IDX_W-1:0] upd_idx_i,
+    input  trk_entry_t                  upd_entry_i,
+    input  logic       [ TRK_GEN_W-1:0] upd_gen_i,
+    input  logic                        close_i,
+    // Cold entry state, read in the check stage and written in decide
+    input  logic                        cold_re_i,
+    input  logic       [ TRK_IDX_W-1:0] cold_raddr_i,
+    output trk_cold_t                   cold_rdata_o,
+    input  logic                        cold_we_i,
+    input  logic       [ TRK_IDX_W-1:0] cold_waddr_i,
+    input  trk_cold_t                   cold_wdata_i,
+    // Timeouts
+    input  logic       [          15:0] timeout_i,
+    input  logic                        tmo_enable_i,
+    output logic                        tmo_valid_o,
+    output logic       [ TRK_IDX_W-1:0] tmo_idx_o,
+    output logic       [ TRK_GEN_W-1:0] tmo_gen_o,
+    output logic       [    LINE_W-1:0] tmo_line_o,
+    input  logic                        tmo_take_i
+);
+
+  localparam int unsigned REQ_LIMIT = TRK_ENTRIES - TRK_KEPT;
+  localparam int unsigned CNT_W = $clog2(TRK_ENTRIES + 1);
+  localparam int unsigned SCAN_WIDTH = 16;
+  localparam int unsigned SCAN_GROUPS = TRK_ENTRIES / SCAN_WIDTH;
+  localparam int unsigned GROUP_W = $clog2(SCAN_GROUPS);
+  // Entry ages are kept in cycles, so that the timeout fires within a scan
+  // of the tick in which it falls due
+  localparam int unsigned TICK_LOG = $clog2(TICK_CYCLES);
+  localparam int unsigned TICKS_W = 16 + TICK_LOG;
+
+  // Entry state
+  logic       [TRK_ENTRIES-1:0] valid_q;
+  logic       [TRK_ENTRIES-1:0][TRK_GEN_W-1:0] gen_q;
+  logic       [TRK_ENTRIES-1:0] expired_q;
+  logic       [TRK_ENTRIES-1:0][TICKS_W-1:0] start_q;
+  trk_entry_t [TRK_ENTRIES-1:0] entry_q;
+  logic       [CNT_W-1:0] req_count_q;
+  logic       [TICKS_W-1:0] now_q;
+
+  // Read stage compare
+  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_search
+    assign line_hit_o[e] = valid_q[e] && entry_q[e].line == srch_line_i;
+  end
+
+  // Ways of the set that entries lock
+  always_comb begin
+    lock_ways_o = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      if (valid_q[e] && entry_q[e].way_valid &&
+          entry_q[e].line[SET_W-1:0] == srch_line_i[SET_W-1:0]) begin
+        lock_ways_o[entry_q[e].way] = 1'b1;
+      end
+    end
+  end
+
+  // Check stage summaries
+  logic [TRK_ENTRIES-1:0] blk_req;
+  logic [TRK_ENTRIES-1:0] wait_req;
+
+  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_summary
+    assign blk_req[e] = line_hit_i[e] &&
+        (entry_q[e].kind == TRK_REQ || (entry_q[e].kind == TRK_BI && entry_q[e].way_valid));
+    assign wait_req[e] = line_hit_i[e] && entry_q[e].waiting[agent_i];
+  end
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_blk_pick (
+      .req_i(blk_req),
+      .gnt_o(blk_gnt_o),
+      .idx_o(blk_idx_o),
+      .any_o(blk_valid_o)
+  );
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_wait_pick (
+      .req_i(wait_req),
+      .gnt_o(wait_gnt_o),
+      .idx_o(wait_idx_o),
+      .any_o(wait_valid_o)
+  );
+
+  // Entry reads, AND-OR muxes over one-hot selects. An empty select reads
+  // as an invalid entry.
+  always_comb begin
+    rd_valid_o   = 1'b0;
+    rd_expired_o = 1'b0;
+    rd_gen_o     = '0;
+    rd_entry_o   = '0;
+    blk_entry_o  = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      rd_valid_o   = rd_valid_o | (rd_sel_i[e] & valid_q[e]);
+      rd_expired_o = rd_expired_o | (rd_sel_i[e] & expired_q[e]);
+      rd_gen_o     = rd_gen_o | (rd_sel_i[e] ? gen_q[e] : '0);
+      rd_entry_o   = rd_entry_o | (rd_sel_i[e] ? entry_q[e] : '0);
+      blk_entry_o  = blk_entry_o | (blk_gnt_o[e] ? entry_q[e] : '0);
+    end
+  end
+
+  // Free entry, REQ entries limited so that SNP and BI always find one
+  logic free_found;
+  logic [TRK_ENTRIES-1:0] free_gnt;
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_free_pick (
+      .req_i(~valid_q),
+      .gnt_o(free_gnt),
+      .idx_o(free_idx_o),
+      .any_o(free_found)
+  );
+
+  always_comb begin
+    free_gen_o = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      free_gen_o = free_gen_o | (free_gnt[e] ? gen_q[e] : '0);
+    end
+  end
+  assign free_any_o = free_found;
+  assign free_req_o = free_found && req_count_q < CNT_W'(REQ_LIMIT);
+
+  // Timeout scan
+  logic [GROUP_W-1:0] scan_group_q;
+  logic [SCAN_WIDTH-1:0] scan_hit;
+  logic [SCAN_WIDTH-1:0] scan_gnt;
+  logic [$clog2(SCAN_WIDTH)-1:0] scan_pick;
+  logic scan_any;
+  logic tmo_valid_q;
+  logic [TRK_IDX_W-1:0] tmo_idx_q;
+  logic [LINE_W-1:0] tmo_line_q;
+  logic [TRK_GEN_W-1:0] tmo_gen_q;
+  logic [TRK_IDX_W-1:0] scan_idx;
+  logic tmo_fire;
+
+  logic [SCAN_GROUPS-1:0] group_sel;
+
+  always_comb begin
+    logic [TICKS_W-1:0] age;
+    scan_hit = '0;
+    age      = '0;
+    for (int unsigned g = 0; g < SCAN_GROUPS; g++) begin
+      group_sel[g] = scan_group_q == GROUP_W'(g);
+      for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
+        age = now_q - start_q[g*SCAN_WIDTH+i];
+        scan_hit[i] = scan_hit[i] | (group_sel[g] & valid_q[g*SCAN_WIDTH+i] &
+            !expired_q[g*SCAN_WIDTH+i] & (age >= {timeout_i, TICK_LOG'(0)}));
+      end
+    end
+    scan_hit = (timeout_i != '0) ? scan_hit : '0;
+  end
+
+  csw_prio_arb #(
+      .N(SCAN_WIDTH)
+  ) u_scan_pick (
+      .req_i(scan_hit),
+      .gnt_o(scan_gnt),
+      .idx_o(scan_pick),
+      .any_o(scan_any)
+  );
+
+  assign scan_idx = TRK_IDX_W'(int'(scan_group_q) * SCAN_WIDTH + int'(scan_pick));
+  assign tmo_fire = scan_any && tmo_enable_i && (!tmo_valid_q || tmo_take_i);
+
+  logic [LINE_W-1:0] scan_line;
+  logic [TRK_GEN_W-1:0] scan_gen;
+
+  always_comb begin
+    scan_line = '0;
+    scan_gen  = '0;
+    for (int unsigned g = 0; g < SCAN_GROUPS; g++) begin
+      for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
+        scan_line = scan_line |
+            ((group_sel[g] & scan_gnt[i]) ? entry_q[g*SCAN_WIDTH+i].line : '0);
+        scan_gen = scan_gen | ((group_sel[g] & scan_gnt[i]) ? gen_q[g*SCAN_WIDTH+i] : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_group_q <= '0;
+      now_q        <= '0;
+      tmo_valid_q  <= 1'b0;
+      tmo_idx_q    <= '0;
+      tmo_line_q   <= '0;
+      tmo_gen_q    <= '0;
+    end else begin
+      // The scan stays on a group until its expired entries are taken
+      if (!scan_any) begin
+        scan_group_q <= (scan_group_q == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_q + 1'b1;
+      end
+      now_q <= now_q + 1'b1;
+      if (tmo_fire) begin
+        tmo_valid_q <= 1'b1;
+        tmo_idx_q   <= scan_idx;
+        tmo_line_q  <= scan_line;
+        tmo_gen_q   <= scan_gen;
+      end else if (tmo_take_i) begin
+        tmo_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign tmo_valid_o = tmo_valid_q;
+  assign tmo_idx_o   = tmo_idx_q;
+  assign tmo_line_o  = tmo_line_q;
+  assign tmo_gen_o   = tmo_gen_q;
+
+  // Entry changes
+  logic req_inc;
+  logic req_dec;
+
+  assign req_inc = alloc_i && alloc_entry_i.kind == TRK_REQ;
+  assign req_dec = upd_i && close_i && upd_entry_i.kind == TRK_REQ;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      gen_q       <= '0;
+      expired_q   <= '0;
+      req_count_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        valid_q[free_idx_o]   <= 1'b1;
+        expired_q[free_idx_o] <= 1'b0;
+      end
+      if (upd_i && close_i) begin
+        valid_q[upd_idx_i] <= 1'b0;
+        gen_q[upd_idx_i]   <= upd_gen_i + 1'b1;
+      end
+      if (tmo_fire) begin
+        expired_q[scan_idx] <= 1'b1;
+      end
+      if (req_inc && !req_dec) begin
+        req_count_q <= req_count_q + 1'b1;
+      end else if (req_dec && !req_inc) begin
+        req_count_q <= req_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Entry fields are only read while valid, so they need no reset
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      entry_q[free_idx_o] <= alloc_entry_i;
+      start_q[free_idx_o] <= now_q;
+    end
+    if (upd_i) begin
+      entry_q[upd_idx_i] <= upd_entry_i;
+    end
+  end
+
+  // The pickers' one-hot grants are not needed, only their indexes
+  logic unused_grants;
+  assign unused_grants = ^{free_gnt};
+
+  // Cold state. A read and a write of one entry in the same cycle belong to
+  // operations of different sets, and the reader then drops the entry on its
+  // line check, so the old data it gets is never used.
+  csw_ram_1r1w #(
+      .DEPTH          (TRK_ENTRIES),
+      .WIDTH          ($bits(trk_cold_t)),
+      .CHECK_COLLISION(1'b0)
+  ) u_cold (
+      .clk_i  (clk_i),
+      .we_i   (cold_we_i),
+      .waddr_i(cold_waddr_i),
+      .wdata_i(cold_wdata_i),
+      .re_i   (cold_re_i),
+      .raddr_i(cold_raddr_i),
+      .rdata_o(cold_rdata_o)
+  );
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, TRK_ENTRIES % SCAN_WIDTH == 0 && NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT(AllocFree, alloc_i |-> free_any_o)
+  `CSW_ASSERT(AllocReqLimit, alloc_i && alloc_entry_i.kind == TRK_REQ |-> free_req_o)
+  `CSW_ASSERT(UpdValid, upd_i |-> valid_q[upd_idx_i])
+  `CSW_ASSERT(UpdGen, upd_i |-> gen_q[upd_idx_i] == upd_gen_i)
+  `CSW_ASSERT(AllocNotUpd, alloc_i && upd_i |-> free_idx_o != upd_idx_i)
+  `CSW_ASSERT(ReqCountInRange, req_count_q <= CNT_W'(REQ_LIMIT))
+
+endmodule
