@@ -402,6 +402,11 @@ line read while the filter is in broadcast mode is tracked. The sharer-bit
 invariant (every line an agent holds has its bit set) holds only in filter
 mode.
 
+The invariant is checked where it matters, when the filter answers for an
+agent. When an ``RSP_FLT`` reaches its home, no agent it covers other than the
+requester may hold the line in S, E, M or SM_D. The testbench checks the
+invariant at these points, in filter mode only.
+
 An operation whose row read finds an uncorrectable way cannot trust that
 row. The way is written back invalid, so a Lookup of its line allocates
 afresh, and a Count or Evict done changes no bit of it. A Snoop that finds
