@@ -302,9 +302,12 @@ module csw_trk
 
   // Cold state. A read and a write of one entry in the same cycle belong to
   // operations of different sets, and the reader then drops the entry on its
-  // line check, so the old data it gets is never used.
+  // line check, so the old data it gets is never used. The array is as deep as
+  // the entry index reaches, because the read address comes from pipeline
+  // registers that a random start leaves at any value until the first reset
+  // edge; the macros round the depth up to this anyway.
   csw_ram_1r1w #(
-      .DEPTH          (TRK_ENTRIES),
+      .DEPTH          (1 << TRK_IDX_W),
       .WIDTH          ($bits(trk_cold_t)),
       .CHECK_COLLISION(1'b0)
   ) u_cold (
