@@ -110,7 +110,7 @@ minutes, so its timing is not measured.
 |---|---|
 | Timing at 400 MHz | met only by the synthesis tool's layout estimate of the build without the slices; with estimated wires the ingress (-630 ps, free-slot pick into the error queue), the egress buffer (-420 ps), the egress credit flags (-412 ps), the ingress VOQ (-329 ps) and the allocator (-95 ps, the ingress's `aged` compare in front of it) miss. Alone, the first stage of the multistage fabric misses by 425 ps and the multicast engine by 11 ps. The full coherent build with its slices was not synthesized (out of memory). Place and route (`make pnr`) is not built. |
 | Protected-pool rate at 8 ports | `protected_pool` in the 8-port build sees 32.7 snoop, response and data flits per 40-cycle round trip where the specification gives at least 33; the tx link idles while the switch holds protected credit (known failure). |
-| Pooling and 16-port multistage known failures | `route_update`, `err_timeout` and `err_no_credit` in the pooling build and `link_reset` in the 16-port multistage build are listed in `dv/tests/known_failures.txt` with their reasons. |
+| 16-port multistage `link_reset` | the switch counts one more poisoned-data error than the model (128 against 127) on seed 28; not analysed. The test is outside the CI subset of that build and runs in `make dv-test-full`. |
 | Filter in the unicast tests | the coherent and 8-port test builds run the main-path tests without their filter, and the coherent tests run in the same builds with the filter (`make dv-coh`). With the filter on, `perf_latency`, `perf_throughput`, `random` and `order_full` fail in the coherent build, because they start during the filter's sweep or use reads that a slice holds, and `random` seed 16 drops an ordered poisoned message as unroutable; not analysed further. |
 | 32-port corner | CI runs 13 of its tests and the 16-port multistage build 8 (`make dv-test-full` runs the whole list). The coherent tests do not run with its 512K-entry filter. Its Verilator `-Wall` lint is left to slang because it takes about 14 minutes. |
 | CI time | on this 8-core machine well over the ten minutes aimed at; about an hour or more is expected on 2 cores (`doc/flow.rst`). |
