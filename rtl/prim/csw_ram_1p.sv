@@ -215,7 +215,8 @@ module csw_ram_1p #(
   `CSW_ASSERT(AccessKnown, req_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
 
   if ((DEPTH & (DEPTH - 1)) != 0) begin : g_range_check
-    `CSW_ASSERT(AddrInRange, req_i |-> addr_i < ADDR_W'(DEPTH), clk_i, 1'b1)
+    // Begins at the second edge, as in the 1R1W wrapper
+    `CSW_ASSERT(AddrInRange, 1'b1 |=> (req_i |-> addr_i < ADDR_W'(DEPTH)), clk_i, 1'b1)
   end
 
 endmodule

@@ -211,13 +211,16 @@ module csw_ram_1r1w #(
   `CSW_ASSERT(WriteAddrKnown, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
   `CSW_ASSERT(ReadAddrKnown, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
 
+  // The wrapper has no reset. From a random start state the first clock edge
+  // comes before the first reset edge, with enables and addresses from flops
+  // that are not reset yet, so these checks begin at the second edge.
   if ((DEPTH & (DEPTH - 1)) != 0) begin : g_range_check
-    `CSW_ASSERT(WriteAddrInRange, we_i |-> waddr_i < ADDR_W'(DEPTH), clk_i, 1'b1)
-    `CSW_ASSERT(ReadAddrInRange, re_i |-> raddr_i < ADDR_W'(DEPTH), clk_i, 1'b1)
+    `CSW_ASSERT(WriteAddrInRange, 1'b1 |=> (we_i |-> waddr_i < ADDR_W'(DEPTH)), clk_i, 1'b1)
+    `CSW_ASSERT(ReadAddrInRange, 1'b1 |=> (re_i |-> raddr_i < ADDR_W'(DEPTH)), clk_i, 1'b1)
   end
 
   if (CHECK_COLLISION) begin : g_collision_check
-    `CSW_ASSERT(NoReadWriteCollision, !(we_i && re_i && waddr_i == raddr_i), clk_i, 1'b1)
+    `CSW_ASSERT(NoReadWriteCollision, 1'b1 |=> !(we_i && re_i && waddr_i == raddr_i), clk_i, 1'b1)
   end
 
 endmodule
