@@ -113,12 +113,12 @@ minutes, so its timing is not measured.
 | 16-port multistage `link_reset` | the switch counts one more poisoned-data error than the model (128 against 127) on seed 28; not analysed. The test is outside the CI subset of that build and runs in `make dv-test-full`. |
 | Filter in the unicast tests | the coherent and 8-port test builds run the main-path tests without their filter, and the coherent tests run in the same builds with the filter (`make dv-coh`). With the filter on, `perf_latency`, `perf_throughput`, `random` and `order_full` fail in the coherent build, because they start during the filter's sweep or use reads that a slice holds, and `random` seed 16 drops an ordered poisoned message as unroutable; not analysed further. |
 | 32-port corner | CI runs 13 of its tests and the 16-port multistage build 8 (`make dv-test-full` runs the whole list). The coherent tests do not run with its 512K-entry filter. Its Verilator `-Wall` lint is left to slang because it takes about 14 minutes. |
-| CI time | on this 8-core machine well over the ten minutes aimed at; about an hour or more is expected on 2 cores (`doc/flow.rst`). |
+| CI time | `bash .ci/run` took 33 minutes on this 8-core machine (with other work running), against the ten minutes aimed at; from the CPU times in `doc/flow.rst` about one and a half to two hours are expected on 2 cores, which is not well inside the two-hour limit. |
 | Filter-rate measurement | `perf_filter_rate` counts releases while the homes hold the reads, without the home and link latencies of design review row DR-10. |
 | Tracker timeouts | when all 192 entries of a slice expire together, the scan frees the last up to about 12 ticks after the specification's bound of `TRK_TIMEOUT + 2` ticks. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port wait, since the wait queue is per class; a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; 670 to 874 cycles were seen, and about 1,500 behind a blocked port. |
-| Mutants | M21 (ordering wait queue) and M30 (fabric first stage) survive with no proof, so those units' rows are not in CI; the slice rows (M31 to M34, M38) are killed by their tests but not yet in `MUTANT_UNITS`. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
+| Mutants | 26 rows run in CI: 22 killed, M03 and M14 proved equivalent, M07 and M11 waived. M21 (ordering wait queue) and M30 (fabric first stage) survive with no proof, so those units' rows are not in CI; the slice rows (M31 to M34, M38) are killed by their tests but not yet in `MUTANT_UNITS`. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
 | Coverage and formal targets | not built. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, and the timeout cuts run one agent per line (`doc/coherence.rst`, Models). |
 | Area | the fabric element buffers are 64 flits where about 16 cover the credit loop, and each slice keeps about 25K flops of tracker state and the operation network 16K. |
