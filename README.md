@@ -99,8 +99,8 @@ linked into its output queue only when its slice releases it, so it adds the
 round trip to its slice: the slice core alone takes 4 cycles from accepting a
 Lookup to releasing it (`doc/slice.rst`), and the operation network adds its
 queue stages in both directions. That round trip was not measured at the top
-level. The synthesis figures come from one run of the coherent build before
-the slices were wired in; the run of the full build with its four slices and
+level. The synthesis figures come from one run of the coherent build without its
+slices; the run of the full build with its four slices and
 their SRAM macros was stopped by the machine for lack of memory after 13
 minutes, so its timing is not measured.
 
