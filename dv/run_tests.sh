@@ -22,7 +22,7 @@ fi
 
 runs=$out_dir/runs
 mkdir -p "$runs"
-rm -f "$runs"/*.log "$runs"/*.rc
+rm -f "$runs"/*.log "$runs"/*.rc "$runs"/*.cpu
 
 declare -A listed chosen
 
@@ -63,8 +63,9 @@ run_one() {
   local cmd=${!var}
   cmd=${cmd//@TEST@/$name}
   cmd=${cmd//@SEED@/$seed}
-  timeout "$limit" bash -c "$cmd" > "$runs/$b.$name.log" 2>&1
-  echo $? > "$runs/$b.$name.rc"
+  local TIMEFORMAT='%U %S' rc
+  { time { timeout "$limit" bash -c "$cmd" > "$runs/$b.$name.log" 2>&1; rc=$?; } ; } 2> "$runs/$b.$name.cpu"
+  echo $rc > "$runs/$b.$name.rc"
 }
 export -f run_one
 export runs limit
@@ -100,6 +101,12 @@ while read -r b name seed start; do
 done < "$jobfile"
 
 for line in "${report[@]+"${report[@]}"}"; do echo "$line"; done
+
+# CPU seconds (user and system) of the runs, per build
+while read -r b name seed start; do
+  echo "$b $(cat "$runs/$b.$name.cpu" 2>/dev/null)"
+done < "$jobfile" | awk 'NF == 3 { cpu[$1] += $2 + $3; n[$1]++ }
+  END { for (b in cpu) printf "%s: %d runs, %d CPU seconds\n", b, n[b], cpu[b] }' | sort
 for b in "${builds[@]}"; do
   subset=DV_SUBSET_$b
   if [ -n "${!subset:-}" ]; then
