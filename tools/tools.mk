@@ -14,7 +14,7 @@ TEAM_TOOLS := $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
 SIM_SEED ?= 1
 SIM_THREADS ?= 1
 SIM_FLAGS ?= --threads $(SIM_THREADS) --timescale 1ns/1ps
-team_sim = $(POPPY) sim $(SIM_FLAGS) --seed $(or $(strip $(4)),$(SIM_SEED)) $(5) -f $(1) --top $(2) $(3)
+team_sim = bash tools/sim_run.sh $(SIM_FLAGS) --seed $(or $(strip $(4)),$(SIM_SEED)) $(5) -f $(1) --top $(2) $(3)
 
 # Random start state of every register in MODULE, drawn from SEED
 team_sim_random_start = --two-state=random:$(1) --two-state-module $(2)
