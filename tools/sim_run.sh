@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# One simulation run through poppy's batch mode, which builds a run in about
-# half the CPU time of `poppy sim`. Takes the words of `poppy sim`; the
-# plusargs (+name=value) become the run's row. Prints the run's output and
-# exits with its status.
+# One simulation run as a one-row batch (sim_batch.sh), which builds in about
+# half the CPU time of `poppy sim`. Takes the words of `poppy sim`, prints the
+# run's output and exits with its status.
 set -u
-work=$(mktemp -d "${TMPDIR:-/tmp}/csw_sim.XXXXXX")
+here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
+work=$(mktemp -d "${TMPDIR:-/tmp}/csw_run.XXXXXX")
 trap 'rm -rf "$work"' EXIT
 
 words=()
@@ -15,16 +15,8 @@ for word in "$@"; do
     *) words+=("$word") ;;
   esac
 done
-echo "${plusargs[*]}" > "$work/rows.txt"
+echo "run ${plusargs[*]}" > "$work/rows.txt"
 
-poppy batch --plain --calls-out "${words[@]}" --lanes "$work/rows.txt" --out "$work/out" -j 1 \
-  > "$work/batch.log" 2>&1
-cat "$work/out/rows/0/stdout" "$work/out/rows/0/stderr" 2>/dev/null
-
-status=$(sed -n 's/^0 V EXIT status=\([0-9][0-9]*\)$/\1/p' "$work/out/records.txt" 2>/dev/null)
-if [ -z "$status" ]; then
-  cat "$work/batch.log"
-  echo "sim_run.sh: poppy gave no exit status for the run" >&2
-  exit 1
-fi
-exit "$status"
+bash "$here/sim_batch.sh" "$work/rows.txt" "$work" 1 86400 "${words[@]}"
+cat "$work/run.log"
+exit "$(cat "$work/run.rc")"

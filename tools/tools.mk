@@ -16,6 +16,14 @@ SIM_THREADS ?= 1
 SIM_FLAGS ?= --threads $(SIM_THREADS) --timescale 1ns/1ps
 team_sim = bash tools/sim_run.sh $(SIM_FLAGS) --seed $(or $(strip $(4)),$(SIM_SEED)) $(5) -f $(1) --top $(2) $(3)
 
+# Several runs of one testbench, built once
+#   $(call team_sim_batch,FILELIST,TOPMODULE,ROWS,OUTDIR,JOBS,TIMEOUT[,OPTIONS])
+# ROWS holds a run a line, a label and then its plusargs. Each run's output
+# goes to OUTDIR/LABEL.log and its exit status to OUTDIR/LABEL.rc (124 past
+# TIMEOUT seconds).
+team_sim_batch = bash tools/sim_batch.sh $(3) $(4) $(5) $(6) $(SIM_FLAGS) --seed $(SIM_SEED) $(7) \
+  -f $(1) --top $(2)
+
 # Random start state of every register in MODULE, drawn from SEED
 team_sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 
