@@ -58,9 +58,15 @@ mkdir -p "$build/logs"
 declare -A built
 declare -A build_top build_list build_params
 
-# With UNIT_RUN set, each test is compiled and run in one step by that
-# command, in which @LIST@, @TOP@, @PARAMS@, @TEST@ and @SEED@ are replaced.
-run_cmd=${UNIT_RUN:-}
+# With UNIT_BATCH set, the simulator runs each testbench's tests as one batch
+# of UNIT_JOBS runs at a time, through that command, in which @LIST@, @TOP@,
+# @PARAMS@, @ROWS@, @OUT@, @JOBS@ and @LIMIT@ are replaced.
+batch_cmd=${UNIT_BATCH:-}
+jobs=${UNIT_JOBS:-2}
+limit=300
+# UNIT names one testbench folder (ingress, alloc, fab, slice, snp_mcast,
+# coh_net or sf) to run alone
+only=${UNIT:-}
 
 for entry in "${builds[@]}"; do
   read -r name top list params <<< "$entry"
@@ -70,7 +76,24 @@ for entry in "${builds[@]}"; do
   build_top[$name]=$top
   build_list[$name]=$list
   build_params[$name]="${gparams[*]}"
-  if [ -n "$run_cmd" ]; then
+  if [ -n "$only" ] && [[ $list != dv/unit/$only/* ]]; then continue; fi
+  if [ -n "$batch_cmd" ]; then
+    rows=$build/logs/$name.rows
+    : > "$rows"
+    for test_entry in "${tests[@]}"; do
+      read -r test_build test seed <<< "$test_entry"
+      if [ "$test_build" = "$name" ]; then
+        echo "${name}_$test +test=${name}_$test +seed=$seed" >> "$rows"
+      fi
+    done
+    cmd=${batch_cmd//@LIST@/$list}
+    cmd=${cmd//@TOP@/$top}
+    cmd=${cmd//@PARAMS@/${gparams[*]}}
+    cmd=${cmd//@ROWS@/$rows}
+    cmd=${cmd//@OUT@/$build/logs}
+    cmd=${cmd//@JOBS@/$jobs}
+    cmd=${cmd//@LIMIT@/$limit}
+    bash -c "$cmd"
     built[$name]=1
     continue
   fi
@@ -103,9 +126,6 @@ done
 passed=0
 failed=0
 status=0
-# UNIT names one testbench folder (ingress, alloc, fab, slice, snp_mcast,
-# coh_net or sf) to run alone
-only=${UNIT:-}
 
 for entry in "${tests[@]}"; do
   read -r name test seed <<< "$entry"
@@ -114,18 +134,13 @@ for entry in "${tests[@]}"; do
   log=$build/logs/$label.log
   result=FAIL
   if [ "${built[$name]}" = 1 ]; then
-    if [ -n "$run_cmd" ]; then
-      cmd=${run_cmd//@LIST@/${build_list[$name]}}
-      cmd=${cmd//@TOP@/${build_top[$name]}}
-      cmd=${cmd//@PARAMS@/${build_params[$name]}}
-      cmd=${cmd//@TEST@/$label}
-      cmd=${cmd//@SEED@/$seed}
-      timeout 300 bash -c "$cmd" > "$log" 2>&1
+    if [ -n "$batch_cmd" ]; then
+      code=$(cat "$build/logs/$label.rc" 2>/dev/null || echo 99)
     else
-      timeout 300 "$build/$name/Vtb" +test="$label" +seed="$seed" > "$log" 2>&1
+      timeout $limit "$build/$name/Vtb" +test="$label" +seed="$seed" > "$log" 2>&1
+      code=$?
     fi
-    code=$?
-    if [ $code -eq 0 ] && grep -q "^TEST PASSED $label\$" "$log"; then result=PASS; fi
+    if [ "$code" = 0 ] && grep -q "^TEST PASSED $label\$" "$log"; then result=PASS; fi
   else
     echo "not run: build of $name failed" > "$log"
   fi

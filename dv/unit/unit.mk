@@ -3,14 +3,17 @@
 
 UNIT_BUILD = $(or $(BUILD_DIR),build)/unit
 
-# One test compiled and run in one step by the team simulator
-UNIT_RUN = $(call team_sim,@LIST@,@TOP@,+test=@TEST@ +seed=@SEED@,@SEED@,@PARAMS@)
+# The tests of one testbench as one batch of the team simulator, which
+# builds the testbench once for all of them
+UNIT_JOBS ?= 2
+UNIT_BATCH = $(call team_sim_batch,@LIST@,@TOP@,@ROWS@,@OUT@,@JOBS@,@LIMIT@,@PARAMS@)
 
 .PHONY: unit-test unit-test-verilator
 
 # The team simulator runs the unit tests
 unit-test:
-	@UNIT=$(UNIT) UNIT_RUN='$(UNIT_RUN)' UNIT_BUILD=$(UNIT_BUILD) bash dv/unit/run_unit.sh
+	@UNIT=$(UNIT) UNIT_BATCH='$(UNIT_BATCH)' UNIT_JOBS=$(UNIT_JOBS) UNIT_BUILD=$(UNIT_BUILD) \
+	  bash dv/unit/run_unit.sh
 
 # The same tests built by Verilator, for coverage runs
 unit-test-verilator:
