@@ -42,11 +42,34 @@ proc read_file_list {path} {
   return [list $options $sources]
 }
 
+# Repeated units built once, each with the ports of its text
+proc env_words {name} {
+  if {[info exists ::env($name)]} {
+    return [string trim $::env($name)]
+  }
+  return ""
+}
+set keep [env_words SYNTH_KEEP]
+if {$keep ne ""} {
+  set_keep_hierarchy -ports {*}$keep
+}
+
 lassign [read_file_list $env(SYNTH_FILELIST)] list_options sources
-read_rtl -top $top {*}$list_options {*}$sources
+set parameters {}
+foreach parameter [env_words SYNTH_PARAMS] {
+  lappend parameters -parameter $parameter
+}
+read_rtl -top $top {*}$parameters {*}$list_options {*}$sources
 
 read_sdc $env(SYNTH_SDC)
-synthesize
+
+# Inner stages guide the equivalence checker
+set stages [env_words SYNTH_STAGES]
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 report_results > $out/summary.rpt
 report_worst_slack -max > $out/slack.rpt

@@ -41,9 +41,16 @@ team_elab = $(GATESYN) lint --top $(2) $(ELAB_FLAGS) \
 # words, and the units report holds the worst path into each pattern. SYNTH_LIBS lists the slow-corner cell libraries with the macro
 # libraries last, since the first library sets the time unit. The file list
 # must leave out the macro models, so that macros stay library cells.
+# SYNTH_KEEP names modules that are built once and keep the ports of their
+# text, SYNTH_PARAMS gives NAME=VALUE words for the top, and SYNTH_STAGES a
+# folder for the inner stages that guide the equivalence checker.
 SYNTH_THREADS ?= 8
 SYNTH_RESET ?= rst_ni
+SYNTH_KEEP ?=
+SYNTH_PARAMS ?=
+SYNTH_STAGES ?=
 team_synth = SYNTH_FILELIST=$(1) SYNTH_TOP=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
   SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
   SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_RESET=$(SYNTH_RESET) SYNTH_UNITS="$(SYNTH_UNITS)" \
+  SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_STAGES="$(SYNTH_STAGES)" \
   $(GATESYN) tools/synth.tcl
