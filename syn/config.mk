@@ -1,10 +1,12 @@
-# OpenROAD flow settings of csw_coherent on ASAP7
+# OpenROAD flow settings on ASAP7, for the coherent build or one of its units
 
 CSW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 include $(CSW_ROOT)/syn/macros.mk
 
-export DESIGN_NAME = csw_coherent
-export DESIGN_NICKNAME = csw_coherent
+# A unit is laid out alone by giving its module as DESIGN_NAME and its
+# synthesized netlist as the flow's 1_2_yosys.v
+export DESIGN_NAME ?= csw_coherent
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = asap7
 
 # Sources and constraints
@@ -27,3 +29,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Repair
+# Hold is repaired with 20 ps to spare, so that it still holds once the
+# detailed router has changed the wires.
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
