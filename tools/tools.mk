@@ -54,3 +54,20 @@ team_synth = SYNTH_FILELIST=$(1) SYNTH_TOP=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
   SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_RESET=$(SYNTH_RESET) SYNTH_UNITS="$(SYNTH_UNITS)" \
   SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_STAGES="$(SYNTH_STAGES)" \
   $(GATESYN) tools/synth.tcl
+
+# Layout
+#   $(call team_flow,WORKDIR,MODULE,WORDS)
+# runs the OpenROAD flow scripts on syn/config.mk with laypnr in place of
+# openroad, for one module in WORKDIR. WORDS are targets, variables and -o
+# options of the flow's make.
+PNR_THREADS ?= 3
+team_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(2) WORK_HOME=$(abspath $(1)) \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) $(3)
+
+# Equivalence
+#   $(call team_equiv,FILELIST,TOPMODULE,NETLIST,WORKDIR,STAGES,PARAMETERS)
+# proves NETLIST equal to the RTL of TOPMODULE at PARAMETERS (NAME=VALUE
+# words), guided by the synthesis stages in STAGES, and exits 0 only on a
+# proof. It prints the checker's verdict line.
+team_equiv = SYNTH_LIBS="$(SYNTH_LIBS)" tools/equiv.sh $(1) $(2) $(3) $(4) "$(5)" $(6)
