@@ -27,11 +27,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
+# Pins take every track, because the smaller units have more port bits than
+# a die of their logic has places for at every second track. A unit that
+# still runs out of places is given a lower utilization.
+export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY = 0.60
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair
 # Hold is repaired with 20 ps to spare, so that it still holds once the
 # detailed router has changed the wires.
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
+export POST_CTS_TCL = $(CSW_ROOT)/syn/post_cts.tcl

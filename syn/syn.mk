@@ -1,0 +1,74 @@
+# Synthesis settings of the coherent build and layout of its units on ASAP7,
+# outside CI
+
+# The full build is synthesized with its ingress, egress and slice modules
+# built apart, each with the ports of its text. Built flat, the build with
+# its four slices ran out of memory. Paths into these modules then cross a
+# border, so the unit patterns name the module's inside after a slash.
+ifeq ($(SYNTH_TOP),csw_coherent)
+SYNTH_KEEP := csw_ingress csw_egress csw_slice
+SYNTH_UNITS := $(subst u_ingress.,u_ingress/,$(subst u_egress.,u_egress/,$(SYNTH_UNITS)))
+endif
+
+# Each block is synthesized at the parameters below, placed and routed by the
+# OpenROAD flow scripts on syn/config.mk and syn/csw.sdc, and its routed
+# netlist is proved equal to the RTL. The coherent build has 2.4 million
+# cells, so it is laid out unit by unit, and a unit past 40,000 cells at a
+# reduced size.
+
+PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_slice_core \
+  csw_egress csw_err
+PNR_DIR := $(BUILD_DIR)/pnr
+
+# Parameters of each block, NAME=VALUE words; the module defaults are the
+# coherent build's
+csw_slice_core_PNR_PARAMS := SF_ENTRIES=16384
+
+# Core utilization in percent where a block has more port bits than the
+# default floorplan has pin places for
+csw_order_PNR_UTILIZATION := 25
+csw_err_PNR_UTILIZATION := 5
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
+.NOTPARALLEL: pnr
+
+# Every block runs, and the summary fails on any block that misses a check
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	@cat $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/summary.txt) > $(PNR_DIR)/summary.rpt
+	@cat $(PNR_DIR)/summary.rpt
+	@if grep -qv ' pass$$' $(PNR_DIR)/summary.rpt; then \
+	  echo "pnr: a block failed a check" >&2; exit 1; \
+	fi
+
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_PARAMS = $($*_PNR_PARAMS)
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_STAGES = $(abspath $(PNR_DIR)/$*/synth/stages)
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_UNITS =
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_KEEP =
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_THREADS = $(PNR_THREADS)
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	$(call require,syn/config.mk)
+	$(call require,syn/csw.sdc)
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base
+	$(call team_synth,$(SYNTH_F),$*,syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1
+	@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
+	@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
+	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
+	status=0; \
+	$(call team_flow,$(PNR_DIR)/$*,$*,$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
+	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then \
+	  $(call team_flow,$(PNR_DIR)/$*,$*,RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run) \
+	    > $(PNR_DIR)/$*/report.log 2>&1 || status=$$?; \
+	fi; \
+	equiv="not run"; \
+	if [ $$status -eq 0 ]; then \
+	  if $(call team_equiv,$(SYNTH_F),$*,$$results/6_equiv.v,$(PNR_DIR)/$*/equiv,$(SYNTH_STAGES),$(SYNTH_PARAMS)) \
+	      > $(PNR_DIR)/$*/equiv.log 2>&1; then equiv=equal; else equiv="not proved"; fi; \
+	fi; \
+	python3 syn/pnr_summary.py --block $* --params "$(SYNTH_PARAMS)" \
+	  --synth $(PNR_DIR)/$*/synth/summary.rpt \
+	  --routed $(PNR_DIR)/$*/reports/asap7/$*/base/pnr_summary.rpt \
+	  --flow-status $$status --equiv "$$equiv" > $(PNR_DIR)/$*/summary.txt
+	@cat $(PNR_DIR)/$*/summary.txt
