@@ -1,0 +1,10 @@
+# Proofs of the units at small sizes, run by SymbiYosys
+
+FORMAL_BUILD = $(or $(BUILD_DIR),build)/formal
+FORMAL_PROOFS ?= csw_fifo csw_rr_arb
+FORMAL_JOBS ?= 2
+
+.PHONY: formal
+
+formal:
+	@FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(FORMAL_BUILD) $(FORMAL_PROOFS)
