@@ -26,3 +26,23 @@ bind csw_rr_arb csw_rr_arb_props #(
     .gnt_o   (gnt_o),
     .any_o   (any_o)
 );
+
+bind csw_order csw_order_props #(
+    .COUNT_W(COUNT_W)
+) u_order_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .live       (live),
+    .domain_q   (domain_q),
+    .dst_q      (dst_q),
+    .port_q     (port_q),
+    .path_q     (path_q),
+    .count_q    (count_q),
+    .granted_q  (granted_q),
+    .depart_q   (depart_q),
+    .discard_q  (discard_q),
+    .inc_valid_i(inc_valid_i),
+    .inc_idx_i  (inc_idx_i),
+    .gnt_valid_i(gnt_valid_i),
+    .gnt_idx_i  (gnt_idx_i)
+);
