@@ -46,3 +46,24 @@ bind csw_order csw_order_props #(
     .gnt_valid_i(gnt_valid_i),
     .gnt_idx_i  (gnt_idx_i)
 );
+
+bind csw_egress_buf csw_egress_buf_props #(
+    .NUM_VCS(NUM_VCS),
+    .FLIT_W (FLIT_W),
+    .SLOTS  (SLOTS)
+) u_egress_buf_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .watch_i     (1'b0),
+    .write_i     (write_i),
+    .write_data_i(write_data_i),
+    .write_len_i (write_len_i),
+    .write_src_i (write_src_i),
+    .push_i      (push_i),
+    .pop_i       (pop_i),
+    .pop_read_i  (pop_read_i),
+    .read_data_o (read_data_o),
+    .read_src_o  (read_src_o),
+    .nonempty_o  (nonempty_o),
+    .head_len_o  (head_len_o)
+);
