@@ -14,6 +14,7 @@ rtl/prim/models/fakeram7_64x256.sv
 rtl/prim/models/fakeregfile_128x64.sv
 rtl/prim/models/fakeregfile_32x46.sv
 rtl/prim/models/fakeregfile_64x64.sv
+rtl/core/csw_alloc_match.sv
 rtl/core/csw_alloc.sv
 rtl/core/csw_coh_net.sv
 rtl/core/csw_snp_mcast.sv
@@ -41,6 +42,7 @@ rtl/core/csw_order_route.sv
 rtl/core/csw_regs.sv
 rtl/core/csw_route_compute.sv
 rtl/core/csw_route_table.sv
+rtl/core/csw_xbar_reg.sv
 rtl/core/csw_xbar.sv
 rtl/core/csw_sf_secded_pkg.sv
 rtl/core/csw_sf_secded_enc.sv

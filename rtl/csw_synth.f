@@ -6,6 +6,7 @@ rtl/prim/csw_rr_arb.sv
 rtl/prim/csw_fifo.sv
 rtl/prim/csw_ram_1r1w.sv
 rtl/prim/csw_ram_1p.sv
+rtl/core/csw_alloc_match.sv
 rtl/core/csw_alloc.sv
 rtl/core/csw_coh_net.sv
 rtl/core/csw_snp_mcast.sv
@@ -33,6 +34,7 @@ rtl/core/csw_order_route.sv
 rtl/core/csw_regs.sv
 rtl/core/csw_route_compute.sv
 rtl/core/csw_route_table.sv
+rtl/core/csw_xbar_reg.sv
 rtl/core/csw_xbar.sv
 rtl/core/csw_sf_secded_pkg.sv
 rtl/core/csw_sf_secded_enc.sv

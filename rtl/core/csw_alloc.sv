@@ -23,13 +23,7 @@ module csw_alloc
     input  buf_crd_t   buf_crd_i[NUM_OUT]
 );
 
-  localparam int unsigned IN_W = $clog2(NUM_IN > 1 ? NUM_IN : 2);
   localparam int unsigned OUT_W = $clog2(NUM_OUT > 1 ? NUM_OUT : 2);
-
-  // Input request levels, highest first
-  localparam int unsigned NUM_REQ_LEVELS = 2;
-  localparam int unsigned REQ_AGED = 0;
-  localparam int unsigned REQ_ANY = 1;
 
   // Output grant levels, highest first
   localparam int unsigned NUM_LEVELS = 4;
@@ -112,106 +106,27 @@ module csw_alloc
     end
   end
 
-  // Request stage
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_req;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_sel;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][OUT_W-1:0] req_level_idx;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_any;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_update;
+  // Request and grant stages
   logic [NUM_IN-1:0][NUM_OUT-1:0] req_sel;
   logic [NUM_IN-1:0][OUT_W-1:0] req_idx;
-  logic [NUM_IN-1:0] in_granted;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_IN; i++) begin
-      for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        req_level_req[i][REQ_AGED][o] = pair_level[i][o][LVL_AGED];
-        req_level_req[i][REQ_ANY][o]  = pair_level[i][o] != '0;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_in
-    for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
-      csw_rr_arb #(
-          .N(NUM_OUT)
-      ) u_arb (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .req_i   (req_level_req[i][l]),
-          .update_i(req_level_update[i][l]),
-          .gnt_o   (req_level_sel[i][l]),
-          .idx_o   (req_level_idx[i][l]),
-          .any_o   (req_level_any[i][l])
-      );
-    end
-
-    always_comb begin
-      if (req_level_any[i][REQ_AGED]) begin
-        req_sel[i] = req_level_sel[i][REQ_AGED];
-        req_idx[i] = req_level_idx[i][REQ_AGED];
-      end else begin
-        req_sel[i] = req_level_sel[i][REQ_ANY];
-        req_idx[i] = req_level_idx[i][REQ_ANY];
-      end
-    end
-
-    assign req_level_update[i][REQ_AGED] = in_granted[i] && req_level_any[i][REQ_AGED];
-    assign req_level_update[i][REQ_ANY]  = in_granted[i] && !req_level_any[i][REQ_AGED];
-  end
-
-  // Grant stage
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_req;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_gnt;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][IN_W-1:0] level_idx;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0] level_any;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0] level_win;
   logic [NUM_OUT-1:0][NUM_IN-1:0] out_gnt;
   logic [NUM_OUT-1:0] out_granted;
+  logic [NUM_IN-1:0] in_granted;
 
-  always_comb begin
-    for (int unsigned o = 0; o < NUM_OUT; o++) begin
-      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        for (int unsigned i = 0; i < NUM_IN; i++) begin
-          level_req[o][l][i] = req_sel[i][o] && pair_level[i][o][l];
-        end
-      end
-    end
-  end
-
-  for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
-    for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
-      csw_rr_arb #(
-          .N(NUM_IN)
-      ) u_arb (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .req_i   (level_req[o][l]),
-          .update_i(level_win[o][l]),
-          .gnt_o   (level_gnt[o][l]),
-          .idx_o   (level_idx[o][l]),
-          .any_o   (level_any[o][l])
-      );
-    end
-
-    always_comb begin
-      logic found;
-      found = 1'b0;
-      out_gnt[o] = '0;
-      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        level_win[o][l] = level_any[o][l] && !found;
-        if (level_win[o][l]) begin
-          out_gnt[o] = level_gnt[o][l];
-        end
-        found |= level_any[o][l];
-      end
-    end
-
-    assign out_granted[o] = level_any[o] != '0;
-
-    logic unused_level_idx;
-    assign unused_level_idx = ^level_idx[o];
-  end
+  csw_alloc_match #(
+      .NUM_IN    (NUM_IN),
+      .NUM_OUT   (NUM_OUT),
+      .NUM_LEVELS(NUM_LEVELS)
+  ) u_match (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pair_level_i (pair_level),
+      .req_sel_o    (req_sel),
+      .req_idx_o    (req_idx),
+      .out_gnt_o    (out_gnt),
+      .out_granted_o(out_granted),
+      .in_granted_o (in_granted)
+  );
 
   // Grants to the inputs. Port, class and VC follow from the request alone,
   // so they settle while the grant stage is still working.
@@ -223,14 +138,12 @@ module csw_alloc
       logic [ VC_W-1:0] vc;
       logic [LEN_W-1:0] len;
       cls = '0;
-      vc = '0;
+      vc  = '0;
       len = '0;
-      in_granted[i] = 1'b0;
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         cls |= req_sel[i][o] ? pair_cls[i][o] : '0;
         vc |= req_sel[i][o] ? pair_vc[i][o] : '0;
         len |= req_sel[i][o] ? pair_len[i][o] : '0;
-        in_granted[i] |= out_gnt[o][i];
       end
       gnt_o[i].valid = in_granted[i];
       gnt_o[i].port = PORT_W'(req_idx[i]);

@@ -85,43 +85,23 @@ module csw_fab_elem
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         sel[o][i] = rd_meta[i].valid && rd_out[i] == TAG_W'(o);
       end
+      out_valid[o] = out_meta_o[o].valid;
     end
   end
 
-  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-    fab_meta_t meta_d, meta_q;
-    logic [FLIT_W-1:0] data_d, data_q;
-
-    always_comb begin
-      meta_d = '0;
-      data_d = '0;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        meta_d |= sel[o][i] ? rd_meta[i] : '0;
-        data_d |= sel[o][i] ? rd_data[i] : '0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        meta_q <= '0;
-      end else begin
-        meta_q <= meta_d;
-      end
-    end
-
-    // Data carries no reset and holds while no flit crosses.
-    always_ff @(posedge clk_i) begin
-      if (sel[o] != '0) begin
-        data_q <= data_d;
-      end
-    end
-
-    assign out_meta_o[o] = meta_q;
-    assign out_data_o[o] = data_q;
-    assign out_valid[o]  = meta_q.valid;
-
-    `CSW_ASSERT(OneInputPerOutput, $onehot0(sel[o]))
-  end
+  csw_xbar_reg #(
+      .NUM_IN (NUM_PORTS),
+      .NUM_OUT(NUM_PORTS),
+      .FLIT_W (FLIT_W)
+  ) u_xbar (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sel_i     (sel),
+      .in_meta_i (rd_meta),
+      .in_data_i (rd_data),
+      .out_meta_o(out_meta_o),
+      .out_data_o(out_data_o)
+  );
 
   assign empty_o = &in_empty && out_valid == '0;
 

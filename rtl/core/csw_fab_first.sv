@@ -39,7 +39,6 @@ module csw_fab_first
 );
 
   localparam int unsigned EGR_W = $clog2(NUM_PORTS);
-  localparam int unsigned IN_W = $clog2(NUM_IN);
   localparam int unsigned OCC_W = $clog2(EBUF_DEPTH + 1);
 
   localparam int unsigned NUM_REQ_LEVELS = 2;
@@ -244,90 +243,25 @@ module csw_fab_first
     end
   end
 
-  // Request stage, one path per input
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_PATHS-1:0] req_level_req, req_level_sel;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][PATH_W-1:0] req_level_idx;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_any, req_level_update;
+  // Request and grant stages, one path per input
   logic [NUM_IN-1:0][NUM_PATHS-1:0] req_sel;
   logic [NUM_IN-1:0][PATH_W-1:0] req_idx;
-
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_req
-    for (genvar o = 0; o < NUM_PATHS; o++) begin : g_pair
-      assign req_level_req[i][REQ_AGED][o] = pair_level[i][o][LVL_AGED];
-      assign req_level_req[i][REQ_ANY][o]  = pair_level[i][o] != '0;
-    end
-
-    for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
-      csw_rr_arb #(
-          .N(NUM_PATHS)
-      ) u_arb (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .req_i   (req_level_req[i][l]),
-          .update_i(req_level_update[i][l]),
-          .gnt_o   (req_level_sel[i][l]),
-          .idx_o   (req_level_idx[i][l]),
-          .any_o   (req_level_any[i][l])
-      );
-    end
-
-    assign req_sel[i] = req_level_any[i][REQ_AGED] ? req_level_sel[i][REQ_AGED] :
-                        req_level_sel[i][REQ_ANY];
-    assign req_idx[i] = req_level_any[i][REQ_AGED] ? req_level_idx[i][REQ_AGED] :
-                        req_level_idx[i][REQ_ANY];
-    assign req_level_update[i][REQ_AGED] = in_granted[i] && req_level_any[i][REQ_AGED];
-    assign req_level_update[i][REQ_ANY] = in_granted[i] && !req_level_any[i][REQ_AGED];
-  end
-
-  // Grant stage
-  logic [NUM_PATHS-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_req, level_gnt;
-  logic [NUM_PATHS-1:0][NUM_LEVELS-1:0][IN_W-1:0] level_idx;
-  logic [NUM_PATHS-1:0][NUM_LEVELS-1:0] level_any, level_win;
   logic [NUM_PATHS-1:0][NUM_IN-1:0] out_gnt;
 
-  always_comb begin
-    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        for (int unsigned i = 0; i < NUM_IN; i++) begin
-          level_req[o][l][i] = req_sel[i][o] && pair_level[i][o][l];
-        end
-      end
-    end
-  end
-
-  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_out
-    for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
-      csw_rr_arb #(
-          .N(NUM_IN)
-      ) u_arb (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .req_i   (level_req[o][l]),
-          .update_i(level_win[o][l]),
-          .gnt_o   (level_gnt[o][l]),
-          .idx_o   (level_idx[o][l]),
-          .any_o   (level_any[o][l])
-      );
-    end
-
-    always_comb begin
-      logic found;
-      found = 1'b0;
-      out_gnt[o] = '0;
-      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        level_win[o][l] = level_any[o][l] && !found;
-        if (level_win[o][l]) begin
-          out_gnt[o] = level_gnt[o][l];
-        end
-        found |= level_any[o][l];
-      end
-    end
-
-    assign out_granted[o] = level_any[o] != '0;
-
-    logic unused_level_idx;
-    assign unused_level_idx = ^level_idx[o];
-  end
+  csw_alloc_match #(
+      .NUM_IN    (NUM_IN),
+      .NUM_OUT   (NUM_PATHS),
+      .NUM_LEVELS(NUM_LEVELS)
+  ) u_match (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pair_level_i (pair_level),
+      .req_sel_o    (req_sel),
+      .req_idx_o    (req_idx),
+      .out_gnt_o    (out_gnt),
+      .out_granted_o(out_granted),
+      .in_granted_o (in_granted)
+  );
 
   // Grants to the inputs
   logic [NUM_IN-1:0][LEN_W-1:0] in_len;
@@ -338,10 +272,8 @@ module csw_fab_first
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       logic [CLS_W-1:0] cls;
       cls = '0;
-      in_granted[i] = 1'b0;
       for (int unsigned o = 0; o < NUM_PATHS; o++) begin
         cls |= req_sel[i][o] ? pair_cls[i][o] : '0;
-        in_granted[i] |= out_gnt[o][i];
       end
       in_head[i] = pick_head[i][cls];
       in_cls[i] = cls;
@@ -434,39 +366,23 @@ module csw_fab_first
     end
   end
 
-  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_xbar
-    fab_meta_t meta_d, meta_q;
-    logic [FLIT_W-1:0] data_d, data_q;
+  csw_xbar_reg #(
+      .NUM_IN (NUM_IN),
+      .NUM_OUT(NUM_PATHS),
+      .FLIT_W (FLIT_W)
+  ) u_xbar (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sel_i     (sel),
+      .in_meta_i (in_meta_i),
+      .in_data_i (in_data_i),
+      .out_meta_o(out_meta_o),
+      .out_data_o(out_data_o)
+  );
 
-    always_comb begin
-      meta_d = '0;
-      data_d = '0;
-      for (int unsigned i = 0; i < NUM_IN; i++) begin
-        meta_d |= sel[o][i] ? in_meta_i[i] : '0;
-        data_d |= sel[o][i] ? in_data_i[i] : '0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        meta_q <= '0;
-      end else begin
-        meta_q <= meta_d;
-      end
-    end
-
-    // Data carries no reset and holds while no flit crosses.
-    always_ff @(posedge clk_i) begin
-      if (sel[o] != '0) begin
-        data_q <= data_d;
-      end
-    end
-
-    assign out_meta_o[o]  = meta_q;
-    assign out_data_o[o]  = data_q;
+  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_path
     assign path_idle_o[o] = owed_q[o] == '0 && !out_granted[o];
 
-    `CSW_ASSERT(OneInputPerPath, $onehot0(sel[o]))
     `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(EBUF_DEPTH))
     `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> !fence_i[o%NUM_MIDDLE])
     `CSW_ASSERT(NoCreditUnowed, buf_crd_i[o].valid |-> owed_q[o] != '0)

@@ -14,7 +14,9 @@ rtl/prim/models/fakeregfile_128x64.sv
 rtl/prim/models/fakeregfile_32x46.sv
 rtl/prim/models/fakeregfile_64x64.sv
 rtl/core/csw_alloc_credit.sv
+rtl/core/csw_alloc_match.sv
 rtl/core/csw_alloc.sv
+rtl/core/csw_xbar_reg.sv
 rtl/core/csw_xbar.sv
 rtl/core/csw_fab_in.sv
 rtl/core/csw_fab_elem.sv
