@@ -201,7 +201,14 @@ granted and not yet freed, the state is therefore:
 * shared = shared pool size - the sum of charged(v) over all VCs.
 
 VC v has room when reserve(v) + shared is at least the longest message of its
-class: 5 for DAT and 1 for the other classes. The flag ignores the length of
+class: 5 for DAT and 1 for the other classes. A request VC counts only the
+shared flits above 16 (``REQ_KEEP``), so it has room when reserve(v) +
+max(0, shared - 16) is at least 1. Requests that stall at a blocked link can
+therefore fill at most the shared pool less 16 flits, and the snoop, response
+and data classes keep enough of the buffer to cover the credit loop at full
+rate. Without it, requests to a home that has stopped taking them fill the
+shared pool, and the other classes to that home are held to their reserves,
+which costs them the rate that the protected credit pool promises. The flag ignores the length of
 the head actually waiting, so it is conservative by up to 4 flits for a short
 data message. A VC whose buffered flits have all drained always has room,
 because its reserve covers its longest message, so no class can be locked out

@@ -29,6 +29,9 @@ module csw_alloc_credit
   localparam int unsigned DATA_RESERVE = MAX_MSG_FLITS;
   localparam int unsigned RESERVED_FLITS = VCS_PER_CLASS * (3 * SMALL_RESERVE + DATA_RESERVE);
   localparam int unsigned SHARED_FLITS = EBUF_DEPTH - RESERVED_FLITS;
+  // Requests stop taking shared flits while this many are left, so requests
+  // that stall at a blocked link never starve the other classes of the buffer
+  localparam int unsigned REQ_KEEP = 16;
   localparam int unsigned DED_W = $clog2(DATA_RESERVE + 1);
   localparam int unsigned SHR_W = $clog2(SHARED_FLITS + 1);
   localparam int unsigned SUM_W = $clog2(EBUF_DEPTH + MAX_MSG_FLITS + 2);
@@ -41,6 +44,10 @@ module csw_alloc_credit
 
   function automatic int unsigned vc_max_msg(int unsigned gvc);
     return (gvc / VCS_PER_CLASS == int'(CLS_DAT)) ? MAX_MSG_FLITS : 1;
+  endfunction
+
+  function automatic bit vc_is_req(int unsigned gvc);
+    return gvc / VCS_PER_CLASS == int'(CLS_REQ);
   endfunction
 
   // Registered credit and grant
@@ -127,15 +134,32 @@ module csw_alloc_credit
   end
 
   // Room flags on the updated counters, without and with one more flit
-  logic [NUM_VCS-1:0] room_base, room_less, ded_empty;
+  // taken. A request VC sees only the shared flits above REQ_KEEP, which is
+  // not linear in the shared count, so its flags after a single-flit grant
+  // are worked out for its own grant and for a shared flit taken by another
+  // VC.
+  logic [NUM_VCS-1:0] room_base, room_own, room_other, ded_empty;
   logic [NUM_VCS-1:0][SUM_W-1:0] space;
+  logic [SHR_W-1:0] shared_req, shared_req_less;
+
+  assign shared_req = (shared_d > SHR_W'(REQ_KEEP)) ? shared_d - SHR_W'(REQ_KEEP) : '0;
+  assign shared_req_less = (shared_d > SHR_W'(REQ_KEEP + 1)) ?
+      shared_d - SHR_W'(REQ_KEEP + 1) : '0;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      space[v] = SUM_W'(ded_d[v]) + SUM_W'(shared_d);
-      room_base[v] = space[v] >= SUM_W'(vc_max_msg(v));
-      room_less[v] = space[v] >= SUM_W'(vc_max_msg(v) + 1);
       ded_empty[v] = ded_d[v] == '0;
+      if (vc_is_req(v)) begin
+        space[v] = SUM_W'(ded_d[v]) + SUM_W'(shared_req);
+        room_base[v] = space[v] >= SUM_W'(1);
+        room_other[v] = SUM_W'(ded_d[v]) + SUM_W'(shared_req_less) >= SUM_W'(1);
+        room_own[v] = ded_empty[v] ? room_other[v] : space[v] >= SUM_W'(2);
+      end else begin
+        space[v] = SUM_W'(ded_d[v]) + SUM_W'(shared_d);
+        room_base[v] = space[v] >= SUM_W'(vc_max_msg(v));
+        room_other[v] = space[v] >= SUM_W'(vc_max_msg(v) + 1);
+        room_own[v] = room_other[v];
+      end
     end
   end
 
@@ -164,8 +188,10 @@ module csw_alloc_credit
         room_d[v] = room_base[v];
       end else if (!gnt_single) begin
         room_d[v] = 1'b0;
-      end else if (gnt_hot[v] || gnt_from_shared) begin
-        room_d[v] = room_less[v];
+      end else if (gnt_hot[v]) begin
+        room_d[v] = room_own[v];
+      end else if (gnt_from_shared) begin
+        room_d[v] = room_other[v];
       end else begin
         room_d[v] = room_base[v];
       end
@@ -196,7 +222,8 @@ module csw_alloc_credit
   end
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS)
+  `CSW_ASSERT_INIT(ParamCheck,
+                   VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && SHARED_FLITS > REQ_KEEP)
 
   logic [NUM_VCS-1:0] ded_ok, charged_ok;
   logic [SUM_W+SHR_W-1:0] charged_sum;

@@ -193,10 +193,17 @@ module csw_alloc_tb
     end
   endfunction
 
+  // Requests leave the last 16 shared flits to the other classes
+  localparam int REQ_KEEP = 16;
+
   function automatic void update_room();
+    int usable;
     for (int o = 0; o < N; o++)
-      for (int v = 0; v < NUM_VCS; v++)
-        room[o][v] = (ded[o][v] + shared_free[o] >= max_len(v / VCS_PER_CLASS));
+      for (int v = 0; v < NUM_VCS; v++) begin
+        usable = shared_free[o];
+        if (v / VCS_PER_CLASS == CLS_REQ) usable = (usable > REQ_KEEP) ? usable - REQ_KEEP : 0;
+        room[o][v] = (ded[o][v] + usable >= max_len(v / VCS_PER_CLASS));
+      end
   endfunction
 
   // Output VC a request would take, or -1 without room
