@@ -28,6 +28,9 @@ module csw_ingress
     output logic                      rx_crd_valid_o,
     output crd_t                      rx_crd_o,
     input  route_entry_t              route_table_i [ROUTE_ENTRIES],
+    input  logic                      route_we_i,
+    input  logic         [NODE_W-1:0] route_index_i,
+    input  route_entry_t              route_entry_i,
     input  logic         [       5:0] egr_credit_i  [    NUM_PORTS][NUM_CLASSES],
     input  csr_ctrl_t                 csr_i,
     input  logic                      tick_i,
@@ -72,6 +75,49 @@ module csw_ingress
     rx_data_q <= rx_data_i;
   end
 
+  // Route of the flit on rx, worked out a cycle ahead so that the table mux
+  // and the credit compare stay out of the cycle that queues the message. A
+  // table write of the same cycle is forwarded, because routing in the next
+  // cycle must already see it. The credit figures are therefore a cycle
+  // older than the routing cycle, which only shifts the adaptive choice.
+  hdr_t ahead_hdr;
+  logic [NODE_W-1:0] ahead_dst_id;
+  route_entry_t ahead_entry;
+  logic [PORT_W-1:0] ahead_first, ahead_best, ahead_port;
+  logic ahead_none;
+  logic [PORT_W-1:0] route_first_q, route_best_q;
+  logic route_none_q;
+
+  assign ahead_hdr = hdr_t'(rx_data_i[HDR_W-1:0]);
+  assign ahead_dst_id = ahead_hdr.dst_id;
+  assign ahead_entry = (route_we_i && route_index_i == ahead_dst_id) ?
+      route_entry_i : route_table_i[ahead_dst_id];
+
+  csw_route_compute #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_route (
+      .entry_i     (ahead_entry),
+      .cls_i       (rx_side_i.cls),
+      .ordered_i   (1'b0),
+      .egr_credit_i(egr_credit_i),
+      .port_o      (ahead_port),
+      .first_port_o(ahead_first),
+      .best_port_o (ahead_best),
+      .unroutable_o(ahead_none)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_first_q <= '0;
+      route_best_q  <= '0;
+      route_none_q  <= 1'b1;
+    end else begin
+      route_first_q <= ahead_first;
+      route_best_q  <= ahead_best;
+      route_none_q  <= ahead_none;
+    end
+  end
+
   // Decode and route
 
   hdr_t hdr;
@@ -110,17 +156,8 @@ module csw_ingress
   logic [PORT_W-1:0] route_port;
   logic unroutable;
 
-  csw_route_compute #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_route (
-      .dst_id_i     (hdr.dst_id),
-      .cls_i        (rx_side_q.cls),
-      .ordered_i    (hdr_ordered),
-      .route_table_i(route_table_i),
-      .egr_credit_i (egr_credit_i),
-      .port_o       (route_port),
-      .unroutable_o (unroutable)
-  );
+  assign route_port = hdr_ordered ? route_first_q : route_best_q;
+  assign unroutable = route_none_q;
 
   // Routing of ordered messages
 
@@ -798,7 +835,7 @@ module csw_ingress
   assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
 
   logic unused_alloc_gnt;
-  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy};
+  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy, ahead_port, ahead_hdr};
 
   // Checks
 

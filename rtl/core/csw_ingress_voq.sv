@@ -129,6 +129,24 @@ module csw_ingress_voq
 
   assign tmo_valid_o = tmo_any;
 
+  // Links behind a queue tail reach the message-next pointers a cycle after
+  // the append, which keeps the tail mux and the pointer decode out of the
+  // rx routing cycle. A fix-up reads a link still on its way from here.
+  logic [NUM_APPS-1:0] link_we_d, link_we_q;
+  logic [IBUF_PTR_W-1:0] link_idx_d[NUM_APPS], link_idx_q[NUM_APPS];
+  logic [IBUF_PTR_W-1:0] link_val_q[NUM_APPS];
+
+  function automatic logic [IBUF_PTR_W-1:0] next_of(logic [IBUF_PTR_W-1:0] slot);
+    logic [IBUF_PTR_W-1:0] next;
+    next = msg_next_i[slot];
+    for (int unsigned a = 0; a < NUM_APPS; a++) begin
+      if (link_we_q[a] && link_idx_q[a] == slot) begin
+        next = link_val_q[a];
+      end
+    end
+    return next;
+  endfunction
+
   // Second-message fix-up after a pop, one unit per pop source
   logic gnt_fix_valid_q, tmo_fix_valid_q;
   logic [VOQ_W-1:0] gnt_fix_voq_q, tmo_fix_voq_q;
@@ -153,9 +171,9 @@ module csw_ingress_voq
       end
     end
     gnt_fix_sv   = gnt_fix_head != gnt_fix_tail;
-    gnt_fix_slot = msg_next_i[gnt_fix_head];
+    gnt_fix_slot = next_of(gnt_fix_head);
     tmo_fix_sv   = tmo_fix_head != tmo_fix_tail;
-    tmo_fix_slot = msg_next_i[tmo_fix_head];
+    tmo_fix_slot = next_of(tmo_fix_head);
   end
 
   // Effective second of every queue
@@ -337,35 +355,61 @@ module csw_ingress_voq
   end
 
   // Link behind the old tail, or behind the released message when both
-  // appends go to one queue
-  logic [IBUF_PTR_W-1:0] app_old_tail [NUM_APPS];
+  // appends go to one queue. A lone message popped in the same cycle leaves,
+  // so nothing is linked behind it, and its slot may go straight on to the
+  // error queue, whose own link must not meet a late one here.
+  logic [IBUF_PTR_W-1:0] app_old_tail[NUM_APPS];
+  logic [IBUF_PTR_W-1:0] app_old_head[NUM_APPS];
   logic [  NUM_APPS-1:0] app_nonempty;
+  logic [  NUM_APPS-1:0] app_leaves;
 
   always_comb begin
     for (int unsigned a = 0; a < NUM_APPS; a++) begin
       app_old_tail[a] = '0;
+      app_old_head[a] = '0;
       app_nonempty[a] = 1'b0;
       for (int unsigned q = 0; q < NUM_VOQS; q++) begin
         if (app_voq_i[a] == VOQ_W'(q)) begin
           app_old_tail[a] = tail_q[q];
+          app_old_head[a] = head_q[q];
           app_nonempty[a] = head_valid_q[q];
         end
       end
+      app_leaves[a] = app_old_head[a] == app_old_tail[a] &&
+          ((alloc_gnt_i.valid && gnt_voq == app_voq_i[a]) || (tmo_any && tmo_voq == app_voq_i[a]));
     end
 
-    next_we_o[0]  = app_valid_i[0] && app_nonempty[0];
-    next_idx_o[0] = app_old_tail[0];
-    next_val_o[0] = app_slot_i[0];
+    link_we_d[0]  = app_valid_i[0] && app_nonempty[0] && !app_leaves[0];
+    link_idx_d[0] = app_old_tail[0];
 
     if (&app_valid_i && app_voq_i[0] == app_voq_i[1]) begin
-      next_we_o[1]  = 1'b1;
-      next_idx_o[1] = app_slot_i[0];
+      link_we_d[1]  = 1'b1;
+      link_idx_d[1] = app_slot_i[0];
     end else begin
-      next_we_o[1]  = app_valid_i[1] && app_nonempty[1];
-      next_idx_o[1] = app_old_tail[1];
+      link_we_d[1]  = app_valid_i[1] && app_nonempty[1] && !app_leaves[1];
+      link_idx_d[1] = app_old_tail[1];
     end
-    next_val_o[1] = app_slot_i[1];
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_we_q <= '0;
+      for (int unsigned a = 0; a < NUM_APPS; a++) begin
+        link_idx_q[a] <= '0;
+        link_val_q[a] <= '0;
+      end
+    end else begin
+      link_we_q <= link_we_d;
+      for (int unsigned a = 0; a < NUM_APPS; a++) begin
+        link_idx_q[a] <= link_idx_d[a];
+        link_val_q[a] <= app_slot_i[a];
+      end
+    end
+  end
+
+  assign next_we_o  = link_we_q;
+  assign next_idx_o = link_idx_q;
+  assign next_val_o = link_val_q;
 
   logic unused_gnt_vc;
   assign unused_gnt_vc = ^{alloc_gnt_i.vc, alloc_gnt_i.path};
@@ -386,5 +430,6 @@ module csw_ingress_voq
               gnt_fix_valid_q && tmo_fix_valid_q |-> gnt_fix_voq_q != tmo_fix_voq_q)
   `CSW_ASSERT(GrantKnown, !$isunknown(alloc_gnt_i.valid))
   `CSW_ASSERT(AppendsApart, &app_valid_i |-> app_slot_i[0] != app_slot_i[1])
+  `CSW_ASSERT(LinksApart, &link_we_q |-> link_idx_q[0] != link_idx_q[1])
 
 endmodule

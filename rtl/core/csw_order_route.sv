@@ -231,7 +231,11 @@ module csw_order_route
   for (genvar c = 0; c < 2; c++) begin : g_release
     localparam cls_e CLS = c ? CLS_DAT : CLS_REQ;
     logic [PORT_W-1:0] first_port;
+    logic [PORT_W-1:0] also_first, also_best;
     logic no_candidate;
+    logic unused_ports;
+
+    assign unused_ports = ^{also_first, also_best};
 
     assign lookup_data[1+c] = 1'(c);
     assign lookup_domain[1+c] = wait_domain[c];
@@ -240,13 +244,14 @@ module csw_order_route
     csw_route_compute #(
         .NUM_PORTS(NUM_PORTS)
     ) u_wait_route (
-        .dst_id_i     (wait_dst_id[c]),
-        .cls_i        (CLS),
-        .ordered_i    (1'b1),
-        .route_table_i(route_table_i),
-        .egr_credit_i (egr_credit_i),
-        .port_o       (first_port),
-        .unroutable_o (no_candidate)
+        .entry_i     (route_table_i[wait_dst_id[c]]),
+        .cls_i       (CLS),
+        .ordered_i   (1'b1),
+        .egr_credit_i(egr_credit_i),
+        .port_o      (first_port),
+        .first_port_o(also_first),
+        .best_port_o (also_best),
+        .unroutable_o(no_candidate)
     );
 
     assign wait_hit[c] = order_hit[1+c];

@@ -1,6 +1,6 @@
 // Egress pick for one message from its route-table entry
 //
-// The entry gives four candidate ports. An ordered message takes the first
+// The entry, read by the caller, gives four candidate ports. An ordered message takes the first
 // valid one. Any other message takes the valid candidate whose egress
 // publishes the most credit for its class, ties to the lower candidate index.
 // Only the four candidates are compared, so the depth does not grow with the
@@ -12,12 +12,13 @@ module csw_route_compute
 #(
     parameter int unsigned NUM_PORTS = 16
 ) (
-    input  logic         [NODE_W-1:0] dst_id_i,
+    input  route_entry_t              entry_i,
     input  cls_e                      cls_i,
     input  logic                      ordered_i,
-    input  route_entry_t              route_table_i[ROUTE_ENTRIES],
     input  logic         [       5:0] egr_credit_i [    NUM_PORTS][NUM_CLASSES],
     output logic         [PORT_W-1:0] port_o,
+    output logic         [PORT_W-1:0] first_port_o,
+    output logic         [PORT_W-1:0] best_port_o,
     output logic                      unroutable_o
 );
 
@@ -29,7 +30,7 @@ module csw_route_compute
   logic [ROUTE_CANDS-1:0] cand_ok;
   logic [ROUTE_CANDS-1:0][KEY_W-1:0] key;
 
-  assign entry = route_table_i[dst_id_i];
+  assign entry = entry_i;
 
   // Candidate check and credit key
   for (genvar i = 0; i < ROUTE_CANDS; i++) begin : g_cand
@@ -67,6 +68,8 @@ module csw_route_compute
   assign honour_order = ordered_i && (cls_i == CLS_REQ || cls_i == CLS_DAT);
 
   assign port_o = entry.cand[honour_order?first_idx : best_idx];
+  assign first_port_o = entry.cand[first_idx];
+  assign best_port_o = entry.cand[best_idx];
   assign unroutable_o = (cand_ok == '0);
 
   // Checks

@@ -89,7 +89,13 @@ module csw_ingress_tb
   logic rx_crd_valid;
   crd_t rx_crd;
   route_entry_t route_table[ROUTE_ENTRIES];
+  logic route_we;
+  logic [NODE_W-1:0] route_index;
+  route_entry_t route_entry;
   logic [5:0] egr_credit[NUM_PORTS][NUM_CLASSES];
+  // The ingress compares the figures in the cycle a header is on rx, one
+  // cycle before it routes the message
+  logic [5:0] egr_credit_prev[NUM_PORTS][NUM_CLASSES];
   csr_ctrl_t csr;
   logic tick;
   alloc_req_t alloc_req[NUM_CLASSES][NUM_PORTS];
@@ -121,6 +127,9 @@ module csw_ingress_tb
       .rx_crd_valid_o(rx_crd_valid),
       .rx_crd_o(rx_crd),
       .route_table_i(route_table),
+      .route_we_i(route_we),
+      .route_index_i(route_index),
+      .route_entry_i(route_entry),
       .egr_credit_i(egr_credit),
       .csr_i(csr),
       .tick_i(tick),
@@ -532,9 +541,9 @@ module csw_ingress_tb
           unroutable = 1'b0;
           return int'(entry.cand[i]);
         end
-        if (int'(egr_credit[entry.cand[i]][cls]) > best_credit) begin
+        if (int'(egr_credit_prev[entry.cand[i]][cls]) > best_credit) begin
           best = int'(entry.cand[i]);
-          best_credit = int'(egr_credit[entry.cand[i]][cls]);
+          best_credit = int'(egr_credit_prev[entry.cand[i]][cls]);
         end
       end
     end
@@ -1945,7 +1954,11 @@ module csw_ingress_tb
       foreach (held_msgs[i])
         if (held_msgs[i].op_slot == int'(coh_rel.slot) && held_msgs[i].op_gen == coh_rel.gen) stale = 1'b0;
       foreach (op_lookup_q[i]) stale = 1'b0;
-      foreach (op_other_q[i]) if (op_other_q[i].op_kind == int'(COP_EVICT_DONE)) stale = 1'b0;
+      // Counts and eviction completions are held from their arrival, before
+      // their operation is taken
+      foreach (op_other_q[i])
+        if (op_other_q[i].op_kind == int'(COP_EVICT_DONE) || op_other_q[i].op_kind == int'(COP_COUNT))
+          stale = 1'b0;
       if (!stale) coh_rel = '0;
       else cover_hit("stale_release");
     end
@@ -1967,6 +1980,7 @@ module csw_ingress_tb
 
     traffic = (cyc < traffic_cycles);
     traffic_now = traffic;
+    egr_credit_prev = egr_credit;
 
     // reset, mid-traffic too
     if (reset_at != 0 && cyc == reset_at) begin
@@ -2041,12 +2055,19 @@ module csw_ingress_tb
     tick = (cyc % TICK_CYCLES == 7);
     if (tick) tick_cum[cyc]++;
 
-    // route table and egress credit figures
+    // route table and egress credit figures. A table write is presented a
+    // cycle before the table changes, as the register block does.
+    if (route_we) route_table[route_index] = route_entry;
+    route_we = 1'b0;
     if (chance(p_route_change)) begin
       int dst;
       dst = urand(ROUTE_ENTRIES);
       if (p_ordered != 0 && frozen_routes == 0 && chance(700)) dst = ord_dst[urand(ord_dst.size())];
-      if (dst >= frozen_routes) route_table[dst] = rand_route(dst);
+      if (dst >= frozen_routes) begin
+        route_we = 1'b1;
+        route_index = NODE_W'(dst);
+        route_entry = rand_route(dst);
+      end
     end
     for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < NUM_CLASSES; c++)
@@ -2239,6 +2260,9 @@ module csw_ingress_tb
     coh_op_ready = 1'b1;
     coh_rel = '0;
     for (int d = 0; d < ROUTE_ENTRIES; d++) route_table[d] = rand_route(d);
+    route_we = 1'b0;
+    route_index = '0;
+    route_entry = '0;
     for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < NUM_CLASSES; c++) egr_credit[p][c] = 6'(urand(8));
     link_up = 1'b0;
