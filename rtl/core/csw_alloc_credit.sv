@@ -143,8 +143,7 @@ module csw_alloc_credit
   logic [SHR_W-1:0] shared_req, shared_req_less;
 
   assign shared_req = (shared_d > SHR_W'(REQ_KEEP)) ? shared_d - SHR_W'(REQ_KEEP) : '0;
-  assign shared_req_less = (shared_d > SHR_W'(REQ_KEEP + 1)) ?
-      shared_d - SHR_W'(REQ_KEEP + 1) : '0;
+  assign shared_req_less = (shared_d > SHR_W'(REQ_KEEP + 1)) ? shared_d - SHR_W'(REQ_KEEP + 1) : '0;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
@@ -222,8 +221,9 @@ module csw_alloc_credit
   end
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck,
-                   VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && SHARED_FLITS > REQ_KEEP)
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && SHARED_FLITS > REQ_KEEP)
 
   logic [NUM_VCS-1:0] ded_ok, charged_ok;
   logic [SUM_W+SHR_W-1:0] charged_sum;

@@ -358,8 +358,8 @@ module csw_ingress_voq
   // appends go to one queue. A lone message popped in the same cycle leaves,
   // so nothing is linked behind it, and its slot may go straight on to the
   // error queue, whose own link must not meet a late one here.
-  logic [IBUF_PTR_W-1:0] app_old_tail[NUM_APPS];
-  logic [IBUF_PTR_W-1:0] app_old_head[NUM_APPS];
+  logic [IBUF_PTR_W-1:0] app_old_tail [NUM_APPS];
+  logic [IBUF_PTR_W-1:0] app_old_head [NUM_APPS];
   logic [  NUM_APPS-1:0] app_nonempty;
   logic [  NUM_APPS-1:0] app_leaves;
 

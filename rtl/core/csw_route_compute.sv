@@ -15,7 +15,7 @@ module csw_route_compute
     input  route_entry_t              entry_i,
     input  cls_e                      cls_i,
     input  logic                      ordered_i,
-    input  logic         [       5:0] egr_credit_i [    NUM_PORTS][NUM_CLASSES],
+    input  logic         [       5:0] egr_credit_i[NUM_PORTS][NUM_CLASSES],
     output logic         [PORT_W-1:0] port_o,
     output logic         [PORT_W-1:0] first_port_o,
     output logic         [PORT_W-1:0] best_port_o,
