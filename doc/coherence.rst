@@ -456,6 +456,14 @@ timeout and cancels every copy of the entry that has not left on tx. Then:
   requester's link moves or is reset (a discarded completion also reports
   Complete), so the entry is logged at expiry and stays until then.
 
+The bound holds while the slice's generated responses can leave and no
+entry opened under a larger ``TRK_TIMEOUT`` is still open. A slice frees at
+most one expired entry per cycle, and under one value at most one entry
+falls due per cycle, because entries open one per cycle. After a write that
+lowers ``TRK_TIMEOUT``, entries opened before and after it can fall due in
+the same cycle, and until the older timers have run out an entry can be
+freed up to 12 ticks late (192 entries at one per cycle).
+
 Late answers are recognised by a tag. Every copy a slice sends (home snoop
 copies and ``BI_SNP``) carries the tag of its entry in ``agent_mask``: bits
 7:0 hold the entry index and bits 31:8 the entry's 24-bit generation, which

@@ -407,15 +407,38 @@ entry if it is still blocked.
 Timeouts
 ~~~~~~~~
 
-The core keeps the age of every entry in cycles, and a scanner compares 16
-entries per cycle with ``trk_timeout_i`` ticks of 16 cycles, so an entry is
-found within 12 cycles of falling due. The scan stops on a group until its
-expired entries have been handed on. An expired entry is marked, and a
-timeout operation for its line enters the pipeline ahead of all others, so it
-is ordered with the operations of its set like any other. Its decide logs the
-timeout, cancels the entry's copies and gives up the missing answers as the
-coherence specification says. Timeout events wait behind array errors in a
-four-entry queue whose room is reserved at arbitrate.
+When an entry opens, the tracker stores its deadline, the cycle count plus
+``trk_timeout_i`` ticks of 16 cycles, and whether its timer runs at all
+(``trk_timeout_i`` not 0). Every entry compares its deadline with the cycle
+count, so it is marked in the exact cycle it falls due, and a later write of
+``TRK_TIMEOUT`` does not change the timers of open entries. Entries that fall
+due are put into a 192-deep expiry queue, one per cycle, and each index is in
+the queue at most once. The queue hands its head to a register that offers a
+timeout operation to arbitrate ahead of all others, so the operation is
+ordered with the operations of its set like any other. While it waits only
+for its set to leave the pipeline, every other candidate is held back, so
+nothing started behind it delays the timeouts that follow. Its decide logs
+the timeout, cancels the entry's copies and gives up the missing answers as
+the coherence specification says. Timeout events wait behind array errors in
+an eight-entry queue whose room is reserved at arbitrate. Eight entries cover
+the three operations between arbitrate and decide and the event in the
+queue, so the queue never throttles a run of timeouts.
+
+An entry can only open in decide, one per cycle, so with ``TRK_TIMEOUT``
+unchanged at most one entry falls due per cycle, and the queue keeps up.
+An entry closes 5 cycles after it falls due when nothing else is queued, and
+its answer leaves the core a cycle later. The ``timeout_bound`` unit test
+(``make unit-test UNIT=sf``) sees every one of 192 answers leave exactly
+``TRK_TIMEOUT`` ticks plus 9 cycles after its operation was taken, which is
+3 cycles before the entry opened. It opens them once back to back, and once so that two halves
+with different timeouts fall due in turn, far from the order of their
+indexes. The bound of ``TRK_TIMEOUT + 2`` ticks leaves 32 cycles.
+
+Entries opened before and after a write that lowers ``TRK_TIMEOUT`` can fall
+due in the same cycle. The queue still frees them one per cycle, so for as
+long as the old value lasts an entry can be freed late, at worst by about 12
+ticks when all 192 entries fall due together. A stalled generated-response
+queue also holds timeouts back, because their answers need room there.
 
 Results
 -------

@@ -98,6 +98,9 @@ module csw_slice_arb
 
   // Candidates that may start
   logic [NUM_CANDS-1:0] cand_ok;
+  logic tmo_hold;
+
+  assign tmo_hold = tmo_op_i.valid && tmo_room && gen_room;
   logic [NUM_CANDS-1:0] cand_gnt;
   logic [$clog2(NUM_CANDS)-1:0] cand_idx;
   logic cand_any;
@@ -116,6 +119,12 @@ module csw_slice_arb
     cand_ok[CAND_TMO] = cand_ok[CAND_TMO] && tmo_room;
     cand_ok[CAND_SNP] = cand_ok[CAND_SNP] && pend_room_snp;
     cand_ok[CAND_LKP] = cand_ok[CAND_LKP] && pend_room_lkp;
+    // A timeout that waits only for its set holds every other candidate
+    // back. Its wait then ends once the operations in flight leave, and no
+    // operation started behind it can delay the next timeout.
+    if (tmo_hold) begin
+      cand_ok[NUM_CANDS-1:CAND_TMO+1] = '0;
+    end
   end
 
   csw_prio_arb #(

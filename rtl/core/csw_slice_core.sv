@@ -52,7 +52,7 @@ module csw_slice_core
   localparam int unsigned WAY_W = 1 + TAG_W + NUM_AGENTS + SF_RANK_W;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned TMO_EVT_DEPTH = 4;
+  localparam int unsigned TMO_EVT_DEPTH = 8;
 
   typedef struct packed {
     logic                  valid;

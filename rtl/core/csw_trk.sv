@@ -3,8 +3,9 @@
 // Entries live in flops so that the read stage can compare a line with all
 // 192 of them at once. The check stage reduces the compare to the entries an
 // operation can touch, and the decide stage allocates a free entry and writes
-// back at most one changed entry per cycle. A scanner checks 16 entries per
-// cycle against the timeout and hands expired ones to the pipeline.
+// back at most one changed entry per cycle. Each entry keeps its deadline,
+// and entries that fall due are handed to the pipeline in the order they fell
+// due.
 `include "csw_assert.svh"
 
 module csw_trk
@@ -65,11 +66,8 @@ module csw_trk
 
   localparam int unsigned REQ_LIMIT = TRK_ENTRIES - TRK_KEPT;
   localparam int unsigned CNT_W = $clog2(TRK_ENTRIES + 1);
-  localparam int unsigned SCAN_WIDTH = 16;
-  localparam int unsigned SCAN_GROUPS = TRK_ENTRIES / SCAN_WIDTH;
-  localparam int unsigned GROUP_W = $clog2(SCAN_GROUPS);
-  // Entry ages are kept in cycles, so that the timeout fires within a scan
-  // of the tick in which it falls due
+  // Deadlines are kept in cycles, so an entry falls due exactly TRK_TIMEOUT
+  // ticks after it opens
   localparam int unsigned TICK_LOG = $clog2(TICK_CYCLES);
   localparam int unsigned TICKS_W = 16 + TICK_LOG;
 
@@ -77,7 +75,8 @@ module csw_trk
   logic       [TRK_ENTRIES-1:0] valid_q;
   logic       [TRK_ENTRIES-1:0][TRK_GEN_W-1:0] gen_q;
   logic       [TRK_ENTRIES-1:0] expired_q;
-  logic       [TRK_ENTRIES-1:0][TICKS_W-1:0] start_q;
+  logic       [TRK_ENTRIES-1:0] timed_q;
+  logic       [TRK_ENTRIES-1:0][TICKS_W-1:0] due_at_q;
   trk_entry_t [TRK_ENTRIES-1:0] entry_q;
   logic       [CNT_W-1:0] req_count_q;
   logic       [TICKS_W-1:0] now_q;
@@ -165,82 +164,95 @@ module csw_trk
   assign free_any_o = free_found;
   assign free_req_o = free_found && req_count_q < CNT_W'(REQ_LIMIT);
 
-  // Timeout scan
-  logic [GROUP_W-1:0] scan_group_q;
-  logic [SCAN_WIDTH-1:0] scan_hit;
-  logic [SCAN_WIDTH-1:0] scan_gnt;
-  logic [$clog2(SCAN_WIDTH)-1:0] scan_pick;
-  logic scan_any;
+  // Expiry. Every entry compares its deadline with the cycle count, so an
+  // entry is marked in the cycle it falls due. Entries that fell due enter a
+  // queue in that order, one per cycle, and the queue hands them to the
+  // pipeline oldest first. With TRK_TIMEOUT unchanged at most one entry falls
+  // due per cycle, because at most one opens per cycle.
+  logic [TRK_ENTRIES-1:0] due_now;
+  logic [TRK_ENTRIES-1:0] due_q;
+  logic [TRK_ENTRIES-1:0] queued_q;
+  logic [TRK_ENTRIES-1:0] push_cand;
+  logic [TRK_ENTRIES-1:0] push_gnt;
+  logic [TRK_IDX_W-1:0] push_idx;
+  logic push_any;
+
+  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_due
+    assign due_now[e]   = valid_q[e] && timed_q[e] && !expired_q[e] && due_at_q[e] == now_q;
+    assign push_cand[e] = valid_q[e] && !queued_q[e] && (due_q[e] || due_now[e]);
+  end
+
+  csw_prio_arb #(
+      .N(TRK_ENTRIES)
+  ) u_push_pick (
+      .req_i(push_cand),
+      .gnt_o(push_gnt),
+      .idx_o(push_idx),
+      .any_o(push_any)
+  );
+
+  // Every index is queued at most once, so the queue never overflows
+  logic expiry_push_ready;
+  logic expiry_valid;
+  logic [TRK_IDX_W-1:0] expiry_idx;
+  logic [$clog2(TRK_ENTRIES+1)-1:0] expiry_count;
+  logic tmo_fire;
+
+  csw_fifo #(
+      .DEPTH(TRK_ENTRIES),
+      .WIDTH(TRK_IDX_W)
+  ) u_expiry_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(push_any),
+      .ready_o(expiry_push_ready),
+      .data_i (push_idx),
+      .valid_o(expiry_valid),
+      .ready_i(tmo_fire),
+      .data_o (expiry_idx),
+      .count_o(expiry_count)
+  );
+
+  // Hand-on register. The head is dropped if its entry closed after it was
+  // queued, which an entry still marked expired rules out.
   logic tmo_valid_q;
   logic [TRK_IDX_W-1:0] tmo_idx_q;
   logic [LINE_W-1:0] tmo_line_q;
   logic [TRK_GEN_W-1:0] tmo_gen_q;
-  logic [TRK_IDX_W-1:0] scan_idx;
-  logic tmo_fire;
+  logic head_live;
+  logic [LINE_W-1:0] head_line;
+  logic [TRK_GEN_W-1:0] head_gen;
 
-  logic [SCAN_GROUPS-1:0] group_sel;
+  assign tmo_fire = expiry_valid && tmo_enable_i && (!tmo_valid_q || tmo_take_i);
 
-  always_comb begin
-    logic [TICKS_W-1:0] age;
-    scan_hit = '0;
-    age      = '0;
-    for (int unsigned g = 0; g < SCAN_GROUPS; g++) begin
-      group_sel[g] = scan_group_q == GROUP_W'(g);
-      for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
-        age = now_q - start_q[g*SCAN_WIDTH+i];
-        scan_hit[i] = scan_hit[i] | (group_sel[g] & valid_q[g*SCAN_WIDTH+i] &
-            !expired_q[g*SCAN_WIDTH+i] & (age >= {timeout_i, TICK_LOG'(0)}));
-      end
-    end
-    scan_hit = (timeout_i != '0) ? scan_hit : '0;
-  end
-
-  csw_prio_arb #(
-      .N(SCAN_WIDTH)
-  ) u_scan_pick (
-      .req_i(scan_hit),
-      .gnt_o(scan_gnt),
-      .idx_o(scan_pick),
-      .any_o(scan_any)
-  );
-
-  assign scan_idx = TRK_IDX_W'(int'(scan_group_q) * SCAN_WIDTH + int'(scan_pick));
-  assign tmo_fire = scan_any && tmo_enable_i && (!tmo_valid_q || tmo_take_i);
-
-  logic [LINE_W-1:0] scan_line;
-  logic [TRK_GEN_W-1:0] scan_gen;
+  logic [TRK_ENTRIES-1:0] head_sel;
 
   always_comb begin
-    scan_line = '0;
-    scan_gen  = '0;
-    for (int unsigned g = 0; g < SCAN_GROUPS; g++) begin
-      for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
-        scan_line = scan_line |
-            ((group_sel[g] & scan_gnt[i]) ? entry_q[g*SCAN_WIDTH+i].line : '0);
-        scan_gen = scan_gen | ((group_sel[g] & scan_gnt[i]) ? gen_q[g*SCAN_WIDTH+i] : '0);
-      end
+    head_live = 1'b0;
+    head_line = '0;
+    head_gen  = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      head_sel[e] = expiry_idx == TRK_IDX_W'(e);
+      head_live   = head_live | (head_sel[e] & valid_q[e] & expired_q[e]);
+      head_line   = head_line | (head_sel[e] ? entry_q[e].line : '0);
+      head_gen    = head_gen | (head_sel[e] ? gen_q[e] : '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_group_q <= '0;
-      now_q        <= '0;
-      tmo_valid_q  <= 1'b0;
-      tmo_idx_q    <= '0;
-      tmo_line_q   <= '0;
-      tmo_gen_q    <= '0;
+      now_q       <= '0;
+      tmo_valid_q <= 1'b0;
+      tmo_idx_q   <= '0;
+      tmo_line_q  <= '0;
+      tmo_gen_q   <= '0;
     end else begin
-      // The scan stays on a group until its expired entries are taken
-      if (!scan_any) begin
-        scan_group_q <= (scan_group_q == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_q + 1'b1;
-      end
       now_q <= now_q + 1'b1;
       if (tmo_fire) begin
-        tmo_valid_q <= 1'b1;
-        tmo_idx_q   <= scan_idx;
-        tmo_line_q  <= scan_line;
-        tmo_gen_q   <= scan_gen;
+        tmo_valid_q <= head_live;
+        tmo_idx_q   <= expiry_idx;
+        tmo_line_q  <= head_line;
+        tmo_gen_q   <= head_gen;
       end else if (tmo_take_i) begin
         tmo_valid_q <= 1'b0;
       end
@@ -264,18 +276,31 @@ module csw_trk
       valid_q     <= '0;
       gen_q       <= '0;
       expired_q   <= '0;
+      timed_q     <= '0;
+      due_q       <= '0;
+      queued_q    <= '0;
       req_count_q <= '0;
     end else begin
+      // An entry is marked expired when it is queued, and stays so until it
+      // opens again
+      due_q <= (due_q | due_now) & ~push_gnt;
+      if (push_any) begin
+        expired_q[push_idx] <= 1'b1;
+        queued_q[push_idx]  <= 1'b1;
+      end
+      if (tmo_fire) begin
+        queued_q[expiry_idx] <= 1'b0;
+      end
       if (alloc_i) begin
         valid_q[free_idx_o]   <= 1'b1;
         expired_q[free_idx_o] <= 1'b0;
+        timed_q[free_idx_o]   <= timeout_i != '0;
+        due_q[free_idx_o]     <= 1'b0;
       end
       if (upd_i && close_i) begin
         valid_q[upd_idx_i] <= 1'b0;
         gen_q[upd_idx_i]   <= upd_gen_i + 1'b1;
-      end
-      if (tmo_fire) begin
-        expired_q[scan_idx] <= 1'b1;
+        due_q[upd_idx_i]   <= 1'b0;
       end
       if (req_inc && !req_dec) begin
         req_count_q <= req_count_q + 1'b1;
@@ -289,7 +314,7 @@ module csw_trk
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       entry_q[free_idx_o] <= alloc_entry_i;
-      start_q[free_idx_o] <= now_q;
+      due_at_q[free_idx_o] <= now_q + {timeout_i, TICK_LOG'(0)};
     end
     if (upd_i) begin
       entry_q[upd_idx_i] <= upd_entry_i;
@@ -321,7 +346,11 @@ module csw_trk
   );
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, TRK_ENTRIES % SCAN_WIDTH == 0 && NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT_INIT(ParamCheck, NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT(ExpiryRoom, push_any |-> expiry_push_ready)
+  `CSW_ASSERT(ExpiryQueuedOnce, push_any |-> !queued_q[push_idx])
+  `CSW_ASSERT(ExpiryCount, 32'(expiry_count) == $countones(queued_q))
+  `CSW_ASSERT(TmoTakeValid, tmo_take_i |-> tmo_valid_q)
   `CSW_ASSERT(AllocFree, alloc_i |-> free_any_o)
   `CSW_ASSERT(AllocReqLimit, alloc_i && alloc_entry_i.kind == TRK_REQ |-> free_req_o)
   `CSW_ASSERT(UpdValid, upd_i |-> valid_q[upd_idx_i])

@@ -88,6 +88,7 @@ module csw_sf_tb
   coh_op_t snp_q[$];
   coh_op_t lkp_q[$];
   longint  lkp_accept_at[$];
+  longint  snp_accept_at[$];
 
   // What the core did
   slice_rel_t    obs_rel[$];
@@ -98,6 +99,7 @@ module csw_sf_tb
   int            bi_timeout_pulses;
   longint        last_activity;
   longint        rel_at[$];
+  longint        gen_at[$];
 
   // Multicast engine: copies not yet sent, per entry, and stalled agents
   bit [MAX_AGENTS-1:0] mc_left[int];
@@ -224,6 +226,7 @@ module csw_sf_tb
       end
       if (snp_op.valid && snp_ready) begin
         void'(snp_q.pop_front());
+        snp_accept_at.push_back(cyc);
         last_activity = cyc;
       end
       if (lkp_op.valid && lkp_ready) begin
@@ -238,6 +241,7 @@ module csw_sf_tb
       end
       if (gen.valid && gen_ready) begin
         obs_gen.push_back(gen);
+        gen_at.push_back(cyc);
         last_activity = cyc;
       end
       if (mc_load.valid) begin
@@ -657,13 +661,14 @@ module csw_sf_tb
     full_read(1, x, 2);
     mc_stalled = '0;
     mc_stalled[1] = 1'b1;
+    // Entries load the timeout when they open
+    #1 trk_timeout = 16'd16;
     home_snoop(OP_SNP_INV, x, 99, 3);
     settle();
     answer(OP_RSP_I, 0, x, 99, 3);
     settle();
-    #1 trk_timeout = 16'd4;
-    repeat (300) @(posedge clk);
     #1 trk_timeout = 16'd0;
+    repeat (300) @(posedge clk);
     found = 1'b0;
     foreach (obs_gen[i]) begin
       if (obs_gen[i].hdr.opcode == OP_RSP_ERR && obs_gen[i].hdr.status == ST_TIMEOUT &&
@@ -683,9 +688,9 @@ module csw_sf_tb
     // BI with a copy that cannot leave: BI timeout, and the Lookup goes on
     for (int t = 0; t < SF_WAYS; t++) full_read(1, line_of(26, 30 + t), 10 + t);
     mc_stalled[1] = 1'b1;
+    #1 trk_timeout = 16'd4;
     parked = make_op(COP_LOOKUP, line_of(26, 90), node_of(0), HOME, 60);
     lkp_q.push_back(parked);
-    #1 trk_timeout = 16'd4;
     repeat (300) @(posedge clk);
     if (bi_timeout_pulses == 0) fail("no BI timeout");
     found = 1'b0;
@@ -702,12 +707,10 @@ module csw_sf_tb
     obs_err.delete();
 
     // A read whose home stays silent is answered with DATA_ERR
-    #1 trk_timeout = 16'd0;
     mc_stalled = '0;
     parked = make_op(COP_LOOKUP, line_of(27, 91), node_of(2 % NUM_AGENTS), HOME, 77);
     lkp_q.push_back(parked);
     wait_idle();
-    #1 trk_timeout = 16'd4;
     repeat (300) @(posedge clk);
     found = 1'b0;
     foreach (obs_gen[i]) begin
@@ -721,6 +724,159 @@ module csw_sf_tb
     obs_gen.delete();
     obs_mc.delete();
     obs_err.delete();
+  endtask
+
+  // Timeout answers against the bound. Each entry must give up its answers
+  // no sooner than its TRK_TIMEOUT ticks and be free again within
+  // TRK_TIMEOUT + 2 ticks of opening. The answer to an entry leaves in the
+  // cycle after the entry closes, and its operation is taken a few cycles
+  // before the entry opens, so the bound is checked from the take to the
+  // answer. Snoops have txn_id 500 and up, reads 1000 and up.
+  task automatic check_timeout_bound(longint taken[int], int ticks[int], int snoops, int reads,
+                                     string what);
+    longint answered[int];
+    longint worst = 0;
+    longint earliest = 1 << 30;
+    int     data_errs = 0;
+    int     rsp_errs = 0;
+    int     timeouts = 0;
+    foreach (obs_gen[k]) begin
+      hdr_t h = obs_gen[k].hdr;
+      int   txn = int'(h.txn_id);
+      if (h.status != ST_TIMEOUT) continue;
+      if (h.opcode == OP_DATA_ERR && txn >= 1000 && txn < 1000 + reads &&
+          h.dst_id == node_of((txn - 1000) % NUM_AGENTS)) begin
+        data_errs++;
+      end else if (h.opcode == OP_RSP_ERR && txn >= 500 && txn < 500 + snoops &&
+                   h.dst_id == HOME && h.agent_mask == MAX_AGENTS'(model.configured())) begin
+        rsp_errs++;
+      end else begin
+        fail($sformatf("%s: unexpected timeout answer %s", what, op_str(h)));
+        continue;
+      end
+      if (answered.exists(txn)) fail($sformatf("%s: second answer for txn %0d", what, txn));
+      answered[txn] = gen_at[k];
+    end
+    foreach (taken[txn]) begin
+      if (!answered.exists(txn)) fail($sformatf("%s: txn %0d never answered", what, txn));
+    end
+    foreach (answered[txn]) begin
+      longint took = answered[txn] - taken[txn];
+      longint late = took - TICK_CYCLES * ticks[txn];
+      if (late > worst) worst = late;
+      if (late < earliest) earliest = late;
+      if (took > TICK_CYCLES * (ticks[txn] + 2)) begin
+        fail($sformatf("%s: txn %0d answered %0d cycles after it was taken, bound %0d", what,
+                       txn, took, TICK_CYCLES * (ticks[txn] + 2)));
+      end
+      if (took < TICK_CYCLES * ticks[txn]) begin
+        fail($sformatf("%s: txn %0d expired %0d cycles after it was taken, before %0d", what,
+                       txn, took, TICK_CYCLES * ticks[txn]));
+      end
+    end
+    foreach (obs_err[i]) if (obs_err[i].etype == ERR_TRK_TIMEOUT) timeouts++;
+    $display("%s: %0d DATA_ERR, %0d RSP_ERR, %0d logged, answered %0d to %0d cycles after the timeout, bound %0d",
+             what, data_errs, rsp_errs, timeouts, earliest, worst, 2 * TICK_CYCLES);
+    if (data_errs != reads || rsp_errs != snoops) begin
+      fail($sformatf("%s: %0d DATA_ERR and %0d RSP_ERR, expected %0d and %0d", what, data_errs,
+                     rsp_errs, reads, snoops));
+    end
+    if (timeouts != snoops + reads) fail($sformatf("%s: %0d tracker timeouts logged", what, timeouts));
+    obs_rel.delete();
+    obs_gen.delete();
+    obs_mc.delete();
+    obs_err.delete();
+    gen_at.delete();
+  endtask
+
+  // One operation that opens an entry with the given timeout, offered so
+  // that the core takes it in cycle 'at'. The core samples the timeout when
+  // the entry opens, three cycles after the take.
+  task automatic open_timed(coh_op_t op, int ticks, longint at, ref longint taken[int],
+                            ref int ticks_of[int]);
+    int txn = int'(op.hdr.txn_id);
+    // Pushed at a falling edge, an operation is offered after the next
+    // rising edge and taken at the one after
+    while (cyc < at - 2) @(negedge clk);
+    trk_timeout = 16'(ticks);
+    ticks_of[txn] = ticks;
+    if (op.kind == COP_SNOOP) begin
+      snp_q.push_back(op);
+      while (snp_q.size() != 0) @(negedge clk);
+      taken[txn] = snp_accept_at[snp_accept_at.size()-1];
+    end else begin
+      lkp_q.push_back(op);
+      while (lkp_q.size() != 0) @(negedge clk);
+      taken[txn] = lkp_accept_at[lkp_accept_at.size()-1];
+    end
+    if (taken[txn] != at) fail($sformatf("txn %0d taken in cycle %0d, not %0d", txn, taken[txn], at));
+  endtask
+
+  // Every tracker entry open at once and none answered: snoops in broadcast
+  // mode whose copies are never answered, and reads whose home stays
+  // silent. First all 192 are opened back to back, so they fall due one per
+  // cycle in the order of their entries. Then half of them are opened one
+  // every other cycle, and the other half in the same way with a timeout 12
+  // ticks shorter and an odd offset, so that entries of the two halves fall
+  // due in turn and far from the order of their entries.
+  task automatic test_timeout_bound();
+    localparam int SNOOPS = TRK_KEPT;
+    localparam int READS = TRK_ENTRIES - TRK_KEPT;
+    localparam int INTERLEAVE_GAP = 7;
+    longint start;
+    longint taken[int];
+    int     ticks_of[int];
+    coh_op_t ops[$];
+
+    sf_bcast = 1'b1;
+    for (int i = 0; i < SNOOPS; i++) begin
+      ops.push_back(make_op(COP_SNOOP, line_of(i, 7), HOME, NODE_BCAST, 500 + i, OP_SNP_INV, 99));
+    end
+    for (int i = 0; i < READS; i++) begin
+      ops.push_back(make_op(COP_LOOKUP, line_of(SNOOPS + i, 7), node_of(i % NUM_AGENTS), HOME,
+                            1000 + i));
+    end
+
+    // Back to back
+    #1 trk_timeout = 16'd16;
+    snp_accept_at.delete();
+    lkp_accept_at.delete();
+    foreach (ops[i]) begin
+      if (ops[i].kind == COP_SNOOP) snp_q.push_back(ops[i]);
+      else lkp_q.push_back(ops[i]);
+      ticks_of[int'(ops[i].hdr.txn_id)] = 16;
+    end
+    while ((lkp_q.size() != 0 || snp_q.size() != 0) && cyc < 100000) @(posedge clk);
+    if (snp_accept_at[SNOOPS-1] - snp_accept_at[0] >= SNOOPS ||
+        lkp_accept_at[READS-1] - snp_accept_at[0] >= TRK_ENTRIES + 4) begin
+      fail("entries not opened back to back");
+    end
+    foreach (snp_accept_at[i]) taken[500 + i] = snp_accept_at[i];
+    foreach (lkp_accept_at[i]) taken[1000 + i] = lkp_accept_at[i];
+    repeat (TICK_CYCLES * 20) @(posedge clk);
+    check_timeout_bound(taken, ticks_of, SNOOPS, READS, "back to back");
+
+    // In turn
+    taken.delete();
+    @(negedge clk);
+    start = cyc + 4;
+    for (int i = 0; i < TRK_ENTRIES / 2; i++) begin
+      open_timed(ops[i], 30, start + 2 * i, taken, ticks_of);
+    end
+    start += TRK_ENTRIES + INTERLEAVE_GAP;
+    for (int i = 0; i < TRK_ENTRIES / 2; i++) begin
+      open_timed(ops[TRK_ENTRIES / 2 + i], 18, start + 2 * i, taken, ticks_of);
+    end
+    repeat (4) @(posedge clk);
+    #1 trk_timeout = 16'd0;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      int txn = int'(ops[i].hdr.txn_id);
+      if ((taken[txn] + TICK_CYCLES * ticks_of[txn]) % 2 != (start + 1 + i / (TRK_ENTRIES / 2)) % 2) begin
+        fail($sformatf("in turn: txn %0d does not fall due in its turn", txn));
+      end
+    end
+    repeat (TICK_CYCLES * 34) @(posedge clk);
+    check_timeout_bound(taken, ticks_of, SNOOPS, READS, "in turn");
   endtask
 
   // Random transactions, one step at a time, on more lines of one set than
@@ -1063,6 +1219,7 @@ module csw_sf_tb
       "bcast":   test_bcast();
       "ecc":     test_ecc();
       "timeout": test_timeout();
+      "timeout_bound": test_timeout_bound();
       "rate":    test_rate();
       "pending_full": test_pending_full();
       "pipe":    test_pipe();

@@ -248,7 +248,9 @@ module csw_slice_smoke_tb;
     end
     bcast = 1'b0;
     init = 1'b0;
-    timeout = '0;
+    // Entries load their timer when they open. Until the timeout sections
+    // it is long enough that nothing expires.
+    timeout = 16'd100;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (init_done);
@@ -414,13 +416,13 @@ module csw_slice_smoke_tb;
 
     // Silent home: the requester gets DATA_ERR after the timeout. Every
     // read above that never saw its snoop (the stream and the capacity
-    // miss) times out as well, and the snoop of the last read of x, whose
-    // copies were never answered, ends with RSP_ERR for agents 1 to 3 and a
-    // cancel of its copies.
+    // miss) times out as well on its longer timer, and the snoop of the
+    // last read of x, whose copies were never answered, ends with RSP_ERR
+    // for agents 1 to 3 and a cancel of its copies.
     timeout = 16'd2;
     y = line_addr(9, 50);
     lookup(0, y, 41);
-    step(600);
+    step(1800);
     expect_rel(41, "read before timeout");
     begin
       int data_errs;
@@ -450,8 +452,9 @@ module csw_slice_smoke_tb;
     // Array errors on every row read while many entries time out: timeout
     // events wait behind the array errors and none is lost. The 12 reads
     // that time out and the stream both alternate sub-banks, so they run
-    // with no bubble and nearly every cycle reports an array error. The
-    // reads of the stream time out later.
+    // with no bubble and nearly every cycle reports an array error. The 12
+    // reads fall due while the stream is taken, and its own reads later.
+    timeout = 16'd4;
     for (int i = 0; i < 12; i++) lookup(i % 4, line_addr(600 + i, 60 + i), i);
     settle();
     rels.delete();
