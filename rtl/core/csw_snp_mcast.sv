@@ -128,6 +128,11 @@ module csw_snp_mcast
     end
   end
 
+  // Entries of a group above the one given
+  function automatic logic [GROUP-1:0] above(logic [LOW_W-1:0] low);
+    return (GROUP'('1) << 1) << low;
+  endfunction
+
   // Agent pick
   logic [ENTRIES-1:0] pending_q[NUM_AGENTS];
   logic [ENTRY_W-1:0] next_q[NUM_AGENTS];
@@ -217,14 +222,8 @@ module csw_snp_mcast
 
     assign ptr_bits = group_pad[ptr_group];
 
-    // The entries above the current one in its group, kept decoded beside it
-    // because every group's search starts from them
+    // Next entry
     assign next_d = others_any ? others_next : load_q.entry;
-
-    assign low_after_d[0] = 1'b0;
-    for (genvar i = 1; i < GROUP; i++) begin : g_low
-      assign low_after_d[i] = LOW_W'(i) > next_d[LOW_W-1:0];
-    end
 
     // First entry of every group, and above and below the current one
     for (genvar g = 0; g < 2 ** GROUP_W; g++) begin : g_first
@@ -284,6 +283,26 @@ module csw_snp_mcast
     assign next_group = wrapped ? GROUP_W'(32'(group_idx) - NUM_GROUPS) : GROUP_W'(group_idx);
     assign next_low = (wrapped || next_group != ptr_group) ? group_first[next_group] : after_first;
     assign others_next = {next_group, next_low};
+
+    // The entries above the current one in its group are kept decoded
+    // beside it, because every group's search starts from them. They are
+    // decoded from every candidate in parallel with the search and selected
+    // like the entry itself, so no compare follows the last mux.
+    logic [GROUP-1:0] first_above[2**GROUP_W];
+
+    for (genvar g = 0; g < 2 ** GROUP_W; g++) begin : g_first_above
+      if (g < NUM_GROUPS) begin : g_real
+        assign first_above[g][0] = 1'b0;
+        for (genvar i = 1; i < GROUP; i++) begin : g_bit
+          assign first_above[g][i] = |group_bits[g][i-1:0];
+        end
+      end else begin : g_pad
+        assign first_above[g] = '0;
+      end
+    end
+
+    assign low_after_d = !others_any ? above(load_q.entry[LOW_W-1:0]) :
+        (wrapped || next_group != ptr_group) ? first_above[next_group] : above(after_first);
 
     assign picked = pick && agent_gnt[a];
     assign current_kept = next_valid_q[a] && !next_cancelled[a] && !picked;
