@@ -95,7 +95,10 @@ module csw_sf_bank
 
   // Sub-banks
   logic [NUM_SUBS-1:0][ROW_W-1:0] sub_rdata;
-  logic rd_sub_q;
+  // One copy of the read sub-bank per way. A single register would drive
+  // the select of every bit of the row, and its buffer tree took a fifth of
+  // the cycle ahead of the decoders.
+  logic [SF_WAYS-1:0] rd_sub_q;
 
   for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_sub
 
@@ -137,9 +140,9 @@ module csw_sf_bank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_sub_q <= 1'b0;
+      rd_sub_q <= '0;
     end else if (rd_i) begin
-      rd_sub_q <= rd_set_i[0];
+      rd_sub_q <= {SF_WAYS{rd_set_i[0]}};
     end
   end
 
@@ -186,7 +189,10 @@ module csw_sf_bank
   assign inject_flip = '0;
 `endif
 
-  assign rd_row = sub_rdata[rd_sub_q] ^ inject_flip;
+  for (genvar way = 0; way < SF_WAYS; way++) begin : g_row
+    assign rd_row[way*CODE_W+:CODE_W] = sub_rdata[rd_sub_q[way]][way*CODE_W+:CODE_W] ^
+        inject_flip[way*CODE_W+:CODE_W];
+  end
 
   for (genvar way = 0; way < SF_WAYS; way++) begin : g_dec
     csw_sf_secded_dec #(
@@ -202,5 +208,6 @@ module csw_sf_bank
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, SET_W >= 2 && WAY_W >= SF_RANK_W + 1)
   `CSW_ASSERT(NoAccessInSweep, sweep_q |-> !rd_i && !wr_i)
+  `CSW_ASSERT(SubCopiesEqual, rd_sub_q == '0 || rd_sub_q == '1)
 
 endmodule

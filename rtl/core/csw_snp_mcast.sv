@@ -98,33 +98,30 @@ module csw_snp_mcast
   logic [NUM_PORTS-1:0] wr_ptr_q;
   logic [NUM_PORTS-1:0] rd_ptr_q;
   logic [NUM_PORTS-1:0] room;
-  logic [MAX_PORTS-1:0] room_wide;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room
     assign room[p] = !slot_valid_q[p][wr_ptr_q[p]];
   end
 
-  always_comb begin
-    room_wide = '0;
-    room_wide[NUM_PORTS-1:0] = room;
-  end
-
   // Agent table, kept here so that the pick starts from local flops. A table
-  // write reaches the copies a cycle later.
+  // write reaches the copies a cycle later. The port of each agent is also
+  // kept decoded, so that the room of its port is an AND-OR of flops.
   agent_cfg_t [NUM_AGENTS-1:0] agent_q;
   logic [NUM_AGENTS-1:0] on_port[NUM_PORTS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agent_q <= '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        on_port[p] <= '0;
+      end
     end else begin
       agent_q <= agent_cfg_i[NUM_AGENTS-1:0];
-    end
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_on_port
-    for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
-      assign on_port[p][a] = agent_q[a].port == PORT_W'(p);
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+          on_port[p][a] <= agent_cfg_i[a].port == PORT_W'(p);
+        end
+      end
     end
   end
 
@@ -147,7 +144,13 @@ module csw_snp_mcast
   logic [PORT_W-1:0] pick_port;
 
   for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent_req
-    assign agent_req[a] = next_valid_q[a] && agent_q[a].valid && room_wide[agent_q[a].port];
+    logic [NUM_PORTS-1:0] port_col;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign port_col[p] = on_port[p][a];
+    end
+
+    assign agent_req[a] = next_valid_q[a] && agent_q[a].valid && (room & port_col) != '0;
     assign next_cancelled[a] = cancel_q.valid && cancel_q.entry == next_q[a];
   end
 
