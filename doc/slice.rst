@@ -443,24 +443,37 @@ queue also holds timeouts back, because their answers need room there.
 Results
 -------
 
-The core alone was synthesized at its default parameters (the coherent size,
-128K entries and 16 agents) by ``make synth SYNTH_TOP=csw_slice_core``,
-against the 2.5 ns clock of ``syn/csw.sdc`` at the slow corner. No layout was
-run on it.
+The whole slice (core, multicast engine and response register) and the
+multicast engine alone were synthesized at their default parameters, which
+are the coherent size (128K entries, 16 agents, 16 ports), against the
+2.5 ns clock of ``syn/csw.sdc`` at the slow corner. The slice keeps its
+filter rows and tracker cold state in RAM macros. Slack is taken before any
+repair, with wires estimated by fan-out alone, and no layout was run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - cells
-     - 168,021
-   * - registers
-     - 29,743
-   * - worst setup slack before layout
-     - +67 ps
+   * - Block (command)
+     - Cells
+     - Registers
+     - Worst setup slack
+   * - slice (``make synth SYNTH_TOP=csw_slice``)
+     - 209,487
+     - 37,171
+     - +90 ps
+   * - multicast engine (``make synth SYNTH_TOP=csw_snp_mcast``)
+     - 33,942
+     - 4,927
+     - +7 ps
 
-Most of the registers are the searched fields, generations and start times
-of the tracker entries. The conflict-free Lookup stream of the smoke test
-(``make unit-test UNIT=slice``) is taken at one Lookup per cycle, 32 in 32
-cycles.
+Alone, the engine's worst path runs from a registered cancel through the
+search for each agent's next entry. In the slice, where its inputs come from
+registers, that path has 240 ps to spare. The worst path of the slice runs
+from the read data of a filter row through
+SECDED decode and the victim choice into the decide registers. Each way has
+its own copy of the register that selects the sub-bank of the read, because
+one register driving the select of the whole row cost about a fifth of the
+cycle in buffering. Most of the registers are the searched fields,
+generations and deadlines of the tracker entries. The conflict-free Lookup
+stream of the smoke test (``make unit-test UNIT=slice``) is taken at one
+Lookup per cycle, 32 in 32 cycles.
