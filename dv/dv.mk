@@ -13,10 +13,8 @@ DV_BUILD        ?= $(or $(BUILD_DIR),build)/dv
 DV_COMPILE_JOBS ?= 2
 DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
-MIN8_SF_ENTRIES ?= 0
-# The filter builds run without their filter until the tests expect snoop
-# multicast; set to the build's entry count to build them with the filter.
-COHERENT_SF_ENTRIES ?= 0
+MIN8_SF_ENTRIES ?= 16384
+COHERENT_SF_ENTRIES ?= 131072
 MAX32_FABRIC ?= 1
 MAX32_SF_ENTRIES ?= 0
 
@@ -28,12 +26,9 @@ DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
 DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX32_FABRIC) \
                    -GSF_ENTRIES=$(MAX32_SF_ENTRIES) -GNUM_AGENTS=32
 
-# The coherent and 8-port builds with their filters, for the coherent tests
-DV_COH_BUILDS := cohf min8f
-DV_PARAMS_cohf := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
-                  -GSF_ENTRIES=131072 -GNUM_AGENTS=16
-DV_PARAMS_min8f := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
-                   -GSF_ENTRIES=16384 -GNUM_AGENTS=4
+# The builds with a filter, which also run the coherent tests
+DV_COH_BUILDS := coherent min8
+DV_COH_TESTS := ^(coh_|perf_filter_rate$$)
 
 # Multistage fabric: the pooling build, and 16 ports with one VC per class
 DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
@@ -63,7 +58,7 @@ dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1)
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
 dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ +build=$(1) dv/tb/csw_regs_dpi.c,@SEED@,\
   $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
-DV_RUN_ENV = $(foreach b,$(DV_BUILDS) $(DV_COH_BUILDS),$(foreach s,random plain,\
+DV_RUN_ENV = $(foreach b,$(DV_BUILDS),$(foreach s,random plain,\
   DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))
 DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
 
@@ -93,9 +88,10 @@ DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)
 
 .PHONY: dv-test-full
 
-# Test list on fixed seeds in every build, with the CI subsets
+# Test list on fixed seeds in every build, with the CI subsets, leaving the
+# coherent tests to dv-coh
 dv-test: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
 # Every test of the list in every build
 dv-test-full: $(DV_RUN_DEPS)
@@ -103,7 +99,7 @@ dv-test-full: $(DV_RUN_DEPS)
 
 # Coherent tests and the filter rate in the builds with a filter
 dv-coh: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) DV_TEST_MATCH='^(coh_|perf_filter_rate$$)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	@$(DV_RUN_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
 	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
 
 # Zero-load latency and saturation throughput against the requirements, and

@@ -30,11 +30,14 @@ declare -A listed chosen
 jobfile=$runs/jobs.txt
 : > "$jobfile"
 bad=0
-# DV_TEST_MATCH, a regular expression, picks tests by name
+# DV_TEST_MATCH, a regular expression, picks tests by name, and
+# DV_TEST_SKIP leaves tests out
 match=${DV_TEST_MATCH:-.}
+skip=${DV_TEST_SKIP:-}
 while read -r name seed start rest; do
   case "$name" in ''|'#'*) continue ;; esac
   echo "$name" | grep -Eq "$match" || continue
+  if [ -n "$skip" ] && echo "$name" | grep -Eq "$skip"; then continue; fi
   if [ "$start" != random ] && [ "$start" != plain ]; then
     echo "FAIL test list line for $name has no start state"
     bad=$((bad + 1))

@@ -337,6 +337,12 @@ class csw_model;
     return count;
   endfunction
 
+  // A read that visits a slice and is held until the slice releases it
+  function bit caching_read(csw_msg msg);
+    return cfg.filter_present && msg.side_cls == CLS_REQ &&
+           msg.hdr.opcode inside {OP_RD_SHARED, OP_RD_OWN};
+  endfunction
+
   // Header sent with credit: the message is known to the switch
   function void on_header(csw_msg msg);
     csw_group g = new();
@@ -383,6 +389,7 @@ class csw_model;
     bit        earlier_live;
     bit        surely_pinned;
     bit        maybe_pinned;
+    bit        held_read;
 
     if (g == null) return;
     g.armed = 1'b1;
@@ -437,6 +444,7 @@ class csw_model;
         end
         if (deliver) earlier_live = 1'b1;
         if (deliver && !other) surely_pinned = 1'b1;
+        if (deliver && caching_read(x.msg)) held_read = 1'b1;
       end
       maybe_pinned = earlier_live || msg.hdr_cycle <= d.drained_at + 1 ||
                      msg.hdr_cycle <= d.fuzzy_until;
@@ -444,6 +452,9 @@ class csw_model;
         if (may_wait_q[msg.src_port][cls][i].done) may_wait_q[msg.src_port][cls].delete(i);
       end
       waiting = may_wait_q[msg.src_port][cls].size();
+      // A caching read of the domain may still be held by its slice, and
+      // the requests behind it wait unrouted until its release
+      if (cls == CLS_REQ && held_read) waiting++;
       if (waiting != 0 || (!earlier_live &&
           domains_in_flight(msg.src_port, cls, d, msg.hdr_cycle) >= TRACKER_ENTRIES)) begin
         g.may_wait = 1'b1;

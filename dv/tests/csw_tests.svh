@@ -634,23 +634,31 @@ class csw_tests extends csw_tests_coh;
     $display("PERF | %s | %s | %s | %s | `make dv-perf` |", figure, build, result, target);
   endfunction
 
-  // Zero-load latency of a single-flit request
-  task test_perf_latency();
-    int worst = 0;
-    int best = 1000;
-    int target = 0;
-    start_switch();
-    set_sinks(0, 0);
+  // Zero-load latency of single-flit messages from every port, one at a time
+  task measure_latency(int op, output int worst, output int best);
+    worst = 0;
+    best = 1000;
     for (int i = 0; i < 2 * cfg.num_ports; i++) begin
       int     src = i % cfg.num_ports;
       int     dst = (i * 7 + 3) % cfg.num_ports;
-      csw_msg m = env.make_msg(OP_RD_SHARED, dst);
+      csw_msg m = env.make_msg(op, dst);
       env.port[src].send(m);
       drain();
       if (m.grp == null || !m.grp.done || m.grp.lost) continue;
       worst = (m.grp.deliver_cycle - m.hdr_cycle > worst) ? m.grp.deliver_cycle - m.hdr_cycle : worst;
       best = (m.grp.deliver_cycle - m.hdr_cycle < best) ? m.grp.deliver_cycle - m.hdr_cycle : best;
     end
+  endtask
+
+  // Zero-load latency of a single-flit request that no slice handles, and
+  // in a build with a filter that of a caching read through its slice
+  task test_perf_latency();
+    int worst;
+    int best;
+    int target = 0;
+    start_switch();
+    set_sinks(0, 0);
+    measure_latency(OP_RD_CUR, worst, best);
     // Targets of the coherent build (flat, 16 ports) and the pooling build
     // (multistage, 32 ports, 2 VCs per class, 256-bit flits)
     if (cfg.fabric == 0 && cfg.num_ports == 16) target = 6;
@@ -662,6 +670,12 @@ class csw_tests extends csw_tests_coh;
              target > 0 ? $sformatf("at most %0d", target) : "none set");
     if (target > 0 && worst > target) begin
       csw_log::error($sformatf("zero-load latency %0d cycles, target at most %0d", worst, target));
+    end
+    if (cfg.filter_present) begin
+      wait_init_done();
+      measure_latency(OP_RD_SHARED, worst, best);
+      $display("Zero-load latency of a caching read held for its slice: %0d cycles (min %0d), no target",
+               worst, best);
     end
     end_checks();
   endtask
@@ -685,6 +699,9 @@ class csw_tests extends csw_tests_coh;
     env.gen_ordered_pct = 0;
     env.gen_poison_pct = 0;
     env.gen_on = 1'b1;
+    // Caching reads and eviction completions wait for the sweep after
+    // reset, so the window opens once it is over
+    if (cfg.filter_present) wait_init_done();
     wait_cycles(500);
     start_flits = 0;
     for (int p = 0; p < cfg.num_ports; p++) start_flits += env.port[p].rcvd_flits;

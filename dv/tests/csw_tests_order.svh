@@ -242,6 +242,9 @@
 
   task test_order_full();
     start_switch();
+    // The eviction completions below are held for their slice, which
+    // takes none until the sweep after reset is over
+    if (cfg.filter_present) wait_init_done();
     set_sinks(4, 4);
     order_full_phase(CLS_REQ, 6, 7);
     order_full_phase(CLS_DAT, 5, 2);
