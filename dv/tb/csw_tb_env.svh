@@ -217,6 +217,15 @@ class csw_env;
     if (dst == NODE_BCAST && cls != CLS_SNP) dst = rng.below(62);
     if (dst == NODE_BCAST && op == OP_BI_SNP) op = OP_SNP_INV;
     m = make_msg(op, dst);
+    // A home snoop to the filter carries zero in the fields that its copies
+    // clear
+    if (dst == NODE_BCAST && cfg.filter_present) begin
+      m.hdr.domain = '0;
+      m.hdr.poison = 1'b0;
+      m.hdr.status = ST_OK;
+      m.hdr.granted = GR_I;
+      m.hdr.rsvd = '0;
+    end
     if (cls == CLS_REQ || cls == CLS_DAT) begin
       if (rng.chance(gen_ordered_pct)) begin
         m.hdr.ordered = 1'b1;

@@ -147,10 +147,21 @@ class csw_tests extends csw_tests_coh;
     end_checks();
   endtask
 
+  // Agents that the random tests put in the agent table of a build with a
+  // filter. Nothing answers their snoop copies, so the slices keep those
+  // entries open to the end of the test.
+  int random_agents;
+
   // Random traffic with backpressure everywhere and several candidates
   task run_random(int cycles, int stall, int sink_lat, int unroutable_pct);
     plan_random_routes(unroutable_pct);
     start_switch(1'b0);
+    if (cfg.filter_present) begin
+      for (int a = 0; a < random_agents; a++) begin
+        apb_write(env.reg_agent[a], 32'h8000_0000 | ((20 + a) & 32'h3F) |
+                                    ((32'(3 * a + 1) % cfg.num_ports) << 8));
+      end
+    end
     set_stalls(stall, 8);
     set_sinks(sink_lat, sink_lat / 2);
     for (int d = 0; d < 64; d++) if (d != NODE_SWITCH) env.gen_dst_ids.push_back(d);
@@ -162,6 +173,12 @@ class csw_tests extends csw_tests_coh;
       wait_cycles(100);
       // Sinks of random ports slow down and speed up
       env.port[env.rng.below(cfg.num_ports)].sink_lat_max = env.rng.range(0, 24);
+      // Halfway, the filter leaves broadcast mode under traffic, by the
+      // procedure for a switch just out of reset
+      if (cfg.filter_present && random_agents != 0 && i == cycles / 200) begin
+        wait_init_done();
+        apb_write(env.reg_sf_ctrl, 32'h0);
+      end
     end
   endtask
 
@@ -184,6 +201,7 @@ class csw_tests extends csw_tests_coh;
   endtask
 
   task test_random_heavy();
+    random_agents = 2;
     run_random(6000, 5, 24, 0);
     end_checks();
   endtask
