@@ -147,10 +147,21 @@ class csw_tests extends csw_tests_coh;
     end_checks();
   endtask
 
+  // Agents that the random tests put in the agent table of a build with a
+  // filter. Nothing answers their snoop copies, so the slices keep those
+  // entries open to the end of the test.
+  int random_agents;
+
   // Random traffic with backpressure everywhere and several candidates
   task run_random(int cycles, int stall, int sink_lat, int unroutable_pct);
     plan_random_routes(unroutable_pct);
     start_switch(1'b0);
+    if (cfg.filter_present) begin
+      for (int a = 0; a < random_agents; a++) begin
+        apb_write(env.reg_agent[a], 32'h8000_0000 | ((20 + a) & 32'h3F) |
+                                    ((32'(3 * a + 1) % cfg.num_ports) << 8));
+      end
+    end
     set_stalls(stall, 8);
     set_sinks(sink_lat, sink_lat / 2);
     for (int d = 0; d < 64; d++) if (d != NODE_SWITCH) env.gen_dst_ids.push_back(d);
@@ -162,6 +173,12 @@ class csw_tests extends csw_tests_coh;
       wait_cycles(100);
       // Sinks of random ports slow down and speed up
       env.port[env.rng.below(cfg.num_ports)].sink_lat_max = env.rng.range(0, 24);
+      // Halfway, the filter leaves broadcast mode under traffic, by the
+      // procedure for a switch just out of reset
+      if (cfg.filter_present && random_agents != 0 && i == cycles / 200) begin
+        wait_init_done();
+        apb_write(env.reg_sf_ctrl, 32'h0);
+      end
     end
   endtask
 
@@ -184,6 +201,7 @@ class csw_tests extends csw_tests_coh;
   endtask
 
   task test_random_heavy();
+    random_agents = 2;
     run_random(6000, 5, 24, 0);
     end_checks();
   endtask
@@ -634,23 +652,31 @@ class csw_tests extends csw_tests_coh;
     $display("PERF | %s | %s | %s | %s | `make dv-perf` |", figure, build, result, target);
   endfunction
 
-  // Zero-load latency of a single-flit request
-  task test_perf_latency();
-    int worst = 0;
-    int best = 1000;
-    int target = 0;
-    start_switch();
-    set_sinks(0, 0);
+  // Zero-load latency of single-flit messages from every port, one at a time
+  task measure_latency(int op, output int worst, output int best);
+    worst = 0;
+    best = 1000;
     for (int i = 0; i < 2 * cfg.num_ports; i++) begin
       int     src = i % cfg.num_ports;
       int     dst = (i * 7 + 3) % cfg.num_ports;
-      csw_msg m = env.make_msg(OP_RD_SHARED, dst);
+      csw_msg m = env.make_msg(op, dst);
       env.port[src].send(m);
       drain();
       if (m.grp == null || !m.grp.done || m.grp.lost) continue;
       worst = (m.grp.deliver_cycle - m.hdr_cycle > worst) ? m.grp.deliver_cycle - m.hdr_cycle : worst;
       best = (m.grp.deliver_cycle - m.hdr_cycle < best) ? m.grp.deliver_cycle - m.hdr_cycle : best;
     end
+  endtask
+
+  // Zero-load latency of a single-flit request that no slice handles, and
+  // in a build with a filter that of a caching read through its slice
+  task test_perf_latency();
+    int worst;
+    int best;
+    int target = 0;
+    start_switch();
+    set_sinks(0, 0);
+    measure_latency(OP_RD_CUR, worst, best);
     // Targets of the coherent build (flat, 16 ports) and the pooling build
     // (multistage, 32 ports, 2 VCs per class, 256-bit flits)
     if (cfg.fabric == 0 && cfg.num_ports == 16) target = 6;
@@ -662,6 +688,12 @@ class csw_tests extends csw_tests_coh;
              target > 0 ? $sformatf("at most %0d", target) : "none set");
     if (target > 0 && worst > target) begin
       csw_log::error($sformatf("zero-load latency %0d cycles, target at most %0d", worst, target));
+    end
+    if (cfg.filter_present) begin
+      wait_init_done();
+      measure_latency(OP_RD_SHARED, worst, best);
+      $display("Zero-load latency of a caching read held for its slice: %0d cycles (min %0d), no target",
+               worst, best);
     end
     end_checks();
   endtask
@@ -685,6 +717,9 @@ class csw_tests extends csw_tests_coh;
     env.gen_ordered_pct = 0;
     env.gen_poison_pct = 0;
     env.gen_on = 1'b1;
+    // Caching reads and eviction completions wait for the sweep after
+    // reset, so the window opens once it is over
+    if (cfg.filter_present) wait_init_done();
     wait_cycles(500);
     start_flits = 0;
     for (int p = 0; p < cfg.num_ports; p++) start_flits += env.port[p].rcvd_flits;
