@@ -18,7 +18,7 @@ MIN8_SF_ENTRIES ?= 0
 # multicast; set to the build's entry count to build them with the filter.
 COHERENT_SF_ENTRIES ?= 0
 MAX32_FABRIC ?= 1
-MAX32_SF_ENTRIES ?= 0
+MAX32_SF_ENTRIES ?= 524288
 
 DV_BUILDS ?= coherent min8 pooling max32 ms16
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
@@ -106,10 +106,11 @@ dv-coh: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) DV_TEST_MATCH='^(coh_|perf_filter_rate$$)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
 	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
 
-# Zero-load latency and saturation throughput against the requirements, and
-# single-flit saturation throughput in the coherent build for information.
-# The 32-port corner has no figure of its own.
-DV_PERF_BUILDS ?= $(filter-out max32,$(DV_BUILDS))
+# Zero-load latency and saturation throughput against the requirements,
+# single-flit saturation throughput in the coherent build for information,
+# and the caching-read latency and filter rate in the coherent build with its
+# filter. The 32-port corner has no figure of its own.
+DV_PERF_BUILDS ?= $(filter-out max32,$(DV_BUILDS)) cohf
 dv-perf: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_PERF_BUILDS)
 

@@ -570,6 +570,7 @@ class csw_coh_agent extends csw_device;
   int                bi_seen;
   int                bi_in_upgrade;
   int                errors_seen;
+  csw_msg            last_request;
 
   function new(csw_env e, string n, int node_id, int port_list[$], int home_ids[$]);
     super.new(e, n, node_id, port_list);
@@ -648,7 +649,8 @@ class csw_coh_agent extends csw_device;
     if (op inside {OP_RD_SHARED, OP_RD_OWN}) env.coh.may_set(addr, node);
     txn = new_txn(addr);
     outstanding++;
-    send(protocol_msg(op, home_of(addr), addr, txn, node, GR_I, value));
+    last_request = protocol_msg(op, home_of(addr), addr, txn, node, GR_I, value);
+    send(last_request);
   endfunction
 
   // Write back and drop every line held, as the broadcast-mode exit asks
@@ -866,6 +868,14 @@ class csw_coh_home extends csw_device;
   int     hold_cycles;
   txn_t   delayed[$];
   longint delayed_at[$];
+  // Link and home latency: an arrival is taken this many cycles after it
+  // left the switch, and is answered at once
+  int     latency;
+  int     arrive_port[$];
+  side_t  arrive_side[$];
+  flit_t  arrive_flit[$][$];
+  longint arrive_at[$];
+  int     reads_arrived;
 
   function new(csw_env e, string n, int node_id, int port_list[$]);
     super.new(e, n, node_id, port_list);
@@ -881,6 +891,10 @@ class csw_coh_home extends csw_device;
     evict_q.delete();
     evict_port.delete();
     evict_at.delete();
+    arrive_port.delete();
+    arrive_side.delete();
+    arrive_flit.delete();
+    arrive_at.delete();
   endfunction
 
   // Start a held request (the first one for the line when addr is given)
@@ -923,13 +937,27 @@ class csw_coh_home extends csw_device;
   endfunction
 
   function bit busy();
-    return active.size() != 0 || delayed.size() != 0 || held.size() != 0 || evict_q.size() != 0;
+    return active.size() != 0 || delayed.size() != 0 || held.size() != 0 || evict_q.size() != 0 ||
+           arrive_at.size() != 0;
   endfunction
 
   virtual function void receive(int port, side_t side, flit_t flit[$]);
     hdr_t h = flit[0][HDR_W-1:0];
     received++;
     if (dead) return;
+    if (h.opcode inside {OP_RD_SHARED, OP_RD_OWN, OP_RD_CUR, OP_WR_POSTED}) reads_arrived++;
+    if (latency > 0) begin
+      arrive_port.push_back(port);
+      arrive_side.push_back(side);
+      arrive_flit.push_back(flit);
+      arrive_at.push_back(env.cycle + latency);
+      return;
+    end
+    take(port, side, flit);
+  endfunction
+
+  function void take(int port, side_t side, flit_t flit[$]);
+    hdr_t h = flit[0][HDR_W-1:0];
     case (h.opcode)
       OP_RD_SHARED, OP_RD_OWN, OP_RD_CUR, OP_WR_POSTED: begin
         txn_t t;
@@ -1033,6 +1061,11 @@ class csw_coh_home extends csw_device;
   endfunction
 
   virtual function void tick(longint cycle);
+    while (arrive_at.size() != 0 && arrive_at[0] <= cycle) begin
+      flit_t flit[$] = arrive_flit.pop_front();
+      void'(arrive_at.pop_front());
+      take(arrive_port.pop_front(), arrive_side.pop_front(), flit);
+    end
     while (evict_q.size() != 0 && evict_at[0] <= cycle) begin
       void'(evict_at.pop_front());
       reply(OP_CMP, evict_q.pop_front(), evict_port.pop_front(), GR_I);
@@ -1052,6 +1085,7 @@ class csw_coh_io extends csw_device;
   logic [ADDR_W-1:0] txn_addr[int];
   int                write_pct;
   int                reads_done;
+  csw_msg            last_issue;
 
   function new(csw_env e, string n, int node_id, int port_list[$], int home_ids[$]);
     super.new(e, n, node_id, port_list);
@@ -1088,6 +1122,7 @@ class csw_coh_io extends csw_device;
       txn_addr[txn] = addr;
       outstanding++;
     end
+    last_issue = m;
     send(m);
   endfunction
 

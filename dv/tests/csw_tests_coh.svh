@@ -174,8 +174,30 @@ class csw_tests_coh extends csw_test_base;
   // Drain between steps; once a test has failed the rest only runs out, so
   // that a broken switch does not keep the test list waiting
   task coh_drain();
-    if (csw_log::errors == 0) drain(6000);
+    if (csw_log::errors != 0) return;
+    drain(6000);
+    if (csw_log::errors != 0) show_owed();
   endtask
+
+  // Messages still owed, the oldest first, to show where a drain stuck
+  function void show_owed();
+    int shown = 0;
+    foreach (env.model.by_tag[tag]) begin
+      csw_group g = env.model.by_tag[tag];
+      bit [MAX_PORTS-1:0] ports = '0;
+      if (!g.armed || g.done || g.may_vanish || g.late_ok) continue;
+      foreach (g.alt[i]) ports |= g.alt[i].ports;
+      if (shown++ < 16) begin
+        $display("OWED tag %0d from port %0d vc %0d sent in cycle %0d, to ports %0h: %s", tag,
+                 g.msg.src_port, g.msg.vc, g.msg.hdr_cycle, ports, hdr_str(g.msg.hdr));
+      end
+    end
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (!env.port[p].idle()) $display("OWED port %0d still has %0d messages to send", p, env.port[p].queued());
+    end
+    $display("OWED %0d messages, %0d home snoops open", shown, env.coh.open_snoops());
+    env.coh.drain_check();
+  endfunction
 
   task coh_end();
     devices_on(1'b0);
@@ -325,13 +347,23 @@ class csw_tests_coh extends csw_test_base;
       env.port[blocked.ports[i]].partner_down_left = 12;
     end
     wait_cycles(40);
-    a0.max_outstanding = 64;
-    for (int i = 0; i < 40; i++) begin
-      logic [ADDR_W-1:0] addr = line_addr(i % 4, 200 + i, 7);
+    a0.max_outstanding = 256;
+    for (int i = 0; i < 160; i++) begin
+      logic [ADDR_W-1:0] addr = line_addr(i % 4, 20 + i / 4, 7);
       env.coh.home_map[addr] = blocked.node;
       a0.request(OP_RD_SHARED, addr);
     end
     wait_cycles(300);
+    // Cover point: agent 0 has no request credit left and requests waiting
+    // to be sent, so its request channels are full
+    begin
+      int waiting = 0;
+      for (int v = 0; v < cfg.vcs_per_class; v++) begin
+        waiting += env.port[a0.ports[0]].pend[CLS_REQ * cfg.vcs_per_class + v].size();
+      end
+      $display("COVER coh_bi_reqfull: %0d requests of agent 0 wait for request credit", waiting);
+      if (waiting == 0) csw_log::error("agent 0's request channels are not full when the back-invalidate starts");
+    end
     // Miss into the full set: the victim is one of agent 0's lines
     a1.request(OP_RD_SHARED, set_lines[16]);
     wait_stable(a1, set_lines[16], 3000);
@@ -568,69 +600,138 @@ class csw_tests_coh extends csw_test_base;
     end_checks();
   endtask
 
-  // Lookups per cycle on a conflict-free stream of reads, seen as released
-  // reads arriving at the homes
+  // Lookups per bank per cycle on a conflict-free stream of caching reads,
+  // each with its whole flow. A home takes a message one credit round trip
+  // (40 cycles, the round trip the ingress buffer is sized for) after it
+  // left the switch and answers at once, so a read keeps its tracker entry
+  // for four link crossings and four passes through the switch. The
+  // specification gives no memory latency, so none is added. The stream is
+  // seen as released reads arriving at the homes, over a window that starts
+  // once the trackers have filled. Readers are two fifths of the ports,
+  // because each read brings three flits into a home and two out to its
+  // reader.
   task test_coh_perf_rate();
-    int     readers = cfg.num_ports / 2;
-    int     released;
+    int     readers = cfg.num_ports * 2 / 5;
+    int     latency = 40;
+    int     warm = 600;
+    int     window = 1000;
+    int     per_reader;
     int     start_count;
-    longint start_cycle;
-    int     window = 100;
+    int     count;
+    longint first;
     real    per_bank;
     int     homes_list[$];
     if (!cfg.filter_present) begin
       csw_log::error("this build has no snoop filter");
       return;
     end
+    void'($value$plusargs("home_latency=%d", latency));
+    if (readers > cfg.num_agents) readers = cfg.num_agents;
     plan_identity_routes();
     for (int p = readers; p < cfg.num_ports; p++) begin
       int ports[$] = '{p};
       csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
-      h.hold_requests = 1'b1;
+      h.latency = latency;
       env.add_device(h);
       env.coh.homes.push_back(h);
       home.push_back(h);
       homes_list.push_back(p);
     end
-    for (int p = 0; p < readers && p < cfg.num_agents; p++) begin
+    for (int p = 0; p < readers; p++) begin
       int ports[$] = '{p};
       csw_coh_agent a = new(env, $sformatf("agent%0d", p), p, ports, homes_list);
-      a.max_outstanding = 4096;
+      a.max_outstanding = 1 << 20;
       env.add_device(a);
       env.coh.agents.push_back(a);
       agent.push_back(a);
     end
     coh_start();
     set_sinks(0, 0);
-    // In cycle j, reader k reads line 8j + k: every slice gets two lines of
-    // neighbouring sets, so sub-banks alternate and no set repeats
-    for (int j = 0; j < 160; j++) begin
+
+    // Read j of reader k is line readers * j + k, so consecutive reads of
+    // the stream go to the four slices in turn and no set repeats
+    per_reader = (warm + window + 200) * NUM_SLICES / readers + 1;
+    for (int j = 0; j < per_reader; j++) begin
       foreach (agent[k]) begin
-        logic [ADDR_W-1:0] addr = line_addr(0, 0, 4) + longint'(j) * agent.size() + k;
-        env.coh.home_map[addr] = homes_list[k % homes_list.size()];
+        logic [ADDR_W-1:0] addr = line_addr(0, 0, 4) + longint'(j) * readers + k;
+        env.coh.home_map[addr] = homes_list[(j * readers + k) % homes_list.size()];
         agent[k].request(OP_RD_SHARED, addr);
       end
     end
-    released = 0;
-    while (released < 4 * 20) begin
+    count = 0;
+    while (count == 0 && env.cycle < 100000) begin
       wait_cycles(1);
-      released = 0;
-      foreach (home[h]) released += home[h].held.size();
+      foreach (home[h]) count += home[h].reads_arrived;
     end
-    start_count = released;
-    start_cycle = env.cycle;
+    first = env.cycle;
+    wait_cycles(warm);
+    start_count = 0;
+    foreach (home[h]) start_count += home[h].reads_arrived;
     wait_cycles(window);
-    released = 0;
-    foreach (home[h]) released += home[h].held.size();
-    per_bank = real'(released - start_count) / real'(NUM_SLICES * window);
-    $display("PERF filter rate build %s %0.2f lookups per bank per cycle over %0d cycles, target 1",
-             cfg.name, per_bank, window);
-    if (released - start_count < NUM_SLICES * (window - 1)) begin
+    count = 0;
+    foreach (home[h]) count += home[h].reads_arrived;
+    per_bank = real'(count - start_count) / real'(NUM_SLICES * window);
+    coh_perf_row("Filter lookups per bank per cycle, conflict-free caching reads, 40-cycle home round trip",
+             $sformatf("%0.2f", per_bank), "1");
+    $display("COH filter rate: %0d readers, %0d homes, home latency %0d, first read at a home in cycle %0d, %0d reads in the window of %0d cycles",
+             readers, home.size(), latency, first, count - start_count, window);
+    if (count - start_count < NUM_SLICES * (window - 1)) begin
       csw_log::error($sformatf("filter rate %0.2f lookups per bank per cycle, target 1", per_bank));
     end
-    foreach (home[h]) home[h].release_all();
     coh_end();
   endtask
+
+  // Zero-load latency of single-flit caching reads, each held at its ingress
+  // until its slice releases it, beside non-caching reads that no slice
+  // holds, from rx to the home's tx
+  task test_coh_perf_latency();
+    int worst = 0;
+    int best = 1000;
+    int plain_worst = 0;
+    int plain_best = 1000;
+    coh_build(2);
+    coh_start();
+    set_sinks(0, 0);
+    for (int i = 0; i < 16; i++) begin
+      csw_coh_agent      a = agent[i % agent.size()];
+      logic [ADDR_W-1:0] addr = line_addr(i % NUM_SLICES, 100 + i, 11);
+      int                took;
+      a.request((i % 2) ? OP_RD_OWN : OP_RD_SHARED, addr);
+      coh_drain();
+      took = read_latency(a.last_request);
+      worst = (took > worst) ? took : worst;
+      best = (took < best) ? took : best;
+    end
+    for (int i = 0; i < 8; i++) begin
+      csw_coh_io         d = io[i % io.size()];
+      logic [ADDR_W-1:0] addr = line_addr(i % NUM_SLICES, 120 + i, 11);
+      int                took;
+      d.issue(OP_RD_CUR, addr);
+      coh_drain();
+      took = read_latency(d.last_issue);
+      plain_worst = (took > plain_worst) ? took : plain_worst;
+      plain_best = (took < plain_best) ? took : plain_best;
+    end
+    coh_perf_row("Zero-load latency, single-flit caching read through its slice, rx to home tx",
+             $sformatf("%0d cycles (min %0d), non-caching read %0d cycles (min %0d)", worst, best,
+                       plain_worst, plain_best), "none set");
+    coh_end();
+  endtask
+
+  // One row of the measured results, as make dv-perf prints it
+  function void coh_perf_row(string figure, string result, string target);
+    string build;
+    if (!$value$plusargs("build=%s", build)) build = cfg.name;
+    $display("PERF | %s | %s | %s | %s | `make dv-perf` |", figure, build, result, target);
+  endfunction
+
+  function int read_latency(csw_msg m);
+    if (m == null || m.grp == null || !m.grp.done || m.grp.lost || m.hdr_cycle < 0) begin
+      csw_log::error("a read of the latency test was not delivered to its home");
+      return 0;
+    end
+    return int'(m.grp.deliver_cycle - m.hdr_cycle);
+  endfunction
 
   // Directed cases of the protocol models
   // An I/O write's snoop must not pass read data on the reader's link
@@ -881,6 +982,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_ecc":                       test_coh_ecc();
       "coh_regs":                      test_coh_regs();
       "perf_filter_rate":              test_coh_perf_rate();
+      "perf_coh_latency":              test_coh_perf_latency();
       "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();
       "coh_complete_before_tx":        test_coh_complete_before_tx();
       "coh_count_after_release":       test_coh_count_after_release();
