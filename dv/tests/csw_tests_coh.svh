@@ -172,28 +172,45 @@ class csw_tests_coh extends csw_test_base;
   endfunction
 
   // Drain between steps; once a test has failed the rest only runs out, so
-  // that a broken switch does not keep the test list waiting
+  // that a broken switch does not keep the test list waiting. Reads of a few
+  // lines by many agents drain slowly, because every operation on one set
+  // waits for the one ahead to leave the slice pipeline, so a long drain is
+  // shown.
   task coh_drain();
+    longint start = env.cycle;
     if (csw_log::errors != 0) return;
-    drain(6000);
+    drain(20000);
     if (csw_log::errors != 0) show_owed();
+    else if (env.cycle - start > 3000) $display("COH drain took %0d cycles", env.cycle - start);
   endtask
 
   // Messages still owed, the oldest first, to show where a drain stuck
   function void show_owed();
     int shown = 0;
+    int per_op[int];
     foreach (env.model.by_tag[tag]) begin
       csw_group g = env.model.by_tag[tag];
       bit [MAX_PORTS-1:0] ports = '0;
+      int op = int'(g.msg.hdr.opcode);
       if (!g.armed || g.done || g.may_vanish || g.late_ok) continue;
       foreach (g.alt[i]) ports |= g.alt[i].ports;
-      if (shown++ < 16) begin
+      shown++;
+      per_op[op] = per_op.exists(op) ? per_op[op] + 1 : 1;
+      if (per_op[op] <= 6) begin
         $display("OWED tag %0d from port %0d vc %0d sent in cycle %0d, to ports %0h: %s", tag,
                  g.msg.src_port, g.msg.vc, g.msg.hdr_cycle, ports, hdr_str(g.msg.hdr));
       end
     end
     for (int p = 0; p < cfg.num_ports; p++) begin
       if (!env.port[p].idle()) $display("OWED port %0d still has %0d messages to send", p, env.port[p].queued());
+    end
+    foreach (home[h]) begin
+      foreach (home[h].active[addr]) begin
+        $display("OWED %s: %s of line %0h from node %0d started in cycle %0d, covered %0h of %0h",
+                 home[h].name, op_name(home[h].active[addr].req.opcode), addr,
+                 home[h].active[addr].req.src_id, home[h].active[addr].start,
+                 home[h].active[addr].covered, env.coh.configured());
+      end
     end
     $display("OWED %0d messages, %0d home snoops open", shown, env.coh.open_snoops());
     env.coh.drain_check();
