@@ -82,11 +82,14 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # The whole list in all five builds is past the two-core CI budget, so CI
 # runs a subset in the 32-port corner and in the 16-port multistage build,
 # chosen to cover every class and VC, multi-flit data, reset, errors,
-# ordering, fences and the figures. make dv-test-full runs every test in
-# every build.
+# ordering, fences and the figures, and in the 32-port corner also snoop
+# multicast to many ports, a snoop copy waiting for a port without credit, a
+# back-invalidate while the victim's sharer has its request channels full,
+# and tracker timeouts. make dv-test-full runs every test in every build.
 DV_CI_TESTS_max32 := smoke multiflit contiguity random_heavy reset_mid credit_relink \
                      err_unroutable order_full protected_pool fab_fence_each fab_all_pairs \
-                     perf_latency perf_throughput
+                     perf_latency perf_throughput \
+                     coh_flows coh_zero_credit coh_bi_reqfull coh_timeout
 DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
                     fab_all_pairs perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
