@@ -689,7 +689,8 @@ class csw_tests_coh extends csw_test_base;
     foreach (home[h]) count += home[h].reads_arrived;
     per_bank = real'(count - start_count) / real'(NUM_SLICES * window);
     coh_perf_row("Filter lookups per bank per cycle, conflict-free caching reads, 40-cycle home round trip",
-             $sformatf("%0.2f", per_bank), "1");
+             $sformatf("%0.2f (with the Snoop and Complete of each read, %0.2f slice operations)",
+                       per_bank, 3.0 * per_bank), "1");
     $display("COH filter rate: %0d readers, %0d homes, home latency %0d, first read at a home in cycle %0d, %0d reads in the window of %0d cycles",
              readers, home.size(), latency, first, count - start_count, window);
     if (count - start_count < NUM_SLICES * (window - 1)) begin
