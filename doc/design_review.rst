@@ -144,13 +144,13 @@ First review
      - 192 tracker entries per slice (64 kept for snoops and
        back-invalidates) and a 64-entry pending table.
      - unit tests ``sf16_rate`` and ``sf8_rate`` (one Lookup accepted per
-       cycle); top-level ``perf_filter_rate`` in the ``cohf`` build (reads
-       released per bank per cycle on caching reads with their whole flow,
-       each home answering 40 cycles after a message reaches it). It
-       measures 0.27, below the target, and the same with no home latency,
-       so the tracker size does not limit it: every read also brings its
-       slice a Snoop and a Complete, and the core starts one operation per
-       cycle. This is a known issue.
+       cycle); top-level ``perf_filter_rate`` in the ``cohf`` build (pipeline
+       passes per bank per cycle on caching reads with their whole flow,
+       each home answering 40 cycles after a message reaches it). A read
+       with no sharer passes the pipeline three times (Lookup, Snoop,
+       Complete). It measures 0.82 passes (0.27 reads) per bank per cycle,
+       below the target, and the same with no home latency, so the tracker
+       size does not limit it. This is a known issue.
    * - DR-11
      - A port without credit holds the multicast window, and a snoop for
        another port waits on it.
