@@ -144,7 +144,7 @@ First review
      - 192 tracker entries per slice (64 kept for snoops and
        back-invalidates) and a 64-entry pending table.
      - unit tests ``sf16_rate`` and ``sf8_rate`` (one Lookup accepted per
-       cycle); top-level ``perf_filter_rate`` in the ``cohf`` build (pipeline
+       cycle); top-level ``perf_filter_rate`` in the coherent build (pipeline
        passes per bank per cycle on caching reads with their whole flow,
        each home answering 40 cycles after a message reaches it). A read
        with no sharer passes the pipeline three times (Lookup, Snoop,
