@@ -15,6 +15,7 @@ SYNTH_F := rtl/csw_synth.f
 -include dv/dv.mk
 -include dv/unit/unit.mk
 -include model/model.mk
+-include dv/formal/formal.mk
 
 # Builds that lint and elab read: top module and top parameters
 coherent_TOP := csw_coherent
@@ -79,7 +80,8 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows of the mutant table run in CI, added as each unit lands
 # The fabric's first stage stays out until its surviving row has a proof or a
 # test.
-MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast fab_in
+MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast fab_in \
+  order slice trk
 MUTANT_JOBS ?= 2
 
 # Fails the recipe when a file that a target depends on is missing
@@ -113,6 +115,7 @@ help:
 	@echo "make model       protocol model checks (not in CI)"
 	@echo "make compile     the simulator compiles the RTL of every lint build"
 	@echo "make mutants     run the mutant table rows of MUTANT_UNITS"
+	@echo "make formal      proofs of the units at small sizes"
 	@echo "make check-tools checks that every tool the targets call is on PATH"
 	@echo "make clean       removes $(BUILD_DIR)/"
 
