@@ -53,7 +53,6 @@ module csw_egress
 
   localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
   localparam int unsigned VC_IDX_W = $clog2(NUM_VCS);
-  localparam int unsigned CRD_W = 7;
 
   // Class and number of each VC
   cls_e vc_cls[NUM_VCS];
@@ -149,7 +148,6 @@ module csw_egress
   logic [NUM_VCS-1:0] sb_vc_q;
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
-  logic [NUM_CLASSES-1:0][CRD_W-1:0] shared;
   logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
 
   csw_egress_credit #(
@@ -168,7 +166,6 @@ module csw_egress
       .reserve_sub_i(reserve_sub),
       .ded_o        (ded),
       .room_o       (room),
-      .shared_o     (shared),
       .egr_credit_o (egr_credit_o),
       .err_o        (err_o)
   );
@@ -193,7 +190,7 @@ module csw_egress
       .rsp_ready_o (rsp_ready_o),
       .vc_free_i   (idle),
       .ded_i       (ded),
-      .shared_i    (shared),
+      .room_i      (room),
       .req_o       (gen_offer),
       .hdr_o       (gen_hdr),
       .vc_o        (gen_vc),
@@ -465,7 +462,10 @@ module csw_egress
   hdr_t load_hdr;
 
   assign load  = do_bypass || sb_valid_q;
-  assign pend  = (sb_valid_q && link_up_i) ? sb_vc_q : '0;
+  // The read-stage flit lowers the credit seen by the next pick whether or
+  // not the link is up, which keeps link_up_i out of the front of the pick.
+  // Nothing is picked while the link is down.
+  assign pend  = sb_valid_q ? sb_vc_q : '0;
   assign spend = link_up_i ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
 
   // A bypass only happens with the read stage empty, so the data mux is

@@ -4,9 +4,10 @@
 // 64-flit RAM, and slots are linked into one queue per VC by a next-pointer
 // array in flops. The allocator has reserved a slot for every flit, so we
 // never check for room here and only assert it. The write slot is picked a
-// cycle ahead, and push and pop come in one-hot per VC, so the tx pick only
-// steers muxes here. A pop hands the head slot back to the free map at once
-// and can issue the RAM read in the same cycle.
+// cycle ahead, and push and pop come in one-hot per VC. Each queue keeps its
+// head and second slot in flops, so a pop only steers a mux per VC and the
+// slot after the second is looked up from registers before the pop arrives.
+// A popped slot returns to the free map a cycle later.
 `include "csw_assert.svh"
 
 module csw_egress_buf
@@ -57,8 +58,19 @@ module csw_egress_buf
   logic [COUNT_W-1:0] count_q[NUM_VCS];
   logic [LEN_W-1:0] head_len_d[NUM_VCS];
   logic [LEN_W-1:0] head_len_q[NUM_VCS];
+  logic [SLOT_W-1:0] second_d[NUM_VCS];
+  logic [SLOT_W-1:0] second_q[NUM_VCS];
+  logic [LEN_W-1:0] second_len_d[NUM_VCS];
+  logic [LEN_W-1:0] second_len_q[NUM_VCS];
+
+  logic [PORT_W-1:0] head_src_d[NUM_VCS];
+  logic [PORT_W-1:0] head_src_q[NUM_VCS];
+  logic [PORT_W-1:0] second_src_d[NUM_VCS];
+  logic [PORT_W-1:0] second_src_q[NUM_VCS];
 
   logic [PORT_W-1:0] read_src_q;
+  logic popped_q;
+  logic [SLOT_W-1:0] popped_slot_q;
 
   // Write slot, picked a cycle ahead from the slots that stay free. The slot
   // written in this cycle is left out whether or not it is linked. A slot
@@ -95,12 +107,11 @@ module csw_egress_buf
     end
   end
 
-  // Popped slot and its successor
+  // Popped slot, and the tail that a push links behind
   logic push_any;
   logic pop_any;
   logic [SLOT_W-1:0] pop_slot;
-  logic [SLOT_W-1:0] pop_next;
-  logic [LEN_W-1:0] pop_next_len;
+  logic [PORT_W-1:0] pop_src;
   logic [SLOT_W-1:0] push_tail;
   logic push_linked;
 
@@ -109,19 +120,19 @@ module csw_egress_buf
 
   always_comb begin
     pop_slot = '0;
+    pop_src = '0;
     push_tail = '0;
     push_linked = 1'b0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
       pop_slot |= pop_i[vc] ? head_q[vc] : '0;
+      pop_src |= pop_i[vc] ? head_src_q[vc] : '0;
       push_tail |= push_i[vc] ? tail_q[vc] : '0;
       push_linked |= push_i[vc] && count_q[vc] != '0;
     end
   end
 
-  assign pop_next = next_q[pop_slot];
-  assign pop_next_len = next_len_q[pop_slot];
-
-  // Slot updates
+  // Slot updates. The slot popped last cycle is freed now, so that the pop
+  // only reaches registers of its own VC.
   always_comb begin
     free_d = free_q;
     next_d = next_q;
@@ -137,39 +148,75 @@ module csw_egress_buf
       end
     end
 
-    if (pop_any) begin
-      free_d[pop_slot] = 1'b1;
+    if (popped_q) begin
+      free_d[popped_slot_q] = 1'b1;
     end
   end
 
   // Queue updates
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_queue
-    logic last_one;
+    logic one, two;
     logic [COUNT_W-1:0] count_up;
     logic [COUNT_W-1:0] count_down;
+    logic [SLOT_W-1:0] third;
+    logic [LEN_W-1:0] third_len;
+    logic [PORT_W-1:0] third_src;
 
-    assign last_one   = count_q[vc] == COUNT_W'(1);
-    assign count_up   = count_q[vc] + 1'b1;
+    assign one = count_q[vc] == COUNT_W'(1);
+    assign two = count_q[vc] == COUNT_W'(2);
+    assign count_up = count_q[vc] + 1'b1;
     assign count_down = count_q[vc] - 1'b1;
+
+    // Already linked whenever the queue holds three or more
+    assign third = next_q[second_q[vc]];
+    assign third_len = next_len_q[second_q[vc]];
+    assign third_src = src_q[third];
 
     always_comb begin
       head_d[vc] = head_q[vc];
       tail_d[vc] = tail_q[vc];
       head_len_d[vc] = head_len_q[vc];
+      second_d[vc] = second_q[vc];
+      second_len_d[vc] = second_len_q[vc];
+      head_src_d[vc] = head_src_q[vc];
+      second_src_d[vc] = second_src_q[vc];
       count_d[vc] = count_q[vc];
 
       if (push_i[vc]) begin
         tail_d[vc] = slot_q;
       end
 
-      // The pushed flit becomes the head when the queue is empty, or when
-      // the only queued flit leaves in the same cycle.
-      if (push_i[vc] && (count_q[vc] == '0 || (pop_i[vc] && last_one))) begin
-        head_d[vc] = slot_q;
-        head_len_d[vc] = write_len_i;
-      end else if (pop_i[vc] && !last_one) begin
-        head_d[vc] = pop_next;
-        head_len_d[vc] = pop_next_len;
+      if (pop_i[vc]) begin
+        // The second moves up, or the pushed flit when the head was alone
+        if (one) begin
+          head_d[vc] = slot_q;
+          head_len_d[vc] = write_len_i;
+          head_src_d[vc] = write_src_i;
+        end else begin
+          head_d[vc] = second_q[vc];
+          head_len_d[vc] = second_len_q[vc];
+          head_src_d[vc] = second_src_q[vc];
+        end
+        if (two) begin
+          second_d[vc] = slot_q;
+          second_len_d[vc] = write_len_i;
+          second_src_d[vc] = write_src_i;
+        end else begin
+          second_d[vc] = third;
+          second_len_d[vc] = third_len;
+          second_src_d[vc] = third_src;
+        end
+      end else if (push_i[vc]) begin
+        if (count_q[vc] == '0) begin
+          head_d[vc] = slot_q;
+          head_len_d[vc] = write_len_i;
+          head_src_d[vc] = write_src_i;
+        end
+        if (one) begin
+          second_d[vc] = slot_q;
+          second_len_d[vc] = write_len_i;
+          second_src_d[vc] = write_src_i;
+        end
       end
 
       if (push_i[vc] && !pop_i[vc]) begin
@@ -196,8 +243,14 @@ module csw_egress_buf
         tail_q[vc] <= '0;
         count_q[vc] <= '0;
         head_len_q[vc] <= '0;
+        second_q[vc] <= '0;
+        second_len_q[vc] <= '0;
+        head_src_q[vc] <= '0;
+        second_src_q[vc] <= '0;
       end
       read_src_q <= '0;
+      popped_q <= 1'b0;
+      popped_slot_q <= '0;
     end else begin
       free_q <= free_d;
       next_q <= next_d;
@@ -207,9 +260,15 @@ module csw_egress_buf
       tail_q <= tail_d;
       count_q <= count_d;
       head_len_q <= head_len_d;
+      second_q <= second_d;
+      second_len_q <= second_len_d;
+      head_src_q <= head_src_d;
+      second_src_q <= second_src_d;
       if (pop_read_i) begin
-        read_src_q <= src_q[pop_slot];
+        read_src_q <= pop_src;
       end
+      popped_q <= pop_any;
+      popped_slot_q <= pop_slot;
     end
   end
 
@@ -239,6 +298,7 @@ module csw_egress_buf
   `CSW_ASSERT(PopReadIsPop, pop_read_i |-> pop_any)
   `CSW_ASSERT(PopNotEmpty, pop_any |-> (pop_i & nonempty_o) == pop_i)
   `CSW_ASSERT(PopSlotInUse, pop_any |-> !free_q[pop_slot])
+  `CSW_ASSERT(PopNotPopped, pop_any && popped_q |-> pop_slot != popped_slot_q)
 
 `ifndef SYNTHESIS
   // Occupancy of the queues matches the slots in use
@@ -254,7 +314,7 @@ module csw_egress_buf
       used_total += COUNT_W'(!free_q[slot]);
     end
   end
-  `CSW_ASSERT(OccupancyMatches, queued_total == used_total)
+  `CSW_ASSERT(OccupancyMatches, queued_total + COUNT_W'(popped_q) == used_total)
 `endif
 
 endmodule

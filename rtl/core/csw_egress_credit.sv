@@ -39,10 +39,9 @@ module csw_egress_credit
 
     // Credit on hand for the next pick, after the flit in the read stage.
     // Bit j of room_o[c] is set when class c holds at least j shared
-    // credits, and shared_o is that count saturated at the longest message.
+    // credits.
     output logic     [    NUM_VCS-1:0]                  ded_o,
     output logic     [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
-    output logic     [NUM_CLASSES-1:0][      CRD_W-1:0] shared_o,
     output logic     [            5:0]                  egr_credit_o[NUM_CLASSES],
     output err_evt_t                                    err_o
 );
@@ -124,23 +123,12 @@ module csw_egress_credit
     assign room_req[step] = spare_ok && gen_ok;
   end
 
-  // Saturated count for the generated-message queues
-  function automatic logic [CRD_W-1:0] count_steps(logic [MAX_MSG_FLITS:0] room);
-    logic [CRD_W-1:0] count;
-    count = '0;
-    for (int unsigned step = 1; step <= MAX_MSG_FLITS; step++) begin
-      count += CRD_W'(room[step]);
-    end
-    return count;
-  endfunction
-
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     if (cls == int'(CLS_REQ)) begin : g_req
       assign room_o[cls] = room_req;
     end else begin : g_other
       assign room_o[cls] = room_any;
     end
-    assign shared_o[cls] = count_steps(room_o[cls]);
   end
 
   assign ded_o = ded_left;
@@ -292,7 +280,7 @@ module csw_egress_credit
   `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))
   `CSW_ASSERT(SpendHeld, spend_any |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
   `CSW_ASSERT(SpendOnlyUp, spend_any |-> link_up_i)
-  `CSW_ASSERT(PendIsSpent, pend_i != '0 |-> spend_i == pend_i)
+  `CSW_ASSERT(PendIsSpent, pend_i != '0 && link_up_i |-> spend_i == pend_i)
   `CSW_ASSERT(ReserveSubHeld, reserve_sub_i |-> reserve_q != '0)
   `CSW_ASSERT(ZeroWhileDown,
               !link_up_i |=> ded_q == '0 && prot_q == '0 && gen_q == '0 && reserve_q == '0)

@@ -14,8 +14,7 @@ module csw_egress_gen
   import csw_pkg::*;
 #(
     parameter int unsigned VCS_PER_CLASS = 2,
-    localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
-    localparam int unsigned CRD_W = 7
+    localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +31,7 @@ module csw_egress_gen
     // Room on tx
     input logic [    NUM_VCS-1:0]            vc_free_i,
     input logic [    NUM_VCS-1:0]            ded_i,
-    input logic [NUM_CLASSES-1:0][CRD_W-1:0] shared_i,
+    input logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_i,
 
     // Offer per class
     output logic [NUM_CLASSES-1:0] req_o,
@@ -167,13 +166,24 @@ module csw_egress_gen
   // Heads that fit
   logic [NUM_QUEUES-1:0] fits;
 
+  // A head of len payload flits needs len shared credits besides a free
+  // VC's dedicated one, or len + 1 without, read from the room flags
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_fit
-    logic [CRD_W-1:0] need;
-    logic [CRD_W-1:0] have;
+    logic [MAX_MSG_FLITS:0] room;
+    logic [MAX_MSG_FLITS:0] need_len;
+    logic enough;
 
-    assign need = CRD_W'(head[queue].hdr.len) + 1'b1;
-    assign have = shared_i[head[queue].cls] + CRD_W'(free_ded[head[queue].cls]);
-    assign fits[queue] = head_valid[queue] && free_any[head[queue].cls] && need <= have;
+    assign room = room_i[head[queue].cls];
+    assign need_len = free_ded[head[queue].cls] ? room : room >> 1;
+
+    always_comb begin
+      enough = 1'b0;
+      for (int unsigned step = 0; step <= MAX_MSG_FLITS; step++) begin
+        enough |= head[queue].hdr.len == LEN_W'(step) && need_len[step];
+      end
+    end
+
+    assign fits[queue] = head_valid[queue] && free_any[head[queue].cls] && enough;
   end
 
   // Pick per class
