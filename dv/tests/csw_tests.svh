@@ -536,6 +536,7 @@ class csw_tests extends csw_tests_coh;
 
   // Block reset alone in mid-traffic
   task test_reset_mid();
+    random_agents = 2;
     run_random(800, 10, 8, 0);
     void'(env.start_reset(3 + env.rng.below(4)));
     for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b1;
@@ -543,6 +544,11 @@ class csw_tests extends csw_tests_coh;
     wait_links_up();
     check_errors();
     apb_expect(env.reg_route[5], 0, '1, "ROUTE after reset");
+    // The filter is back in broadcast mode with an empty agent table
+    if (cfg.filter_present) begin
+      apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after reset");
+      apb_expect(env.reg_agent[0], 32'h0, '1, "AGENT[0] after reset");
+    end
     program_routes();
     for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b0;
     wait_cycles(1500);
