@@ -16,7 +16,7 @@ VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 16384
 COHERENT_SF_ENTRIES ?= 131072
 MAX32_FABRIC ?= 1
-MAX32_SF_ENTRIES ?= 0
+MAX32_SF_ENTRIES ?= 524288
 
 DV_BUILDS ?= coherent min8 pooling max32 ms16
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
@@ -27,7 +27,7 @@ DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX3
                    -GSF_ENTRIES=$(MAX32_SF_ENTRIES) -GNUM_AGENTS=32
 
 # The builds with a filter, which also run the coherent tests
-DV_COH_BUILDS := coherent min8
+DV_COH_BUILDS := coherent min8 max32
 DV_COH_TESTS := ^(coh_|perf_filter_rate$$)
 
 # Multistage fabric: the pooling build, and 16 ports with one VC per class
@@ -77,11 +77,14 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # The whole list in all five builds is past the two-core CI budget, so CI
 # runs a subset in the 32-port corner and in the 16-port multistage build,
 # chosen to cover every class and VC, multi-flit data, reset, errors,
-# ordering, fences and the figures. make dv-test-full runs every test in
-# every build.
+# ordering, fences and the figures, and in the 32-port corner also snoop
+# multicast to many ports, a snoop copy waiting for a port without credit, a
+# back-invalidate while the victim's sharer has its request channels full,
+# and tracker timeouts. make dv-test-full runs every test in every build.
 DV_CI_TESTS_max32 := smoke multiflit contiguity random_heavy reset_mid credit_relink \
                      err_unroutable order_full protected_pool fab_fence_each fab_all_pairs \
-                     perf_latency perf_throughput
+                     perf_latency perf_throughput \
+                     coh_flows coh_zero_credit coh_bi_reqfull coh_timeout
 DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
                     fab_all_pairs perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
@@ -99,12 +102,13 @@ dv-test-full: $(DV_RUN_DEPS)
 
 # Coherent tests and the filter rate in the builds with a filter
 dv-coh: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
 	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
 
-# Zero-load latency and saturation throughput against the requirements, and
-# single-flit saturation throughput in the coherent build for information.
-# The 32-port corner has no figure of its own.
+# Zero-load latency and saturation throughput against the requirements,
+# single-flit saturation throughput in the coherent build for information,
+# and the caching-read latency and filter rate in the coherent build with its
+# filter. The 32-port corner has no figure of its own.
 DV_PERF_BUILDS ?= $(filter-out max32,$(DV_BUILDS))
 dv-perf: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_PERF_BUILDS)
