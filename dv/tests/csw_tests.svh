@@ -674,8 +674,7 @@ class csw_tests extends csw_tests_coh;
     end
   endtask
 
-  // Zero-load latency of a single-flit request that no slice handles, and
-  // in a build with a filter that of a caching read through its slice
+  // Zero-load latency of a single-flit request that no slice handles
   task test_perf_latency();
     int worst;
     int best;
@@ -694,12 +693,6 @@ class csw_tests extends csw_tests_coh;
              target > 0 ? $sformatf("at most %0d", target) : "none set");
     if (target > 0 && worst > target) begin
       csw_log::error($sformatf("zero-load latency %0d cycles, target at most %0d", worst, target));
-    end
-    if (cfg.filter_present) begin
-      wait_init_done();
-      measure_latency(OP_RD_SHARED, worst, best);
-      $display("Zero-load latency of a caching read held for its slice: %0d cycles (min %0d), no target",
-               worst, best);
     end
     end_checks();
   endtask
