@@ -10,4 +10,5 @@ dv/formal/csw_fifo_props.sv
 dv/formal/csw_rr_arb_props.sv
 dv/formal/csw_order_props.sv
 dv/formal/csw_egress_buf_props.sv
+dv/formal/csw_trk_props.sv
 dv/formal/csw_formal_bind.sv

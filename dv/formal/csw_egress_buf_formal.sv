@@ -37,7 +37,7 @@ module csw_egress_buf_formal
   logic [ FLIT_W-1:0] read_data;
   logic [ PORT_W-1:0] read_src;
   logic [NUM_VCS-1:0] nonempty;
-  logic [  LEN_W-1:0] head_len [NUM_VCS];
+  logic [  LEN_W-1:0] head_len  [NUM_VCS];
 
   csw_egress_buf #(
       .NUM_VCS(NUM_VCS),
@@ -86,10 +86,10 @@ module csw_egress_buf_formal
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= '0;
+      used_q   <= '0;
       popped_q <= 1'b0;
     end else begin
-      used_q <= used_q + (COUNT_W + 1)'(write_i) - (COUNT_W + 1)'(pop_i != '0);
+      used_q   <= used_q + (COUNT_W + 1)'(write_i) - (COUNT_W + 1)'(pop_i != '0);
       popped_q <= pop_i != '0;
     end
   end

@@ -6,9 +6,9 @@
 module csw_egress_buf_props
   import csw_pkg::*;
 #(
-    parameter int unsigned NUM_VCS = 2,
-    parameter int unsigned FLIT_W  = 8,
-    parameter int unsigned SLOTS   = 4,
+    parameter  int unsigned NUM_VCS = 2,
+    parameter  int unsigned FLIT_W  = 8,
+    parameter  int unsigned SLOTS   = 4,
     localparam int unsigned COUNT_W = $clog2(SLOTS + 1)
 ) (
     input logic               clk_i,
@@ -24,7 +24,7 @@ module csw_egress_buf_props
     input logic [ FLIT_W-1:0] read_data_o,
     input logic [ PORT_W-1:0] read_src_o,
     input logic [NUM_VCS-1:0] nonempty_o,
-    input logic [  LEN_W-1:0] head_len_o[NUM_VCS]
+    input logic [  LEN_W-1:0] head_len_o  [NUM_VCS]
 );
 
   // Flits queued per VC, from push and pop alone
@@ -39,8 +39,8 @@ module csw_egress_buf_props
       end
     end
 
-    NonemptyIffQueued : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        nonempty_o[vc] == (queued_q[vc] != '0));
+    NonemptyIffQueued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) nonempty_o[vc] == (queued_q[vc] != '0));
   end
 
 `ifdef FORMAL
@@ -95,17 +95,19 @@ module csw_egress_buf_props
           end
         end
         data_q <= write_data_i;
-        src_q <= write_src_i;
-        len_q <= write_len_i;
+        src_q  <= write_src_i;
+        len_q  <= write_len_i;
       end
     end
   end
 
-  WatchedInside : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !watching_q || ahead_q < queued_watched);
-  WatchedHeadLen : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  WatchedInside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !watching_q || ahead_q < queued_watched);
+  WatchedHeadLen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(watching_q && ahead_q == '0) || head_len == len_q);
-  WatchedReadIntact : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  WatchedReadIntact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !check_read_q || (read_data_o == data_q && read_src_o == src_q));
 
 `else
@@ -155,14 +157,19 @@ module csw_egress_buf_props
       head = model[vc].size() != 0 ? model[vc][0] : '0;
     end
 
-    HeadLenAsPushed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    HeadLenAsPushed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         model_nonempty[vc] |-> head_len_o[vc] == head.len);
   end
 
-  PopHasFlit : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (pop_i & ~model_nonempty) == '0);
-  ReadAsPushed : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_read_i |=> read_data_o == $past(popped.data) && read_src_o == $past(popped.src));
+  PopHasFlit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pop_i & ~model_nonempty) == '0);
+  ReadAsPushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_read_i |=> read_data_o == $past(
+      popped.data
+  ) && read_src_o == $past(
+      popped.src
+  ));
 
 `endif
 

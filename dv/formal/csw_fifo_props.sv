@@ -4,8 +4,8 @@
 // follows one word that its wrapper picks (watch_i), and the simulator
 // follows every word with a model queue.
 module csw_fifo_props #(
-    parameter int unsigned DEPTH = 2,
-    parameter int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 2,
+    parameter  int unsigned WIDTH = 8,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic             clk_i,
@@ -36,10 +36,14 @@ module csw_fifo_props #(
     end
   end
 
-  HeldInRange : assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= (CNT_W + 1)'(DEPTH));
-  CountIsHeld : assert property (@(posedge clk_i) disable iff (!rst_ni) (CNT_W + 1)'(count_o) == held_q);
-  ValidIffHeld : assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == (held_q != '0));
-  ReadyIffRoom : assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o == (held_q != (CNT_W + 1)'(DEPTH)));
+  HeldInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= (CNT_W + 1)'(DEPTH));
+  CountIsHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (CNT_W + 1)'(count_o) == held_q);
+  ValidIffHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == (held_q != '0));
+  ReadyIffRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o == (held_q != (CNT_W + 1)'(DEPTH)));
 
 `ifdef FORMAL
 
@@ -72,8 +76,10 @@ module csw_fifo_props #(
     end
   end
 
-  WatchedInside : assert property (@(posedge clk_i) disable iff (!rst_ni) !watching_q || ahead_q < held_q);
-  WatchedLeavesIntact : assert property (@(posedge clk_i) disable iff (!rst_ni) !watched_leaves || data_o == value_q);
+  WatchedInside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !watching_q || ahead_q < held_q);
+  WatchedLeavesIntact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !watched_leaves || data_o == value_q);
 
 `else
 
@@ -98,7 +104,8 @@ module csw_fifo_props #(
     expected = model.size() != 0 ? model[0] : '0;
   end
 
-  WordsInOrder : assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> model.size() != 0 && data_o == expected);
+  WordsInOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> model.size() != 0 && data_o == expected);
 
 `endif
 

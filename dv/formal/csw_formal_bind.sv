@@ -67,3 +67,17 @@ bind csw_egress_buf csw_egress_buf_props #(
     .nonempty_o  (nonempty_o),
     .head_len_o  (head_len_o)
 );
+
+bind csw_trk csw_trk_props u_trk_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .valid_q      (valid_q),
+    .entry_q      (entry_q),
+    .alloc_i      (alloc_i),
+    .alloc_entry_i(alloc_entry_i),
+    .free_idx_o   (free_idx_o),
+    .upd_i        (upd_i),
+    .upd_idx_i    (upd_idx_i),
+    .upd_entry_i  (upd_entry_i),
+    .close_i      (close_i)
+);

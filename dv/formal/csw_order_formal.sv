@@ -184,7 +184,7 @@ module csw_order_formal
         inside_q[e] <= inside_q[e] + COUNT_W'(gnt_valid_i && gnt_idx_i == ORDER_IDX_W'(e)) -
             COUNT_W'(departing[e]);
         if (opening[e]) begin
-          hold_q[e] <= open_hold_i[e >= ORDER_PER_CLASS];
+          hold_q[e] <= open_hold_i[e>=ORDER_PER_CLASS];
         end else if (unhold_i[e]) begin
           hold_q[e] <= 1'b0;
         end
@@ -239,20 +239,25 @@ module csw_order_formal
   end
 
   for (genvar e = 0; e < ORDER_ENTRIES; e++) begin : g_check
-    OpenOnIdle : assert property (@(posedge clk_i) disable iff (!rst_n) !opening[e] || !in_use[e]);
+    OpenOnIdle :
+    assert property (@(posedge clk_i) disable iff (!rst_n) !opening[e] || !in_use[e]);
 
     localparam int unsigned CLASS_END = e < ORDER_PER_CLASS ? ORDER_PER_CLASS : ORDER_ENTRIES;
     for (genvar f = e + 1; f < CLASS_END; f++) begin : g_other
-      KeysApart : assert property (@(posedge clk_i) disable iff (!rst_n)
+      KeysApart :
+      assert property (@(posedge clk_i) disable iff (!rst_n)
           !(in_use[e] && in_use[f] && key_domain_q[e] == key_domain_q[f] && key_dst_q[e] == key_dst_q[f]));
     end
 
-    CountExact : assert property (@(posedge clk_i) disable iff (!rst_n)
+    CountExact :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         u_order.count_q[e] == waiting_q[e] + inside_q[e] + COUNT_W'(u_order.depart_q[e]) +
         COUNT_W'(u_order.discard_q[e]));
-    GrantedExact : assert property (@(posedge clk_i) disable iff (!rst_n)
+    GrantedExact :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         u_order.granted_q[e] == inside_q[e] + COUNT_W'(u_order.depart_q[e]));
-    KeyKept : assert property (@(posedge clk_i) disable iff (!rst_n)
+    KeyKept :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         !in_use[e] || (u_order.port_q[e] == key_port_q[e] &&
         u_order.domain_q[e] == key_domain_q[e] && u_order.dst_q[e] == key_dst_q[e]));
   end

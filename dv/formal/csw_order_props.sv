@@ -5,22 +5,22 @@
 module csw_order_props
   import csw_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 9,
+    parameter  int unsigned COUNT_W  = 9,
     localparam int unsigned NUM_INCS = 2
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic [ORDER_ENTRIES-1:0] live,
-    input logic [     DOMAIN_W-1:0] domain_q [ORDER_ENTRIES],
-    input logic [       NODE_W-1:0] dst_q    [ORDER_ENTRIES],
-    input logic [       PORT_W-1:0] port_q   [ORDER_ENTRIES],
-    input logic [       PATH_W-1:0] path_q   [ORDER_ENTRIES],
-    input logic [      COUNT_W-1:0] count_q  [ORDER_ENTRIES],
-    input logic [      COUNT_W-1:0] granted_q[ORDER_ENTRIES],
+    input logic [     DOMAIN_W-1:0] domain_q   [ORDER_ENTRIES],
+    input logic [       NODE_W-1:0] dst_q      [ORDER_ENTRIES],
+    input logic [       PORT_W-1:0] port_q     [ORDER_ENTRIES],
+    input logic [       PATH_W-1:0] path_q     [ORDER_ENTRIES],
+    input logic [      COUNT_W-1:0] count_q    [ORDER_ENTRIES],
+    input logic [      COUNT_W-1:0] granted_q  [ORDER_ENTRIES],
     input logic [ORDER_ENTRIES-1:0] depart_q,
     input logic [ORDER_ENTRIES-1:0] discard_q,
     input logic [     NUM_INCS-1:0] inc_valid_i,
-    input logic [  ORDER_IDX_W-1:0] inc_idx_i[NUM_INCS],
+    input logic [  ORDER_IDX_W-1:0] inc_idx_i  [     NUM_INCS],
     input logic                     gnt_valid_i,
     input logic [  ORDER_IDX_W-1:0] gnt_idx_i
 );
@@ -42,15 +42,18 @@ module csw_order_props
       granted_down = (COUNT_W + 1)'(depart_q[e]);
     end
 
-    CountNoWrap : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    CountNoWrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         count_up <= COUNT_MAX && (COUNT_W + 1)'(count_q[e]) >= count_down);
-    GrantedNoWrap : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    GrantedNoWrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         granted_up <= COUNT_MAX && (COUNT_W + 1)'(granted_q[e]) >= granted_down);
 
     // Later live entries of the class
     localparam int unsigned CLASS_END = e < ORDER_PER_CLASS ? ORDER_PER_CLASS : ORDER_ENTRIES;
     for (genvar f = e + 1; f < CLASS_END; f++) begin : g_other
-      LiveKeysApart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      LiveKeysApart :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
           !(live[e] && live[f] && domain_q[e] == domain_q[f] && dst_q[e] == dst_q[f]));
     end
 
@@ -58,9 +61,9 @@ module csw_order_props
     // The key, port and path of the cycle before
     logic was_live_q, was_pinned_q;
     logic [DOMAIN_W-1:0] last_domain_q;
-    logic [NODE_W-1:0] last_dst_q;
-    logic [PORT_W-1:0] last_port_q;
-    logic [PATH_W-1:0] last_path_q;
+    logic [  NODE_W-1:0] last_dst_q;
+    logic [  PORT_W-1:0] last_port_q;
+    logic [  PATH_W-1:0] last_path_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -80,15 +83,25 @@ module csw_order_props
       end
     end
 
-    PinKept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    PinKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !was_live_q || (port_q[e] == last_port_q && domain_q[e] == last_domain_q && dst_q[e] == last_dst_q));
-    PathKept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    PathKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !was_pinned_q || path_q[e] == last_path_q);
 `else
-    PinKept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        live[e] |=> $stable(port_q[e]) && $stable(domain_q[e]) && $stable(dst_q[e]));
-    PathKept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        granted_q[e] != '0 |=> $stable(path_q[e]));
+    PinKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live[e] |=> $stable(
+        port_q[e]
+    ) && $stable(
+        domain_q[e]
+    ) && $stable(
+        dst_q[e]
+    ));
+    PathKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) granted_q[e] != '0 |=> $stable(
+        path_q[e]
+    ));
 `endif
   end
 

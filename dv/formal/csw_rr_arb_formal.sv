@@ -59,7 +59,8 @@ module csw_rr_arb_formal #(
       end
     end
 
-    GrantedWithinN : assert property (@(posedge clk_i) disable iff (!rst_n) cycles_q[i] < N);
+    GrantedWithinN :
+    assert property (@(posedge clk_i) disable iff (!rst_n) cycles_q[i] < N);
   end
 
   logic unused_idx;

@@ -28,16 +28,21 @@ module csw_rr_arb_props #(
       end
     end
 
-    WaitBounded : assert property (@(posedge clk_i) disable iff (!rst_ni) waited_q[i] < WAIT_W'(N));
+    WaitBounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) waited_q[i] < WAIT_W'(N));
 
 `ifndef FORMAL
-    LastWaitGranted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    LastWaitGranted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         req_i[i] && waited_q[i] == WAIT_W'(N - 1) |-> gnt_o[i]);
 `endif
   end
 
-  GrantOneHot : assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & (gnt_o - 1'b1)) == '0);
-  GrantToRequest : assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0);
-  GrantWhenRequest : assert property (@(posedge clk_i) disable iff (!rst_ni) any_o == (req_i != '0) && (gnt_o != '0) == any_o);
+  GrantOneHot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & (gnt_o - 1'b1)) == '0);
+  GrantToRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0);
+  GrantWhenRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_o == (req_i != '0) && (gnt_o != '0) == any_o);
 
 endmodule
