@@ -72,3 +72,39 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	  --routed $(PNR_DIR)/$*/reports/asap7/$*/base/pnr_summary.rpt \
 	  --flow-status $$status --equiv "$$equiv" > $(PNR_DIR)/$*/summary.txt
 	@cat $(PNR_DIR)/$*/summary.txt
+
+# Gate level: the synthesized 8-port build in the top-level testbench, from
+# unknown register values, with the kit's cell models and without their
+# timing. syn/gate/csw_top_gate.sv stands in for csw_top and checks that every
+# control output is known once the reset is released.
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_PARAMS := NUM_PORTS=8 VCS_PER_CLASS=1 FLIT_W=256 FABRIC=0 SF_ENTRIES=0 NUM_AGENTS=4
+GATE_TEST ?= smoke
+GATE_SEED ?= 11
+GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+
+.PHONY: gate-test gate-synth
+
+gate-synth: SYNTH_PARAMS = $(GATE_PARAMS)
+gate-synth: SYNTH_UNITS =
+gate-synth: SYNTH_KEEP =
+gate-synth:
+	@mkdir -p $(GATE_DIR)/synth
+	$(call team_synth,$(SYNTH_F),csw_top,syn/csw.sdc,$(GATE_DIR)/synth) > $(GATE_DIR)/synth.log 2>&1
+
+gate-test:
+	@if [ ! -s $(GATE_DIR)/synth/netlist.v ]; then \
+	  echo "error: no netlist in $(GATE_DIR)/synth, run make gate-synth first" >&2; exit 1; \
+	fi
+	@if [ -z "$(GATE_CELL_MODELS)" ]; then \
+	  echo "error: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; \
+	fi
+	sed 's/^module csw_top(/module csw_top_netlist(/' $(GATE_DIR)/synth/netlist.v > $(GATE_DIR)/netlist.v
+	@{ echo "+incdir+rtl/pkg"; echo "+incdir+dv/tb"; echo "+incdir+dv/tests"; \
+	  echo "rtl/pkg/csw_pkg.sv"; echo "rtl/core/csw_sf_secded_pkg.sv"; \
+	  sed -n 's/^\(dv\/tb\/.*\.sv\)$$/\1/p' dv/tb.f; \
+	  echo "syn/gate/csw_top_gate.sv"; ls rtl/prim/models/*.sv; \
+	  for model in $(GATE_CELL_MODELS); do echo $$model; done; \
+	  echo "$(GATE_DIR)/netlist.v"; } > $(GATE_DIR)/gate.f
+	$(call team_sim,$(GATE_DIR)/gate.f,csw_tb,+test=$(GATE_TEST) +seed=$(GATE_SEED) +build=min8 dv/tb/csw_regs_dpi.c,$(GATE_SEED),\
+	  $(addprefix -G,$(GATE_PARAMS)) -I include -nospecify) 2>&1 | tee $(GATE_DIR)/$(GATE_TEST).log
