@@ -17,17 +17,25 @@ endif
 # reduced size.
 
 PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_slice_core \
-  csw_egress csw_err
+  csw_egress csw_err $(PNR_INGRESS_PARTS)
+
+# The ingress has 51,440 cells at the coherent build's parameters, so its
+# parts are laid out one by one, with the filter of the coherent build
+PNR_INGRESS_PARTS := csw_ingress_voq csw_ingress_rx csw_ingress_credit csw_ingress_err \
+  csw_route_compute csw_order_route
 PNR_DIR := $(BUILD_DIR)/pnr
 
 # Parameters of each block, NAME=VALUE words; the module defaults are the
 # coherent build's
 csw_slice_core_PNR_PARAMS := SF_ENTRIES=16384
+csw_order_route_PNR_PARAMS := FILTER=1
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for
 csw_order_PNR_UTILIZATION := 25
 csw_err_PNR_UTILIZATION := 5
+csw_route_compute_PNR_UTILIZATION := 20
+csw_order_route_PNR_UTILIZATION := 10
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
