@@ -17,7 +17,7 @@ endif
 # reduced size.
 
 PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_slice_core \
-  csw_egress csw_err $(PNR_INGRESS_PARTS)
+  csw_egress csw_err $(PNR_INGRESS_PARTS) csw_route_table csw_alloc csw_xbar
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
@@ -30,12 +30,17 @@ PNR_DIR := $(BUILD_DIR)/pnr
 csw_slice_core_PNR_PARAMS := SF_ENTRIES=16384
 csw_order_route_PNR_PARAMS := FILTER=1
 
+# Past 40,000 cells at 16 ports (47,945 and 77,801), so laid out at 8
+csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
+csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
+
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for
 csw_order_PNR_UTILIZATION := 25
 csw_err_PNR_UTILIZATION := 5
 csw_route_compute_PNR_UTILIZATION := 20
 csw_order_route_PNR_UTILIZATION := 10
+csw_xbar_PNR_UTILIZATION := 20
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
