@@ -16,18 +16,21 @@ endif
 # cells, so it is laid out unit by unit, and a unit past 40,000 cells at a
 # reduced size.
 
-PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_slice_core \
-  csw_egress csw_err $(PNR_INGRESS_PARTS) csw_route_table csw_alloc csw_xbar
+PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_egress csw_err \
+  $(PNR_INGRESS_PARTS) csw_route_table csw_alloc $(PNR_SLICE_PARTS) csw_xbar
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
 PNR_INGRESS_PARTS := csw_ingress_voq csw_ingress_rx csw_ingress_credit csw_ingress_err \
   csw_route_compute csw_order_route
+
+# The slice core has 164,268 cells even with a 16K-entry filter, so its parts
+# are laid out one by one too
+PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_sf_bank
 PNR_DIR := $(BUILD_DIR)/pnr
 
 # Parameters of each block, NAME=VALUE words; the module defaults are the
 # coherent build's
-csw_slice_core_PNR_PARAMS := SF_ENTRIES=16384
 csw_order_route_PNR_PARAMS := FILTER=1
 
 # Past 40,000 cells at 16 ports (47,945 and 77,801), so laid out at 8
@@ -41,6 +44,8 @@ csw_err_PNR_UTILIZATION := 5
 csw_route_compute_PNR_UTILIZATION := 20
 csw_order_route_PNR_UTILIZATION := 10
 csw_xbar_PNR_UTILIZATION := 20
+csw_sf_check_PNR_UTILIZATION := 25
+csw_slice_decide_PNR_UTILIZATION := 15
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
