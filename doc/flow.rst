@@ -130,11 +130,166 @@ count, the worst setup slack and the worst paths. The target needs
 ``FLOW_HOME`` to point at OpenROAD-flow-scripts, because the libraries are
 taken from its ASAP7 platform. It is not part of CI.
 
-``syn/config.mk`` holds the OpenROAD flow settings for the same design, with
-both corners and the macro views. The constraints in ``syn/csw.sdc`` use SDC
-commands that OpenROAD accepts. Every port except the clock and the reset has
-separate minimum and maximum delays, and the reset has a false path because
-it is released through the reset synchronizer.
+Built flat, the whole build with its four slices and their SRAM macros ran
+out of memory after 13 minutes. ``syn/syn.mk`` therefore has the ingress,
+egress and slice modules built apart (``SYNTH_KEEP``), each with the ports
+of its text, and the top is built around them. Each ingress and egress has
+its own port number, so every instance is still built, but one at a time.
+The run then peaks at 3.7 GB. Synthesis does not optimize across these
+borders, and it gives each side a guessed share of the period, so a path
+that crosses one reads longer than in a flat build.
+
+.. list-table:: ``make synth``, coherent build, slow corner, 2.5 ns
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells (registers)
+     - 2,421,694 (396,089)
+   * - cell and macro area
+     - 783,383 um\ :sup:`2`
+   * - one slice
+     - 200,180 cells, 32 ``fakeram7_256x256``, 8 ``fakeregfile_128x64``,
+       3 ``fakeregfile_64x64``
+   * - setup slack by the layout estimate
+     - -217 ps
+   * - worst setup slack with estimated wires
+     - -1,329 ps (egress, ``link_up`` into the buffer's head pick)
+   * - failing endpoints with estimated wires
+     - 60,897 ingress, 27,735 egress, 687 allocator, 197 slices
+   * - peak memory, wall time
+     - 3.7 GB, 42 minutes on the 8-core machine with other work running
+
+The layout estimate counts wires, the clock tree and port buffers. The
+slack with estimated wires uses ideal clocks and wire loads by fan-out,
+before any repair, so it is the more pessimistic of the two. Both miss
+2.5 ns, and the failing paths are listed as known issues.
+
+``make synth SYNTH_TOP=<module>`` synthesizes one module at its default
+parameters, which are the coherent build's, into ``build/synth-<module>/``.
+
+Constraints
+-----------
+
+The constraints in ``syn/csw.sdc`` use SDC commands that OpenROAD accepts.
+Every port except the clock and the reset has separate minimum and maximum
+delays (50 ps and a fifth of the period), and the reset has a false path
+because it is released through the reset synchronizer. The same file
+constrains a unit that is laid out alone, so its ports are timed as if they
+were ports of the switch.
+
+Layout
+------
+
+``make pnr`` takes each unit of ``PNR_BLOCKS`` in ``syn/syn.mk`` through
+these steps, in ``build/pnr/<module>/``:
+
+#. synthesis of the module at its parameters (``<module>_PNR_PARAMS``, by
+   default the coherent build's), with its inner stages kept for the
+   equivalence check;
+#. the OpenROAD flow scripts from floorplan to the final layout, on that
+   netlist, with ``syn/config.mk`` and ``syn/csw.sdc``, at the WC and BC
+   corners;
+#. ``syn/pnr_report.tcl``, which counts the signal nets without a routed
+   wire and the markers of the router's DRC report, and reads the worst
+   setup and hold slack at each corner from the extracted parasitics;
+#. the equivalence checker, which proves the routed netlist (without fill,
+   tap and decap cells) equal to the module's RTL.
+
+A unit passes when every net is routed, there is no DRC marker, no slack is
+negative at either corner and the proof holds. A figure that is missing
+fails the unit. ``make pnr-<module>`` runs one unit, and ``make pnr`` runs
+them all and fails if one does not pass. ``build/pnr/summary.rpt`` has one
+line per unit: module, parameters, cells after synthesis, unrouted nets,
+DRC markers, setup and hold slack at WC, the same at BC, the equivalence
+result and the verdict. The flow runs with three threads
+(``PNR_THREADS``).
+
+The coherent build, at 2.4 million cells, is far too large to lay out whole
+here, so the units are laid out one by one. A unit with more than 40,000
+cells is laid out at reduced parameters or as its parts. Two settings differ
+from the flow's defaults, and both hold for every unit:
+
+* Pins take every track (``PLACE_PINS_ARGS``). Several units have more port
+  bits than the perimeter of a die sized by their logic has places for at
+  every second track. Where even that is too few, the unit gets a lower
+  core utilization (``<module>_PNR_UTILIZATION``).
+* Hold is repaired once more after the clock tree (``syn/post_cts.tcl``),
+  with no cap on the number of buffers. A unit alone has its inputs timed
+  from the clock source while its registers and macro pins sit behind the
+  clock tree, about 100 ps later, so every input bit of a wide RAM write
+  port needs a hold buffer, far more than the flow's own pass allows.
+
+.. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Cells
+     - Unrouted
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Equivalence
+   * - ``csw_egress_buf``
+     - coherent
+     - 5,005
+     - 0
+     - 0
+     - +1,061 ps
+     - +80 ps
+     - +1,558 ps
+     - +29 ps
+     - proved
+   * - ``csw_order``
+     - coherent
+     - 2,661
+     - 0
+     - 0
+     - +946 ps
+     - +39 ps
+     - +1,236 ps
+     - +37 ps
+     - proved
+PNR_ROWS
+Not laid out yet: ``csw_ingress`` (51,440 cells at the coherent build's
+parameters, past 40,000, and not yet split), ``csw_alloc`` (47,945),
+``csw_coh_net`` (87,821), the multistage fabric's element ``csw_fab_elem``
+(182,627 in the pooling build), the crossbar, the route table, the slice
+as a whole, and the two builds as wholes.
+
+Gate level
+----------
+
+``make gate-synth`` synthesizes the 8-port build without its filter (8
+ports, one VC per class, 256-bit flits, flat crossbar) into
+``build/gate/synth/``, and ``make gate-test`` runs that netlist in the
+top-level testbench (``GATE_TEST``, ``smoke`` by default, seed
+``GATE_SEED``). The simulator uses the ASAP7 cell models of the flow's
+platform without their timing (``-nospecify``) and the RAM macro models of
+``rtl/prim/models``. ``syn/gate/csw_top_gate.sv`` stands in for
+``csw_top``: it maps the testbench's port arrays onto the netlist's vectors
+and asserts that every control output (``link_ready_o``, ``rx_crd_valid_o``,
+``tx_valid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``) is 0 or 1 at
+every rising edge once the reset is released. Every register starts
+unknown, because the run has no random start state.
+
+.. list-table:: Gate level, 8-port build
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make gate-synth``
+     - 378,536 cells, 60,693 registers; the layout estimate meets 2.5 ns
+       with 77 ps to spare, the worst slack with estimated wires is -360 ps
+   * - ``make gate-test`` (``smoke``, seed 11)
+     - passes: 385 cycles, 40 messages delivered as the model predicts,
+       none lost, and no control output unknown out of reset
+
+Only ``smoke`` has been run at gate level. The coherent and pooling builds
+and the builds with a filter have not been simulated as netlists.
 
 Mutants
 -------
