@@ -112,6 +112,9 @@ help:
 	@echo "make elab        the synthesis tool refuses latches, loops and bad nets"
 	@echo "make test        unit tests, then top-level tests, with one closing count"
 	@echo "make synth       full-size synthesis of csw_coherent at the slow corner (not in CI)"
+	@echo "make pnr         units placed, routed and proved equal to their RTL (not in CI)"
+	@echo "make gate-synth  synthesis of the 8-port build for the gate-level run (not in CI)"
+	@echo "make gate-test   one top-level test of that netlist from X (not in CI)"
 	@echo "make model       protocol model checks (not in CI)"
 	@echo "make compile     the simulator compiles the RTL of every lint build"
 	@echo "make mutants     run the mutant table rows of MUTANT_UNITS"
@@ -235,6 +238,7 @@ $(addprefix compile-,$(LINT_BUILDS)): compile-%:
 # are then its parameters), whose reports go to a folder of their own
 SYNTH_TOP ?= csw_coherent
 SYNTH_DIR := $(BUILD_DIR)/synth$(if $(filter-out csw_coherent,$(SYNTH_TOP)),-$(SYNTH_TOP))
+-include syn/syn.mk
 
 synth:
 	$(call require,tools/tools.mk)
