@@ -763,6 +763,11 @@ and header. When several errors occur in one cycle all are counted. The one
 captured is the one from the lowest-numbered rx port, then the lowest tx
 port, then the slices.
 
+Poisoned data is logged when its header is received with credit and is not
+dropped as malformed or unroutable, whatever happens to the rest of the
+message. A poisoned message cut short by its link going down is therefore
+logged once, though it is never delivered.
+
 Registers
 ---------
 
