@@ -122,6 +122,10 @@ module csw_egress_buf_props
   flit_t model[NUM_VCS][$];
   flit_t popped;
   logic [NUM_VCS-1:0] model_nonempty;
+  logic [FLIT_W+PORT_W-1:0] taken, read_out;
+
+  assign taken = {popped.data, popped.src};
+  assign read_out = {read_data_o, read_src_o};
 
   always_comb begin
     popped = '0;
@@ -165,11 +169,7 @@ module csw_egress_buf_props
   PopHasFlit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pop_i & ~model_nonempty) == '0);
   ReadAsPushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_read_i |=> read_data_o == $past(
-      popped.data
-  ) && read_src_o == $past(
-      popped.src
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_read_i |=> read_out == $past(taken));
 
 `endif
 

@@ -20,6 +20,8 @@ module csw_fifo_props #(
     input logic [CNT_W-1:0] count_o
 );
 
+  localparam logic [CNT_W:0] FULL = (CNT_W + 1)'(DEPTH);
+
   logic push, pop;
 
   assign push = valid_i && ready_o;
@@ -37,13 +39,13 @@ module csw_fifo_props #(
   end
 
   HeldInRange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= (CNT_W + 1)'(DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= FULL);
   CountIsHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (CNT_W + 1)'(count_o) == held_q);
   ValidIffHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == (held_q != '0));
   ReadyIffRoom :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o == (held_q != (CNT_W + 1)'(DEPTH)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o == (held_q != FULL));
 
 `ifdef FORMAL
 
@@ -86,6 +88,7 @@ module csw_fifo_props #(
   // Every word against a model queue
   logic [WIDTH-1:0] model[$];
   logic [WIDTH-1:0] expected;
+  logic in_order;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,10 +105,11 @@ module csw_fifo_props #(
 
   always_comb begin
     expected = model.size() != 0 ? model[0] : '0;
+    in_order = model.size() != 0 && data_o == expected;
   end
 
   WordsInOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> model.size() != 0 && data_o == expected);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> in_order);
 
 `endif
 

@@ -197,7 +197,8 @@ module csw_order_formal
   always_comb begin
     for (int unsigned e = 0; e < ORDER_ENTRIES; e++) begin
       assume (incs[e] == '0 || u_order.live[e] || opening[e]);
-      assume ((COUNT_W + 1)'(waiting_q[e]) + (COUNT_W + 1)'(inside_q[e]) + (COUNT_W + 1)'(incs[e]) <=
+      assume ((COUNT_W + 1)'(waiting_q[e]) + (COUNT_W + 1)'(inside_q[e]) +
+              (COUNT_W + 1)'(incs[e]) <=
               (COUNT_W + 1)'(LIMIT_COUNT));
       assume (!(gnt_valid_i && gnt_idx_i == ORDER_IDX_W'(e)) ||
               (waiting_q[e] != '0 && (!pinned[e] || gnt_path_i == path[e])));
@@ -221,7 +222,8 @@ module csw_order_formal
         depart[p].valid = 1'b1;
         depart[p].src_port = PORT_W'(0);
         depart[p].egr_port = PORT_W'(p);
-        depart[p].hdr.opcode = depart_idx_i[p] >= ORDER_IDX_W'(ORDER_PER_CLASS) ? OP_WR_POSTED : OP_RD_SHARED;
+        depart[p].hdr.opcode = depart_idx_i[p] >= ORDER_IDX_W'(ORDER_PER_CLASS) ?
+            OP_WR_POSTED : OP_RD_SHARED;
         depart[p].hdr.ordered = 1'b1;
         depart[p].hdr.domain = key_domain_q[depart_idx_i[p]];
         depart[p].hdr.dst_id = key_dst_q[depart_idx_i[p]];
@@ -246,7 +248,8 @@ module csw_order_formal
     for (genvar f = e + 1; f < CLASS_END; f++) begin : g_other
       KeysApart :
       assert property (@(posedge clk_i) disable iff (!rst_n)
-          !(in_use[e] && in_use[f] && key_domain_q[e] == key_domain_q[f] && key_dst_q[e] == key_dst_q[f]));
+          !(in_use[e] && in_use[f] && key_domain_q[e] == key_domain_q[f] &&
+            key_dst_q[e] == key_dst_q[f]));
     end
 
     CountExact :

@@ -57,51 +57,45 @@ module csw_order_props
           !(live[e] && live[f] && domain_q[e] == domain_q[f] && dst_q[e] == dst_q[f]));
     end
 
+    // Key and egress port of the entry, and whether it is pinned
+    localparam int unsigned PIN_W = DOMAIN_W + NODE_W + PORT_W;
+    logic [PIN_W-1:0] pin;
+    logic [PATH_W-1:0] path;
+    logic pinned;
+
+    assign pin = {domain_q[e], dst_q[e], port_q[e]};
+    assign path = path_q[e];
+    assign pinned = granted_q[e] != '0;
+
 `ifdef FORMAL
-    // The key, port and path of the cycle before
+    // The pin and path of the cycle before
     logic was_live_q, was_pinned_q;
-    logic [DOMAIN_W-1:0] last_domain_q;
-    logic [  NODE_W-1:0] last_dst_q;
-    logic [  PORT_W-1:0] last_port_q;
-    logic [  PATH_W-1:0] last_path_q;
+    logic [ PIN_W-1:0] last_pin_q;
+    logic [PATH_W-1:0] last_path_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        was_live_q <= 1'b0;
+        was_live_q   <= 1'b0;
         was_pinned_q <= 1'b0;
-        last_domain_q <= '0;
-        last_dst_q <= '0;
-        last_port_q <= '0;
-        last_path_q <= '0;
+        last_pin_q   <= '0;
+        last_path_q  <= '0;
       end else begin
-        was_live_q <= live[e];
-        was_pinned_q <= granted_q[e] != '0;
-        last_domain_q <= domain_q[e];
-        last_dst_q <= dst_q[e];
-        last_port_q <= port_q[e];
-        last_path_q <= path_q[e];
+        was_live_q   <= live[e];
+        was_pinned_q <= pinned;
+        last_pin_q   <= pin;
+        last_path_q  <= path_q[e];
       end
     end
 
     PinKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !was_live_q || (port_q[e] == last_port_q && domain_q[e] == last_domain_q && dst_q[e] == last_dst_q));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !was_live_q || pin == last_pin_q);
     PathKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !was_pinned_q || path_q[e] == last_path_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !was_pinned_q || path == last_path_q);
 `else
     PinKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) live[e] |=> $stable(
-        port_q[e]
-    ) && $stable(
-        domain_q[e]
-    ) && $stable(
-        dst_q[e]
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live[e] |=> $stable(pin));
     PathKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) granted_q[e] != '0 |=> $stable(
-        path_q[e]
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pinned |=> $stable(path));
 `endif
   end
 

@@ -42,7 +42,9 @@ module csw_rr_arb_props #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & (gnt_o - 1'b1)) == '0);
   GrantToRequest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0);
-  GrantWhenRequest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) any_o == (req_i != '0) && (gnt_o != '0) == any_o);
+  AnyIffRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_o == (req_i != '0));
+  GrantIffAny :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o != '0) == any_o);
 
 endmodule

@@ -33,19 +33,20 @@ module csw_trk_props
         entry_q[e]
     ) && !(upd_i && close_i && upd_idx_i == TRK_IDX_W'(e));
     assign alloc_clash[e] = stays && entry_q[e].line == alloc_entry_i.line;
-    assign upd_clash[e] = stays && upd_idx_i != TRK_IDX_W'(e) && entry_q[e].line == upd_entry_i.line;
+    assign upd_clash[e] = stays && upd_idx_i != TRK_IDX_W'(e) &&
+        entry_q[e].line == upd_entry_i.line;
   end
 
+  // Entries that become blocking in this cycle
+  logic alloc_blocks, upd_blocks;
+
+  assign alloc_blocks = alloc_i && blocking(alloc_entry_i);
+  assign upd_blocks   = upd_i && !close_i && blocking(upd_entry_i) && !blocking(entry_q[upd_idx_i]);
+
   AllocOwnsLine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i && blocking(
-      alloc_entry_i
-  ) |-> alloc_clash == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_blocks |-> alloc_clash == '0);
   UpdateOwnsLine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i && !close_i && blocking(
-      upd_entry_i
-  ) && !blocking(
-      entry_q[upd_idx_i]
-  ) |-> upd_clash == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_blocks |-> upd_clash == '0);
 
   logic unused;
   assign unused = ^free_idx_o;
