@@ -31,10 +31,17 @@ module csw_rr_arb_props #(
     WaitBounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) waited_q[i] < WAIT_W'(N));
 
-`ifndef FORMAL
+    // After N-1 grants to others the pointer has reached this request
+    logic last_wait;
+
+    assign last_wait = req_i[i] && waited_q[i] == WAIT_W'(N - 1);
+
+`ifdef FORMAL
     LastWaitGranted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_i[i] && waited_q[i] == WAIT_W'(N - 1) |-> gnt_o[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !last_wait || gnt_o[i]);
+`else
+    LastWaitGranted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) last_wait |-> gnt_o[i]);
 `endif
   end
 
