@@ -31,10 +31,17 @@ module csw_rr_arb_props #(
     WaitBounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) waited_q[i] < WAIT_W'(N));
 
-`ifndef FORMAL
+    // After N-1 grants to others the pointer has reached this request
+    logic last_wait;
+
+    assign last_wait = req_i[i] && waited_q[i] == WAIT_W'(N - 1);
+
+`ifdef FORMAL
     LastWaitGranted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_i[i] && waited_q[i] == WAIT_W'(N - 1) |-> gnt_o[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !last_wait || gnt_o[i]);
+`else
+    LastWaitGranted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) last_wait |-> gnt_o[i]);
 `endif
   end
 
@@ -42,7 +49,9 @@ module csw_rr_arb_props #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & (gnt_o - 1'b1)) == '0);
   GrantToRequest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0);
-  GrantWhenRequest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) any_o == (req_i != '0) && (gnt_o != '0) == any_o);
+  AnyIffRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_o == (req_i != '0));
+  GrantIffAny :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o != '0) == any_o);
 
 endmodule
