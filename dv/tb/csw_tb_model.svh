@@ -489,6 +489,17 @@ class csw_model;
       e.exp_vc = int'(h.domain) % cfg.vcs_per_class;
       // Unroutable now, unless the domain turns out to be pinned
       if (cands.size() == 0 && !surely_pinned) add_unroutable(g, 1'b1);
+      // A message that may wait is routed by the entry as it is when it
+      // leaves the queue, which may be a value written before its tail
+      if (g.may_wait) begin
+        int dst = int'(h.dst_id);
+        int later[$];
+        for (int i = 0; i < rt_from[dst].size(); i++) begin
+          if (rt_from[dst][i] <= msg.hdr_cycle || rt_from[dst][i] > cycle) continue;
+          candidates(rt_val[dst][i], later);
+          if (later.size() == 0) add_unroutable(g, 1'b1);
+        end
+      end
     end else begin
       foreach (cands[i]) e.ports[cands[i]] = 1'b1;
     end
