@@ -40,11 +40,18 @@ field of the following flit are kept in flops, so the header length at the
 head of every queue is known without a RAM read.
 
 The write slot is picked a cycle ahead: the lowest slot that is free and is
-not the one being written, registered. A slot freed in a cycle only joins the
-pick in the next one. That is early enough, because its buffer credit reaches
-the allocator two cycles later and no flit granted on it can arrive sooner.
-The tx pick reaches the buffer as one-hot push and pop vectors per VC, so
-within the cycle it only steers the pointer muxes and the RAM read address.
+not the one being written, registered. A popped slot goes back to the free
+map in the cycle after its pop and joins the pick in the cycle after that.
+That is early enough, because its buffer credit reaches the allocator two
+cycles after the pop and no flit granted on it can arrive sooner.
+
+Each queue keeps its head and its second slot in flops, with their ``len``
+fields and source ports, and the slot after the second is read from the
+next-pointer flops before the pop arrives. The tx pick reaches the buffer as
+one-hot push and pop vectors per VC, so within the cycle a pop only moves
+the second up in its own VC and steers the RAM read address. This keeps the
+pointer lookup out of the cycle of the pick, which is the longest path of
+the egress.
 
 The allocator reserves buffer room for each message it grants, so the egress
 never refuses a flit. It only asserts that a free slot exists and that the
@@ -142,8 +149,11 @@ the flag for ``len + 1`` flits, or ``len`` with the dedicated credit held, one
 threshold higher while the read stage holds a flit that takes shared credit.
 For example, a data header with ``len`` 1 on a VC without its dedicated
 credit, behind a read-stage flit that takes a protected credit, needs the
-flag for ``spare >= 3``. The generated-message queues get the same figure as
-a count saturated at 5.
+flag for ``spare >= 3``. The generated-message queues read the same flags,
+one threshold lower when a free VC of the class holds its dedicated credit.
+The read-stage flit moves the thresholds up even in the cycle the link goes
+down, so that ``link_up_i`` stays out of the front of the pick. Nothing is
+picked while the link is down, so this costs nothing.
 
 The counters themselves always hold exactly the credits the partner has
 granted and not yet seen used, so a started message never waits for credit,
@@ -265,9 +275,14 @@ muxes: the queue pointers, the RAM read address, the read stage and the tx
 register. After the pick only counters step by one or by ``len``, and the
 ``spare`` flags of the next cycle are selected from compares made before it.
 
-In the coherent build ``make synth`` gives these worst paths at the slow
-corner with ideal wires and no repair. The layout estimate of the same run
-meets 2.5 ns across the block with 40 ps to spare.
+The table below gives the worst paths of ``make synth`` of the coherent
+build at the slow corner with ideal wires and no repair, from a run made
+before the queue heads and seconds moved into flops. The layout estimate of
+that run met 2.5 ns across the block with 40 ps to spare. After the change,
+``make synth SYNTH_TOP=csw_egress`` (the unit alone, every input 500 ps
+late by ``syn/csw.sdc``) misses 2.5 ns by 100 ps on eight endpoints, the
+``spare`` counter and flags, from the fabric input, and its layout estimate
+meets 2.5 ns by 11 ps. The full build was not run again.
 
 .. list-table::
    :header-rows: 1

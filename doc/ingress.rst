@@ -119,6 +119,14 @@ second is read from the message-next pointers in the next cycle, and until
 then that read stands in for the second's flops, so no lookup sits behind
 the grant.
 
+The link of an appended message behind the old tail is registered and
+written into the message-next pointers one cycle after the append, which
+keeps the tail mux and the pointer decode out of the routing cycle. The
+next-cycle read of a new second looks through that register. No link is
+written behind a tail that leaves its VOQ (granted or timed out) in the
+cycle of the append, because it is not needed and the slot may join the
+error queue, whose own link must not meet a late one.
+
 A flit that is accepted with credit always finds a free slot, because the
 pools add up to the 64 slots and a credit is returned only after its flit
 has left the buffer or was dropped.
@@ -226,11 +234,23 @@ slices exist.
 Routing
 -------
 
-``csw_route_compute`` reads the route-table entry of ``dst_id`` in cycle
-t+1. A candidate is valid when its valid bit is set and its port is below
+A message is routed in cycle t+1, but its route-table entry is read in
+cycle t from the flit on ``rx_data_i`` and registered, so that the table mux
+does not sit in front of the VOQ append. Every flit is looked up, and only a
+header's entry is used.
+
+A route-table write in cycle t would only reach ``route_table_i`` in t+1, so
+the ingress also takes the write itself (``route_we_i``, ``route_index_i``,
+``route_entry_i``) and registers the written entry when the index matches.
+The routing in t+1 therefore sees the table as the interface specification
+gives it, including a write whose access phase ends in cycle t.
+
+In cycle t+1 ``csw_route_compute`` works on the registered entry. A
+candidate is valid when its valid bit is set and its port is below
 ``NUM_PORTS``. An unordered message takes the valid candidate with the
-highest ``egr_credit_i[port][class]``, ties to the lower candidate index.
-With no valid candidate the message is unroutable. Ordered request and data
+highest ``egr_credit_i[port][class]`` of that cycle, ties to the lower
+candidate index, with all six pairs of candidates compared at once. With no
+valid candidate the message is unroutable. Ordered request and data
 messages are routed with the ordering tracker, as below.
 
 Ordering tracker
@@ -443,10 +463,12 @@ Known limitations
 
    * - Item
      - Reason
-   * - the tracker lookup, the route-table read and the VOQ append sit in
-       one cycle, and no timing report of the ingress with the tracker has
-       been run
-     - synthesis of the changed ingress was not run
+   * - the tracker lookup, the rx decisions and the VOQ append sit in one
+       cycle (``make synth SYNTH_TOP=csw_ingress`` misses 2.5 ns by 65 ps
+       from the rx side-band register into the VOQ heads, and the layout
+       estimate of that run meets it by 9 ps)
+     - the unit run takes every input as late as a link input; the full
+       build was not run after this change
    * - an error-queue event can be delayed without bound by a flit on rx
        with an error in every cycle
      - rx events take ``err_o`` first so that none is lost

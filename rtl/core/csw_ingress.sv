@@ -75,46 +75,24 @@ module csw_ingress
     rx_data_q <= rx_data_i;
   end
 
-  // Route of the flit on rx, worked out a cycle ahead so that the table mux
-  // and the credit compare stay out of the cycle that queues the message. A
-  // table write of the same cycle is forwarded, because routing in the next
-  // cycle must already see it. The credit figures are therefore a cycle
-  // older than the routing cycle, which only shifts the adaptive choice.
+  // Route-table entry of the flit on rx, read a cycle ahead so that the
+  // table mux stays out of the cycle that queues the message. A table write
+  // of the same cycle is forwarded, because routing in the next cycle must
+  // already see it.
   hdr_t ahead_hdr;
   logic [NODE_W-1:0] ahead_dst_id;
-  route_entry_t ahead_entry;
-  logic [PORT_W-1:0] ahead_first, ahead_best, ahead_port;
-  logic ahead_none;
-  logic [PORT_W-1:0] route_first_q, route_best_q;
-  logic route_none_q;
+  route_entry_t ahead_entry, route_entry_q;
 
   assign ahead_hdr = hdr_t'(rx_data_i[HDR_W-1:0]);
   assign ahead_dst_id = ahead_hdr.dst_id;
   assign ahead_entry = (route_we_i && route_index_i == ahead_dst_id) ?
       route_entry_i : route_table_i[ahead_dst_id];
 
-  csw_route_compute #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_route (
-      .entry_i     (ahead_entry),
-      .cls_i       (rx_side_i.cls),
-      .ordered_i   (1'b0),
-      .egr_credit_i(egr_credit_i),
-      .port_o      (ahead_port),
-      .first_port_o(ahead_first),
-      .best_port_o (ahead_best),
-      .unroutable_o(ahead_none)
-  );
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_first_q <= '0;
-      route_best_q  <= '0;
-      route_none_q  <= 1'b1;
+      route_entry_q <= '0;
     end else begin
-      route_first_q <= ahead_first;
-      route_best_q  <= ahead_best;
-      route_none_q  <= ahead_none;
+      route_entry_q <= ahead_entry;
     end
   end
 
@@ -154,10 +132,21 @@ module csw_ingress
   );
 
   logic [PORT_W-1:0] route_port;
+  logic [PORT_W-1:0] route_first, route_best;
   logic unroutable;
 
-  assign route_port = hdr_ordered ? route_first_q : route_best_q;
-  assign unroutable = route_none_q;
+  csw_route_compute #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_route (
+      .entry_i     (route_entry_q),
+      .cls_i       (rx_side_q.cls),
+      .ordered_i   (hdr_ordered),
+      .egr_credit_i(egr_credit_i),
+      .port_o      (route_port),
+      .first_port_o(route_first),
+      .best_port_o (route_best),
+      .unroutable_o(unroutable)
+  );
 
   // Routing of ordered messages
 
@@ -835,7 +824,7 @@ module csw_ingress
   assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
 
   logic unused_alloc_gnt;
-  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy, ahead_port, ahead_hdr};
+  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy, route_first, route_best, ahead_hdr};
 
   // Checks
 

@@ -58,18 +58,36 @@ module csw_route_compute
     end
   end
 
-  // Most credit, as a two-level tree with ties to the lower index
-  logic [CAND_W-1:0] low_idx, high_idx, best_idx;
-  assign low_idx  = (key[0] >= key[1]) ? CAND_W'(0) : CAND_W'(1);
-  assign high_idx = (key[2] >= key[3]) ? CAND_W'(2) : CAND_W'(3);
-  assign best_idx = (key[low_idx] >= key[high_idx]) ? low_idx : high_idx;
+  // Most credit, every pair compared at once with ties to the lower index.
+  // The winner beats each lower candidate and at least matches each higher
+  // one, so exactly one candidate wins.
+  logic [ROUTE_CANDS-1:0] wins;
+  logic [CAND_W-1:0] best_idx;
+
+  always_comb begin
+    for (int i = 0; i < ROUTE_CANDS; i++) begin
+      wins[i] = 1'b1;
+      for (int j = 0; j < ROUTE_CANDS; j++) begin
+        if (j < i) begin
+          wins[i] &= key[i] > key[j];
+        end else if (j > i) begin
+          wins[i] &= key[i] >= key[j];
+        end
+      end
+    end
+    best_idx = '0;
+    best_port_o = '0;
+    for (int i = 0; i < ROUTE_CANDS; i++) begin
+      best_idx |= wins[i] ? CAND_W'(i) : '0;
+      best_port_o |= wins[i] ? entry.cand[i] : '0;
+    end
+  end
 
   logic honour_order;
   assign honour_order = ordered_i && (cls_i == CLS_REQ || cls_i == CLS_DAT);
 
   assign port_o = entry.cand[honour_order?first_idx : best_idx];
   assign first_port_o = entry.cand[first_idx];
-  assign best_port_o = entry.cand[best_idx];
   assign unroutable_o = (cand_ok == '0);
 
   // Checks

@@ -93,9 +93,6 @@ module csw_ingress_tb
   logic [NODE_W-1:0] route_index;
   route_entry_t route_entry;
   logic [5:0] egr_credit[NUM_PORTS][NUM_CLASSES];
-  // The ingress compares the figures in the cycle a header is on rx, one
-  // cycle before it routes the message
-  logic [5:0] egr_credit_prev[NUM_PORTS][NUM_CLASSES];
   csr_ctrl_t csr;
   logic tick;
   alloc_req_t alloc_req[NUM_CLASSES][NUM_PORTS];
@@ -541,9 +538,9 @@ module csw_ingress_tb
           unroutable = 1'b0;
           return int'(entry.cand[i]);
         end
-        if (int'(egr_credit_prev[entry.cand[i]][cls]) > best_credit) begin
+        if (int'(egr_credit[entry.cand[i]][cls]) > best_credit) begin
           best = int'(entry.cand[i]);
-          best_credit = int'(egr_credit_prev[entry.cand[i]][cls]);
+          best_credit = int'(egr_credit[entry.cand[i]][cls]);
         end
       end
     end
@@ -1980,7 +1977,6 @@ module csw_ingress_tb
 
     traffic = (cyc < traffic_cycles);
     traffic_now = traffic;
-    egr_credit_prev = egr_credit;
 
     // reset, mid-traffic too
     if (reset_at != 0 && cyc == reset_at) begin
