@@ -39,9 +39,10 @@ csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
-# takes at 40 percent (the egress)
+# takes at 40 percent (the egress and the ingress VOQ)
 csw_order_PNR_UTILIZATION := 25
 csw_egress_PNR_UTILIZATION := 25
+csw_ingress_voq_PNR_UTILIZATION := 25
 csw_err_PNR_UTILIZATION := 5
 csw_route_compute_PNR_UTILIZATION := 20
 csw_order_route_PNR_UTILIZATION := 10
