@@ -213,7 +213,8 @@ from the flow's defaults, and both hold for every unit:
 * Pins take every track (``PLACE_PINS_ARGS``). Several units have more port
   bits than the perimeter of a die sized by their logic has places for at
   every second track. Where even that is too few, the unit gets a lower
-  core utilization (``<module>_PNR_UTILIZATION``).
+  core utilization (``<module>_PNR_UTILIZATION``). The egress and the
+  ingress VOQ get one too, to leave room for their hold buffers.
 * Hold is repaired once more after the clock tree (``syn/post_cts.tcl``),
   with no cap on the number of buffers. A unit alone has its inputs timed
   from the clock source while its registers and macro pins sit behind the
@@ -253,12 +254,116 @@ from the flow's defaults, and both hold for every unit:
      - +1,236 ps
      - +37 ps
      - proved
-PNR_ROWS
-Not laid out yet: ``csw_ingress`` (51,440 cells at the coherent build's
-parameters, past 40,000, and not yet split), ``csw_alloc`` (47,945),
-``csw_coh_net`` (87,821), the multistage fabric's element ``csw_fab_elem``
-(182,627 in the pooling build), the crossbar, the route table, the slice
-as a whole, and the two builds as wholes.
+   * - ``csw_regs``
+     - coherent
+     - 8,108
+     - 0
+     - 0
+     - +1,282 ps
+     - +44 ps
+     - +1,393 ps
+     - +34 ps
+     - proved
+   * - ``csw_egress_gen``
+     - coherent
+     - 11,352
+     - 0
+     - 0
+     - +399 ps
+     - +49 ps
+     - +969 ps
+     - +29 ps
+     - proved
+   * - ``csw_snp_mcast``
+     - coherent
+     - 30,731
+     - not reached
+     - 889
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+   * - ``csw_egress``
+     - coherent
+     - 22,533
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+   * - ``csw_err``
+     - coherent
+     - 9,044
+     - 0
+     - 0
+     - +972 ps
+     - +66 ps
+     - +1,518 ps
+     - +38 ps
+     - proved
+   * - ``csw_ingress_rx``
+     - coherent
+     - 1,732
+     - 0
+     - 0
+     - +893 ps
+     - +37 ps
+     - +1,207 ps
+     - +36 ps
+     - proved
+   * - ``csw_ingress_credit``
+     - coherent
+     - 1,390
+     - 0
+     - 0
+     - +1,154 ps
+     - +41 ps
+     - +1,331 ps
+     - +38 ps
+     - proved
+   * - ``csw_ingress_err``
+     - coherent
+     - 3,789
+     - 0
+     - 0
+     - +1,261 ps
+     - +49 ps
+     - +1,390 ps
+     - +25 ps
+     - proved
+
+The units were laid out from the RTL of this branch, one after another with
+three threads, while other work loaded the machine. A small unit took four
+to six minutes, synthesis and the equivalence check included.
+
+Units that do not pass:
+
+* ``csw_snp_mcast`` is left with 889 DRC markers by the detailed router
+  (shorts and spacing, nearly all on M4), all along the pin edges of its
+  three ``fakeregfile_128x64`` macros. The macro placer put two of them
+  with their pin edges facing each other across a channel of about 7 um.
+  Extraction then stops on the shorts, so no slack was read. A wider macro
+  halo, or a placement that turns every pin edge towards the logic, is the
+  next thing to try.
+* ``csw_egress`` at the default 40 percent utilization failed global
+  routing with congestion: hold repair had added 18,894 buffers to its
+  22,533 cells. It is laid out again at 25 percent; see its row.
+
+The hold buffers at the inputs come from the constraints rather than the
+logic. Inside the switch these inputs come from registers on the same clock
+tree, so they change well after the clock source edge. Timing the port
+delays of a unit laid out alone against a virtual clock whose source
+latency is the tree's insertion delay would model that, and is not done
+yet.
+
+Not laid out yet: the tracker ``csw_trk`` (139,504 cells at the coherent
+build's parameters), ``csw_coh_net`` (87,821 cells, 49,042 at 8 ports), the
+multistage fabric (``csw_fab_elem`` alone has 182,627 cells in the pooling
+build), the ingress's decode stage, filter port and the arbiters between
+its parts, and the two builds as wholes.
 
 Gate level
 ----------
