@@ -33,6 +33,12 @@ gatesyn ref --top "$top" "${param_words[@]}" "${lib_words[@]}" \
   -o "$work/in/ref.v" --findings "$work/in/ref.findings" -f "$filelist" \
   > "$work/ref.log" 2>&1
 
+# A unit without registers has no clock to name
+clocks="'clk_i'"
+if ! grep -qE '^ *input +clk_i *;' "$work/in/net.v"; then
+  clocks=""
+fi
+
 hints=""
 if [ -n "$stages" ] && [ -d "$stages" ]; then
   cp -r "$(realpath "$stages")" "$work/in/stages"
@@ -49,7 +55,7 @@ liberty_files: [$lib_list]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['clk_i']
+clock: [$clocks]
 budget_wall_s: ${EQUIV_WALL:-1800}
 threads: ${EQUIV_THREADS:-2}
 $hints
