@@ -12,28 +12,38 @@ COV_TARGET := 90
 COV_RUN_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
+# The coverage runs are short, so the C++ is built without optimization,
+# which halves its build time. The last -O of the C++ flags wins.
+COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. It takes its parameters from
 # dv/dv.mk. The 16-port multistage build, which alone reaches the fabric's
 # first stage and wiring, is about 40 CPU minutes of C++ with coverage, so it
-# joins only with COV_FABRIC=1. The fabric element comes from its unit
-# testbench, which builds in about a minute.
+# joins only with COV_FABRIC=1.
 COV_FABRIC ?= 0
 COV_BUILDS := min8f $(if $(filter 1,$(COV_FABRIC)),ms16)
+
+# Every test of the list that runs in MIN8, but protected_pool, a known
+# failure of MIN8 that fails the same way with the filter on
+COV_TESTS_min8f := $(filter-out protected_pool,$(shell awk '!/^\#/ && NF >= 3 && \
+                     (NF == 3 || / min8f( |$$)/) { print $$1 }' dv/tests/test_list.txt))
+COV_TESTS_ms16 := smoke fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs
+
+# Unit testbenches that reach what the top-level runs miss cheaply: the
+# fabric element, and the slice core's corner cases that its own testbench
+# forces. Each build is named, then its top, file list and parameters, and
+# its tests as name:seed, as in dv/unit/run_unit.sh.
+COV_UNITS := fab2 sf8
+COV_UNIT_fab2 := csw_fab_elem_tb dv/unit/fab/fab.f -GVCS_PER_CLASS=2 -GFLIT_W=256
+COV_UNIT_TESTS_fab2 := random:71 stall:72 priority:73 latency:74 fair:75 reset:76
+COV_UNIT_sf8 := csw_sf_tb dv/unit/sf/sf.f -GSLICE=2 -GFLIT_W=256 -GSF_ENTRIES=16384 -GNUM_AGENTS=4
+COV_UNIT_TESTS_sf8 := sweep:221 lookup:222 capacity:223 pending:224 count:225 evict:226 bcast:227 \
+                      ecc:228 timeout:229 rate:230 pending_full:231 pipe:232 random:233
+COV_UNIT_RUNS := $(foreach u,$(COV_UNITS),$(addprefix $(u):,$(COV_UNIT_TESTS_$(u))))
 COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 1 \
                   -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-COV_UNIT_PARAMS := -GVCS_PER_CLASS=2 -GFLIT_W=256
-COV_UNIT_TESTS := random:71 stall:72 priority:73 latency:74 fair:75 reset:76
-
-# Tests per build, chosen for the lines they reach within the CPU budget
-COV_TESTS_min8f := smoke reg_access multiflit random_heavy credit_relink route_update \
-                   err_unroutable err_poison err_timeout err_no_credit err_overflow \
-                   err_capture err_malformed reset_mid link_reset order_full order_timeout \
-                   order_link_cut coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
-                   coh_timeout coh_reset coh_ecc coh_regs coh_pipe_pending_overflow
-COV_TESTS_ms16 := smoke fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs
 
 # Cover points that every coverage run must hit
 COV_REQUIRED := CapacityEvictionOwnSharer RouteWriteHitsPinnedDomain FenceMiddleWithFlits \
@@ -47,18 +57,23 @@ COV_RUN_ENV = $(foreach b,$(COV_BUILDS),$(foreach s,random plain,DV_RUN_$(b)_$(s
 
 .PHONY: coverage coverage-build
 
-coverage-build: $(foreach b,$(COV_BUILDS),$(COV_BUILD)/$(b)/csw_tb) $(COV_BUILD)/fab/Vtb
+coverage-build: $(foreach b,$(COV_BUILDS),$(COV_BUILD)/$(b)/csw_tb) \
+                $(foreach u,$(COV_UNITS),$(COV_BUILD)/$(u)/Vtb)
 
-$(COV_BUILD)/fab/Vtb: $(shell grep -v '^+' dv/unit/fab/fab.f) $(COV_WAIVERS)
-	@mkdir -p $(COV_BUILD)/fab
+define cov_unit_rule
+$(COV_BUILD)/$(1)/Vtb: $(shell grep -v '^+' $(word 2,$(COV_UNIT_$(1)))) $(COV_WAIVERS) $(COV_POINTS)
+	@mkdir -p $(COV_BUILD)/$(1)
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(COV_UNIT_FLAGS) $(COV_FLAGS) -j $(DV_COMPILE_JOBS) \
-	  --top-module csw_fab_elem_tb $(COV_UNIT_PARAMS) -f dv/unit/fab/fab.f -Mdir $(COV_BUILD)/fab -o Vtb \
-	  > $(COV_BUILD)/fab/build.log 2>&1 || { tail -30 $(COV_BUILD)/fab/build.log; exit 1; }
+	  --top-module $(word 1,$(COV_UNIT_$(1))) $(wordlist 3,99,$(COV_UNIT_$(1))) \
+	  -f $(word 2,$(COV_UNIT_$(1))) $(COV_POINTS) -Mdir $(COV_BUILD)/$(1) -o Vtb \
+	  > $(COV_BUILD)/$(1)/build.log 2>&1 || { tail -30 $(COV_BUILD)/$(1)/build.log; exit 1; }
+endef
+$(foreach u,$(COV_UNITS),$(eval $(call cov_unit_rule,$(u))))
 
 $(COV_BUILD)/%/csw_tb: $(DV_SOURCES) $(COV_WAIVERS) $(COV_POINTS)
 	@mkdir -p $(COV_BUILD)/$*
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) $(COV_FLAGS) -j $(DV_COMPILE_JOBS) \
-	  $(DV_PARAMS_$*) -f dv/tb.f $(COV_POINTS) dv/tb/csw_regs_dpi.c -Mdir $(COV_BUILD)/$* -o csw_tb \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) $(COV_FLAGS) $(COV_TOP_FLAGS) \
+	  -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) -f dv/tb.f $(COV_POINTS) dv/tb/csw_regs_dpi.c -Mdir $(COV_BUILD)/$* -o csw_tb \
 	  > $(COV_BUILD)/$*/build.log 2>&1 || { tail -30 $(COV_BUILD)/$*/build.log; exit 1; }
 
 # Runs the tests, merges the data of the runs that passed and reports the
@@ -68,14 +83,14 @@ coverage: coverage-build
 	@status=0; \
 	$(COV_RUN_ENV) bash dv/run_tests.sh $(COV_BUILD) $(COV_RUN_JOBS) $(COV_BUILDS) || status=1; \
 	dats=""; \
-	for run in $(COV_UNIT_TESTS); do \
-	  test=fab2_$${run%:*}; log=$(COV_BUILD)/fab/$$test.log; \
-	  $(COV_BUILD)/fab/Vtb +test=$$test +seed=$${run#*:} \
-	    +verilator+coverage+file+$(COV_BUILD)/fab/$$test.dat > $$log 2>&1; \
-	  if grep -q "^TEST PASSED $$test$$" $$log && [ -s $(COV_BUILD)/fab/$$test.dat ]; then \
-	    echo "PASS $$test (fabric element unit testbench)"; dats="$$dats $(COV_BUILD)/fab/$$test.dat"; \
+	for run in $(COV_UNIT_RUNS); do \
+	  unit=$${run%%:*}; rest=$${run#*:}; test=$${unit}_$${rest%:*}; log=$(COV_BUILD)/$$unit/$$test.log; \
+	  $(COV_BUILD)/$$unit/Vtb +test=$$test +seed=$${rest#*:} \
+	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $$log 2>&1; \
+	  if grep -q "^TEST PASSED $$test$$" $$log && [ -s $(COV_BUILD)/$$unit/$$test.dat ]; then \
+	    echo "PASS $$test (unit testbench)"; dats="$$dats $(COV_BUILD)/$$unit/$$test.dat"; \
 	  else \
-	    echo "FAIL $$test (fabric element unit testbench, log in $$log)"; status=1; \
+	    echo "FAIL $$test (unit testbench, log in $$log)"; status=1; \
 	  fi; \
 	done; \
 	for log in $(COV_BUILD)/runs/*.log; do \

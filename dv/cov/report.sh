@@ -13,9 +13,9 @@ if [ ! -s "$dat" ] || [ ! -f "$list" ] || [ ! -f "$waivers" ]; then
   exit 1
 fi
 
-# A line is covered when any point on it was hit. A branch is one arm of an
-# if or case: Verilator gives the arms of an if with an else as line points
-# and the missing else of a bare if as a branch point.
+# A line is covered when any point on it was hit. The branches are
+# Verilator's branch points, both arms of every if and ?:, and the arms of
+# every case, which Verilator gives as line points.
 # Files that the waivers turn off whole are left out, and the line ranges
 # they turn off are dropped from the data too, so the figures hold the
 # waivers even for a build that predates one of them.
@@ -60,12 +60,20 @@ BEGIN {
   for (i = 1; i <= nr; i++) {
     if (f == off_file[i] && kv["l"] + 0 >= off_first[i] && kv["l"] + 0 <= off_last[i]) next
   }
-  key = f SUBSEP kv["l"]
+  # A line point names the source lines of its block in S, as a list of
+  # lines and ranges
   if (kv["t"] == "line") {
-    seen_line[key] = 1
-    if (count > 0) hit_line[key] = 1
+    ns = split(kv["S"] != "" ? kv["S"] : kv["l"], spans, ",")
+    for (j = 1; j <= ns; j++) {
+      if (split(spans[j], ends, "-") == 1) ends[2] = ends[1]
+      for (ln = ends[1] + 0; ln <= ends[2] + 0; ln++) {
+        key = f SUBSEP ln
+        seen_line[key] = 1
+        if (count > 0) hit_line[key] = 1
+      }
+    }
   }
-  if (kv["o"] ~ /^(if|else|elsif|case)$/) {
+  if (kv["t"] == "branch" || (kv["t"] == "line" && kv["o"] == "case")) {
     bkey = f SUBSEP kv["l"] SUBSEP kv["n"] SUBSEP kv["o"]
     seen_br[bkey] = 1
     if (count > 0) hit_br[bkey] = 1
