@@ -19,8 +19,8 @@ COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. It takes its parameters from
 # dv/dv.mk. The 16-port multistage build, which alone reaches the fabric's
-# first stage and wiring, is about 40 CPU minutes of C++ with coverage, so it
-# joins only with COV_FABRIC=1.
+# first stage and wiring, is about 390 MB of C++ with coverage against about
+# 140 MB for min8f, so it joins only with COV_FABRIC=1.
 COV_FABRIC ?= 0
 COV_BUILDS := min8f $(if $(filter 1,$(COV_FABRIC)),ms16)
 
