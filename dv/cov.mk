@@ -12,8 +12,9 @@ COV_TARGET := 90
 COV_RUN_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
-# The coverage runs are short, so the C++ is built without optimization,
-# which halves its build time. The last -O of the C++ flags wins.
+# The C++ is built without optimization: the min8f build takes about half
+# the CPU time, and its runs about four times as much, which is less in all.
+# The last -O of the C++ flags wins.
 COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
