@@ -144,9 +144,13 @@ First review
      - 192 tracker entries per slice (64 kept for snoops and
        back-invalidates) and a 64-entry pending table.
      - unit tests ``sf16_rate`` and ``sf8_rate`` (one Lookup accepted per
-       cycle); top-level ``perf_filter_rate`` in the ``cohf`` build (reads
-       released per bank per cycle, homes holding the reads so that the
-       trackers do not fill within the window)
+       cycle); top-level ``perf_filter_rate`` in the coherent build (pipeline
+       passes per bank per cycle on caching reads with their whole flow,
+       each home answering 40 cycles after a message reaches it). A read
+       with no sharer passes the pipeline three times (Lookup, Snoop,
+       Complete). It measures 0.82 passes (0.27 reads) per bank per cycle,
+       below the target, and the same with no home latency, so the tracker
+       size does not limit it. This is a known issue.
    * - DR-11
      - A port without credit holds the multicast window, and a snoop for
        another port waits on it.

@@ -13,12 +13,10 @@ DV_BUILD        ?= $(or $(BUILD_DIR),build)/dv
 DV_COMPILE_JOBS ?= 2
 DV_RUN_JOBS     ?= 4
 VERILATOR       ?= verilator
-MIN8_SF_ENTRIES ?= 0
-# The filter builds run without their filter until the tests expect snoop
-# multicast; set to the build's entry count to build them with the filter.
-COHERENT_SF_ENTRIES ?= 0
+MIN8_SF_ENTRIES ?= 16384
+COHERENT_SF_ENTRIES ?= 131072
 MAX32_FABRIC ?= 1
-MAX32_SF_ENTRIES ?= 0
+MAX32_SF_ENTRIES ?= 524288
 
 DV_BUILDS ?= coherent min8 pooling max32 ms16
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
@@ -28,12 +26,9 @@ DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
 DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX32_FABRIC) \
                    -GSF_ENTRIES=$(MAX32_SF_ENTRIES) -GNUM_AGENTS=32
 
-# The coherent and 8-port builds with their filters, for the coherent tests
-DV_COH_BUILDS := cohf min8f
-DV_PARAMS_cohf := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
-                  -GSF_ENTRIES=131072 -GNUM_AGENTS=16
-DV_PARAMS_min8f := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
-                   -GSF_ENTRIES=16384 -GNUM_AGENTS=4
+# The builds with a filter, which also run the coherent tests
+DV_COH_BUILDS := coherent min8 max32
+DV_COH_TESTS := ^(coh_|perf_filter_rate$$)
 
 # Multistage fabric: the pooling build, and 16 ports with one VC per class
 DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
@@ -63,7 +58,7 @@ dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1)
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
 dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ +build=$(1) dv/tb/csw_regs_dpi.c,@SEED@,\
   $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
-DV_RUN_ENV = $(foreach b,$(DV_BUILDS) $(DV_COH_BUILDS),$(foreach s,random plain,\
+DV_RUN_ENV = $(foreach b,$(DV_BUILDS),$(foreach s,random plain,\
   DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))
 DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
 
@@ -82,20 +77,24 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # The whole list in all five builds is past the two-core CI budget, so CI
 # runs a subset in the 32-port corner and in the 16-port multistage build,
 # chosen to cover every class and VC, multi-flit data, reset, errors,
-# ordering, fences and the figures. make dv-test-full runs every test in
-# every build.
+# ordering, fences and the figures, and in the 32-port corner also snoop
+# multicast to many ports, a snoop copy waiting for a port without credit, a
+# back-invalidate while the victim's sharer has its request channels full,
+# and tracker timeouts. make dv-test-full runs every test in every build.
 DV_CI_TESTS_max32 := smoke multiflit contiguity random_heavy reset_mid credit_relink \
                      err_unroutable order_full protected_pool fab_fence_each fab_all_pairs \
-                     perf_latency perf_throughput
+                     perf_latency perf_throughput \
+                     coh_flows coh_zero_credit coh_bi_reqfull coh_timeout
 DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
                     fab_all_pairs perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 
 .PHONY: dv-test-full
 
-# Test list on fixed seeds in every build, with the CI subsets
+# Test list on fixed seeds in every build, with the CI subsets, leaving the
+# coherent tests to dv-coh
 dv-test: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
 # Every test of the list in every build
 dv-test-full: $(DV_RUN_DEPS)
@@ -103,12 +102,13 @@ dv-test-full: $(DV_RUN_DEPS)
 
 # Coherent tests and the filter rate in the builds with a filter
 dv-coh: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) DV_TEST_MATCH='^(coh_|perf_filter_rate$$)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
 	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
 
-# Zero-load latency and saturation throughput against the requirements, and
-# single-flit saturation throughput in the coherent build for information.
-# The 32-port corner has no figure of its own.
+# Zero-load latency and saturation throughput against the requirements,
+# single-flit saturation throughput in the coherent build for information,
+# and the caching-read latency and filter rate in the coherent build with its
+# filter. The 32-port corner has no figure of its own.
 DV_PERF_BUILDS ?= $(filter-out max32,$(DV_BUILDS))
 dv-perf: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_PERF_BUILDS)

@@ -98,35 +98,37 @@ module csw_snp_mcast
   logic [NUM_PORTS-1:0] wr_ptr_q;
   logic [NUM_PORTS-1:0] rd_ptr_q;
   logic [NUM_PORTS-1:0] room;
-  logic [MAX_PORTS-1:0] room_wide;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room
     assign room[p] = !slot_valid_q[p][wr_ptr_q[p]];
   end
 
-  always_comb begin
-    room_wide = '0;
-    room_wide[NUM_PORTS-1:0] = room;
-  end
-
   // Agent table, kept here so that the pick starts from local flops. A table
-  // write reaches the copies a cycle later.
+  // write reaches the copies a cycle later. The port of each agent is also
+  // kept decoded, so that the room of its port is an AND-OR of flops.
   agent_cfg_t [NUM_AGENTS-1:0] agent_q;
   logic [NUM_AGENTS-1:0] on_port[NUM_PORTS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agent_q <= '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        on_port[p] <= '0;
+      end
     end else begin
       agent_q <= agent_cfg_i[NUM_AGENTS-1:0];
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+          on_port[p][a] <= agent_cfg_i[a].port == PORT_W'(p);
+        end
+      end
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_on_port
-    for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
-      assign on_port[p][a] = agent_q[a].port == PORT_W'(p);
-    end
-  end
+  // Entries of a group above the one given
+  function automatic logic [GROUP-1:0] above(logic [LOW_W-1:0] low);
+    return (GROUP'('1) << 1) << low;
+  endfunction
 
   // Agent pick
   logic [ENTRIES-1:0] pending_q[NUM_AGENTS];
@@ -142,7 +144,13 @@ module csw_snp_mcast
   logic [PORT_W-1:0] pick_port;
 
   for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent_req
-    assign agent_req[a] = next_valid_q[a] && agent_q[a].valid && room_wide[agent_q[a].port];
+    logic [NUM_PORTS-1:0] port_col;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign port_col[p] = on_port[p][a];
+    end
+
+    assign agent_req[a] = next_valid_q[a] && agent_q[a].valid && (room & port_col) != '0;
     assign next_cancelled[a] = cancel_q.valid && cancel_q.entry == next_q[a];
   end
 
@@ -217,14 +225,8 @@ module csw_snp_mcast
 
     assign ptr_bits = group_pad[ptr_group];
 
-    // The entries above the current one in its group, kept decoded beside it
-    // because every group's search starts from them
+    // Next entry
     assign next_d = others_any ? others_next : load_q.entry;
-
-    assign low_after_d[0] = 1'b0;
-    for (genvar i = 1; i < GROUP; i++) begin : g_low
-      assign low_after_d[i] = LOW_W'(i) > next_d[LOW_W-1:0];
-    end
 
     // First entry of every group, and above and below the current one
     for (genvar g = 0; g < 2 ** GROUP_W; g++) begin : g_first
@@ -284,6 +286,26 @@ module csw_snp_mcast
     assign next_group = wrapped ? GROUP_W'(32'(group_idx) - NUM_GROUPS) : GROUP_W'(group_idx);
     assign next_low = (wrapped || next_group != ptr_group) ? group_first[next_group] : after_first;
     assign others_next = {next_group, next_low};
+
+    // The entries above the current one in its group are kept decoded
+    // beside it, because every group's search starts from them. They are
+    // decoded from every candidate in parallel with the search and selected
+    // like the entry itself, so no compare follows the last mux.
+    logic [GROUP-1:0] first_above[2**GROUP_W];
+
+    for (genvar g = 0; g < 2 ** GROUP_W; g++) begin : g_first_above
+      if (g < NUM_GROUPS) begin : g_real
+        assign first_above[g][0] = 1'b0;
+        for (genvar i = 1; i < GROUP; i++) begin : g_bit
+          assign first_above[g][i] = |group_bits[g][i-1:0];
+        end
+      end else begin : g_pad
+        assign first_above[g] = '0;
+      end
+    end
+
+    assign low_after_d = !others_any ? above(load_q.entry[LOW_W-1:0]) :
+        (wrapped || next_group != ptr_group) ? first_above[next_group] : above(after_first);
 
     assign picked = pick && agent_gnt[a];
     assign current_kept = next_valid_q[a] && !next_cancelled[a] && !picked;
