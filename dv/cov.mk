@@ -1,0 +1,108 @@
+# Line, branch and cover-point coverage of the RTL from Verilator runs of the
+# top-level testbench
+#
+# Included by the top Makefile after dv/dv.mk, whose builds, Verilator flags
+# and run script it shares.
+
+COV_BUILD ?= $(or $(BUILD_DIR),build)/cov
+RTL_F ?= rtl/csw.f
+COV_WAIVERS := dv/cov/waivers.vlt
+COV_POINTS := dv/cov/csw_cov_points.sv
+COV_TARGET := 90
+COV_RUN_JOBS ?= 2
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
+# The C++ is built without optimization: the min8f build takes about half
+# the CPU time, and its runs about four times as much, which is less in all.
+# The last -O of the C++ flags wins.
+COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The 8-port build with its filter reaches the crossbar, the slices, the
+# ordering and error units and the registers. It takes its parameters from
+# dv/dv.mk. The 16-port multistage build, which alone reaches the fabric's
+# first stage and wiring, is about 390 MB of C++ with coverage against about
+# 140 MB for min8f, so it joins only with COV_FABRIC=1.
+COV_FABRIC ?= 0
+COV_BUILDS := min8f $(if $(filter 1,$(COV_FABRIC)),ms16)
+
+# Every test of the list that runs in MIN8, but protected_pool, a known
+# failure of MIN8 that fails the same way with the filter on
+COV_TESTS_min8f := $(filter-out protected_pool,$(shell awk '!/^\#/ && NF >= 3 && \
+                     (NF == 3 || / min8f( |$$)/) { print $$1 }' dv/tests/test_list.txt))
+COV_TESTS_ms16 := smoke fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs
+
+# Unit testbenches that reach what the top-level runs miss cheaply: the
+# fabric element, and the slice core's corner cases that its own testbench
+# forces. Each build is named, then its top, file list and parameters, and
+# its tests as name:seed, as in dv/unit/run_unit.sh.
+COV_UNITS := fab2 sf8
+COV_UNIT_fab2 := csw_fab_elem_tb dv/unit/fab/fab.f -GVCS_PER_CLASS=2 -GFLIT_W=256
+COV_UNIT_TESTS_fab2 := random:71 stall:72 priority:73 latency:74 fair:75 reset:76
+COV_UNIT_sf8 := csw_sf_tb dv/unit/sf/sf.f -GSLICE=2 -GFLIT_W=256 -GSF_ENTRIES=16384 -GNUM_AGENTS=4
+COV_UNIT_TESTS_sf8 := sweep:221 lookup:222 capacity:223 pending:224 count:225 evict:226 bcast:227 \
+                      ecc:228 timeout:229 rate:230 pending_full:231 pipe:232 random:233
+COV_UNIT_RUNS := $(foreach u,$(COV_UNITS),$(addprefix $(u):,$(COV_UNIT_TESTS_$(u))))
+COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 1 \
+                  -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
+                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Cover points that every coverage run must hit
+COV_REQUIRED := CapacityEvictionOwnSharer RouteWriteHitsPinnedDomain FenceMiddleWithFlits \
+                BackInvalidateWithRequestsFull SnoopCopyWaitsOnZeroCredit
+
+cov_run = $(COV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1) +verilator+seed+@SEED@ \
+  +verilator+rand+reset+$(if $(filter random,$(2)),2,0) \
+  +verilator+coverage+file+$(COV_BUILD)/$(1)/@TEST@.dat
+COV_RUN_ENV = $(foreach b,$(COV_BUILDS),$(foreach s,random plain,DV_RUN_$(b)_$(s)='$(call cov_run,$(b),$(s))') \
+  DV_SUBSET_$(b)='$(COV_TESTS_$(b))')
+
+.PHONY: coverage coverage-build
+
+coverage-build: $(foreach b,$(COV_BUILDS),$(COV_BUILD)/$(b)/csw_tb) \
+                $(foreach u,$(COV_UNITS),$(COV_BUILD)/$(u)/Vtb)
+
+define cov_unit_rule
+$(COV_BUILD)/$(1)/Vtb: $(shell grep -v '^+' $(word 2,$(COV_UNIT_$(1)))) $(COV_WAIVERS) $(COV_POINTS)
+	@mkdir -p $(COV_BUILD)/$(1)
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(COV_UNIT_FLAGS) $(COV_FLAGS) -j $(DV_COMPILE_JOBS) \
+	  --top-module $(word 1,$(COV_UNIT_$(1))) $(wordlist 3,99,$(COV_UNIT_$(1))) \
+	  -f $(word 2,$(COV_UNIT_$(1))) $(COV_POINTS) -Mdir $(COV_BUILD)/$(1) -o Vtb \
+	  > $(COV_BUILD)/$(1)/build.log 2>&1 || { tail -30 $(COV_BUILD)/$(1)/build.log; exit 1; }
+endef
+$(foreach u,$(COV_UNITS),$(eval $(call cov_unit_rule,$(u))))
+
+$(COV_BUILD)/%/csw_tb: $(DV_SOURCES) $(COV_WAIVERS) $(COV_POINTS)
+	@mkdir -p $(COV_BUILD)/$*
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) $(COV_FLAGS) $(COV_TOP_FLAGS) \
+	  -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) -f dv/tb.f $(COV_POINTS) dv/tb/csw_regs_dpi.c -Mdir $(COV_BUILD)/$* -o csw_tb \
+	  > $(COV_BUILD)/$*/build.log 2>&1 || { tail -30 $(COV_BUILD)/$*/build.log; exit 1; }
+
+# Runs the tests, merges the data of the runs that passed and reports the
+# figures. A test that fails, like a missed figure, fails the target.
+coverage: coverage-build
+	@rm -f $(COV_BUILD)/*/*.dat $(COV_BUILD)/merged.dat
+	@status=0; \
+	$(COV_RUN_ENV) bash dv/run_tests.sh $(COV_BUILD) $(COV_RUN_JOBS) $(COV_BUILDS) || status=1; \
+	dats=""; \
+	for run in $(COV_UNIT_RUNS); do \
+	  unit=$${run%%:*}; rest=$${run#*:}; test=$${unit}_$${rest%:*}; log=$(COV_BUILD)/$$unit/$$test.log; \
+	  $(COV_BUILD)/$$unit/Vtb +test=$$test +seed=$${rest#*:} \
+	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $$log 2>&1; \
+	  if grep -q "^TEST PASSED $$test$$" $$log && [ -s $(COV_BUILD)/$$unit/$$test.dat ]; then \
+	    echo "PASS $$test (unit testbench)"; dats="$$dats $(COV_BUILD)/$$unit/$$test.dat"; \
+	  else \
+	    echo "FAIL $$test (unit testbench, log in $$log)"; status=1; \
+	  fi; \
+	done; \
+	for log in $(COV_BUILD)/runs/*.log; do \
+	  run=$$(basename $$log .log); build=$${run%%.*}; test=$${run#*.}; \
+	  if grep -q "^TEST_RESULT PASS $$test " $$log && [ -s $(COV_BUILD)/$$build/$$test.dat ]; then \
+	    dats="$$dats $(COV_BUILD)/$$build/$$test.dat"; \
+	  fi; \
+	done; \
+	if [ -z "$$dats" ]; then echo "FAIL no coverage data from any run"; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$dats > /dev/null || status=1; \
+	bash dv/cov/report.sh $(COV_BUILD)/merged.dat $(RTL_F) $(COV_WAIVERS) $(COV_TARGET) \
+	  $(COV_REQUIRED) | tee $(COV_BUILD)/report.txt || status=1; \
+	echo "annotated sources: $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotate $(COV_BUILD)/merged.dat"; \
+	exit $$status
