@@ -272,7 +272,8 @@ Stage 1, arbitrate (``csw_slice_arb``), picks one operation from the
 candidates in the order above. A candidate whose set is held by an operation
 in stages 2 to 5 is skipped, and there is no bypass. Stage 2, read, reads the
 row of the set from its sub-bank and compares the line with every tracker
-entry. Stage 3, check, corrects and checks each way in the bank's decoders,
+entry. A Complete changes only its tracker entry, so it makes the compare
+but leaves the sub-bank free (and finds no array error). Stage 3, check, corrects and checks each way in the bank's decoders,
 compares tags and finds the hit way and the victim (``csw_sf_check``), and
 reduces the tracker compare to the one entry the operation works on, which it
 reads. Stage 4, decide (``csw_slice_decide``), applies the operation: it
@@ -280,12 +281,25 @@ builds the new row, changes the tracker and the pending table, and pushes
 releases, multicast loads and generated responses. Stage 5, write, encodes the
 row and writes it back if it changed or if a way was corrected.
 
-A one-port sub-bank can read or write in a cycle, not both. When the
-operation in stage 2 uses the sub-bank that stage 5 writes, it holds in stage
-2 for a cycle and stage 3 gets a bubble. Operations three apart meet this way
-only if they use the same sub-bank, so a conflict-free stream (alternating
-sub-banks, no set repeated within five operations) runs at one operation per
-cycle.
+A one-port sub-bank can read or write in a cycle, not both. The read of
+stage 2 has the port first. A stage 5 write that meets a read of its
+sub-bank is put into a one-row write buffer of that sub-bank and written in
+the next cycle in which the sub-bank is not read. The set of a buffered row
+counts as busy in arbitrate like the sets of stages 2 to 5, so no operation
+reads a row while its new value waits in a buffer. The read in stage 2 holds
+for a cycle, and stage 3 gets a bubble, only when its sub-bank has a full
+buffer and either a second write arrives or the buffered row has already
+waited two cycles. The second case bounds how long a run of reads can keep a
+write out.
+
+Every operation takes one pass through the pipeline, and the core starts at
+most one per cycle. A caching read takes three passes: its Lookup, the
+home's snoop and its Complete. The first two read the row and the Lookup
+writes it. Without the buffers, a write and a read three operations apart
+met on the same sub-bank about one cycle in twenty on a stream of whole
+caching reads, because the Lookups, snoops and Completes of different lines
+come in no fixed order. With them, and with Completes leaving the port
+free, the core starts an operation in every cycle in which one can start.
 
 The room in the release, response and timeout-event queues and in the
 pending table is kept as counts in stage 1. A count rises when an operation
@@ -476,4 +490,29 @@ one register driving the select of the whole row cost about a fifth of the
 cycle in buffering. Most of the registers are the searched fields,
 generations and deadlines of the tracker entries. The conflict-free Lookup
 stream of the smoke test (``make unit-test UNIT=slice``) is taken at one
-Lookup per cycle, 32 in 32 cycles.
+Lookup per cycle, 32 in 32 cycles. These synthesis figures were taken before
+the write buffers, the Complete that leaves the sub-bank free and the deeper
+Lookup queues were added, and have not been measured again since.
+
+Throughput on whole caching reads is below. The target is one pass per bank
+per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (command)
+     - Result
+   * - passes per cycle, one core fed from its three queues, 120 reads
+       (``make unit-test UNIT=sf``, ``flow_rate``)
+     - 1.00
+   * - passes per bank per cycle, coherent build, 6 readers, 40-cycle home
+       round trip (``make top-test TEST=perf_filter_rate SEED=78
+       BUILD=coherent``)
+     - 0.95 (0.32 reads)
+
+In the coherent build the core still finds no operation to start in some
+cycles, because every queue in front of it is empty, and in a few it holds a
+read for its write buffer. The readers feed
+the slices through the Lookup queues of the operation network, one
+operation per port at a time, so a port whose Lookup waits for a full queue
+cannot feed another slice meanwhile.

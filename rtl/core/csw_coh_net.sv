@@ -15,7 +15,8 @@ module csw_coh_net
     parameter int unsigned NUM_PORTS     = 16,
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned NUM_AGENTS    = 16,
-    parameter int unsigned OP_DEPTH      = 2
+    parameter int unsigned OP_DEPTH      = 2,
+    parameter int unsigned LKP_DEPTH     = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -171,6 +172,7 @@ module csw_coh_net
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
       localparam int unsigned NUM_REQ = (g == GRP_UPD) ? 2 * NUM_PORTS : NUM_PORTS;
+      localparam int unsigned DEPTH = (g == GRP_LKP) ? LKP_DEPTH : OP_DEPTH;
 
       logic [NUM_REQ-1:0] req;
       logic [NUM_REQ-1:0] gnt;
@@ -181,7 +183,7 @@ module csw_coh_net
       logic [OP_W-1:0] head_bits;
       logic head_valid;
       logic pop;
-      logic [$clog2(OP_DEPTH+1)-1:0] unused_count;
+      logic [$clog2(DEPTH+1)-1:0] unused_count;
 
       // Port requests, and the Completes beside them in the update group
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
@@ -223,7 +225,7 @@ module csw_coh_net
       end
 
       csw_fifo #(
-          .DEPTH(OP_DEPTH),
+          .DEPTH(DEPTH),
           .WIDTH(OP_W)
       ) u_fifo (
           .clk_i  (clk_i),
@@ -395,7 +397,8 @@ module csw_coh_net
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS <= MAX_PORTS && NUM_AGENTS <= MAX_AGENTS &&
-                   VCS_PER_CLASS <= MAX_VCS_PER_CLASS && OP_DEPTH >= 2)
+                   VCS_PER_CLASS <= MAX_VCS_PER_CLASS && OP_DEPTH >= 2 &&
+                   LKP_DEPTH >= 2)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     coh_op_t op;

@@ -2,10 +2,11 @@
 //
 // Starts at most one operation per cycle: the slice's own timeout work, then
 // updates, retried snoops, new snoops, retried Lookups and new Lookups. A
-// candidate waits while its set is in stages 2 to 5, or while the queue or
-// table it may fill has no room. Room is kept as counts of entries taken plus
-// reservations of the operations in flight, which the decide stage gives back
-// when an operation turns out not to need them.
+// candidate waits while its set is in stages 2 to 5 or in a write buffer of
+// the bank, or while the queue or table it may fill has no room. Room is kept
+// as counts of entries taken plus reservations of the operations in flight,
+// which the decide stage gives back when an operation turns out not to need
+// them.
 `include "csw_assert.svh"
 
 module csw_slice_arb
@@ -13,7 +14,8 @@ module csw_slice_arb
 #(
     parameter int unsigned SET_W         = 11,
     parameter int unsigned QUEUE_DEPTH   = 8,
-    parameter int unsigned TMO_EVT_DEPTH = 4
+    parameter int unsigned TMO_EVT_DEPTH = 4,
+    parameter int unsigned NUM_BUSY      = SLICE_BUSY_STAGES
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -24,9 +26,9 @@ module csw_slice_arb
     input  coh_op_t                       snp_op_i,
     input  coh_op_t                       lkp_op_i,
     input  logic                          enable_i,
-    // Sets held by stages 2 to 5
-    input  logic      [SLICE_BUSY_STAGES-1:0] busy_i,
-    input  logic      [SLICE_BUSY_STAGES-1:0][SET_W-1:0] busy_set_i,
+    // Sets held by stages 2 to 5 and by buffered writes
+    input  logic      [NUM_BUSY-1:0]            busy_i,
+    input  logic      [NUM_BUSY-1:0][SET_W-1:0] busy_set_i,
     // Reservations given back and queue pops
     input  logic                          back_rel_i,
     input  logic                          back_gen_i,
@@ -109,7 +111,7 @@ module csw_slice_arb
     for (int unsigned c = 0; c < NUM_CANDS; c++) begin
       logic busy;
       busy = 1'b0;
-      for (int unsigned stage = 0; stage < SLICE_BUSY_STAGES; stage++) begin
+      for (int unsigned stage = 0; stage < NUM_BUSY; stage++) begin
         busy = busy | (busy_i[stage] && busy_set_i[stage] == set_of(cand[c].hdr.addr));
       end
       cand_ok[c] = cand[c].valid && !busy &&

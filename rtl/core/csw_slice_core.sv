@@ -53,6 +53,8 @@ module csw_slice_core
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned TMO_EVT_DEPTH = 8;
+  // Stages 2 to 5 and the write buffers of the two sub-banks
+  localparam int unsigned NUM_BUSY = SLICE_BUSY_STAGES + 2;
 
   typedef struct packed {
     logic                  valid;
@@ -86,9 +88,14 @@ module csw_slice_core
   way_t [SF_WAYS-1:0] s5_ways_q;
 
   logic s2_stall;
+  logic s2_read;
   logic pipe_empty;
+  logic rd_block;
+  logic [1:0] wbuf_valid;
+  logic [1:0][SET_W-1:0] wbuf_set;
 
-  assign pipe_empty = !s2_q.valid && !s3_q.valid && !s4_q.valid && !s5_valid_q;
+  assign pipe_empty = !s2_q.valid && !s3_q.valid && !s4_q.valid && !s5_valid_q &&
+      wbuf_valid == '0;
 
   // Filter bank
   logic sweep_start;
@@ -120,14 +127,17 @@ module csw_slice_core
       .rst_ni      (rst_ni),
       .sweep_i     (sweep_start),
       .sweep_busy_o(sweep_busy),
-      .rd_i        (s2_q.valid && !s2_stall),
+      .rd_i        (s2_read),
       .rd_set_i    (set_of(s2_q.hdr.addr)),
       .rd_ways_o   (rd_ways),
       .rd_corr_o   (rd_corr),
       .rd_uncorr_o (rd_uncorr),
+      .rd_block_o  (rd_block),
       .wr_i        (s5_valid_q && s5_write_q),
       .wr_set_i    (s5_set_q),
-      .wr_ways_i   (s5_ways_q)
+      .wr_ways_i   (s5_ways_q),
+      .buf_valid_o (wbuf_valid),
+      .buf_set_o   (wbuf_set)
   );
 
   // ------------------------------------------------------------------
@@ -167,6 +177,7 @@ module csw_slice_core
   logic [SF_WAYS-1:0] s3_lock_q;
   logic s3_agent_ok_q;
   logic [AGENT_W-1:0] s3_agent_q;
+  logic s3_read_q;
 
   csw_trk #(
       .NUM_AGENTS(NUM_AGENTS),
@@ -289,8 +300,8 @@ module csw_slice_core
   logic rel_valid, gen_valid;
   logic back_rel, back_gen, back_tmo, back_pend, back_lkp;
   logic pop_rel, pop_gen, pop_tmo;
-  logic [SLICE_BUSY_STAGES-1:0] busy;
-  logic [SLICE_BUSY_STAGES-1:0][SET_W-1:0] busy_set;
+  logic [NUM_BUSY-1:0] busy;
+  logic [NUM_BUSY-1:0][SET_W-1:0] busy_set;
 
   always_comb begin
     tmo_op           = '0;
@@ -301,12 +312,13 @@ module csw_slice_core
     tmo_op.entry_gen = tmo_gen;
   end
 
-  assign busy     = {s5_valid_q, s4_q.valid, s3_q.valid, s2_q.valid};
-  assign busy_set = {s5_set_q, set_of(s4_q.hdr.addr), set_of(s3_q.hdr.addr),
+  assign busy     = {wbuf_valid, s5_valid_q, s4_q.valid, s3_q.valid, s2_q.valid};
+  assign busy_set = {wbuf_set, s5_set_q, set_of(s4_q.hdr.addr), set_of(s3_q.hdr.addr),
                      set_of(s2_q.hdr.addr)};
 
   csw_slice_arb #(
       .SET_W        (SET_W),
+      .NUM_BUSY     (NUM_BUSY),
       .QUEUE_DEPTH  (QUEUE_DEPTH),
       .TMO_EVT_DEPTH(TMO_EVT_DEPTH)
   ) u_arb (
@@ -340,9 +352,10 @@ module csw_slice_core
   // ------------------------------------------------------------------
   // Stage 2, read
 
-  // The read waits while stage 5 writes the same sub-bank
-  assign s2_stall = s2_q.valid && s5_valid_q && s5_write_q &&
-      s5_set_q[0] == set_of(s2_q.hdr.addr)[0];
+  // A Complete works on the tracker alone and leaves the sub-bank to the
+  // write buffers. A read waits only while its sub-bank must empty its buffer.
+  assign s2_stall = s2_q.valid && s2_q.kind != SOP_COMPLETE && rd_block;
+  assign s2_read  = s2_q.valid && s2_q.kind != SOP_COMPLETE && !rd_block;
 
   // Agent of the operation
   logic [NODE_W-1:0] s2_node;
@@ -387,11 +400,13 @@ module csw_slice_core
       s3_q          <= '0;
       s3_agent_ok_q <= 1'b0;
       s3_agent_q    <= '0;
+      s3_read_q     <= 1'b0;
     end else begin
       s3_q          <= s2_q;
       s3_q.valid    <= s2_q.valid && !s2_stall;
       s3_agent_ok_q <= s2_agent_ok;
       s3_agent_q    <= AGENT_W'(s2_agent);
+      s3_read_q     <= s2_read;
     end
   end
 
@@ -494,8 +509,8 @@ module csw_slice_core
     s4_agent_ok_q   <= s3_agent_ok_q;
     s4_agent_q      <= s3_agent_q;
     s4_ways_q       <= s3_ways;
-    s4_corr_q       <= |rd_corr;
-    s4_uncorr_q     <= |rd_uncorr;
+    s4_corr_q       <= s3_read_q && |rd_corr;
+    s4_uncorr_q     <= s3_read_q && |rd_uncorr;
     s4_hit_q        <= s3_hit;
     s4_hit_way_q    <= s3_hit_way;
     s4_victim_ok_q  <= s3_victim_ok;
@@ -705,5 +720,8 @@ module csw_slice_core
   `CSW_ASSERT(OneTrackerWrite, !(trk_alloc && trk_upd))
   `CSW_ASSERT(NoSameSetInFlight, s2_q.valid && s3_q.valid |->
               set_of(s2_q.hdr.addr) != set_of(s3_q.hdr.addr))
+  `CSW_ASSERT(NoReadOfBufferedRow, s2_read |->
+              !(wbuf_valid[set_of(s2_q.hdr.addr)[0]] &&
+                wbuf_set[set_of(s2_q.hdr.addr)[0]] == set_of(s2_q.hdr.addr)))
 
 endmodule

@@ -89,6 +89,7 @@ module csw_sf_tb
   coh_op_t lkp_q[$];
   longint  lkp_accept_at[$];
   longint  snp_accept_at[$];
+  longint  upd_accept_at[$];
 
   // What the core did
   slice_rel_t    obs_rel[$];
@@ -222,6 +223,7 @@ module csw_sf_tb
       if (trace && mc_load.valid) $display("[%0d] mc entry %0d targets %0h %s", cyc, mc_load.entry, mc_load.targets, op_str(mc_load.hdr));
       if (upd_op.valid && upd_ready) begin
         void'(upd_q.pop_front());
+        upd_accept_at.push_back(cyc);
         last_activity = cyc;
       end
       if (snp_op.valid && snp_ready) begin
@@ -1154,6 +1156,71 @@ module csw_sf_tb
     obs_rel.delete();
   endtask
 
+  // Whole caching reads of a conflict-free line stream: each Lookup's own
+  // snoop comes 16 to 32 cycles after the Lookup is taken, and its Complete
+  // as long after the snoop, so the three kinds meet in no fixed pattern.
+  // While Lookups still wait, every cycle must start an operation.
+  localparam int FLOW_GAP = 16;
+
+  task automatic test_flow_rate();
+    int     count = 120;
+    int     snp_sent = 0;
+    int     cmp_sent = 0;
+    int     started = 0;
+    longint snp_due = -1;
+    longint cmp_due = -1;
+    longint first;
+    longint last;
+    real    rate;
+    for (int i = 0; i < count; i++) begin
+      coh_op_t op = make_op(COP_LOOKUP, line_of(300 + i, 1), node_of(i % NUM_AGENTS), HOME, i);
+      op.port = 5'(i % 16);
+      op.slot = 6'(i % 64);
+      put(op);
+    end
+    lkp_accept_at.delete();
+    snp_accept_at.delete();
+    upd_accept_at.delete();
+    while (cmp_sent < count && cyc < 100000) begin
+      @(posedge clk);
+      #2;
+      if (snp_due < 0 && snp_sent < lkp_accept_at.size()) begin
+        snp_due = lkp_accept_at[snp_sent] + FLOW_GAP + $urandom_range(0, FLOW_GAP);
+      end
+      if (snp_due >= 0 && cyc >= snp_due) begin
+        home_snoop(OP_SNP_SHARED, line_of(300 + snp_sent, 1), node_of(snp_sent % NUM_AGENTS),
+                   1000 + snp_sent);
+        snp_sent++;
+        snp_due = -1;
+      end
+      if (cmp_due < 0 && cmp_sent < snp_accept_at.size()) begin
+        cmp_due = snp_accept_at[cmp_sent] + FLOW_GAP + $urandom_range(0, FLOW_GAP);
+      end
+      if (cmp_due >= 0 && cyc >= cmp_due) begin
+        completed(cmp_sent % NUM_AGENTS, line_of(300 + cmp_sent, 1), cmp_sent);
+        cmp_sent++;
+        cmp_due = -1;
+      end
+    end
+    settle();
+    first = lkp_accept_at[0];
+    last = lkp_accept_at[lkp_accept_at.size()-1];
+    foreach (lkp_accept_at[i]) started++;
+    foreach (snp_accept_at[i]) if (snp_accept_at[i] <= last) started++;
+    foreach (upd_accept_at[i]) if (upd_accept_at[i] <= last) started++;
+    rate = real'(started) / real'(last - first + 1);
+    $display("PERF slice whole-read operations started %0d in %0d cycles, %0.3f per cycle, target 1",
+             started, last - first + 1, rate);
+    if (started != last - first + 1) begin
+      fail($sformatf("%0d operations started in %0d cycles while Lookups waited", started,
+                     last - first + 1));
+    end
+    if (snp_accept_at.size() != count || upd_accept_at.size() != count) begin
+      fail($sformatf("%0d snoops and %0d Completes taken for %0d reads", snp_accept_at.size(),
+                     upd_accept_at.size(), count));
+    end
+  endtask
+
   // Row bits of one set flipped: per way, 'flips' bits of its code word
   task automatic inject_row(int set, int flips);
     logic [SF_WAYS*sf_way_bits()-1:0] mask = '0;
@@ -1221,6 +1288,7 @@ module csw_sf_tb
       "timeout": test_timeout();
       "timeout_bound": test_timeout_bound();
       "rate":    test_rate();
+      "flow_rate": test_flow_rate();
       "pending_full": test_pending_full();
       "pipe":    test_pipe();
       "random":  test_random(2000);
