@@ -472,17 +472,18 @@ repair, with wires estimated by fan-out alone, and no layout was run.
      - Registers
      - Worst setup slack
    * - slice (``make synth SYNTH_TOP=csw_slice``)
-     - 209,487
-     - 37,171
-     - +90 ps
+     - 216,247
+     - 38,960
+     - +60 ps
    * - multicast engine (``make synth SYNTH_TOP=csw_snp_mcast``)
      - 33,942
      - 4,927
      - +7 ps
 
 Alone, the engine's worst path runs from a registered cancel through the
-search for each agent's next entry. In the slice, where its inputs come from
-registers, that path has 240 ps to spare. The worst path of the slice runs
+search for each agent's next entry. In the slice run, the engine's worst
+endpoint (an agent's next-entry register) has 66 ps to spare. The worst path
+of the slice runs
 from the read data of a filter row through
 SECDED decode and the victim choice into the decide registers. Each way has
 its own copy of the register that selects the sub-bank of the read, because
@@ -490,9 +491,9 @@ one register driving the select of the whole row cost about a fifth of the
 cycle in buffering. Most of the registers are the searched fields,
 generations and deadlines of the tracker entries. The conflict-free Lookup
 stream of the smoke test (``make unit-test UNIT=slice``) is taken at one
-Lookup per cycle, 32 in 32 cycles. These synthesis figures were taken before
-the write buffers, the Complete that leaves the sub-bank free and the deeper
-Lookup queues were added, and have not been measured again since.
+Lookup per cycle, 32 in 32 cycles. The two write buffers of the bank hold
+about 1,800 of the registers, and the mux in front of each sub-bank's write
+data is off the worst path.
 
 Throughput on whole caching reads is below. The target is one pass per bank
 per cycle.
