@@ -13,6 +13,7 @@ SYNTH_F := rtl/csw_synth.f
 -include tools/tools.mk
 -include syn/macros.mk
 -include dv/dv.mk
+-include dv/cov.mk
 -include dv/unit/unit.mk
 -include model/model.mk
 -include dv/formal/formal.mk
@@ -119,6 +120,7 @@ help:
 	@echo "make compile     the simulator compiles the RTL of every lint build"
 	@echo "make mutants     run the mutant table rows of MUTANT_UNITS"
 	@echo "make formal      proofs of the units at small sizes"
+	@echo "make coverage    line, branch and cover-point coverage from Verilator runs"
 	@echo "make check-tools checks that every tool the targets call is on PATH"
 	@echo "make clean       removes $(BUILD_DIR)/"
 
