@@ -497,10 +497,15 @@ Filter pipeline
 The slice pipeline has five stages: arbitrate, read, check, decide and write.
 Only these stalls and rules keep it equal to the atomic operations above:
 
-* An operation whose set is in stages 2 to 5 waits in arbitrate. There is no
-  bypass. This also holds for Count, Complete, Evict done and BI responses,
-  which reach the row of their line.
-* A read waits one cycle when stage 5 writes its sub-bank in the same cycle.
+* An operation whose set is in stages 2 to 5, or whose row waits in a write
+  buffer, waits in arbitrate. There is no bypass. This also holds for Count,
+  Complete, Evict done and BI responses, which reach the tracker entries of
+  their line.
+* A read has its sub-bank's port first. A stage 5 write that meets it waits
+  in the sub-bank's one-row write buffer and is written in the next cycle in
+  which the sub-bank is not read. A read waits one cycle only when the buffer
+  is full and another write to the sub-bank comes, or when the buffered row
+  has waited four cycles.
 * The tracker and the pending table are searched, allocated and changed in the
   decide stage from their current contents, not from a copy taken in the read
   stage. Operations of different sets can be one cycle apart, and a free
@@ -648,15 +653,17 @@ Pipeline model
 
 The pipeline model (``model/csw_pipe.m``) runs one slice cycle by cycle. It
 has two sets of one way in one sub-bank (lines 0 and 1 share a set, line 2
-has the other), two agents, two tracker entries, a two-entry pending table and
-the multicast pending bits. The arbitration priority is as above. Agents
+has the other), two agents, two tracker entries, a two-entry pending table,
+the write buffer and the multicast pending bits. The arbitration priority is as above. Agents
 answer every copy at once, and all home snoops are ``SNP_INV``. It checks
 that the row an operation read is still the row the atomic model sees when it
 decides, that a write never covers a newer row, that the rows equal the atomic
 model's whenever the pipeline is empty, that no tracker entry is allocated
-twice and the pending table never overflows, and that the pipeline always
-drains. It leaves out SNP entries, broadcast mode, timeouts, LRU order across
-ways and SECDED.
+twice and the pending table never overflows, that the write buffer never
+overruns, and that the pipeline always drains. It leaves out SNP entries, broadcast mode, timeouts, LRU order across
+ways and SECDED. In the model a Complete also takes the sub-bank's port, which
+the RTL leaves free, so the model drains the write buffer no earlier than the
+RTL.
 
 Results
 ~~~~~~~
@@ -687,8 +694,8 @@ shared and heavily loaded machine, so the times vary):
      - 576,642
      - 41
    * - pipeline
-     - 61,686
-     - 5
+     - 64,534
+     - 17
 
 Holding snoop answers until they are counted cut the io_read cut from 2.9
 million states to a third of a million. The timeout cuts were cut down to one

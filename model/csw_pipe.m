@@ -6,6 +6,8 @@ const
   NUM_SETS   : 2;
   NUM_TRK    : 2;
   NUM_PEND   : 2;
+  -- cycles a buffered row may wait for the port before a read is held
+  BUF_WAIT   : 4;
 
   -- Rules under check. The model target also runs copies with one of them
   -- flipped and expects the matching failure.
@@ -67,6 +69,8 @@ var
   trk    : Tracker;
   s1     : PipeOp;
   pipe   : array [Stage] of PipeOp;
+  wbuf   : PipeOp;     -- a row write that met a read, waiting for the port
+  wbuf_wait : 0..BUF_WAIT;
   parked : 0..NUM_PEND;
   reserved : 0..NUM_PEND;
   client : array [Agent] of array [Line] of Client;
@@ -277,7 +281,7 @@ begin
   for i : Stage do
     if pipe[i].valid & SetOf(pipe[i].line) = s then return true; endif;
   endfor;
-  return false;
+  return wbuf.valid & SetOf(wbuf.line) = s;
 end;
 
 function CanEnterRead() : boolean;
@@ -286,8 +290,12 @@ begin
   if !s1.valid then return false; endif;
   s := SetOf(s1.line);
   if SAME_SET_WAIT & SetBusy(s) then return false; endif;
-  -- one-port sub-bank: the read waits while stage 5 writes it
-  if pipe[5].valid & pipe[5].write & SubBank(SetOf(pipe[5].line)) = SubBank(s) then
+  -- one-port sub-bank: the read has the port, and a write that meets it
+  -- waits in the buffer. The read waits only while the buffer is full and
+  -- either another write comes or the buffered row has waited BUF_WAIT cycles.
+  if wbuf.valid & SubBank(SetOf(wbuf.line)) = SubBank(s) &
+     ((pipe[5].valid & pipe[5].write & SubBank(SetOf(pipe[5].line)) = SubBank(s)) |
+      wbuf_wait = BUF_WAIT) then
     return false;
   endif;
   return true;
@@ -295,13 +303,33 @@ end;
 
 procedure Cycle();
 var enter : boolean;
+var drained : boolean;
 begin
   enter := CanEnterRead();
 
-  -- write
+  -- write: the buffered row when the port is free, then stage 5's row,
+  -- which is buffered if the port is taken
+  drained := false;
+  if wbuf.valid & !enter then
+    assert ram[SetOf(wbuf.line)] = wbuf.row "row written over a newer row";
+    ram[SetOf(wbuf.line)] := wbuf.newrow;
+    undefine wbuf;
+    wbuf.valid := false;
+    wbuf_wait := 0;
+    drained := true;
+  elsif wbuf.valid then
+    assert wbuf_wait < BUF_WAIT "buffered row waited too long";
+    wbuf_wait := wbuf_wait + 1;
+  endif;
   if pipe[5].valid & pipe[5].write then
-    assert ram[SetOf(pipe[5].line)] = pipe[5].row "row written over a newer row";
-    ram[SetOf(pipe[5].line)] := pipe[5].newrow;
+    if enter | drained then
+      assert !wbuf.valid "write buffer overrun";
+      wbuf := pipe[5];
+      wbuf_wait := 0;
+    else
+      assert ram[SetOf(pipe[5].line)] = pipe[5].row "row written over a newer row";
+      ram[SetOf(pipe[5].line)] := pipe[5].newrow;
+    endif;
   endif;
 
   -- decide, then shift
@@ -346,6 +374,9 @@ begin
     undefine pipe[i];
     pipe[i].valid := false;
   endfor;
+  undefine wbuf;
+  wbuf.valid := false;
+  wbuf_wait := 0;
   parked := 0;
   reserved := 0;
   for a : Agent do
@@ -513,7 +544,7 @@ endruleset;
 ------------------------------------------------------------------------
 
 invariant "filter matches the atomic model when the pipeline is empty"
-  (s1.valid | exists i : Stage do pipe[i].valid endexists) |
+  (s1.valid | wbuf.valid | exists i : Stage do pipe[i].valid endexists) |
   forall s : Set do ram[s] = shadow[s] endforall;
 
 invariant "a held line has its sharer bit"
@@ -523,15 +554,13 @@ invariant "a held line has its sharer bit"
   endforall endforall;
 
 liveness "the pipeline drains"
-  !s1.valid & (forall i : Stage do !pipe[i].valid endforall) &
+  !s1.valid & !wbuf.valid & (forall i : Stage do !pipe[i].valid endforall) &
   forall a : Agent do forall l : Line do
     client[a][l] = C_IDLE
   endforall endforall;
 
-cover "read waits for a write to its sub-bank"
-  s1.valid & pipe[5].valid & pipe[5].write &
-  SetOf(s1.line) != SetOf(pipe[5].line) &
-  !(exists i : 2..4 do pipe[i].valid & SetOf(pipe[i].line) = SetOf(s1.line) endexists);
+cover "a write waits in the buffer"
+  wbuf.valid & pipe[2].valid;
 
 cover "same-set operation waits in arbitrate"
   s1.valid & exists i : Stage do pipe[i].valid & SetOf(pipe[i].line) = SetOf(s1.line) endexists;
