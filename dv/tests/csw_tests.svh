@@ -151,6 +151,9 @@ class csw_tests extends csw_tests_coh;
   // filter. Nothing answers their snoop copies, so the slices keep those
   // entries open to the end of the test.
   int random_agents;
+  // Wait for the sweep to leave broadcast mode halfway, or leave it only if
+  // the sweep is already over
+  bit random_exit_wait = 1'b1;
 
   // Random traffic with backpressure everywhere and several candidates
   task run_random(int cycles, int stall, int sink_lat, int unroutable_pct);
@@ -176,8 +179,10 @@ class csw_tests extends csw_tests_coh;
       // Halfway, the filter leaves broadcast mode under traffic, by the
       // procedure for a switch just out of reset
       if (cfg.filter_present && random_agents != 0 && i == cycles / 200) begin
-        wait_init_done();
-        apb_write(env.reg_sf_ctrl, 32'h0);
+        logic [31:0] status;
+        if (random_exit_wait) wait_init_done();
+        apb_read(env.reg_sf_status, status);
+        if (status[0]) apb_write(env.reg_sf_ctrl, 32'h0);
       end
     end
   endtask
@@ -537,6 +542,7 @@ class csw_tests extends csw_tests_coh;
   // Block reset alone in mid-traffic
   task test_reset_mid();
     random_agents = 2;
+    random_exit_wait = 1'b0;
     run_random(800, 10, 8, 0);
     void'(env.start_reset(3 + env.rng.below(4)));
     for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b1;
