@@ -11,7 +11,9 @@ an input never holds two grants, every grant is used, and there is no accept
 stage and no second iteration. An output that no input picked in a cycle
 stays idle in that cycle even when some input holds a head for it. The same
 module serves the flat crossbar (``NUM_IN = NUM_OUT = NUM_PORTS``) and each
-8x8 element of the multistage fabric.
+8x8 element of the multistage fabric. Its request and grant stages are a
+module of their own, ``csw_alloc_match``, which the first stage of the
+multistage fabric uses as well.
 
 The matching efficiency of one pass is not a design figure. The saturation
 throughput that the requirements set is measured at the top level by
@@ -162,7 +164,10 @@ Egress-buffer credits
 ---------------------
 
 Every output has a 64-flit egress buffer (``EBUF_DEPTH``), which the
-allocator splits into a reserve per VC and a shared pool.
+allocator splits into a reserve per VC and a shared pool. The table gives
+the split for the egress buffer. An allocator of the multistage fabric whose
+outputs feed an element buffer (``BUF_DEPTH``) has the same reserves and a
+smaller shared pool.
 
 .. list-table::
    :header-rows: 1
@@ -221,7 +226,8 @@ Crossbar
 ``csw_xbar`` has ``NUM_IN`` inputs and ``NUM_OUT`` outputs of a
 ``fab_meta_t`` and a ``FLIT_W`` data word. Output o takes the input whose
 meta is valid with ``dst_port`` equal to o, through a one-hot AND-OR mux,
-and registers it, so a flit presented in cycle t appears at the output in
+and registers it. The mux and register are ``csw_xbar_reg``, which the
+fabric elements and the first stage share with their own selects, so a flit presented in cycle t appears at the output in
 cycle t+1. The output meta is reset, and its ``valid`` is low in a cycle
 with no flit for that output. The data register is not reset and holds its
 last value while no flit arrives. The allocator guarantees at most one input
@@ -237,15 +243,17 @@ inputs, then a four-way priority pick), to ``gnt_o[i].valid``. The ingress
 uses the grant in the same cycle. Busy flags, room flags and both pointer
 sets are registers, and the only logic behind the grant is their next-state
 logic. The room flags are corrected for a single-flit grant of the current
-cycle by a small mux, and the counters are charged from a registered copy of
-the grant in the next cycle.
+cycle. That correction is formed for every input from its pair's class, VC
+and length while the grant stage works, and the grant only selects one of
+them. The counters are charged from a registered copy of the grant in the
+next cycle.
 
-In the coherent build ``make synth`` puts the allocator's worst path at
--95 ps at the slow corner with ideal wires and no repair, 46 cells deep, and
-its layout estimate meets 2.5 ns with 40 ps to spare on the same path. It
-starts at the ``AGE_LIMIT`` register, and about 0.6 ns of it is the ingress
-compare that forms ``aged``. Registering ``aged`` in the ingress would take
-that off the grant path.
+``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
+class) meets 2.5 ns at the slow corner with 20 ps to spare, with 500 ps of
+input delay on every request. In the whole coherent build the worst
+allocator path starts at the ``AGE_LIMIT`` register and runs through the
+ingress compare that forms ``aged``, which arrives later than that. Registering
+``aged`` in the ingress would take the compare off the grant path.
 
 Assertions
 ----------
@@ -256,9 +264,12 @@ Assertions
    * - Module
      - Assertion
      - Checks
-   * - ``csw_alloc``
+   * - ``csw_alloc``, ``csw_alloc_match``
      - ``OneGrantPerOutput``
      - at most one input is granted each output per cycle
+   * - ``csw_alloc_match``
+     - ``OneRequestPerInput``, ``GrantOnRequest``
+     - an input requests at most one output, and is granted only there
    * - ``csw_alloc``
      - ``GrantEligible``
      - a grant names a valid head of that class and output, input and
@@ -277,6 +288,6 @@ Assertions
    * - ``csw_alloc_credit``
      - ``ReturnOwed``
      - a freed flit belongs to a VC that has flits outstanding
-   * - ``csw_xbar``
+   * - ``csw_xbar``, ``csw_xbar_reg``
      - ``OneInputPerOutput``, ``DestinationInRange``
      - at most one input selects each output, and ``dst_port`` exists

@@ -51,15 +51,43 @@ stage never sends a flit that has no room.
 The ingress buffer of each port is the input buffer of stage one, and the
 ingress queue heads are its requests. The egress buffer of each port is the
 output buffer of stage three, and the egress ``buf_crd_o`` credits go to the
-stage-three allocator. Middle and output elements have a 64-flit input buffer
-on each input.
+stage-three allocator. Middle and output elements have an input buffer on
+each input, sized as the next section gives.
 
 Every link between stages uses the credit model of the egress buffer (see
-``allocator.rst``, section Egress-buffer credits). The receiving buffer holds
-64 flits, with a reserve of one flit per VC (five per data VC) and a shared
-rest. The sending allocator keeps the counters and returns room only for a
-whole message, and the receiver returns one credit, naming class and VC, for
-every flit that leaves its buffer.
+``allocator.rst``, section Egress-buffer credits). The receiving buffer has a
+reserve of one flit per VC (five per data VC) and a shared rest. The sending
+allocator keeps the counters and returns room only for a whole message, and
+the receiver returns one credit, naming class and VC, for every flit that
+leaves its buffer.
+
+Element buffers
+---------------
+
+An element input buffer is sized from the credit loop of the link into it.
+A message granted in cycle g by the upstream allocator is on the link in
+cycle g+2. The element can grant it in that cycle and reads it in g+3, its
+credit is on ``crd_o`` in g+4, and the upstream allocator registers the
+credit in g+5 and its room flags in g+6, when it can grant the same flit of
+room again. So the loop is 6 cycles, and because a grant charges its whole
+message at once, a link streaming at full rate has at most 6 + 4 = 10 flits
+outstanding. Those 10 flits keep one link busy when the element forwards
+every message at once. Under uniform traffic messages also wait for their
+element output, so we add 14 flits of room for that queueing. The buffer is
+the VC reserves plus this 24-flit shared part:
+
+=================  ===========  ============  ==============
+``VCS_PER_CLASS``  VC reserves  Shared part   Buffer (flits)
+=================  ===========  ============  ==============
+1                  8            24            32
+2                  16           24            40
+4                  32           24            56
+=================  ===========  ============  ==============
+
+With shared parts of 16 and 24 flits and otherwise the same RTL, ``make
+dv-perf`` measured 80.1% and 83.3% at saturation in the pooling build,
+against 89.1% with the 64-flit buffers these replace, which is why the
+queueing room is 14 flits rather than 6.
 
 The VC of a message can change at each stage, since every allocator picks a
 VC of the message's class with room on its own downstream link. An ordered
@@ -136,16 +164,19 @@ The element
      - 1
      - no flit in any input buffer, being read or in an output register
 
-The parameters are ``VCS_PER_CLASS`` (1 to 4) and ``FLIT_W`` (256 or 512).
+The parameters are ``VCS_PER_CLASS`` (1 to 4), ``FLIT_W`` (256 or 512),
+``BUF_DEPTH`` (flits in each input buffer) and ``OUT_DEPTH`` (flits in each
+buffer behind an output: an element buffer behind a middle element, the
+egress buffer behind an output element).
 
 An upstream sender must keep these rules, and the element asserts them:
 
 * the flits of a message arrive on one input on consecutive cycles, header
   first, and the header's length field gives the count of payload flits;
 * only data messages have payload;
-* no more than 64 flits are outstanding on an input (sent and not returned
-  by ``crd_o``), and a message is sent only when its VC has room for it under
-  the credit model above.
+* no more than ``BUF_DEPTH`` flits are outstanding on an input (sent and not
+  returned by ``crd_o``), and a message is sent only when its VC has room for
+  it under the credit model above.
 
 Each input writes every arriving flit into its buffer, chains the flits of a
 message, and queues the message by (class, output) when its tail arrives.
@@ -174,20 +205,25 @@ egress port), and its outputs are the eight paths.
 
 Each input first picks one head per class, round robin over the egress ports,
 among the heads that have at least one path open to them in this cycle (an
-aged head wins over the others). That head then requests paths:
+aged head wins over the others). The pointer of this pick moves to one past
+the granted head in the cycle after the grant, from a register, so in that
+cycle the pick still starts from the old pointer. That head then requests
+paths:
 
 * An unpinned head requests every unfenced path that holds at least 16 free
   flits of credit. If no unfenced path is above the threshold, it requests
-  every unfenced path. The credit count and the resulting set of paths are
-  registered, to keep them out of the grant path, so the set is two cycles
-  old. The fence bits mask it again in the current cycle.
+  every unfenced path. The credit count, which takes a grant a cycle after
+  it is made, and the resulting set of paths are registered to keep them
+  out of the grant path, so the set is three cycles old. The fence bits
+  mask it again in the current cycle.
 * A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
   and waits while that path's middle element is fenced.
 * A path is open to a head when the head's VC, or any VC of its class for an
   unordered head, has room for its message on that path, and the path is not
   busy with a longer message.
 
-The allocation then follows ``csw_alloc``: each input offers one path,
+The allocation then follows ``csw_alloc``, with the same request and grant
+stages (``csw_alloc_match``): each input offers one path,
 round robin over the paths it may take with its aged pairs first, and each
 path grants one input by class. Because each input's round-robin pointer
 moves only when its offer is granted, the inputs spread over the paths
@@ -200,6 +236,20 @@ tracker drops the pin, and the head then chooses afresh.
 Each input keeps the path of its last grant in a register, which steers the
 message the ingress streams in the following cycles through the stage-one
 crossbar into its output register.
+
+The grant path of stage one is longer than that of an element, because the
+pick over up to 32 egress ports comes before the request and grant stages.
+We keep everything that only follows from the grant off that path: the
+fence bits are registered inside ``csw_fab_first``, the pick pointers and
+the owed-flit counts take the grant a cycle late from registers, and the
+room flags of each path are formed for every input from its pair's class,
+VC and length while the grant stage works, so the grant only selects one of
+them. ``make synth SYNTH_TOP=csw_fab_first`` at the slow corner puts the
+worst path at -201 ps, from ``req_i`` through the pick, the request and
+grant stages to the room flags, where it was -425 ps before these changes.
+That run gives every input 500 ps of input delay. In the build ``req_i``
+comes from ingress registers, except ``aged``, which the ingress forms with
+a compare in the same cycle.
 
 Fencing
 -------
@@ -226,8 +276,9 @@ the fence is cleared.
 
 The empty bit rises within 528 cycles of the end of the write that sets the
 fence, provided that every output link of the fenced element has downstream
-room for each flit it offers. The bound is the element's whole buffer
-(8 inputs of 64 flits, 512 cycles at one flit per cycle) plus 16 cycles for
+room for each flit it offers. The bound covers a whole buffer of 8 inputs of
+up to 64 flits (512 cycles at one flit per cycle, more than the buffers of
+the previous section hold) plus 16 cycles for
 the fence to take effect, the last granted messages to arrive, their
 credits to return and the status register. The element sends at least one
 flit in every cycle in which it holds one and its downstream has room,
@@ -283,11 +334,13 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-These come from the top-level performance tests of ``make dv-perf``, each
-run alone with ``make top-test BUILD=<build> TEST=<test>`` on its seed of the
-test list. The pooling build is 32 ports, two VCs per class and 256-bit
-flits, the 32-port corner (``max32``) four VCs per class and 512-bit flits,
-and ``ms16`` 16 ports with one VC per class.
+The pooling rows come from ``make dv-perf DV_PERF_BUILDS=pooling`` with the
+element buffers of the section above. The ``max32`` and ``ms16`` rows come
+from ``make top-test BUILD=<build> TEST=<test>`` on the seeds of the test
+list and were measured with the former 64-flit element buffers; they have
+not been run again since. The pooling build is 32 ports, two VCs per class
+and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
+512-bit flits, and ``ms16`` 16 ports with one VC per class.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +363,7 @@ and ``ms16`` 16 ports with one VC per class.
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 89.6%
+     - 83.3%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -325,7 +378,7 @@ and ``ms16`` 16 ports with one VC per class.
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 78.2% (70.2% against 89.8%)
+     - 80.5% (67.1% against 83.3%)
      - at least 70%
 
 With one of four middle elements fenced, six of the eight paths out of each

@@ -14,7 +14,9 @@ module csw_alloc
 #(
     parameter int unsigned NUM_IN = 16,
     parameter int unsigned NUM_OUT = 16,
-    parameter int unsigned VCS_PER_CLASS = 2
+    parameter int unsigned VCS_PER_CLASS = 2,
+    // Flits in each output's downstream buffer
+    parameter int unsigned BUF_DEPTH = EBUF_DEPTH
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -154,19 +156,13 @@ module csw_alloc
     end
   end
 
-  // Grants seen from the outputs
-  logic [NUM_OUT-1:0][CLS_W-1:0] out_cls;
-  logic [NUM_OUT-1:0][ VC_W-1:0] out_vc;
+  // Length of each output's grant
   logic [NUM_OUT-1:0][LEN_W-1:0] out_len;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_OUT; o++) begin
-      out_cls[o] = '0;
-      out_vc[o]  = '0;
       out_len[o] = '0;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        out_cls[o] |= out_gnt[o][i] ? pair_cls[i][o] : '0;
-        out_vc[o] |= out_gnt[o][i] ? pair_vc[i][o] : '0;
         out_len[o] |= out_gnt[o][i] ? pair_len[i][o] : '0;
       end
     end
@@ -174,16 +170,31 @@ module csw_alloc
 
   // Egress-buffer credits
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_credit
+    // Every input is a candidate, with its pair's class, VC and length, so
+    // that the room flags need only the grant as a select
+    cls_e cand_cls[NUM_IN];
+    logic [VC_W-1:0] cand_vc[NUM_IN];
+    logic [LEN_W-1:0] cand_len[NUM_IN];
+
+    for (genvar i = 0; i < NUM_IN; i++) begin : g_cand
+      assign cand_cls[i] = pair_cls[i][o];
+      assign cand_vc[i]  = pair_vc[i][o];
+      assign cand_len[i] = pair_len[i][o];
+    end
+
     csw_alloc_credit #(
-        .VCS_PER_CLASS(VCS_PER_CLASS)
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .DEPTH        (BUF_DEPTH),
+        .NUM_CAND     (NUM_IN)
     ) u_credit (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .crd_i      (buf_crd_i[o]),
         .gnt_valid_i(out_granted[o]),
-        .gnt_cls_i  (cls_e'(out_cls[o])),
-        .gnt_vc_i   (out_vc[o]),
-        .gnt_len_i  (out_len[o]),
+        .cand_gnt_i (out_gnt[o]),
+        .cand_cls_i (cand_cls),
+        .cand_vc_i  (cand_vc),
+        .cand_len_i (cand_len),
         .room_o     (room[o]),
         .room_any_o (room_any[o]),
         .low_vc_o   (low_vc[o])

@@ -1,6 +1,6 @@
 // Egress-buffer credits of one allocator output
 //
-// We track the 64-flit egress buffer as a dedicated reserve per VC and a
+// We track the downstream buffer as a dedicated reserve per VC and a
 // shared pool, with a count per VC of the flits it has charged to the shared
 // pool. A grant is charged in the cycle after it (from a register), and the
 // room flags are registered, so the only logic behind the grant is a small mux
@@ -10,15 +10,21 @@
 module csw_alloc_credit
   import csw_pkg::*;
 #(
-    parameter int unsigned VCS_PER_CLASS = 2
+    parameter int unsigned VCS_PER_CLASS = 2,
+    // Flits in the downstream buffer
+    parameter int unsigned DEPTH = EBUF_DEPTH,
+    // Inputs that can be granted this output
+    parameter int unsigned NUM_CAND = 1
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  buf_crd_t                                      crd_i,
+    // A grant this cycle, and which candidate has it (one-hot)
     input  logic                                          gnt_valid_i,
-    input  cls_e                                          gnt_cls_i,
-    input  logic     [       VC_W-1:0]                    gnt_vc_i,
-    input  logic     [      LEN_W-1:0]                    gnt_len_i,
+    input  logic     [   NUM_CAND-1:0]                    cand_gnt_i,
+    input  cls_e                                          cand_cls_i [NUM_CAND],
+    input  logic     [       VC_W-1:0]                    cand_vc_i  [NUM_CAND],
+    input  logic     [      LEN_W-1:0]                    cand_len_i [NUM_CAND],
     output logic     [NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room_o,
     output logic     [NUM_CLASSES-1:0]                    room_any_o,
     output logic     [NUM_CLASSES-1:0][         VC_W-1:0] low_vc_o
@@ -28,10 +34,10 @@ module csw_alloc_credit
   localparam int unsigned SMALL_RESERVE = 1;
   localparam int unsigned DATA_RESERVE = MAX_MSG_FLITS;
   localparam int unsigned RESERVED_FLITS = VCS_PER_CLASS * (3 * SMALL_RESERVE + DATA_RESERVE);
-  localparam int unsigned SHARED_FLITS = EBUF_DEPTH - RESERVED_FLITS;
+  localparam int unsigned SHARED_FLITS = DEPTH - RESERVED_FLITS;
   localparam int unsigned DED_W = $clog2(DATA_RESERVE + 1);
   localparam int unsigned SHR_W = $clog2(SHARED_FLITS + 1);
-  localparam int unsigned SUM_W = $clog2(EBUF_DEPTH + MAX_MSG_FLITS + 2);
+  localparam int unsigned SUM_W = $clog2(DEPTH + MAX_MSG_FLITS + 2);
   localparam int unsigned MSG_W = $clog2(MAX_MSG_FLITS + 1);
 
   // Reserve and largest message of a VC, indexed by global VC
@@ -42,6 +48,22 @@ module csw_alloc_credit
   function automatic int unsigned vc_max_msg(int unsigned gvc);
     return (gvc / VCS_PER_CLASS == int'(CLS_DAT)) ? MAX_MSG_FLITS : 1;
   endfunction
+
+  // The granted message
+  logic [CLS_W-1:0] gnt_cls;
+  logic [ VC_W-1:0] gnt_vc;
+  logic [LEN_W-1:0] gnt_len;
+
+  always_comb begin
+    gnt_cls = '0;
+    gnt_vc  = '0;
+    gnt_len = '0;
+    for (int unsigned k = 0; k < NUM_CAND; k++) begin
+      gnt_cls |= cand_gnt_i[k] ? CLS_W'(cand_cls_i[k]) : '0;
+      gnt_vc |= cand_gnt_i[k] ? cand_vc_i[k] : '0;
+      gnt_len |= cand_gnt_i[k] ? cand_len_i[k] : '0;
+    end
+  end
 
   // Registered credit and grant
   buf_crd_t crd_q;
@@ -58,8 +80,8 @@ module csw_alloc_credit
     end else begin
       crd_q <= crd_i;
       charge_valid_q <= gnt_valid_i;
-      charge_gvc_q <= GVC_W'(int'(gnt_cls_i) * VCS_PER_CLASS + int'(gnt_vc_i));
-      charge_flits_q <= MSG_W'(gnt_len_i) + MSG_W'(1);
+      charge_gvc_q <= GVC_W'(int'(gnt_cls) * VCS_PER_CLASS + int'(gnt_vc));
+      charge_flits_q <= MSG_W'(gnt_len) + MSG_W'(1);
     end
   end
 
@@ -142,33 +164,38 @@ module csw_alloc_credit
   // Correction for this cycle's grant. A single flit lowers the room of its
   // own VC, and of every VC when it must come from the shared pool. A longer
   // message keeps the output busy next cycle, so its flags are simply cleared.
-  logic [  GVC_W-1:0] gnt_gvc;
-  logic [NUM_VCS-1:0] gnt_hot;
-  logic gnt_single, gnt_from_shared;
+  // The correction is formed for every candidate and the grant only selects
+  // one, because the grant arrives last.
+  logic [NUM_CAND-1:0][NUM_VCS-1:0] cand_room;
   logic [NUM_VCS-1:0] room_d, room_q;
 
-  assign gnt_gvc = GVC_W'(int'(gnt_cls_i) * VCS_PER_CLASS + int'(gnt_vc_i));
-  assign gnt_single = gnt_len_i == '0;
-
   always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      gnt_hot[v] = gnt_gvc == GVC_W'(v);
+    for (int unsigned k = 0; k < NUM_CAND; k++) begin
+      logic [NUM_VCS-1:0] hot;
+      logic from_shared;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        hot[v] = GVC_W'(int'(cand_cls_i[k]) * VCS_PER_CLASS + int'(cand_vc_i[k])) == GVC_W'(v);
+      end
+      from_shared = (hot & ded_empty) != '0;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        if (cand_len_i[k] != '0) begin
+          cand_room[k][v] = 1'b0;
+        end else if (hot[v] || from_shared) begin
+          cand_room[k][v] = room_less[v];
+        end else begin
+          cand_room[k][v] = room_base[v];
+        end
+      end
     end
   end
 
-  assign gnt_from_shared = (gnt_hot & ded_empty) != '0;
-
   always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (!gnt_valid_i) begin
-        room_d[v] = room_base[v];
-      end else if (!gnt_single) begin
-        room_d[v] = 1'b0;
-      end else if (gnt_hot[v] || gnt_from_shared) begin
-        room_d[v] = room_less[v];
-      end else begin
-        room_d[v] = room_base[v];
-      end
+    room_d = '0;
+    for (int unsigned k = 0; k < NUM_CAND; k++) begin
+      room_d |= cand_gnt_i[k] ? cand_room[k] : '0;
+    end
+    if (!gnt_valid_i) begin
+      room_d = room_base;
     end
   end
 
@@ -196,7 +223,9 @@ module csw_alloc_credit
   end
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS)
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && DEPTH > RESERVED_FLITS)
 
   logic [NUM_VCS-1:0] ded_ok, charged_ok;
   logic [SUM_W+SHR_W-1:0] charged_sum;
@@ -226,8 +255,20 @@ module csw_alloc_credit
   `CSW_ASSERT(ChargeCovered, charge_valid_q |-> charge_space >= SUM_W'(charge_flits_q))
   `CSW_ASSERT(ReturnOwed, crd_q.valid |-> crd_owed)
   `CSW_ASSERT(CreditVcInRange, crd_q.valid |-> int'(crd_q.vc) < VCS_PER_CLASS)
-  `CSW_ASSERT(GrantVcInRange, gnt_valid_i |-> int'(gnt_vc_i) < VCS_PER_CLASS)
-  `CSW_ASSERT(GrantFitsClass, gnt_valid_i |-> int'(gnt_len_i) + 1 <= vc_max_msg(int'(gnt_gvc)))
+  logic [  GVC_W-1:0] gnt_gvc;
+  logic [NUM_VCS-1:0] gnt_hot;
+
+  assign gnt_gvc = GVC_W'(int'(gnt_cls) * VCS_PER_CLASS + int'(gnt_vc));
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      gnt_hot[v] = gnt_gvc == GVC_W'(v);
+    end
+  end
+
+  `CSW_ASSERT(OneCandidate, gnt_valid_i == (cand_gnt_i != '0) && $onehot0(cand_gnt_i))
+  `CSW_ASSERT(GrantVcInRange, gnt_valid_i |-> int'(gnt_vc) < VCS_PER_CLASS)
+  `CSW_ASSERT(GrantFitsClass, gnt_valid_i |-> int'(gnt_len) + 1 <= vc_max_msg(int'(gnt_gvc)))
   `CSW_ASSERT(GrantHasRoom, gnt_valid_i |-> (gnt_hot & room_q) != '0)
 
 endmodule

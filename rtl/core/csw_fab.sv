@@ -40,21 +40,22 @@ module csw_fab
   localparam int unsigned NUM_PLANES = ELEM_PORTS / NUM_ELEMS;
   localparam int unsigned PLANE_W = $clog2(NUM_PLANES);
 
+  // Element input buffers. A link's credit comes back 6 cycles after its
+  // grant, and a grant charges its whole message, so one link at full rate
+  // holds up to 6 + 4 flits outstanding. The shared part of the buffer holds
+  // that and 14 flits more for the queueing of uniform traffic at the element
+  // outputs, on top of the VC reserves of the credit model (one flit per VC
+  // and a whole message per data VC).
+  localparam int unsigned CREDIT_LOOP = 6;
+  localparam int unsigned ELEM_QUEUE = 14;
+  localparam int unsigned ELEM_SHARED = CREDIT_LOOP + MAX_MSG_FLITS - 1 + ELEM_QUEUE;
+  localparam int unsigned ELEM_RESERVED = VCS_PER_CLASS * (NUM_CLASSES - 1 + MAX_MSG_FLITS);
+  localparam int unsigned ELEM_DEPTH = ELEM_RESERVED + ELEM_SHARED;
+
   if (NUM_PORTS != 16 && NUM_PORTS != 32) begin : g_ports_check
     $fatal(
         1, "csw_fab: NUM_PORTS = %0d, the multistage fabric is built for 16 or 32 ports", NUM_PORTS
     );
-  end
-
-  // Fence bits, registered once more so that the grant logic sees a flop
-  logic [NUM_ELEMS-1:0] fence_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q <= '0;
-    end else begin
-      fence_q <= fence_i[NUM_ELEMS-1:0];
-    end
   end
 
   // Stage nets, indexed by element and element port
@@ -99,11 +100,12 @@ module csw_fab
         .NUM_PORTS    (NUM_PORTS),
         .NUM_MIDDLE   (NUM_ELEMS),
         .VCS_PER_CLASS(VCS_PER_CLASS),
-        .FLIT_W       (FLIT_W)
+        .FLIT_W       (FLIT_W),
+        .BUF_DEPTH    (ELEM_DEPTH)
     ) u_first (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .fence_i    (fence_q),
+        .fence_i    (fence_i[NUM_ELEMS-1:0]),
         .req_i      (req),
         .gnt_o      (gnt),
         .in_meta_i  (meta),
@@ -144,7 +146,9 @@ module csw_fab
   for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_middle
     csw_fab_elem #(
         .VCS_PER_CLASS(VCS_PER_CLASS),
-        .FLIT_W       (FLIT_W)
+        .FLIT_W       (FLIT_W),
+        .BUF_DEPTH    (ELEM_DEPTH),
+        .OUT_DEPTH    (ELEM_DEPTH)
     ) u_elem (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -192,7 +196,9 @@ module csw_fab
 
     csw_fab_elem #(
         .VCS_PER_CLASS(VCS_PER_CLASS),
-        .FLIT_W       (FLIT_W)
+        .FLIT_W       (FLIT_W),
+        .BUF_DEPTH    (ELEM_DEPTH),
+        .OUT_DEPTH    (EBUF_DEPTH)
     ) u_elem (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -244,9 +250,22 @@ module csw_fab
     `CSW_ASSERT(EgressGetsOwnFlits, out_meta_o[p].valid |-> out_meta_o[p].dst_port == PORT_W'(p))
   end
 
+`ifndef SYNTHESIS
+  // Fence as the first stage sees it, a cycle after the register
+  logic [NUM_ELEMS-1:0] fence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= '0;
+    end else begin
+      fence_q <= fence_i[NUM_ELEMS-1:0];
+    end
+  end
+
   for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_fence_check
     // A fenced element that has drained stays empty until the fence clears
     `CSW_ASSERT(FencedStaysEmpty, fence_q[m] && empty_q[m] && $past(fence_q[m]) |=> empty_q[m])
   end
+`endif
 
 endmodule

@@ -1,6 +1,6 @@
 // Buffered 8x8 crossbar element of the multistage fabric
 //
-// Each input has its own 64-flit buffer queued by (class, output), and the
+// Each input has its own buffer queued by (class, output), and the
 // element allocator matches whole messages to outputs with the same rules as
 // the flat fabric: class priority, round robin, the age override, and a
 // whole message charged against the downstream buffer at grant. A message
@@ -14,6 +14,9 @@ module csw_fab_elem
 #(
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 256,
+    // Flits in each input buffer, and in each buffer behind an output
+    parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
+    parameter int unsigned OUT_DEPTH = EBUF_DEPTH,
     localparam int unsigned NUM_PORTS = 8,
     localparam int unsigned TAG_W = 3
 ) (
@@ -44,7 +47,8 @@ module csw_fab_elem
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     csw_fab_in #(
-        .FLIT_W(FLIT_W)
+        .FLIT_W(FLIT_W),
+        .DEPTH (BUF_DEPTH)
     ) u_in (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -67,7 +71,8 @@ module csw_fab_elem
   csw_alloc #(
       .NUM_IN       (NUM_PORTS),
       .NUM_OUT      (NUM_PORTS),
-      .VCS_PER_CLASS(VCS_PER_CLASS)
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .BUF_DEPTH    (OUT_DEPTH)
   ) u_alloc (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

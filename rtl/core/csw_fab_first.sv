@@ -17,6 +17,8 @@ module csw_fab_first
     parameter int unsigned NUM_MIDDLE = 4,
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 256,
+    // Flits in each middle-element input buffer
+    parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
     // A path is preferred while it holds at least this many free flits
     parameter int unsigned CREDIT_THRESHOLD = 16,
     localparam int unsigned NUM_IN = 8
@@ -39,7 +41,7 @@ module csw_fab_first
 );
 
   localparam int unsigned EGR_W = $clog2(NUM_PORTS);
-  localparam int unsigned OCC_W = $clog2(EBUF_DEPTH + 1);
+  localparam int unsigned OCC_W = $clog2(BUF_DEPTH + 1);
 
   localparam int unsigned NUM_REQ_LEVELS = 2;
   localparam int unsigned REQ_AGED = 0;
@@ -56,69 +58,91 @@ module csw_fab_first
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0] room_any;
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
   logic [NUM_PATHS-1:0] out_granted;
-  logic [NUM_PATHS-1:0][CLS_W-1:0] out_cls;
-  logic [NUM_PATHS-1:0][VC_W-1:0] out_vc;
   logic [NUM_PATHS-1:0][LEN_W-1:0] out_len;
+  logic [NUM_PATHS-1:0][NUM_IN-1:0] out_gnt;
+  logic [NUM_IN-1:0][LEN_W-1:0] in_len;
+  logic [NUM_IN-1:0][VC_W-1:0] in_vc;
+  logic [NUM_IN-1:0][CLS_W-1:0] in_cls;
+
+  // What each input would send on each path if granted there
+  cls_e cand_cls[NUM_PATHS][NUM_IN];
+  logic [VC_W-1:0] cand_vc[NUM_PATHS][NUM_IN];
+  logic [LEN_W-1:0] cand_len[NUM_PATHS][NUM_IN];
 
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_credit
     csw_alloc_credit #(
-        .VCS_PER_CLASS(VCS_PER_CLASS)
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .DEPTH        (BUF_DEPTH),
+        .NUM_CAND     (NUM_IN)
     ) u_credit (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .crd_i      (buf_crd_i[o]),
         .gnt_valid_i(out_granted[o]),
-        .gnt_cls_i  (cls_e'(out_cls[o])),
-        .gnt_vc_i   (out_vc[o]),
-        .gnt_len_i  (out_len[o]),
+        .cand_gnt_i (out_gnt[o]),
+        .cand_cls_i (cand_cls[o]),
+        .cand_vc_i  (cand_vc[o]),
+        .cand_len_i (cand_len[o]),
         .room_o     (room[o]),
         .room_any_o (room_any[o]),
         .low_vc_o   (low_vc[o])
     );
   end
 
-  // Flits owed by each path, and the registered threshold flags
+  // Flits owed by each path, and the registered threshold flags. A grant is
+  // counted a cycle late, from a register, to keep the adder off the grant
+  // path.
+  logic [NUM_PATHS-1:0] charge_q;
+  logic [NUM_PATHS-1:0][LEN_W-1:0] charge_len_q;
   logic [NUM_PATHS-1:0][OCC_W-1:0] owed_q, owed_d;
   logic [NUM_PATHS-1:0] above_q, above_d;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
       owed_d[o] = owed_q[o] - OCC_W'(buf_crd_i[o].valid);
-      if (out_granted[o]) begin
-        owed_d[o] += OCC_W'(out_len[o]) + OCC_W'(1);
+      if (charge_q[o]) begin
+        owed_d[o] += OCC_W'(charge_len_q[o]) + OCC_W'(1);
       end
-      above_d[o] = owed_d[o] <= OCC_W'(EBUF_DEPTH - CREDIT_THRESHOLD);
+      above_d[o] = owed_d[o] <= OCC_W'(BUF_DEPTH - CREDIT_THRESHOLD);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q  <= '0;
+      charge_q <= '0;
+      charge_len_q <= '0;
+      owed_q <= '0;
       above_q <= '1;
     end else begin
-      owed_q  <= owed_d;
+      charge_q <= out_granted;
+      charge_len_q <= out_len;
+      owed_q <= owed_d;
       above_q <= above_d;
     end
   end
 
-  // Paths an unpinned head may take. The choice is registered to keep the
-  // threshold fallback out of the grant path, and masked again with the
-  // fence so that a path is closed from the fence's first cycle.
-  logic [NUM_PATHS-1:0] path_open, path_preferred, path_choice_d, path_choice_q, path_choice;
+  // Paths an unpinned head may take. The fence is registered here, and the
+  // choice too, to keep the threshold fallback out of the grant path. The
+  // choice is masked again with the open paths so that a path is closed from
+  // the fence's first cycle.
+  logic [NUM_PATHS-1:0] path_open_d, path_open_q;
+  logic [NUM_PATHS-1:0] path_preferred, path_choice_d, path_choice_q, path_choice;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-      path_open[o] = !fence_i[o%NUM_MIDDLE];
+      path_open_d[o] = !fence_i[o%NUM_MIDDLE];
     end
-    path_preferred = path_open & above_q;
-    path_choice_d = (path_preferred != '0) ? path_preferred : path_open;
-    path_choice = path_choice_q & path_open;
+    path_preferred = path_open_q & above_q;
+    path_choice_d = (path_preferred != '0) ? path_preferred : path_open_q;
+    path_choice = path_choice_q & path_open_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      path_open_q   <= '1;
       path_choice_q <= '1;
     end else begin
+      path_open_q   <= path_open_d;
       path_choice_q <= path_choice_d;
     end
   end
@@ -146,7 +170,7 @@ module csw_fab_first
             end
           end
           if (req_i[i][c][e].pinned) begin
-            allowed = path_open & (NUM_PATHS'(1) << req_i[i][c][e].path);
+            allowed = path_open_q & (NUM_PATHS'(1) << req_i[i][c][e].path);
           end else begin
             allowed = path_choice;
           end
@@ -161,32 +185,42 @@ module csw_fab_first
   // One head per (input, class), aged heads first
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] pick_req, pick_sel;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][EGR_W-1:0] pick_level_idx;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0] pick_any, pick_update;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] pick_mask_q;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0] pick_any;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] pick_onehot;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][EGR_W-1:0] pick_idx;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PATHS-1:0] pick_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0] pick_aged;
   alloc_req_t pick_head[NUM_IN][NUM_CLASSES];
   logic [NUM_IN-1:0] in_granted;
-  logic [NUM_IN-1:0][CLS_W-1:0] in_cls;
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_pick_in
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pick_cls
       assign pick_req[i][c][REQ_AGED] = head_aged[i][c];
       assign pick_req[i][c][REQ_ANY]  = head_elig[i][c];
 
+      // Round robin from the pointer: requests at or after it in the low
+      // half, all requests in the high half
       for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
-        csw_rr_arb #(
-            .N(NUM_PORTS)
-        ) u_arb (
-            .clk_i   (clk_i),
-            .rst_ni  (rst_ni),
-            .req_i   (pick_req[i][c][l]),
-            .update_i(pick_update[i][c][l]),
-            .gnt_o   (pick_sel[i][c][l]),
-            .idx_o   (pick_level_idx[i][c][l]),
-            .any_o   (pick_any[i][c][l])
+        logic [2*NUM_PORTS-1:0] wide_req, wide_gnt;
+        logic [EGR_W:0] wide_idx;
+
+        assign wide_req = {pick_req[i][c][l], pick_req[i][c][l] & pick_mask_q[i][c][l]};
+
+        csw_prio_arb #(
+            .N(2 * NUM_PORTS)
+        ) u_pick (
+            .req_i(wide_req),
+            .gnt_o(wide_gnt),
+            .idx_o(wide_idx),
+            .any_o(pick_any[i][c][l])
         );
+
+        assign pick_sel[i][c][l] = wide_gnt[NUM_PORTS-1:0] | wide_gnt[2*NUM_PORTS-1:NUM_PORTS];
+        assign pick_level_idx[i][c][l] = wide_idx[EGR_W-1:0];
+
+        logic unused_wide_idx;
+        assign unused_wide_idx = wide_idx[EGR_W];
       end
 
       assign pick_aged[i][c] = pick_any[i][c][REQ_AGED];
@@ -194,10 +228,6 @@ module csw_fab_first
                                  pick_sel[i][c][REQ_ANY];
       assign pick_idx[i][c] = pick_aged[i][c] ? pick_level_idx[i][c][REQ_AGED] :
                               pick_level_idx[i][c][REQ_ANY];
-      assign pick_update[i][c][REQ_AGED] = in_granted[i] && in_cls[i] == CLS_W'(c) &&
-                                           pick_aged[i][c];
-      assign pick_update[i][c][REQ_ANY] = in_granted[i] && in_cls[i] == CLS_W'(c) &&
-                                          !pick_aged[i][c];
 
       always_comb begin
         pick_paths[i][c] = '0;
@@ -205,6 +235,48 @@ module csw_fab_first
         for (int unsigned e = 0; e < NUM_PORTS; e++) begin
           pick_paths[i][c] |= pick_onehot[i][c][e] ? head_paths[i][c][e] : '0;
           pick_head[i][c] |= pick_onehot[i][c][e] ? req_i[i][c][e] : '0;
+        end
+      end
+    end
+  end
+
+  // Pick pointers. A pointer moves to one past the granted head in the cycle
+  // after the grant, from a registered copy of it, because the grant arrives
+  // late and would otherwise fan out into every pointer flop of its input.
+  logic [NUM_IN-1:0] moved_q;
+  logic [NUM_IN-1:0][CLS_W-1:0] moved_cls_q;
+  logic [NUM_IN-1:0] moved_aged_q;
+  logic [NUM_IN-1:0][EGR_W-1:0] moved_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_q <= '0;
+      moved_cls_q <= '0;
+      moved_aged_q <= '0;
+      moved_idx_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        moved_q[i] <= in_granted[i];
+        moved_cls_q[i] <= in_cls[i];
+        moved_aged_q[i] <= pick_aged[i][in_cls[i]];
+        moved_idx_q[i] <= pick_idx[i][in_cls[i]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_mask_q <= '1;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned l = 0; l < NUM_REQ_LEVELS; l++) begin
+            if (moved_q[i] && moved_cls_q[i] == CLS_W'(c) && moved_aged_q[i] == (l == REQ_AGED)) begin
+              for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+                pick_mask_q[i][c][l][e] <= EGR_W'(e) > moved_idx_q[i];
+              end
+            end
+          end
         end
       end
     end
@@ -243,11 +315,25 @@ module csw_fab_first
     end
   end
 
+  // Candidates for the path credits. A grant on path o goes to an input that
+  // requested o, so its class is the pair class and its VC comes from o's
+  // flags. Taking them from the pair rather than from the request stage keeps
+  // the request stage off the path into the room flags.
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        alloc_req_t head;
+        head = pick_head[i][pair_cls[i][o]];
+        cand_cls[o][i] = cls_e'(pair_cls[i][o]);
+        cand_vc[o][i] = head.ordered ? head.vc : low_vc[o][pair_cls[i][o]];
+        cand_len[o][i] = head.len;
+      end
+    end
+  end
+
   // Request and grant stages, one path per input
   logic [NUM_IN-1:0][NUM_PATHS-1:0] req_sel;
   logic [NUM_IN-1:0][PATH_W-1:0] req_idx;
-  logic [NUM_PATHS-1:0][NUM_IN-1:0] out_gnt;
-
   csw_alloc_match #(
       .NUM_IN    (NUM_IN),
       .NUM_OUT   (NUM_PATHS),
@@ -264,8 +350,6 @@ module csw_fab_first
   );
 
   // Grants to the inputs
-  logic [NUM_IN-1:0][LEN_W-1:0] in_len;
-  logic [NUM_IN-1:0][VC_W-1:0] in_vc;
   alloc_req_t in_head[NUM_IN];
 
   always_comb begin
@@ -287,16 +371,12 @@ module csw_fab_first
     end
   end
 
-  // Grants seen from the paths
+  // Length of each path's grant
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-      out_cls[o] = '0;
-      out_vc[o]  = '0;
       out_len[o] = '0;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        out_cls[o] |= out_gnt[o][i] ? in_cls[i] : '0;
-        out_vc[o] |= out_gnt[o][i] ? in_vc[i] : '0;
-        out_len[o] |= out_gnt[o][i] ? in_len[i] : '0;
+        out_len[o] |= out_gnt[o][i] ? cand_len[o][i] : '0;
       end
     end
   end
@@ -381,17 +461,17 @@ module csw_fab_first
   );
 
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_path
-    assign path_idle_o[o] = owed_q[o] == '0 && !out_granted[o];
+    assign path_idle_o[o] = owed_q[o] == '0 && !charge_q[o] && !out_granted[o];
 
-    `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(EBUF_DEPTH))
-    `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> !fence_i[o%NUM_MIDDLE])
+    `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(BUF_DEPTH))
+    `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> path_open_q[o])
     `CSW_ASSERT(NoCreditUnowed, buf_crd_i[o].valid |-> owed_q[o] != '0)
   end
 
   // Checks
   `CSW_ASSERT_INIT(
       ParamCheck,
-      (NUM_PORTS == 16 || NUM_PORTS == 32) && NUM_MIDDLE == NUM_PORTS / 8 && CREDIT_THRESHOLD < EBUF_DEPTH)
+      (NUM_PORTS == 16 || NUM_PORTS == 32) && NUM_MIDDLE == NUM_PORTS / 8 && CREDIT_THRESHOLD < BUF_DEPTH)
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in_check
     `CSW_ASSERT(PinnedGrantOnPin,

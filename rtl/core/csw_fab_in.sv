@@ -1,6 +1,6 @@
 // Input buffer of one fabric element input, queued by (class, element output)
 //
-// Flits are written to a 64-flit buffer and chained into their message, and a
+// Flits are written to a DEPTH-flit buffer and chained into their message, and a
 // message joins the queue of its (class, output) when its tail arrives. The
 // head of every queue is offered to the element allocator, and so is a whole
 // message in its tail's arrival cycle when its queue is empty, which lets a
@@ -14,6 +14,7 @@ module csw_fab_in
   import csw_pkg::*;
 #(
     parameter  int unsigned FLIT_W  = 256,
+    parameter  int unsigned DEPTH   = EBUF_DEPTH,
     localparam int unsigned NUM_OUT = 8,
     localparam int unsigned OUT_W   = 3
 ) (
@@ -36,8 +37,7 @@ module csw_fab_in
     output logic                    empty_o
 );
 
-  localparam int unsigned DEPTH = EBUF_DEPTH;
-  localparam int unsigned PTR_W = EBUF_PTR_W;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned NUM_Q = NUM_CLASSES * NUM_OUT;
   localparam int unsigned Q_W = CLS_W + OUT_W;
   localparam int unsigned CNT_W = PTR_W + 1;

@@ -4,12 +4,15 @@ module csw_fab_elem_tb
   import csw_pkg::*;
 #(
     parameter int unsigned VCS_PER_CLASS = 2,
-    parameter int unsigned FLIT_W = 256
+    parameter int unsigned FLIT_W = 256,
+    // Input buffers as the multistage fabric sizes them: the VC reserves and
+    // a 24-flit shared part. The downstream buffers are egress buffers.
+    parameter int unsigned BUF_DEPTH = VCS_PER_CLASS * (NUM_CLASSES - 1 + MAX_MSG_FLITS) + 24,
+    parameter int unsigned OUT_DEPTH = 64
 );
 
   localparam int N = 8;
   localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
-  localparam int BUF_DEPTH = 64;
   localparam int MAX_CYCLES = 300000;
   localparam int MAX_ERRORS = 20;
   localparam int DRAIN_LIMIT = 20000;
@@ -57,7 +60,9 @@ module csw_fab_elem_tb
 
   csw_fab_elem #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
-      .FLIT_W(FLIT_W)
+      .FLIT_W(FLIT_W),
+      .BUF_DEPTH(BUF_DEPTH),
+      .OUT_DEPTH(OUT_DEPTH)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -89,6 +94,7 @@ module csw_fab_elem_tb
   int    stall_period;
   int    stall_len;
   bit    exact_room;
+  bit    pass_blocked;
 
   // Random source
   longint unsigned rng_state;
@@ -167,10 +173,10 @@ module csw_fab_elem_tb
     return max_len(v / VCS_PER_CLASS);
   endfunction
 
-  function automatic int shared_size();
+  function automatic int shared_size(int depth);
     int total = 0;
     for (int v = 0; v < NUM_VCS; v++) total += reserve_of(v);
-    return BUF_DEPTH - total;
+    return depth - total;
   endfunction
 
   // Upstream senders: credit view of each input buffer
@@ -230,8 +236,8 @@ module csw_fab_elem_tb
 
   function automatic void reset_model();
     for (int p = 0; p < N; p++) begin
-      in_shared[p] = shared_size();
-      dn_shared[p] = shared_size();
+      in_shared[p] = shared_size(BUF_DEPTH);
+      dn_shared[p] = shared_size(OUT_DEPTH);
       in_cur[p] = null;
       in_q[p].delete();
       last_departure[p] = -1;
@@ -315,14 +321,25 @@ module csw_fab_elem_tb
       in_tag[i] = 3'(urand(N));
       if (in_cur[i] == null && in_q[i].size() != 0) begin
         int vcs[$];
-        m = in_q[i][0];
-        // An ordered message travels on its domain's VC at every stage
-        for (int vc = 0; vc < VCS_PER_CLASS; vc++) begin
-          if (m.ordered && vc != m.domain_vc) continue;
-          if (room_in(i, m.cls * VCS_PER_CLASS + vc, m.len + 1)) vcs.push_back(vc);
+        int pick = 0;
+        bit [NUM_CLASSES-1:0] blocked = '0;
+        // With pass_blocked, a message may pass blocked ones of other
+        // classes, which keeps the order within each class
+        for (int j = 0; j < in_q[i].size(); j++) begin
+          m = in_q[i][j];
+          pick = j;
+          vcs.delete();
+          if (blocked[m.cls]) continue;
+          // An ordered message travels on its domain's VC at every stage
+          for (int vc = 0; vc < VCS_PER_CLASS; vc++) begin
+            if (m.ordered && vc != m.domain_vc) continue;
+            if (room_in(i, m.cls * VCS_PER_CLASS + vc, m.len + 1)) vcs.push_back(vc);
+          end
+          if (vcs.size() != 0 || !pass_blocked) break;
+          blocked[m.cls] = 1'b1;
         end
         if (vcs.size() != 0) begin
-          void'(in_q[i].pop_front());
+          in_q[i].delete(pick);
           m.vc = vcs[urand(vcs.size())];
           in_cur[i] = m;
           for (k = 0; k <= m.len; k++) begin
@@ -407,7 +424,7 @@ module csw_fab_elem_tb
   function automatic bit dn_full(int o);
     int total = 0;
     for (int v = 0; v < NUM_VCS; v++) total += dn_leave[o][v].size();
-    return total == BUF_DEPTH;
+    return total == OUT_DEPTH;
   endfunction
 
   // Outputs: whole messages, on credit, in order, with their data
@@ -615,8 +632,8 @@ module csw_fab_elem_tb
       end
     end
     for (int p = 0; p < N; p++) begin
-      if (in_shared[p] != shared_size()) fail($sformatf("input %0d: shared credits %0d of %0d", p, in_shared[p], shared_size()));
-      if (dn_shared[p] != shared_size()) fail($sformatf("output %0d: shared room %0d of %0d", p, dn_shared[p], shared_size()));
+      if (in_shared[p] != shared_size(BUF_DEPTH)) fail($sformatf("input %0d: shared credits %0d of %0d", p, in_shared[p], shared_size(BUF_DEPTH)));
+      if (dn_shared[p] != shared_size(OUT_DEPTH)) fail($sformatf("output %0d: shared room %0d of %0d", p, dn_shared[p], shared_size(OUT_DEPTH)));
       for (int v = 0; v < NUM_VCS; v++) begin
         if (in_res[p][v] != reserve_of(v)) fail($sformatf("input %0d VC %0d: reserve %0d of %0d", p, v, in_res[p][v], reserve_of(v)));
       end
@@ -648,8 +665,8 @@ module csw_fab_elem_tb
         dn_leave[p][v].delete();
         vc_open[p][v] = null;
       end
-      in_shared[p] = shared_size();
-      dn_shared[p] = shared_size();
+      in_shared[p] = shared_size(BUF_DEPTH);
+      dn_shared[p] = shared_size(OUT_DEPTH);
       for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < N; o++) fifo[p][c][o].delete();
     end
     held_flits = 0;
@@ -782,6 +799,7 @@ module csw_fab_elem_tb
     stall_period = 0;
     stall_len = 0;
     exact_room = 1'b0;
+    pass_blocked = 1'b0;
     age_limit = 8'h10;
     case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
       "andom": begin
@@ -794,6 +812,7 @@ module csw_fab_elem_tb
         stall_period = 400;
         stall_len = 150;
         exact_room = 1'b1;
+        pass_blocked = 1'b1;
         required_covers = '{"downstream_full", "downstream_stall", "multi_flit_message",
                            "input_buffer_full"};
       end
