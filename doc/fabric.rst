@@ -284,7 +284,18 @@ credits to return and the status register. The element sends at least one
 flit in every cycle in which it holds one and its downstream has room,
 because some input always offers an eligible head and its output grants. When
 the output elements are slowed by their egress ports (tx credit or other
-traffic for the same output), each cycle of such a stall adds to the bound.
+traffic for the same output), each cycle in which no flit of the element can
+leave for want of downstream room adds one cycle to the bound.
+
+Without that condition there is no bound. A flit inside the fenced element
+has exactly one way out, the link to the output element of its egress port,
+and that element's input buffer on the link is shared by all the egress
+ports it serves. So an egress whose partner returns no credit can hold the
+fenced element's flits, including those for other egress ports, for as long
+as the stall lasts. Moving such a flit to another path would break the order
+of its domain or send it twice, so the design does not try. Software that
+waits for the empty bit should allow for stalled links, or check their
+credits.
 
 Registers
 ~~~~~~~~~

@@ -322,11 +322,10 @@ module csw_fab_first
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        alloc_req_t head;
-        head = pick_head[i][pair_cls[i][o]];
         cand_cls[o][i] = cls_e'(pair_cls[i][o]);
-        cand_vc[o][i] = head.ordered ? head.vc : low_vc[o][pair_cls[i][o]];
-        cand_len[o][i] = head.len;
+        cand_vc[o][i] = pick_head[i][pair_cls[i][o]].ordered ? pick_head[i][pair_cls[i][o]].vc :
+                        low_vc[o][pair_cls[i][o]];
+        cand_len[o][i] = pick_head[i][pair_cls[i][o]].len;
       end
     end
   end
