@@ -74,7 +74,9 @@ message at once, a link streaming at full rate has at most 6 + 4 = 10 flits
 outstanding. Those 10 flits keep one link busy when the element forwards
 every message at once. Under uniform traffic messages also wait for their
 element output, so we add 14 flits of room for that queueing. The buffer is
-the VC reserves plus this 24-flit shared part:
+the VC reserves plus this 24-flit shared part. As in the egress buffer,
+requests leave the last 16 shared flits to the other classes (``REQ_KEEP``
+in ``allocator.rst``), so they use at most 8 of them:
 
 =================  ===========  ============  ==============
 ``VCS_PER_CLASS``  VC reserves  Shared part   Buffer (flits)

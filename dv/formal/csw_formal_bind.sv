@@ -1,0 +1,83 @@
+// The proofs' checks, bound into every instance in the simulator
+
+bind csw_fifo csw_fifo_props #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_fifo_props (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .watch_i(1'b0),
+    .valid_i(valid_i),
+    .ready_o(ready_o),
+    .data_i (data_i),
+    .valid_o(valid_o),
+    .ready_i(ready_i),
+    .data_o (data_o),
+    .count_o(count_o)
+);
+
+bind csw_rr_arb csw_rr_arb_props #(
+    .N(N)
+) u_rr_arb_props (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (req_i),
+    .update_i(update_i),
+    .gnt_o   (gnt_o),
+    .any_o   (any_o)
+);
+
+bind csw_order csw_order_props #(
+    .COUNT_W(COUNT_W)
+) u_order_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .live       (live),
+    .domain_q   (domain_q),
+    .dst_q      (dst_q),
+    .port_q     (port_q),
+    .path_q     (path_q),
+    .count_q    (count_q),
+    .granted_q  (granted_q),
+    .depart_q   (depart_q),
+    .discard_q  (discard_q),
+    .inc_valid_i(inc_valid_i),
+    .inc_idx_i  (inc_idx_i),
+    .gnt_valid_i(gnt_valid_i),
+    .gnt_idx_i  (gnt_idx_i)
+);
+
+bind csw_egress_buf csw_egress_buf_props #(
+    .NUM_VCS(NUM_VCS),
+    .FLIT_W (FLIT_W),
+    .SLOTS  (SLOTS)
+) u_egress_buf_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .watch_i     (1'b0),
+    .write_i     (write_i),
+    .write_data_i(write_data_i),
+    .write_len_i (write_len_i),
+    .write_src_i (write_src_i),
+    .push_i      (push_i),
+    .pop_i       (pop_i),
+    .pop_read_i  (pop_read_i),
+    .read_data_o (read_data_o),
+    .read_src_o  (read_src_o),
+    .nonempty_o  (nonempty_o),
+    .head_len_o  (head_len_o)
+);
+
+bind csw_trk csw_trk_props u_trk_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .valid_q      (valid_q),
+    .entry_q      (entry_q),
+    .alloc_i      (alloc_i),
+    .alloc_entry_i(alloc_entry_i),
+    .free_idx_o   (free_idx_o),
+    .upd_i        (upd_i),
+    .upd_idx_i    (upd_idx_i),
+    .upd_entry_i  (upd_entry_i),
+    .close_i      (close_i)
+);

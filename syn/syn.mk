@@ -1,0 +1,128 @@
+# Synthesis settings of the coherent build and layout of its units on ASAP7,
+# outside CI
+
+# The full build is synthesized with its ingress, egress and slice modules
+# built apart, each with the ports of its text. Built flat, the build with
+# its four slices ran out of memory. Paths into these modules then cross a
+# border, so the unit patterns name the module's inside after a slash.
+ifeq ($(SYNTH_TOP),csw_coherent)
+SYNTH_KEEP := csw_ingress csw_egress csw_slice
+SYNTH_UNITS := $(subst u_ingress.,u_ingress/,$(subst u_egress.,u_egress/,$(SYNTH_UNITS)))
+endif
+
+# Each block is synthesized at the parameters below, placed and routed by the
+# OpenROAD flow scripts on syn/config.mk and syn/csw.sdc, and its routed
+# netlist is proved equal to the RTL. The coherent build has 2.4 million
+# cells, so it is laid out unit by unit, and a unit past 40,000 cells at a
+# reduced size.
+
+PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_egress csw_err \
+  $(PNR_INGRESS_PARTS) csw_route_table csw_alloc $(PNR_SLICE_PARTS) csw_xbar
+
+# The ingress has 51,440 cells at the coherent build's parameters, so its
+# parts are laid out one by one, with the filter of the coherent build
+PNR_INGRESS_PARTS := csw_ingress_voq csw_ingress_rx csw_ingress_credit csw_ingress_err \
+  csw_route_compute csw_order_route
+
+# The slice core has 164,268 cells even with a 16K-entry filter, so its parts
+# are laid out one by one too
+PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_sf_bank
+PNR_DIR := $(BUILD_DIR)/pnr
+
+# Parameters of each block, NAME=VALUE words; the module defaults are the
+# coherent build's
+csw_order_route_PNR_PARAMS := FILTER=1
+
+# Past 40,000 cells at 16 ports (47,945 and 77,801), so laid out at 8
+csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
+csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
+
+# Core utilization in percent where a block has more port bits than the
+# default floorplan has pin places for
+csw_order_PNR_UTILIZATION := 25
+csw_err_PNR_UTILIZATION := 5
+csw_route_compute_PNR_UTILIZATION := 20
+csw_order_route_PNR_UTILIZATION := 10
+csw_xbar_PNR_UTILIZATION := 20
+csw_sf_check_PNR_UTILIZATION := 25
+csw_slice_decide_PNR_UTILIZATION := 15
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
+.NOTPARALLEL: pnr
+
+# Every block runs, and the summary fails on any block that misses a check
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	@cat $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/summary.txt) > $(PNR_DIR)/summary.rpt
+	@cat $(PNR_DIR)/summary.rpt
+	@if grep -qv ' pass$$' $(PNR_DIR)/summary.rpt; then \
+	  echo "pnr: a block failed a check" >&2; exit 1; \
+	fi
+
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_PARAMS = $($*_PNR_PARAMS)
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_STAGES = $(abspath $(PNR_DIR)/$*/synth/stages)
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_UNITS =
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_KEEP =
+$(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_THREADS = $(PNR_THREADS)
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	$(call require,syn/config.mk)
+	$(call require,syn/csw.sdc)
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base
+	$(call team_synth,$(SYNTH_F),$*,syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1
+	@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
+	@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
+	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
+	status=0; \
+	$(call team_flow,$(PNR_DIR)/$*,$*,$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
+	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then \
+	  $(call team_flow,$(PNR_DIR)/$*,$*,RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run) \
+	    > $(PNR_DIR)/$*/report.log 2>&1 || status=$$?; \
+	fi; \
+	equiv="not run"; \
+	if [ $$status -eq 0 ]; then \
+	  if $(call team_equiv,$(SYNTH_F),$*,$$results/6_equiv.v,$(PNR_DIR)/$*/equiv,$(SYNTH_STAGES),$(SYNTH_PARAMS)) \
+	      > $(PNR_DIR)/$*/equiv.log 2>&1; then equiv=equal; else equiv="not proved"; fi; \
+	fi; \
+	python3 syn/pnr_summary.py --block $* --params "$(SYNTH_PARAMS)" \
+	  --synth $(PNR_DIR)/$*/synth/summary.rpt \
+	  --routed $(PNR_DIR)/$*/reports/asap7/$*/base/pnr_summary.rpt \
+	  --flow-status $$status --equiv "$$equiv" > $(PNR_DIR)/$*/summary.txt
+	@cat $(PNR_DIR)/$*/summary.txt
+
+# Gate level: the synthesized 8-port build in the top-level testbench, from
+# unknown register values, with the kit's cell models and without their
+# timing. syn/gate/csw_top_gate.sv stands in for csw_top and checks that every
+# control output is known once the reset is released.
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_PARAMS := NUM_PORTS=8 VCS_PER_CLASS=1 FLIT_W=256 FABRIC=0 SF_ENTRIES=0 NUM_AGENTS=4
+GATE_TEST ?= smoke
+GATE_SEED ?= 11
+GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+
+.PHONY: gate-test gate-synth
+
+gate-synth: SYNTH_PARAMS = $(GATE_PARAMS)
+gate-synth: SYNTH_UNITS =
+gate-synth: SYNTH_KEEP =
+gate-synth:
+	@mkdir -p $(GATE_DIR)/synth
+	$(call team_synth,$(SYNTH_F),csw_top,syn/csw.sdc,$(GATE_DIR)/synth) > $(GATE_DIR)/synth.log 2>&1
+
+gate-test:
+	@if [ ! -s $(GATE_DIR)/synth/netlist.v ]; then \
+	  echo "error: no netlist in $(GATE_DIR)/synth, run make gate-synth first" >&2; exit 1; \
+	fi
+	@if [ -z "$(GATE_CELL_MODELS)" ]; then \
+	  echo "error: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; \
+	fi
+	sed 's/^module csw_top(/module csw_top_netlist(/' $(GATE_DIR)/synth/netlist.v > $(GATE_DIR)/netlist.v
+	@{ echo "+incdir+rtl/pkg"; echo "+incdir+dv/tb"; echo "+incdir+dv/tests"; \
+	  echo "rtl/pkg/csw_pkg.sv"; echo "rtl/core/csw_sf_secded_pkg.sv"; \
+	  sed -n 's/^\(dv\/tb\/.*\.sv\)$$/\1/p' dv/tb.f; \
+	  echo "syn/gate/csw_top_gate.sv"; ls rtl/prim/models/*.sv; \
+	  for model in $(GATE_CELL_MODELS); do echo $$model; done; \
+	  echo "$(GATE_DIR)/netlist.v"; } > $(GATE_DIR)/gate.f
+	$(call team_sim,$(GATE_DIR)/gate.f,csw_tb,+test=$(GATE_TEST) +seed=$(GATE_SEED) +build=min8 dv/tb/csw_regs_dpi.c,$(GATE_SEED),\
+	  $(addprefix -G,$(GATE_PARAMS)) -I include -nospecify) 2>&1 | tee $(GATE_DIR)/$(GATE_TEST).log
