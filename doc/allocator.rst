@@ -166,8 +166,9 @@ Egress-buffer credits
 Every output has a 64-flit egress buffer (``EBUF_DEPTH``), which the
 allocator splits into a reserve per VC and a shared pool. The table gives
 the split for the egress buffer. An allocator of the multistage fabric whose
-outputs feed an element buffer (``BUF_DEPTH``) has the same reserves and a
-smaller shared pool.
+outputs feed an element buffer (``BUF_DEPTH``) has the same reserves, a
+smaller shared pool, and keeps 10 shared flits from requests rather than 16
+(``BUF_REQ_KEEP``, see ``fabric.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -256,7 +257,7 @@ them. The counters are charged from a registered copy of the grant in the
 next cycle.
 
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
-class) meets 2.5 ns at the slow corner with 20 ps to spare, with 500 ps of
+class) meets 2.5 ns at the slow corner with 32 ps to spare, with 500 ps of
 input delay on every request. In the whole coherent build the worst
 allocator path starts at the ``AGE_LIMIT`` register and runs through the
 ingress compare that forms ``aged``, which arrives later than that. Registering

@@ -73,23 +73,29 @@ room again. So the loop is 6 cycles, and because a grant charges its whole
 message at once, a link streaming at full rate has at most 6 + 4 = 10 flits
 outstanding. Those 10 flits keep one link busy when the element forwards
 every message at once. Under uniform traffic messages also wait for their
-element output, so we add 14 flits of room for that queueing. The buffer is
-the VC reserves plus this 24-flit shared part. As in the egress buffer,
-requests leave the last 16 shared flits to the other classes (``REQ_KEEP``
-in ``allocator.rst``), so they use at most 8 of them:
+element output, so we add 22 flits of room for that queueing. The buffer is
+the VC reserves plus this 32-flit shared part:
 
 =================  ===========  ============  ==============
 ``VCS_PER_CLASS``  VC reserves  Shared part   Buffer (flits)
 =================  ===========  ============  ==============
-1                  8            24            32
-2                  16           24            40
-4                  32           24            56
+1                  8            32            40
+2                  16           32            48
+4                  32           32            64
 =================  ===========  ============  ==============
 
-With shared parts of 16 and 24 flits and otherwise the same RTL, ``make
-dv-perf`` measured 80.1% and 83.3% at saturation in the pooling build,
-against 89.1% with the 64-flit buffers these replace, which is why the
-queueing room is 14 flits rather than 6.
+As in the egress buffer, requests stop taking shared flits while only a few
+are left (``REQ_KEEP`` in ``allocator.rst``), so requests that wait for a
+blocked egress cannot hold the other classes to their reserves. In an
+element buffer the flits kept back are the 10 of the credit loop, which let
+snoops, responses and data cross such a link at full rate, and requests use
+at most 22 of the shared flits. The egress buffers keep 16.
+
+The queueing room was set by measurement. With the 64-flit buffers (48
+shared flits, no keep-back) ``make dv-perf`` measured 89.1% at saturation in
+the pooling build. With the keep-back of 10 and shared parts of 24 and 32
+flits it measured 80.3% and 83.6%, and with a keep-back of 16 and 24 shared
+flits 76.1%.
 
 The VC of a message can change at each stage, since every allocator picks a
 VC of the message's class with room on its own downstream link. An ordered
@@ -247,7 +253,7 @@ the owed-flit counts take the grant a cycle late from registers, and the
 room flags of each path are formed for every input from its pair's class,
 VC and length while the grant stage works, so the grant only selects one of
 them. ``make synth SYNTH_TOP=csw_fab_first`` at the slow corner puts the
-worst path at -201 ps, from ``req_i`` through the pick, the request and
+worst path at -243 ps, from ``req_i`` through the pick, the request and
 grant stages to the room flags, where it was -425 ps before these changes.
 That run gives every input 500 ps of input delay. In the build ``req_i``
 comes from ingress registers, except ``aged``, which the ingress forms with
@@ -376,7 +382,7 @@ and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 83.3%
+     - 83.6%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -391,7 +397,7 @@ and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 80.5% (67.1% against 83.3%)
+     - 80.4% (67.2% against 83.6%)
      - at least 70%
 
 With one of four middle elements fenced, six of the eight paths out of each

@@ -15,8 +15,10 @@ module csw_alloc
     parameter int unsigned NUM_IN = 16,
     parameter int unsigned NUM_OUT = 16,
     parameter int unsigned VCS_PER_CLASS = 2,
-    // Flits in each output's downstream buffer
-    parameter int unsigned BUF_DEPTH = EBUF_DEPTH
+    // Flits in each output's downstream buffer, and the shared flits of it
+    // that requests leave to the other classes
+    parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
+    parameter int unsigned BUF_REQ_KEEP = 16
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -185,7 +187,8 @@ module csw_alloc
     csw_alloc_credit #(
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .DEPTH        (BUF_DEPTH),
-        .NUM_CAND     (NUM_IN)
+        .NUM_CAND     (NUM_IN),
+        .REQ_KEEP     (BUF_REQ_KEEP)
     ) u_credit (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -14,7 +14,10 @@ module csw_alloc_credit
     // Flits in the downstream buffer
     parameter int unsigned DEPTH = EBUF_DEPTH,
     // Inputs that can be granted this output
-    parameter int unsigned NUM_CAND = 1
+    parameter int unsigned NUM_CAND = 1,
+    // Requests stop taking shared flits while this many are left, so requests
+    // that stall at a blocked link never starve the other classes of the buffer
+    parameter int unsigned REQ_KEEP = 16
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -35,9 +38,6 @@ module csw_alloc_credit
   localparam int unsigned DATA_RESERVE = MAX_MSG_FLITS;
   localparam int unsigned RESERVED_FLITS = VCS_PER_CLASS * (3 * SMALL_RESERVE + DATA_RESERVE);
   localparam int unsigned SHARED_FLITS = DEPTH - RESERVED_FLITS;
-  // Requests stop taking shared flits while this many are left, so requests
-  // that stall at a blocked link never starve the other classes of the buffer
-  localparam int unsigned REQ_KEEP = 16;
   localparam int unsigned DED_W = $clog2(DATA_RESERVE + 1);
   localparam int unsigned SHR_W = $clog2(SHARED_FLITS + 1);
   localparam int unsigned SUM_W = $clog2(DEPTH + MAX_MSG_FLITS + 2);

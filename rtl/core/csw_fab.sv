@@ -43,13 +43,17 @@ module csw_fab
   // Element input buffers. A link's credit comes back 6 cycles after its
   // grant, and a grant charges its whole message, so one link at full rate
   // holds up to 6 + 4 flits outstanding. The shared part of the buffer holds
-  // that and 14 flits more for the queueing of uniform traffic at the element
+  // that and 22 flits more for the queueing of uniform traffic at the element
   // outputs, on top of the VC reserves of the credit model (one flit per VC
-  // and a whole message per data VC).
+  // and a whole message per data VC). Requests leave the loop's share to the
+  // other classes, as they leave 16 flits of an egress buffer.
   localparam int unsigned CREDIT_LOOP = 6;
-  localparam int unsigned ELEM_QUEUE = 14;
-  localparam int unsigned ELEM_SHARED = CREDIT_LOOP + MAX_MSG_FLITS - 1 + ELEM_QUEUE;
+  localparam int unsigned ELEM_LOOP = CREDIT_LOOP + MAX_MSG_FLITS - 1;
+  localparam int unsigned ELEM_QUEUE = 22;
+  localparam int unsigned ELEM_SHARED = ELEM_LOOP + ELEM_QUEUE;
   localparam int unsigned ELEM_RESERVED = VCS_PER_CLASS * (NUM_CLASSES - 1 + MAX_MSG_FLITS);
+  localparam int unsigned ELEM_REQ_KEEP = ELEM_LOOP;
+  localparam int unsigned EBUF_REQ_KEEP = 16;
   localparam int unsigned ELEM_DEPTH = ELEM_RESERVED + ELEM_SHARED;
 
   if (NUM_PORTS != 16 && NUM_PORTS != 32) begin : g_ports_check
@@ -101,7 +105,8 @@ module csw_fab
         .NUM_MIDDLE   (NUM_ELEMS),
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W),
-        .BUF_DEPTH    (ELEM_DEPTH)
+        .BUF_DEPTH    (ELEM_DEPTH),
+        .REQ_KEEP     (ELEM_REQ_KEEP)
     ) u_first (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -148,7 +153,8 @@ module csw_fab
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W),
         .BUF_DEPTH    (ELEM_DEPTH),
-        .OUT_DEPTH    (ELEM_DEPTH)
+        .OUT_DEPTH    (ELEM_DEPTH),
+        .OUT_REQ_KEEP (ELEM_REQ_KEEP)
     ) u_elem (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -198,7 +204,8 @@ module csw_fab
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W),
         .BUF_DEPTH    (ELEM_DEPTH),
-        .OUT_DEPTH    (EBUF_DEPTH)
+        .OUT_DEPTH    (EBUF_DEPTH),
+        .OUT_REQ_KEEP (EBUF_REQ_KEEP)
     ) u_elem (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -17,6 +17,8 @@ module csw_fab_elem
     // Flits in each input buffer, and in each buffer behind an output
     parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
     parameter int unsigned OUT_DEPTH = EBUF_DEPTH,
+    // Shared flits of a buffer behind an output that requests leave free
+    parameter int unsigned OUT_REQ_KEEP = 16,
     localparam int unsigned NUM_PORTS = 8,
     localparam int unsigned TAG_W = 3
 ) (
@@ -72,7 +74,8 @@ module csw_fab_elem
       .NUM_IN       (NUM_PORTS),
       .NUM_OUT      (NUM_PORTS),
       .VCS_PER_CLASS(VCS_PER_CLASS),
-      .BUF_DEPTH    (OUT_DEPTH)
+      .BUF_DEPTH    (OUT_DEPTH),
+      .BUF_REQ_KEEP (OUT_REQ_KEEP)
   ) u_alloc (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -19,6 +19,8 @@ module csw_fab_first
     parameter int unsigned FLIT_W = 256,
     // Flits in each middle-element input buffer
     parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
+    // Shared flits of those buffers that requests leave free
+    parameter int unsigned REQ_KEEP = 16,
     // A path is preferred while it holds at least this many free flits
     parameter int unsigned CREDIT_THRESHOLD = 16,
     localparam int unsigned NUM_IN = 8
@@ -73,7 +75,8 @@ module csw_fab_first
     csw_alloc_credit #(
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .DEPTH        (BUF_DEPTH),
-        .NUM_CAND     (NUM_IN)
+        .NUM_CAND     (NUM_IN),
+        .REQ_KEEP     (REQ_KEEP)
     ) u_credit (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

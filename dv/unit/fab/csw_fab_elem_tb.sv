@@ -6,9 +6,11 @@ module csw_fab_elem_tb
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 256,
     // Input buffers as the multistage fabric sizes them: the VC reserves and
-    // a 24-flit shared part. The downstream buffers are egress buffers.
-    parameter int unsigned BUF_DEPTH = VCS_PER_CLASS * (NUM_CLASSES - 1 + MAX_MSG_FLITS) + 24,
-    parameter int unsigned OUT_DEPTH = 64
+    // a 32-flit shared part. The downstream buffers are egress buffers.
+    parameter int unsigned BUF_DEPTH = VCS_PER_CLASS * (NUM_CLASSES - 1 + MAX_MSG_FLITS) + 32,
+    parameter int unsigned OUT_DEPTH = 64,
+    // Requests leave this many shared downstream flits to the other classes
+    parameter int unsigned OUT_REQ_KEEP = 16
 );
 
   localparam int N = 8;
@@ -62,7 +64,8 @@ module csw_fab_elem_tb
       .VCS_PER_CLASS(VCS_PER_CLASS),
       .FLIT_W(FLIT_W),
       .BUF_DEPTH(BUF_DEPTH),
-      .OUT_DEPTH(OUT_DEPTH)
+      .OUT_DEPTH(OUT_DEPTH),
+      .OUT_REQ_KEEP(OUT_REQ_KEEP)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -561,7 +564,12 @@ module csw_fab_elem_tb
   task automatic check_progress();
     for (int o = 0; o < N; o++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (dn_res[o][v] + dn_shared[o] < max_len(v / VCS_PER_CLASS)) room_since[o][v] = -1;
+        // A request VC leaves the last OUT_REQ_KEEP shared flits to the others
+        int usable = dn_shared[o];
+        if (v / VCS_PER_CLASS == CLS_REQ) begin
+          usable = (usable > int'(OUT_REQ_KEEP)) ? usable - int'(OUT_REQ_KEEP) : 0;
+        end
+        if (dn_res[o][v] + usable < max_len(v / VCS_PER_CLASS)) room_since[o][v] = -1;
         else if (room_since[o][v] < 0) room_since[o][v] = cyc;
       end
       if (cyc - last_out[o] < IDLE_LIMIT) continue;
