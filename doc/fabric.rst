@@ -356,8 +356,8 @@ Measured figures
 The pooling rows come from ``make dv-perf DV_PERF_BUILDS=pooling`` with the
 element buffers of the section above. The ``max32`` and ``ms16`` rows come
 from ``make top-test BUILD=<build> TEST=<test>`` on the seeds of the test
-list and were measured with the former 64-flit element buffers; they have
-not been run again since. The pooling build is 32 ports, two VCs per class
+list, the saturation figures with the same buffers and the ``max32``
+latency with the former 64-flit buffers, which has not been run again. The pooling build is 32 ports, two VCs per class
 and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
 512-bit flits, and ``ms16`` 16 ports with one VC per class.
 
@@ -387,13 +387,13 @@ and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - max32
-     - 88.0%
+     - 84.9%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - ms16
-     - 90.8%
-     - at least 80%
+     - 85.0%
+     - none set
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
