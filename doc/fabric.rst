@@ -188,8 +188,17 @@ An upstream sender must keep these rules, and the element asserts them:
 
 Each input writes every arriving flit into its buffer, chains the flits of a
 message, and queues the message by (class, output) when its tail arrives.
-That gives 32 queues per input, so a blocked output never holds up traffic
-for another. The allocator is ``csw_alloc`` with eight inputs and eight
+That gives 32 queues per input, so a message for a blocked output never
+stands in front of one for another output. The buffer space behind a link is
+shared, though. Requests for a blocked egress port can take every request
+flit that a link into its output element allows (the request reserves and
+the shared flits above the keep-back), and requests for the other egress
+ports of that output element then wait for room until the blocked port
+moves again, or are discarded by the ingress head timeout. Snoops,
+responses and data keep their reserves and the keep-back, so a blocked
+request never holds them up. In the flat builds requests for different
+egress ports share no buffer, so this coupling exists in the multistage
+builds only. The allocator is ``csw_alloc`` with eight inputs and eight
 outputs (see ``allocator.rst``): every input offers one queue head per cycle,
 every output grants one input, with aged heads first, then data and response
 before snoop before request, round robin within a level. A grant of a
