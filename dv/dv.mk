@@ -75,16 +75,20 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -30 $(DV_BUILD)/$*/build.log; exit 1; }
 
 # The whole list in all five builds is past the two-core CI budget, so CI
-# runs a subset in the 32-port corner and in the 16-port multistage build,
-# chosen to cover every class and VC, multi-flit data, reset, errors,
-# ordering, fences and the figures, and in the 32-port corner also snoop
-# multicast to many ports, a snoop copy waiting for a port without credit, a
-# back-invalidate while the victim's sharer has its request channels full,
-# and tracker timeouts. make dv-test-full runs every test in every build.
-DV_CI_TESTS_max32 := smoke multiflit contiguity random_heavy reset_mid credit_relink \
-                     err_unroutable order_full protected_pool fab_fence_each fab_all_pairs \
-                     perf_latency perf_throughput \
-                     coh_flows coh_zero_credit coh_bi_reqfull coh_timeout
+# runs a subset in the three 32-port and 16-port multistage builds. In
+# pooling it leaves out the register, error-logging and device tests, whose
+# logic is per port and runs in coherent and MIN8. In the 32-port corner,
+# where the 512K-entry filter sweeps for about 4,100 cycles after every reset,
+# it keeps multi-flit data, random traffic, reset, ordering, an error, a fence,
+# snoop multicast to many ports and tracker timeouts. make dv-test-full runs
+# every test in every build.
+DV_CI_TESTS_pooling := smoke multiflit back_to_back random random_heavy credit_relink route_update \
+                       err_unroutable reset_mid reset_first link_reset link_stagger contiguity \
+                       perf_latency perf_throughput order_pin order_full order_timeout \
+                       order_link_cut order_reset order_random protected_pool fab_fence_regs \
+                       fab_fence_each fab_fence_stuck fab_all_pairs perf_fenced
+DV_CI_TESTS_max32 := multiflit random_heavy reset_mid order_full err_unroutable fab_fence_each \
+                     coh_flows coh_timeout
 DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
                     fab_all_pairs perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
