@@ -273,10 +273,10 @@ candidates in the order above. A candidate whose set is held by an operation
 in stages 2 to 5 is skipped, and there is no bypass. Stage 2, read, reads the
 row of the set from its sub-bank and compares the line with every tracker
 entry. A Complete changes only its tracker entry, so it makes the compare
-but leaves the sub-bank free (and finds no array error). Stage 3, check, corrects and checks each way in the bank's decoders,
-compares tags and finds the hit way and the victim (``csw_sf_check``), and
-reduces the tracker compare to the one entry the operation works on, which it
-reads. Stage 4, decide (``csw_slice_decide``), applies the operation: it
+but leaves the sub-bank free (and finds no array error). Stage 3, check,
+corrects and checks each way in the bank's decoders, compares tags and finds
+the hit way and the victim (``csw_sf_check``), and reduces the tracker
+compare to the one entry the operation works on, which it reads. Stage 4, decide (``csw_slice_decide``), applies the operation: it
 builds the new row, changes the tracker and the pending table, and pushes
 releases, multicast loads and generated responses. Stage 5, write, encodes the
 row and writes it back if it changed or if a way was corrected.
@@ -289,17 +289,19 @@ counts as busy in arbitrate like the sets of stages 2 to 5, so no operation
 reads a row while its new value waits in a buffer. The read in stage 2 holds
 for a cycle, and stage 3 gets a bubble, only when its sub-bank has a full
 buffer and either a second write arrives or the buffered row has already
-waited two cycles. The second case bounds how long a run of reads can keep a
+waited four cycles. The second case bounds how long a run of reads can keep a
 write out.
 
 Every operation takes one pass through the pipeline, and the core starts at
 most one per cycle. A caching read takes three passes: its Lookup, the
 home's snoop and its Complete. The first two read the row and the Lookup
 writes it. Without the buffers, a write and a read three operations apart
-met on the same sub-bank about one cycle in twenty on a stream of whole
+met on the same sub-bank in about one cycle in twenty on a stream of whole
 caching reads, because the Lookups, snoops and Completes of different lines
-come in no fixed order. With them, and with Completes leaving the port
-free, the core starts an operation in every cycle in which one can start.
+come in no fixed order (the ``flow_rate`` unit test below measured 0.94 and
+0.95 operations per cycle then). With the buffers, and with Completes
+leaving the port free, that test starts an operation in every cycle while
+Lookups wait.
 
 The room in the release, response and timeout-event queues and in the
 pending table is kept as counts in stage 1. A count rises when an operation
