@@ -12,23 +12,26 @@ COV_TARGET := 90
 COV_RUN_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
-# The C++ is built without optimization: the min8f build takes about half
+# The C++ is built without optimization: the min8 build takes about half
 # the CPU time, and its runs about four times as much, which is less in all.
 # The last -O of the C++ flags wins.
 COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
-# ordering and error units and the registers. It takes its parameters from
-# dv/dv.mk. The 16-port multistage build, which alone reaches the fabric's
-# first stage and wiring, is about 390 MB of C++ with coverage against about
-# 140 MB for min8f, so it joins only with COV_FABRIC=1.
+# ordering and error units and the registers. Its filter is set here, so the
+# slices are measured whatever MIN8_SF_ENTRIES says. The 16-port multistage
+# build, which alone reaches the fabric's first stage and wiring, is about
+# 390 MB of C++ with coverage against about 140 MB for min8, so it joins only
+# with COV_FABRIC=1.
 COV_FABRIC ?= 0
-COV_BUILDS := min8f $(if $(filter 1,$(COV_FABRIC)),ms16)
+COV_BUILDS := min8 $(if $(filter 1,$(COV_FABRIC)),ms16)
+COV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 -GSF_ENTRIES=16384 \
+                   -GNUM_AGENTS=4
+COV_PARAMS_ms16 := $(DV_PARAMS_ms16)
 
-# Every test of the list that runs in MIN8, but protected_pool, a known
-# failure of MIN8 that fails the same way with the filter on
-COV_TESTS_min8f := $(filter-out protected_pool,$(shell awk '!/^\#/ && NF >= 3 && \
-                     (NF == 3 || / min8f( |$$)/) { print $$1 }' dv/tests/test_list.txt))
+# Every test of the list that runs in MIN8
+COV_TESTS_min8 := $(shell awk '!/^\#/ && NF >= 3 && (NF == 3 || / min8( |$$)/) { print $$1 }' \
+                    dv/tests/test_list.txt)
 COV_TESTS_ms16 := smoke fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs
 
 # Unit testbenches that reach what the top-level runs miss cheaply: the
@@ -74,7 +77,7 @@ $(foreach u,$(COV_UNITS),$(eval $(call cov_unit_rule,$(u))))
 $(COV_BUILD)/%/csw_tb: $(DV_SOURCES) $(COV_WAIVERS) $(COV_POINTS)
 	@mkdir -p $(COV_BUILD)/$*
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) $(COV_FLAGS) $(COV_TOP_FLAGS) \
-	  -j $(DV_COMPILE_JOBS) $(DV_PARAMS_$*) -f dv/tb.f $(COV_POINTS) dv/tb/csw_regs_dpi.c -Mdir $(COV_BUILD)/$* -o csw_tb \
+	  -j $(DV_COMPILE_JOBS) $(COV_PARAMS_$*) -f dv/tb.f $(COV_POINTS) dv/tb/csw_regs_dpi.c -Mdir $(COV_BUILD)/$* -o csw_tb \
 	  > $(COV_BUILD)/$*/build.log 2>&1 || { tail -30 $(COV_BUILD)/$*/build.log; exit 1; }
 
 # Runs the tests, merges the data of the runs that passed and reports the

@@ -25,7 +25,7 @@ coverage_off -file "rtl/prim/csw_prio_arb.sv" -lines 57-72
 
 // Bit-error injection that the testbench calls through its probe, left out
 // of synthesis
-coverage_off -file "rtl/core/csw_sf_bank.sv" -lines 150-184
+coverage_off -file "rtl/core/csw_sf_bank.sv" -lines 153-187
 
 // Case arms that return from a function. Verilator 5.052 counts no such arm,
 // even when the function runs (seen in a small example too). The operation
