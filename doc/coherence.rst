@@ -456,6 +456,14 @@ timeout and cancels every copy of the entry that has not left on tx. Then:
   requester's link moves or is reset (a discarded completion also reports
   Complete), so the entry is logged at expiry and stays until then.
 
+The bound holds while the slice's generated responses can leave and no
+entry opened under a larger ``TRK_TIMEOUT`` is still open. A slice frees at
+most one expired entry per cycle, and under one value at most one entry
+falls due per cycle, because entries open one per cycle. After a write that
+lowers ``TRK_TIMEOUT``, entries opened before and after it can fall due in
+the same cycle, and until the older timers have run out an entry can be
+freed up to 12 ticks late (192 entries at one per cycle).
+
 Late answers are recognised by a tag. Every copy a slice sends (home snoop
 copies and ``BI_SNP``) carries the tag of its entry in ``agent_mask``: bits
 7:0 hold the entry index and bits 31:8 the entry's 24-bit generation, which
@@ -489,10 +497,15 @@ Filter pipeline
 The slice pipeline has five stages: arbitrate, read, check, decide and write.
 Only these stalls and rules keep it equal to the atomic operations above:
 
-* An operation whose set is in stages 2 to 5 waits in arbitrate. There is no
-  bypass. This also holds for Count, Complete, Evict done and BI responses,
-  which reach the row of their line.
-* A read waits one cycle when stage 5 writes its sub-bank in the same cycle.
+* An operation whose set is in stages 2 to 5, or whose row waits in a write
+  buffer, waits in arbitrate. There is no bypass. This also holds for Count,
+  Complete, Evict done and BI responses, which reach the tracker entries of
+  their line.
+* A read has its sub-bank's port first. A stage 5 write that meets it waits
+  in the sub-bank's one-row write buffer and is written in the next cycle in
+  which the sub-bank is not read. A read waits one cycle only when the buffer
+  is full and another write to the sub-bank comes, or when the buffered row
+  has waited four cycles.
 * The tracker and the pending table are searched, allocated and changed in the
   decide stage from their current contents, not from a copy taken in the read
   stage. Operations of different sets can be one cycle apart, and a free
@@ -640,15 +653,17 @@ Pipeline model
 
 The pipeline model (``model/csw_pipe.m``) runs one slice cycle by cycle. It
 has two sets of one way in one sub-bank (lines 0 and 1 share a set, line 2
-has the other), two agents, two tracker entries, a two-entry pending table and
-the multicast pending bits. The arbitration priority is as above. Agents
+has the other), two agents, two tracker entries, a two-entry pending table,
+the write buffer and the multicast pending bits. The arbitration priority is as above. Agents
 answer every copy at once, and all home snoops are ``SNP_INV``. It checks
 that the row an operation read is still the row the atomic model sees when it
 decides, that a write never covers a newer row, that the rows equal the atomic
 model's whenever the pipeline is empty, that no tracker entry is allocated
-twice and the pending table never overflows, and that the pipeline always
-drains. It leaves out SNP entries, broadcast mode, timeouts, LRU order across
-ways and SECDED.
+twice and the pending table never overflows, that the write buffer never
+overruns, and that the pipeline always drains. It leaves out SNP entries, broadcast mode, timeouts, LRU order across
+ways and SECDED. In the model a Complete also takes the sub-bank's port, which
+the RTL leaves free, so the model drains the write buffer no earlier than the
+RTL.
 
 Results
 ~~~~~~~
@@ -679,8 +694,8 @@ shared and heavily loaded machine, so the times vary):
      - 576,642
      - 41
    * - pipeline
-     - 61,686
-     - 5
+     - 64,534
+     - 17
 
 Holding snoop answers until they are counted cut the io_read cut from 2.9
 million states to a third of a million. The timeout cuts were cut down to one

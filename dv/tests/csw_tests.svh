@@ -147,10 +147,24 @@ class csw_tests extends csw_tests_coh;
     end_checks();
   endtask
 
+  // Agents that the random tests put in the agent table of a build with a
+  // filter. Nothing answers their snoop copies, so the slices keep those
+  // entries open to the end of the test.
+  int random_agents;
+  // Wait for the sweep to leave broadcast mode halfway, or leave it only if
+  // the sweep is already over
+  bit random_exit_wait = 1'b1;
+
   // Random traffic with backpressure everywhere and several candidates
   task run_random(int cycles, int stall, int sink_lat, int unroutable_pct);
     plan_random_routes(unroutable_pct);
     start_switch(1'b0);
+    if (cfg.filter_present) begin
+      for (int a = 0; a < random_agents; a++) begin
+        apb_write(env.reg_agent[a], 32'h8000_0000 | ((20 + a) & 32'h3F) |
+                                    ((32'(3 * a + 1) % cfg.num_ports) << 8));
+      end
+    end
     set_stalls(stall, 8);
     set_sinks(sink_lat, sink_lat / 2);
     for (int d = 0; d < 64; d++) if (d != NODE_SWITCH) env.gen_dst_ids.push_back(d);
@@ -162,6 +176,14 @@ class csw_tests extends csw_tests_coh;
       wait_cycles(100);
       // Sinks of random ports slow down and speed up
       env.port[env.rng.below(cfg.num_ports)].sink_lat_max = env.rng.range(0, 24);
+      // Halfway, the filter leaves broadcast mode under traffic, by the
+      // procedure for a switch just out of reset
+      if (cfg.filter_present && random_agents != 0 && i == cycles / 200) begin
+        logic [31:0] status;
+        if (random_exit_wait) wait_init_done();
+        apb_read(env.reg_sf_status, status);
+        if (status[0]) apb_write(env.reg_sf_ctrl, 32'h0);
+      end
     end
   endtask
 
@@ -184,6 +206,7 @@ class csw_tests extends csw_tests_coh;
   endtask
 
   task test_random_heavy();
+    random_agents = 2;
     run_random(6000, 5, 24, 0);
     end_checks();
   endtask
@@ -518,6 +541,8 @@ class csw_tests extends csw_tests_coh;
 
   // Block reset alone in mid-traffic
   task test_reset_mid();
+    random_agents = 2;
+    random_exit_wait = 1'b0;
     run_random(800, 10, 8, 0);
     void'(env.start_reset(3 + env.rng.below(4)));
     for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b1;
@@ -525,6 +550,11 @@ class csw_tests extends csw_tests_coh;
     wait_links_up();
     check_errors();
     apb_expect(env.reg_route[5], 0, '1, "ROUTE after reset");
+    // The filter is back in broadcast mode with an empty agent table
+    if (cfg.filter_present) begin
+      apb_expect(env.reg_sf_status, 32'h2, 32'h2, "SF_STATUS.broadcast after reset");
+      apb_expect(env.reg_agent[0], 32'h0, '1, "AGENT[0] after reset");
+    end
     program_routes();
     for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b0;
     wait_cycles(1500);
@@ -634,23 +664,30 @@ class csw_tests extends csw_tests_coh;
     $display("PERF | %s | %s | %s | %s | `make dv-perf` |", figure, build, result, target);
   endfunction
 
-  // Zero-load latency of a single-flit request
-  task test_perf_latency();
-    int worst = 0;
-    int best = 1000;
-    int target = 0;
-    start_switch();
-    set_sinks(0, 0);
+  // Zero-load latency of single-flit messages from every port, one at a time
+  task measure_latency(int op, output int worst, output int best);
+    worst = 0;
+    best = 1000;
     for (int i = 0; i < 2 * cfg.num_ports; i++) begin
       int     src = i % cfg.num_ports;
       int     dst = (i * 7 + 3) % cfg.num_ports;
-      csw_msg m = env.make_msg(OP_RD_SHARED, dst);
+      csw_msg m = env.make_msg(op, dst);
       env.port[src].send(m);
       drain();
       if (m.grp == null || !m.grp.done || m.grp.lost) continue;
       worst = (m.grp.deliver_cycle - m.hdr_cycle > worst) ? m.grp.deliver_cycle - m.hdr_cycle : worst;
       best = (m.grp.deliver_cycle - m.hdr_cycle < best) ? m.grp.deliver_cycle - m.hdr_cycle : best;
     end
+  endtask
+
+  // Zero-load latency of a single-flit request that no slice handles
+  task test_perf_latency();
+    int worst;
+    int best;
+    int target = 0;
+    start_switch();
+    set_sinks(0, 0);
+    measure_latency(OP_RD_CUR, worst, best);
     // Targets of the coherent build (flat, 16 ports) and the pooling build
     // (multistage, 32 ports, 2 VCs per class, 256-bit flits)
     if (cfg.fabric == 0 && cfg.num_ports == 16) target = 6;
@@ -685,6 +722,9 @@ class csw_tests extends csw_tests_coh;
     env.gen_ordered_pct = 0;
     env.gen_poison_pct = 0;
     env.gen_on = 1'b1;
+    // Caching reads and eviction completions wait for the sweep after
+    // reset, so the window opens once it is over
+    if (cfg.filter_present) wait_init_done();
     wait_cycles(500);
     start_flits = 0;
     for (int p = 0; p < cfg.num_ports; p++) start_flits += env.port[p].rcvd_flits;

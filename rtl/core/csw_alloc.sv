@@ -14,7 +14,11 @@ module csw_alloc
 #(
     parameter int unsigned NUM_IN = 16,
     parameter int unsigned NUM_OUT = 16,
-    parameter int unsigned VCS_PER_CLASS = 2
+    parameter int unsigned VCS_PER_CLASS = 2,
+    // Flits in each output's downstream buffer, and the shared flits of it
+    // that requests leave to the other classes
+    parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
+    parameter int unsigned BUF_REQ_KEEP = 16
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -23,13 +27,7 @@ module csw_alloc
     input  buf_crd_t   buf_crd_i[NUM_OUT]
 );
 
-  localparam int unsigned IN_W = $clog2(NUM_IN > 1 ? NUM_IN : 2);
   localparam int unsigned OUT_W = $clog2(NUM_OUT > 1 ? NUM_OUT : 2);
-
-  // Input request levels, highest first
-  localparam int unsigned NUM_REQ_LEVELS = 2;
-  localparam int unsigned REQ_AGED = 0;
-  localparam int unsigned REQ_ANY = 1;
 
   // Output grant levels, highest first
   localparam int unsigned NUM_LEVELS = 4;
@@ -112,106 +110,27 @@ module csw_alloc
     end
   end
 
-  // Request stage
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_req;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_sel;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][OUT_W-1:0] req_level_idx;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_any;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_update;
+  // Request and grant stages
   logic [NUM_IN-1:0][NUM_OUT-1:0] req_sel;
   logic [NUM_IN-1:0][OUT_W-1:0] req_idx;
-  logic [NUM_IN-1:0] in_granted;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_IN; i++) begin
-      for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        req_level_req[i][REQ_AGED][o] = pair_level[i][o][LVL_AGED];
-        req_level_req[i][REQ_ANY][o]  = pair_level[i][o] != '0;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_in
-    for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
-      csw_rr_arb #(
-          .N(NUM_OUT)
-      ) u_arb (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .req_i   (req_level_req[i][l]),
-          .update_i(req_level_update[i][l]),
-          .gnt_o   (req_level_sel[i][l]),
-          .idx_o   (req_level_idx[i][l]),
-          .any_o   (req_level_any[i][l])
-      );
-    end
-
-    always_comb begin
-      if (req_level_any[i][REQ_AGED]) begin
-        req_sel[i] = req_level_sel[i][REQ_AGED];
-        req_idx[i] = req_level_idx[i][REQ_AGED];
-      end else begin
-        req_sel[i] = req_level_sel[i][REQ_ANY];
-        req_idx[i] = req_level_idx[i][REQ_ANY];
-      end
-    end
-
-    assign req_level_update[i][REQ_AGED] = in_granted[i] && req_level_any[i][REQ_AGED];
-    assign req_level_update[i][REQ_ANY]  = in_granted[i] && !req_level_any[i][REQ_AGED];
-  end
-
-  // Grant stage
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_req;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_IN-1:0] level_gnt;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][IN_W-1:0] level_idx;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0] level_any;
-  logic [NUM_OUT-1:0][NUM_LEVELS-1:0] level_win;
   logic [NUM_OUT-1:0][NUM_IN-1:0] out_gnt;
   logic [NUM_OUT-1:0] out_granted;
+  logic [NUM_IN-1:0] in_granted;
 
-  always_comb begin
-    for (int unsigned o = 0; o < NUM_OUT; o++) begin
-      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        for (int unsigned i = 0; i < NUM_IN; i++) begin
-          level_req[o][l][i] = req_sel[i][o] && pair_level[i][o][l];
-        end
-      end
-    end
-  end
-
-  for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
-    for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
-      csw_rr_arb #(
-          .N(NUM_IN)
-      ) u_arb (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .req_i   (level_req[o][l]),
-          .update_i(level_win[o][l]),
-          .gnt_o   (level_gnt[o][l]),
-          .idx_o   (level_idx[o][l]),
-          .any_o   (level_any[o][l])
-      );
-    end
-
-    always_comb begin
-      logic found;
-      found = 1'b0;
-      out_gnt[o] = '0;
-      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        level_win[o][l] = level_any[o][l] && !found;
-        if (level_win[o][l]) begin
-          out_gnt[o] = level_gnt[o][l];
-        end
-        found |= level_any[o][l];
-      end
-    end
-
-    assign out_granted[o] = level_any[o] != '0;
-
-    logic unused_level_idx;
-    assign unused_level_idx = ^level_idx[o];
-  end
+  csw_alloc_match #(
+      .NUM_IN    (NUM_IN),
+      .NUM_OUT   (NUM_OUT),
+      .NUM_LEVELS(NUM_LEVELS)
+  ) u_match (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pair_level_i (pair_level),
+      .req_sel_o    (req_sel),
+      .req_idx_o    (req_idx),
+      .out_gnt_o    (out_gnt),
+      .out_granted_o(out_granted),
+      .in_granted_o (in_granted)
+  );
 
   // Grants to the inputs. Port, class and VC follow from the request alone,
   // so they settle while the grant stage is still working.
@@ -223,14 +142,12 @@ module csw_alloc
       logic [ VC_W-1:0] vc;
       logic [LEN_W-1:0] len;
       cls = '0;
-      vc = '0;
+      vc  = '0;
       len = '0;
-      in_granted[i] = 1'b0;
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         cls |= req_sel[i][o] ? pair_cls[i][o] : '0;
         vc |= req_sel[i][o] ? pair_vc[i][o] : '0;
         len |= req_sel[i][o] ? pair_len[i][o] : '0;
-        in_granted[i] |= out_gnt[o][i];
       end
       gnt_o[i].valid = in_granted[i];
       gnt_o[i].port = PORT_W'(req_idx[i]);
@@ -241,19 +158,13 @@ module csw_alloc
     end
   end
 
-  // Grants seen from the outputs
-  logic [NUM_OUT-1:0][CLS_W-1:0] out_cls;
-  logic [NUM_OUT-1:0][ VC_W-1:0] out_vc;
+  // Length of each output's grant
   logic [NUM_OUT-1:0][LEN_W-1:0] out_len;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_OUT; o++) begin
-      out_cls[o] = '0;
-      out_vc[o]  = '0;
       out_len[o] = '0;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        out_cls[o] |= out_gnt[o][i] ? pair_cls[i][o] : '0;
-        out_vc[o] |= out_gnt[o][i] ? pair_vc[i][o] : '0;
         out_len[o] |= out_gnt[o][i] ? pair_len[i][o] : '0;
       end
     end
@@ -261,16 +172,32 @@ module csw_alloc
 
   // Egress-buffer credits
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_credit
+    // Every input is a candidate, with its pair's class, VC and length, so
+    // that the room flags need only the grant as a select
+    cls_e cand_cls[NUM_IN];
+    logic [VC_W-1:0] cand_vc[NUM_IN];
+    logic [LEN_W-1:0] cand_len[NUM_IN];
+
+    for (genvar i = 0; i < NUM_IN; i++) begin : g_cand
+      assign cand_cls[i] = pair_cls[i][o];
+      assign cand_vc[i]  = pair_vc[i][o];
+      assign cand_len[i] = pair_len[i][o];
+    end
+
     csw_alloc_credit #(
-        .VCS_PER_CLASS(VCS_PER_CLASS)
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .DEPTH        (BUF_DEPTH),
+        .NUM_CAND     (NUM_IN),
+        .REQ_KEEP     (BUF_REQ_KEEP)
     ) u_credit (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .crd_i      (buf_crd_i[o]),
         .gnt_valid_i(out_granted[o]),
-        .gnt_cls_i  (cls_e'(out_cls[o])),
-        .gnt_vc_i   (out_vc[o]),
-        .gnt_len_i  (out_len[o]),
+        .cand_gnt_i (out_gnt[o]),
+        .cand_cls_i (cand_cls),
+        .cand_vc_i  (cand_vc),
+        .cand_len_i (cand_len),
         .room_o     (room[o]),
         .room_any_o (room_any[o]),
         .low_vc_o   (low_vc[o])

@@ -1,6 +1,6 @@
 // Buffered 8x8 crossbar element of the multistage fabric
 //
-// Each input has its own 64-flit buffer queued by (class, output), and the
+// Each input has its own buffer queued by (class, output), and the
 // element allocator matches whole messages to outputs with the same rules as
 // the flat fabric: class priority, round robin, the age override, and a
 // whole message charged against the downstream buffer at grant. A message
@@ -14,6 +14,11 @@ module csw_fab_elem
 #(
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 256,
+    // Flits in each input buffer, and in each buffer behind an output
+    parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
+    parameter int unsigned OUT_DEPTH = EBUF_DEPTH,
+    // Shared flits of a buffer behind an output that requests leave free
+    parameter int unsigned OUT_REQ_KEEP = 16,
     localparam int unsigned NUM_PORTS = 8,
     localparam int unsigned TAG_W = 3
 ) (
@@ -44,7 +49,8 @@ module csw_fab_elem
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     csw_fab_in #(
-        .FLIT_W(FLIT_W)
+        .FLIT_W(FLIT_W),
+        .DEPTH (BUF_DEPTH)
     ) u_in (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -67,7 +73,9 @@ module csw_fab_elem
   csw_alloc #(
       .NUM_IN       (NUM_PORTS),
       .NUM_OUT      (NUM_PORTS),
-      .VCS_PER_CLASS(VCS_PER_CLASS)
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .BUF_DEPTH    (OUT_DEPTH),
+      .BUF_REQ_KEEP (OUT_REQ_KEEP)
   ) u_alloc (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -85,43 +93,23 @@ module csw_fab_elem
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         sel[o][i] = rd_meta[i].valid && rd_out[i] == TAG_W'(o);
       end
+      out_valid[o] = out_meta_o[o].valid;
     end
   end
 
-  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-    fab_meta_t meta_d, meta_q;
-    logic [FLIT_W-1:0] data_d, data_q;
-
-    always_comb begin
-      meta_d = '0;
-      data_d = '0;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        meta_d |= sel[o][i] ? rd_meta[i] : '0;
-        data_d |= sel[o][i] ? rd_data[i] : '0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        meta_q <= '0;
-      end else begin
-        meta_q <= meta_d;
-      end
-    end
-
-    // Data carries no reset and holds while no flit crosses.
-    always_ff @(posedge clk_i) begin
-      if (sel[o] != '0) begin
-        data_q <= data_d;
-      end
-    end
-
-    assign out_meta_o[o] = meta_q;
-    assign out_data_o[o] = data_q;
-    assign out_valid[o]  = meta_q.valid;
-
-    `CSW_ASSERT(OneInputPerOutput, $onehot0(sel[o]))
-  end
+  csw_xbar_reg #(
+      .NUM_IN (NUM_PORTS),
+      .NUM_OUT(NUM_PORTS),
+      .FLIT_W (FLIT_W)
+  ) u_xbar (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sel_i     (sel),
+      .in_meta_i (rd_meta),
+      .in_data_i (rd_data),
+      .out_meta_o(out_meta_o),
+      .out_data_o(out_data_o)
+  );
 
   assign empty_o = &in_empty && out_valid == '0;
 
