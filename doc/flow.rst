@@ -334,6 +334,76 @@ from the flow's defaults, and both hold for every unit:
      - +1,390 ps
      - +25 ps
      - proved
+   * - ``csw_route_compute``
+     - coherent
+     - 1,563
+     - 0
+     - 0
+     - +159 ps
+     - +248 ps
+     - +855 ps
+     - +174 ps
+     - proved
+   * - ``csw_order_route``
+     - FILTER=1
+     - 5,919
+     - 0
+     - 0
+     - +650 ps
+     - +70 ps
+     - +1,085 ps
+     - +42 ps
+     - proved
+   * - ``csw_route_table``
+     - coherent
+     - 4,769
+     - 0
+     - 0
+     - +1,732 ps
+     - +39 ps
+     - +1,861 ps
+     - +28 ps
+     - proved
+   * - ``csw_alloc``
+     - NUM_IN=8, NUM_OUT=8
+     - 13,360
+     - 0
+     - 0
+     - +244 ps
+     - +80 ps
+     - +896 ps
+     - +38 ps
+     - proved
+   * - ``csw_slice_arb``
+     - coherent
+     - 960
+     - 0
+     - 0
+     - +679 ps
+     - +57 ps
+     - +1,104 ps
+     - +44 ps
+     - proved
+   * - ``csw_sf_check``
+     - coherent
+     - 1,768
+     - 0
+     - 0
+     - +236 ps
+     - +146 ps
+     - +892 ps
+     - +123 ps
+     - proved
+   * - ``csw_slice_decide``
+     - coherent
+     - 3,142
+     - 0
+     - 0
+     - +393 ps
+     - +100 ps
+     - +966 ps
+     - +100 ps
+     - proved
 
 The units were laid out from the RTL of this branch, one after another with
 three threads, while other work loaded the machine. A small unit took four
