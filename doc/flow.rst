@@ -284,16 +284,6 @@ from the flow's defaults, and both hold for every unit:
      - not reached
      - not reached
      - not run
-   * - ``csw_egress``
-     - coherent
-     - 22,533
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not run
    * - ``csw_err``
      - coherent
      - 9,044
@@ -303,6 +293,16 @@ from the flow's defaults, and both hold for every unit:
      - +66 ps
      - +1,518 ps
      - +38 ps
+     - proved
+   * - ``csw_ingress_voq``
+     - coherent
+     - 25,465
+     - 0
+     - 0
+     - +781 ps
+     - +90 ps
+     - +1,159 ps
+     - +45 ps
      - proved
    * - ``csw_ingress_rx``
      - coherent
@@ -407,7 +407,10 @@ from the flow's defaults, and both hold for every unit:
 
 The units were laid out from the RTL of this branch, one after another with
 three threads, while other work loaded the machine. A small unit took four
-to six minutes, synthesis and the equivalence check included.
+to six minutes, synthesis and the equivalence check included. The first
+equivalence run of ``csw_route_compute``, which has no registers, stopped
+because its job named a clock. The script was corrected and run again on
+the same routed netlist, and its row gives that result.
 
 Units that do not pass:
 
