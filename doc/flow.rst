@@ -284,6 +284,16 @@ from the flow's defaults, and both hold for every unit:
      - not reached
      - not reached
      - not run
+   * - ``csw_egress``
+     - coherent
+     - 22,533
+     - 0
+     - 0
+     - +194 ps
+     - +63 ps
+     - +1,145 ps
+     - +30 ps
+     - proved
    * - ``csw_err``
      - coherent
      - 9,044
@@ -412,18 +422,19 @@ equivalence run of ``csw_route_compute``, which has no registers, stopped
 because its job named a clock. The script was corrected and run again on
 the same routed netlist, and its row gives that result.
 
-Units that do not pass:
+One unit does not pass. ``csw_snp_mcast`` is left with 889 DRC markers by
+the detailed router (shorts and spacing, nearly all on M4), all along the
+pin edges of its three ``fakeregfile_128x64`` macros. The macro placer put two of them with
+their pin edges facing each other across a channel of about 7 um.
+Extraction then stops on the shorts, so no slack was read. A wider macro
+halo, or a placement that turns every pin edge towards the logic, is the
+next thing to try.
 
-* ``csw_snp_mcast`` is left with 889 DRC markers by the detailed router
-  (shorts and spacing, nearly all on M4), all along the pin edges of its
-  three ``fakeregfile_128x64`` macros. The macro placer put two of them
-  with their pin edges facing each other across a channel of about 7 um.
-  Extraction then stops on the shorts, so no slack was read. A wider macro
-  halo, or a placement that turns every pin edge towards the logic, is the
-  next thing to try.
-* ``csw_egress`` at the default 40 percent utilization failed global
-  routing with congestion: hold repair had added 18,894 buffers to its
-  22,533 cells. It is laid out again at 25 percent; see its row.
+The egress at the default 40 percent utilization failed global routing with
+congestion, because hold repair had added 18,894 buffers to its 22,533
+cells. At 25 percent it passes with 17,011 hold buffers. Its setup path
+from ``link_up_i``, which misses by 466 ps in synthesis alone, meets after
+the flow's timing repair.
 
 The hold buffers at the inputs come from the constraints rather than the
 logic. Inside the switch these inputs come from registers on the same clock
@@ -432,11 +443,14 @@ delays of a unit laid out alone against a virtual clock whose source
 latency is the tree's insertion delay would model that, and is not done
 yet.
 
-Not laid out yet: the tracker ``csw_trk`` (139,504 cells at the coherent
-build's parameters), ``csw_coh_net`` (87,821 cells, 49,042 at 8 ports), the
-multistage fabric (``csw_fab_elem`` alone has 182,627 cells in the pooling
-build), the ingress's decode stage, filter port and the arbiters between
-its parts, and the two builds as wholes.
+Not laid out yet: the filter bank ``csw_sf_bank`` (8,943 cells and 32
+``fakeram7_256x256``) and the crossbar at 8 ports are in ``PNR_BLOCKS`` but
+were not reached in this session. The tracker ``csw_trk`` (139,504 cells at
+the coherent build's parameters), ``csw_coh_net`` (87,821 cells, 49,042 at 8
+ports), the multistage fabric (``csw_fab_elem`` alone has 182,627 cells in
+the pooling build), the ingress's decode stage, filter port and the
+arbiters between its parts, and the two builds as wholes are not in the
+list.
 
 Gate level
 ----------
