@@ -90,7 +90,7 @@ coverage: coverage-build
 	for run in $(COV_UNIT_RUNS); do \
 	  unit=$${run%%:*}; rest=$${run#*:}; test=$${unit}_$${rest%:*}; log=$(COV_BUILD)/$$unit/$$test.log; \
 	  $(COV_BUILD)/$$unit/Vtb +test=$$test +seed=$${rest#*:} \
-	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $$log 2>&1; \
+	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $$log 2>&1 || true; \
 	  if grep -q "^TEST PASSED $$test$$" $$log && [ -s $(COV_BUILD)/$$unit/$$test.dat ]; then \
 	    echo "PASS $$test (unit testbench)"; dats="$$dats $(COV_BUILD)/$$unit/$$test.dat"; \
 	  else \
