@@ -139,6 +139,8 @@ The run then peaks at 3.7 GB. Synthesis does not optimize across these
 borders, and it gives each side a guessed share of the period, so a path
 that crosses one reads longer than in a flat build.
 
+The figures below were taken on the RTL of commit 74e3b80.
+
 .. list-table:: ``make synth``, coherent build, slow corner, 2.5 ns
    :header-rows: 1
 
@@ -415,8 +417,9 @@ from the flow's defaults, and both hold for every unit:
      - +100 ps
      - proved
 
-The units were laid out from the RTL of this branch, one after another with
-three threads, while other work loaded the machine. A small unit took four
+The units were laid out from the RTL of commit 74e3b80, one after another
+with three threads, while other work loaded the machine. Later changes to
+the ingress, the allocator and the slices have not been laid out again. A small unit took four
 to six minutes, synthesis and the equivalence check included. The first
 equivalence run of ``csw_route_compute``, which has no registers, stopped
 because its job named a clock. The script was corrected and run again on
@@ -468,14 +471,14 @@ and asserts that every control output (``link_ready_o``, ``rx_crd_valid_o``,
 every rising edge once the reset is released. Every register starts
 unknown, because the run has no random start state.
 
-.. list-table:: Gate level, 8-port build
+.. list-table:: Gate level, 8-port build, RTL of commit 26b0ca9
    :header-rows: 1
 
    * - Run
      - Result
    * - ``make gate-synth``
-     - 378,536 cells, 60,693 registers; the layout estimate meets 2.5 ns
-       with 77 ps to spare, the worst slack with estimated wires is -360 ps
+     - 399,696 cells, 61,457 registers; the layout estimate meets 2.5 ns
+       with 3 ps to spare, the worst slack with estimated wires is -114 ps
    * - ``make gate-test`` (``smoke``, seed 11)
      - passes: 385 cycles, 40 messages delivered as the model predicts,
        none lost, and no control output unknown out of reset
