@@ -49,9 +49,14 @@ COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 
                   -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-# Cover points that every coverage run must hit
-COV_REQUIRED := CapacityEvictionOwnSharer RouteWriteHitsPinnedDomain FenceMiddleWithFlits \
-                BackInvalidateWithRequestsFull SnoopCopyWaitsOnZeroCredit
+# Cover points that every coverage run must hit. A middle element fenced
+# with flits inside is reached only by the multistage build, and the
+# multistage fabric's own files only by that build too, so without
+# COV_FABRIC=1 they are reported as not measured.
+COV_REQUIRED := CapacityEvictionOwnSharer RouteWriteHitsPinnedDomain \
+                BackInvalidateWithRequestsFull SnoopCopyWaitsOnZeroCredit \
+                $(if $(filter 1,$(COV_FABRIC)),FenceMiddleWithFlits)
+COV_ELSEWHERE := $(if $(filter 1,$(COV_FABRIC)),,rtl/core/csw_fab.sv rtl/core/csw_fab_first.sv)
 
 cov_run = $(COV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1) +verilator+seed+@SEED@ \
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0) \
@@ -105,7 +110,7 @@ coverage: coverage-build
 	done; \
 	if [ -z "$$dats" ]; then echo "FAIL no coverage data from any run"; exit 1; fi; \
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$dats > /dev/null || status=1; \
-	bash dv/cov/report.sh $(COV_BUILD)/merged.dat $(RTL_F) $(COV_WAIVERS) $(COV_TARGET) \
+	COV_ELSEWHERE='$(COV_ELSEWHERE)' bash dv/cov/report.sh $(COV_BUILD)/merged.dat $(RTL_F) $(COV_WAIVERS) $(COV_TARGET) \
 	  $(COV_REQUIRED) | tee $(COV_BUILD)/report.txt || status=1; \
 	echo "annotated sources: $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotate $(COV_BUILD)/merged.dat"; \
 	exit $$status

@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Line, branch and cover-point figures of a merged Verilator coverage file
 # usage: report.sh COVERAGE_DAT FILE_LIST WAIVERS TARGET_PERCENT COVER_POINT...
+# COV_ELSEWHERE names files that only a build left out of this run reaches;
+# they are reported as not measured here instead of failing.
 set -euo pipefail
+elsewhere=${COV_ELSEWHERE:-}
 dat=$1
 list=$2
 waivers=$3
@@ -29,12 +32,14 @@ files=$(grep -v '^[-+]' "$list" | grep -v '^$' | while read -r f; do
   done
   [ $skip = 1 ] || echo "$f"
 done)
-awk -v target="$target" -v files="$files" -v ranges="$ranges" -v want="$*" '
+awk -v target="$target" -v files="$files" -v ranges="$ranges" -v want="$*" -v elsewhere="$elsewhere" '
 BEGIN {
   FS = "\001"
   n = split(files, order, "\n")
   for (i = 1; i <= n; i++) listed[order[i]] = 1
   nwant = split(want, wanted, " ")
+  nelse = split(elsewhere, else_list, " ")
+  for (i = 1; i <= nelse; i++) measured_elsewhere[else_list[i]] = 1
   nr = split(ranges, rl, "\n")
   for (i = 1; i <= nr; i++) {
     split(rl[i], r, " ")
@@ -85,6 +90,10 @@ END {
   printf "%-40s %15s %15s\n", "file", "lines", "branches"
   for (i = 1; i <= n; i++) {
     f = order[i]
+    if (!(f in lines) && (f in measured_elsewhere)) {
+      printf "%-40s not measured in this run, only a build it leaves out reaches it\n", f
+      continue
+    }
     if (!(f in lines)) {
       printf "%-40s no coverage points\n", f
       bad++
