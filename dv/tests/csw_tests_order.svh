@@ -446,6 +446,10 @@
     csw_msg sent_home[$];
 
     start_switch();
+    // Eviction completions from the home are held for their slice, which
+    // takes none until the sweep after reset is over, and the home's rx runs
+    // at full rate, so a backlog left by the sweep would never drain
+    if (cfg.filter_present) wait_init_done();
     set_sinks(2, 2);
     env.port[home].sink_lat_min = 18;
     env.port[home].sink_lat_max = 18;
