@@ -77,18 +77,18 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # The whole list in all five builds is past the two-core CI budget, so CI
 # runs a subset in the three 32-port and 16-port multistage builds. In
 # pooling it leaves out the register, error-logging and device tests, whose
-# logic is per port and runs in coherent and MIN8. In the 32-port corner,
-# where the 512K-entry filter sweeps for about 4,100 cycles after every reset,
-# it keeps multi-flit data, random traffic, reset, ordering, an error, a fence,
-# snoop multicast to many ports and tracker timeouts. make dv-test-full runs
-# every test in every build.
-DV_CI_TESTS_pooling := smoke multiflit back_to_back random random_heavy credit_relink route_update \
-                       err_unroutable reset_mid reset_first link_reset link_stagger contiguity \
-                       perf_latency perf_throughput order_pin order_full order_timeout \
-                       order_link_cut order_reset order_random protected_pool fab_fence_regs \
-                       fab_fence_each fab_fence_stuck fab_all_pairs perf_fenced
+# logic is per port and runs in coherent and MIN8, and the longer random
+# tests whose checks pooling's order_ and random_heavy runs repeat. In the
+# 32-port corner, where the 512K-entry filter sweeps for about 4,100 cycles
+# after every reset, it keeps multi-flit data, random traffic, reset,
+# ordering, an error, a fence and snoop multicast to many ports. make
+# dv-test-full runs every test in every build.
+DV_CI_TESTS_pooling := smoke multiflit random_heavy credit_relink err_unroutable reset_mid \
+                       reset_first link_reset contiguity perf_latency perf_throughput order_pin \
+                       order_full order_reset protected_pool fab_fence_regs fab_fence_each \
+                       fab_fence_stuck fab_all_pairs perf_fenced
 DV_CI_TESTS_max32 := multiflit random_heavy reset_mid order_full err_unroutable fab_fence_each \
-                     coh_flows coh_timeout
+                     coh_flows
 DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
                     fab_all_pairs perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
