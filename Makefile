@@ -111,7 +111,7 @@ $(if $(wildcard model/model.mk),,$(eval $(call missing_fragment,model/model.mk,m
 help:
 	@echo "make lint        Verilator -Wall and slang on every build that elaborates (MAX32 slang only)"
 	@echo "make elab        the synthesis tool refuses latches, loops and bad nets"
-	@echo "make test        unit tests, then top-level tests, with one closing count"
+	@echo "make test        unit, top-level and coverage runs, with one closing count"
 	@echo "make synth       full-size synthesis of csw_coherent at the slow corner (not in CI)"
 	@echo "make pnr         units placed, routed and proved equal to their RTL (not in CI)"
 	@echo "make gate-synth  synthesis of the 8-port build for the gate-level run (not in CI)"
@@ -187,13 +187,17 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # Each part ends with a line "N passed, N failed" and exits non-zero when a
 # test outside its known-issues list fails. The parts run side by side, and
 # each log is printed whole once all have ended. A part that prints no such
-# line, or counts no test, fails here.
-TEST_PARTS := unit-test dv-test dv-coh dv-verilator-smoke
+# line, or counts no test, fails here. The 8-port build's list runs in the
+# Verilator build of the coverage part, so the simulator runs the others.
+TEST_PARTS := unit-test dv-test dv-coh coverage
+TEST_DV_BUILDS := coherent pooling max32 ms16
+TEST_COH_BUILDS := coherent max32
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
 	@for part in $(TEST_PARTS); do \
-	  ( set +e; $(MAKE) $$part > $(BUILD_DIR)/test/$$part.log 2>&1; \
+	  ( set +e; $(MAKE) $$part DV_BUILDS="$(TEST_DV_BUILDS)" DV_COH_BUILDS="$(TEST_COH_BUILDS)" \
+	      > $(BUILD_DIR)/test/$$part.log 2>&1; \
 	    echo $$? > $(BUILD_DIR)/test/$$part.rc ) & \
 	done; \
 	wait; \
