@@ -506,13 +506,28 @@ module csw_ingress
   logic [IBUF_PTR_W-1:0] tmo_slot;
   logic voq_busy, err_busy;
 
+  // The limits are registered at each port, so that the register block's
+  // fan-out to every port is a path of its own.
+  logic [ 7:0] age_limit_q;
+  logic [15:0] head_timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_limit_q    <= CSR_CTRL_RESET.age_limit;
+      head_timeout_q <= CSR_CTRL_RESET.head_timeout;
+    end else begin
+      age_limit_q    <= csr_i.age_limit;
+      head_timeout_q <= csr_i.head_timeout;
+    end
+  end
+
   csw_ingress_voq #(
       .NUM_PORTS(NUM_PORTS)
   ) u_voq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .age_limit_i   (csr_i.age_limit),
-      .head_timeout_i(csr_i.head_timeout),
+      .age_limit_i   (age_limit_q),
+      .head_timeout_i(head_timeout_q),
       .tick_i        (tick_i),
       .app_valid_i   (voq_app_valid),
       .app_voq_i     (voq_app_voq),

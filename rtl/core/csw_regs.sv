@@ -75,10 +75,10 @@ module csw_regs
   localparam int unsigned AGENT_INDEX_W = $clog2(MAX_AGENTS);
 
   // Reset values
-  localparam logic [31:0] CLASS_WEIGHT_RESET = 32'h0404_0404;
-  localparam logic [7:0] AGE_LIMIT_RESET = 8'h10;
-  localparam logic [15:0] HEAD_TIMEOUT_RESET = 16'h1000;
-  localparam logic [15:0] TRK_TIMEOUT_RESET = 16'h1000;
+  localparam logic [31:0] CLASS_WEIGHT_RESET = CSR_CTRL_RESET.class_weight;
+  localparam logic [7:0] AGE_LIMIT_RESET = CSR_CTRL_RESET.age_limit;
+  localparam logic [15:0] HEAD_TIMEOUT_RESET = CSR_CTRL_RESET.head_timeout;
+  localparam logic [15:0] TRK_TIMEOUT_RESET = CSR_CTRL_RESET.trk_timeout;
 
   // Fence registers and the middle elements they cover
   localparam logic [15:0] REG_FENCE = REG_FENCE_BASE;

@@ -263,6 +263,13 @@ package csw_pkg;
     logic [15:0]                 trk_timeout;
   } csr_ctrl_t;
 
+  localparam csr_ctrl_t CSR_CTRL_RESET = '{
+      class_weight: {NUM_CLASSES{8'h04}},
+      age_limit: 8'h10,
+      head_timeout: 16'h1000,
+      trk_timeout: 16'h1000
+  };
+
   // Register map, byte offsets
   localparam logic [15:0] REG_ID           = 16'h0000;
   localparam logic [15:0] REG_BUILD0       = 16'h0004;
