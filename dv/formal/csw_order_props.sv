@@ -67,8 +67,9 @@ module csw_order_props
     assign path = path_q[e];
     assign pinned = granted_q[e] != '0;
 
-`ifdef FORMAL
-    // The pin and path of the cycle before
+    // The pin and path of the cycle before, in registers of our own, because
+    // a $stable inside a generate loop gets one register for all iterations
+    // in Verilator 5.052
     logic was_live_q, was_pinned_q;
     logic [ PIN_W-1:0] last_pin_q;
     logic [PATH_W-1:0] last_path_q;
@@ -91,12 +92,6 @@ module csw_order_props
     assert property (@(posedge clk_i) disable iff (!rst_ni) !was_live_q || pin == last_pin_q);
     PathKept :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !was_pinned_q || path == last_path_q);
-`else
-    PinKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) live[e] |=> $stable(pin));
-    PathKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pinned |=> $stable(path));
-`endif
   end
 
 endmodule
