@@ -80,17 +80,19 @@ module csw_egress_buf_formal
       .head_len_o  (head_len)
   );
 
-  // Slots in use, with the one popped last cycle still counted
+  // Slots in use, with those popped in the last two cycles still counted,
+  // since a popped slot returns to the free map a cycle later and joins the
+  // write pick, made a cycle ahead, the cycle after that
   logic [COUNT_W:0] used_q;
-  logic popped_q;
+  logic [1:0] popped_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       used_q   <= '0;
-      popped_q <= 1'b0;
+      popped_q <= '0;
     end else begin
       used_q   <= used_q + (COUNT_W + 1)'(write_i) - (COUNT_W + 1)'(pop_i != '0);
-      popped_q <= pop_i != '0;
+      popped_q <= {popped_q[0], pop_i != '0};
     end
   end
 
@@ -99,7 +101,8 @@ module csw_egress_buf_formal
     assume (write_i == (push_i != '0));
     assume ((pop_i & ~nonempty) == '0);
     assume (!pop_read_i || pop_i != '0);
-    assume (!write_i || used_q + (COUNT_W + 1)'(popped_q) < (COUNT_W + 1)'(SLOTS));
+    assume (!write_i || used_q + (COUNT_W + 1)'(popped_q[0]) + (COUNT_W + 1)'(popped_q[1]) <
+            (COUNT_W + 1)'(SLOTS));
   end
 
 endmodule
