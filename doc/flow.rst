@@ -25,8 +25,16 @@ Targets
        combinational loops and undriven or multiply driven nets
      - ``build/elab/``
    * - ``make test``
-     - ``unit-test``, then ``dv-test``, with one closing count
+     - ``unit-test``, ``dv-test``, ``dv-coh`` and ``coverage`` side by side,
+       with one closing count
      - ``build/test/``
+   * - ``make coverage``
+     - line, branch and cover-point coverage from the Verilator build of
+       MIN8 and two unit testbenches (``dv/README.rst``, Coverage)
+     - ``build/cov/``
+   * - ``make formal``
+     - SymbiYosys proofs of units at small sizes (``dv/formal/README.rst``)
+     - ``build/formal/``
    * - ``make compile``
      - the simulator compiles the RTL of each lint build
      - ``build/compile/``
@@ -36,6 +44,9 @@ Targets
    * - ``make model``
      - the Murphi protocol models
      - set by ``model/model.mk``
+   * - ``make pnr``, ``make gate-synth``, ``make gate-test``
+     - layout of units, and the gate-level run (sections below)
+     - ``build/pnr/`` and the gate-level folder
    * - ``make mutants``
      - the mutant table rows of the units in ``MUTANT_UNITS``
      - ``build/mutants/``
@@ -106,14 +117,15 @@ Tests
 ``make test`` runs four parts side by side and prints each part's log once
 all have ended:
 
-* ``unit-test``, the unit testbenches in the team simulator;
-* ``dv-test``, the top-level test list in every build of ``dv/dv.mk``
-  (coherent, MIN8, MAX32, pooling, and 16 ports with the multistage fabric),
-  with the subsets given under CI below;
-* ``dv-coh``, the coherence tests in the builds with a filter;
-* ``dv-verilator-smoke``, which builds the top-level testbench in Verilator
-  for MIN8 and runs ``smoke`` there, so that the Verilator build that the
-  coverage runs need keeps working.
+* ``unit-test``, the unit testbenches in the team simulator, each
+  testbench's tests as one batch that builds it once;
+* ``dv-test``, the top-level test list in the simulator, in coherent,
+  pooling, MAX32 and 16 ports with the multistage fabric, with the subsets
+  given under CI below (run alone, it also takes MIN8);
+* ``dv-coh``, the coherence tests in coherent and MAX32 (alone, also MIN8);
+* ``coverage``, which builds the top-level testbench in Verilator for MIN8
+  with its filter and runs that build's whole list there, coherence tests
+  included, so the Verilator build stays in working order.
 
 Each part must end with a line such as ``12 passed, 0 failed`` and must exit
 non-zero only when a test outside its known-issues list fails. ``make test``
@@ -139,7 +151,10 @@ The run then peaks at 3.7 GB. Synthesis does not optimize across these
 borders, and it gives each side a guessed share of the period, so a path
 that crosses one reads longer than in a flat build.
 
-The figures below were taken on the RTL of commit 74e3b80.
+The figures below were taken on the RTL of the landing that adds this
+sentence, with three synthesis threads. The run before the last timing
+changes of the ingress, egress, allocator and slices gave 2,421,694 cells,
+-217 ps by the layout estimate and -1,329 ps with estimated wires.
 
 .. list-table:: ``make synth``, coherent build, slow corner, 2.5 ns
    :header-rows: 1
@@ -147,20 +162,22 @@ The figures below were taken on the RTL of commit 74e3b80.
    * - Figure
      - Value
    * - cells (registers)
-     - 2,421,694 (396,089)
+     - 2,608,292 (418,839)
    * - cell and macro area
-     - 783,383 um\ :sup:`2`
+     - 806,698 um\ :sup:`2`
    * - one slice
-     - 200,180 cells, 32 ``fakeram7_256x256``, 8 ``fakeregfile_128x64``,
-       3 ``fakeregfile_64x64``
+     - 32 ``fakeram7_256x256``, 8 ``fakeregfile_128x64`` and
+       3 ``fakeregfile_64x64`` macros, 121,330 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -217 ps
+     - -157 ps (the ingress's age-limit register into its queue ages, over
+       the borders of the modules built apart)
    * - worst setup slack with estimated wires
-     - -1,329 ps (egress, ``link_up`` into the buffer's head pick)
+     - -731 ps (a ``link_up`` register, fan-out 119 before repair, into the
+       ingress queues)
    * - failing endpoints with estimated wires
-     - 60,897 ingress, 27,735 egress, 687 allocator, 197 slices
+     - 63,811 ingress, 10,762 egress, 380 allocator, 15 slices
    * - peak memory, wall time
-     - 3.7 GB, 42 minutes on the 8-core machine with other work running
+     - 3.9 GB, 12 minutes on the 8-core machine
 
 The layout estimate counts wires, the clock tree and port buffers. The
 slack with estimated wires uses ideal clocks and wire loads by fan-out,
@@ -516,60 +533,44 @@ CI
 
 CI runs ``bash .ci/run`` in a fresh clone. The script installs the Debian
 packages that the targets use, checks that every tool is on ``PATH``, and
-runs ``make lint elab test`` side by side, with each target's output printed
-whole when it ends. It then runs ``make mutants`` once ``MUTANT_UNITS`` names
-a unit, and prints the closing count of the tests last. Every job count
-(``make -j``, ``DV_RUN_JOBS``, ``DV_COMPILE_JOBS`` and ``MUTANT_JOBS``) is the
-machine's core count from ``nproc``. Synthesis, the model checks and the
-layout are not part of CI.
+runs ``make lint elab test formal`` side by side, with each target's output
+printed whole when it ends. ``make test`` runs four parts side by side: the
+unit tests, the top-level list in the simulator (``dv-test`` and
+``dv-coh``) in coherent, pooling, MAX32 and the 16-port multistage build, and
+``make coverage``, whose Verilator build of MIN8 runs that build's whole list.
+The script then runs ``make mutants`` for the units of ``MUTANT_UNITS`` and
+prints the closing count of the tests last. ``make -j``, ``DV_COMPILE_JOBS``,
+``UNIT_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS`` are the machine's core
+count from ``nproc``. The top-level parts each run as many simulations at a
+time as the cores and the free memory allow, at 5 GB a run above 8 GB kept
+free. Synthesis, the model checks, the layout and the gate-level run are not
+part of CI.
 
-The CI budget is ten minutes on the 8-core machine the project is built on
-and well inside two hours on two cores. The whole test list in all five
-top-level builds does not fit in that, so ``make dv-test`` runs the whole list
-in coherent, MIN8 and pooling, and a subset in MAX32 (13 tests) and in the
-16-port multistage build (8 tests), set by ``DV_CI_TESTS_max32`` and
-``DV_CI_TESTS_ms16`` in ``dv/dv.mk``. The subsets cover every class and VC,
-multi-flit data, reset, errors, ordering, fences and the figures. The run
-prints how many tests each subset left out, and ``make dv-test-full`` runs
-every test in every build outside CI. ``dv-test`` and ``dv-coh`` run side by
-side, each with as many jobs as the cores allow and the free memory gives at
-two GB a run, and every run has a wall-clock limit of 30 minutes.
+The whole list in every build does not fit the two-core budget, so
+``make dv-test`` runs a subset in pooling (20 tests), MAX32 (6 tests and
+``coh_flows``) and the 16-port multistage build (8 tests), set by the
+``DV_CI_TESTS_<build>`` lists in ``dv/dv.mk``, and ``make dv-test-full`` runs
+every test in every build outside CI.
 
-The figures below were taken one part at a time with two jobs, on that
-machine while other work loaded it, so they are CPU seconds (user and
-system) rather than wall time. On an idle machine the wall time of CI is
-about the CPU total divided by the cores, as long as no single step is
-longer.
+The last run of ``bash .ci/run`` in a fresh clone, with an empty ``HOME``,
+passed on this project's 8-core, 23 GB machine in 39 minutes of wall time
+and 184 minutes of CPU time (user and system, of every process it started).
+Memory let each top-level part run two simulations at a time there, so the
+cores were often idle. On two cores the wall time is about the CPU time
+divided by two, about an hour and a half, inside the two-hour limit but not
+well inside it, and the README lists it.
 
-.. list-table::
+.. list-table:: CPU seconds of that run by part
    :header-rows: 1
 
    * - Part
-     - Measured by
      - CPU time
-   * - Verilator lint, coherent and MIN8
-     - ``make lint-verilator-coherent``, ``make lint-verilator-min8``
-     - 96 s and 30 s (one thread each)
-   * - slang lint, four builds
-     - ``make lint-slang-<build>``
-     - 5 s
-   * - elab, coherent and MIN8
-     - ``make elab-coherent``, ``make elab-min8``
-     - 32 s
-   * - top-level test, per run
-     - ``make top-test`` on samples of the list
-     - 5 to 12 s (MIN8), 17 to 22 s (coherent), 22 to 34 s (16-port
-       multistage), 57 to 110 s (MAX32), 63 to 85 s (pooling)
-   * - Verilator build of MIN8 and ``smoke``
-     - ``make dv-verilator-smoke``
-     - 521 s, nearly all of it the C++ build
-
-Not timed here: Verilator lint of the pooling build (one thread, like the
-other Verilator lints), elab of the 32-port builds, the unit tests as they
-stand now, the coherent tests of ``dv-coh``, and the mutant run. From the
-samples above, the top-level list as CI runs it comes to about two CPU hours,
-most of it in pooling (about 45 tests at about 80 s) and MAX32. CI on two
-cores is therefore expected to take about an hour plus the parts not timed,
-and on eight idle cores about 20 minutes. That misses the ten minutes aimed
-at, and the README lists it. The long random tests in the 32-port builds are
-the first place to save more, by scaling their length with the port count.
+   * - ``dv-test``: coherent (35 runs), pooling (20), MAX32 (6), 16-port
+       multistage (8)
+     - 1,259 s, 1,636 s, 876 s, 185 s
+   * - ``dv-coh``: coherent (20 runs), MAX32 (1)
+     - 1,058 s, 154 s
+   * - ``coverage``: MIN8 runs in Verilator (52 runs)
+     - 1,012 s, besides its Verilator builds
+   * - the rest: lint, elab, unit tests, coverage builds, proofs, mutants
+     - about 5,000 s

@@ -60,65 +60,78 @@ filter. `doc/flow.rst` lists every build that lint, elab and the tests use.
 | `dv/` | top-level testbench, reference model, tests, unit testbenches, mutants |
 | `model/` | Murphi models of the coherence protocol and the slice pipeline |
 | `doc/` | specification (`interface.rst`, `coherence.rst`), unit notes, design review, flow |
-| `syn/` | timing constraints and flow settings |
+| `syn/` | timing constraints, synthesis settings, layout configuration and the gate-level wrapper |
 | `tools/` | everything specific to the team's synthesis, layout, simulation and equivalence tools |
 
 ## Running
 
-`make test` is the test command. CI runs `bash .ci/run`, which installs what
-it needs and runs `make lint elab test`, then the mutant rows of the units
-listed in the Makefile. `doc/flow.rst` lists every target, and
+`make test` is the test command: unit tests, the top-level list and the
+coverage runs, with one closing count. CI runs `bash .ci/run`, which installs
+what it needs and runs `make lint elab test formal`, then the mutant rows of
+the units listed in the Makefile. `doc/flow.rst` lists every target, and
 `tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
-| Zero-load latency, single-flit request, rx to tx | coherent | 5 cycles | at most 6 | `make dv-perf` |
-| Zero-load latency, single-flit request, rx to tx | pooling | 9 cycles | at most 10 | `make dv-perf` |
-| Zero-load latency, single-flit request, rx to tx | 8 ports, 1 VC | 5 cycles | none set | `make dv-perf` |
-| Zero-load latency, single-flit request, rx to tx | 16 ports, multistage | 9 cycles | none set | `make dv-perf` |
+| Zero-load latency, single-flit request that no slice handles, rx to tx | coherent | 5 cycles | at most 6 | `make dv-perf` |
+| Same | pooling | 9 cycles | at most 10 | `make dv-perf` |
+| Same | 8 ports, 1 VC | 5 cycles | none set | `make dv-perf` |
+| Same | 16 ports, multistage | 9 cycles | none set | `make dv-perf` |
+| Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles, same run) | none set | `make dv-perf` |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.7% | at least 80% | `make dv-perf` |
-| Accepted load, same traffic | pooling | 89.1% | at least 80% | `make dv-perf` |
-| Accepted load, same traffic | 8 ports, 1 VC | 89.0% | at least 80% | `make dv-perf` |
-| Accepted load, same traffic | 16 ports, multistage | 90.1% | none set | `make dv-perf` |
-| Accepted load, same traffic | 32 ports, 4 VCs | 88.0% | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 78.3% (69.7% against 89.1%) | at least 70% | `make dv-perf` |
-| Accepted load, single-flit messages only (information) | coherent | 79.5% | none set | `make dv-perf` |
-| Filter lookups per bank per cycle, conflict-free address stream | coherent with filter | 1.00 | 1 | `make dv-coh` (`perf_filter_rate`) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, coherent build without the slices | coherent | +40 ps | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | coherent | -630 ps (ingress) | 0 or better | `make synth` |
-| Cells, same run | coherent | 809,405 | none set | `make synth` |
-| Setup slack of one slice core alone, before layout | coherent size | +67 ps | 0 or better | `make synth SYNTH_TOP=csw_slice_core` |
+| Same | pooling | 83.6% | at least 80% | `make dv-perf` |
+| Same | 8 ports, 1 VC | 89.5% | at least 80% | `make dv-perf` |
+| Same | 16 ports, multistage | 85.1% | none set | `make dv-perf` |
+| Same | 32 ports, 4 VCs, 512K filter | 84.9% | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.4% (67.2% against 83.6%) | at least 70% | `make dv-perf` |
+| Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
+| Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.94 (0.31 reads) | 1 | `make dv-perf` (`perf_filter_rate`) |
+| Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
+| Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
+| Proofs of the units at small sizes | units | 7 of 7 proved, all unbounded | all | `make formal` |
+| Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole coherent build | coherent | -157 ps | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | coherent | -731 ps | 0 or better | `make synth` |
+| Cells, same run | coherent | 2,608,292 | none set | `make synth` |
+| Units placed and routed at both corners with every check passed | units | 17 of 18 run | all | `make pnr` |
+| Top-level `smoke` on the synthesized 8-port netlist from X, control outputs known out of reset | 8 ports, no filter | pass | pass | `make gate-test` |
 
 The latency and load figures come from the top-level testbench in the team
-simulator, on traffic that no slice processes, as the targets are defined.
-The fenced figure of the 16-port multistage build (54.2% of its unfenced
-load, one of two middle elements fenced) has no target. A caching read is
-linked into its output queue only when its slice releases it, so it adds the
-round trip to its slice: the slice core alone takes 4 cycles from accepting a
-Lookup to releasing it (`doc/slice.rst`), and the operation network adds its
-queue stages in both directions. That round trip was not measured at the top
-level. The synthesis figures come from one run of the coherent build without its
-slices; the run of the full build with its four slices and
-their SRAM macros was stopped by the machine for lack of memory after 13
-minutes, so its timing is not measured.
+simulator, on traffic that no slice processes, as the targets are defined,
+in the builds with their filters. The fenced figure of the 16-port multistage
+build (55.1% of its unfenced load, one of two middle elements fenced) has no
+target. The worst path with estimated wires runs from a link-up register,
+whose fan-out to every ingress queue is not yet buffered at that stage; the
+layout estimate includes that repair. A caching read adds the round trip to its
+slice: the ingress holds it until the slice has looked up the line, set the
+sharer bit and opened the tracker entry, about 13 cycles on top of the
+ordinary path. A caching read takes three passes through its bank (Lookup,
+the home's snoop, Complete), so on whole read flows the filter carries about
+a third of a read per bank per cycle. The layout results are per unit, on the
+RTL before the last timing changes of the ingress, egress, allocator and
+slices (`doc/flow.rst`, Layout, names the units and their sizes).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | met only by the synthesis tool's layout estimate of the build without the slices; with estimated wires the ingress (-630 ps, free-slot pick into the error queue), the egress buffer (-420 ps), the egress credit flags (-412 ps), the ingress VOQ (-329 ps) and the allocator (-95 ps, the ingress's `aged` compare in front of it) miss. Alone, the first stage of the multistage fabric misses by 425 ps and the multicast engine by 11 ps. The full coherent build with its slices was not synthesized (out of memory). Place and route (`make pnr`) is not built. |
-| Protected-pool rate at 8 ports | `protected_pool` in the 8-port build sees 32.7 snoop, response and data flits per 40-cycle round trip where the specification gives at least 33; the tx link idles while the switch holds protected credit (known failure). |
-| 16-port multistage `link_reset` | the switch counts one more poisoned-data error than the model (128 against 127) on seed 28; not analysed. The test is outside the CI subset of that build and runs in `make dv-test-full`. |
-| Filter in the unicast tests | the coherent and 8-port test builds run the main-path tests without their filter, and the coherent tests run in the same builds with the filter (`make dv-coh`). With the filter on, `perf_latency`, `perf_throughput`, `random` and `order_full` fail in the coherent build, because they start during the filter's sweep or use reads that a slice holds, and `random` seed 16 drops an ordered poisoned message as unroutable; not analysed further. |
-| 32-port corner | CI runs 13 of its tests and the 16-port multistage build 8 (`make dv-test-full` runs the whole list). The coherent tests do not run with its 512K-entry filter. Its Verilator `-Wall` lint is left to slang because it takes about 14 minutes. |
-| CI time | `bash .ci/run` took 33 minutes on this 8-core machine (with other work running), against the ten minutes aimed at; from the CPU times in `doc/flow.rst` about one and a half to two hours are expected on 2 cores, which is not well inside the two-hour limit. |
-| Filter-rate measurement | `perf_filter_rate` counts releases while the homes hold the reads, without the home and link latencies of design review row DR-10. |
-| Tracker timeouts | when all 192 entries of a slice expire together, the scan frees the last up to about 12 ticks after the specification's bound of `TRK_TIMEOUT + 2` ticks. |
-| Ordering | a caching read held for its slice makes every later ordered request of its port wait, since the wait queue is per class; a domain pinned to an egress whose partner returns no credit is not timed out. |
-| Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; 670 to 874 cycles were seen, and about 1,500 behind a blocked port. |
-| Mutants | 26 rows run in CI: 22 killed, M03 and M14 proved equivalent, M07 and M11 waived. M21 (ordering wait queue) and M30 (fabric first stage) survive with no proof, so those units' rows are not in CI; the slice rows (M31 to M34, M38) are killed by their tests but not yet in `MUTANT_UNITS`. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
-| Coverage and formal targets | not built. |
-| Protocol model | the silent-home half of the timeout rule is not modelled, and the timeout cuts run one agent per line (`doc/coherence.rst`, Models). |
-| Area | the fabric element buffers are 64 flits where about 16 cover the credit loop, and each slice keeps about 25K flops of tracker state and the operation network 16K. |
+| Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), and the first stage of the multistage fabric by 243 ps (`make synth SYNTH_TOP=<module>`). |
+| Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
+| Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
+| Filter rate | 0.94 pipeline passes per bank per cycle in the coherent build (0.95 on the test list's seed) and 0.99 in the 32-port corner, against one (known failures of `perf_filter_rate`). Each port offers one Lookup at a time, so a port whose slice queue is full cannot feed another slice. |
+| Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out. That run was started here and stopped unfinished to leave the machine to the CI run. Lines that no passing test reaches are listed in `dv/README.rst`. |
+| Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
+| 16-port multistage `protected_pool` | 34.8 snoop, response and data flits per 40 cycles reach the blocked home, but 12 completions from it wait past the test's 200 cycles, probably in the fabric element buffers; not analysed. Outside the CI subset of that build. |
+| 16-port multistage `link_reset` | a poisoned message cut on rx by its link going down is logged at its header, as the specification says, but the model logs poison only when it routes a message, so seed 28 counted one less before the fabric's last changes (it passes now). The model is not changed. |
+| Multistage blocking | requests held by a home that accepts none fill the shared part of an output element's buffers and hold up requests to the other homes on that element; snoops, responses and data are not held up. |
+| Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
+| Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
+| Lost held read, seen once | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). It does not happen on this tree, and which change removed it was not found. |
+| 32-port corner | CI runs 7 of its tests, pooling 20 and the 16-port multistage build 8 (`make dv-test-full` runs everything). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds, and broadcast-mode drains with 24 agents take up to 7,800 cycles. Its Verilator `-Wall` lint is left to slang. |
+| CI time | `bash .ci/run` passed in 39 minutes on this 8-core machine, where memory allows two simulations a part at a time, against the half hour aimed at. It used 184 CPU minutes, so about an hour and a half is expected on 2 cores: inside the two-hour limit, but not well inside it. The CI subsets in `dv/dv.mk` are where to save more. |
+| Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; a flit in the fenced element has one way out. |
+| Filter write buffers | the one-row write buffer per sub-bank, added to lift the filter rate, is in the pipeline model and the unit tests, but no separate design review of that change was run. |
+| Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and in the pipeline model a Complete still takes its sub-bank's port (`doc/coherence.rst`, Models). |
+| Area | each slice keeps about 39,000 registers, and the fabric element buffers are 40, 48 and 64 flits at 1, 2 and 4 VCs. |
