@@ -132,7 +132,6 @@ module csw_ingress
   );
 
   logic [PORT_W-1:0] route_port;
-  logic [PORT_W-1:0] route_first, route_best;
   logic unroutable;
 
   csw_route_compute #(
@@ -143,8 +142,6 @@ module csw_ingress
       .ordered_i   (hdr_ordered),
       .egr_credit_i(egr_credit_i),
       .port_o      (route_port),
-      .first_port_o(route_first),
-      .best_port_o (route_best),
       .unroutable_o(unroutable)
   );
 
@@ -839,7 +836,7 @@ module csw_ingress
   assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
 
   logic unused_alloc_gnt;
-  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy, route_first, route_best, ahead_hdr};
+  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy, ahead_hdr};
 
   // Checks
 

@@ -231,11 +231,7 @@ module csw_order_route
   for (genvar c = 0; c < 2; c++) begin : g_release
     localparam cls_e CLS = c ? CLS_DAT : CLS_REQ;
     logic [PORT_W-1:0] first_port;
-    logic [PORT_W-1:0] also_first, also_best;
     logic no_candidate;
-    logic unused_ports;
-
-    assign unused_ports = ^{also_first, also_best};
 
     assign lookup_data[1+c] = 1'(c);
     assign lookup_domain[1+c] = wait_domain[c];
@@ -249,8 +245,6 @@ module csw_order_route
         .ordered_i   (1'b1),
         .egr_credit_i(egr_credit_i),
         .port_o      (first_port),
-        .first_port_o(also_first),
-        .best_port_o (also_best),
         .unroutable_o(no_candidate)
     );
 

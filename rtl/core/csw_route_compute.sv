@@ -1,8 +1,9 @@
 // Egress pick for one message from its route-table entry
 //
-// The entry, read by the caller, gives four candidate ports. An ordered message takes the first
-// valid one. Any other message takes the valid candidate whose egress
-// publishes the most credit for its class, ties to the lower candidate index.
+// The entry, read by the caller, gives four candidate ports. An ordered
+// message takes the first valid one. Any other message takes the valid
+// candidate whose egress publishes the most credit for its class, ties to
+// the lower candidate index.
 // Only the four candidates are compared, so the depth does not grow with the
 // port count beyond the credit mux.
 `include "csw_assert.svh"
@@ -17,8 +18,6 @@ module csw_route_compute
     input  logic                      ordered_i,
     input  logic         [       5:0] egr_credit_i[NUM_PORTS][NUM_CLASSES],
     output logic         [PORT_W-1:0] port_o,
-    output logic         [PORT_W-1:0] first_port_o,
-    output logic         [PORT_W-1:0] best_port_o,
     output logic                      unroutable_o
 );
 
@@ -76,10 +75,8 @@ module csw_route_compute
       end
     end
     best_idx = '0;
-    best_port_o = '0;
     for (int i = 0; i < ROUTE_CANDS; i++) begin
       best_idx |= wins[i] ? CAND_W'(i) : '0;
-      best_port_o |= wins[i] ? entry.cand[i] : '0;
     end
   end
 
@@ -87,7 +84,6 @@ module csw_route_compute
   assign honour_order = ordered_i && (cls_i == CLS_REQ || cls_i == CLS_DAT);
 
   assign port_o = entry.cand[honour_order?first_idx : best_idx];
-  assign first_port_o = entry.cand[first_idx];
   assign unroutable_o = (cand_ok == '0);
 
   // Checks
