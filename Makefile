@@ -33,10 +33,11 @@ pooling_TOP := csw_pooling
 pooling_PARAMS :=
 
 LINT_BUILDS := coherent min8 max32 $(if $(filter 1,$(LINT_POOLING)),pooling)
-# Verilator's -Wall pass over MAX32 takes about 14 minutes, well past the CI
-# budget, so that corner is linted by slang alone. make lint-verilator-max32
-# still runs it.
-VERILATOR_LINT_BUILDS := $(filter-out max32,$(LINT_BUILDS))
+# Verilator's -Wall pass runs on the two shipped builds. The corners are
+# linted by slang: MAX32 took about 14 minutes in Verilator, and MIN8 about 4
+# CPU minutes, which the coverage part's Verilator build of MIN8 repeats.
+# make lint-verilator-min8 and lint-verilator-max32 still run them.
+VERILATOR_LINT_BUILDS := $(filter-out max32 min8,$(LINT_BUILDS))
 ELAB_BUILDS := coherent min8 pooling max32
 
 VERILATOR ?= verilator

@@ -74,23 +74,28 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 	  -f dv/tb.f dv/tb/csw_regs_dpi.c -Mdir $(DV_BUILD)/$* -o csw_tb \
 	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -30 $(DV_BUILD)/$*/build.log; exit 1; }
 
-# The whole list in all five builds is past the two-core CI budget, so CI
-# runs a subset in the three 32-port and 16-port multistage builds. In
-# pooling it leaves out the register, error-logging and device tests, whose
-# logic is per port and runs in coherent and MIN8, and the longer random
-# tests whose checks pooling's order_ and random_heavy runs repeat. In the
-# 32-port corner, where the 512K-entry filter sweeps for about 4,100 cycles
-# after every reset, it keeps multi-flit data, random traffic, reset,
-# ordering, an error, a fence and snoop multicast to many ports. make
-# dv-test-full runs every test in every build.
-DV_CI_TESTS_pooling := smoke multiflit random_heavy credit_relink err_unroutable reset_mid \
-                       reset_first link_reset contiguity perf_latency perf_throughput order_pin \
-                       order_full order_reset protected_pool fab_fence_regs fab_fence_each \
+# The whole list in every build is past the two-core CI budget, so CI runs
+# a subset outside MIN8, whose whole list runs in the Verilator build of the
+# coverage part. A test leaves a build's subset when its logic is per port or
+# per unit and the MIN8 run and another build's subset already reach it; a
+# test stays where it depends on the build's own sizes (port count, VCs,
+# flit width, filter size, fabric) or measures a target there. In the 32-port
+# corner, where the 512K-entry filter sweeps after every reset, CI keeps
+# multi-flit data, random traffic, reset, ordering, the protected pool, a
+# fence and snoop multicast to many ports. doc/flow.rst lists what each
+# subset leaves out, and make dv-test-full runs every test in every build.
+DV_CI_TESTS_coherent := smoke reg_access multiflit random_heavy credit_relink route_update \
+                        err_poison reset_mid link_reset contiguity perf_latency perf_throughput \
+                        order_full order_random protected_pool \
+                        coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit coh_timeout \
+                        coh_reset coh_ecc perf_filter_rate
+DV_CI_TESTS_pooling := multiflit random_heavy credit_relink reset_mid link_reset perf_latency \
+                       perf_throughput order_pin order_full protected_pool fab_fence_each \
                        fab_fence_stuck fab_all_pairs perf_fenced
-DV_CI_TESTS_max32 := multiflit random_heavy reset_mid order_full err_unroutable fab_fence_each \
+DV_CI_TESTS_max32 := multiflit random_heavy reset_mid order_full protected_pool fab_fence_each \
                      coh_flows
-DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
-                    fab_all_pairs perf_latency
+DV_CI_TESTS_ms16 := smoke multiflit order_pin link_reset protected_pool fab_fence_regs \
+                    fab_fence_each fab_fence_stuck fab_all_pairs perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 
 .PHONY: dv-test-full

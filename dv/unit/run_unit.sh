@@ -65,8 +65,16 @@ batch_cmd=${UNIT_BATCH:-}
 jobs=${UNIT_JOBS:-2}
 limit=300
 # UNIT names one testbench folder (ingress, alloc, fab, slice, snp_mcast,
-# coh_net or sf) to run alone
+# coh_net or sf) to run alone, and UNIT_BUILDS some of its builds (alloc8)
 only=${UNIT:-}
+only_builds=${UNIT_BUILDS:-}
+
+# True when a build is left out by UNIT or UNIT_BUILDS
+skip_build() {
+  if [ -n "$only" ] && [[ ${build_list[$1]} != dv/unit/$only/* ]]; then return 0; fi
+  if [ -n "$only_builds" ] && [[ " $only_builds " != *" $1 "* ]]; then return 0; fi
+  return 1
+}
 
 for entry in "${builds[@]}"; do
   read -r name top list params <<< "$entry"
@@ -76,7 +84,7 @@ for entry in "${builds[@]}"; do
   build_top[$name]=$top
   build_list[$name]=$list
   build_params[$name]="${gparams[*]}"
-  if [ -n "$only" ] && [[ $list != dv/unit/$only/* ]]; then continue; fi
+  if skip_build "$name"; then continue; fi
   if [ -n "$batch_cmd" ]; then
     rows=$build/logs/$name.rows
     : > "$rows"
@@ -129,7 +137,7 @@ status=0
 
 for entry in "${tests[@]}"; do
   read -r name test seed <<< "$entry"
-  if [ -n "$only" ] && [[ ${build_list[$name]} != dv/unit/$only/* ]]; then continue; fi
+  if skip_build "$name"; then continue; fi
   label=${name}_${test}
   log=$build/logs/$label.log
   result=FAIL

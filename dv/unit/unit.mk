@@ -12,7 +12,7 @@ UNIT_BATCH = $(call team_sim_batch,@LIST@,@TOP@,@ROWS@,@OUT@,@JOBS@,@LIMIT@,@PAR
 
 # The team simulator runs the unit tests
 unit-test:
-	@UNIT=$(UNIT) UNIT_BATCH='$(UNIT_BATCH)' UNIT_JOBS=$(UNIT_JOBS) UNIT_BUILD=$(UNIT_BUILD) \
+	@UNIT=$(UNIT) UNIT_BUILDS='$(UNIT_BUILDS)' UNIT_BATCH='$(UNIT_BATCH)' UNIT_JOBS=$(UNIT_JOBS) UNIT_BUILD=$(UNIT_BUILD) \
 	  bash dv/unit/run_unit.sh
 
 # The same tests built by Verilator, for coverage runs
