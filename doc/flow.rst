@@ -539,38 +539,60 @@ unit tests, the top-level list in the simulator (``dv-test`` and
 ``dv-coh``) in coherent, pooling, MAX32 and the 16-port multistage build, and
 ``make coverage``, whose Verilator build of MIN8 runs that build's whole list.
 The script then runs ``make mutants`` for the units of ``MUTANT_UNITS`` and
-prints the closing count of the tests last. ``make -j``, ``DV_COMPILE_JOBS``,
-``UNIT_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS`` are the machine's core
-count from ``nproc``. The top-level parts each run as many simulations at a
-time as the cores and the free memory allow, at 5 GB a run above 8 GB kept
-free. Synthesis, the model checks, the layout and the gate-level run are not
-part of CI.
+prints the closing count of the tests last, and its own wall and CPU time.
+``make -j``, ``DV_COMPILE_JOBS``, ``UNIT_JOBS``, ``FORMAL_JOBS`` and
+``MUTANT_JOBS`` are the machine's core count from ``nproc``. Each top-level
+part runs half as many simulations at a time, and fewer where the free
+memory is short, at 3 GB a run above 8 GB kept free. Synthesis, the model
+checks, the layout and the gate-level run are not part of CI.
 
-The whole list in every build does not fit the two-core budget, so
-``make dv-test`` runs a subset in pooling (20 tests), MAX32 (6 tests and
-``coh_flows``) and the 16-port multistage build (8 tests), set by the
-``DV_CI_TESTS_<build>`` lists in ``dv/dv.mk``, and ``make dv-test-full`` runs
-every test in every build outside CI.
+CI must end within an hour on two cores, which leaves about 110 CPU minutes
+for the whole run. The whole list in every build costs several times that,
+so outside MIN8 the simulator runs a subset in each build, set by the
+``DV_CI_TESTS_<build>`` lists in ``dv/dv.mk``. A test leaves a build's
+subset when its logic is per port or per unit and MIN8 in Verilator and
+another build's subset already run it. A test stays where it depends on the
+build's own sizes or measures a target there. ``make dv-test-full`` runs
+every test in every build and must pass before a release.
 
-The last run of ``bash .ci/run`` in a fresh clone, with an empty ``HOME``,
-passed on this project's 8-core, 23 GB machine in 39 minutes of wall time
-and 184 minutes of CPU time (user and system, of every process it started).
-Memory let each top-level part run two simulations at a time there, so the
-cores were often idle. On two cores the wall time is about the CPU time
-divided by two, about an hour and a half, inside the two-hour limit but not
-well inside it, and the README lists it.
-
-.. list-table:: CPU seconds of that run by part
+.. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
 
-   * - Part
-     - CPU time
-   * - ``dv-test``: coherent (35 runs), pooling (20), MAX32 (6), 16-port
-       multistage (8)
-     - 1,259 s, 1,636 s, 876 s, 185 s
-   * - ``dv-coh``: coherent (20 runs), MAX32 (1)
-     - 1,058 s, 154 s
-   * - ``coverage``: MIN8 runs in Verilator (52 runs)
-     - 1,012 s, besides its Verilator builds
-   * - the rest: lint, elab, unit tests, coverage builds, proofs, mutants
-     - about 5,000 s
+   * - Build
+     - Left out of CI
+     - Reason
+   * - MIN8
+     - none (whole list in Verilator, in the coverage part)
+     -
+   * - coherent
+     - ``reset_start``, ``sweep``, ``back_to_back``, ``random``,
+       ``credit_spend``, ``err_unroutable``, ``err_timeout``,
+       ``err_no_credit``, ``err_overflow``, ``err_capture``,
+       ``err_malformed``, ``devices``, ``reset_first``, ``link_stagger``,
+       ``perf_throughput_single``, ``order_pin``, ``order_timeout``,
+       ``order_link_cut``, ``order_reset``, ``coh_broadcast``, ``coh_regs``,
+       the ten ``coh_`` cases of the protocol models, ``perf_coh_latency``
+     - per-port error, register, reset and ordering logic, and the
+       protocol-model cases, which MIN8 runs whole; ``random_heavy``,
+       ``order_random`` and ``coh_random`` stay; the two figures without a
+       target are measured by ``make dv-perf``
+   * - pooling
+     - the register, error-logging and device tests, ``smoke``, ``sweep``,
+       ``back_to_back``, ``random``, ``credit_spend``, ``route_update``,
+       ``reset_start``, ``reset_first``, ``link_stagger``, ``contiguity``,
+       ``order_timeout``, ``order_link_cut``, ``order_reset``,
+       ``order_random``, ``fab_fence_regs``
+     - per-port logic that MIN8 and coherent run; ``smoke`` and
+       ``fab_fence_regs`` run in the 16-port multistage build
+   * - MAX32
+     - all but ``multiflit``, ``random_heavy``, ``reset_mid``,
+       ``order_full``, ``protected_pool``, ``fab_fence_each`` and
+       ``coh_flows``
+     - a run costs about 150 CPU seconds (``multiflit``), and the 512K-entry
+       filter sweeps for about 4,100 cycles after every reset
+   * - 16-port multistage
+     - all but ``smoke``, ``multiflit``, ``order_pin``, ``link_reset``,
+       ``protected_pool``, the fence tests, ``fab_all_pairs`` and
+       ``perf_latency``
+     - the pooling subset runs the same fabric at 32 ports
+
