@@ -569,9 +569,10 @@ every test in every build and must pass before a release.
        ``credit_spend``, ``err_unroutable``, ``err_timeout``,
        ``err_no_credit``, ``err_overflow``, ``err_capture``,
        ``err_malformed``, ``devices``, ``reset_first``, ``link_stagger``,
-       ``perf_throughput_single``, ``order_pin``, ``order_timeout``,
-       ``order_link_cut``, ``order_reset``, ``coh_broadcast``, ``coh_regs``,
-       the ten ``coh_`` cases of the protocol models, ``perf_coh_latency``
+       ``perf_throughput_single``, ``route_update``, ``order_pin``,
+       ``order_full``, ``order_timeout``, ``order_link_cut``,
+       ``order_reset``, ``coh_broadcast``, ``coh_reset``, ``coh_regs``, the
+       ten ``coh_`` cases of the protocol models, ``perf_coh_latency``
      - per-port error, register, reset and ordering logic, and the
        protocol-model cases, which MIN8 runs whole; ``random_heavy``,
        ``order_random`` and ``coh_random`` stay; the two figures without a

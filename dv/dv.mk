@@ -84,11 +84,11 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # multi-flit data, random traffic, reset, ordering, the protected pool, a
 # fence and snoop multicast to many ports. doc/flow.rst lists what each
 # subset leaves out, and make dv-test-full runs every test in every build.
-DV_CI_TESTS_coherent := smoke reg_access multiflit random_heavy credit_relink route_update \
-                        err_poison reset_mid link_reset contiguity perf_latency perf_throughput \
-                        order_full order_random protected_pool \
+DV_CI_TESTS_coherent := smoke reg_access multiflit random_heavy credit_relink err_poison \
+                        reset_mid link_reset contiguity perf_latency perf_throughput order_random \
+                        protected_pool \
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit coh_timeout \
-                        coh_reset coh_ecc perf_filter_rate
+                        coh_ecc perf_filter_rate
 DV_CI_TESTS_pooling := multiflit random_heavy credit_relink reset_mid link_reset perf_latency \
                        perf_throughput order_pin order_full protected_pool fab_fence_each \
                        fab_fence_stuck fab_all_pairs perf_fenced
