@@ -1,3 +1,5 @@
+`include "csw_assert.svh"
+
 // Checks of the ordering tracker that the proofs and the simulator share
 //
 // A live entry keeps its key and egress port, a pinned entry keeps its middle
@@ -67,31 +69,8 @@ module csw_order_props
     assign path = path_q[e];
     assign pinned = granted_q[e] != '0;
 
-    // The pin and path of the cycle before, in registers of our own, because
-    // a $stable inside a generate loop gets one register for all iterations
-    // in Verilator 5.052
-    logic was_live_q, was_pinned_q;
-    logic [ PIN_W-1:0] last_pin_q;
-    logic [PATH_W-1:0] last_path_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        was_live_q   <= 1'b0;
-        was_pinned_q <= 1'b0;
-        last_pin_q   <= '0;
-        last_path_q  <= '0;
-      end else begin
-        was_live_q   <= live[e];
-        was_pinned_q <= pinned;
-        last_pin_q   <= pin;
-        last_path_q  <= path_q[e];
-      end
-    end
-
-    PinKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !was_live_q || pin == last_pin_q);
-    PathKept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !was_pinned_q || path == last_path_q);
+    `CSW_ASSERT_HELD(PinKept, live[e], pin)
+    `CSW_ASSERT_HELD(PathKept, pinned, path)
   end
 
 endmodule

@@ -406,27 +406,8 @@ module csw_coh_net
     assign op = op_i[p];
     assign ready = op_ready_o[p];
 
-`ifndef SYNTHESIS
-    // A Lookup that waits may be replaced by another kind, the rest are held.
-    // The offer of the last cycle is kept in a register of our own per
-    // port, because Verilator 5.052 gives a $past or $stable inside a
-    // generate loop one register for all iterations, so every port was
-    // compared with the offer of another.
-    logic held_q;
-    coh_op_t held_op_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        held_q    <= 1'b0;
-        held_op_q <= '0;
-      end else begin
-        held_q    <= op.valid && op.kind != COP_LOOKUP && !ready;
-        held_op_q <= op;
-      end
-    end
-
-    `CSW_ASSERT(OpHeld, held_q |-> op.valid && op == held_op_q)
-`endif
+    // A Lookup that waits may be replaced by another kind, the rest are held
+    `CSW_ASSERT_HELD(OpHeld, op.valid && op.kind != COP_LOOKUP && !ready, op)
     `CSW_ASSERT(OpKnown, op.valid |-> !$isunknown(op))
   end
 

@@ -243,25 +243,7 @@ module csw_egress_gen
     `CSW_ASSERT(PayloadOnlyData, msg.valid |-> msg.hdr.len == '0 || msg.cls == CLS_DAT)
     `CSW_ASSERT(LenInRange, msg.valid |-> msg.hdr.len <= LEN_W'(MAX_PAYLOAD_FLITS))
     if (queue < 1 || queue > NUM_SLICES) begin : g_held
-`ifndef SYNTHESIS
-      // The last cycle's offer is kept in a register of our own, because a
-      // $stable inside a generate loop gets one register for all iterations
-      // in Verilator 5.052.
-      logic     held_q;
-      gen_msg_t held_msg_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          held_q     <= 1'b0;
-          held_msg_q <= '0;
-        end else begin
-          held_q     <= msg.valid && !source_ready[queue];
-          held_msg_q <= msg;
-        end
-      end
-
-      `CSW_ASSERT(SourceHeld, held_q |-> msg.valid && msg == held_msg_q)
-`endif
+      `CSW_ASSERT_HELD(SourceHeld, msg.valid && !source_ready[queue], msg)
     end
   end
 
