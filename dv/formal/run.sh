@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Runs the proofs and prints one line for each: ./run.sh BUILD_DIR PROOF...
 # Every task must end in PASS. A failure, an error, a time-out or an
-# undecided proof fails the run.
+# undecided proof fails the run. A task listed in known_failures.txt may
+# end in FAIL (a counterexample) without failing the run, and is printed as
+# KNOWN; any other result of it still fails the run.
 set -uo pipefail
 
 out=${1:?usage: run.sh BUILD_DIR PROOF...}
 shift
 jobs=${FORMAL_JOBS:-2}
+known=dv/formal/known_failures.txt
 status=0
 
 mkdir -p "$out"
@@ -24,7 +27,11 @@ for proof in "$@"; do
     result=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
     cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$/\1/p' "$dir/logfile.txt" 2>/dev/null)
     what=$(sed -n "s/^# $task: //p" "$sby_file")
-    [[ $result == PASS ]] || status=1
+    if [[ $result == FAIL ]] && grep -q "^$proof\.$task " "$known" 2>/dev/null; then
+      result=KNOWN
+    elif [[ $result != PASS ]]; then
+      status=1
+    fi
     printf '%-6s %s.%s, %s, %s s CPU\n' "$result" "$proof" "$task" "${what:-no description}" "${cpu:-?}"
   done
 done

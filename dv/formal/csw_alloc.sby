@@ -1,0 +1,37 @@
+# Allocator: one grant per output and per input, a granted message keeps its
+# output until its tail, and a pair held at the aged level is granted within
+# NUM_OUT * NUM_OUT * NUM_IN cycles
+# match3: request and grant stages, 3 inputs and 3 outputs, aged pairs held until granted, unbounded (PDR)
+# free3: as match3 with aged pairs free to drop, unbounded (PDR), a known failure
+# alloc3: whole allocator, 3 inputs, 3 outputs, 1 VC per class, unbounded (PDR)
+[tasks]
+match3
+free3
+alloc3
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+match3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv csw_alloc_match_props.sv csw_alloc_match_formal.sv --top csw_alloc_match_formal -G NUM_IN=3 -G NUM_OUT=3
+free3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv csw_alloc_match_props.sv csw_alloc_match_formal.sv --top csw_alloc_match_formal -G NUM_IN=3 -G NUM_OUT=3 -G HOLD_AGED=0
+alloc3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1
+match3: prep -top csw_alloc_match_formal
+free3: prep -top csw_alloc_match_formal
+alloc3: prep -top csw_alloc_formal
+
+[files]
+rtl/csw_pkg.sv rtl/pkg/csw_pkg.sv
+rtl/csw_assert.svh rtl/pkg/csw_assert.svh
+rtl/csw_prio_arb.sv rtl/prim/csw_prio_arb.sv
+rtl/csw_rr_arb.sv rtl/prim/csw_rr_arb.sv
+rtl/csw_alloc_match.sv rtl/core/csw_alloc_match.sv
+rtl/csw_alloc_credit.sv rtl/core/csw_alloc_credit.sv
+rtl/csw_alloc.sv rtl/core/csw_alloc.sv
+csw_alloc_match_props.sv dv/formal/csw_alloc_match_props.sv
+csw_alloc_match_formal.sv dv/formal/csw_alloc_match_formal.sv
+csw_alloc_props.sv dv/formal/csw_alloc_props.sv
+csw_alloc_formal.sv dv/formal/csw_alloc_formal.sv

@@ -1,0 +1,75 @@
+// Proof wrapper of csw_alloc
+//
+// Heads are free within the ingress contract: only data heads carry payload,
+// at most MAX_PAYLOAD_FLITS, and an ordered head names a VC of its class.
+// Freed egress-buffer flits are free too, because the checked properties do
+// not depend on the room flags. Reset comes in the first cycle and whenever
+// the inputs ask for it.
+module csw_alloc_formal
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_IN = 2,
+    parameter int unsigned NUM_OUT = 2,
+    parameter int unsigned VCS_PER_CLASS = 1
+) (
+    input logic       clk_i,
+    input logic       reset_i,
+    input alloc_req_t head_i[NUM_IN][NUM_CLASSES][NUM_OUT],
+    input buf_crd_t   buf_crd_i[NUM_OUT]
+);
+
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q && !reset_i;
+
+  alloc_req_t req[NUM_IN][NUM_CLASSES][NUM_OUT];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned o = 0; o < NUM_OUT; o++) begin
+          req[i][c][o] = head_i[i][c][o];
+          if (c != int'(CLS_DAT)) begin
+            req[i][c][o].len = '0;
+          end else if (32'(head_i[i][c][o].len) > MAX_PAYLOAD_FLITS) begin
+            req[i][c][o].len = LEN_W'(MAX_PAYLOAD_FLITS);
+          end
+          if (32'(head_i[i][c][o].vc) >= VCS_PER_CLASS) begin
+            req[i][c][o].vc = '0;
+          end
+        end
+      end
+    end
+  end
+
+  alloc_gnt_t gnt[NUM_IN];
+
+  csw_alloc #(
+      .NUM_IN       (NUM_IN),
+      .NUM_OUT      (NUM_OUT),
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_alloc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .req_i    (req),
+      .gnt_o    (gnt),
+      .buf_crd_i(buf_crd_i)
+  );
+
+  csw_alloc_props #(
+      .NUM_IN       (NUM_IN),
+      .NUM_OUT      (NUM_OUT),
+      .VCS_PER_CLASS(VCS_PER_CLASS)
+  ) u_props (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .req_i (req),
+      .gnt_o (gnt)
+  );
+
+endmodule
