@@ -1,0 +1,141 @@
+// Proof wrapper of csw_fab_in
+//
+// The upstream link sends whole messages, header first, with the length its
+// header gives (payload only on data, at most MAX_PAYLOAD_FLITS flits), and
+// a flit only on a credit. The allocator grants only a queue that requests,
+// and only once the previous message's last flit is read. Reset comes in the
+// first cycle and whenever the inputs ask for it.
+module csw_fab_in_formal
+  import csw_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned FLIT_W  = HDR_W,
+    localparam int unsigned NUM_OUT = 8,
+    localparam int unsigned OUT_W   = 3,
+    localparam int unsigned CRD_W   = $clog2(DEPTH + 1)
+) (
+    input logic                    clk_i,
+    input logic                    reset_i,
+    input logic                    watch_i,
+    input logic       [       7:0] age_limit_i,
+    input logic                    tick_i,
+    input fab_meta_t               meta_i,
+    input logic       [FLIT_W-1:0] data_i,
+    input logic       [ OUT_W-1:0] tag_i,
+    input alloc_gnt_t              gnt_i
+);
+
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q && !reset_i;
+
+  // Upstream link: credits, the open message and the flits left of it
+  logic [CRD_W-1:0] credits_q;
+  logic open_q;
+  logic [LEN_W-1:0] left_q;
+  cls_e cls_q;
+  buf_crd_t crd;
+  fab_meta_t in_meta;
+  logic [FLIT_W-1:0] in_data;
+  hdr_t hdr;
+
+  always_comb begin
+    hdr = hdr_t'(data_i);
+    in_meta = meta_i;
+    in_meta.valid = meta_i.valid && credits_q != '0;
+    in_meta.head = !open_q;
+    if (!open_q) begin
+      if (meta_i.cls != CLS_DAT) begin
+        hdr.len = '0;
+      end else if (32'(hdr.len) > MAX_PAYLOAD_FLITS) begin
+        hdr.len = LEN_W'(MAX_PAYLOAD_FLITS);
+      end
+      in_meta.last = hdr.len == '0;
+    end else begin
+      in_meta.cls  = cls_q;
+      in_meta.last = left_q == LEN_W'(1);
+    end
+    in_data = open_q ? data_i : FLIT_W'(hdr);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_q <= CRD_W'(DEPTH);
+      open_q <= 1'b0;
+      left_q <= '0;
+      cls_q <= CLS_REQ;
+    end else begin
+      credits_q <= credits_q - CRD_W'(in_meta.valid) + CRD_W'(crd.valid);
+      if (in_meta.valid) begin
+        open_q <= !in_meta.last;
+        if (!open_q) begin
+          left_q <= hdr.len;
+          cls_q  <= meta_i.cls;
+        end else begin
+          left_q <= left_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Allocator
+  alloc_req_t req[NUM_CLASSES][NUM_OUT];
+  alloc_gnt_t gnt;
+  fab_meta_t rd_meta;
+  logic [FLIT_W-1:0] rd_data;
+  logic [OUT_W-1:0] rd_out;
+  logic empty;
+
+  always_comb begin
+    gnt = gnt_i;
+    gnt.port = PORT_W'(gnt_i.port[OUT_W-1:0]);
+    gnt.valid = gnt_i.valid && req[gnt_i.cls][gnt_i.port[OUT_W-1:0]].valid &&
+        !(rd_meta.valid && !rd_meta.last);
+  end
+
+  csw_fab_in #(
+      .FLIT_W(FLIT_W),
+      .DEPTH (DEPTH)
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .age_limit_i(age_limit_i),
+      .tick_i     (tick_i),
+      .in_meta_i  (in_meta),
+      .in_data_i  (in_data),
+      .in_tag_i   (tag_i),
+      .crd_o      (crd),
+      .req_o      (req),
+      .gnt_i      (gnt),
+      .rd_meta_o  (rd_meta),
+      .rd_data_o  (rd_data),
+      .rd_out_o   (rd_out),
+      .empty_o    (empty)
+  );
+
+  csw_fab_in_props #(
+      .FLIT_W(FLIT_W),
+      .DEPTH (DEPTH)
+  ) u_props (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .watch_i  (watch_i),
+      .in_meta_i(in_meta),
+      .in_data_i(in_data),
+      .in_tag_i (tag_i),
+      .req_o    (req),
+      .gnt_i    (gnt),
+      .rd_meta_o(rd_meta),
+      .rd_data_o(rd_data),
+      .rd_out_o (rd_out)
+  );
+
+  logic unused;
+  assign unused = empty;
+
+endmodule
