@@ -11,4 +11,9 @@ dv/formal/csw_rr_arb_props.sv
 dv/formal/csw_order_props.sv
 dv/formal/csw_egress_buf_props.sv
 dv/formal/csw_trk_props.sv
+dv/formal/csw_alloc_props.sv
+dv/formal/csw_alloc_match_props.sv
+dv/formal/csw_ingress_credit_props.sv
+dv/formal/csw_snp_mcast_props.sv
+dv/formal/csw_fab_in_props.sv
 dv/formal/csw_formal_bind.sv

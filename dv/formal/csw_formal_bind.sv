@@ -79,5 +79,87 @@ bind csw_trk csw_trk_props u_trk_props (
     .upd_i        (upd_i),
     .upd_idx_i    (upd_idx_i),
     .upd_entry_i  (upd_entry_i),
-    .close_i      (close_i)
+    .close_i      (close_i),
+    .expired_q    (expired_q),
+    .timeout_i    (timeout_i),
+    .tmo_valid_o  (tmo_valid_o),
+    .tmo_take_i   (tmo_take_i)
+);
+
+bind csw_alloc csw_alloc_props #(
+    .NUM_IN       (NUM_IN),
+    .NUM_OUT      (NUM_OUT),
+    .VCS_PER_CLASS(VCS_PER_CLASS)
+) u_alloc_props (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .req_i (req_i),
+    .gnt_o (gnt_o)
+);
+
+bind csw_alloc_match csw_alloc_match_props #(
+    .NUM_IN    (NUM_IN),
+    .NUM_OUT   (NUM_OUT),
+    .NUM_LEVELS(NUM_LEVELS)
+) u_alloc_match_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pair_level_i(pair_level_i),
+    .req_sel_o   (req_sel_o),
+    .out_gnt_o   (out_gnt_o),
+    .in_granted_o(in_granted_o)
+);
+
+bind csw_ingress_credit csw_ingress_credit_props #(
+    .VCS_PER_CLASS(VCS_PER_CLASS)
+) u_ingress_credit_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .link_up_i     (link_up_i),
+    .flit_valid_i  (flit_valid_i),
+    .flit_vc_i     (flit_vc_i),
+    .flit_cls_i    (flit_cls_i),
+    .flit_pool_i   (flit_pool_i),
+    .credit_ok_o   (credit_ok_o),
+    .free_inc_i    (free_inc_i),
+    .rx_crd_valid_o(rx_crd_valid_o),
+    .rx_crd_o      (rx_crd_o)
+);
+
+bind csw_snp_mcast csw_snp_mcast_props #(
+    .NUM_PORTS (NUM_PORTS),
+    .NUM_AGENTS(NUM_AGENTS)
+) u_snp_mcast_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .load_q       (load_q),
+    .cancel_q     (cancel_q),
+    .agent_q      (agent_q),
+    .pick         (pick),
+    .agent_gnt    (agent_gnt),
+    .pick_entry   (pick_entry),
+    .pick_port    (pick_port),
+    .room         (room),
+    .pending_q    (pending_q),
+    .slot_valid_q (slot_valid_q),
+    .slot_cancel_q(slot_cancel_q),
+    .slot_entry_q (slot_entry_q),
+    .copy_valid_o (copy_valid_o)
+);
+
+bind csw_fab_in csw_fab_in_props #(
+    .FLIT_W(FLIT_W),
+    .DEPTH (DEPTH)
+) u_fab_in_props (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .watch_i  (1'b0),
+    .in_meta_i(in_meta_i),
+    .in_data_i(in_data_i),
+    .in_tag_i (in_tag_i),
+    .req_o    (req_o),
+    .gnt_i    (gnt_i),
+    .rd_meta_o(rd_meta_o),
+    .rd_data_o(rd_data_o),
+    .rd_out_o (rd_out_o)
 );

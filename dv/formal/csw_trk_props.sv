@@ -1,8 +1,15 @@
-// Exclusive ownership in the coherence tracker, checked in the simulator only
+// Exclusive ownership and timeouts in the coherence tracker, checked in the
+// simulator only
 //
 // A line has at most one blocking entry (a REQ, or a BI that holds a way).
 // The check runs where an entry becomes blocking, against every other valid
-// blocking entry on its line that is not closed in the same cycle.
+// blocking entry on its line that is not closed in the same cycle, and an
+// open entry keeps its line. A BI entry keeps its way until every answer is
+// counted or it has expired. An entry closes within TRK_TIMEOUT + 2 ticks of
+// opening, plus the cycles in which an expired entry waited for the pipeline
+// to take it and, after a write that lowered TRK_TIMEOUT, 12 ticks. An
+// expired REQ entry that waits for its Complete is left out, as the
+// specification allows.
 module csw_trk_props
   import csw_pkg::*;
 (
@@ -16,7 +23,11 @@ module csw_trk_props
     input logic                         upd_i,
     input logic       [  TRK_IDX_W-1:0] upd_idx_i,
     input trk_entry_t                   upd_entry_i,
-    input logic                         close_i
+    input logic                         close_i,
+    input logic       [TRK_ENTRIES-1:0] expired_q,
+    input logic       [           15:0] timeout_i,
+    input logic                         tmo_valid_o,
+    input logic                         tmo_take_i
 );
 
   function automatic logic blocking(trk_entry_t entry);
@@ -47,6 +58,69 @@ module csw_trk_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_blocks |-> alloc_clash == '0);
   UpdateOwnsLine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_blocks |-> upd_clash == '0);
+
+  // An open entry keeps its line
+  UpdateKeepsLine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      upd_i && valid_q[upd_idx_i] |-> upd_entry_i.line == entry_q[upd_idx_i].line);
+
+  // A BI entry holds its way until its answers are in
+  logic bi_upd, bi_counted;
+
+  assign bi_upd = upd_i && valid_q[upd_idx_i] && entry_q[upd_idx_i].kind == TRK_BI &&
+      entry_q[upd_idx_i].way_valid;
+  assign bi_counted = upd_entry_i.waiting == '0 || expired_q[upd_idx_i];
+
+  BiBlocksUntilCounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bi_upd |-> (close_i ? bi_counted : upd_entry_i.way_valid || bi_counted));
+
+  // Time each entry has been open
+  localparam int unsigned LATE_TICKS = 12;
+
+  longint unsigned now_q, stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q   <= 0;
+      stall_q <= 0;
+    end else begin
+      now_q   <= now_q + 1;
+      stall_q <= stall_q + longint'(tmo_valid_o && !tmo_take_i);
+    end
+  end
+
+  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_time
+    longint unsigned opened_q, stall_at_q, timeout_q;
+    logic lowered_q;
+    longint unsigned limit;
+    logic exempt;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        opened_q   <= 0;
+        stall_at_q <= 0;
+        timeout_q  <= 0;
+        lowered_q  <= 1'b0;
+      end else if (alloc_i && free_idx_o == TRK_IDX_W'(e)) begin
+        opened_q   <= now_q;
+        stall_at_q <= stall_q;
+        timeout_q  <= longint'(timeout_i);
+        lowered_q  <= 1'b0;
+      end else if (longint'(timeout_i) < timeout_q) begin
+        lowered_q <= 1'b1;
+      end
+    end
+
+    assign limit = (timeout_q + 2 + (lowered_q ? LATE_TICKS : 0)) * TICK_CYCLES +
+        (stall_q - stall_at_q);
+    assign exempt = timeout_q == 0 ||
+        (entry_q[e].kind == TRK_REQ && !entry_q[e].completed && expired_q[e]);
+
+    FreedInTime :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[e] && !exempt |-> now_q - opened_q <= limit);
+  end
 
   logic unused;
   assign unused = ^free_idx_o;
