@@ -690,6 +690,16 @@ tail. The requirements' targets are at most 6 cycles in the coherent build and 1
 the pooling build, and at least 80% of port bandwidth accepted under uniform
 random traffic with sinks always ready.
 
+A blocked home holds up only its own requests. Take an egress port that
+returns no request credit for as long as the test runs, while every other
+sink is always ready. Each other port first sends 8 requests to the blocked
+port and then offers single-flit requests at the full rx rate, spread
+uniformly over every egress port except its own and the blocked one. From
+2,000 cycles after the first request to the blocked port, every other egress
+port must present at least 0.4 request flits per cycle on tx, averaged over
+any window of 2,000 cycles. Snoops, responses and data meanwhile keep moving
+to every port, the blocked one included, at the rates of the credit pools.
+
 Egress arbitration
 ------------------
 
