@@ -14,7 +14,12 @@ module csw_fab
 #(
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VCS_PER_CLASS = 2,
-    parameter int unsigned FLIT_W = 256
+    parameter int unsigned FLIT_W = 256,
+    // Flits one (class, element output) queue of an element input buffer may
+    // hold, and the queues of one element output together, counted by the
+    // sender on the link
+    parameter int unsigned QUEUE_CAP = 12,
+    parameter int unsigned OUTPUT_CAP = 20
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -66,24 +71,29 @@ module csw_fab
   fab_meta_t first_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] first_data[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t first_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] first_crd_out[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0][ELEM_PORTS-1:0] first_idle;
 
   fab_meta_t middle_in_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] middle_in_data[NUM_ELEMS][ELEM_PORTS];
   logic [TAG_W-1:0] middle_in_tag[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t middle_in_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] middle_in_crd_out[NUM_ELEMS][ELEM_PORTS];
   fab_meta_t middle_out_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] middle_out_data[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t middle_out_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] middle_out_crd_out[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0] middle_empty;
 
   fab_meta_t last_in_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] last_in_data[NUM_ELEMS][ELEM_PORTS];
   logic [TAG_W-1:0] last_in_tag[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t last_in_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] last_in_crd_out[NUM_ELEMS][ELEM_PORTS];
   fab_meta_t last_out_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] last_out_data[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t last_out_crd[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] last_out_crd_out[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0] last_empty;
 
   // Stage one
@@ -106,19 +116,22 @@ module csw_fab
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W),
         .BUF_DEPTH    (ELEM_DEPTH),
-        .REQ_KEEP     (ELEM_REQ_KEEP)
+        .REQ_KEEP     (ELEM_REQ_KEEP),
+        .QUEUE_CAP    (QUEUE_CAP),
+        .OUTPUT_CAP   (OUTPUT_CAP)
     ) u_first (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .fence_i    (fence_i[NUM_ELEMS-1:0]),
-        .req_i      (req),
-        .gnt_o      (gnt),
-        .in_meta_i  (meta),
-        .in_data_i  (data),
-        .out_meta_o (first_meta[k]),
-        .out_data_o (first_data[k]),
-        .buf_crd_i  (first_crd[k]),
-        .path_idle_o(first_idle[k])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .fence_i      (fence_i[NUM_ELEMS-1:0]),
+        .req_i        (req),
+        .gnt_o        (gnt),
+        .in_meta_i    (meta),
+        .in_data_i    (data),
+        .out_meta_o   (first_meta[k]),
+        .out_data_o   (first_data[k]),
+        .buf_crd_i    (first_crd[k]),
+        .buf_crd_out_i(first_crd_out[k]),
+        .path_idle_o  (first_idle[k])
     );
   end
 
@@ -133,6 +146,7 @@ module csw_fab
       assign middle_in_meta[MIDDLE][MIDDLE_IN] = first_meta[k][o];
       assign middle_in_data[MIDDLE][MIDDLE_IN] = first_data[k][o];
       assign first_crd[k][o] = middle_in_crd[MIDDLE][MIDDLE_IN];
+      assign first_crd_out[k][o] = middle_in_crd_out[MIDDLE][MIDDLE_IN];
     end
   end
 
@@ -150,24 +164,28 @@ module csw_fab
   // Stage two
   for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_middle
     csw_fab_elem #(
-        .VCS_PER_CLASS(VCS_PER_CLASS),
-        .FLIT_W       (FLIT_W),
-        .BUF_DEPTH    (ELEM_DEPTH),
-        .OUT_DEPTH    (ELEM_DEPTH),
-        .OUT_REQ_KEEP (ELEM_REQ_KEEP)
+        .VCS_PER_CLASS (VCS_PER_CLASS),
+        .FLIT_W        (FLIT_W),
+        .BUF_DEPTH     (ELEM_DEPTH),
+        .OUT_DEPTH     (ELEM_DEPTH),
+        .OUT_REQ_KEEP  (ELEM_REQ_KEEP),
+        .OUT_QUEUE_CAP (QUEUE_CAP),
+        .OUT_OUTPUT_CAP(OUTPUT_CAP)
     ) u_elem (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .age_limit_i(age_limit_i),
-        .tick_i     (tick_i),
-        .in_meta_i  (middle_in_meta[m]),
-        .in_data_i  (middle_in_data[m]),
-        .in_tag_i   (middle_in_tag[m]),
-        .crd_o      (middle_in_crd[m]),
-        .out_meta_o (middle_out_meta[m]),
-        .out_data_o (middle_out_data[m]),
-        .buf_crd_i  (middle_out_crd[m]),
-        .empty_o    (middle_empty[m])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .age_limit_i  (age_limit_i),
+        .tick_i       (tick_i),
+        .in_meta_i    (middle_in_meta[m]),
+        .in_data_i    (middle_in_data[m]),
+        .in_tag_i     (middle_in_tag[m]),
+        .crd_o        (middle_in_crd[m]),
+        .crd_out_o    (middle_in_crd_out[m]),
+        .out_meta_o   (middle_out_meta[m]),
+        .out_data_o   (middle_out_data[m]),
+        .buf_crd_i    (middle_out_crd[m]),
+        .buf_crd_out_i(middle_out_crd_out[m]),
+        .empty_o      (middle_empty[m])
     );
   end
 
@@ -182,6 +200,7 @@ module csw_fab
       assign last_in_meta[LAST][LAST_IN] = middle_out_meta[m][o];
       assign last_in_data[LAST][LAST_IN] = middle_out_data[m][o];
       assign middle_out_crd[m][o] = last_in_crd[LAST][LAST_IN];
+      assign middle_out_crd_out[m][o] = last_in_crd_out[LAST][LAST_IN];
     end
   end
 
@@ -198,6 +217,7 @@ module csw_fab
       assign out_meta_o[j*ELEM_PORTS+q] = last_out_meta[j][q];
       assign out_data_o[j*ELEM_PORTS+q] = last_out_data[j][q];
       assign last_out_crd[j][q] = buf_crd_i[j*ELEM_PORTS+q];
+      assign last_out_crd_out[j][q] = '0;
     end
 
     csw_fab_elem #(
@@ -207,18 +227,20 @@ module csw_fab
         .OUT_DEPTH    (EBUF_DEPTH),
         .OUT_REQ_KEEP (EBUF_REQ_KEEP)
     ) u_elem (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .age_limit_i(age_limit_i),
-        .tick_i     (tick_i),
-        .in_meta_i  (last_in_meta[j]),
-        .in_data_i  (last_in_data[j]),
-        .in_tag_i   (last_in_tag[j]),
-        .crd_o      (last_in_crd[j]),
-        .out_meta_o (last_out_meta[j]),
-        .out_data_o (last_out_data[j]),
-        .buf_crd_i  (last_out_crd[j]),
-        .empty_o    (last_empty[j])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .age_limit_i  (age_limit_i),
+        .tick_i       (tick_i),
+        .in_meta_i    (last_in_meta[j]),
+        .in_data_i    (last_in_data[j]),
+        .in_tag_i     (last_in_tag[j]),
+        .crd_o        (last_in_crd[j]),
+        .crd_out_o    (last_in_crd_out[j]),
+        .out_meta_o   (last_out_meta[j]),
+        .out_data_o   (last_out_data[j]),
+        .buf_crd_i    (last_out_crd[j]),
+        .buf_crd_out_i(last_out_crd_out[j]),
+        .empty_o      (last_empty[j])
     );
   end
 

@@ -23,26 +23,32 @@ module csw_fab_first
     parameter int unsigned REQ_KEEP = 16,
     // A path is preferred while it holds at least this many free flits
     parameter int unsigned CREDIT_THRESHOLD = 16,
+    // Flits one (class, element output) queue of a middle-element buffer may
+    // hold, and the queues of one output together
+    parameter int unsigned QUEUE_CAP = 12,
+    parameter int unsigned OUTPUT_CAP = 20,
     localparam int unsigned NUM_IN = 8
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic       [NUM_MIDDLE-1:0] fence_i,
     // Ingress queue heads and their grants
-    input  alloc_req_t                  req_i      [   NUM_IN][NUM_CLASSES][NUM_PORTS],
-    output alloc_gnt_t                  gnt_o      [   NUM_IN],
+    input  alloc_req_t                  req_i        [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    output alloc_gnt_t                  gnt_o        [   NUM_IN],
     // Ingress read streams
-    input  fab_meta_t                   in_meta_i  [   NUM_IN],
-    input  logic       [    FLIT_W-1:0] in_data_i  [   NUM_IN],
+    input  fab_meta_t                   in_meta_i    [   NUM_IN],
+    input  logic       [    FLIT_W-1:0] in_data_i    [   NUM_IN],
     // Paths toward the middle elements
-    output fab_meta_t                   out_meta_o [NUM_PATHS],
-    output logic       [    FLIT_W-1:0] out_data_o [NUM_PATHS],
-    input  buf_crd_t                    buf_crd_i  [NUM_PATHS],
+    output fab_meta_t                   out_meta_o   [NUM_PATHS],
+    output logic       [    FLIT_W-1:0] out_data_o   [NUM_PATHS],
+    input  buf_crd_t                    buf_crd_i    [NUM_PATHS],
+    input  logic       [    PATH_W-1:0] buf_crd_out_i[NUM_PATHS],
     // No flit of this element is on its way through the path
     output logic       [ NUM_PATHS-1:0] path_idle_o
 );
 
   localparam int unsigned EGR_W = $clog2(NUM_PORTS);
+  localparam int unsigned NUM_PLANES = NUM_PATHS / NUM_MIDDLE;
   localparam int unsigned OCC_W = $clog2(BUF_DEPTH + 1);
 
   localparam int unsigned NUM_REQ_LEVELS = 2;
@@ -61,6 +67,7 @@ module csw_fab_first
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
   logic [NUM_PATHS-1:0] out_granted;
   logic [NUM_PATHS-1:0][LEN_W-1:0] out_len;
+  cls_e out_cls[NUM_PATHS];
   logic [NUM_PATHS-1:0][NUM_IN-1:0] out_gnt;
   logic [NUM_IN-1:0][LEN_W-1:0] in_len;
   logic [NUM_IN-1:0][VC_W-1:0] in_vc;
@@ -89,6 +96,30 @@ module csw_fab_first
         .room_o     (room[o]),
         .room_any_o (room_any[o]),
         .low_vc_o   (low_vc[o])
+    );
+  end
+
+  // Queue caps of the middle-element buffers. Path o reaches plane o div
+  // NUM_MIDDLE, so a message for egress e takes output (e div 8) * NUM_PLANES
+  // + plane of its middle element.
+  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_PATHS-1:0] queue_open;
+  logic [NUM_PATHS-1:0][PATH_W-1:0] out_next;
+
+  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_cap
+    csw_fab_cap #(
+        .DEPTH  (BUF_DEPTH),
+        .CAP    (QUEUE_CAP),
+        .OUT_CAP(OUTPUT_CAP)
+    ) u_cap (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .gnt_valid_i(out_granted[o]),
+        .gnt_cls_i  (out_cls[o]),
+        .gnt_out_i  (out_next[o]),
+        .gnt_len_i  (out_len[o]),
+        .crd_i      (buf_crd_i[o]),
+        .crd_out_i  (buf_crd_out_i[o]),
+        .open_o     (queue_open[o])
     );
   end
 
@@ -176,6 +207,9 @@ module csw_fab_first
             allowed = path_open_q & (NUM_PATHS'(1) << req_i[i][c][e].path);
           end else begin
             allowed = path_choice;
+          end
+          for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+            allowed[o] &= queue_open[o][c][(e>>3)*NUM_PLANES+o/NUM_MIDDLE];
           end
           head_paths[i][c][e] = allowed & vc_room & ~out_busy_q;
           head_elig[i][c][e]  = req_i[i][c][e].valid && !in_busy_q[i] && head_paths[i][c][e] != '0;
@@ -285,6 +319,25 @@ module csw_fab_first
     end
   end
 
+  // Data and response share a grant level, so each input takes turns between
+  // them. A fixed order let a port that always held a data message keep its
+  // responses waiting for as long as its data backlog lasted.
+  logic [NUM_IN-1:0] rsp_turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_turn_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        if (in_granted[i] && in_cls[i] == CLS_W'(CLS_DAT)) begin
+          rsp_turn_q[i] <= 1'b1;
+        end else if (in_granted[i] && in_cls[i] == CLS_W'(CLS_RSP)) begin
+          rsp_turn_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Class and level of each (input, path) pair
   logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] pair_cls;
   logic [NUM_IN-1:0][NUM_PATHS-1:0][NUM_LEVELS-1:0] pair_level;
@@ -298,6 +351,9 @@ module csw_fab_first
           elig_aged[c] = elig[c] && pick_aged[i][c];
         end
         pick_from = (elig_aged != '0) ? elig_aged : elig;
+        if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
+          pick_from[CLS_DAT] = !rsp_turn_q[i];
+        end
         pair_cls[i][o] = '0;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (pick_from[c]) begin
@@ -373,13 +429,21 @@ module csw_fab_first
     end
   end
 
-  // Length of each path's grant
+  // Length, class and middle-element output of each path's grant
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      logic [CLS_W-1:0] cls;
+      logic [EGR_W-1:0] egress;
       out_len[o] = '0;
+      cls = '0;
+      egress = '0;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         out_len[o] |= out_gnt[o][i] ? cand_len[o][i] : '0;
+        cls |= out_gnt[o][i] ? pair_cls[i][o] : '0;
+        egress |= out_gnt[o][i] ? pick_idx[i][pair_cls[i][o]] : '0;
       end
+      out_cls[o]  = cls_e'(cls);
+      out_next[o] = PATH_W'(int'(egress >> 3) * NUM_PLANES + o / NUM_MIDDLE);
     end
   end
 

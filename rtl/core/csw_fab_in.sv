@@ -27,8 +27,10 @@ module csw_fab_in
     input  logic       [FLIT_W-1:0] in_data_i,
     input  logic       [ OUT_W-1:0] in_tag_i,
     output buf_crd_t                crd_o,
-    // Allocator
+    output logic       [ OUT_W-1:0] crd_out_o,
+    // Allocator, with the next stage's tag of each head (its egress port mod 8)
     output alloc_req_t              req_o      [NUM_CLASSES][NUM_OUT],
+    output logic       [ OUT_W-1:0] req_next_o [NUM_CLASSES][NUM_OUT],
     input  alloc_gnt_t              gnt_i,
     // Read stream toward the crossbar
     output fab_meta_t               rd_meta_o,
@@ -263,6 +265,7 @@ module csw_fab_in
 
       always_comb begin
         req_o[c][o] = '0;
+        req_next_o[c][o] = from_queue ? head_info_q[Q].dst[OUT_W-1:0] : done_info.dst[OUT_W-1:0];
         if (from_queue) begin
           req_o[c][o].valid = 1'b1;
           req_o[c][o].aged = age_limit_i != '0 && age_q[Q] >= age_limit_i;
@@ -374,6 +377,7 @@ module csw_fab_in
   // Slots and credits
   logic [DEPTH-1:0] alloc_vec, release_vec;
   buf_crd_t crd_q;
+  logic [OUT_W-1:0] crd_out_q;
 
   always_comb begin
     alloc_vec = '0;
@@ -386,16 +390,19 @@ module csw_fab_in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
-      crd_q  <= '0;
+      crd_q <= '0;
+      crd_out_q <= '0;
     end else begin
       free_q <= free_d;
       crd_q.valid <= rd_valid_q;
       crd_q.cls <= rd_cls_q;
       crd_q.vc <= rd_in_vc_q;
+      crd_out_q <= rd_out_q;
     end
   end
 
-  assign crd_o   = crd_q;
+  assign crd_o = crd_q;
+  assign crd_out_o = crd_out_q;
   assign empty_o = &free_q && !rd_valid_q;
 
   // The grant's path, the header fields other than length and order, and the

@@ -10,7 +10,10 @@ module csw_fab_elem_tb
     parameter int unsigned BUF_DEPTH = VCS_PER_CLASS * (NUM_CLASSES - 1 + MAX_MSG_FLITS) + 32,
     parameter int unsigned OUT_DEPTH = 64,
     // Requests leave this many shared downstream flits to the other classes
-    parameter int unsigned OUT_REQ_KEEP = 16
+    parameter int unsigned OUT_REQ_KEEP = 16,
+    // Flits one (class, output) queue of a downstream buffer may hold, 0 for
+    // no cap
+    parameter int unsigned OUT_QUEUE_CAP = 0
 );
 
   localparam int N = 8;
@@ -55,9 +58,11 @@ module csw_fab_elem_tb
   flit_t     in_data [N];
   logic [2:0] in_tag [N];
   buf_crd_t  crd     [N];
+  logic [2:0] crd_out [N];
   fab_meta_t out_meta[N];
   flit_t     out_data[N];
   buf_crd_t  buf_crd [N];
+  logic [2:0] buf_crd_out [N];
   logic      empty;
 
   csw_fab_elem #(
@@ -65,7 +70,8 @@ module csw_fab_elem_tb
       .FLIT_W(FLIT_W),
       .BUF_DEPTH(BUF_DEPTH),
       .OUT_DEPTH(OUT_DEPTH),
-      .OUT_REQ_KEEP(OUT_REQ_KEEP)
+      .OUT_REQ_KEEP(OUT_REQ_KEEP),
+      .OUT_QUEUE_CAP(OUT_QUEUE_CAP)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -75,9 +81,11 @@ module csw_fab_elem_tb
       .in_data_i(in_data),
       .in_tag_i(in_tag),
       .crd_o(crd),
+      .crd_out_o(crd_out),
       .out_meta_o(out_meta),
       .out_data_o(out_data),
       .buf_crd_i(buf_crd),
+      .buf_crd_out_i(buf_crd_out),
       .empty_o(empty)
   );
 
@@ -195,6 +203,12 @@ module csw_fab_elem_tb
   int     dn_charged [N][NUM_VCS];
   int     dn_shared  [N];
   int     dn_leave   [N][NUM_VCS][$];
+  // Next-stage tag of each flit downstream, flits per (class, tag) queue
+  // there and per (class, output) queue of the element's own buffers
+  int     dn_tag     [N][NUM_VCS][$];
+  int     dn_queue   [N][NUM_CLASSES][N];
+  int     in_queue   [N][NUM_CLASSES][N];
+  int     cap_since  [N][NUM_CLASSES][N];
   bit     dn_stall   [N];
 
   // Expected order per (input, class, output), and the open message per output
@@ -255,7 +269,15 @@ module csw_fab_elem_tb
         dn_res[p][v] = reserve_of(v);
         dn_charged[p][v] = 0;
         dn_leave[p][v].delete();
+        dn_tag[p][v].delete();
         vc_open[p][v] = null;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int o = 0; o < N; o++) begin
+          dn_queue[p][c][o] = 0;
+          in_queue[p][c][o] = 0;
+          cap_since[p][c][o] = -1;
+        end
       end
       for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < N; o++) fifo[p][c][o].delete();
     end
@@ -283,7 +305,8 @@ module csw_fab_elem_tb
     m.cls = c;
     m.len = (len >= 0) ? len : ((c == CLS_DAT) ? 1 + urand(MAX_PAYLOAD_FLITS) : 0);
     m.src_port = urand(MAX_PORTS);
-    m.dst_port = (urand(MAX_PORTS / N) * N) + o;
+    // With a cap the next stage queues by the low port bits, so spread them
+    m.dst_port = (urand(MAX_PORTS / N) * N) + (OUT_QUEUE_CAP != 0 ? urand(N) : o);
     m.vc = -1;
     m.head_in = -1;
     m.tail_in = -1;
@@ -367,6 +390,7 @@ module csw_fab_elem_tb
         fifo[i][m.cls][m.out].push_back(m);
       end
       in_held[i][m.cls*VCS_PER_CLASS+m.vc]++;
+      in_queue[i][m.cls][m.out]++;
       if (in_total(i) == BUF_DEPTH) cover_hit("input_buffer_full");
       held_flits++;
       m.sent++;
@@ -393,6 +417,12 @@ module csw_fab_elem_tb
         continue;
       end
       in_held[i][v]--;
+      if (in_queue[i][crd[i].cls][crd_out[i]] == 0) begin
+        fail($sformatf("input %0d credit for class %0d output %0d with no flit of that queue", i,
+                       crd[i].cls, crd_out[i]));
+      end else begin
+        in_queue[i][crd[i].cls][crd_out[i]]--;
+      end
       give_room(in_res, in_charged, in_shared, i, v);
     end
   endtask
@@ -402,7 +432,9 @@ module csw_fab_elem_tb
     for (int o = 0; o < N; o++) begin
       int cands[$];
       int v;
+      int tag;
       buf_crd[o] = '0;
+      buf_crd_out[o] = '0;
       if (stall_period != 0 && cyc % stall_period == o * 7 % stall_period) dn_stall[o] = 1'b1;
       if (stall_period != 0 && cyc % stall_period == (o * 7 + stall_len) % stall_period) begin
         dn_stall[o] = 1'b0;
@@ -417,7 +449,10 @@ module csw_fab_elem_tb
       if (cands.size() == 0) continue;
       v = cands[urand(cands.size())];
       void'(dn_leave[o][v].pop_front());
+      tag = dn_tag[o][v].pop_front();
+      dn_queue[o][v/VCS_PER_CLASS][tag]--;
       give_room(dn_res, dn_charged, dn_shared, o, v);
+      buf_crd_out[o] = 3'(tag);
       buf_crd[o].valid = 1'b1;
       buf_crd[o].cls = cls_e'(v / VCS_PER_CLASS);
       buf_crd[o].vc = VC_W'(v % VCS_PER_CLASS);
@@ -548,6 +583,17 @@ module csw_fab_elem_tb
       end
       take_room(dn_res, dn_charged, dn_shared, o, v);
       dn_leave[o][v].push_back(cyc + 1 + (sink_lat > 0 ? urand(sink_lat + 1) : 0));
+      dn_tag[o][v].push_back(m.dst_port % N);
+      dn_queue[o][m.cls][m.dst_port%N]++;
+      // The cap closes a queue two cycles after the grant that fills it, so
+      // one more message of up to MAX_MSG_FLITS can follow
+      if (OUT_QUEUE_CAP != 0) begin
+        if (dn_queue[o][m.cls][m.dst_port%N] >= int'(OUT_QUEUE_CAP)) cover_hit("queue_cap_reached");
+        if (dn_queue[o][m.cls][m.dst_port%N] > int'(OUT_QUEUE_CAP + MAX_MSG_FLITS)) begin
+          fail($sformatf("output %0d: class %0d queue %0d holds %0d flits downstream, cap %0d", o,
+                         m.cls, m.dst_port % N, dn_queue[o][m.cls][m.dst_port%N], OUT_QUEUE_CAP));
+        end
+      end
       if (dn_full(o)) cover_hit("downstream_full");
       m.got++;
       if (m.got == m.len + 1) begin
@@ -572,6 +618,12 @@ module csw_fab_elem_tb
         if (dn_res[o][v] + usable < max_len(v / VCS_PER_CLASS)) room_since[o][v] = -1;
         else if (room_since[o][v] < 0) room_since[o][v] = cyc;
       end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int t = 0; t < N; t++) begin
+          if (OUT_QUEUE_CAP != 0 && dn_queue[o][c][t] >= int'(OUT_QUEUE_CAP)) cap_since[o][c][t] = -1;
+          else if (cap_since[o][c][t] < 0) cap_since[o][c][t] = cyc;
+        end
+      end
       if (cyc - last_out[o] < IDLE_LIMIT) continue;
       for (int i = 0; i < N; i++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -579,6 +631,10 @@ module csw_fab_elem_tb
           if (fifo[i][c][o].size() == 0) continue;
           m = fifo[i][c][o][0];
           if (m.tail_in < 0 || m.tail_in + ELEM_LATENCY > last_out[o]) continue;
+          if (cap_since[o][c][m.dst_port%N] < 0 || cyc - cap_since[o][c][m.dst_port%N] < IDLE_LIMIT) begin
+            cover_hit("idle_output_at_cap");
+            continue;
+          end
           for (int vc = 0; vc < VCS_PER_CLASS; vc++) begin
             int v = c * VCS_PER_CLASS + vc;
             if (m.ordered && vc != m.domain_vc) continue;
@@ -671,7 +727,15 @@ module csw_fab_elem_tb
         dn_res[p][v] = reserve_of(v);
         dn_charged[p][v] = 0;
         dn_leave[p][v].delete();
+        dn_tag[p][v].delete();
         vc_open[p][v] = null;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int o = 0; o < N; o++) begin
+          dn_queue[p][c][o] = 0;
+          in_queue[p][c][o] = 0;
+          cap_since[p][c][o] = -1;
+        end
       end
       in_shared[p] = shared_size(BUF_DEPTH);
       dn_shared[p] = shared_size(OUT_DEPTH);
@@ -688,6 +752,7 @@ module csw_fab_elem_tb
       end
       in_meta[p] = '0;
       buf_crd[p] = '0;
+      buf_crd_out[p] = '0;
     end
     cyc++;
   endtask
@@ -702,6 +767,7 @@ module csw_fab_elem_tb
       for (int p = 0; p < N; p++) begin
         in_meta[p] = '0;
         buf_crd[p] = '0;
+        buf_crd_out[p] = '0;
       end
       reset_lost();
       cover_hit("reset_in_traffic");
@@ -872,6 +938,7 @@ module csw_fab_elem_tb
       in_data[p] = '0;
       in_tag[p] = '0;
       buf_crd[p] = '0;
+      buf_crd_out[p] = '0;
     end
     reset_model();
     rst_n = 1'b0;

@@ -1,0 +1,122 @@
+// Queue cap of one fabric link, kept by its sender
+//
+// The receiving element input buffer queues by (class, element output), and
+// we count the flits each of those queues holds, from the grants on this link
+// and the credits that name the queue's output. A queue is offered new
+// messages only while it holds fewer than CAP flits and the queues of its
+// output together hold fewer than OUT_CAP, so an output that is blocked or
+// oversubscribed leaves the rest of the buffer to the other outputs. The
+// flags are registered and see a grant two cycles late.
+`include "csw_assert.svh"
+
+module csw_fab_cap
+  import csw_pkg::*;
+#(
+    // Flits in the receiving buffer
+    parameter  int unsigned DEPTH   = EBUF_DEPTH,
+    // Flits one queue may hold before it is closed
+    parameter  int unsigned CAP     = 12,
+    // Flits the queues of one output may hold together
+    parameter  int unsigned OUT_CAP = 20,
+    localparam int unsigned NUM_OUT = 8,
+    localparam int unsigned OUT_W   = 3
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Grant on this link
+    input  logic                                    gnt_valid_i,
+    input  cls_e                                    gnt_cls_i,
+    input  logic     [      OUT_W-1:0]              gnt_out_i,
+    input  logic     [      LEN_W-1:0]              gnt_len_i,
+    // Flit freed in the receiving buffer, and its queue's output
+    input  buf_crd_t                                crd_i,
+    input  logic     [      OUT_W-1:0]              crd_out_i,
+    // Queue below its cap
+    output logic     [NUM_CLASSES-1:0][NUM_OUT-1:0] open_o
+);
+
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
+  // Grant counted a cycle late
+  logic charge_q;
+  cls_e charge_cls_q;
+  logic [OUT_W-1:0] charge_out_q;
+  logic [CNT_W-1:0] charge_flits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_q <= 1'b0;
+      charge_cls_q <= CLS_REQ;
+      charge_out_q <= '0;
+      charge_flits_q <= '0;
+    end else begin
+      charge_q <= gnt_valid_i;
+      charge_cls_q <= gnt_cls_i;
+      charge_out_q <= gnt_out_i;
+      charge_flits_q <= CNT_W'(gnt_len_i) + CNT_W'(1);
+    end
+  end
+
+  // Flits held per queue
+  logic [NUM_CLASSES-1:0][NUM_OUT-1:0][CNT_W-1:0] held_q, held_d;
+  logic [NUM_OUT-1:0][CNT_W-1:0] out_held_q, out_held_d;
+  logic [NUM_CLASSES-1:0][NUM_OUT-1:0] open_q, open_d;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      out_held_d[o] = out_held_q[o];
+      if (charge_q && charge_out_q == OUT_W'(o)) begin
+        out_held_d[o] += charge_flits_q;
+      end
+      if (crd_i.valid && crd_out_i == OUT_W'(o)) begin
+        out_held_d[o] -= CNT_W'(1);
+      end
+    end
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        held_d[c][o] = held_q[c][o];
+        if (charge_q && charge_cls_q == cls_e'(c) && charge_out_q == OUT_W'(o)) begin
+          held_d[c][o] += charge_flits_q;
+        end
+        if (crd_i.valid && crd_i.cls == cls_e'(c) && crd_out_i == OUT_W'(o)) begin
+          held_d[c][o] -= CNT_W'(1);
+        end
+        open_d[c][o] = held_d[c][o] < CNT_W'(CAP) && out_held_d[o] < CNT_W'(OUT_CAP);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      out_held_q <= '0;
+      open_q <= '1;
+    end else begin
+      held_q <= held_d;
+      out_held_q <= out_held_d;
+      open_q <= open_d;
+    end
+  end
+
+  assign open_o = open_q;
+
+  // Checks
+  `CSW_ASSERT_INIT(ParamCheck, CAP >= MAX_MSG_FLITS && OUT_CAP >= CAP && OUT_CAP < DEPTH)
+
+  logic crd_owed;
+  assign crd_owed = held_q[crd_i.cls][crd_out_i] != '0 ||
+      (charge_q && charge_cls_q == crd_i.cls && charge_out_q == crd_out_i);
+
+  `CSW_ASSERT(CreditOwed, crd_i.valid |-> crd_owed)
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_check
+    for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
+      `CSW_ASSERT(HeldInRange, held_q[c][o] <= out_held_q[o])
+    end
+  end
+
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_check
+    `CSW_ASSERT(OutputHeldInRange, out_held_q[o] <= CNT_W'(DEPTH))
+  end
+
+endmodule
