@@ -97,6 +97,56 @@ the pooling build. With the keep-back of 10 and shared parts of 24 and 32
 flits it measured 80.3% and 83.6%, and with a keep-back of 16 and 24 shared
 flits 76.1%.
 
+Queue caps
+~~~~~~~~~~
+
+The reserves and the keep-back separate the classes, but within the shared
+part one element output could still take everything. Requests for an egress
+port that accepts none would fill the request share of every link into its
+output element, and behind them the request share of every middle-element
+buffer whose queue leads there, so requests to every other home would stop
+too. We therefore cap what one queue of an element buffer may hold. The
+sender on each link (a stage-one path or a middle-element output) counts the
+flits of every (class, element output) queue of the buffer behind the link.
+It adds a whole message at grant and takes one flit off for every credit,
+which names the output of the flit's queue (``crd_out_o``). A message is
+offered only while its queue holds fewer than ``QUEUE_CAP`` flits and the
+queues of its element output hold fewer than ``OUTPUT_CAP`` flits together.
+The flags are registered and see a grant two cycles late, so one more message
+can follow, and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
+
+===============  =====  ==================================================
+Parameter        Reset  Meaning
+===============  =====  ==================================================
+``QUEUE_CAP``    12     flits of one (class, element output) queue
+``OUTPUT_CAP``   20     flits of all queues of one element output
+===============  =====  ==================================================
+
+Both are parameters of ``csw_fab`` and apply to the middle-element buffers
+(counted by stage one) and to the output-element buffers (counted by the
+middle elements). The egress buffers behind the output elements hold one
+egress port each, so they need no cap.
+
+The values were sized as follows. A queue that streams at the full link rate
+needs the 10 flits of the credit loop above, so a cap of 12 costs a single
+stream nothing. A blocked request queue then holds at most 13 flits, its
+reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
+(one VC per class) to the requests of the other outputs, a full credit loop.
+The output cap matters for a port that all classes oversubscribe: four
+queues of 12 flits for one egress port would fill a 40-flit buffer and hold
+up the other classes' traffic to the other ports of that output element, so
+the queues of one output share 20 flits and the other outputs keep at least
+20. ``make dv-perf`` measured the saturation figures of the section
+Measured figures with these values.
+
+The cap does not make an egress port that accepts no requests invisible to
+the other ports of its output element. A middle-element queue is first in,
+first out per (class, middle output), and every egress port of one output
+element shares that queue on a plane. Once a blocked request is at the head
+of such a queue and its own queue in the output element is at the cap, the
+requests behind it for the other seven ports of that output element wait as
+well. Requests to every port of the other output elements keep moving.
+
 The VC of a message can change at each stage, since every allocator picks a
 VC of the message's class with room on its own downstream link. An ordered
 message keeps the VC given by its domain (domain modulo ``VCS_PER_CLASS``)
@@ -155,6 +205,10 @@ The element
      - ``buf_crd_t``
      - one flit of input i's buffer freed (``valid``, ``cls``, and the
        ``vc`` the flit arrived on), registered
+   * - ``crd_out_o[i]``
+     - out
+     - 3
+     - element output of the queue of the flit freed on ``crd_o[i]``
    * - ``out_meta_o[o]``
      - out
      - ``fab_meta_t``
@@ -167,15 +221,22 @@ The element
      - in
      - ``buf_crd_t``
      - one flit of the downstream buffer on output o freed
+   * - ``buf_crd_out_i[o]``
+     - in
+     - 3
+     - the downstream queue of that flit, read only with a cap
    * - ``empty_o``
      - out
      - 1
      - no flit in any input buffer, being read or in an output register
 
 The parameters are ``VCS_PER_CLASS`` (1 to 4), ``FLIT_W`` (256 or 512),
-``BUF_DEPTH`` (flits in each input buffer) and ``OUT_DEPTH`` (flits in each
+``BUF_DEPTH`` (flits in each input buffer), ``OUT_DEPTH`` (flits in each
 buffer behind an output: an element buffer behind a middle element, the
-egress buffer behind an output element).
+egress buffer behind an output element), and ``OUT_QUEUE_CAP`` and
+``OUT_OUTPUT_CAP``, the caps of the buffers behind the outputs (a queue cap
+of 0 turns them off, as the output elements have it). The next element
+queues a message by the low three bits of its egress port.
 
 An upstream sender must keep these rules, and the element asserts them:
 
@@ -189,16 +250,10 @@ An upstream sender must keep these rules, and the element asserts them:
 Each input writes every arriving flit into its buffer, chains the flits of a
 message, and queues the message by (class, output) when its tail arrives.
 That gives 32 queues per input, so a message for a blocked output never
-stands in front of one for another output. The buffer space behind a link is
-shared, though. Requests for a blocked egress port can take every request
-flit that a link into its output element allows (the request reserves and
-the shared flits above the keep-back), and requests for the other egress
-ports of that output element then wait for room until the blocked port
-moves again, or are discarded by the ingress head timeout. Snoops,
+stands in front of one for another output, and the caps of the section
+Queue caps keep one output from taking the shared buffer space. Snoops,
 responses and data keep their reserves and the keep-back, so a blocked
-request never holds them up. In the flat builds requests for different
-egress ports share no buffer, so this coupling exists in the multistage
-builds only. The allocator is ``csw_alloc`` with eight inputs and eight
+request never holds them up. The allocator is ``csw_alloc`` with eight inputs and eight
 outputs (see ``allocator.rst``): every input offers one queue head per cycle,
 every output grants one input, with aged heads first, then data and response
 before snoop before request, round robin within a level. A grant of a
@@ -239,10 +294,19 @@ paths:
   unordered head, has room for its message on that path, and the path is not
   busy with a longer message.
 
-The allocation then follows ``csw_alloc``, with the same request and grant
-stages (``csw_alloc_match``): each input offers one path,
+A head is also held back from a path while its queue in the middle element
+is at its cap (section Queue caps). The allocation then follows
+``csw_alloc``, with the same request and grant stages (``csw_alloc_match``): each input offers one path,
 round robin over the paths it may take with its aged pairs first, and each
-path grants one input by class. Because each input's round-robin pointer
+path grants one input by class. Where a data head and a response head of one
+input can both take a path, the input offers them in turn, the response
+after each data grant and the data after each response grant. A fixed order
+would let a port with a standing data backlog hold its responses back for as
+long as the backlog lasts. The ``protected_pool`` test showed this in the
+16-port multistage build: its home sends completions and data completions at
+the full link rate, a data message was eligible in every grant cycle, and
+single-flit completions waited in the home's ingress queues for more than 200
+cycles. Because each input's round-robin pointer
 moves only when its offer is granted, the inputs spread over the paths
 instead of all choosing the one with the most credit. The grant names the
 egress port in ``alloc_gnt_t.port`` and the path in ``alloc_gnt_t.path``,
