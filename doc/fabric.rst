@@ -275,12 +275,14 @@ Stage one and the path choice
 requests are the ingress queue heads of its eight ports, one per (class,
 egress port), and its outputs are the eight paths.
 
-Each input first picks one head per class, round robin over the egress ports,
-among the heads that have at least one path open to them in this cycle (an
-aged head wins over the others). The pointer of this pick moves to one past
-the granted head in the cycle after the grant, from a register, so in that
-cycle the pick still starts from the old pointer. That head then requests
-paths:
+Each input first picks one head per class, among the heads that have at
+least one path open to them, and the pick is registered. A pick stays on its
+head until the head is granted or has no path open, or until an aged head
+appears while the picked one is not aged. The next pick is round robin from
+the egress port after the current one, with aged heads first, and takes
+effect in the cycle after a grant. A head that arrives at an empty input is
+therefore offered one cycle after it could first be picked. The picked head then
+requests paths:
 
 * An unpinned head requests every unfenced path that holds at least 16 free
   flits of credit. If no unfenced path is above the threshold, it requests
@@ -318,19 +320,32 @@ Each input keeps the path of its last grant in a register, which steers the
 message the ingress streams in the following cycles through the stage-one
 crossbar into its output register.
 
-The grant path of stage one is longer than that of an element, because the
-pick over up to 32 egress ports comes before the request and grant stages.
-We keep everything that only follows from the grant off that path: the
-fence bits are registered inside ``csw_fab_first``, the pick pointers and
-the owed-flit counts take the grant a cycle late from registers, and the
-room flags of each path are formed for every input from its pair's class,
-VC and length while the grant stage works, so the grant only selects one of
-them. ``make synth SYNTH_TOP=csw_fab_first`` at the slow corner puts the
-worst path at -243 ps, from ``req_i`` through the pick, the request and
-grant stages to the room flags, where it was -425 ps before these changes.
-That run gives every input 500 ps of input delay. In the build ``req_i``
-comes from ingress registers, except ``aged``, which the ingress forms with
-a compare in the same cycle.
+The pick over up to 32 egress ports would make the grant path of stage one
+much longer than that of an element, so it works a cycle ahead, as above.
+We keep everything that only follows from the grant off the grant path: the
+fence bits are registered inside ``csw_fab_first``, the owed-flit counts take
+the grant a cycle late from registers, and the room flags of each path are formed for every input from its pair's class, VC and
+length while the grant stage works, so the grant only selects one of them.
+The synthesis run ``make synth SYNTH_TOP=csw_fab_first`` (slow corner, 2.5
+ns) gives every input 500 ps of input delay. In the build ``req_i`` comes
+from ingress registers, except ``aged``, which the ingress forms with a
+compare in the same cycle.
+
+==========================================  ==============  ===============
+RTL                                         Worst slack     Worst path
+==========================================  ==============  ===============
+pick in the grant cycle, before queue caps  -243 ps         room flags
+pick in the grant cycle, with queue caps    -331 ps         room flags
+registered pick (this RTL)                  -106 ps         pick register
+registered current and next pick            -170 ps         pick register
+==========================================  ==============  ===============
+
+The worst path of this RTL runs from ``req_i`` through the request and grant
+stages to the pick registers of the granted input. The tool's layout estimate
+meets the clock by 29 ps with it. The variant that keeps the current and the
+next pick in registers, and lets the grant choose between them a cycle later,
+meets the estimate by 54 ps but has the worse slack (its worst path is the
+pick itself) and 1,280 more registers, so we kept the simpler one.
 
 Fencing
 -------
@@ -413,12 +428,13 @@ Step                                    Cycles
 ======================================  =====
 rx capture and credit check             1
 decode, route                           1
+stage-one pick                          1
 stage-one allocation                    1
 ingress read and stage-one crossbar     1
 middle element                          2
 output element                          2
 egress to tx register                   1
-Total                                   9
+Total                                   10
 ======================================  =====
 
 The requirement is at most 10 cycles in the pooling build.

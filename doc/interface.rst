@@ -683,8 +683,8 @@ rx in cycle t leaves on tx in cycle t+5). A multi-flit message is forwarded
 once its tail has arrived, so its header leaves five cycles after its tail
 arrived, and its flits then leave one per cycle while credit lasts. An
 ordered message has the same latency, unless it waits for a tracker entry.
-In the multistage fabric (``FABRIC = 1``) a single-flit message takes nine
-cycles (t+9), and a message with n payload flits leaves 9 + 2n cycles after
+In the multistage fabric (``FABRIC = 1``) a single-flit message takes ten
+cycles (t+10), and a message with n payload flits leaves 10 + 2n cycles after
 its tail arrived, because each of the two buffered stages also waits for the
 tail. The requirements' targets are at most 6 cycles in the coherent build and 10 in
 the pooling build, and at least 80% of port bandwidth accepted under uniform

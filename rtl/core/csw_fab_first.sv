@@ -187,7 +187,7 @@ module csw_fab_first
 
   // Paths each head can take in this cycle
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_elig, head_aged;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -212,19 +212,22 @@ module csw_fab_first
             allowed[o] &= queue_open[o][c][(e>>3)*NUM_PLANES+o/NUM_MIDDLE];
           end
           head_paths[i][c][e] = allowed & vc_room & ~out_busy_q;
-          head_elig[i][c][e]  = req_i[i][c][e].valid && !in_busy_q[i] && head_paths[i][c][e] != '0;
-          head_aged[i][c][e]  = head_elig[i][c][e] && req_i[i][c][e].aged;
+          head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
+          head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
         end
       end
     end
   end
 
-  // One head per (input, class), aged heads first
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] pick_req, pick_sel;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][EGR_W-1:0] pick_level_idx;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] pick_mask_q;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0] pick_any;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] pick_onehot;
+  // One head per (input, class). The pick is registered, which keeps the
+  // round robin over up to 32 egress ports out of the grant path, so a head
+  // that finds its queue empty is offered in the cycle after it arrives. A
+  // pick stays on its head until the head is granted or can take no path,
+  // and an aged head takes over from one that is not aged. The next pick is
+  // round robin from the egress port after the current one.
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0] pick_valid_q, pick_valid_d;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] pick_onehot_q, pick_onehot_d;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][EGR_W-1:0] pick_idx_q, pick_idx_d;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][EGR_W-1:0] pick_idx;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PATHS-1:0] pick_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0] pick_aged;
@@ -233,16 +236,47 @@ module csw_fab_first
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_pick_in
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pick_cls
-      assign pick_req[i][c][REQ_AGED] = head_aged[i][c];
-      assign pick_req[i][c][REQ_ANY]  = head_elig[i][c];
+      logic [NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] next_req, next_sel;
+      logic [NUM_REQ_LEVELS-1:0][EGR_W-1:0] next_idx;
+      logic [NUM_REQ_LEVELS-1:0] next_any;
+      logic [NUM_PORTS-1:0] after;
+      logic ready, aged, keep, granted;
 
-      // Round robin from the pointer: requests at or after it in the low
-      // half, all requests in the high half
+      // Offer of this cycle
+      always_comb begin
+        pick_head[i][c] = '0;
+        pick_paths[i][c] = '0;
+        ready = 1'b0;
+        aged = 1'b0;
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          pick_head[i][c] |= pick_onehot_q[i][c][e] ? req_i[i][c][e] : '0;
+          pick_paths[i][c] |= pick_onehot_q[i][c][e] ? head_paths[i][c][e] : '0;
+          ready |= pick_onehot_q[i][c][e] && head_ready[i][c][e];
+          aged |= pick_onehot_q[i][c][e] && head_aged[i][c][e];
+        end
+        ready &= pick_valid_q[i][c];
+        if (!ready || in_busy_q[i]) begin
+          pick_paths[i][c] = '0;
+        end
+      end
+
+      assign pick_aged[i][c] = aged && pick_valid_q[i][c];
+      assign pick_idx[i][c]  = pick_idx_q[i][c];
+
+      // Next pick, round robin after the current one: requests after it in
+      // the low half, all requests in the high half
+      for (genvar e = 0; e < NUM_PORTS; e++) begin : g_after
+        assign after[e] = EGR_W'(e) > pick_idx_q[i][c];
+      end
+
+      assign next_req[REQ_AGED] = head_aged[i][c];
+      assign next_req[REQ_ANY]  = head_ready[i][c];
+
       for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
         logic [2*NUM_PORTS-1:0] wide_req, wide_gnt;
         logic [EGR_W:0] wide_idx;
 
-        assign wide_req = {pick_req[i][c][l], pick_req[i][c][l] & pick_mask_q[i][c][l]};
+        assign wide_req = {next_req[l], next_req[l] & after};
 
         csw_prio_arb #(
             .N(2 * NUM_PORTS)
@@ -250,72 +284,47 @@ module csw_fab_first
             .req_i(wide_req),
             .gnt_o(wide_gnt),
             .idx_o(wide_idx),
-            .any_o(pick_any[i][c][l])
+            .any_o(next_any[l])
         );
 
-        assign pick_sel[i][c][l] = wide_gnt[NUM_PORTS-1:0] | wide_gnt[2*NUM_PORTS-1:NUM_PORTS];
-        assign pick_level_idx[i][c][l] = wide_idx[EGR_W-1:0];
+        assign next_sel[l] = wide_gnt[NUM_PORTS-1:0] | wide_gnt[2*NUM_PORTS-1:NUM_PORTS];
+        assign next_idx[l] = wide_idx[EGR_W-1:0];
 
         logic unused_wide_idx;
         assign unused_wide_idx = wide_idx[EGR_W];
       end
 
-      assign pick_aged[i][c] = pick_any[i][c][REQ_AGED];
-      assign pick_onehot[i][c] = pick_aged[i][c] ? pick_sel[i][c][REQ_AGED] :
-                                 pick_sel[i][c][REQ_ANY];
-      assign pick_idx[i][c] = pick_aged[i][c] ? pick_level_idx[i][c][REQ_AGED] :
-                              pick_level_idx[i][c][REQ_ANY];
+      // Keep the pick until it is granted or can take no path
+      assign keep = ready && (aged || !next_any[REQ_AGED]);
+      assign granted = in_granted[i] && in_cls[i] == CLS_W'(c);
 
       always_comb begin
-        pick_paths[i][c] = '0;
-        pick_head[i][c]  = '0;
-        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-          pick_paths[i][c] |= pick_onehot[i][c][e] ? head_paths[i][c][e] : '0;
-          pick_head[i][c] |= pick_onehot[i][c][e] ? req_i[i][c][e] : '0;
-        end
-      end
-    end
-  end
-
-  // Pick pointers. A pointer moves to one past the granted head in the cycle
-  // after the grant, from a registered copy of it, because the grant arrives
-  // late and would otherwise fan out into every pointer flop of its input.
-  logic [NUM_IN-1:0] moved_q;
-  logic [NUM_IN-1:0][CLS_W-1:0] moved_cls_q;
-  logic [NUM_IN-1:0] moved_aged_q;
-  logic [NUM_IN-1:0][EGR_W-1:0] moved_idx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      moved_q <= '0;
-      moved_cls_q <= '0;
-      moved_aged_q <= '0;
-      moved_idx_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NUM_IN; i++) begin
-        moved_q[i] <= in_granted[i];
-        moved_cls_q[i] <= in_cls[i];
-        moved_aged_q[i] <= pick_aged[i][in_cls[i]];
-        moved_idx_q[i] <= pick_idx[i][in_cls[i]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_mask_q <= '1;
-    end else begin
-      for (int unsigned i = 0; i < NUM_IN; i++) begin
-        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          for (int unsigned l = 0; l < NUM_REQ_LEVELS; l++) begin
-            if (moved_q[i] && moved_cls_q[i] == CLS_W'(c) && moved_aged_q[i] == (l == REQ_AGED)) begin
-              for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-                pick_mask_q[i][c][l][e] <= EGR_W'(e) > moved_idx_q[i];
-              end
-            end
+        pick_valid_d[i][c]  = pick_valid_q[i][c];
+        pick_onehot_d[i][c] = pick_onehot_q[i][c];
+        pick_idx_d[i][c]    = pick_idx_q[i][c];
+        if (!keep || granted) begin
+          pick_valid_d[i][c] = next_any[REQ_ANY];
+          if (next_any[REQ_AGED]) begin
+            pick_onehot_d[i][c] = next_sel[REQ_AGED];
+            pick_idx_d[i][c]    = next_idx[REQ_AGED];
+          end else if (next_any[REQ_ANY]) begin
+            pick_onehot_d[i][c] = next_sel[REQ_ANY];
+            pick_idx_d[i][c]    = next_idx[REQ_ANY];
           end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q  <= '0;
+      pick_onehot_q <= '0;
+      pick_idx_q    <= '0;
+    end else begin
+      pick_valid_q  <= pick_valid_d;
+      pick_onehot_q <= pick_onehot_d;
+      pick_idx_q    <= pick_idx_d;
     end
   end
 
