@@ -1,19 +1,21 @@
 # M30: the reset value of a first-stage route register. The miter holds the
-# first stage and its mutated copy under the ingress's contract, and asserts
-# that their registers agree. bmc16 checks 16 ports, one VC per class and
-# 4-bit flits to a depth of 8 cycles after reset. Run by prove.sh M30.
+# first stage and its mutated copy under the ingress's contract and asserts
+# that their outputs and all their registers agree, except a route register
+# before its input's first grant. That assertion is inductive, so prove16
+# closes it by induction at 16 ports, one VC per class and 4-bit flits.
+# Run by prove.sh M30.
 [tasks]
-bmc16
+prove16
 
 [options]
-mode bmc
-depth 8
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-bmc16: read_slang -D SYNTHESIS --unroll-limit=100000 -I pkg pkg/csw_pkg.sv prim/csw_prio_arb.sv prim/csw_rr_arb.sv csw_alloc_credit.sv gold_first.sv gate_first.sv M30_miter.sv --top csw_fab_first_miter -G NUM_PORTS=16 -G VCS_PER_CLASS=1 -G FLIT_W=4
+prove16: read_slang -D SYNTHESIS --unroll-limit=100000 -I pkg pkg/csw_pkg.sv prim/csw_prio_arb.sv prim/csw_rr_arb.sv csw_alloc_credit.sv csw_alloc_match.sv csw_xbar_reg.sv csw_fab_cap.sv gold_first.sv gate_first.sv M30_miter.sv --top csw_fab_first_miter -G NUM_PORTS=16 -G VCS_PER_CLASS=1 -G FLIT_W=4
 prep -top csw_fab_first_miter
 setundef -zero -init
 opt -fast
@@ -24,6 +26,9 @@ pkg/csw_assert.svh gold/rtl/pkg/csw_assert.svh
 prim/csw_prio_arb.sv gold/rtl/prim/csw_prio_arb.sv
 prim/csw_rr_arb.sv gold/rtl/prim/csw_rr_arb.sv
 csw_alloc_credit.sv gold/rtl/core/csw_alloc_credit.sv
+csw_alloc_match.sv gold/rtl/core/csw_alloc_match.sv
+csw_xbar_reg.sv gold/rtl/core/csw_xbar_reg.sv
+csw_fab_cap.sv gold/rtl/core/csw_fab_cap.sv
 gold_first.sv gold/rtl/core/csw_fab_first.sv
 gate_first.sv gate/rtl/core/csw_fab_first.sv
 M30_miter.sv M30_miter.sv

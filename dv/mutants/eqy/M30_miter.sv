@@ -25,7 +25,8 @@ module csw_fab_first_miter
     input alloc_req_t                  req_i    [   NUM_IN][NUM_CLASSES][NUM_PORTS],
     input fab_meta_t                   in_meta_i[   NUM_IN],
     input logic       [    FLIT_W-1:0] in_data_i[   NUM_IN],
-    input buf_crd_t                    buf_crd_i[NUM_PATHS]
+    input buf_crd_t                    buf_crd_i[NUM_PATHS],
+    input logic       [    PATH_W-1:0] buf_crd_out_i[NUM_PATHS]
 );
 
   // Reset in the first cycle. It is a register rather than an assumption,
@@ -77,8 +78,9 @@ module csw_fab_first_miter
       .in_data_i  (in_data_i),
       .out_meta_o (gold_meta),
       .out_data_o (gold_data),
-      .buf_crd_i  (buf_crd_i),
-      .path_idle_o(gold_idle)
+      .buf_crd_i    (buf_crd_i),
+      .buf_crd_out_i(buf_crd_out_i),
+      .path_idle_o  (gold_idle)
   );
 
   csw_fab_first_gate #(
@@ -96,8 +98,9 @@ module csw_fab_first_miter
       .in_data_i  (in_data_i),
       .out_meta_o (gate_meta),
       .out_data_o (gate_data),
-      .buf_crd_i  (buf_crd_i),
-      .path_idle_o(gate_idle)
+      .buf_crd_i    (buf_crd_i),
+      .buf_crd_out_i(buf_crd_out_i),
+      .path_idle_o  (gate_idle)
   );
 
   // Outputs agree
@@ -117,33 +120,24 @@ module csw_fab_first_miter
 
   // Registers agree
   logic [NUM_IN-1:0] routes_match;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][1:0] picks_match;
   logic [NUM_IN-1:0][1:0] requests_match;
   logic [NUM_PATHS-1:0][3:0] outputs_match;
-  logic [NUM_PATHS-1:0] credits_match, xbar_match;
+  logic [NUM_PATHS-1:0] credits_match, caps_match, xbar_match;
   logic stage_match;
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in_state
     assign routes_match[i] = !granted_q[i] || u_gold.route_q[i] == u_gate.route_q[i];
 
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
-      for (genvar l = 0; l < 2; l++) begin : g_level
-        assign picks_match[i][c][l] =
-            u_gold.g_pick_in[i].g_pick_cls[c].g_level[l].u_arb.g_multi.mask_q ==
-            u_gate.g_pick_in[i].g_pick_cls[c].g_level[l].u_arb.g_multi.mask_q;
-      end
-    end
-
     for (genvar l = 0; l < 2; l++) begin : g_level
-      assign requests_match[i][l] = u_gold.g_req[i].g_level[l].u_arb.g_multi.mask_q ==
-          u_gate.g_req[i].g_level[l].u_arb.g_multi.mask_q;
+      assign requests_match[i][l] = u_gold.u_match.g_in[i].g_level[l].u_arb.g_multi.mask_q ==
+          u_gate.u_match.g_in[i].g_level[l].u_arb.g_multi.mask_q;
     end
   end
 
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_path_state
     for (genvar l = 0; l < 4; l++) begin : g_level
-      assign outputs_match[o][l] = u_gold.g_out[o].g_level[l].u_arb.g_multi.mask_q ==
-          u_gate.g_out[o].g_level[l].u_arb.g_multi.mask_q;
+      assign outputs_match[o][l] = u_gold.u_match.g_out[o].g_level[l].u_arb.g_multi.mask_q ==
+          u_gate.u_match.g_out[o].g_level[l].u_arb.g_multi.mask_q;
     end
 
     assign credits_match[o] =
@@ -153,22 +147,35 @@ module csw_fab_first_miter
         u_gold.g_credit[o].u_credit.charge_flits_q == u_gate.g_credit[o].u_credit.charge_flits_q &&
         u_gold.g_credit[o].u_credit.ded_q == u_gate.g_credit[o].u_credit.ded_q &&
         u_gold.g_credit[o].u_credit.charged_q == u_gate.g_credit[o].u_credit.charged_q &&
-        u_gold.g_credit[o].u_credit.shared_q == u_gate.g_credit[o].u_credit.shared_q;
+        u_gold.g_credit[o].u_credit.shared_q == u_gate.g_credit[o].u_credit.shared_q &&
+        u_gold.g_credit[o].u_credit.room_q == u_gate.g_credit[o].u_credit.room_q;
 
-    assign xbar_match[o] = u_gold.g_xbar[o].meta_q == u_gate.g_xbar[o].meta_q &&
-        u_gold.g_xbar[o].data_q == u_gate.g_xbar[o].data_q;
+    assign caps_match[o] = u_gold.g_cap[o].u_cap.charge_q == u_gate.g_cap[o].u_cap.charge_q &&
+        u_gold.g_cap[o].u_cap.charge_cls_q == u_gate.g_cap[o].u_cap.charge_cls_q &&
+        u_gold.g_cap[o].u_cap.charge_out_q == u_gate.g_cap[o].u_cap.charge_out_q &&
+        u_gold.g_cap[o].u_cap.charge_flits_q == u_gate.g_cap[o].u_cap.charge_flits_q &&
+        u_gold.g_cap[o].u_cap.held_q == u_gate.g_cap[o].u_cap.held_q &&
+        u_gold.g_cap[o].u_cap.out_held_q == u_gate.g_cap[o].u_cap.out_held_q &&
+        u_gold.g_cap[o].u_cap.open_q == u_gate.g_cap[o].u_cap.open_q;
+
+    assign xbar_match[o] = u_gold.u_xbar.g_out[o].meta_q == u_gate.u_xbar.g_out[o].meta_q &&
+        u_gold.u_xbar.g_out[o].data_q == u_gate.u_xbar.g_out[o].data_q;
   end
 
   assign stage_match = u_gold.owed_q == u_gate.owed_q && u_gold.above_q == u_gate.above_q &&
-      u_gold.path_choice_q == u_gate.path_choice_q && u_gold.in_left_q == u_gate.in_left_q &&
-      u_gold.in_busy_q == u_gate.in_busy_q && u_gold.out_left_q == u_gate.out_left_q &&
-      u_gold.out_busy_q == u_gate.out_busy_q;
+      u_gold.charge_q == u_gate.charge_q && u_gold.charge_len_q == u_gate.charge_len_q &&
+      u_gold.path_open_q == u_gate.path_open_q && u_gold.path_choice_q == u_gate.path_choice_q &&
+      u_gold.pick_valid_q == u_gate.pick_valid_q &&
+      u_gold.pick_onehot_q == u_gate.pick_onehot_q && u_gold.pick_idx_q == u_gate.pick_idx_q &&
+      u_gold.rsp_turn_q == u_gate.rsp_turn_q &&
+      u_gold.in_left_q == u_gate.in_left_q && u_gold.in_busy_q == u_gate.in_busy_q &&
+      u_gold.out_left_q == u_gate.out_left_q && u_gold.out_busy_q == u_gate.out_busy_q;
 
   // One assertion, checked in the reset cycle too, so that it is inductive on
   // its own and the proof needs no lemma about the first cycle
   always_comb begin
-    assert (grants_match && paths_match && (&routes_match) && (&picks_match) &&
-            (&requests_match) && (&outputs_match) && (&credits_match) && (&xbar_match) &&
+    assert (grants_match && paths_match && (&routes_match) && (&requests_match) &&
+            (&outputs_match) && (&credits_match) && (&caps_match) && (&xbar_match) &&
             stage_match);
   end
 
