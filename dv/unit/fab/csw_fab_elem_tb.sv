@@ -889,6 +889,7 @@ module csw_fab_elem_tb
         pass_blocked = 1'b1;
         required_covers = '{"downstream_full", "downstream_stall", "multi_flit_message",
                            "input_buffer_full"};
+        if (OUT_QUEUE_CAP != 0) required_covers.push_back("queue_cap_reached");
       end
       "ority": begin
         traffic_cycles = 0;
