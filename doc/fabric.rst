@@ -442,13 +442,14 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-The pooling rows come from ``make dv-perf DV_PERF_BUILDS=pooling`` with the
-element buffers of the section above. The ``max32`` and ``ms16`` rows come
-from ``make top-test BUILD=<build> TEST=<test>`` on the seeds of the test
-list, the saturation figures with the same buffers and the ``max32``
-latency with the former 64-flit buffers, which has not been run again. The pooling build is 32 ports, two VCs per class
-and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
-512-bit flits, and ``ms16`` 16 ports with one VC per class.
+The pooling and ``ms16`` rows come from ``make dv-perf DV_BUILDS="pooling
+ms16"`` with the queue caps and the registered first-stage pick. The
+``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on the
+seeds of the test list, with the element buffers of this document but
+before the queue caps and the registered pick, and have not been run again.
+The pooling build is 32 ports, two VCs per class and 256-bit flits, the
+32-port corner (``max32``) four VCs per class and 512-bit flits, and
+``ms16`` 16 ports with one VC per class.
 
 .. list-table::
    :header-rows: 1
@@ -461,17 +462,17 @@ and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
    * - zero-load latency, single-flit request
      - ``perf_latency``
      - pooling
-     - 9 cycles
+     - 10 cycles
      - at most 10
    * - zero-load latency, single-flit request
      - ``perf_latency``
      - max32
-     - 9 cycles
+     - 9 cycles (before the registered pick)
      - none set
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 83.6%
+     - 84.7%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -486,7 +487,7 @@ and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 80.4% (67.2% against 83.6%)
+     - 80.2% (68.0% against 84.7%)
      - at least 70%
 
 With one of four middle elements fenced, six of the eight paths out of each

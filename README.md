@@ -76,16 +76,16 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
 | Zero-load latency, single-flit request that no slice handles, rx to tx | coherent | 5 cycles | at most 6 | `make dv-perf` |
-| Same | pooling | 9 cycles | at most 10 | `make dv-perf` |
+| Same | pooling | 10 cycles | at most 10 | `make dv-perf` |
 | Same | 8 ports, 1 VC | 5 cycles | none set | `make dv-perf` |
-| Same | 16 ports, multistage | 9 cycles | none set | `make dv-perf` |
+| Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf` |
 | Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles, same run) | none set | `make dv-perf` |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.7% | at least 80% | `make dv-perf` |
-| Same | pooling | 83.6% | at least 80% | `make dv-perf` |
+| Same | pooling | 84.7% | at least 80% | `make dv-perf` |
 | Same | 8 ports, 1 VC | 89.5% | at least 80% | `make dv-perf` |
 | Same | 16 ports, multistage | 85.1% | none set | `make dv-perf` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9% | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.4% (67.2% against 83.6%) | at least 70% | `make dv-perf` |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (68.0% against 84.7%) | at least 70% | `make dv-perf` |
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.94 (0.31 reads) | 1 | `make dv-perf` (`perf_filter_rate`) |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
@@ -118,11 +118,11 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), and the first stage of the multistage fabric by 243 ps (`make synth SYNTH_TOP=<module>`). |
+| Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), the first stage of the multistage fabric by 106 ps, and a fabric element (its default parameters, no queue cap) by 512 ps, from `in_meta_i` to its buffer's message links (`make synth SYNTH_TOP=<module>`). |
 | Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
 | Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
 | Filter rate | 0.94 pipeline passes per bank per cycle in the coherent build (0.95 on the test list's seed) and 0.99 in the 32-port corner, against one (known failures of `perf_filter_rate`). Each port offers one Lookup at a time, so a port whose slice queue is full cannot feed another slice. |
-| Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
+| Coverage | the multistage fabric's `csw_fab`, `csw_fab_first` and `csw_fab_cap` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with `csw_fab` and `csw_fab_first` at 100% and the cover point hit, before the queue caps and the registered first-stage pick, and has not been run since. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
 | 16-port multistage `link_reset` | a poisoned message cut on rx by its link going down is logged at its header, as the specification says, but the model logs poison only when it routes a message, so seed 28 counted one less before the fabric's last changes (it passes now). The model is not changed. |
 | Data over responses | the allocator of the flat crossbar and of the fabric elements (`csw_alloc`) picks the class of each (input, output) pair by a fixed order, data before response at the same grant level, so a standing data backlog on one pair holds that pair's responses back until it drains or the age override fires. The first stage of the multistage fabric takes turns between the two; the allocator has not been changed. Found by reasoning, with no failing test. |
@@ -133,6 +133,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | 32-port corner | CI runs 7 of its tests, pooling 20 and the 16-port multistage build 8 (`make dv-test-full` runs everything). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds, and broadcast-mode drains with 24 agents take up to 7,800 cycles. Its Verilator `-Wall` lint is left to slang. |
 | CI time | `bash .ci/run` passed in 39 minutes on this 8-core machine, where memory allows two simulations a part at a time, against the half hour aimed at. It used 184 CPU minutes, so about an hour and a half is expected on 2 cores: inside the two-hour limit, but not well inside it. The CI subsets in `dv/dv.mk` are where to save more. |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; a flit in the fenced element has one way out. |
+| Fabric queue caps and registered pick | the caps on the element buffers, the data and response turns and the registered pick of the first stage (`doc/fabric.rst`) had no separate design review. |
 | Filter write buffers | the one-row write buffer per sub-bank, added to lift the filter rate, is in the pipeline model and the unit tests, but no separate design review of that change was run. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and in the pipeline model a Complete still takes its sub-bank's port (`doc/coherence.rst`, Models). |
 | Area | each slice keeps about 39,000 registers, and the fabric element buffers are 40, 48 and 64 flits at 1, 2 and 4 VCs. |
