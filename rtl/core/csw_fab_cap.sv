@@ -100,6 +100,10 @@ module csw_fab_cap
 
   assign open_o = open_q;
 
+  // The queue is known from the class and output alone
+  logic unused_vc;
+  assign unused_vc = ^crd_i.vc;
+
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, CAP >= MAX_MSG_FLITS && OUT_CAP >= CAP && OUT_CAP < DEPTH)
 

@@ -265,8 +265,10 @@ module csw_fab_first
 
       // Next pick, round robin after the current one: requests after it in
       // the low half, all requests in the high half
-      for (genvar e = 0; e < NUM_PORTS; e++) begin : g_after
-        assign after[e] = EGR_W'(e) > pick_idx_q[i][c];
+      always_comb begin
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          after[e] = EGR_W'(e) > pick_idx_q[i][c];
+        end
       end
 
       assign next_req[REQ_AGED] = head_aged[i][c];
@@ -452,7 +454,7 @@ module csw_fab_first
         egress |= out_gnt[o][i] ? pick_idx[i][pair_cls[i][o]] : '0;
       end
       out_cls[o]  = cls_e'(cls);
-      out_next[o] = PATH_W'(int'(egress >> 3) * NUM_PLANES + o / NUM_MIDDLE);
+      out_next[o] = PATH_W'(int'(egress[EGR_W-1:3]) * NUM_PLANES + o / NUM_MIDDLE);
     end
   end
 

@@ -1,8 +1,8 @@
 # M30: the reset value of a first-stage route register. The miter holds the
 # first stage and its mutated copy under the ingress's contract and asserts
 # that their outputs and all their registers agree, except a route register
-# before its input's first grant. That assertion is inductive, so prove16
-# closes it by induction at 16 ports, one VC per class and 4-bit flits.
+# before its input's first grant, so that the assertion can be inductive.
+# prove16 tries induction at 16 ports, one VC per class and 4-bit flits.
 # Run by prove.sh M30.
 [tasks]
 prove16
