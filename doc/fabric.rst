@@ -97,6 +97,56 @@ the pooling build. With the keep-back of 10 and shared parts of 24 and 32
 flits it measured 80.3% and 83.6%, and with a keep-back of 16 and 24 shared
 flits 76.1%.
 
+Queue caps
+~~~~~~~~~~
+
+The reserves and the keep-back separate the classes, but within the shared
+part one element output could still take everything. Requests for an egress
+port that accepts none would fill the request share of every link into its
+output element, and behind them the request share of every middle-element
+buffer whose queue leads there, so requests to every other home would stop
+too. We therefore cap what one queue of an element buffer may hold. The
+sender on each link (a stage-one path or a middle-element output) counts the
+flits of every (class, element output) queue of the buffer behind the link.
+It adds a whole message at grant and takes one flit off for every credit,
+which names the output of the flit's queue (``crd_out_o``). A message is
+offered only while its queue holds fewer than ``QUEUE_CAP`` flits and the
+queues of its element output hold fewer than ``OUTPUT_CAP`` flits together.
+The flags are registered and see a grant two cycles late, so one more message
+can follow, and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
+
+===============  =====  ==================================================
+Parameter        Reset  Meaning
+===============  =====  ==================================================
+``QUEUE_CAP``    12     flits of one (class, element output) queue
+``OUTPUT_CAP``   20     flits of all queues of one element output
+===============  =====  ==================================================
+
+Both are parameters of ``csw_fab`` and apply to the middle-element buffers
+(counted by stage one) and to the output-element buffers (counted by the
+middle elements). The egress buffers behind the output elements hold one
+egress port each, so they need no cap.
+
+The values were sized as follows. A queue that streams at the full link rate
+needs the 10 flits of the credit loop above, so a cap of 12 costs a single
+stream nothing. A blocked request queue then holds at most 13 flits, its
+reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
+(one VC per class) to the requests of the other outputs, a full credit loop.
+The output cap matters for a port that all classes oversubscribe: four
+queues of 12 flits for one egress port would fill a 40-flit buffer and hold
+up the other classes' traffic to the other ports of that output element, so
+the queues of one output share 20 flits and the other outputs keep at least
+20. ``make dv-perf`` measured the saturation figures of the section
+Measured figures with these values.
+
+The cap does not make an egress port that accepts no requests invisible to
+the other ports of its output element. A middle-element queue is first in,
+first out per (class, middle output), and every egress port of one output
+element shares that queue on a plane. Once a blocked request is at the head
+of such a queue and its own queue in the output element is at the cap, the
+requests behind it for the other seven ports of that output element wait as
+well. Requests to every port of the other output elements keep moving.
+
 The VC of a message can change at each stage, since every allocator picks a
 VC of the message's class with room on its own downstream link. An ordered
 message keeps the VC given by its domain (domain modulo ``VCS_PER_CLASS``)
@@ -155,6 +205,10 @@ The element
      - ``buf_crd_t``
      - one flit of input i's buffer freed (``valid``, ``cls``, and the
        ``vc`` the flit arrived on), registered
+   * - ``crd_out_o[i]``
+     - out
+     - 3
+     - element output of the queue of the flit freed on ``crd_o[i]``
    * - ``out_meta_o[o]``
      - out
      - ``fab_meta_t``
@@ -167,15 +221,22 @@ The element
      - in
      - ``buf_crd_t``
      - one flit of the downstream buffer on output o freed
+   * - ``buf_crd_out_i[o]``
+     - in
+     - 3
+     - the downstream queue of that flit, read only with a cap
    * - ``empty_o``
      - out
      - 1
      - no flit in any input buffer, being read or in an output register
 
 The parameters are ``VCS_PER_CLASS`` (1 to 4), ``FLIT_W`` (256 or 512),
-``BUF_DEPTH`` (flits in each input buffer) and ``OUT_DEPTH`` (flits in each
+``BUF_DEPTH`` (flits in each input buffer), ``OUT_DEPTH`` (flits in each
 buffer behind an output: an element buffer behind a middle element, the
-egress buffer behind an output element).
+egress buffer behind an output element), and ``OUT_QUEUE_CAP`` and
+``OUT_OUTPUT_CAP``, the caps of the buffers behind the outputs (a queue cap
+of 0 turns them off, as the output elements have it). The next element
+queues a message by the low three bits of its egress port.
 
 An upstream sender must keep these rules, and the element asserts them:
 
@@ -189,16 +250,10 @@ An upstream sender must keep these rules, and the element asserts them:
 Each input writes every arriving flit into its buffer, chains the flits of a
 message, and queues the message by (class, output) when its tail arrives.
 That gives 32 queues per input, so a message for a blocked output never
-stands in front of one for another output. The buffer space behind a link is
-shared, though. Requests for a blocked egress port can take every request
-flit that a link into its output element allows (the request reserves and
-the shared flits above the keep-back), and requests for the other egress
-ports of that output element then wait for room until the blocked port
-moves again, or are discarded by the ingress head timeout. Snoops,
+stands in front of one for another output, and the caps of the section
+Queue caps keep one output from taking the shared buffer space. Snoops,
 responses and data keep their reserves and the keep-back, so a blocked
-request never holds them up. In the flat builds requests for different
-egress ports share no buffer, so this coupling exists in the multistage
-builds only. The allocator is ``csw_alloc`` with eight inputs and eight
+request never holds them up. The allocator is ``csw_alloc`` with eight inputs and eight
 outputs (see ``allocator.rst``): every input offers one queue head per cycle,
 every output grants one input, with aged heads first, then data and response
 before snoop before request, round robin within a level. A grant of a
@@ -220,12 +275,14 @@ Stage one and the path choice
 requests are the ingress queue heads of its eight ports, one per (class,
 egress port), and its outputs are the eight paths.
 
-Each input first picks one head per class, round robin over the egress ports,
-among the heads that have at least one path open to them in this cycle (an
-aged head wins over the others). The pointer of this pick moves to one past
-the granted head in the cycle after the grant, from a register, so in that
-cycle the pick still starts from the old pointer. That head then requests
-paths:
+Each input first picks one head per class, among the heads that have at
+least one path open to them, and the pick is registered. A pick stays on its
+head until the head is granted or has no path open, or until an aged head
+appears while the picked one is not aged. The next pick is round robin from
+the egress port after the current one, with aged heads first, and takes
+effect in the cycle after a grant. A head that arrives at an empty input is
+therefore offered one cycle after it could first be picked. The picked head then
+requests paths:
 
 * An unpinned head requests every unfenced path that holds at least 16 free
   flits of credit. If no unfenced path is above the threshold, it requests
@@ -239,10 +296,19 @@ paths:
   unordered head, has room for its message on that path, and the path is not
   busy with a longer message.
 
-The allocation then follows ``csw_alloc``, with the same request and grant
-stages (``csw_alloc_match``): each input offers one path,
+A head is also held back from a path while its queue in the middle element
+is at its cap (section Queue caps). The allocation then follows
+``csw_alloc``, with the same request and grant stages (``csw_alloc_match``): each input offers one path,
 round robin over the paths it may take with its aged pairs first, and each
-path grants one input by class. Because each input's round-robin pointer
+path grants one input by class. Where a data head and a response head of one
+input can both take a path, the input offers them in turn, the response
+after each data grant and the data after each response grant. A fixed order
+would let a port with a standing data backlog hold its responses back for as
+long as the backlog lasts. The ``protected_pool`` test showed this in the
+16-port multistage build: its home sends completions and data completions at
+the full link rate, a data message was eligible in every grant cycle, and
+single-flit completions waited in the home's ingress queues for more than 200
+cycles. Because each input's round-robin pointer
 moves only when its offer is granted, the inputs spread over the paths
 instead of all choosing the one with the most credit. The grant names the
 egress port in ``alloc_gnt_t.port`` and the path in ``alloc_gnt_t.path``,
@@ -254,19 +320,32 @@ Each input keeps the path of its last grant in a register, which steers the
 message the ingress streams in the following cycles through the stage-one
 crossbar into its output register.
 
-The grant path of stage one is longer than that of an element, because the
-pick over up to 32 egress ports comes before the request and grant stages.
-We keep everything that only follows from the grant off that path: the
-fence bits are registered inside ``csw_fab_first``, the pick pointers and
-the owed-flit counts take the grant a cycle late from registers, and the
-room flags of each path are formed for every input from its pair's class,
-VC and length while the grant stage works, so the grant only selects one of
-them. ``make synth SYNTH_TOP=csw_fab_first`` at the slow corner puts the
-worst path at -243 ps, from ``req_i`` through the pick, the request and
-grant stages to the room flags, where it was -425 ps before these changes.
-That run gives every input 500 ps of input delay. In the build ``req_i``
-comes from ingress registers, except ``aged``, which the ingress forms with
-a compare in the same cycle.
+The pick over up to 32 egress ports would make the grant path of stage one
+much longer than that of an element, so it works a cycle ahead, as above.
+We keep everything that only follows from the grant off the grant path: the
+fence bits are registered inside ``csw_fab_first``, the owed-flit counts take
+the grant a cycle late from registers, and the room flags of each path are formed for every input from its pair's class, VC and
+length while the grant stage works, so the grant only selects one of them.
+The synthesis run ``make synth SYNTH_TOP=csw_fab_first`` (slow corner, 2.5
+ns) gives every input 500 ps of input delay. In the build ``req_i`` comes
+from ingress registers, except ``aged``, which the ingress forms with a
+compare in the same cycle.
+
+==========================================  ==============  ===============
+RTL                                         Worst slack     Worst path
+==========================================  ==============  ===============
+pick in the grant cycle, before queue caps  -243 ps         room flags
+pick in the grant cycle, with queue caps    -331 ps         room flags
+registered pick (this RTL)                  -106 ps         pick register
+registered current and next pick            -170 ps         pick register
+==========================================  ==============  ===============
+
+The worst path of this RTL runs from ``req_i`` through the request and grant
+stages to the pick registers of the granted input. The tool's layout estimate
+meets the clock by 29 ps with it. The variant that keeps the current and the
+next pick in registers, and lets the grant choose between them a cycle later,
+meets the estimate by 54 ps but has the worse slack (its worst path is the
+pick itself) and 1,280 more registers, so we kept the simpler one.
 
 Fencing
 -------
@@ -349,12 +428,13 @@ Step                                    Cycles
 ======================================  =====
 rx capture and credit check             1
 decode, route                           1
+stage-one pick                          1
 stage-one allocation                    1
 ingress read and stage-one crossbar     1
 middle element                          2
 output element                          2
 egress to tx register                   1
-Total                                   9
+Total                                   10
 ======================================  =====
 
 The requirement is at most 10 cycles in the pooling build.
@@ -362,13 +442,14 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-The pooling rows come from ``make dv-perf DV_PERF_BUILDS=pooling`` with the
-element buffers of the section above. The ``max32`` and ``ms16`` rows come
-from ``make top-test BUILD=<build> TEST=<test>`` on the seeds of the test
-list, the saturation figures with the same buffers and the ``max32``
-latency with the former 64-flit buffers, which has not been run again. The pooling build is 32 ports, two VCs per class
-and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
-512-bit flits, and ``ms16`` 16 ports with one VC per class.
+The pooling and ``ms16`` rows come from ``make dv-perf DV_BUILDS="pooling
+ms16"`` with the queue caps and the registered first-stage pick. The
+``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on the
+seeds of the test list, with the element buffers of this document but
+before the queue caps and the registered pick, and have not been run again.
+The pooling build is 32 ports, two VCs per class and 256-bit flits, the
+32-port corner (``max32``) four VCs per class and 512-bit flits, and
+``ms16`` 16 ports with one VC per class.
 
 .. list-table::
    :header-rows: 1
@@ -381,17 +462,17 @@ and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
    * - zero-load latency, single-flit request
      - ``perf_latency``
      - pooling
-     - 9 cycles
+     - 10 cycles
      - at most 10
    * - zero-load latency, single-flit request
      - ``perf_latency``
      - max32
-     - 9 cycles
+     - 9 cycles (before the registered pick)
      - none set
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 83.6%
+     - 84.7%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -406,7 +487,7 @@ and 256-bit flits, the 32-port corner (``max32``) four VCs per class and
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 80.4% (67.2% against 83.6%)
+     - 80.2% (68.0% against 84.7%)
      - at least 70%
 
 With one of four middle elements fenced, six of the eight paths out of each
