@@ -23,26 +23,32 @@ module csw_fab_first
     parameter int unsigned REQ_KEEP = 16,
     // A path is preferred while it holds at least this many free flits
     parameter int unsigned CREDIT_THRESHOLD = 16,
+    // Flits one (class, element output) queue of a middle-element buffer may
+    // hold, and the queues of one output together
+    parameter int unsigned QUEUE_CAP = 12,
+    parameter int unsigned OUTPUT_CAP = 20,
     localparam int unsigned NUM_IN = 8
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic       [NUM_MIDDLE-1:0] fence_i,
     // Ingress queue heads and their grants
-    input  alloc_req_t                  req_i      [   NUM_IN][NUM_CLASSES][NUM_PORTS],
-    output alloc_gnt_t                  gnt_o      [   NUM_IN],
+    input  alloc_req_t                  req_i        [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    output alloc_gnt_t                  gnt_o        [   NUM_IN],
     // Ingress read streams
-    input  fab_meta_t                   in_meta_i  [   NUM_IN],
-    input  logic       [    FLIT_W-1:0] in_data_i  [   NUM_IN],
+    input  fab_meta_t                   in_meta_i    [   NUM_IN],
+    input  logic       [    FLIT_W-1:0] in_data_i    [   NUM_IN],
     // Paths toward the middle elements
-    output fab_meta_t                   out_meta_o [NUM_PATHS],
-    output logic       [    FLIT_W-1:0] out_data_o [NUM_PATHS],
-    input  buf_crd_t                    buf_crd_i  [NUM_PATHS],
+    output fab_meta_t                   out_meta_o   [NUM_PATHS],
+    output logic       [    FLIT_W-1:0] out_data_o   [NUM_PATHS],
+    input  buf_crd_t                    buf_crd_i    [NUM_PATHS],
+    input  logic       [    PATH_W-1:0] buf_crd_out_i[NUM_PATHS],
     // No flit of this element is on its way through the path
     output logic       [ NUM_PATHS-1:0] path_idle_o
 );
 
   localparam int unsigned EGR_W = $clog2(NUM_PORTS);
+  localparam int unsigned NUM_PLANES = NUM_PATHS / NUM_MIDDLE;
   localparam int unsigned OCC_W = $clog2(BUF_DEPTH + 1);
 
   localparam int unsigned NUM_REQ_LEVELS = 2;
@@ -61,6 +67,7 @@ module csw_fab_first
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
   logic [NUM_PATHS-1:0] out_granted;
   logic [NUM_PATHS-1:0][LEN_W-1:0] out_len;
+  cls_e out_cls[NUM_PATHS];
   logic [NUM_PATHS-1:0][NUM_IN-1:0] out_gnt;
   logic [NUM_IN-1:0][LEN_W-1:0] in_len;
   logic [NUM_IN-1:0][VC_W-1:0] in_vc;
@@ -89,6 +96,30 @@ module csw_fab_first
         .room_o     (room[o]),
         .room_any_o (room_any[o]),
         .low_vc_o   (low_vc[o])
+    );
+  end
+
+  // Queue caps of the middle-element buffers. Path o reaches plane o div
+  // NUM_MIDDLE, so a message for egress e takes output (e div 8) * NUM_PLANES
+  // + plane of its middle element.
+  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_PATHS-1:0] queue_open;
+  logic [NUM_PATHS-1:0][PATH_W-1:0] out_next;
+
+  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_cap
+    csw_fab_cap #(
+        .DEPTH  (BUF_DEPTH),
+        .CAP    (QUEUE_CAP),
+        .OUT_CAP(OUTPUT_CAP)
+    ) u_cap (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .gnt_valid_i(out_granted[o]),
+        .gnt_cls_i  (out_cls[o]),
+        .gnt_out_i  (out_next[o]),
+        .gnt_len_i  (out_len[o]),
+        .crd_i      (buf_crd_i[o]),
+        .crd_out_i  (buf_crd_out_i[o]),
+        .open_o     (queue_open[o])
     );
   end
 
@@ -156,7 +187,7 @@ module csw_fab_first
 
   // Paths each head can take in this cycle
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_elig, head_aged;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -177,20 +208,26 @@ module csw_fab_first
           end else begin
             allowed = path_choice;
           end
+          for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+            allowed[o] &= queue_open[o][c][(e>>3)*NUM_PLANES+o/NUM_MIDDLE];
+          end
           head_paths[i][c][e] = allowed & vc_room & ~out_busy_q;
-          head_elig[i][c][e]  = req_i[i][c][e].valid && !in_busy_q[i] && head_paths[i][c][e] != '0;
-          head_aged[i][c][e]  = head_elig[i][c][e] && req_i[i][c][e].aged;
+          head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
+          head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
         end
       end
     end
   end
 
-  // One head per (input, class), aged heads first
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] pick_req, pick_sel;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][EGR_W-1:0] pick_level_idx;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] pick_mask_q;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_REQ_LEVELS-1:0] pick_any;
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] pick_onehot;
+  // One head per (input, class). The pick is registered, which keeps the
+  // round robin over up to 32 egress ports out of the grant path, so a head
+  // that finds its queue empty is offered in the cycle after it arrives. A
+  // pick stays on its head until the head is granted or can take no path,
+  // and an aged head takes over from one that is not aged. The next pick is
+  // round robin from the egress port after the current one.
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0] pick_valid_q, pick_valid_d;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] pick_onehot_q, pick_onehot_d;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][EGR_W-1:0] pick_idx_q, pick_idx_d;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][EGR_W-1:0] pick_idx;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PATHS-1:0] pick_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0] pick_aged;
@@ -199,16 +236,49 @@ module csw_fab_first
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_pick_in
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pick_cls
-      assign pick_req[i][c][REQ_AGED] = head_aged[i][c];
-      assign pick_req[i][c][REQ_ANY]  = head_elig[i][c];
+      logic [NUM_REQ_LEVELS-1:0][NUM_PORTS-1:0] next_req, next_sel;
+      logic [NUM_REQ_LEVELS-1:0][EGR_W-1:0] next_idx;
+      logic [NUM_REQ_LEVELS-1:0] next_any;
+      logic [NUM_PORTS-1:0] after;
+      logic ready, aged, keep, granted;
 
-      // Round robin from the pointer: requests at or after it in the low
-      // half, all requests in the high half
+      // Offer of this cycle
+      always_comb begin
+        pick_head[i][c] = '0;
+        pick_paths[i][c] = '0;
+        ready = 1'b0;
+        aged = 1'b0;
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          pick_head[i][c] |= pick_onehot_q[i][c][e] ? req_i[i][c][e] : '0;
+          pick_paths[i][c] |= pick_onehot_q[i][c][e] ? head_paths[i][c][e] : '0;
+          ready |= pick_onehot_q[i][c][e] && head_ready[i][c][e];
+          aged |= pick_onehot_q[i][c][e] && head_aged[i][c][e];
+        end
+        ready &= pick_valid_q[i][c];
+        if (!ready || in_busy_q[i]) begin
+          pick_paths[i][c] = '0;
+        end
+      end
+
+      assign pick_aged[i][c] = aged && pick_valid_q[i][c];
+      assign pick_idx[i][c]  = pick_idx_q[i][c];
+
+      // Next pick, round robin after the current one: requests after it in
+      // the low half, all requests in the high half
+      always_comb begin
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          after[e] = EGR_W'(e) > pick_idx_q[i][c];
+        end
+      end
+
+      assign next_req[REQ_AGED] = head_aged[i][c];
+      assign next_req[REQ_ANY]  = head_ready[i][c];
+
       for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
         logic [2*NUM_PORTS-1:0] wide_req, wide_gnt;
         logic [EGR_W:0] wide_idx;
 
-        assign wide_req = {pick_req[i][c][l], pick_req[i][c][l] & pick_mask_q[i][c][l]};
+        assign wide_req = {next_req[l], next_req[l] & after};
 
         csw_prio_arb #(
             .N(2 * NUM_PORTS)
@@ -216,70 +286,64 @@ module csw_fab_first
             .req_i(wide_req),
             .gnt_o(wide_gnt),
             .idx_o(wide_idx),
-            .any_o(pick_any[i][c][l])
+            .any_o(next_any[l])
         );
 
-        assign pick_sel[i][c][l] = wide_gnt[NUM_PORTS-1:0] | wide_gnt[2*NUM_PORTS-1:NUM_PORTS];
-        assign pick_level_idx[i][c][l] = wide_idx[EGR_W-1:0];
+        assign next_sel[l] = wide_gnt[NUM_PORTS-1:0] | wide_gnt[2*NUM_PORTS-1:NUM_PORTS];
+        assign next_idx[l] = wide_idx[EGR_W-1:0];
 
         logic unused_wide_idx;
         assign unused_wide_idx = wide_idx[EGR_W];
       end
 
-      assign pick_aged[i][c] = pick_any[i][c][REQ_AGED];
-      assign pick_onehot[i][c] = pick_aged[i][c] ? pick_sel[i][c][REQ_AGED] :
-                                 pick_sel[i][c][REQ_ANY];
-      assign pick_idx[i][c] = pick_aged[i][c] ? pick_level_idx[i][c][REQ_AGED] :
-                              pick_level_idx[i][c][REQ_ANY];
+      // Keep the pick until it is granted or can take no path
+      assign keep = ready && (aged || !next_any[REQ_AGED]);
+      assign granted = in_granted[i] && in_cls[i] == CLS_W'(c);
 
       always_comb begin
-        pick_paths[i][c] = '0;
-        pick_head[i][c]  = '0;
-        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-          pick_paths[i][c] |= pick_onehot[i][c][e] ? head_paths[i][c][e] : '0;
-          pick_head[i][c] |= pick_onehot[i][c][e] ? req_i[i][c][e] : '0;
+        pick_valid_d[i][c]  = pick_valid_q[i][c];
+        pick_onehot_d[i][c] = pick_onehot_q[i][c];
+        pick_idx_d[i][c]    = pick_idx_q[i][c];
+        if (!keep || granted) begin
+          pick_valid_d[i][c] = next_any[REQ_ANY];
+          if (next_any[REQ_AGED]) begin
+            pick_onehot_d[i][c] = next_sel[REQ_AGED];
+            pick_idx_d[i][c]    = next_idx[REQ_AGED];
+          end else if (next_any[REQ_ANY]) begin
+            pick_onehot_d[i][c] = next_sel[REQ_ANY];
+            pick_idx_d[i][c]    = next_idx[REQ_ANY];
+          end
         end
       end
     end
   end
 
-  // Pick pointers. A pointer moves to one past the granted head in the cycle
-  // after the grant, from a registered copy of it, because the grant arrives
-  // late and would otherwise fan out into every pointer flop of its input.
-  logic [NUM_IN-1:0] moved_q;
-  logic [NUM_IN-1:0][CLS_W-1:0] moved_cls_q;
-  logic [NUM_IN-1:0] moved_aged_q;
-  logic [NUM_IN-1:0][EGR_W-1:0] moved_idx_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      moved_q <= '0;
-      moved_cls_q <= '0;
-      moved_aged_q <= '0;
-      moved_idx_q <= '0;
+      pick_valid_q  <= '0;
+      pick_onehot_q <= '0;
+      pick_idx_q    <= '0;
     end else begin
-      for (int unsigned i = 0; i < NUM_IN; i++) begin
-        moved_q[i] <= in_granted[i];
-        moved_cls_q[i] <= in_cls[i];
-        moved_aged_q[i] <= pick_aged[i][in_cls[i]];
-        moved_idx_q[i] <= pick_idx[i][in_cls[i]];
-      end
+      pick_valid_q  <= pick_valid_d;
+      pick_onehot_q <= pick_onehot_d;
+      pick_idx_q    <= pick_idx_d;
     end
   end
 
+  // Data and response share a grant level, so each input takes turns between
+  // them. A fixed order let a port that always held a data message keep its
+  // responses waiting for as long as its data backlog lasted.
+  logic [NUM_IN-1:0] rsp_turn_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_mask_q <= '1;
+      rsp_turn_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          for (int unsigned l = 0; l < NUM_REQ_LEVELS; l++) begin
-            if (moved_q[i] && moved_cls_q[i] == CLS_W'(c) && moved_aged_q[i] == (l == REQ_AGED)) begin
-              for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-                pick_mask_q[i][c][l][e] <= EGR_W'(e) > moved_idx_q[i];
-              end
-            end
-          end
+        if (in_granted[i] && in_cls[i] == CLS_W'(CLS_DAT)) begin
+          rsp_turn_q[i] <= 1'b1;
+        end else if (in_granted[i] && in_cls[i] == CLS_W'(CLS_RSP)) begin
+          rsp_turn_q[i] <= 1'b0;
         end
       end
     end
@@ -298,6 +362,9 @@ module csw_fab_first
           elig_aged[c] = elig[c] && pick_aged[i][c];
         end
         pick_from = (elig_aged != '0) ? elig_aged : elig;
+        if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
+          pick_from[CLS_DAT] = !rsp_turn_q[i];
+        end
         pair_cls[i][o] = '0;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (pick_from[c]) begin
@@ -373,13 +440,21 @@ module csw_fab_first
     end
   end
 
-  // Length of each path's grant
+  // Length, class and middle-element output of each path's grant
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      logic [CLS_W-1:0] cls;
+      logic [EGR_W-1:0] egress;
       out_len[o] = '0;
+      cls = '0;
+      egress = '0;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         out_len[o] |= out_gnt[o][i] ? cand_len[o][i] : '0;
+        cls |= out_gnt[o][i] ? pair_cls[i][o] : '0;
+        egress |= out_gnt[o][i] ? pick_idx[i][pair_cls[i][o]] : '0;
       end
+      out_cls[o]  = cls_e'(cls);
+      out_next[o] = PATH_W'(int'(egress[EGR_W-1:3]) * NUM_PLANES + o / NUM_MIDDLE);
     end
   end
 
