@@ -8,6 +8,19 @@ localparam int FENCE_EMPTY_BOUND = 528;
 // element to its empty bit: credits back, status registered, and the read
 localparam int EMPTY_AFTER_DRAIN = 32;
 
+// A blocked home holds up only its own requests (interface specification,
+// Performance): after each port sends its first requests to the blocked port
+// and the settling time, every other egress port presents at least this many
+// request flits per cycle, over any window
+localparam int BLOCKED_HOME_FIRST_REQUESTS = 8;
+localparam int BLOCKED_HOME_SETTLE = 2000;
+localparam int BLOCKED_HOME_WINDOW = 2000;
+localparam real BLOCKED_HOME_REQ_RATE = 0.4;
+
+// Cycles this test allows a snoop, response or data message to or from the
+// blocked port, as protected_pool does
+localparam int BLOCKED_HOME_OTHER_LATENCY = 200;
+
 import "DPI-C" function int csw_reg_fence();
 import "DPI-C" function int csw_reg_fence_empty();
 
@@ -391,8 +404,128 @@ class csw_tests_fab extends csw_tests;
     end_checks();
   endtask
 
+  // Single-flit requests at the full rx rate from every port but the home,
+  // uniform over the other ports, and a light stream of the other classes
+  // into the home and out of it
+  task blocked_home_step(int home, ref csw_msg watched[$]);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      int requests = 0;
+      for (int v = 0; v < cfg.vcs_per_class; v++) requests += env.port[p].pend[cfg.gvc(CLS_REQ, v)].size();
+      if (p != home && requests < 4) begin
+        int dst = env.rng.below(cfg.num_ports - 2);
+        if (dst >= (p < home ? p : home)) dst++;
+        if (dst >= (p < home ? home : p)) dst++;
+        env.port[p].send(plain_msg(OP_RD_CUR, dst));
+      end
+      if (p != home && p < 4 && env.port[p].queued() < 8 && env.rng.chance(5)) begin
+        int     cls = 1 + env.rng.below(3);
+        csw_msg m = plain_msg(env.random_op(cls), home, cls == CLS_DAT ? 1 : -1);
+        env.port[p].send(m);
+        watched.push_back(m);
+      end
+      if (p == home && env.port[p].queued() < 4 && env.rng.chance(5)) begin
+        csw_msg m = plain_msg(env.rng.chance(50) ? OP_CMP : OP_CMP_DATA, env.rng.below(home));
+        env.port[p].send(m);
+        watched.push_back(m);
+      end
+    end
+  endtask
+
+  // Snoops, responses and data to or from the blocked port must keep moving
+  function int late_others(int home, ref csw_msg watched[$]);
+    int late = 0;
+    for (int i = watched.size() - 1; i >= 0; i--) begin
+      csw_msg m = watched[i];
+      if (m.grp != null && m.grp.done) begin
+        watched.delete(i);
+      end else if (m.hdr_cycle >= 0 && m.hdr_cycle + BLOCKED_HOME_OTHER_LATENCY < env.cycle) begin
+        csw_log::error($sformatf("%s port %0d to node %0d not delivered %0d cycles after its header (cycle %0d): tag %0d %s",
+                                 m.src_port == home ? "completion from the blocked home on" : "message to the blocked home from",
+                                 m.src_port, m.hdr.dst_id, BLOCKED_HOME_OTHER_LATENCY, m.hdr_cycle, m.tag,
+                                 hdr_str(m.hdr)));
+        watched.delete(i);
+        late++;
+      end
+    end
+    return late;
+  endfunction
+
+  // One port takes no request for the whole run while every other port
+  // sends its first requests there and then uniform requests to the rest.
+  // Every other egress must keep the specification's request rate over any
+  // window, and once the hold ends every message is delivered exactly once.
+  task test_fab_blocked_home();
+    int     home = cfg.num_ports - 1;
+    int     measure = 2 * BLOCKED_HOME_WINDOW;
+    int     late = 0;
+    longint first_cycle;
+    longint count[][];
+    real    worst = 1.0e9;
+    int     worst_port = -1;
+    longint worst_from = -1;
+    csw_msg watched[$];
+    if (!fabric_present()) return;
+    env.port[home].sink_hold[CLS_REQ] = 1'b1;
+    start_switch();
+    set_sinks(0, 0);
+
+    // The first requests go to the blocked port
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p == home) continue;
+      for (int k = 0; k < BLOCKED_HOME_FIRST_REQUESTS; k++) env.port[p].send(plain_msg(OP_RD_CUR, home));
+    end
+    first_cycle = -1;
+    while (first_cycle < 0 && !env.hung) begin
+      foreach (env.model.by_tag[tag]) begin
+        csw_group g = env.model.by_tag[tag];
+        if (int'(g.msg.hdr.dst_id) == home && g.msg.side_cls == CLS_REQ &&
+            (first_cycle < 0 || g.msg.hdr_cycle < first_cycle)) first_cycle = g.msg.hdr_cycle;
+      end
+      blocked_home_step(home, watched);
+      wait_cycles(1);
+    end
+    while (env.cycle < first_cycle + BLOCKED_HOME_SETTLE) begin
+      blocked_home_step(home, watched);
+      wait_cycles(1);
+      late += late_others(home, watched);
+    end
+
+    // Request flits on every tx, cycle by cycle
+    count = new[cfg.num_ports];
+    foreach (count[p]) count[p] = new[measure + 1];
+    for (int c = 0; c <= measure; c++) begin
+      for (int p = 0; p < cfg.num_ports; p++) count[p][c] = env.port[p].rcvd_cls_flits[CLS_REQ];
+      if (c == measure) break;
+      blocked_home_step(home, watched);
+      wait_cycles(1);
+      late += late_others(home, watched);
+    end
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p == home) continue;
+      for (int c = 0; c + BLOCKED_HOME_WINDOW <= measure; c++) begin
+        real rate = real'(count[p][c+BLOCKED_HOME_WINDOW] - count[p][c]) / real'(BLOCKED_HOME_WINDOW);
+        if (rate < worst) begin
+          worst = rate;
+          worst_port = p;
+          worst_from = env.cycle - measure + c;
+        end
+      end
+    end
+    $display("PERF blocked home build %s port %0d: fewest request flits per cycle on another tx over %0d cycles %0.2f (port %0d from cycle %0d), check at least %0.2f; %0d messages to or from it late",
+             cfg.name, home, BLOCKED_HOME_WINDOW, worst, worst_port, worst_from, BLOCKED_HOME_REQ_RATE, late);
+    if (worst < BLOCKED_HOME_REQ_RATE) begin
+      csw_log::error($sformatf("port %0d presented %0.2f request flits per cycle from cycle %0d while port %0d takes none, expected at least %0.2f",
+                               worst_port, worst, worst_from, home, BLOCKED_HOME_REQ_RATE));
+    end
+
+    // Lift the hold: every message is delivered exactly once
+    env.port[home].sink_hold[CLS_REQ] = 1'b0;
+    end_checks();
+  endtask
+
   task run_test(string name);
     case (name)
+      "fab_blocked_home": test_fab_blocked_home();
       "fab_fence_each":  test_fab_fence_each();
       "fab_fence_stuck": test_fab_fence_stuck();
       "fab_all_pairs":   test_fab_all_pairs();
