@@ -364,6 +364,35 @@ class csw_model;
     close_domain(g, cycle, 1'b0, -1, 1'b1);
   endfunction
 
+  // Poisoned data is logged at its header when the header had credit and
+  // the message is not malformed or unroutable there, whatever happens to
+  // the rest, so a message cut on rx or refused later is logged too
+  function void log_poison_at_header(csw_msg msg, longint cycle);
+    hdr_t h = msg.hdr;
+    int   cands[$];
+    bit [MAX_PORTS-1:0] ports = '0;
+    if (msg.side_cls != CLS_DAT || !h.poison) return;
+    if (msg.refused && msg.nocredit_at == 0) return;
+    if (hdr_malformed(h, msg.side_cls)) return;
+    if (cfg.filter_present && h.dst_id inside {NODE_SWITCH, NODE_BCAST}) return;
+    candidates(route_at(int'(h.dst_id), msg.hdr_cycle), cands);
+    if (cands.size() == 0) return;
+    if (h.ordered && msg.ordered_class()) ports = '1;
+    else foreach (cands[i]) ports[cands[i]] = 1'b1;
+    log_error(ERR_POISON, msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, h, cycle, ports);
+  endfunction
+
+  // A message cut on rx by its link going down
+  function void on_rx_cut(csw_msg msg, longint cycle);
+    if (msg.grp == null || msg.grp.done) return;
+    if (msg.side_cls == CLS_DAT && msg.hdr.poison) begin
+      csw_log::note($sformatf("port %0d rx: poisoned data tag %0d cut by link down at cycle %0d",
+                              msg.src_port, msg.tag, cycle));
+    end
+    log_poison_at_header(msg, cycle);
+    mark_lost(msg.grp, cycle);
+  endfunction
+
   // A flit of the message had no credit: it and the rest are dropped
   function void on_refused(csw_msg msg, int index, longint cycle);
     hdr_t h = msg.flit[0][HDR_W-1:0];
@@ -394,6 +423,7 @@ class csw_model;
     if (g == null) return;
     g.armed = 1'b1;
     if (msg.refused) begin
+      log_poison_at_header(msg, cycle);
       drop(g, cycle);
       return;
     end

@@ -432,7 +432,7 @@ class csw_port;
     // Messages cut on rx are discarded too
     for (int v = 0; v < cfg.num_vcs; v++) begin
       if (cur[v] != null) begin
-        if (cur[v].grp != null) model.mark_lost(cur[v].grp, cycle);
+        model.on_rx_cut(cur[v], cycle);
         cur[v] = null;
       end
     end
