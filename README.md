@@ -124,8 +124,8 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Filter rate | 0.94 pipeline passes per bank per cycle in the coherent build (0.95 on the test list's seed) and 0.99 in the 32-port corner, against one (known failures of `perf_filter_rate`). Each port offers one Lookup at a time, so a port whose slice queue is full cannot feed another slice. |
 | Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
-| 16-port multistage `protected_pool` | 34.8 snoop, response and data flits per 40 cycles reach the blocked home, but 12 completions from it wait past the test's 200 cycles, probably in the fabric element buffers; not analysed. Outside the CI subset of that build. |
-| Multistage blocking | requests held by a home that accepts none fill the shared part of an output element's buffers and hold up requests to the other homes on that element; snoops, responses and data are not held up. |
+| 16-port multistage `protected_pool` | 34.9 snoop, response and data flits per 40 cycles reach the blocked home, but 18 of the home's response-class completions wait past the test's 200 cycles, most of them before the middle elements, until the request hold ends; its data-class completions of the same cycles pass. Outside the CI subset of that build. |
+| Multistage blocking | requests held by a home that accepts none fill the shared part of the element buffers on their way and hold up requests to other homes; snoops, responses and data are not held up. `fab_blocked_home`, the rule of the interface specification (Performance), fails in pooling (0.37 request flits per cycle on one tx against 0.4) and passes in the 16-port multistage build (0.75), where the rule's 8 first requests per port do not fill those buffers. A probe in that build that kept 24 requests per port to the held home in the switch stopped request delivery to every other port for its 3,000 cycles. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
 | Lost held read, seen once | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). It does not happen on this tree, and which change removed it was not found. |
