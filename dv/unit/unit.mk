@@ -1,5 +1,6 @@
 # Unit testbenches of the ingress, the allocator, the fabric element, the
-# snoop multicast engine, the port-to-slice network and the slice core
+# whole multistage fabric, the snoop multicast engine, the port-to-slice
+# network and the slice core
 
 UNIT_BUILD = $(or $(BUILD_DIR),build)/unit
 

@@ -1,0 +1,885 @@
+// Unit testbench of the whole multistage fabric with its own reference model
+
+module csw_fab_tb
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned VCS_PER_CLASS = 1,
+    parameter int unsigned FLIT_W = 256
+);
+
+  localparam int P = NUM_PORTS;
+  localparam int E = NUM_PORTS / 8;
+  localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
+  localparam int MAX_CYCLES = 400000;
+  localparam int MAX_ERRORS = 20;
+  localparam int DRAIN_LIMIT = 20000;
+  localparam int IDLE_LIMIT = 4000;
+  localparam logic [15:0] ID_MARK = 16'hFAB0;
+
+  // Egress buffer behind every output, and the shared flits requests leave
+  localparam int OUT_DEPTH = EBUF_DEPTH;
+  localparam int OUT_REQ_KEEP = 16;
+
+  // Fence rules of the fabric specification: no grant onto a fenced path
+  // from the cycle after the fence input rises, and the empty bit within
+  // the bound once the element's outputs find room
+  localparam int FENCE_GRANT_DELAY = 1;
+  localparam int FENCE_EMPTY_BOUND = 528;
+  localparam int EMPTY_AFTER_DRAIN = 32;
+
+  // Snoops, responses and data must not wait behind held requests
+  localparam int OTHER_CLASS_BOUND = 1500;
+
+  typedef logic [FLIT_W-1:0] flit_t;
+
+  class fmsg_c;
+    int    id;
+    int    src;
+    int    dst;
+    int    cls;
+    int    len;
+    bit    ordered;
+    int    domain;
+    int    domain_vc;
+    flit_t flit[$];
+    int    born;
+    int    head_since;
+    int    grant;
+    int    path;
+    int    gnt_vc;
+    int    sent;
+    int    head_out;
+    int    out_vc;
+    int    got;
+  endclass
+
+  // DUT connections
+  logic       clk;
+  logic       rst_n;
+  logic [7:0] age_limit;
+  logic       tick;
+  logic [MAX_MIDDLE-1:0] fence;
+  logic [MAX_MIDDLE-1:0] empty;
+  alloc_req_t alloc_req[P][NUM_CLASSES][P];
+  alloc_gnt_t alloc_gnt[P];
+  fab_meta_t  in_meta  [P];
+  flit_t      in_data  [P];
+  fab_meta_t  out_meta [P];
+  flit_t      out_data [P];
+  buf_crd_t   buf_crd  [P];
+
+  csw_fab #(
+      .NUM_PORTS(NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .FLIT_W(FLIT_W)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .age_limit_i(age_limit),
+      .tick_i(tick),
+      .fence_i(fence),
+      .empty_o(empty),
+      .alloc_req_i(alloc_req),
+      .alloc_gnt_o(alloc_gnt),
+      .in_meta_i(in_meta),
+      .in_data_i(in_data),
+      .out_meta_o(out_meta),
+      .out_data_o(out_data),
+      .buf_crd_i(buf_crd)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Test knobs, per mille unless noted
+  string test_name;
+  string test_kind;
+  int    seed;
+  int    p_new;
+  int    traffic_cycles;
+  int    queue_cap;
+  int    sink_lat;
+  int    p_ordered;
+  int    fence_period;
+  bit    check_other_classes;
+
+  // Random source
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0] ^ rng_state[63:32];
+  endfunction
+
+  function automatic int urand(int n);
+    if (n <= 0) return 0;
+    return int'(rnd32() % n);
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return urand(1000) < per_mille;
+  endfunction
+
+  function automatic flit_t rand_flit();
+    flit_t value;
+    for (int i = 0; i < FLIT_W / 32; i++) value[i*32+:32] = rnd32();
+    return value;
+  endfunction
+
+  // Checking and reporting
+  int    cyc;
+  int    errors;
+  int    msg_count;
+  int    delivered;
+  int    cover_count[string];
+  string required_covers[$];
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= MAX_ERRORS) $display("ERROR %s cycle %0d: %s", test_name, cyc, text);
+    if (errors == MAX_ERRORS) begin
+      $display("ERROR %s: error limit reached", test_name);
+      finish_test();
+    end
+  endtask
+
+  function automatic void cover_hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  task automatic finish_test();
+    foreach (required_covers[i]) begin
+      if (!cover_count.exists(required_covers[i])) begin
+        errors++;
+        $display("ERROR %s: cover point %s not reached", test_name, required_covers[i]);
+      end
+    end
+    foreach (cover_count[name]) $display("cover %s %0d", name, cover_count[name]);
+    $display("%s: %0d messages sent, %0d delivered, %0d cycles, %0d errors", test_name,
+             msg_count, delivered, cyc, errors);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s", test_name);
+    $fflush();
+    if (errors != 0) $fatal(1, "test failed");
+    $finish;
+  endtask
+
+  // Egress-buffer credit rule: a reserve per VC that covers its longest
+  // message, and a shared pool of which requests leave OUT_REQ_KEEP
+  function automatic int max_len(int cls);
+    return (cls == CLS_DAT) ? MAX_MSG_FLITS : 1;
+  endfunction
+
+  function automatic int reserve_of(int v);
+    return max_len(v / VCS_PER_CLASS);
+  endfunction
+
+  function automatic int shared_size();
+    int total = 0;
+    for (int v = 0; v < NUM_VCS; v++) total += reserve_of(v);
+    return OUT_DEPTH - total;
+  endfunction
+
+  // Ingress side: queue heads per (input, class, egress), and the message
+  // each input streams after its grant
+  fmsg_c voq     [P][NUM_CLASSES][P][$];
+  fmsg_c in_cur  [P];
+  int    queued  [P];
+
+  // Ordering tracker of the bench: a domain with a message in the fabric
+  // keeps the path of its last grant
+  int    dom_live[int];
+  int    dom_path[int];
+
+  // Egress side: flits held per VC with their leave cycles, and classes
+  // the egress holds back
+  int    dn_res    [P][NUM_VCS];
+  int    dn_charged[P][NUM_VCS];
+  int    dn_shared [P];
+  int    dn_leave  [P][NUM_VCS][$];
+  bit    dn_hold   [P][NUM_CLASSES];
+
+  // Messages not yet delivered, grant order per (input, class, egress,
+  // path), and the open message per output
+  fmsg_c by_id     [int];
+  int    grant_q   [int][$];
+  fmsg_c out_open  [P];
+  int    last_flit;
+
+  // Fence state per middle element
+  int    fence_since [MAX_MIDDLE];
+  bit    fenced_empty[MAX_MIDDLE];
+  int    pairs_paths [int][int];
+
+  function automatic int dom_key(fmsg_c m);
+    return ((m.src * NUM_CLASSES + m.cls) * P + m.dst) * 16 + m.domain;
+  endfunction
+
+  function automatic int order_key(fmsg_c m);
+    return ((m.src * NUM_CLASSES + m.cls) * P + m.dst) * NUM_PATHS + m.path;
+  endfunction
+
+  function automatic int middle_of(int path);
+    return path % E;
+  endfunction
+
+  function automatic void reset_model();
+    for (int p = 0; p < P; p++) begin
+      in_cur[p] = null;
+      queued[p] = 0;
+      out_open[p] = null;
+      dn_shared[p] = shared_size();
+      for (int v = 0; v < NUM_VCS; v++) begin
+        dn_res[p][v] = reserve_of(v);
+        dn_charged[p][v] = 0;
+        dn_leave[p][v].delete();
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        dn_hold[p][c] = 1'b0;
+        for (int o = 0; o < P; o++) voq[p][c][o].delete();
+      end
+    end
+    for (int m = 0; m < MAX_MIDDLE; m++) begin
+      fence_since[m] = -1;
+      fenced_empty[m] = 1'b0;
+    end
+    last_flit = 0;
+  endfunction
+
+  // New message from input i to egress o
+  function automatic fmsg_c make_msg(int i, int c, int o, int len = -1);
+    fmsg_c m = new;
+    hdr_t  h = '0;
+    flit_t f;
+    int    ops[$];
+    case (c)
+      CLS_REQ: ops = '{0, 1, 2, 3};
+      CLS_SNP: ops = '{8, 9, 10, 11};
+      CLS_RSP: ops = '{16, 17, 18, 19, 20, 21, 22};
+      default: ops = '{24, 25, 26, 27, 28, 29};
+    endcase
+    m.id = msg_count++;
+    m.src = i;
+    m.dst = o;
+    m.cls = c;
+    m.len = (len >= 0) ? len : ((c == CLS_DAT) ? 1 + urand(MAX_PAYLOAD_FLITS) : 0);
+    m.ordered = (c == CLS_REQ || c == CLS_DAT) && chance(p_ordered);
+    m.domain = urand(4);
+    m.domain_vc = m.domain % VCS_PER_CLASS;
+    m.born = cyc;
+    m.head_since = -1;
+    m.grant = -1;
+    m.path = -1;
+    m.sent = 0;
+    m.head_out = -1;
+    m.got = 0;
+    h.opcode = opcode_e'(ops[urand(ops.size())]);
+    h.dst_id = NODE_W'(urand(62));
+    h.src_id = NODE_W'(urand(62));
+    h.txn_id = TXN_W'(rnd32());
+    h.addr = {rnd32(), rnd32()};
+    h.len = LEN_W'(m.len);
+    h.ordered = m.ordered;
+    h.domain = DOMAIN_W'(m.domain);
+    f = rand_flit();
+    f[HDR_W-1:0] = h;
+    f[HDR_W+:32] = m.id;
+    f[HDR_W+32+:16] = ID_MARK;
+    m.flit.push_back(f);
+    for (int k = 1; k <= m.len; k++) begin
+      f = rand_flit();
+      f[31:0] = m.id;
+      f[39:32] = 8'(k);
+      m.flit.push_back(f);
+    end
+    by_id[m.id] = m;
+    return m;
+  endfunction
+
+  function automatic void send(fmsg_c m);
+    voq[m.src][m.cls][m.dst].push_back(m);
+    queued[m.src]++;
+  endfunction
+
+  // Heads offered this cycle, as the ingress registers them
+  function automatic void drive_heads();
+    for (int i = 0; i < P; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int o = 0; o < P; o++) begin
+          fmsg_c m;
+          int    key;
+          if (voq[i][c][o].size() == 0) begin
+            if (alloc_req[i][c][o].valid) alloc_req[i][c][o] = '0;
+            continue;
+          end
+          alloc_req[i][c][o] = '0;
+          m = voq[i][c][o][0];
+          if (m.head_since < 0) m.head_since = cyc;
+          alloc_req[i][c][o].valid = 1'b1;
+          alloc_req[i][c][o].aged = age_limit != 0 &&
+              cyc - m.head_since >= int'(age_limit) * TICK_CYCLES;
+          alloc_req[i][c][o].ordered = m.ordered;
+          alloc_req[i][c][o].vc = m.ordered ? VC_W'(m.domain_vc) : '0;
+          alloc_req[i][c][o].len = LEN_W'(m.len);
+          if (m.ordered) begin
+            key = dom_key(m);
+            if (dom_live.exists(key) && dom_live[key] > 0) begin
+              alloc_req[i][c][o].pinned = 1'b1;
+              alloc_req[i][c][o].path = PATH_W'(dom_path[key]);
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Grants of this cycle: pop the head, stream it from the next cycle
+  task automatic take_grants();
+    for (int i = 0; i < P; i++) begin
+      alloc_gnt_t g = alloc_gnt[i];
+      fmsg_c      m;
+      int         c;
+      int         o;
+      int         mid;
+      int         key;
+      if (g.valid !== 1'b1) continue;
+      if ($isunknown(g)) begin
+        fail($sformatf("input %0d: unknown grant %p", i, g));
+        continue;
+      end
+      c = int'(g.cls);
+      o = int'(g.port);
+      if (o >= P || voq[i][c][o].size() == 0) begin
+        fail($sformatf("input %0d granted class %0d to egress %0d with no head there", i, c, o));
+        continue;
+      end
+      if (in_cur[i] != null && in_cur[i].sent <= in_cur[i].len) begin
+        fail($sformatf("input %0d granted while message %0d still streams", i, in_cur[i].id));
+        continue;
+      end
+      m = voq[i][c][o].pop_front();
+      queued[i]--;
+      if (int'(g.vc) >= VCS_PER_CLASS) fail($sformatf("input %0d: grant on VC %0d beyond the build", i, g.vc));
+      if (m.ordered && int'(g.vc) != m.domain_vc) begin
+        fail($sformatf("ordered message %0d granted VC %0d, its domain's VC is %0d", m.id, g.vc,
+                       m.domain_vc));
+      end
+      m.grant = cyc;
+      m.path = int'(g.path);
+      m.gnt_vc = int'(g.vc);
+      mid = middle_of(m.path);
+      if (alloc_req[i][c][o].pinned) begin
+        cover_hit("pinned_grant");
+        if (m.path != int'(alloc_req[i][c][o].path)) begin
+          fail($sformatf("pinned message %0d granted path %0d, pinned to %0d", m.id, m.path,
+                         alloc_req[i][c][o].path));
+        end
+      end
+      if (fence_since[mid] >= 0 && cyc >= fence_since[mid] + FENCE_GRANT_DELAY) begin
+        fail($sformatf("message %0d granted path %0d through middle %0d, fenced since cycle %0d",
+                       m.id, m.path, mid, fence_since[mid]));
+      end
+      if (fence != '0) cover_hit("grant_while_fenced");
+      if (m.ordered) begin
+        key = dom_key(m);
+        if (!dom_live.exists(key)) dom_live[key] = 0;
+        dom_live[key]++;
+        dom_path[key] = m.path;
+      end
+      grant_q[order_key(m)].push_back(m.id);
+      pairs_paths[m.src*P+m.dst][m.path] = 1;
+      in_cur[i] = m;
+    end
+  endtask
+
+  // Ingress streaming, one flit per cycle from the cycle after the grant
+  function automatic void drive_inputs();
+    for (int i = 0; i < P; i++) begin
+      fmsg_c m = in_cur[i];
+      int    k;
+      in_meta[i] = '0;
+      in_data[i] = rand_flit();
+      if (m == null || m.sent > m.len) continue;
+      k = m.sent;
+      in_meta[i].valid = 1'b1;
+      in_meta[i].src_port = PORT_W'(m.src);
+      in_meta[i].dst_port = PORT_W'(m.dst);
+      in_meta[i].cls = cls_e'(m.cls);
+      in_meta[i].vc = VC_W'(m.gnt_vc);
+      in_meta[i].head = (k == 0);
+      in_meta[i].last = (k == m.len);
+      in_data[i] = m.flit[k];
+      m.sent++;
+    end
+  endfunction
+
+  // Egress buffers: flits leave after a random delay unless their class is
+  // held, one credit per cycle
+  function automatic void drive_credits();
+    for (int o = 0; o < P; o++) begin
+      int cands[$];
+      int v;
+      buf_crd[o] = '0;
+      for (v = 0; v < NUM_VCS; v++) begin
+        if (dn_hold[o][v/VCS_PER_CLASS]) continue;
+        if (dn_leave[o][v].size() != 0 && dn_leave[o][v][0] <= cyc) cands.push_back(v);
+      end
+      if (cands.size() == 0) continue;
+      v = cands[urand(cands.size())];
+      void'(dn_leave[o][v].pop_front());
+      if (dn_charged[o][v] > 0) begin
+        dn_charged[o][v]--;
+        dn_shared[o]++;
+      end else begin
+        dn_res[o][v]++;
+      end
+      buf_crd[o].valid = 1'b1;
+      buf_crd[o].cls = cls_e'(v / VCS_PER_CLASS);
+      buf_crd[o].vc = VC_W'(v % VCS_PER_CLASS);
+    end
+  endfunction
+
+  // Outputs: whole messages on consecutive cycles, on credit, in order per
+  // path, with their data
+  task automatic check_outputs();
+    for (int o = 0; o < P; o++) begin
+      fab_meta_t mt = out_meta[o];
+      fmsg_c     m;
+      int        v;
+      int        id;
+      if (mt.valid === 1'b0) begin
+        if (out_open[o] != null) begin
+          fail($sformatf("egress %0d: gap inside message %0d after flit %0d", o, out_open[o].id,
+                         out_open[o].got));
+          out_open[o] = null;
+        end
+        continue;
+      end
+      if ($isunknown(mt)) begin
+        fail($sformatf("egress %0d: unknown meta %p", o, mt));
+        continue;
+      end
+      if (int'(mt.vc) >= VCS_PER_CLASS) begin
+        fail($sformatf("egress %0d: VC %0d beyond the build", o, mt.vc));
+        continue;
+      end
+      v = int'(mt.cls) * VCS_PER_CLASS + int'(mt.vc);
+      last_flit = cyc;
+
+      if (mt.head) begin
+        int usable;
+        if (out_open[o] != null) fail($sformatf("egress %0d: header inside message %0d", o, out_open[o].id));
+        if (out_data[o][HDR_W+32+:16] != ID_MARK || !by_id.exists(int'(out_data[o][HDR_W+:32]))) begin
+          fail($sformatf("egress %0d: header of no message sent: %h", o, out_data[o]));
+          out_open[o] = null;
+          continue;
+        end
+        id = int'(out_data[o][HDR_W+:32]);
+        m = by_id[id];
+        if (m.head_out >= 0) begin
+          fail($sformatf("egress %0d: message %0d delivered twice", o, id));
+          continue;
+        end
+        if (m.grant < 0) begin
+          fail($sformatf("egress %0d: message %0d delivered before its grant", o, id));
+          continue;
+        end
+        if (m.dst != o) fail($sformatf("message %0d for egress %0d left on egress %0d", id, m.dst, o));
+        if (int'(mt.cls) != m.cls) fail($sformatf("message %0d of class %0d left on class %0d", id, m.cls, mt.cls));
+        // Messages of one input, class and egress on one path leave in
+        // grant order
+        begin
+          int key = order_key(m);
+          if (grant_q[key][0] != id) begin
+            fail($sformatf("message %0d (grant %0d) overtook message %0d from input %0d class %0d to egress %0d on path %0d",
+                           id, m.grant, grant_q[key][0], m.src, m.cls, m.dst, m.path));
+            for (int k = 0; k < grant_q[key].size(); k++) begin
+              if (grant_q[key][k] == id) begin
+                grant_q[key].delete(k);
+                break;
+              end
+            end
+          end else begin
+            void'(grant_q[key].pop_front());
+          end
+        end
+        // Room in the egress buffer for the whole message, and requests
+        // leave the kept shared flits to the other classes
+        usable = dn_shared[o];
+        if (m.cls == CLS_REQ) usable = (usable > OUT_REQ_KEEP) ? usable - OUT_REQ_KEEP : 0;
+        if (dn_res[o][v] + usable < m.len + 1) begin
+          fail($sformatf("egress %0d: message %0d of class %0d, %0d flits, on VC %0d with room for %0d",
+                         o, id, m.cls, m.len + 1, v, dn_res[o][v] + usable));
+        end
+        if (m.ordered) begin
+          cover_hit("ordered_message");
+          if (int'(mt.vc) != m.domain_vc) begin
+            fail($sformatf("egress %0d: ordered message %0d left on VC %0d, its domain's VC is %0d",
+                           o, id, mt.vc, m.domain_vc));
+          end
+        end
+        if (check_other_classes && m.cls != CLS_REQ && !dn_hold[o][m.cls] &&
+            cyc - m.born > OTHER_CLASS_BOUND) begin
+          fail($sformatf("message %0d of class %0d from input %0d to egress %0d took %0d cycles while requests were held",
+                         id, m.cls, m.src, o, cyc - m.born));
+        end
+        m.head_out = cyc;
+        m.out_vc = int'(mt.vc);
+        out_open[o] = m;
+        if (m.len > 0) cover_hit("multi_flit_message");
+      end
+
+      m = out_open[o];
+      if (m == null) begin
+        fail($sformatf("egress %0d: payload flit with no open message", o));
+        continue;
+      end
+      if (int'(mt.vc) != m.out_vc || int'(mt.cls) != m.cls) begin
+        fail($sformatf("egress %0d: flit %0d of message %0d on VC %0d.%0d, header on %0d.%0d", o,
+                       m.got, m.id, mt.cls, mt.vc, m.cls, m.out_vc));
+      end
+      if (mt.head != (m.got == 0) || mt.last != (m.got == m.len)) begin
+        fail($sformatf("egress %0d: flit %0d of %0d-flit message %0d has head %0d last %0d", o,
+                       m.got, m.len + 1, m.id, mt.head, mt.last));
+      end
+      if (int'(mt.src_port) != m.src || int'(mt.dst_port) != m.dst) begin
+        fail($sformatf("egress %0d: message %0d ports %0d->%0d, sent as %0d->%0d", o, m.id,
+                       mt.src_port, mt.dst_port, m.src, m.dst));
+      end
+      if (out_data[o] !== m.flit[m.got]) begin
+        fail($sformatf("egress %0d: flit %0d of message %0d data differs", o, m.got, m.id));
+      end
+      if (dn_res[o][v] > 0) begin
+        dn_res[o][v]--;
+      end else begin
+        dn_shared[o]--;
+        dn_charged[o][v]++;
+      end
+      if (dn_shared[o] < 0) fail($sformatf("egress %0d: buffer overrun on VC %0d", o, v));
+      dn_leave[o][v].push_back(cyc + 1 + (sink_lat > 0 ? urand(sink_lat + 1) : 0));
+      if (dn_hold[o][m.cls]) cover_hit("flit_into_held_class");
+      m.got++;
+      if (m.got == m.len + 1) begin
+        out_open[o] = null;
+        delivered++;
+        if (m.ordered) dom_live[dom_key(m)]--;
+        by_id.delete(m.id);
+      end
+    end
+  endtask
+
+  // Fence and empty bits
+  function automatic void set_fence(int mid, bit on);
+    if (on && !fence[mid]) begin
+      fence[mid] = 1'b1;
+      fence_since[mid] = cyc;
+      if (empty[mid] !== 1'b1) cover_hit("fence_with_flits_inside");
+    end else if (!on && fence[mid]) begin
+      fence[mid] = 1'b0;
+      fence_since[mid] = -1;
+      fenced_empty[mid] = 1'b0;
+    end
+  endfunction
+
+  // Cycle in which the last message granted through a middle before a
+  // cycle has left the fabric, or -1 while one is still inside
+  function automatic int middle_drained(int mid, int granted_before);
+    foreach (by_id[k]) begin
+      fmsg_c x = by_id[k];
+      if (x.grant >= 0 && x.grant < granted_before && middle_of(x.path) == mid && x.got <= x.len) return -1;
+    end
+    return cyc;
+  endfunction
+
+  function automatic void gen_traffic();
+    if (cyc >= traffic_cycles) return;
+    for (int i = 0; i < P; i++) begin
+      if (!chance(p_new) || queued[i] >= queue_cap) continue;
+      send(make_msg(i, urand(NUM_CLASSES), urand(P)));
+    end
+  endfunction
+
+  function automatic bit drained();
+    if (by_id.size() != 0) return 1'b0;
+    for (int p = 0; p < P; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) if (dn_leave[p][v].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every message delivered, every egress credit home, every middle empty
+  task automatic end_checks();
+    foreach (by_id[id]) begin
+      fail($sformatf("message %0d from input %0d class %0d to egress %0d not delivered (granted %0d, %0d of %0d flits out)",
+                     id, by_id[id].src, by_id[id].cls, by_id[id].dst, by_id[id].grant,
+                     by_id[id].got, by_id[id].len + 1));
+    end
+    for (int p = 0; p < P; p++) begin
+      if (dn_shared[p] != shared_size()) begin
+        fail($sformatf("egress %0d: shared room %0d of %0d", p, dn_shared[p], shared_size()));
+      end
+    end
+    for (int m = 0; m < E; m++) begin
+      if (empty[m] !== 1'b1) fail($sformatf("middle %0d not empty after the drain", m));
+    end
+  endtask
+
+  // One cycle of the bench: outputs of the last edge, then this cycle's
+  // inputs, then the grants they draw
+  task automatic step();
+    @(negedge clk);
+    check_outputs();
+    gen_traffic();
+    drive_inputs();
+    drive_heads();
+    drive_credits();
+    tick = (cyc % TICK_CYCLES) == 0;
+    #1;
+    take_grants();
+    cyc++;
+    if (cyc - last_flit > IDLE_LIMIT && by_id.size() != 0) begin
+      bit held = 1'b0;
+      for (int o = 0; o < P; o++) for (int c = 0; c < NUM_CLASSES; c++) held |= dn_hold[o][c];
+      if (!held) begin
+        fail($sformatf("no flit left the fabric for %0d cycles with %0d messages owed", IDLE_LIMIT,
+                       by_id.size()));
+        last_flit = cyc;
+      end
+    end
+  endtask
+
+  task automatic wait_drained(int limit);
+    int waited = 0;
+    while (!drained() && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (!drained()) fail($sformatf("not drained after %0d cycles, %0d messages owed", limit, by_id.size()));
+  endtask
+
+  // Empty bit of a fenced middle: by the bound, or soon after the last
+  // message that may have entered it has left
+  task automatic expect_fenced_empty(int mid);
+    int from = fence_since[mid];
+    int drained_at = -1;
+    int deadline;
+    while (drained_at < 0 && cyc < from + DRAIN_LIMIT) begin
+      step();
+      drained_at = middle_drained(mid, from + FENCE_GRANT_DELAY);
+    end
+    deadline = from + FENCE_EMPTY_BOUND;
+    if (drained_at >= 0 && drained_at + EMPTY_AFTER_DRAIN > deadline) deadline = drained_at + EMPTY_AFTER_DRAIN;
+    while (empty[mid] !== 1'b1 && cyc <= deadline) step();
+    if (empty[mid] !== 1'b1) begin
+      fail($sformatf("middle %0d fenced in cycle %0d still not empty at %0d (bound %0d)", mid,
+                     from, cyc, deadline));
+    end else begin
+      cover_hit("fenced_middle_emptied");
+    end
+  endtask
+
+  // Random traffic with fences set and cleared now and then
+  task automatic run_random();
+    while (cyc < traffic_cycles) begin
+      step();
+      if (fence_period != 0 && cyc % fence_period == fence_period / 2) begin
+        int mid = urand(E);
+        if (fence == '0) set_fence(mid, 1'b1);
+        else for (int m = 0; m < E; m++) set_fence(m, 1'b0);
+      end
+      // A fenced middle that is empty stays empty
+      for (int m = 0; m < E; m++) begin
+        if (fence_since[m] < 0) continue;
+        if (fenced_empty[m] && empty[m] !== 1'b1) begin
+          fail($sformatf("fenced middle %0d lost its empty bit", m));
+          fenced_empty[m] = 1'b0;
+        end else if (empty[m] === 1'b1 && cyc > fence_since[m] + 2) begin
+          fenced_empty[m] = 1'b1;
+          cover_hit("fenced_middle_empty");
+        end
+      end
+      if (cyc % 500 == 0) begin
+        for (int o = 0; o < P; o++) for (int c = 0; c < NUM_CLASSES; c++) dn_hold[o][c] = chance(40);
+      end
+    end
+    for (int m = 0; m < E; m++) set_fence(m, 1'b0);
+    for (int o = 0; o < P; o++) for (int c = 0; c < NUM_CLASSES; c++) dn_hold[o][c] = 1'b0;
+  endtask
+
+  // Every input to every egress in every class, unfenced and with each
+  // middle fenced, until every pair has taken all its paths
+  task automatic run_pairs();
+    int fewest;
+    int rounds = 0;
+    for (int phase = 0; phase <= E; phase++) begin
+      for (int m = 0; m < E; m++) set_fence(m, phase == m + 1);
+      for (int i = 0; i < P; i++) begin
+        for (int o = 0; o < P; o++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) send(make_msg(i, c, o, c == CLS_DAT ? 1 + (i + o) % 4 : 0));
+        end
+      end
+      wait_drained(DRAIN_LIMIT);
+    end
+    for (int m = 0; m < E; m++) set_fence(m, 1'b0);
+    do begin
+      fewest = NUM_PATHS;
+      for (int i = 0; i < P; i++) begin
+        for (int o = 0; o < P; o++) begin
+          int n = pairs_paths.exists(i * P + o) ? pairs_paths[i*P+o].size() : 0;
+          if (n < fewest) fewest = n;
+          if (n < NUM_PATHS) for (int c = 0; c < NUM_CLASSES; c++) send(make_msg(i, c, o));
+        end
+      end
+      if (fewest < NUM_PATHS) wait_drained(DRAIN_LIMIT);
+      rounds++;
+    end while (fewest < NUM_PATHS && rounds < 30);
+    $display("all pairs: every pair took at least %0d of its %0d paths after %0d rounds", fewest,
+             NUM_PATHS, rounds);
+    if (fewest < NUM_PATHS) fail($sformatf("a pair took only %0d of its %0d paths", fewest, NUM_PATHS));
+    else cover_hit("all_paths_taken");
+  endtask
+
+  // Each middle fenced while flits for a held egress class sit in it; new
+  // traffic keeps flowing around it, and its empty bit rises once the hold
+  // ends
+  task automatic run_fence();
+    for (int round = 0; round < E; round++) begin
+      int mid = round % E;
+      int target = urand(P);
+      int cls = (round % 2 == 0) ? CLS_REQ : CLS_DAT;
+      dn_hold[target][cls] = 1'b1;
+      for (int k = 0; k < 300; k++) begin
+        int i = urand(P);
+        send(make_msg(i, cls, target));
+        step();
+      end
+      set_fence(mid, 1'b1);
+      repeat (200) step();
+      if (empty[mid] === 1'b1) fail($sformatf("middle %0d empty while egress %0d holds class %0d", mid, target, cls));
+      dn_hold[target][cls] = 1'b0;
+      expect_fenced_empty(mid);
+      // Nothing enters it while fenced
+      repeat (100) begin
+        step();
+        if (empty[mid] !== 1'b1) begin
+          fail($sformatf("fenced middle %0d not empty in cycle %0d", mid, cyc));
+          break;
+        end
+      end
+      set_fence(mid, 1'b0);
+      wait_drained(DRAIN_LIMIT);
+    end
+  endtask
+
+  // Per-class backpressure at the egress: while an egress holds requests,
+  // snoops, responses and data to every egress keep moving
+  task automatic run_hold();
+    check_other_classes = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      int target = urand(P);
+      dn_hold[target][CLS_REQ] = 1'b1;
+      repeat (1200) begin
+        int i = urand(P);
+        if (queued[i] < queue_cap && chance(300)) send(make_msg(i, CLS_REQ, target));
+        step();
+      end
+      cover_hit("requests_held");
+      dn_hold[target][CLS_REQ] = 1'b0;
+      repeat (200) step();
+    end
+    check_other_classes = 1'b0;
+  endtask
+
+  task automatic configure();
+    p_new = 200;
+    traffic_cycles = 0;
+    queue_cap = 24;
+    sink_lat = 3;
+    p_ordered = 300;
+    fence_period = 0;
+    check_other_classes = 1'b0;
+    age_limit = 8'h10;
+    test_kind = test_name;
+    for (int k = test_name.len() - 1; k >= 0; k--) begin
+      if (test_name[k] == "_") begin
+        test_kind = test_name.substr(k + 1, test_name.len() - 1);
+        break;
+      end
+    end
+    case (test_kind)
+      "random": begin
+        traffic_cycles = 4000;
+        p_new = 350;
+        fence_period = 500;
+        required_covers = '{"multi_flit_message", "ordered_message", "pinned_grant",
+                           "grant_while_fenced", "fenced_middle_empty", "flit_into_held_class"};
+      end
+      "pairs": begin
+        p_ordered = 0;
+        required_covers = '{"all_paths_taken", "multi_flit_message", "grant_while_fenced"};
+      end
+      "fence": begin
+        p_ordered = 500;
+        sink_lat = 1;
+        required_covers = '{"fence_with_flits_inside", "fenced_middle_emptied", "pinned_grant"};
+      end
+      "hold": begin
+        traffic_cycles = 2800;
+        p_new = 150;
+        sink_lat = 1;
+        required_covers = '{"requests_held", "flit_into_held_class"};
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fab16_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    configure();
+    $display("%s: seed %0d, %0d ports, %0d middle elements, %0d VCs per class, %0d-bit flits",
+             test_name, seed, P, E, VCS_PER_CLASS, FLIT_W);
+
+    errors = 0;
+    msg_count = 0;
+    delivered = 0;
+    tick = 1'b0;
+    fence = '0;
+    for (int p = 0; p < P; p++) begin
+      in_meta[p] = '0;
+      in_data[p] = '0;
+      buf_crd[p] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < P; o++) alloc_req[p][c][o] = '0;
+    end
+    reset_model();
+    rst_n = 1'b0;
+    cyc = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_kind)
+      "random": run_random();
+      "pairs":  run_pairs();
+      "fence":  run_fence();
+      "hold":   run_hold();
+      default:  ;
+    endcase
+    while (cyc < traffic_cycles) step();
+    wait_drained(DRAIN_LIMIT);
+    repeat (EMPTY_AFTER_DRAIN) step();
+    end_checks();
+    finish_test();
+  end
+
+  initial begin
+    #(longint'(MAX_CYCLES) * 10);
+    fail("watchdog: cycle limit reached");
+    finish_test();
+  end
+
+endmodule
