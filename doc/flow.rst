@@ -30,7 +30,7 @@ Targets
      - ``build/test/``
    * - ``make coverage``
      - line, branch and cover-point coverage from the Verilator build of
-       MIN8 and two unit testbenches (``dv/README.rst``, Coverage)
+       MIN8 and three unit testbenches (``dv/README.rst``, Coverage)
      - ``build/cov/``
    * - ``make formal``
      - SymbiYosys proofs of units at small sizes (``dv/formal/README.rst``)

@@ -20,9 +20,9 @@ COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. Its filter is set here, so the
 # slices are measured whatever MIN8_SF_ENTRIES says. The 16-port multistage
-# build, which alone reaches the fabric's first stage and wiring, is about
-# 390 MB of C++ with coverage against about 140 MB for min8, so it joins only
-# with COV_FABRIC=1.
+# build is about 390 MB of C++ with coverage against about 140 MB for min8,
+# so it joins only with COV_FABRIC=1; the fabric testbench below reaches the
+# multistage fabric's files without it.
 COV_FABRIC ?= 0
 COV_BUILDS := min8 $(if $(filter 1,$(COV_FABRIC)),ms16)
 COV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 -GSF_ENTRIES=16384 \
@@ -35,12 +35,16 @@ COV_TESTS_min8 := $(shell awk '!/^\#/ && NF >= 3 && (NF == 3 || / min8( |$$)/) {
 COV_TESTS_ms16 := smoke fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs
 
 # Unit testbenches that reach what the top-level runs miss cheaply: the
-# fabric element, and the slice core's corner cases that its own testbench
-# forces. Each build is named, then its top, file list and parameters, and
-# its tests as name:seed, as in dv/unit/run_unit.sh.
-COV_UNITS := fab2 sf8
+# fabric element, the whole multistage fabric at 16 ports, which measures
+# its first stage and wiring and the fence cover point without the 16-port
+# build of the switch, and the slice core's corner cases that its own
+# testbench forces. Each build is named, then its top, file list and
+# parameters, and its tests as name:seed, as in dv/unit/run_unit.sh.
+COV_UNITS := fab2 fab16 sf8
 COV_UNIT_fab2 := csw_fab_elem_tb dv/unit/fab/fab.f -GVCS_PER_CLASS=2 -GFLIT_W=256
 COV_UNIT_TESTS_fab2 := random:71 stall:72 priority:73 latency:74 fair:75 reset:76
+COV_UNIT_fab16 := csw_fab_tb dv/unit/fab/fabric.f -GNUM_PORTS=16 -GVCS_PER_CLASS=1 -GFLIT_W=256
+COV_UNIT_TESTS_fab16 := random:301 pairs:302 fence:303 hold:304
 COV_UNIT_sf8 := csw_sf_tb dv/unit/sf/sf.f -GSLICE=2 -GFLIT_W=256 -GSF_ENTRIES=16384 -GNUM_AGENTS=4
 COV_UNIT_TESTS_sf8 := sweep:221 lookup:222 capacity:223 pending:224 count:225 evict:226 bcast:227 \
                       ecc:228 timeout:229 rate:230 pending_full:231 pipe:232 random:233
@@ -49,14 +53,12 @@ COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 
                   -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-# Cover points that every coverage run must hit. A middle element fenced
-# with flits inside is reached only by the multistage build, and the
-# multistage fabric's own files only by that build too, so without
-# COV_FABRIC=1 they are reported as not measured.
+# Cover points that every coverage run must hit. The fabric testbench
+# fences a middle element with flits inside.
 COV_REQUIRED := CapacityEvictionOwnSharer RouteWriteHitsPinnedDomain \
                 BackInvalidateWithRequestsFull SnoopCopyWaitsOnZeroCredit \
-                $(if $(filter 1,$(COV_FABRIC)),FenceMiddleWithFlits)
-COV_ELSEWHERE := $(if $(filter 1,$(COV_FABRIC)),,rtl/core/csw_fab.sv rtl/core/csw_fab_first.sv)
+                FenceMiddleWithFlits
+COV_ELSEWHERE :=
 
 cov_run = $(COV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1) +verilator+seed+@SEED@ \
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0) \

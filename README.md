@@ -89,7 +89,8 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.94 (0.31 reads) | 1 | `make dv-perf` (`perf_filter_rate`) |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
-| Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
+| Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches, before the whole-fabric testbench joined (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
+| Line and branch coverage of `csw_fab` and `csw_fab_first` by the whole-fabric testbench alone, and the fence cover point | 16-port fabric, 1 VC | 100% of lines (113), 100% of branches (52), `FenceMiddleWithFlits` hit | 90% each | the fabric testbench's runs of `make coverage` |
 | Same, with the 16-port multistage build (`COV_FABRIC=1`), outside CI | 8 ports and 16-port multistage | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage COV_FABRIC=1` |
 | Proofs of the units at small sizes | units | 7 of 7 proved, all unbounded | all | `make formal` |
 | Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` |
@@ -122,7 +123,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
 | Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
 | Filter rate | 0.94 pipeline passes per bank per cycle in the coherent build (0.95 on the test list's seed) and 0.99 in the 32-port corner, against one (known failures of `perf_filter_rate`). Each port offers one Lookup at a time, so a port whose slice queue is full cannot feed another slice. |
-| Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
+| Coverage | `make coverage` now runs the whole-fabric testbench, which measures `csw_fab` and `csw_fab_first` and hits the cover point of a middle element fenced with flits inside, but the whole target has not been run since it joined, so the CI figures above are from before. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
 | 16-port multistage `protected_pool` | 34.9 snoop, response and data flits per 40 cycles reach the blocked home, but 18 of the home's response-class completions wait past the test's 200 cycles, most of them before the middle elements, until the request hold ends; its data-class completions of the same cycles pass. Outside the CI subset of that build. |
 | Multistage blocking | requests held by a home that accepts none fill the shared part of the element buffers on their way and hold up requests to other homes; snoops, responses and data are not held up. `fab_blocked_home`, the rule of the interface specification (Performance), fails in pooling (0.37 request flits per cycle on one tx against 0.4) and passes in the 16-port multistage build (0.75), where the rule's 8 first requests per port do not fill those buffers. A probe in that build that kept 24 requests per port to the held home in the switch stopped request delivery to every other port for its 3,000 cycles. |
