@@ -714,6 +714,7 @@ module csw_fab_tb
   // middle fenced, until every pair has taken all its paths
   task automatic run_pairs();
     int fewest;
+    int lagging = 0;
     int rounds = 0;
     for (int phase = 0; phase <= E; phase++) begin
       for (int m = 0; m < E; m++) set_fence(m, phase == m + 1);
@@ -730,8 +731,13 @@ module csw_fab_tb
       for (int i = 0; i < P; i++) begin
         for (int o = 0; o < P; o++) begin
           int n = pairs_paths.exists(i * P + o) ? pairs_paths[i*P+o].size() : 0;
-          if (n < fewest) fewest = n;
-          if (n < NUM_PATHS) for (int c = 0; c < NUM_CLASSES; c++) send(make_msg(i, c, o));
+          if (n < fewest) begin
+            fewest = n;
+            lagging = i * P + o;
+          end
+          // A varying number of messages per round, so that the path
+          // pointers do not fall into a cycle that skips a path
+          if (n < NUM_PATHS) repeat (1 + urand(6)) send(make_msg(i, urand(NUM_CLASSES), o));
         end
       end
       if (fewest < NUM_PATHS) wait_drained(DRAIN_LIMIT);
@@ -739,7 +745,11 @@ module csw_fab_tb
     end while (fewest < NUM_PATHS && rounds < 30);
     $display("all pairs: every pair took at least %0d of its %0d paths after %0d rounds", fewest,
              NUM_PATHS, rounds);
-    if (fewest < NUM_PATHS) fail($sformatf("a pair took only %0d of its %0d paths", fewest, NUM_PATHS));
+    if (fewest < NUM_PATHS) begin
+      string taken = "";
+      foreach (pairs_paths[lagging][path]) taken = {taken, $sformatf(" %0d", path)};
+      fail($sformatf("input %0d to egress %0d took only paths%s", lagging / P, lagging % P, taken));
+    end
     else cover_hit("all_paths_taken");
   endtask
 
