@@ -90,7 +90,7 @@ DV_CI_TESTS_pooling := smoke multiflit random_heavy credit_relink err_unroutable
 DV_CI_TESTS_max32 := multiflit random_heavy reset_mid order_full err_unroutable fab_fence_each \
                      coh_flows
 DV_CI_TESTS_ms16 := smoke multiflit order_pin fab_fence_regs fab_fence_each fab_fence_stuck \
-                    fab_all_pairs perf_latency
+                    fab_all_pairs fab_blocked_home perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 
 .PHONY: dv-test-full
