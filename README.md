@@ -86,6 +86,8 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Same | 16 ports, multistage | 85.1% | none set | `make dv-perf` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9% | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.4% (67.2% against 83.6%) | at least 70% | `make dv-perf` |
+| Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request, uniform requests at the full rx rate | pooling | 0.37 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home SEED=46 BUILD=pooling` |
+| Same | 16 ports, multistage | 0.75 | at least 0.4 | `make top-test TEST=fab_blocked_home SEED=46 BUILD=ms16` |
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.94 (0.31 reads) | 1 | `make dv-perf` (`perf_filter_rate`) |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
