@@ -91,11 +91,11 @@ DV_CI_TESTS_coherent := smoke reg_access multiflit random_heavy credit_relink er
                         coh_ecc perf_filter_rate
 DV_CI_TESTS_pooling := multiflit random_heavy credit_relink reset_mid link_reset perf_latency \
                        perf_throughput order_pin order_full protected_pool fab_fence_each \
-                       fab_fence_stuck fab_all_pairs perf_fenced
+                       fab_fence_stuck fab_all_pairs fab_blocked_home perf_fenced
 DV_CI_TESTS_max32 := multiflit random_heavy reset_mid order_full protected_pool fab_fence_each \
                      coh_flows
 DV_CI_TESTS_ms16 := smoke multiflit order_pin link_reset protected_pool fab_fence_regs \
-                    fab_fence_each fab_fence_stuck fab_all_pairs perf_latency
+                    fab_fence_each fab_fence_stuck fab_all_pairs fab_blocked_home perf_latency
 DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 
 .PHONY: dv-test-full
