@@ -27,6 +27,7 @@ rtl/core/csw_ingress_decode.sv
 rtl/core/csw_ingress_err.sv
 rtl/core/csw_ingress_coh.sv
 rtl/core/csw_ingress_rx.sv
+rtl/core/csw_ingress_buf.sv
 rtl/core/csw_ingress_voq.sv
 rtl/core/csw_order.sv
 rtl/core/csw_order_queue.sv

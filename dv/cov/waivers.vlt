@@ -28,10 +28,10 @@ coverage_off -file "rtl/prim/csw_prio_arb.sv" -lines 57-72
 coverage_off -file "rtl/core/csw_sf_bank.sv" -lines 153-187
 
 // Case arms that return from a function. Verilator 5.052 counts no such arm,
-// even when the function runs (seen in a small example too). The operation
-// kinds reach all three groups in every coherent test, and err_malformed
+// even when the function runs (seen in a small example too). Snoops and the
+// other kinds reach both groups in every coherent test, and err_malformed
 // sends opcodes outside the table.
-coverage_off -file "rtl/core/csw_coh_net.sv" -lines 66-68
+coverage_off -file "rtl/core/csw_coh_net.sv" -lines 70-71
 coverage_off -file "rtl/core/csw_ingress_decode.sv" -lines 42-44
 
 // Packages: Verilator places no coverage points in a package, so their

@@ -2,11 +2,13 @@
 //
 // Every slice has three operation queues (updates, snoops, Lookups), each
 // filled by a round-robin arbiter over the ports, so a full Lookup queue never
-// holds up the other two. Completes made from the egress departures wait in a
-// small queue per port and compete for the update queues beside the ports,
-// and a port whose queue fills holds its tx until the queue drains. Releases
-// from the slices set a bit per (port, generation, slot), and each port takes
-// one of its bits per cycle, so releases that meet are never lost.
+// holds up the other two. A port offers its Lookups on one output per slice,
+// so a slice whose Lookup queue is full holds up no Lookup to another slice.
+// Completes made from the egress departures wait in a small queue per port
+// and compete for the update queues beside the ports, and a port whose queue
+// fills holds its tx until the queue drains. Releases from the slices set a
+// bit per (port, generation, slot), and each port takes one of its bits per
+// cycle, so releases that meet are never lost.
 `include "csw_assert.svh"
 
 module csw_coh_net
@@ -22,8 +24,10 @@ module csw_coh_net
     input logic rst_ni,
 
     // Ports
-    input  coh_op_t           op_i      [NUM_PORTS],
-    output logic              op_ready_o[NUM_PORTS],
+    input  coh_op_t                  op_i          [NUM_PORTS],
+    output logic                     op_ready_o    [NUM_PORTS],
+    input  coh_op_t                  op_lkp_i      [NUM_PORTS][NUM_SLICES],
+    output logic    [NUM_SLICES-1:0] op_lkp_ready_o[NUM_PORTS],
     input  depart_t           depart_i  [NUM_PORTS],
     output logic              cmp_hold_o[NUM_PORTS],
     output coh_rel_t          rel_o     [NUM_PORTS],
@@ -64,9 +68,8 @@ module csw_coh_net
 
   function automatic int unsigned group_of(cop_e kind);
     case (kind)
-      COP_LOOKUP: return GRP_LKP;
-      COP_SNOOP:  return GRP_SNP;
-      default:    return GRP_UPD;
+      COP_SNOOP: return GRP_SNP;
+      default:   return GRP_UPD;
     endcase
   endfunction
 
@@ -187,8 +190,12 @@ module csw_coh_net
 
       // Port requests, and the Completes beside them in the update group
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-        assign req[p] = room && op_i[p].valid && op_i[p].hdr.addr[SLICE_W-1:0] == SLICE_W'(s) &&
-            group_of(op_i[p].kind) == g;
+        if (g == GRP_LKP) begin : g_lkp_req
+          assign req[p] = room && op_lkp_i[p][s].valid;
+        end else begin : g_op_req
+          assign req[p] = room && op_i[p].valid && op_i[p].hdr.addr[SLICE_W-1:0] == SLICE_W'(s) &&
+              group_of(op_i[p].kind) == g;
+        end
         if (g == GRP_UPD) begin : g_cmp_req
           assign req[NUM_PORTS+p] = room && cmp_valid[p] &&
               cmp_head[p].addr[SLICE_W-1:0] == SLICE_W'(s);
@@ -215,7 +222,11 @@ module csw_coh_net
       always_comb begin
         push_op = '0;
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          push_op |= gnt[p] ? op_i[p] : '0;
+          if (g == GRP_LKP) begin
+            push_op |= gnt[p] ? op_lkp_i[p][s] : '0;
+          end else begin
+            push_op |= gnt[p] ? op_i[p] : '0;
+          end
         end
         if (g == GRP_UPD) begin
           for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -267,9 +278,8 @@ module csw_coh_net
       cmp_pop[p] = 1'b0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         cmp_pop[p] |= cmp_gnt[s][p];
-        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-          op_ready_o[p] |= port_gnt[s][g][p];
-        end
+        op_ready_o[p] |= port_gnt[s][GRP_UPD][p] || port_gnt[s][GRP_SNP][p];
+        op_lkp_ready_o[p][s] = port_gnt[s][GRP_LKP][p];
       end
     end
   end
@@ -407,11 +417,10 @@ module csw_coh_net
     assign ready = op_ready_o[p];
 
 `ifndef SYNTHESIS
-    // A Lookup that waits may be replaced by another kind, the rest are held.
-    // The offer of the last cycle is kept in a register of our own per
-    // port, because Verilator 5.052 gives a $past or $stable inside a
-    // generate loop one register for all iterations, so every port was
-    // compared with the offer of another.
+    // Every offer is held until it is taken. The offer of the last cycle is
+    // kept in a register of our own per port, because Verilator 5.052 gives
+    // a $past or $stable inside a generate loop one register for all
+    // iterations, so every port was compared with the offer of another.
     logic held_q;
     coh_op_t held_op_q;
 
@@ -420,7 +429,7 @@ module csw_coh_net
         held_q    <= 1'b0;
         held_op_q <= '0;
       end else begin
-        held_q    <= op.valid && op.kind != COP_LOOKUP && !ready;
+        held_q    <= op.valid && !ready;
         held_op_q <= op;
       end
     end
@@ -428,6 +437,34 @@ module csw_coh_net
     `CSW_ASSERT(OpHeld, held_q |-> op.valid && op == held_op_q)
 `endif
     `CSW_ASSERT(OpKnown, op.valid |-> !$isunknown(op))
+    `CSW_ASSERT(OpNotLookup, op.valid |-> op.kind != COP_LOOKUP)
+
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lkp_check
+      coh_op_t lkp;
+      logic lkp_ready;
+      assign lkp = op_lkp_i[p][s];
+      assign lkp_ready = op_lkp_ready_o[p][s];
+
+`ifndef SYNTHESIS
+      logic lkp_held_q;
+      coh_op_t lkp_held_op_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          lkp_held_q    <= 1'b0;
+          lkp_held_op_q <= '0;
+        end else begin
+          lkp_held_q    <= lkp.valid && !lkp_ready;
+          lkp_held_op_q <= lkp;
+        end
+      end
+
+      `CSW_ASSERT(LookupHeld, lkp_held_q |-> lkp.valid && lkp == lkp_held_op_q)
+`endif
+      `CSW_ASSERT(LookupKnown, lkp.valid |-> !$isunknown(lkp))
+      `CSW_ASSERT(LookupOfSlice, lkp.valid |-> lkp.kind == COP_LOOKUP &&
+                  lkp.hdr.addr[SLICE_W-1:0] == SLICE_W'(s))
+    end
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check

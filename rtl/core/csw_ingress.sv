@@ -45,6 +45,8 @@ module csw_ingress
     output logic                      rx_flit_o,
     output coh_op_t                   coh_op_o,
     input  logic                      coh_op_ready_i,
+    output coh_op_t                   coh_lkp_o     [   NUM_SLICES],
+    input  logic      [NUM_SLICES-1:0] coh_lkp_ready_i,
     input  coh_rel_t                  coh_rel_i
 );
 
@@ -199,66 +201,19 @@ module csw_ingress
       .rx_crd_o      (rx_crd_o)
   );
 
-  // Buffer slots. The slot of the next stored flit is picked a cycle ahead
-  // from the registered free mask, so that the many per-slot writes start at
-  // a flop. A slot freed in this cycle can be picked from the next one.
-
-  logic [IBUF_DEPTH-1:0] free_d, free_q;
-  logic [IBUF_DEPTH-1:0] open_d, open_q;
-  logic [IBUF_DEPTH-1:0] pick_gnt, spare_gnt, alloc_vec;
-  logic [IBUF_PTR_W-1:0] pick_slot, spare_slot;
-  logic pick_any, spare_any;
-  logic [IBUF_PTR_W-1:0] alloc_slot_q, alloc_slot;
-  logic alloc_any_q, alloc_any;
+  logic [IBUF_PTR_W-1:0] alloc_slot;
   logic store;
 
-  always_comb begin
-    alloc_vec = '0;
-    alloc_vec[alloc_slot_q] = 1'b1;
-  end
-
-  csw_prio_arb #(
-      .N(IBUF_DEPTH)
-  ) u_alloc_pick (
-      .req_i(free_q),
-      .gnt_o(pick_gnt),
-      .idx_o(pick_slot),
-      .any_o(pick_any)
-  );
-
-  csw_prio_arb #(
-      .N(IBUF_DEPTH)
-  ) u_alloc_spare (
-      .req_i(free_q & ~alloc_vec),
-      .gnt_o(spare_gnt),
-      .idx_o(spare_slot),
-      .any_o(spare_any)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_slot_q <= '0;
-      alloc_any_q  <= 1'b1;
-    end else begin
-      alloc_slot_q <= store ? spare_slot : pick_slot;
-      alloc_any_q  <= store ? spare_any : pick_any;
-    end
-  end
-
-  assign alloc_slot = alloc_slot_q;
-  assign alloc_any  = alloc_any_q;
-
-  logic [IBUF_PTR_W-1:0] flit_next_q[IBUF_DEPTH];
-  logic [IBUF_PTR_W-1:0] msg_next_q[IBUF_DEPTH];
-  logic [LEN_W-1:0] msg_len_q[IBUF_DEPTH];
-  logic msg_ordered_q[IBUF_DEPTH];
-  logic [VC_W-1:0] msg_vc_q[IBUF_DEPTH];
-  logic [ORDER_IDX_W-1:0] msg_entry_q[IBUF_DEPTH];
-  logic [DOMAIN_W-1:0] msg_domain_q[IBUF_DEPTH];
-  logic [NODE_W-1:0] msg_dst_id_q[IBUF_DEPTH];
-  logic [VOQ_W-1:0] msg_voq_q[IBUF_DEPTH];
-  logic msg_lookup_q[IBUF_DEPTH];
-  logic [VC_IDX_W-1:0] slot_vc_q[IBUF_DEPTH];
+  logic [IBUF_PTR_W-1:0] flit_next[IBUF_DEPTH];
+  logic [IBUF_PTR_W-1:0] msg_next[IBUF_DEPTH];
+  logic [LEN_W-1:0] msg_len[IBUF_DEPTH];
+  logic msg_ordered[IBUF_DEPTH];
+  logic [VC_W-1:0] msg_vc[IBUF_DEPTH];
+  logic [ORDER_IDX_W-1:0] msg_entry[IBUF_DEPTH];
+  logic [DOMAIN_W-1:0] msg_domain[IBUF_DEPTH];
+  logic [NODE_W-1:0] msg_dst_id[IBUF_DEPTH];
+  logic [VOQ_W-1:0] msg_voq[IBUF_DEPTH];
+  logic msg_lookup[IBUF_DEPTH];
 
   // Receive side
 
@@ -351,42 +306,6 @@ module csw_ingress
       .idle_o         (rx_idle)
   );
 
-  // Buffer write
-
-  logic [FLIT_W-1:0] store_data;
-  hdr_t store_hdr;
-
-  always_comb begin
-    store_hdr = hdr;
-    if (store_poison) begin
-      store_hdr.opcode = OP_DATA_ERR;
-      store_hdr.status = ST_POISON;
-    end
-    store_data = rx_data_q;
-    if (store_head) begin
-      store_data[HDR_W-1:0] = store_hdr;
-    end
-    if (store_zero) begin
-      store_data = '0;
-    end
-  end
-
-  logic ram_re;
-  logic [IBUF_PTR_W-1:0] ram_raddr;
-
-  csw_ram_1r1w #(
-      .DEPTH(IBUF_DEPTH),
-      .WIDTH(FLIT_W)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (store),
-      .waddr_i(alloc_slot),
-      .wdata_i(store_data),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(fab_data_o)
-  );
-
   csw_order_route #(
       .NUM_PORTS(NUM_PORTS),
       .PORT_ID  (PORT_ID),
@@ -418,12 +337,12 @@ module csw_ingress
       .wait_dst_id_i     (app_dst_id),
       .wait_len_i        (app_len),
       .wait_vc_i         (app_vc),
-      .msg_next_i        (msg_next_q),
-      .msg_domain_i      (msg_domain_q),
-      .msg_dst_id_i      (msg_dst_id_q),
-      .msg_len_i         (msg_len_q),
-      .msg_vc_i          (msg_vc_q),
-      .msg_lookup_i      (msg_lookup_q),
+      .msg_next_i        (msg_next),
+      .msg_domain_i      (msg_domain),
+      .msg_dst_id_i      (msg_dst_id),
+      .msg_len_i         (msg_len),
+      .msg_vc_i          (msg_vc),
+      .msg_lookup_i      (msg_lookup),
       .next_we_o         (wait_next_we),
       .next_idx_o        (wait_next_idx),
       .next_val_o        (wait_next_val),
@@ -441,8 +360,8 @@ module csw_ingress
       .wait_valid_o      (wait_valid),
       .route_table_i     (route_table_i),
       .egr_credit_i      (egr_credit_i),
-      .held_clear_i      (coh_link_valid && msg_ordered_q[coh_link_slot]),
-      .held_clear_idx_i  (msg_entry_q[coh_link_slot]),
+      .held_clear_i      (coh_link_valid && msg_ordered[coh_link_slot]),
+      .held_clear_idx_i  (msg_entry[coh_link_slot]),
       .discard_valid_i   (tmo_valid && tmo_ordered),
       .discard_idx_i     (tmo_entry),
       .gnt_valid_i       (alloc_gnt_i.valid && gnt_ordered),
@@ -470,12 +389,12 @@ module csw_ingress
   always_comb begin
     if (coh_link_valid) begin
       voq_app_valid[WAIT_PORT] = 1'b1;
-      voq_app_voq[WAIT_PORT] = msg_voq_q[coh_link_slot];
+      voq_app_voq[WAIT_PORT] = msg_voq[coh_link_slot];
       voq_app_slot[WAIT_PORT] = coh_link_slot;
-      voq_app_len[WAIT_PORT] = msg_len_q[coh_link_slot];
-      voq_app_ordered[WAIT_PORT] = msg_ordered_q[coh_link_slot];
-      voq_app_vc[WAIT_PORT] = msg_vc_q[coh_link_slot];
-      voq_app_entry[WAIT_PORT] = msg_entry_q[coh_link_slot];
+      voq_app_len[WAIT_PORT] = msg_len[coh_link_slot];
+      voq_app_ordered[WAIT_PORT] = msg_ordered[coh_link_slot];
+      voq_app_vc[WAIT_PORT] = msg_vc[coh_link_slot];
+      voq_app_entry[WAIT_PORT] = msg_entry[coh_link_slot];
     end else begin
       voq_app_valid[WAIT_PORT] = rel_link;
       voq_app_voq[WAIT_PORT] = rel_voq;
@@ -533,11 +452,11 @@ module csw_ingress
       .app_ordered_i (voq_app_ordered),
       .app_vc_i      (voq_app_vc),
       .app_entry_i   (voq_app_entry),
-      .msg_next_i    (msg_next_q),
-      .msg_len_i     (msg_len_q),
-      .msg_ordered_i (msg_ordered_q),
-      .msg_vc_i      (msg_vc_q),
-      .msg_entry_i   (msg_entry_q),
+      .msg_next_i    (msg_next),
+      .msg_len_i     (msg_len),
+      .msg_ordered_i (msg_ordered),
+      .msg_vc_i      (msg_vc),
+      .msg_entry_i   (msg_entry),
       .next_we_o     (voq_next_we),
       .next_idx_o    (voq_next_idx),
       .next_val_o    (voq_next_val),
@@ -577,9 +496,9 @@ module csw_ingress
       .rx_job_log_i   (!job_valid),
       .tmo_job_valid_i(tmo_valid),
       .tmo_job_slot_i (tmo_slot),
-      .msg_next_i     (msg_next_q),
-      .flit_next_i    (flit_next_q),
-      .msg_len_i      (msg_len_q),
+      .msg_next_i     (msg_next),
+      .flit_next_i    (flit_next),
+      .msg_len_i      (msg_len),
       .next_we_o      (err_next_we),
       .next_idx_o     (err_next_idx),
       .next_val_o     (err_next_val),
@@ -592,62 +511,83 @@ module csw_ingress
       .busy_o         (err_busy)
   );
 
-  // Fabric read, one flit per cycle from the grant on
-
-  logic rd_valid_q, rd_head_q;
-  logic [IBUF_PTR_W-1:0] rd_slot_q;
-  logic [LEN_W-1:0] rd_left_q;
-  logic [PORT_W-1:0] rd_port_q;
-  cls_e rd_cls_q;
-  logic [VC_W-1:0] rd_vc_q;
-  logic rd_more;
-
-  assign rd_more = rd_valid_q && rd_left_q != '0;
-  assign ram_re = alloc_gnt_i.valid || rd_more;
-  assign ram_raddr = alloc_gnt_i.valid ? gnt_slot : flit_next_q[rd_slot_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_head_q <= 1'b0;
-      rd_slot_q <= '0;
-      rd_left_q <= '0;
-      rd_port_q <= '0;
-      rd_cls_q <= CLS_REQ;
-      rd_vc_q <= '0;
-    end else if (alloc_gnt_i.valid) begin
-      rd_valid_q <= 1'b1;
-      rd_head_q <= 1'b1;
-      rd_slot_q <= gnt_slot;
-      rd_left_q <= gnt_len;
-      rd_port_q <= alloc_gnt_i.port;
-      rd_cls_q <= alloc_gnt_i.cls;
-      rd_vc_q <= alloc_gnt_i.vc;
-    end else if (rd_more) begin
-      rd_head_q <= 1'b0;
-      rd_slot_q <= flit_next_q[rd_slot_q];
-      rd_left_q <= rd_left_q - 1'b1;
-    end else begin
-      rd_valid_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    fab_meta_o = '0;
-    fab_meta_o.valid = rd_valid_q;
-    fab_meta_o.src_port = PORT_W'(PORT_ID);
-    fab_meta_o.dst_port = rd_port_q;
-    fab_meta_o.cls = rd_cls_q;
-    fab_meta_o.vc = rd_vc_q;
-    fab_meta_o.head = rd_head_q;
-    fab_meta_o.last = rd_left_q == '0;
-  end
-
-  // Slice operations, in builds with a filter
+  // Buffer, flit chains and fabric read
 
   logic coh_free_valid, coh_drop_valid;
   logic [IBUF_PTR_W-1:0] coh_free_slot, coh_drop_slot;
   logic coh_busy;
+
+  csw_ingress_buf #(
+      .NUM_PORTS    (NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .FLIT_W       (FLIT_W),
+      .PORT_ID      (PORT_ID)
+  ) u_buf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_up_i       (link_up_i),
+      .rx_data_i       (rx_data_q),
+      .rx_vc_i         (rx_vc),
+      .store_i         (store),
+      .store_head_i    (store_head),
+      .store_open_i    (store_open),
+      .store_zero_i    (store_zero),
+      .store_poison_i  (store_poison),
+      .clear_open_i    (clear_open),
+      .link_flit_i     (link_flit),
+      .last_slot_i     (last_slot),
+      .drop_credit_i   (drop_credit),
+      .open_flits_i    (open_flits),
+      .alloc_slot_o    (alloc_slot),
+      .err_free_valid_i(err_free_valid),
+      .err_free_slot_i (err_free_slot),
+      .coh_free_valid_i(coh_free_valid),
+      .coh_free_slot_i (coh_free_slot),
+      .coh_drop_valid_i(coh_drop_valid),
+      .coh_drop_slot_i (coh_drop_slot),
+      .free_inc_o      (free_inc),
+      .flit_next_o     (flit_next),
+      .alloc_gnt_i     (alloc_gnt_i),
+      .gnt_slot_i      (gnt_slot),
+      .gnt_len_i       (gnt_len),
+      .fab_meta_o      (fab_meta_o),
+      .fab_data_o      (fab_data_o),
+      .hdr_ordered_i   (hdr_ordered),
+      .hdr_vc_i        (hdr_vc),
+      .hdr_entry_i     (rx_entry),
+      .hdr_lookup_i    (cop_valid && cop_kind == COP_LOOKUP),
+      .rel_route_i     (rel_route),
+      .rel_slot_i      (rel_slot),
+      .rel_entry_i     (rel_entry),
+      .rel_voq_i       (rel_voq),
+      .hold_app_i      (hold_app),
+      .app_slot_i      (app_slot),
+      .app_voq_i       (app_voq),
+      .job_partial_i   (job_partial),
+      .job_slot_i      (job_slot),
+      .partial_len_i   (partial_len),
+      .voq_next_we_i   (voq_next_we),
+      .voq_next_idx_i  (voq_next_idx),
+      .voq_next_val_i  (voq_next_val),
+      .err_next_we_i   (err_next_we),
+      .err_next_idx_i  (err_next_idx),
+      .err_next_val_i  (err_next_val),
+      .wait_next_we_i  (wait_next_we),
+      .wait_next_idx_i (wait_next_idx),
+      .wait_next_val_i (wait_next_val),
+      .msg_next_o      (msg_next),
+      .msg_len_o       (msg_len),
+      .msg_ordered_o   (msg_ordered),
+      .msg_vc_o        (msg_vc),
+      .msg_entry_o     (msg_entry),
+      .msg_domain_o    (msg_domain),
+      .msg_dst_id_o    (msg_dst_id),
+      .msg_voq_o       (msg_voq),
+      .msg_lookup_o    (msg_lookup),
+      .idle_i          (rx_idle && !voq_busy && !err_busy && wait_valid == '0 && !coh_busy)
+  );
+
+  // Slice operations, in builds with a filter
 
   if (FILTER) begin : g_coh
     csw_ingress_coh #(
@@ -663,14 +603,16 @@ module csw_ingress
         .rx_kind_i        (coh_kind),
         .wait_app_i       (rel_lookup),
         .wait_slot_i      (rel_slot),
-        .flit_next_i      (flit_next_q),
-        .msg_len_i        (msg_len_q),
+        .flit_next_i      (flit_next),
+        .msg_len_i        (msg_len),
         .free_valid_o     (coh_free_valid),
         .free_slot_o      (coh_free_slot),
         .drop_free_valid_o(coh_drop_valid),
         .drop_free_slot_o (coh_drop_slot),
         .coh_op_o         (coh_op_o),
         .coh_op_ready_i   (coh_op_ready_i),
+        .coh_lkp_o        (coh_lkp_o),
+        .coh_lkp_ready_i  (coh_lkp_ready_i),
         .coh_rel_i        (coh_rel_i),
         .link_valid_o     (coh_link_valid),
         .link_slot_o      (coh_link_slot),
@@ -685,137 +627,12 @@ module csw_ingress
     assign coh_link_slot = '0;
     assign coh_busy = 1'b0;
     assign coh_op_o = '0;
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_no_lkp
+      assign coh_lkp_o[s] = '0;
+    end
 
     logic unused_coh;
-    assign unused_coh = ^{coh_op_ready_i, coh_rel_i, coh_app, coh_kind, rel_lookup};
-  end
-
-  // Slot bookkeeping
-
-  logic [IBUF_DEPTH-1:0] rd_free_vec, err_free_vec, coh_free_vec, store_vec, discard_vec, vc_slots;
-
-  always_comb begin
-    rd_free_vec = '0;
-    err_free_vec = '0;
-    coh_free_vec = '0;
-    store_vec = '0;
-    rd_free_vec[rd_slot_q] = rd_valid_q;
-    err_free_vec[err_free_slot] = err_free_valid;
-    for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
-      coh_free_vec[s] = (coh_free_valid && coh_free_slot == IBUF_PTR_W'(s)) ||
-          (coh_drop_valid && coh_drop_slot == IBUF_PTR_W'(s));
-    end
-    store_vec[alloc_slot] = store;
-    for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
-      vc_slots[s] = slot_vc_q[s] == rx_vc;
-    end
-    discard_vec = link_up_i ? '0 : open_q;
-
-    free_d = (free_q & ~store_vec) | rd_free_vec | err_free_vec | coh_free_vec | discard_vec;
-
-    open_d = open_q;
-    if (!link_up_i) begin
-      open_d = '0;
-    end else begin
-      if (clear_open) begin
-        open_d = open_d & ~vc_slots;
-      end
-      if (store_open) begin
-        open_d = open_d | store_vec;
-      end
-    end
-  end
-
-  // Freed flits per VC for the credit return
-  always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      free_inc[v] = '0;
-      if (rd_valid_q && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
-        free_inc[v] = free_inc[v] + 1'b1;
-      end
-      if (coh_free_valid && slot_vc_q[coh_free_slot] == VC_IDX_W'(v)) begin
-        free_inc[v] = free_inc[v] + 1'b1;
-      end
-      if (coh_drop_valid && slot_vc_q[coh_drop_slot] == VC_IDX_W'(v)) begin
-        free_inc[v] = free_inc[v] + 1'b1;
-      end
-      if (err_free_valid && slot_vc_q[err_free_slot] == VC_IDX_W'(v)) begin
-        free_inc[v] = free_inc[v] + 1'b1;
-      end
-      if (drop_credit && rx_vc == VC_IDX_W'(v)) begin
-        free_inc[v] = free_inc[v] + 1'b1;
-      end
-      if (!link_up_i) begin
-        free_inc[v] = free_inc[v] + INC_W'(open_flits[v]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q <= '1;
-      open_q <= '0;
-    end else begin
-      free_q <= free_d;
-      open_q <= open_d;
-    end
-  end
-
-  // Per-slot lists and message facts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
-        flit_next_q[s] <= '0;
-        msg_next_q[s] <= '0;
-        msg_len_q[s] <= '0;
-        msg_ordered_q[s] <= 1'b0;
-        msg_vc_q[s] <= '0;
-        msg_entry_q[s] <= '0;
-        msg_domain_q[s] <= '0;
-        msg_dst_id_q[s] <= '0;
-        msg_voq_q[s] <= '0;
-        msg_lookup_q[s] <= 1'b0;
-        slot_vc_q[s] <= '0;
-      end
-    end else begin
-      if (store) begin
-        slot_vc_q[alloc_slot] <= rx_vc;
-      end
-      if (store_head) begin
-        msg_len_q[alloc_slot] <= hdr.len;
-        msg_ordered_q[alloc_slot] <= hdr_ordered;
-        msg_vc_q[alloc_slot] <= hdr_vc;
-        msg_entry_q[alloc_slot] <= rx_entry;
-        msg_domain_q[alloc_slot] <= hdr.domain;
-        msg_dst_id_q[alloc_slot] <= hdr.dst_id;
-        msg_lookup_q[alloc_slot] <= cop_valid && cop_kind == COP_LOOKUP;
-      end
-      if (rel_route) begin
-        msg_entry_q[rel_slot] <= rel_entry;
-        msg_voq_q[rel_slot]   <= rel_voq;
-      end
-      if (hold_app) begin
-        msg_voq_q[app_slot] <= app_voq;
-      end
-      if (job_partial) begin
-        // Only the flits already stored are chained behind the header.
-        msg_len_q[job_slot] <= partial_len;
-      end
-      if (store && link_flit) begin
-        flit_next_q[last_slot] <= alloc_slot;
-      end
-      for (int unsigned l = 0; l < 2; l++) begin
-        if (voq_next_we[l]) begin
-          msg_next_q[voq_next_idx[l]] <= voq_next_val[l];
-        end
-        if (err_next_we[l]) begin
-          msg_next_q[err_next_idx[l]] <= err_next_val[l];
-        end
-      end
-      if (wait_next_we) begin
-        msg_next_q[wait_next_idx] <= wait_next_val;
-      end
-    end
+    assign unused_coh = ^{coh_op_ready_i, coh_lkp_ready_i, coh_rel_i, coh_app, coh_kind, rel_lookup};
   end
 
   // Counters and unused inputs
@@ -835,8 +652,8 @@ module csw_ingress
   logic unused_inputs;
   assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
 
-  logic unused_alloc_gnt;
-  assign unused_alloc_gnt = ^{pick_gnt, spare_gnt, order_busy, ahead_hdr};
+  logic unused_signals;
+  assign unused_signals = ^{order_busy, ahead_hdr};
 
   // Checks
 
@@ -844,61 +661,7 @@ module csw_ingress
       ParamCheck,
       NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && (FLIT_W == 256 || FLIT_W == 512) && PORT_ID < NUM_PORTS)
 
-  `CSW_ASSERT(StoreHasSlot, store |-> alloc_any && free_q[alloc_slot])
-  `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])
-  `CSW_ASSERT(CohFreeNotFree, coh_free_valid |-> !free_q[coh_free_slot])
-  `CSW_ASSERT(DropFreeNotFree, coh_drop_valid |-> !free_q[coh_drop_slot])
-  `CSW_ASSERT(ErrFreeNotFree, err_free_valid |-> !free_q[err_free_slot])
-  `CSW_ASSERT(DiscardNotFree, (discard_vec & free_q) == '0)
-  `CSW_ASSERT(
-      FreesApart,
-      (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0 && (coh_free_vec & (rd_free_vec | err_free_vec | discard_vec)) == '0)
-  `CSW_ASSERT(GrantAfterTail, alloc_gnt_i.valid |-> !rd_more)
-  // Every writer of the message-next pointers targets its own slot
-  logic [4:0] next_we_all;
-  logic [IBUF_PTR_W-1:0] next_idx_all[5];
-  logic next_writes_apart;
 
-  assign next_we_all = {wait_next_we, err_next_we, voq_next_we};
-  assign next_idx_all = '{
-          voq_next_idx[0],
-          voq_next_idx[1],
-          err_next_idx[0],
-          err_next_idx[1],
-          wait_next_idx
-      };
-
-  always_comb begin
-    next_writes_apart = 1'b1;
-    for (int unsigned i = 0; i < 5; i++) begin
-      for (int unsigned j = i + 1; j < 5; j++) begin
-        if (next_we_all[i] && next_we_all[j] && next_idx_all[i] == next_idx_all[j]) begin
-          next_writes_apart = 1'b0;
-        end
-      end
-    end
-  end
-
-  `CSW_ASSERT(NextWritesApart, next_writes_apart)
   `CSW_ASSERT(RxKnown, !$isunknown({rx_valid_i, link_up_i}))
-
-`ifndef SYNTHESIS
-  // Slot count kept apart from the free mask, so a double free shows up
-  int unsigned used_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_count_q <= 0;
-    end else begin
-      used_count_q <= used_count_q + 32'(store) - $countones(rd_free_vec) -
-          $countones(err_free_vec) - $countones(coh_free_vec) - $countones(discard_vec);
-    end
-  end
-
-  `CSW_ASSERT(FreePlusUsed, $countones(free_q) + used_count_q == IBUF_DEPTH)
-  `CSW_ASSERT(
-      NoLeak,
-      rx_idle && !voq_busy && !err_busy && !rd_valid_q && wait_valid == '0 && !coh_busy |-> free_q == '1)
-`endif
 
 endmodule

@@ -1,13 +1,14 @@
 // Slice operations of one ingress, in builds with a snoop filter
 //
-// A message that makes an operation joins one of three lists linked through
-// next pointers of our own: other operations, Lookups from rx, and Lookups of
-// ordered reads leaving the wait queue. Each cycle one list head is read from
-// a copy of the headers into one of two small output queues, one for Lookups
-// and one for the rest, and the rest are offered first. A held message waits
-// for a verdict that names its slot and generation bit. A matching verdict
-// is handed back to be linked into the message's VOQ, or, for a late snoop
-// answer, the message is discarded flit by flit.
+// A message that makes an operation joins a list linked through next
+// pointers of our own: one list for the kinds other than Lookup and one list
+// of Lookups per slice. Each cycle one list head is read from a copy of the
+// headers into that list's small output queue, the other kinds first and the
+// Lookup lists round robin among those whose queue has room, so a slice that
+// takes no Lookup never holds up the Lookups to the others. A held message
+// waits for a verdict that names its slot and generation bit. A matching
+// verdict is handed back to be linked into the message's VOQ, or, for a late
+// snoop answer, the message is discarded flit by flit.
 `include "csw_assert.svh"
 
 module csw_ingress_coh
@@ -40,6 +41,8 @@ module csw_ingress_coh
     // slices
     output coh_op_t                   coh_op_o,
     input  logic                      coh_op_ready_i,
+    output coh_op_t                   coh_lkp_o        [NUM_SLICES],
+    input  logic     [NUM_SLICES-1:0] coh_lkp_ready_i,
     input  coh_rel_t                  coh_rel_i,
     // released message, to be linked into its VOQ
     output logic                      link_valid_o,
@@ -47,10 +50,9 @@ module csw_ingress_coh
     output logic                      busy_o
 );
 
-  localparam int unsigned NUM_LISTS = 3;
+  localparam int unsigned NUM_LISTS = 1 + NUM_SLICES;
   localparam int unsigned LIST_OTHER = 0;
-  localparam int unsigned LIST_RX_LOOKUP = 1;
-  localparam int unsigned LIST_WAIT_LOOKUP = 2;
+  localparam int unsigned LIST_LOOKUP = 1;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -61,35 +63,53 @@ module csw_ingress_coh
     hdr_t                  hdr;
   } out_op_t;
 
+  typedef struct packed {
+    logic [IBUF_PTR_W-1:0] slot;
+    logic                  gen;
+    hdr_t                  hdr;
+  } out_lkp_t;
+
   localparam int unsigned OUT_W = $bits(out_op_t);
+  localparam int unsigned LKP_W = $bits(out_lkp_t);
 
   // Per-slot state
   logic [IBUF_PTR_W-1:0] op_next_q[IBUF_DEPTH];
   cop_e kind_q[IBUF_DEPTH];
+  logic [SLICE_W-1:0] slice_q[IBUF_DEPTH];
   logic [IBUF_DEPTH-1:0] held_q, gen_q;
 
-  // Lists
-  logic [NUM_LISTS-1:0] list_app, list_pop;
-  logic [IBUF_PTR_W-1:0] list_slot[NUM_LISTS];
+  // Lists. A Lookup list can take two appends in one cycle, the read leaving
+  // the wait queue first and the one from rx behind it.
+  logic [SLICE_W-1:0] rx_slice, wait_slice;
+  logic [NUM_LISTS-1:0] list_app, list_wait_app, list_pop, list_last;
   logic list_valid_d[NUM_LISTS], list_valid_q[NUM_LISTS];
   logic [IBUF_PTR_W-1:0] list_head_d[NUM_LISTS], list_head_q[NUM_LISTS];
   logic [IBUF_PTR_W-1:0] list_tail_d[NUM_LISTS], list_tail_q[NUM_LISTS];
+  logic [IBUF_PTR_W-1:0] list_first[NUM_LISTS];
+
+  assign rx_slice   = hdr_wdata_i.addr[SLICE_W-1:0];
+  assign wait_slice = slice_q[wait_slot_i];
 
   assign list_app[LIST_OTHER] = rx_app_i && rx_kind_i != COP_LOOKUP;
-  assign list_app[LIST_RX_LOOKUP] = rx_app_i && rx_kind_i == COP_LOOKUP;
-  assign list_app[LIST_WAIT_LOOKUP] = wait_app_i;
-  assign list_slot[LIST_OTHER] = rx_slot_i;
-  assign list_slot[LIST_RX_LOOKUP] = rx_slot_i;
-  assign list_slot[LIST_WAIT_LOOKUP] = wait_slot_i;
+  assign list_wait_app[LIST_OTHER] = 1'b0;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_list_app
+    assign list_app[LIST_LOOKUP+s] = rx_app_i && rx_kind_i == COP_LOOKUP &&
+        rx_slice == SLICE_W'(s);
+    assign list_wait_app[LIST_LOOKUP+s] = wait_app_i && wait_slice == SLICE_W'(s);
+  end
 
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
+    assign list_first[l] = list_wait_app[l] ? wait_slot_i : rx_slot_i;
+    assign list_last[l]  = list_pop[l] && list_head_q[l] == list_tail_q[l];
+
     always_comb begin
       list_valid_d[l] = list_valid_q[l];
       list_head_d[l]  = list_head_q[l];
-      list_tail_d[l]  = list_app[l] ? list_slot[l] : list_tail_q[l];
-      if ((list_pop[l] && list_head_q[l] == list_tail_q[l]) || !list_valid_q[l]) begin
-        list_valid_d[l] = list_app[l];
-        list_head_d[l]  = list_slot[l];
+      list_tail_d[l]  = list_app[l] ? rx_slot_i : list_wait_app[l] ? wait_slot_i : list_tail_q[l];
+      if (list_last[l] || !list_valid_q[l]) begin
+        list_valid_d[l] = list_app[l] || list_wait_app[l];
+        list_head_d[l]  = list_first[l];
       end else if (list_pop[l]) begin
         list_head_d[l] = op_next_q[list_head_q[l]];
       end
@@ -110,35 +130,50 @@ module csw_ingress_coh
     `CSW_ASSERT(PopNonEmpty, list_pop[l] |-> list_valid_q[l])
   end
 
-  // Issue: one list head per cycle is read from the header copy
-  logic issue, issue_lookup, issue_wait, wait_prio_q;
-  logic [IBUF_PTR_W-1:0] issue_slot;
+  // Issue: one list head per cycle is read from the header copy. The room of
+  // an output queue counts the read still on its way to it.
   logic iss_valid_q, iss_lookup_q;
+  logic [SLICE_W-1:0] iss_slice_q;
   logic [IBUF_PTR_W-1:0] iss_slot_q;
-  logic [OUT_CNT_W-1:0] other_count, lookup_count;
-  logic other_room, lookup_room;
-  logic lookup_ready;
+  logic [OUT_CNT_W-1:0] other_count;
+  logic [OUT_CNT_W-1:0] lookup_count[NUM_SLICES];
+  logic other_room, issue_other, issue_lookup, issue_lookup_any, issue;
+  logic [NUM_SLICES-1:0] lookup_room, lookup_req, unused_lookup_gnt;
+  logic [SLICE_W-1:0] lookup_pick;
+  logic [IBUF_PTR_W-1:0] issue_slot;
 
   assign other_room = 32'(other_count) + 32'(iss_valid_q && !iss_lookup_q) < OUT_DEPTH;
-  assign lookup_room = 32'(lookup_count) + 32'(iss_valid_q && iss_lookup_q) < OUT_DEPTH;
-  assign lookup_ready = lookup_room &&
-      (list_valid_q[LIST_RX_LOOKUP] || list_valid_q[LIST_WAIT_LOOKUP]);
-  assign issue_wait = list_valid_q[LIST_WAIT_LOOKUP] &&
-      (wait_prio_q || !list_valid_q[LIST_RX_LOOKUP]);
-  assign issue_lookup = !(other_room && list_valid_q[LIST_OTHER]) && lookup_ready;
-  assign issue = (other_room && list_valid_q[LIST_OTHER]) || lookup_ready;
+  assign issue_other = other_room && list_valid_q[LIST_OTHER];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lookup_room
+    assign lookup_room[s] = 32'(lookup_count[s]) +
+        32'(iss_valid_q && iss_lookup_q && iss_slice_q == SLICE_W'(s)) < OUT_DEPTH;
+    assign lookup_req[s] = lookup_room[s] && list_valid_q[LIST_LOOKUP+s];
+  end
+
+  csw_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_lookup_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (lookup_req),
+      .update_i(issue_lookup),
+      .gnt_o   (unused_lookup_gnt),
+      .idx_o   (lookup_pick),
+      .any_o   (issue_lookup_any)
+  );
+
+  assign issue_lookup = !issue_other && issue_lookup_any;
+  assign issue = issue_other || issue_lookup_any;
 
   always_comb begin
-    list_pop   = '0;
+    list_pop = '0;
     issue_slot = list_head_q[LIST_OTHER];
-    if (issue && !issue_lookup) begin
+    if (issue_other) begin
       list_pop[LIST_OTHER] = 1'b1;
-    end else if (issue && issue_wait) begin
-      list_pop[LIST_WAIT_LOOKUP] = 1'b1;
-      issue_slot = list_head_q[LIST_WAIT_LOOKUP];
-    end else if (issue) begin
-      list_pop[LIST_RX_LOOKUP] = 1'b1;
-      issue_slot = list_head_q[LIST_RX_LOOKUP];
+    end else if (issue_lookup) begin
+      list_pop[LIST_LOOKUP+32'(lookup_pick)] = 1'b1;
+      issue_slot = list_head_q[LIST_LOOKUP+32'(lookup_pick)];
     end
   end
 
@@ -161,28 +196,29 @@ module csw_ingress_coh
     if (!rst_ni) begin
       iss_valid_q  <= 1'b0;
       iss_lookup_q <= 1'b0;
+      iss_slice_q  <= '0;
       iss_slot_q   <= '0;
-      wait_prio_q  <= 1'b0;
     end else begin
       iss_valid_q  <= issue;
       iss_lookup_q <= issue_lookup;
+      iss_slice_q  <= lookup_pick;
       iss_slot_q   <= issue_slot;
-      if (issue_lookup && list_valid_q[LIST_RX_LOOKUP] && list_valid_q[LIST_WAIT_LOOKUP]) begin
-        wait_prio_q <= !issue_wait;
-      end
     end
   end
 
-  // Output queues, the other kinds ahead of Lookups
-  out_op_t read_op, other_head, lookup_head;
-  logic other_valid, lookup_valid, other_take, lookup_take;
-  logic other_room_unused, lookup_room_unused;
+  // Output queues
+  out_op_t read_op, other_head;
+  out_lkp_t read_lkp;
+  logic other_valid, other_take, other_room_unused;
 
   always_comb begin
     read_op.kind = kind_q[iss_slot_q];
     read_op.slot = iss_slot_q;
     read_op.gen  = gen_q[iss_slot_q];
     read_op.hdr  = read_hdr;
+    read_lkp.slot = iss_slot_q;
+    read_lkp.gen  = gen_q[iss_slot_q];
+    read_lkp.hdr  = read_hdr;
   end
 
   csw_fifo #(
@@ -200,43 +236,60 @@ module csw_ingress_coh
       .count_o(other_count)
   );
 
-  csw_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(OUT_W)
-  ) u_lookup_out (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(iss_valid_q && iss_lookup_q),
-      .ready_o(lookup_room_unused),
-      .data_i (read_op),
-      .valid_o(lookup_valid),
-      .ready_i(lookup_take),
-      .data_o (lookup_head),
-      .count_o(lookup_count)
-  );
-
-  out_op_t offer;
-
-  assign offer = other_valid ? other_head : lookup_head;
   assign other_take = other_valid && coh_op_ready_i;
-  assign lookup_take = !other_valid && lookup_valid && coh_op_ready_i;
 
   always_comb begin
     coh_op_o = '0;
-    coh_op_o.valid = other_valid || lookup_valid;
-    coh_op_o.kind = offer.kind;
+    coh_op_o.valid = other_valid;
+    coh_op_o.kind = other_head.kind;
     coh_op_o.port = PORT_W'(PORT_ID);
-    coh_op_o.slot = offer.slot;
-    coh_op_o.gen = offer.gen;
-    coh_op_o.hdr = offer.hdr;
+    coh_op_o.slot = other_head.slot;
+    coh_op_o.gen = other_head.gen;
+    coh_op_o.hdr = other_head.hdr;
+  end
+
+  logic [NUM_SLICES-1:0] lookup_valid, lookup_room_unused;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lookup_out
+    logic [LKP_W-1:0] head_bits;
+    out_lkp_t head;
+
+    csw_fifo #(
+        .DEPTH(OUT_DEPTH),
+        .WIDTH(LKP_W)
+    ) u_lookup_out (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(iss_valid_q && iss_lookup_q && iss_slice_q == SLICE_W'(s)),
+        .ready_o(lookup_room_unused[s]),
+        .data_i (read_lkp),
+        .valid_o(lookup_valid[s]),
+        .ready_i(coh_lkp_ready_i[s]),
+        .data_o (head_bits),
+        .count_o(lookup_count[s])
+    );
+
+    assign head = out_lkp_t'(head_bits);
+
+    always_comb begin
+      coh_lkp_o[s] = '0;
+      coh_lkp_o[s].valid = lookup_valid[s];
+      coh_lkp_o[s].kind = COP_LOOKUP;
+      coh_lkp_o[s].port = PORT_W'(PORT_ID);
+      coh_lkp_o[s].slot = head.slot;
+      coh_lkp_o[s].gen = head.gen;
+      coh_lkp_o[s].hdr = head.hdr;
+    end
+
+    `CSW_ASSERT(LookupRoom, iss_valid_q && iss_lookup_q && iss_slice_q == SLICE_W'(s) |->
+                lookup_room_unused[s])
+    `CSW_ASSERT(LookupSlice, lookup_valid[s] |-> head.hdr.addr[SLICE_W-1:0] == SLICE_W'(s))
   end
 
   // Operation taken: a consumed message is freed
-  logic taken;
-
-  assign taken = coh_op_o.valid && coh_op_ready_i;
-  assign free_valid_o = taken && (offer.kind == COP_SNOOP || offer.kind == COP_BI_RSP);
-  assign free_slot_o = offer.slot;
+  assign free_valid_o = other_take &&
+      (other_head.kind == COP_SNOOP || other_head.kind == COP_BI_RSP);
+  assign free_slot_o = other_head.slot;
 
   // Verdict, registered and then checked against the held slot. Only a snoop
   // answer can be dropped, and a drop verdict for any other held message
@@ -317,20 +370,26 @@ module csw_ingress_coh
       for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
         op_next_q[s] <= '0;
         kind_q[s] <= COP_LOOKUP;
+        slice_q[s] <= '0;
       end
       held_q <= '0;
       gen_q  <= '0;
     end else begin
       for (int unsigned l = 0; l < NUM_LISTS; l++) begin
-        if (list_app[l] && list_valid_q[l] && !(list_pop[l] && list_head_q[l] == list_tail_q[l]))
-        begin
-          op_next_q[list_tail_q[l]] <= list_slot[l];
+        if ((list_app[l] || list_wait_app[l]) && list_valid_q[l] && !list_last[l]) begin
+          op_next_q[list_tail_q[l]] <= list_first[l];
+        end
+        if (list_app[l] && list_wait_app[l]) begin
+          op_next_q[wait_slot_i] <= rx_slot_i;
         end
       end
       // A held message has left its operation list, so the discard queue
       // can reuse its next pointer.
       if (drop_app && drop_valid_q && !(drop_pop && drop_head_q == drop_tail_q)) begin
         op_next_q[drop_tail_q] <= rel_q.slot;
+      end
+      if (hdr_we_i) begin
+        slice_q[hdr_waddr_i] <= hdr_wdata_i.addr[SLICE_W-1:0];
       end
       if (rx_app_i) begin
         kind_q[rx_slot_i] <= rx_kind_i;
@@ -348,7 +407,7 @@ module csw_ingress_coh
   end
 
   always_comb begin
-    busy_o = iss_valid_q || other_valid || lookup_valid || link_valid_q || held_q != '0 ||
+    busy_o = iss_valid_q || other_valid || lookup_valid != '0 || link_valid_q || held_q != '0 ||
         drop_valid_q || walk_valid_q;
     for (int unsigned l = 0; l < NUM_LISTS; l++) begin
       busy_o |= list_valid_q[l];
@@ -356,21 +415,21 @@ module csw_ingress_coh
   end
 
   logic unused_room;
-  assign unused_room = other_room_unused ^ lookup_room_unused;
+  assign unused_room = other_room_unused ^ (^lookup_room_unused) ^ (^unused_lookup_gnt);
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, PORT_ID < MAX_PORTS)
   `CSW_ASSERT(AppendsApart, rx_app_i && wait_app_i |-> rx_slot_i != wait_slot_i)
   `CSW_ASSERT(OtherRoom, iss_valid_q && !iss_lookup_q |-> other_room_unused)
-  `CSW_ASSERT(LookupRoom, iss_valid_q && iss_lookup_q |-> lookup_room_unused)
-  `CSW_ASSERT(
-      OfferHeld,
-      coh_op_o.valid && !coh_op_ready_i && coh_op_o.kind != COP_LOOKUP |=> coh_op_o.valid && $stable
-      (coh_op_o))
+  `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i |=> coh_op_o.valid && $stable(coh_op_o))
+  `CSW_ASSERT(OtherNotLookup, coh_op_o.valid |-> coh_op_o.kind != COP_LOOKUP)
+  `CSW_ASSERT(RxLookupWithHeader, rx_app_i && rx_kind_i == COP_LOOKUP |->
+              hdr_we_i && hdr_waddr_i == rx_slot_i)
+  `CSW_ASSERT(WaitHeaderOld, wait_app_i |-> !(hdr_we_i && hdr_waddr_i == wait_slot_i))
   `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i])
   `CSW_ASSERT(WaitHoldFree, wait_app_i |-> !held_q[wait_slot_i])
   `CSW_ASSERT(FreesApart, free_valid_o && drop_free_valid_o |-> free_slot_o != drop_free_slot_o)
   `CSW_ASSERT(DropNotWhileListed, drop_app |-> !(drop_valid_q && drop_tail_q == rel_q.slot))
-  `CSW_ASSERT(ReleaseKnown, !$isunknown({coh_rel_i.valid, coh_op_ready_i}))
+  `CSW_ASSERT(ReleaseKnown, !$isunknown({coh_rel_i.valid, coh_op_ready_i, coh_lkp_ready_i}))
 
 endmodule

@@ -242,6 +242,8 @@ module csw_top
   // Coherence nets
   coh_op_t coh_op[NUM_PORTS];
   logic coh_op_ready[NUM_PORTS];
+  coh_op_t coh_lkp[NUM_PORTS][NUM_SLICES];
+  logic [NUM_SLICES-1:0] coh_lkp_ready[NUM_PORTS];
   coh_rel_t coh_rel[NUM_PORTS];
   gen_msg_t snp_msg[NUM_PORTS][NUM_SLICES];
   logic [1:0] snp_cancel[NUM_PORTS][NUM_SLICES];
@@ -278,6 +280,8 @@ module csw_top
         .rst_ni           (rst_n),
         .op_i             (coh_op),
         .op_ready_o       (coh_op_ready),
+        .op_lkp_i         (coh_lkp),
+        .op_lkp_ready_o   (coh_lkp_ready),
         .depart_i         (depart),
         .cmp_hold_o       (cmp_hold),
         .rel_o            (coh_rel),
@@ -361,6 +365,7 @@ module csw_top
     // slice message reaches an egress.
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       assign coh_op_ready[p] = 1'b0;
+      assign coh_lkp_ready[p] = '0;
       assign cmp_hold[p] = 1'b0;
       assign coh_rel[p] = '0;
       for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
@@ -388,7 +393,7 @@ module csw_top
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         unused_slice ^= ^coh_op[p];
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-          unused_slice ^= snp_pop[p][s] ^ rsp_ready[p][s];
+          unused_slice ^= snp_pop[p][s] ^ rsp_ready[p][s] ^ (^coh_lkp[p][s]);
         end
       end
     end
@@ -429,6 +434,8 @@ module csw_top
         .rx_flit_o     (rx_flit[p]),
         .coh_op_o      (coh_op[p]),
         .coh_op_ready_i(coh_op_ready[p]),
+        .coh_lkp_o     (coh_lkp[p]),
+        .coh_lkp_ready_i(coh_lkp_ready[p]),
         .coh_rel_i     (coh_rel[p])
     );
   end

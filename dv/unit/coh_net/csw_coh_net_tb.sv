@@ -11,13 +11,17 @@ module csw_coh_net_tb
   localparam int MAX_ERRORS = 20;
   localparam int RUN_CYCLES = 20000;
   localparam int DRAIN_LIMIT = 2000;
-  // Updates and snoops must move within this many cycles while Lookups stall
+  // Updates and snoops must move within this many cycles while Lookups
+  // stall, and so must Lookups to a slice that is not blocked
   localparam int UPDATE_BOUND = 400;
+  localparam int PORT_LOOKUPS = 4;
 
   logic clk;
   logic rst_n;
   coh_op_t op[NUM_PORTS];
   logic op_ready[NUM_PORTS];
+  coh_op_t op_lkp[NUM_PORTS][NUM_SLICES];
+  logic [NUM_SLICES-1:0] op_lkp_ready[NUM_PORTS];
   depart_t depart[NUM_PORTS];
   logic cmp_hold[NUM_PORTS];
   coh_rel_t rel[NUM_PORTS];
@@ -39,6 +43,8 @@ module csw_coh_net_tb
       .rst_ni           (rst_n),
       .op_i             (op),
       .op_ready_o       (op_ready),
+      .op_lkp_i         (op_lkp),
+      .op_lkp_ready_o   (op_lkp_ready),
       .depart_i         (depart),
       .cmp_hold_o       (cmp_hold),
       .rel_o            (rel),
@@ -65,6 +71,8 @@ module csw_coh_net_tb
   int p_rel;
   int p_lkp_ready;
   bit lkp_stall;
+  // The block test never takes a Lookup of slice 0 until the drain
+  bit lkp_block;
 
   task automatic fail(string msg);
     errors++;
@@ -93,9 +101,11 @@ module csw_coh_net_tb
   longint next_id;
   int ops_sent, ops_seen, completes_made, completes_seen, rels_made, rels_seen;
 
-  // Port models: a held operation, which a Lookup may give up
+  // Port models: a held operation of another kind, and a queue of Lookups
+  // per slice whose head is held
   coh_op_t offer[NUM_PORTS];
-  coh_op_t waiting_lookup[NUM_PORTS];
+  coh_op_t lookups[NUM_PORTS][NUM_SLICES][$];
+  int lookup_made[NUM_PORTS][NUM_SLICES][$];
   depart_t depart_pipe[NUM_PORTS][2];
 
   function automatic coh_op_t new_op(int port, cop_e kind);
@@ -124,11 +134,15 @@ module csw_coh_net_tb
 
   // Handshakes are sampled before the clock edge
   bit xfer[NUM_PORTS];
+  bit lkp_xfer[NUM_PORTS][NUM_SLICES];
   bit taken[NUM_SLICES][NUM_GROUPS];
   coh_op_t taken_op[NUM_SLICES][NUM_GROUPS];
 
   task automatic sample_step();
-    for (int p = 0; p < NUM_PORTS; p++) xfer[p] = offer[p].valid && op_ready[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      xfer[p] = offer[p].valid && op_ready[p];
+      for (int s = 0; s < NUM_SLICES; s++) lkp_xfer[p][s] = op_lkp[p][s].valid && op_lkp_ready[p][s];
+    end
     for (int s = 0; s < NUM_SLICES; s++) begin
       taken[s][0] = upd_op[s].valid && upd_ready[s];
       taken[s][1] = snp_op[s].valid && snp_ready[s];
@@ -144,29 +158,46 @@ module csw_coh_net_tb
       if (xfer[p]) begin
         expect_add(offer[p]);
         ops_sent++;
-        if (offer[p].kind == COP_LOOKUP) waiting_lookup[p] = '0;
         offer[p] = '0;
+      end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (lkp_xfer[p][s]) begin
+          int made;
+          made = lookup_made[p][s].pop_front();
+          if (lkp_block && s != 0 && cycle - made > UPDATE_BOUND) begin
+            fail($sformatf("port %0d: Lookup to slice %0d waited %0d cycles while slice 0 was blocked",
+                           p, s, cycle - made));
+          end
+          expect_add(lookups[p][s].pop_front());
+          ops_sent++;
+        end
       end
     end
   endtask
 
   task automatic port_drive();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      // A waiting Lookup gives way to a new operation of another kind
-      if ((!offer[p].valid || offer[p].kind == COP_LOOKUP) && urand(1000) < p_op) begin
+      if (urand(1000) < p_op) begin
         cop_e kind;
         kind = cop_e'(urand(6));
         if (kind == COP_COMPLETE) kind = COP_COUNT;
         if (kind == COP_LOOKUP) begin
-          if (!waiting_lookup[p].valid) waiting_lookup[p] = new_op(p, COP_LOOKUP);
-          offer[p] = waiting_lookup[p];
-        end else begin
+          coh_op_t o;
+          int s;
+          o = new_op(p, COP_LOOKUP);
+          s = int'(o.hdr.addr[1:0]);
+          if (lookups[p][s].size() < PORT_LOOKUPS) begin
+            lookups[p][s].push_back(o);
+            lookup_made[p][s].push_back(cycle);
+          end
+        end else if (!offer[p].valid) begin
           offer[p] = new_op(p, kind);
         end
-      end else if (!offer[p].valid && waiting_lookup[p].valid) begin
-        offer[p] = waiting_lookup[p];
       end
       op[p] = offer[p];
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        op_lkp[p][s] = lookups[p][s].size() != 0 ? lookups[p][s][0] : '0;
+      end
     end
   endtask
 
@@ -257,7 +288,7 @@ module csw_coh_net_tb
     for (int s = 0; s < NUM_SLICES; s++) begin
       upd_ready[s] = drain || urand(1000) < 700;
       snp_ready[s] = drain || urand(1000) < 700;
-      lkp_ready[s] = drain || (!lkp_stall && urand(1000) < p_lkp_ready);
+      lkp_ready[s] = drain || (!lkp_stall && !(lkp_block && s == 0) && urand(1000) < p_lkp_ready);
     end
   endtask
 
@@ -307,6 +338,12 @@ module csw_coh_net_tb
     end
   endtask
 
+  function automatic bit lookups_done();
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int s = 0; s < NUM_SLICES; s++) if (lookups[p][s].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic bit releases_done();
     for (int p = 0; p < NUM_PORTS; p++)
       for (int g = 0; g < 2; g++)
@@ -332,6 +369,7 @@ module csw_coh_net_tb
     p_rel = 300;
     p_lkp_ready = 600;
     lkp_stall = 1'b0;
+    lkp_block = test_name.substr(test_name.len() - 5, test_name.len() - 1) == "block";
     if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "stall") begin
       p_op = 500;
     end else if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "burst") begin
@@ -348,8 +386,8 @@ module csw_coh_net_tb
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       offer[p] = '0;
-      waiting_lookup[p] = '0;
       op[p] = '0;
+      for (int s = 0; s < NUM_SLICES; s++) op_lkp[p][s] = '0;
       depart[p] = '0;
       depart_pipe[p][0] = '0;
       depart_pipe[p][1] = '0;
@@ -388,6 +426,7 @@ module csw_coh_net_tb
     p_op = 0;
     p_depart = 0;
     lkp_stall = 1'b0;
+    lkp_block = 1'b0;
     for (int c = 0; c < DRAIN_LIMIT; c++) begin
       @(negedge clk);
       sample_step();
@@ -401,9 +440,10 @@ module csw_coh_net_tb
       depart_drive();
       slice_drive(1'b1);
       release_drive(1'b0);
-      if (expect_op.num() == 0 && releases_done() && c > 20) break;
+      if (expect_op.num() == 0 && releases_done() && lookups_done() && c > 20) break;
     end
     if (expect_op.num() != 0) fail($sformatf("%0d operations never reached a slice", expect_op.num()));
+    if (!lookups_done()) fail("Lookups never taken from the ports");
     if (!releases_done()) fail("releases never delivered");
     if (ops_seen < 1000 || completes_seen < 100 || rels_seen < 1000) fail("too little traffic");
 

@@ -106,6 +106,8 @@ module csw_ingress_tb
   logic rx_flit;
   coh_op_t coh_op;
   logic coh_op_ready;
+  coh_op_t coh_lkp[NUM_SLICES];
+  logic [NUM_SLICES-1:0] coh_lkp_ready;
   coh_rel_t coh_rel;
 
   csw_ingress #(
@@ -141,6 +143,8 @@ module csw_ingress_tb
       .rx_flit_o(rx_flit),
       .coh_op_o(coh_op),
       .coh_op_ready_i(coh_op_ready),
+      .coh_lkp_o(coh_lkp),
+      .coh_lkp_ready_i(coh_lkp_ready),
       .coh_rel_i(coh_rel)
   );
 
@@ -347,7 +351,10 @@ module csw_ingress_tb
   bit held_ev_val[$];
   coh_op_t prev_op;
   bit prev_op_ready;
+  coh_op_t prev_lkp[NUM_SLICES];
+  bit prev_lkp_ready[NUM_SLICES];
   bit lookup_stall;
+  int stall_slice;
   int p_op_ready;
   int release_delay;
   int other_taken_at;
@@ -1308,6 +1315,10 @@ module csw_ingress_tb
     held_ev_val.delete();
     prev_op = '0;
     prev_op_ready = 1'b0;
+    foreach (prev_lkp[s]) begin
+      prev_lkp[s] = '0;
+      prev_lkp_ready[s] = 1'b0;
+    end
     foreach (slot_gen[i]) slot_gen[i] = 1'b0;
   endfunction
 
@@ -1562,6 +1573,8 @@ module csw_ingress_tb
     end
 
     if (!FILTER && coh_op.valid) fail("coh_op_o valid in a build without slices");
+    foreach (coh_lkp[s])
+      if (!FILTER && coh_lkp[s].valid) fail("coh_lkp_o valid in a build without slices");
 
     // error responses
     if (prev_turn.valid && !prev_turn_ready && turn_msg != prev_turn) begin
@@ -1830,7 +1843,7 @@ module csw_ingress_tb
         traffic_cycles = 10000;
         required_covers = '{"op_lookup", "op_snoop", "op_count", "op_evict_done",
                             "op_bi_response", "ordered_read_held", "lookup_after_wait",
-                            "lookup_offer_replaced", "stale_release", "link_blocks_wait",
+                            "lookup_past_stalled_slice", "stale_release", "link_blocks_wait",
                             "buffer_full", "count_dropped", "count_dropped_with_data",
                             "drop_on_request_ignored"};
       end
@@ -1848,54 +1861,82 @@ module csw_ingress_tb
     endcase
   endtask
 
-  // Operation taken in this cycle, and the releases the slice stand-in sends
+  // Operations taken in this cycle, and the releases the slice stand-in sends
   task automatic op_model();
-    msg_c msg;
-    int index;
-    if (prev_op.valid && !prev_op_ready && prev_op.kind != COP_LOOKUP && coh_op != prev_op)
+    if (prev_op.valid && !prev_op_ready && coh_op != prev_op)
       fail("coh_op_o changed before its operation was taken");
-    if (prev_op.valid && !prev_op_ready && prev_op.kind == COP_LOOKUP && coh_op != prev_op)
-      cover_hit("lookup_offer_replaced");
-    // Another kind is offered ahead of Lookups once it is through the read stage
-    if (coh_op.valid && coh_op.kind == COP_LOOKUP && op_other_q.size() != 0 &&
+    foreach (coh_lkp[s])
+      if (prev_lkp[s].valid && !prev_lkp_ready[s] && coh_lkp[s] != prev_lkp[s])
+        fail($sformatf("coh_lkp_o[%0d] changed before its Lookup was taken", s));
+    if (coh_op.valid && coh_op.kind == COP_LOOKUP) fail("Lookup offered on coh_op_o");
+    // Other kinds are read ahead of Lookups, so one that waits is soon offered
+    if (!coh_op.valid && op_other_q.size() != 0 &&
         cyc - (op_other_q[0].op_at > other_taken_at ? op_other_q[0].op_at : other_taken_at) > 6)
-      fail($sformatf("Lookup offered while message %0d has waited %0d cycles for its operation",
+      fail($sformatf("message %0d has waited %0d cycles for its operation to be offered",
                      op_other_q[0].id, cyc - op_other_q[0].op_at));
-    coh_op_ready = !traffic_now ? 1'b1 : (chance(p_op_ready) &&
-        !(lookup_stall && coh_op.valid && coh_op.kind == COP_LOOKUP));
+    coh_op_ready = !traffic_now ? 1'b1 : chance(p_op_ready);
+    foreach (coh_lkp[s])
+      coh_lkp_ready[s] = !traffic_now ? 1'b1 :
+          (chance(p_op_ready) && !(lookup_stall && s == stall_slice));
     prev_op = coh_op;
     prev_op_ready = coh_op_ready;
-    if (!coh_op.valid || !coh_op_ready) return;
-    if (coh_op.port != PORT_W'(PORT_ID)) fail($sformatf("coh_op_o port %0d", coh_op.port));
+    foreach (coh_lkp[s]) begin
+      prev_lkp[s] = coh_lkp[s];
+      prev_lkp_ready[s] = coh_lkp_ready[s];
+    end
+    if (coh_op.valid && coh_op_ready) op_taken(coh_op, -1);
+    foreach (coh_lkp[s]) if (coh_lkp[s].valid && coh_lkp_ready[s]) op_taken(coh_lkp[s], s);
+  endtask
+
+  // One operation taken, on coh_op_o (slice -1) or on the Lookup output of
+  // a slice
+  task automatic op_taken(coh_op_t op, int slice);
+    msg_c msg;
+    int index;
+    if (op.port != PORT_W'(PORT_ID)) fail($sformatf("operation port %0d", op.port));
     index = -1;
-    if (coh_op.kind == COP_LOOKUP) begin
-      foreach (op_lookup_q[i]) if (index < 0 && op_lookup_q[i].hdr == coh_op.hdr) index = i;
+    if (slice >= 0) begin
+      if (op.kind != COP_LOOKUP || int'(op.hdr.addr[SLICE_W-1:0]) != slice)
+        fail($sformatf("operation kind %0d hdr %h on the Lookup output of slice %0d", op.kind,
+                       op.hdr, slice));
+      foreach (op_lookup_q[i]) if (index < 0 && op_lookup_q[i].hdr == op.hdr) index = i;
       if (index >= 0) begin
         msg = op_lookup_q[index];
         op_lookup_q.delete(index);
-        if (index != 0) cover_hit("lookups_out_of_order");
+        // Lookups to one slice leave in the order they were made
+        foreach (op_lookup_q[i]) begin
+          if (int'(op_lookup_q[i].hdr.addr[SLICE_W-1:0]) == slice && op_lookup_q[i].op_at < msg.op_at)
+            fail($sformatf("Lookup of message %0d passed that of message %0d to slice %0d", msg.id,
+                           op_lookup_q[i].id, slice));
+          if (int'(op_lookup_q[i].hdr.addr[SLICE_W-1:0]) != slice &&
+              op_lookup_q[i].op_at < msg.op_at) begin
+            cover_hit("lookup_passes_other_slice");
+            if (lookup_stall && int'(op_lookup_q[i].hdr.addr[SLICE_W-1:0]) == stall_slice)
+              cover_hit("lookup_past_stalled_slice");
+          end
+        end
       end
-    end else if (op_other_q.size() != 0 && op_other_q[0].hdr == coh_op.hdr &&
-                 int'(coh_op.kind) == op_other_q[0].op_kind) begin
+    end else if (op_other_q.size() != 0 && op_other_q[0].hdr == op.hdr &&
+                 int'(op.kind) == op_other_q[0].op_kind) begin
       msg = op_other_q.pop_front();
       index = 0;
       other_taken_at = cyc;
     end
     if (index < 0) begin
-      fail($sformatf("unexpected operation kind %0d hdr %h", coh_op.kind, coh_op.hdr));
+      fail($sformatf("unexpected operation kind %0d hdr %h", op.kind, op.hdr));
       if (op_other_q.size() != 0)
         $display("  next other operation: kind %0d hdr %h", op_other_q[0].op_kind, op_other_q[0].hdr);
       return;
     end
     if (trace) $display("trace %0d: operation of message %0d taken, slot %0d gen %0b", cyc, msg.id,
-                        coh_op.slot, coh_op.gen);
-    msg.op_slot = int'(coh_op.slot);
-    msg.op_gen = coh_op.gen;
-    if (coh_op.gen != slot_gen[msg.op_slot])
+                        op.slot, op.gen);
+    msg.op_slot = int'(op.slot);
+    msg.op_gen = op.gen;
+    if (op.gen != slot_gen[msg.op_slot])
       fail($sformatf("operation of message %0d from slot %0d has generation %0b, expected %0b",
-                     msg.id, msg.op_slot, coh_op.gen, slot_gen[msg.op_slot]));
+                     msg.id, msg.op_slot, op.gen, slot_gen[msg.op_slot]));
     msg.op_taken_at = cyc;
-    case (coh_op.kind)
+    case (op.kind)
       COP_SNOOP, COP_BI_RSP: begin
         free_flit(msg.gvc, cyc + 2);
         stored_flits--;
@@ -2002,6 +2043,7 @@ module csw_ingress_tb
       foreach (depart[p]) depart[p] = '0;
       coh_rel = '0;
       coh_op_ready = 1'b0;
+      coh_lkp_ready = '0;
       tick_cum[cyc] = (cyc > 0) ? tick_cum[cyc-1] : 0;
       tick = 1'b0;
       sent_v[cyc] = -1;
@@ -2105,7 +2147,10 @@ module csw_ingress_tb
     if (link_hist[cyc-1] && !link_hist[cyc]) link_down_model();
     if (tick) tick_model(gnt);
     if (FILTER) begin
-      if (cyc % 500 == 0) lookup_stall = traffic && chance(400);
+      if (cyc % 500 == 0) begin
+        lookup_stall = traffic && chance(400);
+        stall_slice = urand(NUM_SLICES);
+      end
       op_model();
     end
     dom_fold();
@@ -2254,6 +2299,7 @@ module csw_ingress_tb
     csr.trk_timeout = 16'h1000;
     csr.class_weight = {4{8'd4}};
     coh_op_ready = 1'b1;
+    coh_lkp_ready = '1;
     coh_rel = '0;
     for (int d = 0; d < ROUTE_ENTRIES; d++) route_table[d] = rand_route(d);
     route_we = 1'b0;

@@ -23,5 +23,6 @@ rtl/core/csw_order_route.sv
 rtl/core/csw_ingress_err.sv
 rtl/core/csw_ingress_coh.sv
 rtl/core/csw_ingress_rx.sv
+rtl/core/csw_ingress_buf.sv
 rtl/core/csw_ingress.sv
 dv/unit/ingress/csw_ingress_tb.sv
