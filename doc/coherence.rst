@@ -263,10 +263,13 @@ Operations from the ports
 
 Each slice has three input queues, one for the first group, one for Snoops
 and one for Lookups. A round-robin arbiter per queue takes at most one
-operation per cycle from the ports that offer one for it, so a port whose
-Lookup waits for a full Lookup queue can still pass a Count or a Snoop, and
-the order in which operations of different ports or different queues reach a
-slice is free.
+operation per cycle from the ports that offer one for it. Every port offers
+its Lookups on a separate output per slice, beside one output for the other
+kinds, so a port whose Lookup waits for a full Lookup queue can still pass a
+Count, a Snoop or a Lookup to another slice. The order in which operations of
+different ports or different queues reach a slice is free, and so is the
+order of one port's Lookups to different slices. One port's Lookups to one
+slice keep their order.
 
 The egress reports the tail of every ``CMP_DATA`` and ``DATA_ERR`` that leaves
 on tx, or is discarded by a link reset, and a Complete is made from it when

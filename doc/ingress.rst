@@ -16,8 +16,11 @@ The unit is split into these modules:
    * - Module
      - Contents
    * - ``csw_ingress``
-     - rx register, buffer RAM, free list and per-slot pointers, fabric
-       read
+     - rx register, route-table read ahead, and the connections between the
+       parts
+   * - ``csw_ingress_buf``
+     - buffer RAM, free and open masks, per-slot pointers and message facts,
+       freed flits per VC, fabric read
    * - ``csw_ingress_rx``
      - per-VC receive state and the decisions on each rx flit
    * - ``csw_ingress_decode``
@@ -38,7 +41,8 @@ The unit is split into these modules:
    * - ``csw_order_queue``
      - per-class queues of ordered messages waiting for a tracker entry
    * - ``csw_ingress_coh``
-     - slice operations and held messages, present only with ``FILTER`` set
+     - slice operations, their lists and output queues, held messages,
+       present only with ``FILTER`` set
 
 Normal operation
 ----------------
@@ -422,15 +426,24 @@ the one of the error queue, so the two never compete for a read port).
      - routed (a Lookup of an ordered read through the tracker), stored and
        held at the tail; not linked into a VOQ until the verdict
 
-Operations wait in three lists linked through next pointers of their own:
-other kinds, Lookups from rx, and Lookups of ordered reads that left the wait
-queue. Each cycle one list head is read from the header copy into one of two
-2-deep output queues, the other kinds first, and the Lookup lists take turns.
-The output shows the head of the queue of other kinds whenever it holds one,
-so a Lookup that is not taken may be replaced by another kind in the next
-cycle, and a blocked Lookup never delays the other kinds. A message whose
-tail is on rx in cycle t has its operation offered in cycle t+4 at the
-earliest.
+Operations wait in lists linked through next pointers of their own, one for
+the kinds other than Lookup and one of Lookups for each slice. The slice of a
+Lookup is taken from its header's ``addr[1:0]`` and kept per slot, so that a
+read leaving the wait queue joins the right list. A Lookup list takes up to
+two messages in one cycle, a read leaving the wait queue ahead of one from
+rx. Each cycle one list head is read from the header copy into that list's
+2-deep output queue, the other kinds first, and the Lookup lists round robin
+among those whose queue has room (the read still on its way counts). The
+other kinds are offered on ``coh_op_o`` and each slice's Lookups on
+``coh_lkp_o[s]``, every head held until it is taken. A Lookup queue that is
+not drained therefore stops only its own list, and the port's Lookups to the
+other slices and its other operations go on. A message whose tail is on rx
+in cycle t has its operation offered in cycle t+4 at the earliest.
+
+A single port can feed one slice at two Lookups in three cycles, because a
+header read reaches its output queue two cycles after the read starts and
+the queue holds two. Several ports, or Lookups to several slices, keep the
+read busy every cycle.
 
 Each slot has a generation bit, sent with the operation. A verdict in cycle
 r is registered, compared with the held bit and the generation of its slot

@@ -619,11 +619,13 @@ that waits in the queue sends its Lookup when it leaves the queue.
 Operations to the slices
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each ingress has one operation output to the port-to-slice network,
-``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i``, and one verdict input,
-``coh_rel_i`` (``coh_rel_t``). These are internal to the switch, between the
-ingress and the slices, and are given here because the two sides are built
-apart.
+Each ingress has two kinds of operation output to the port-to-slice network.
+``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i`` carries Snoop, Count,
+Evict done and BI response. ``coh_lkp_o[s]`` with ``coh_lkp_ready_i[s]``,
+one for each slice s, carries only the Lookups whose line is in slice s
+(``addr[1:0]`` equal to s). A verdict input, ``coh_rel_i`` (``coh_rel_t``),
+completes the set. These are internal to the switch, between the ingress and
+the slices, and are given here because the two sides are built apart.
 
 .. list-table::
    :header-rows: 1
@@ -634,8 +636,9 @@ apart.
    * - ``valid``
      - an operation is offered
    * - ``kind``
-     - ``COP_LOOKUP``, ``COP_SNOOP``, ``COP_COUNT``, ``COP_EVICT_DONE`` or
-       ``COP_BI_RSP`` (``COP_COMPLETE`` comes from the egress)
+     - ``COP_SNOOP``, ``COP_COUNT``, ``COP_EVICT_DONE`` or ``COP_BI_RSP`` on
+       ``coh_op_o``, and ``COP_LOOKUP`` on every ``coh_lkp_o[s]``
+       (``COP_COMPLETE`` comes from the egress)
    * - ``port``
      - the rx port (``PORT_ID``)
    * - ``slot``, ``gen``
@@ -644,22 +647,33 @@ apart.
    * - ``hdr``
      - the header as received on rx
 
-An operation is transferred in a cycle in which ``valid`` and
-``coh_op_ready_i`` are both high, at most one per cycle. The ingress keeps
-Lookups apart from the other kinds and offers another kind first whenever it
-has one. An offered operation other than a Lookup stays on ``coh_op_o``,
-unchanged, until it is transferred. An offered Lookup that is not
-transferred may be replaced in the next cycle by an operation of another
-kind, and is offered again later. ``coh_op_ready_i`` may depend on ``kind``,
-and the network must accept an operation other than a Lookup within a
-bounded time whatever the state of the Lookup queues, and must give its
-verdict on a Count in bounded time, because a message's slots are kept
-until then and the port's rx stops once its buffer is full.
+An operation is transferred in a cycle in which its output's ``valid`` and
+ready are both high, so up to five operations can leave a port in one cycle,
+one on each output. An offered operation stays on its output, unchanged,
+until it is transferred. An output that is not taken holds up none of the
+others, so a slice whose Lookup queue is full never delays the port's Lookups
+to the other slices or its other operations. The network must accept an
+operation on ``coh_op_o`` within a bounded time whatever the state of the
+Lookup queues, and must give its verdict on a Count in bounded time, because
+a message's slots are kept until then and the port's rx stops once its
+buffer is full.
 
-Operations other than Lookups leave a port in the order of their messages'
-arrival. Lookups may leave in another order, and the order between kinds is
-free. An operation is offered at the earliest four cycles after its
-message's tail was presented on rx.
+Operations on ``coh_op_o`` leave a port in the order of their messages'
+arrival. The Lookups of one port to one slice leave in the order they were
+made. A caching read makes its Lookup when its tail arrives, or, for an
+ordered read that waited for a tracker entry, when it leaves the wait queue,
+and when both happen in one cycle the read from the wait queue goes first.
+Lookups to different slices may leave in any order, and so may a Lookup and
+an operation of another kind. For example, port 2 receives ``RD_SHARED`` of
+a line in slice 0 and then ``RD_OWN`` of a line in slice 1 while the Lookup
+queue of slice 0 is full. The ``RD_OWN`` Lookup is transferred first, and the
+``RD_SHARED`` Lookup follows once slice 0 has room. An operation is offered at
+the earliest four cycles after its message's tail was presented on rx.
+
+The order across slices does not touch ordering domains. A held ordered read
+keeps every later ordered request of its domain unrouted until its release
+(see `Messages that visit a slice`_), so a domain never has more than one
+Lookup made and not yet released.
 
 A verdict on ``coh_rel_i`` names a buffer slot and a generation bit, and
 ``drop`` says whether the held message is forwarded (0) or discarded (1). It
