@@ -148,8 +148,9 @@ First review
        passes per bank per cycle on caching reads with their whole flow,
        each home answering 40 cycles after a message reaches it). A read
        with no sharer passes the pipeline three times (Lookup, Snoop,
-       Complete). It measures 0.95 passes (0.32 reads) per bank per cycle,
-       below the target. Before the slice's write buffers it measured 0.82,
+       Complete). It measures 0.99 passes (0.33 reads) per bank per cycle,
+       below the target, and 0.95 while each port offered one Lookup at a
+       time. Before the slice's write buffers it measured 0.82,
        and the same with no home latency, so the tracker size does not
        limit it. This is a known issue.
    * - DR-11

@@ -511,11 +511,10 @@ per cycle.
    * - passes per bank per cycle, coherent build, 6 readers, 40-cycle home
        round trip (``make top-test TEST=perf_filter_rate SEED=78
        BUILD=coherent``)
-     - 0.95 (0.32 reads)
+     - 0.99 (0.33 reads)
 
 In the coherent build the core still finds no operation to start in some
 cycles, because every queue in front of it is empty, and in a few it holds a
-read for its write buffer. The readers feed
-the slices through the Lookup queues of the operation network, one
-operation per port at a time, so a port whose Lookup waits for a full queue
-cannot feed another slice meanwhile.
+read for its write buffer. Each port offers a Lookup to every slice at once,
+so a port whose Lookup waits for a full queue still feeds the other slices.
+With one Lookup per port at a time the same run measured 0.95 (0.32 reads).
