@@ -23,10 +23,6 @@ coverage_off -file "rtl/prim/csw_ram_1r1w.sv" -lines 41-58
 // guard against X requests is never false in two-state Verilator.
 coverage_off -file "rtl/prim/csw_prio_arb.sv" -lines 57-72
 
-// Bit-error injection that the testbench calls through its probe, left out
-// of synthesis
-coverage_off -file "rtl/core/csw_sf_bank.sv" -lines 153-187
-
 // Case arms that return from a function. Verilator 5.052 counts no such arm,
 // even when the function runs (seen in a small example too). The operation
 // kinds reach all three groups in every coherent test, and err_malformed

@@ -1,12 +1,14 @@
 // Filter array error injection, bound into every filter bank of the switch.
-// The slice of a bank is the first index in its instance path.
+// The slice of a bank is the first index in its instance path, and the
+// stored bits are flipped in the RAM models of the bank's sub-banks.
 module csw_tb_sf_probe
   import csw_tb_pkg::*;
 (
     input logic clk_i
 );
 
-  int slice;
+  int    slice;
+  string bank_path;
 
   initial begin
     string path;
@@ -18,13 +20,23 @@ module csw_tb_sf_probe
         break;
       end
     end
+    bank_path = path;
+    for (int i = path.len() - 1; i >= 0; i--) begin
+      if (path[i] == ".") begin
+        bank_path = path.substr(0, i - 1);
+        break;
+      end
+    end
   end
 
   always @(posedge clk_i) begin
     for (int i = 0; i < csw_sf_inject::slice_q.size(); i++) begin
+      string ram;
       if (csw_sf_inject::slice_q[i] != slice) continue;
-      csw_sf_bank.inject(csw_sf_inject::sub_q[i], csw_sf_inject::row_q[i],
-                         csw_sf_inject::mask_q[i]);
+      ram = $sformatf("%s.g_sub[%0d].u_ram", bank_path, csw_sf_inject::sub_q[i]);
+      if (csw_ram_model_pkg::flip(ram, csw_sf_inject::row_q[i], csw_sf_inject::mask_q[i]) == 0) begin
+        $error("no RAM model took a flip of row %0d in %s", csw_sf_inject::row_q[i], ram);
+      end
       csw_sf_inject::slice_q.delete(i);
       csw_sf_inject::sub_q.delete(i);
       csw_sf_inject::row_q.delete(i);

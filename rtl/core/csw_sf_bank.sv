@@ -3,7 +3,7 @@
 // Sets alternate between the sub-banks by their low bit. A read returns the
 // decoded ways of a set in the next cycle, with a corrected and an
 // uncorrectable flag per way. A read has the port first, and a write that
-// meets it waits in a one-row buffer of its sub-bank until the port is free.
+// meets it waits in a small row buffer of its sub-bank until the port is free.
 // After reset, and on sweep_i, every row of both sub-banks is written
 // invalid, one row per cycle in each, while sweep_busy_o is high.
 `include "csw_assert.svh"
@@ -15,7 +15,8 @@ module csw_sf_bank
     parameter int unsigned NUM_AGENTS = 16,
     parameter int unsigned SET_W      = $clog2(SF_ENTRIES / NUM_SLICES / SF_WAYS),
     parameter int unsigned TAG_W      = ADDR_W - SLICE_W - SET_W,
-    parameter int unsigned WAY_W      = 1 + TAG_W + NUM_AGENTS + SF_RANK_W
+    parameter int unsigned WAY_W      = 1 + TAG_W + NUM_AGENTS + SF_RANK_W,
+    parameter int unsigned BUF_ROWS   = 2
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -35,8 +36,8 @@ module csw_sf_bank
     input  logic [SET_W-1:0]               wr_set_i,
     input  logic [SF_WAYS-1:0][WAY_W-1:0]  wr_ways_i,
     // Buffered writes, whose sets must not be read
-    output logic [1:0]                     buf_valid_o,
-    output logic [1:0][SET_W-1:0]          buf_set_o
+    output logic [2*BUF_ROWS-1:0]            buf_valid_o,
+    output logic [2*BUF_ROWS-1:0][SET_W-1:0] buf_set_o
 );
 
   localparam int unsigned ROWS = (1 << SET_W) / 2;
@@ -44,7 +45,8 @@ module csw_sf_bank
   localparam int unsigned CODE_W = csw_sf_secded_pkg::code_width(WAY_W);
   localparam int unsigned ROW_W = SF_WAYS * CODE_W;
   localparam int unsigned NUM_SUBS = 2;
-  localparam int unsigned BUF_WAIT = 4;
+  localparam int unsigned BUF_WAIT = 16;
+  localparam int unsigned BUF_PTR_W = $clog2(BUF_ROWS);
   localparam int unsigned BUF_WAIT_W = $clog2(BUF_WAIT + 1);
 
   // Sweep counter
@@ -111,10 +113,14 @@ module csw_sf_bank
 
     logic rd_here;
     logic wr_here;
-    logic buf_valid_q;
-    logic [ROW_IDX_W-1:0] buf_row_idx_q;
-    logic [ROW_W-1:0] buf_row_q;
-    logic [BUF_WAIT_W-1:0] buf_wait_q;
+    logic [BUF_ROWS-1:0] buf_valid_q;
+    logic [BUF_ROWS-1:0][ROW_IDX_W-1:0] buf_row_idx_q;
+    logic [BUF_ROWS-1:0][ROW_W-1:0] buf_row_q;
+    logic [BUF_ROWS-1:0][BUF_WAIT_W-1:0] buf_wait_q;
+    logic [BUF_PTR_W-1:0] buf_head_q;
+    logic [BUF_PTR_W-1:0] buf_tail_q;
+    logic buf_any;
+    logic buf_full;
     logic buf_write;
     logic buf_load;
     logic req;
@@ -125,15 +131,22 @@ module csw_sf_bank
     assign rd_here = rd_i && rd_set_i[0] == 1'(sub);
     assign wr_here = wr_i && wr_set_i[0] == 1'(sub);
 
-    // A read is held for a cycle when the buffer is full and a second write
-    // comes, or when the buffered row has waited BUF_WAIT cycles, so a run
-    // of reads on one sub-bank cannot keep a write out for long.
-    assign sub_block[sub] = buf_valid_q && (wr_here || 32'(buf_wait_q) >= BUF_WAIT);
+    // The rows form a queue, and the oldest drains first. Buffered rows are
+    // of different sets, because a buffered set is busy in arbitrate.
+    assign buf_any  = |buf_valid_q;
+    assign buf_full = &buf_valid_q;
 
-    // Port use: the sweep, then a read, then the buffered row, then the new
-    // write. A write that finds the port taken is buffered.
-    assign buf_write = !sweep_q && !rd_here && buf_valid_q;
-    assign buf_load  = wr_here && (rd_here || buf_valid_q);
+    // A read is held for a cycle when every row is full and another write
+    // comes, or when the oldest row has waited BUF_WAIT cycles, so a run of
+    // reads on one sub-bank cannot keep a write out for long.
+    assign sub_block[sub] = buf_any &&
+        ((buf_full && wr_here) || 32'(buf_wait_q[buf_head_q]) >= BUF_WAIT);
+
+    // Port use: the sweep, then a read, then the oldest buffered row, then
+    // the new write. A write that finds the port taken or a row waiting is
+    // buffered.
+    assign buf_write = !sweep_q && !rd_here && buf_any;
+    assign buf_load  = wr_here && (rd_here || buf_any);
 
     always_comb begin
       wdata = data_row;
@@ -146,11 +159,11 @@ module csw_sf_bank
         req  = 1'b1;
         we   = 1'b0;
         addr = rd_set_i[SET_W-1:1];
-      end else if (buf_valid_q) begin
+      end else if (buf_any) begin
         req   = 1'b1;
         we    = 1'b1;
-        addr  = buf_row_idx_q;
-        wdata = buf_row_q;
+        addr  = buf_row_idx_q[buf_head_q];
+        wdata = buf_row_q[buf_head_q];
       end else begin
         req  = wr_here;
         we   = 1'b1;
@@ -160,29 +173,45 @@ module csw_sf_bank
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        buf_valid_q   <= 1'b0;
+        buf_valid_q   <= '0;
         buf_row_idx_q <= '0;
         buf_wait_q    <= '0;
-      end else if (buf_load) begin
-        buf_valid_q   <= 1'b1;
-        buf_row_idx_q <= wr_set_i[SET_W-1:1];
-        buf_wait_q    <= '0;
-      end else if (buf_write) begin
-        buf_valid_q <= 1'b0;
-        buf_wait_q  <= '0;
-      end else if (buf_valid_q) begin
-        buf_wait_q <= buf_wait_q + 1'b1;
+        buf_head_q    <= '0;
+        buf_tail_q    <= '0;
+      end else begin
+        for (int unsigned slot = 0; slot < BUF_ROWS; slot++) begin
+          if (buf_load && buf_tail_q == BUF_PTR_W'(slot)) begin
+            buf_valid_q[slot]   <= 1'b1;
+            buf_row_idx_q[slot] <= wr_set_i[SET_W-1:1];
+            buf_wait_q[slot]    <= '0;
+          end else if (buf_write && buf_head_q == BUF_PTR_W'(slot)) begin
+            buf_valid_q[slot] <= 1'b0;
+            buf_wait_q[slot]  <= '0;
+          end else if (buf_valid_q[slot]) begin
+            buf_wait_q[slot] <= buf_wait_q[slot] + 1'b1;
+          end
+        end
+        if (buf_write) begin
+          buf_head_q <= buf_head_q + 1'b1;
+        end
+        if (buf_load) begin
+          buf_tail_q <= buf_tail_q + 1'b1;
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (buf_load) begin
-        buf_row_q <= data_row;
+      for (int unsigned slot = 0; slot < BUF_ROWS; slot++) begin
+        if (buf_load && buf_tail_q == BUF_PTR_W'(slot)) begin
+          buf_row_q[slot] <= data_row;
+        end
       end
     end
 
-    assign buf_valid_o[sub] = buf_valid_q;
-    assign buf_set_o[sub]   = {buf_row_idx_q, 1'(sub)};
+    for (genvar slot = 0; slot < BUF_ROWS; slot++) begin : g_buf_out
+      assign buf_valid_o[sub*BUF_ROWS+slot] = buf_valid_q[slot];
+      assign buf_set_o[sub*BUF_ROWS+slot]   = {buf_row_idx_q[slot], 1'(sub)};
+    end
 
     csw_ram_1p #(
         .DEPTH(ROWS),
@@ -196,9 +225,11 @@ module csw_sf_bank
         .rdata_o(sub_rdata[sub])
     );
 
-    `CSW_ASSERT(NoReadOnFullBuffer, !(rd_here && wr_here && buf_valid_q))
+    `CSW_ASSERT(NoReadOnFullBuffer, !(rd_here && wr_here && buf_full))
     `CSW_ASSERT(NoReadOnSweep, !(rd_here && sweep_q))
-    `CSW_ASSERT(BufferWaitBound, 32'(buf_wait_q) <= BUF_WAIT)
+    `CSW_ASSERT(NoBufferOverrun, buf_load && buf_full |-> buf_write)
+    `CSW_ASSERT(BufferWaitBound, 32'(buf_wait_q[buf_head_q]) <= BUF_WAIT)
+    `CSW_ASSERT(HeadIsOldest, buf_any |-> buf_valid_q[buf_head_q])
 
   end
 
@@ -214,50 +245,9 @@ module csw_sf_bank
 
   // Read data and decode
   logic [ROW_W-1:0] rd_row;
-  logic [ROW_W-1:0] inject_flip;
-
-`ifndef SYNTHESIS
-  // Simulated stored bit errors: a mask per row, XORed into its reads until
-  // the row is written again.
-  logic [ROW_W-1:0] inject_mask[logic [SET_W-1:0]];
-  logic [ROW_W-1:0] inject_read_q;
-
-  task automatic inject(input logic sub_bank, input logic [ROW_IDX_W-1:0] row,
-                        input logic [ROW_W-1:0] mask);
-    logic [SET_W-1:0] key;
-    key = {row, sub_bank};
-    if (inject_mask.exists(key)) begin
-      inject_mask[key] = inject_mask[key] ^ mask;
-    end else begin
-      inject_mask[key] = mask;
-    end
-  endtask
-
-  always_ff @(posedge clk_i) begin
-    if (rd_i && !sweep_q) begin
-      inject_read_q <= inject_mask.exists(rd_set_i) ? inject_mask[rd_set_i] : '0;
-    end
-  end
-
-  // The inject task writes the masks too, from the testbench
-  /* verilator lint_off MULTIDRIVEN */
-  always @(posedge clk_i) begin
-    if (sweep_q) begin
-      inject_mask.delete();
-    end else if (wr_i && inject_mask.exists(wr_set_i)) begin
-      inject_mask.delete(wr_set_i);
-    end
-  end
-  /* verilator lint_on MULTIDRIVEN */
-
-  assign inject_flip = inject_read_q;
-`else
-  assign inject_flip = '0;
-`endif
 
   for (genvar way = 0; way < SF_WAYS; way++) begin : g_row
-    assign rd_row[way*CODE_W+:CODE_W] = sub_rdata[rd_sub_q[way]][way*CODE_W+:CODE_W] ^
-        inject_flip[way*CODE_W+:CODE_W];
+    assign rd_row[way*CODE_W+:CODE_W] = sub_rdata[rd_sub_q[way]][way*CODE_W+:CODE_W];
   end
 
   for (genvar way = 0; way < SF_WAYS; way++) begin : g_dec
@@ -272,7 +262,8 @@ module csw_sf_bank
   end
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, SET_W >= 2 && WAY_W >= SF_RANK_W + 1)
+  `CSW_ASSERT_INIT(ParamCheck, SET_W >= 2 && WAY_W >= SF_RANK_W + 1 && BUF_ROWS >= 2 &&
+                   (BUF_ROWS & (BUF_ROWS - 1)) == 0)
   `CSW_ASSERT(NoAccessInSweep, sweep_q |-> !rd_i && !wr_i && buf_valid_o == '0)
   `CSW_ASSERT(SubCopiesEqual, rd_sub_q == '0 || rd_sub_q == '1)
 

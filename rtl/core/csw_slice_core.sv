@@ -53,8 +53,10 @@ module csw_slice_core
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned TMO_EVT_DEPTH = 8;
-  // Stages 2 to 5 and the write buffers of the two sub-banks
-  localparam int unsigned NUM_BUSY = SLICE_BUSY_STAGES + 2;
+  // Stages 2 to 5 and the write buffer rows of the two sub-banks
+  localparam int unsigned WBUF_ROWS = 4;
+  localparam int unsigned NUM_WBUF = 2 * WBUF_ROWS;
+  localparam int unsigned NUM_BUSY = SLICE_BUSY_STAGES + NUM_WBUF;
 
   typedef struct packed {
     logic                  valid;
@@ -91,8 +93,8 @@ module csw_slice_core
   logic s2_read;
   logic pipe_empty;
   logic rd_block;
-  logic [1:0] wbuf_valid;
-  logic [1:0][SET_W-1:0] wbuf_set;
+  logic [NUM_WBUF-1:0] wbuf_valid;
+  logic [NUM_WBUF-1:0][SET_W-1:0] wbuf_set;
 
   assign pipe_empty = !s2_q.valid && !s3_q.valid && !s4_q.valid && !s5_valid_q &&
       wbuf_valid == '0;
@@ -121,7 +123,8 @@ module csw_slice_core
 
   csw_sf_bank #(
       .SF_ENTRIES(SF_ENTRIES),
-      .NUM_AGENTS(NUM_AGENTS)
+      .NUM_AGENTS(NUM_AGENTS),
+      .BUF_ROWS  (WBUF_ROWS)
   ) u_bank (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -704,6 +707,15 @@ module csw_slice_core
                             tmo_evt_fifo_ready};
 
   // Checks
+  logic s2_buffered;
+
+  always_comb begin
+    s2_buffered = 1'b0;
+    for (int unsigned row = 0; row < NUM_WBUF; row++) begin
+      s2_buffered |= wbuf_valid[row] && wbuf_set[row] == set_of(s2_q.hdr.addr);
+    end
+  end
+
   `CSW_ASSERT_INIT(ParamCheck, SLICE < NUM_SLICES && NUM_AGENTS <= MAX_AGENTS &&
                    SF_ENTRIES >= 16384 && (SF_ENTRIES & (SF_ENTRIES - 1)) == 0)
   `CSW_ASSERT(NoOpBeforeInit, !sf_init_done_o |-> !upd_ready_o && !snp_ready_o && !lkp_ready_o)
@@ -720,8 +732,6 @@ module csw_slice_core
   `CSW_ASSERT(OneTrackerWrite, !(trk_alloc && trk_upd))
   `CSW_ASSERT(NoSameSetInFlight, s2_q.valid && s3_q.valid |->
               set_of(s2_q.hdr.addr) != set_of(s3_q.hdr.addr))
-  `CSW_ASSERT(NoReadOfBufferedRow, s2_read |->
-              !(wbuf_valid[set_of(s2_q.hdr.addr)[0]] &&
-                wbuf_set[set_of(s2_q.hdr.addr)[0]] == set_of(s2_q.hdr.addr)))
+  `CSW_ASSERT(NoReadOfBufferedRow, s2_read |-> !s2_buffered)
 
 endmodule

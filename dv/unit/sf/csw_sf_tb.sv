@@ -1221,13 +1221,27 @@ module csw_sf_tb
     end
   endtask
 
+  // Stored bit errors, flipped in the RAM models of a sub-bank until the row
+  // is written again
+  string tb_path;
+
+  initial tb_path = $sformatf("%m");
+
+  task automatic flip_row(int sub, int row, logic [2047:0] mask);
+    string ram;
+    ram = $sformatf("%s.u_dut.u_bank.g_sub[%0d].u_ram", tb_path, sub);
+    if (csw_ram_model_pkg::flip(ram, row, mask) == 0) begin
+      fail($sformatf("no RAM model took a flip of row %0d in %s", row, ram));
+    end
+  endtask
+
   // Row bits of one set flipped: per way, 'flips' bits of its code word
   task automatic inject_row(int set, int flips);
     logic [SF_WAYS*sf_way_bits()-1:0] mask = '0;
     for (int w = 0; w < SF_WAYS; w++) begin
       for (int f = 0; f < flips; f++) mask[w*sf_way_bits()+3+7*f] = 1'b1;
     end
-    u_dut.u_bank.inject(set & 1, set >> 1, mask);
+    flip_row(set & 1, set >> 1, 2048'(mask));
   endtask
 
   function automatic int sf_way_bits();

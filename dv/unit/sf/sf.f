@@ -6,6 +6,7 @@ rtl/prim/csw_rr_arb.sv
 rtl/prim/csw_fifo.sv
 rtl/prim/csw_ram_1r1w.sv
 rtl/prim/csw_ram_1p.sv
+rtl/prim/models/csw_ram_model_pkg.sv
 rtl/prim/models/fakeram7_128x64.sv
 rtl/prim/models/fakeram7_2048x39.sv
 rtl/prim/models/fakeram7_256x256.sv

@@ -171,6 +171,20 @@ module csw_slice_smoke_tb;
     step(12);
   endtask
 
+  // Stored bit errors, flipped in the RAM models of a sub-bank until the row
+  // is written again
+  string tb_path;
+
+  initial tb_path = $sformatf("%m");
+
+  task automatic flip_row(int sub, int row, logic [2047:0] mask);
+    string ram;
+    ram = $sformatf("%s.dut.u_bank.g_sub[%0d].u_ram", tb_path, sub);
+    if (csw_ram_model_pkg::flip(ram, row, mask) == 0) begin
+      check(1'b0, $sformatf("no RAM model took a flip of row %0d in %s", row, ram));
+    end
+  endtask
+
   task automatic check(bit cond, string what);
     if (!cond) begin
       errors++;
@@ -397,13 +411,13 @@ module csw_slice_smoke_tb;
 
     // Stored bit errors: one corrected, two logged as uncorrectable
     x = line_addr(5, 3);
-    dut.u_bank.inject(1'b1, 7'd1, 880'(1) << 3);
+    flip_row(1, 1, 2048'(1) << 3);
     lookup(0, x, 40);
     settle();
     check(evts.size() == 1 && evts[0].etype == ERR_SF_CORR, "single-bit error corrected");
     evts.delete();
     expect_rel(40, "read after a corrected error");
-    dut.u_bank.inject(1'b1, 7'd1, 880'(3) << 60);
+    flip_row(1, 1, 2048'(3) << 60);
     snoop(OP_SNP_SHARED, x, node(0), 400);
     settle();
     check(evts.size() == 1 && evts[0].etype == ERR_SF_UNCORR, "double-bit error");
@@ -458,8 +472,8 @@ module csw_slice_smoke_tb;
     for (int i = 0; i < 12; i++) lookup(i % 4, line_addr(600 + i, 60 + i), i);
     settle();
     rels.delete();
-    for (int i = 0; i < 12; i++) dut.u_bank.inject(1'((60 + i) % 2), 7'((60 + i) / 2), 736'(1) << 5);
-    for (int i = 0; i < 60; i++) dut.u_bank.inject(1'((100 + i) % 2), 7'((100 + i) / 2), 736'(1) << 7);
+    for (int i = 0; i < 12; i++) flip_row((60 + i) % 2, (60 + i) / 2, 2048'(1) << 5);
+    for (int i = 0; i < 60; i++) flip_row((100 + i) % 2, (100 + i) / 2, 2048'(1) << 7);
     evts.delete();
     gens.delete();
     timeout = 16'd1;

@@ -15,8 +15,27 @@ module fakeram7_256x256 (
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
+`ifndef SYNTHESIS
+  // Bits flipped by the testbench stay in the word until it is written, as
+  // in a real cell
+  string path;
+
+  initial begin
+    path = $sformatf("%m");
+    csw_ram_model_pkg::register(path, DEPTH, WIDTH);
+  end
+`endif
+
   // A write leaves rd_out unchanged
   always_ff @(posedge clk) begin
+`ifndef SYNTHESIS
+    int unsigned flip_addr;
+    csw_ram_model_pkg::word_t flip_mask;
+    while (csw_ram_model_pkg::flip_path.size() != 0 &&
+           csw_ram_model_pkg::take(path, flip_addr, flip_mask)) begin
+      mem_q[flip_addr] <= mem_q[flip_addr] ^ flip_mask[WIDTH-1:0];
+    end
+`endif
     if (ce_in && we_in) begin
       mem_q[addr_in] <= wd_in;
     end
