@@ -3,6 +3,9 @@ class csw_tests_coh extends csw_test_base;
 
   // Filter pipeline passes of a caching read with no sharer
   localparam int READ_PASSES = 3;
+  // Reads a slice in the Lookup burst of the filter rate test, below the
+  // 128 REQ entries of a slice
+  localparam int LOOKUP_BURST = 120;
 
   csw_coh_agent agent[$];
   csw_coh_home  home[$];
@@ -655,6 +658,11 @@ class csw_tests_coh extends csw_test_base;
   // starts once the trackers have filled. Readers are two fifths of the
   // ports, because each read brings three flits into a home and two out to
   // its reader.
+  //
+  // A burst of Lookups alone comes first. The homes hold its reads, so each
+  // line (with no sharer) gets its Lookup and no snoop or Complete. A slice
+  // opens at most 128 REQ entries, so the burst is 120 reads a slice, and
+  // its rate is taken from the first to the last read at the homes.
   task test_coh_perf_rate();
     int     readers = cfg.num_ports * 2 / 5;
     int     latency = 40;
@@ -664,6 +672,10 @@ class csw_tests_coh extends csw_test_base;
     int     start_count;
     int     count;
     longint first;
+    longint last;
+    int     burst;
+    int     base;
+    real    lookups;
     real    per_bank;
     real    passes;
     int     homes_list[$];
@@ -694,6 +706,38 @@ class csw_tests_coh extends csw_test_base;
     coh_start();
     set_sinks(0, 0);
 
+    // Lookups alone, to lines of their own
+    foreach (home[h]) home[h].hold_requests = 1'b1;
+    burst = NUM_SLICES * LOOKUP_BURST;
+    for (int n = 0; n < burst; n++) begin
+      logic [ADDR_W-1:0] addr = line_addr(0, 0, 6) + n;
+      env.coh.home_map[addr] = homes_list[n % homes_list.size()];
+      agent[n % readers].request(OP_RD_SHARED, addr);
+    end
+    count = 0;
+    first = -1;
+    last = -1;
+    while (count < burst && env.cycle < 100000) begin
+      int seen = count;
+      wait_cycles(1);
+      count = 0;
+      foreach (home[h]) count += home[h].reads_arrived;
+      if (count > 0 && first < 0) first = env.cycle;
+      if (count > seen) last = env.cycle;
+    end
+    lookups = (first < 0) ? 0.0 : real'(count) / real'(NUM_SLICES * (last - first + 1));
+    coh_perf_row("Filter Lookups per bank per cycle, conflict-free reads of lines with no sharer, held at their homes so that no snoop follows",
+                 $sformatf("%0.2f (%0d reads in %0d cycles)", lookups, count, last - first + 1),
+                 "1");
+    if (count < burst || count < NUM_SLICES * (last - first)) begin
+      csw_log::error($sformatf("Lookup rate %0.2f per bank per cycle, %0d of %0d reads, target 1",
+                               lookups, count, burst));
+    end
+    foreach (home[h]) home[h].release_all();
+    coh_drain();
+    base = 0;
+    foreach (home[h]) base += home[h].reads_arrived;
+
     // Read j of reader k is line readers * j + k, so consecutive reads of
     // the stream go to the four slices in turn and no set repeats
     per_reader = (warm + window + 200) * NUM_SLICES / readers + 1;
@@ -704,9 +748,10 @@ class csw_tests_coh extends csw_test_base;
         agent[k].request(OP_RD_SHARED, addr);
       end
     end
-    count = 0;
-    while (count == 0 && env.cycle < 100000) begin
+    count = base;
+    while (count == base && env.cycle < 200000) begin
       wait_cycles(1);
+      count = 0;
       foreach (home[h]) count += home[h].reads_arrived;
     end
     first = env.cycle;
