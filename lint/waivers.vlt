@@ -12,3 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/csw_pkg.sv"
 
 // The class of an opcode is its top two bits, so the rest are not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/csw_pkg.sv" -match "*'op'*"
+
+// A bit flip from the testbench carries the widest address and word of any
+// RAM model, and each model reads only its own width.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prim/models/fakeram7_*.sv" -match "*'flip_*"
