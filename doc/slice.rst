@@ -283,25 +283,40 @@ row and writes it back if it changed or if a way was corrected.
 
 A one-port sub-bank can read or write in a cycle, not both. The read of
 stage 2 has the port first. A stage 5 write that meets a read of its
-sub-bank is put into a one-row write buffer of that sub-bank and written in
-the next cycle in which the sub-bank is not read. The set of a buffered row
+sub-bank, or finds an older row still waiting, goes into the sub-bank's
+write buffer, a queue of four rows. The oldest buffered row is written in the
+next cycle in which the sub-bank is not read. The set of a buffered row
 counts as busy in arbitrate like the sets of stages 2 to 5, so no operation
-reads a row while its new value waits in a buffer. The read in stage 2 holds
-for a cycle, and stage 3 gets a bubble, only when its sub-bank has a full
-buffer and either a second write arrives or the buffered row has already
-waited four cycles. The second case bounds how long a run of reads can keep a
-write out.
+reads a row while its new value waits in a buffer, and the rows of one
+buffer are always of different sets. The read in stage 2 holds for a cycle,
+and stage 3 gets a bubble, only when its sub-bank's buffer is full and a
+fifth write arrives, or when the oldest row has already waited 16 cycles.
+The second case bounds how long a run of reads can keep a write out, and
+with it how long a set stays busy.
 
 Every operation takes one pass through the pipeline, and the core starts at
 most one per cycle. A caching read takes three passes: its Lookup, the
 home's snoop and its Complete. The first two read the row and the Lookup
-writes it. Without the buffers, a write and a read three operations apart
-met on the same sub-bank in about one cycle in twenty on a stream of whole
-caching reads, because the Lookups, snoops and Completes of different lines
-come in no fixed order (the ``flow_rate`` unit test below measured 0.94 and
-0.95 operations per cycle then). With the buffers, and with Completes
-leaving the port free, that test starts an operation in every cycle while
-Lookups wait.
+writes it, so a whole read uses a sub-bank's port three times in three
+passes, against the two ports of the two sub-banks. The Lookups, snoops and
+Completes of different lines come in no fixed order, and runs of several
+passes on one sub-bank are common. In the ``perf_filter_rate`` run on seed
+78, a one-row buffer with a wait of four cycles held a read in about one
+cycle in a hundred in every slice, and two rows in about one in two hundred.
+With four rows and a wait of 16 cycles, two reads of one slice were held in
+the whole run and none in the measured window (counts taken with a temporary
+probe of the core, not part of the testbench).
+A Complete does not use the port, so it drains a buffered row in both
+sub-banks.
+
+A Complete still takes its pass through arbitrate, read, check and decide,
+and so a cycle in which a waiting Lookup could have started. It marks its
+REQ entry completed and may close it, and a close frees the entry and wakes
+the operations parked on it. The tracker has one update port and the
+pending table one wake per cycle, and the close must be ordered with the
+other operations of the line by the same-set rule, so we keep the Complete
+in the one pipeline rather than add a second port and a second ordering
+path for it.
 
 The room in the release, response and timeout-event queues and in the
 pending table is kept as counts in stage 1. A count rises when an operation
@@ -363,12 +378,17 @@ long as it is allocated, except a BI entry after its timeout.
 Error injection
 ~~~~~~~~~~~~~~~
 
-In simulation the testbench can flip stored bits of a row with the task
-``inject(sub_bank, row, mask)`` of the bank instance
-(``u_bank`` in the core). The mask is XORed into the row as read from the
-array until the row is next written, as a stored bit error would be. The row
-index is the set number shifted right by one. The task does not exist in
-synthesis.
+The bank has no error-injection logic, so the simulated bank is the bank
+that is synthesized. The testbench flips stored bits in the simulation
+models of the RAM macros instead (``rtl/prim/models``). It calls
+``csw_ram_model_pkg::flip`` with the instance path of a sub-bank's RAM
+wrapper (``u_bank.g_sub[s].u_ram`` in the core), the row index (the set
+number shifted right by one) and a mask over the whole row. The package
+splits the mask over the macro tiles of the wrapper, and each model XORs
+its part into its stored word at its next clock edge. A later write of the
+word replaces the flipped bits, as it would in a real cell. The function
+returns the number of macros that took a part, and the testbenches fail
+when it is zero (a wrapper built from flops has no models to flip).
 
 Tracker
 -------
@@ -473,10 +493,15 @@ repair, with wires estimated by fan-out alone, and no layout was run.
      - Cells
      - Registers
      - Worst setup slack
-   * - slice (``make synth SYNTH_TOP=csw_slice``)
+   * - slice (``make synth SYNTH_TOP=csw_slice``), before the four-row
+       write buffers
      - 216,247
      - 38,960
      - +60 ps
+   * - slice core (``make synth SYNTH_TOP=csw_slice_core SYNTH_THREADS=2``)
+     - 198,331
+     - 39,340
+     - -64 ps
    * - multicast engine (``make synth SYNTH_TOP=csw_snp_mcast``)
      - 33,942
      - 4,927
@@ -490,12 +515,18 @@ from the read data of a filter row through
 SECDED decode and the victim choice into the decide registers. Each way has
 its own copy of the register that selects the sub-bank of the read, because
 one register driving the select of the whole row cost about a fifth of the
-cycle in buffering. Most of the registers are the searched fields,
+cycle in buffering. In the core run the copies were merged again, and the
+path starts at one of them with a buffer tree of over 200 loads. The same
+command on the tree before the four-row buffers gave 179,283 cells and
+-27 ps on the same path, which the buffers do not touch. A run with the
+copies given different reset values, so that they could not be merged, gave
+-83 ps with the worst path starting at the macro row select of the RAM
+wrapper instead, and that change was not kept. Most of the registers are the searched fields,
 generations and deadlines of the tracker entries. The conflict-free Lookup
 stream of the smoke test (``make unit-test UNIT=slice``) is taken at one
-Lookup per cycle, 32 in 32 cycles. The two write buffers of the bank hold
-about 1,800 of the registers, and the mux in front of each sub-bank's write
-data is off the worst path.
+Lookup per cycle, 32 in 32 cycles. The write buffers of the bank (four rows
+in each sub-bank) hold about 7,100 of the registers, and the mux in front of
+each sub-bank's write data is off the worst path.
 
 Throughput on whole caching reads is below. The target is one pass per bank
 per cycle.
