@@ -20,76 +20,76 @@ module csw_ingress_buf
     localparam int unsigned INC_W = 4,
     localparam int unsigned VOQ_W = $clog2(NUM_CLASSES * NUM_PORTS)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                link_up_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    link_up_i,
     // rx flit and what the receive side decided on it
-    input  logic      [FLIT_W-1:0]              rx_data_i,
-    input  logic      [VC_IDX_W-1:0]            rx_vc_i,
-    input  logic                                store_i,
-    input  logic                                store_head_i,
-    input  logic                                store_open_i,
-    input  logic                                store_zero_i,
-    input  logic                                store_poison_i,
-    input  logic                                clear_open_i,
-    input  logic                                link_flit_i,
-    input  logic      [IBUF_PTR_W-1:0]          last_slot_i,
-    input  logic                                drop_credit_i,
-    input  logic      [NUM_VCS-1:0][ LEN_W-1:0] open_flits_i,
-    output logic      [IBUF_PTR_W-1:0]          alloc_slot_o,
+    input  logic       [     FLIT_W-1:0]            rx_data_i,
+    input  logic       [   VC_IDX_W-1:0]            rx_vc_i,
+    input  logic                                    store_i,
+    input  logic                                    store_head_i,
+    input  logic                                    store_open_i,
+    input  logic                                    store_zero_i,
+    input  logic                                    store_poison_i,
+    input  logic                                    clear_open_i,
+    input  logic                                    link_flit_i,
+    input  logic       [ IBUF_PTR_W-1:0]            last_slot_i,
+    input  logic                                    drop_credit_i,
+    input  logic       [    NUM_VCS-1:0][LEN_W-1:0] open_flits_i,
+    output logic       [ IBUF_PTR_W-1:0]            alloc_slot_o,
     // slots freed elsewhere
-    input  logic                                err_free_valid_i,
-    input  logic      [IBUF_PTR_W-1:0]          err_free_slot_i,
-    input  logic                                coh_free_valid_i,
-    input  logic      [IBUF_PTR_W-1:0]          coh_free_slot_i,
-    input  logic                                coh_drop_valid_i,
-    input  logic      [IBUF_PTR_W-1:0]          coh_drop_slot_i,
-    output logic      [NUM_VCS-1:0][ INC_W-1:0] free_inc_o,
-    output logic      [IBUF_PTR_W-1:0]          flit_next_o      [IBUF_DEPTH],
+    input  logic                                    err_free_valid_i,
+    input  logic       [ IBUF_PTR_W-1:0]            err_free_slot_i,
+    input  logic                                    coh_free_valid_i,
+    input  logic       [ IBUF_PTR_W-1:0]            coh_free_slot_i,
+    input  logic                                    coh_drop_valid_i,
+    input  logic       [ IBUF_PTR_W-1:0]            coh_drop_slot_i,
+    output logic       [    NUM_VCS-1:0][INC_W-1:0] free_inc_o,
+    output logic       [ IBUF_PTR_W-1:0]            flit_next_o     [IBUF_DEPTH],
     // fabric read
-    input  alloc_gnt_t                          alloc_gnt_i,
-    input  logic      [IBUF_PTR_W-1:0]          gnt_slot_i,
-    input  logic      [ LEN_W-1:0]              gnt_len_i,
-    output fab_meta_t                           fab_meta_o,
-    output logic      [FLIT_W-1:0]              fab_data_o,
+    input  alloc_gnt_t                              alloc_gnt_i,
+    input  logic       [ IBUF_PTR_W-1:0]            gnt_slot_i,
+    input  logic       [      LEN_W-1:0]            gnt_len_i,
+    output fab_meta_t                               fab_meta_o,
+    output logic       [     FLIT_W-1:0]            fab_data_o,
     // message facts, written with the header and when a message is routed,
     // held or cut short
-    input  logic                                hdr_ordered_i,
-    input  logic      [ VC_W-1:0]               hdr_vc_i,
-    input  logic      [ORDER_IDX_W-1:0]         hdr_entry_i,
-    input  logic                                hdr_lookup_i,
-    input  logic                                rel_route_i,
-    input  logic      [IBUF_PTR_W-1:0]          rel_slot_i,
-    input  logic      [ORDER_IDX_W-1:0]         rel_entry_i,
-    input  logic      [VOQ_W-1:0]               rel_voq_i,
-    input  logic                                hold_app_i,
-    input  logic      [IBUF_PTR_W-1:0]          app_slot_i,
-    input  logic      [VOQ_W-1:0]               app_voq_i,
-    input  logic                                job_partial_i,
-    input  logic      [IBUF_PTR_W-1:0]          job_slot_i,
-    input  logic      [ LEN_W-1:0]              partial_len_i,
+    input  logic                                    hdr_ordered_i,
+    input  logic       [       VC_W-1:0]            hdr_vc_i,
+    input  logic       [ORDER_IDX_W-1:0]            hdr_entry_i,
+    input  logic                                    hdr_lookup_i,
+    input  logic                                    rel_route_i,
+    input  logic       [ IBUF_PTR_W-1:0]            rel_slot_i,
+    input  logic       [ORDER_IDX_W-1:0]            rel_entry_i,
+    input  logic       [      VOQ_W-1:0]            rel_voq_i,
+    input  logic                                    hold_app_i,
+    input  logic       [ IBUF_PTR_W-1:0]            app_slot_i,
+    input  logic       [      VOQ_W-1:0]            app_voq_i,
+    input  logic                                    job_partial_i,
+    input  logic       [ IBUF_PTR_W-1:0]            job_slot_i,
+    input  logic       [      LEN_W-1:0]            partial_len_i,
     // message-next pointer writes of the VOQs, the error queue and the wait
     // queues
-    input  logic      [1:0]                     voq_next_we_i,
-    input  logic      [IBUF_PTR_W-1:0]          voq_next_idx_i   [2],
-    input  logic      [IBUF_PTR_W-1:0]          voq_next_val_i   [2],
-    input  logic      [1:0]                     err_next_we_i,
-    input  logic      [IBUF_PTR_W-1:0]          err_next_idx_i   [2],
-    input  logic      [IBUF_PTR_W-1:0]          err_next_val_i   [2],
-    input  logic                                wait_next_we_i,
-    input  logic      [IBUF_PTR_W-1:0]          wait_next_idx_i,
-    input  logic      [IBUF_PTR_W-1:0]          wait_next_val_i,
-    output logic      [IBUF_PTR_W-1:0]          msg_next_o       [IBUF_DEPTH],
-    output logic      [ LEN_W-1:0]              msg_len_o        [IBUF_DEPTH],
-    output logic                                msg_ordered_o    [IBUF_DEPTH],
-    output logic      [ VC_W-1:0]               msg_vc_o         [IBUF_DEPTH],
-    output logic      [ORDER_IDX_W-1:0]         msg_entry_o      [IBUF_DEPTH],
-    output logic      [DOMAIN_W-1:0]            msg_domain_o     [IBUF_DEPTH],
-    output logic      [NODE_W-1:0]              msg_dst_id_o     [IBUF_DEPTH],
-    output logic      [VOQ_W-1:0]               msg_voq_o        [IBUF_DEPTH],
-    output logic                                msg_lookup_o     [IBUF_DEPTH],
+    input  logic       [            1:0]            voq_next_we_i,
+    input  logic       [ IBUF_PTR_W-1:0]            voq_next_idx_i  [         2],
+    input  logic       [ IBUF_PTR_W-1:0]            voq_next_val_i  [         2],
+    input  logic       [            1:0]            err_next_we_i,
+    input  logic       [ IBUF_PTR_W-1:0]            err_next_idx_i  [         2],
+    input  logic       [ IBUF_PTR_W-1:0]            err_next_val_i  [         2],
+    input  logic                                    wait_next_we_i,
+    input  logic       [ IBUF_PTR_W-1:0]            wait_next_idx_i,
+    input  logic       [ IBUF_PTR_W-1:0]            wait_next_val_i,
+    output logic       [ IBUF_PTR_W-1:0]            msg_next_o      [IBUF_DEPTH],
+    output logic       [      LEN_W-1:0]            msg_len_o       [IBUF_DEPTH],
+    output logic                                    msg_ordered_o   [IBUF_DEPTH],
+    output logic       [       VC_W-1:0]            msg_vc_o        [IBUF_DEPTH],
+    output logic       [ORDER_IDX_W-1:0]            msg_entry_o     [IBUF_DEPTH],
+    output logic       [   DOMAIN_W-1:0]            msg_domain_o    [IBUF_DEPTH],
+    output logic       [     NODE_W-1:0]            msg_dst_id_o    [IBUF_DEPTH],
+    output logic       [      VOQ_W-1:0]            msg_voq_o       [IBUF_DEPTH],
+    output logic                                    msg_lookup_o    [IBUF_DEPTH],
     // the rest of the unit holds no message
-    input  logic                                idle_i
+    input  logic                                    idle_i
 );
 
   // Slot of the next stored flit. It is picked a cycle ahead from the
@@ -177,7 +177,7 @@ module csw_ingress_buf
 
   // Fabric read, one flit per cycle from the grant on
   logic [IBUF_PTR_W-1:0] flit_next_q[IBUF_DEPTH];
-  logic [VC_IDX_W-1:0] slot_vc_q[IBUF_DEPTH];
+  logic [  VC_IDX_W-1:0] slot_vc_q  [IBUF_DEPTH];
   logic rd_valid_q, rd_head_q;
   logic [IBUF_PTR_W-1:0] rd_slot_q;
   logic [LEN_W-1:0] rd_left_q;
@@ -302,7 +302,7 @@ module csw_ingress_buf
     if (!rst_ni) begin
       for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
         flit_next_q[s] <= '0;
-        slot_vc_q[s] <= '0;
+        slot_vc_q[s]   <= '0;
       end
     end else begin
       if (store_i) begin
@@ -390,8 +390,9 @@ module csw_ingress_buf
   assign unused_gnt = ^{pick_gnt, spare_gnt, alloc_gnt_i.path};
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS <= MAX_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS &&
-                   (FLIT_W == 256 || FLIT_W == 512) && PORT_ID < MAX_PORTS)
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      NUM_PORTS <= MAX_PORTS && VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && (FLIT_W == 256 || FLIT_W == 512) && PORT_ID < MAX_PORTS)
 
   `CSW_ASSERT(StoreHasSlot, store_i |-> alloc_any_q && free_q[alloc_slot_q])
   `CSW_ASSERT(ReadFreeNotFree, rd_valid_q |-> !free_q[rd_slot_q])

@@ -87,15 +87,14 @@ module csw_ingress_coh
   logic [IBUF_PTR_W-1:0] list_tail_d[NUM_LISTS], list_tail_q[NUM_LISTS];
   logic [IBUF_PTR_W-1:0] list_first[NUM_LISTS];
 
-  assign rx_slice   = hdr_wdata_i.addr[SLICE_W-1:0];
+  assign rx_slice = hdr_wdata_i.addr[SLICE_W-1:0];
   assign wait_slice = slice_q[wait_slot_i];
 
   assign list_app[LIST_OTHER] = rx_app_i && rx_kind_i != COP_LOOKUP;
   assign list_wait_app[LIST_OTHER] = 1'b0;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_list_app
-    assign list_app[LIST_LOOKUP+s] = rx_app_i && rx_kind_i == COP_LOOKUP &&
-        rx_slice == SLICE_W'(s);
+    assign list_app[LIST_LOOKUP+s] = rx_app_i && rx_kind_i == COP_LOOKUP && rx_slice == SLICE_W'(s);
     assign list_wait_app[LIST_LOOKUP+s] = wait_app_i && wait_slice == SLICE_W'(s);
   end
 
@@ -142,7 +141,7 @@ module csw_ingress_coh
   logic [SLICE_W-1:0] lookup_pick;
   logic [IBUF_PTR_W-1:0] issue_slot;
 
-  assign other_room = 32'(other_count) + 32'(iss_valid_q && !iss_lookup_q) < OUT_DEPTH;
+  assign other_room  = 32'(other_count) + 32'(iss_valid_q && !iss_lookup_q) < OUT_DEPTH;
   assign issue_other = other_room && list_valid_q[LIST_OTHER];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lookup_room
@@ -167,7 +166,7 @@ module csw_ingress_coh
   assign issue = issue_other || issue_lookup_any;
 
   always_comb begin
-    list_pop = '0;
+    list_pop   = '0;
     issue_slot = list_head_q[LIST_OTHER];
     if (issue_other) begin
       list_pop[LIST_OTHER] = 1'b1;
@@ -212,10 +211,10 @@ module csw_ingress_coh
   logic other_valid, other_take, other_room_unused;
 
   always_comb begin
-    read_op.kind = kind_q[iss_slot_q];
-    read_op.slot = iss_slot_q;
-    read_op.gen  = gen_q[iss_slot_q];
-    read_op.hdr  = read_hdr;
+    read_op.kind  = kind_q[iss_slot_q];
+    read_op.slot  = iss_slot_q;
+    read_op.gen   = gen_q[iss_slot_q];
+    read_op.hdr   = read_hdr;
     read_lkp.slot = iss_slot_q;
     read_lkp.gen  = gen_q[iss_slot_q];
     read_lkp.hdr  = read_hdr;
@@ -281,8 +280,8 @@ module csw_ingress_coh
       coh_lkp_o[s].hdr = head.hdr;
     end
 
-    `CSW_ASSERT(LookupRoom, iss_valid_q && iss_lookup_q && iss_slice_q == SLICE_W'(s) |->
-                lookup_room_unused[s])
+    `CSW_ASSERT(LookupRoom,
+                iss_valid_q && iss_lookup_q && iss_slice_q == SLICE_W'(s) |-> lookup_room_unused[s])
     `CSW_ASSERT(LookupSlice, lookup_valid[s] |-> head.hdr.addr[SLICE_W-1:0] == SLICE_W'(s))
   end
 
@@ -423,8 +422,8 @@ module csw_ingress_coh
   `CSW_ASSERT(OtherRoom, iss_valid_q && !iss_lookup_q |-> other_room_unused)
   `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i |=> coh_op_o.valid && $stable(coh_op_o))
   `CSW_ASSERT(OtherNotLookup, coh_op_o.valid |-> coh_op_o.kind != COP_LOOKUP)
-  `CSW_ASSERT(RxLookupWithHeader, rx_app_i && rx_kind_i == COP_LOOKUP |->
-              hdr_we_i && hdr_waddr_i == rx_slot_i)
+  `CSW_ASSERT(RxLookupWithHeader,
+              rx_app_i && rx_kind_i == COP_LOOKUP |-> hdr_we_i && hdr_waddr_i == rx_slot_i)
   `CSW_ASSERT(WaitHeaderOld, wait_app_i |-> !(hdr_we_i && hdr_waddr_i == wait_slot_i))
   `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i])
   `CSW_ASSERT(WaitHoldFree, wait_app_i |-> !held_q[wait_slot_i])
