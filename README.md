@@ -88,7 +88,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.4% (67.2% against 83.6%) | at least 70% | `make dv-perf` |
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
-| Same | 32 ports, 512K filter | 0.99 (0.33 reads), measured before each port offered a Lookup to every slice | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
+| Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Same, with the 16-port multistage build (`COV_FABRIC=1`), outside CI | 8 ports and 16-port multistage | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage COV_FABRIC=1` |
 | Proofs of the units at small sizes | units | 7 of 7 proved, all unbounded | all | `make formal` |
@@ -121,7 +121,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), and the first stage of the multistage fabric by 243 ps (`make synth SYNTH_TOP=<module>`). |
 | Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
 | Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
-| Filter rate | 0.99 pipeline passes per bank per cycle in the coherent build on the test list's seed (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`), and 0.99 in the 32-port corner measured before each port offered a Lookup to every slice, against one (known failures of `perf_filter_rate`). The slice core still finds no operation to start in some cycles. The same run's burst of 480 Lookups alone, held at their homes, reaches them at 0.94 per bank per cycle (480 reads in 128 cycles), so each of the six reader ports carries 0.63 reads per cycle against the 0.67 needed. The port's request credits (18 in the coherent build) against the time a read holds its buffer slot may be the limit, which was not measured. |
+| Filter rate | 0.99 pipeline passes per bank per cycle in the coherent build on the test list's seed (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`), and 0.99 in the 32-port corner (`make top-test TEST=perf_filter_rate SEED=78 BUILD=max32`), against one (known failures of `perf_filter_rate`). The slice core still finds no operation to start in some cycles. The same run's burst of 480 Lookups alone, held at their homes, reaches them at 0.94 per bank per cycle (480 reads in 128 cycles), so each of the six reader ports carries 0.63 reads per cycle against the 0.67 needed, and at 0.89 in the 32-port corner (480 reads in 135 cycles). The port's request credits (18 in the coherent build) against the time a read holds its buffer slot may be the limit, which was not measured. |
 | Per-slice Lookup outputs | each ingress now offers a Lookup to every slice at once (interface specification, Operations to the slices). No separate design review of that change was run. |
 | Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
