@@ -6,6 +6,7 @@ rtl/prim/csw_rr_arb.sv
 rtl/prim/csw_fifo.sv
 rtl/prim/csw_ram_1r1w.sv
 rtl/prim/csw_ram_1p.sv
+rtl/prim/models/csw_ram_model_pkg.sv
 rtl/prim/models/fakeram7_128x64.sv
 rtl/prim/models/fakeram7_2048x39.sv
 rtl/prim/models/fakeram7_256x256.sv
@@ -36,6 +37,7 @@ rtl/core/csw_ingress_decode.sv
 rtl/core/csw_ingress_err.sv
 rtl/core/csw_ingress_coh.sv
 rtl/core/csw_ingress_rx.sv
+rtl/core/csw_ingress_buf.sv
 rtl/core/csw_ingress_voq.sv
 rtl/core/csw_order.sv
 rtl/core/csw_order_queue.sv

@@ -89,8 +89,9 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request, uniform requests at the full rx rate | pooling | 0.37 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home SEED=46 BUILD=pooling` |
 | Same | 16 ports, multistage | 0.75 | at least 0.4 | `make top-test TEST=fab_blocked_home SEED=46 BUILD=ms16` |
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
-| Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.94 (0.31 reads) | 1 | `make dv-perf` (`perf_filter_rate`) |
-| Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
+| Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
+| Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
+| Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches, before the whole-fabric testbench joined (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Line and branch coverage of `csw_fab` and `csw_fab_first` by the whole-fabric testbench alone, and the fence cover point | 16-port fabric, 1 VC | 100% of lines (113), 100% of branches (52), `FenceMiddleWithFlits` hit | 90% each | the fabric testbench's runs of `make coverage` |
 | Same, with the 16-port multistage build (`COV_FABRIC=1`), outside CI | 8 ports and 16-port multistage | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage COV_FABRIC=1` |
@@ -124,16 +125,18 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), the first stage of the multistage fabric by 106 ps, and a fabric element (its default parameters, no queue cap) by 512 ps, from `in_meta_i` to its buffer's message links (`make synth SYNTH_TOP=<module>`). |
 | Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
 | Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
-| Filter rate | 0.94 pipeline passes per bank per cycle in the coherent build (0.95 on the test list's seed) and 0.99 in the 32-port corner, against one (known failures of `perf_filter_rate`). Each port offers one Lookup at a time, so a port whose slice queue is full cannot feed another slice. |
-| Coverage | `make coverage` now runs the whole-fabric testbench, which measures `csw_fab` and `csw_fab_first` and hits the cover point of a middle element fenced with flits inside, but the whole target has not been run since it joined, so the CI figures above are from before. Lines that no passing test reaches are listed in `dv/README.rst`. |
+| Filter rate | 0.99 pipeline passes per bank per cycle in the coherent build on the test list's seed (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`), and 0.99 in the 32-port corner (`make top-test TEST=perf_filter_rate SEED=78 BUILD=max32`), against one (known failures of `perf_filter_rate`). The slice core still finds no operation to start in some cycles. The same run's burst of 480 Lookups alone, held at their homes, reaches them at 0.94 per bank per cycle (480 reads in 128 cycles), so each of the six reader ports carries 0.63 reads per cycle against the 0.67 needed, and at 0.89 in the 32-port corner (480 reads in 135 cycles). The port's request credits (18 in the coherent build) against the time a read holds its buffer slot may be the limit, which was not measured. |
+| Per-slice Lookup outputs | each ingress now offers a Lookup to every slice at once (interface specification, Operations to the slices). No separate design review of that change was run. |
+| Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
 | 16-port multistage `protected_pool` | 34.9 snoop, response and data flits per 40 cycles reach the blocked home, but 18 of the home's response-class completions wait past the test's 200 cycles, most of them before the middle elements, until the request hold ends; its data-class completions of the same cycles pass. Outside the CI subset of that build. |
 | Multistage blocking | requests held by a home that accepts none fill the shared part of the element buffers on their way and hold up requests to other homes; snoops, responses and data are not held up. `fab_blocked_home`, the rule of the interface specification (Performance), fails in pooling (0.37 request flits per cycle on one tx against 0.4) and passes in the 16-port multistage build (0.75), where the rule's 8 first requests per port do not fill those buffers. A probe in that build that kept 24 requests per port to the held home in the switch stopped request delivery to every other port for its 3,000 cycles. |
 | Data over responses | the allocator of the flat crossbar and of the fabric elements (`csw_alloc`) picks the class of each (input, output) pair by a fixed order, data before response at the same grant level, so a standing data backlog on one pair holds that pair's responses back until it drains or the age override fires. The first stage of the multistage fabric takes turns between the two; the allocator has not been changed. Found by reasoning, with no failing test. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
+| Lost message on a falling egress link | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). A sweep of `link_reset` in the 8-port build finds the same loss for messages that no slice holds: `make top-test TEST=link_reset SEED=1009 BUILD=min8` fails on this tree with an unordered `RD_CUR` whose egress link went down seven cycles after its header arrived, so the loss is not in the held-message store. Seed 1033, where the lost message was a held ordered `RD_OWN`, passes on this tree, which may only be a changed schedule. The cause was not found. |
+| 32-port corner | CI runs 7 of its tests, pooling 20 and the 16-port multistage build 8 (`make dv-test-full` runs everything). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds, and broadcast-mode drains with 24 agents take up to 7,800 cycles. Its Verilator `-Wall` lint is left to slang. |
 | Lost held read, seen once | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). It does not happen on this tree, and which change removed it was not found. |
-| 32-port corner | CI runs 7 of its tests, pooling 20 and the 16-port multistage build 9 (`make dv-test-full` runs everything, `fab_blocked_home` in pooling too). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds, and broadcast-mode drains with 24 agents take up to 7,800 cycles. Its Verilator `-Wall` lint is left to slang. |
 | CI time | `bash .ci/run` passed in 39 minutes on this 8-core machine, where memory allows two simulations a part at a time, against the half hour aimed at. It used 184 CPU minutes, so about an hour and a half is expected on 2 cores: inside the two-hour limit, but not well inside it. The CI subsets in `dv/dv.mk` are where to save more. |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; a flit in the fenced element has one way out. |
 | Fabric queue caps and registered pick | the caps on the element buffers, the data and response turns and the registered pick of the first stage (`doc/fabric.rst`) had no separate design review. |
