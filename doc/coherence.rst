@@ -501,11 +501,17 @@ Only these stalls and rules keep it equal to the atomic operations above:
   buffer, waits in arbitrate. There is no bypass. This also holds for Count,
   Complete, Evict done and BI responses, which reach the tracker entries of
   their line.
-* A read has its sub-bank's port first. A stage 5 write that meets it waits
-  in the sub-bank's one-row write buffer and is written in the next cycle in
-  which the sub-bank is not read. A read waits one cycle only when the buffer
-  is full and another write to the sub-bank comes, or when the buffered row
-  has waited four cycles.
+* A read has its sub-bank's port first. A stage 5 write that meets it, or
+  finds an older row waiting, joins the sub-bank's write buffer (four rows),
+  and the oldest row is written in the next cycle in which the sub-bank is
+  not read. A read waits one cycle only when the buffer is full and another
+  write to the sub-bank comes, or when the oldest row has waited 16 cycles.
+  A Complete reads no row and leaves the port to the buffer.
+* A Complete takes a pipeline pass like every other operation, although it
+  uses no port. It can close its REQ entry, and a close frees the entry and
+  wakes the operations parked on it, which the tracker and the pending table
+  do once per cycle and in order with the other operations of the line. So
+  a Complete takes a cycle in which a waiting Lookup could have started.
 * The tracker and the pending table are searched, allocated and changed in the
   decide stage from their current contents, not from a copy taken in the read
   stage. Operations of different sets can be one cycle apart, and a free
@@ -654,16 +660,27 @@ Pipeline model
 The pipeline model (``model/csw_pipe.m``) runs one slice cycle by cycle. It
 has two sets of one way in one sub-bank (lines 0 and 1 share a set, line 2
 has the other), two agents, two tracker entries, a two-entry pending table,
-the write buffer and the multicast pending bits. The arbitration priority is as above. Agents
-answer every copy at once, and all home snoops are ``SNP_INV``. It checks
-that the row an operation read is still the row the atomic model sees when it
-decides, that a write never covers a newer row, that the rows equal the atomic
-model's whenever the pipeline is empty, that no tracker entry is allocated
-twice and the pending table never overflows, that the write buffer never
-overruns, and that the pipeline always drains. It leaves out SNP entries, broadcast mode, timeouts, LRU order across
-ways and SECDED. In the model a Complete also takes the sub-bank's port, which
-the RTL leaves free, so the model drains the write buffer no earlier than the
-RTL.
+the four-row write buffer with its queue order and wait bound, and the
+multicast pending bits. A Complete reads no row and leaves the port to the
+buffer, as in the RTL. The arbitration priority is as above. Agents answer
+every copy at once, and all home snoops are ``SNP_INV``. It checks that the
+row an operation read is still the row the atomic model sees when it
+decides, that a write never covers a newer row, that the rows equal the
+atomic model's whenever the pipeline is empty, that no tracker entry is
+allocated twice and the pending table never overflows, that the write
+buffer never overruns and its oldest row never waits past the bound, and
+that the pipeline always drains.
+
+It leaves out SNP entries, broadcast mode, timeouts, LRU order across ways,
+SECDED and the second sub-bank. With two sets, at most one row waits in the
+buffer at a time, because the set of a buffered row and the set of the read
+that keeps it out are both busy. A second waiting row needs four sets in
+flight. A cut with four sets of one line each ran to the end in about 200 s
+and reached no second row either, we believe because two tracker entries
+and two pending entries cannot keep four reads in flight, so it was not
+kept. A buffer with more than one row in use is therefore exercised only in
+the RTL simulations, under their assertions. The model's wait bound is four
+cycles, against 16 in the RTL, to keep the counters small.
 
 Results
 ~~~~~~~

@@ -6,7 +6,9 @@ const
   NUM_SETS   : 2;
   NUM_TRK    : 2;
   NUM_PEND   : 2;
-  -- cycles a buffered row may wait for the port before a read is held
+  -- rows of the write buffer, and the cycles the oldest may wait for the
+  -- port before a read is held
+  WBUF_ROWS  : 4;
   BUF_WAIT   : 4;
 
   -- Rules under check. The model target also runs copies with one of them
@@ -23,6 +25,7 @@ type
   TrkOpt: 0..NUM_TRK;
   Mask  : array [Agent] of boolean;
   Stage : 2..5;
+  Slot  : 0..WBUF_ROWS-1;
 
   Row : record
     valid   : boolean;
@@ -69,14 +72,16 @@ var
   trk    : Tracker;
   s1     : PipeOp;
   pipe   : array [Stage] of PipeOp;
-  wbuf   : PipeOp;     -- a row write that met a read, waiting for the port
-  wbuf_wait : 0..BUF_WAIT;
+  -- row writes that met a read, waiting for the port, the oldest in slot 0
+  wbuf   : array [Slot] of PipeOp;
+  wbuf_wait : array [Slot] of 0..BUF_WAIT;
   parked : 0..NUM_PEND;
   reserved : 0..NUM_PEND;
   client : array [Agent] of array [Line] of Client;
   count_q : array [Agent] of array [Trk] of boolean;
   birsp_q : array [Agent] of array [Trk] of boolean;
 
+-- lines 0 and 1 share set 0, line 2 has set 1
 function SetOf(l : Line) : Set;
 begin
   if l = NUM_LINES - 1 then return 1; endif;
@@ -281,7 +286,16 @@ begin
   for i : Stage do
     if pipe[i].valid & SetOf(pipe[i].line) = s then return true; endif;
   endfor;
-  return wbuf.valid & SetOf(wbuf.line) = s;
+  for k : Slot do
+    if wbuf[k].valid & SetOf(wbuf[k].line) = s then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- a Complete changes only its tracker entry and leaves the port free
+function ReadsRow(op : PipeOp) : boolean;
+begin
+  return op.valid & op.kind != OP_COMPLETE;
 end;
 
 function CanEnterRead() : boolean;
@@ -290,12 +304,14 @@ begin
   if !s1.valid then return false; endif;
   s := SetOf(s1.line);
   if SAME_SET_WAIT & SetBusy(s) then return false; endif;
+  if !ReadsRow(s1) then return true; endif;
   -- one-port sub-bank: the read has the port, and a write that meets it
-  -- waits in the buffer. The read waits only while the buffer is full and
-  -- either another write comes or the buffered row has waited BUF_WAIT cycles.
-  if wbuf.valid & SubBank(SetOf(wbuf.line)) = SubBank(s) &
-     ((pipe[5].valid & pipe[5].write & SubBank(SetOf(pipe[5].line)) = SubBank(s)) |
-      wbuf_wait = BUF_WAIT) then
+  -- waits in the buffer. The read waits only while every row is full and
+  -- another write comes, or the oldest row has waited BUF_WAIT cycles.
+  if wbuf[0].valid & SubBank(SetOf(wbuf[0].line)) = SubBank(s) &
+     ((wbuf[WBUF_ROWS-1].valid & pipe[5].valid & pipe[5].write &
+       SubBank(SetOf(pipe[5].line)) = SubBank(s)) |
+      wbuf_wait[0] = BUF_WAIT) then
     return false;
   endif;
   return true;
@@ -303,29 +319,44 @@ end;
 
 procedure Cycle();
 var enter : boolean;
-var drained : boolean;
+var port_read : boolean;
+var buffered : boolean;
+var free : 0..WBUF_ROWS;
 begin
   enter := CanEnterRead();
+  port_read := enter & ReadsRow(s1);
+  buffered := wbuf[0].valid;
 
-  -- write: the buffered row when the port is free, then stage 5's row,
-  -- which is buffered if the port is taken
-  drained := false;
-  if wbuf.valid & !enter then
-    assert ram[SetOf(wbuf.line)] = wbuf.row "row written over a newer row";
-    ram[SetOf(wbuf.line)] := wbuf.newrow;
-    undefine wbuf;
-    wbuf.valid := false;
-    wbuf_wait := 0;
-    drained := true;
-  elsif wbuf.valid then
-    assert wbuf_wait < BUF_WAIT "buffered row waited too long";
-    wbuf_wait := wbuf_wait + 1;
+  -- write: the oldest buffered row when the port is free, then stage 5's
+  -- row, which is buffered if the port is taken or a row waits
+  if buffered & !port_read then
+    assert ram[SetOf(wbuf[0].line)] = wbuf[0].row "row written over a newer row";
+    ram[SetOf(wbuf[0].line)] := wbuf[0].newrow;
+    for k : Slot do
+      if k < WBUF_ROWS - 1 then
+        wbuf[k] := wbuf[k + 1];
+        wbuf_wait[k] := wbuf_wait[k + 1];
+      endif;
+    endfor;
+    undefine wbuf[WBUF_ROWS - 1];
+    wbuf[WBUF_ROWS - 1].valid := false;
+    wbuf_wait[WBUF_ROWS - 1] := 0;
   endif;
+  for k : Slot do
+    if wbuf[k].valid then
+      assert wbuf_wait[k] < BUF_WAIT "buffered row waited too long";
+      wbuf_wait[k] := wbuf_wait[k] + 1;
+    endif;
+  endfor;
   if pipe[5].valid & pipe[5].write then
-    if enter | drained then
-      assert !wbuf.valid "write buffer overrun";
-      wbuf := pipe[5];
-      wbuf_wait := 0;
+    if port_read | buffered then
+      free := WBUF_ROWS;
+      for k : Slot do
+        if !wbuf[k].valid & free = WBUF_ROWS then free := k; endif;
+      endfor;
+      assert free != WBUF_ROWS "write buffer overrun";
+      wbuf[free] := pipe[5];
+      wbuf_wait[free] := 0;
     else
       assert ram[SetOf(pipe[5].line)] = pipe[5].row "row written over a newer row";
       ram[SetOf(pipe[5].line)] := pipe[5].newrow;
@@ -374,9 +405,11 @@ begin
     undefine pipe[i];
     pipe[i].valid := false;
   endfor;
-  undefine wbuf;
-  wbuf.valid := false;
-  wbuf_wait := 0;
+  for k : Slot do
+    undefine wbuf[k];
+    wbuf[k].valid := false;
+    wbuf_wait[k] := 0;
+  endfor;
   parked := 0;
   reserved := 0;
   for a : Agent do
@@ -544,7 +577,7 @@ endruleset;
 ------------------------------------------------------------------------
 
 invariant "filter matches the atomic model when the pipeline is empty"
-  (s1.valid | wbuf.valid | exists i : Stage do pipe[i].valid endexists) |
+  (s1.valid | wbuf[0].valid | exists i : Stage do pipe[i].valid endexists) |
   forall s : Set do ram[s] = shadow[s] endforall;
 
 invariant "a held line has its sharer bit"
@@ -554,13 +587,13 @@ invariant "a held line has its sharer bit"
   endforall endforall;
 
 liveness "the pipeline drains"
-  !s1.valid & !wbuf.valid & (forall i : Stage do !pipe[i].valid endforall) &
+  !s1.valid & !wbuf[0].valid & (forall i : Stage do !pipe[i].valid endforall) &
   forall a : Agent do forall l : Line do
     client[a][l] = C_IDLE
   endforall endforall;
 
 cover "a write waits in the buffer"
-  wbuf.valid & pipe[2].valid;
+  wbuf[0].valid & pipe[2].valid;
 
 cover "same-set operation waits in arbitrate"
   s1.valid & exists i : Stage do pipe[i].valid & SetOf(pipe[i].line) = SetOf(s1.line) endexists;
