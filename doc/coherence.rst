@@ -714,8 +714,8 @@ shared and heavily loaded machine, so the times vary):
      - 576,642
      - 41
    * - pipeline
-     - 64,534
-     - 17
+     - 64,246
+     - 27
 
 Holding snoop answers until they are counted cut the io_read cut from 2.9
 million states to a third of a million. The timeout cuts were cut down to one

@@ -543,9 +543,14 @@ per cycle.
        round trip (``make top-test TEST=perf_filter_rate SEED=78
        BUILD=coherent``)
      - 0.99 (0.33 reads)
+   * - Lookups per bank per cycle, same run, a burst of 120 Lookups a slice
+       to lines with no sharer whose reads the homes hold
+     - 0.94 (480 in 128 cycles)
 
 In the coherent build the core still finds no operation to start in some
-cycles, because every queue in front of it is empty, and in a few it holds a
-read for its write buffer. Each port offers a Lookup to every slice at once,
+cycles, because every queue in front of it is empty. A Lookup alone reads
+and writes its row, so a burst of Lookups at one per cycle uses every port
+cycle of both sub-banks and keeps that rate only while consecutive Lookups
+alternate sub-banks. Each port offers a Lookup to every slice at once,
 so a port whose Lookup waits for a full queue still feeds the other slices.
 With one Lookup per port at a time the same run measured 0.95 (0.32 reads).

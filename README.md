@@ -88,6 +88,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.4% (67.2% against 83.6%) | at least 70% | `make dv-perf` |
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
+| Filter Lookups per bank per cycle, burst of 120 reads a slice to lines with no sharer, held at their homes (no snoop or Complete) | coherent | 0.94 (480 reads in 128 cycles) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads), measured before each port offered a Lookup to every slice | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Same, with the 16-port multistage build (`COV_FABRIC=1`), outside CI | 8 ports and 16-port multistage | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage COV_FABRIC=1` |
@@ -121,7 +122,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), and the first stage of the multistage fabric by 243 ps (`make synth SYNTH_TOP=<module>`). |
 | Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
 | Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
-| Filter rate | 0.99 pipeline passes per bank per cycle in the coherent build on the test list's seed (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`), and 0.99 in the 32-port corner measured before each port offered a Lookup to every slice, against one (known failures of `perf_filter_rate`). The slice core still finds no operation to start in some cycles and holds a few reads for its write buffer. |
+| Filter rate | 0.99 pipeline passes per bank per cycle on whole caching reads in the coherent build, and 0.94 Lookups per bank per cycle on a burst of Lookups alone, against one (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`, known failures of `perf_filter_rate`). The 32-port corner's figure is in the results above. The slice core finds no operation to start in some cycles. Lookups alone read and write their rows, so at one per cycle they use every port cycle of the two one-port sub-banks and keep the rate only while they alternate sub-banks; the burst's shortfall was not broken down further. |
 | Per-slice Lookup outputs | each ingress now offers a Lookup to every slice at once (interface specification, Operations to the slices). No separate design review of that change was run. |
 | Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
@@ -134,6 +135,8 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | 32-port corner | CI runs 7 of its tests, pooling 20 and the 16-port multistage build 8 (`make dv-test-full` runs everything). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds, and broadcast-mode drains with 24 agents take up to 7,800 cycles. Its Verilator `-Wall` lint is left to slang. |
 | CI time | `bash .ci/run` passed in 39 minutes on this 8-core machine, where memory allows two simulations a part at a time, against the half hour aimed at. It used 184 CPU minutes, so about an hour and a half is expected on 2 cores: inside the two-hour limit, but not well inside it. The CI subsets in `dv/dv.mk` are where to save more. |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; a flit in the fenced element has one way out. |
-| Filter write buffers | the one-row write buffer per sub-bank, added to lift the filter rate, is in the pipeline model and the unit tests, but no separate design review of that change was run. |
-| Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and in the pipeline model a Complete still takes its sub-bank's port (`doc/coherence.rst`, Models). |
+| Filter write buffers | each sub-bank has a four-row write buffer with a 16-cycle wait bound, added to lift the filter rate. The pipeline model never holds more than one buffered row (`doc/coherence.rst`, Models), so more rows are exercised only in simulation, and no separate design review of the buffers was run. |
+| Slice core timing | `make synth SYNTH_TOP=csw_slice_core SYNTH_THREADS=2` gives -64 ps at 2.5 ns with the four-row buffers, and -27 ps on the tree before them, on the path from the read sub-bank select through SECDED decode and the victim choice, which the buffers do not touch. The whole slice (+60 ps) was last synthesized before the buffers. |
+| Complete passes | a Complete takes a pipeline pass, and so a cycle that a waiting Lookup could use (`doc/coherence.rst`, Filter pipeline). |
+| Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets, so at most one row waits in its write buffer and its wait bound is four cycles against the RTL's 16 (`doc/coherence.rst`, Models). |
 | Area | each slice keeps about 39,000 registers, and the fabric element buffers are 40, 48 and 64 flits at 1, 2 and 4 VCs. |
