@@ -150,7 +150,8 @@ First review
        with no sharer passes the pipeline three times (Lookup, Snoop,
        Complete). It measures 0.99 passes (0.33 reads) per bank per cycle,
        below the target, and 0.95 while each port offered one Lookup at a
-       time. Before the slice's write buffers it measured 0.82,
+       time. The same test measures 0.94 Lookups per bank per cycle on a
+       burst of Lookups alone. Before the slice's write buffers it measured 0.82,
        and the same with no home latency, so the tracker size does not
        limit it. This is a known issue.
    * - DR-11
