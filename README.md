@@ -88,8 +88,9 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.4% (67.2% against 83.6%) | at least 70% | `make dv-perf` |
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
+| Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
 | Filter Lookups per bank per cycle, burst of 120 reads a slice to lines with no sharer, held at their homes (no snoop or Complete) | coherent | 0.94 (480 reads in 128 cycles) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
-| Same | 32 ports, 512K filter | 0.99 (0.33 reads), measured before each port offered a Lookup to every slice | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
+| Same | 32 ports, 512K filter | 0.89 (480 reads in 135 cycles) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Same, with the 16-port multistage build (`COV_FABRIC=1`), outside CI | 8 ports and 16-port multistage | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage COV_FABRIC=1` |
 | Proofs of the units at small sizes | units | 7 of 7 proved, all unbounded | all | `make formal` |
@@ -122,7 +123,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), and the first stage of the multistage fabric by 243 ps (`make synth SYNTH_TOP=<module>`). |
 | Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
 | Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
-| Filter rate | 0.99 pipeline passes per bank per cycle on whole caching reads in the coherent build, and 0.94 Lookups per bank per cycle on a burst of Lookups alone, against one (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`, known failures of `perf_filter_rate`). The 32-port corner's figure is in the results above. The slice core finds no operation to start in some cycles. Lookups alone read and write their rows, so at one per cycle they use every port cycle of the two one-port sub-banks and keep the rate only while they alternate sub-banks; the burst's shortfall was not broken down further. |
+| Filter rate | 0.99 pipeline passes per bank per cycle on whole caching reads in the coherent build, and 0.94 Lookups per bank per cycle on a burst of Lookups alone, against one (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`, known failures of `perf_filter_rate`), and 0.99 and 0.89 in the 32-port corner (`BUILD=max32`). The slice core finds no operation to start in some cycles. Lookups alone read and write their rows, so at one per cycle they use every port cycle of the two one-port sub-banks and keep the rate only while they alternate sub-banks; the burst's shortfall was not broken down further. |
 | Per-slice Lookup outputs | each ingress now offers a Lookup to every slice at once (interface specification, Operations to the slices). No separate design review of that change was run. |
 | Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
