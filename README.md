@@ -91,6 +91,8 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
+| Filter Lookups per bank per cycle, burst of 120 reads a slice to lines with no sharer, held at their homes (no snoop or Complete) | coherent | 0.94 (480 reads in 128 cycles) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent` |
+| Same | 32 ports, 512K filter | 0.89 (480 reads in 135 cycles) | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches, before the whole-fabric testbench joined (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Line and branch coverage of `csw_fab` and `csw_fab_first` by the whole-fabric testbench alone, and the fence cover point | 16-port fabric, 1 VC | 100% of lines (113), 100% of branches (52), `FenceMiddleWithFlits` hit | 90% each | the fabric testbench's runs of `make coverage` |
@@ -125,7 +127,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Timing at 400 MHz | the whole coherent build misses 2.5 ns by 157 ps by the synthesis tool's layout estimate and by 731 ps with estimated wires (`make synth`). Alone, the ingress misses by 65 ps and the egress by 100 ps (paths from inputs at the constraint's 500 ps input delay), the first stage of the multistage fabric by 106 ps, and a fabric element (its default parameters, no queue cap) by 512 ps, from `in_meta_i` to its buffer's message links (`make synth SYNTH_TOP=<module>`). |
 | Layout | `csw_snp_mcast` ends with 889 router DRC markers at the pin edges of its register-file macros. The larger units (tracker, operation network, slice core, fabric element, filter bank, 8x8 crossbar) and both builds whole were not laid out, and the 17 passing units were laid out from the RTL before the last timing changes. Units are timed from the ideal clock edge with a 50 ps minimum input delay, which makes wide units need many hold buffers. |
 | Gate level | only `smoke` has run on the synthesized 8-port netlist, which has no filter. |
-| Filter rate | 0.99 pipeline passes per bank per cycle in the coherent build on the test list's seed (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`), and 0.99 in the 32-port corner (`make top-test TEST=perf_filter_rate SEED=78 BUILD=max32`), against one (known failures of `perf_filter_rate`). The slice core still finds no operation to start in some cycles. The same run's burst of 480 Lookups alone, held at their homes, reaches them at 0.94 per bank per cycle (480 reads in 128 cycles), so each of the six reader ports carries 0.63 reads per cycle against the 0.67 needed, and at 0.89 in the 32-port corner (480 reads in 135 cycles). The port's request credits (18 in the coherent build) against the time a read holds its buffer slot may be the limit, which was not measured. |
+| Filter rate | 0.99 pipeline passes per bank per cycle on whole caching reads in the coherent build, and 0.94 Lookups per bank per cycle on a burst of Lookups alone, against one (`make top-test TEST=perf_filter_rate SEED=78 BUILD=coherent`, known failures of `perf_filter_rate`), and 0.99 and 0.89 in the 32-port corner (`BUILD=max32`). The slice core finds no operation to start in some cycles. Lookups alone read and write their rows, so at one per cycle they use every port cycle of the two one-port sub-banks and keep the rate only while they alternate sub-banks; the burst's shortfall was not broken down further. |
 | Per-slice Lookup outputs | each ingress now offers a Lookup to every slice at once (interface specification, Operations to the slices). No separate design review of that change was run. |
 | Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
@@ -139,9 +141,11 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Lost held read, seen once | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). It does not happen on this tree, and which change removed it was not found. |
 | CI time | `bash .ci/run` passed in 39 minutes on this 8-core machine, where memory allows two simulations a part at a time, against the half hour aimed at. It used 184 CPU minutes, so about an hour and a half is expected on 2 cores: inside the two-hour limit, but not well inside it. The CI subsets in `dv/dv.mk` are where to save more. |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; a flit in the fenced element has one way out. |
+| Filter write buffers | each sub-bank has a four-row write buffer with a 16-cycle wait bound, added to lift the filter rate. The pipeline model never holds more than one buffered row (`doc/coherence.rst`, Models), so more rows are exercised only in simulation, and no separate design review of the buffers was run. |
+| Slice core timing | `make synth SYNTH_TOP=csw_slice_core SYNTH_THREADS=2` gives -64 ps at 2.5 ns with the four-row buffers, and -27 ps on the tree before them, on the path from the read sub-bank select through SECDED decode and the victim choice, which the buffers do not touch. The whole slice (+60 ps) was last synthesized before the buffers. |
+| Complete passes | a Complete takes a pipeline pass, and so a cycle that a waiting Lookup could use (`doc/coherence.rst`, Filter pipeline). |
+| Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets, so at most one row waits in its write buffer and its wait bound is four cycles against the RTL's 16 (`doc/coherence.rst`, Models). |
 | Fabric queue caps and registered pick | the caps on the element buffers, the data and response turns and the registered pick of the first stage (`doc/fabric.rst`) had no separate design review. |
-| Filter write buffers | the one-row write buffer per sub-bank, added to lift the filter rate, is in the pipeline model and the unit tests, but no separate design review of that change was run. |
-| Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and in the pipeline model a Complete still takes its sub-bank's port (`doc/coherence.rst`, Models). |
 | Aged allocator requests | a pair held at the aged level waits without bound when another pair of its input drops in and out of the aged level in step with the output pointers (known failure `csw_alloc.free3` of `make formal`). The bound of NUM_OUT x NUM_OUT x NUM_IN cycles holds only while the input's aged pairs stay aged until granted. |
 | Formal proofs | the receive credits and the fabric element input are proved only to 12 and 8 cycles from reset. The snoop multicast engine, the coherence tracker, the ingress buffer slots, the whole fabric element and fencing have no proof, and their checks run in the simulator (`dv/formal/README.rst`, Not covered). |
 | Area | each slice keeps about 39,000 registers, and the fabric element buffers are 40, 48 and 64 flits at 1, 2 and 4 VCs. |
