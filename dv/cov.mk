@@ -60,7 +60,7 @@ COV_ELSEWHERE := $(if $(filter 1,$(COV_FABRIC)),,rtl/core/csw_fab.sv rtl/core/cs
 
 cov_run = $(COV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1) +verilator+seed+@SEED@ \
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0) \
-  +verilator+coverage+file+$(COV_BUILD)/$(1)/@TEST@.dat
+  +verilator+coverage+file+$(COV_BUILD)/$(1)/@LABEL@.dat
 COV_RUN_ENV = $(foreach b,$(COV_BUILDS),$(foreach s,random plain,DV_RUN_$(b)_$(s)='$(call cov_run,$(b),$(s))') \
   DV_SUBSET_$(b)='$(COV_TESTS_$(b))')
 
@@ -103,9 +103,9 @@ coverage: coverage-build
 	  fi; \
 	done; \
 	for log in $(COV_BUILD)/runs/*.log; do \
-	  run=$$(basename $$log .log); build=$${run%%.*}; test=$${run#*.}; \
-	  if grep -q "^TEST_RESULT PASS $$test " $$log && [ -s $(COV_BUILD)/$$build/$$test.dat ]; then \
-	    dats="$$dats $(COV_BUILD)/$$build/$$test.dat"; \
+	  run=$$(basename $$log .log); build=$${run%%.*}; label=$${run#*.}; test=$${label%%.*}; \
+	  if grep -q "^TEST_RESULT PASS $$test " $$log && [ -s $(COV_BUILD)/$$build/$$label.dat ]; then \
+	    dats="$$dats $(COV_BUILD)/$$build/$$label.dat"; \
 	  fi; \
 	done; \
 	if [ -z "$$dats" ]; then echo "FAIL no coverage data from any run"; exit 1; fi; \

@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
 # Runs the top-level test list on its fixed seeds in each build.
 # usage: run_tests.sh OUT_DIR JOBS BUILD...
-# The command of one run comes from DV_RUN_<build>_<start>, in which @TEST@
-# and @SEED@ stand for the test name and seed.
+# The command of one run comes from DV_RUN_<build>_<start>, in which @TEST@,
+# @SEED@ and @LABEL@ stand for the test name, seed and run label. A test's
+# first line in the list runs under its own name, and each later line of the
+# same test, on another seed, under TEST.SEED, which is also the name that
+# known_failures.txt gives it.
 set -u
 out_dir=$1
 jobs=$2
@@ -24,9 +27,9 @@ runs=$out_dir/runs
 mkdir -p "$runs"
 rm -f "$runs"/*.log "$runs"/*.rc "$runs"/*.cpu
 
-declare -A listed chosen
+declare -A listed chosen seen
 
-# One line a run: build test seed start
+# One line a run: build test seed start label
 jobfile=$runs/jobs.txt
 : > "$jobfile"
 bad=0
@@ -43,6 +46,9 @@ while read -r name seed start rest; do
     bad=$((bad + 1))
     continue
   fi
+  label=$name
+  [ -n "${seen[$name]:-}" ] && label=$name.$seed
+  seen[$name]=1
   for b in "${builds[@]}"; do
     if [ -n "$rest" ] && ! echo " $rest " | grep -q " $b "; then continue; fi
     # DV_SUBSET_<build> names the tests that run in that build, where set
@@ -56,19 +62,20 @@ while read -r name seed start rest; do
       bad=$((bad + 1))
       continue
     fi
-    echo "$b $name $seed $start" >> "$jobfile"
+    echo "$b $name $seed $start $label" >> "$jobfile"
   done
 done < "$list"
 
 run_one() {
-  local b=$1 name=$2 seed=$3 start=$4
+  local b=$1 name=$2 seed=$3 start=$4 label=$5
   local var=DV_RUN_${b}_${start}
   local cmd=${!var}
   cmd=${cmd//@TEST@/$name}
   cmd=${cmd//@SEED@/$seed}
+  cmd=${cmd//@LABEL@/$label}
   local TIMEFORMAT='%U %S' rc
-  { time { timeout "$limit" bash -c "$cmd" > "$runs/$b.$name.log" 2>&1; rc=$?; } ; } 2> "$runs/$b.$name.cpu"
-  echo $rc > "$runs/$b.$name.rc"
+  { time { timeout "$limit" bash -c "$cmd" > "$runs/$b.$label.log" 2>&1; rc=$?; } ; } 2> "$runs/$b.$label.cpu"
+  echo $rc > "$runs/$b.$label.rc"
 }
 export -f run_one
 export runs limit
@@ -80,10 +87,10 @@ passed=0
 failed=$bad
 expected=0
 report=()
-while read -r b name seed start; do
-  log=$runs/$b.$name.log
-  rc=$(cat "$runs/$b.$name.rc" 2>/dev/null || echo 99)
-  reason=$(awk -v t="$name" -v b="$b" '($1 == t || $1 == "*") && $2 == b { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known")
+while read -r b name seed start label; do
+  log=$runs/$b.$label.log
+  rc=$(cat "$runs/$b.$label.rc" 2>/dev/null || echo 99)
+  reason=$(awk -v t="$label" -v b="$b" '($1 == t || $1 == "*") && $2 == b { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known")
   ok=0
   if [ "$rc" = 0 ] && grep -q "^TEST_RESULT PASS $name " "$log"; then ok=1; fi
   if [ $ok = 1 ]; then
@@ -106,8 +113,8 @@ done < "$jobfile"
 for line in "${report[@]+"${report[@]}"}"; do echo "$line"; done
 
 # CPU seconds (user and system) of the runs, per build
-while read -r b name seed start; do
-  echo "$b $(cat "$runs/$b.$name.cpu" 2>/dev/null)"
+while read -r b name seed start label; do
+  echo "$b $(cat "$runs/$b.$label.cpu" 2>/dev/null)"
 done < "$jobfile" | awk 'NF == 3 { cpu[$1] += $2 + $3; n[$1]++ }
   END { for (b in cpu) printf "%s: %d runs, %d CPU seconds\n", b, n[b], cpu[b] }' | sort
 for b in "${builds[@]}"; do
