@@ -547,6 +547,34 @@ class csw_model;
     close_domain(g, cycle, 1'b1, tx_port, tx_port >= 0);
   endfunction
 
+  // A message cut on rx by its link going down. Its header was received
+  // with credit, so poisoned data is logged unless the header was malformed
+  // or unroutable.
+  function void rx_cut(csw_group g, longint cycle);
+    csw_msg msg;
+    int     cands[$];
+    bit     pinned = 1'b0;
+    if (g == null || g.done) return;
+    msg = g.msg;
+    if (msg.side_cls == CLS_DAT && msg.hdr.poison && !msg.refused &&
+        !hdr_malformed(msg.hdr, msg.side_cls)) begin
+      candidates(route_at(int'(msg.hdr.dst_id), msg.hdr_cycle), cands);
+      if (g.ordered && domains.exists(g.dom_key)) begin
+        csw_domain d = domains[g.dom_key];
+        foreach (d.live[i]) begin
+          if (d.live[i] != g && d.live[i].seq < g.seq && d.live[i].armed &&
+              !d.live[i].may_vanish) begin
+            pinned = 1'b1;
+          end
+        end
+      end
+      if (cands.size() != 0 || pinned) begin
+        log_error(ERR_POISON, msg.src_port, 1'b0, 1'b1, 1'b0, 1'b1, msg.hdr, cycle);
+      end
+    end
+    mark_lost(g, cycle);
+  endfunction
+
   // A message of a domain has ended: left on tx, discarded, or never routed
   function void close_domain(csw_group g, longint cycle, bit routed, int port, bit exact);
     csw_domain d;

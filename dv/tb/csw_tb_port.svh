@@ -18,6 +18,8 @@ class csw_port;
   csw_model model;
   csw_rng   rng;
   int       id;
+  // +trace_links prints each link change and each tx header
+  bit       trace;
 
   // Link state
   bit     partner_ready;
@@ -112,6 +114,7 @@ class csw_port;
     cfg = c;
     model = m;
     rng = r;
+    trace = $test$plusargs("trace_links");
   endfunction
 
   // Both ends drop their credit state when the link goes down
@@ -193,6 +196,10 @@ class csw_port;
       // and a message it starts is lost with the link.
       if (up_qq) begin
         v = cfg.gvc(side.cls, side.vc);
+        if (trace) begin
+          $display("TRACE cycle %0d port %0d tx flit after the link fell, tag %0d vc %0d.%0d cut %0d",
+                   cycle, id, flit_tag(o.tx_data), side.cls, side.vc, cut_vc[v]);
+        end
         if (!cut_vc[v]) model.tx_partial_lost(id, o.tx_data, cycle);
         cut_vc[v] = 1'b1;
         return;
@@ -218,6 +225,10 @@ class csw_port;
         sw_gen - fresh_gen;
     if (asm_flit[v].size() == 0) begin
       h = o.tx_data[HDR_W-1:0];
+      if (trace) begin
+        $display("TRACE cycle %0d port %0d tx header tag %0d vc %0d.%0d: %s", cycle, id,
+                 flit_tag(o.tx_data), side.cls, side.vc, hdr_str(h));
+      end
       asm_need[v] = int'(h.len) + 1;
       if (int'(h.len) > MAX_PAYLOAD_FLITS) begin
         csw_log::error($sformatf("port %0d tx: header with len %0d: %s", id, h.len, hdr_str(h)));
@@ -363,6 +374,10 @@ class csw_port;
     if (o.rx_crd_valid === 1'b1) take_credit(o.rx_crd);
 
     // Link transitions
+    if (trace && up != up_q) begin
+      $display("TRACE cycle %0d port %0d link %s (switch %0d partner %0d)", cycle, id,
+               up ? "up" : "down", sw_ready, partner_ready);
+    end
     if (up && !up_q) begin
       up_cycle = cycle;
       grant_allotment(cycle);
@@ -432,7 +447,8 @@ class csw_port;
     // Messages cut on rx are discarded too
     for (int v = 0; v < cfg.num_vcs; v++) begin
       if (cur[v] != null) begin
-        if (cur[v].grp != null) model.mark_lost(cur[v].grp, cycle);
+        if (cur[v].grp != null && sw_reset) model.mark_lost(cur[v].grp, cycle);
+        else if (cur[v].grp != null) model.rx_cut(cur[v].grp, cycle);
         cur[v] = null;
       end
     end
