@@ -28,7 +28,7 @@ DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX3
 
 # The builds with a filter, which also run the coherent tests
 DV_COH_BUILDS := coherent min8 max32
-DV_COH_TESTS := ^(coh_|perf_filter_rate$$)
+DV_COH_TESTS := ^(coh_|perf_filter_rate)
 
 # Multistage fabric: the pooling build, and 16 ports with one VC per class
 DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \

@@ -631,8 +631,9 @@ class csw_coh_agent extends csw_device;
     return txn;
   endfunction
 
-  // Requests, each moving the line into a transient state
-  function void request(opcode_e op, logic [ADDR_W-1:0] addr);
+  // Requests, each moving the line into a transient state, and ordered in
+  // a domain where one is given
+  function void request(opcode_e op, logic [ADDR_W-1:0] addr, int domain = -1);
     coh_state_e st = state_of(addr);
     line_t      value = '0;
     int         txn;
@@ -650,6 +651,11 @@ class csw_coh_agent extends csw_device;
     txn = new_txn(addr);
     outstanding++;
     last_request = protocol_msg(op, home_of(addr), addr, txn, node, GR_I, value);
+    if (domain >= 0) begin
+      last_request.hdr.ordered = 1'b1;
+      last_request.hdr.domain = domain;
+      last_request.flit[0][HDR_W-1:0] = last_request.hdr;
+    end
     send(last_request);
   endfunction
 
@@ -854,6 +860,9 @@ class csw_coh_home extends csw_device;
   } txn_t;
 
   bit     dead;
+  // Caching reads completed without a snoop, for streams of lines that no
+  // agent holds
+  bit     no_snoop;
   // Requests kept unstarted until the test lets them go, and a delay on
   // eviction completions, so that tests can order events at the home
   bit     hold_requests;
@@ -1007,6 +1016,10 @@ class csw_coh_home extends csw_device;
     t.covered = '0;
     t.start = env.cycle;
     active[t.req.addr] = t;
+    if (no_snoop && t.req.opcode inside {OP_RD_SHARED, OP_RD_OWN}) begin
+      finish(t.req.addr);
+      return;
+    end
     m = protocol_msg(op, NODE_BCAST, t.req.addr, t.snoop_txn, int'(t.req.src_id), GR_I, '0);
     send(m, t.port);
     if (env.coh.configured() == '0) finish(t.req.addr);

@@ -780,6 +780,7 @@ class csw_tests extends csw_tests_coh;
       "order_link_cut":  test_order_link_cut();
       "order_reset":     test_order_reset();
       "order_random":    test_order_random();
+      "order_held_read": test_order_held_read();
       "protected_pool":  test_protected_pool();
       default: begin
         bit found;

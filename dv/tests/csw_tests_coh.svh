@@ -1,8 +1,10 @@
 // Coherent top-level tests, selected by +test=coh_*
 class csw_tests_coh extends csw_test_base;
 
-  // Filter pipeline passes of a caching read with no sharer
+  // Filter pipeline passes of a caching read with no sharer, with and
+  // without the home's snoop
   localparam int READ_PASSES = 3;
+  localparam int LOOKUP_PASSES = 2;
 
   csw_coh_agent agent[$];
   csw_coh_home  home[$];
@@ -655,8 +657,16 @@ class csw_tests_coh extends csw_test_base;
   // starts once the trackers have filled. Readers are two fifths of the
   // ports, because each read brings three flits into a home and two out to
   // its reader.
-  task test_coh_perf_rate();
-    int     readers = cfg.num_ports * 2 / 5;
+  //
+  // With home_snoops off the homes complete each read without a snoop, which
+  // the protocol asks of a home but no line of this stream needs, since no
+  // agent holds any of them. A read then passes the pipeline twice, as a
+  // Lookup that misses into a free way and as its Complete, so the stream is
+  // as close to Lookups alone as the tracker allows. Each read brings one
+  // flit into a home and two out of it, so half the ports are readers.
+  task test_coh_perf_rate(bit home_snoops = 1'b1);
+    int     readers = home_snoops ? cfg.num_ports * 2 / 5 : cfg.num_ports / 2;
+    int     read_passes = home_snoops ? READ_PASSES : LOOKUP_PASSES;
     int     latency = 40;
     int     warm = 600;
     int     window = 1000;
@@ -678,6 +688,7 @@ class csw_tests_coh extends csw_test_base;
       int ports[$] = '{p};
       csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
       h.latency = latency;
+      h.no_snoop = !home_snoops;
       env.add_device(h);
       env.coh.homes.push_back(h);
       home.push_back(h);
@@ -717,13 +728,19 @@ class csw_tests_coh extends csw_test_base;
     count = 0;
     foreach (home[h]) count += home[h].reads_arrived;
     per_bank = real'(count - start_count) / real'(NUM_SLICES * window);
-    passes = real'(READ_PASSES * (count - start_count)) / real'(NUM_SLICES * window);
-    coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip",
-                 $sformatf("%0.2f (%0.2f caching reads per bank per cycle, %0d passes each)", passes,
-                           per_bank, READ_PASSES), "1");
-    $display("COH filter rate: %0d readers, %0d homes, home latency %0d, first read at a home in cycle %0d, %0d reads in the window of %0d cycles",
-             readers, home.size(), latency, first, count - start_count, window);
-    if (READ_PASSES * (count - start_count) < NUM_SLICES * (window - 1)) begin
+    passes = real'(read_passes * (count - start_count)) / real'(NUM_SLICES * window);
+    if (home_snoops) begin
+      coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip",
+                   $sformatf("%0.2f (%0.2f caching reads per bank per cycle, %0d passes each)",
+                             passes, per_bank, read_passes), "1");
+    end else begin
+      coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free Lookups of lines with no sharer and no home snoop, 40-cycle home round trip",
+                   $sformatf("%0.2f (%0.2f Lookups per bank per cycle, %0d passes each with the Complete)",
+                             passes, per_bank, read_passes), "1");
+    end
+    $display("COH filter rate: %0d readers, %0d homes, home latency %0d, home snoops %0d, first read at a home in cycle %0d, %0d reads in the window of %0d cycles",
+             readers, home.size(), latency, home_snoops, first, count - start_count, window);
+    if (read_passes * (count - start_count) < NUM_SLICES * (window - 1)) begin
       csw_log::error($sformatf("filter rate %0.2f pipeline passes per bank per cycle, target 1", passes));
     end
     coh_end();
@@ -1030,6 +1047,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_ecc":                       test_coh_ecc();
       "coh_regs":                      test_coh_regs();
       "perf_filter_rate":              test_coh_perf_rate();
+      "perf_filter_rate_nosharer":     test_coh_perf_rate(1'b0);
       "perf_coh_latency":              test_coh_perf_latency();
       "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();
       "coh_complete_before_tx":        test_coh_complete_before_tx();

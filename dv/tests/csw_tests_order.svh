@@ -427,6 +427,92 @@
     end_checks();
   endtask
 
+  // A held ordered read keeps the later ordered requests of its port waiting.
+  // Agent 0's ordered read A of line X parks in its slice behind the open
+  // read of agent 1, which the home holds. Read C of A's domain, on another
+  // slice, and read E of another domain, which comes while C waits, must
+  // stay at the ingress until A is released, however free their own slices
+  // are, and C must not have sent its Lookup. E goes to the home by a node ID
+  // of its own, whose route entry is rewritten meanwhile to the other home,
+  // so E must take the new entry, while C keeps the port its domain is
+  // pinned to. An unordered read of the port goes on.
+  task test_order_held_read();
+    localparam int ALIAS = 60;
+    logic [ADDR_W-1:0] line_x = line_addr(0, 61, 401);
+    logic [ADDR_W-1:0] line_y = line_addr(1, 61, 401);
+    logic [ADDR_W-1:0] line_z = line_addr(2, 61, 401);
+    logic [ADDR_W-1:0] line_w = line_addr(3, 61, 401);
+    csw_coh_agent      a0;
+    csw_coh_agent      a1;
+    csw_coh_home       held_home;
+    csw_msg            read_a;
+    csw_msg            read_c;
+    csw_msg            read_e;
+    int                pinned_port;
+    int                moved_to;
+    int                snoops;
+    int                reads;
+    int                waited = 0;
+
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    a1 = agent[1];
+    held_home = home[0];
+    pinned_port = home[0].ports[0];
+    moved_to = home[1].ports[0];
+    apb_write(env.reg_route[ALIAS], route_value(pinned_port, 0, 0, 0, 4'b0001));
+    env.coh.home_map[line_x] = home[0].node;
+    env.coh.home_map[line_y] = home[0].node;
+    env.coh.home_map[line_z] = ALIAS;
+    env.coh.home_map[line_w] = home[1].node;
+
+    held_home.hold_requests = 1'b1;
+    a1.request(OP_RD_SHARED, line_x);
+    wait_held(held_home, 1);
+
+    a0.request(OP_RD_SHARED, line_x, 1);
+    read_a = a0.last_request;
+    a0.request(OP_RD_SHARED, line_y, 1);
+    read_c = a0.last_request;
+    a0.request(OP_RD_SHARED, line_z, 2);
+    read_e = a0.last_request;
+    wait_cycles(20);
+    apb_write(env.reg_route[ALIAS], route_value(moved_to, 0, 0, 0, 4'b0001));
+    a0.request(OP_RD_SHARED, line_w);
+    wait_stable(a0, line_w, 1000);
+
+    // C has sent no Lookup, so agent 0's bit of Y is clear and a snoop of Y
+    // is answered for it by the filter. The I/O read goes by the alias to
+    // the home that takes requests.
+    snoops = a0.snoops_seen;
+    reads = io[0].reads_done;
+    env.coh.home_map[line_y] = ALIAS;
+    io[0].issue(OP_RD_CUR, line_y);
+    while (io[0].reads_done == reads && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (io[0].reads_done == reads) csw_log::error("the I/O read of line Y did not complete");
+    if (a0.snoops_seen != snoops) begin
+      csw_log::error("a snoop of line Y reached agent 0 while its ordered read of Y waited behind a held read");
+    end
+    wait_cycles(200);
+    expect_waiting(read_a, "ordered read parked in its slice");
+    expect_waiting(read_c, "ordered read behind a held read of its domain");
+    expect_waiting(read_e, "ordered read that came while the port's queue was not empty");
+
+    held_home.release_all();
+    coh_drain();
+    expect_port(read_a, pinned_port, "parked ordered read after its line was completed");
+    expect_port(read_c, pinned_port, "ordered read of a domain pinned by a held read");
+    expect_port(read_e, moved_to, "ordered read routed after the held read was released");
+    if (!a0.holds(line_x) || !a0.holds(line_y) || !a0.holds(line_z)) begin
+      csw_log::error("agent 0 does not hold every line it read");
+    end
+    coh_end();
+  endtask
+
   // A home whose device stops taking requests, flooded with requests from
   // every port. Snoops, responses and data to the home must still move at
   // 33 flits per credit round trip. The home's adapter returns each credit
