@@ -475,8 +475,15 @@
     read_a = a0.last_request;
     a0.request(OP_RD_SHARED, line_y, 1);
     read_c = a0.last_request;
-    a0.request(OP_RD_SHARED, line_z, 2);
+    // E's domain shares C's rx VC in every build, and E is sent after C's
+    // header, so E reaches the switch while C waits
+    while (read_c.hdr_cycle < 0 && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    a0.request(OP_RD_SHARED, line_z, 5);
     read_e = a0.last_request;
+    waited = 0;
     wait_cycles(20);
     apb_write(env.reg_route[ALIAS], route_value(moved_to, 0, 0, 0, 4'b0001));
     a0.request(OP_RD_SHARED, line_w);
