@@ -127,7 +127,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
 | 16-port multistage `protected_pool` | 34.8 snoop, response and data flits per 40 cycles reach the blocked home, but 12 completions from it wait past the test's 200 cycles, probably in the fabric element buffers; not analysed. Outside the CI subset of that build. |
-| 16-port multistage `link_reset` | a poisoned message cut on rx by its link going down is logged at its header, as the specification says, but the model logs poison only when it routes a message, so seed 28 counted one less before the fabric's last changes (it passes now). The model is not changed. |
+| 16-port multistage `link_reset` | a poisoned message cut on rx by its link going down is logged at its header, as the specification says, but the model logged poison only when it routed a message, so seed 28 counted one less before the fabric's last changes. The model now logs such a message too (the 8-port `link_reset` seeds 1004, 1047, 1048, 1070, 1090 and 1094 failed on it), and the 16-port multistage build was not run again since. |
 | Multistage blocking | requests held by a home that accepts none fill the shared part of an output element's buffers and hold up requests to the other homes on that element; snoops, responses and data are not held up. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
