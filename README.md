@@ -89,7 +89,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.94 (0.31 reads) | 1 | `make dv-perf` (`perf_filter_rate`) |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
-| Filter pipeline passes per bank per cycle, conflict-free Lookups of lines with no sharer whose homes send no snoop, 40-cycle home round trip | coherent | 1.02 (0.51 Lookups, each with its Complete) | 1 | `make dv-perf` (`perf_filter_rate_nosharer`) |
+| Filter pipeline passes per bank per cycle, conflict-free Lookups of lines with no sharer whose homes send no snoop, 40-cycle home round trip | coherent | 1.02 (0.51 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81 BUILD=coherent` (also run by `make dv-perf`) |
 | Same | 32 ports, 512K filter | not run | 1 | `make top-test TEST=perf_filter_rate_nosharer BUILD=max32` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Same, with the 16-port multistage build (`COV_FABRIC=1`), outside CI | 8 ports and 16-port multistage | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage COV_FABRIC=1` |
