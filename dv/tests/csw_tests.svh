@@ -617,6 +617,35 @@ class csw_tests extends csw_tests_coh;
     end_checks();
   endtask
 
+  // A message routed to a port whose link falls a few cycles after the
+  // message arrived is kept and sent once the link is up again. Each class
+  // is tried at every offset from 0 to 13 cycles between the header on rx
+  // and the partner's fall, with the egress idle and with it busy sending
+  // data from another port.
+  task test_link_cut_queued();
+    int     target = 0;
+    int     source = 2;
+    int     other = 3;
+    csw_msg m;
+    start_switch();
+    for (int busy = 0; busy < 2; busy++) begin
+      for (int offset = 0; offset < 14; offset++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (busy) begin
+            for (int i = 0; i < 3; i++) env.port[other].send(plain_msg(OP_WR_POSTED, target, MAX_PAYLOAD_FLITS));
+          end
+          m = plain_msg(env.random_op(cls), target);
+          env.port[source].send(m);
+          while (m.hdr_cycle < 0) wait_cycles(1);
+          wait_cycles(offset);
+          env.port[target].partner_down_left = 12;
+          drain();
+        end
+      end
+    end
+    end_checks();
+  endtask
+
   // The link partners leave reset before and long after the switch
   task test_link_stagger();
     for (int p = 0; p < cfg.num_ports; p++) begin
@@ -770,6 +799,7 @@ class csw_tests extends csw_tests_coh;
       "reset_first":     test_reset_first();
       "link_reset":      test_link_reset();
       "link_stagger":    test_link_stagger();
+      "link_cut_queued": test_link_cut_queued();
       "contiguity":      test_contiguity();
       "perf_latency":    test_perf_latency();
       "perf_throughput": test_perf_throughput();
