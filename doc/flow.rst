@@ -50,6 +50,11 @@ Targets
    * - ``make mutants``
      - the mutant table rows of the units in ``MUTANT_UNITS``
      - ``build/mutants/``
+   * - ``make dv-seeds``
+     - top-level tests over a range of seeds in the simulator, outside CI,
+       with the failing seeds per test and build (``dv/README.rst``,
+       Running)
+     - ``build/dv/seeds/``
    * - ``make check-tools``
      - fails when a tool that the targets call is not on ``PATH``
      -

@@ -620,25 +620,32 @@ class csw_tests extends csw_tests_coh;
   // A message routed to a port whose link falls a few cycles after the
   // message arrived is kept and sent once the link is up again. Each class
   // is tried at every offset from 0 to 13 cycles between the header on rx
-  // and the partner's fall, with the egress idle and with it busy sending
-  // data from another port.
+  // and the partner's fall, with the egress idle, busy sending data from
+  // another port, and out of tx credit with messages waiting for it.
   task test_link_cut_queued();
     int     target = 0;
     int     source = 2;
     int     other = 3;
     csw_msg m;
     start_switch();
-    for (int busy = 0; busy < 2; busy++) begin
+    for (int mode = 0; mode < 3; mode++) begin
       for (int offset = 0; offset < 14; offset++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (busy) begin
+          if (mode == 1) begin
             for (int i = 0; i < 3; i++) env.port[other].send(plain_msg(OP_WR_POSTED, target, MAX_PAYLOAD_FLITS));
+          end
+          if (mode == 2) begin
+            env.port[target].sink_blocked = 1'b1;
+            for (int i = 0; i < 70; i++) env.port[other].send(plain_msg(env.random_op(i % NUM_CLASSES), target));
+            wait_cycles(120);
           end
           m = plain_msg(env.random_op(cls), target);
           env.port[source].send(m);
           while (m.hdr_cycle < 0) wait_cycles(1);
           wait_cycles(offset);
           env.port[target].partner_down_left = 12;
+          wait_cycles(2);
+          env.port[target].sink_blocked = 1'b0;
           drain();
         end
       end
