@@ -131,7 +131,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Multistage blocking | requests held by a home that accepts none fill the shared part of an output element's buffers and hold up requests to the other homes on that element; snoops, responses and data are not held up. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
-| Lost message on a link reset | in `link_reset` over seeds 1000 to 1099 in the 8-port build (`make dv-seeds`), 6 runs lose one message whose egress link goes down 5 to 7 cycles after the message arrived. It is never presented on tx, and the run ends at the watchdog. The message can be of any class, and in one run it is an ordered `RD_OWN` held for its slice, as in the loss seen once before on `link_reset` seed 28. The six seeds are in the test list and listed as known failures. |
+| Lost message on a link reset | in `link_reset` over seeds 1000 to 1099 in the 8-port build (`make dv-seeds`), 6 runs lose one message whose egress link goes down 5 to 7 cycles after the message arrived, and so do seeds 1001 and 1007 of 1000 to 1007 in the coherent build. It is never presented on tx, and the run ends at the watchdog. The message can be of any class, and in one 8-port run it is an ordered `RD_OWN` held for its slice, as in the loss seen once before on `link_reset` seed 28. The directed test `link_cut_queued` does not reproduce it. The eight seeds are in the test list and listed as known failures. |
 | 32-port corner | CI runs 7 of its tests, pooling 20 and the 16-port multistage build 8 (`make dv-test-full` runs everything). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds, and broadcast-mode drains with 24 agents take up to 7,800 cycles. Its Verilator `-Wall` lint is left to slang. |
 | CI time | `bash .ci/run` passed in 39 minutes on this 8-core machine, where memory allows two simulations a part at a time, against the half hour aimed at. It used 184 CPU minutes, so about an hour and a half is expected on 2 cores: inside the two-hour limit, but not well inside it. The CI subsets in `dv/dv.mk` are where to save more. |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream; a flit in the fenced element has one way out. |
