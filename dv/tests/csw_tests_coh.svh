@@ -1,8 +1,10 @@
 // Coherent top-level tests, selected by +test=coh_*
 class csw_tests_coh extends csw_test_base;
 
-  // Filter pipeline passes of a caching read with no sharer
+  // Filter pipeline passes of a caching read with no sharer, with and
+  // without the home's snoop
   localparam int READ_PASSES = 3;
+  localparam int LOOKUP_PASSES = 2;
   // Reads a slice in the Lookup burst of the filter rate test, below the
   // 128 REQ entries of a slice
   localparam int LOOKUP_BURST = 120;
@@ -659,12 +661,21 @@ class csw_tests_coh extends csw_test_base;
   // ports, because each read brings three flits into a home and two out to
   // its reader.
   //
-  // A burst of Lookups alone comes first. The homes hold its reads, so each
-  // line (with no sharer) gets its Lookup and no snoop or Complete. A slice
-  // opens at most 128 REQ entries, so the burst is 120 reads a slice, and
-  // its rate is taken from the first to the last read at the homes.
-  task test_coh_perf_rate();
-    int     readers = cfg.num_ports * 2 / 5;
+  // With home_snoops on, a burst of Lookups alone comes first. The homes
+  // hold its reads, so each line (with no sharer) gets its Lookup and no
+  // snoop or Complete. A slice opens at most 128 REQ entries, so the burst
+  // is 120 reads a slice, and its rate is taken from the first to the last
+  // read at the homes.
+  //
+  // With home_snoops off the homes complete each read without a snoop, which
+  // the protocol asks of a home but no line of this stream needs, since no
+  // agent holds any of them. A read then passes the pipeline twice, as a
+  // Lookup that misses into a free way and as its Complete, so the stream is
+  // as close to Lookups alone as the tracker allows. Each read brings one
+  // flit into a home and two out of it, so half the ports are readers.
+  task test_coh_perf_rate(bit home_snoops = 1'b1);
+    int     readers = home_snoops ? cfg.num_ports * 2 / 5 : cfg.num_ports / 2;
+    int     read_passes = home_snoops ? READ_PASSES : LOOKUP_PASSES;
     int     latency = 40;
     int     warm = 600;
     int     window = 1000;
@@ -690,6 +701,7 @@ class csw_tests_coh extends csw_test_base;
       int ports[$] = '{p};
       csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
       h.latency = latency;
+      h.no_snoop = !home_snoops;
       env.add_device(h);
       env.coh.homes.push_back(h);
       home.push_back(h);
@@ -707,34 +719,36 @@ class csw_tests_coh extends csw_test_base;
     set_sinks(0, 0);
 
     // Lookups alone, to lines of their own
-    foreach (home[h]) home[h].hold_requests = 1'b1;
-    burst = NUM_SLICES * LOOKUP_BURST;
-    for (int n = 0; n < burst; n++) begin
-      logic [ADDR_W-1:0] addr = line_addr(0, 0, 6) + n;
-      env.coh.home_map[addr] = homes_list[n % homes_list.size()];
-      agent[n % readers].request(OP_RD_SHARED, addr);
-    end
-    count = 0;
-    first = -1;
-    last = -1;
-    while (count < burst && env.cycle < 100000) begin
-      int seen = count;
-      wait_cycles(1);
+    if (home_snoops) begin
+      foreach (home[h]) home[h].hold_requests = 1'b1;
+      burst = NUM_SLICES * LOOKUP_BURST;
+      for (int n = 0; n < burst; n++) begin
+        logic [ADDR_W-1:0] addr = line_addr(0, 0, 6) + n;
+        env.coh.home_map[addr] = homes_list[n % homes_list.size()];
+        agent[n % readers].request(OP_RD_SHARED, addr);
+      end
       count = 0;
-      foreach (home[h]) count += home[h].reads_arrived;
-      if (count > 0 && first < 0) first = env.cycle;
-      if (count > seen) last = env.cycle;
+      first = -1;
+      last = -1;
+      while (count < burst && env.cycle < 100000) begin
+        int seen = count;
+        wait_cycles(1);
+        count = 0;
+        foreach (home[h]) count += home[h].reads_arrived;
+        if (count > 0 && first < 0) first = env.cycle;
+        if (count > seen) last = env.cycle;
+      end
+      lookups = (first < 0) ? 0.0 : real'(count) / real'(NUM_SLICES * (last - first + 1));
+      coh_perf_row("Filter Lookups per bank per cycle, conflict-free reads of lines with no sharer, held at their homes so that no snoop follows",
+                   $sformatf("%0.2f (%0d reads in %0d cycles)", lookups, count, last - first + 1),
+                   "1");
+      if (count < burst || count < NUM_SLICES * (last - first)) begin
+        csw_log::error($sformatf("Lookup rate %0.2f per bank per cycle, %0d of %0d reads, target 1",
+                                 lookups, count, burst));
+      end
+      foreach (home[h]) home[h].release_all();
+      coh_drain();
     end
-    lookups = (first < 0) ? 0.0 : real'(count) / real'(NUM_SLICES * (last - first + 1));
-    coh_perf_row("Filter Lookups per bank per cycle, conflict-free reads of lines with no sharer, held at their homes so that no snoop follows",
-                 $sformatf("%0.2f (%0d reads in %0d cycles)", lookups, count, last - first + 1),
-                 "1");
-    if (count < burst || count < NUM_SLICES * (last - first)) begin
-      csw_log::error($sformatf("Lookup rate %0.2f per bank per cycle, %0d of %0d reads, target 1",
-                               lookups, count, burst));
-    end
-    foreach (home[h]) home[h].release_all();
-    coh_drain();
     base = 0;
     foreach (home[h]) base += home[h].reads_arrived;
 
@@ -762,13 +776,19 @@ class csw_tests_coh extends csw_test_base;
     count = 0;
     foreach (home[h]) count += home[h].reads_arrived;
     per_bank = real'(count - start_count) / real'(NUM_SLICES * window);
-    passes = real'(READ_PASSES * (count - start_count)) / real'(NUM_SLICES * window);
-    coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip",
-                 $sformatf("%0.2f (%0.2f caching reads per bank per cycle, %0d passes each)", passes,
-                           per_bank, READ_PASSES), "1");
-    $display("COH filter rate: %0d readers, %0d homes, home latency %0d, first read at a home in cycle %0d, %0d reads in the window of %0d cycles",
-             readers, home.size(), latency, first, count - start_count, window);
-    if (READ_PASSES * (count - start_count) < NUM_SLICES * (window - 1)) begin
+    passes = real'(read_passes * (count - start_count)) / real'(NUM_SLICES * window);
+    if (home_snoops) begin
+      coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip",
+                   $sformatf("%0.2f (%0.2f caching reads per bank per cycle, %0d passes each)",
+                             passes, per_bank, read_passes), "1");
+    end else begin
+      coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free Lookups of lines with no sharer and no home snoop, 40-cycle home round trip",
+                   $sformatf("%0.2f (%0.2f Lookups per bank per cycle, %0d passes each with the Complete)",
+                             passes, per_bank, read_passes), "1");
+    end
+    $display("COH filter rate: %0d readers, %0d homes, home latency %0d, home snoops %0d, first read at a home in cycle %0d, %0d reads in the window of %0d cycles",
+             readers, home.size(), latency, home_snoops, first, count - start_count, window);
+    if (read_passes * (count - start_count) < NUM_SLICES * (window - 1)) begin
       csw_log::error($sformatf("filter rate %0.2f pipeline passes per bank per cycle, target 1", passes));
     end
     coh_end();
@@ -1075,6 +1095,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_ecc":                       test_coh_ecc();
       "coh_regs":                      test_coh_regs();
       "perf_filter_rate":              test_coh_perf_rate();
+      "perf_filter_rate_nosharer":     test_coh_perf_rate(1'b0);
       "perf_coh_latency":              test_coh_perf_latency();
       "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();
       "coh_complete_before_tx":        test_coh_complete_before_tx();
