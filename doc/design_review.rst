@@ -5,9 +5,10 @@ The plan of the switch was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second time by reading the plan
 against the requirements. Each row below is a case that broke the plan, its
 severity, the fix taken or the reason for none, and the test or run that
-covers it. Rows marked *later* belong to units that are not built yet (see
-the known issues in the README); their fix is in the specification and their
-test comes with the unit.
+covers it. CI runs the whole top-level list in the 8-port build (MIN8, in
+Verilator) and a subset in the other builds (``doc/flow.rst``, CI), so every
+top-level test named below runs in CI in MIN8 unless its row names other
+builds. ``make dv-test-full`` runs every test in every build.
 
 First review
 ------------
@@ -33,8 +34,8 @@ First review
      - unit tests ``ing16_order`` and ``ing8_order`` (wait queues with
        every entry of a class live, release into a changed table,
        pins off the table); top-level ``order_full``, ``order_pin``,
-       ``order_random`` and ``route_update``, which pass in the coherent
-       and 8-port builds
+       ``order_random`` and ``route_update`` (CI: MIN8, ``order_random``
+       also in coherent, ``order_pin`` and ``order_full`` also in pooling)
    * - DR-2
      - A domain pinned through a middle element has one message inside it and
        one still queued when the element is fenced. The queued one may not
@@ -49,8 +50,9 @@ First review
        fence half: top-level ``fab_fence_stuck`` fences each middle element
        while a blocked egress holds ordered domains inside it and more wait
        behind it, and ``fab_fence_each`` fences each in turn under ordered
-       random traffic; both pass in the pooling, 16-port multistage and
-       32-port corner builds
+       random traffic (CI: ``fab_fence_each`` in pooling, the 16-port
+       multistage build and the 32-port corner, ``fab_fence_stuck`` in the
+       first two)
    * - DR-3
      - A read completes at the home's ingress and its tracker entry closes
        while the data still waits in the requester's egress. A later snoop
@@ -60,7 +62,7 @@ First review
        requester's tx (``depart_o`` of the egress). Agents apply arrivals in
        link order across classes.
      - message model; top-level tests ``coh_complete_before_tx`` and
-       ``coh_snoop_overtakes_read_data`` (``make dv-coh``)
+       ``coh_snoop_overtakes_read_data``
    * - DR-4
      - The filter is reset or loses a back-invalidate while agents still hold
        lines, and a later snoop misses a holder.
@@ -70,8 +72,9 @@ First review
        carry an entry index and generation.
      - top-level tests ``coh_broadcast``, ``coh_reset``, ``coh_ecc``,
        ``coh_bi_generation_alias`` and ``coh_timeout``, with the sharer-bit
-       check at every ``RSP_FLT`` (``make dv-coh``); unit tests ``sf*_ecc``,
-       ``sf*_timeout``, ``sf*_bcast``
+       check at every ``RSP_FLT`` (CI: MIN8, ``coh_ecc`` and ``coh_timeout``
+       also in coherent); unit tests ``sf*_ecc``, ``sf*_timeout``,
+       ``sf*_bcast``
    * - DR-5
      - A held read times out at its queue head while the slice still owns it,
        or an ordered message is discarded after routing and its domain count
@@ -84,8 +87,8 @@ First review
        out ordered heads while the tracker counts are checked by assertion
        (no underflow, no overflow); top-level ``order_timeout`` (discards
        repeated past the entry count, then a route write moves every
-       domain), ``order_link_cut``, ``err_timeout`` and ``link_reset`` pass
-       in the coherent and 8-port builds. Ingress side of
+       domain), ``order_link_cut``, ``err_timeout`` and ``link_reset``
+       (CI: MIN8, ``link_reset`` also in coherent and pooling). Ingress side of
        the slice half: unit tests ``ing16_slice`` and ``ing16_timeout``
        (held messages are outside the VOQs, so a head timeout of two ticks
        never discards them; stale verdicts with random slot and generation
@@ -160,7 +163,7 @@ First review
      - high
      - A pending bit per (egress port, tracker entry) and a round-robin copy
        engine over ports with room.
-     - top-level test ``coh_zero_credit`` (``make dv-coh``)
+     - top-level test ``coh_zero_credit`` (CI: MIN8 and coherent)
    * - DR-12
      - One reserved flit per VC lets requests to a stalled home fill the
        shared buffer, and responses then move one flit per round trip.
@@ -192,7 +195,7 @@ Second review
      - high
      - Once a read's own home snoop has been processed, other snoops on its
        line park until the read's Complete (``coherence.rst``).
-     - message model; directed test later, with the slices
+     - message model; top-level ``coh_snoop_overtakes_read_data``
    * - R2-2
      - With one data VC, two inputs each lock the other's egress data VC with
        a header whose payload has no credit, and data stops.
@@ -219,21 +222,23 @@ Second review
      - high
      - Lookups are sent on arrival, and a caching read joins its output queue
        on release (``coherence.rst``).
-     - later, with the slices
+     - top-level ``coh_flows``, ``coh_random`` and ``perf_filter_rate`` (CI:
+       MIN8 and coherent, ``coh_flows`` also in the 32-port corner)
    * - R2-5
      - A tracker entry expires after an agent stops answering, and the home
        and the requester wait forever.
      - high
      - On expiry the home gets an error snoop response for the missing
        agents, or the requester an error completion (``coherence.rst``).
-     - later, with the slices
+     - top-level ``coh_timeout`` (CI: MIN8 and coherent); unit tests
+       ``sf16_timeout``, ``sf8_timeout`` and ``sf16_timeout_bound``
 
 Protocol models
 ---------------
 
 The Murphi models of ``coherence.rst`` found these cases in the plan. Each
 changed the coherence specification, and each has a directed case in
-``dv/tests/cases`` that runs once the slices exist.
+``dv/tests/cases``, run by the top-level test of the same name.
 
 .. list-table::
    :header-rows: 1
@@ -282,3 +287,88 @@ changed the coherence specification, and each has a directed case in
      - high
      - Copies can be cancelled until they leave on the link.
      - ``make model`` (timeout cut)
+
+Review of the per-slice Lookup outputs and the write buffers
+------------------------------------------------------------
+
+A fresh review of the per-slice Lookup outputs of the ports and of the
+sub-bank write buffers was run from the requirements and the changed
+sections of ``interface.rst``, ``ingress.rst``, ``slice.rst`` and
+``coherence.rst``. It read no RTL and ran no test. It found no case of data
+loss, coherence loss or hang.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Ten Lookups of one agent to sets 0, 2, ... 18 of one slice (all in
+       sub-bank 0, each a miss into a free way), then ``SF_CTRL.init``. When
+       the pipeline is empty the write buffer still holds four rows, which,
+       written after the sweep has passed them, come back valid with the
+       agent's sharer bit set, so a later snoop makes an unexpected copy.
+     - medium
+     - none yet: the specification must say that the sweep starts only
+       once the write buffers are empty too; listed in the known issues
+     - not covered by a test
+   * - R3-2
+     - A conflict-free stream whose sets all fall in one sub-bank (lines 0,
+       1, 2, 3, 8, 9, 10, 11, 16, ... over the four slices) needs a read and
+       a write of a one-port sub-bank for every Lookup, so it runs at about
+       half a Lookup per bank per cycle.
+     - medium
+     - none; the one-lookup rate holds on streams that alternate sub-banks,
+       and this stream is listed with its figure in the known issues
+     - not measured by a test
+   * - R3-3
+     - The pipeline model holds at most one row in a write buffer, so a full
+       buffer holding a read and the forced drain are not model-checked.
+     - medium
+     - none yet; ``coherence.rst`` (Models) says what the model leaves out
+     - no test aims at it
+   * - R3-4
+     - With a full write buffer a Lookup's read is held up to three cycles
+       in a row, so its release comes at t+7, not the t+4 that
+       ``slice.rst`` stated as exact.
+     - low
+     - none yet: the text must say t+4 with no hold and give the longest
+       hold; listed
+     - not covered by a test
+   * - R3-5
+     - A bit flip injected in the RAM model while the set's newer row waits
+       in the write buffer is overwritten by the drain, so an ECC test can
+       miss its expected error.
+     - low
+     - none yet: the specification must say when a flip is seen;
+       listed
+     - not covered by a test
+   * - R3-6
+     - With slice 0's Lookup queue full, an ordered read of domain D1 to
+       slice 0 is held, a posted write of D1 joins the wait queue, and an
+       ordered read of domain D2 to slice 1 joins the same class queue
+       behind it, so its Lookup waits for the first read's.
+     - low
+     - intended (the wait queue is per class); the text of
+       ``interface.rst`` still overstates it; listed
+     - top-level ``order_held_read`` and ``order_random``
+   * - R3-7
+     - Text left over from before the change: the ingress document named a
+       third Lookup list, the update queue's ready rule named only the
+       pipeline and not the buffered sets, and the type of the per-slice
+       Lookup output was not given. The wait-queue join and release rules
+       left the held-read case to another paragraph.
+     - low
+     - none yet; listed
+     - none (text)
+   * - R3-8
+     - The specification did not say whether retried and timeout operations
+       start while the filter sweeps, which takes 1,024 cycles at 128K
+       entries.
+     - low
+     - none yet; listed
+     - not covered by a test
