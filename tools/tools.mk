@@ -63,6 +63,14 @@ team_synth = SYNTH_FILELIST=$(1) SYNTH_TOP=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
   SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_STAGES="$(SYNTH_STAGES)" \
   $(GATESYN) tools/synth.tcl
 
+# Figures of a synthesis run
+#   $(call team_synth_figures,OUTDIR,TOPMODULE)
+# writes OUTDIR/figures.rpt (cells, registers, area, slack by the layout
+# estimate and with estimated wires, peak memory, latest paths) and prints
+# it. It fails when a figure is missing and when the layout estimate misses
+# the clock.
+team_synth_figures = bash tools/synth_figures.sh $(1) $(2)
+
 # Layout
 #   $(call team_flow,WORKDIR,MODULE,WORDS)
 # runs the OpenROAD flow scripts on syn/config.mk with laypnr in place of
