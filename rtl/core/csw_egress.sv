@@ -33,7 +33,7 @@ module csw_egress
     output side_t                  tx_side_o,
     input  logic                   tx_crd_valid_i,
     input  crd_t                   tx_crd_i,
-    output logic      [       5:0] egr_credit_o  [NUM_CLASSES],
+    output logic      [       5:0] egr_credit_o  [NUM_PORTS][NUM_CLASSES],
     input  csr_ctrl_t              csr_i,
 
     // Generated messages
@@ -152,7 +152,8 @@ module csw_egress
 
   csw_egress_credit #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
-      .PORT_ID      (PORT_ID)
+      .PORT_ID      (PORT_ID),
+      .NUM_COPIES   (NUM_PORTS)
   ) u_credit (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -14,6 +14,7 @@ module csw_egress_credit
 #(
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned PORT_ID = 0,
+    parameter int unsigned NUM_COPIES = 16,
     localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
     localparam int unsigned CRD_W = 7
 ) (
@@ -42,7 +43,7 @@ module csw_egress_credit
     // credits.
     output logic     [    NUM_VCS-1:0]                  ded_o,
     output logic     [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
-    output logic     [            5:0]                  egr_credit_o[NUM_CLASSES],
+    output logic     [            5:0]                  egr_credit_o[NUM_COPIES][NUM_CLASSES],
     output err_evt_t                                    err_o
 );
 
@@ -55,7 +56,6 @@ module csw_egress_credit
   logic [CRD_W-1:0] reserve_d, reserve_q;
   logic [CRD_W-1:0] spare_d, spare_q;
   logic [5:0] figure_d[NUM_CLASSES];
-  logic [5:0] figure_q[NUM_CLASSES];
   err_evt_t err_d, err_q;
 
   // Request VCs, which cannot take the protected pool
@@ -244,9 +244,6 @@ module csw_egress_credit
       spare_q <= '0;
       spare_ge_q <= '0;
       gen_ge_q <= '0;
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        figure_q[cls] <= '0;
-      end
       err_q <= '0;
     end else begin
       ded_q <= ded_d;
@@ -256,17 +253,37 @@ module csw_egress_credit
       spare_q <= spare_d;
       spare_ge_q <= spare_ge_d;
       gen_ge_q <= gen_ge_d;
-      figure_q <= figure_d;
       err_q <= err_d;
     end
   end
 
-  assign egr_credit_o = figure_q;
+  // Published figure, one register copy per ingress. Every ingress reads
+  // the figure in its routing cycle, so a single register would drive a
+  // wire to every port. The copies are marked dont_touch so that synthesis
+  // keeps them apart instead of merging equal registers.
+  for (genvar copy = 0; copy < NUM_COPIES; copy++) begin : g_figure
+    (* dont_touch = "true" *) logic [NUM_CLASSES-1:0][5:0] figure_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        figure_q <= '0;
+      end else begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          figure_q[cls] <= figure_d[cls];
+        end
+      end
+    end
+
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+      assign egr_credit_o[copy][cls] = figure_q[cls];
+    end
+  end
   assign err_o = err_q;
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck,
-                   VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && GEN_CREDITS >= 1)
+  `CSW_ASSERT_INIT(
+      ParamCheck,
+      VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && GEN_CREDITS >= 1 && NUM_COPIES >= 1)
   `CSW_ASSERT(ProtInRange, prot_q <= CRD_W'(PROT_CREDITS))
   `CSW_ASSERT(GenInRange, gen_q <= CRD_W'(GEN_CREDITS))
   `CSW_ASSERT(ReserveCovered, reserve_q + CRD_W'(pend_shared) <= prot_q + gen_q)

@@ -101,20 +101,22 @@ module csw_top
     end
   end
 
-  // Timer tick
+  // Timer tick, one register copy per ingress and one for the fabric, so
+  // that no single register drives every port. The copies are marked
+  // dont_touch because synthesis would merge equal registers.
   logic [TICK_W-1:0] tick_count_q;
   logic tick_end;
-  logic tick_q;
+  (* dont_touch = "true" *) logic [NUM_PORTS:0] tick_q;
 
   assign tick_end = tick_count_q == TICK_W'(TICK_CYCLES - 1);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       tick_count_q <= '0;
-      tick_q       <= 1'b0;
+      tick_q       <= '0;
     end else begin
       tick_count_q <= tick_end ? '0 : tick_count_q + 1'b1;
-      tick_q       <= tick_end;
+      tick_q       <= {(NUM_PORTS + 1) {tick_end}};
     end
   end
 
@@ -235,7 +237,16 @@ module csw_top
   logic [FLIT_W-1:0] in_data[NUM_PORTS];
   fab_meta_t out_meta[NUM_PORTS];
   logic [FLIT_W-1:0] out_data[NUM_PORTS];
-  logic [5:0] egr_credit[NUM_PORTS][NUM_CLASSES];
+  // Published egress credit, by egress and then ingress as each egress
+  // drives it, and by ingress and then egress as each ingress reads it
+  logic [5:0] egr_credit_out[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
+  logic [5:0] egr_credit[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_egr_credit
+    for (genvar q = 0; q < NUM_PORTS; q++) begin : g_ingress
+      assign egr_credit[q][p] = egr_credit_out[p][q];
+    end
+  end
   gen_msg_t turn_msg[NUM_PORTS];
   logic turn_ready[NUM_PORTS];
 
@@ -415,9 +426,9 @@ module csw_top
         .route_we_i    (route_we),
         .route_index_i (route_index),
         .route_entry_i (route_entry),
-        .egr_credit_i  (egr_credit),
+        .egr_credit_i  (egr_credit[p]),
         .csr_i         (csr),
-        .tick_i        (tick_q),
+        .tick_i        (tick_q[p]),
         .alloc_req_o   (alloc_req[p]),
         .alloc_gnt_i   (alloc_gnt[p]),
         .depart_i      (depart),
@@ -474,7 +485,7 @@ module csw_top
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
         .age_limit_i(csr.age_limit),
-        .tick_i     (tick_q),
+        .tick_i     (tick_q[NUM_PORTS]),
         .fence_i    (fence),
         .empty_o    (fence_empty),
         .alloc_req_i(alloc_req),
@@ -507,7 +518,7 @@ module csw_top
         .tx_side_o     (tx_side_o[p]),
         .tx_crd_valid_i(tx_crd_valid_i[p]),
         .tx_crd_i      (tx_crd_i[p]),
-        .egr_credit_o  (egr_credit[p]),
+        .egr_credit_o  (egr_credit_out[p]),
         .csr_i         (csr),
         .turn_msg_i    (turn_msg[p]),
         .turn_ready_o  (turn_ready[p]),
@@ -523,7 +534,7 @@ module csw_top
   end
 
   // Checks
-  `CSW_ASSERT(TickPeriod, tick_q |-> tick_count_q == '0, clk_i, rst_n)
+  `CSW_ASSERT(TickPeriod, tick_q[0] |-> tick_count_q == '0, clk_i, rst_n)
   // Reset checks hold while the synchronizer keeps reset after rst_ni has
   // risen. At the very first edge of a simulation from a random state the
   // flops have not seen a reset edge yet, so the window with rst_ni low is
