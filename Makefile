@@ -112,7 +112,7 @@ help:
 	@echo "make lint        Verilator -Wall and slang on every build that elaborates (MAX32 slang only)"
 	@echo "make elab        the synthesis tool refuses latches, loops and bad nets"
 	@echo "make test        unit, top-level and coverage runs, with one closing count"
-	@echo "make synth       full-size synthesis of csw_coherent at the slow corner (not in CI)"
+	@echo "make synth       full-size synthesis of the coherent and pooling builds (not in CI)"
 	@echo "make pnr         units placed, routed and proved equal to their RTL (not in CI)"
 	@echo "make gate-synth  synthesis of the 8-port build for the gate-level run (not in CI)"
 	@echo "make gate-test   one top-level test of that netlist from X (not in CI)"
@@ -239,34 +239,54 @@ $(addprefix compile-,$(LINT_BUILDS)): compile-%:
 	  echo "compile: $* failed (log in $(BUILD_DIR)/compile/$*.log)" >&2; exit 1; \
 	fi
 
-# Synthesis of the coherent build, outside CI
-# The top is the coherent build unless SYNTH_TOP names a unit (its defaults
-# are then its parameters), whose reports go to a folder of their own
+# Synthesis of the shipped builds, outside CI
+# make synth builds the coherent and the pooling build one after the other,
+# each into a folder of its own. SYNTH_TOP=<module> builds that one top
+# alone (a unit at its default parameters, which are the coherent build's).
+SYNTH_BUILD_TOPS := csw_coherent csw_pooling
 SYNTH_TOP ?= csw_coherent
 SYNTH_DIR := $(BUILD_DIR)/synth$(if $(filter-out csw_coherent,$(SYNTH_TOP)),-$(SYNTH_TOP))
 -include syn/syn.mk
 
+.PHONY: synth-top
+
+ifeq ($(origin SYNTH_TOP),file)
 synth:
+	@status=0; \
+	for top in $(SYNTH_BUILD_TOPS); do \
+	  $(MAKE) synth-top SYNTH_TOP=$$top || status=1; \
+	done; \
+	for top in $(SYNTH_BUILD_TOPS); do \
+	  dir=$(BUILD_DIR)/synth$$([ $$top = csw_coherent ] || echo -$$top); \
+	  if [ -s $$dir/figures.rpt ]; then \
+	    awk -v top=$$top '$$1 ~ /^(cells|slack_|peak_memory)/ { line = line " " $$1 "=" $$2 } \
+	      END { print "synth: " top line }' $$dir/figures.rpt; \
+	  else \
+	    echo "synth: $$top has no figures"; \
+	  fi; \
+	done; \
+	exit $$status
+else
+synth: synth-top
+endif
+
+synth-top:
 	$(call require,tools/tools.mk)
 	$(call require,syn/macros.mk)
 	$(call require,$(SYNTH_F))
 	$(call require,syn/csw.sdc)
+	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
 	@for lib in $(SYNTH_LIBS); do \
 	  if [ ! -f $$lib ]; then echo "error: library $$lib is missing" >&2; exit 1; fi; \
 	done
-	$(call team_synth,$(SYNTH_F),$(SYNTH_TOP),syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
-	@for report in summary slack timing cells estimate units; do \
+	$(call team_synth,$(SYNTH_F),$(SYNTH_TOP),syn/csw.sdc,$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1
+	@for report in summary slack timing cells estimate endpoints units; do \
 	  if [ ! -s $(SYNTH_DIR)/$$report.rpt ]; then \
 	    echo "error: synthesis wrote no $$report report" >&2; exit 1; \
 	  fi; \
 	done
-	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYNTH_DIR)/summary.rpt); \
-	slack=$$(awk '$$1 == "worst" && $$2 == "slack" { print $$3 }' $(SYNTH_DIR)/summary.rpt); \
-	if [ -z "$$cells" ] || [ -z "$$slack" ]; then \
-	  echo "error: no cell count or worst slack in $(SYNTH_DIR)/summary.rpt" >&2; exit 1; \
-	fi; \
-	echo "synth: $(SYNTH_TOP) $$cells cells, worst setup slack $$slack ps against syn/csw.sdc"
+	@$(call team_synth_figures,$(SYNTH_DIR),$(SYNTH_TOP))
 
 # Mutants
 mutants:

@@ -10,6 +10,12 @@ SYNTH_KEEP := csw_ingress csw_egress csw_slice
 SYNTH_UNITS := $(subst u_ingress.,u_ingress/,$(subst u_egress.,u_egress/,$(SYNTH_UNITS)))
 endif
 
+# The pooling build is built the same way, with its fabric elements apart too
+ifeq ($(SYNTH_TOP),csw_pooling)
+SYNTH_KEEP := csw_ingress csw_egress csw_fab_first csw_fab_elem
+SYNTH_UNITS := $(subst u_ingress.,u_ingress/,$(subst u_egress.,u_egress/,$(SYNTH_UNITS)))
+endif
+
 # Each block is synthesized at the parameters below, placed and routed by the
 # OpenROAD flow scripts on syn/config.mk and syn/csw.sdc, and its routed
 # netlist is proved equal to the RTL. The coherent build has 2.4 million
@@ -94,13 +100,15 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	  --flow-status $$status --equiv "$$equiv" > $(PNR_DIR)/$*/summary.txt
 	@cat $(PNR_DIR)/$*/summary.txt
 
-# Gate level: the synthesized 8-port build in the top-level testbench, from
-# unknown register values, with the kit's cell models and without their
-# timing. syn/gate/csw_top_gate.sv stands in for csw_top and checks that every
-# control output is known once the reset is released.
+# Gate level: the synthesized 8-port build with its 16K-entry filter and four
+# slices in the top-level testbench, from unknown register values, with the
+# kit's cell models and without their timing. syn/gate/csw_top_gate.sv stands
+# in for csw_top and checks that every control output is known once the
+# reset is released. The slices are built apart, as in the coherent build.
 GATE_DIR := $(BUILD_DIR)/gate
-GATE_PARAMS := NUM_PORTS=8 VCS_PER_CLASS=1 FLIT_W=256 FABRIC=0 SF_ENTRIES=0 NUM_AGENTS=4
-GATE_TEST ?= smoke
+GATE_PARAMS := NUM_PORTS=8 VCS_PER_CLASS=1 FLIT_W=256 FABRIC=0 SF_ENTRIES=16384 NUM_AGENTS=4
+GATE_KEEP := csw_slice
+GATE_TEST ?= coh_flows
 GATE_SEED ?= 11
 GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 
@@ -108,10 +116,12 @@ GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7
 
 gate-synth: SYNTH_PARAMS = $(GATE_PARAMS)
 gate-synth: SYNTH_UNITS =
-gate-synth: SYNTH_KEEP =
+gate-synth: SYNTH_KEEP = $(GATE_KEEP)
 gate-synth:
+	@rm -rf $(GATE_DIR)/synth
 	@mkdir -p $(GATE_DIR)/synth
-	$(call team_synth,$(SYNTH_F),csw_top,syn/csw.sdc,$(GATE_DIR)/synth) > $(GATE_DIR)/synth.log 2>&1
+	$(call team_synth,$(SYNTH_F),csw_top,syn/csw.sdc,$(GATE_DIR)/synth) > $(GATE_DIR)/synth/synth.log 2>&1
+	@$(call team_synth_figures,$(GATE_DIR)/synth,csw_top) || [ $$? -eq 2 ]
 
 gate-test:
 	@if [ ! -s $(GATE_DIR)/synth/netlist.v ]; then \
