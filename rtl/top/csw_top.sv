@@ -85,6 +85,9 @@ module csw_top
   logic [NUM_PORTS-1:0] link_ready_q;
   logic [NUM_PORTS-1:0] partner_ready;
   logic [NUM_PORTS-1:0] link_up_q;
+  // Copy for the egresses, since link_up_q already has a wide fan-out inside
+  // each ingress. It is marked dont_touch so that synthesis keeps it apart.
+  (* dont_touch = "true" *)logic [NUM_PORTS-1:0] link_up_egress_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link_ready
     assign link_ready_o[p]  = link_ready_q[p];
@@ -93,11 +96,13 @@ module csw_top
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      link_ready_q <= '0;
-      link_up_q    <= '0;
+      link_ready_q     <= '0;
+      link_up_q        <= '0;
+      link_up_egress_q <= '0;
     end else begin
-      link_ready_q <= '1;
-      link_up_q    <= link_ready_q & partner_ready;
+      link_ready_q     <= '1;
+      link_up_q        <= link_ready_q & partner_ready;
+      link_up_egress_q <= link_ready_q & partner_ready;
     end
   end
 
@@ -508,7 +513,7 @@ module csw_top
     ) u_egress (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
-        .link_up_i     (link_up_q[p]),
+        .link_up_i     (link_up_egress_q[p]),
         .cmp_hold_i    (cmp_hold[p]),
         .fab_meta_i    (out_meta[p]),
         .fab_data_i    (out_data[p]),
@@ -542,6 +547,7 @@ module csw_top
   `CSW_ASSERT(PreadyLowInReset, rst_ni && !rst_n |-> !pready_o, clk_i, 1'b1)
 
   `CSW_ASSERT(LinkUpFollowsReady, link_up_q == $past(link_ready_q & partner_ready), clk_i, rst_n)
+  `CSW_ASSERT(LinkUpCopiesAgree, link_up_egress_q == link_up_q, clk_i, rst_n)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     `CSW_ASSERT(QuietInReset,
