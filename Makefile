@@ -280,7 +280,7 @@ synth-top:
 	@for lib in $(SYNTH_LIBS); do \
 	  if [ ! -f $$lib ]; then echo "error: library $$lib is missing" >&2; exit 1; fi; \
 	done
-	$(call team_synth,$(SYNTH_F),$(SYNTH_TOP),syn/csw.sdc,$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1
+	$(call team_synth,$(SYNTH_F),$(SYNTH_TOP),syn/csw.sdc,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log > /dev/null
 	@for report in summary slack timing cells estimate endpoints units; do \
 	  if [ ! -s $(SYNTH_DIR)/$$report.rpt ]; then \
 	    echo "error: synthesis wrote no $$report report" >&2; exit 1; \

@@ -120,7 +120,7 @@ gate-synth: SYNTH_KEEP = $(GATE_KEEP)
 gate-synth:
 	@rm -rf $(GATE_DIR)/synth
 	@mkdir -p $(GATE_DIR)/synth
-	$(call team_synth,$(SYNTH_F),csw_top,syn/csw.sdc,$(GATE_DIR)/synth) > $(GATE_DIR)/synth/synth.log 2>&1
+	$(call team_synth,$(SYNTH_F),csw_top,syn/csw.sdc,$(GATE_DIR)/synth) 2>&1 | tee $(GATE_DIR)/synth/synth.log > /dev/null
 	@$(call team_synth_figures,$(GATE_DIR)/synth,csw_top) || [ $$? -eq 2 ]
 
 gate-test:
