@@ -106,12 +106,14 @@ module csw_top
     end
   end
 
-  // Timer tick, one register copy per ingress and one for the fabric, so
-  // that no single register drives every port. The copies are marked
-  // dont_touch because synthesis would merge equal registers.
+  // Timer tick, one register copy per ingress and one for a multistage
+  // fabric, so that no single register drives every port. The copies are
+  // marked dont_touch because synthesis would merge equal registers.
+  localparam int unsigned TICK_COPIES = NUM_PORTS + (FABRIC == 1 ? 1 : 0);
+
   logic [TICK_W-1:0] tick_count_q;
   logic tick_end;
-  (* dont_touch = "true" *) logic [NUM_PORTS:0] tick_q;
+  (* dont_touch = "true" *) logic [TICK_COPIES-1:0] tick_q;
 
   assign tick_end = tick_count_q == TICK_W'(TICK_CYCLES - 1);
 
@@ -121,7 +123,7 @@ module csw_top
       tick_q       <= '0;
     end else begin
       tick_count_q <= tick_end ? '0 : tick_count_q + 1'b1;
-      tick_q       <= {(NUM_PORTS + 1) {tick_end}};
+      tick_q       <= {TICK_COPIES{tick_end}};
     end
   end
 
