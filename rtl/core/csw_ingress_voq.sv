@@ -76,6 +76,7 @@ module csw_ingress_voq
   logic [IBUF_PTR_W-1:0] tail_d[NUM_VOQS], tail_q[NUM_VOQS];
   logic [AGE_W-1:0] age_d[NUM_VOQS], age_q[NUM_VOQS];
   logic timed_out_d[NUM_VOQS], timed_out_q[NUM_VOQS];
+  logic aged_d[NUM_VOQS], aged_q[NUM_VOQS];
 
   // Grant decode
   logic [VOQ_W-1:0] gnt_voq;
@@ -309,6 +310,7 @@ module csw_ingress_voq
         tail_q[q] <= '0;
         age_q[q] <= '0;
         timed_out_q[q] <= 1'b0;
+        aged_q[q] <= 1'b0;
       end else begin
         head_valid_q[q] <= head_valid_d[q];
         head_q[q] <= head_d[q];
@@ -325,14 +327,20 @@ module csw_ingress_voq
         tail_q[q] <= tail_d[q];
         age_q[q] <= age_d[q];
         timed_out_q[q] <= timed_out_d[q];
+        aged_q[q] <= aged_d[q];
       end
     end
+
+    // The aged flag is compared on the next age and registered, so that the
+    // offer leaves from registers only. A new age limit therefore shows a
+    // cycle later.
+    assign aged_d[q] = (age_limit_i != '0) && (age_d[q] >= AGE_W'(age_limit_i));
 
     // Offer from registers only
     localparam int unsigned CLS = q / NUM_PORTS;
     localparam int unsigned PORT = q % NUM_PORTS;
     assign alloc_req_o[CLS][PORT].valid = head_valid_q[q] && !timed_out_q[q];
-    assign alloc_req_o[CLS][PORT].aged = (age_limit_i != '0) && (age_q[q] >= AGE_W'(age_limit_i));
+    assign alloc_req_o[CLS][PORT].aged = aged_q[q];
     assign alloc_req_o[CLS][PORT].ordered = head_ordered_q[q];
     assign alloc_req_o[CLS][PORT].vc = head_vc_q[q];
     assign alloc_req_o[CLS][PORT].len = head_len_q[q];
