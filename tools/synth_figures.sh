@@ -40,8 +40,13 @@ for figure in cells registers area wires memory; do
   [ -n "${!figure}" ] || fail "no $figure in $summary"
 done
 
-latest=$(grep -m1 '\[FLOW-046\]' "$log" | sed -n 's/.*latest path runs from \([^;]*\);.*/\1/p' || true)
-worst_wire=$(sed -n 's/^Endpoint \(.*\), slack .*, from \(.*\)$/from \2 to \1/p' "$out/endpoints.rpt" | head -n 1)
+# Read whole files rather than stop a pipe early, which would end the
+# script under pipefail
+latest=$(sed -n 's/.*\[FLOW-046\] the latest path runs from \([^;]*\);.*/\1/p' "$log")
+latest=${latest%%$'\n'*}
+worst_wire=$(awk 'match($0, /^Endpoint (.*), slack .*, from (.*)$/) && !done {
+  sub(/^Endpoint /, ""); split($0, part, /, slack [^,]*, from /); print "from " part[2] " to " part[1]; done = 1 }' \
+  "$out/endpoints.rpt")
 
 {
   echo "top $top"
