@@ -39,8 +39,9 @@ Targets
      - the simulator compiles the RTL of each lint build
      - ``build/compile/``
    * - ``make synth``
-     - full-size synthesis of ``csw_coherent`` at the slow corner
-     - ``build/synth/``
+     - full-size synthesis of ``csw_coherent`` and ``csw_pooling`` at the
+       slow corner
+     - ``build/synth/``, ``build/synth-csw_pooling/``
    * - ``make model``
      - the Murphi protocol models
      - set by ``model/model.mk``
@@ -135,57 +136,170 @@ count, or counts no test at all.
 Synthesis
 ---------
 
-``make synth`` maps ``csw_coherent`` onto the ASAP7 slow-corner (SS, RVT)
+``make synth`` maps both shipped builds onto the ASAP7 slow-corner (SS, RVT)
 libraries, with the RAM macros of ``syn/macros.mk`` as library cells, at the
-2.5 ns clock of ``syn/csw.sdc``. Its reports in ``build/synth/`` give the cell
-count, the worst setup slack and the worst paths. The target needs
-``FLOW_HOME`` to point at OpenROAD-flow-scripts, because the libraries are
-taken from its ASAP7 platform. It is not part of CI.
+2.5 ns clock of ``syn/csw.sdc``. It builds ``csw_coherent`` into
+``build/synth/`` and then ``csw_pooling`` into ``build/synth-csw_pooling/``,
+one after the other, because each needs several gigabytes. The libraries
+come from the ASAP7 platform of OpenROAD-flow-scripts, so ``FLOW_HOME`` must
+point at it. The target is not part of CI.
 
-Built flat, the whole build with its four slices and their SRAM macros ran
-out of memory after 13 minutes. ``syn/syn.mk`` therefore has the ingress,
-egress and slice modules built apart (``SYNTH_KEEP``), each with the ports
-of its text, and the top is built around them. Each ingress and egress has
-its own port number, so every instance is still built, but one at a time.
-The run then peaks at 3.7 GB. Synthesis does not optimize across these
-borders, and it gives each side a guessed share of the period, so a path
-that crosses one reads longer than in a flat build.
+Each folder gets the reports listed in ``tools/README.rst`` and a
+``figures.rpt`` with the cell count, the two setup slacks described below
+and the peak memory. ``make synth`` ends with one line of figures per build.
+It fails when a report or a figure is missing, or when a build misses 2.5 ns
+by the layout estimate.
 
-The figures below were taken on the RTL of the landing that adds this
-sentence, with three synthesis threads. The run before the last timing
-changes of the ingress, egress, allocator and slices gave 2,421,694 cells,
--217 ps by the layout estimate and -1,329 ps with estimated wires.
+Synthesis gives two setup slacks, and we report both:
 
-.. list-table:: ``make synth``, coherent build, slow corner, 2.5 ns
+* The slack by the layout estimate counts wires, the clock tree and the
+  buffers and sizing that repair adds. A build must meet the clock by this
+  figure.
+* The slack with estimated wires takes ideal clocks and wire loads by
+  fan-out alone, before any repair. A net with a wide fan-out is timed
+  unbuffered, so this figure is the more pessimistic one.
+
+Note that synthesis trades any time to spare for area. A build that meets
+the clock by the layout estimate therefore meets it by a few picoseconds,
+and its slack with estimated wires moves by a hundred picoseconds or more
+between runs of nearly the same RTL.
+
+Built flat, the coherent build with its four slices ran out of memory after
+13 minutes. Both builds are therefore synthesized with their large repeated
+units built apart (``SYNTH_KEEP`` in ``syn/syn.mk``), each with the ports of
+its text, and the top is built around them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Units built apart
+   * - coherent
+     - ``csw_ingress``, ``csw_egress``, ``csw_slice``
+   * - pooling
+     - ``csw_ingress``, ``csw_egress``, ``csw_fab_first``, ``csw_fab_elem``
+
+Each ingress and egress has its own port number, so every instance is still
+built, but one at a time. Synthesis does not optimize across these borders
+and builds each unit for the least time that any of its instances leaves it.
+The layout estimate still times the whole build across the borders.
+
+Register copies
+~~~~~~~~~~~~~~~
+
+A register that every port reads drives a wire across the whole die. We
+replicate such registers in the RTL instead of leaving the fan-out to the
+buffers of repair:
+
+* Each egress keeps one copy of its published credit (``egr_credit_o``) per
+  ingress, because every ingress reads every egress's figure in its routing
+  cycle.
+* The timer tick has one copy per ingress, and one more for the multistage
+  fabric.
+* The link-up register of each port has a second copy for its egress.
+
+The copies carry the ``dont_touch`` attribute, because synthesis would
+otherwise merge registers that always hold the same value. They add
+6,144 credit registers to the coherent build and 24,576 to the pooling
+build, which the register counts below include.
+
+Results
+~~~~~~~
+
+.. list-table:: ``make synth``, slow corner, 2.5 ns
    :header-rows: 1
 
    * - Figure
-     - Value
+     - coherent
+     - pooling
+   * - RTL measured
+     - commit f16a4d9, with the register copies and the registered aged
+       flag
+     - commit c92b6b2, before the register copies and the registered aged
+       flag
    * - cells (registers)
-     - 2,608,292 (418,839)
+     - not finished (see below)
+     - 5,398,232 (792,674)
    * - cell and macro area
-     - 806,698 um\ :sup:`2`
-   * - one slice
-     - 32 ``fakeram7_256x256``, 8 ``fakeregfile_128x64`` and
-       3 ``fakeregfile_64x64`` macros, 121,330 um\ :sup:`2`
+     - not finished
+     - 885,790 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -157 ps (the ingress's age-limit register into its queue ages, over
-       the borders of the modules built apart)
-   * - worst setup slack with estimated wires
-     - -731 ps (a ``link_up`` register, fan-out 119 before repair, into the
-       ingress queues)
-   * - failing endpoints with estimated wires
-     - 63,811 ingress, 10,762 egress, 380 allocator, 15 slices
+     - not finished
+     - -133 ps, from the ingress's age-limit register through a queue's
+       aged flag to the offer at the ingress border (``alloc_req_o``)
+   * - setup slack with estimated wires
+     - not finished
+     - -993 ps, from a route-table entry register, which every ingress
+       reads, into an ingress queue
    * - peak memory, wall time
-     - 3.9 GB, 12 minutes on the 8-core machine
+     - not finished
+     - 3.4 GB, 73 minutes (48 CPU minutes) on the shared 8-core machine
+       with four threads
 
-The layout estimate counts wires, the clock tree and port buffers. The
-slack with estimated wires uses ideal clocks and wire loads by fan-out,
-before any repair, so it is the more pessimistic of the two. Both miss
-2.5 ns, and the failing paths are listed as known issues.
+The coherent build's run on this RTL had not finished when these figures
+were written, on a machine loaded about five times over, so the coherent
+build has no figures of the current RTL. Its last complete run, on the RTL
+before the last timing changes of the ingress, egress, allocator and slices,
+gave 2,608,292 cells, -157 ps by the layout estimate (the same age-limit
+path into the queue ages, over the ingress border) and -731 ps with
+estimated wires (a link-up register with a fan-out of 119 inside an
+ingress), in 3.9 GB and 12 minutes.
+
+With more than 4 million cells the layout estimate of the pooling build
+does not time the paths that cross a border between units built apart, so
+its slack is that of the worst path inside a unit. Its per-module estimate
+(``estimate.rpt``) shows two border paths of the top that miss by more than
+the rest: the age-limit register of the register block into the age input
+of a middle fabric element (-34 ps), and an element's output register into
+the egress flit input (-26 ps). Both inputs are read deep in the receiving
+unit, so the border leaves them about 120 ps after the clock edge.
+
+The pooling figure was measured before two changes that address its worst
+path and the fan-out of the published credit. The aged flag of each ingress
+queue is now a register of its own, compared on the next age, so the offer
+to the allocator leaves from registers only. A new age limit therefore
+takes effect a cycle later than before.
 
 ``make synth SYNTH_TOP=<module>`` synthesizes one module at its default
 parameters, which are the coherent build's, into ``build/synth-<module>/``.
+A unit alone has its inputs arrive 500 ps into the cycle, as the
+constraints set for the switch's own ports, so paths that inside the build
+start at a register of a neighbouring unit start late there.
+
+.. list-table:: ``make synth SYNTH_TOP=<module>``, slow corner, 2.5 ns
+   :header-rows: 1
+
+   * - Module
+     - RTL
+     - Cells
+     - Slack by the layout estimate
+     - Slack with estimated wires
+   * - ``csw_ingress``
+     - c92b6b2
+     - 52,892
+     - +33 ps
+     - +3 ps (from ``egr_credit_i`` into a queue's second entry)
+   * - ``csw_egress``
+     - c92b6b2
+     - 27,286
+     - +11 ps
+     - -100 ps (from ``fab_meta_i`` through the tx pick into the shared
+       credit flags)
+   * - ``csw_egress``
+     - with the credit copies
+     - 29,452
+     - 0 ps
+     - -292 ps (the same path)
+
+Neither unit misses 2.5 ns by the layout estimate any more. The egress
+path from ``fab_meta_i`` still takes nearly the whole cycle, because a
+fabric flit can be picked for tx, bypassing the buffer, in the cycle it
+arrives, and that pick sets the credit reservation. Inside a build that
+input comes from a register of the crossbar or of a fabric element, which
+then has only about 120 ps to reach the egress. A register on the egress's
+fabric input would end this, at one more cycle of zero-load latency, which
+the coherent build's 6-cycle and the pooling build's 10-cycle targets leave
+room for exactly once. It is not done yet.
 
 Constraints
 -----------
@@ -475,33 +589,44 @@ list.
 Gate level
 ----------
 
-``make gate-synth`` synthesizes the 8-port build without its filter (8
-ports, one VC per class, 256-bit flits, flat crossbar) into
-``build/gate/synth/``, and ``make gate-test`` runs that netlist in the
-top-level testbench (``GATE_TEST``, ``smoke`` by default, seed
-``GATE_SEED``). The simulator uses the ASAP7 cell models of the flow's
+``make gate-synth`` synthesizes the 8-port build with its filter into
+``build/gate/synth/``: 8 ports, one VC per class, 256-bit flits, the flat
+crossbar, 16K filter entries in four slices, and four caching agents. The
+slices are built apart, as in the coherent build, and the figures of the
+run go to ``figures.rpt`` beside the netlist. A missed clock is printed but
+does not fail this target, because the netlist is only simulated.
+
+``make gate-test`` runs that netlist in the top-level testbench with
+``GATE_TEST`` (``coh_flows`` by default) on seed ``GATE_SEED``. The test
+runs the caching agents of the 8-port build on 16 shared lines, so caching
+reads and writes pass through the slices, look up the filter and send
+filtered snoops. The simulator uses the ASAP7 cell models of the flow's
 platform without their timing (``-nospecify``) and the RAM macro models of
 ``rtl/prim/models``. ``syn/gate/csw_top_gate.sv`` stands in for
-``csw_top``: it maps the testbench's port arrays onto the netlist's vectors
-and asserts that every control output (``link_ready_o``, ``rx_crd_valid_o``,
-``tx_valid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``) is 0 or 1 at
-every rising edge once the reset is released. Every register starts
-unknown, because the run has no random start state.
+``csw_top``. It maps the testbench's port arrays onto the netlist's vectors
+and asserts that every control output (``link_ready_o``,
+``rx_crd_valid_o``, ``tx_valid_o``, ``pready_o``, ``pslverr_o`` and
+``irq_o``) is 0 or 1 at every rising edge once the reset is released. Every
+register and RAM word starts unknown, because the run has no random start
+state.
 
-.. list-table:: Gate level, 8-port build, RTL of commit 26b0ca9
+.. list-table:: Gate level
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make gate-synth``
-     - 399,696 cells, 61,457 registers; the layout estimate meets 2.5 ns
-       with 3 ps to spare, the worst slack with estimated wires is -114 ps
-   * - ``make gate-test`` (``smoke``, seed 11)
-     - passes: 385 cycles, 40 messages delivered as the model predicts,
-       none lost, and no control output unknown out of reset
+   * - ``make gate-synth`` (8 ports with the filter)
+     - not finished: stopped after 19 minutes in its optimization step, to
+       leave the machine to the coherent build's synthesis
+   * - ``make gate-test`` (``coh_flows``, seed 11)
+     - not run, since there is no netlist
+   * - earlier run: 8 ports without a filter, RTL of commit 26b0ca9,
+       ``smoke`` on seed 11
+     - passed: 399,696 cells, 385 cycles, 40 messages delivered as the model
+       predicts, none lost, and no control output unknown out of reset
 
-Only ``smoke`` has been run at gate level. The coherent and pooling builds
-and the builds with a filter have not been simulated as netlists.
+No build with a filter and no coherent traffic has passed at gate level
+yet.
 
 Mutants
 -------
