@@ -239,7 +239,7 @@ Results
 The coherent build's run on this RTL had not finished when these figures
 were written, on a machine loaded about five times over, so the coherent
 build has no figures of the current RTL. Its last complete run, on the RTL of an
-earlier landing, before the ingress registered its limits, gave 2,608,292 cells, -157 ps by the layout estimate (the same age-limit
+earlier landing, gave 2,608,292 cells, -157 ps by the layout estimate (the same age-limit
 path into the queue ages, over the ingress border) and -731 ps with
 estimated wires (a link-up register with a fan-out of 119 inside an
 ingress), in 3.9 GB and 12 minutes.
