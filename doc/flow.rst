@@ -218,31 +218,35 @@ Results
      - commit c92b6b2, before the register copies and the registered aged
        flag
    * - cells (registers)
-     - not finished (see below)
+     - 2,638,348 (425,654)
      - 5,398,232 (792,674)
    * - cell and macro area
-     - not finished
+     - 812,283 um\ :sup:`2`
      - 885,790 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - not finished
+     - -146 ps, from a buffer-credit register of the allocator through the
+       grant into the ingress queues, over the ingress border
      - -133 ps, from the ingress's age-limit register through a queue's
        aged flag to the offer at the ingress border (``alloc_req_o``)
    * - setup slack with estimated wires
-     - not finished
+     - -654 ps, from a buffer-credit register of the allocator into an
+       ingress's read bookkeeping
      - -993 ps, from a route-table entry register, which every ingress
        reads, into an ingress queue
    * - peak memory, wall time
-     - not finished
+     - 3.9 GB, 35 minutes on the shared 8-core machine with four threads
      - 3.4 GB, 73 minutes (48 CPU minutes) on the shared 8-core machine
        with four threads
 
-The coherent build's run on this RTL had not finished when these figures
-were written, on a machine loaded about five times over, so the coherent
-build has no figures of the current RTL. Its last complete run, on the RTL of an
-earlier landing, gave 2,608,292 cells, -157 ps by the layout estimate (the same age-limit
-path into the queue ages, over the ingress border) and -731 ps with
-estimated wires (a link-up register with a fan-out of 119 inside an
-ingress), in 3.9 GB and 12 minutes.
+Both builds still miss 2.5 ns by the layout estimate, and ``make synth``
+fails on that. In the coherent build the age-limit path of the previous
+run (-157 ps) is gone, and the worst path now runs from the allocator's
+buffer credit through its grant into the ingress (``alloc_gnt_i``), which
+synthesis gives a guessed share of the period at the ingress border. Of the
+63,354 endpoints that fail with estimated wires, 53,325 are in ingresses,
+50,818 paths start in the allocator, 19,445 endpoints are in egresses and
+3,105 in the crossbar. The previous run, on the RTL of an earlier landing,
+gave 2,608,292 cells, -157 ps and -731 ps.
 
 With more than 4 million cells the layout estimate of the pooling build
 does not time the paths that cross a border between units built apart, so
