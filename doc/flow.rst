@@ -243,9 +243,10 @@ fails on that. In the coherent build the age-limit path of the previous
 run (-157 ps) is gone, and the worst path now runs from the allocator's
 buffer credit through its grant into the ingress (``alloc_gnt_i``), which
 synthesis gives a guessed share of the period at the ingress border. Of the
-63,354 endpoints that fail with estimated wires, 53,325 are in ingresses,
-50,818 paths start in the allocator, 19,445 endpoints are in egresses and
-3,105 in the crossbar. The previous run, on the RTL of an earlier landing,
+63,354 endpoints that fail with estimated wires, 51,658 are in ingresses,
+11,275 in egresses, 414 in the allocator and 7 in the slices, and 50,404 of
+their worst paths start in the allocator, 8,170 in egresses and 3,105 in
+the crossbar. The previous run, on the RTL of an earlier landing,
 gave 2,608,292 cells, -157 ps and -731 ps.
 
 With more than 4 million cells the layout estimate of the pooling build
