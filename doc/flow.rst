@@ -705,12 +705,15 @@ every test in every build and must pass before a release.
        ``err_malformed``, ``devices``, ``reset_first``, ``link_stagger``,
        ``perf_throughput_single``, ``route_update``, ``order_pin``,
        ``order_full``, ``order_timeout``, ``order_link_cut``,
-       ``order_reset``, ``coh_broadcast``, ``coh_reset``, ``coh_regs``, the
-       ten ``coh_`` cases of the protocol models, ``perf_coh_latency``
+       ``order_reset``, ``order_held_read``, ``link_cut_queued``,
+       ``coh_broadcast``, ``coh_reset``, ``coh_regs``, the ten ``coh_``
+       cases of the protocol models, ``perf_coh_latency``,
+       ``perf_filter_rate_nosharer``
      - per-port error, register, reset and ordering logic, and the
        protocol-model cases, which MIN8 runs whole; ``random_heavy``,
-       ``order_random`` and ``coh_random`` stay; the two figures without a
-       target are measured by ``make dv-perf``
+       ``order_random`` and ``coh_random`` stay; the figures of
+       ``perf_throughput_single``, ``perf_coh_latency`` and
+       ``perf_filter_rate_nosharer`` are measured by ``make dv-perf``
    * - pooling
      - the register, error-logging and device tests, ``smoke``, ``sweep``,
        ``back_to_back``, ``random``, ``credit_spend``, ``route_update``,
@@ -727,7 +730,7 @@ every test in every build and must pass before a release.
        filter sweeps for about 4,100 cycles after every reset
    * - 16-port multistage
      - all but ``smoke``, ``multiflit``, ``order_pin``, ``link_reset``,
-       ``protected_pool``, the fence tests, ``fab_all_pairs`` and
-       ``perf_latency``
+       ``protected_pool``, the fence tests, ``fab_all_pairs``,
+       ``fab_blocked_home`` and ``perf_latency``
      - the pooling subset runs the same fabric at 32 ports
 
