@@ -6,16 +6,31 @@ set clock_period 2500
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 
+# Port clock
+# Whatever drives or reads a port (the die-to-die adapter, the APB master, or
+# in a unit laid out alone the next unit of the switch) has its registers
+# behind a clock tree like ours. The ports are timed against a virtual clock
+# whose source latency stands for that tree, so an input is not seen to change
+# at the ideal clock edge, ahead of our own registers. Before the tree is
+# built, clk carries the same latency as an ideal estimate. 80 ps is below the
+# insertion delay of the smallest unit's tree (87 ps), so hold at the inputs
+# stays on the safe side.
+set tree_latency 80
+create_clock -name clk_port -period $clock_period
+set_clock_latency -source $tree_latency [get_clocks clk_port]
+set_clock_latency $tree_latency [get_clocks clk]
+
 # Link and APB ports
 # The die-to-die adapter and the APB master launch and capture on the same
-# clock, so a fifth of the period is left to each of them.
+# clock, so a fifth of the period is left to each of them. The minimum delay
+# is the clock-to-output time and wire of the driving register.
 set io_max [expr {0.2 * $clock_period}]
 set io_min 50
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports $reset_port]]
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_input_delay -clock clk_port -max $io_max $data_inputs
+set_input_delay -clock clk_port -min $io_min $data_inputs
+set_output_delay -clock clk_port -max $io_max [all_outputs]
+set_output_delay -clock clk_port -min $io_min [all_outputs]
 
 # Reset
 # The reset is asserted asynchronously and released through the reset

@@ -23,6 +23,7 @@ def main():
     parser.add_argument("--routed", type=pathlib.Path, required=True)
     parser.add_argument("--flow-status", type=int, required=True)
     parser.add_argument("--equiv", required=True)
+    parser.add_argument("--rtl-commit", default="-")
     args = parser.parse_args()
 
     synth = read_words(args.synth)
@@ -55,6 +56,7 @@ def main():
     ]
     fields += [routed.get(key, "?") for key in slack_keys]
     fields.append(args.equiv.replace(" ", "_"))
+    fields.append(args.rtl_commit)
     if problems:
         fields.append("(" + "; ".join(problems) + ")")
     fields.append("fail" if problems else "pass")

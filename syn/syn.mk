@@ -16,22 +16,29 @@ endif
 # cells, so it is laid out unit by unit, and a unit past 40,000 cells at a
 # reduced size.
 
-PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_egress csw_err \
-  $(PNR_INGRESS_PARTS) csw_route_table csw_alloc $(PNR_SLICE_PARTS) csw_xbar
+PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_compute \
+  csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar $(PNR_SLICE_PARTS) \
+  $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
-PNR_INGRESS_PARTS := csw_ingress_voq csw_ingress_rx csw_ingress_credit csw_ingress_err \
-  csw_route_compute csw_order_route
+PNR_INGRESS_PARTS := csw_ingress_rx csw_ingress_decode csw_ingress_credit csw_ingress_err \
+  csw_ingress_coh csw_ingress_voq
 
 # The slice core has 164,268 cells even with a 16K-entry filter, so its parts
-# are laid out one by one too
-PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_sf_bank
+# are laid out one by one too. The tracker keeps its 192 entries at every
+# size of the switch, so it is laid out whole at 139,504 cells.
+PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_trk_pend csw_sf_bank csw_trk
 PNR_DIR := $(BUILD_DIR)/pnr
+
+# Last commit of the RTL that a block was laid out from, marked when rtl/ has
+# changes of its own
+PNR_RTL_COMMIT = $(or $(shell git log -1 --format=%h -- rtl 2>/dev/null),unknown)$(if $(shell git status --porcelain -- rtl 2>/dev/null),+changes)
 
 # Parameters of each block, NAME=VALUE words; the module defaults are the
 # coherent build's
 csw_order_route_PNR_PARAMS := FILTER=1
+csw_ingress_decode_PNR_PARAMS := FILTER=1
 
 # Past 40,000 cells at 16 ports (47,945 and 77,801), so laid out at 8
 csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
@@ -49,6 +56,11 @@ csw_order_route_PNR_UTILIZATION := 10
 csw_xbar_PNR_UTILIZATION := 20
 csw_sf_check_PNR_UTILIZATION := 25
 csw_slice_decide_PNR_UTILIZATION := 15
+
+# Flow variables of a block's own floorplan
+# The register-file macros of the snoop multicast engine go in columns at the
+# core edges with their pins toward the logic, and rows start 4 um from them
+csw_snp_mcast_PNR_FLOW := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_edges.tcl MACRO_ROWS_HALO_X=4
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
@@ -77,7 +89,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
 	status=0; \
 	$(call team_flow,$(PNR_DIR)/$*,$*,$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
-	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
+	  $($*_PNR_FLOW) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
 	if [ $$status -eq 0 ]; then \
 	  $(call team_flow,$(PNR_DIR)/$*,$*,RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run) \
@@ -91,7 +103,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	python3 syn/pnr_summary.py --block $* --params "$(SYNTH_PARAMS)" \
 	  --synth $(PNR_DIR)/$*/synth/summary.rpt \
 	  --routed $(PNR_DIR)/$*/reports/asap7/$*/base/pnr_summary.rpt \
-	  --flow-status $$status --equiv "$$equiv" > $(PNR_DIR)/$*/summary.txt
+	  --flow-status $$status --equiv "$$equiv" --rtl-commit "$(PNR_RTL_COMMIT)" > $(PNR_DIR)/$*/summary.txt
 	@cat $(PNR_DIR)/$*/summary.txt
 
 # Gate level: the synthesized 8-port build in the top-level testbench, from

@@ -1,0 +1,99 @@
+# Macro columns at the left and right core edges, pin edge toward the logic
+
+# The ASAP7 RAM macros have all their signal pins on M4 along one short edge,
+# at three M4 tracks apart. When the macro placer sets two of them with those
+# edges facing each other, every pin of both fights for the same channel, and
+# the router leaves shorts along the pins. So we stack the macros against the
+# left and right core edges instead, each turned so that its pins face the
+# standard cells, and leave the rest of the core to the logic.
+
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+
+# Locations on a 2.16 um grid, a multiple of both the M4 pitch (0.048 um)
+# and the row height (0.27 um), so that every pin sits on an M4 track
+set grid [ord::microns_to_dbu 2.16]
+proc grid_up {value grid} {
+  return [expr {(($value + $grid - 1) / $grid) * $grid}]
+}
+proc grid_down {value grid} {
+  return [expr {($value / $grid) * $grid}]
+}
+
+# Mean x of the master's signal pin centres
+proc pin_centre {master} {
+  set sum 0
+  set count 0
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    set box [$mterm getBBox]
+    incr sum [expr {([$box xMin] + [$box xMax]) / 2}]
+    incr count
+  }
+  if {$count == 0} {
+    return 0
+  }
+  return [expr {$sum / $count}]
+}
+
+# The router drops a via straight onto a pin that lies on an M5 track
+# (x = 0.012 um + k * 0.048 um), and that via's M4 landing comes too close to
+# the power stripe that runs 0.024 um inside the pin edge. Every pin is
+# therefore set 0.032 um past an M5 track, where the router first runs out on
+# M4. This is where the pins of the first runs' clean macros lay.
+set m5_pitch [ord::microns_to_dbu 0.048]
+set pin_phase [ord::microns_to_dbu 0.044]
+proc pin_shift {pin_x pitch phase} {
+  return [expr {(($phase - $pin_x) % $pitch + $pitch) % $pitch}]
+}
+
+# Largest macros first, so that the two columns come out even
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getType] eq "BLOCK"} {
+    lappend macros [list $inst [[$inst getMaster] getHeight]]
+  }
+}
+set macros [lsort -integer -decreasing -index 1 $macros]
+
+set gap $grid
+set left_y [grid_up [$core yMin] $grid]
+set right_y $left_y
+foreach entry $macros {
+  set inst [lindex $entry 0]
+  set master [$inst getMaster]
+  set width [$master getWidth]
+  set height [$master getHeight]
+  set centre [pin_centre $master]
+  set left_pins [expr {$centre < $width / 2}]
+
+  # Left column when it is the lower one, else right
+  if {$left_y <= $right_y} {
+    set x [grid_up [$core xMin] $grid]
+    set y $left_y
+    set orient [expr {$left_pins ? "MY" : "R0"}]
+    set left_y [grid_up [expr {$y + $height + $gap}] $grid]
+  } else {
+    set x [grid_down [expr {[$core xMax] - $width}] $grid]
+    set y $right_y
+    set orient [expr {$left_pins ? "R0" : "MY"}]
+    set right_y [grid_up [expr {$y + $height + $gap}] $grid]
+  }
+  set pin_x [expr {$orient eq "R0" ? $x + $centre : $x + $width - $centre}]
+  set shift [pin_shift $pin_x $m5_pitch $pin_phase]
+  if {$x + $width + $shift > [$core xMax]} {
+    set shift [expr {$shift - $m5_pitch}]
+  }
+  set x [expr {$x + $shift}]
+  if {$y + $height > [$core yMax]} {
+    error "macro [$inst getName] does not fit in its column"
+  }
+
+  $inst setOrient $orient
+  $inst setLocation $x $y
+  $inst setPlacementStatus FIRM
+  puts [format "macro %s at %.3f %.3f %s" [$inst getName] \
+    [ord::dbu_to_microns $x] [ord::dbu_to_microns $y] $orient]
+}
