@@ -12,9 +12,10 @@ create_clock -name clk -period $clock_period [get_ports $clock_port]
 # behind a clock tree like ours. The ports are timed against a virtual clock
 # whose source latency stands for that tree, so an input is not seen to change
 # at the ideal clock edge, ahead of our own registers. Before the tree is
-# built, clk carries the same latency as an ideal estimate. 80 ps is below the
-# insertion delay of the smallest unit's tree (87 ps), so hold at the inputs
-# stays on the safe side.
+# built, clk carries the same latency as an ideal estimate. 80 ps is about
+# the insertion delay of the smallest units' trees (79 to 85 ps). A larger
+# unit's tree is deeper (200 ps in the snoop multicast engine), and its
+# inputs get hold buffers for the difference.
 set tree_latency 80
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_port]

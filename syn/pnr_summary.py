@@ -1,8 +1,13 @@
 #!/usr/bin/env python3
-"""One line of the layout summary for a block, ending in pass or fail."""
+"""Layout summary: one line per block, or the reST table of all lines."""
 
 import argparse
 import pathlib
+import sys
+
+SLACK_KEYS = ["setup WC", "hold WC", "setup BC", "hold BC"]
+HEADINGS = ["Module", "Parameters", "Cells", "Unrouted", "DRC", "Setup WC",
+            "Hold WC", "Setup BC", "Hold BC", "Equivalence", "Verdict", "RTL"]
 
 
 def read_words(path):
@@ -15,33 +20,24 @@ def read_words(path):
     return values
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--block", required=True)
-    parser.add_argument("--params", default="")
-    parser.add_argument("--synth", type=pathlib.Path, required=True)
-    parser.add_argument("--routed", type=pathlib.Path, required=True)
-    parser.add_argument("--flow-status", type=int, required=True)
-    parser.add_argument("--equiv", required=True)
-    parser.add_argument("--rtl-commit", default="-")
-    args = parser.parse_args()
-
+def block_line(args):
     synth = read_words(args.synth)
     routed = read_words(args.routed)
-    slack_keys = ["setup WC", "hold WC", "setup BC", "hold BC"]
     problems = []
 
     # A missing figure is a failure, never a pass
     if args.flow_status != 0:
         problems.append(f"flow exit {args.flow_status}")
-    for key in ["unrouted", "drc"] + slack_keys:
+    if "cells" not in synth:
+        problems.append("no cells")
+    for key in ["unrouted", "drc"] + SLACK_KEYS:
         if key not in routed:
             problems.append(f"no {key}")
     if routed.get("unrouted", "0") != "0":
         problems.append("unrouted nets")
     if routed.get("drc", "0") != "0":
         problems.append("DRC markers")
-    for key in slack_keys:
+    for key in SLACK_KEYS:
         if key in routed and float(routed[key]) < 0:
             problems.append(f"{key} slack")
     if args.equiv != "equal":
@@ -54,13 +50,75 @@ def main():
         routed.get("unrouted", "?"),
         routed.get("drc", "?"),
     ]
-    fields += [routed.get(key, "?") for key in slack_keys]
+    fields += [routed.get(key, "?") for key in SLACK_KEYS]
     fields.append(args.equiv.replace(" ", "_"))
     fields.append(args.rtl_commit)
     if problems:
-        fields.append("(" + "; ".join(problems) + ")")
+        fields.append("(" + "; ".join(problems).replace(" ", "_") + ")")
     fields.append("fail" if problems else "pass")
     print(" ".join(fields))
+
+
+def number(text, unit=""):
+    try:
+        value = float(text)
+    except ValueError:
+        return "not reached"
+    if unit:
+        return f"{value:+,.0f} {unit}"
+    return f"{value:,.0f}"
+
+
+# Lines of the summary as a list-table for doc/flow.rst
+def table(args):
+    rows = []
+    for line in args.summary.read_text().splitlines():
+        words = line.split()
+        if len(words) not in (12, 13):
+            sys.exit(f"error: unparsed summary line: {line}")
+        block, params, cells, unrouted, drc = words[:5]
+        slacks = words[5:9]
+        equiv, commit, verdict = words[9], words[10], words[-1]
+        rows.append([
+            f"``{block}``",
+            "coherent" if params == "-" else params.replace(",", ", "),
+            number(cells),
+            number(unrouted),
+            number(drc),
+            *[number(slack, "ps") for slack in slacks],
+            {"equal": "proved", "not_run": "not run"}.get(equiv, equiv.replace("_", " ")),
+            verdict,
+            commit,
+        ])
+    print(f".. list-table:: ``make pnr``, 2.5 ns, WC and BC corners")
+    print("   :header-rows: 1")
+    print()
+    for row in [HEADINGS] + rows:
+        print(f"   * - {row[0]}")
+        for cell in row[1:]:
+            print(f"     - {cell}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=pathlib.Path, dest="summary",
+                        help="print the summary file as a reST table")
+    parser.add_argument("--block")
+    parser.add_argument("--params", default="")
+    parser.add_argument("--synth", type=pathlib.Path)
+    parser.add_argument("--routed", type=pathlib.Path)
+    parser.add_argument("--flow-status", type=int)
+    parser.add_argument("--equiv")
+    parser.add_argument("--rtl-commit", default="-")
+    args = parser.parse_args()
+
+    if args.summary:
+        table(args)
+        return
+    for name in ["block", "synth", "routed", "flow_status", "equiv"]:
+        if getattr(args, name) is None:
+            parser.error(f"--{name.replace('_', '-')} is needed for a block line")
+    block_line(args)
 
 
 if __name__ == "__main__":

@@ -44,6 +44,10 @@ csw_ingress_decode_PNR_PARAMS := FILTER=1
 csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 
+# 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so
+# laid out at 4 ports with one VC per class (35,357)
+csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
+
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
 # takes at 40 percent (the egress and the ingress VOQ)
@@ -56,11 +60,18 @@ csw_order_route_PNR_UTILIZATION := 10
 csw_xbar_PNR_UTILIZATION := 20
 csw_sf_check_PNR_UTILIZATION := 25
 csw_slice_decide_PNR_UTILIZATION := 15
+csw_trk_pend_PNR_UTILIZATION := 25
 
 # Flow variables of a block's own floorplan
-# The register-file macros of the snoop multicast engine go in columns at the
-# core edges with their pins toward the logic, and rows start 4 um from them
-csw_snp_mcast_PNR_FLOW := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_edges.tcl MACRO_ROWS_HALO_X=4
+# Register-file macros go in columns at the core edges with their pins toward
+# the logic (syn/macro_edges.tcl), and rows start 4 um from them. The macro
+# placer had set two of the snoop multicast engine's macros with their pin
+# edges facing each other, which the router could not finish.
+PNR_MACRO_EDGES := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_edges.tcl MACRO_ROWS_HALO_X=4
+csw_snp_mcast_PNR_FLOW := $(PNR_MACRO_EDGES)
+csw_trk_PNR_FLOW := $(PNR_MACRO_EDGES)
+csw_trk_pend_PNR_FLOW := $(PNR_MACRO_EDGES)
+csw_ingress_coh_PNR_FLOW := $(PNR_MACRO_EDGES)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
@@ -69,6 +80,7 @@ csw_snp_mcast_PNR_FLOW := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_edges.tcl MACR
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	@cat $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/summary.txt) > $(PNR_DIR)/summary.rpt
 	@cat $(PNR_DIR)/summary.rpt
+	@python3 syn/pnr_summary.py --table $(PNR_DIR)/summary.rpt > $(PNR_DIR)/summary.rst
 	@if grep -qv ' pass$$' $(PNR_DIR)/summary.rpt; then \
 	  echo "pnr: a block failed a check" >&2; exit 1; \
 	fi
