@@ -42,7 +42,7 @@ proc pin_centre {master} {
 # (x = 0.012 um + k * 0.048 um), and that via's M4 landing comes too close to
 # the power stripe that runs 0.024 um inside the pin edge. Every pin is
 # therefore set 0.032 um past an M5 track, where the router first runs out on
-# M4. This is where the pins of the first runs' clean macros lay.
+# M4 and stays clear of the stripe.
 set m5_pitch [ord::microns_to_dbu 0.048]
 set pin_phase [ord::microns_to_dbu 0.044]
 proc pin_shift {pin_x pitch phase} {
