@@ -216,29 +216,107 @@ these steps, in ``build/pnr/<module>/``:
    tap and decap cells) equal to the module's RTL.
 
 A unit passes when every net is routed, there is no DRC marker, no slack is
-negative at either corner and the proof holds. A figure that is missing
-fails the unit. ``make pnr-<module>`` runs one unit, and ``make pnr`` runs
-them all and fails if one does not pass. ``build/pnr/summary.rpt`` has one
-line per unit: module, parameters, cells after synthesis, unrouted nets,
-DRC markers, setup and hold slack at WC, the same at BC, the equivalence
-result and the verdict. The flow runs with three threads
-(``PNR_THREADS``).
+negative at either corner and the proof holds. ``syn/pnr_summary.py`` reads
+the reports of a unit and writes its line of ``build/pnr/summary.rpt``:
+module, parameters, cells after synthesis, unrouted nets, DRC markers, setup
+and hold slack at WC, the same at BC, the equivalence result, the last
+commit of ``rtl/`` and the verdict. A figure that is missing fails the unit.
+``make pnr-<module>`` runs one unit, and ``make pnr`` runs them all, prints
+the summary as the table below (``syn/pnr_summary.py --table``, into
+``build/pnr/summary.rst``) and fails if a unit does not pass. The flow runs
+with three threads (``PNR_THREADS``).
+
+Sizes
+~~~~~
 
 The coherent build, at 2.4 million cells, is far too large to lay out whole
-here, so the units are laid out one by one. A unit with more than 40,000
-cells is laid out at reduced parameters or as its parts. Two settings differ
-from the flow's defaults, and both hold for every unit:
+here, so the units are laid out one by one at the coherent build's
+parameters. A unit with more than 40,000 cells is laid out at smaller values
+of its own parameters, or as its parts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at the coherent build's size
+     - Laid out as
+   * - ``csw_alloc``
+     - 47,945
+     - ``NUM_IN=8``, ``NUM_OUT=8``
+   * - ``csw_xbar``
+     - 77,801
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells)
+   * - ``csw_coh_net``
+     - 87,821 (47,227 at 8 ports with one VC per class)
+     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=1`` (35,357 cells)
+   * - ``csw_ingress``
+     - 51,440
+     - its parts: ``csw_ingress_rx``, ``csw_ingress_decode`` (with
+       ``FILTER=1``), ``csw_ingress_credit``, ``csw_ingress_err``,
+       ``csw_ingress_coh``, ``csw_ingress_voq``, ``csw_route_compute``,
+       ``csw_order_route`` (with ``FILTER=1``), ``csw_order`` and
+       ``csw_order_queue``
+   * - ``csw_slice_core``
+     - 164,268 with a 16K-entry filter
+     - its parts: ``csw_slice_arb``, ``csw_sf_check``, ``csw_slice_decide``,
+       ``csw_trk_pend``, ``csw_sf_bank`` and ``csw_trk``
+   * - ``csw_trk``
+     - 139,504
+     - whole, since its 192 entries are a constant of the package and no
+       parameter of the module makes it smaller (``NUM_AGENTS=4`` gives
+       144,536)
+   * - ``csw_fab_elem``
+     - 181,738 in the pooling build with one VC per class
+     - its part ``csw_fab_in`` (18,391 cells, pooling size)
+
+Floorplan and constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four settings differ from the flow's defaults:
 
 * Pins take every track (``PLACE_PINS_ARGS``). Several units have more port
   bits than the perimeter of a die sized by their logic has places for at
   every second track. Where even that is too few, the unit gets a lower
   core utilization (``<module>_PNR_UTILIZATION``). The egress and the
   ingress VOQ get one too, to leave room for their hold buffers.
+* Units with register-file macros (``csw_snp_mcast``, ``csw_trk``,
+  ``csw_trk_pend`` and ``csw_ingress_coh``) have their macros placed by
+  ``syn/macro_edges.tcl`` instead of the macro placer
+  (``MACRO_PLACEMENT_TCL``), with rows kept 4 um from each macro
+  (``MACRO_ROWS_HALO_X``). The macros are stacked against the left and right
+  core edges, each turned so that its pin edge faces the logic, on a 2.16 um
+  grid that puts every pin on an M4 track.
+* The ports are timed against a virtual clock ``clk_port`` whose source
+  latency (80 ps) stands for the clock tree behind the registers that drive
+  and read them, and ``clk`` carries the same latency as its ideal estimate
+  until the tree is built. The reason is written in ``syn/csw.sdc``. The
+  minimum port delay stays 50 ps and the maximum a fifth of the period.
 * Hold is repaired once more after the clock tree (``syn/post_cts.tcl``),
-  with no cap on the number of buffers. A unit alone has its inputs timed
-  from the clock source while its registers and macro pins sit behind the
-  clock tree, about 100 ps later, so every input bit of a wide RAM write
-  port needs a hold buffer, far more than the flow's own pass allows.
+  with no cap on the number of buffers. The smallest units' trees are about
+  as deep as the port clock's latency (79 to 85 ps), but the snoop multicast
+  engine's is 200 ps, so its inputs still need 1,484 hold buffers.
+
+The register-file macros needed the last two attempts of this session. The
+macro placer had set two of the snoop multicast engine's
+``fakeregfile_128x64`` macros with their pin edges facing each other across a
+channel of about 7 um, and the router ended with 889 markers along those
+edges. Every signal pin of these macros sits on M4 at the edge, 0.024 um from
+a power stripe of the macro. With the macros in edge columns, the router
+still left 382 of 450 markers (fifth iteration) at the right column's pins,
+which lay exactly on M5 tracks, so that the router put a via on each pin and
+its M4 landing came too close to the stripe. The left column's pins lay
+0.032 um past an M5 track and were clean, so ``syn/macro_edges.tcl`` now
+sets every macro that way, and the unit routed with no marker.
+
+Results
+~~~~~~~
+
+The table is the output of ``syn/pnr_summary.py --table`` on the summary
+lines of the units below. Every unit was laid out from the RTL of commit
+c92b6b2 (column RTL), one unit at a time, or two units under 10,000 cells
+side by side, with three threads each, on a machine shared with other work.
+A small unit took 5 to 20 minutes with its synthesis and equivalence check,
+and the snoop multicast engine about 25.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -253,224 +331,192 @@ from the flow's defaults, and both hold for every unit:
      - Setup BC
      - Hold BC
      - Equivalence
-   * - ``csw_egress_buf``
-     - coherent
-     - 5,005
-     - 0
-     - 0
-     - +1,061 ps
-     - +80 ps
-     - +1,558 ps
-     - +29 ps
-     - proved
-   * - ``csw_order``
-     - coherent
-     - 2,661
-     - 0
-     - 0
-     - +946 ps
-     - +39 ps
-     - +1,236 ps
-     - +37 ps
-     - proved
-   * - ``csw_regs``
-     - coherent
-     - 8,108
-     - 0
-     - 0
-     - +1,282 ps
-     - +44 ps
-     - +1,393 ps
-     - +34 ps
-     - proved
-   * - ``csw_egress_gen``
-     - coherent
-     - 11,352
-     - 0
-     - 0
-     - +399 ps
-     - +49 ps
-     - +969 ps
-     - +29 ps
-     - proved
+     - Verdict
+     - RTL
    * - ``csw_snp_mcast``
      - coherent
-     - 30,731
-     - not reached
-     - 889
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not run
-   * - ``csw_egress``
-     - coherent
-     - 22,533
+     - 33,973
      - 0
      - 0
-     - +194 ps
-     - +63 ps
-     - +1,145 ps
-     - +30 ps
+     - +526 ps
+     - +70 ps
+     - +1,556 ps
+     - +15 ps
      - proved
-   * - ``csw_err``
+     - pass
+     - c92b6b2
+   * - ``csw_order``
      - coherent
-     - 9,044
+     - 2,668
      - 0
      - 0
-     - +972 ps
-     - +66 ps
-     - +1,518 ps
-     - +38 ps
+     - +959 ps
+     - +81 ps
+     - +1,241 ps
+     - +44 ps
      - proved
-   * - ``csw_ingress_voq``
+     - pass
+     - c92b6b2
+   * - ``csw_order_queue``
      - coherent
-     - 25,465
+     - 1,637
      - 0
      - 0
-     - +781 ps
-     - +90 ps
-     - +1,159 ps
-     - +45 ps
+     - +1,114 ps
+     - +99 ps
+     - +1,402 ps
+     - +52 ps
      - proved
-   * - ``csw_ingress_rx``
-     - coherent
-     - 1,732
-     - 0
-     - 0
-     - +893 ps
-     - +37 ps
-     - +1,207 ps
-     - +36 ps
-     - proved
-   * - ``csw_ingress_credit``
-     - coherent
-     - 1,390
-     - 0
-     - 0
-     - +1,154 ps
-     - +41 ps
-     - +1,331 ps
-     - +38 ps
-     - proved
-   * - ``csw_ingress_err``
-     - coherent
-     - 3,789
-     - 0
-     - 0
-     - +1,261 ps
-     - +49 ps
-     - +1,390 ps
-     - +25 ps
-     - proved
-   * - ``csw_route_compute``
-     - coherent
-     - 1,563
-     - 0
-     - 0
-     - +159 ps
-     - +248 ps
-     - +855 ps
-     - +174 ps
-     - proved
+     - pass
+     - c92b6b2
    * - ``csw_order_route``
      - FILTER=1
-     - 5,919
+     - 5,889
      - 0
      - 0
-     - +650 ps
-     - +70 ps
-     - +1,085 ps
-     - +42 ps
+     - +551 ps
+     - +71 ps
+     - +1,039 ps
+     - +47 ps
      - proved
+     - pass
+     - c92b6b2
+   * - ``csw_route_compute``
+     - coherent
+     - 710
+     - 0
+     - 0
+     - +525 ps
+     - +183 ps
+     - +1,024 ps
+     - +142 ps
+     - proved
+     - pass
+     - c92b6b2
    * - ``csw_route_table``
      - coherent
      - 4,769
      - 0
      - 0
-     - +1,732 ps
-     - +39 ps
-     - +1,861 ps
-     - +28 ps
-     - proved
-   * - ``csw_alloc``
-     - NUM_IN=8, NUM_OUT=8
-     - 13,360
-     - 0
-     - 0
-     - +244 ps
-     - +80 ps
-     - +896 ps
-     - +38 ps
-     - proved
-   * - ``csw_slice_arb``
-     - coherent
-     - 960
-     - 0
-     - 0
-     - +679 ps
-     - +57 ps
-     - +1,104 ps
+     - +1,674 ps
+     - +47 ps
+     - +1,806 ps
      - +44 ps
      - proved
+     - pass
+     - c92b6b2
+   * - ``csw_regs``
+     - coherent
+     - 8,072
+     - 0
+     - 0
+     - +1,301 ps
+     - +55 ps
+     - +1,400 ps
+     - +46 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_err``
+     - coherent
+     - 8,990
+     - 0
+     - 0
+     - +1,002 ps
+     - +67 ps
+     - +1,480 ps
+     - +36 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_alloc_credit``
+     - coherent
+     - 687
+     - 0
+     - 0
+     - +884 ps
+     - +50 ps
+     - +1,660 ps
+     - +48 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_slice_arb``
+     - coherent
+     - 946
+     - 0
+     - 0
+     - +674 ps
+     - +96 ps
+     - +1,096 ps
+     - +46 ps
+     - proved
+     - pass
+     - c92b6b2
    * - ``csw_sf_check``
      - coherent
      - 1,768
      - 0
      - 0
-     - +236 ps
+     - +241 ps
      - +146 ps
-     - +892 ps
+     - +893 ps
      - +123 ps
      - proved
+     - pass
+     - c92b6b2
    * - ``csw_slice_decide``
      - coherent
      - 3,142
      - 0
      - 0
-     - +393 ps
+     - +395 ps
      - +100 ps
-     - +966 ps
+     - +963 ps
      - +100 ps
      - proved
+     - pass
+     - c92b6b2
 
-The units were laid out from the RTL of commit 74e3b80, one after another
-with three threads, while other work loaded the machine. Later changes to
-the ingress, the allocator and the slices have not been laid out again. A small unit took four
-to six minutes, synthesis and the equivalence check included. The first
-equivalence run of ``csw_route_compute``, which has no registers, stopped
-because its job named a clock. The script was corrected and run again on
-the same routed netlist, and its row gives that result.
+Every unit in the table passes. With the port clock, most units need no
+hold buffer, the error block 329 and the snoop multicast engine 1,484. The
+egress needed 17,011 when its ports were timed from the ideal clock edge,
+and it has not been laid out again since.
 
-One unit does not pass. ``csw_snp_mcast`` is left with 889 DRC markers by
-the detailed router (shorts and spacing, nearly all on M4), all along the
-pin edges of its three ``fakeregfile_128x64`` macros. The macro placer put two of them with
-their pin edges facing each other across a channel of about 7 um.
-Extraction then stops on the shorts, so no slack was read. A wider macro
-halo, or a placement that turns every pin edge towards the logic, is the
-next thing to try.
+At the BC corner the timer passes over one arc of the XOR and XNOR cells
+(a non-unate arc from A to Y) that the fast library has and the slow one,
+which the design is linked to, does not. The two unate arcs of those pins
+are timed at both corners.
 
-The egress at the default 40 percent utilization failed global routing with
-congestion, because hold repair had added 18,894 buffers to its 22,533
-cells. At 25 percent it passes with 17,011 hold buffers. Its setup path
-from ``link_up_i``, which misses by 466 ps in synthesis alone, meets after
-the flow's timing repair.
+These units were not laid out for this table:
 
-The hold buffers at the inputs come from the constraints rather than the
-logic. Inside the switch these inputs come from registers on the same clock
-tree, so they change well after the clock source edge. Timing the port
-delays of a unit laid out alone against a virtual clock whose source
-latency is the tree's insertion delay would model that, and is not done
-yet.
+.. list-table::
+   :header-rows: 1
 
-Not laid out yet: the filter bank ``csw_sf_bank`` (8,943 cells and 32
-``fakeram7_256x256``) and the crossbar at 8 ports are in ``PNR_BLOCKS`` but
-were not reached in this session. The tracker ``csw_trk`` (139,504 cells at
-the coherent build's parameters), ``csw_coh_net`` (87,821 cells, 49,042 at 8
-ports), the multistage fabric (``csw_fab_elem`` alone has 182,627 cells in
-the pooling build), the ingress's decode stage, filter port and the
-arbiters between its parts, and the two builds as wholes are not in the
-list.
+   * - Unit
+     - Reason
+   * - ``csw_trk``
+     - 139,504 cells whole, about four times the largest unit above; not
+       started, since its run alone would have taken longer than the time
+       left for the table
+   * - ``csw_ingress_rx``, ``csw_ingress_decode``,
+       ``csw_ingress_credit``, ``csw_ingress_err``, ``csw_ingress_voq``,
+       ``csw_egress_buf``, ``csw_egress_gen``
+     - not reached
+   * - ``csw_ingress_coh``, ``csw_coh_net``, ``csw_egress``,
+       ``csw_sf_bank``, ``csw_fab_in``
+     - not reached, and their RTL or that of a part is being changed
+   * - ``csw_fab_elem``, ``csw_fab_first``, ``csw_fab``, ``csw_slice_core``,
+       ``csw_slice``, ``csw_ingress``, both builds whole
+     - above 40,000 cells at every size of their own parameters that was
+       tried, or laid out through their parts only
+
+The units of the earlier table that are not in this one (the egress and its
+buffer and generator, and the ingress VOQ, receive, credit and error parts)
+passed from the RTL of commit 74e3b80 with the port delays timed from the
+ideal clock edge. Their RTL has changed since, and they have not been laid
+out again.
+
 
 Gate level
 ----------

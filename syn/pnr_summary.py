@@ -90,7 +90,7 @@ def table(args):
             verdict,
             commit,
         ])
-    print(f".. list-table:: ``make pnr``, 2.5 ns, WC and BC corners")
+    print(".. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners")
     print("   :header-rows: 1")
     print()
     for row in [HEADINGS] + rows:
