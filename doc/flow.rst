@@ -296,17 +296,17 @@ Four settings differ from the flow's defaults:
   as deep as the port clock's latency (79 to 85 ps), but the snoop multicast
   engine's is 200 ps, so its inputs still need 1,484 hold buffers.
 
-The register-file macros needed the last two attempts of this session. The
-macro placer had set two of the snoop multicast engine's
-``fakeregfile_128x64`` macros with their pin edges facing each other across a
-channel of about 7 um, and the router ended with 889 markers along those
-edges. Every signal pin of these macros sits on M4 at the edge, 0.024 um from
-a power stripe of the macro. With the macros in edge columns, the router
-still left 382 of 450 markers (fifth iteration) at the right column's pins,
-which lay exactly on M5 tracks, so that the router put a via on each pin and
-its M4 landing came too close to the stripe. The left column's pins lay
-0.032 um past an M5 track and were clean, so ``syn/macro_edges.tcl`` now
-sets every macro that way, and the unit routed with no marker.
+The edge columns come from two attempts on the snoop multicast engine. The
+macro placer had set two of its ``fakeregfile_128x64`` macros (three then,
+four now) with their pin edges facing each other across a channel of about
+7 um, and the router ended with 889 markers along those edges. Every signal
+pin of these macros is on M4 at the edge, 0.024 um from a power stripe of
+the macro. With the macros in edge columns, 382 of the 450 markers left
+after the router's fifth pass lay at the right column's pins, which sat
+exactly on M5 tracks, so that the router put a via on each pin and its M4
+landing came too close to the stripe. The left column's pins lay 0.032 um
+past an M5 track and had 4, so ``syn/macro_edges.tcl`` now sets
+every macro that way. The next run routed with no marker.
 
 Results
 ~~~~~~~
@@ -474,6 +474,18 @@ and the snoop multicast engine about 25.
      - +100 ps
      - +963 ps
      - +100 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_trk_pend``
+     - coherent
+     - 5,721
+     - 0
+     - 0
+     - +873 ps
+     - +39 ps
+     - +1,691 ps
+     - +38 ps
      - proved
      - pass
      - c92b6b2
