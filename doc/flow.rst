@@ -429,6 +429,18 @@ and the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_alloc``
+     - NUM_IN=8, NUM_OUT=8
+     - 15,636
+     - 0
+     - 0
+     - +208 ps
+     - +71 ps
+     - +876 ps
+     - +37 ps
+     - proved
+     - pass
+     - c92b6b2
    * - ``csw_alloc_credit``
      - coherent
      - 687
