@@ -242,7 +242,7 @@ of its own parameters, or as its parts:
      - Laid out as
    * - ``csw_alloc``
      - 47,945
-     - ``NUM_IN=8``, ``NUM_OUT=8``
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (15,636 cells)
    * - ``csw_xbar``
      - 77,801
      - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells)
@@ -315,8 +315,8 @@ The table is the output of ``syn/pnr_summary.py --table`` on the summary
 lines of the units below. Every unit was laid out from the RTL of commit
 c92b6b2 (column RTL), one unit at a time, or two units under 10,000 cells
 side by side, with three threads each, on a machine shared with other work.
-A small unit took 5 to 20 minutes with its synthesis and equivalence check,
-and the snoop multicast engine about 25.
+A unit took 5 to 20 minutes with its synthesis and equivalence check, and
+the snoop multicast engine about 25.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -450,6 +450,18 @@ and the snoop multicast engine about 25.
      - +50 ps
      - +1,660 ps
      - +48 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_xbar``
+     - NUM_IN=8, NUM_OUT=8
+     - 25,535
+     - 0
+     - 0
+     - +1,414 ps
+     - +61 ps
+     - +1,698 ps
+     - +59 ps
      - proved
      - pass
      - c92b6b2
