@@ -513,6 +513,30 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_ingress_rx``
+     - coherent
+     - 1,734
+     - 0
+     - 0
+     - +895 ps
+     - +76 ps
+     - +1,204 ps
+     - +39 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_ingress_credit``
+     - coherent
+     - 1,407
+     - 0
+     - 0
+     - +1,135 ps
+     - +79 ps
+     - +1,331 ps
+     - +38 ps
+     - proved
+     - pass
+     - c92b6b2
 
 Every unit in the table passes. With the port clock, most units need no
 hold buffer, the error block 329 and the snoop multicast engine 1,484. The
@@ -532,23 +556,19 @@ These units were not laid out for this table:
    * - Unit
      - Reason
    * - ``csw_trk``
-     - 139,504 cells whole, about four times the largest unit above; not
-       started, since its run alone would have taken longer than the time
-       left for the table
-   * - ``csw_ingress_rx``, ``csw_ingress_decode``,
-       ``csw_ingress_credit``, ``csw_ingress_err``, ``csw_ingress_voq``,
-       ``csw_egress_buf``, ``csw_egress_gen``
+     - 139,504 cells whole, four times the largest unit above; its run was
+       not started
+   * - ``csw_ingress_decode``, ``csw_ingress_err``, ``csw_ingress_coh``,
+       ``csw_ingress_voq``, ``csw_egress_buf``, ``csw_egress_gen``,
+       ``csw_egress``, ``csw_coh_net``, ``csw_sf_bank``, ``csw_fab_in``
      - not reached
-   * - ``csw_ingress_coh``, ``csw_coh_net``, ``csw_egress``,
-       ``csw_sf_bank``, ``csw_fab_in``
-     - not reached, and their RTL or that of a part is being changed
    * - ``csw_fab_elem``, ``csw_fab_first``, ``csw_fab``, ``csw_slice_core``,
        ``csw_slice``, ``csw_ingress``, both builds whole
      - above 40,000 cells at every size of their own parameters that was
        tried, or laid out through their parts only
 
 The units of the earlier table that are not in this one (the egress and its
-buffer and generator, and the ingress VOQ, receive, credit and error parts)
+buffer and generator, and the ingress VOQ and error part)
 passed from the RTL of commit 74e3b80 with the port delays timed from the
 ideal clock edge. Their RTL has changed since, and they have not been laid
 out again.
