@@ -525,6 +525,18 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_ingress_decode``
+     - FILTER=1
+     - 39
+     - 0
+     - 0
+     - +1,170 ps
+     - +100 ps
+     - +1,343 ps
+     - +100 ps
+     - proved
+     - pass
+     - c92b6b2
    * - ``csw_ingress_credit``
      - coherent
      - 1,407
@@ -534,6 +546,18 @@ the snoop multicast engine about 25.
      - +79 ps
      - +1,331 ps
      - +38 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_ingress_err``
+     - coherent
+     - 3,786
+     - 0
+     - 0
+     - +1,332 ps
+     - +30 ps
+     - +1,419 ps
+     - +39 ps
      - proved
      - pass
      - c92b6b2
@@ -558,8 +582,8 @@ These units were not laid out for this table:
    * - ``csw_trk``
      - 139,504 cells whole, four times the largest unit above; its run was
        not started
-   * - ``csw_ingress_decode``, ``csw_ingress_err``, ``csw_ingress_coh``,
-       ``csw_ingress_voq``, ``csw_egress_buf``, ``csw_egress_gen``,
+   * - ``csw_ingress_coh``, ``csw_ingress_voq``, ``csw_egress_buf``,
+       ``csw_egress_gen``,
        ``csw_egress``, ``csw_coh_net``, ``csw_sf_bank``, ``csw_fab_in``
      - not reached
    * - ``csw_fab_elem``, ``csw_fab_first``, ``csw_fab``, ``csw_slice_core``,
@@ -568,7 +592,7 @@ These units were not laid out for this table:
        tried, or laid out through their parts only
 
 The units of the earlier table that are not in this one (the egress and its
-buffer and generator, and the ingress VOQ and error part)
+buffer and generator, and the ingress VOQ)
 passed from the RTL of commit 74e3b80 with the port delays timed from the
 ideal clock edge. Their RTL has changed since, and they have not been laid
 out again.
