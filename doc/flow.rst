@@ -561,6 +561,30 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_ingress_coh``
+     - coherent
+     - 7,937
+     - 0
+     - 0
+     - +1,388 ps
+     - +40 ps
+     - +1,460 ps
+     - +41 ps
+     - proved
+     - pass
+     - c92b6b2
+   * - ``csw_egress_buf``
+     - coherent
+     - 9,836
+     - 0
+     - 0
+     - +1,255 ps
+     - +32 ps
+     - +1,601 ps
+     - +38 ps
+     - proved
+     - pass
+     - c92b6b2
 
 Every unit in the table passes. With the port clock, most units need no
 hold buffer, the error block 329 and the snoop multicast engine 1,484. The
@@ -582,19 +606,17 @@ These units were not laid out for this table:
    * - ``csw_trk``
      - 139,504 cells whole, four times the largest unit above; its run was
        not started
-   * - ``csw_ingress_coh``, ``csw_ingress_voq``, ``csw_egress_buf``,
-       ``csw_egress_gen``,
-       ``csw_egress``, ``csw_coh_net``, ``csw_sf_bank``, ``csw_fab_in``
+   * - ``csw_ingress_voq``, ``csw_egress_gen``, ``csw_egress``,
+       ``csw_coh_net``, ``csw_sf_bank``, ``csw_fab_in``
      - not reached
    * - ``csw_fab_elem``, ``csw_fab_first``, ``csw_fab``, ``csw_slice_core``,
        ``csw_slice``, ``csw_ingress``, both builds whole
      - above 40,000 cells at every size of their own parameters that was
        tried, or laid out through their parts only
 
-The units of the earlier table that are not in this one (the egress and its
-buffer and generator, and the ingress VOQ)
-passed from the RTL of commit 74e3b80 with the port delays timed from the
-ideal clock edge. Their RTL has changed since, and they have not been laid
+The units of the earlier table that are not in this one (the egress, its
+generator and the ingress VOQ) passed from the RTL of commit 74e3b80 with
+the port delays timed from the ideal clock edge. Their RTL has changed since, and they have not been laid
 out again.
 
 
