@@ -22,26 +22,37 @@ endif
 # cells, so it is laid out unit by unit, and a unit past 40,000 cells at a
 # reduced size.
 
-PNR_BLOCKS ?= csw_egress_buf csw_order csw_regs csw_egress_gen csw_snp_mcast csw_egress csw_err \
-  $(PNR_INGRESS_PARTS) csw_route_table csw_alloc $(PNR_SLICE_PARTS) csw_xbar
+PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_compute \
+  csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar $(PNR_SLICE_PARTS) \
+  $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
-PNR_INGRESS_PARTS := csw_ingress_voq csw_ingress_rx csw_ingress_credit csw_ingress_err \
-  csw_route_compute csw_order_route
+PNR_INGRESS_PARTS := csw_ingress_rx csw_ingress_decode csw_ingress_credit csw_ingress_err \
+  csw_ingress_coh csw_ingress_voq
 
 # The slice core has 164,268 cells even with a 16K-entry filter, so its parts
-# are laid out one by one too
-PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_sf_bank
+# are laid out one by one too. The tracker keeps its 192 entries at every
+# size of the switch, so it is laid out whole at 139,504 cells.
+PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_trk_pend csw_sf_bank csw_trk
 PNR_DIR := $(BUILD_DIR)/pnr
+
+# Last commit of the RTL that a block was laid out from, marked when rtl/ has
+# changes of its own
+PNR_RTL_COMMIT = $(or $(shell git log -1 --format=%h -- rtl 2>/dev/null),unknown)$(if $(shell git status --porcelain -- rtl 2>/dev/null),+changes)
 
 # Parameters of each block, NAME=VALUE words; the module defaults are the
 # coherent build's
 csw_order_route_PNR_PARAMS := FILTER=1
+csw_ingress_decode_PNR_PARAMS := FILTER=1
 
 # Past 40,000 cells at 16 ports (47,945 and 77,801), so laid out at 8
 csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
+
+# 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so
+# laid out at 4 ports with one VC per class (35,357)
+csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
@@ -55,6 +66,18 @@ csw_order_route_PNR_UTILIZATION := 10
 csw_xbar_PNR_UTILIZATION := 20
 csw_sf_check_PNR_UTILIZATION := 25
 csw_slice_decide_PNR_UTILIZATION := 15
+csw_trk_pend_PNR_UTILIZATION := 25
+
+# Flow variables of a block's own floorplan
+# Register-file macros go in columns at the core edges with their pins toward
+# the logic (syn/macro_edges.tcl), and rows start 4 um from them. The macro
+# placer had set two of the snoop multicast engine's macros with their pin
+# edges facing each other, which the router could not finish.
+PNR_MACRO_EDGES := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_edges.tcl MACRO_ROWS_HALO_X=4
+csw_snp_mcast_PNR_FLOW := $(PNR_MACRO_EDGES)
+csw_trk_PNR_FLOW := $(PNR_MACRO_EDGES)
+csw_trk_pend_PNR_FLOW := $(PNR_MACRO_EDGES)
+csw_ingress_coh_PNR_FLOW := $(PNR_MACRO_EDGES)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
@@ -63,6 +86,7 @@ csw_slice_decide_PNR_UTILIZATION := 15
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	@cat $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/summary.txt) > $(PNR_DIR)/summary.rpt
 	@cat $(PNR_DIR)/summary.rpt
+	@python3 syn/pnr_summary.py --table $(PNR_DIR)/summary.rpt > $(PNR_DIR)/summary.rst
 	@if grep -qv ' pass$$' $(PNR_DIR)/summary.rpt; then \
 	  echo "pnr: a block failed a check" >&2; exit 1; \
 	fi
@@ -83,7 +107,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
 	status=0; \
 	$(call team_flow,$(PNR_DIR)/$*,$*,$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
-	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
+	  $($*_PNR_FLOW) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
 	if [ $$status -eq 0 ]; then \
 	  $(call team_flow,$(PNR_DIR)/$*,$*,RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run) \
@@ -97,7 +121,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	python3 syn/pnr_summary.py --block $* --params "$(SYNTH_PARAMS)" \
 	  --synth $(PNR_DIR)/$*/synth/summary.rpt \
 	  --routed $(PNR_DIR)/$*/reports/asap7/$*/base/pnr_summary.rpt \
-	  --flow-status $$status --equiv "$$equiv" > $(PNR_DIR)/$*/summary.txt
+	  --flow-status $$status --equiv "$$equiv" --rtl-commit "$(PNR_RTL_COMMIT)" > $(PNR_DIR)/$*/summary.txt
 	@cat $(PNR_DIR)/$*/summary.txt
 
 # Gate level: the synthesized 8-port build with its 16K-entry filter and four
