@@ -246,9 +246,22 @@ so a discarded tail never reports its departure in the same cycle as a tx
 tail. Messages queued in full whose header has not gone are kept and are sent
 after the link is up again and the partner has granted credit.
 
-A flit that won in the cycle before ``link_up_i`` fell is dropped at the tx
-register instead of being shown to a partner that is down. It was already
-freed, and if it was a tail its departure is reported.
+A flit read from the buffer or generated reaches tx one cycle after it wins,
+and leaves its queue when it wins. So a flit may only win while
+``link_up_next_i`` is high as well. This is the value that ``link_up_i``
+takes in the next cycle (``link_ready_o`` and ``link_ready_i`` of the port,
+before the top-level register). Without it, a header that won in the last
+cycle before ``link_up_i`` fell would be freed and never shown, and its
+message would be lost although no part of it went out. For example, a
+single-flit request waits in its queue for credit, the credit arrives in the
+cycle the partner lowers its level, and the request wins in that cycle. With
+the gate it stays queued and is sent after the link is up again. A bypass
+could still be shown in that cycle, but it is held back with the rest to keep
+the gate in one place.
+
+So every flit that wins is shown on tx. When the partner's level falls in
+cycle t, the last flits are shown in cycle t+1, and the rest of a message
+whose header went out is drained as described above.
 
 Departures
 ----------
@@ -256,8 +269,7 @@ Departures
 ``depart_o`` is registered and pulses once per message with the message's
 header, ``src_port`` and ``egr_port`` = ``PORT_ID``:
 
-* in the cycle its tail is on tx (or would have been, had the link not just
-  gone down);
+* in the cycle its tail is on tx;
 * one cycle after a drained message's tail is discarded, so that ordering
   counts drain after a link down.
 
@@ -283,6 +295,10 @@ that run met 2.5 ns across the block with 40 ps to spare. After the change,
 late by ``syn/csw.sdc``) misses 2.5 ns by 100 ps on eight endpoints, the
 ``spare`` counter and flags, from the fabric input, and its layout estimate
 meets 2.5 ns by 11 ps. The full build was not run again.
+
+``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
+and gates the winner next to ``link_up_i``. Its path has not been through
+synthesis yet.
 
 .. list-table::
    :header-rows: 1
@@ -316,8 +332,9 @@ matching the slots in use, fabric flits header first and contiguous per VC
 with ``last`` on flit ``len + 1``, tx flits of a VC forming whole messages,
 no credit spent that is not held, the reservation covered by the shared
 counters, one buffer credit and one departure per cycle at most, the RAM
-header length matching the one used for the credit check, and the
-valid/ready handshakes of the generated-message sources.
+header length matching the one used for the credit check, every flit loaded
+into the tx register being shown while the link is up, and the valid/ready
+handshakes of the generated-message sources.
 
 Known limits
 ------------
@@ -326,5 +343,3 @@ Known limits
   returns credit slowly, single-flit messages of other VCs can take each
   credit as it comes, and a data message waiting for ``len + 1`` credits can
   wait for as long as they keep coming.
-* A generated message picked in the cycle before a link down is lost, like
-  any flit on the wire at that time.

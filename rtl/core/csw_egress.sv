@@ -19,6 +19,8 @@ module csw_egress
     input logic clk_i,
     input logic rst_ni,
     input logic link_up_i,
+    // Value that link_up_i takes next cycle
+    input logic link_up_next_i,
     // Hold tx while the Completes of this port wait for their slices
     input logic cmp_hold_i,
 
@@ -242,9 +244,12 @@ module csw_egress
   logic [VC_IDX_W-1:0] unused_discard_idx;
   logic unused_discard_any;
 
+  // A flit picked from the buffer or the generators reaches tx a cycle after
+  // the pick, so nothing is picked in the last cycle before the link goes
+  // down. A header picked then would leave its queue and never be shown.
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && !discard_any && !cmp_hold_i;
+  assign send_ok = link_up_i && link_up_next_i && !discard_any && !cmp_hold_i;
 
   csw_prio_arb #(
       .N(NUM_VCS)
@@ -623,6 +628,7 @@ module csw_egress
   `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
+  `CSW_ASSERT(LoadIsShown, load |-> link_up_i)
   `CSW_ASSERT(DepartOneSource, !(load_tail && discard_tail))
   `CSW_ASSERT(GenOnFreeVc, do_gen_header |-> sel_rem == '0)
   `CSW_ASSERT(OpenFlagsConsistent,

@@ -84,6 +84,7 @@ module csw_top
   // Link start
   logic [NUM_PORTS-1:0] link_ready_q;
   logic [NUM_PORTS-1:0] partner_ready;
+  logic [NUM_PORTS-1:0] link_up_d;
   logic [NUM_PORTS-1:0] link_up_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link_ready
@@ -91,13 +92,15 @@ module csw_top
     assign partner_ready[p] = link_ready_i[p];
   end
 
+  assign link_up_d = link_ready_q & partner_ready;
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       link_ready_q <= '0;
       link_up_q    <= '0;
     end else begin
       link_ready_q <= '1;
-      link_up_q    <= link_ready_q & partner_ready;
+      link_up_q    <= link_up_d;
     end
   end
 
@@ -505,6 +508,7 @@ module csw_top
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .link_up_i     (link_up_q[p]),
+        .link_up_next_i(link_up_d[p]),
         .cmp_hold_i    (cmp_hold[p]),
         .fab_meta_i    (out_meta[p]),
         .fab_data_i    (out_data[p]),

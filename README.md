@@ -134,7 +134,6 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Data over responses | the allocator of the flat crossbar and of the fabric elements (`csw_alloc`) picks the class of each (input, output) pair by a fixed order, data before response at the same grant level, so a standing data backlog on one pair holds that pair's responses back until it drains or the age override fires. The first stage of the multistage fabric takes turns between the two; the allocator has not been changed. Found by reasoning, with no failing test. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
-| Lost message on a falling egress link | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). A sweep of `link_reset` in the 8-port build finds the same loss for messages that no slice holds: `make top-test TEST=link_reset SEED=1009 BUILD=min8` fails on this tree with an unordered `RD_CUR` whose egress link went down seven cycles after its header arrived, so the loss is not in the held-message store. Seed 1033, where the lost message was a held ordered `RD_OWN`, passes on this tree, which may only be a changed schedule. The cause was not found. |
 | 32-port corner | CI runs 7 of its tests, pooling 20 and the 16-port multistage build 8 (`make dv-test-full` runs everything). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds, and broadcast-mode drains with 24 agents take up to 7,800 cycles. Its Verilator `-Wall` lint is left to slang. |
 | Lost held read, seen once | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). It does not happen on this tree, and which change removed it was not found. |
 | CI time | `bash .ci/run` passed in 39 minutes on this 8-core machine, where memory allows two simulations a part at a time, against the half hour aimed at. It used 184 CPU minutes, so about an hour and a half is expected on 2 cores: inside the two-hour limit, but not well inside it. The CI subsets in `dv/dv.mk` are where to save more. |
