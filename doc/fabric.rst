@@ -443,7 +443,10 @@ Measured figures
 ----------------
 
 The pooling and ``ms16`` rows come from ``make dv-perf DV_BUILDS="pooling
-ms16"`` with the queue caps and the registered first-stage pick. The
+ms16"`` with the queue caps and the registered first-stage pick, except the
+fenced ``ms16`` row, whose run in that target was stopped by the script's
+600-second limit on a loaded machine and which comes from ``make top-test
+BUILD=ms16 TEST=perf_fenced SEED=44``. The
 ``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on the
 seeds of the test list, with the element buffers of this document but
 before the queue caps and the registered pick, and have not been run again.
@@ -482,13 +485,18 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - ms16
-     - 85.0%
+     - 85.7%
      - none set
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
      - 80.2% (68.0% against 84.7%)
      - at least 70%
+   * - the same with middle element 0 fenced, against unfenced
+     - ``perf_fenced``
+     - ms16
+     - 55.9% (47.9% against 85.7%)
+     - none set
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port

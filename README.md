@@ -83,7 +83,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.7% | at least 80% | `make dv-perf` |
 | Same | pooling | 84.7% | at least 80% | `make dv-perf` |
 | Same | 8 ports, 1 VC | 89.5% | at least 80% | `make dv-perf` |
-| Same | 16 ports, multistage | 85.1% | none set | `make dv-perf` |
+| Same | 16 ports, multistage | 85.7% | none set | `make dv-perf` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9% | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (68.0% against 84.7%) | at least 70% | `make dv-perf` |
 | Accepted load, single-flit messages only (information) | coherent | 79.2% | none set | `make dv-perf` |
@@ -102,7 +102,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 The latency and load figures come from the top-level testbench in the team
 simulator, on traffic that no slice processes, as the targets are defined,
 in the builds with their filters. The fenced figure of the 16-port multistage
-build (55.1% of its unfenced load, one of two middle elements fenced) has no
+build (55.9% of its unfenced load, one of two middle elements fenced, by `make top-test BUILD=ms16 TEST=perf_fenced SEED=44`) has no
 target. The worst path with estimated wires runs from a link-up register,
 whose fan-out to every ingress queue is not yet buffered at that stage; the
 layout estimate includes that repair. A caching read adds the round trip to its
