@@ -126,7 +126,7 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
 | 16-port multistage `link_reset` | a poisoned message cut on rx by its link going down is logged at its header, as the specification says, but the model logs poison only when it routes a message, so seed 28 counted one less before the fabric's last changes (it passes now). The model is not changed. |
 | Data over responses | the allocator of the flat crossbar and of the fabric elements (`csw_alloc`) picks the class of each (input, output) pair by a fixed order, data before response at the same grant level, so a standing data backlog on one pair holds that pair's responses back until it drains or the age override fires. The first stage of the multistage fabric takes turns between the two; the allocator has not been changed. Found by reasoning, with no failing test. |
-| Multistage blocking | requests held by a home that accepts none stop, once one of them heads a middle-element queue (first in, first out per class and middle output), the requests behind it for the other egress ports of that home's output element. The queue caps of `doc/fabric.rst` (Queue caps) keep requests to the ports of the other output elements moving. So the blocked-home request rate of `doc/interface.rst` (Performance) is missed for those seven ports: a top-level test of that rule, run on this tree from the verification branch in the pooling build, measured 0.17 request flits per cycle on port 30 (port 31 blocked) against 0.4, and 0.75 at the fewest in the 16-port multistage build (a pass). Snoops, responses and data are not held up. |
+| Multistage blocking | requests held by a home that accepts none stop, once one of them heads a middle-element queue (first in, first out per class and middle output), the requests behind it for the other egress ports of that home's output element. The queue caps of `doc/fabric.rst` (Queue caps) keep requests to the ports of the other output elements moving. So the blocked-home request rate of `doc/interface.rst` (Performance) is missed for those seven ports: the top-level test of that rule (`fab_blocked_home`, not yet in this tree's test list) measured, in the pooling build, 0.17 request flits per cycle on port 30 (port 31 blocked) against 0.4, and 0.75 at the fewest in the 16-port multistage build (a pass). Snoops, responses and data are not held up. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
 | Lost held read, seen once | on an intermediate tree an ordered `RD_OWN` held for its slice and routed to a port whose link had just come back up was never delivered (8-port build, `link_reset` seed 28). It does not happen on this tree, and which change removed it was not found. |
