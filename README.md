@@ -83,7 +83,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.7% | at least 80% | `make dv-perf` |
 | Same | pooling | 84.7% | at least 80% | `make dv-perf` |
 | Same | 8 ports, 1 VC | 89.5% | at least 80% | `make dv-perf` |
-| Same | 16 ports, multistage | 85.1% | none set | `make dv-perf` |
+| Same | 16 ports, multistage | 85.7% | none set | `make dv-perf` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9% | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.4% (67.2% against 83.6%) | at least 70% | `make dv-perf` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request, uniform requests at the full rx rate | pooling | 0.37 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home SEED=46 BUILD=pooling` |
@@ -108,7 +108,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 The latency and load figures come from the top-level testbench in the team
 simulator, on traffic that no slice processes, as the targets are defined,
 in the builds with their filters. The fenced figure of the 16-port multistage
-build (55.1% of its unfenced load, one of two middle elements fenced) has no
+build (55.9% of its unfenced load, one of two middle elements fenced, by `make top-test BUILD=ms16 TEST=perf_fenced SEED=44`) has no
 target. The worst path with estimated wires runs from a link-up register,
 whose fan-out to every ingress queue is not yet buffered at that stage; the
 layout estimate includes that repair. A caching read adds the round trip to its
@@ -130,9 +130,10 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Filter rate | 0.94 pipeline passes per bank per cycle in the coherent build (0.95 on the test list's seed) and 0.99 in the 32-port corner, against one (known failures of `perf_filter_rate`). Each port offers one Lookup at a time, so a port whose slice queue is full cannot feed another slice. On Lookups of lines with no sharer and no home snoop the coherent build passes with 1.02 (`perf_filter_rate_nosharer`), which was not run in the 32-port corner, since no 32-port build was made for this landing. |
 | Coverage | the multistage fabric's `csw_fab` and `csw_fab_first` and the cover point of a middle element fenced with flits inside are measured only by `make coverage COV_FABRIC=1` (the 16-port multistage build, about 40 CPU minutes of C++), which CI leaves out for its cost (74 CPU minutes). That run passed here with both files at 100% and the cover point hit. Lines that no passing test reaches are listed in `dv/README.rst`. |
 | Mutants | M30 (reset value of a first-stage route register) survives with no closed proof (`dv/mutants/eqy/prove.sh M30` was undecided), so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots and bounded to 8 cycles at 64. |
+| 16-port multistage `link_reset` | a poisoned message cut on rx by its link going down is logged at its header, as the specification says, but the model logs poison only when it routes a message, so seed 28 counted one less before the fabric's last changes (it passes now). The model is not changed. |
+| Data over responses | the allocator of the flat crossbar and of the fabric elements (`csw_alloc`) picks the class of each (input, output) pair by a fixed order, data before response at the same grant level, so a standing data backlog on one pair holds that pair's responses back until it drains or the age override fires. The first stage of the multistage fabric takes turns between the two; the allocator has not been changed. Found by reasoning, with no failing test. |
+| Multistage blocking | requests held by a home that accepts none stop, once one of them heads a middle-element queue (first in, first out per class and middle output), the requests behind it for the other egress ports of that home's output element. The queue caps of `doc/fabric.rst` (Queue caps) keep requests to the ports of the other output elements moving. So the blocked-home request rate of `doc/interface.rst` (Performance) is missed for those seven ports: the top-level test of that rule (`fab_blocked_home`, not yet in this tree's test list) measured, in the pooling build, 0.17 request flits per cycle on port 30 (port 31 blocked) against 0.4, and 0.75 at the fewest in the 16-port multistage build (a pass). Snoops, responses and data are not held up. |
 | 16-port multistage `protected_pool` | 34.8 snoop, response and data flits per 40 cycles reach the blocked home, but 12 completions from it wait past the test's 200 cycles, probably in the fabric element buffers; not analysed. Outside the CI subset of that build. |
-| 16-port multistage `link_reset` | a poisoned message cut on rx by its link going down is logged at its header, as the specification says, but the model logged poison only when it routed a message, so seed 28 counted one less before the fabric's last changes. The model now logs such a message too (the 8-port `link_reset` seeds 1004, 1047, 1048, 1070, 1090 and 1094 failed on it), and the 16-port multistage build was not run again since. |
-| Multistage blocking | requests held by a home that accepts none fill the shared part of an output element's buffers and hold up requests to the other homes on that element; snoops, responses and data are not held up. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says); a domain pinned to an egress whose partner returns no credit is not timed out. |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late until the older deadlines pass; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
 | Per-slice Lookup outputs | each ingress now offers a Lookup to every slice at once (interface specification, Operations to the slices). No separate design review of that change was run. |
