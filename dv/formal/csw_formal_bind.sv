@@ -68,7 +68,9 @@ bind csw_egress_buf csw_egress_buf_props #(
     .head_len_o  (head_len_o)
 );
 
-bind csw_trk csw_trk_props u_trk_props (
+bind csw_trk csw_trk_props #(
+    .ENTRIES(ENTRIES)
+) u_trk_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .valid_q      (valid_q),
@@ -128,7 +130,8 @@ bind csw_ingress_credit csw_ingress_credit_props #(
 
 bind csw_snp_mcast csw_snp_mcast_props #(
     .NUM_PORTS (NUM_PORTS),
-    .NUM_AGENTS(NUM_AGENTS)
+    .NUM_AGENTS(NUM_AGENTS),
+    .ENTRIES   (ENTRIES)
 ) u_snp_mcast_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

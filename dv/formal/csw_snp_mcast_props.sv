@@ -12,7 +12,8 @@ module csw_snp_mcast_props
 #(
     parameter  int unsigned NUM_PORTS  = 16,
     parameter  int unsigned NUM_AGENTS = 16,
-    localparam int unsigned ENTRIES    = TRK_ENTRIES,
+    parameter  int unsigned ENTRIES    = TRK_ENTRIES,
+    localparam int unsigned ENTRY_W    = $clog2(ENTRIES),
     localparam int unsigned SLOTS      = 2,
     localparam int unsigned WAIT_W     = $clog2(NUM_AGENTS + 1)
 ) (
@@ -23,13 +24,13 @@ module csw_snp_mcast_props
     input agent_cfg_t [NUM_AGENTS-1:0]           agent_q,
     input logic                                  pick,
     input logic       [NUM_AGENTS-1:0]           agent_gnt,
-    input logic       [ TRK_IDX_W-1:0]           pick_entry,
+    input logic       [   ENTRY_W-1:0]           pick_entry,
     input logic       [    PORT_W-1:0]           pick_port,
     input logic       [ NUM_PORTS-1:0]           room,
     input logic       [   ENTRIES-1:0]           pending_q    [NUM_AGENTS],
     input logic       [     SLOTS-1:0]           slot_valid_q [ NUM_PORTS],
     input logic       [     SLOTS-1:0]           slot_cancel_q[ NUM_PORTS],
-    input logic       [ TRK_IDX_W-1:0]           slot_entry_q [ NUM_PORTS][SLOTS],
+    input logic       [   ENTRY_W-1:0]           slot_entry_q [ NUM_PORTS][SLOTS],
     input logic       [ NUM_PORTS-1:0]           copy_valid_o
 );
 

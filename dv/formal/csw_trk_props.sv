@@ -12,11 +12,13 @@
 // specification allows.
 module csw_trk_props
   import csw_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
-    input logic       [TRK_ENTRIES-1:0] valid_q,
-    input trk_entry_t [TRK_ENTRIES-1:0] entry_q,
+    input logic       [ENTRIES-1:0] valid_q,
+    input trk_entry_t [ENTRIES-1:0] entry_q,
     input logic                         alloc_i,
     input trk_entry_t                   alloc_entry_i,
     input logic       [  TRK_IDX_W-1:0] free_idx_o,
@@ -24,7 +26,7 @@ module csw_trk_props
     input logic       [  TRK_IDX_W-1:0] upd_idx_i,
     input trk_entry_t                   upd_entry_i,
     input logic                         close_i,
-    input logic       [TRK_ENTRIES-1:0] expired_q,
+    input logic       [ENTRIES-1:0] expired_q,
     input logic       [           15:0] timeout_i,
     input logic                         tmo_valid_o,
     input logic                         tmo_take_i
@@ -35,9 +37,9 @@ module csw_trk_props
   endfunction
 
   // Other blocking entries on the line of the allocated and the updated entry
-  logic [TRK_ENTRIES-1:0] alloc_clash, upd_clash;
+  logic [ENTRIES-1:0] alloc_clash, upd_clash;
 
-  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_entry
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     logic stays;
 
     assign stays = valid_q[e] && blocking(
@@ -90,7 +92,7 @@ module csw_trk_props
     end
   end
 
-  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_time
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_time
     longint unsigned opened_q, stall_at_q, timeout_q;
     logic lowered_q;
     longint unsigned limit;

@@ -13,7 +13,8 @@ module csw_snp_mcast
   import csw_pkg::*;
 #(
     parameter int unsigned NUM_PORTS  = 16,
-    parameter int unsigned NUM_AGENTS = 16
+    parameter int unsigned NUM_AGENTS = 16,
+    parameter int unsigned ENTRIES    = TRK_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,12 +33,12 @@ module csw_snp_mcast
     input  logic [NUM_PORTS-1:0] copy_pop_i
 );
 
-  localparam int unsigned ENTRIES = TRK_ENTRIES;
-  localparam int unsigned ENTRY_W = TRK_IDX_W;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned AGENT_IDX_W = NUM_AGENTS > 1 ? $clog2(NUM_AGENTS) : 1;
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned GROUP = 16;
-  localparam int unsigned LOW_W = 4;
+  // Small engines still search at least two groups
+  localparam int unsigned GROUP = ENTRIES >= 32 ? 16 : ENTRIES / 2;
+  localparam int unsigned LOW_W = $clog2(GROUP);
   localparam int unsigned NUM_GROUPS = ENTRIES / GROUP;
   localparam int unsigned GROUP_W = ENTRY_W - LOW_W;
 
@@ -226,7 +227,7 @@ module csw_snp_mcast
     assign ptr_bits = group_pad[ptr_group];
 
     // Next entry
-    assign next_d = others_any ? others_next : load_q.entry;
+    assign next_d = others_any ? others_next : ENTRY_W'(load_q.entry);
 
     // First entry of every group, and above and below the current one
     for (genvar g = 0; g < 2 ** GROUP_W; g++) begin : g_first
@@ -360,15 +361,15 @@ module csw_snp_mcast
   assign store_in.orig_id    = load_q.hdr.orig_id;
   assign store_in.agent_mask = load_q.hdr.agent_mask;
 
-  // The store is a power of two deep, which takes the same macros as 192
-  // rows and keeps a random start state's addresses in range.
+  // The store is a power of two deep, which takes the same macros as the
+  // entry count and keeps a random start state's addresses in range.
   csw_ram_1r1w #(
       .DEPTH(2 ** ENTRY_W),
       .WIDTH($bits(snoop_t))
   ) u_store (
       .clk_i  (clk_i),
       .we_i   (load_q.valid),
-      .waddr_i(load_q.entry),
+      .waddr_i(ENTRY_W'(load_q.entry)),
       .wdata_i(store_in),
       .re_i   (pick),
       .raddr_i(pick_entry),
@@ -499,6 +500,7 @@ module csw_snp_mcast
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && ENTRIES % GROUP == 0 &&
+                   GROUP >= 2 && ENTRIES <= 2 ** TRK_IDX_W &&
                    NUM_AGENTS >= 1 && NUM_AGENTS <= MAX_AGENTS)
   `CSW_ASSERT(LoadEntryInRange, load_i.valid |-> 32'(load_i.entry) < ENTRIES)
   `CSW_ASSERT(CancelEntryInRange, cancel_i.valid |-> 32'(cancel_i.entry) < ENTRIES)

@@ -1,7 +1,7 @@
 // Coherence tracker of one slice
 //
 // Entries live in flops so that the read stage can compare a line with all
-// 192 of them at once. The check stage reduces the compare to the entries an
+// of them at once. The check stage reduces the compare to the entries an
 // operation can touch, and the decide stage allocates a free entry and writes
 // back at most one changed entry per cycle. Each entry keeps its deadline,
 // and entries that fall due are handed to the pipeline in the order they fell
@@ -12,24 +12,26 @@ module csw_trk
   import csw_pkg::*;
 #(
     parameter int unsigned NUM_AGENTS = 16,
-    parameter int unsigned SET_W      = 11
+    parameter int unsigned SET_W      = 11,
+    parameter int unsigned ENTRIES    = TRK_ENTRIES,
+    parameter int unsigned KEPT       = TRK_KEPT
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     // Read stage search
     input  logic       [    LINE_W-1:0] srch_line_i,
-    output logic       [TRK_ENTRIES-1:0] line_hit_o,
+    output logic       [ENTRIES-1:0] line_hit_o,
     output logic       [   SF_WAYS-1:0] lock_ways_o,
     // Check stage summaries and entry reads
-    input  logic       [TRK_ENTRIES-1:0] line_hit_i,
+    input  logic       [ENTRIES-1:0] line_hit_i,
     input  logic       [   AGENT_W-1:0] agent_i,
     output logic                        blk_valid_o,
-    output logic       [TRK_ENTRIES-1:0] blk_gnt_o,
+    output logic       [ENTRIES-1:0] blk_gnt_o,
     output logic       [ TRK_IDX_W-1:0] blk_idx_o,
     output logic                        wait_valid_o,
-    output logic       [TRK_ENTRIES-1:0] wait_gnt_o,
+    output logic       [ENTRIES-1:0] wait_gnt_o,
     output logic       [ TRK_IDX_W-1:0] wait_idx_o,
-    input  logic       [TRK_ENTRIES-1:0] rd_sel_i,
+    input  logic       [ENTRIES-1:0] rd_sel_i,
     output logic                        rd_valid_o,
     output logic                        rd_expired_o,
     output logic       [ TRK_GEN_W-1:0] rd_gen_o,
@@ -64,32 +66,33 @@ module csw_trk
     input  logic                        tmo_take_i
 );
 
-  localparam int unsigned REQ_LIMIT = TRK_ENTRIES - TRK_KEPT;
-  localparam int unsigned CNT_W = $clog2(TRK_ENTRIES + 1);
+  localparam int unsigned REQ_LIMIT = ENTRIES - KEPT;
+  localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
   // Deadlines are kept in cycles, so an entry falls due exactly TRK_TIMEOUT
   // ticks after it opens
   localparam int unsigned TICK_LOG = $clog2(TICK_CYCLES);
   localparam int unsigned TICKS_W = 16 + TICK_LOG;
 
   // Entry state
-  logic       [TRK_ENTRIES-1:0] valid_q;
-  logic       [TRK_ENTRIES-1:0][TRK_GEN_W-1:0] gen_q;
-  logic       [TRK_ENTRIES-1:0] expired_q;
-  logic       [TRK_ENTRIES-1:0] timed_q;
-  logic       [TRK_ENTRIES-1:0][TICKS_W-1:0] due_at_q;
-  trk_entry_t [TRK_ENTRIES-1:0] entry_q;
+  logic       [ENTRIES-1:0] valid_q;
+  logic       [ENTRIES-1:0][TRK_GEN_W-1:0] gen_q;
+  logic       [ENTRIES-1:0] expired_q;
+  logic       [ENTRIES-1:0] timed_q;
+  logic       [ENTRIES-1:0][TICKS_W-1:0] due_at_q;
+  trk_entry_t [ENTRIES-1:0] entry_q;
   logic       [CNT_W-1:0] req_count_q;
   logic       [TICKS_W-1:0] now_q;
 
   // Read stage compare
-  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_search
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_search
     assign line_hit_o[e] = valid_q[e] && entry_q[e].line == srch_line_i;
   end
 
   // Ways of the set that entries lock
   always_comb begin
     lock_ways_o = '0;
-    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (valid_q[e] && entry_q[e].way_valid &&
           entry_q[e].line[SET_W-1:0] == srch_line_i[SET_W-1:0]) begin
         lock_ways_o[entry_q[e].way] = 1'b1;
@@ -98,32 +101,37 @@ module csw_trk
   end
 
   // Check stage summaries
-  logic [TRK_ENTRIES-1:0] blk_req;
-  logic [TRK_ENTRIES-1:0] wait_req;
+  logic [ENTRIES-1:0] blk_req;
+  logic [ENTRIES-1:0] wait_req;
+  logic [IDX_W-1:0] blk_idx;
+  logic [IDX_W-1:0] wait_idx;
 
-  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_summary
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_summary
     assign blk_req[e] = line_hit_i[e] &&
         (entry_q[e].kind == TRK_REQ || (entry_q[e].kind == TRK_BI && entry_q[e].way_valid));
     assign wait_req[e] = line_hit_i[e] && entry_q[e].waiting[agent_i];
   end
 
   csw_prio_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_blk_pick (
       .req_i(blk_req),
       .gnt_o(blk_gnt_o),
-      .idx_o(blk_idx_o),
+      .idx_o(blk_idx),
       .any_o(blk_valid_o)
   );
 
   csw_prio_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_wait_pick (
       .req_i(wait_req),
       .gnt_o(wait_gnt_o),
-      .idx_o(wait_idx_o),
+      .idx_o(wait_idx),
       .any_o(wait_valid_o)
   );
+
+  assign blk_idx_o  = TRK_IDX_W'(blk_idx);
+  assign wait_idx_o = TRK_IDX_W'(wait_idx);
 
   // Entry reads, AND-OR muxes over one-hot selects. An empty select reads
   // as an invalid entry.
@@ -133,7 +141,7 @@ module csw_trk
     rd_gen_o     = '0;
     rd_entry_o   = '0;
     blk_entry_o  = '0;
-    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
       rd_valid_o   = rd_valid_o | (rd_sel_i[e] & valid_q[e]);
       rd_expired_o = rd_expired_o | (rd_sel_i[e] & expired_q[e]);
       rd_gen_o     = rd_gen_o | (rd_sel_i[e] ? gen_q[e] : '0);
@@ -144,23 +152,25 @@ module csw_trk
 
   // Free entry, REQ entries limited so that SNP and BI always find one
   logic free_found;
-  logic [TRK_ENTRIES-1:0] free_gnt;
+  logic [ENTRIES-1:0] free_gnt;
+  logic [IDX_W-1:0] free_idx;
 
   csw_prio_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_free_pick (
       .req_i(~valid_q),
       .gnt_o(free_gnt),
-      .idx_o(free_idx_o),
+      .idx_o(free_idx),
       .any_o(free_found)
   );
 
   always_comb begin
     free_gen_o = '0;
-    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
       free_gen_o = free_gen_o | (free_gnt[e] ? gen_q[e] : '0);
     end
   end
+  assign free_idx_o = TRK_IDX_W'(free_idx);
   assign free_any_o = free_found;
   assign free_req_o = free_found && req_count_q < CNT_W'(REQ_LIMIT);
 
@@ -169,21 +179,21 @@ module csw_trk
   // queue in that order, one per cycle, and the queue hands them to the
   // pipeline oldest first. With TRK_TIMEOUT unchanged at most one entry falls
   // due per cycle, because at most one opens per cycle.
-  logic [TRK_ENTRIES-1:0] due_now;
-  logic [TRK_ENTRIES-1:0] due_q;
-  logic [TRK_ENTRIES-1:0] queued_q;
-  logic [TRK_ENTRIES-1:0] push_cand;
-  logic [TRK_ENTRIES-1:0] push_gnt;
-  logic [TRK_IDX_W-1:0] push_idx;
+  logic [ENTRIES-1:0] due_now;
+  logic [ENTRIES-1:0] due_q;
+  logic [ENTRIES-1:0] queued_q;
+  logic [ENTRIES-1:0] push_cand;
+  logic [ENTRIES-1:0] push_gnt;
+  logic [IDX_W-1:0] push_idx;
   logic push_any;
 
-  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_due
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_due
     assign due_now[e]   = valid_q[e] && timed_q[e] && !expired_q[e] && due_at_q[e] == now_q;
     assign push_cand[e] = valid_q[e] && !queued_q[e] && (due_q[e] || due_now[e]);
   end
 
   csw_prio_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_push_pick (
       .req_i(push_cand),
       .gnt_o(push_gnt),
@@ -194,13 +204,13 @@ module csw_trk
   // Every index is queued at most once, so the queue never overflows
   logic expiry_push_ready;
   logic expiry_valid;
-  logic [TRK_IDX_W-1:0] expiry_idx;
-  logic [$clog2(TRK_ENTRIES+1)-1:0] expiry_count;
+  logic [IDX_W-1:0] expiry_idx;
+  logic [$clog2(ENTRIES+1)-1:0] expiry_count;
   logic tmo_fire;
 
   csw_fifo #(
-      .DEPTH(TRK_ENTRIES),
-      .WIDTH(TRK_IDX_W)
+      .DEPTH(ENTRIES),
+      .WIDTH(IDX_W)
   ) u_expiry_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -216,7 +226,7 @@ module csw_trk
   // Hand-on register. The head is dropped if its entry closed after it was
   // queued, which an entry still marked expired rules out.
   logic tmo_valid_q;
-  logic [TRK_IDX_W-1:0] tmo_idx_q;
+  logic [IDX_W-1:0] tmo_idx_q;
   logic [LINE_W-1:0] tmo_line_q;
   logic [TRK_GEN_W-1:0] tmo_gen_q;
   logic head_live;
@@ -225,14 +235,14 @@ module csw_trk
 
   assign tmo_fire = expiry_valid && tmo_enable_i && (!tmo_valid_q || tmo_take_i);
 
-  logic [TRK_ENTRIES-1:0] head_sel;
+  logic [ENTRIES-1:0] head_sel;
 
   always_comb begin
     head_live = 1'b0;
     head_line = '0;
     head_gen  = '0;
-    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
-      head_sel[e] = expiry_idx == TRK_IDX_W'(e);
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      head_sel[e] = expiry_idx == IDX_W'(e);
       head_live   = head_live | (head_sel[e] & valid_q[e] & expired_q[e]);
       head_line   = head_line | (head_sel[e] ? entry_q[e].line : '0);
       head_gen    = head_gen | (head_sel[e] ? gen_q[e] : '0);
@@ -260,7 +270,7 @@ module csw_trk
   end
 
   assign tmo_valid_o = tmo_valid_q;
-  assign tmo_idx_o   = tmo_idx_q;
+  assign tmo_idx_o   = TRK_IDX_W'(tmo_idx_q);
   assign tmo_line_o  = tmo_line_q;
   assign tmo_gen_o   = tmo_gen_q;
 
@@ -346,7 +356,8 @@ module csw_trk
   );
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, NUM_AGENTS <= MAX_AGENTS)
+  `CSW_ASSERT_INIT(ParamCheck, NUM_AGENTS <= MAX_AGENTS && ENTRIES >= 2 &&
+                   ENTRIES <= 2 ** TRK_IDX_W && KEPT < ENTRIES)
   `CSW_ASSERT(ExpiryRoom, push_any |-> expiry_push_ready)
   `CSW_ASSERT(ExpiryQueuedOnce, push_any |-> !queued_q[push_idx])
   `CSW_ASSERT(ExpiryCount, 32'(expiry_count) == $countones(queued_q))
