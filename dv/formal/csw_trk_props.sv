@@ -57,14 +57,14 @@ module csw_trk_props
   assign upd_blocks   = upd_i && !close_i && blocking(upd_entry_i) && !blocking(entry_q[upd_idx_i]);
 
   AllocOwnsLine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_blocks |-> alloc_clash == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !alloc_blocks || alloc_clash == '0);
   UpdateOwnsLine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_blocks |-> upd_clash == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !upd_blocks || upd_clash == '0);
 
   // An open entry keeps its line
   UpdateKeepsLine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      upd_i && valid_q[upd_idx_i] |-> upd_entry_i.line == entry_q[upd_idx_i].line);
+      !(upd_i && valid_q[upd_idx_i]) || upd_entry_i.line == entry_q[upd_idx_i].line);
 
   // A BI entry holds its way until its answers are in
   logic bi_upd, bi_counted;
@@ -75,7 +75,7 @@ module csw_trk_props
 
   BiBlocksUntilCounted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bi_upd |-> (close_i ? bi_counted : upd_entry_i.way_valid || bi_counted));
+      !bi_upd || (close_i ? bi_counted : upd_entry_i.way_valid || bi_counted));
 
   // Time each entry has been open
   localparam int unsigned LATE_TICKS = 12;
@@ -121,7 +121,7 @@ module csw_trk_props
 
     FreedInTime :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[e] && !exempt |-> now_q - opened_q <= limit);
+        !(valid_q[e] && !exempt) || now_q - opened_q <= limit);
   end
 
   logic unused;

@@ -342,16 +342,16 @@ module csw_trk
   // registers that a random start leaves at any value until the first reset
   // edge; the macros round the depth up to this anyway.
   csw_ram_1r1w #(
-      .DEPTH          (1 << TRK_IDX_W),
+      .DEPTH          (1 << IDX_W),
       .WIDTH          ($bits(trk_cold_t)),
       .CHECK_COLLISION(1'b0)
   ) u_cold (
       .clk_i  (clk_i),
       .we_i   (cold_we_i),
-      .waddr_i(cold_waddr_i),
+      .waddr_i(cold_waddr_i[IDX_W-1:0]),
       .wdata_i(cold_wdata_i),
       .re_i   (cold_re_i),
-      .raddr_i(cold_raddr_i),
+      .raddr_i(cold_raddr_i[IDX_W-1:0]),
       .rdata_o(cold_rdata_o)
   );
 
