@@ -1,18 +1,25 @@
 # Coherence tracker: at most one REQ or way-holding BI entry per line, the
-# search reports it, and an open or update that blocks finds its line clear
+# search reports it, an open or update that blocks finds its line clear, and
+# an entry closes within TRK_TIMEOUT + 2 ticks of opening
 # own4: 4 entries (1 kept), timers off, unbounded (k-induction)
+# tmo2: 2 entries (1 kept), TRK_TIMEOUT of 1 tick, bounded (BMC, 56 cycles from reset)
 [tasks]
 own4
+tmo2
 
 [options]
-mode prove
-depth 2
+own4: mode prove
+own4: depth 2
+tmo2: mode bmc
+tmo2: depth 56
 
 [engines]
-smtbmc yices
+own4: smtbmc yices
+tmo2: abc bmc3
 
 [script]
 own4: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_fifo.sv rtl/csw_ram_1r1w.sv rtl/csw_trk.sv csw_trk_props.sv csw_trk_formal.sv --top csw_trk_formal -G ENTRIES=4 -G KEPT=1 -G TIMEOUT=0
+tmo2: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_fifo.sv rtl/csw_ram_1r1w.sv rtl/csw_trk.sv csw_trk_props.sv csw_trk_formal.sv --top csw_trk_formal -G ENTRIES=2 -G KEPT=1 -G TIMEOUT=1 -G TIME_W=12
 prep -top csw_trk_formal
 memory_map
 opt -fast

@@ -11,7 +11,8 @@ module csw_trk_formal
 #(
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned KEPT    = 1,
-    parameter int unsigned TIMEOUT = 0
+    parameter int unsigned TIMEOUT = 0,
+    parameter int unsigned TIME_W  = 64
 ) (
     input logic                   clk_i,
     input logic                   reset_i,
@@ -116,7 +117,8 @@ module csw_trk_formal
   );
 
   csw_trk_props #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES(ENTRIES),
+      .TIME_W (TIME_W)
   ) u_props (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),

@@ -13,7 +13,10 @@
 module csw_trk_props
   import csw_pkg::*;
 #(
-    parameter int unsigned ENTRIES = TRK_ENTRIES
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    // Time counters are exact while a run stays shorter than 2**TIME_W
+    // cycles, so a bounded proof can narrow them
+    parameter int unsigned TIME_W  = 64
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -80,7 +83,9 @@ module csw_trk_props
   // Time each entry has been open
   localparam int unsigned LATE_TICKS = 12;
 
-  longint unsigned now_q, stall_q;
+  typedef logic [TIME_W-1:0] time_t;
+
+  time_t now_q, stall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,14 +93,15 @@ module csw_trk_props
       stall_q <= 0;
     end else begin
       now_q   <= now_q + 1;
-      stall_q <= stall_q + longint'(tmo_valid_o && !tmo_take_i);
+      stall_q <= stall_q + time_t'(tmo_valid_o && !tmo_take_i);
     end
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_time
-    longint unsigned opened_q, stall_at_q, timeout_q;
+    time_t opened_q, stall_at_q;
+    logic [15:0] timeout_q;
     logic lowered_q;
-    longint unsigned limit;
+    time_t limit;
     logic exempt;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,15 +113,15 @@ module csw_trk_props
       end else if (alloc_i && free_idx_o == TRK_IDX_W'(e)) begin
         opened_q   <= now_q;
         stall_at_q <= stall_q;
-        timeout_q  <= longint'(timeout_i);
+        timeout_q  <= timeout_i;
         lowered_q  <= 1'b0;
-      end else if (longint'(timeout_i) < timeout_q) begin
+      end else if (timeout_i < timeout_q) begin
         lowered_q <= 1'b1;
       end
     end
 
-    assign limit = (timeout_q + 2 + (lowered_q ? LATE_TICKS : 0)) * TICK_CYCLES +
-        (stall_q - stall_at_q);
+    assign limit = time_t'((time_t'(timeout_q) + time_t'(2) + time_t'(lowered_q ? LATE_TICKS : 0)) *
+                           time_t'(TICK_CYCLES)) + (stall_q - stall_at_q);
     assign exempt = timeout_q == 0 ||
         (entry_q[e].kind == TRK_REQ && !entry_q[e].completed && expired_q[e]);
 

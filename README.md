@@ -91,7 +91,7 @@ the units listed in the Makefile. `doc/flow.rst` lists every target, and
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads) | 1 | `make top-test TEST=perf_filter_rate BUILD=max32` |
 | Line and branch coverage of the RTL, 8-port build with its filter and two unit testbenches (the multistage fabric's two files not measured) | 8 ports | 99.4% of lines, 98.0% of branches, 4 of 4 required cover points hit | 90% each | `make coverage` |
 | Same, with the 16-port multistage build (`COV_FABRIC=1`), outside CI | 8 ports and 16-port multistage | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage COV_FABRIC=1` |
-| Proofs of the units at small sizes | units | 14 of 15 proved (12 unbounded, 2 bounded at 12 and 8 cycles), 1 known failure | all | `make formal` |
+| Proofs of the units at small sizes | units | 15 of 16 proved (12 unbounded, 3 bounded at 12, 8 and 56 cycles), 1 known failure | all | `make formal` |
 | Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole coherent build | coherent | -157 ps | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -731 ps | 0 or better | `make synth` |
@@ -137,5 +137,5 @@ slices (`doc/flow.rst`, Layout, names the units and their sizes).
 | Filter write buffers | the one-row write buffer per sub-bank, added to lift the filter rate, is in the pipeline model and the unit tests, but no separate design review of that change was run. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and in the pipeline model a Complete still takes its sub-bank's port (`doc/coherence.rst`, Models). |
 | Aged allocator requests | a pair held at the aged level waits without bound when another pair of its input drops in and out of the aged level in step with the output pointers (known failure `csw_alloc.free3` of `make formal`). The bound of NUM_OUT x NUM_OUT x NUM_IN cycles holds only while the input's aged pairs stay aged until granted. |
-| Formal proofs | the receive credits and the fabric element input are proved only to 12 and 8 cycles from reset. The coherence tracker's ownership proof covers the tracker's search, not the slice pipeline's duties. The tracker timeout proof is bounded to 56 cycles and over the CPU budget, so it is not in `make formal`. The ingress buffer slots, the whole fabric element and fencing have no proof. The checks not proved run in the simulator (`dv/formal/README.rst`, Not covered). |
+| Formal proofs | the receive credits and the fabric element input are proved only to 12 and 8 cycles from reset. The coherence tracker's ownership proof covers the tracker's search, not the slice pipeline's duties. The tracker timeout is proved only to 56 cycles from reset at 2 entries. The ingress buffer slots, the whole fabric element and fencing have no proof. The checks not proved run in the simulator (`dv/formal/README.rst`, Not covered). |
 | Area | each slice keeps about 39,000 registers, and the fabric element buffers are 40, 48 and 64 flits at 1, 2 and 4 VCs. |
