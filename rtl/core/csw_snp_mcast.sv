@@ -500,7 +500,7 @@ module csw_snp_mcast
 
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS && ENTRIES % GROUP == 0 &&
-                   GROUP >= 2 && ENTRIES <= 2 ** TRK_IDX_W &&
+                   GROUP >= 2 && GROUP == 2 ** LOW_W && ENTRIES <= 2 ** TRK_IDX_W &&
                    NUM_AGENTS >= 1 && NUM_AGENTS <= MAX_AGENTS)
   `CSW_ASSERT(LoadEntryInRange, load_i.valid |-> 32'(load_i.entry) < ENTRIES)
   `CSW_ASSERT(CancelEntryInRange, cancel_i.valid |-> 32'(cancel_i.entry) < ENTRIES)
