@@ -12,11 +12,16 @@
 // specification allows.
 module csw_trk_props
   import csw_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    // Time counters are exact while a run stays shorter than 2**TIME_W
+    // cycles, so a bounded proof can narrow them
+    parameter int unsigned TIME_W  = 64
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
-    input logic       [TRK_ENTRIES-1:0] valid_q,
-    input trk_entry_t [TRK_ENTRIES-1:0] entry_q,
+    input logic       [ENTRIES-1:0] valid_q,
+    input trk_entry_t [ENTRIES-1:0] entry_q,
     input logic                         alloc_i,
     input trk_entry_t                   alloc_entry_i,
     input logic       [  TRK_IDX_W-1:0] free_idx_o,
@@ -24,7 +29,7 @@ module csw_trk_props
     input logic       [  TRK_IDX_W-1:0] upd_idx_i,
     input trk_entry_t                   upd_entry_i,
     input logic                         close_i,
-    input logic       [TRK_ENTRIES-1:0] expired_q,
+    input logic       [ENTRIES-1:0] expired_q,
     input logic       [           15:0] timeout_i,
     input logic                         tmo_valid_o,
     input logic                         tmo_take_i
@@ -35,9 +40,9 @@ module csw_trk_props
   endfunction
 
   // Other blocking entries on the line of the allocated and the updated entry
-  logic [TRK_ENTRIES-1:0] alloc_clash, upd_clash;
+  logic [ENTRIES-1:0] alloc_clash, upd_clash;
 
-  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_entry
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     logic stays;
 
     assign stays = valid_q[e] && blocking(
@@ -55,14 +60,14 @@ module csw_trk_props
   assign upd_blocks   = upd_i && !close_i && blocking(upd_entry_i) && !blocking(entry_q[upd_idx_i]);
 
   AllocOwnsLine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_blocks |-> alloc_clash == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !alloc_blocks || alloc_clash == '0);
   UpdateOwnsLine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_blocks |-> upd_clash == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !upd_blocks || upd_clash == '0);
 
   // An open entry keeps its line
   UpdateKeepsLine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      upd_i && valid_q[upd_idx_i] |-> upd_entry_i.line == entry_q[upd_idx_i].line);
+      !(upd_i && valid_q[upd_idx_i]) || upd_entry_i.line == entry_q[upd_idx_i].line);
 
   // A BI entry holds its way until its answers are in
   logic bi_upd, bi_counted;
@@ -73,12 +78,14 @@ module csw_trk_props
 
   BiBlocksUntilCounted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bi_upd |-> (close_i ? bi_counted : upd_entry_i.way_valid || bi_counted));
+      !bi_upd || (close_i ? bi_counted : upd_entry_i.way_valid || bi_counted));
 
   // Time each entry has been open
   localparam int unsigned LATE_TICKS = 12;
 
-  longint unsigned now_q, stall_q;
+  typedef logic [TIME_W-1:0] time_t;
+
+  time_t now_q, stall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,14 +93,15 @@ module csw_trk_props
       stall_q <= 0;
     end else begin
       now_q   <= now_q + 1;
-      stall_q <= stall_q + longint'(tmo_valid_o && !tmo_take_i);
+      stall_q <= stall_q + time_t'(tmo_valid_o && !tmo_take_i);
     end
   end
 
-  for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_time
-    longint unsigned opened_q, stall_at_q, timeout_q;
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_time
+    time_t opened_q, stall_at_q;
+    logic [15:0] timeout_q;
     logic lowered_q;
-    longint unsigned limit;
+    time_t limit;
     logic exempt;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,21 +113,21 @@ module csw_trk_props
       end else if (alloc_i && free_idx_o == TRK_IDX_W'(e)) begin
         opened_q   <= now_q;
         stall_at_q <= stall_q;
-        timeout_q  <= longint'(timeout_i);
+        timeout_q  <= timeout_i;
         lowered_q  <= 1'b0;
-      end else if (longint'(timeout_i) < timeout_q) begin
+      end else if (timeout_i < timeout_q) begin
         lowered_q <= 1'b1;
       end
     end
 
-    assign limit = (timeout_q + 2 + (lowered_q ? LATE_TICKS : 0)) * TICK_CYCLES +
-        (stall_q - stall_at_q);
+    assign limit = time_t'((time_t'(timeout_q) + time_t'(2) + time_t'(lowered_q ? LATE_TICKS : 0)) *
+                           time_t'(TICK_CYCLES)) + (stall_q - stall_at_q);
     assign exempt = timeout_q == 0 ||
         (entry_q[e].kind == TRK_REQ && !entry_q[e].completed && expired_q[e]);
 
     FreedInTime :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[e] && !exempt |-> now_q - opened_q <= limit);
+        !(valid_q[e] && !exempt) || now_q - opened_q <= limit);
   end
 
   logic unused;
