@@ -137,9 +137,10 @@ First review
        cycles.
      - zero-load latency, saturation and fenced-load runs of ``make
        dv-perf`` (``perf_latency``, ``perf_throughput``, ``perf_fenced``):
-       9 cycles, 89.6% and 78.2% of the unfenced load in the pooling build
-       (each run with ``make top-test BUILD=pooling``). The timing of the
-       first-stage allocator in place has not been measured yet
+       10 cycles, 84.7% and 80.2% of the unfenced load in the pooling build
+       since the first stage registers its head pick (``make dv-perf
+       DV_BUILDS="pooling ms16"``). The first stage alone misses 2.5 ns by
+       106 ps (``make synth SYNTH_TOP=csw_fab_first``), a listed known issue
    * - DR-10
      - A caching read holds its tracker entry for over 110 cycles, so 56
        entries carry only half a lookup per bank per cycle.
@@ -173,8 +174,9 @@ First review
      - ingress unit tests (every pool exhausted, requests refused the
        protected pool); top-level ``protected_pool`` (every port floods a
        home that takes no requests; at least 33 snoop, response and data
-       flits per 40-cycle round trip reach it), which fails at 8 ports with
-       32.7 and is listed as a known failure
+       flits per 40-cycle round trip reach it; CI: every build). In the
+       multistage builds it also needed the first stage to take turns
+       between data and responses (``doc/fabric.rst``)
 
 Second review
 -------------
