@@ -20,9 +20,11 @@ module csw_tb_sf_probe
         break;
       end
     end
+    // In the coverage build %m also names the unnamed block of this initial,
+    // so the bank is the path before the probe's own instance name
     bank_path = path;
-    for (int i = path.len() - 1; i >= 0; i--) begin
-      if (path[i] == ".") begin
+    for (int i = 0; i + 10 < path.len(); i++) begin
+      if (path.substr(i, i + 10) == ".u_sf_probe") begin
         bank_path = path.substr(0, i - 1);
         break;
       end
