@@ -80,22 +80,22 @@ an earlier tree of this landing, as the notes say.
 
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
-| Zero-load latency, single-flit request that no slice handles, rx to tx | coherent | @LAT_COH@ | at most 6 | `make test` (`perf_latency`, CI run) |
-| Same | pooling | @LAT_POOL@ | at most 10 | `make test` (`perf_latency`, CI run) |
-| Same | 8 ports, 1 VC | @LAT_MIN8@ | none set | `make test` (`perf_latency`, CI run, Verilator) |
-| Same | 16 ports, multistage | @LAT_MS16@ | none set | `make test` (`perf_latency`, CI run) |
+| Zero-load latency, single-flit request that no slice handles, rx to tx | coherent | 5 cycles | at most 6 | `make test` (`perf_latency`, CI run) |
+| Same | pooling | 10 cycles | at most 10 | `make test` (`perf_latency`, CI run) |
+| Same | 8 ports, 1 VC | 5 cycles | none set | `make test` (`perf_latency`, CI run, Verilator) |
+| Same | 16 ports, multistage | 10 cycles | none set | `make test` (`perf_latency`, CI run) |
 | Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles, same run), before the per-slice Lookup outputs | none set | `make dv-perf` (`perf_coh_latency`) |
-| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | @THR_COH@ | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | pooling | @THR_POOL@ | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | 8 ports, 1 VC | @THR_MIN8@ | at least 80% | `make test` (`perf_throughput`, CI run, Verilator) |
+| Same | 8 ports, 1 VC | 88.4% | at least 80% | `make test` (`perf_throughput`, CI run, Verilator) |
 | Same | 16 ports, multistage | 85.7% | none set | `make dv-perf DV_BUILDS="pooling ms16"`, before the last merges |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on the previous landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | @FEN_POOL@ | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | @BH_POOL@ | at least 0.4 (interface specification, Performance) | `make test` (`fab_blocked_home`, CI run) |
 | Same | 16 ports, multistage | @BH_MS16@ | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
-| Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | @FR_COH@ | 1 | `make test` (`perf_filter_rate`, CI run) |
+| Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.99 (0.33 reads) | 1 | `make test` (`perf_filter_rate`, CI run) |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads), before the last merges | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
-| Filter Lookups per bank per cycle, burst of 120 reads a slice to lines with no sharer, held at their homes | coherent | @FB_COH@ | 1 | `make test` (`perf_filter_rate`, CI run) |
+| Filter Lookups per bank per cycle, burst of 120 reads a slice to lines with no sharer, held at their homes | coherent | 0.94 (480 reads in 128 cycles) | 1 | `make test` (`perf_filter_rate`, CI run) |
 | Same | 32 ports, 512K filter | 0.89 (480 reads in 135 cycles), before the last merges | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
 | Filter pipeline passes per bank per cycle, conflict-free Lookups of lines with no sharer, homes that send no snoop | coherent | 1.02 (0.51 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81 BUILD=coherent` |
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | @COV@ | 90% each | `make coverage` (CI run) |
@@ -129,11 +129,11 @@ fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Timing at 400 MHz | neither build meets 2.5 ns as a whole: coherent -146 ps by the layout estimate and -654 ps with estimated wires, worst path from the allocator's buffer-credit register through its grant into the ingress queues; pooling -133 ps and -993 ps, from the ingress age limit through a queue's aged flag to the allocator request, registered since and not synthesized again (`make synth`). Alone (`make synth SYNTH_TOP=<module>`): the fabric first stage -106 ps, a fabric element -512 ps (default parameters, from `in_meta_i` into its buffer's message links), the slice core -64 ps (read sub-bank select through SECDED decode and the victim choice), the egress 0 ps by the layout estimate and -292 ps with estimated wires (its fabric input path). The egress pick now also takes the partner's ready level straight from its input, which has not been synthesized. Two attempts were made at the first stage and the slice core. |
 | Layout | 21 units pass every check of `make pnr` on the previous landing's RTL. Not reached: `csw_ingress_voq`, `csw_egress_gen`, `csw_egress`, `csw_coh_net`, `csw_sf_bank`, `csw_fab_in`; `csw_trk` (139,504 cells) was not run; the fabric element, the first stage, the slice core, the slice, the ingress and both builds are above 40,000 cells at every size tried and are laid out only through their parts. Units changed in this landing (the ingress coherence stage and buffer, the operation network, the slice core and filter bank, the fabric, the egress) were not laid out again. |
 | Gate level | `make gate-synth` and `make gate-test` now take the 8-port build with its filter and run `coh_flows`, but neither has run on this landing's RTL; the last gate-level pass was `smoke` on the 8-port build without a filter. |
-| Filter rate | on whole caching-read flows @FR_COH_SHORT@ pipeline passes per bank per cycle in the coherent build and 0.99 in the 32-port corner, and @FB_COH_SHORT@ and 0.89 Lookups per bank per cycle on a burst of Lookups alone, against one (known failures of `perf_filter_rate`). A Complete takes a pipeline pass (`doc/coherence.rst`, Filter pipeline). Lookups whose homes send no snoop reach 1.02 passes. A conflict-free stream whose sets all fall in one sub-bank needs a read and a write of one one-port RAM for every Lookup, so it runs at about half a Lookup per bank per cycle (design review R3-2, not measured). Two attempts were made, per-slice Lookup outputs from the ports and four-row write buffers. |
+| Filter rate | on whole caching-read flows 0.99 pipeline passes per bank per cycle in the coherent build and 0.99 in the 32-port corner, and 0.94 and 0.89 Lookups per bank per cycle on a burst of Lookups alone, against one (known failures of `perf_filter_rate`). A Complete takes a pipeline pass (`doc/coherence.rst`, Filter pipeline). Lookups whose homes send no snoop reach 1.02 passes. A conflict-free stream whose sets all fall in one sub-bank needs a read and a write of one one-port RAM for every Lookup, so it runs at about half a Lookup per bank per cycle (design review R3-2, not measured). Two attempts were made, per-slice Lookup outputs from the ports and four-row write buffers. |
 | Multistage blocking | `fab_blocked_home` fails in pooling (known failure): requests to the other seven ports of a held port's output element stall behind a held request at the head of a middle element's first-in first-out queue. The queue caps keep requests to the other output elements moving, and snoops, responses and data are not held up. The 16-port multistage build passes, where the rule's eight first requests a port do not fill the buffers; a probe there with 24 requests a port to the held home stopped request delivery to every other port. |
 | Data over responses | the allocator of the flat crossbar and of the fabric elements picks data before responses at the same grant level, so a standing data backlog on one (input, output) pair holds its responses back until it drains or the age override fires. The first stage of the multistage fabric takes turns. Found by reasoning and by `protected_pool` in the multistage build, with no failing test in the flat builds. |
 | Aged allocator requests | a pair held at the aged level waits without bound when another pair of its input drops in and out of the aged level in step with the output pointers (known counterexample `csw_alloc.free3` of `make formal`). |
-| Seed sweep | `make dv-seeds` found the lost-message fault of the egress (fixed, and its seeds are in the test list). Run in this landing: `link_reset` over 100 seeds, `order_link_cut` 30, `order_random` 24, `coh_reset` and `coh_random` 10 each in the 8-port build, and `link_reset` 8 and `order_link_cut` 3 in the coherent build, before the fix; @SWEEP@ The coherent build has not had 100 seeds of each test. |
+| Seed sweep | `make dv-seeds` found the lost-message fault of the egress (fixed, and its seeds are in the test list). Run in this landing: `link_reset` over 100 seeds, `order_link_cut` 30, `order_random` 24, `coh_reset` and `coh_random` 10 each in the 8-port build, and `link_reset` 8 and `order_link_cut` 3 in the coherent build, before the fix. A run of all five over 100 seeds in the 8-port build on the final RTL was started and stopped unfinished, to leave the machine to the CI run. The coherent build has not had 100 seeds of each test. |
 | Design review of the per-slice Lookup outputs and the write buffers | rows R3-1 to R3-8 of `doc/design_review.rst` are not fixed: the sweep after `SF_CTRL.init` may start with rows still buffered, the pipeline model holds one buffered row, the release time and the bit-flip rule are not stated fully, and four text faults. |
 | Fabric queue caps and registered pick | no separate design review was run of the caps, the data and response turns and the registered pick of the first stage (`doc/fabric.rst`). |
 | Formal proofs | the receive credits and the fabric element input are proved to 12 and 8 cycles from reset, and the tracker timeout to 56 cycles at two entries. The tracker proof assumes the slice pipeline's side. The ingress buffer slots, the whole fabric element and fencing have no proof; their checks run in the simulator (`dv/formal/README.rst`). |
