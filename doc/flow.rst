@@ -837,6 +837,16 @@ another build's subset already run it. A test stays where it depends on the
 build's own sizes or measures a target there. ``make dv-test-full`` runs
 every test in every build and must pass before a release.
 
+The last run of ``bash .ci/run`` in a fresh clone with an empty ``HOME``,
+on this project's 8-core, 23 GB machine while other runs loaded it, took 51
+minutes of wall time and 221 CPU minutes (user and system, of every process
+it started), so CI does not meet its budget yet (README, Known issues). Its
+parts took these CPU seconds: ``dv-test`` coherent 800 (15 runs), pooling
+2,290 (15), MAX32 1,340 (6) and the 16-port multistage build 517 (11);
+``dv-coh`` coherent 592 (8) and MAX32 230 (1); the coverage part's MIN8 runs
+1,661 (66), besides its Verilator builds; the rest (lint, elab, unit tests,
+proofs, mutants and the Verilator builds) about 5,800.
+
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
 

@@ -86,21 +86,21 @@ an earlier tree of this landing, as the notes say.
 | Same | 16 ports, multistage | 10 cycles | none set | `make test` (`perf_latency`, CI run) |
 | Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles, same run), before the per-slice Lookup outputs | none set | `make dv-perf` (`perf_coh_latency`) |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | pooling | @THR_POOL@ | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | pooling | 84.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 88.4% | at least 80% | `make test` (`perf_throughput`, CI run, Verilator) |
 | Same | 16 ports, multistage | 85.7% | none set | `make dv-perf DV_BUILDS="pooling ms16"`, before the last merges |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on the previous landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | @FEN_POOL@ | at least 70% | `make test` (`perf_fenced`, CI run) |
-| Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | @BH_POOL@ | at least 0.4 (interface specification, Performance) | `make test` (`fab_blocked_home`, CI run) |
-| Same | 16 ports, multistage | @BH_MS16@ | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.0% (68.1% against 85.1%) | at least 70% | `make test` (`perf_fenced`, CI run) |
+| Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.17 (port 30, on the held port's output element) | at least 0.4 (interface specification, Performance) | `make test` (`fab_blocked_home`, CI run) |
+| Same | 16 ports, multistage | 0.75 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 0.99 (0.33 reads) | 1 | `make test` (`perf_filter_rate`, CI run) |
 | Same | 32 ports, 512K filter | 0.99 (0.33 reads), before the last merges | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
 | Filter Lookups per bank per cycle, burst of 120 reads a slice to lines with no sharer, held at their homes | coherent | 0.94 (480 reads in 128 cycles) | 1 | `make test` (`perf_filter_rate`, CI run) |
 | Same | 32 ports, 512K filter | 0.89 (480 reads in 135 cycles), before the last merges | 1 | `make top-test TEST=perf_filter_rate SEED=78 BUILD=max32` |
 | Filter pipeline passes per bank per cycle, conflict-free Lookups of lines with no sharer, homes that send no snoop | coherent | 1.02 (0.51 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81 BUILD=coherent` |
-| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | @COV@ | 90% each | `make coverage` (CI run) |
+| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.3% of lines, 98.3% of branches, 5 of 5 required cover points hit (one run, `coh_ecc`, failed in the coverage build and was fixed after it) | 90% each | `make coverage` (CI run) |
 | Proofs of the units at small sizes | units | 15 proved (12 unbounded, 3 bounded at 8, 12 and 56 cycles), 1 known counterexample | all | `make formal` (CI run) |
-| Mutant rows of the units in CI | units | @MUT@ | all killed, proved or waived | `make mutants` (CI run) |
+| Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -146 ps | 0 or better | `make synth`, RTL before the last merges |
 | Worst setup slack with estimated wires, same run | coherent | -654 ps | 0 or better | `make synth` |
 | Cells (registers), same run | coherent | 2,638,348 (425,654) | none set | `make synth` |
@@ -142,7 +142,7 @@ fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue also delays timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs 7 of its tests (`make dv-test-full` runs all). The 512K-entry filter sweeps for about 4,100 cycles after every reset, so each 32-port run costs about 150 CPU seconds; the sweep has not been shortened. Its Verilator `-Wall` lint is left to slang. |
 | Full list | `make dv-test-full`, every test in every build, has not been run on this landing's RTL; of the tests that CI leaves out (`doc/flow.rst`, CI), some ran on earlier trees of this landing and some, most of the 32-port corner's among them, did not run in it. |
-| CI time | @CITIME@ |
+| CI time | the last `bash .ci/run`, in a fresh clone with an empty HOME on this 8-core machine while other runs loaded it, took 51 minutes of wall time and 221 CPU minutes, against the 30 minutes and 110 CPU minutes aimed at. The CI subsets cut the top-level runs in the simulator, but the whole-fabric testbench, the new proofs, the added `link_reset` seeds and the blocked-home runs were added. On 2 cores close to 110 minutes are expected, near the two-hour limit. That run failed on two tests, both dealt with after it: `coh_ecc` in the coverage build (a testbench fault in finding the filter bank's path, fixed, and the test passes there alone) and `order_full` in the 32-port corner (listed). It was not repeated. |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling). |
