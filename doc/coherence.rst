@@ -459,8 +459,11 @@ timeout and cancels every copy of the entry that has not left on tx. Then:
   requester's link moves or is reset (a discarded completion also reports
   Complete), so the entry is logged at expiry and stays until then.
 
-The bound holds while the slice's generated responses can leave and no
-entry opened under a larger ``TRK_TIMEOUT`` is still open. A slice frees at
+The bound holds while the slice's generated responses can leave, no entry
+opened under a larger ``TRK_TIMEOUT`` is still open and the filter does not
+sweep. A slice starts no operation during a sweep, timeouts and retries
+included, so an entry that falls due then is handled after the sweep, which
+may be up to its length (1,024 cycles at 128K entries) late. A slice frees at
 most one expired entry per cycle, and under one value at most one entry
 falls due per cycle, because entries open one per cycle. After a write that
 lowers ``TRK_TIMEOUT``, entries opened before and after it can fall due in
@@ -509,7 +512,15 @@ Only these stalls and rules keep it equal to the atomic operations above:
   and the oldest row is written in the next cycle in which the sub-bank is
   not read. A read waits one cycle only when the buffer is full and another
   write to the sub-bank comes, or when the oldest row has waited 16 cycles.
-  A Complete reads no row and leaves the port to the buffer.
+  A read waits at most four cycles in a row: while it waits, only the three
+  operations ahead of it can still write, and only the four rows buffered
+  when it started waiting can reach the 16-cycle bound. A Complete reads no
+  row and leaves the port to the buffer.
+* A sweep (after reset or ``SF_CTRL.init``) begins only when stages 2 to 5
+  are empty and both write buffers have been written, and no operation is
+  taken from the request until the sweep has written its last set. A row
+  written after the sweep had passed it would bring back a line, and its
+  sharer bits, that software has asked the filter to forget.
 * A Complete takes a pipeline pass like every other operation, although it
   uses no port. It can close its REQ entry, and a close frees the entry and
   wakes the operations parked on it, which the tracker and the pending table
@@ -549,8 +560,8 @@ one, the whole agent table and filter range is unmapped and answers with
      - RW
      - 0x1
      - [0] broadcast: reads the current mode, write 0 to end broadcast mode
-       and 1 to enter it. [1] init: write 1 to sweep the arrays to invalid,
-       reads 0.
+       and 1 to enter it. [1] init: write 1 to sweep the arrays to invalid
+       (interface specification, Filter sweep), reads 0.
    * - 0x304
      - ``SF_STATUS``
      - RO

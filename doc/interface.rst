@@ -521,16 +521,19 @@ at once.
 Waiting for a tracker entry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An ordered message whose domain is not in flight, while four other domains
-of its class from its rx port are in flight, waits unrouted at its ingress.
-It waits in a per-port, per-class queue of ordered messages, and while that
-queue is not empty every later ordered message of that class received on
-that port joins it behind, even one whose domain is in flight. Unordered
+An ordered message waits unrouted at its ingress when its domain is not in
+flight while four other domains of its class from its rx port are, or, in a
+build with a filter, when its domain has a caching read that its slice has
+not yet released (see `Messages that visit a slice`_). It waits in a
+per-port, per-class queue of ordered messages, and while that queue is not
+empty every later ordered message of that class received on that port joins
+it behind, even one whose domain is in flight and holds no read. Unordered
 messages and the other classes of the port are never held up by it.
 
 Whenever the head of the queue can be routed by the rules above (its domain
-is in flight, or fewer than four domains of its class are), it is routed,
-with the route table as it is then, and leaves the queue. The queue is
+is in flight and holds no unreleased read, or its domain is not in flight
+and fewer than four domains of its class are), it is routed, with the route
+table as it is then, and leaves the queue. The queue is
 served in order, so messages of one domain stay in order and a message in
 the queue never passes an earlier one of its class. A message waiting in
 this queue is not at the head of a virtual output queue and is not subject
@@ -610,19 +613,21 @@ answer and is never ordered, whatever its ``ordered`` bit says. Its
 ordering fields are carried unchanged.
 
 An ordered ``RD_SHARED`` or ``RD_OWN`` keeps its domain in flight while it is
-held. Until it is released, every later ordered request of that domain waits
-unrouted, as described in `Waiting for a tracker entry`_, and so does every
-later ordered request of the port that arrives while that queue is not
-empty. Its own Lookup is sent only once it leaves the queue. An ordered read
-that waits in the queue sends its Lookup when it leaves the queue.
+held, and until it is released the later ordered requests of its domain wait
+in the queue of `Waiting for a tracker entry`_. An ordered read that waits
+in that queue sends its Lookup only when it leaves the queue. For example,
+with the Lookup queue of slice 0 full, an ordered read of domain 1 to slice
+0 is held, a posted write of domain 1 joins the queue, and an ordered read
+of domain 2 to slice 1 joins behind it, so that read's Lookup waits for the
+first read's release.
 
 Operations to the slices
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each ingress has two kinds of operation output to the port-to-slice network.
 ``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i`` carries Snoop, Count,
-Evict done and BI response. ``coh_lkp_o[s]`` with ``coh_lkp_ready_i[s]``,
-one for each slice s, carries only the Lookups whose line is in slice s
+Evict done and BI response. ``coh_lkp_o[s]`` (``coh_op_t``) with
+``coh_lkp_ready_i[s]``, one for each slice s, carries only the Lookups whose line is in slice s
 (``addr[1:0]`` equal to s). A verdict input, ``coh_rel_i`` (``coh_rel_t``),
 completes the set. These are internal to the switch, between the ingress and
 the slices, and are given here because the two sides are built apart.
@@ -688,6 +693,37 @@ three cycles after its verdict was presented, so a released single-flit read
 leaves on tx at the earliest six cycles after its verdict, when its path is
 idle.
 
+Filter sweep
+~~~~~~~~~~~~
+
+After a reset, and after every write of 1 to ``SF_CTRL.init``, each slice
+sweeps its filter bank to invalid. A write of 1 to ``SF_CTRL.init`` stops
+every slice from taking operations in the second cycle after the write's
+access phase. An operation that a slice took before that finishes first,
+and so does the write of its filter row, also when the row was waiting for
+its RAM, so no line tracked before the write is valid after the sweep. Each
+slice then writes two sets per cycle, which takes ``SF_ENTRIES / 128``
+cycles (128 cycles at 16K entries, 1,024 at 128K and 4,096 at 512K), and
+starts taking operations again in the cycle after its last set.
+``SF_STATUS.init_done`` reads 0 from the cycle after the write until every
+slice has finished, which is at most ``SF_ENTRIES / 128 + 20`` cycles after
+the write. After a reset the sweep starts when the reset ends and
+``init_done`` reads 0 until it is done.
+
+While a slice sweeps it takes no operation of any kind, and nothing is lost
+or discarded. Lookups, Snoops, Counts, Evict done operations, BI responses
+and Completes wait in their ports and in the operation network, and the
+messages they stand for stay held: a caching read is released, a snoop
+answer forwarded or dropped and a ``CMP`` delivered only after the sweep.
+A port with two Completes waiting for the slice starts no new flit on tx
+until the sweep ends (see ``coherence.rst``, Operations from the ports).
+Operations parked in the slice before the write are retried only after the
+sweep, and a tracker entry that falls due during the sweep is timed out
+after it, so a timeout can come up to the sweep's length late. The tracker
+entries and parked operations themselves are kept by a sweep. Software
+normally writes ``SF_CTRL.init`` only while no caching traffic runs, and
+ends broadcast mode afterwards as ``coherence.rst`` (Broadcast mode) says.
+
 Performance
 -----------
 
@@ -703,6 +739,34 @@ its tail arrived, because each of the two buffered stages also waits for the
 tail. The requirements' targets are at most 6 cycles in the coherent build and 10 in
 the pooling build, and at least 80% of port bandwidth accepted under uniform
 random traffic with sinks always ready.
+
+The snoop filter's target is one lookup per bank per cycle, sustained on a
+conflict-free stream. A stream of caching reads (``RD_SHARED`` and
+``RD_OWN``) is conflict-free when:
+
+* the reads in flight at any time are to different sets (line address bits
+  ``SET_W + 1`` to 2, ``coherence.rst``), so no two of them share a line;
+* no other transaction on the line of a read in flight is in flight, so the
+  read's own Lookup, snoop, answers and Complete are the only operations on
+  its line;
+* the consecutive Lookups of each slice alternate between the two
+  sub-banks of its bank, that is between even and odd values of line
+  address bit 2.
+
+Sequential lines meet the third condition: the lines n, n+1, n+2 and so on
+are spread over the four slices by address bits 1:0, so each slice sees
+every fourth line and bit 2 alternates. A stream whose Lookups in one slice
+all have the same bit 2 is not conflict-free, since each of its Lookups
+reads and writes one one-port RAM, and it runs at about half a Lookup per
+bank per cycle.
+
+On a conflict-free stream every slice takes one operation in every cycle in
+which an operation for it is waiting at its inputs, outside a sweep. So a
+burst of Lookups offered to a slice at one per cycle or faster is taken at
+one per cycle, and on whole read flows the slice makes one pipeline pass
+per cycle. A caching read takes three passes (its Lookup, the home's snoop
+and its Complete), and each answer to a snoop copy one more, so on whole
+read flows with no sharer a bank carries one read every three cycles.
 
 A blocked home holds up only its own requests. Take an egress port that
 returns no request credit for as long as the test runs, while every other

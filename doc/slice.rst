@@ -137,8 +137,9 @@ work ahead of all of them.
 
 A queue is not ready while ``sf_init_done_o`` is low. Besides that:
 
-* The update queue is ready unless the operation's set is in the pipeline, or
-  it is a Count or an Evict done and the release queue has no room.
+* The update queue is ready unless the operation's set is in the pipeline
+  or has a row waiting in a write buffer, or it is a Count or an Evict done
+  and the release queue has no room.
 * The snoop queue is ready only if the pending table has an entry free for a
   snoop and the response queue has room, besides the set check.
 * The Lookup queue is ready only if the pending table has one of the
@@ -194,8 +195,11 @@ Releases and generated responses
 ``rel_o`` and ``gen_o`` are the heads of two small queues (8 entries each),
 valid/ready with valid in the structure. The core reserves room in them before
 it starts an operation that may push, so the pipeline never waits for them. A
-Lookup that is released at once leaves ``rel_o`` four cycles after it was
-accepted (accepted in cycle t, ``rel_o`` valid in cycle t+4).
+Lookup that is released at once, with its read not held and the release
+queue empty, leaves ``rel_o`` four cycles after it was accepted (accepted in
+cycle t, ``rel_o`` valid in cycle t+4). Each cycle that its read is held for
+the write buffer (at most four, see Pipeline) adds one, so it leaves at t+8
+at the latest when the queue is empty.
 
 Every Lookup that is released, every Evict done and every Count gets one
 entry on ``rel_o``, naming the port, slot and slot generation of the held
@@ -258,9 +262,11 @@ operation's port, and 0 for a timeout.
 Broadcast mode is kept by the filter registers for all four slices, since an
 error in one bank must put the whole filter into broadcast mode. The core
 reads it on ``sf_bcast_i`` and asks for it with ``sf_uncorr_o`` and
-``sf_bi_timeout_o``. ``sf_init_i`` starts a sweep: the core stops taking
-operations, waits until its pipeline is empty, then writes every row invalid,
-one row per cycle in each sub-bank, and raises ``sf_init_done_o`` when done. A
+``sf_bi_timeout_o``. ``sf_init_i`` starts a sweep: from the next cycle the
+core takes no operation, not even a retry or a timeout, and waits until its
+pipeline is empty and both write buffers have been written, which takes at
+most 16 cycles. It then writes every row invalid, one row per cycle in each
+sub-bank, and raises ``sf_init_done_o`` in the cycle after the last row. A
 reset starts the same sweep. While the reset is asserted the sweep writes
 row 0 of both sub-banks, and it walks the rows once the reset is released.
 The tracker and the pending table are not cleared by a sweep.
@@ -389,6 +395,16 @@ its part into its stored word at its next clock edge. A later write of the
 word replaces the flipped bits, as it would in a real cell. The function
 returns the number of macros that took a part, and the testbenches fail
 when it is zero (a wrapper built from flops has no models to flip).
+
+A flip is seen by the next read of its set only if no write of the row comes
+between. A write at the same edge as the flip wins. A row whose new value
+waits in a write buffer is always written before its set is read again,
+because the set counts as busy until then, so a flip made while the row
+waits (or while an operation of the set is in stages 2 to 5, whose write
+may still come) is lost without an error. A sweep overwrites every flip. A
+test that expects an error therefore flips a row while no operation of its
+set is in the core and none is buffered, for example with the core idle, and
+then sends the operation that reads it.
 
 Tracker
 -------
