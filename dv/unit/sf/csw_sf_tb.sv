@@ -431,6 +431,42 @@ module csw_sf_tb
     settle();
   endtask
 
+  // A sweep asked for while rows still wait in a write buffer: ten Lookups
+  // of one agent to sets of one sub-bank fill its buffer, and the sweep must
+  // still leave every line forgotten, so the I/O snoops afterwards find no
+  // sharer. The sweep must also end within its stated time.
+  task automatic test_sweep_buffered();
+    longint start;
+    longint took;
+    int     buffered = 0;
+    for (int i = 0; i < 10; i++) read_line(0, line_of(2 * i, 3), 200 + i);
+    while (lkp_q.size() != 0) @(posedge clk);
+    #1 sf_init = 1'b1;
+    start = cyc;
+    @(posedge clk);
+    #1 sf_init = 1'b0;
+    while (!sf_init_done && cyc - start < 4 * SETS) begin
+      if ($countones(u_dut.wbuf_valid) > buffered) buffered = $countones(u_dut.wbuf_valid);
+      @(posedge clk);
+    end
+    took = cyc - start;
+    $display("sweep with %0d rows buffered took %0d cycles for %0d sets", buffered, took, SETS);
+    if (buffered == 0) fail("no row was buffered when the sweep was asked for");
+    if (!sf_init_done) fail("sweep did not finish");
+    if (took > SETS / 2 + 18) fail($sformatf("sweep of %0d sets took %0d cycles", SETS, took));
+    model.sweep();
+    settle();
+    for (int i = 0; i < 10; i++) begin
+      home_snoop(OP_SNP_SHARED, line_of(2 * i, 3), node_of(0), 300 + i);
+      settle();
+      completed(0, line_of(2 * i, 3), 200 + i);
+      settle();
+      home_snoop(OP_SNP_INV, line_of(2 * i, 3), 99, 400 + i);
+      settle();
+    end
+    expect_no_errors();
+  endtask
+
   // Hits, misses and the LRU victim of a full set
   task automatic test_lookup();
     longint lines[$];
@@ -1292,6 +1328,7 @@ module csw_sf_tb
     if (name != "sweep") wait_init_done(4 * SETS + 100);
     case (name)
       "sweep":   test_sweep();
+      "sweep_buffered": test_sweep_buffered();
       "lookup":  test_lookup();
       "capacity": test_capacity();
       "pending": test_pending();
