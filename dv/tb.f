@@ -5,6 +5,7 @@ dv/tb/csw_clk_if.sv
 dv/tb/csw_tb_pkg.sv
 dv/tb/csw_fab_mon.sv
 dv/tb/csw_tb_sf_probe.sv
+dv/tb/csw_tb_sf_pass_probe.sv
 dv/tb/csw_tb.sv
 dv/formal/csw_fifo_props.sv
 dv/formal/csw_rr_arb_props.sv

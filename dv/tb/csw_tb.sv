@@ -140,6 +140,20 @@ module csw_tb;
   // Filter array errors are injected through a probe in every bank
   bind csw_sf_bank csw_tb_sf_probe u_sf_probe (.clk_i(clk_i));
 
+  // Operations taken by each slice core, for the filter rate tests
+  bind csw_slice_core csw_tb_sf_pass_probe #(
+      .SLICE(SLICE)
+  ) u_sf_pass_probe (
+      .clk_i      (clk_i),
+      .upd_valid_i(upd_op_i.valid),
+      .upd_ready_i(upd_ready_o),
+      .snp_valid_i(snp_op_i.valid),
+      .snp_ready_i(snp_ready_o),
+      .lkp_valid_i(lkp_op_i.valid),
+      .lkp_ready_i(lkp_ready_o),
+      .lkp_addr_i (lkp_op_i.hdr.addr)
+  );
+
   initial begin
     // Reset falls after time zero, so the asynchronous reset sees an edge
     rst_ni = 1'b1;

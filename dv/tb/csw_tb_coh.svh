@@ -39,6 +39,45 @@ class csw_sf_inject;
   endfunction
 endclass
 
+typedef enum int {
+  PASS_UPDATE,
+  PASS_SNOOP,
+  PASS_LOOKUP
+} pass_kind_e;
+
+// Operations each slice core took from its three queues, with the cycle,
+// recorded by the pass probes while enabled
+class csw_sf_passes;
+  static bit         enabled;
+  static longint     start_q[NUM_SLICES][$];
+  static pass_kind_e kind_q[NUM_SLICES][$];
+  static logic [ADDR_W-1:0] addr_q[NUM_SLICES][$];
+  static longint     idle_q[NUM_SLICES][$];
+  static int         more_than_one;
+  static longint     now;
+
+  static function void seen(int slice, longint cycle, pass_kind_e kind, logic [ADDR_W-1:0] addr);
+    if (start_q[slice].size() > 0 && start_q[slice][$] == cycle) more_than_one++;
+    start_q[slice].push_back(cycle);
+    kind_q[slice].push_back(kind);
+    addr_q[slice].push_back(addr);
+  endfunction
+
+  static function void waited(int slice, longint cycle);
+    idle_q[slice].push_back(cycle);
+  endfunction
+
+  static function void clear();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      start_q[s].delete();
+      kind_q[s].delete();
+      addr_q[s].delete();
+      idle_q[s].delete();
+    end
+    more_than_one = 0;
+  endfunction
+endclass
+
 typedef class csw_coh_agent;
 typedef class csw_coh_home;
 
@@ -149,6 +188,22 @@ class csw_coh;
       bit now = data[0] | data[1];
       if (now != bcast) mode_change(cycle);
       bcast = now;
+      if (data[1]) swept(cycle);
+    end
+  endfunction
+
+  // A sweep forgets every line tracked before the write. A line that an
+  // agent holds settled was looked up before the write, so its bit is gone;
+  // a read still in flight may be looked up after the sweep and keeps it.
+  function void swept(longint cycle);
+    foreach (lines[addr]) begin
+      for (int a = 0; a < cfg.num_agents; a++) begin
+        csw_coh_agent m = agent_valid[a] ? model_of(a) : null;
+        if (m != null && !(m.state_of(addr) inside {CL_I, CL_S, CL_E, CL_M})) continue;
+        if (!lines[addr].may[a]) continue;
+        lines[addr].may[a] = 1'b0;
+        lines[addr].cleared_at[a] = cycle;
+      end
     end
   endfunction
 
@@ -669,6 +724,17 @@ class csw_coh_agent extends csw_device;
         CL_M:       request(OP_WRITE_BACK, addrs[i]);
         default: ;
       endcase
+    end
+  endfunction
+
+  // Drop every settled line without a write-back or an eviction message,
+  // as a cache held in reset does
+  function void forget();
+    logic [ADDR_W-1:0] addrs[$];
+    foreach (state[addr]) if (state[addr] inside {CL_I, CL_S, CL_E, CL_M}) addrs.push_back(addr);
+    foreach (addrs[i]) begin
+      state.delete(addrs[i]);
+      data.delete(addrs[i]);
     end
   endfunction
 

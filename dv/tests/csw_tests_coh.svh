@@ -8,6 +8,11 @@ class csw_tests_coh extends csw_test_base;
   // Reads a slice in the Lookup burst of the filter rate test, below the
   // 128 REQ entries of a slice
   localparam int LOOKUP_BURST = 120;
+  // Reads a slice in the whole-flow stream of the filter rate tests, and the
+  // cycles cut from each end of it before the rate is taken
+  localparam int PERF_STREAM = 900;
+  localparam int PERF_WARM = 300;
+  localparam int PERF_TAIL = 300;
 
   csw_coh_agent agent[$];
   csw_coh_home  home[$];
@@ -673,31 +678,25 @@ class csw_tests_coh extends csw_test_base;
   // Lookup that misses into a free way and as its Complete, so the stream is
   // as close to Lookups alone as the tracker allows. Each read brings one
   // flit into a home and two out of it, so half the ports are readers.
-  task test_coh_perf_rate(bit home_snoops = 1'b1);
-    int     readers = home_snoops ? cfg.num_ports * 2 / 5 : cfg.num_ports / 2;
-    int     read_passes = home_snoops ? READ_PASSES : LOOKUP_PASSES;
+  task test_coh_perf_rate(bit home_snoops = 1'b1, bit one_sub = 1'b0);
     int     latency = 40;
-    int     warm = 600;
-    int     window = 1000;
-    int     per_reader;
-    int     start_count;
-    int     count;
-    longint first;
-    longint last;
-    int     burst;
-    int     base;
+    int     stream;
+    int     sets = sets_per_bank();
+    real    rate;
     real    lookups;
-    real    per_bank;
-    real    passes;
     int     homes_list[$];
+    string  what;
+    string  counts;
+    string  lookup_counts;
     if (!cfg.filter_present) begin
       csw_log::error("this build has no snoop filter");
       return;
     end
     void'($value$plusargs("home_latency=%d", latency));
-    if (readers > cfg.num_agents) readers = cfg.num_agents;
+
+    // One reader per slice, homes on every other port
     plan_identity_routes();
-    for (int p = readers; p < cfg.num_ports; p++) begin
+    for (int p = NUM_SLICES; p < cfg.num_ports; p++) begin
       int ports[$] = '{p};
       csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
       h.latency = latency;
@@ -707,7 +706,7 @@ class csw_tests_coh extends csw_test_base;
       home.push_back(h);
       homes_list.push_back(p);
     end
-    for (int p = 0; p < readers; p++) begin
+    for (int p = 0; p < NUM_SLICES; p++) begin
       int ports[$] = '{p};
       csw_coh_agent a = new(env, $sformatf("agent%0d", p), p, ports, homes_list);
       a.max_outstanding = 1 << 20;
@@ -717,80 +716,188 @@ class csw_tests_coh extends csw_test_base;
     end
     coh_start();
     set_sinks(0, 0);
+    what = one_sub ? "all sets of a slice in one sub-bank" : "sets alternating sub-banks";
 
-    // Lookups alone, to lines of their own
+    // Lookups alone, held at their homes so that no snoop or Complete follows
     if (home_snoops) begin
       foreach (home[h]) home[h].hold_requests = 1'b1;
-      burst = NUM_SLICES * LOOKUP_BURST;
-      for (int n = 0; n < burst; n++) begin
-        logic [ADDR_W-1:0] addr = line_addr(0, 0, 6) + n;
-        env.coh.home_map[addr] = homes_list[n % homes_list.size()];
-        agent[n % readers].request(OP_RD_SHARED, addr);
-      end
-      count = 0;
-      first = -1;
-      last = -1;
-      while (count < burst && env.cycle < 100000) begin
-        int seen = count;
-        wait_cycles(1);
-        count = 0;
-        foreach (home[h]) count += home[h].reads_arrived;
-        if (count > 0 && first < 0) first = env.cycle;
-        if (count > seen) last = env.cycle;
-      end
-      lookups = (first < 0) ? 0.0 : real'(count) / real'(NUM_SLICES * (last - first + 1));
-      coh_perf_row("Filter Lookups per bank per cycle, conflict-free reads of lines with no sharer, held at their homes so that no snoop follows",
-                   $sformatf("%0.2f (%0d reads in %0d cycles)", lookups, count, last - first + 1),
-                   "1");
-      if (count < burst || count < NUM_SLICES * (last - first)) begin
-        csw_log::error($sformatf("Lookup rate %0.2f per bank per cycle, %0d of %0d reads, target 1",
-                                 lookups, count, burst));
+      stream_reads(LOOKUP_BURST, 6, one_sub, homes_list);
+      while (total_arrived() < NUM_SLICES * LOOKUP_BURST && env.cycle < 100000) wait_cycles(1);
+      csw_sf_passes::enabled = 1'b0;
+      measure_passes(8, 8, 1'b1, lookups, counts);
+      coh_perf_row($sformatf("Filter Lookups per bank per cycle, a burst of %0d Lookups a slice from one port, %s, reads held at their homes",
+                             LOOKUP_BURST, what),
+                   $sformatf("%0.2f (%s)", lookups, counts), one_sub ? "none (not conflict-free)" : "1");
+      if (!one_sub && lookups < 0.995) begin
+        csw_log::error($sformatf("Lookup rate %0.2f per bank per cycle on a conflict-free burst, target 1", lookups));
       end
       foreach (home[h]) home[h].release_all();
       coh_drain();
     end
-    base = 0;
-    foreach (home[h]) base += home[h].reads_arrived;
 
-    // Read j of reader k is line readers * j + k, so consecutive reads of
-    // the stream go to the four slices in turn and no set repeats
-    per_reader = (warm + window + 200) * NUM_SLICES / readers + 1;
-    for (int j = 0; j < per_reader; j++) begin
-      foreach (agent[k]) begin
-        logic [ADDR_W-1:0] addr = line_addr(0, 0, 4) + longint'(j) * readers + k;
-        env.coh.home_map[addr] = homes_list[(j * readers + k) % homes_list.size()];
-        agent[k].request(OP_RD_SHARED, addr);
+    // Whole read flows
+    stream = one_sub ? sets / 2 : sets;
+    if (stream > PERF_STREAM) stream = PERF_STREAM;
+    stream_reads(stream, 4, one_sub, homes_list);
+    coh_drain();
+    csw_sf_passes::enabled = 1'b0;
+    measure_passes(PERF_WARM, PERF_TAIL, 1'b0, rate, counts);
+    measure_passes(PERF_WARM, PERF_TAIL, 1'b1, lookups, lookup_counts);
+    coh_perf_row($sformatf("Filter pipeline passes per bank per cycle, %0d caching reads a slice, %s, %s, %0d-cycle home round trip",
+                           stream, what, home_snoops ? "with the home's snoop" : "no sharer and no home snoop", latency),
+                 $sformatf("%0.2f (%s; %0.2f Lookups per bank per cycle, %0d passes each)", rate, counts,
+                           lookups, home_snoops ? READ_PASSES : LOOKUP_PASSES),
+                 one_sub ? "none (not conflict-free)" : "1");
+    if (!one_sub && rate < 0.995) begin
+      csw_log::error($sformatf("filter rate %0.2f pipeline passes per bank per cycle, target 1", rate));
+    end
+    coh_end();
+  endtask
+
+  // Reads of slice s from agent s, one per set in set order, so consecutive
+  // Lookups of a slice alternate sub-banks (or, with one_sub, stay on the
+  // even sets). The pass probes record from the first of them.
+  task stream_reads(int count, int tag, bit one_sub, int homes_list[$]);
+    csw_sf_passes::clear();
+    csw_sf_passes::enabled = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        logic [ADDR_W-1:0] addr = line_addr(s, one_sub ? 2 * i : i, tag);
+        env.coh.home_map[addr] = homes_list[(i * NUM_SLICES + s) % homes_list.size()];
+        agent[s].request(OP_RD_SHARED, addr);
       end
     end
-    count = base;
-    while (count == base && env.cycle < 200000) begin
-      wait_cycles(1);
-      count = 0;
-      foreach (home[h]) count += home[h].reads_arrived;
-    end
-    first = env.cycle;
-    wait_cycles(warm);
-    start_count = 0;
-    foreach (home[h]) start_count += home[h].reads_arrived;
-    wait_cycles(window);
-    count = 0;
+  endtask
+
+  function int total_arrived();
+    int count = 0;
     foreach (home[h]) count += home[h].reads_arrived;
-    per_bank = real'(count - start_count) / real'(NUM_SLICES * window);
-    passes = real'(read_passes * (count - start_count)) / real'(NUM_SLICES * window);
-    if (home_snoops) begin
-      coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip",
-                   $sformatf("%0.2f (%0.2f caching reads per bank per cycle, %0d passes each)",
-                             passes, per_bank, read_passes), "1");
-    end else begin
-      coh_perf_row("Filter pipeline passes per bank per cycle, conflict-free Lookups of lines with no sharer and no home snoop, 40-cycle home round trip",
-                   $sformatf("%0.2f (%0.2f Lookups per bank per cycle, %0d passes each with the Complete)",
-                             passes, per_bank, read_passes), "1");
+    return count;
+  endfunction
+
+  // Passes per bank per cycle from the probes, over a window per bank that
+  // opens warm cycles after its first recorded pass and closes tail cycles
+  // before its last, counting only the passes (or Lookups) that started in
+  // it. Cycles in which an operation waited at the core's inputs and none
+  // was taken are shown.
+  task measure_passes(int warm, int tail, bit lookups_only, output real rate, output string counts);
+    longint cycles = 0;
+    longint count = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      longint first;
+      longint last;
+      longint open_at;
+      longint close_at;
+      int     in_window = 0;
+      int     idle = 0;
+      if (csw_sf_passes::start_q[s].size() == 0) begin
+        csw_log::error($sformatf("the pass probe of slice %0d recorded nothing", s));
+        continue;
+      end
+      first = csw_sf_passes::start_q[s][0];
+      last = csw_sf_passes::start_q[s][$];
+      open_at = first + warm;
+      close_at = last - tail;
+      if (close_at - open_at < 32) begin
+        csw_log::error($sformatf("slice %0d: passes from cycle %0d to %0d leave no window", s, first, last));
+        continue;
+      end
+      foreach (csw_sf_passes::start_q[s][i]) begin
+        longint at = csw_sf_passes::start_q[s][i];
+        if (at < open_at || at >= close_at) continue;
+        if (lookups_only && csw_sf_passes::kind_q[s][i] != PASS_LOOKUP) continue;
+        in_window++;
+      end
+      foreach (csw_sf_passes::idle_q[s][i]) begin
+        if (csw_sf_passes::idle_q[s][i] >= open_at && csw_sf_passes::idle_q[s][i] < close_at) idle++;
+      end
+      $display("COH filter rate, slice %0d: %0d %s from cycle %0d to %0d, window %0d to %0d, %0d in it, %0d cycles with an operation waiting and none taken",
+               s, csw_sf_passes::start_q[s].size(), "operations taken", first, last, open_at, close_at,
+               in_window, idle);
+      cycles += close_at - open_at;
+      count += in_window;
     end
-    $display("COH filter rate: %0d readers, %0d homes, home latency %0d, home snoops %0d, first read at a home in cycle %0d, %0d reads in the window of %0d cycles",
-             readers, home.size(), latency, home_snoops, first, count - start_count, window);
-    if (read_passes * (count - start_count) < NUM_SLICES * (window - 1)) begin
-      csw_log::error($sformatf("filter rate %0.2f pipeline passes per bank per cycle, target 1", passes));
+    if (csw_sf_passes::more_than_one != 0) begin
+      csw_log::error($sformatf("a slice core took more than one operation in a cycle %0d times",
+                               csw_sf_passes::more_than_one));
     end
+    rate = (cycles == 0) ? 0.0 : real'(count) / real'(cycles);
+    counts = $sformatf("%0d in %0d bank cycles", count, cycles);
+  endtask
+
+  // SF_CTRL.init while rows of a run of Lookups may still wait in a write
+  // buffer: ten Lookups of one agent to the even sets 0 to 18 of one slice,
+  // each a miss into a free way, and the init write a few cycles later, at
+  // a different distance in each round. The agent is then held in reset (it
+  // drops its lines without a message), and after init_done the filter mode
+  // comes back. A line whose Lookup the slice took before the write must not
+  // come back valid, so the I/O reads of the ten lines may copy their snoop
+  // to the agent only for lines looked up after the sweep.
+  task test_coh_init_buffered();
+    int           delays[$] = '{0, 2, 4, 6, 8, 10, 12, 14, 16, 20};
+    int           slice = 1;
+    int           sweep_cycles = cfg.sf_entries / 128;
+    int           rounds_hit = 0;
+    csw_coh_agent a0;
+    coh_build(2);
+    coh_start();
+    a0 = agent[0];
+    csw_sf_passes::enabled = 1'b1;
+    foreach (delays[r]) begin
+      logic [ADDR_W-1:0] lines[$];
+      bit                before_sweep[logic [ADDR_W-1:0]];
+      csw_msg            first;
+      longint            probe_at;
+      int                before = 0;
+      int                snoops;
+      if (csw_log::errors != 0) break;
+      csw_sf_passes::clear();
+      for (int k = 0; k < 10; k++) lines.push_back(line_addr(slice, 2 * k, 30 + r));
+      foreach (lines[k]) begin
+        a0.request(OP_RD_SHARED, lines[k]);
+        if (k == 0) first = a0.last_request;
+      end
+      while (first.hdr_cycle < 0) wait_cycles(1);
+      wait_cycles(delays[r]);
+      apb_write(env.reg_sf_ctrl, 32'h3);
+      probe_at = csw_sf_passes::now;
+      coh_drain();
+      foreach (lines[k]) begin
+        if (!a0.holds(lines[k])) csw_log::error($sformatf("agent 0 does not hold line %0h it read", lines[k]));
+      end
+
+      // A Lookup not taken by the write waits out the whole sweep
+      foreach (csw_sf_passes::start_q[slice][i]) begin
+        if (csw_sf_passes::kind_q[slice][i] != PASS_LOOKUP) continue;
+        if (csw_sf_passes::start_q[slice][i] < probe_at + sweep_cycles / 2) begin
+          before_sweep[csw_sf_passes::addr_q[slice][i]] = 1'b1;
+          before++;
+        end
+      end
+      if (before > 0) rounds_hit++;
+
+      // Procedure: the agent held in reset, the sweep done, filter mode.
+      // Lines looked up before the write can have no bit for the agent.
+      a0.forget();
+      env.coh.after_agent_reset(env.cycle);
+      foreach (lines[k]) if (before_sweep.exists(lines[k])) env.coh.may_clear(lines[k], a0.node, env.cycle);
+      wait_init_done();
+      apb_write(env.reg_sf_ctrl, 32'h0);
+      apb_expect(env.reg_sf_status, 32'h1, 32'h3, "SF_STATUS after the sweep and the exit");
+      wait_cycles(40);
+
+      snoops = a0.snoops_seen;
+      foreach (lines[k]) io[k % io.size()].issue(OP_RD_CUR, lines[k]);
+      coh_drain();
+      $display("COH init buffered round %0d: init written %0d cycles after the first read's header, %0d of 10 Lookups taken before the sweep, %0d snoop copies to agent 0",
+               r, delays[r], before, a0.snoops_seen - snoops);
+      if (a0.snoops_seen - snoops > 10 - before) begin
+        csw_log::error($sformatf("agent 0 got %0d snoop copies, but only %0d of its lines were looked up after the sweep (round %0d)",
+                                 a0.snoops_seen - snoops, 10 - before, r));
+      end
+    end
+    csw_sf_passes::enabled = 1'b0;
+    if (rounds_hit == 0) csw_log::error("no round had a Lookup taken before the init write");
     coh_end();
   endtask
 
@@ -1096,6 +1203,8 @@ class csw_tests_coh extends csw_test_base;
       "coh_regs":                      test_coh_regs();
       "perf_filter_rate":              test_coh_perf_rate();
       "perf_filter_rate_nosharer":     test_coh_perf_rate(1'b0);
+      "perf_filter_onesub":            test_coh_perf_rate(1'b1, 1'b1);
+      "coh_init_buffered":             test_coh_init_buffered();
       "perf_coh_latency":              test_coh_perf_latency();
       "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();
       "coh_complete_before_tx":        test_coh_complete_before_tx();

@@ -21,6 +21,16 @@ localparam real BLOCKED_HOME_REQ_RATE = 0.4;
 // blocked port, as protected_pool does
 localparam int BLOCKED_HOME_OTHER_LATENCY = 200;
 
+// A deeper burst to the blocked port than its request VCs can hold on the
+// way in and the fabric and egress take. A request that the switch accepted
+// for another port must still be delivered within this test's bound, and
+// every other egress must carry requests in each window.
+localparam int BLOCKED_DEEP_FIRST_REQUESTS = 24;
+localparam int BLOCKED_DEEP_SETTLE = 1000;
+localparam int BLOCKED_DEEP_MEASURE = 2000;
+localparam int BLOCKED_DEEP_WINDOW = 500;
+localparam int BLOCKED_DEEP_LATENCY = 2000;
+
 import "DPI-C" function int csw_reg_fence();
 import "DPI-C" function int csw_reg_fence_empty();
 
@@ -523,9 +533,117 @@ class csw_tests_fab extends csw_tests;
     end_checks();
   endtask
 
+  // Requests accepted on rx for a port other than the blocked one and not
+  // delivered within the bound
+  function int stuck_requests(int home, ref bit shown[int]);
+    int stuck = 0;
+    foreach (env.model.by_tag[tag]) begin
+      csw_group g = env.model.by_tag[tag];
+      if (g.done || g.msg.side_cls != CLS_REQ || int'(g.msg.hdr.dst_id) == home) continue;
+      if (g.msg.hdr_cycle < 0 || g.msg.hdr_cycle + BLOCKED_DEEP_LATENCY >= env.cycle) continue;
+      stuck++;
+      if (!shown.exists(tag) && shown.size() < 8) begin
+        shown[tag] = 1'b1;
+        csw_log::error($sformatf("request from port %0d to port %0d accepted in cycle %0d and not delivered %0d cycles later, while port %0d takes no request: tag %0d",
+                                 g.msg.src_port, g.msg.hdr.dst_id, g.msg.hdr_cycle, BLOCKED_DEEP_LATENCY,
+                                 home, tag));
+      end
+    end
+    return stuck;
+  endfunction
+
+  // The blocked-home traffic with 24 first requests a port instead of 8. A
+  // blocked destination may hold up only its own requests and the request
+  // VCs of an ingress whose buffer its requests filled (interface
+  // specification, Performance). 24 single-flit requests are fewer than the
+  // general pool and a request VC's dedicated credits hold, so no ingress is
+  // filled and no request for another port may wait for the blocked one.
+  task test_fab_blocked_deep();
+    int     home = cfg.num_ports - 1;
+    int     late = 0;
+    int     stuck = 0;
+    int     windows;
+    int     empty_windows = 0;
+    longint start_cycle;
+    longint count[][];
+    real    worst = 1.0e9;
+    int     worst_port = -1;
+    int     no_credit[];
+    bit     shown[int];
+    csw_msg watched[$];
+    if (!fabric_present()) return;
+    env.port[home].sink_hold[CLS_REQ] = 1'b1;
+    start_switch();
+    set_sinks(0, 0);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p == home) continue;
+      for (int k = 0; k < BLOCKED_DEEP_FIRST_REQUESTS; k++) env.port[p].send(plain_msg(OP_RD_CUR, home));
+    end
+    start_cycle = env.cycle;
+    while (env.cycle < start_cycle + BLOCKED_DEEP_SETTLE && !env.hung) begin
+      blocked_home_step(home, watched);
+      wait_cycles(1);
+      late += late_others(home, watched);
+      if (env.cycle % 50 == 0) stuck += stuck_requests(home, shown);
+    end
+
+    // Request flits on every tx, and partners left without request credit
+    windows = BLOCKED_DEEP_MEASURE / BLOCKED_DEEP_WINDOW;
+    count = new[cfg.num_ports];
+    no_credit = new[cfg.num_ports];
+    foreach (count[p]) count[p] = new[windows + 1];
+    for (int c = 0; c <= BLOCKED_DEEP_MEASURE; c++) begin
+      if (c % BLOCKED_DEEP_WINDOW == 0) begin
+        for (int p = 0; p < cfg.num_ports; p++) count[p][c / BLOCKED_DEEP_WINDOW] = env.port[p].rcvd_cls_flits[CLS_REQ];
+      end
+      if (c == BLOCKED_DEEP_MEASURE) break;
+      for (int p = 0; p < cfg.num_ports; p++) begin
+        bit any = env.port[p].gen_held > 0;
+        for (int v = 0; v < cfg.vcs_per_class; v++) any |= env.port[p].ded_held[cfg.gvc(CLS_REQ, v)] > 0;
+        if (!any) no_credit[p]++;
+      end
+      blocked_home_step(home, watched);
+      wait_cycles(1);
+      late += late_others(home, watched);
+      if (env.cycle % 50 == 0) stuck += stuck_requests(home, shown);
+    end
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p == home) continue;
+      for (int w = 0; w < windows; w++) begin
+        real rate = real'(count[p][w+1] - count[p][w]) / real'(BLOCKED_DEEP_WINDOW);
+        if (rate < worst) begin
+          worst = rate;
+          worst_port = p;
+        end
+        if (count[p][w+1] == count[p][w]) begin
+          empty_windows++;
+          if (empty_windows <= 8) begin
+            csw_log::error($sformatf("port %0d received no request in cycles %0d to %0d while port %0d takes none",
+                                     p, env.cycle - BLOCKED_DEEP_MEASURE + w * BLOCKED_DEEP_WINDOW,
+                                     env.cycle - BLOCKED_DEEP_MEASURE + (w + 1) * BLOCKED_DEEP_WINDOW, home));
+          end
+        end
+      end
+    end
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p != home && no_credit[p] > 0) begin
+        $display("BLOCKED deep: port %0d rx partner held no request credit in %0d of %0d cycles", p,
+                 no_credit[p], BLOCKED_DEEP_MEASURE);
+      end
+    end
+    $display("PERF blocked home, %0d first requests a port, build %s port %0d: fewest request flits per cycle on another tx over %0d cycles %0.2f (port %0d); %0d windows without a request, %0d request checks past %0d cycles, %0d messages to or from it late",
+             BLOCKED_DEEP_FIRST_REQUESTS, cfg.name, home, BLOCKED_DEEP_WINDOW, worst, worst_port,
+             empty_windows, stuck, BLOCKED_DEEP_LATENCY, late);
+
+    // Lift the hold: every message is delivered exactly once
+    env.port[home].sink_hold[CLS_REQ] = 1'b0;
+    end_checks();
+  endtask
+
   task run_test(string name);
     case (name)
       "fab_blocked_home": test_fab_blocked_home();
+      "fab_blocked_deep": test_fab_blocked_deep();
       "fab_fence_each":  test_fab_fence_each();
       "fab_fence_stuck": test_fab_fence_stuck();
       "fab_all_pairs":   test_fab_all_pairs();
