@@ -43,6 +43,14 @@
 #define CSW_TRK_TIMEOUT_SHIFT           0u
 #define CSW_TRK_TIMEOUT_MASK            0x0000FFFFu
 
+#define CSW_CRD_TIMEOUT                 0x034u
+#define CSW_CRD_TIMEOUT_RESET           0x00001000u
+#define CSW_CRD_TIMEOUT_SHIFT           0u
+#define CSW_CRD_TIMEOUT_MASK            0x0000FFFFu
+
+/* Bit p set while tx port p is stalled for credit */
+#define CSW_CRD_STALLED                 0x038u
+
 /* Message classes, as used by CLASS_WEIGHT */
 #define CSW_CLS_REQ                     0u
 #define CSW_CLS_SNP                     1u
@@ -59,14 +67,15 @@
 #define CSW_ERR_SF_CORR                 6u
 #define CSW_ERR_SF_UNCORR               7u
 #define CSW_ERR_TRK_TIMEOUT             8u
-#define CSW_NUM_ERR_TYPES               9u
+#define CSW_ERR_CRD_STALL               9u
+#define CSW_NUM_ERR_TYPES               10u
 
 /* Error log */
 #define CSW_ERR_STATUS                  0x040u
-#define CSW_ERR_STATUS_MASK             0x000001FFu
+#define CSW_ERR_STATUS_MASK             0x000003FFu
 
 #define CSW_ERR_IRQ_EN                  0x044u
-#define CSW_ERR_IRQ_EN_MASK             0x000001FFu
+#define CSW_ERR_IRQ_EN_MASK             0x000003FFu
 
 #define CSW_ERR_CAP_INFO                0x048u
 #define CSW_ERR_CAP_INFO_TYPE_SHIFT     0u

@@ -13,6 +13,8 @@ int csw_reg_class_weight(void) { return (int)CSW_CLASS_WEIGHT; }
 int csw_reg_age_limit(void) { return (int)CSW_AGE_LIMIT; }
 int csw_reg_head_timeout(void) { return (int)CSW_HEAD_TIMEOUT; }
 int csw_reg_trk_timeout(void) { return (int)CSW_TRK_TIMEOUT; }
+int csw_reg_crd_timeout(void) { return (int)CSW_CRD_TIMEOUT; }
+int csw_reg_crd_stalled(void) { return (int)CSW_CRD_STALLED; }
 int csw_reg_err_status(void) { return (int)CSW_ERR_STATUS; }
 int csw_reg_err_irq_en(void) { return (int)CSW_ERR_IRQ_EN; }
 int csw_reg_err_cap_info(void) { return (int)CSW_ERR_CAP_INFO; }
