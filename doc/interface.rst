@@ -187,7 +187,8 @@ When a link goes down while the switch is running:
   sent on that tx, so the partner never sees payload without its header;
 * it discards each partly received message on that rx;
 * complete messages held in the switch for that port are kept and are sent
-  once the link is up again;
+  once the link is up again (a port whose credits have stalled discards them
+  instead, see `Credit stall`_);
 * credits that the partner held are granted again after the link comes up,
   together with the credits of flits freed meanwhile.
 
@@ -490,7 +491,8 @@ messages of one source, class and destination may leave in either order.
 A domain is *in flight* from the cycle its first message is routed until no
 routed message of it is left in the switch. A message stops counting when its
 tail has been presented on tx, when it is discarded after a head timeout, or
-when its egress discards it because the egress link went down. Each rx port
+when its egress discards it because the egress link went down or its credits
+stalled (see `Credit stall`_). Each rx port
 tracks at most four request domains and four data domains in flight at a
 time.
 
@@ -521,16 +523,19 @@ at once.
 Waiting for a tracker entry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An ordered message whose domain is not in flight, while four other domains
-of its class from its rx port are in flight, waits unrouted at its ingress.
-It waits in a per-port, per-class queue of ordered messages, and while that
-queue is not empty every later ordered message of that class received on
-that port joins it behind, even one whose domain is in flight. Unordered
+An ordered message waits unrouted at its ingress when its domain is not in
+flight while four other domains of its class from its rx port are, or, in a
+build with a filter, when its domain has a caching read that its slice has
+not yet released (see `Messages that visit a slice`_). It waits in a
+per-port, per-class queue of ordered messages, and while that queue is not
+empty every later ordered message of that class received on that port joins
+it behind, even one whose domain is in flight and holds no read. Unordered
 messages and the other classes of the port are never held up by it.
 
 Whenever the head of the queue can be routed by the rules above (its domain
-is in flight, or fewer than four domains of its class are), it is routed,
-with the route table as it is then, and leaves the queue. The queue is
+is in flight and holds no unreleased read, or its domain is not in flight
+and fewer than four domains of its class are), it is routed, with the route
+table as it is then, and leaves the queue. The queue is
 served in order, so messages of one domain stay in order and a message in
 the queue never passes an earlier one of its class. A message waiting in
 this queue is not at the head of a virtual output queue and is not subject
@@ -539,12 +544,15 @@ message joins it only once its tail has arrived.
 
 The queue moves again once a domain of its class has drained. A domain
 drains as its egress sends. Its messages that wait at the head of a virtual
-output queue are discarded by the head timeout, but those already granted
-into the egress wait there for the egress link, so a domain pinned to an
-egress whose partner returns no credit stays in flight until credit comes.
-For example, with four request domains pinned to such an egress, every later
-ordered request of the port waits in the queue, none of them times out, and
-they all move once the partner returns credit.
+output queue are discarded by the head timeout, and those already granted
+into the egress wait there until the partner returns credit or the port's
+credit-stall timeout fires. For example, with four request domains pinned to
+an egress whose partner has stopped returning credit, every later ordered
+request of the port waits in the queue, and none of them times out. Once
+``CRD_TIMEOUT`` ticks have passed without a credit, the port stalls, the
+pinned messages are discarded and answered with error responses, the four
+domains drain, and the waiting requests are routed by the table as it is
+then.
 
 In the pooling build an ordered message also keeps the middle path of its
 domain while earlier messages of the domain are inside the fabric, and
@@ -610,19 +618,21 @@ answer and is never ordered, whatever its ``ordered`` bit says. Its
 ordering fields are carried unchanged.
 
 An ordered ``RD_SHARED`` or ``RD_OWN`` keeps its domain in flight while it is
-held. Until it is released, every later ordered request of that domain waits
-unrouted, as described in `Waiting for a tracker entry`_, and so does every
-later ordered request of the port that arrives while that queue is not
-empty. Its own Lookup is sent only once it leaves the queue. An ordered read
-that waits in the queue sends its Lookup when it leaves the queue.
+held, and until it is released the later ordered requests of its domain wait
+in the queue of `Waiting for a tracker entry`_. An ordered read that waits
+in that queue sends its Lookup only when it leaves the queue. For example,
+with the Lookup queue of slice 0 full, an ordered read of domain 1 to slice
+0 is held, a posted write of domain 1 joins the queue, and an ordered read
+of domain 2 to slice 1 joins behind it, so that read's Lookup waits for the
+first read's release.
 
 Operations to the slices
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each ingress has two kinds of operation output to the port-to-slice network.
 ``coh_op_o`` (``coh_op_t``) with ``coh_op_ready_i`` carries Snoop, Count,
-Evict done and BI response. ``coh_lkp_o[s]`` with ``coh_lkp_ready_i[s]``,
-one for each slice s, carries only the Lookups whose line is in slice s
+Evict done and BI response. ``coh_lkp_o[s]`` (``coh_op_t``) with
+``coh_lkp_ready_i[s]``, one for each slice s, carries only the Lookups whose line is in slice s
 (``addr[1:0]`` equal to s). A verdict input, ``coh_rel_i`` (``coh_rel_t``),
 completes the set. These are internal to the switch, between the ingress and
 the slices, and are given here because the two sides are built apart.
@@ -688,6 +698,37 @@ three cycles after its verdict was presented, so a released single-flit read
 leaves on tx at the earliest six cycles after its verdict, when its path is
 idle.
 
+Filter sweep
+~~~~~~~~~~~~
+
+After a reset, and after every write of 1 to ``SF_CTRL.init``, each slice
+sweeps its filter bank to invalid. A write of 1 to ``SF_CTRL.init`` stops
+every slice from taking operations in the second cycle after the write's
+access phase. An operation that a slice took before that finishes first,
+and so does the write of its filter row, also when the row was waiting for
+its RAM, so no line tracked before the write is valid after the sweep. Each
+slice then writes two sets per cycle, which takes ``SF_ENTRIES / 128``
+cycles (128 cycles at 16K entries, 1,024 at 128K and 4,096 at 512K), and
+starts taking operations again in the cycle after its last set.
+``SF_STATUS.init_done`` reads 0 from the cycle after the write until every
+slice has finished, which is at most ``SF_ENTRIES / 128 + 20`` cycles after
+the write. After a reset the sweep starts when the reset ends and
+``init_done`` reads 0 until it is done.
+
+While a slice sweeps it takes no operation of any kind, and nothing is lost
+or discarded. Lookups, Snoops, Counts, Evict done operations, BI responses
+and Completes wait in their ports and in the operation network, and the
+messages they stand for stay held: a caching read is released, a snoop
+answer forwarded or dropped and a ``CMP`` delivered only after the sweep.
+A port with two Completes waiting for the slice starts no new flit on tx
+until the sweep ends (see ``coherence.rst``, Operations from the ports).
+Operations parked in the slice before the write are retried only after the
+sweep, and a tracker entry that falls due during the sweep is timed out
+after it, so a timeout can come up to the sweep's length late. The tracker
+entries and parked operations themselves are kept by a sweep. Software
+normally writes ``SF_CTRL.init`` only while no caching traffic runs, and
+ends broadcast mode afterwards as ``coherence.rst`` (Broadcast mode) says.
+
 Performance
 -----------
 
@@ -704,6 +745,34 @@ tail. The requirements' targets are at most 6 cycles in the coherent build and 1
 the pooling build, and at least 80% of port bandwidth accepted under uniform
 random traffic with sinks always ready.
 
+The snoop filter's target is one lookup per bank per cycle, sustained on a
+conflict-free stream. A stream of caching reads (``RD_SHARED`` and
+``RD_OWN``) is conflict-free when:
+
+* the reads in flight at any time are to different sets (line address bits
+  ``SET_W + 1`` to 2, ``coherence.rst``), so no two of them share a line;
+* no other transaction on the line of a read in flight is in flight, so the
+  read's own Lookup, snoop, answers and Complete are the only operations on
+  its line;
+* the consecutive Lookups of each slice alternate between the two
+  sub-banks of its bank, that is between even and odd values of line
+  address bit 2.
+
+Sequential lines meet the third condition: the lines n, n+1, n+2 and so on
+are spread over the four slices by address bits 1:0, so each slice sees
+every fourth line and bit 2 alternates. A stream whose Lookups in one slice
+all have the same bit 2 is not conflict-free, since each of its Lookups
+reads and writes one one-port RAM, and it runs at about half a Lookup per
+bank per cycle.
+
+On a conflict-free stream every slice takes one operation in every cycle in
+which an operation for it is waiting at its inputs, outside a sweep. So a
+burst of Lookups offered to a slice at one per cycle or faster is taken at
+one per cycle, and on whole read flows the slice makes one pipeline pass
+per cycle. A caching read takes three passes (its Lookup, the home's snoop
+and its Complete), and each answer to a snoop copy one more, so on whole
+read flows with no sharer a bank carries one read every three cycles.
+
 A blocked home holds up only its own requests. Take an egress port that
 returns no request credit for as long as the test runs, while every other
 sink is always ready. Each other port first sends 8 requests to the blocked
@@ -713,6 +782,18 @@ uniformly over every egress port except its own and the blocked one. From
 port must present at least 0.4 request flits per cycle on tx, averaged over
 any window of 2,000 cycles. Snoops, responses and data meanwhile keep moving
 to every port, the blocked one included, at the rates of the credit pools.
+
+A destination that takes no request may hold up exactly two things: its own
+requests, and the request VCs of an ingress whose shared buffer its requests
+have filled. Such an ingress has spent its general pool and the dedicated
+credits of its request VCs on requests for the blocked destination, so its
+partner can send no further request on rx, to any destination, until the
+blocked destination takes requests again. Nothing that the switch has
+accepted on rx for another destination waits for the blocked one. Every such
+message, of any class and from any port, is delivered as if the blocked
+destination had sent no credit stall, apart from sharing link and buffer
+bandwidth with the traffic that is still moving. The rule holds for any
+number of requests to the blocked destination, and in both fabrics.
 
 Egress arbitration
 ------------------
@@ -768,6 +849,11 @@ Errors
    * - Tracker timeout
      - 8
      - see ``coherence.rst``
+   * - Credit stall on tx
+     - 9
+     - the port stops sending and discards what is queued for it; a
+       discarded request or snoop is answered as after a head timeout (see
+       `Credit stall`_)
 
 An error response generated by the switch has ``src_id`` 62, ``dst_id`` equal
 to the ``src_id`` of the message that caused it, the same ``txn_id``,
@@ -791,6 +877,98 @@ Poisoned data is logged when its header is received with credit and is not
 dropped as malformed or unroutable, whatever happens to the rest of the
 message. A poisoned message cut short by its link going down is therefore
 logged once, though it is never delivered.
+
+Credit stall
+~~~~~~~~~~~~
+
+Each tx port has a credit-stall timer, which finds a link partner that has
+stopped returning credit while its link stays up. The timer counts ticks
+(the 16-cycle tick of the head timeout) and restarts from zero in every cycle
+in which one of these holds:
+
+* the link of the port is down;
+* the partner returns a credit on tx, of any pool, class and VC (one dropped
+  as a credit overflow counts too);
+* a flit is presented on tx;
+* nothing waits at the port's egress for tx: it holds no flit of a message,
+  and no message that the switch generates for the port (error response,
+  snoop copy or filtered response) is queued there;
+* in a filter build, the port's tx is held while the Completes of its
+  departures wait for their slices.
+
+So the timer runs only while the port has something to send and sends
+nothing. Credit is not tracked per class or VC, because only the dedicated
+credits name their VC. A partner that returns credit of some classes only
+(for example a home that takes no request) is a slow partner, not a stalled
+one, and its messages are left to the head timeout.
+
+When ``CRD_TIMEOUT`` is not 0 and a tick arrives while the count is already
+``CRD_TIMEOUT`` or more, the timer fires, so it fires between ``CRD_TIMEOUT``
+and ``CRD_TIMEOUT + 1`` ticks after its last restart. In the cycle after that
+tick the port starts nothing new on tx. If a credit is returned in that
+cycle, or a flit is presented on tx, the timer restarts instead. Otherwise
+the port is *stalled* from the second cycle after the tick. A write of
+``CRD_TIMEOUT`` is used from the next tick, and changes nothing for a port
+that is already stalled.
+
+A stalled port presents nothing on tx and drops every credit the partner
+returns, without an overflow event. It publishes zero credit in every class,
+so an unordered message goes to another valid candidate whenever one has
+credit. Its egress discards messages instead of sending them: those queued
+there when the port stalled, every message granted to the port while it is
+stalled (ordered messages of domains pinned to it, and messages that the
+route table still sends to it), and the messages that the switch generates
+for it. The discards of all stalled ports share one slot every 8 cycles,
+given to the stalled ports in turn, and a slot discards one flit, so a port
+discards at least one flit every ``8 * s`` cycles while ``s`` ports are
+stalled. Messages that wait at a VOQ head for a stalled port keep moving
+into its egress as it discards, and some of them may reach the head timeout
+first (type 2). The source gets the same error response either way.
+
+A discarded message that came through the switch counts as sent: it stops
+counting for its ordering domain, so a domain pinned to the port drains, and
+in a filter build it makes the Complete that a delivered message would. In
+addition:
+
+* it is logged as a credit stall (type 9) with the stalled port, the tx
+  flag, and its header as it was forwarded (so poisoned data has its
+  rewritten header);
+* a request or a snoop is answered with the error response that a head
+  timeout gives it (status 3), which leaves on the port the message arrived
+  on. If that port is stalled too, the response is discarded there without
+  an event;
+* a response or data message is dropped, with its event only.
+
+A generated message is discarded without an event or a response. In a
+filter build a discarded snoop copy is never answered, and its slice treats
+it as an agent that does not answer (``coherence.rst``, Timeouts).
+
+The stall itself is logged once, as a credit-stall event with the port, the
+tx flag and a zero header, and bit p of ``CRD_STALLED`` is set while port p
+is stalled. A stall that discards n messages that came through the switch
+therefore adds n + 1 to ``ERR_COUNT[9]``.
+
+No message is cut on tx by a stall. A message that the switch has started
+on tx holds credit for all its flits, and the timer only runs while nothing
+is presented on tx, so no message is open on tx when the port stalls. A
+multi-flit message that reaches a stalled egress is discarded whole.
+
+A stalled port comes back only through its link. When the partner lowers
+``link_ready_i[p]``, the switch sees the link go down one cycle later, and
+that ends the stall and clears bit p of ``CRD_STALLED``. From then on the
+port behaves as any port whose link is down: messages that reach its egress
+are kept, and once the link is up again the partner grants its allotment and
+they are sent. Credits returned during the stall do not end it, because the
+port cleared its credit counters when it stalled and no longer knows which
+credits the partner believes it holds. Messages discarded during the stall
+are not sent again.
+
+For example, with ``CRD_TIMEOUT`` at 4, port 5 holds ordered requests of
+domain 2 from port 1 and the partner of port 5 stops returning credit. About
+64 cycles after the last flit on tx, port 5 stalls and logs one event. Each
+queued request leaves port 1 as ``DATA_ERR`` with status 3 and is logged,
+the domain drains, and the next ordered request of domain 2 is routed by
+the table. When the partner of port 5 retrains its link, port 5 sends again.
 
 Registers
 ---------
@@ -847,6 +1025,18 @@ read-only registers are ignored without error. The C header
      - RW
      - 0x1000
      - [15:0] tracker timeout in ticks (filter builds)
+   * - 0x034
+     - ``CRD_TIMEOUT``
+     - RW
+     - 0x1000
+     - [15:0] credit-stall timeout of every tx port in ticks; 0 disables
+       (see `Credit stall`_)
+   * - 0x038
+     - ``CRD_STALLED``
+     - RO
+     - 0
+     - bit p set while tx port p is stalled; bits of ports the build does
+       not have read 0
    * - 0x040
      - ``ERR_STATUS``
      - RW1C
@@ -870,7 +1060,7 @@ read-only registers are ignored without error. The C header
      - 0
      - captured header, bits 31:0 at 0x050 up to bits 127:96 at 0x05C
    * - 0x080 + 4t
-     - ``ERR_COUNT[t]``, t = 0 to 8
+     - ``ERR_COUNT[t]``, t = 0 to 9
      - RW
      - 0
      - [15:0] saturating count of type t; any write clears it, and a clear
@@ -948,6 +1138,8 @@ Where requests meet
   A write never moves a domain that is in flight.
 * An error and the clearing write of its status bit or counter: the status
   bit stays set, and the counter clear wins.
+* A credit return on tx and the firing of that port's credit-stall timer:
+  the credit wins, and the timer restarts.
 * A credit return and tx flits: the switch registers its choice of the next
   tx flit, so a credit returned on tx in cycle t is first spent by a flit
   presented in cycle t+2. The pool named by the flit in cycle t+1 follows the
