@@ -41,6 +41,8 @@ class csw_group;
   int        seq;
   bit        may_wait;
   bit        unrouted_drop;
+  // Egress whose credit stall may discard the message, or -1
+  int        stall_port = -1;
 endclass
 
 // One ordering domain (rx port, class, domain, destination)
@@ -112,6 +114,10 @@ class csw_model;
   err_event_t             cap_events[$];
   bit                     cap_cleared;
 
+  // Egress ports whose partner a test has stopped from returning credit,
+  // so that the credit-stall timeout may discard what is routed to them
+  bit [MAX_PORTS-1:0] stall_ports;
+
   // Timeouts are allowed only where a test sets a short head timeout
   bit allow_timeout;
   int head_timeout;
@@ -165,6 +171,7 @@ class csw_model;
     cap_events.delete();
     head_timeout = 16'h1000;
     timeouts = 0;
+    stall_ports = '0;
   endfunction
 
   // Route table
@@ -543,6 +550,18 @@ class csw_model;
     end
     g.alt.push_back(e);
 
+    // A stalled egress discards instead of sending
+    if (stall_ports != '0) begin
+      int port = -1;
+      if (ordered) begin
+        foreach (cands[i]) if (stall_ports[cands[i]]) port = cands[i];
+        if (port < 0 && (maybe_pinned || g.may_wait)) port = first_port(stall_ports);
+      end else begin
+        port = first_port(e.ports & stall_ports);
+      end
+      if (port >= 0) add_stall(g, port);
+    end
+
     // With a short head timeout the message may be discarded instead
     if (allow_timeout) begin
       if (cls == CLS_REQ || cls == CLS_SNP) begin
@@ -553,6 +572,51 @@ class csw_model;
         g.may_vanish = 1'b1;
       end
     end
+  endfunction
+
+  // Credit stall: a request or snoop discarded at the egress is answered as
+  // after a head timeout and logged as a credit stall, and a response or
+  // data message is dropped with its event only
+  function void add_stall(csw_group g, int port);
+    if (g.stall_port >= 0 || g.done) return;
+    g.stall_port = port;
+    if (g.msg.side_cls inside {CLS_REQ, CLS_SNP}) begin
+      csw_expect t = error_response(g.msg, ST_TIMEOUT);
+      t.err_type = CRD_STALL_ERR;
+      add_gen(g, t);
+    end else begin
+      g.may_vanish = 1'b1;
+    end
+  endfunction
+
+  // From now on the partner of the port returns no credit. Every message
+  // that may still leave on it may be discarded instead.
+  function void arm_stall(int port);
+    stall_ports[port] = 1'b1;
+    foreach (by_tag[tag]) begin
+      csw_group  g = by_tag[tag];
+      bit        hit = 1'b0;
+      if (!g.armed || g.done) continue;
+      foreach (g.alt[i]) begin
+        if (g.alt[i].kind != OUT_DELIVER) continue;
+        if (g.alt[i].ordered_route) begin
+          int cands[$];
+          candidates(route_at(int'(g.msg.hdr.dst_id), g.msg.hdr_cycle), cands);
+          foreach (cands[k]) if (cands[k] == port) hit = 1'b1;
+          candidates(route_now(int'(g.msg.hdr.dst_id)), cands);
+          foreach (cands[k]) if (cands[k] == port) hit = 1'b1;
+        end else if (g.alt[i].ports[port]) begin
+          hit = 1'b1;
+        end
+      end
+      if (hit) add_stall(g, port);
+    end
+  endfunction
+
+  // The link of the port went down, which ends its stall. Messages whose
+  // tail arrives later reach the egress after the stall.
+  function void disarm_stall(int port);
+    stall_ports[port] = 1'b0;
   endfunction
 
   function int first_port(bit [MAX_PORTS-1:0] ports);
@@ -604,6 +668,12 @@ class csw_model;
   // Discarded without a trace on tx: by a head timeout, or as unroutable
   // after waiting for a tracker entry
   function void vanish(csw_group g, longint cycle);
+    if (g.stall_port >= 0) begin
+      log_error(CRD_STALL_ERR, g.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, g.msg.hdr, cycle);
+      g.done = 1'b1;
+      close_domain(g, cycle, 1'b1, -1, 1'b0);
+      return;
+    end
     if (g.unrouted_drop) begin
       log_error(ERR_UNROUTABLE, g.msg.src_port, 1'b0, 1'b1, 1'b0, 1'b1, g.msg.hdr, cycle);
     end else begin
@@ -841,13 +911,15 @@ class csw_model;
         timeouts++;
         log_error(ERR_HEAD_TIMEOUT, e.grp.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, e.grp.msg.hdr,
                   cycle, egress);
+      end else if (e.err_type == CRD_STALL_ERR) begin
+        log_error(CRD_STALL_ERR, e.grp.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, e.grp.msg.hdr, cycle);
       end else if (e.late_log) begin
         log_error(ERR_UNROUTABLE, e.grp.msg.src_port, 1'b0, 1'b1, 1'b0, 1'b1, e.grp.msg.hdr,
                   cycle);
       end
       generated++;
       finish(e.grp, cycle, port);
-      close_domain(e.grp, cycle, e.err_type == ERR_HEAD_TIMEOUT, -1, 1'b0);
+      close_domain(e.grp, cycle, e.err_type inside {ERR_HEAD_TIMEOUT, CRD_STALL_ERR}, -1, 1'b0);
       gen_q[port].delete(i);
       return;
     end

@@ -53,6 +53,8 @@ package csw_tb_pkg;
   import "DPI-C" function int csw_reg_age_limit();
   import "DPI-C" function int csw_reg_head_timeout();
   import "DPI-C" function int csw_reg_trk_timeout();
+  import "DPI-C" function int csw_reg_crd_timeout();
+  import "DPI-C" function int csw_reg_crd_stalled();
   import "DPI-C" function int csw_reg_err_status();
   import "DPI-C" function int csw_reg_err_irq_en();
   import "DPI-C" function int csw_reg_err_cap_info();
@@ -73,6 +75,9 @@ package csw_tb_pkg;
   import "DPI-C" function int csw_reg_sf_status();
   import "DPI-C" function int csw_build0_pack(input int ports, input int vcs, input int wide,
                                               input int multistage, input int agents);
+
+  // Error type of a credit stall on tx (interface specification, Errors)
+  localparam int CRD_STALL_ERR = 9;
 
   typedef class csw_env;
 

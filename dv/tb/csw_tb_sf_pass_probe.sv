@@ -2,6 +2,7 @@
 // operation inputs of the core are watched, so a pass that the core starts
 // from its own pending table or timeout work is not seen.
 module csw_tb_sf_pass_probe
+  import csw_pkg::*;
   import csw_tb_pkg::*;
 #(
     parameter int SLICE = 0

@@ -11,6 +11,7 @@ class csw_tests_coh extends csw_test_base;
   // Reads a slice in the whole-flow stream of the filter rate tests, and the
   // cycles cut from each end of it before the rate is taken
   localparam int PERF_STREAM = 900;
+  localparam int PERF_READERS = 2;
   localparam int PERF_WARM = 300;
   localparam int PERF_TAIL = 300;
 
@@ -694,9 +695,9 @@ class csw_tests_coh extends csw_test_base;
     end
     void'($value$plusargs("home_latency=%d", latency));
 
-    // One reader per slice, homes on every other port
+    // Two readers per slice, homes on every other port
     plan_identity_routes();
-    for (int p = NUM_SLICES; p < cfg.num_ports; p++) begin
+    for (int p = PERF_READERS * NUM_SLICES; p < cfg.num_ports; p++) begin
       int ports[$] = '{p};
       csw_coh_home h = new(env, $sformatf("home%0d", p), p, ports);
       h.latency = latency;
@@ -706,7 +707,7 @@ class csw_tests_coh extends csw_test_base;
       home.push_back(h);
       homes_list.push_back(p);
     end
-    for (int p = 0; p < NUM_SLICES; p++) begin
+    for (int p = 0; p < PERF_READERS * NUM_SLICES; p++) begin
       int ports[$] = '{p};
       csw_coh_agent a = new(env, $sformatf("agent%0d", p), p, ports, homes_list);
       a.max_outstanding = 1 << 20;
@@ -725,21 +726,21 @@ class csw_tests_coh extends csw_test_base;
       while (total_arrived() < NUM_SLICES * LOOKUP_BURST && env.cycle < 100000) wait_cycles(1);
       csw_sf_passes::enabled = 1'b0;
       measure_passes(8, 8, 1'b1, lookups, counts);
-      coh_perf_row($sformatf("Filter Lookups per bank per cycle, a burst of %0d Lookups a slice from one port, %s, reads held at their homes",
+      coh_perf_row($sformatf("Filter Lookups per bank per cycle, a burst of %0d Lookups a slice from two ports, %s, reads held at their homes",
                              LOOKUP_BURST, what),
                    $sformatf("%0.2f (%s)", lookups, counts), one_sub ? "none (not conflict-free)" : "1");
       if (!one_sub && lookups < 0.995) begin
         csw_log::error($sformatf("Lookup rate %0.2f per bank per cycle on a conflict-free burst, target 1", lookups));
       end
       foreach (home[h]) home[h].release_all();
-      coh_drain();
+      drain(20000);
     end
 
     // Whole read flows
     stream = one_sub ? sets / 2 : sets;
     if (stream > PERF_STREAM) stream = PERF_STREAM;
     stream_reads(stream, 4, one_sub, homes_list);
-    coh_drain();
+    drain(20000);
     csw_sf_passes::enabled = 1'b0;
     measure_passes(PERF_WARM, PERF_TAIL, 1'b0, rate, counts);
     measure_passes(PERF_WARM, PERF_TAIL, 1'b1, lookups, lookup_counts);
@@ -754,9 +755,11 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
-  // Reads of slice s from agent s, one per set in set order, so consecutive
-  // Lookups of a slice alternate sub-banks (or, with one_sub, stay on the
-  // even sets). The pass probes record from the first of them.
+  // Reads of slice s in set order, so consecutive Lookups of a slice
+  // alternate sub-banks (or, with one_sub, stay on the even sets). One port
+  // offers fewer than one read per cycle while its reads are held for their
+  // slices, so two agents share the reads of each slice, one the even and
+  // one the odd Lookups. The pass probes record from the first of them.
   task stream_reads(int count, int tag, bit one_sub, int homes_list[$]);
     csw_sf_passes::clear();
     csw_sf_passes::enabled = 1'b1;
@@ -764,7 +767,7 @@ class csw_tests_coh extends csw_test_base;
       for (int s = 0; s < NUM_SLICES; s++) begin
         logic [ADDR_W-1:0] addr = line_addr(s, one_sub ? 2 * i : i, tag);
         env.coh.home_map[addr] = homes_list[(i * NUM_SLICES + s) % homes_list.size()];
-        agent[s].request(OP_RD_SHARED, addr);
+        agent[s + NUM_SLICES * (i % PERF_READERS)].request(OP_RD_SHARED, addr);
       end
     end
   endtask
@@ -834,7 +837,7 @@ class csw_tests_coh extends csw_test_base;
   // come back valid, so the I/O reads of the ten lines may copy their snoop
   // to the agent only for lines looked up after the sweep.
   task test_coh_init_buffered();
-    int           delays[$] = '{0, 2, 4, 6, 8, 10, 12, 14, 16, 20};
+    int           delays[$] = '{0, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20};
     int           slice = 1;
     int           sweep_cycles = cfg.sf_entries / 128;
     int           rounds_hit = 0;
@@ -848,8 +851,9 @@ class csw_tests_coh extends csw_test_base;
       bit                before_sweep[logic [ADDR_W-1:0]];
       csw_msg            first;
       longint            probe_at;
-      int                before = 0;
+      int                early = 0;
       int                snoops;
+      string             taken = "";
       if (csw_log::errors != 0) break;
       csw_sf_passes::clear();
       for (int k = 0; k < 10; k++) lines.push_back(line_addr(slice, 2 * k, 30 + r));
@@ -871,10 +875,11 @@ class csw_tests_coh extends csw_test_base;
         if (csw_sf_passes::kind_q[slice][i] != PASS_LOOKUP) continue;
         if (csw_sf_passes::start_q[slice][i] < probe_at + sweep_cycles / 2) begin
           before_sweep[csw_sf_passes::addr_q[slice][i]] = 1'b1;
-          before++;
+          early++;
+          taken = {taken, $sformatf(" %0d", csw_sf_passes::start_q[slice][i] - probe_at)};
         end
       end
-      if (before > 0) rounds_hit++;
+      if (early > 0) rounds_hit++;
 
       // Procedure: the agent held in reset, the sweep done, filter mode.
       // Lines looked up before the write can have no bit for the agent.
@@ -889,11 +894,11 @@ class csw_tests_coh extends csw_test_base;
       snoops = a0.snoops_seen;
       foreach (lines[k]) io[k % io.size()].issue(OP_RD_CUR, lines[k]);
       coh_drain();
-      $display("COH init buffered round %0d: init written %0d cycles after the first read's header, %0d of 10 Lookups taken before the sweep, %0d snoop copies to agent 0",
-               r, delays[r], before, a0.snoops_seen - snoops);
-      if (a0.snoops_seen - snoops > 10 - before) begin
+      $display("COH init buffered round %0d: init written %0d cycles after the first read's header, %0d of 10 Lookups taken before the sweep (cycles from the end of the write:%s), %0d snoop copies to agent 0",
+               r, delays[r], early, taken, a0.snoops_seen - snoops);
+      if (a0.snoops_seen - snoops > 10 - early) begin
         csw_log::error($sformatf("agent 0 got %0d snoop copies, but only %0d of its lines were looked up after the sweep (round %0d)",
-                                 a0.snoops_seen - snoops, 10 - before, r));
+                                 a0.snoops_seen - snoops, 10 - early, r));
       end
     end
     csw_sf_passes::enabled = 1'b0;
@@ -1203,7 +1208,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_regs":                      test_coh_regs();
       "perf_filter_rate":              test_coh_perf_rate();
       "perf_filter_rate_nosharer":     test_coh_perf_rate(1'b0);
-      "perf_filter_onesub":            test_coh_perf_rate(1'b1, 1'b1);
+      "perf_filter_rate_onesub":       test_coh_perf_rate(1'b1, 1'b1);
       "coh_init_buffered":             test_coh_init_buffered();
       "perf_coh_latency":              test_coh_perf_latency();
       "coh_snoop_overtakes_read_data": test_coh_snoop_overtakes_read_data();

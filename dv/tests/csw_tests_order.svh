@@ -159,6 +159,129 @@
     end_checks();
   endtask
 
+  // A link partner that stops returning credit in mid-traffic, with an
+  // ordered request domain and an ordered data domain pinned to its port.
+  // After CRD_TIMEOUT the port stalls: what waits for it is discarded and
+  // answered or logged, the pinned domains drain and take the route table
+  // as it is then. Credits returned while stalled change nothing, and the
+  // port sends again once its link has retrained.
+  task test_order_credit_stall();
+    int          src = 1;
+    int          node = 5;
+    int          stalled = 5;
+    int          other = 6;
+    int          timeout_ticks = 4;
+    int          waited;
+    longint      tx_before;
+    longint      tx_after;
+    logic [31:0] value;
+    csw_msg      m;
+    csw_msg      pinned[$];
+    csw_msg      moved[$];
+    csw_msg      after[$];
+    if (NUM_ERR_TYPES <= CRD_STALL_ERR) begin
+      csw_log::error("this build logs no credit stall (no error type 9)");
+      return;
+    end
+    start_switch();
+    set_sinks(2, 2);
+    apb_write(env.reg_crd_timeout, timeout_ticks);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED before the stall");
+
+    // Background traffic between all ports, the stalled one included
+    for (int d = 0; d < cfg.num_ports; d++) env.gen_dst_ids.push_back(d);
+    env.gen_rate = 20;
+    env.gen_ordered_pct = 20;
+    env.gen_domains = 2;
+    env.gen_poison_pct = 0;
+    env.gen_on = 1'b1;
+    wait_cycles(200);
+
+    // The partner stops returning credit while domains 5 and 3 of port 1
+    // are pinned to its port
+    env.model.arm_stall(stalled);
+    for (int c = 0; c < NUM_CLASSES; c++) env.port[stalled].crd_hold_cls[c] = 1'b1;
+    env.port[stalled].crd_hold_shared = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      env.port[src].send(plain_msg(OP_RD_CUR, 3));
+      m = ordered_msg(OP_WR_POSTED, node, 3, 1 + i % MAX_PAYLOAD_FLITS);
+      env.port[src].send(m);
+      pinned.push_back(m);
+    end
+    wait_cycles(30);
+    apb_write(env.reg_route[node], route_value(other, 0, 0, 0, 4'b0001));
+
+    // The stall, seen in CRD_STALLED and logged once
+    waited = 0;
+    do begin
+      apb_read(env.reg_crd_stalled, value);
+      waited += 4;
+    end while (!value[stalled] && waited < 2000 + 32 * timeout_ticks * TICK_CYCLES);
+    if (!value[stalled]) begin
+      csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after its partner stopped returning credit",
+                               stalled, waited));
+      env.gen_on = 1'b0;
+      return;
+    end
+    if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
+    env.model.log_error(CRD_STALL_ERR, stalled, 1'b1, 1'b1, 1'b0, 1'b1, '0, env.cycle);
+    $display("ORDER credit stall: port %0d stalled about %0d cycles after its partner stopped returning credit",
+             stalled, waited);
+
+    // Credits returned while stalled are dropped: still stalled, nothing on tx
+    tx_before = env.port[stalled].rcvd_flits;
+    for (int c = 0; c < NUM_CLASSES; c++) env.port[stalled].crd_hold_cls[c] = 1'b0;
+    env.port[stalled].crd_hold_shared = 1'b0;
+    wait_cycles(300);
+
+    // The pinned domains drained by discards, so later messages of both
+    // take the entry written meanwhile
+    foreach (pinned[i]) begin
+      if (pinned[i].grp == null || !pinned[i].grp.done) begin
+        csw_log::error($sformatf("pinned tag %0d still in the switch 300 cycles after the stall", pinned[i].tag));
+      end else if (pinned[i].side_cls == CLS_REQ && pinned[i].grp.deliver_port != src) begin
+        csw_log::error($sformatf("pinned request tag %0d left on port %0d, expected its error response on port %0d",
+                                 pinned[i].tag, pinned[i].grp.deliver_port, src));
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      moved.push_back(m);
+      m = ordered_msg(OP_WR_POSTED, node, 3, 2);
+      env.port[src].send(m);
+      moved.push_back(m);
+    end
+    wait_cycles(200);
+    foreach (moved[i]) expect_port(moved[i], other, "pinned domain after the stall discarded its messages");
+    apb_expect(env.reg_crd_stalled, 32'h1 << stalled, 32'hFFFF_FFFF, "CRD_STALLED after credits came back");
+    tx_after = env.port[stalled].rcvd_flits;
+    if (tx_after != tx_before) begin
+      csw_log::error($sformatf("port %0d sent %0d flits while stalled", stalled, tx_after - tx_before));
+    end
+
+    // The partner retrains its link, which ends the stall
+    env.port[stalled].partner_down_left = 12;
+    wait_cycles(3);
+    env.model.disarm_stall(stalled);
+    wait_cycles(40);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the link retrained");
+    apb_write(env.reg_route[node], route_value(stalled, 0, 0, 0, 4'b0001));
+    for (int i = 0; i < 4; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 1);
+      env.port[src].send(m);
+      after.push_back(m);
+    end
+    wait_cycles(500);
+    env.gen_on = 1'b0;
+    drain();
+    foreach (after[i]) expect_port(after[i], stalled, "request to the port after its link retrained");
+    end_checks();
+  endtask
+
   // Every tracker entry of one class held by domains to a home that stopped
   // taking that class. Other traffic of the port keeps moving, and a new
   // domain waits unrouted until an entry frees.
