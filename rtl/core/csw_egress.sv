@@ -5,7 +5,9 @@
 // over the VCs that can send. A flit whose VC queue is empty can go straight
 // from the fabric register to the tx register. A buffered flit is picked a
 // cycle ahead and its RAM read fills a second stage, which generated messages
-// share, so reads run back to back at full rate.
+// share, so reads run back to back at full rate. A port whose partner returns
+// no credit for CRD_TIMEOUT ticks stalls: it then picks as if it had credit,
+// but in the discard slots it is given, and drops every flit it would send.
 `include "csw_assert.svh"
 
 module csw_egress
@@ -23,6 +25,7 @@ module csw_egress
     input logic link_up_next_i,
     // Hold tx while the Completes of this port wait for their slices
     input logic cmp_hold_i,
+    input logic tick_i,
 
     // Fabric
     input  fab_meta_t              fab_meta_i,
@@ -46,6 +49,14 @@ module csw_egress
     output logic             snp_pop_o   [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
+
+    // Credit stall: discard slot, responses for discarded messages out to
+    // their ports and in from the other ports, room for one of them
+    input  logic       stall_slot_i,
+    output stall_rsp_t stall_rsp_o,
+    input  stall_rsp_t stall_rsp_i,
+    output logic       stall_room_o,
+    output logic       stalled_o,
 
     // Reports
     output depart_t  depart_o,
@@ -137,6 +148,10 @@ module csw_egress
       .head_len_o  (head_len)
   );
 
+  // Credit stall state, the timer is further down
+  logic stall_q;
+  logic stall_due_q;
+
   // Downstream credits
   logic pick;
   cls_e sel_cls;
@@ -151,6 +166,7 @@ module csw_egress
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
+  err_evt_t credit_err;
 
   csw_egress_credit #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
@@ -160,6 +176,7 @@ module csw_egress
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .link_up_i    (link_up_i),
+      .stall_i      (stall_q),
       .crd_valid_i  (tx_crd_valid_i),
       .crd_i        (tx_crd_i),
       .spend_i      (spend),
@@ -170,11 +187,14 @@ module csw_egress
       .ded_o        (ded),
       .room_o       (room),
       .egr_credit_o (egr_credit_o),
-      .err_o        (err_o)
+      .err_o        (credit_err)
   );
 
   // Generated messages
   logic [NUM_CLASSES-1:0] gen_offer;
+  logic gen_pending;
+  gen_msg_t stall_msg;
+  logic stall_ready;
   hdr_t gen_hdr[NUM_CLASSES];
   logic [VC_W-1:0] gen_vc[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] gen_take;
@@ -191,6 +211,10 @@ module csw_egress
       .snp_pop_o   (snp_pop_o),
       .rsp_msg_i   (rsp_msg_i),
       .rsp_ready_o (rsp_ready_o),
+      .stall_msg_i (stall_msg),
+      .stall_ready_o(stall_ready),
+      .stall_flush_i(stall_q),
+      .pending_o   (gen_pending),
       .vc_free_i   (idle),
       .ded_i       (ded),
       .room_i      (room),
@@ -248,9 +272,15 @@ module csw_egress
   // A flit picked from the buffer or the generators reaches tx a cycle after
   // the pick, so nothing is picked in the last cycle before the link goes
   // down. A header picked then would leave its queue and never be shown.
+  // A stalled port sends only in its discard slots. In the cycle before a
+  // stall starts nothing is sent, so no flit is on its way to tx when it does.
+  logic send_allow;
+
+  assign send_allow = stall_q ? stall_slot_i : !stall_due_q;
+
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && link_up_next_i && !discard_any && !cmp_hold_i;
+  assign send_ok = link_up_i && link_up_next_i && !discard_any && !cmp_hold_i && send_allow;
 
   csw_prio_arb #(
       .N(NUM_VCS)
@@ -472,7 +502,7 @@ module csw_egress
   // not the link is up, which keeps link_up_i out of the front of the pick.
   // Nothing is picked while the link is down.
   assign pend  = sb_valid_q ? sb_vc_q : '0;
-  assign spend = link_up_i ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
+  assign spend = (link_up_i && !stall_q) ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
 
   // A bypass only happens with the read stage empty, so the data mux is
   // steered by the read stage alone, and the data register also takes fabric
@@ -504,13 +534,14 @@ module csw_egress
   logic [FLIT_W-1:0] tx_data_q;
   side_t tx_side_q;
 
-  // Flits picked before the link went down are not shown on tx
+  // Flits picked before the link went down are not shown on tx, and neither
+  // is any flit of a stalled port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_valid_q <= 1'b0;
       tx_side_q  <= '0;
     end else begin
-      tx_valid_q <= load && link_up_i;
+      tx_valid_q <= load && link_up_i && !stall_q;
       if (load) begin
         tx_side_q <= load_side;
       end
@@ -609,9 +640,126 @@ module csw_egress
   assign depart_o  = depart_q;
   assign buf_crd_o = buf_crd_q;
 
+  // Credit-stall timer. It counts ticks while something waits here and
+  // nothing moves on tx in either direction, and its compare is registered.
+  logic [15:0] crd_timeout_q;
+  logic [15:0] stall_count_q;
+  logic waiting_q;
+  logic stall_restart;
+  logic stall_due_d;
+  logic stall_d;
+
+  assign stall_restart = !link_up_i || tx_crd_valid_i || tx_valid_q || !waiting_q || cmp_hold_i ||
+      stall_q || stall_due_q;
+  assign stall_due_d = tick_i && !stall_restart && crd_timeout_q != '0 &&
+      stall_count_q >= crd_timeout_q;
+
+  // A credit or a tx flit in the cycle after the due tick restarts the
+  // timer instead. The link going down ends a stall.
+  assign stall_d = link_up_i &&
+      (stall_q || (stall_due_q && !tx_crd_valid_i && !tx_valid_q && !sb_valid_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_timeout_q <= CSR_CTRL_RESET.crd_timeout;
+      stall_count_q <= '0;
+      waiting_q <= 1'b0;
+      stall_due_q <= 1'b0;
+      stall_q <= 1'b0;
+    end else begin
+      crd_timeout_q <= csr_i.crd_timeout;
+      waiting_q <= queued != '0 || gen_pending;
+      if (stall_restart) begin
+        stall_count_q <= '0;
+      end else if (tick_i && stall_count_q != '1) begin
+        stall_count_q <= stall_count_q + 1'b1;
+      end
+      stall_due_q <= stall_due_d;
+      stall_q <= stall_d;
+    end
+  end
+
+  assign stalled_o = stall_q;
+
+  // Discards of a stalled port. Each message that came through the fabric
+  // is logged with its header, and a request or snoop gets the error
+  // response of a head timeout on the port it arrived on.
+  logic load_gen;
+  logic load_void_header;
+  err_evt_t stall_err_d, stall_err_q;
+  stall_rsp_t stall_rsp_d, stall_rsp_q;
+
+  assign load_gen = sb_valid_q && sb_gen_q;
+  assign load_void_header = stall_q && load && load_header && !load_gen;
+
+  always_comb begin
+    stall_err_d = '0;
+    stall_err_d.etype = ERR_CRD_STALL;
+    stall_err_d.port = PORT_W'(PORT_ID);
+    if (stall_d && !stall_q) begin
+      stall_err_d.valid = 1'b1;
+    end else if (load_void_header) begin
+      stall_err_d.valid = 1'b1;
+      stall_err_d.hdr = load_hdr;
+    end
+  end
+
+  always_comb begin
+    stall_rsp_d = '0;
+    stall_rsp_d.valid = load_void_header && load_side.cls inside {CLS_REQ, CLS_SNP};
+    stall_rsp_d.port = load_src;
+    stall_rsp_d.hdr.src_id = NODE_SWITCH;
+    stall_rsp_d.hdr.dst_id = load_hdr.src_id;
+    stall_rsp_d.hdr.txn_id = load_hdr.txn_id;
+    stall_rsp_d.hdr.addr = load_hdr.addr;
+    stall_rsp_d.hdr.orig_id = load_hdr.orig_id;
+    stall_rsp_d.hdr.status = ST_TIMEOUT;
+    if (load_side.cls == CLS_SNP) begin
+      stall_rsp_d.cls = CLS_RSP;
+      stall_rsp_d.hdr.opcode = OP_RSP_ERR;
+      stall_rsp_d.hdr.agent_mask = '1;
+    end else if (load_hdr.opcode == OP_CLEAN_EVICT) begin
+      stall_rsp_d.cls = CLS_RSP;
+      stall_rsp_d.hdr.opcode = OP_CMP_ERR;
+    end else begin
+      stall_rsp_d.cls = CLS_DAT;
+      stall_rsp_d.hdr.opcode = OP_DATA_ERR;
+      stall_rsp_d.hdr.len = LEN_W'(line_flits(FLIT_W));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_err_q <= '0;
+      stall_rsp_q <= '0;
+    end else begin
+      stall_err_q <= stall_err_d;
+      stall_rsp_q <= stall_rsp_d;
+    end
+  end
+
+  assign stall_rsp_o = stall_rsp_q;
+
+  // Responses from the other ports for messages that came in here. While
+  // this port is stalled they are flushed, since they would be discarded.
+  assign stall_msg.valid = stall_rsp_i.valid && stall_rsp_i.port == PORT_W'(PORT_ID);
+  assign stall_msg.cls = stall_rsp_i.cls;
+  assign stall_msg.hdr = stall_rsp_i.hdr;
+  assign stall_room_o = stall_ready;
+
+  // Credit overflows cannot happen while the port is stalled or in the cycle
+  // it stalls, so the two reports never meet
+  assign err_o = credit_err.valid ? credit_err : stall_err_q;
+
   // Only the class weights are used here
   logic unused_csr;
   assign unused_csr = ^{csr_i.age_limit, csr_i.head_timeout, csr_i.trk_timeout};
+
+  // Stall checks
+  `CSW_ASSERT(StallStartsIdle, stall_d && !stall_q |-> idle == '1 && !sb_valid_q && !tx_valid_q)
+  `CSW_ASSERT(StallShowsNothing, stall_q |-> !tx_valid_q)
+  `CSW_ASSERT(StallReportsApart, !(credit_err.valid && stall_err_q.valid))
+  `CSW_ASSERT(StallResponseOnlyStalled, stall_rsp_d.valid |-> stall_q)
 
   // Checks
   `CSW_ASSERT_INIT(

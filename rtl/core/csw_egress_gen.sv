@@ -1,8 +1,9 @@
 // Generated-message queues of one egress
 //
-// Error responses from the port's own ingress and, in filter builds, snoop
-// copies and filtered responses from the slices each land in a two-entry
-// queue, so every ready is a register. Per class we offer one queue head
+// Error responses from the port's own ingress, error responses for messages
+// that a stalled port discarded and, in filter builds, snoop copies and
+// filtered responses from the slices each land in a two-entry queue, so
+// every ready is a register. Per class we offer one queue head
 // that fits: a VC of the class with no message open on tx and credit for all
 // its flits. The VC is the lowest free one holding its dedicated credit, else
 // the lowest free one. A snoop-copy queue is a two-slot ring that its slice
@@ -27,6 +28,14 @@ module csw_egress_gen
     output logic             snp_pop_o   [NUM_SLICES],
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
+    input  gen_msg_t stall_msg_i,
+    output logic     stall_ready_o,
+    // Empty the stalled-port response queue, whose responses would only be
+    // discarded
+    input  logic     stall_flush_i,
+
+    // Some queue holds a message
+    output logic pending_o,
 
     // Room on tx
     input logic [    NUM_VCS-1:0]            vc_free_i,
@@ -40,7 +49,8 @@ module csw_egress_gen
     input  logic [NUM_CLASSES-1:0] take_i
 );
 
-  localparam int unsigned NUM_QUEUES = 1 + 2 * NUM_SLICES;
+  localparam int unsigned NUM_QUEUES = 2 + 2 * NUM_SLICES;
+  localparam int unsigned STALL_QUEUE = 1 + 2 * NUM_SLICES;
   localparam int unsigned ENTRY_W = $bits(cls_e) + $bits(hdr_t);
 
   typedef struct packed {
@@ -48,7 +58,8 @@ module csw_egress_gen
     hdr_t hdr;
   } entry_t;
 
-  // Queues, turnaround first, then snoop copies, then slice responses
+  // Queues, turnaround first, then snoop copies, then slice responses, then
+  // the responses for stalled ports
   gen_msg_t source[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] source_ready;
   logic [NUM_QUEUES-1:0] head_valid;
@@ -62,6 +73,10 @@ module csw_egress_gen
     assign source[1+NUM_SLICES+slice] = rsp_msg_i[slice];
     assign rsp_ready_o[slice] = source_ready[1+NUM_SLICES+slice];
   end
+  assign source[STALL_QUEUE] = stall_msg_i;
+  assign stall_ready_o = source_ready[STALL_QUEUE];
+
+  assign pending_o = head_valid != '0;
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
     entry_t entry_in;
@@ -229,6 +244,7 @@ module csw_egress_gen
         pop[queue] |= take_i[cls] && class_gnt[cls][queue];
       end
     end
+    pop[STALL_QUEUE] |= stall_flush_i && head_valid[STALL_QUEUE];
   end
 
   // Checks
@@ -246,5 +262,8 @@ module csw_egress_gen
       `CSW_ASSERT_HELD(SourceHeld, msg.valid && !source_ready[queue], msg)
     end
   end
+
+  // The discard slots are handed out only while this queue has room
+  `CSW_ASSERT(StallPushHasRoom, stall_msg_i.valid |-> stall_ready_o)
 
 endmodule

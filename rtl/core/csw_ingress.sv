@@ -650,7 +650,7 @@ module csw_ingress
   assign rx_flit_o = rx_flit_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout};
+  assign unused_inputs = ^{csr_i.class_weight, csr_i.trk_timeout, csr_i.crd_timeout};
 
   logic unused_signals;
   assign unused_signals = ^{order_busy, ahead_hdr};

@@ -61,7 +61,9 @@ module csw_regs
     input  logic         [           NUM_SLICES-1:0] sf_bi_timeout_i,
     // Middle-element fences of the multistage fabric
     output logic         [           MAX_MIDDLE-1:0] fence_o,
-    input  logic         [           MAX_MIDDLE-1:0] fence_empty_i
+    input  logic         [           MAX_MIDDLE-1:0] fence_empty_i,
+    // Tx ports stalled for credit
+    input  logic         [            NUM_PORTS-1:0] crd_stalled_i
 );
 
   localparam int unsigned DATA_W = 32;
@@ -79,6 +81,7 @@ module csw_regs
   localparam logic [7:0] AGE_LIMIT_RESET = CSR_CTRL_RESET.age_limit;
   localparam logic [15:0] HEAD_TIMEOUT_RESET = CSR_CTRL_RESET.head_timeout;
   localparam logic [15:0] TRK_TIMEOUT_RESET = CSR_CTRL_RESET.trk_timeout;
+  localparam logic [15:0] CRD_TIMEOUT_RESET = CSR_CTRL_RESET.crd_timeout;
 
   // Fence registers and the middle elements they cover
   localparam logic [15:0] REG_FENCE = REG_FENCE_BASE;
@@ -118,6 +121,8 @@ module csw_regs
     SEL_AGE_LIMIT,
     SEL_HEAD_TIMEOUT,
     SEL_TRK_TIMEOUT,
+    SEL_CRD_TIMEOUT,
+    SEL_CRD_STALLED,
     SEL_ERR_STATUS,
     SEL_ERR_IRQ_EN,
     SEL_ERR_CAP_INFO,
@@ -165,6 +170,8 @@ module csw_regs
               REG_AGE_LIMIT[7:0]:    sel = SEL_AGE_LIMIT;
               REG_HEAD_TIMEOUT[7:0]: sel = SEL_HEAD_TIMEOUT;
               REG_TRK_TIMEOUT[7:0]:  sel = SEL_TRK_TIMEOUT;
+              REG_CRD_TIMEOUT[7:0]:  sel = SEL_CRD_TIMEOUT;
+              REG_CRD_STALLED[7:0]:  sel = SEL_CRD_STALLED;
               REG_ERR_STATUS[7:0]:   sel = SEL_ERR_STATUS;
               REG_ERR_IRQ_EN[7:0]:   sel = SEL_ERR_IRQ_EN;
               REG_ERR_CAP_INFO[7:0]: sel = SEL_ERR_CAP_INFO;
@@ -254,6 +261,7 @@ module csw_regs
   logic [7:0] age_limit_q;
   logic [15:0] head_timeout_q;
   logic [15:0] trk_timeout_q;
+  logic [15:0] crd_timeout_q;
   logic [NUM_ERR_TYPES-1:0] irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,6 +270,7 @@ module csw_regs
       age_limit_q    <= AGE_LIMIT_RESET;
       head_timeout_q <= HEAD_TIMEOUT_RESET;
       trk_timeout_q  <= TRK_TIMEOUT_RESET;
+      crd_timeout_q  <= CRD_TIMEOUT_RESET;
       irq_enable_q   <= '0;
     end else if (write) begin
       case (write_sel_q)
@@ -269,6 +278,7 @@ module csw_regs
         SEL_AGE_LIMIT:    age_limit_q <= pwdata_i[7:0];
         SEL_HEAD_TIMEOUT: head_timeout_q <= pwdata_i[15:0];
         SEL_TRK_TIMEOUT:  trk_timeout_q <= pwdata_i[15:0];
+        SEL_CRD_TIMEOUT:  crd_timeout_q <= pwdata_i[15:0];
         SEL_ERR_IRQ_EN:   irq_enable_q <= pwdata_i[NUM_ERR_TYPES-1:0];
         default:          ;
       endcase
@@ -292,6 +302,7 @@ module csw_regs
   assign csr_o.age_limit    = age_limit_q;
   assign csr_o.head_timeout = head_timeout_q;
   assign csr_o.trk_timeout  = trk_timeout_q;
+  assign csr_o.crd_timeout  = crd_timeout_q;
 
   // Route table write
   assign route_we_o    = write && write_sel_q == SEL_ROUTE;
@@ -504,6 +515,8 @@ module csw_regs
       SEL_AGE_LIMIT:    rdata_d = DATA_W'(age_limit_q);
       SEL_HEAD_TIMEOUT: rdata_d = DATA_W'(head_timeout_q);
       SEL_TRK_TIMEOUT:  rdata_d = DATA_W'(trk_timeout_q);
+      SEL_CRD_TIMEOUT:  rdata_d = DATA_W'(crd_timeout_q);
+      SEL_CRD_STALLED:  rdata_d = DATA_W'(crd_stalled_i);
       SEL_ERR_STATUS:   rdata_d = DATA_W'(err_status_i);
       SEL_ERR_IRQ_EN:   rdata_d = DATA_W'(irq_enable_q);
       SEL_ERR_CAP_INFO: rdata_d = cap_info_word;

@@ -202,9 +202,10 @@ package csw_pkg;
     ERR_CRD_OVERFLOW = 4'd5,
     ERR_SF_CORR      = 4'd6,
     ERR_SF_UNCORR    = 4'd7,
-    ERR_TRK_TIMEOUT  = 4'd8
+    ERR_TRK_TIMEOUT  = 4'd8,
+    ERR_CRD_STALL    = 4'd9
   } err_e;
-  localparam int unsigned NUM_ERR_TYPES = 9;
+  localparam int unsigned NUM_ERR_TYPES = 10;
 
   typedef struct packed {
     logic              valid;
@@ -227,6 +228,18 @@ package csw_pkg;
     logic [PORT_W-1:0] egr_port;
     hdr_t              hdr;
   } depart_t;
+
+  // Error response for a message that a stalled tx port discarded, on its
+  // way to the egress of the port the message arrived on
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    cls_e              cls;
+    hdr_t              hdr;
+  } stall_rsp_t;
+
+  // Discard slots of stalled tx ports, one every this many cycles
+  localparam int unsigned STALL_SLOT_CYCLES = 8;
 
   // Coherence operations from the ports to a slice
   typedef enum logic [2:0] {
@@ -261,13 +274,15 @@ package csw_pkg;
     logic [7:0]                  age_limit;
     logic [15:0]                 head_timeout;
     logic [15:0]                 trk_timeout;
+    logic [15:0]                 crd_timeout;
   } csr_ctrl_t;
 
   localparam csr_ctrl_t CSR_CTRL_RESET = '{
       class_weight: {NUM_CLASSES{8'h04}},
       age_limit: 8'h10,
       head_timeout: 16'h1000,
-      trk_timeout: 16'h1000
+      trk_timeout: 16'h1000,
+      crd_timeout: 16'h1000
   };
 
   // Register map, byte offsets
@@ -278,6 +293,8 @@ package csw_pkg;
   localparam logic [15:0] REG_AGE_LIMIT    = 16'h0024;
   localparam logic [15:0] REG_HEAD_TIMEOUT = 16'h0028;
   localparam logic [15:0] REG_TRK_TIMEOUT  = 16'h002C;
+  localparam logic [15:0] REG_CRD_TIMEOUT  = 16'h0034;
+  localparam logic [15:0] REG_CRD_STALLED  = 16'h0038;
   localparam logic [15:0] REG_ERR_STATUS   = 16'h0040;
   localparam logic [15:0] REG_ERR_IRQ_EN   = 16'h0044;
   localparam logic [15:0] REG_ERR_CAP_INFO = 16'h0048;

@@ -117,16 +117,73 @@ module csw_top
   logic [TICK_W-1:0] tick_count_q;
   logic tick_end;
   (* dont_touch = "true" *) logic [TICK_COPIES-1:0] tick_q;
+  (* dont_touch = "true" *) logic [NUM_PORTS-1:0] egress_tick_q;
 
   assign tick_end = tick_count_q == TICK_W'(TICK_CYCLES - 1);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      tick_count_q <= '0;
-      tick_q       <= '0;
+      tick_count_q  <= '0;
+      tick_q        <= '0;
+      egress_tick_q <= '0;
     end else begin
-      tick_count_q <= tick_end ? '0 : tick_count_q + 1'b1;
-      tick_q       <= {TICK_COPIES{tick_end}};
+      tick_count_q  <= tick_end ? '0 : tick_count_q + 1'b1;
+      tick_q        <= {TICK_COPIES{tick_end}};
+      egress_tick_q <= {NUM_PORTS{tick_end}};
+    end
+  end
+
+  // Discard slots of ports stalled for credit. One slot every
+  // STALL_SLOT_CYCLES cycles goes to the stalled ports in turn, and only
+  // while every port has room for the error response it may cause. A
+  // response reaches its port's queue within six cycles of its slot, so the
+  // next slot already sees it in the room flags.
+  localparam int unsigned SLOT_W = $clog2(STALL_SLOT_CYCLES);
+
+  logic [NUM_PORTS-1:0] stalled;
+  logic [NUM_PORTS-1:0] stall_room;
+  logic stall_room_all_q;
+  logic [SLOT_W-1:0] slot_count_q;
+  logic slot_open;
+  logic [NUM_PORTS-1:0] slot_pick;
+  logic [$clog2(NUM_PORTS)-1:0] unused_slot_idx;
+  logic unused_slot_any;
+  logic [NUM_PORTS-1:0] stall_slot_q;
+  stall_rsp_t stall_rsp_out[NUM_PORTS];
+  stall_rsp_t stall_rsp_d, stall_rsp_q;
+
+  assign slot_open = slot_count_q == '0 && stall_room_all_q;
+
+  csw_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_slot_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .req_i   (stalled),
+      .update_i(slot_open),
+      .gnt_o   (slot_pick),
+      .idx_o   (unused_slot_idx),
+      .any_o   (unused_slot_any)
+  );
+
+  always_comb begin
+    stall_rsp_d = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      stall_rsp_d |= stall_rsp_out[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_room_all_q <= 1'b0;
+      slot_count_q <= '0;
+      stall_slot_q <= '0;
+      stall_rsp_q <= '0;
+    end else begin
+      stall_room_all_q <= &stall_room;
+      slot_count_q <= slot_count_q + 1'b1;
+      stall_slot_q <= slot_open ? slot_pick : '0;
+      stall_rsp_q <= stall_rsp_d;
     end
   end
 
@@ -203,7 +260,8 @@ module csw_top
       .sf_uncorr_i        (sf_uncorr),
       .sf_bi_timeout_i    (sf_bi_timeout),
       .fence_o            (fence),
-      .fence_empty_i      (fence_empty)
+      .fence_empty_i      (fence_empty),
+      .crd_stalled_i      (stalled)
   );
 
   csw_route_table u_route_table (
@@ -528,6 +586,7 @@ module csw_top
         .link_up_i     (link_up_egress_q[p]),
         .link_up_next_i(link_up_d[p]),
         .cmp_hold_i    (cmp_hold[p]),
+        .tick_i        (egress_tick_q[p]),
         .fab_meta_i    (out_meta[p]),
         .fab_data_i    (out_data[p]),
         .buf_crd_o     (buf_crd[p]),
@@ -545,6 +604,11 @@ module csw_top
         .snp_pop_o     (snp_pop[p]),
         .rsp_msg_i     (rsp_msg[p]),
         .rsp_ready_o   (rsp_ready[p]),
+        .stall_slot_i  (stall_slot_q[p]),
+        .stall_rsp_o   (stall_rsp_out[p]),
+        .stall_rsp_i   (stall_rsp_q),
+        .stall_room_o  (stall_room[p]),
+        .stalled_o     (stalled[p]),
         .depart_o      (depart[p]),
         .err_o         (err_evt[NUM_PORTS+p]),
         .tx_flit_o     (tx_flit[p])
@@ -561,6 +625,14 @@ module csw_top
 
   `CSW_ASSERT(LinkUpFollowsReady, link_up_q == $past(link_ready_q & partner_ready), clk_i, rst_n)
   `CSW_ASSERT(LinkUpCopiesAgree, link_up_egress_q == link_up_q, clk_i, rst_n)
+  `CSW_ASSERT(OneSlot, $onehot0(stall_slot_q), clk_i, rst_n)
+  `CSW_ASSERT(SlotOnlyStalled, (stall_slot_q & ~$past(stalled)) == '0, clk_i, rst_n)
+
+  logic [NUM_PORTS-1:0] stall_rsp_valid;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stall_rsp_valid
+    assign stall_rsp_valid[p] = stall_rsp_out[p].valid;
+  end
+  `CSW_ASSERT(OneStallResponse, $onehot0(stall_rsp_valid), clk_i, rst_n)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     `CSW_ASSERT(QuietInReset,
