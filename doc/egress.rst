@@ -263,6 +263,54 @@ So every flit that wins is shown on tx. When the partner's level falls in
 cycle t, the last flits are shown in cycle t+1, and the rest of a message
 whose header went out is drained as described above.
 
+Credit stall
+------------
+
+The interface specification (Errors, Credit stall) gives what a stalled
+port does at the pins. Inside the egress we reuse the normal pick for the
+discards, so no new logic sits on the fabric input or in front of the pick.
+
+The timer is a 16-bit tick counter, ``stall_count_q``. It restarts while the
+link is down, when a credit comes back on ``tx_crd_valid_i``, while
+``tx_valid_q`` is high, while ``waiting_q`` is low (no queued flit and no
+generated message, registered), while ``cmp_hold_i`` is high, and while a
+stall is due or on. The compare with ``CRD_TIMEOUT`` (kept in a local
+register) is made on a tick and registered as ``stall_due_q``. In the cycle
+that ``stall_due_q`` is high no flit wins, so nothing is in the read stage or
+the tx register in the next cycle. ``stall_q`` is set at the end of that
+cycle unless a credit came back or a flit was on tx.
+
+While ``stall_q`` is high:
+
+* ``csw_egress_credit`` holds its counters, reservation and ``spare`` at zero
+  as for a down link, drops returns without an overflow report, and loads
+  its ``spare`` and general flags with ones, so that every head and every
+  generated message fits from the second stalled cycle on;
+* a flit may win only in a cycle in which ``stall_slot_i`` is high. The top
+  gives one slot every 8 cycles to the stalled ports in turn;
+* every flit is loaded as usual but ``tx_valid_q`` stays low and nothing is
+  spent. The departure, the buffer credit and the read of the RAM happen as
+  for a sent flit, so ordering counts drain and the allocator keeps granting
+  to the port;
+* a fabric header that is loaded is reported on ``err_o`` as
+  ``ERR_CRD_STALL`` with its header. For a request or a snoop the error
+  response is built here and registered on ``stall_rsp_o`` with the port the
+  message came from. The first stalled cycle's report has a zero header.
+
+The top ORs the ``stall_rsp_o`` of every egress (at most one is valid in a
+cycle, asserted), registers it and sends it to every egress on
+``stall_rsp_i``. The egress of the named port puts it in a two-entry queue
+of ``csw_egress_gen``, beside the turnaround queue, and sends it as any
+generated message. ``stall_room_o`` is that queue's ready. The top gives a
+slot only while every port has room, and the response of a slot reaches its
+queue within six cycles, before the next slot is handed out, so the queue
+never overflows. A stalled port flushes its own queue of these responses,
+because it would only discard them.
+
+The stall ends when ``link_up_i`` falls. The counters are then already
+zero, as for any link drop, and the egress waits for the allotment once the
+link is up again.
+
 Departures
 ----------
 

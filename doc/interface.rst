@@ -832,8 +832,8 @@ and ``CRD_TIMEOUT + 1`` ticks after its last restart. In the cycle after that
 tick the port starts nothing new on tx. If a credit is returned in that
 cycle, or a flit is presented on tx, the timer restarts instead. Otherwise
 the port is *stalled* from the second cycle after the tick. A write of
-``CRD_TIMEOUT`` is used from the next tick, and changes nothing for a port
-that is already stalled.
+``CRD_TIMEOUT`` is used from the second cycle after its access phase, and
+changes nothing for a port that is already stalled.
 
 A stalled port presents nothing on tx and drops every credit the partner
 returns, without an overflow event. It publishes zero credit in every class,

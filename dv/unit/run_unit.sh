@@ -24,6 +24,7 @@ builds=(
   "net32 csw_coh_net_tb dv/unit/coh_net/coh_net.f NUM_PORTS=32,NUM_AGENTS=32"
   "sf16 csw_sf_tb dv/unit/sf/sf.f SLICE=1,FLIT_W=512,SF_ENTRIES=131072,NUM_AGENTS=16"
   "sf8 csw_sf_tb dv/unit/sf/sf.f SLICE=2,FLIT_W=256,SF_ENTRIES=16384,NUM_AGENTS=4"
+  "egr8 csw_egress_tb dv/unit/egress/egress.f NUM_PORTS=8,VCS_PER_CLASS=1,FLIT_W=256,PORT_ID=2"
 )
 
 # Tests: build, test, seed
@@ -47,6 +48,7 @@ tests=(
   "sf16 backpressure 211" "sf16 pending_full 212" "sf16 pipe 213" "sf16 random 214" "sf16 timeout_bound 215" "sf16 flow_rate 216"
   "sf8 sweep 221" "sf8 lookup 222" "sf8 capacity 223" "sf8 pending 224" "sf8 count 225"
   "sf8 evict 226" "sf8 bcast 227" "sf8 ecc 228" "sf8 timeout 229" "sf8 rate 230" "sf8 pending_full 231" "sf8 pipe 232" "sf8 random 233" "sf8 timeout_bound 234" "sf8 flow_rate 235"
+  "egr8 stall 401"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.
@@ -67,7 +69,7 @@ batch_cmd=${UNIT_BATCH:-}
 jobs=${UNIT_JOBS:-2}
 limit=300
 # UNIT names one testbench folder (ingress, alloc, fab, slice, snp_mcast,
-# coh_net or sf) to run alone, and UNIT_BUILDS some of its builds (alloc8)
+# coh_net, sf or egress) to run alone, and UNIT_BUILDS some of its builds (alloc8)
 only=${UNIT:-}
 only_builds=${UNIT_BUILDS:-}
 

@@ -1,0 +1,386 @@
+// Directed unit testbench of csw_egress: the credit-stall timeout
+
+module csw_egress_tb
+  import csw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 8,
+    parameter int unsigned VCS_PER_CLASS = 1,
+    parameter int unsigned FLIT_W = 256,
+    parameter int unsigned PORT_ID = 2
+);
+
+  localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
+  localparam int LINE = LINE_BITS / FLIT_W;
+  localparam int TIMEOUT_TICKS = 2;
+
+  logic clk;
+  logic rst_n;
+  logic link_up;
+  logic link_up_next;
+  logic tick;
+  fab_meta_t fab_meta;
+  logic [FLIT_W-1:0] fab_data;
+  buf_crd_t buf_crd;
+  logic tx_valid;
+  logic [FLIT_W-1:0] tx_data;
+  side_t tx_side;
+  logic tx_crd_valid;
+  crd_t tx_crd;
+  logic [5:0] egr_credit[NUM_PORTS][NUM_CLASSES];
+  csr_ctrl_t csr;
+  gen_msg_t turn_msg;
+  logic turn_ready;
+  gen_msg_t snp_msg[NUM_SLICES];
+  logic [1:0] snp_cancel[NUM_SLICES];
+  logic snp_pop[NUM_SLICES];
+  gen_msg_t rsp_msg[NUM_SLICES];
+  logic rsp_ready[NUM_SLICES];
+  logic stall_slot;
+  stall_rsp_t stall_rsp_out;
+  stall_rsp_t stall_rsp_in;
+  logic stall_room;
+  logic stalled;
+  depart_t depart;
+  err_evt_t err;
+  logic tx_flit;
+
+  csw_egress #(
+      .NUM_PORTS    (NUM_PORTS),
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .FLIT_W       (FLIT_W),
+      .PORT_ID      (PORT_ID)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .link_up_i     (link_up),
+      .link_up_next_i(link_up_next),
+      .cmp_hold_i    (1'b0),
+      .tick_i        (tick),
+      .fab_meta_i    (fab_meta),
+      .fab_data_i    (fab_data),
+      .buf_crd_o     (buf_crd),
+      .tx_valid_o    (tx_valid),
+      .tx_data_o     (tx_data),
+      .tx_side_o     (tx_side),
+      .tx_crd_valid_i(tx_crd_valid),
+      .tx_crd_i      (tx_crd),
+      .egr_credit_o  (egr_credit),
+      .csr_i         (csr),
+      .turn_msg_i    (turn_msg),
+      .turn_ready_o  (turn_ready),
+      .snp_msg_i     (snp_msg),
+      .snp_cancel_i  (snp_cancel),
+      .snp_pop_o     (snp_pop),
+      .rsp_msg_i     (rsp_msg),
+      .rsp_ready_o   (rsp_ready),
+      .stall_slot_i  (stall_slot),
+      .stall_rsp_o   (stall_rsp_out),
+      .stall_rsp_i   (stall_rsp_in),
+      .stall_room_o  (stall_room),
+      .stalled_o     (stalled),
+      .depart_o      (depart),
+      .err_o         (err),
+      .tx_flit_o     (tx_flit)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  string test_name;
+  int seed;
+  int errors;
+  longint cycle;
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // Tick every 16 cycles, and the discard slot every 8 cycles while stalled,
+  // as the top gives them
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always_comb begin
+    tick = cycle % TICK_CYCLES == 0;
+    stall_slot = stalled && cycle % STALL_SLOT_CYCLES == 3;
+  end
+
+  // What leaves
+  hdr_t tx_headers[$];
+  hdr_t departed[$];
+  err_evt_t events[$];
+  stall_rsp_t responses[$];
+  int tx_flits;
+  int buf_credits;
+  int tx_rem;
+  longint last_tx;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tx_valid) begin
+        tx_flits++;
+        last_tx = cycle;
+        if (tx_rem == 0) begin
+          tx_headers.push_back(hdr_t'(tx_data[HDR_W-1:0]));
+          tx_rem = int'(hdr_t'(tx_data[HDR_W-1:0]).len);
+        end else begin
+          tx_rem--;
+        end
+      end
+      if (depart.valid) departed.push_back(depart.hdr);
+      if (err.valid) events.push_back(err);
+      if (stall_rsp_out.valid) responses.push_back(stall_rsp_out);
+      if (buf_crd.valid) buf_credits++;
+    end
+  end
+
+  // Drive helpers, inputs change one unit after the edge
+  task automatic step(int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  function automatic hdr_t make_hdr(opcode_e opcode, int src, int txn, int len);
+    hdr_t hdr;
+    hdr = '0;
+    hdr.opcode = opcode;
+    hdr.dst_id = NODE_W'(40);
+    hdr.src_id = NODE_W'(src);
+    hdr.txn_id = TXN_W'(txn);
+    hdr.addr = ADDR_W'(64'h1000 + txn);
+    hdr.len = LEN_W'(len);
+    hdr.orig_id = NODE_W'(src + 1);
+    return hdr;
+  endfunction
+
+  // One message from the fabric, one flit per cycle
+  task automatic send(hdr_t hdr, int src_port);
+    for (int k = 0; k <= int'(hdr.len); k++) begin
+      fab_meta = '0;
+      fab_meta.valid = 1'b1;
+      fab_meta.src_port = PORT_W'(src_port);
+      fab_meta.dst_port = PORT_W'(PORT_ID);
+      fab_meta.cls = opcode_class(hdr.opcode);
+      fab_meta.vc = '0;
+      fab_meta.head = k == 0;
+      fab_meta.last = k == int'(hdr.len);
+      fab_data = '0;
+      if (k == 0) fab_data[HDR_W-1:0] = hdr;
+      else fab_data = {(FLIT_W / 32) {32'(k)}};
+      step();
+    end
+    fab_meta = '0;
+  endtask
+
+  task automatic give_credit(pool_e pool, cls_e cls, int count);
+    repeat (count) begin
+      tx_crd_valid = 1'b1;
+      tx_crd = '0;
+      tx_crd.pool = pool;
+      tx_crd.cls = cls;
+      step();
+    end
+    tx_crd_valid = 1'b0;
+  endtask
+
+  function automatic bit same_msg(hdr_t a, hdr_t b);
+    return a.opcode == b.opcode && a.src_id == b.src_id && a.txn_id == b.txn_id;
+  endfunction
+
+  // Expected error response for a discarded request or snoop
+  function automatic void check_response(stall_rsp_t rsp, hdr_t msg, int src_port);
+    opcode_e want;
+    cls_e want_cls;
+    int want_len;
+    want = opcode_class(msg.opcode) == CLS_SNP ? OP_RSP_ERR :
+        (msg.opcode == OP_CLEAN_EVICT ? OP_CMP_ERR : OP_DATA_ERR);
+    want_cls = want == OP_DATA_ERR ? CLS_DAT : CLS_RSP;
+    want_len = want == OP_DATA_ERR ? LINE : 0;
+    if (rsp.port != PORT_W'(src_port) || rsp.cls != want_cls || rsp.hdr.opcode != want ||
+        rsp.hdr.dst_id != msg.src_id || rsp.hdr.src_id != NODE_SWITCH ||
+        rsp.hdr.txn_id != msg.txn_id || rsp.hdr.addr != msg.addr ||
+        rsp.hdr.orig_id != msg.orig_id || rsp.hdr.status != ST_TIMEOUT ||
+        int'(rsp.hdr.len) != want_len ||
+        rsp.hdr.agent_mask != (want == OP_RSP_ERR ? '1 : '0)) begin
+      fail($sformatf("response %p for %s from port %0d", rsp, msg.opcode.name(), src_port));
+    end
+  endfunction
+
+  task automatic run_stall();
+    hdr_t waiting[$];
+    int waiting_port[$];
+    int waiting_flits;
+    int tx_before;
+    longint stall_cycle;
+    hdr_t late;
+    int found;
+
+    // Two requests go out on two general credits
+    give_credit(POOL_GEN, CLS_RSP, 4);
+    send(make_hdr(OP_RD_SHARED, 1, 1, 0), 1);
+    send(make_hdr(OP_RD_SHARED, 1, 2, 0), 1);
+    step(10);
+    if (tx_headers.size() != 2) fail($sformatf("%0d messages on tx, expected 2", tx_headers.size()));
+
+    // Two more take the last credits, the rest wait
+    send(make_hdr(OP_RD_OWN, 3, 3, 0), 3);
+    send(make_hdr(OP_CLEAN_EVICT, 4, 4, 0), 4);
+    waiting = '{make_hdr(OP_SNP_INV, 5, 5, 0), make_hdr(OP_WR_POSTED, 6, 6, 2),
+                make_hdr(OP_RSP_I, 7, 7, 0), make_hdr(OP_RD_CUR, 1, 8, 0),
+                make_hdr(OP_RD_SHARED, 0, 9, 0)};
+    waiting_port = '{5, 6, 7, 1, 0};
+    waiting_flits = 0;
+    foreach (waiting[i]) begin
+      send(waiting[i], waiting_port[i]);
+      waiting_flits += 1 + int'(waiting[i].len);
+    end
+    step(10);
+    if (tx_headers.size() != 4) fail($sformatf("%0d messages on tx, expected 4", tx_headers.size()));
+    if (stalled) fail("stalled while credit still came");
+
+    // The timer fires between 2 and 3 ticks after the last tx flit, and
+    // the port is stalled two cycles later
+    while (!stalled && cycle < last_tx + 200) step();
+    stall_cycle = cycle;
+    if (!stalled) fail("no stall");
+    if (stall_cycle - last_tx > (TIMEOUT_TICKS + 1) * TICK_CYCLES + 3)
+      fail($sformatf("stall %0d cycles after the last tx flit", stall_cycle - last_tx));
+    if (stall_cycle - last_tx < TIMEOUT_TICKS * TICK_CYCLES)
+      fail($sformatf("stall only %0d cycles after the last tx flit", stall_cycle - last_tx));
+    step();
+    if (events.size() != 1 || events[0].etype != ERR_CRD_STALL || events[0].hdr != '0 ||
+        events[0].port != PORT_W'(PORT_ID))
+      fail($sformatf("stall event missing or wrong, %0d events", events.size()));
+
+    // A credit while stalled is dropped without a report and ends nothing
+    give_credit(POOL_DED, CLS_REQ, 1);
+    give_credit(POOL_DED, CLS_REQ, 1);
+
+    // Discards at one flit a slot, 8 cycles apart
+    tx_before = tx_headers.size();
+    step(STALL_SLOT_CYCLES * (waiting_flits + 4));
+    if (tx_headers.size() != tx_before) fail("flit on tx while stalled");
+    if (!stalled) fail("stall ended without a link drop");
+    if (departed.size() != 4 + waiting.size())
+      fail($sformatf("%0d departures, expected %0d", departed.size(), 4 + waiting.size()));
+    if (events.size() != 1 + waiting.size())
+      fail($sformatf("%0d events, expected %0d", events.size(), 1 + waiting.size()));
+    foreach (waiting[i]) begin
+      found = 0;
+      foreach (departed[j]) if (same_msg(departed[j], waiting[i])) found++;
+      if (found != 1) fail($sformatf("%s txn %0d departed %0d times", waiting[i].opcode.name(),
+                                     waiting[i].txn_id, found));
+      found = 0;
+      foreach (events[j])
+        if (events[j].etype == ERR_CRD_STALL && events[j].hdr == waiting[i]) found++;
+      if (found != 1) fail($sformatf("%s txn %0d logged %0d times", waiting[i].opcode.name(),
+                                     waiting[i].txn_id, found));
+      found = 0;
+      foreach (responses[j]) begin
+        if (responses[j].hdr.txn_id == waiting[i].txn_id) begin
+          found++;
+          check_response(responses[j], waiting[i], waiting_port[i]);
+        end
+      end
+      if (found != (opcode_class(waiting[i].opcode) inside {CLS_REQ, CLS_SNP} ? 1 : 0))
+        fail($sformatf("%s txn %0d answered %0d times", waiting[i].opcode.name(),
+                       waiting[i].txn_id, found));
+    end
+    if (buf_credits != 4 + waiting_flits)
+      fail($sformatf("%0d buffer credits, expected %0d", buf_credits, 4 + waiting_flits));
+
+    // A message granted to the stalled port is discarded as it arrives
+    late = make_hdr(OP_RD_OWN, 2, 10, 0);
+    send(late, 6);
+    step(4 * STALL_SLOT_CYCLES);
+    if (responses.size() != 4 || responses[3].hdr.txn_id != late.txn_id)
+      fail("message granted while stalled not answered");
+    else check_response(responses[3], late, 6);
+
+    // A link drop ends the stall, and after the allotment the port sends
+    link_up_next = 1'b0;
+    step();
+    link_up = 1'b0;
+    step(3);
+    if (stalled) fail("stall survived the link drop");
+    link_up_next = 1'b1;
+    step();
+    link_up = 1'b1;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      tx_crd_valid = 1'b1;
+      tx_crd = '0;
+      tx_crd.pool = POOL_DED;
+      tx_crd.cls = cls_e'(vc / VCS_PER_CLASS);
+      tx_crd.vc = VC_W'(vc % VCS_PER_CLASS);
+      step();
+    end
+    tx_crd_valid = 1'b0;
+    give_credit(POOL_GEN, CLS_RSP, 8);
+    give_credit(POOL_PROT, CLS_RSP, 8);
+    tx_before = tx_headers.size();
+
+    // A response that another port made for a message from this port
+    stall_rsp_in = '0;
+    stall_rsp_in.valid = 1'b1;
+    stall_rsp_in.port = PORT_W'(PORT_ID);
+    stall_rsp_in.cls = CLS_DAT;
+    stall_rsp_in.hdr = make_hdr(OP_DATA_ERR, 62, 11, LINE);
+    step();
+    stall_rsp_in = '0;
+    send(make_hdr(OP_RD_SHARED, 1, 12, 0), 1);
+    step(20);
+    if (tx_headers.size() != tx_before + 2)
+      fail($sformatf("%0d messages on tx after the link came back, expected 2",
+                     tx_headers.size() - tx_before));
+    if (events.size() != 1 + waiting.size() + 1) fail("events after the stall ended");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "egr8_stall";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    errors = 0;
+    cycle = 0;
+    tx_flits = 0;
+    tx_rem = 0;
+    buf_credits = 0;
+    rst_n = 1'b0;
+    link_up = 1'b0;
+    link_up_next = 1'b0;
+    fab_meta = '0;
+    fab_data = '0;
+    tx_crd_valid = 1'b0;
+    tx_crd = '0;
+    csr = CSR_CTRL_RESET;
+    csr.crd_timeout = 16'(TIMEOUT_TICKS);
+    turn_msg = '0;
+    stall_rsp_in = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      snp_msg[s] = '0;
+      snp_cancel[s] = '0;
+      rsp_msg[s] = '0;
+    end
+    step(3);
+    rst_n = 1'b1;
+    step(2);
+    link_up_next = 1'b1;
+    step();
+    link_up = 1'b1;
+    step(2);
+
+    run_stall();
+
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s", test_name);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("ERROR watchdog");
+    $display("TEST FAILED %s", test_name);
+    $finish;
+  end
+
+endmodule
