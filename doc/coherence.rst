@@ -263,7 +263,11 @@ Operations from the ports
 
 Each slice has three input queues, one for the first group, one for Snoops
 and one for Lookups. A round-robin arbiter per queue takes at most one
-operation per cycle from the ports that offer one for it. Every port offers
+operation per cycle from the ports that offer one for it. The Lookup
+arbiter takes only from the ports whose Lookup is on the other sub-bank
+than the last Lookup it took (line address bit 2), when any port offers
+one, because a Lookup reads and writes its row and a run of Lookups on one
+sub-bank fills its write buffer (see `Filter pipeline`_). Every port offers
 its Lookups on a separate output per slice, beside one output for the other
 kinds, so a port whose Lookup waits for a full Lookup queue can still pass a
 Count, a Snoop or a Lookup to another slice. The order in which operations of
@@ -686,14 +690,22 @@ buffer never overruns and its oldest row never waits past the bound, and
 that the pipeline always drains.
 
 It leaves out SNP entries, broadcast mode, timeouts, LRU order across ways,
-SECDED and the second sub-bank. With two sets, at most one row waits in the
+SECDED, the second sub-bank and the sweep. With two sets, at most one row waits in the
 buffer at a time, because the set of a buffered row and the set of the read
 that keeps it out are both busy. A second waiting row needs four sets in
 flight. A cut with four sets of one line each ran to the end in about 200 s
 and reached no second row either, we believe because two tracker entries
 and two pending entries cannot keep four reads in flight, so it was not
 kept. A buffer with more than one row in use is therefore exercised only in
-the RTL simulations, under their assertions. The model's wait bound is four
+the RTL simulations, under their assertions.
+
+The sweep rule of `Filter pipeline`_ (design review R3-1) is not in the
+model either. A copy with a sweep that waits for stages 2 to 5 but not for
+the buffers found no error, because a single buffered row is always
+written before the pipeline behind it has emptied. The late write needs
+rows that outlast the pipeline, which only a buffer holding several rows
+has, so the rule is checked by the ``sweep_buffered`` unit test of the slice
+core and the ``coh_init_buffered`` top-level test instead. The model's wait bound is four
 cycles, against 16 in the RTL, to keep the counters small.
 
 Results

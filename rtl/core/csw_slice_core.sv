@@ -734,4 +734,19 @@ module csw_slice_core
               set_of(s2_q.hdr.addr) != set_of(s3_q.hdr.addr))
   `CSW_ASSERT(NoReadOfBufferedRow, s2_read |-> !s2_buffered)
 
+  // A read waits for the write buffer at most four cycles in a row
+  logic [2:0] s2_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_held_q <= '0;
+    end else if (s2_stall) begin
+      s2_held_q <= s2_held_q + 1'b1;
+    end else begin
+      s2_held_q <= '0;
+    end
+  end
+
+  `CSW_ASSERT(ReadHeldAtMostFour, s2_held_q <= 3'd4)
+
 endmodule
