@@ -721,7 +721,9 @@ and Completes wait in their ports and in the operation network, and the
 messages they stand for stay held: a caching read is released, a snoop
 answer forwarded or dropped and a ``CMP`` delivered only after the sweep.
 A port with two Completes waiting for the slice starts no new flit on tx
-until the sweep ends (see ``coherence.rst``, Operations from the ports).
+until the sweep ends (see ``coherence.rst``, Operations from the ports),
+and a port whose next operation on ``coh_op_o`` is for a sweeping slice
+holds its later operations on that output, to every slice, behind it.
 Operations parked in the slice before the write are retried only after the
 sweep, and a tracker entry that falls due during the sweep is timed out
 after it, so a timeout can come up to the sweep's length late. The tracker
