@@ -573,8 +573,9 @@ in which one waited at its inputs. A Lookup alone reads and writes its row,
 so a burst of Lookups at one per cycle uses every port cycle of both
 sub-banks, and a row that enters a write buffer then leaves it only in a
 cycle that some read gives up. So the Lookup queue of the operation network
-takes its Lookups on alternate sub-banks whenever the ports offer both.
-On the earlier form of the test, where six ports fed the four slices in
+takes its Lookups on alternate sub-banks whenever the ports offer both. The
+figures above are the same without that turn, because the test's reads of
+each slice come from two ports in set order. On the earlier form of the test, where six ports fed the four slices in
 no set order, a temporary probe of the core (not part of the testbench)
 counted 2 to 8 held cycles a slice in the burst of 120 Lookups before that
 turn, and 0 to 6 with it, since a slice then still saw runs of up to five
