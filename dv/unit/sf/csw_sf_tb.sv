@@ -467,6 +467,55 @@ module csw_sf_tb
     expect_no_errors();
   endtask
 
+  // Timeouts and retries wait for a sweep. A read whose home stays silent
+  // falls due during the sweep, and a second read of its line parks behind
+  // it. Neither the DATA_ERR nor the second release may come before
+  // init_done, and both must come soon after it.
+  task automatic test_sweep_timeout();
+    longint  x = line_of(40, 5);
+    coh_op_t first = make_op(COP_LOOKUP, x, node_of(0), HOME, 81);
+    coh_op_t second = make_op(COP_LOOKUP, x, node_of(1 % NUM_AGENTS), HOME, 82);
+    longint  start;
+    longint  done_at = -1;
+    longint  err_at = -1;
+    longint  second_at = -1;
+    #1 trk_timeout = 16'd1;
+    lkp_q.push_back(first);
+    while (lkp_q.size() != 0) @(posedge clk);
+    lkp_q.push_back(second);
+    while (lkp_q.size() != 0) @(posedge clk);
+    repeat (6) @(posedge clk);
+    #1 sf_init = 1'b1;
+    start = cyc;
+    @(posedge clk);
+    #1 sf_init = 1'b0;
+    while (cyc - start < 4 * SETS && (done_at < 0 || cyc - done_at < 100)) begin
+      @(posedge clk);
+      if (done_at < 0 && sf_init_done) done_at = cyc;
+    end
+    #1 trk_timeout = 16'd0;
+    foreach (obs_gen[i]) begin
+      if (obs_gen[i].hdr.opcode == OP_DATA_ERR && obs_gen[i].hdr.txn_id == 81 && err_at < 0) begin
+        err_at = gen_at[i];
+      end
+    end
+    foreach (obs_rel[i]) begin
+      if (obs_rel[i].port == second.port && obs_rel[i].slot == second.slot) second_at = rel_at[i];
+    end
+    $display("sweep from cycle %0d to %0d, DATA_ERR in cycle %0d, parked read released in cycle %0d",
+             start, done_at, err_at, second_at);
+    if (done_at < 0) fail("sweep did not finish");
+    if (err_at < 0 || err_at < done_at) fail("timeout not handled after the sweep");
+    if (second_at < 0 || second_at < done_at) fail("parked read not retried after the sweep");
+    if (err_at > done_at + 40 || second_at > done_at + 40) fail("timeout or retry late after the sweep");
+    wait_idle();
+    repeat (100) @(posedge clk);
+    obs_rel.delete();
+    obs_gen.delete();
+    obs_mc.delete();
+    obs_err.delete();
+  endtask
+
   // Hits, misses and the LRU victim of a full set
   task automatic test_lookup();
     longint lines[$];
@@ -1329,6 +1378,7 @@ module csw_sf_tb
     case (name)
       "sweep":   test_sweep();
       "sweep_buffered": test_sweep_buffered();
+      "sweep_timeout": test_sweep_timeout();
       "lookup":  test_lookup();
       "capacity": test_capacity();
       "pending": test_pending();
