@@ -263,11 +263,7 @@ Operations from the ports
 
 Each slice has three input queues, one for the first group, one for Snoops
 and one for Lookups. A round-robin arbiter per queue takes at most one
-operation per cycle from the ports that offer one for it. The Lookup
-arbiter takes only from the ports whose Lookup is on the other sub-bank
-than the last Lookup it took (line address bit 2), when any port offers
-one, because a Lookup reads and writes its row and a run of Lookups on one
-sub-bank fills its write buffer (see `Filter pipeline`_). Every port offers
+operation per cycle from the ports that offer one for it. Every port offers
 its Lookups on a separate output per slice, beside one output for the other
 kinds, so a port whose Lookup waits for a full Lookup queue can still pass a
 Count, a Snoop or a Lookup to another slice. The order in which operations of

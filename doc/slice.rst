@@ -572,13 +572,14 @@ In every window of these runs each core took an operation in every cycle
 in which one waited at its inputs. A Lookup alone reads and writes its row,
 so a burst of Lookups at one per cycle uses every port cycle of both
 sub-banks, and a row that enters a write buffer then leaves it only in a
-cycle that some read gives up. So the Lookup queue of the operation network
-takes its Lookups on alternate sub-banks whenever the ports offer both. The
-figures above are the same without that turn, because the test's reads of
-each slice come from two ports in set order. On the earlier form of the test, where six ports fed the four slices in
-no set order, a temporary probe of the core (not part of the testbench)
-counted 2 to 8 held cycles a slice in the burst of 120 Lookups before that
-turn, and 0 to 6 with it, since a slice then still saw runs of up to five
-Lookups on one sub-bank while only one kind was offered. Such a stream is
-not conflict-free at the slice, and four sub-banks a bank would give it the
-port cycles it lacks.
+cycle that some read gives up. The test's reads of each slice come from
+two ports in set order, so consecutive Lookups of a slice alternate
+sub-banks, as the conflict-free stream of ``interface.rst`` (Performance)
+requires. A stream that gives one slice runs of Lookups on one sub-bank
+is not conflict-free and loses cycles to the write buffers (the
+one-sub-bank stream of ``perf_filter_rate_onesub`` runs at 0.50 Lookups per
+bank per cycle). A Lookup arbiter that prefers the sub-bank not taken
+last is not used, because with a round-robin pointer it can starve a
+port whose Lookups stay on one sub-bank while a lower-numbered port on the
+same sub-bank and a port on the other one keep offering. Four sub-banks a
+bank would give such streams the port cycles they lack.

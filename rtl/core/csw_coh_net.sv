@@ -202,38 +202,12 @@ module csw_coh_net
         end
       end
 
-      // Lookups alternate sub-banks where the ports offer both. A Lookup
-      // reads and writes its row, so a run of them on one sub-bank fills
-      // its write buffer and then holds the slice's read stage.
-      logic [NUM_REQ-1:0] pick_req;
-
-      if (g == GRP_LKP) begin : g_lkp_alternate
-        logic last_sub_q;
-        logic [NUM_PORTS-1:0] other_sub;
-
-        for (genvar p = 0; p < NUM_PORTS; p++) begin : g_other
-          assign other_sub[p] = req[p] && op_lkp_i[p][s].hdr.addr[SLICE_W] != last_sub_q;
-        end
-
-        assign pick_req = (other_sub != '0) ? other_sub : req;
-
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            last_sub_q <= 1'b0;
-          end else if (any) begin
-            last_sub_q <= push_op.hdr.addr[SLICE_W];
-          end
-        end
-      end else begin : g_all_req
-        assign pick_req = req;
-      end
-
       csw_rr_arb #(
           .N(NUM_REQ)
       ) u_arb (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
-          .req_i   (pick_req),
+          .req_i   (req),
           .update_i(any),
           .gnt_o   (gnt),
           .idx_o   (unused_idx),
