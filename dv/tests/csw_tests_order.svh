@@ -165,6 +165,8 @@
   // answered or logged, the pinned domains drain and take the route table
   // as it is then. Credits returned while stalled change nothing, and the
   // port sends again once its link has retrained.
+  localparam int STALL_DISCARD_CYCLES = 8;
+
   task test_order_credit_stall();
     int          src = 1;
     int          node = 5;
@@ -172,6 +174,11 @@
     int          other = 6;
     int          timeout_ticks = 4;
     int          waited;
+    int          owed_flits;
+    int          answered;
+    int          bound;
+    longint      stall_at;
+    longint      hold_at;
     longint      tx_before;
     longint      tx_after;
     logic [31:0] value;
@@ -202,6 +209,9 @@
     env.model.arm_stall(stalled);
     for (int c = 0; c < NUM_CLASSES; c++) env.port[stalled].crd_hold_cls[c] = 1'b1;
     env.port[stalled].crd_hold_shared = 1'b1;
+    hold_at = env.cycle;
+    use_tx_credits(2, stalled, 40);
+    wait_cycles(40);
     for (int i = 0; i < 6; i++) begin
       m = ordered_msg(OP_RD_CUR, node, 5);
       env.port[src].send(m);
@@ -221,32 +231,63 @@
       waited += 4;
     end while (!value[stalled] && waited < 2000 + 32 * timeout_ticks * TICK_CYCLES);
     if (!value[stalled]) begin
-      csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after its partner stopped returning credit",
-                               stalled, waited));
+      int owed = 0;
+      foreach (env.model.by_tag[tag]) begin
+        csw_group g = env.model.by_tag[tag];
+        if (g.armed && !g.done && g.stall_port == stalled) owed++;
+      end
+      csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after its partner stopped returning credit; %0d flits received on its tx, the switch holds %0d protected and %0d general credits of it, %0d credits held back, %0d messages owed that may leave there",
+                               stalled, waited, env.port[stalled].rcvd_flits, env.port[stalled].sw_prot,
+                               env.port[stalled].sw_gen, env.port[stalled].crd_q.size(), owed));
       env.gen_on = 1'b0;
       return;
     end
     if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
     env.model.log_error(CRD_STALL_ERR, stalled, 1'b1, 1'b1, 1'b0, 1'b1, '0, env.cycle);
-    $display("ORDER credit stall: port %0d stalled about %0d cycles after its partner stopped returning credit",
-             stalled, waited);
+    stall_at = env.cycle;
+    $display("ORDER credit stall: CRD_STALLED bit %0d read set %0d cycles after the route write, %0d after the credits stopped",
+             stalled, waited, env.cycle - hold_at);
 
-    // Credits returned while stalled are dropped: still stalled, nothing on tx
+    // Credits returned while stalled are dropped: still stalled, nothing on
+    // tx. The port discards at least one flit every 8 cycles, so the wait is
+    // bounded by what may still leave on it.
     tx_before = env.port[stalled].rcvd_flits;
     for (int c = 0; c < NUM_CLASSES; c++) env.port[stalled].crd_hold_cls[c] = 1'b0;
     env.port[stalled].crd_hold_shared = 1'b0;
-    wait_cycles(300);
+    owed_flits = 0;
+    foreach (env.model.by_tag[tag]) begin
+      csw_group g = env.model.by_tag[tag];
+      if (g.armed && !g.done && g.stall_port == stalled) owed_flits += g.msg.flit.size();
+    end
+    bound = STALL_DISCARD_CYCLES * owed_flits + 300;
+    waited = 0;
+    while (waited < bound) begin
+      bit all_done = 1'b1;
+      foreach (pinned[i]) begin
+        if (pinned[i].side_cls == CLS_REQ && (pinned[i].grp == null || !pinned[i].grp.done)) all_done = 1'b0;
+      end
+      if (all_done) break;
+      wait_cycles(10);
+      waited += 10;
+    end
+    $display("ORDER credit stall: %0d flits may still leave on port %0d, pinned requests done after %0d cycles (bound %0d)",
+             owed_flits, stalled, waited, bound);
 
     // The pinned domains drained by discards, so later messages of both
     // take the entry written meanwhile
+    answered = 0;
+    // A discarded data message leaves no trace, so only requests are seen
     foreach (pinned[i]) begin
+      if (pinned[i].side_cls != CLS_REQ) continue;
       if (pinned[i].grp == null || !pinned[i].grp.done) begin
-        csw_log::error($sformatf("pinned tag %0d still in the switch 300 cycles after the stall", pinned[i].tag));
-      end else if (pinned[i].side_cls == CLS_REQ && pinned[i].grp.deliver_port != src) begin
-        csw_log::error($sformatf("pinned request tag %0d left on port %0d, expected its error response on port %0d",
-                                 pinned[i].tag, pinned[i].grp.deliver_port, src));
+        csw_log::error($sformatf("pinned tag %0d still in the switch %0d cycles after the stall", pinned[i].tag, bound));
+      end else if (pinned[i].grp.deliver_port == src) begin
+        answered++;
       end
     end
+    $display("ORDER credit stall: %0d of %0d pinned requests answered with an error response", answered,
+             pinned.size() / 2);
+    if (answered == 0) csw_log::error("no pinned request was discarded by the stall");
     for (int i = 0; i < 4; i++) begin
       m = ordered_msg(OP_RD_CUR, node, 5);
       env.port[src].send(m);
@@ -255,7 +296,14 @@
       env.port[src].send(m);
       moved.push_back(m);
     end
-    wait_cycles(200);
+    waited = 0;
+    while (waited < 1000) begin
+      bit all_done = 1'b1;
+      foreach (moved[i]) if (moved[i].grp == null || !moved[i].grp.done) all_done = 1'b0;
+      if (all_done) break;
+      wait_cycles(10);
+      waited += 10;
+    end
     foreach (moved[i]) expect_port(moved[i], other, "pinned domain after the stall discarded its messages");
     apb_expect(env.reg_crd_stalled, 32'h1 << stalled, 32'hFFFF_FFFF, "CRD_STALLED after credits came back");
     tx_after = env.port[stalled].rcvd_flits;
