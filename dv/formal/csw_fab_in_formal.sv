@@ -85,7 +85,6 @@ module csw_fab_in_formal
 
   // Allocator
   alloc_req_t req[NUM_CLASSES][NUM_OUT];
-  logic [OUT_W-1:0] req_next[NUM_CLASSES][NUM_OUT];
   logic [OUT_W-1:0] crd_out;
   alloc_gnt_t gnt;
   fab_meta_t rd_meta;
@@ -114,7 +113,6 @@ module csw_fab_in_formal
       .crd_o      (crd),
       .crd_out_o  (crd_out),
       .req_o      (req),
-      .req_next_o (req_next),
       .gnt_i      (gnt),
       .rd_meta_o  (rd_meta),
       .rd_data_o  (rd_data),
@@ -140,6 +138,6 @@ module csw_fab_in_formal
   );
 
   logic unused;
-  assign unused = ^{empty, crd_out, req_next[0][0]};
+  assign unused = ^{empty, crd_out};
 
 endmodule

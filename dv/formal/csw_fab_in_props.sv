@@ -12,8 +12,8 @@ module csw_fab_in_props
 #(
     parameter  int unsigned FLIT_W  = 256,
     parameter  int unsigned DEPTH   = EBUF_DEPTH,
-    localparam int unsigned NUM_OUT = 8,
-    localparam int unsigned OUT_W   = 3,
+    parameter  int unsigned NUM_OUT = 8,
+    localparam int unsigned OUT_W   = $clog2(NUM_OUT),
     localparam int unsigned NUM_Q   = NUM_CLASSES * NUM_OUT,
     localparam int unsigned Q_W     = CLS_W + OUT_W,
     localparam int unsigned CNT_W   = $clog2(DEPTH + 1)

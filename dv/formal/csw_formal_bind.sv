@@ -151,8 +151,9 @@ bind csw_snp_mcast csw_snp_mcast_props #(
 );
 
 bind csw_fab_in csw_fab_in_props #(
-    .FLIT_W(FLIT_W),
-    .DEPTH (DEPTH)
+    .FLIT_W (FLIT_W),
+    .DEPTH  (DEPTH),
+    .NUM_OUT(NUM_OUT)
 ) u_fab_in_props (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),

@@ -13,7 +13,7 @@ builds=(
   "alloc16 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=16,VCS_PER_CLASS=2"
   "alloc8 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=8,VCS_PER_CLASS=1"
   "alloc32 csw_alloc_tb dv/unit/alloc/alloc.f NUM_PORTS=32,VCS_PER_CLASS=4"
-  "fab1 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=1,FLIT_W=256,OUT_DEPTH=40,OUT_REQ_KEEP=10,OUT_QUEUE_CAP=12"
+  "fab1 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=1,FLIT_W=256,OUT_DEPTH=40,OUT_REQ_KEEP=10,OUT_QUEUE_CAP=12,NUM_DEST=32"
   "fab2 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=2,FLIT_W=256"
   "fab4 csw_fab_elem_tb dv/unit/fab/fab.f VCS_PER_CLASS=4,FLIT_W=512"
   "fab16 csw_fab_tb dv/unit/fab/fabric.f NUM_PORTS=16,VCS_PER_CLASS=1,FLIT_W=256"

@@ -44,6 +44,7 @@ module csw_fab
   localparam int unsigned NUM_ELEMS = NUM_PORTS / ELEM_PORTS;
   localparam int unsigned NUM_PLANES = ELEM_PORTS / NUM_ELEMS;
   localparam int unsigned PLANE_W = $clog2(NUM_PLANES);
+  localparam int unsigned EGR_W = $clog2(NUM_PORTS);
 
   // Element input buffers. A link's credit comes back 6 cycles after its
   // grant, and a grant charges its whole message, so one link at full rate
@@ -71,29 +72,29 @@ module csw_fab
   fab_meta_t first_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] first_data[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t first_crd[NUM_ELEMS][ELEM_PORTS];
-  logic [TAG_W-1:0] first_crd_out[NUM_ELEMS][ELEM_PORTS];
+  logic [EGR_W-1:0] first_crd_dest[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0][ELEM_PORTS-1:0] first_idle;
 
   fab_meta_t middle_in_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] middle_in_data[NUM_ELEMS][ELEM_PORTS];
   logic [TAG_W-1:0] middle_in_tag[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t middle_in_crd[NUM_ELEMS][ELEM_PORTS];
-  logic [TAG_W-1:0] middle_in_crd_out[NUM_ELEMS][ELEM_PORTS];
+  logic [EGR_W-1:0] middle_in_crd_dest[NUM_ELEMS][ELEM_PORTS];
   fab_meta_t middle_out_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] middle_out_data[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t middle_out_crd[NUM_ELEMS][ELEM_PORTS];
-  logic [TAG_W-1:0] middle_out_crd_out[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] middle_out_crd_dest[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0] middle_empty;
 
   fab_meta_t last_in_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] last_in_data[NUM_ELEMS][ELEM_PORTS];
   logic [TAG_W-1:0] last_in_tag[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t last_in_crd[NUM_ELEMS][ELEM_PORTS];
-  logic [TAG_W-1:0] last_in_crd_out[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] last_in_crd_dest[NUM_ELEMS][ELEM_PORTS];
   fab_meta_t last_out_meta[NUM_ELEMS][ELEM_PORTS];
   logic [FLIT_W-1:0] last_out_data[NUM_ELEMS][ELEM_PORTS];
   buf_crd_t last_out_crd[NUM_ELEMS][ELEM_PORTS];
-  logic [TAG_W-1:0] last_out_crd_out[NUM_ELEMS][ELEM_PORTS];
+  logic [TAG_W-1:0] last_out_crd_dest[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0] last_empty;
 
   // Stage one
@@ -130,7 +131,7 @@ module csw_fab
         .out_meta_o   (first_meta[k]),
         .out_data_o   (first_data[k]),
         .buf_crd_i    (first_crd[k]),
-        .buf_crd_out_i(first_crd_out[k]),
+        .buf_crd_dest_i(first_crd_dest[k]),
         .path_idle_o  (first_idle[k])
     );
   end
@@ -146,7 +147,7 @@ module csw_fab
       assign middle_in_meta[MIDDLE][MIDDLE_IN] = first_meta[k][o];
       assign middle_in_data[MIDDLE][MIDDLE_IN] = first_data[k][o];
       assign first_crd[k][o] = middle_in_crd[MIDDLE][MIDDLE_IN];
-      assign first_crd_out[k][o] = middle_in_crd_out[MIDDLE][MIDDLE_IN];
+      assign first_crd_dest[k][o] = middle_in_crd_dest[MIDDLE][MIDDLE_IN];
     end
   end
 
@@ -170,7 +171,8 @@ module csw_fab
         .OUT_DEPTH     (ELEM_DEPTH),
         .OUT_REQ_KEEP  (ELEM_REQ_KEEP),
         .OUT_QUEUE_CAP (QUEUE_CAP),
-        .OUT_OUTPUT_CAP(OUTPUT_CAP)
+        .OUT_OUTPUT_CAP(OUTPUT_CAP),
+        .NUM_DEST      (NUM_PORTS)
     ) u_elem (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -180,11 +182,11 @@ module csw_fab
         .in_data_i    (middle_in_data[m]),
         .in_tag_i     (middle_in_tag[m]),
         .crd_o        (middle_in_crd[m]),
-        .crd_out_o    (middle_in_crd_out[m]),
+        .crd_dest_o   (middle_in_crd_dest[m]),
         .out_meta_o   (middle_out_meta[m]),
         .out_data_o   (middle_out_data[m]),
         .buf_crd_i    (middle_out_crd[m]),
-        .buf_crd_out_i(middle_out_crd_out[m]),
+        .buf_crd_dest_i(middle_out_crd_dest[m]),
         .empty_o      (middle_empty[m])
     );
   end
@@ -200,7 +202,7 @@ module csw_fab
       assign last_in_meta[LAST][LAST_IN] = middle_out_meta[m][o];
       assign last_in_data[LAST][LAST_IN] = middle_out_data[m][o];
       assign middle_out_crd[m][o] = last_in_crd[LAST][LAST_IN];
-      assign middle_out_crd_out[m][o] = last_in_crd_out[LAST][LAST_IN];
+      assign middle_out_crd_dest[m][o] = last_in_crd_dest[LAST][LAST_IN];
     end
   end
 
@@ -217,7 +219,7 @@ module csw_fab
       assign out_meta_o[j*ELEM_PORTS+q] = last_out_meta[j][q];
       assign out_data_o[j*ELEM_PORTS+q] = last_out_data[j][q];
       assign last_out_crd[j][q] = buf_crd_i[j*ELEM_PORTS+q];
-      assign last_out_crd_out[j][q] = '0;
+      assign last_out_crd_dest[j][q] = '0;
     end
 
     csw_fab_elem #(
@@ -225,7 +227,8 @@ module csw_fab
         .FLIT_W       (FLIT_W),
         .BUF_DEPTH    (ELEM_DEPTH),
         .OUT_DEPTH    (EBUF_DEPTH),
-        .OUT_REQ_KEEP (EBUF_REQ_KEEP)
+        .OUT_REQ_KEEP (EBUF_REQ_KEEP),
+        .NUM_DEST     (ELEM_PORTS)
     ) u_elem (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -235,11 +238,11 @@ module csw_fab
         .in_data_i    (last_in_data[j]),
         .in_tag_i     (last_in_tag[j]),
         .crd_o        (last_in_crd[j]),
-        .crd_out_o    (last_in_crd_out[j]),
+        .crd_dest_o   (last_in_crd_dest[j]),
         .out_meta_o   (last_out_meta[j]),
         .out_data_o   (last_out_data[j]),
         .buf_crd_i    (last_out_crd[j]),
-        .buf_crd_out_i(last_out_crd_out[j]),
+        .buf_crd_dest_i(last_out_crd_dest[j]),
         .empty_o      (last_empty[j])
     );
   end
@@ -280,20 +283,24 @@ module csw_fab
   end
 
 `ifndef SYNTHESIS
-  // Fence as the first stage sees it, a cycle after the register
-  logic [NUM_ELEMS-1:0] fence_q;
+  // Fence as the first stage sees it, a cycle after the register, and the
+  // cycle before. The older copy is a register rather than $past, which the
+  // simulator would share across the loop.
+  logic [NUM_ELEMS-1:0] fence_q, fence_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_q <= '0;
+      fence_prev_q <= '0;
     end else begin
       fence_q <= fence_i[NUM_ELEMS-1:0];
+      fence_prev_q <= fence_q;
     end
   end
 
   for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_fence_check
     // A fenced element that has drained stays empty until the fence clears
-    `CSW_ASSERT(FencedStaysEmpty, fence_q[m] && empty_q[m] && $past(fence_q[m]) |=> empty_q[m])
+    `CSW_ASSERT(FencedStaysEmpty, fence_q[m] && fence_prev_q[m] && empty_q[m] |=> empty_q[m])
   end
 `endif
 

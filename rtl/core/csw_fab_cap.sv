@@ -1,12 +1,12 @@
 // Queue cap of one fabric link, kept by its sender
 //
-// The receiving element input buffer queues by (class, element output), and
-// we count the flits each of those queues holds, from the grants on this link
-// and the credits that name the queue's output. A queue is offered new
-// messages only while it holds fewer than CAP flits and the queues of its
-// output together hold fewer than OUT_CAP, so an output that is blocked or
-// oversubscribed leaves the rest of the buffer to the other outputs. The
-// flags are registered and see a grant two cycles late.
+// The receiving element input buffer queues by (class, destination), and we
+// count the flits each of those queues holds, from the grants on this link
+// and the credits that name the queue. A queue is offered new messages only
+// while it holds fewer than CAP flits and the queues of its destination
+// together hold fewer than OUT_CAP, so a destination that is blocked or
+// oversubscribed leaves the rest of the buffer to the others. The flags are
+// registered and see a grant two cycles late.
 `include "csw_assert.svh"
 
 module csw_fab_cap
@@ -18,8 +18,9 @@ module csw_fab_cap
     parameter  int unsigned CAP     = 12,
     // Flits the queues of one output may hold together
     parameter  int unsigned OUT_CAP = 20,
-    localparam int unsigned NUM_OUT = 8,
-    localparam int unsigned OUT_W   = 3
+    // Destinations the receiving buffer queues by
+    parameter  int unsigned NUM_OUT = 8,
+    localparam int unsigned OUT_W   = $clog2(NUM_OUT)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -28,7 +29,7 @@ module csw_fab_cap
     input  cls_e                                    gnt_cls_i,
     input  logic     [      OUT_W-1:0]              gnt_out_i,
     input  logic     [      LEN_W-1:0]              gnt_len_i,
-    // Flit freed in the receiving buffer, and its queue's output
+    // Flit freed in the receiving buffer, and its queue's destination
     input  buf_crd_t                                crd_i,
     input  logic     [      OUT_W-1:0]              crd_out_i,
     // Queue below its cap

@@ -1,12 +1,13 @@
 // Buffered 8x8 crossbar element of the multistage fabric
 //
-// Each input has its own buffer queued by (class, output), and the
-// element allocator matches whole messages to outputs with the same rules as
-// the flat fabric: class priority, round robin, the age override, and a
-// whole message charged against the downstream buffer at grant. A message
-// arrives with its output in in_tag_i, is granted in its tail's arrival cycle
-// at the earliest, and crosses the crossbar in the next cycle into the output
-// register, so an idle element adds two cycles.
+// Each input has its own buffer queued by (class, egress port), and offers
+// each output, per class, the queues whose downstream queue is open, in
+// round-robin order. The element allocator matches whole messages to outputs
+// with the same rules as the flat fabric: class priority, round robin, the
+// age override, and a whole message charged against the downstream buffer at
+// grant. A message is granted in its tail's arrival cycle at the earliest,
+// and crosses the crossbar in the next cycle into the output register, so an
+// idle element adds two cycles.
 `include "csw_assert.svh"
 
 module csw_fab_elem
@@ -19,13 +20,17 @@ module csw_fab_elem
     parameter int unsigned OUT_DEPTH = EBUF_DEPTH,
     // Shared flits of a buffer behind an output that requests leave free
     parameter int unsigned OUT_REQ_KEEP = 16,
-    // Flits one (class, output) queue of a downstream element buffer may
-    // hold (0 where the outputs feed egress buffers), and the queues of one
-    // output together
+    // Flits one (class, egress port) queue of a downstream element buffer
+    // may hold (0 where the outputs feed egress buffers), and the queues of
+    // one egress port together
     parameter int unsigned OUT_QUEUE_CAP = 0,
     parameter int unsigned OUT_OUTPUT_CAP = 20,
+    // Egress ports the element reaches: 8 for an output element, every port
+    // of the fabric for a middle element
+    parameter int unsigned NUM_DEST = 8,
     localparam int unsigned NUM_PORTS = 8,
-    localparam int unsigned TAG_W = 3
+    localparam int unsigned TAG_W = 3,
+    localparam int unsigned DEST_W = $clog2(NUM_DEST)
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -36,30 +41,46 @@ module csw_fab_elem
     input  logic      [FLIT_W-1:0] in_data_i    [NUM_PORTS],
     input  logic      [ TAG_W-1:0] in_tag_i     [NUM_PORTS],
     output buf_crd_t               crd_o        [NUM_PORTS],
-    output logic      [ TAG_W-1:0] crd_out_o    [NUM_PORTS],
+    output logic      [DEST_W-1:0] crd_dest_o   [NUM_PORTS],
     // Outputs to the downstream stage
     output fab_meta_t              out_meta_o   [NUM_PORTS],
     output logic      [FLIT_W-1:0] out_data_o   [NUM_PORTS],
     input  buf_crd_t               buf_crd_i    [NUM_PORTS],
-    input  logic      [ TAG_W-1:0] buf_crd_out_i[NUM_PORTS],
+    input  logic      [ TAG_W-1:0] buf_crd_dest_i[NUM_PORTS],
     // Holds no flit
     output logic                   empty_o
 );
 
+  // Each output leads to the egress ports of one output element. Input i of a
+  // middle element carries plane i mod L, and output j*L + l carries plane l
+  // to output element j, so input i reaches the ports of output element j
+  // through output j*L + (i mod L) only.
+  localparam int unsigned NUM_PLANES = NUM_PORTS * NUM_PORTS / NUM_DEST;
+  localparam int unsigned CANDS = (NUM_DEST == NUM_PORTS) ? 1 : NUM_PORTS;
+
   // Input buffers
-  alloc_req_t req[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
+  alloc_req_t req[NUM_PORTS][NUM_CLASSES][NUM_DEST];
   alloc_req_t req_open[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
-  logic [TAG_W-1:0] req_next[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
+  logic [DEST_W-1:0] req_dest[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
   alloc_gnt_t gnt[NUM_PORTS];
+  alloc_gnt_t gnt_in[NUM_PORTS];
+  logic [DEST_W-1:0] gnt_dest[NUM_PORTS];
   fab_meta_t rd_meta[NUM_PORTS];
   logic [FLIT_W-1:0] rd_data[NUM_PORTS];
+  logic [DEST_W-1:0] rd_dest[NUM_PORTS];
   logic [TAG_W-1:0] rd_out[NUM_PORTS];
   logic [NUM_PORTS-1:0] in_empty;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    always_comb begin
+      gnt_in[i] = gnt[i];
+      gnt_in[i].port = PORT_W'(gnt_dest[i]);
+    end
+
     csw_fab_in #(
-        .FLIT_W(FLIT_W),
-        .DEPTH (BUF_DEPTH)
+        .FLIT_W (FLIT_W),
+        .DEPTH  (BUF_DEPTH),
+        .NUM_OUT(NUM_DEST)
     ) u_in (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -67,28 +88,36 @@ module csw_fab_elem
         .tick_i     (tick_i),
         .in_meta_i  (in_meta_i[i]),
         .in_data_i  (in_data_i[i]),
-        .in_tag_i   (in_tag_i[i]),
+        .in_tag_i   (DEST_W'(in_meta_i[i].dst_port)),
         .crd_o      (crd_o[i]),
-        .crd_out_o  (crd_out_o[i]),
+        .crd_out_o  (crd_dest_o[i]),
         .req_o      (req[i]),
-        .req_next_o (req_next[i]),
-        .gnt_i      (gnt[i]),
+        .gnt_i      (gnt_in[i]),
         .rd_meta_o  (rd_meta[i]),
         .rd_data_o  (rd_data[i]),
-        .rd_out_o   (rd_out[i]),
+        .rd_out_o   (rd_dest[i]),
         .empty_o    (in_empty[i])
     );
+
+    // Output of the message being read
+    if (CANDS == 1) begin : g_out_direct
+      assign rd_out[i] = TAG_W'(rd_dest[i]);
+    end else begin : g_out_plane
+      assign rd_out[i] = TAG_W'((int'(rd_dest[i]) / NUM_PORTS) * NUM_PLANES + i % NUM_PLANES);
+    end
   end
 
-  // Queue caps of the downstream element buffers. A head is offered only
-  // while its queue there is below the cap.
+  // Queue caps of the downstream element buffers, which queue by (class,
+  // egress port mod 8). A queue is offered only while its queue there, and
+  // the queues of its egress port together, are below their caps.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] queue_open;
+
   if (OUT_QUEUE_CAP != 0) begin : g_cap
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       logic gnt_valid;
       cls_e gnt_cls;
       logic [TAG_W-1:0] gnt_next;
       logic [LEN_W-1:0] gnt_len;
-      logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] queue_open;
 
       always_comb begin
         logic [CLS_W-1:0] cls;
@@ -100,8 +129,8 @@ module csw_fab_elem
           if (gnt[i].valid && gnt[i].port == PORT_W'(o)) begin
             gnt_valid = 1'b1;
             cls |= CLS_W'(gnt[i].cls);
-            gnt_next |= req_next[i][gnt[i].cls][o];
-            gnt_len |= req[i][gnt[i].cls][o].len;
+            gnt_next |= TAG_W'(gnt_dest[i]);
+            gnt_len |= req_open[i][gnt[i].cls][o].len;
           end
         end
         gnt_cls = cls_e'(cls);
@@ -110,7 +139,8 @@ module csw_fab_elem
       csw_fab_cap #(
           .DEPTH  (OUT_DEPTH),
           .CAP    (OUT_QUEUE_CAP),
-          .OUT_CAP(OUT_OUTPUT_CAP)
+          .OUT_CAP(OUT_OUTPUT_CAP),
+          .NUM_OUT(NUM_PORTS)
       ) u_cap (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -119,36 +149,113 @@ module csw_fab_elem
           .gnt_out_i  (gnt_next),
           .gnt_len_i  (gnt_len),
           .crd_i      (buf_crd_i[o]),
-          .crd_out_i  (buf_crd_out_i[o]),
-          .open_o     (queue_open)
+          .crd_out_i  (buf_crd_dest_i[o]),
+          .open_o     (queue_open[o])
       );
-
-      for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-        for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
-          always_comb begin
-            req_open[i][c][o] = req[i][c][o];
-            req_open[i][c][o].valid = req[i][c][o].valid && queue_open[c][req_next[i][c][o]];
-          end
-        end
-      end
     end
   end else begin : g_no_cap
-    assign req_open = req;
+    assign queue_open = '1;
 
-    logic unused_next;
+    logic unused_dest;
     always_comb begin
-      unused_next = 1'b0;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-            unused_next ^= ^req_next[i][c][o];
+      unused_dest = 1'b0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        unused_dest ^= ^buf_crd_dest_i[o];
+      end
+    end
+  end
+
+  // Offer of each (input, class, output): one of the output's queues with
+  // room downstream, round robin from the one after the last grant, aged
+  // heads first
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_offer
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+        if (CANDS == 1) begin : g_direct
+          always_comb begin
+            req_dest[i][c][o] = DEST_W'(o);
+            req_open[i][c][o] = req[i][c][o];
+            req_open[i][c][o].valid = req[i][c][o].valid && queue_open[o][c][o];
+          end
+        end else begin : g_pick
+          localparam int unsigned BASE = (o / NUM_PLANES) * CANDS;
+          localparam bit REACHED = (o % NUM_PLANES) == (i % NUM_PLANES);
+          localparam int unsigned CAND_W = $clog2(CANDS);
+          logic [CANDS-1:0] elig, elig_aged, after, sel;
+          logic [1:0][CANDS-1:0] level_sel;
+          logic [1:0] level_any;
+          logic [CAND_W-1:0] ptr_q;
+
+          always_comb begin
+            for (int unsigned k = 0; k < CANDS; k++) begin
+              elig[k] = REACHED && req[i][c][BASE+k].valid && queue_open[o][c][k];
+              elig_aged[k] = elig[k] && req[i][c][BASE+k].aged;
+              after[k] = CAND_W'(k) > ptr_q;
+            end
+          end
+
+          for (genvar l = 0; l < 2; l++) begin : g_level
+            logic [CANDS-1:0] level_req;
+            logic [2*CANDS-1:0] wide_gnt;
+            logic [CAND_W:0] wide_idx;
+
+            assign level_req = (l == 0) ? elig_aged : elig;
+
+            csw_prio_arb #(
+                .N(2 * CANDS)
+            ) u_pick (
+                .req_i({level_req, level_req & after}),
+                .gnt_o(wide_gnt),
+                .idx_o(wide_idx),
+                .any_o(level_any[l])
+            );
+
+            assign level_sel[l] = wide_gnt[CANDS-1:0] | wide_gnt[2*CANDS-1:CANDS];
+
+            logic unused_idx;
+            assign unused_idx = ^wide_idx;
+          end
+
+          always_comb begin
+            sel = level_any[0] ? level_sel[0] : level_sel[1];
+            req_open[i][c][o] = '0;
+            req_dest[i][c][o] = DEST_W'(BASE);
+            for (int unsigned k = 0; k < CANDS; k++) begin
+              if (sel[k]) begin
+                req_open[i][c][o] = req[i][c][BASE+k];
+                req_dest[i][c][o] = DEST_W'(BASE + k);
+              end
+            end
+            req_open[i][c][o].valid = level_any[1];
+          end
+
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              ptr_q <= '0;
+            end else if (gnt[i].valid && gnt[i].cls == cls_e'(c) && gnt[i].port == PORT_W'(o)) begin
+              ptr_q <= CAND_W'(gnt_dest[i]);
+            end
           end
         end
       end
+    end
+
+    // Destination of the granted queue
+    always_comb begin
+      gnt_dest[i] = '0;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        unused_next ^= ^buf_crd_out_i[o];
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (gnt[i].port == PORT_W'(o) && gnt[i].cls == cls_e'(c)) begin
+            gnt_dest[i] = req_dest[i][c][o];
+          end
+        end
       end
     end
+
+    `CSW_ASSERT(TagMatchesDest,
+                in_meta_i[i].valid && in_meta_i[i].head |-> in_tag_i[i] == (
+                    (CANDS == 1) ? TAG_W'(in_meta_i[i].dst_port) :
+                    TAG_W'((int'(in_meta_i[i].dst_port) / NUM_PORTS) * NUM_PLANES + i % NUM_PLANES)))
   end
 
   // Allocation

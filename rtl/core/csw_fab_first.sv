@@ -42,13 +42,12 @@ module csw_fab_first
     output fab_meta_t                   out_meta_o   [NUM_PATHS],
     output logic       [    FLIT_W-1:0] out_data_o   [NUM_PATHS],
     input  buf_crd_t                    buf_crd_i    [NUM_PATHS],
-    input  logic       [    PATH_W-1:0] buf_crd_out_i[NUM_PATHS],
+    input  logic       [$clog2(NUM_PORTS)-1:0] buf_crd_dest_i[NUM_PATHS],
     // No flit of this element is on its way through the path
     output logic       [ NUM_PATHS-1:0] path_idle_o
 );
 
   localparam int unsigned EGR_W = $clog2(NUM_PORTS);
-  localparam int unsigned NUM_PLANES = NUM_PATHS / NUM_MIDDLE;
   localparam int unsigned OCC_W = $clog2(BUF_DEPTH + 1);
 
   localparam int unsigned NUM_REQ_LEVELS = 2;
@@ -99,26 +98,26 @@ module csw_fab_first
     );
   end
 
-  // Queue caps of the middle-element buffers. Path o reaches plane o div
-  // NUM_MIDDLE, so a message for egress e takes output (e div 8) * NUM_PLANES
-  // + plane of its middle element.
-  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_PATHS-1:0] queue_open;
-  logic [NUM_PATHS-1:0][PATH_W-1:0] out_next;
+  // Queue caps of the middle-element buffers, which queue by (class, egress
+  // port)
+  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] queue_open;
+  logic [NUM_PATHS-1:0][EGR_W-1:0] out_egress;
 
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_cap
     csw_fab_cap #(
         .DEPTH  (BUF_DEPTH),
         .CAP    (QUEUE_CAP),
-        .OUT_CAP(OUTPUT_CAP)
+        .OUT_CAP(OUTPUT_CAP),
+        .NUM_OUT(NUM_PORTS)
     ) u_cap (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .gnt_valid_i(out_granted[o]),
         .gnt_cls_i  (out_cls[o]),
-        .gnt_out_i  (out_next[o]),
+        .gnt_out_i  (out_egress[o]),
         .gnt_len_i  (out_len[o]),
         .crd_i      (buf_crd_i[o]),
-        .crd_out_i  (buf_crd_out_i[o]),
+        .crd_out_i  (buf_crd_dest_i[o]),
         .open_o     (queue_open[o])
     );
   end
@@ -209,7 +208,7 @@ module csw_fab_first
             allowed = path_choice;
           end
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-            allowed[o] &= queue_open[o][c][(e>>3)*NUM_PLANES+o/NUM_MIDDLE];
+            allowed[o] &= queue_open[o][c][e];
           end
           head_paths[i][c][e] = allowed & vc_room & ~out_busy_q;
           head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
@@ -453,8 +452,8 @@ module csw_fab_first
         cls |= out_gnt[o][i] ? pair_cls[i][o] : '0;
         egress |= out_gnt[o][i] ? pick_idx[i][pair_cls[i][o]] : '0;
       end
-      out_cls[o]  = cls_e'(cls);
-      out_next[o] = PATH_W'(int'(egress[EGR_W-1:3]) * NUM_PLANES + o / NUM_MIDDLE);
+      out_cls[o] = cls_e'(cls);
+      out_egress[o] = egress;
     end
   end
 

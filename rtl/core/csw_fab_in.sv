@@ -1,7 +1,7 @@
-// Input buffer of one fabric element input, queued by (class, element output)
+// Input buffer of one fabric element input, queued by (class, egress port)
 //
 // Flits are written to a DEPTH-flit buffer and chained into their message, and a
-// message joins the queue of its (class, output) when its tail arrives. The
+// message joins the queue of its (class, egress port) when its tail arrives. The
 // head of every queue is offered to the element allocator, and so is a whole
 // message in its tail's arrival cycle when its queue is empty, which lets a
 // message cross the element in two cycles. A grant streams the message out
@@ -15,8 +15,10 @@ module csw_fab_in
 #(
     parameter  int unsigned FLIT_W  = 256,
     parameter  int unsigned DEPTH   = EBUF_DEPTH,
-    localparam int unsigned NUM_OUT = 8,
-    localparam int unsigned OUT_W   = 3
+    // Egress ports queued apart: all of them in a middle element, the low
+    // three bits in an output element
+    parameter  int unsigned NUM_OUT = 8,
+    localparam int unsigned OUT_W   = $clog2(NUM_OUT)
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -28,9 +30,8 @@ module csw_fab_in
     input  logic       [ OUT_W-1:0] in_tag_i,
     output buf_crd_t                crd_o,
     output logic       [ OUT_W-1:0] crd_out_o,
-    // Allocator, with the next stage's tag of each head (its egress port mod 8)
+    // Queue heads, and the grant, which names the granted queue in port
     output alloc_req_t              req_o      [NUM_CLASSES][NUM_OUT],
-    output logic       [ OUT_W-1:0] req_next_o [NUM_CLASSES][NUM_OUT],
     input  alloc_gnt_t              gnt_i,
     // Read stream toward the crossbar
     output fab_meta_t               rd_meta_o,
@@ -265,7 +266,6 @@ module csw_fab_in
 
       always_comb begin
         req_o[c][o] = '0;
-        req_next_o[c][o] = from_queue ? head_info_q[Q].dst[OUT_W-1:0] : done_info.dst[OUT_W-1:0];
         if (from_queue) begin
           req_o[c][o].valid = 1'b1;
           req_o[c][o].aged = age_limit_i != '0 && age_q[Q] >= age_limit_i;
@@ -408,7 +408,7 @@ module csw_fab_in
   // The grant's path, the header fields other than length and order, and the
   // granted message's order bit are not needed here
   logic unused_fields;
-  assign unused_fields = ^{gnt_i.path, gnt_i.port[PORT_W-1:OUT_W], in_hdr, gnt_info.ordered};
+  assign unused_fields = ^{gnt_i.path, gnt_i.port, in_hdr, gnt_info.ordered};
 
   // Checks
   `CSW_ASSERT(SlotOnArrival, arrive |-> free_any)

@@ -26,7 +26,7 @@ module csw_fab_first_miter
     input fab_meta_t                   in_meta_i[   NUM_IN],
     input logic       [    FLIT_W-1:0] in_data_i[   NUM_IN],
     input buf_crd_t                    buf_crd_i[NUM_PATHS],
-    input logic       [    PATH_W-1:0] buf_crd_out_i[NUM_PATHS]
+    input logic       [$clog2(NUM_PORTS)-1:0] buf_crd_dest_i[NUM_PATHS]
 );
 
   // Reset in the first cycle. It is a register rather than an assumption,
@@ -79,7 +79,7 @@ module csw_fab_first_miter
       .out_meta_o (gold_meta),
       .out_data_o (gold_data),
       .buf_crd_i    (buf_crd_i),
-      .buf_crd_out_i(buf_crd_out_i),
+      .buf_crd_dest_i(buf_crd_dest_i),
       .path_idle_o  (gold_idle)
   );
 
@@ -99,7 +99,7 @@ module csw_fab_first_miter
       .out_meta_o (gate_meta),
       .out_data_o (gate_data),
       .buf_crd_i    (buf_crd_i),
-      .buf_crd_out_i(buf_crd_out_i),
+      .buf_crd_dest_i(buf_crd_dest_i),
       .path_idle_o  (gate_idle)
   );
 

@@ -13,7 +13,11 @@ module csw_fab_elem_tb
     parameter int unsigned OUT_REQ_KEEP = 16,
     // Flits one (class, output) queue of a downstream buffer may hold, 0 for
     // no cap
-    parameter int unsigned OUT_QUEUE_CAP = 0
+    parameter int unsigned OUT_QUEUE_CAP = 0,
+    // Egress ports the element queues by: 8 as an output element, 16 or 32 as
+    // a middle element, whose input i reaches output element j only through
+    // output j*L + (i mod L)
+    parameter int unsigned NUM_DEST = 8
 );
 
   localparam int N = 8;
@@ -25,6 +29,18 @@ module csw_fab_elem_tb
   localparam int EMPTY_SLACK = 3;
   localparam int IDLE_LIMIT = 64;
   localparam logic [15:0] ID_MARK = 16'hFAB8;
+  localparam int PLANES = 64 / NUM_DEST;
+  localparam int DEST_W = $clog2(NUM_DEST);
+
+  // Queue of a message in the element
+  function automatic int key_of(fmsg_c m);
+    return (NUM_DEST == N) ? m.out : m.dst_port;
+  endfunction
+
+  // Output that queue t of input i leads to
+  function automatic int out_of(int i, int t);
+    return (NUM_DEST == N) ? t : (t / N) * PLANES + i % PLANES;
+  endfunction
 
   typedef logic [FLIT_W-1:0] flit_t;
 
@@ -58,7 +74,7 @@ module csw_fab_elem_tb
   flit_t     in_data [N];
   logic [2:0] in_tag [N];
   buf_crd_t  crd     [N];
-  logic [2:0] crd_out [N];
+  logic [DEST_W-1:0] crd_out [N];
   fab_meta_t out_meta[N];
   flit_t     out_data[N];
   buf_crd_t  buf_crd [N];
@@ -71,7 +87,8 @@ module csw_fab_elem_tb
       .BUF_DEPTH(BUF_DEPTH),
       .OUT_DEPTH(OUT_DEPTH),
       .OUT_REQ_KEEP(OUT_REQ_KEEP),
-      .OUT_QUEUE_CAP(OUT_QUEUE_CAP)
+      .OUT_QUEUE_CAP(OUT_QUEUE_CAP),
+      .NUM_DEST(NUM_DEST)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -81,11 +98,11 @@ module csw_fab_elem_tb
       .in_data_i(in_data),
       .in_tag_i(in_tag),
       .crd_o(crd),
-      .crd_out_o(crd_out),
+      .crd_dest_o(crd_out),
       .out_meta_o(out_meta),
       .out_data_o(out_data),
       .buf_crd_i(buf_crd),
-      .buf_crd_out_i(buf_crd_out),
+      .buf_crd_dest_i(buf_crd_out),
       .empty_o(empty)
   );
 
@@ -207,12 +224,12 @@ module csw_fab_elem_tb
   // there and per (class, output) queue of the element's own buffers
   int     dn_tag     [N][NUM_VCS][$];
   int     dn_queue   [N][NUM_CLASSES][N];
-  int     in_queue   [N][NUM_CLASSES][N];
+  int     in_queue   [N][NUM_CLASSES][NUM_DEST];
   int     cap_since  [N][NUM_CLASSES][N];
   bit     dn_stall   [N];
 
   // Expected order per (input, class, output), and the open message per output
-  fmsg_c  fifo       [N][NUM_CLASSES][N][$];
+  fmsg_c  fifo       [N][NUM_CLASSES][NUM_DEST][$];
   fmsg_c  by_id      [int];
   fmsg_c  out_open   [N];
   fmsg_c  vc_open    [N][NUM_VCS];
@@ -275,11 +292,13 @@ module csw_fab_elem_tb
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int o = 0; o < N; o++) begin
           dn_queue[p][c][o] = 0;
+        end
+        for (int o = 0; o < NUM_DEST; o++) begin
           in_queue[p][c][o] = 0;
           cap_since[p][c][o] = -1;
         end
       end
-      for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < N; o++) fifo[p][c][o].delete();
+      for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < NUM_DEST; o++) fifo[p][c][o].delete();
     end
     by_id.delete();
     held_flits = 0;
@@ -301,12 +320,14 @@ module csw_fab_elem_tb
     endcase
     m.id = msg_count++;
     m.src = i;
+    // A middle element's input reaches only the outputs of its plane
+    if (NUM_DEST != N) o = (o / PLANES) * PLANES + i % PLANES;
     m.out = o;
     m.cls = c;
     m.len = (len >= 0) ? len : ((c == CLS_DAT) ? 1 + urand(MAX_PAYLOAD_FLITS) : 0);
     m.src_port = urand(MAX_PORTS);
     // With a cap the next stage queues by the low port bits, so spread them
-    m.dst_port = (urand(MAX_PORTS / N) * N) + (OUT_QUEUE_CAP != 0 ? urand(N) : o);
+    m.dst_port = (NUM_DEST == N) ? (urand(MAX_PORTS / N) * N + o) : ((o / PLANES) * N + urand(N));
     m.vc = -1;
     m.head_in = -1;
     m.tail_in = -1;
@@ -387,10 +408,10 @@ module csw_fab_elem_tb
       if (k == 0) begin
         in_tag[i] = 3'(m.out);
         m.head_in = cyc;
-        fifo[i][m.cls][m.out].push_back(m);
+        fifo[i][m.cls][key_of(m)].push_back(m);
       end
       in_held[i][m.cls*VCS_PER_CLASS+m.vc]++;
-      in_queue[i][m.cls][m.out]++;
+      in_queue[i][m.cls][key_of(m)]++;
       if (in_total(i) == BUF_DEPTH) cover_hit("input_buffer_full");
       held_flits++;
       m.sent++;
@@ -520,15 +541,18 @@ module csw_fab_elem_tb
           fail($sformatf("message %0d header out in cycle %0d, tail in at %0d: not whole", id, cyc,
                          m.tail_in));
         end
-        if (fifo[m.src][m.cls][m.out].size() == 0 || fifo[m.src][m.cls][m.out][0] != m) begin
-          fail($sformatf("message %0d from input %0d class %0d overtook message %0d to output %0d",
-                         id, m.src, m.cls,
-                         fifo[m.src][m.cls][m.out].size() ? fifo[m.src][m.cls][m.out][0].id : -1, o));
-          for (int k = 0; k < fifo[m.src][m.cls][m.out].size(); k++) begin
-            if (fifo[m.src][m.cls][m.out][k] == m) fifo[m.src][m.cls][m.out].delete(k);
+        begin
+          int t = key_of(m);
+          if (fifo[m.src][m.cls][t].size() == 0 || fifo[m.src][m.cls][t][0] != m) begin
+            fail($sformatf("message %0d from input %0d class %0d overtook message %0d to output %0d",
+                           id, m.src, m.cls,
+                           fifo[m.src][m.cls][t].size() ? fifo[m.src][m.cls][t][0].id : -1, o));
+            for (int k = 0; k < fifo[m.src][m.cls][t].size(); k++) begin
+              if (fifo[m.src][m.cls][t][k] == m) fifo[m.src][m.cls][t].delete(k);
+            end
+          end else begin
+            void'(fifo[m.src][m.cls][t].pop_front());
           end
-        end else begin
-          void'(fifo[m.src][m.cls][m.out].pop_front());
         end
         // Downstream room for the whole message, on the most generous view
         if (dn_res[o][v] + dn_shared[o] < m.len + 1) begin
@@ -626,10 +650,10 @@ module csw_fab_elem_tb
       end
       if (cyc - last_out[o] < IDLE_LIMIT) continue;
       for (int i = 0; i < N; i++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) for (int t = 0; t < NUM_DEST; t++) begin
           fmsg_c m;
-          if (fifo[i][c][o].size() == 0) continue;
-          m = fifo[i][c][o][0];
+          if (out_of(i, t) != o || fifo[i][c][t].size() == 0) continue;
+          m = fifo[i][c][t][0];
           if (m.tail_in < 0 || m.tail_in + ELEM_LATENCY > last_out[o]) continue;
           if (cap_since[o][c][m.dst_port%N] < 0 || cyc - cap_since[o][c][m.dst_port%N] < IDLE_LIMIT) begin
             cover_hit("idle_output_at_cap");
@@ -733,13 +757,15 @@ module csw_fab_elem_tb
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int o = 0; o < N; o++) begin
           dn_queue[p][c][o] = 0;
+        end
+        for (int o = 0; o < NUM_DEST; o++) begin
           in_queue[p][c][o] = 0;
           cap_since[p][c][o] = -1;
         end
       end
       in_shared[p] = shared_size(BUF_DEPTH);
       dn_shared[p] = shared_size(OUT_DEPTH);
-      for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < N; o++) fifo[p][c][o].delete();
+      for (int c = 0; c < NUM_CLASSES; c++) for (int o = 0; o < NUM_DEST; o++) fifo[p][c][o].delete();
     end
     held_flits = 0;
   endfunction
