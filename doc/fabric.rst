@@ -97,29 +97,54 @@ the pooling build. With the keep-back of 10 and shared parts of 24 and 32
 flits it measured 80.3% and 83.6%, and with a keep-back of 16 and 24 shared
 flits 76.1%.
 
+Queues per egress port
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every element input buffer queues its messages by (class, egress port). A
+middle element keeps a queue for every port of the switch (128 queues an
+input at 32 ports, 64 at 16), and an output element one for each of its
+eight ports. A message that waits is then only ever behind messages for its
+own egress port, so an egress port that takes no message of some class holds
+back that class's messages to itself and nothing else. The queues are lists
+through the buffer's message links, so they share the buffer and cost only
+their head, tail, count and age registers.
+
+An element output serves several queues of an input. Output ``j*L + l`` of a
+middle element leads to the eight ports of output element j, and only
+inputs of plane l (inputs ``i`` with ``i mod L = l``) reach it. In every
+cycle each input offers each output one queue per class: the first one in
+round-robin order, starting after the queue last granted there, among the
+queues that hold a whole message and whose queue behind the output is open
+(next section), aged heads first. The pick works on registered counts and
+cap flags and on the message that completes in the cycle, and adds an
+8-way priority pick in front of the allocator's request stage. An output
+element has one queue per (class, output), so it offers that queue
+directly.
+
 Queue caps
 ~~~~~~~~~~
 
 The reserves and the keep-back separate the classes, but within the shared
-part one element output could still take everything. Requests for an egress
-port that accepts none would fill the request share of every link into its
-output element, and behind them the request share of every middle-element
-buffer whose queue leads there, so requests to every other home would stop
-too. We therefore cap what one queue of an element buffer may hold. The
-sender on each link (a stage-one path or a middle-element output) counts the
-flits of every (class, element output) queue of the buffer behind the link.
-It adds a whole message at grant and takes one flit off for every credit,
-which names the output of the flit's queue (``crd_out_o``). A message is
-offered only while its queue holds fewer than ``QUEUE_CAP`` flits and the
-queues of its element output hold fewer than ``OUTPUT_CAP`` flits together.
-The flags are registered and see a grant two cycles late, so one more message
-can follow, and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
+part one queue could still take everything. Requests for an egress port that
+accepts none would fill the request share of every link into its output
+element and of every middle-element buffer that sends to it, and requests to
+every other port would then find no room. We therefore cap what one queue
+of an element buffer may hold. The sender on each link (a stage-one path or
+a middle-element output) counts the flits of every (class, egress port)
+queue of the buffer behind the link. It adds a whole message at grant and
+takes one flit off for every credit, which names the egress port of the
+flit's queue (``crd_dest_o``, the whole port number from a middle element
+and its low three bits from an output element). A message is offered only
+while its queue holds fewer than ``QUEUE_CAP`` flits and the queues of its
+egress port hold fewer than ``OUTPUT_CAP`` flits together. The flags are
+registered and see a grant two cycles late, so one more message can follow,
+and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
 
 ===============  =====  ==================================================
 Parameter        Reset  Meaning
 ===============  =====  ==================================================
-``QUEUE_CAP``    12     flits of one (class, element output) queue
-``OUTPUT_CAP``   20     flits of all queues of one element output
+``QUEUE_CAP``    12     flits of one (class, egress port) queue
+``OUTPUT_CAP``   20     flits of all queues of one egress port
 ===============  =====  ==================================================
 
 Both are parameters of ``csw_fab`` and apply to the middle-element buffers
@@ -131,21 +156,41 @@ The values were sized as follows. A queue that streams at the full link rate
 needs the 10 flits of the credit loop above, so a cap of 12 costs a single
 stream nothing. A blocked request queue then holds at most 13 flits, its
 reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
-(one VC per class) to the requests of the other outputs, a full credit loop.
-The output cap matters for a port that all classes oversubscribe: four
+(one VC per class) to the requests for the other ports, a full credit loop.
+The port cap matters for a port that all classes oversubscribe: four
 queues of 12 flits for one egress port would fill a 40-flit buffer and hold
-up the other classes' traffic to the other ports of that output element, so
-the queues of one output share 20 flits and the other outputs keep at least
-20. ``make dv-perf`` measured the saturation figures of the section
-Measured figures with these values.
+up the other ports' traffic on that link, so the queues of one port share 20
+flits and the others keep at least 20.
 
-The cap does not make an egress port that accepts no requests invisible to
-the other ports of its output element. A middle-element queue is first in,
-first out per (class, middle output), and every egress port of one output
-element shares that queue on a plane. Once a blocked request is at the head
-of such a queue and its own queue in the output element is at the cap, the
-requests behind it for the other seven ports of that output element wait as
-well. Requests to every port of the other output elements keep moving.
+Why not admission at the egress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Up to the previous release the elements queued by (class, element output),
+and every egress port of one output element shared a middle element's queue
+on a plane. A request for a port that accepted none, once at the head of
+that queue, held back the requests behind it for the other seven ports of
+the output element, and no cap could change that. ``fab_blocked_home``
+measured 0.17 request flits per cycle on port 30, beside the held port,
+against the 0.4 that the interface specification sets (Performance). The
+same holds for any class: ``order_full`` stalls a home's data credits, and
+a data write to the port beside it waited in the same kind of queue.
+
+The other cure would be to admit a request into the fabric only against
+room reserved for it in its egress buffer, so that no element ever held a
+request that could not leave. Stage one grants up to eight messages per
+cycle in each input element, and counters per (input element, egress port)
+that the grant updates through registers would overshoot by up to 16 flits,
+more than the request share of an egress buffer (34 flits in the pooling
+build, 20 in the 32-port corner) split four ways. The egress would also
+have to say which input element each freed request flit came from. And it
+would cover requests only, while the data case above needs the same. So we
+keep the buffers and their credit model, and change only the queues.
+
+The cost is registers. A middle-element input keeps 4P queues instead of
+32, each with its head, second and tail slots, the two heads' message
+facts, a count and an age (about 65 bits), which adds about 200,000
+registers in the pooling build, and every stage-one path counts 4P queues
+instead of 32 (about 26,000 more). Neither has been synthesized.
 
 The VC of a message can change at each stage, since every allocator picks a
 VC of the message's class with room on its own downstream link. An ordered
@@ -156,10 +201,11 @@ Order
 -----
 
 All messages of one ordering domain that are pinned to one path take the
-same element queue at every stage: stage one grants them to their path only,
-stage two sends them to one output by its tag, and stage three to their
-egress port. Each element queue is first in, first out per (class, output),
-so messages of a domain leave in the order they entered. Across paths there
+same element queue at every stage, since a pinned domain also keeps its
+egress port: stage one grants them to their path only, and stages two and
+three queue them by their egress port. Each element queue is first in,
+first out per (class, egress port), so messages of a domain leave in the
+order they entered. Across paths there
 is no order, which is why the ordering tracker pins the path while a domain
 has a message in the fabric.
 
@@ -199,16 +245,18 @@ The element
    * - ``in_tag_i[i]``
      - in
      - 3
-     - element output of the message, read with its head flit
+     - element output of the message, read with its head flit; the element
+       takes the output from ``dst_port`` and only checks the tag against it
    * - ``crd_o[i]``
      - out
      - ``buf_crd_t``
      - one flit of input i's buffer freed (``valid``, ``cls``, and the
        ``vc`` the flit arrived on), registered
-   * - ``crd_out_o[i]``
+   * - ``crd_dest_o[i]``
      - out
-     - 3
-     - element output of the queue of the flit freed on ``crd_o[i]``
+     - log2 ``NUM_DEST``
+     - egress port of the queue of the flit freed on ``crd_o[i]`` (its low
+       three bits in an output element)
    * - ``out_meta_o[o]``
      - out
      - ``fab_meta_t``
@@ -221,10 +269,11 @@ The element
      - in
      - ``buf_crd_t``
      - one flit of the downstream buffer on output o freed
-   * - ``buf_crd_out_i[o]``
+   * - ``buf_crd_dest_i[o]``
      - in
      - 3
-     - the downstream queue of that flit, read only with a cap
+     - low three bits of the egress port of that flit's downstream queue,
+       read only with a cap
    * - ``empty_o``
      - out
      - 1
@@ -235,8 +284,10 @@ The parameters are ``VCS_PER_CLASS`` (1 to 4), ``FLIT_W`` (256 or 512),
 buffer behind an output: an element buffer behind a middle element, the
 egress buffer behind an output element), and ``OUT_QUEUE_CAP`` and
 ``OUT_OUTPUT_CAP``, the caps of the buffers behind the outputs (a queue cap
-of 0 turns them off, as the output elements have it). The next element
-queues a message by the low three bits of its egress port.
+of 0 turns them off, as the output elements have it), and ``NUM_DEST``, the
+egress ports the element queues by (the 16 or 32 ports of the switch in a
+middle element, 8 in an output element). The next element queues a message
+by the low three bits of its egress port.
 
 An upstream sender must keep these rules, and the element asserts them:
 
@@ -248,14 +299,15 @@ An upstream sender must keep these rules, and the element asserts them:
   it under the credit model above.
 
 Each input writes every arriving flit into its buffer, chains the flits of a
-message, and queues the message by (class, output) when its tail arrives.
-That gives 32 queues per input, so a message for a blocked output never
-stands in front of one for another output, and the caps of the section
-Queue caps keep one output from taking the shared buffer space. Snoops,
+message, and queues the message by (class, egress port) when its tail
+arrives, so a message for a blocked port never stands in front of one for
+another port, and the caps of the section Queue caps keep one port from
+taking the shared buffer space. Snoops,
 responses and data keep their reserves and the keep-back, so a blocked
 request never holds them up. The allocator is ``csw_alloc`` with eight inputs and eight
-outputs (see ``allocator.rst``): every input offers one queue head per cycle,
-every output grants one input, with aged heads first, then data and response
+outputs (see ``allocator.rst``): every input offers, per class and output,
+the queue head picked as in the section Queues per egress port, every output
+grants one input, with aged heads first, then data and response
 before snoop before request, round robin within a level. A grant of a
 message of n flits keeps its input and output busy for the next n - 1
 cycles.

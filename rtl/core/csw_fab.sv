@@ -15,8 +15,8 @@ module csw_fab
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 256,
-    // Flits one (class, element output) queue of an element input buffer may
-    // hold, and the queues of one element output together, counted by the
+    // Flits one (class, egress port) queue of an element input buffer may
+    // hold, and the queues of one egress port together, counted by the
     // sender on the link
     parameter int unsigned QUEUE_CAP = 12,
     parameter int unsigned OUTPUT_CAP = 20
@@ -121,18 +121,18 @@ module csw_fab
         .QUEUE_CAP    (QUEUE_CAP),
         .OUTPUT_CAP   (OUTPUT_CAP)
     ) u_first (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .fence_i      (fence_i[NUM_ELEMS-1:0]),
-        .req_i        (req),
-        .gnt_o        (gnt),
-        .in_meta_i    (meta),
-        .in_data_i    (data),
-        .out_meta_o   (first_meta[k]),
-        .out_data_o   (first_data[k]),
-        .buf_crd_i    (first_crd[k]),
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .fence_i       (fence_i[NUM_ELEMS-1:0]),
+        .req_i         (req),
+        .gnt_o         (gnt),
+        .in_meta_i     (meta),
+        .in_data_i     (data),
+        .out_meta_o    (first_meta[k]),
+        .out_data_o    (first_data[k]),
+        .buf_crd_i     (first_crd[k]),
         .buf_crd_dest_i(first_crd_dest[k]),
-        .path_idle_o  (first_idle[k])
+        .path_idle_o   (first_idle[k])
     );
   end
 
@@ -174,20 +174,20 @@ module csw_fab
         .OUT_OUTPUT_CAP(OUTPUT_CAP),
         .NUM_DEST      (NUM_PORTS)
     ) u_elem (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .age_limit_i  (age_limit_i),
-        .tick_i       (tick_i),
-        .in_meta_i    (middle_in_meta[m]),
-        .in_data_i    (middle_in_data[m]),
-        .in_tag_i     (middle_in_tag[m]),
-        .crd_o        (middle_in_crd[m]),
-        .crd_dest_o   (middle_in_crd_dest[m]),
-        .out_meta_o   (middle_out_meta[m]),
-        .out_data_o   (middle_out_data[m]),
-        .buf_crd_i    (middle_out_crd[m]),
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .age_limit_i   (age_limit_i),
+        .tick_i        (tick_i),
+        .in_meta_i     (middle_in_meta[m]),
+        .in_data_i     (middle_in_data[m]),
+        .in_tag_i      (middle_in_tag[m]),
+        .crd_o         (middle_in_crd[m]),
+        .crd_dest_o    (middle_in_crd_dest[m]),
+        .out_meta_o    (middle_out_meta[m]),
+        .out_data_o    (middle_out_data[m]),
+        .buf_crd_i     (middle_out_crd[m]),
         .buf_crd_dest_i(middle_out_crd_dest[m]),
-        .empty_o      (middle_empty[m])
+        .empty_o       (middle_empty[m])
     );
   end
 
@@ -230,20 +230,20 @@ module csw_fab
         .OUT_REQ_KEEP (EBUF_REQ_KEEP),
         .NUM_DEST     (ELEM_PORTS)
     ) u_elem (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .age_limit_i  (age_limit_i),
-        .tick_i       (tick_i),
-        .in_meta_i    (last_in_meta[j]),
-        .in_data_i    (last_in_data[j]),
-        .in_tag_i     (last_in_tag[j]),
-        .crd_o        (last_in_crd[j]),
-        .crd_dest_o   (last_in_crd_dest[j]),
-        .out_meta_o   (last_out_meta[j]),
-        .out_data_o   (last_out_data[j]),
-        .buf_crd_i    (last_out_crd[j]),
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .age_limit_i   (age_limit_i),
+        .tick_i        (tick_i),
+        .in_meta_i     (last_in_meta[j]),
+        .in_data_i     (last_in_data[j]),
+        .in_tag_i      (last_in_tag[j]),
+        .crd_o         (last_in_crd[j]),
+        .crd_dest_o    (last_in_crd_dest[j]),
+        .out_meta_o    (last_out_meta[j]),
+        .out_data_o    (last_out_data[j]),
+        .buf_crd_i     (last_out_crd[j]),
         .buf_crd_dest_i(last_out_crd_dest[j]),
-        .empty_o      (last_empty[j])
+        .empty_o       (last_empty[j])
     );
   end
 

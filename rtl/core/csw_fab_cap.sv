@@ -16,7 +16,7 @@ module csw_fab_cap
     parameter  int unsigned DEPTH   = EBUF_DEPTH,
     // Flits one queue may hold before it is closed
     parameter  int unsigned CAP     = 12,
-    // Flits the queues of one output may hold together
+    // Flits the queues of one destination may hold together
     parameter  int unsigned OUT_CAP = 20,
     // Destinations the receiving buffer queues by
     parameter  int unsigned NUM_OUT = 8,

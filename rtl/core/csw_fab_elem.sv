@@ -37,15 +37,15 @@ module csw_fab_elem
     input  logic      [       7:0] age_limit_i,
     input  logic                   tick_i,
     // Inputs from the upstream stage
-    input  fab_meta_t              in_meta_i    [NUM_PORTS],
-    input  logic      [FLIT_W-1:0] in_data_i    [NUM_PORTS],
-    input  logic      [ TAG_W-1:0] in_tag_i     [NUM_PORTS],
-    output buf_crd_t               crd_o        [NUM_PORTS],
-    output logic      [DEST_W-1:0] crd_dest_o   [NUM_PORTS],
+    input  fab_meta_t              in_meta_i     [NUM_PORTS],
+    input  logic      [FLIT_W-1:0] in_data_i     [NUM_PORTS],
+    input  logic      [ TAG_W-1:0] in_tag_i      [NUM_PORTS],
+    output buf_crd_t               crd_o         [NUM_PORTS],
+    output logic      [DEST_W-1:0] crd_dest_o    [NUM_PORTS],
     // Outputs to the downstream stage
-    output fab_meta_t              out_meta_o   [NUM_PORTS],
-    output logic      [FLIT_W-1:0] out_data_o   [NUM_PORTS],
-    input  buf_crd_t               buf_crd_i    [NUM_PORTS],
+    output fab_meta_t              out_meta_o    [NUM_PORTS],
+    output logic      [FLIT_W-1:0] out_data_o    [NUM_PORTS],
+    input  buf_crd_t               buf_crd_i     [NUM_PORTS],
     input  logic      [ TAG_W-1:0] buf_crd_dest_i[NUM_PORTS],
     // Holds no flit
     output logic                   empty_o

@@ -23,31 +23,31 @@ module csw_fab_first
     parameter int unsigned REQ_KEEP = 16,
     // A path is preferred while it holds at least this many free flits
     parameter int unsigned CREDIT_THRESHOLD = 16,
-    // Flits one (class, element output) queue of a middle-element buffer may
-    // hold, and the queues of one output together
+    // Flits one (class, egress port) queue of a middle-element buffer may
+    // hold, and the queues of one egress port together
     parameter int unsigned QUEUE_CAP = 12,
     parameter int unsigned OUTPUT_CAP = 20,
-    localparam int unsigned NUM_IN = 8
+    localparam int unsigned NUM_IN = 8,
+    localparam int unsigned EGR_W = $clog2(NUM_PORTS)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic       [NUM_MIDDLE-1:0] fence_i,
     // Ingress queue heads and their grants
-    input  alloc_req_t                  req_i        [   NUM_IN][NUM_CLASSES][NUM_PORTS],
-    output alloc_gnt_t                  gnt_o        [   NUM_IN],
+    input  alloc_req_t                  req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    output alloc_gnt_t                  gnt_o         [   NUM_IN],
     // Ingress read streams
-    input  fab_meta_t                   in_meta_i    [   NUM_IN],
-    input  logic       [    FLIT_W-1:0] in_data_i    [   NUM_IN],
+    input  fab_meta_t                   in_meta_i     [   NUM_IN],
+    input  logic       [    FLIT_W-1:0] in_data_i     [   NUM_IN],
     // Paths toward the middle elements
-    output fab_meta_t                   out_meta_o   [NUM_PATHS],
-    output logic       [    FLIT_W-1:0] out_data_o   [NUM_PATHS],
-    input  buf_crd_t                    buf_crd_i    [NUM_PATHS],
-    input  logic       [$clog2(NUM_PORTS)-1:0] buf_crd_dest_i[NUM_PATHS],
+    output fab_meta_t                   out_meta_o    [NUM_PATHS],
+    output logic       [    FLIT_W-1:0] out_data_o    [NUM_PATHS],
+    input  buf_crd_t                    buf_crd_i     [NUM_PATHS],
+    input  logic       [     EGR_W-1:0] buf_crd_dest_i[NUM_PATHS],
     // No flit of this element is on its way through the path
     output logic       [ NUM_PATHS-1:0] path_idle_o
 );
 
-  localparam int unsigned EGR_W = $clog2(NUM_PORTS);
   localparam int unsigned OCC_W = $clog2(BUF_DEPTH + 1);
 
   localparam int unsigned NUM_REQ_LEVELS = 2;
