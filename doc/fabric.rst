@@ -97,6 +97,11 @@ the pooling build. With the keep-back of 10 and shared parts of 24 and 32
 flits it measured 80.3% and 83.6%, and with a keep-back of 16 and 24 shared
 flits 76.1%.
 
+The VC of a message can change at each stage, since every allocator picks a
+VC of the message's class with room on its own downstream link. An ordered
+message keeps the VC given by its domain (domain modulo ``VCS_PER_CLASS``)
+through every stage, so the egress sends it on that VC.
+
 Queues per egress port
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -165,11 +170,11 @@ flits and the others keep at least 20.
 Why not admission at the egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Up to the previous release the elements queued by (class, element output),
-and every egress port of one output element shared a middle element's queue
-on a plane. A request for a port that accepted none, once at the head of
-that queue, held back the requests behind it for the other seven ports of
-the output element, and no cap could change that. ``fab_blocked_home``
+The elements first queued by (class, element output), so every egress port
+of one output element shared a middle element's queue on a plane. A request
+for a port that accepted none, once at the head of that queue, held back the
+requests behind it for the other seven ports of the output element, and no
+cap could change that. ``fab_blocked_home``
 measured 0.17 request flits per cycle on port 30, beside the held port,
 against the 0.4 that the interface specification sets (Performance). The
 same holds for any class: ``order_full`` stalls a home's data credits, and
@@ -184,18 +189,16 @@ more than the request share of an egress buffer (34 flits in the pooling
 build, 20 in the 32-port corner) split four ways. The egress would also
 have to say which input element each freed request flit came from. And it
 would cover requests only, while the data case above needs the same. So we
-keep the buffers and their credit model, and change only the queues.
+keep the buffers and their credit model, and change only the queues. With
+them, a port that takes no request holds up nothing that the switch has
+accepted for another port, as the interface specification requires
+(Performance).
 
 The cost is registers. A middle-element input keeps 4P queues instead of
 32, each with its head, second and tail slots, the two heads' message
 facts, a count and an age (about 65 bits), which adds about 200,000
 registers in the pooling build, and every stage-one path counts 4P queues
 instead of 32 (about 26,000 more). Neither has been synthesized.
-
-The VC of a message can change at each stage, since every allocator picks a
-VC of the message's class with room on its own downstream link. An ordered
-message keeps the VC given by its domain (domain modulo ``VCS_PER_CLASS``)
-through every stage, so the egress sends it on that VC.
 
 Order
 -----
@@ -562,5 +565,6 @@ output of each crossbar, whole messages header first on every output link,
 a free slot for every arriving flit, a grant only after the last flit of the
 previous message has been read, no grant onto a fenced path, a pinned head
 granted only its own path, an ordered head only its own VC, no credit
-returned that was not owed, and every flit leaving stage three on the egress
-port it names. A fenced element that is empty stays empty.
+returned that was not owed, a stage tag that agrees with the egress port of
+its header, and every flit leaving stage three on the egress port it names.
+A fenced element that is empty stays empty.
