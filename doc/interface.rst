@@ -830,7 +830,8 @@ When ``CRD_TIMEOUT`` is not 0 and a tick arrives while the count is already
 ``CRD_TIMEOUT`` or more, the timer fires, so it fires between ``CRD_TIMEOUT``
 and ``CRD_TIMEOUT + 1`` ticks after its last restart. In the cycle after that
 tick the port starts nothing new on tx. If a credit is returned in that
-cycle, or a flit is presented on tx, the timer restarts instead. Otherwise
+cycle, or a flit is presented on tx in that cycle or the next, the timer
+restarts instead. Otherwise
 the port is *stalled* from the second cycle after the tick. A write of
 ``CRD_TIMEOUT`` is used from the second cycle after its access phase, and
 changes nothing for a port that is already stalled.
@@ -843,9 +844,11 @@ there when the port stalled, every message granted to the port while it is
 stalled (ordered messages of domains pinned to it, and messages that the
 route table still sends to it), and the messages that the switch generates
 for it. The discards of all stalled ports share one slot every 8 cycles,
-given to the stalled ports in turn, and a slot discards one flit, so a port
-discards at least one flit every ``8 * s`` cycles while ``s`` ports are
-stalled. Messages that wait at a VOQ head for a stalled port keep moving
+given to the stalled ports in turn, and a slot discards one flit. A slot is
+given only while every port has room for another error response in its
+queue (two entries), so a port discards at least one flit every ``8 * s``
+cycles while ``s`` ports are stalled, unless a port with a slow partner
+holds back the error responses. Messages that wait at a VOQ head for a stalled port keep moving
 into its egress as it discards, and some of them may reach the head timeout
 first (type 2). The source gets the same error response either way.
 
@@ -879,7 +882,7 @@ multi-flit message that reaches a stalled egress is discarded whole.
 
 A stalled port comes back only through its link. When the partner lowers
 ``link_ready_i[p]``, the switch sees the link go down one cycle later, and
-that ends the stall and clears bit p of ``CRD_STALLED``. From then on the
+that ends the stall in the cycle after, when bit p of ``CRD_STALLED`` clears. From then on the
 port behaves as any port whose link is down: messages that reach its egress
 are kept, and once the link is up again the partner grants its allotment and
 they are sent. Credits returned during the stall do not end it, because the
