@@ -2,15 +2,13 @@
 // simulator share
 //
 // Every output is granted to at most one input and every input to at most one
-// output, only where it requested. A pair held at the aged level (level 0) is
-// granted within WAIT_BOUND cycles, provided that the other aged pairs of its
-// input also stay aged until they are granted. Without that there is no bound
-// (see the proofs' known failures).
+// output, only where it requested. A pair that stays at the aged level (level
+// 0) is granted within WAIT_BOUND cycles, whatever the other pairs do.
 module csw_alloc_match_props #(
     parameter  int unsigned NUM_IN     = 16,
     parameter  int unsigned NUM_OUT    = 16,
     parameter  int unsigned NUM_LEVELS = 4,
-    localparam int unsigned WAIT_BOUND = NUM_OUT * NUM_OUT * NUM_IN,
+    localparam int unsigned WAIT_BOUND = NUM_OUT * NUM_IN,
     localparam int unsigned WAIT_W     = $clog2(WAIT_BOUND + 1)
 ) (
     input logic                                            clk_i,

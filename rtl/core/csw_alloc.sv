@@ -3,10 +3,10 @@
 // Every input requests one output in round-robin order, preferring outputs
 // where it has an aged head. Every output grants one of its requesters, aged
 // heads first, then data and response, snoop and request, in round-robin
-// order within the level, so every grant is taken and a pointer moves only on
-// a grant. A granted message keeps its input and output busy until its last
-// flit has crossed, and is charged against the egress-buffer credits of its
-// output VC.
+// order within the level, so every grant is taken. A pair with both a data
+// and a response head offers them in turns. A granted message keeps its input
+// and output busy until its last flit has crossed, and is charged against the
+// egress-buffer credits of its output VC.
 `include "csw_assert.svh"
 
 module csw_alloc
@@ -43,6 +43,13 @@ module csw_alloc
   logic [NUM_OUT-1:0][NUM_CLASSES-1:0] room_any;
   logic [NUM_OUT-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
 
+  // Outputs of the request and grant stages
+  logic [NUM_IN-1:0][NUM_OUT-1:0] req_sel;
+  logic [NUM_IN-1:0][OUT_W-1:0] req_idx;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] out_gnt;
+  logic [NUM_OUT-1:0] out_granted;
+  logic [NUM_IN-1:0] in_granted;
+
   // Eligible requests
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig_aged;
@@ -66,9 +73,35 @@ module csw_alloc
     end
   end
 
-  // Class of each (input, output) pair: aged classes first, then the highest
-  // class number
+  // Data and response share a grant level, so each pair takes turns between
+  // them. With data first, a data backlog on one pair held that pair's
+  // responses until it drained or the age override fired.
+  logic [NUM_IN-1:0][NUM_OUT-1:0] rsp_turn_q, rsp_turn_d;
   cls_e [NUM_IN-1:0][NUM_OUT-1:0] pair_cls;
+
+  always_comb begin
+    rsp_turn_d = rsp_turn_q;
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        if (out_gnt[o][i] && pair_cls[i][o] == CLS_DAT) begin
+          rsp_turn_d[i][o] = 1'b1;
+        end else if (out_gnt[o][i] && pair_cls[i][o] == CLS_RSP) begin
+          rsp_turn_d[i][o] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_turn_q <= '0;
+    end else begin
+      rsp_turn_q <= rsp_turn_d;
+    end
+  end
+
+  // Class of each (input, output) pair: aged classes first, then the highest
+  // class number, with data and response in turns
   logic [NUM_IN-1:0][NUM_OUT-1:0][VC_W-1:0] pair_vc;
   logic [NUM_IN-1:0][NUM_OUT-1:0][LEN_W-1:0] pair_len;
 
@@ -77,6 +110,9 @@ module csw_alloc
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         logic [NUM_CLASSES-1:0] pick_from;
         pick_from = (elig_aged[i][o] != '0) ? elig_aged[i][o] : elig[i][o];
+        if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
+          pick_from[CLS_DAT] = !rsp_turn_q[i][o];
+        end
         pair_cls[i][o] = CLS_REQ;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (pick_from[c]) begin
@@ -111,11 +147,6 @@ module csw_alloc
   end
 
   // Request and grant stages
-  logic [NUM_IN-1:0][NUM_OUT-1:0] req_sel;
-  logic [NUM_IN-1:0][OUT_W-1:0] req_idx;
-  logic [NUM_OUT-1:0][NUM_IN-1:0] out_gnt;
-  logic [NUM_OUT-1:0] out_granted;
-  logic [NUM_IN-1:0] in_granted;
 
   csw_alloc_match #(
       .NUM_IN    (NUM_IN),

@@ -3,8 +3,9 @@
 // Every input requests one output, aged pairs first, in round-robin order.
 // Every output grants one of its requesters by the level of the pair, highest
 // level first and round robin within the level. Level 0 is the aged level.
-// An input never holds two grants, so every grant is taken, and a pointer
-// moves only in a cycle in which its request or grant is taken.
+// An input never holds two grants, so every grant is taken. An input's aged
+// pointer stays on an output that refused its aged request, so the input asks
+// there again while that pair stays aged.
 `include "csw_assert.svh"
 
 module csw_alloc_match #(
@@ -25,49 +26,97 @@ module csw_alloc_match #(
     output logic [ NUM_IN-1:0]                              in_granted_o
 );
 
-  // Input request levels, highest first
-  localparam int unsigned NUM_REQ_LEVELS = 2;
-  localparam int unsigned REQ_AGED = 0;
-  localparam int unsigned REQ_ANY = 1;
   localparam int unsigned LVL_AGED = 0;
 
   // Request stage
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_req;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][NUM_OUT-1:0] req_level_sel;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0][OUT_W-1:0] req_level_idx;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_any;
-  logic [NUM_IN-1:0][NUM_REQ_LEVELS-1:0] req_level_update;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] aged_req;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] all_req;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] aged_sel;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] all_sel;
+  logic [NUM_IN-1:0][OUT_W-1:0] aged_idx;
+  logic [NUM_IN-1:0][OUT_W-1:0] all_idx;
+  logic [NUM_IN-1:0] aged_found;
+  logic [NUM_IN-1:0] all_found;
+  logic [NUM_IN-1:0] all_update;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        req_level_req[i][REQ_AGED][o] = pair_level_i[i][o][LVL_AGED];
-        req_level_req[i][REQ_ANY][o]  = pair_level_i[i][o] != '0;
+        aged_req[i][o] = pair_level_i[i][o][LVL_AGED];
+        all_req[i][o]  = pair_level_i[i][o] != '0;
       end
     end
   end
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in
-    for (genvar l = 0; l < NUM_REQ_LEVELS; l++) begin : g_level
-      csw_rr_arb #(
-          .N(NUM_OUT)
-      ) u_arb (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .req_i   (req_level_req[i][l]),
-          .update_i(req_level_update[i][l]),
-          .gnt_o   (req_level_sel[i][l]),
-          .idx_o   (req_level_idx[i][l]),
-          .any_o   (req_level_any[i][l])
-      );
+    // Aged requests: first aged pair at or after the pointer, over twice the
+    // width so that the wrap costs no ripple, as in csw_rr_arb
+    logic [NUM_OUT-1:0] aged_mask_q, aged_mask_d;
+    logic [2*NUM_OUT-1:0] aged_wide_req, aged_wide_gnt;
+    logic [$clog2(2 * NUM_OUT)-1:0] aged_wide_idx;
+
+    assign aged_wide_req = {aged_req[i], aged_req[i] & aged_mask_q};
+
+    csw_prio_arb #(
+        .N(2 * NUM_OUT)
+    ) u_aged_pick (
+        .req_i(aged_wide_req),
+        .gnt_o(aged_wide_gnt),
+        .idx_o(aged_wide_idx),
+        .any_o(aged_found[i])
+    );
+
+    assign aged_sel[i] = aged_wide_gnt[NUM_OUT-1:0] | aged_wide_gnt[2*NUM_OUT-1:NUM_OUT];
+
+    always_comb begin
+      aged_idx[i] = '0;
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        aged_idx[i] |= aged_sel[i][o] ? OUT_W'(o) : '0;
+      end
     end
 
-    assign req_sel_o[i] = req_level_any[i][REQ_AGED] ? req_level_sel[i][REQ_AGED] :
-                          req_level_sel[i][REQ_ANY];
-    assign req_idx_o[i] = req_level_any[i][REQ_AGED] ? req_level_idx[i][REQ_AGED] :
-                          req_level_idx[i][REQ_ANY];
-    assign req_level_update[i][REQ_AGED] = in_granted_o[i] && req_level_any[i][REQ_AGED];
-    assign req_level_update[i][REQ_ANY] = in_granted_o[i] && !req_level_any[i][REQ_AGED];
+    // The pointer moves to one past a granted aged request and onto a refused
+    // one. Leaving it behind a refused request let another pair of the input
+    // that turned aged in between take the request back, in step with the
+    // output's pointer, without bound.
+    always_comb begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        aged_mask_d[o] = in_granted_o[i] ? OUT_W'(o) > aged_idx[i] : OUT_W'(o) >= aged_idx[i];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        aged_mask_q <= '1;
+      end else if (aged_found[i]) begin
+        aged_mask_q <= aged_mask_d;
+      end
+    end
+
+    logic unused_aged_wide_idx;
+    assign unused_aged_wide_idx = ^aged_wide_idx;
+
+    // All requests
+    csw_rr_arb #(
+        .N(NUM_OUT)
+    ) u_all_pick (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (all_req[i]),
+        .update_i(all_update[i]),
+        .gnt_o   (all_sel[i]),
+        .idx_o   (all_idx[i]),
+        .any_o   (all_found[i])
+    );
+
+    assign req_sel_o[i]  = aged_found[i] ? aged_sel[i] : all_sel[i];
+    assign req_idx_o[i]  = aged_found[i] ? aged_idx[i] : all_idx[i];
+    assign all_update[i] = in_granted_o[i] && !aged_found[i];
+
+    logic unused_all_found;
+    assign unused_all_found = all_found[i];
+
+    `CSW_ASSERT(AgedMaskThermometer, ((aged_mask_q << 1) & ~aged_mask_q) == '0)
   end
 
   // Grant stage

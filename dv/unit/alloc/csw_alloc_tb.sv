@@ -49,12 +49,14 @@ module csw_alloc_tb
   int seed;
   int p_new;
   int p_ordered;
+  int p_long;
   int p_drain;
   int drain_phase;
   int age_cycles;
   int p_aged_random;
   int traffic_cycles;
   int hot_outputs;
+  string directed;
   bit trace;
 
   // Random source
@@ -154,6 +156,8 @@ module csw_alloc_tb
   bit room[N][NUM_VCS];
   int wait_since[N][N];
   int wait_grants[N][N];
+  bit rsp_turn[N][N];
+  int aged_run[N][N];
 
   // Egress stand-in: flits in each output buffer per VC, with arrival cycles
   int ebuf_at[N][NUM_VCS][$];
@@ -189,6 +193,8 @@ module csw_alloc_tb
       for (int i = 0; i < N; i++) begin
         wait_since[i][o] = -1;
         wait_grants[i][o] = 0;
+        rsp_turn[i][o] = 1'b0;
+        aged_run[i][o] = 0;
       end
     end
   endfunction
@@ -234,6 +240,14 @@ module csw_alloc_tb
     return -1;
   endfunction
 
+  // Class a pair offers among the classes it can: the highest class number,
+  // except that a response goes before data when it is the response's turn
+  function automatic int pair_pick(bit can[NUM_CLASSES], bit rsp_first);
+    if (can[CLS_DAT] && can[CLS_RSP]) return rsp_first ? CLS_RSP : CLS_DAT;
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) if (can[c]) return c;
+    return -1;
+  endfunction
+
   // Model of one cycle: pair class and level, request stage, grant stage
   int pcls[N][N];
   int plev[N][N];
@@ -253,13 +267,14 @@ module csw_alloc_tb
       bit any_aged;
       any_aged = 1'b0;
       for (int o = 0; o < N; o++) begin
-        best_aged = -1;
-        best_any = -1;
-        for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-          if (!eligible(i, c, o)) continue;
-          if (best_any < 0) best_any = c;
-          if (req[i][c][o].aged && best_aged < 0) best_aged = c;
+        bit can[NUM_CLASSES];
+        bit can_aged[NUM_CLASSES];
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          can[c] = eligible(i, c, o);
+          can_aged[c] = can[c] && req[i][c][o].aged;
         end
+        best_aged = pair_pick(can_aged, rsp_turn[i][o]);
+        best_any = pair_pick(can, rsp_turn[i][o]);
         if (best_aged >= 0) begin
           pcls[i][o] = best_aged;
           plev[i][o] = 0;
@@ -307,6 +322,11 @@ module csw_alloc_tb
     for (int k = 0; k < N; k++) out_used[k] = 1'b0;
     model_grants();
 
+    // an aged request that is refused keeps the aged pointer on its output
+    for (int i = 0; i < N; i++) begin
+      if (req_aged_ptr[i] && req_out[i] >= 0 && !gnt[i].valid) in_ptr_aged[i] = req_out[i];
+    end
+
     for (int i = 0; i < N; i++) begin
       if (gnt[i].valid != (exp_port[i] >= 0) ||
           (gnt[i].valid && (int'(gnt[i].port) != exp_port[i] || int'(gnt[i].cls) != exp_cls[i] ||
@@ -351,6 +371,8 @@ module csw_alloc_tb
       if (level < NUM_LEVELS) out_ptr[o][level] = (i + 1) % N;
       if (level == 0) in_ptr_aged[i] = (o + 1) % N;
       else in_ptr_all[i] = (o + 1) % N;
+      if (c == CLS_DAT) rsp_turn[i][o] = 1'b1;
+      else if (c == CLS_RSP) rsp_turn[i][o] = 1'b0;
       for (int k = 0; k < len; k++) begin
         if (ded[o][v] > 0) ded[o][v]--;
         else begin
@@ -384,12 +406,27 @@ module csw_alloc_tb
   endtask
 
   // Starvation: an input that keeps requesting one output waits at most
-  // NUM_PORTS grants of it within its level, and in the fair test every pair
-  // with a waiting head is granted within NUM_PORTS * (NUM_PORTS + 1) cycles.
+  // NUM_PORTS grants of it within its level, a pair that stays at the aged
+  // level is granted within NUM_PORTS * NUM_PORTS cycles, and in the fair test
+  // every pair with a waiting head is granted within NUM_PORTS * (NUM_PORTS +
+  // 1) cycles.
   task automatic check_waits();
     int o;
     int winner_level[N];
     int winner[N];
+    for (int i = 0; i < N; i++) begin
+      for (o = 0; o < N; o++) begin
+        if (plev[i][o] != 0 || (gnt[i].valid && int'(gnt[i].port) == o)) begin
+          aged_run[i][o] = 0;
+          continue;
+        end
+        aged_run[i][o]++;
+        if (aged_run[i][o] == N * N) begin
+          fail($sformatf("pair (input %0d, output %0d) stayed aged for %0d cycles without a grant", i,
+                         o, N * N));
+        end
+      end
+    end
     for (o = 0; o < N; o++) winner[o] = -1;
     for (int j = 0; j < N; j++) begin
       if (gnt[j].valid && int'(gnt[j].port) < N) begin
@@ -463,13 +500,95 @@ module csw_alloc_tb
     end
   endfunction
 
+  // Directed stimulus: count aged or plain messages into one queue, offered
+  // from cycle vis
+  bit hidden[N][NUM_CLASSES][N];
+
+  function automatic void push_msgs(int i, int c, int o, int count, int len, bit aged, int vis);
+    amsg_c msg;
+    for (int k = 0; k < count; k++) begin
+      msg = new;
+      msg.id = msg_count++;
+      msg.len = len;
+      msg.ordered = 1'b0;
+      msg.vc = 0;
+      voq[i][c][o].push_back(msg);
+    end
+    if (aged) aged_random[i][c][o] = 1'b1;
+    head_vis[i][c][o] = vis;
+  endfunction
+
+  // Starvation at the aged level, from the trace that the proof found before
+  // refused aged requests held their output. Input 0 holds an aged pair at
+  // output 0, and its aged pair at output 2 is offered in every other cycle,
+  // when output 0's pointer comes round to input 0. Inputs 1 and 2 keep aged
+  // pairs at outputs 0 and 2, in turns that keep the output pointers in step.
+  // Cycle 0 sets the input pointers.
+  function automatic void directed_starve();
+    if (cyc == 0) begin
+      push_msgs(0, CLS_REQ, 0, 40, 0, 1'b1, 0);
+      push_msgs(1, CLS_REQ, 2, 40, 0, 1'b1, 0);
+      push_msgs(2, CLS_REQ, 1, 1, 0, 1'b1, 0);
+    end
+    if (cyc == 1) begin
+      push_msgs(0, CLS_REQ, 2, 40, 0, 1'b1, 1);
+      push_msgs(1, CLS_REQ, 0, 40, 0, 1'b1, 1);
+      push_msgs(2, CLS_REQ, 0, 40, 0, 1'b1, 1);
+      push_msgs(2, CLS_REQ, 2, 40, 0, 1'b1, 1);
+    end
+    hidden[0][CLS_REQ][2] = cyc >= 2 && cyc < traffic_cycles && cyc % 2 == 0;
+  endfunction
+
+  // Data backlog and responses on the pair (input 0, output 0)
+  function automatic void directed_turn();
+    amsg_c msg;
+    if (cyc == 0) push_msgs(0, CLS_DAT, 0, 40, MAX_PAYLOAD_FLITS, 1'b0, 0);
+    if (cyc < traffic_cycles && cyc % 3 == 0 && voq[0][CLS_RSP][0].size() < 2) begin
+      msg = new;
+      msg.id = msg_count++;
+      voq[0][CLS_RSP][0].push_back(msg);
+      if (voq[0][CLS_RSP][0].size() == 1 && head_vis[0][CLS_RSP][0] < cyc + 1)
+        head_vis[0][CLS_RSP][0] = cyc + 1;
+    end
+  endfunction
+
+  // Response wait on the pair of the turn test: cycles since the response
+  // head was offered, and data grants of the pair in that time
+  int rsp_since;
+  int rsp_data_grants;
+
+  task automatic check_turn();
+    bit rsp_offered;
+    rsp_offered = req[0][CLS_RSP][0].valid;
+    if (rsp_offered && rsp_since < 0) begin
+      rsp_since = cyc;
+      rsp_data_grants = 0;
+    end
+    if (!gnt[0].valid || gnt[0].port != '0 || rsp_since < 0) return;
+    if (gnt[0].cls == CLS_DAT) begin
+      rsp_data_grants++;
+      cover_hit("response_behind_data");
+      if (rsp_data_grants > 1)
+        fail($sformatf("response of pair (0, 0) passed over by %0d data messages", rsp_data_grants));
+    end else if (gnt[0].cls == CLS_RSP) begin
+      if (cyc - rsp_since > MAX_MSG_FLITS)
+        fail($sformatf("response of pair (0, 0) waited %0d cycles, more than %0d", cyc - rsp_since,
+                       MAX_MSG_FLITS));
+      if (cyc - rsp_since > max_wait) max_wait = cyc - rsp_since;
+      cover_hit("response_granted");
+      rsp_since = -1;
+    end
+  endtask
+
   // Stimulus: new messages and the offered heads
   function automatic void gen_requests();
     amsg_c msg;
     int i;
     int c;
     int o;
-    if (cyc < traffic_cycles) begin
+    if (directed == "starve") directed_starve();
+    if (directed == "turn") directed_turn();
+    if (cyc < traffic_cycles && directed == "") begin
       for (int k = 0; k < N; k++) begin
         if (!chance(p_new)) continue;
         i = k;
@@ -479,6 +598,7 @@ module csw_alloc_tb
         msg = new;
         msg.id = msg_count++;
         msg.len = (c == CLS_DAT) ? 1 + urand(4) : 0;
+        if (c == CLS_DAT && chance(p_long)) msg.len = MAX_PAYLOAD_FLITS;
         msg.ordered = (c == CLS_REQ || c == CLS_DAT) && chance(p_ordered);
         msg.vc = msg.ordered ? urand(VCS_PER_CLASS) : urand(4);
         voq[i][c][o].push_back(msg);
@@ -490,7 +610,7 @@ module csw_alloc_tb
         for (o = 0; o < N; o++) begin
           alloc_req_t r;
           r = '0;
-          if (voq[i][c][o].size() != 0 && cyc >= head_vis[i][c][o]) begin
+          if (voq[i][c][o].size() != 0 && cyc >= head_vis[i][c][o] && !hidden[i][c][o]) begin
             msg = voq[i][c][o][0];
             if (msg.since < head_vis[i][c][o]) msg.since = head_vis[i][c][o];
             r.valid = 1'b1;
@@ -525,6 +645,7 @@ module csw_alloc_tb
   task automatic configure();
     p_new = 300;
     p_ordered = 300;
+    p_long = 0;
     p_drain = 900;
     drain_phase = 0;
     age_cycles = 0;
@@ -533,6 +654,7 @@ module csw_alloc_tb
     hot_outputs = 0;
     pair_bound = 0;
     only_class = -1;
+    directed = "";
     case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
       "andom": begin
         age_cycles = 200;
@@ -543,6 +665,10 @@ module csw_alloc_tb
         p_drain = 400;
         drain_phase = 300;
         hot_outputs = 3;
+        // A data VC with its reserve part used has no room once the shared
+        // pool is empty, so the buffer fills only where full-length messages
+        // take whole reserves
+        p_long = 750;
         required_covers = '{"egress_buffer_full", "multi_flit_grant"};
       end
       "_aged": begin
@@ -559,11 +685,25 @@ module csw_alloc_tb
         traffic_cycles = 6000;
         required_covers = '{"ordered_grant"};
       end
+      "tarve": begin
+        directed = "starve";
+        p_drain = 1000;
+        traffic_cycles = 100;
+        required_covers = '{"aged_grant"};
+      end
+      "_turn": begin
+        directed = "turn";
+        p_drain = 1000;
+        traffic_cycles = 200;
+        required_covers = '{"response_behind_data", "response_granted", "multi_flit_grant"};
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     // the model costs N * N work a cycle, so the large builds run fewer cycles
-    if (N >= 32) traffic_cycles = traffic_cycles * 2 / 5;
-    else if (N >= 16) traffic_cycles = traffic_cycles * 3 / 5;
+    if (directed == "") begin
+      if (N >= 32) traffic_cycles = traffic_cycles * 2 / 5;
+      else if (N >= 16) traffic_cycles = traffic_cycles * 3 / 5;
+    end
   endtask
 
   initial begin
@@ -581,6 +721,7 @@ module csw_alloc_tb
     max_wait = 0;
     drain_stall = 1'b0;
     drain_count = 0;
+    rsp_since = -1;
     for (int i = 0; i < N; i++) begin
       buf_crd[i] = '0;
       for (int c = 0; c < NUM_CLASSES; c++)
@@ -588,6 +729,7 @@ module csw_alloc_tb
           req[i][c][o] = '0;
           head_vis[i][c][o] = 0;
           aged_random[i][c][o] = 1'b0;
+          hidden[i][c][o] = 1'b0;
         end
     end
     reset_model();
@@ -603,6 +745,7 @@ module csw_alloc_tb
       gen_requests();
       drain(buf_crd);
       #1;
+      if (directed == "turn") check_turn();
       check_grants();
       check_waits();
       apply_returns();
