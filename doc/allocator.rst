@@ -78,7 +78,11 @@ Pair class and level
 An (input, output) pair can hold eligible heads of several classes. The pair
 offers exactly one of them, its *pair class*: among the eligible heads with
 ``aged`` set if there are any, otherwise among all eligible heads, the one
-with the highest class number (DAT, then RSP, then SNP, then REQ).
+with the highest class number (DAT, then RSP, then SNP, then REQ). DAT and RSP
+are the exception, because they share a grant level. Every pair has a turn
+flag, which a grant of its DAT head sets and a grant of its RSP head clears.
+When both heads are among the candidates, the pair offers RSP if the flag is
+set and DAT if it is clear. The flag resets to clear.
 
 The pair's *level* ranks it at the output:
 
@@ -107,11 +111,21 @@ the first output at or after its aged pointer whose pair is at level 0.
 Otherwise it requests the first output at or after its second pointer whose
 pair has any level. An input requests at most one output per cycle.
 
-Only the pointer that made the request moves, only in a cycle in which the
-request is granted, and it moves to one past the requested output. A request
-that is not granted leaves both pointers where they were, so the input keeps
-requesting that output while nothing ahead of it in round-robin order becomes
-eligible.
+Only the pointer that made the request moves. The pointer for all pairs
+moves only in a cycle in which its request is granted, to one past the
+requested output. The aged pointer moves in every cycle in which it makes a
+request: to one past the requested output when the request is granted, and
+onto the requested output when it is refused. An input therefore keeps
+requesting a refused aged pair for as long as that pair stays at level 0,
+even when another of its pairs turns aged in the meantime.
+
+The aged pointer holds on a refused output because the earlier rule, which
+left it behind the refused output, has no bound. Take inputs 1 and 2 with
+aged pairs at outputs 0 and 2, and input 0 with an aged pair at output 0 and
+another at output 2 that is aged only in every other cycle. Input 0 then
+requested output 2 in exactly the cycles in which output 0's pointer had
+come round to input 0, and its pair at output 0 waited without end. The ingress can cause this, because a
+pair leaves level 0 when its output turns busy or loses room.
 
 Grant stage
 ~~~~~~~~~~~
@@ -133,6 +147,27 @@ makes several outputs grant the same input, of which all but one go unused.
 
 Every pointer resets to index 0, and "first at or after the pointer" wraps
 from the highest index to 0.
+
+Waiting bounds
+~~~~~~~~~~~~~~
+
+A pair that is at level 0 in every cycle is granted within ``NUM_IN *
+NUM_OUT`` cycles, whatever the other pairs do, so it is refused in at most
+``NUM_IN * NUM_OUT - 1`` consecutive cycles (255 in the coherent build, 63 in
+an element of the multistage fabric). The reason is that the input's aged
+pointer never passes that pair's output, and it stays on each output that it
+requests until that output grants it or the pair there leaves level 0. While
+it stays, the input requests at level 0 in every cycle, so the output's level
+0 pointer reaches it within ``NUM_IN`` grants. The pointer visits at most
+``NUM_OUT`` outputs before it reaches the waiting pair. The bound is tight at
+3 and 4 ports. A pair that leaves level 0, for example because its output is
+busy with another input's message, starts the count again.
+
+A pair that holds an eligible DAT head and an eligible RSP head at the same
+level grants them in turns, so a response waits behind at most one data
+message of its own pair. When no other pair uses that input or output, the
+response is granted within ``MAX_MSG_FLITS`` (5) cycles of the cycle its
+head is offered: at most one data message of 5 flits goes first.
 
 The grant
 ~~~~~~~~~
@@ -248,9 +283,11 @@ The path that sets the clock runs from the registered heads through the
 eligibility gates, the request arbiter of each input (a round robin over up
 to 32 outputs), the level arbiters of each output (round robin over up to 32
 inputs, then a four-way priority pick), to ``gnt_o[i].valid``. The ingress
-uses the grant in the same cycle. Busy flags, room flags and both pointer
-sets are registers, and the only logic behind the grant is their next-state
-logic. The room flags are corrected for a single-flit grant of the current
+uses the grant in the same cycle. Busy flags, room flags, turn flags and both
+pointer sets are registers, and the only logic behind the grant is their
+next-state logic. The turn flag adds one gate to the pair class, which
+selects the port, class and VC of the grant and settles while the grant
+stage works. The room flags are corrected for a single-flit grant of the current
 cycle. That correction is formed for every input from its pair's class, VC
 and length while the grant stage works, and the grant only selects one of
 them. The counters are charged from a registered copy of the grant in the
@@ -278,6 +315,9 @@ Assertions
    * - ``csw_alloc_match``
      - ``OneRequestPerInput``, ``GrantOnRequest``
      - an input requests at most one output, and is granted only there
+   * - ``csw_alloc_match``
+     - ``AgedMaskThermometer``
+     - the aged pointer of each input is a valid pointer
    * - ``csw_alloc``
      - ``GrantEligible``
      - a grant names a valid head of that class and output, input and
