@@ -285,9 +285,10 @@ to 32 outputs), the level arbiters of each output (round robin over up to 32
 inputs, then a four-way priority pick), to ``gnt_o[i].valid``. The ingress
 uses the grant in the same cycle. Busy flags, room flags, turn flags and both
 pointer sets are registers, and the only logic behind the grant is their
-next-state logic. The turn flag adds one gate to the pair class, which
-selects the port, class and VC of the grant and settles while the grant
-stage works. The room flags are corrected for a single-flit grant of the current
+next-state logic. The pair class is formed from the heads and room flags
+alone, without the busy flags, because a busy pair is never granted. That
+keeps the turn flags off the eligibility terms that the grant stage waits
+for. The room flags are corrected for a single-flit grant of the current
 cycle. That correction is formed for every input from its pair's class, VC
 and length while the grant stage works, and the grant only selects one of
 them. The counters are charged from a registered copy of the grant in the

@@ -50,9 +50,11 @@ module csw_alloc
   logic [NUM_OUT-1:0] out_granted;
   logic [NUM_IN-1:0] in_granted;
 
-  // Eligible requests
+  // Eligible requests, and the heads with room whatever the busy flags say
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig_aged;
+  logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] fits;
+  logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] fits_aged;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -66,7 +68,9 @@ module csw_alloc
               vc_room |= room[o][c][v] && req_i[i][c][o].vc == VC_W'(v);
             end
           end
-          elig[i][o][c] = req_i[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] && vc_room;
+          fits[i][o][c] = req_i[i][c][o].valid && vc_room;
+          fits_aged[i][o][c] = fits[i][o][c] && req_i[i][c][o].aged;
+          elig[i][o][c] = fits[i][o][c] && !in_busy_q[i] && !out_busy_q[o];
           elig_aged[i][o][c] = elig[i][o][c] && req_i[i][c][o].aged;
         end
       end
@@ -101,7 +105,9 @@ module csw_alloc
   end
 
   // Class of each (input, output) pair: aged classes first, then the highest
-  // class number, with data and response in turns
+  // class number, with data and response in turns. A pair is granted only
+  // while its input and output are free, so the class leaves the busy flags
+  // out, which keeps the turn logic off the eligibility terms of the grant.
   logic [NUM_IN-1:0][NUM_OUT-1:0][VC_W-1:0] pair_vc;
   logic [NUM_IN-1:0][NUM_OUT-1:0][LEN_W-1:0] pair_len;
 
@@ -109,7 +115,7 @@ module csw_alloc
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         logic [NUM_CLASSES-1:0] pick_from;
-        pick_from = (elig_aged[i][o] != '0) ? elig_aged[i][o] : elig[i][o];
+        pick_from = (fits_aged[i][o] != '0) ? fits_aged[i][o] : fits[i][o];
         if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
           pick_from[CLS_DAT] = !rsp_turn_q[i][o];
         end
