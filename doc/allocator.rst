@@ -295,11 +295,14 @@ them. The counters are charged from a registered copy of the grant in the
 next cycle.
 
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
-class) meets 2.5 ns at the slow corner with 32 ps to spare, with 500 ps of
-input delay on every request. In the whole coherent build the worst
-allocator path starts at the ``AGE_LIMIT`` register and runs through the
-ingress compare that forms ``aged``, which arrives later than that. Registering
-``aged`` in the ingress would take the compare off the grant path.
+class, 500 ps of input delay on every request) meets 2.5 ns at the slow
+corner, with 53 ps to spare by the layout estimate and 77 ps with estimated
+wires (61,419 cells). Before the aged pointer and the turn flags it gave
+48 ps and 20 ps (59,042 cells). The latest path by the layout estimate runs
+from a request through the request and grant stages to ``gnt_o``. In the
+whole coherent build the worst path runs from a room flag of the allocator
+through the grant into the ingress queues (Build and check flow,
+Synthesis).
 
 Assertions
 ----------
