@@ -32,6 +32,8 @@ class csw_tests extends csw_tests_coh;
     apb_expect(env.reg_age_limit, 32'h10, 32'hFF, "AGE_LIMIT reset");
     apb_expect(env.reg_head_timeout, 32'h1000, 32'hFFFF, "HEAD_TIMEOUT reset");
     apb_expect(env.reg_trk_timeout, 32'h1000, 32'hFFFF, "TRK_TIMEOUT reset");
+    apb_expect(env.reg_crd_timeout, 32'h1000, '1, "CRD_TIMEOUT reset");
+    apb_expect(env.reg_crd_stalled, 0, '1, "CRD_STALLED reset");
     apb_expect(env.reg_err_status, 0, '1, "ERR_STATUS reset");
     apb_expect(env.reg_err_irq_en, 0, '1, "ERR_IRQ_EN reset");
     apb_expect(env.reg_err_cap_info, 0, '1, "ERR_CAP_INFO reset");
@@ -43,6 +45,8 @@ class csw_tests extends csw_tests_coh;
     apb_write(env.reg_id, 32'hFFFF_FFFF);
     apb_write(env.reg_build0, 32'h0);
     apb_write(env.reg_build1, 32'hFFFF_FFFF);
+    apb_write(env.reg_crd_stalled, 32'hFFFF_FFFF);
+    apb_expect(env.reg_crd_stalled, 0, '1, "CRD_STALLED after write");
     apb_expect(env.reg_id, csw_id_value(), '1, "ID after write");
     apb_expect(env.reg_build0, build0, 32'h003F_3F3F, "BUILD0 after write");
     apb_expect(env.reg_build1, cfg.sf_entries / 1024, 32'h3FF, "BUILD1 after write");
@@ -58,8 +62,10 @@ class csw_tests extends csw_tests_coh;
       apb_expect(env.reg_head_timeout, pattern | 32'h100, 32'hFFFF, "HEAD_TIMEOUT");
       apb_write(env.reg_trk_timeout, pattern);
       apb_expect(env.reg_trk_timeout, pattern, 32'hFFFF, "TRK_TIMEOUT");
+      apb_write(env.reg_crd_timeout, pattern);
+      apb_expect(env.reg_crd_timeout, pattern & 32'hFFFF, '1, "CRD_TIMEOUT");
       apb_write(env.reg_err_irq_en, pattern);
-      apb_expect(env.reg_err_irq_en, pattern, 32'h1FF, "ERR_IRQ_EN");
+      apb_expect(env.reg_err_irq_en, pattern, (32'h1 << NUM_ERR_TYPES) - 1, "ERR_IRQ_EN");
     end
     for (int d = 0; d < ROUTE_ENTRIES; d++) begin
       logic [31:0] pattern = env.rng.next();
@@ -69,6 +75,7 @@ class csw_tests extends csw_tests_coh;
     apb_write(env.reg_class_weight, 32'h0404_0404);
     apb_write(env.reg_age_limit, 32'h10);
     apb_write(env.reg_head_timeout, 32'h1000);
+    apb_write(env.reg_crd_timeout, 32'h1000);
     apb_write(env.reg_err_irq_en, 32'h0);
 
     // Unmapped: error, zero data, no effect
