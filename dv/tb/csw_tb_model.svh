@@ -580,7 +580,8 @@ class csw_model;
   function void add_stall(csw_group g, int port);
     if (g.stall_port >= 0 || g.done) return;
     g.stall_port = port;
-    if (g.msg.side_cls inside {CLS_REQ, CLS_SNP}) begin
+    // The answer to a message from a stalled port is discarded there too
+    if (g.msg.side_cls inside {CLS_REQ, CLS_SNP} && !stall_ports[g.msg.src_port]) begin
       csw_expect t = error_response(g.msg, ST_TIMEOUT);
       t.err_type = CRD_STALL_ERR;
       add_gen(g, t);

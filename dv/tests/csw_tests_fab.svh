@@ -478,6 +478,8 @@ class csw_tests_fab extends csw_tests;
     env.port[home].sink_hold[CLS_REQ] = 1'b1;
     start_switch();
     set_sinks(0, 0);
+    // Completions wait for the filter's sweep after reset
+    if (cfg.filter_present) wait_init_done();
 
     // The first requests go to the blocked port
     for (int p = 0; p < cfg.num_ports; p++) begin
@@ -575,6 +577,8 @@ class csw_tests_fab extends csw_tests;
     env.port[home].sink_hold[CLS_REQ] = 1'b1;
     start_switch();
     set_sinks(0, 0);
+    // Completions wait for the filter's sweep after reset
+    if (cfg.filter_present) wait_init_done();
     for (int p = 0; p < cfg.num_ports; p++) begin
       if (p == home) continue;
       for (int k = 0; k < BLOCKED_DEEP_FIRST_REQUESTS; k++) env.port[p].send(plain_msg(OP_RD_CUR, home));

@@ -288,6 +288,10 @@
     $display("ORDER credit stall: %0d of %0d pinned requests answered with an error response", answered,
              pinned.size() / 2);
     if (answered == 0) csw_log::error("no pinned request was discarded by the stall");
+
+    // The data domain stays pinned until its last queued message is gone,
+    // and a discarded data message leaves no trace, so wait out the bound
+    if (waited < bound) wait_cycles(bound - waited);
     for (int i = 0; i < 4; i++) begin
       m = ordered_msg(OP_RD_CUR, node, 5);
       env.port[src].send(m);
