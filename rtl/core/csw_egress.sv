@@ -704,9 +704,14 @@ module csw_egress
     end
   end
 
+  // The top ORs the responses of every port, so an idle one is all zero
+  logic stall_rsp_valid;
+
+  assign stall_rsp_valid = load_void_header && load_side.cls inside {CLS_REQ, CLS_SNP};
+
   always_comb begin
     stall_rsp_d = '0;
-    stall_rsp_d.valid = load_void_header && load_side.cls inside {CLS_REQ, CLS_SNP};
+    stall_rsp_d.valid = 1'b1;
     stall_rsp_d.port = load_src;
     stall_rsp_d.hdr.src_id = NODE_SWITCH;
     stall_rsp_d.hdr.dst_id = load_hdr.src_id;
@@ -725,6 +730,9 @@ module csw_egress
       stall_rsp_d.cls = CLS_DAT;
       stall_rsp_d.hdr.opcode = OP_DATA_ERR;
       stall_rsp_d.hdr.len = LEN_W'(line_flits(FLIT_W));
+    end
+    if (!stall_rsp_valid) begin
+      stall_rsp_d = '0;
     end
   end
 
@@ -760,6 +768,7 @@ module csw_egress
   `CSW_ASSERT(StallShowsNothing, stall_q |-> !tx_valid_q)
   `CSW_ASSERT(StallReportsApart, !(credit_err.valid && stall_err_q.valid))
   `CSW_ASSERT(StallResponseOnlyStalled, stall_rsp_d.valid |-> stall_q)
+  `CSW_ASSERT(StallResponseIdleZero, !stall_rsp_q.valid |-> stall_rsp_q == '0)
 
   // Checks
   `CSW_ASSERT_INIT(

@@ -220,7 +220,7 @@ module csw_err
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_check
     `CSW_ASSERT(EventKnown, !$isunknown(err_i[s].valid))
-    `CSW_ASSERT(EventTypeInRange, err_i[s].valid |-> err_i[s].etype <= ERR_TRK_TIMEOUT)
+    `CSW_ASSERT(EventTypeInRange, err_i[s].valid |-> 32'(err_i[s].etype) < NUM_ERR_TYPES)
   end
 
   `CSW_ASSERT(CaptureOnlyWhenEmpty,

@@ -633,6 +633,7 @@ module csw_top
     assign stall_rsp_valid[p] = stall_rsp_out[p].valid;
   end
   `CSW_ASSERT(OneStallResponse, $onehot0(stall_rsp_valid), clk_i, rst_n)
+  `CSW_ASSERT(StallResponseBusValid, !stall_rsp_q.valid |-> stall_rsp_q == '0, clk_i, rst_n)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     `CSW_ASSERT(QuietInReset,
