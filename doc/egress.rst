@@ -344,6 +344,15 @@ late by ``syn/csw.sdc``) misses 2.5 ns by 100 ps on eight endpoints, the
 ``spare`` counter and flags, from the fabric input, and its layout estimate
 meets 2.5 ns by 11 ps. The full build was not run again.
 
+With the credit stall, ``make synth SYNTH_TOP=csw_egress`` gives 31,814
+cells, +12 ps by the layout estimate and -70 ps with estimated wires (worst
+path from a dedicated credit through the tx pick into the departure header
+register). The RTL before the stall, synthesized the same way on the same
+day, gave 29,524 cells, +1 ps and -204 ps (gen-queue read pointer through the
+tx pick into the ``spare`` counter). None of the failing endpoints belongs to
+the stall logic, whose timer compare is registered and which enters the pick
+only as registered terms of the winner gate.
+
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through
 synthesis yet.
