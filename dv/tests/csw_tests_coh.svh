@@ -805,13 +805,13 @@ class csw_tests_coh extends csw_test_base;
         csw_log::error($sformatf("slice %0d: passes from cycle %0d to %0d leave no window", s, first, last));
         continue;
       end
-      foreach (csw_sf_passes::start_q[s][i]) begin
+      for (int i = 0; i < csw_sf_passes::start_q[s].size(); i++) begin
         longint at = csw_sf_passes::start_q[s][i];
         if (at < open_at || at >= close_at) continue;
         if (lookups_only && csw_sf_passes::kind_q[s][i] != PASS_LOOKUP) continue;
         in_window++;
       end
-      foreach (csw_sf_passes::idle_q[s][i]) begin
+      for (int i = 0; i < csw_sf_passes::idle_q[s].size(); i++) begin
         if (csw_sf_passes::idle_q[s][i] >= open_at && csw_sf_passes::idle_q[s][i] < close_at) idle++;
       end
       $display("COH filter rate, slice %0d: %0d %s from cycle %0d to %0d, window %0d to %0d, %0d in it, %0d cycles with an operation waiting and none taken",
@@ -871,7 +871,7 @@ class csw_tests_coh extends csw_test_base;
       end
 
       // A Lookup not taken by the write waits out the whole sweep
-      foreach (csw_sf_passes::start_q[slice][i]) begin
+      for (int i = 0; i < csw_sf_passes::start_q[slice].size(); i++) begin
         if (csw_sf_passes::kind_q[slice][i] != PASS_LOOKUP) continue;
         if (csw_sf_passes::start_q[slice][i] < probe_at + sweep_cycles / 2) begin
           before_sweep[csw_sf_passes::addr_q[slice][i]] = 1'b1;
