@@ -108,7 +108,7 @@ module csw_alloc
   // class number, with data and response in turns. A pair is granted only
   // while its input and output are free, so the class leaves the busy flags
   // out, which keeps the turn logic off the eligibility terms of the grant.
-  logic [NUM_IN-1:0][NUM_OUT-1:0][VC_W-1:0] pair_vc;
+  logic [NUM_IN-1:0][NUM_OUT-1:0][ VC_W-1:0] pair_vc;
   logic [NUM_IN-1:0][NUM_OUT-1:0][LEN_W-1:0] pair_len;
 
   always_comb begin
@@ -153,7 +153,6 @@ module csw_alloc
   end
 
   // Request and grant stages
-
   csw_alloc_match #(
       .NUM_IN    (NUM_IN),
       .NUM_OUT   (NUM_OUT),
