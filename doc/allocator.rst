@@ -163,6 +163,18 @@ it stays, the input requests at level 0 in every cycle, so the output's level
 3 and 4 ports. A pair that leaves level 0, for example because its output is
 busy with another input's message, starts the count again.
 
+The bound does not cover a pair that is never eligible. Take input 0 with
+an aged data head for output 0 and a stream of 5-flit data messages for
+output 1, while inputs 1 and 2 keep output 0 busy with 5-flit messages. If
+input 0's grants fall one cycle after output 0's, input 0 is busy in every
+cycle in which output 0 is free and the other way round, and each side is
+granted again in its next free cycle, so the two stay out of step. The
+aged head waits until input 0's stream ends. The unit test ``alloc8_busy``
+shows this and is a known failure. A rule that lets an input whose aged
+pointer stands on a busy output wait for that output, rather than request
+another, would give a bound of about ``NUM_OUT * (NUM_IN * MAX_MSG_FLITS +
+MAX_PAYLOAD_FLITS)`` cycles, but it is not built.
+
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
 message of its own pair. When no other pair uses that input or output, the

@@ -539,6 +539,40 @@ module csw_alloc_tb
     hidden[0][CLS_REQ][2] = cyc >= 2 && cyc < traffic_cycles && cyc % 2 == 0;
   endfunction
 
+  // Busy windows out of step. Inputs 1 and 2 keep output 0 busy with
+  // 5-flit data, and input 0 streams 5-flit data to output 1 one cycle out of
+  // phase, so input 0 is busy whenever output 0 is free and the other way
+  // round. An aged data head of input 0 for output 0 then never becomes
+  // eligible, so neither the age override nor the aged pointer reaches it.
+  localparam int BusyTarget = 20;
+
+  function automatic void directed_busy();
+    if (cyc == 0) begin
+      push_msgs(1, CLS_DAT, 0, 100, MAX_PAYLOAD_FLITS, 1'b1, 0);
+      push_msgs(2, CLS_DAT, 0, 100, MAX_PAYLOAD_FLITS, 1'b1, 0);
+    end
+    if (cyc == 1) push_msgs(0, CLS_DAT, 1, 100, MAX_PAYLOAD_FLITS, 1'b1, 1);
+    if (cyc == BusyTarget) push_msgs(0, CLS_DAT, 0, 1, MAX_PAYLOAD_FLITS, 1'b1, BusyTarget);
+  endfunction
+
+  // The aged head should be granted within NUM_PORTS * NUM_PORTS *
+  // MAX_MSG_FLITS cycles, as it would be if an input waited for the busy
+  // output of its aged head
+  bit busy_target_done;
+
+  task automatic check_busy();
+    if (busy_target_done || cyc < BusyTarget) return;
+    if (gnt[0].valid && gnt[0].port == '0) begin
+      busy_target_done = 1'b1;
+      cover_hit("busy_target_granted");
+      if (cyc - BusyTarget > max_wait) max_wait = cyc - BusyTarget;
+    end else if (cyc - BusyTarget >= N * N * MAX_MSG_FLITS) begin
+      busy_target_done = 1'b1;
+      fail($sformatf("aged head of pair (0, 0) waited %0d cycles, out of step with busy windows",
+                     cyc - BusyTarget));
+    end
+  endtask
+
   // Data backlog and responses on the pair (input 0, output 0)
   function automatic void directed_turn();
     amsg_c msg;
@@ -588,6 +622,7 @@ module csw_alloc_tb
     int o;
     if (directed == "starve") directed_starve();
     if (directed == "turn") directed_turn();
+    if (directed == "busy") directed_busy();
     if (cyc < traffic_cycles && directed == "") begin
       for (int k = 0; k < N; k++) begin
         if (!chance(p_new)) continue;
@@ -691,6 +726,12 @@ module csw_alloc_tb
         traffic_cycles = 100;
         required_covers = '{"aged_grant"};
       end
+      "_busy": begin
+        directed = "busy";
+        p_drain = 1000;
+        traffic_cycles = 2 * N * N * MAX_MSG_FLITS;
+        required_covers = '{"busy_target_granted"};
+      end
       "_turn": begin
         directed = "turn";
         p_drain = 1000;
@@ -722,6 +763,7 @@ module csw_alloc_tb
     drain_stall = 1'b0;
     drain_count = 0;
     rsp_since = -1;
+    busy_target_done = 1'b0;
     for (int i = 0; i < N; i++) begin
       buf_crd[i] = '0;
       for (int c = 0; c < NUM_CLASSES; c++)
@@ -746,6 +788,7 @@ module csw_alloc_tb
       drain(buf_crd);
       #1;
       if (directed == "turn") check_turn();
+      if (directed == "busy") check_busy();
       check_grants();
       check_waits();
       apply_returns();
