@@ -173,7 +173,11 @@ aged head waits until input 0's stream ends. The unit test ``alloc8_busy``
 shows this and is a known failure. A rule that lets an input whose aged
 pointer stands on a busy output wait for that output, rather than request
 another, would give a bound of about ``NUM_OUT * (NUM_IN * MAX_MSG_FLITS +
-MAX_PAYLOAD_FLITS)`` cycles, but it is not built.
+MAX_PAYLOAD_FLITS)`` cycles. It is not built. Added to the aged pick of
+``csw_alloc_match`` as it stands, it passed the 8-port unit tests but made
+the path from a room flag to ``gnt_o`` about 150 ps longer in synthesis of
+``csw_alloc`` alone at 16 ports, so it needs a formulation that keeps the
+busy flags and the aged heads off that path.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
