@@ -124,8 +124,9 @@ left it behind the refused output, has no bound. Take inputs 1 and 2 with
 aged pairs at outputs 0 and 2, and input 0 with an aged pair at output 0 and
 another at output 2 that is aged only in every other cycle. Input 0 then
 requested output 2 in exactly the cycles in which output 0's pointer had
-come round to input 0, and its pair at output 0 waited without end. The ingress can cause this, because a
-pair leaves level 0 when its output turns busy or loses room.
+come round to input 0, and its pair at output 0 waited without end. The
+ingress can cause this, because a pair leaves level 0 when its output turns
+busy or loses room.
 
 Grant stage
 ~~~~~~~~~~~
@@ -159,7 +160,7 @@ pointer never passes that pair's output, and it stays on each output that it
 requests until that output grants it or the pair there leaves level 0. While
 it stays, the input requests at level 0 in every cycle, so the output's level
 0 pointer reaches it within ``NUM_IN`` grants. The pointer visits at most
-``NUM_OUT`` outputs before it reaches the waiting pair. The bound is tight at
+``NUM_OUT`` outputs up to and including that pair's own. The bound is tight at
 3 and 4 ports. A pair that leaves level 0, for example because its output is
 busy with another input's message, starts the count again.
 
