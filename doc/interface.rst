@@ -934,8 +934,14 @@ Where requests meet
   granted, and the order between ports is free. Each rx port offers one of
   its queue heads per cycle, taking the egress ports in round-robin order,
   and each egress grants one of the ports that offer to it. A head older than
-  ``AGE_LIMIT`` ticks is offered and granted ahead of all others, so no head
-  waits without bound while ``AGE_LIMIT`` is not 0.
+  ``AGE_LIMIT`` ticks is offered and granted ahead of all others. With
+  ``AGE_LIMIT`` not 0, such a head that in every cycle has room in its
+  egress buffer, with neither its rx port nor its egress moving another
+  message, is granted within ``NUM_PORTS * NUM_PORTS`` cycles in the flat
+  crossbar, unless an older-than-limit head of a higher class from the same
+  rx port to the same egress is granted in its place. A head whose rx port
+  and egress are kept busy in turn by other multi-flit messages can wait for
+  as long as that traffic lasts (a known issue).
 * Messages of several classes offered to one egress in one cycle: data and
   response before snoop before request, round robin among ports within a
   class. Class priority applies only among the heads offered in that cycle.
