@@ -124,8 +124,9 @@ left it behind the refused output, has no bound. Take inputs 1 and 2 with
 aged pairs at outputs 0 and 2, and input 0 with an aged pair at output 0 and
 another at output 2 that is aged only in every other cycle. Input 0 then
 requested output 2 in exactly the cycles in which output 0's pointer had
-come round to input 0, and its pair at output 0 waited without end. The ingress can cause this, because a
-pair leaves level 0 when its output turns busy or loses room.
+come round to input 0, and its pair at output 0 waited without end. The
+ingress can cause this, because a pair leaves level 0 when its output turns
+busy or loses room.
 
 Grant stage
 ~~~~~~~~~~~
@@ -159,9 +160,25 @@ pointer never passes that pair's output, and it stays on each output that it
 requests until that output grants it or the pair there leaves level 0. While
 it stays, the input requests at level 0 in every cycle, so the output's level
 0 pointer reaches it within ``NUM_IN`` grants. The pointer visits at most
-``NUM_OUT`` outputs before it reaches the waiting pair. The bound is tight at
+``NUM_OUT`` outputs up to and including that pair's own. The bound is tight at
 3 and 4 ports. A pair that leaves level 0, for example because its output is
 busy with another input's message, starts the count again.
+
+The bound does not cover a pair that is never eligible. Take input 0 with
+an aged data head for output 0 and a stream of 5-flit data messages for
+output 1, while inputs 1 and 2 keep output 0 busy with 5-flit messages. If
+input 0's grants fall one cycle after output 0's, input 0 is busy in every
+cycle in which output 0 is free and the other way round, and each side is
+granted again in its next free cycle, so the two stay out of step. The
+aged head waits until input 0's stream ends. The unit test ``alloc8_busy``
+shows this and is a known failure. A rule that lets an input whose aged
+pointer stands on a busy output wait for that output, rather than request
+another, would give a bound of about ``NUM_OUT * (NUM_IN * MAX_MSG_FLITS +
+MAX_PAYLOAD_FLITS)`` cycles. It is not built. Added to the aged pick of
+``csw_alloc_match`` as it stands, it passed the 8-port unit tests but made
+the path from a room flag to ``gnt_o`` about 150 ps longer in synthesis of
+``csw_alloc`` alone at 16 ports, so it needs a formulation that keeps the
+busy flags and the aged heads off that path.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
