@@ -465,8 +465,8 @@ An ordered caching read that is held sets the held bit of its tracker
 entry. While it is set, the entry still pins, but a later ordered request of
 the domain waits in the wait queue, and the queue's head is not released.
 The release of the read clears the bit. A read that leaves the wait queue
-sends its Lookup then, through the third list, and is held like one from
-rx.
+sends its Lookup then, through the Lookup list of its slice (ahead of a read
+from rx in the same cycle), and is held like one from rx.
 
 Known limitations
 -----------------

@@ -552,9 +552,13 @@ domains drain, and the waiting requests are routed by the table as it is
 then.
 
 In the pooling build an ordered message also keeps the middle path of its
-domain while earlier messages of the domain are inside the fabric, and
-chooses afresh once none is. A fenced middle element therefore holds a
-domain back only until the messages already inside it have left.
+domain while an earlier message of the domain has been granted and has not
+yet left (its tail presented on tx, or discarded at its egress), and
+chooses afresh once none has. A message that keeps a fenced path waits at
+its queue head, where the head timeout can discard it. So a fenced middle
+element holds a domain back until the domain's messages that crossed it have
+left their egress, also while one of them waits in the egress buffer for its
+link.
 
 Messages that visit a slice
 ---------------------------
