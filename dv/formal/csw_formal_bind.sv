@@ -166,3 +166,39 @@ bind csw_fab_in csw_fab_in_props #(
     .rd_data_o(rd_data_o),
     .rd_out_o (rd_out_o)
 );
+
+bind csw_ingress_buf csw_ingress_buf_props #(
+    .VCS_PER_CLASS(VCS_PER_CLASS)
+) u_ingress_buf_props (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .link_up_i       (link_up_i),
+    .rx_vc_i         (rx_vc_i),
+    .store_i         (store_i),
+    .drop_credit_i   (drop_credit_i),
+    .alloc_slot_o    (alloc_slot_o),
+    .err_free_valid_i(err_free_valid_i),
+    .err_free_slot_i (err_free_slot_i),
+    .coh_free_valid_i(coh_free_valid_i),
+    .coh_free_slot_i (coh_free_slot_i),
+    .coh_drop_valid_i(coh_drop_valid_i),
+    .coh_drop_slot_i (coh_drop_slot_i),
+    .free_inc_o      (free_inc_o),
+    .rd_valid_q      (rd_valid_q),
+    .rd_slot_q       (rd_slot_q),
+    .free_q          (free_q),
+    .open_q          (open_q)
+);
+
+bind csw_fab_elem csw_fab_elem_props #(
+    .FLIT_W(FLIT_W)
+) u_fab_elem_props (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .in_meta_i (in_meta_i),
+    .in_data_i (in_data_i),
+    .in_tag_i  (in_tag_i),
+    .out_meta_o(out_meta_o),
+    .out_data_o(out_data_o),
+    .empty_o   (empty_o)
+);
