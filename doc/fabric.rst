@@ -439,11 +439,12 @@ traffic for the same output), each cycle in which no flit of the element can
 leave for want of downstream room adds one cycle to the bound.
 
 Without that condition there is no bound. A flit inside the fenced element
-has exactly one way out, the link to the output element of its egress port,
-and that element's input buffer on the link is shared by all the egress
-ports it serves. So an egress whose partner returns no credit can hold the
-fenced element's flits, including those for other egress ports, for as long
-as the stall lasts. Moving such a flit to another path would break the order
+has exactly one way out, the link to the output element of its egress port.
+So an egress whose partner returns no credit holds the fenced element's
+flits for that egress for as long as the stall lasts. Flits for the other
+egress ports wait in their own queues, and the caps leave them room on the
+link, so they still leave, but the element is not empty until the stall
+ends. Moving such a flit to another path would break the order
 of its domain or send it twice, so the design does not try. Software that
 waits for the empty bit should allow for stalled links, or check their
 credits.
