@@ -498,17 +498,16 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-The pooling and ``ms16`` rows come from ``make dv-perf DV_BUILDS="pooling
-ms16"`` with the queue caps and the registered first-stage pick, except the
-fenced ``ms16`` row, whose run in that target was stopped by the script's
-600-second limit on a loaded machine and which comes from ``make top-test
-BUILD=ms16 TEST=perf_fenced SEED=44``. The
-``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on the
-seeds of the test list, with the element buffers of this document but
-before the queue caps and the registered pick, and have not been run again.
-The pooling build is 32 ports, two VCs per class and 256-bit flits, the
-32-port corner (``max32``) four VCs per class and 512-bit flits, and
-``ms16`` 16 ports with one VC per class.
+The pooling and ``ms16`` rows of the first three figures come from ``make
+dv-perf DV_BUILDS="pooling ms16"`` with the queues per egress port of this
+document, and the blocked-port rows from ``make top-test
+TEST=fab_blocked_home`` (seed 46). The ``max32`` rows come from ``make
+top-test BUILD=max32 TEST=<test>`` on the seeds of the test list, with the
+element buffers of this document but before the queue caps, the registered
+pick and the queues per egress port, and have not been run again. The
+pooling build is 32 ports, two VCs per class and 256-bit flits, the 32-port
+corner (``max32``) four VCs per class and 512-bit flits, and ``ms16`` 16
+ports with one VC per class.
 
 .. list-table::
    :header-rows: 1
@@ -525,13 +524,18 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
      - at most 10
    * - zero-load latency, single-flit request
      - ``perf_latency``
+     - ms16
+     - 10 cycles
+     - none set
+   * - zero-load latency, single-flit request
+     - ``perf_latency``
      - max32
      - 9 cycles (before the registered pick)
      - none set
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 84.7%
+     - 84.1%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -541,18 +545,29 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - ms16
-     - 85.7%
+     - 84.9%
      - none set
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 80.2% (68.0% against 84.7%)
+     - 79.8% (67.1% against 84.1%)
      - at least 70%
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - ms16
-     - 55.9% (47.9% against 85.7%)
+     - 55.0% (46.7% against 84.9%)
      - none set
+   * - fewest request flits per cycle on another tx, over 2,000 cycles,
+       while one port takes no request
+     - ``fab_blocked_home``
+     - pooling
+     - 0.72
+     - at least 0.4
+   * - the same
+     - ``fab_blocked_home``
+     - ms16
+     - 0.75
+     - at least 0.4
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port
