@@ -70,9 +70,11 @@ cycle g+2. The element can grant it in that cycle and reads it in g+3, its
 credit is on ``crd_o`` in g+4, and the upstream allocator registers the
 credit in g+5 and its room flags in g+6, when it can grant the same flit of
 room again. So the loop is 6 cycles, and because a grant charges its whole
-message at once, a link streaming at full rate has at most 6 + 4 = 10 flits
-outstanding. Those 10 flits keep one link busy when the element forwards
-every message at once. Under uniform traffic messages also wait for their
+message at once, a link streaming single flits or short messages at full
+rate has up to 6 + 4 = 10 flits outstanding. A 5-flit data message adds its
+tail wait, because the element can grant it only when its tail has arrived,
+four cycles after its header, so a link streaming data at full rate has up
+to 14 flits outstanding. Under uniform traffic messages also wait for their
 element output, so we add 22 flits of room for that queueing. The buffer is
 the VC reserves plus this 32-flit shared part:
 
@@ -88,7 +90,8 @@ As in the egress buffer, requests stop taking shared flits while only a few
 are left (``REQ_KEEP`` in ``allocator.rst``), so requests that wait for a
 blocked egress cannot hold the other classes to their reserves. In an
 element buffer the flits kept back are the 10 of the credit loop, which let
-snoops, responses and data cross such a link at full rate, and requests use
+snoops and responses cross such a link at full rate, and data at about 10 of
+every 14 cycles with the data reserves adding the rest, while requests use
 at most 22 of the shared flits. The egress buffers keep 16.
 
 The queueing room was set by measurement. With the 64-flit buffers (48
@@ -165,7 +168,10 @@ reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
 The port cap matters for a port that all classes oversubscribe: four
 queues of 12 flits for one egress port would fill a 40-flit buffer and hold
 up the other ports' traffic on that link, so the queues of one port share 20
-flits and the others keep at least 20.
+flits. The flag sees a grant two cycles late, and one link carries one
+message at a time, so the queues of one port reach at most 19 + 5 = 24
+flits, and the other ports keep at least 16 of a 40-flit buffer, more than
+the 10 flits of a single-flit credit loop.
 
 Why not admission at the egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -347,12 +353,15 @@ requests paths:
   mask it again in the current cycle.
 * A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
   and waits while that path's middle element is fenced.
-* A path is open to a head when the head's VC, or any VC of its class for an
-  unordered head, has room for its message on that path, and the path is not
-  busy with a longer message.
+* A path is open to a head when it is not fenced (from the fence register
+  registered in stage one), the head's queue and its port's queues in the
+  middle element are below their caps (section Queue caps), the head's VC,
+  or any VC of its class for an unordered head, has room for its message on
+  that path, and the path is not busy with a longer message.
 
-A head is also held back from a path while its queue in the middle element
-is at its cap (section Queue caps). The allocation then follows
+So a pinned head whose path is fenced or at its cap has no path open, leaves
+the pick, and the next head of its class is picked, and the port's other
+queues keep moving while it waits. The allocation then follows
 ``csw_alloc``, with the same request and grant stages (``csw_alloc_match``): each input offers one path,
 round robin over the paths it may take with its aged pairs first, and each
 path grants one input by class. Where a data head and a response head of one
@@ -421,13 +430,19 @@ next grant.
 The empty bit of element m is set when the element holds no flit, nothing is
 being read inside it or sits in its output registers, and every stage-one
 path into it has all its credits back (every flit ever sent toward it has
-left its buffers). The bit is registered. It can also be set while the
-element is in service and idle, and in a fenced element it stays set until
-the fence is cleared.
+left its buffers). The bit is registered, so it shows the cycle before. In
+the first cycle of a new fence (the first cycle in which ``fence_i`` is set)
+stage one can still grant a message onto the element's paths, so the bit is
+cleared in that cycle, and a read of ``FENCE_EMPTY`` whose setup cycle
+follows the write of ``FENCE`` never sees it set while such a message is on
+its way. From the next cycle the grant is counted in the registered bit. It
+can also be set while the element is in service and idle, and in a fenced
+element it stays set until the fence is cleared.
 
 The empty bit rises within 528 cycles of the end of the write that sets the
 fence, provided that every output link of the fenced element has downstream
-room for each flit it offers. The bound covers a whole buffer of 8 inputs of
+room for each flit it offers and the downstream queue of that flit is below
+its caps. The bound covers a whole buffer of 8 inputs of
 up to 64 flits (512 cycles at one flit per cycle, more than the buffers of
 the previous section hold) plus 16 cycles for
 the fence to take effect, the last granted messages to arrive, their
@@ -436,7 +451,10 @@ flit in every cycle in which it holds one and its downstream has room,
 because some input always offers an eligible head and its output grants. When
 the output elements are slowed by their egress ports (tx credit or other
 traffic for the same output), each cycle in which no flit of the element can
-leave for want of downstream room adds one cycle to the bound.
+leave for want of downstream room, or because its downstream queue is at a
+cap, adds one cycle to the bound. A queue held at its cap by a slow egress
+port can add many: 13 request flits for a port that takes one flit in every
+hundred cycles hold the element for about 1,300.
 
 Without that condition there is no bound. A flit inside the fenced element
 has exactly one way out, the link to the output element of its egress port.

@@ -714,13 +714,22 @@ port must present at least 0.4 request flits per cycle on tx, averaged over
 any window of 2,000 cycles. Snoops, responses and data meanwhile keep moving
 to every port, the blocked one included, at the rates of the credit pools.
 
-A destination that takes no request may hold up exactly two things: its own
-requests, and the request VCs of an ingress whose shared buffer its requests
-have filled. Such an ingress has spent its general pool and the dedicated
-credits of its request VCs on requests for the blocked destination, so its
-partner can send no further request on rx, to any destination, until the
-blocked destination takes requests again. Nothing that the switch has
-accepted on rx for another destination waits for the blocked one. Every such
+A destination that takes no request may hold up exactly three things:
+
+* its own requests;
+* the request VCs of an ingress whose shared buffer its requests have
+  filled. Such an ingress has spent its general pool and the dedicated
+  credits of its request VCs on requests for the blocked destination, so
+  its partner can send no further request on rx, to any destination, until
+  the blocked destination takes requests again;
+* the ordered requests of an rx port whose four request-class domains in
+  flight are all pinned to the blocked destination. A new ordered request
+  of that port then waits unrouted in its wait queue, and every later
+  ordered request of the port waits behind it, as `Waiting for a tracker
+  entry`_ describes, even one for another destination.
+
+Apart from these, nothing that the switch has accepted on rx for another
+destination waits for the blocked one. Every such
 message, of any class and from any port, is delivered as if the blocked
 destination had sent no credit stall, apart from sharing link and buffer
 bandwidth with the traffic that is still moving. The rule holds for any
