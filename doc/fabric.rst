@@ -70,9 +70,11 @@ cycle g+2. The element can grant it in that cycle and reads it in g+3, its
 credit is on ``crd_o`` in g+4, and the upstream allocator registers the
 credit in g+5 and its room flags in g+6, when it can grant the same flit of
 room again. So the loop is 6 cycles, and because a grant charges its whole
-message at once, a link streaming at full rate has at most 6 + 4 = 10 flits
-outstanding. Those 10 flits keep one link busy when the element forwards
-every message at once. Under uniform traffic messages also wait for their
+message at once, a link streaming single flits or short messages at full
+rate has up to 6 + 4 = 10 flits outstanding. A 5-flit data message adds its
+tail wait, because the element can grant it only when its tail has arrived,
+four cycles after its header, so a link streaming data at full rate has up
+to 14 flits outstanding. Under uniform traffic messages also wait for their
 element output, so we add 22 flits of room for that queueing. The buffer is
 the VC reserves plus this 32-flit shared part:
 
@@ -88,7 +90,8 @@ As in the egress buffer, requests stop taking shared flits while only a few
 are left (``REQ_KEEP`` in ``allocator.rst``), so requests that wait for a
 blocked egress cannot hold the other classes to their reserves. In an
 element buffer the flits kept back are the 10 of the credit loop, which let
-snoops, responses and data cross such a link at full rate, and requests use
+snoops and responses cross such a link at full rate, and data at about 10 of
+every 14 cycles with the data reserves adding the rest, while requests use
 at most 22 of the shared flits. The egress buffers keep 16.
 
 The queueing room was set by measurement. With the 64-flit buffers (48
@@ -97,29 +100,59 @@ the pooling build. With the keep-back of 10 and shared parts of 24 and 32
 flits it measured 80.3% and 83.6%, and with a keep-back of 16 and 24 shared
 flits 76.1%.
 
+The VC of a message can change at each stage, since every allocator picks a
+VC of the message's class with room on its own downstream link. An ordered
+message keeps the VC given by its domain (domain modulo ``VCS_PER_CLASS``)
+through every stage, so the egress sends it on that VC.
+
+Queues per egress port
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every element input buffer queues its messages by (class, egress port). A
+middle element keeps a queue for every port of the switch (128 queues an
+input at 32 ports, 64 at 16), and an output element one for each of its
+eight ports. A message that waits is then only ever behind messages for its
+own egress port, so an egress port that takes no message of some class holds
+back that class's messages to itself and nothing else. The queues are lists
+through the buffer's message links, so they share the buffer and cost only
+their head, tail, count and age registers.
+
+An element output serves several queues of an input. Output ``j*L + l`` of a
+middle element leads to the eight ports of output element j, and only
+inputs of plane l (inputs ``i`` with ``i mod L = l``) reach it. In every
+cycle each input offers each output one queue per class: the first one in
+round-robin order, starting after the queue last granted there, among the
+queues that hold a whole message and whose queue behind the output is open
+(next section), aged heads first. The pick works on registered counts and
+cap flags and on the message that completes in the cycle, and adds an
+8-way priority pick in front of the allocator's request stage. An output
+element has one queue per (class, output), so it offers that queue
+directly.
+
 Queue caps
 ~~~~~~~~~~
 
 The reserves and the keep-back separate the classes, but within the shared
-part one element output could still take everything. Requests for an egress
-port that accepts none would fill the request share of every link into its
-output element, and behind them the request share of every middle-element
-buffer whose queue leads there, so requests to every other home would stop
-too. We therefore cap what one queue of an element buffer may hold. The
-sender on each link (a stage-one path or a middle-element output) counts the
-flits of every (class, element output) queue of the buffer behind the link.
-It adds a whole message at grant and takes one flit off for every credit,
-which names the output of the flit's queue (``crd_out_o``). A message is
-offered only while its queue holds fewer than ``QUEUE_CAP`` flits and the
-queues of its element output hold fewer than ``OUTPUT_CAP`` flits together.
-The flags are registered and see a grant two cycles late, so one more message
-can follow, and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
+part one queue could still take everything. Requests for an egress port that
+accepts none would fill the request share of every link into its output
+element and of every middle-element buffer that sends to it, and requests to
+every other port would then find no room. We therefore cap what one queue
+of an element buffer may hold. The sender on each link (a stage-one path or
+a middle-element output) counts the flits of every (class, egress port)
+queue of the buffer behind the link. It adds a whole message at grant and
+takes one flit off for every credit, which names the egress port of the
+flit's queue (``crd_dest_o``, the whole port number from a middle element
+and its low three bits from an output element). A message is offered only
+while its queue holds fewer than ``QUEUE_CAP`` flits and the queues of its
+egress port hold fewer than ``OUTPUT_CAP`` flits together. The flags are
+registered and see a grant two cycles late, so one more message can follow,
+and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
 
 ===============  =====  ==================================================
 Parameter        Reset  Meaning
 ===============  =====  ==================================================
-``QUEUE_CAP``    12     flits of one (class, element output) queue
-``OUTPUT_CAP``   20     flits of all queues of one element output
+``QUEUE_CAP``    12     flits of one (class, egress port) queue
+``OUTPUT_CAP``   20     flits of all queues of one egress port
 ===============  =====  ==================================================
 
 Both are parameters of ``csw_fab`` and apply to the middle-element buffers
@@ -131,35 +164,57 @@ The values were sized as follows. A queue that streams at the full link rate
 needs the 10 flits of the credit loop above, so a cap of 12 costs a single
 stream nothing. A blocked request queue then holds at most 13 flits, its
 reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
-(one VC per class) to the requests of the other outputs, a full credit loop.
-The output cap matters for a port that all classes oversubscribe: four
+(one VC per class) to the requests for the other ports, a full credit loop.
+The port cap matters for a port that all classes oversubscribe: four
 queues of 12 flits for one egress port would fill a 40-flit buffer and hold
-up the other classes' traffic to the other ports of that output element, so
-the queues of one output share 20 flits and the other outputs keep at least
-20. ``make dv-perf`` measured the saturation figures of the section
-Measured figures with these values.
+up the other ports' traffic on that link, so the queues of one port share 20
+flits. The flag sees a grant two cycles late, and one link carries one
+message at a time, so the queues of one port reach at most 19 + 5 = 24
+flits, and the other ports keep at least 16 of a 40-flit buffer, more than
+the 10 flits of a single-flit credit loop.
 
-The cap does not make an egress port that accepts no requests invisible to
-the other ports of its output element. A middle-element queue is first in,
-first out per (class, middle output), and every egress port of one output
-element shares that queue on a plane. Once a blocked request is at the head
-of such a queue and its own queue in the output element is at the cap, the
-requests behind it for the other seven ports of that output element wait as
-well. Requests to every port of the other output elements keep moving.
+Why not admission at the egress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The VC of a message can change at each stage, since every allocator picks a
-VC of the message's class with room on its own downstream link. An ordered
-message keeps the VC given by its domain (domain modulo ``VCS_PER_CLASS``)
-through every stage, so the egress sends it on that VC.
+The elements first queued by (class, element output), so every egress port
+of one output element shared a middle element's queue on a plane. A request
+for a port that accepted none, once at the head of that queue, held back the
+requests behind it for the other seven ports of the output element, and no
+cap could change that. ``fab_blocked_home``
+measured 0.17 request flits per cycle on port 30, beside the held port,
+against the 0.4 that the interface specification sets (Performance). The
+same holds for any class: ``order_full`` stalls a home's data credits, and
+a data write to the port beside it waited in the same kind of queue.
+
+The other cure would be to admit a request into the fabric only against
+room reserved for it in its egress buffer, so that no element ever held a
+request that could not leave. Stage one grants up to eight messages per
+cycle in each input element, and counters per (input element, egress port)
+that the grant updates through registers would overshoot by up to 16 flits,
+more than the request share of an egress buffer (34 flits in the pooling
+build, 20 in the 32-port corner) split four ways. The egress would also
+have to say which input element each freed request flit came from. And it
+would cover requests only, while the data case above needs the same. So we
+keep the buffers and their credit model, and change only the queues. With
+them, a port that takes no request holds up nothing that the switch has
+accepted for another port, as the interface specification requires
+(Performance).
+
+The cost is registers. A middle-element input keeps 4P queues instead of
+32, each with its head, second and tail slots, the two heads' message
+facts, a count and an age (about 65 bits), which adds about 200,000
+registers in the pooling build, and every stage-one path counts 4P queues
+instead of 32 (about 26,000 more). Neither has been synthesized.
 
 Order
 -----
 
 All messages of one ordering domain that are pinned to one path take the
-same element queue at every stage: stage one grants them to their path only,
-stage two sends them to one output by its tag, and stage three to their
-egress port. Each element queue is first in, first out per (class, output),
-so messages of a domain leave in the order they entered. Across paths there
+same element queue at every stage, since a pinned domain also keeps its
+egress port: stage one grants them to their path only, and stages two and
+three queue them by their egress port. Each element queue is first in,
+first out per (class, egress port), so messages of a domain leave in the
+order they entered. Across paths there
 is no order, which is why the ordering tracker pins the path while a domain
 has a message in the fabric.
 
@@ -199,16 +254,18 @@ The element
    * - ``in_tag_i[i]``
      - in
      - 3
-     - element output of the message, read with its head flit
+     - element output of the message, read with its head flit; the element
+       takes the output from ``dst_port`` and only checks the tag against it
    * - ``crd_o[i]``
      - out
      - ``buf_crd_t``
      - one flit of input i's buffer freed (``valid``, ``cls``, and the
        ``vc`` the flit arrived on), registered
-   * - ``crd_out_o[i]``
+   * - ``crd_dest_o[i]``
      - out
-     - 3
-     - element output of the queue of the flit freed on ``crd_o[i]``
+     - log2 ``NUM_DEST``
+     - egress port of the queue of the flit freed on ``crd_o[i]`` (its low
+       three bits in an output element)
    * - ``out_meta_o[o]``
      - out
      - ``fab_meta_t``
@@ -221,10 +278,11 @@ The element
      - in
      - ``buf_crd_t``
      - one flit of the downstream buffer on output o freed
-   * - ``buf_crd_out_i[o]``
+   * - ``buf_crd_dest_i[o]``
      - in
      - 3
-     - the downstream queue of that flit, read only with a cap
+     - low three bits of the egress port of that flit's downstream queue,
+       read only with a cap
    * - ``empty_o``
      - out
      - 1
@@ -235,8 +293,10 @@ The parameters are ``VCS_PER_CLASS`` (1 to 4), ``FLIT_W`` (256 or 512),
 buffer behind an output: an element buffer behind a middle element, the
 egress buffer behind an output element), and ``OUT_QUEUE_CAP`` and
 ``OUT_OUTPUT_CAP``, the caps of the buffers behind the outputs (a queue cap
-of 0 turns them off, as the output elements have it). The next element
-queues a message by the low three bits of its egress port.
+of 0 turns them off, as the output elements have it), and ``NUM_DEST``, the
+egress ports the element queues by (the 16 or 32 ports of the switch in a
+middle element, 8 in an output element). The next element queues a message
+by the low three bits of its egress port.
 
 An upstream sender must keep these rules, and the element asserts them:
 
@@ -248,14 +308,15 @@ An upstream sender must keep these rules, and the element asserts them:
   it under the credit model above.
 
 Each input writes every arriving flit into its buffer, chains the flits of a
-message, and queues the message by (class, output) when its tail arrives.
-That gives 32 queues per input, so a message for a blocked output never
-stands in front of one for another output, and the caps of the section
-Queue caps keep one output from taking the shared buffer space. Snoops,
+message, and queues the message by (class, egress port) when its tail
+arrives, so a message for a blocked port never stands in front of one for
+another port, and the caps of the section Queue caps keep one port from
+taking the shared buffer space. Snoops,
 responses and data keep their reserves and the keep-back, so a blocked
 request never holds them up. The allocator is ``csw_alloc`` with eight inputs and eight
-outputs (see ``allocator.rst``): every input offers one queue head per cycle,
-every output grants one input, with aged heads first, then data and response
+outputs (see ``allocator.rst``): every input offers, per class and output,
+the queue head picked as in the section Queues per egress port, every output
+grants one input, with aged heads first, then data and response
 before snoop before request, round robin within a level. A grant of a
 message of n flits keeps its input and output busy for the next n - 1
 cycles.
@@ -292,12 +353,15 @@ requests paths:
   mask it again in the current cycle.
 * A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
   and waits while that path's middle element is fenced.
-* A path is open to a head when the head's VC, or any VC of its class for an
-  unordered head, has room for its message on that path, and the path is not
-  busy with a longer message.
+* A path is open to a head when it is not fenced (from the fence register
+  registered in stage one), the head's queue and its port's queues in the
+  middle element are below their caps (section Queue caps), the head's VC,
+  or any VC of its class for an unordered head, has room for its message on
+  that path, and the path is not busy with a longer message.
 
-A head is also held back from a path while its queue in the middle element
-is at its cap (section Queue caps). The allocation then follows
+So a pinned head whose path is fenced or at its cap has no path open, leaves
+the pick, and the next head of its class is picked, and the port's other
+queues keep moving while it waits. The allocation then follows
 ``csw_alloc``, with the same request and grant stages (``csw_alloc_match``): each input offers one path,
 round robin over the paths it may take with its aged pairs first, and each
 path grants one input by class. Where a data head and a response head of one
@@ -366,13 +430,19 @@ next grant.
 The empty bit of element m is set when the element holds no flit, nothing is
 being read inside it or sits in its output registers, and every stage-one
 path into it has all its credits back (every flit ever sent toward it has
-left its buffers). The bit is registered. It can also be set while the
-element is in service and idle, and in a fenced element it stays set until
-the fence is cleared.
+left its buffers). The bit is registered, so it shows the cycle before. In
+the first cycle of a new fence (the first cycle in which ``fence_i`` is set)
+stage one can still grant a message onto the element's paths, so the bit is
+cleared in that cycle, and a read of ``FENCE_EMPTY`` whose setup cycle
+follows the write of ``FENCE`` never sees it set while such a message is on
+its way. From the next cycle the grant is counted in the registered bit. It
+can also be set while the element is in service and idle, and in a fenced
+element it stays set until the fence is cleared.
 
 The empty bit rises within 528 cycles of the end of the write that sets the
 fence, provided that every output link of the fenced element has downstream
-room for each flit it offers. The bound covers a whole buffer of 8 inputs of
+room for each flit it offers and the downstream queue of that flit is below
+its caps. The bound covers a whole buffer of 8 inputs of
 up to 64 flits (512 cycles at one flit per cycle, more than the buffers of
 the previous section hold) plus 16 cycles for
 the fence to take effect, the last granted messages to arrive, their
@@ -381,14 +451,18 @@ flit in every cycle in which it holds one and its downstream has room,
 because some input always offers an eligible head and its output grants. When
 the output elements are slowed by their egress ports (tx credit or other
 traffic for the same output), each cycle in which no flit of the element can
-leave for want of downstream room adds one cycle to the bound.
+leave for want of downstream room, or because its downstream queue is at a
+cap, adds one cycle to the bound. A queue held at its cap by a slow egress
+port can add many: 13 request flits for a port that takes one flit in every
+hundred cycles hold the element for about 1,300.
 
 Without that condition there is no bound. A flit inside the fenced element
-has exactly one way out, the link to the output element of its egress port,
-and that element's input buffer on the link is shared by all the egress
-ports it serves. So an egress whose partner returns no credit can hold the
-fenced element's flits, including those for other egress ports, for as long
-as the stall lasts. Moving such a flit to another path would break the order
+has exactly one way out, the link to the output element of its egress port.
+So an egress whose partner returns no credit holds the fenced element's
+flits for that egress for as long as the stall lasts. Flits for the other
+egress ports wait in their own queues, and the caps leave them room on the
+link, so they still leave, but the element is not empty until the stall
+ends. Moving such a flit to another path would break the order
 of its domain or send it twice, so the design does not try. Software that
 waits for the empty bit should allow for stalled links, or check their
 credits.
@@ -442,17 +516,16 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-The pooling and ``ms16`` rows come from ``make dv-perf DV_BUILDS="pooling
-ms16"`` with the queue caps and the registered first-stage pick, except the
-fenced ``ms16`` row, whose run in that target was stopped by the script's
-600-second limit on a loaded machine and which comes from ``make top-test
-BUILD=ms16 TEST=perf_fenced SEED=44``. The
-``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on the
-seeds of the test list, with the element buffers of this document but
-before the queue caps and the registered pick, and have not been run again.
-The pooling build is 32 ports, two VCs per class and 256-bit flits, the
-32-port corner (``max32``) four VCs per class and 512-bit flits, and
-``ms16`` 16 ports with one VC per class.
+The pooling and ``ms16`` rows of the first three figures come from ``make
+dv-perf DV_BUILDS="pooling ms16"`` with the queues per egress port of this
+document, and the blocked-port rows from ``make top-test
+TEST=fab_blocked_home`` (seed 46). The ``max32`` rows come from ``make
+top-test BUILD=max32 TEST=<test>`` on the seeds of the test list, with the
+element buffers of this document but before the queue caps, the registered
+pick and the queues per egress port, and have not been run again. The
+pooling build is 32 ports, two VCs per class and 256-bit flits, the 32-port
+corner (``max32``) four VCs per class and 512-bit flits, and ``ms16`` 16
+ports with one VC per class.
 
 .. list-table::
    :header-rows: 1
@@ -469,13 +542,18 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
      - at most 10
    * - zero-load latency, single-flit request
      - ``perf_latency``
+     - ms16
+     - 10 cycles
+     - none set
+   * - zero-load latency, single-flit request
+     - ``perf_latency``
      - max32
      - 9 cycles (before the registered pick)
      - none set
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 84.7%
+     - 84.1%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -485,18 +563,29 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - ms16
-     - 85.7%
+     - 84.9%
      - none set
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 80.2% (68.0% against 84.7%)
+     - 79.8% (67.1% against 84.1%)
      - at least 70%
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - ms16
-     - 55.9% (47.9% against 85.7%)
+     - 55.0% (46.7% against 84.9%)
      - none set
+   * - fewest request flits per cycle on another tx, over 2,000 cycles,
+       while one port takes no request
+     - ``fab_blocked_home``
+     - pooling
+     - 0.72
+     - at least 0.4
+   * - the same
+     - ``fab_blocked_home``
+     - ms16
+     - 0.75
+     - at least 0.4
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port
@@ -510,5 +599,6 @@ output of each crossbar, whole messages header first on every output link,
 a free slot for every arriving flit, a grant only after the last flit of the
 previous message has been read, no grant onto a fenced path, a pinned head
 granted only its own path, an ordered head only its own VC, no credit
-returned that was not owed, and every flit leaving stage three on the egress
-port it names. A fenced element that is empty stays empty.
+returned that was not owed, a stage tag that agrees with the egress port of
+its header, and every flit leaving stage three on the egress port it names.
+A fenced element that is empty stays empty.
