@@ -26,6 +26,8 @@ module csw_fab_elem_formal
     localparam int unsigned ACT_STEP  = 4,
     localparam int unsigned NUM_PLANES = 4,
     localparam int unsigned TAG_W     = 3,
+    localparam int unsigned NUM_DEST  = 16,
+    localparam int unsigned DEST_W    = $clog2(NUM_DEST),
     localparam int unsigned CRD_W     = $clog2(BUF_DEPTH + 1),
     localparam int unsigned HOLD_W    = $clog2(OUT_DEPTH + 1),
     localparam int unsigned SEQ_W     = 4
@@ -82,11 +84,11 @@ module csw_fab_elem_formal
   logic [FLIT_W-1:0] in_data[NUM_PORTS];
   logic [TAG_W-1:0] in_tag[NUM_PORTS];
   buf_crd_t crd[NUM_PORTS];
-  logic [TAG_W-1:0] crd_out[NUM_PORTS];
+  logic [DEST_W-1:0] crd_dest[NUM_PORTS];
   fab_meta_t out_meta[NUM_PORTS];
   logic [FLIT_W-1:0] out_data[NUM_PORTS];
   buf_crd_t buf_crd[NUM_PORTS];
-  logic [TAG_W-1:0] buf_crd_out[NUM_PORTS];
+  logic [TAG_W-1:0] buf_crd_dest[NUM_PORTS];
   logic empty;
 
   // Upstream links of the active inputs: credits, the open message and the
@@ -189,7 +191,7 @@ module csw_fab_elem_formal
       buf_crd[o] = '0;
       buf_crd[o].valid = ret_i[o] && held_q[o][ret_cls_i[o]] != '0;
       buf_crd[o].cls = ret_cls_i[o];
-      buf_crd_out[o] = '0;
+      buf_crd_dest[o] = '0;
     end
   end
 
@@ -218,7 +220,8 @@ module csw_fab_elem_formal
       .OUT_DEPTH     (OUT_DEPTH),
       .OUT_REQ_KEEP  (2),
       .OUT_QUEUE_CAP (0),
-      .OUT_OUTPUT_CAP(OUT_DEPTH)
+      .OUT_OUTPUT_CAP(OUT_DEPTH),
+      .NUM_DEST      (NUM_DEST)
   ) u_elem (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -228,11 +231,11 @@ module csw_fab_elem_formal
       .in_data_i    (in_data),
       .in_tag_i     (in_tag),
       .crd_o        (crd),
-      .crd_out_o    (crd_out),
+      .crd_dest_o    (crd_dest),
       .out_meta_o   (out_meta),
       .out_data_o   (out_data),
       .buf_crd_i    (buf_crd),
-      .buf_crd_out_i(buf_crd_out),
+      .buf_crd_dest_i(buf_crd_dest),
       .empty_o      (empty)
   );
 
@@ -307,7 +310,7 @@ module csw_fab_elem_formal
   always_comb begin
     unused = 1'b0;
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      unused ^= ^{crd[i], crd_out[i]};
+      unused ^= ^{crd[i], crd_dest[i]};
     end
   end
 

@@ -116,6 +116,7 @@ module csw_ingress_credit_formal
               10'(u_credit.held_gen_q) == 10'(u_props.gen_q) + 10'(wire_gen));
       DedicatedCounted : assert (&ded_ok);
       CreditPoolKnown : assert (!rx_crd_valid || rx_crd.pool != 2'd3);
+      CreditVcKnown : assert (!rx_crd_valid || 32'(rx_crd.vc) < VCS_PER_CLASS);
       InsideCounted : assert (&inside_ok);
     end
   end
