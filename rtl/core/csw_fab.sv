@@ -264,15 +264,23 @@ module csw_fab
     end
   end
 
+  // Fence as the first stage sees it, a cycle after the register. In the
+  // first cycle of a new fence, stage one can still grant onto the element's
+  // paths while the registered bit shows the cycle before, so the bit is
+  // cleared in that cycle.
+  logic [NUM_ELEMS-1:0] fence_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       empty_q <= '1;
+      fence_q <= '0;
     end else begin
       empty_q <= empty_d;
+      fence_q <= fence_i[NUM_ELEMS-1:0];
     end
   end
 
-  assign empty_o = MAX_MIDDLE'(empty_q);
+  assign empty_o = MAX_MIDDLE'(empty_q & ~(fence_i[NUM_ELEMS-1:0] & ~fence_q));
 
   logic unused_last_empty;
   assign unused_last_empty = ^last_empty;
@@ -283,17 +291,14 @@ module csw_fab
   end
 
 `ifndef SYNTHESIS
-  // Fence as the first stage sees it, a cycle after the register, and the
-  // cycle before. The older copy is a register rather than $past, which the
-  // simulator would share across the loop.
-  logic [NUM_ELEMS-1:0] fence_q, fence_prev_q;
+  // The fence a cycle before fence_q. It is a register rather than $past,
+  // which the simulator would share across the loop.
+  logic [NUM_ELEMS-1:0] fence_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fence_q <= '0;
       fence_prev_q <= '0;
     end else begin
-      fence_q <= fence_i[NUM_ELEMS-1:0];
       fence_prev_q <= fence_q;
     end
   end
