@@ -3,9 +3,10 @@
 # and none is left inside when the element shows empty; every output link
 # carries whole messages with the class, VC, source and destination of their
 # header
-# mid2: middle element of the 16-port fabric, inputs 0 and 4 active, 1 VC
-# per class, 6-flit input buffers, 12-flit downstream buffers, 128-bit flits,
-# bounded (BMC, 8 cycles from reset)
+# mid2: middle element, 2 active inputs, 4 egress ports, bounded (BMC, 8 cycles from reset)
+# It runs the middle element of the 16-port fabric with inputs 0 and 4 active,
+# egress ports 0, 1, 8 and 9, 1 VC per class, 6-flit input buffers, 12-flit
+# downstream buffers and 128-bit flits.
 [tasks]
 mid2
 

@@ -4,8 +4,9 @@
 // plane, so they compete for the same two outputs. Each active input
 // sends whole messages, header first, with the length its header gives
 // (payload only on data), each flit on a credit of the element's input
-// buffer. The tag follows the middle stage's rule from the destination
-// port and the input's plane. Downstream buffers take every flit and return
+// buffer. Destinations are ports 0, 1, 8 and 9, two behind each of the
+// two outputs, which the element picks from the port and the input's plane
+// as the middle stage does. Downstream buffers take every flit and return
 // its credit whenever the inputs say, so a credit may be held back without
 // bound. Reset comes in the first cycle and whenever the inputs ask for it.
 //
@@ -41,7 +42,7 @@ module csw_fab_elem_formal
     input cls_e                    cls_i    [NUM_ACT],
     input logic       [LEN_W-1:0]  len_i    [NUM_ACT],
     input logic                    ordered_i[NUM_ACT],
-    input logic       [3:0]        dst_i    [NUM_ACT],
+    input logic       [1:0]        dst_i    [NUM_ACT],
     input logic       [FLIT_W-1:0] data_i   [NUM_ACT],
     // Downstream credit returns, one class per output
     input logic       [NUM_PORTS-1:0] ret_i,
@@ -49,8 +50,13 @@ module csw_fab_elem_formal
     // Followed key
     input logic                    key_in_i,
     input cls_e                    key_cls_i,
-    input logic       [3:0]        key_dst_i
+    input logic       [1:0]        key_dst_i
 );
+
+  // Destination ports 0, 1, 8 and 9, two behind each of the two outputs
+  function automatic logic [3:0] port_of(logic [1:0] pick);
+    return {pick[1], 2'b00, pick[0]};
+  endfunction
 
   logic started_q = 1'b0;
   logic rst_n;
@@ -77,7 +83,7 @@ module csw_fab_elem_formal
 
   assign key_in  = started_q ? key_in_q : key_in_i;
   assign key_cls = started_q ? key_cls_q : key_cls_i;
-  assign key_dst = started_q ? key_dst_q : key_dst_i;
+  assign key_dst = started_q ? key_dst_q : port_of(key_dst_i);
 
   // Element ports
   fab_meta_t in_meta[NUM_PORTS];
@@ -115,7 +121,7 @@ module csw_fab_elem_formal
 
       sending[a] = send_i[a] && credits_q[a] != '0;
       cls = open_q[a] ? open_cls_q[a] : cls_i[a];
-      dst = open_q[a] ? open_dst_q[a] : dst_i[a];
+      dst = open_q[a] ? open_dst_q[a] : port_of(dst_i[a]);
       is_key[a] = key_in == 1'(a) && cls == key_cls && dst == key_dst;
 
       hdr = hdr_t'(data_i[a]);
@@ -167,7 +173,7 @@ module csw_fab_elem_formal
             left_q[a] <= hdr_t'(in_data[a*ACT_STEP]).len;
             place_q[a] <= LEN_W'(1);
             open_cls_q[a] <= cls_i[a];
-            open_dst_q[a] <= dst_i[a];
+            open_dst_q[a] <= port_of(dst_i[a]);
             open_key_q[a] <= is_key[a];
             if (is_key[a]) begin
               sent_q <= sent_q + 1'b1;
