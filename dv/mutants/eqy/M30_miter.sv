@@ -17,6 +17,11 @@ module csw_fab_first_miter
     parameter int unsigned NUM_PORTS = 16,
     parameter int unsigned VCS_PER_CLASS = 1,
     parameter int unsigned FLIT_W = 4,
+    parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
+    parameter int unsigned REQ_KEEP = 16,
+    parameter int unsigned CREDIT_THRESHOLD = 16,
+    parameter int unsigned QUEUE_CAP = 12,
+    parameter int unsigned OUTPUT_CAP = 20,
     localparam int unsigned NUM_MIDDLE = NUM_PORTS / 8,
     localparam int unsigned NUM_IN = 8
 ) (
@@ -64,10 +69,15 @@ module csw_fab_first_miter
   logic [NUM_PATHS-1:0] gold_idle, gate_idle;
 
   csw_fab_first_gold #(
-      .NUM_PORTS    (NUM_PORTS),
-      .NUM_MIDDLE   (NUM_MIDDLE),
-      .VCS_PER_CLASS(VCS_PER_CLASS),
-      .FLIT_W       (FLIT_W)
+      .NUM_PORTS       (NUM_PORTS),
+      .NUM_MIDDLE      (NUM_MIDDLE),
+      .VCS_PER_CLASS   (VCS_PER_CLASS),
+      .FLIT_W          (FLIT_W),
+      .BUF_DEPTH       (BUF_DEPTH),
+      .REQ_KEEP        (REQ_KEEP),
+      .CREDIT_THRESHOLD(CREDIT_THRESHOLD),
+      .QUEUE_CAP       (QUEUE_CAP),
+      .OUTPUT_CAP      (OUTPUT_CAP)
   ) u_gold (
       .clk_i      (clk_i),
       .rst_ni     (started_q),
@@ -84,10 +94,15 @@ module csw_fab_first_miter
   );
 
   csw_fab_first_gate #(
-      .NUM_PORTS    (NUM_PORTS),
-      .NUM_MIDDLE   (NUM_MIDDLE),
-      .VCS_PER_CLASS(VCS_PER_CLASS),
-      .FLIT_W       (FLIT_W)
+      .NUM_PORTS       (NUM_PORTS),
+      .NUM_MIDDLE      (NUM_MIDDLE),
+      .VCS_PER_CLASS   (VCS_PER_CLASS),
+      .FLIT_W          (FLIT_W),
+      .BUF_DEPTH       (BUF_DEPTH),
+      .REQ_KEEP        (REQ_KEEP),
+      .CREDIT_THRESHOLD(CREDIT_THRESHOLD),
+      .QUEUE_CAP       (QUEUE_CAP),
+      .OUTPUT_CAP      (OUTPUT_CAP)
   ) u_gate (
       .clk_i      (clk_i),
       .rst_ni     (started_q),

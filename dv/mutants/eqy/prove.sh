@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
-# Prove one mutant row equivalent: ./prove.sh M14
+# Prove one mutant row equivalent: ./prove.sh M14, or ./prove.sh M30 small16
+# to run some tasks of an .sby file only
 # A row with an .eqy file runs eqy. A row with an .sby file runs SymbiYosys on
 # its miter, which instantiates the mutated module's copies as <module>_gold
 # and <module>_gate.
 set -euo pipefail
 
-id=${1:?usage: prove.sh <mutant id>}
+id=${1:?usage: prove.sh <mutant id> [task...]}
+shift
+only=("$@")
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -43,8 +46,13 @@ if [[ -f $id.sby ]]; then
   module=$(basename "$file" .sv)
   sed -i "s/^module $module\$/module ${module}_gold/" "gold/$file"
   sed -i "s/^module $module\$/module ${module}_gate/" "gate/$file"
-  sby -f "$id.sby" || status=$?
-  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z0-9_][a-z0-9_]*$/p}' "$id.sby"); do
+  if [[ ${#only[@]} -gt 0 ]]; then
+    tasks=("${only[@]}")
+  else
+    mapfile -t tasks < <(sed -n '/^\[tasks\]/,/^\[/{/^[a-z0-9_][a-z0-9_]*$/p}' "$id.sby")
+  fi
+  sby -f "$id.sby" "${tasks[@]}" || status=$?
+  for task in "${tasks[@]}"; do
     [[ -f ${id}_$task/PASS ]] || status=1
   done
 else
