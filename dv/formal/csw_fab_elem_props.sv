@@ -26,6 +26,7 @@ module csw_fab_elem_props
 );
 
   // Open message of each output link
+  hdr_t out_hdr[NUM_PORTS];
   logic [NUM_PORTS-1:0] open_q;
   fab_meta_t first_q[NUM_PORTS];
   logic [LEN_W-1:0] left_q[NUM_PORTS];
@@ -33,8 +34,7 @@ module csw_fab_elem_props
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      hdr_t hdr;
-      hdr = hdr_t'(out_data_o[o][HDR_W-1:0]);
+      out_hdr[o] = hdr_t'(out_data_o[o][HDR_W-1:0]);
       link_ok[o] = 1'b1;
       if (open_q[o]) begin
         link_ok[o] = out_meta_o[o].valid && !out_meta_o[o].head &&
@@ -43,7 +43,7 @@ module csw_fab_elem_props
             out_meta_o[o].dst_port == first_q[o].dst_port &&
             out_meta_o[o].last == (left_q[o] == LEN_W'(1));
       end else if (out_meta_o[o].valid) begin
-        link_ok[o] = out_meta_o[o].head && out_meta_o[o].last == (hdr.len == '0);
+        link_ok[o] = out_meta_o[o].head && out_meta_o[o].last == (out_hdr[o].len == '0);
       end
     end
   end
@@ -61,7 +61,7 @@ module csw_fab_elem_props
           open_q[o] <= !out_meta_o[o].last;
           if (out_meta_o[o].head) begin
             first_q[o] <= out_meta_o[o];
-            left_q[o]  <= hdr_t'(out_data_o[o][HDR_W-1:0]).len;
+            left_q[o]  <= out_hdr[o].len;
           end else begin
             left_q[o] <= left_q[o] - 1'b1;
           end
