@@ -189,15 +189,17 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # test outside its known-issues list fails. The parts run side by side, and
 # each log is printed whole once all have ended. A part that prints no such
 # line, or counts no test, fails here. The 8-port build's list runs in the
-# Verilator build of the coverage part, so the simulator runs the others.
+# Verilator build of the coverage part, so the simulator runs the others, and
+# the unit tests that the coverage part runs are left out of unit-test.
 TEST_PARTS := unit-test dv-test dv-coh coverage
-TEST_DV_BUILDS := coherent pooling max32 ms16
+TEST_DV_BUILDS := coherent pooling max32f16 ms16
 TEST_COH_BUILDS := coherent max32
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
 	@for part in $(TEST_PARTS); do \
 	  ( set +e; $(MAKE) $$part DV_BUILDS="$(TEST_DV_BUILDS)" DV_COH_BUILDS="$(TEST_COH_BUILDS)" \
+	      UNIT_SKIP="$(COV_UNIT_LABELS)" \
 	      > $(BUILD_DIR)/test/$$part.log 2>&1; \
 	    echo $$? > $(BUILD_DIR)/test/$$part.rc ) & \
 	done; \

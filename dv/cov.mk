@@ -49,6 +49,8 @@ COV_UNIT_sf8 := csw_sf_tb dv/unit/sf/sf.f -GSLICE=2 -GFLIT_W=256 -GSF_ENTRIES=16
 COV_UNIT_TESTS_sf8 := sweep:221 lookup:222 capacity:223 pending:224 count:225 evict:226 bcast:227 \
                       ecc:228 timeout:229 rate:230 pending_full:231 pipe:232 random:233
 COV_UNIT_RUNS := $(foreach u,$(COV_UNITS),$(addprefix $(u):,$(COV_UNIT_TESTS_$(u))))
+# Their names in dv/unit/run_unit.sh, which make test leaves out of unit-test
+COV_UNIT_LABELS := $(foreach u,$(COV_UNITS),$(foreach t,$(COV_UNIT_TESTS_$(u)),$(u)_$(firstword $(subst :, ,$(t)))))
 COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 1 \
                   -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"

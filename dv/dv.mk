@@ -18,13 +18,24 @@ COHERENT_SF_ENTRIES ?= 131072
 MAX32_FABRIC ?= 1
 MAX32_SF_ENTRIES ?= 524288
 
-DV_BUILDS ?= coherent min8 pooling max32 ms16
+DV_BUILDS ?= coherent min8 pooling max32 max32f16 ms16
+# Builds that only serve the CI subsets, which make dv-test-full leaves out
+DV_SUBSET_BUILDS := max32f16
 DV_PARAMS_coherent := -GNUM_PORTS=16 -GVCS_PER_CLASS=2 -GFLIT_W=512 -GFABRIC=0 \
                       -GSF_ENTRIES=$(COHERENT_SF_ENTRIES) -GNUM_AGENTS=16
 DV_PARAMS_min8 := -GNUM_PORTS=8 -GVCS_PER_CLASS=1 -GFLIT_W=256 -GFABRIC=0 \
                   -GSF_ENTRIES=$(MIN8_SF_ENTRIES) -GNUM_AGENTS=4
 DV_PARAMS_max32 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX32_FABRIC) \
                    -GSF_ENTRIES=$(MAX32_SF_ENTRIES) -GNUM_AGENTS=32
+
+# The 32-port corner with the smallest filter, for the CI runs that do not
+# test the filter. The 512K-entry filter sweeps its arrays for about 4,100
+# cycles after every reset, and the testbench waits for that sweep, which at
+# 32 ports costs about 150 CPU seconds a run. At 16K entries the sweep takes
+# 128 cycles. It takes the test list's lines of max32.
+DV_PARAMS_max32f16 := -GNUM_PORTS=32 -GVCS_PER_CLASS=4 -GFLIT_W=512 -GFABRIC=$(MAX32_FABRIC) \
+                      -GSF_ENTRIES=16384 -GNUM_AGENTS=32
+DV_LIST_max32f16 := max32
 
 # The builds with a filter, which also run the coherent tests
 DV_COH_BUILDS := coherent min8 max32
@@ -58,7 +69,7 @@ dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1)
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
 dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ +build=$(1) dv/tb/csw_regs_dpi.c,@SEED@,\
   $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
-DV_RUN_ENV = $(foreach b,$(DV_BUILDS),$(foreach s,random plain,\
+DV_RUN_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(foreach s,random plain,\
   DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))
 DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
 
@@ -77,48 +88,49 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # The whole list in every build is past the two-core CI budget, so CI runs
 # a subset outside MIN8, whose whole list runs in the Verilator build of the
 # coverage part. A test leaves a build's subset when its logic is per port or
-# per unit and the MIN8 run and another build's subset already reach it; a
+# per unit and the MIN8 run and another build's subset already reach it. A
 # test stays where it depends on the build's own sizes (port count, VCs,
-# flit width, filter size, fabric) or measures a target there. In the 32-port
-# corner, where the 512K-entry filter sweeps after every reset, CI keeps
-# multi-flit data, random traffic, reset, ordering, the protected pool, a
-# fence and snoop multicast to many ports. doc/flow.rst lists what each
+# flit width, filter size, fabric), measures a target there, or drives a
+# corner case of the requirements. The fabric's own tests run in the 16-port
+# multistage build, which costs about a third of a 32-port run. The 32-port
+# corner's tests outside the filter run with a 16K-entry filter (max32f16),
+# and its 512K-entry build runs coh_flows. doc/flow.rst lists what each
 # subset leaves out, and make dv-test-full runs every test in every build.
-DV_CI_TESTS_coherent := smoke reg_access multiflit random_heavy credit_relink err_poison \
-                        reset_mid link_reset contiguity perf_latency perf_throughput order_random \
-                        protected_pool \
-                        coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit coh_timeout \
-                        coh_ecc perf_filter_rate
-DV_CI_TESTS_pooling := multiflit random_heavy credit_relink reset_mid link_reset perf_latency \
-                       perf_throughput order_pin order_full protected_pool fab_fence_each \
-                       fab_fence_stuck fab_all_pairs fab_blocked_home perf_fenced
-DV_CI_TESTS_max32 := multiflit random_heavy reset_mid order_full protected_pool fab_fence_each \
-                     coh_flows
-DV_CI_TESTS_ms16 := smoke multiflit order_pin link_reset protected_pool fab_fence_regs \
-                    fab_fence_each fab_fence_stuck fab_all_pairs fab_blocked_home perf_latency
-DV_SUBSET_ENV = $(foreach b,$(DV_BUILDS),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
+DV_CI_TESTS_coherent := reg_access multiflit random_heavy reset_mid link_reset perf_latency \
+                        perf_throughput order_random protected_pool \
+                        coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
+                        perf_filter_rate
+DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced fab_fence_each
+DV_CI_TESTS_max32f16 := multiflit random_heavy reset_mid order_full protected_pool fab_fence_each
+DV_CI_TESTS_max32 := coh_flows
+DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order_full \
+                    protected_pool fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs \
+                    fab_blocked_home
+DV_SUBSET_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
+DV_LIST_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_LIST_$(b)),DV_LIST_$(b)=$(DV_LIST_$(b))))
 
 .PHONY: dv-test-full
 
 # Test list on fixed seeds in every build, with the CI subsets, leaving the
 # coherent tests to dv-coh
 dv-test: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
 # Every test of the list in every build
 dv-test-full: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-full $(DV_RUN_JOBS) \
+	  $(filter-out $(DV_SUBSET_BUILDS),$(DV_BUILDS))
 
 # Coherent tests and the filter rate in the builds with a filter
 dv-coh: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
 	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
 
 # Zero-load latency and saturation throughput against the requirements,
 # single-flit saturation throughput in the coherent build for information,
 # and the caching-read latency and filter rate in the coherent build with its
 # filter. The 32-port corner has no figure of its own.
-DV_PERF_BUILDS ?= $(filter-out max32,$(DV_BUILDS))
+DV_PERF_BUILDS ?= $(filter-out max32 $(DV_SUBSET_BUILDS),$(DV_BUILDS))
 dv-perf: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_PERF_BUILDS)
 

@@ -5,7 +5,8 @@
 # @SEED@ and @LABEL@ stand for the test name, seed and run label. A test's
 # first line in the list runs under its own name, and each later line of the
 # same test, on another seed, under TEST.SEED, which is also the name that
-# known_failures.txt gives it.
+# known_failures.txt gives it. DV_LIST_<build> names the build whose lines of
+# the list a build takes, where it is another build at other sizes.
 set -u
 out_dir=$1
 jobs=$2
@@ -50,7 +51,9 @@ while read -r name seed start rest; do
   [ -n "${seen[$name]:-}" ] && label=$name.$seed
   seen[$name]=1
   for b in "${builds[@]}"; do
-    if [ -n "$rest" ] && ! echo " $rest " | grep -q " $b "; then continue; fi
+    as=DV_LIST_$b
+    as=${!as:-$b}
+    if [ -n "$rest" ] && ! echo " $rest " | grep -q " $as "; then continue; fi
     # DV_SUBSET_<build> names the tests that run in that build, where set
     subset=DV_SUBSET_$b
     listed[$b]=$(( ${listed[$b]:-0} + 1 ))

@@ -67,10 +67,11 @@ def apply_row(row, tree):
     return True
 
 
-def run(command, tree, log, timeout):
+def run(command, tree, log, timeout, env=None):
     with open(log, "w", encoding="utf-8") as handle:
         process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=dict(os.environ, **(env or {})))
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -91,13 +92,17 @@ def judge(row, work, timeout):
     if not apply_row(row, tree):
         return "line gone"
 
-    # A mutant that does not compile is no kill
-    status = run("make -s compile", tree, os.path.join(tree, "compile.log"), timeout)
+    # A mutant that does not compile is no kill. MIN8 elaborates every unit
+    # but the multistage fabric, which the pooling build adds.
+    status = run("make -s compile-min8 compile-pooling", tree, os.path.join(tree, "compile.log"),
+                 timeout)
     if status != 0:
         return "no build" if status is not None else "time-out"
 
-    # A wall-clock time-out is no kill, the testbench's own watchdog is one
-    status = run(row["test"], tree, os.path.join(tree, "test.log"), timeout)
+    # A wall-clock time-out is no kill, the testbench's own watchdog is one.
+    # A unit test stops after the first of its builds with a failing test.
+    status = run(row["test"], tree, os.path.join(tree, "test.log"), timeout,
+                 {"UNIT_FAIL_FAST": "1"})
     if status is None:
         return "time-out"
     return "survived" if status == 0 else "killed"

@@ -70,12 +70,24 @@ limit=300
 # coh_net or sf) to run alone, and UNIT_BUILDS some of its builds (alloc8)
 only=${UNIT:-}
 only_builds=${UNIT_BUILDS:-}
+# UNIT_SKIP names tests (build_test) that another part runs, and a build
+# whose tests all run there is not built
+skip_tests=" ${UNIT_SKIP:-} "
+# With UNIT_FAIL_FAST=1 the builds after the first one with a failing test
+# are not run, because the verdict is already known (mutant runs)
+fail_fast=${UNIT_FAIL_FAST:-0}
+stopped=0
 
 # True when a build is left out by UNIT or UNIT_BUILDS
 skip_build() {
   if [ -n "$only" ] && [[ ${build_list[$1]} != dv/unit/$only/* ]]; then return 0; fi
   if [ -n "$only_builds" ] && [[ " $only_builds " != *" $1 "* ]]; then return 0; fi
-  return 1
+  local entry test_build test seed
+  for entry in "${tests[@]}"; do
+    read -r test_build test seed <<< "$entry"
+    if [ "$test_build" = "$1" ] && [[ $skip_tests != *" ${1}_$test "* ]]; then return 1; fi
+  done
+  return 0
 }
 
 for entry in "${builds[@]}"; do
@@ -87,12 +99,16 @@ for entry in "${builds[@]}"; do
   build_list[$name]=$list
   build_params[$name]="${gparams[*]}"
   if skip_build "$name"; then continue; fi
+  if [ $stopped = 1 ]; then
+    built[$name]=0
+    continue
+  fi
   if [ -n "$batch_cmd" ]; then
     rows=$build/logs/$name.rows
     : > "$rows"
     for test_entry in "${tests[@]}"; do
       read -r test_build test seed <<< "$test_entry"
-      if [ "$test_build" = "$name" ]; then
+      if [ "$test_build" = "$name" ] && [[ $skip_tests != *" ${name}_$test "* ]]; then
         echo "${name}_$test +test=${name}_$test +seed=$seed" >> "$rows"
       fi
     done
@@ -105,6 +121,15 @@ for entry in "${builds[@]}"; do
     cmd=${cmd//@LIMIT@/$limit}
     bash -c "$cmd"
     built[$name]=1
+    if [ "$fail_fast" = 1 ]; then
+      while read -r label rest; do
+        if { [ "$(cat "$build/logs/$label.rc" 2>/dev/null)" != 0 ] \
+            || ! grep -q "^TEST PASSED $label\$" "$build/logs/$label.log"; } \
+            && ! grep -q "^$label " "$known" 2>/dev/null; then
+          stopped=1
+        fi
+      done < "$rows"
+    fi
     continue
   fi
   dir=$build/$name
@@ -135,12 +160,17 @@ done
 
 passed=0
 failed=0
+elsewhere=0
 status=0
 
 for entry in "${tests[@]}"; do
   read -r name test seed <<< "$entry"
   if skip_build "$name"; then continue; fi
   label=${name}_${test}
+  if [[ $skip_tests == *" $label "* ]]; then
+    elsewhere=$((elsewhere + 1))
+    continue
+  fi
   log=$build/logs/$label.log
   result=FAIL
   if [ "${built[$name]}" = 1 ]; then
@@ -151,6 +181,8 @@ for entry in "${tests[@]}"; do
       code=$?
     fi
     if [ "$code" = 0 ] && grep -q "^TEST PASSED $label\$" "$log"; then result=PASS; fi
+  elif [ $stopped = 1 ]; then
+    echo "not run: an earlier build had a failing test (UNIT_FAIL_FAST)" > "$log"
   else
     echo "not run: build of $name failed" > "$log"
   fi
@@ -165,5 +197,8 @@ for entry in "${tests[@]}"; do
   fi
 done
 
+if [ $elsewhere -gt 0 ]; then
+  echo "$elsewhere tests left to another part (UNIT_SKIP): ${UNIT_SKIP:-}"
+fi
 echo "$passed passed, $failed failed"
 exit $status

@@ -12,8 +12,11 @@ UNIT_BATCH = $(call team_sim_batch,@LIST@,@TOP@,@ROWS@,@OUT@,@JOBS@,@LIMIT@,@PAR
 .PHONY: unit-test unit-test-verilator
 
 # The team simulator runs the unit tests
+# UNIT_SKIP names tests (build_test) that run elsewhere, such as the ones
+# that the coverage part runs in its Verilator builds
+UNIT_SKIP ?=
 unit-test:
-	@UNIT=$(UNIT) UNIT_BUILDS='$(UNIT_BUILDS)' UNIT_BATCH='$(UNIT_BATCH)' UNIT_JOBS=$(UNIT_JOBS) UNIT_BUILD=$(UNIT_BUILD) \
+	@UNIT=$(UNIT) UNIT_BUILDS='$(UNIT_BUILDS)' UNIT_SKIP='$(UNIT_SKIP)' UNIT_BATCH='$(UNIT_BATCH)' UNIT_JOBS=$(UNIT_JOBS) UNIT_BUILD=$(UNIT_BUILD) \
 	  bash dv/unit/run_unit.sh
 
 # The same tests built by Verilator, for coverage runs
