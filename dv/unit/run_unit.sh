@@ -79,9 +79,15 @@ fail_fast=${UNIT_FAIL_FAST:-0}
 stopped=0
 
 # True when a build is left out by UNIT or UNIT_BUILDS
-skip_build() {
+not_chosen() {
   if [ -n "$only" ] && [[ ${build_list[$1]} != dv/unit/$only/* ]]; then return 0; fi
   if [ -n "$only_builds" ] && [[ " $only_builds " != *" $1 "* ]]; then return 0; fi
+  return 1
+}
+
+# True also when every test of the build is in UNIT_SKIP
+skip_build() {
+  if not_chosen "$1"; then return 0; fi
   local entry test_build test seed
   for entry in "${tests[@]}"; do
     read -r test_build test seed <<< "$entry"
@@ -165,7 +171,7 @@ status=0
 
 for entry in "${tests[@]}"; do
   read -r name test seed <<< "$entry"
-  if skip_build "$name"; then continue; fi
+  if not_chosen "$name"; then continue; fi
   label=${name}_${test}
   if [[ $skip_tests == *" $label "* ]]; then
     elsewhere=$((elsewhere + 1))
