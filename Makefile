@@ -85,6 +85,9 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast fab_in \
   order slice trk
 MUTANT_JOBS ?= 2
+# Logs of a unit-test run on this same tree (CI passes its own), whose passes
+# stand for the baselines of the rows' unit tests
+MUTANT_UNIT_LOGS ?=
 
 # Fails the recipe when a file that a target depends on is missing
 define require
@@ -298,7 +301,8 @@ mutants:
 	  echo "error: mutants needs MUTANT_UNITS, the units whose rows run" >&2; exit 1; \
 	fi
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
-	  --units "$(MUTANT_UNITS)" --work $(BUILD_DIR)/mutants
+	  --units "$(MUTANT_UNITS)" --work $(BUILD_DIR)/mutants \
+	  $(if $(MUTANT_UNIT_LOGS),--unit-logs $(MUTANT_UNIT_LOGS))
 
 mutant-units:
 	@echo $(MUTANT_UNITS)

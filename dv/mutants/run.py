@@ -80,7 +80,34 @@ def run(command, tree, log, timeout, env=None):
             return None
 
 
-def baseline(test, name, work, timeout):
+def passed_before(test, logs):
+    """True when every unit test of a unit-test command passed in logs."""
+    if not logs or not test.startswith("make unit-test"):
+        return False
+    listing = subprocess.run(["bash", "-c", "make -s " + test[len("make "):]], cwd=ROOT,
+                             env=dict(os.environ, UNIT_LIST_ONLY="1"), capture_output=True,
+                             text=True, check=False)
+    labels = listing.stdout.split()
+    if listing.returncode != 0 or not labels:
+        return False
+    for label in labels:
+        try:
+            with open(os.path.join(logs, label + ".rc"), encoding="utf-8") as handle:
+                if handle.read().strip() != "0":
+                    return False
+            with open(os.path.join(logs, label + ".log"), encoding="utf-8",
+                      errors="replace") as handle:
+                if f"TEST PASSED {label}\n" not in handle.read():
+                    return False
+        except OSError:
+            return False
+    return True
+
+
+def baseline(test, name, work, timeout, logs=None):
+    if passed_before(test, logs):
+        print(f"run.py: '{test}' passed on this tree in {logs}, so its baseline is not run again")
+        return True
     tree = os.path.join(work, name)
     copy_tree(tree)
     return run(test, tree, os.path.join(tree, "test.log"), timeout) == 0
@@ -116,6 +143,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds a step may take")
     parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--unit-logs", default="",
+                        help="logs of a unit-test run on this same tree, whose passes stand "
+                             "for the baselines of unit-test commands")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
@@ -135,7 +165,8 @@ def main():
     tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = list(pool.map(lambda pair: baseline(pair[1], f"baseline{pair[0]}", work,
-                                                        args.timeout), enumerate(tests)))
+                                                        args.timeout, args.unit_logs),
+                                  enumerate(tests)))
     failing = [test for test, ok in zip(tests, baselines) if not ok]
     for test in failing:
         print(f"run.py: '{test}' does not pass on the unmutated tree")

@@ -96,6 +96,21 @@ skip_build() {
   return 0
 }
 
+# With UNIT_LIST_ONLY=1 the names of the chosen tests are printed and
+# nothing runs
+if [ "${UNIT_LIST_ONLY:-0}" = 1 ]; then
+  for entry in "${builds[@]}"; do
+    read -r name top list params <<< "$entry"
+    build_list[$name]=$list
+  done
+  for entry in "${tests[@]}"; do
+    read -r name test seed <<< "$entry"
+    if not_chosen "$name" || [[ $skip_tests == *" ${name}_$test "* ]]; then continue; fi
+    echo "${name}_$test"
+  done
+  exit 0
+fi
+
 for entry in "${builds[@]}"; do
   read -r name top list params <<< "$entry"
   gparams=()
