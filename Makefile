@@ -204,7 +204,7 @@ test:
 	  ( set +e; $(MAKE) $$part DV_BUILDS="$(TEST_DV_BUILDS)" DV_COH_BUILDS="$(TEST_COH_BUILDS)" \
 	      UNIT_SKIP="$(COV_UNIT_LABELS)" \
 	      > $(BUILD_DIR)/test/$$part.log 2>&1; \
-	    echo $$? > $(BUILD_DIR)/test/$$part.rc ) & \
+	    echo $$? > $(BUILD_DIR)/test/$$part.rc; times > $(BUILD_DIR)/test/$$part.times ) & \
 	done; \
 	wait; \
 	passed=0; failed=0; status=0; \
@@ -225,6 +225,11 @@ test:
 	    echo "test: $$part failed (exit $$part_status)" >&2; status=1; \
 	  fi; \
 	  passed=$$((passed + part_passed)); failed=$$((failed + part_failed)); \
+	done; \
+	for part in $(TEST_PARTS); do \
+	  awk -v part=$$part 'NR == 2 { gsub(/[ms]/, " "); \
+	    printf "test: %s took %d CPU seconds\n", part, $$1 * 60 + $$2 + $$3 * 60 + $$4 }' \
+	    $(BUILD_DIR)/test/$$part.times 2>/dev/null || true; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status

@@ -12,10 +12,11 @@ COV_TARGET := 90
 COV_RUN_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
-# The C++ is built without optimization: the min8 build takes about half
-# the CPU time, and its runs about four times as much, which is less in all.
-# The last -O of the C++ flags wins.
-COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The code that runs every cycle is built with -O1 and the rest without
+# optimization. Without any, the min8 build took about half the CPU time,
+# but each of its 66 runs about four times as much.
+COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COV_TOP_FLAGS := $(COV_OPT)
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. Its filter is set here, so the
@@ -52,8 +53,7 @@ COV_UNIT_RUNS := $(foreach u,$(COV_UNITS),$(addprefix $(u):,$(COV_UNIT_TESTS_$(u
 # Their names in dv/unit/run_unit.sh, which make test leaves out of unit-test
 COV_UNIT_LABELS := $(foreach u,$(COV_UNITS),$(foreach t,$(COV_UNIT_TESTS_$(u)),$(u)_$(firstword $(subst :, ,$(t)))))
 COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 1 \
-                  -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
-                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+                  -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED $(COV_OPT)
 
 # Cover points that every coverage run must hit. The fabric testbench
 # fences a middle element with flits inside.
@@ -85,7 +85,7 @@ $(foreach u,$(COV_UNITS),$(eval $(call cov_unit_rule,$(u))))
 
 $(COV_BUILD)/%/csw_tb: $(DV_SOURCES) $(COV_WAIVERS) $(COV_POINTS)
 	@mkdir -p $(COV_BUILD)/$*
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) $(COV_FLAGS) $(COV_TOP_FLAGS) \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS_BASE) $(COV_FLAGS) $(COV_TOP_FLAGS) \
 	  -j $(DV_COMPILE_JOBS) $(COV_PARAMS_$*) -f dv/tb.f $(COV_POINTS) dv/tb/csw_regs_dpi.c -Mdir $(COV_BUILD)/$* -o csw_tb \
 	  > $(COV_BUILD)/$*/build.log 2>&1 || { tail -30 $(COV_BUILD)/$*/build.log; exit 1; }
 

@@ -56,12 +56,14 @@ DV_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
 # Random initial state, assertions on, timing for the testbench delays. The
 # switch flattens into very large functions, so they are split for the C++
-# compiler.
-DV_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-             --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --top-module csw_tb \
-             --output-groups 0 --output-split 20000 --output-split-cfuncs 1000 \
-             -CFLAGS "-O1 -I$(abspath include)" \
-             $(if $(DV_OBJCACHE),-MAKEFLAGS OBJCACHE=$(DV_OBJCACHE))
+# compiler. The coverage builds share these flags but set their own
+# optimization.
+DV_VFLAGS_BASE := --binary --timing --assert --x-initial unique --x-assign unique \
+                  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --top-module csw_tb \
+                  --output-groups 0 --output-split 20000 --output-split-cfuncs 1000 \
+                  -CFLAGS "-I$(abspath include)" \
+                  $(if $(DV_OBJCACHE),-MAKEFLAGS OBJCACHE=$(DV_OBJCACHE))
+DV_VFLAGS := $(DV_VFLAGS_BASE) -CFLAGS -O1
 
 # Command of one run, per simulator, build (1) and start state (2). The run
 # scripts put the test name and seed in place of @TEST@ and @SEED@.
@@ -96,11 +98,11 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # corner's tests outside the filter run with a 16K-entry filter (max32f16),
 # and its 512K-entry build runs coh_flows. doc/flow.rst lists what each
 # subset leaves out, and make dv-test-full runs every test in every build.
-DV_CI_TESTS_coherent := reg_access multiflit random_heavy reset_mid link_reset perf_latency \
+DV_CI_TESTS_coherent := reg_access random_heavy reset_mid link_reset perf_latency \
                         perf_throughput order_random protected_pool \
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
                         perf_filter_rate
-DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced fab_fence_each
+DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced
 DV_CI_TESTS_max32f16 := multiflit random_heavy reset_mid order_full protected_pool fab_fence_each
 DV_CI_TESTS_max32 := coh_flows
 DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order_full \
