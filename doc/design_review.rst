@@ -5,10 +5,18 @@ The plan of the switch was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second time by reading the plan
 against the requirements. Each row below is a case that broke the plan, its
 severity, the fix taken or the reason for none, and the test or run that
-covers it. CI runs the whole top-level list in the 8-port build (MIN8, in
-Verilator) and a subset in the other builds (``doc/flow.rst``, CI), so every
-top-level test named below runs in CI in MIN8 unless its row names other
-builds. ``make dv-test-full`` runs every test in every build.
+covers it. CI runs the whole top-level list of the 8-port build (MIN8, in
+Verilator) and a subset in the other builds (``doc/flow.rst``, CI). A top-
+level test named below that the list runs in MIN8 runs in CI there, and a
+row names the other builds whose CI subset holds it. The fabric tests
+(``fab_``, ``perf_fenced``) and ``perf_filter_rate`` have no MIN8 run, so
+their rows name every build where CI runs them. In CI the 32-port corner
+runs its tests outside the filter with a 16K-entry filter, and ``coh_flows``
+with the 512K-entry filter. ``make dv-test-full`` runs every test in every
+build. The unit tests named below run in CI, those of the fabric element at
+two VCs (``fab2_``), the whole fabric (``fab16_``) and the 8-port slice core
+(``sf8_``) in the coverage part's Verilator builds and the others in the
+simulator. ``make model`` runs outside CI.
 
 First review
 ------------
@@ -35,7 +43,9 @@ First review
        every entry of a class live, release into a changed table,
        pins off the table); top-level ``order_full``, ``order_pin``,
        ``order_random`` and ``route_update`` (CI: MIN8, ``order_random``
-       also in coherent, ``order_pin`` and ``order_full`` also in pooling)
+       also in coherent, ``order_pin`` and ``order_full`` also in the
+       16-port multistage build, ``order_full`` also in the 32-port corner,
+       where it is a known failure)
    * - DR-2
      - A domain pinned through a middle element has one message inside it and
        one still queued when the element is fenced. The queued one may not
@@ -50,9 +60,10 @@ First review
        fence half: top-level ``fab_fence_stuck`` fences each middle element
        while a blocked egress holds ordered domains inside it and more wait
        behind it, and ``fab_fence_each`` fences each in turn under ordered
-       random traffic (CI: ``fab_fence_each`` in pooling, the 16-port
-       multistage build and the 32-port corner, ``fab_fence_stuck`` in the
-       first two)
+       random traffic (CI: both in the 16-port multistage build and
+       ``fab_fence_each`` also in the 32-port corner; pooling and the rest of
+       the 32-port corner in ``make dv-test-full`` only); the whole-fabric
+       unit test ``fab16_fence``
    * - DR-3
      - A read completes at the home's ingress and its tracker entry closes
        while the data still waits in the requester's egress. A later snoop
@@ -72,9 +83,10 @@ First review
        carry an entry index and generation.
      - top-level tests ``coh_broadcast``, ``coh_reset``, ``coh_ecc``,
        ``coh_bi_generation_alias`` and ``coh_timeout``, with the sharer-bit
-       check at every ``RSP_FLT`` (CI: MIN8, ``coh_ecc`` and ``coh_timeout``
-       also in coherent); unit tests ``sf*_ecc``, ``sf*_timeout``,
-       ``sf*_bcast``
+       check at every ``RSP_FLT`` (CI: MIN8; coherent and the 32-port
+       corner in ``make dv-test-full`` only); unit tests ``sf16_ecc``,
+       ``sf8_ecc``, ``sf16_timeout``, ``sf8_timeout``, ``sf16_bcast`` and
+       ``sf8_bcast``
    * - DR-5
      - A held read times out at its queue head while the slice still owns it,
        or an ordered message is discarded after routing and its domain count
@@ -88,7 +100,8 @@ First review
        (no underflow, no overflow); top-level ``order_timeout`` (discards
        repeated past the entry count, then a route write moves every
        domain), ``order_link_cut``, ``err_timeout`` and ``link_reset``
-       (CI: MIN8, ``link_reset`` also in coherent and pooling). Ingress side of
+       (CI: MIN8, ``link_reset`` also in coherent and the 16-port
+       multistage build). Ingress side of
        the slice half: unit tests ``ing16_slice`` and ``ing16_timeout``
        (held messages are outside the VOQs, so a head timeout of two ticks
        never discards them; stale verdicts with random slot and generation
@@ -108,10 +121,11 @@ First review
      - Wiring given for E elements and 8/E planes. Multistage sizes are 16
        and 32 only, and ``FABRIC = 1`` at any other port count stops
        elaboration.
-     - top-level ``fab_all_pairs`` in the 16-port multistage build (and the
-       pooling and 32-port corner builds): every pair takes each of its eight
+     - top-level ``fab_all_pairs``: every pair takes each of its eight
        paths, seen by a monitor on the element inputs, unfenced and with each
-       middle element fenced. Its checks pass.
+       middle element fenced (CI: the 16-port multistage build; pooling and
+       the 32-port corner in ``make dv-test-full`` only). Its checks pass.
+       The whole-fabric unit test ``fab16_pairs`` also runs in CI
    * - DR-8
      - Output arbitration by class and age makes every output grant the same
        oldest input, so one iteration matches about 64% of a 16 x 16 switch.
@@ -122,8 +136,9 @@ First review
        pointers reached only about 70% in a unit run, because every output
        granted the one input with data for it. Age fairness only through the
        age-limit override.
-     - saturation throughput run (``make dv-perf``: 83.7% in the coherent
-       build), allocator unit tests
+     - top-level ``perf_throughput`` (CI: MIN8, coherent and pooling),
+       which measured 83.7% in the coherent build (``make dv-perf``);
+       allocator unit tests ``alloc8_*``, ``alloc16_*`` and ``alloc32_*``
    * - DR-9
      - In the first stage every input picks the same path with most credit,
        and the argmax feeding the allocator does not fit 2.5 ns. The RAM read
@@ -135,8 +150,10 @@ First review
        fabric elements take a message in its tail's arrival cycle and keep a
        bypass register for a single flit granted then, so each adds two
        cycles.
-     - zero-load latency, saturation and fenced-load runs of ``make
-       dv-perf`` (``perf_latency``, ``perf_throughput``, ``perf_fenced``):
+     - zero-load latency, saturation and fenced-load tests
+       ``perf_latency``, ``perf_throughput`` and ``perf_fenced`` (CI:
+       pooling, the first two also in coherent and MIN8), as measured by
+       ``make dv-perf``:
        10 cycles, 84.7% and 80.2% of the unfenced load in the pooling build
        since the first stage registers its head pick (``make dv-perf
        DV_BUILDS="pooling ms16"``). The first stage alone misses 2.5 ns by
@@ -148,9 +165,10 @@ First review
      - 192 tracker entries per slice (64 kept for snoops and
        back-invalidates) and a 64-entry pending table.
      - unit tests ``sf16_rate`` and ``sf8_rate`` (one Lookup accepted per
-       cycle); top-level ``perf_filter_rate`` in the coherent build (pipeline
-       passes per bank per cycle on caching reads with their whole flow,
-       each home answering 40 cycles after a message reaches it). A read
+       cycle); top-level ``perf_filter_rate`` (CI: coherent; the 32-port
+       corner in ``make dv-test-full`` only), which counts pipeline passes
+       per bank per cycle on caching reads with their whole flow, each home
+       answering 40 cycles after a message reaches it. A read
        with no sharer passes the pipeline three times (Lookup, Snoop,
        Complete). It measures 0.99 passes (0.33 reads) per bank per cycle,
        below the target, and 0.95 while each port offered one Lookup at a
@@ -174,7 +192,9 @@ First review
      - ingress unit tests (every pool exhausted, requests refused the
        protected pool); top-level ``protected_pool`` (every port floods a
        home that takes no requests; at least 33 snoop, response and data
-       flits per 40-cycle round trip reach it; CI: every build). In the
+       flits per 40-cycle round trip reach it; CI: MIN8, coherent, the
+       16-port multistage build and the 32-port corner, pooling in ``make
+       dv-test-full`` only). In the
        multistage builds it also needed the first stage to take turns
        between data and responses (``doc/fabric.rst``)
 
@@ -224,15 +244,17 @@ Second review
      - high
      - Lookups are sent on arrival, and a caching read joins its output queue
        on release (``coherence.rst``).
-     - top-level ``coh_flows``, ``coh_random`` and ``perf_filter_rate`` (CI:
-       MIN8 and coherent, ``coh_flows`` also in the 32-port corner)
+     - top-level ``coh_flows`` and ``coh_random`` (CI: MIN8 and coherent,
+       ``coh_flows`` also in the 32-port corner with its 512K-entry filter)
+       and ``perf_filter_rate`` (CI: coherent)
    * - R2-5
      - A tracker entry expires after an agent stops answering, and the home
        and the requester wait forever.
      - high
      - On expiry the home gets an error snoop response for the missing
        agents, or the requester an error completion (``coherence.rst``).
-     - top-level ``coh_timeout`` (CI: MIN8 and coherent); unit tests
+     - top-level ``coh_timeout`` (CI: MIN8; coherent and the 32-port corner
+       in ``make dv-test-full`` only); unit tests
        ``sf16_timeout``, ``sf8_timeout`` and ``sf16_timeout_bound``
 
 Protocol models
@@ -357,7 +379,8 @@ loss, coherence loss or hang.
      - low
      - intended (the wait queue is per class); the text of
        ``interface.rst`` still overstates it; listed
-     - top-level ``order_held_read`` and ``order_random``
+     - top-level ``order_held_read`` (CI: MIN8) and ``order_random`` (CI:
+       MIN8 and coherent)
    * - R3-7
      - Text left over from before the change: the ingress document named a
        third Lookup list, the update queue's ready rule named only the
