@@ -6,9 +6,9 @@ only the requirements and the plan, and a second time by reading the plan
 against the requirements. Each row below is a case that broke the plan, its
 severity, the fix taken or the reason for none, and the test or run that
 covers it. CI runs the whole top-level list of the 8-port build (MIN8, in
-Verilator) and a subset in the other builds (``doc/flow.rst``, CI). A top-
-level test named below that the list runs in MIN8 runs in CI there, and a
-row names the other builds whose CI subset holds it. The fabric tests
+Verilator) and a subset in the other builds (``doc/flow.rst``, CI). A
+top-level test named below that the list runs in MIN8 runs in CI there, and
+a row names the other builds whose CI subset holds it. The fabric tests
 (``fab_``, ``perf_fenced``) and ``perf_filter_rate`` have no MIN8 run, so
 their rows name every build where CI runs them. In CI the 32-port corner
 runs its tests outside the filter with a 16K-entry filter, and ``coh_flows``
