@@ -39,7 +39,7 @@ DV_LIST_max32f16 := max32
 
 # The builds with a filter, which also run the coherent tests
 DV_COH_BUILDS := coherent min8 max32
-DV_COH_TESTS := ^(coh_|perf_filter_rate)
+DV_COH_TESTS := ^(coh_|perf_filter_)
 
 # Multistage fabric: the pooling build, and 16 ports with one VC per class
 DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
@@ -101,13 +101,13 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 DV_CI_TESTS_coherent := reg_access random_heavy reset_mid link_reset perf_latency \
                         perf_throughput order_random protected_pool \
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
-                        perf_filter_rate
+                        perf_filter_rate perf_filter_onesub
 DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced
 DV_CI_TESTS_max32f16 := multiflit random_heavy reset_mid order_full protected_pool fab_fence_each
 DV_CI_TESTS_max32 := coh_flows
 DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order_full \
                     protected_pool fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs \
-                    fab_blocked_home
+                    fab_blocked_home fab_blocked_deep
 DV_SUBSET_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 DV_LIST_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_LIST_$(b)),DV_LIST_$(b)=$(DV_LIST_$(b))))
 
