@@ -100,8 +100,8 @@ First review
        (no underflow, no overflow); top-level ``order_timeout`` (discards
        repeated past the entry count, then a route write moves every
        domain), ``order_link_cut``, ``err_timeout`` and ``link_reset``
-       (CI: MIN8, ``link_reset`` also in coherent and the 16-port
-       multistage build). Ingress side of
+       (CI: MIN8, ``link_reset`` also in the 16-port multistage build).
+       Ingress side of
        the slice half: unit tests ``ing16_slice`` and ``ing16_timeout``
        (held messages are outside the VOQs, so a head timeout of two ticks
        never discards them; stale verdicts with random slot and generation

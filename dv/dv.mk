@@ -98,12 +98,12 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # corner's tests outside the filter run with a 16K-entry filter (max32f16),
 # and its 512K-entry build runs coh_flows. doc/flow.rst lists what each
 # subset leaves out, and make dv-test-full runs every test in every build.
-DV_CI_TESTS_coherent := reg_access random_heavy reset_mid link_reset perf_latency \
-                        perf_throughput order_random protected_pool \
+DV_CI_TESTS_coherent := reg_access random_heavy reset_mid perf_latency perf_throughput \
+                        order_random protected_pool \
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
                         perf_filter_rate perf_filter_onesub
 DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced
-DV_CI_TESTS_max32f16 := multiflit random_heavy reset_mid order_full protected_pool fab_fence_each
+DV_CI_TESTS_max32f16 := multiflit reset_mid order_full protected_pool fab_fence_each
 DV_CI_TESTS_max32 := coh_flows
 DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order_full \
                     protected_pool fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs \
