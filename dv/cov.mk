@@ -12,11 +12,11 @@ COV_TARGET := 90
 COV_RUN_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
-# The code that runs every cycle is built with -O1 and the rest without
-# optimization. Without any, the min8 build took about half the CPU time,
-# but each of its 66 runs about four times as much.
-COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-COV_TOP_FLAGS := $(COV_OPT)
+# In the min8 build the code that runs every cycle is built with -O1 and the
+# rest without optimization. Without any, the build took about half the CPU
+# time, but each of its 66 runs about four times as much. The unit builds,
+# which run a few tests each, are built without optimization.
+COV_TOP_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. Its filter is set here, so the
@@ -53,7 +53,8 @@ COV_UNIT_RUNS := $(foreach u,$(COV_UNITS),$(addprefix $(u):,$(COV_UNIT_TESTS_$(u
 # Their names in dv/unit/run_unit.sh, which make test leaves out of unit-test
 COV_UNIT_LABELS := $(foreach u,$(COV_UNITS),$(foreach t,$(COV_UNIT_TESTS_$(u)),$(u)_$(firstword $(subst :, ,$(t)))))
 COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 1 \
-                  -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED $(COV_OPT)
+                  -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
+                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Cover points that every coverage run must hit. The fabric testbench
 # fences a middle element with flits inside.
