@@ -26,8 +26,16 @@ Targets
      - ``build/elab/``
    * - ``make test``
      - ``unit-test``, ``dv-test``, ``dv-coh`` and ``coverage`` side by side,
-       with one closing count
+       with the CI subsets and one closing count
      - ``build/test/``
+   * - ``make dv-test-full``
+     - every test of the top-level list in every build, which a release
+       must pass
+     - ``build/dv/team-full/``
+   * - ``make top-test``
+     - one top-level test in the simulator, for example ``make top-test
+       TEST=random SEED=16 BUILD=min8``
+     - the terminal
    * - ``make coverage``
      - line, branch and cover-point coverage from the Verilator build of
        MIN8 and three unit testbenches (``dv/README.rst``, Coverage)
@@ -124,19 +132,87 @@ Tests
 all have ended:
 
 * ``unit-test``, the unit testbenches in the team simulator, each
-  testbench's tests as one batch that builds it once;
+  testbench's tests as one batch that builds it once. Under ``make test``
+  it leaves out the unit tests that the coverage part runs (``UNIT_SKIP``);
+  alone, it runs them all;
 * ``dv-test``, the top-level test list in the simulator, in coherent,
-  pooling, MAX32 and 16 ports with the multistage fabric, with the subsets
-  given under CI below (run alone, it also takes MIN8);
-* ``dv-coh``, the coherence tests in coherent and MAX32 (alone, also MIN8);
+  pooling, the 32-port corner with a 16K-entry filter and 16 ports with the
+  multistage fabric, with the subsets given under CI below (run alone, it
+  also takes MIN8);
+* ``dv-coh``, the coherence tests in coherent and in the 32-port corner
+  with its 512K-entry filter (alone, also MIN8);
 * ``coverage``, which builds the top-level testbench in Verilator for MIN8
   with its filter and runs that build's whole list there, coherence tests
-  included, so the Verilator build stays in working order.
+  included, and runs the fabric element, whole-fabric and slice core unit
+  testbenches in Verilator builds of their own.
 
 Each part must end with a line such as ``12 passed, 0 failed`` and must exit
 non-zero only when a test outside its known-issues list fails. ``make test``
 then prints the sum as its last line. It fails when a part fails, prints no
 count, or counts no test at all.
+
+The top-level builds of the tests are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Ports
+     - VCs per class
+     - Flit
+     - Fabric
+     - Filter entries
+     - Use
+   * - ``coherent``
+     - 16
+     - 2
+     - 512
+     - flat
+     - 128K
+     - shipped build
+   * - ``pooling``
+     - 32
+     - 2
+     - 256
+     - multistage
+     - none
+     - shipped build
+   * - ``min8``
+     - 8
+     - 1
+     - 256
+     - flat
+     - 16K
+     - corner of the requirements
+   * - ``max32``
+     - 32
+     - 4
+     - 512
+     - multistage
+     - 512K
+     - corner of the requirements
+   * - ``ms16``
+     - 16
+     - 1
+     - 512
+     - multistage
+     - none
+     - the multistage fabric at its smaller size
+   * - ``max32f16``
+     - 32
+     - 4
+     - 512
+     - multistage
+     - 16K
+     - the 32-port corner for CI runs that do not test the filter
+
+``max32f16`` takes the lines of the test list that name ``max32``, and
+``make dv-test-full`` does not run it. The 512K-entry filter of ``max32``
+sweeps its arrays for about 4,100 cycles after every reset, and the
+testbench waits for the sweep, so a run there costs about twice as much
+(``multiflit``: about 150 CPU seconds in ``max32`` in an earlier CI run, 68
+in ``max32f16`` by ``make top-test TEST=multiflit SEED=14
+BUILD=max32f16``).
 
 Synthesis
 ---------
@@ -815,37 +891,132 @@ CI
 
 CI runs ``bash .ci/run`` in a fresh clone. The script installs the Debian
 packages that the targets use, checks that every tool is on ``PATH``, and
-runs ``make lint elab test formal`` side by side, with each target's output
-printed whole when it ends. ``make test`` runs four parts side by side: the
-unit tests, the top-level list in the simulator (``dv-test`` and
-``dv-coh``) in coherent, pooling, MAX32 and the 16-port multistage build, and
-``make coverage``, whose Verilator build of MIN8 runs that build's whole list.
-The script then runs ``make mutants`` for the units of ``MUTANT_UNITS`` and
-prints the closing count of the tests last, and its own wall and CPU time.
-``make -j``, ``DV_COMPILE_JOBS``, ``UNIT_JOBS``, ``FORMAL_JOBS`` and
-``MUTANT_JOBS`` are the machine's core count from ``nproc``. Each top-level
-part runs half as many simulations at a time, and fewer where the free
-memory is short, at 3 GB a run above 8 GB kept free. Synthesis, the model
-checks, the layout and the gate-level run are not part of CI.
+runs ``make lint``, ``make elab``, ``make test`` and ``make formal`` side by
+side, each as a make of its own, and prints their output once all have
+ended. ``make test`` runs its four parts side by side (Tests, above). The
+script then runs ``make mutants`` for the units of ``MUTANT_UNITS``. It
+prints the CPU seconds of each target and of each test part, the closing
+count of the tests, and its own wall and CPU time. Synthesis, the model checks, the layout and the
+gate-level run are not part of CI.
+
+Jobs
+~~~~
+
+``make -j`` of elab, ``DV_COMPILE_JOBS``, ``UNIT_JOBS``, ``FORMAL_JOBS``
+and ``MUTANT_JOBS`` are the core count, from ``CI_JOBS`` or else ``nproc``.
+Lint runs its steps one at a time unless 20 GB are free, so that its two
+Verilator passes (about 3 and 6 GB) run together only where memory allows.
+They are the longest single steps of CI (449 and 849 CPU seconds in the
+run below), so on eight cores they set its wall time.
+Each top-level part (``dv-test``, ``dv-coh`` and the coverage runs) runs
+half as many simulations at a time, rounded up, and fewer where free memory
+is short: one simulation for every 5 GB above 8 GB free, because Verilator's
+``-Wall`` pass over the pooling build takes about 6 GB and a 32-port run with
+the 512K-entry filter up to 3 GB. On two cores each part thus runs one
+simulation at a time, and the parts, lint, elab and the proofs share the two
+cores.
+
+Budget
+~~~~~~
 
 CI must end within an hour on two cores, which leaves about 110 CPU minutes
-for the whole run. The whole list in every build costs several times that,
-so outside MIN8 the simulator runs a subset in each build, set by the
-``DV_CI_TESTS_<build>`` lists in ``dv/dv.mk``. A test leaves a build's
-subset when its logic is per port or per unit and MIN8 in Verilator and
-another build's subset already run it. A test stays where it depends on the
-build's own sizes or measures a target there. ``make dv-test-full`` runs
-every test in every build and must pass before a release.
+for the whole run, and within half an hour on this project's 8-core
+machine. The whole list in every build costs several times that, so CI
+cuts the work in five ways:
 
-The last run of ``bash .ci/run`` in a fresh clone with an empty ``HOME``,
-on this project's 8-core, 23 GB machine while other runs loaded it, took 51
-minutes of wall time and 221 CPU minutes (user and system, of every process
-it started), so CI does not meet its budget yet (README, Known issues). Its
-parts took these CPU seconds: ``dv-test`` coherent 800 (15 runs), pooling
-2,290 (15), MAX32 1,340 (6) and the 16-port multistage build 517 (11);
-``dv-coh`` coherent 592 (8) and MAX32 230 (1); the coverage part's MIN8 runs
-1,661 (66), besides its Verilator builds; the rest (lint, elab, unit tests,
-proofs, mutants and the Verilator builds) about 5,800.
+* Nothing runs twice. The 8-port list runs only in the Verilator build of
+  the coverage part, and the unit tests that the coverage part runs
+  (``fab2_``, ``fab16_`` and 13 of the 15 ``sf8_`` tests) leave the
+  simulator's ``unit-test`` there.
+* Outside MIN8 the simulator runs a subset in each build, set by the
+  ``DV_CI_TESTS_<build>`` lists in ``dv/dv.mk``. A test leaves a build's
+  subset when its logic is per port or per unit and MIN8 and another
+  build's subset already run it. A test stays where it depends on the
+  build's own sizes, measures a target there, or drives a corner case of the
+  requirements. The fabric's own tests run in the 16-port multistage build,
+  at about a third of the cost of a 32-port run.
+* The coverage part's MIN8 build compiles the code that runs every cycle
+  with ``-O1`` and the rest without optimization, since at ``-O0``
+  throughout its 66 runs took about four times as long (1,661 CPU seconds
+  in the previous CI run). The unit builds, which run a few tests each, stay
+  at ``-O0``: the fabric element testbench took 97 CPU seconds to build and
+  11.7 to run ``fab2_random`` at ``-O0``, and 179 and 2.7 with ``-O1``.
+* The 32-port corner's runs outside the filter take the 16K-entry filter
+  (``max32f16``), whose sweep after reset is 128 cycles rather than 4,096.
+  ``coh_flows`` runs with the 512K-entry filter, so the corner of the
+  requirements still gets a filter test at its full size.
+* A mutant's unit test stops after the first of its testbench's builds with
+  a failing test (``UNIT_FAIL_FAST``), and a mutant is compiled in MIN8 and
+  pooling only, which between them elaborate every unit. The unit tests
+  that passed in the same run stand for the baseline run of a row's
+  unit-test command (``MUTANT_UNIT_LOGS``), so only a command with a test
+  that ``unit-test`` left to the coverage part, or a top-level test, runs
+  its baseline again.
+
+Every test keeps its run in ``make dv-test-full``, which runs every test of
+the list in every build and must pass before a release. These tests stay in
+CI because they measure a target of the requirements or drive one of their
+corner cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI builds
+     - Why
+   * - ``perf_latency``, ``perf_throughput``
+     - coherent, pooling, MIN8
+     - latency and throughput targets of both shipped builds
+   * - ``perf_fenced``
+     - pooling
+     - fenced-load target
+   * - ``perf_filter_rate``
+     - coherent
+     - filter rate target (a known failure)
+   * - ``coh_capacity``, ``coh_bi_reqfull``, ``coh_zero_credit``
+     - coherent, MIN8
+     - capacity eviction of the requester's own line, back-invalidation with
+       the request VCs full, a snoop copy to a port with no credit
+   * - ``order_pin``, ``route_update``
+     - MIN8, ``order_pin`` also in ``ms16``
+     - route-table write to a pinned domain
+   * - ``fab_fence_each``, ``fab_fence_stuck``, ``perf_fenced``
+     - ``fab_fence_each`` in ``ms16`` and ``max32f16``, ``fab_fence_stuck``
+       in ``ms16``, ``perf_fenced`` in pooling
+     - a middle element fenced with flits inside (and the whole-fabric unit
+       test ``fab16_fence``)
+
+.. list-table:: Tests that CI runs outside MIN8, by build
+   :header-rows: 1
+
+   * - Build
+     - Part
+     - Tests
+   * - coherent
+     - ``dv-test``
+     - ``reg_access``, ``random_heavy``, ``reset_mid``, ``perf_latency``,
+       ``perf_throughput``, ``order_random``, ``protected_pool``
+   * - coherent
+     - ``dv-coh``
+     - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
+       ``coh_zero_credit``, ``perf_filter_rate``
+   * - pooling
+     - ``dv-test``
+     - ``random_heavy``, ``perf_latency``, ``perf_throughput``,
+       ``perf_fenced``
+   * - ``max32f16``
+     - ``dv-test``
+     - ``multiflit``, ``reset_mid``, ``order_full``, ``protected_pool``,
+       ``fab_fence_each``
+   * - ``max32``
+     - ``dv-coh``
+     - ``coh_flows``
+   * - ``ms16``
+     - ``dv-test``
+     - ``multiflit``, ``credit_relink``, ``reset_mid``, ``link_reset``,
+       ``order_pin``, ``order_full``, ``protected_pool``, ``fab_fence_regs``,
+       ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
+       ``fab_blocked_home``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
@@ -857,38 +1028,125 @@ proofs, mutants and the Verilator builds) about 5,800.
      - none (whole list in Verilator, in the coverage part)
      -
    * - coherent
-     - ``reset_start``, ``sweep``, ``back_to_back``, ``random``,
-       ``credit_spend``, ``err_unroutable``, ``err_timeout``,
-       ``err_no_credit``, ``err_overflow``, ``err_capture``,
-       ``err_malformed``, ``devices``, ``reset_first``, ``link_stagger``,
-       ``perf_throughput_single``, ``route_update``, ``order_pin``,
-       ``order_full``, ``order_timeout``, ``order_link_cut``,
-       ``order_reset``, ``order_held_read``, ``link_cut_queued``,
-       ``coh_broadcast``, ``coh_reset``, ``coh_regs``, the ten ``coh_``
-       cases of the protocol models, ``perf_coh_latency``,
+     - ``reset_start``, ``smoke``, ``sweep``, ``multiflit``,
+       ``back_to_back``, ``random``, ``credit_spend``, ``credit_relink``,
+       ``route_update``, ``link_reset`` (three seeds), the eight
+       ``err_`` tests, ``devices``, ``reset_first``, ``link_stagger``,
+       ``link_cut_queued``, ``contiguity``, ``perf_throughput_single``,
+       ``order_pin``, ``order_full``, ``order_timeout``, ``order_link_cut``,
+       ``order_reset``, ``order_held_read``, ``coh_broadcast``,
+       ``coh_timeout``, ``coh_reset``, ``coh_regs``, ``coh_ecc``, the ten
+       ``coh_`` cases of the protocol models, ``perf_coh_latency``,
        ``perf_filter_rate_nosharer``
-     - per-port error, register, reset and ordering logic, and the
-       protocol-model cases, which MIN8 runs whole; ``random_heavy``,
-       ``order_random`` and ``coh_random`` stay; the figures of
-       ``perf_throughput_single``, ``perf_coh_latency`` and
-       ``perf_filter_rate_nosharer`` are measured by ``make dv-perf``
+     - per-port error, register, reset, credit and ordering logic, the
+       per-slice timeout and ECC logic, and the protocol-model cases, which
+       MIN8 runs whole at one VC per class (``link_reset`` with 13 seeds,
+       and also in ``ms16``); 512-bit messages of many flits run in ``ms16``
+       and ``max32f16``; ``random_heavy``,
+       ``order_random``, ``coh_random`` and the corner-case tests stay. The
+       figures of ``perf_throughput_single``, ``perf_coh_latency`` and
+       ``perf_filter_rate_nosharer`` have no target and are measured by
+       ``make dv-perf``
    * - pooling
-     - the register, error-logging and device tests, ``smoke``, ``sweep``,
-       ``back_to_back``, ``random``, ``credit_spend``, ``route_update``,
-       ``reset_start``, ``reset_first``, ``link_stagger``, ``contiguity``,
-       ``order_timeout``, ``order_link_cut``, ``order_reset``,
-       ``order_random``, ``fab_fence_regs``
-     - per-port logic that MIN8 and coherent run; ``smoke`` and
-       ``fab_fence_regs`` run in the 16-port multistage build
-   * - MAX32
-     - all but ``multiflit``, ``random_heavy``, ``reset_mid``,
-       ``order_full``, ``protected_pool``, ``fab_fence_each`` and
-       ``coh_flows``
-     - a run costs about 150 CPU seconds (``multiflit``), and the 512K-entry
-       filter sweeps for about 4,100 cycles after every reset
-   * - 16-port multistage
-     - all but ``smoke``, ``multiflit``, ``order_pin``, ``link_reset``,
-       ``protected_pool``, the fence tests, ``fab_all_pairs``,
-       ``fab_blocked_home`` and ``perf_latency``
-     - the pooling subset runs the same fabric at 32 ports
+     - the register, error-logging and device tests, ``reset_start``,
+       ``smoke``, ``sweep``, ``multiflit``, ``back_to_back``, ``random``,
+       ``credit_spend``, ``credit_relink``, ``route_update``, ``reset_mid``,
+       ``reset_first``, ``link_reset``, ``link_stagger``, ``contiguity``,
+       the six ``order_`` tests, ``protected_pool``, ``fab_fence_regs``,
+       ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
+       ``fab_blocked_home``
+     - a pooling run costs about three 16-port multistage runs, so the
+       fabric, reset, ordering and pool tests run in ``ms16`` and
+       ``max32f16`` and the per-port tests in MIN8; pooling keeps its
+       targets and random traffic, and ``perf_fenced`` fences a middle
+       element under load.
+       ``fab_blocked_home`` is a known failure here and passes in ``ms16``
+   * - ``max32``
+     - every test but ``coh_flows``; of the rest, ``multiflit``,
+       ``reset_mid``, ``order_full``, ``protected_pool`` and
+       ``fab_fence_each`` run in ``max32f16``
+     - the 512K-entry filter's sweep; the coherence tests run in coherent
+       and MIN8, and ``perf_filter_rate`` here is a known failure.
+       ``random_heavy`` took 426 CPU seconds in ``max32f16`` (68,233
+       messages), so random traffic with backpressure runs in pooling at 32
+       ports and in MIN8 and coherent
+   * - ``ms16``
+     - the register, error-logging and device tests, ``reset_start``,
+       ``smoke``, ``sweep``, ``back_to_back``, ``random``, ``random_heavy``,
+       ``credit_spend``, ``route_update``, ``reset_first``, ``link_stagger``,
+       ``contiguity``, ``perf_latency``, ``perf_throughput``,
+       ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
+       ``order_reset``, ``order_random``
+     - per-port logic that MIN8 runs; the 16-port multistage build has no
+       target of its own, and pooling runs the fabric's figures
 
+New tests of the fabric belong in the ``ms16`` subset, new filter-rate
+figures with a target in coherent, and new per-port, ordering and
+coherence cases in MIN8, which runs the whole list. The subsets already name
+``fab_blocked_deep`` (``ms16``) and ``perf_filter_onesub`` (coherent), which
+join CI when the test list has them, and every ``perf_filter_`` test runs
+in ``dv-coh``.
+
+Measured run
+~~~~~~~~~~~~
+
+One ``bash .ci/run`` was started in a fresh clone of this branch with an
+empty ``HOME``, ``CI=true`` and ``CI_JOBS=2``, on this project's shared
+8-core, 23 GB machine while other work kept its load average at 20 to 27,
+with the subsets before the last two cuts below. Every process of the run
+got a third to a half of a core, so it was stopped after 82 minutes of wall
+time, unfinished. By then it had used 7,930 CPU seconds (132 minutes). Lint,
+elab, the proofs, ``unit-test`` and ``dv-coh`` had ended, ``dv-test`` had
+run 22 of its 34 runs, the coverage part had built MIN8 and two of its three
+unit testbenches and run no test, and the mutants had not started. No check
+failed but the listed known failures (``perf_filter_rate`` in coherent and
+``order_full`` in ``max32f16``).
+
+.. list-table:: CPU seconds of the stopped CI run
+   :header-rows: 1
+
+   * - Part
+     - CPU seconds
+     - Contents
+   * - ``make lint``
+     - 1,309
+     - Verilator coherent 449 and pooling 849, slang on four builds
+   * - ``make elab``
+     - 63
+     - four builds
+   * - ``make formal``
+     - 229
+     - 15 proofs and the known counterexample
+   * - ``unit-test``
+     - 417
+     - 71 tests; 23 left to the coverage part
+   * - ``dv-coh``
+     - 839
+     - coherent 562 (6 runs), ``coh_flows`` in ``max32`` 277
+   * - ``dv-test``
+     - 2,140, unfinished
+     - 22 runs, for example ``random_heavy`` 95 in coherent, 174 in
+       pooling and 426 in ``max32f16``, ``reset_mid`` 81, 205 and 63 in
+       coherent, ``max32f16`` and ``ms16``
+   * - coverage
+     - 2,932, unfinished
+     - MIN8 build 1,867 (``-O1`` for the per-cycle code), the ``fab16``
+       and ``fab2`` builds 553 (also with ``-O1``, since put back to
+       ``-O0``), ``sf8`` unfinished
+
+Three MIN8 runs of that coverage build, run alone afterwards, took 14.4
+(``random_heavy``), 14.8 (``coh_random``) and 5.3 CPU seconds
+(``link_reset``), against 25 on average for the 66 runs at ``-O0`` in the
+previous CI run. From these figures, with ``perf_fenced`` in pooling at 230
+CPU seconds (``make top-test TEST=perf_fenced SEED=44 BUILD=pooling``), the
+whole run with the final subsets would take about 9,600 CPU seconds (160
+minutes) under the same load: lint, elab, proofs and unit tests 2,000,
+``dv-coh`` 840, ``dv-test`` about 2,250, coverage about 3,500, and the
+mutants, not measured, about 1,000. CI therefore does not meet its budget of
+110 CPU minutes yet (README, Known issues). After the run, ``random_heavy``
+left ``max32f16`` and ``link_reset`` left coherent (426 and 189 CPU seconds
+in the run), and the unit testbenches of the coverage part went back to
+``-O0``.
+
+The previous run, with the subsets before this change, took 51 minutes of
+wall time and 221 CPU minutes.
