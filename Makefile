@@ -85,6 +85,9 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast fab_in \
   order slice trk
 MUTANT_JOBS ?= 2
+# Logs of a unit-test run on this same tree (CI passes its own), whose passes
+# stand for the baselines of the rows' unit tests
+MUTANT_UNIT_LOGS ?=
 
 # Fails the recipe when a file that a target depends on is missing
 define require
@@ -189,17 +192,19 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # test outside its known-issues list fails. The parts run side by side, and
 # each log is printed whole once all have ended. A part that prints no such
 # line, or counts no test, fails here. The 8-port build's list runs in the
-# Verilator build of the coverage part, so the simulator runs the others.
+# Verilator build of the coverage part, so the simulator runs the others, and
+# the unit tests that the coverage part runs are left out of unit-test.
 TEST_PARTS := unit-test dv-test dv-coh coverage
-TEST_DV_BUILDS := coherent pooling max32 ms16
+TEST_DV_BUILDS := coherent pooling max32f16 ms16
 TEST_COH_BUILDS := coherent max32
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
 	@for part in $(TEST_PARTS); do \
 	  ( set +e; $(MAKE) $$part DV_BUILDS="$(TEST_DV_BUILDS)" DV_COH_BUILDS="$(TEST_COH_BUILDS)" \
+	      UNIT_SKIP="$(COV_UNIT_LABELS)" \
 	      > $(BUILD_DIR)/test/$$part.log 2>&1; \
-	    echo $$? > $(BUILD_DIR)/test/$$part.rc ) & \
+	    echo $$? > $(BUILD_DIR)/test/$$part.rc; times > $(BUILD_DIR)/test/$$part.times ) & \
 	done; \
 	wait; \
 	passed=0; failed=0; status=0; \
@@ -220,6 +225,11 @@ test:
 	    echo "test: $$part failed (exit $$part_status)" >&2; status=1; \
 	  fi; \
 	  passed=$$((passed + part_passed)); failed=$$((failed + part_failed)); \
+	done; \
+	for part in $(TEST_PARTS); do \
+	  awk -v part=$$part 'NR == 2 { gsub(/[ms]/, " "); \
+	    printf "test: %s took %d CPU seconds\n", part, $$1 * 60 + $$2 + $$3 * 60 + $$4 }' \
+	    $(BUILD_DIR)/test/$$part.times 2>/dev/null || true; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
@@ -296,7 +306,8 @@ mutants:
 	  echo "error: mutants needs MUTANT_UNITS, the units whose rows run" >&2; exit 1; \
 	fi
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
-	  --units "$(MUTANT_UNITS)" --work $(BUILD_DIR)/mutants
+	  --units "$(MUTANT_UNITS)" --work $(BUILD_DIR)/mutants \
+	  $(if $(MUTANT_UNIT_LOGS),--unit-logs $(MUTANT_UNIT_LOGS))
 
 mutant-units:
 	@echo $(MUTANT_UNITS)

@@ -12,10 +12,11 @@ COV_TARGET := 90
 COV_RUN_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
-# The C++ is built without optimization: the min8 build takes about half
-# the CPU time, and its runs about four times as much, which is less in all.
-# The last -O of the C++ flags wins.
-COV_TOP_FLAGS := -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# In the min8 build the code that runs every cycle is built with -O1 and the
+# rest without optimization. Without any, the build took about half the CPU
+# time, but each of its 66 runs about four times as much. The unit builds,
+# which run a few tests each, are built without optimization.
+COV_TOP_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. Its filter is set here, so the
@@ -49,6 +50,8 @@ COV_UNIT_sf8 := csw_sf_tb dv/unit/sf/sf.f -GSLICE=2 -GFLIT_W=256 -GSF_ENTRIES=16
 COV_UNIT_TESTS_sf8 := sweep:221 lookup:222 capacity:223 pending:224 count:225 evict:226 bcast:227 \
                       ecc:228 timeout:229 rate:230 pending_full:231 pipe:232 random:233
 COV_UNIT_RUNS := $(foreach u,$(COV_UNITS),$(addprefix $(u):,$(COV_UNIT_TESTS_$(u))))
+# Their names in dv/unit/run_unit.sh, which make test leaves out of unit-test
+COV_UNIT_LABELS := $(foreach u,$(COV_UNITS),$(foreach t,$(COV_UNIT_TESTS_$(u)),$(u)_$(firstword $(subst :, ,$(t)))))
 COV_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --unroll-count 1 \
                   -Wno-fatal -Wno-SYNCASYNCNET -Wno-WIDTH -Wno-UNUSED \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -83,7 +86,7 @@ $(foreach u,$(COV_UNITS),$(eval $(call cov_unit_rule,$(u))))
 
 $(COV_BUILD)/%/csw_tb: $(DV_SOURCES) $(COV_WAIVERS) $(COV_POINTS)
 	@mkdir -p $(COV_BUILD)/$*
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS) $(COV_FLAGS) $(COV_TOP_FLAGS) \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(DV_VFLAGS_BASE) $(COV_FLAGS) $(COV_TOP_FLAGS) \
 	  -j $(DV_COMPILE_JOBS) $(COV_PARAMS_$*) -f dv/tb.f $(COV_POINTS) dv/tb/csw_regs_dpi.c -Mdir $(COV_BUILD)/$* -o csw_tb \
 	  > $(COV_BUILD)/$*/build.log 2>&1 || { tail -30 $(COV_BUILD)/$*/build.log; exit 1; }
 

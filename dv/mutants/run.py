@@ -67,10 +67,11 @@ def apply_row(row, tree):
     return True
 
 
-def run(command, tree, log, timeout):
+def run(command, tree, log, timeout, env=None):
     with open(log, "w", encoding="utf-8") as handle:
         process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=dict(os.environ, **(env or {})))
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -79,7 +80,34 @@ def run(command, tree, log, timeout):
             return None
 
 
-def baseline(test, name, work, timeout):
+def passed_before(test, logs):
+    """True when every unit test of a unit-test command passed in logs."""
+    if not logs or not test.startswith("make unit-test"):
+        return False
+    listing = subprocess.run(["bash", "-c", "make -s " + test[len("make "):]], cwd=ROOT,
+                             env=dict(os.environ, UNIT_LIST_ONLY="1"), capture_output=True,
+                             text=True, check=False)
+    labels = listing.stdout.split()
+    if listing.returncode != 0 or not labels:
+        return False
+    for label in labels:
+        try:
+            with open(os.path.join(logs, label + ".rc"), encoding="utf-8") as handle:
+                if handle.read().strip() != "0":
+                    return False
+            with open(os.path.join(logs, label + ".log"), encoding="utf-8",
+                      errors="replace") as handle:
+                if f"TEST PASSED {label}\n" not in handle.read():
+                    return False
+        except OSError:
+            return False
+    return True
+
+
+def baseline(test, name, work, timeout, logs=None):
+    if passed_before(test, logs):
+        print(f"run.py: '{test}' passed on this tree in {logs}, so its baseline is not run again")
+        return True
     tree = os.path.join(work, name)
     copy_tree(tree)
     return run(test, tree, os.path.join(tree, "test.log"), timeout) == 0
@@ -91,13 +119,17 @@ def judge(row, work, timeout):
     if not apply_row(row, tree):
         return "line gone"
 
-    # A mutant that does not compile is no kill
-    status = run("make -s compile", tree, os.path.join(tree, "compile.log"), timeout)
+    # A mutant that does not compile is no kill. MIN8 elaborates every unit
+    # but the multistage fabric, which the pooling build adds.
+    status = run("make -s compile-min8 compile-pooling", tree, os.path.join(tree, "compile.log"),
+                 timeout)
     if status != 0:
         return "no build" if status is not None else "time-out"
 
-    # A wall-clock time-out is no kill, the testbench's own watchdog is one
-    status = run(row["test"], tree, os.path.join(tree, "test.log"), timeout)
+    # A wall-clock time-out is no kill, the testbench's own watchdog is one.
+    # A unit test stops after the first of its builds with a failing test.
+    status = run(row["test"], tree, os.path.join(tree, "test.log"), timeout,
+                 {"UNIT_FAIL_FAST": "1"})
     if status is None:
         return "time-out"
     return "survived" if status == 0 else "killed"
@@ -111,6 +143,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds a step may take")
     parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--unit-logs", default="",
+                        help="logs of a unit-test run on this same tree, whose passes stand "
+                             "for the baselines of unit-test commands")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
@@ -130,7 +165,8 @@ def main():
     tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = list(pool.map(lambda pair: baseline(pair[1], f"baseline{pair[0]}", work,
-                                                        args.timeout), enumerate(tests)))
+                                                        args.timeout, args.unit_logs),
+                                  enumerate(tests)))
     failing = [test for test, ok in zip(tests, baselines) if not ok]
     for test in failing:
         print(f"run.py: '{test}' does not pass on the unmutated tree")
