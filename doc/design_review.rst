@@ -337,48 +337,60 @@ loss, coherence loss or hang.
        written after the sweep has passed them, come back valid with the
        agent's sharer bit set, so a later snoop makes an unexpected copy.
      - medium
-     - none yet: the specification must say that the sweep starts only
-       once the write buffers are empty too; listed in the known issues
-     - not covered by a test
+     - the core already waited for its write buffers before the sweep, and
+       ``interface.rst`` (Filter sweep) and ``coherence.rst`` (Filter
+       pipeline) now state it: no slice takes an operation from the second
+       cycle after the write, and the operations taken before it finish and
+       write their rows first
+     - unit ``sweep_buffered`` (sf8, sf16) and top-level
+       ``coh_init_buffered`` (CI: MIN8; coherent in ``dv-test-full``)
    * - R3-2
      - A conflict-free stream whose sets all fall in one sub-bank (lines 0,
        1, 2, 3, 8, 9, 10, 11, 16, ... over the four slices) needs a read and
        a write of a one-port sub-bank for every Lookup, so it runs at about
        half a Lookup per bank per cycle.
      - medium
-     - none; the one-lookup rate holds on streams that alternate sub-banks,
-       and this stream is listed with its figure in the known issues
-     - not measured by a test
+     - none; ``interface.rst`` (Performance) defines a conflict-free stream
+       with alternating sub-banks, and this stream is listed with its
+       figure, 0.50 Lookups per bank per cycle (0.93 passes on whole reads),
+       in the known issues; four sub-banks a bank would remove it
+     - ``perf_filter_rate_onesub`` (CI: coherent, figure only)
    * - R3-3
      - The pipeline model holds at most one row in a write buffer, so a full
        buffer holding a read and the forced drain are not model-checked.
      - medium
-     - none yet; ``coherence.rst`` (Models) says what the model leaves out
-     - no test aims at it
+     - none; ``coherence.rst`` (Models) says what the model leaves out, the
+       sweep included, and a trial with two buffered rows could not fail
+       because one row drains before the pipeline empties
+     - ``sweep_buffered`` and the ``ReadHeldAtMostFour`` assertion in
+       simulation
    * - R3-4
      - With a full write buffer a Lookup's read is held up to three cycles
        in a row, so its release comes at t+7, not the t+4 that
        ``slice.rst`` stated as exact.
      - low
-     - none yet: the text must say t+4 with no hold and give the longest
-       hold; listed
-     - not covered by a test
+     - ``slice.rst`` gives t+4 with no hold and one cycle more per held
+       cycle, at most four, so t+8 at the latest
+     - assertion ``ReadHeldAtMostFour`` of the slice core in every run
    * - R3-5
      - A bit flip injected in the RAM model while the set's newer row waits
        in the write buffer is overwritten by the drain, so an ECC test can
        miss its expected error.
      - low
-     - none yet: the specification must say when a flip is seen;
-       listed
-     - not covered by a test
+     - ``slice.rst`` (Error injection) says that a flip made while a row of
+       the set waits in a buffer, or while an operation of the set is in
+       the pipeline, is lost without an error, and that a sweep overwrites
+       every flip
+     - unit ``ecc`` and top-level ``coh_ecc`` (CI: MIN8), which flip while
+       the core is idle
    * - R3-6
      - With slice 0's Lookup queue full, an ordered read of domain D1 to
        slice 0 is held, a posted write of D1 joins the wait queue, and an
        ordered read of domain D2 to slice 1 joins the same class queue
        behind it, so its Lookup waits for the first read's.
      - low
-     - intended (the wait queue is per class); the text of
-       ``interface.rst`` still overstates it; listed
+     - intended (the wait queue is per class); ``interface.rst`` (Waiting
+       for a tracker entry) now states it with this example
      - top-level ``order_held_read`` (CI: MIN8) and ``order_random`` (CI:
        MIN8 and coherent)
    * - R3-7
@@ -388,12 +400,105 @@ loss, coherence loss or hang.
        Lookup output was not given. The wait-queue join and release rules
        left the held-read case to another paragraph.
      - low
-     - none yet; listed
+     - text corrected in ``slice.rst``, ``interface.rst`` and
+       ``ingress.rst``
      - none (text)
    * - R3-8
      - The specification did not say whether retried and timeout operations
        start while the filter sweeps, which takes 1,024 cycles at 128K
        entries.
      - low
-     - none yet; listed
-     - not covered by a test
+     - ``interface.rst`` (Filter sweep): no operation starts during a
+       sweep, retries and timeouts included, so a timeout can come up to
+       the sweep's length late; the RTL already worked this way
+     - unit ``sweep_timeout`` (sf8, sf16)
+
+Faults found after the per-slice Lookup outputs
+-----------------------------------------------
+
+These cases were found by reading the RTL, the tests and the known issues
+after the per-slice Lookup outputs and the fabric queue caps were in, by
+the allocator proofs, and by new top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L-1
+     - 32-port corner: a home stalls its requests and data credits while
+       its tracker entries are full, and a data write from the port beside
+       it waits more than 300 cycles. The write sits in a middle element's
+       queue for (data, element output) behind the stalled home's data,
+       although data is always sinkable at its own port.
+     - high
+     - every element buffer queues by (class, egress port) and offers
+       each output the ports whose downstream queue is open, in round-robin
+       order (``fabric.rst``, Element buffers)
+     - ``order_full`` (CI: 32-port corner with a 16K-entry filter, and 16
+       ports multistage; ``max32`` in ``dv-test-full``)
+   * - L-2
+     - Pooling build, one port takes no request: a held request at the
+       head of a middle element's queue toward the held port's output
+       element holds back the requests to its other seven ports (0.17
+       request flits per cycle on port 30, against 0.4). With 24 requests a
+       port to the held port in the 16-port multistage build, request
+       delivery to every port stopped.
+     - high
+     - the queues of L-1; ``interface.rst`` (Performance) states what a
+       destination that takes no request may hold up
+     - ``fab_blocked_home`` and ``fab_blocked_deep`` (CI: 16 ports
+       multistage; pooling in ``dv-test-full``)
+   * - L-3
+     - 3x3 allocator: an input's aged pair at output 0 waits without bound
+       while its other pair at output 2 drops in and out of the aged level
+       in step with output 0's pointer (``csw_alloc.free3``, 14 cycles).
+     - high
+     - the aged pointer of an input stays on an output that refused its
+       aged request, so a pair that stays aged and eligible is granted
+       within ``NUM_IN * NUM_OUT`` cycles (``allocator.rst``, Waiting
+       bounds)
+     - ``make formal`` ``csw_alloc.free3`` and ``free4``, unbounded; unit
+       ``alloc8_starve``, ``alloc16_starve``, ``alloc32_starve``
+   * - L-4
+     - A data backlog on one (input, output) pair of the flat allocator or
+       of an element holds that pair's responses until it drains or the
+       age override fires, since data and response share a grant level.
+     - medium
+     - a turn flag per pair, so a response waits behind at most one data
+       message of its pair
+     - unit ``alloc8_turn``, ``alloc16_turn``, ``alloc32_turn``
+   * - L-5
+     - An aged pair whose input and output are kept busy out of step by
+       other pairs' five-flit messages is never eligible, and waits as
+       long as that traffic lasts (490 cycles in the unit test).
+     - high
+     - none yet: a rule that makes the input wait for its busy output
+       passed the unit tests but added about 150 ps to the grant path, and
+       was taken out; listed in the known issues
+     - unit ``alloc8_busy`` (known failure)
+   * - L-6
+     - An ordered domain is pinned to a port whose partner keeps its link
+       up and returns no credit. Its messages wait in the egress forever,
+       the domain never drains, later ordered requests of the rx port's
+       class wait unrouted, and nothing is logged.
+     - high
+     - credit-stall timeout ``CRD_TIMEOUT`` with ``CRD_STALLED``: the port
+       discards what reaches it, answers requests and snoops with error
+       responses on their arrival ports, logs error type 9, and comes back
+       through its link (``interface.rst``, Errors)
+     - ``order_credit_stall`` (CI: MIN8; coherent and 16 ports multistage
+       in ``dv-test-full``); unit ``egr8_stall``
+   * - L-7
+     - The filter-rate window counted passes that began outside it, so a
+       rate of 1.02 passes per bank per cycle was reported.
+     - low
+     - a window per bank that opens 300 cycles after its first pass and
+       closes 300 cycles before its last, counting passes that start in it
+     - ``perf_filter_rate`` (CI: coherent; the 32-port corner in
+       ``dv-test-full``) and ``perf_filter_rate_nosharer``
+       (``dv-test-full``)

@@ -1083,7 +1083,7 @@ corner cases:
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
 coherence cases in MIN8, which runs the whole list. The subsets already name
-``fab_blocked_deep`` (``ms16``) and ``perf_filter_onesub`` (coherent), which
+``fab_blocked_deep`` (``ms16``) and ``perf_filter_rate_onesub`` (coherent), which
 join CI when the test list has them, and every ``perf_filter_`` test runs
 in ``dv-coh``.
 

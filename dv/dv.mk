@@ -101,7 +101,7 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 DV_CI_TESTS_coherent := reg_access random_heavy reset_mid perf_latency perf_throughput \
                         order_random protected_pool \
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
-                        perf_filter_rate perf_filter_onesub
+                        perf_filter_rate perf_filter_rate_onesub
 DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced
 DV_CI_TESTS_max32f16 := multiflit reset_mid order_full protected_pool fab_fence_each
 DV_CI_TESTS_max32 := coh_flows
