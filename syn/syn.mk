@@ -29,7 +29,7 @@ PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
 PNR_INGRESS_PARTS := csw_ingress_rx csw_ingress_decode csw_ingress_credit csw_ingress_err \
-  csw_ingress_coh csw_ingress_voq
+  csw_ingress_buf csw_ingress_coh csw_ingress_voq
 
 # The slice core has 164,268 cells even with a 16K-entry filter, so its parts
 # are laid out one by one too. The tracker keeps its 192 entries at every
