@@ -767,23 +767,32 @@ and asserts that every control output (``link_ready_o``,
 register and RAM word starts unknown, because the run has no random start
 state.
 
-.. list-table:: Gate level
+.. list-table:: Gate level, RTL of main at commit f916f65 (``rtl/`` last changed in ea2f1c5)
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make gate-synth`` (8 ports with the filter)
-     - not finished: stopped after 19 minutes in its optimization step, to
-       leave the machine to the coherent build's synthesis
+   * - ``make gate-synth`` (8 ports with the 16K-entry filter)
+     - 1,459,870 cells (272,202 registers), -6 ps by the layout estimate
+       and -174 ps with estimated wires, 2.4 GB peak, 21 minutes with two
+       threads (``SYNTH_THREADS=2``)
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - not run, since there is no netlist
+     - passed in 7 minutes: 3,460 cycles, 2,198 messages delivered as the
+       model predicts, 936 messages made by the switch itself (filtered
+       snoops and the answers for excluded agents) matched to the model,
+       none lost, 703 sharer invariant checks, and no control output
+       unknown out of reset
    * - earlier run: 8 ports without a filter, RTL of commit 26b0ca9,
        ``smoke`` on seed 11
      - passed: 399,696 cells, 385 cycles, 40 messages delivered as the model
        predicts, none lost, and no control output unknown out of reset
 
-No build with a filter and no coherent traffic has passed at gate level
-yet.
+The netlist misses 2.5 ns by 6 ps by the layout estimate, which does not
+fail ``make gate-synth`` because the netlist is only simulated. In this run
+the filter evicted no line, so no back-invalidate snoop passed through the
+gates. The testbench's two ``bind`` probes (the fabric monitor and the
+filter error probe) find no target in a netlist and are left out with a
+warning, so a test that needs them cannot run at gate level.
 
 Mutants
 -------
