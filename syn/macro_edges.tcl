@@ -58,9 +58,22 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -integer -decreasing -index 1 $macros]
 
+# A side that runs out of height starts a new column further in. Its back
+# faces the pins of the column outside it across a channel that the router
+# crosses above the macros, whose obstructions stop at M4. The channel is
+# narrower than the two row halos, so that it holds no short row without taps.
 set gap $grid
-set left_y [grid_up [$core yMin] $grid]
-set right_y $left_y
+set channel [expr {3 * $grid}]
+set bottom [grid_up [$core yMin] $grid]
+set left_x [grid_up [$core xMin] $grid]
+set left_y $bottom
+set left_width 0
+set left_columns 0
+set right_edge [$core xMax]
+set right_y $bottom
+set right_width 0
+set right_columns 0
+set column_height [expr {[$core yMax] - $bottom}]
 foreach entry $macros {
   set inst [lindex $entry 0]
   set master [$inst getMaster]
@@ -69,26 +82,45 @@ foreach entry $macros {
   set centre [pin_centre $master]
   set left_pins [expr {$centre < $width / 2}]
 
-  # Left column when it is the lower one, else right
-  if {$left_y <= $right_y} {
-    set x [grid_up [$core xMin] $grid]
+  # Left side when it holds less, else right
+  set left_level [expr {$left_columns * $column_height + $left_y}]
+  set right_level [expr {$right_columns * $column_height + $right_y}]
+  set left [expr {$left_level <= $right_level}]
+  if {$left && $left_y + $height > [$core yMax]} {
+    set left_x [grid_up [expr {$left_x + $left_width + $channel}] $grid]
+    set left_y $bottom
+    set left_width 0
+    incr left_columns
+  } elseif {!$left && $right_y + $height > [$core yMax]} {
+    set right_edge [expr {$right_edge - $right_width - $channel}]
+    set right_y $bottom
+    set right_width 0
+    incr right_columns
+  }
+  if {$left} {
+    set x $left_x
     set y $left_y
     set orient [expr {$left_pins ? "MY" : "R0"}]
     set left_y [grid_up [expr {$y + $height + $gap}] $grid]
+    set left_width [expr {max($left_width, $width)}]
   } else {
-    set x [grid_down [expr {[$core xMax] - $width}] $grid]
+    set x [grid_down [expr {$right_edge - $width}] $grid]
     set y $right_y
     set orient [expr {$left_pins ? "R0" : "MY"}]
     set right_y [grid_up [expr {$y + $height + $gap}] $grid]
+    set right_width [expr {max($right_width, $right_edge - $x)}]
   }
   set pin_x [expr {$orient eq "R0" ? $x + $centre : $x + $width - $centre}]
   set shift [pin_shift $pin_x $m5_pitch $pin_phase]
-  if {$x + $width + $shift > [$core xMax]} {
+  if {$x + $width + $shift > ($left ? [$core xMax] : $right_edge)} {
     set shift [expr {$shift - $m5_pitch}]
   }
   set x [expr {$x + $shift}]
   if {$y + $height > [$core yMax]} {
     error "macro [$inst getName] does not fit in its column"
+  }
+  if {$left_x + $left_width + $channel > $right_edge - $right_width} {
+    error "macro [$inst getName]: the left and right columns meet"
   }
 
   $inst setOrient $orient

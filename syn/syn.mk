@@ -79,6 +79,9 @@ csw_trk_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_trk_pend_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_ingress_coh_PNR_FLOW := $(PNR_MACRO_EDGES)
 
+# The filter bank's 32 fakeram7_256x256 fill several columns on each side
+csw_sf_bank_PNR_FLOW := $(PNR_MACRO_EDGES)
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
 
