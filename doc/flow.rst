@@ -355,7 +355,9 @@ Sizes
 The coherent build, at 2.4 million cells, is far too large to lay out whole
 here, so the units are laid out one by one at the coherent build's
 parameters. A unit with more than 40,000 cells is laid out at smaller values
-of its own parameters, or as its parts:
+of its own parameters, or as its parts. The cell counts below are those of
+the synthesis step of ``make pnr-<module>`` at the parameters named, on the
+RTL of the commit given with each count.
 
 .. list-table::
    :header-rows: 1
@@ -364,33 +366,33 @@ of its own parameters, or as its parts:
      - Cells at the coherent build's size
      - Laid out as
    * - ``csw_alloc``
-     - 47,945
-     - ``NUM_IN=8``, ``NUM_OUT=8`` (15,636 cells)
+     - 47,945 (bcced2d)
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (15,636 cells, c92b6b2)
    * - ``csw_xbar``
-     - 77,801
-     - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells)
+     - 77,801 (bcced2d)
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, c92b6b2)
    * - ``csw_coh_net``
-     - 87,821 (47,227 at 8 ports with one VC per class)
-     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=1`` (35,357 cells)
+     - 87,821 (bcced2d), and 47,227 at 8 ports with one VC per class
+       (c92b6b2)
+     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=1`` (35,980 cells, ea2f1c5)
    * - ``csw_ingress``
-     - 51,440
+     - 51,440 (bcced2d)
      - its parts: ``csw_ingress_rx``, ``csw_ingress_decode`` (with
        ``FILTER=1``), ``csw_ingress_credit``, ``csw_ingress_err``,
-       ``csw_ingress_coh``, ``csw_ingress_voq``, ``csw_route_compute``,
-       ``csw_order_route`` (with ``FILTER=1``), ``csw_order`` and
-       ``csw_order_queue``
+       ``csw_ingress_buf``, ``csw_ingress_coh``, ``csw_ingress_voq``,
+       ``csw_route_compute``, ``csw_order_route`` (with ``FILTER=1``),
+       ``csw_order`` and ``csw_order_queue``
    * - ``csw_slice_core``
-     - 164,268 with a 16K-entry filter
+     - 164,268 with a 16K-entry filter (bcced2d)
      - its parts: ``csw_slice_arb``, ``csw_sf_check``, ``csw_slice_decide``,
        ``csw_trk_pend``, ``csw_sf_bank`` and ``csw_trk``
    * - ``csw_trk``
-     - 139,504
+     - 144,536 (ea2f1c5)
      - whole, since its 192 entries are a constant of the package and no
-       parameter of the module makes it smaller (``NUM_AGENTS=4`` gives
-       144,536)
+       parameter of the module makes it smaller
    * - ``csw_fab_elem``
-     - 181,738 in the pooling build with one VC per class
-     - its part ``csw_fab_in`` (18,391 cells, pooling size)
+     - 181,738 in the pooling build with one VC per class (c92b6b2)
+     - its part ``csw_fab_in`` (18,391 cells, pooling size, c92b6b2)
 
 Floorplan and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -403,12 +405,18 @@ Four settings differ from the flow's defaults:
   core utilization (``<module>_PNR_UTILIZATION``). The egress and the
   ingress VOQ get one too, to leave room for their hold buffers.
 * Units with register-file macros (``csw_snp_mcast``, ``csw_trk``,
-  ``csw_trk_pend`` and ``csw_ingress_coh``) have their macros placed by
-  ``syn/macro_edges.tcl`` instead of the macro placer
-  (``MACRO_PLACEMENT_TCL``), with rows kept 4 um from each macro
-  (``MACRO_ROWS_HALO_X``). The macros are stacked against the left and right
-  core edges, each turned so that its pin edge faces the logic, on a 2.16 um
-  grid that puts every pin on an M4 track.
+  ``csw_trk_pend`` and ``csw_ingress_coh``) and the filter bank
+  (``csw_sf_bank``) have their macros placed by ``syn/macro_edges.tcl``
+  instead of the macro placer (``MACRO_PLACEMENT_TCL``), with rows kept 4 um
+  from each macro (``MACRO_ROWS_HALO_X``). The macros are stacked against
+  the left and right core edges, each turned so that its pin edge faces the
+  logic, on a 2.16 um grid that puts every pin on an M4 track. When a column
+  reaches the top of the core, the next column on that side starts further
+  in, about 7 um from the pins of the outer one. No row fits in that
+  channel, and the router crosses it and the inner column above M4, where
+  the macros have no obstruction. The filter bank's 32
+  ``fakeram7_256x256`` macros take three columns of five on each side, and
+  one macro each in a fourth.
 * The ports are timed against a virtual clock ``clk_port`` whose source
   latency (80 ps) stands for the clock tree behind the registers that drive
   and read them, and ``clk`` carries the same latency as its ideal estimate
