@@ -443,11 +443,15 @@ Results
 ~~~~~~~
 
 The table is the output of ``syn/pnr_summary.py --table`` on the summary
-lines of the units below. Every unit was laid out from the RTL of commit
-c92b6b2 (column RTL), one unit at a time, or two units under 10,000 cells
-side by side, with three threads each, on a machine shared with other work.
-A unit took 5 to 20 minutes with its synthesis and equivalence check, and
-the snoop multicast engine about 25.
+lines of the units below. The rows with ea2f1c5 in the RTL column were laid
+out from the RTL of main at commit f916f65, whose last change to ``rtl/``
+is ea2f1c5, one or two units at a time with two threads each
+(``PNR_THREADS=2``) on a machine shared with other work. The rows with
+c92b6b2 come from the previous layout, with three threads. Each of those
+modules, except the snoop multicast engine, has the same RTL files at
+ea2f1c5 as at c92b6b2, so their figures stand for the current RTL.
+``csw_ingress_rx`` and ``csw_ingress_decode`` were laid out again as a
+check and came within 1 ps of their earlier slacks.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -644,6 +648,30 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_sf_bank``
+     - coherent
+     - 20,869
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+     - fail
+     - ea2f1c5
+   * - ``csw_trk``
+     - coherent
+     - 144,536
+     - 0
+     - 0
+     - +125 ps
+     - +50 ps
+     - +858 ps
+     - +41 ps
+     - not proved
+     - fail
+     - ea2f1c5
    * - ``csw_ingress_rx``
      - coherent
      - 1,734
@@ -655,7 +683,7 @@ the snoop multicast engine about 25.
      - +39 ps
      - proved
      - pass
-     - c92b6b2
+     - ea2f1c5
    * - ``csw_ingress_decode``
      - FILTER=1
      - 39
@@ -667,7 +695,7 @@ the snoop multicast engine about 25.
      - +100 ps
      - proved
      - pass
-     - c92b6b2
+     - ea2f1c5
    * - ``csw_ingress_credit``
      - coherent
      - 1,407
@@ -692,18 +720,42 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
-   * - ``csw_ingress_coh``
+   * - ``csw_ingress_buf``
      - coherent
-     - 7,937
+     - 13,757
      - 0
      - 0
-     - +1,388 ps
-     - +40 ps
-     - +1,460 ps
-     - +41 ps
+     - +581 ps
+     - +27 ps
+     - +1,058 ps
+     - +42 ps
      - proved
      - pass
-     - c92b6b2
+     - ea2f1c5
+   * - ``csw_ingress_coh``
+     - coherent
+     - 14,162
+     - 0
+     - 0
+     - +1,173 ps
+     - +35 ps
+     - +1,401 ps
+     - +38 ps
+     - proved
+     - pass
+     - ea2f1c5
+   * - ``csw_ingress_voq``
+     - coherent
+     - 26,023
+     - 0
+     - 0
+     - +723 ps
+     - +66 ps
+     - +1,128 ps
+     - +42 ps
+     - proved
+     - pass
+     - ea2f1c5
    * - ``csw_egress_buf``
      - coherent
      - 9,836
@@ -716,16 +768,56 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_coh_net``
+     - NUM_PORTS=4, VCS_PER_CLASS=1
+     - 35,980
+     - 0
+     - 0
+     - +818 ps
+     - +51 ps
+     - +1,174 ps
+     - +33 ps
+     - not proved
+     - fail
+     - ea2f1c5
 
-Every unit in the table passes. With the port clock, most units need no
-hold buffer, the error block 329 and the snoop multicast engine 1,484. The
-egress needed 17,011 when its ports were timed from the ideal clock edge,
-and it has not been laid out again since.
+Every unit in the table passes except three:
+
+* The operation network ``csw_coh_net`` (4 ports, one VC per class) is
+  routed with no marker and meets setup and hold at both corners, but the
+  equivalence checker used up its budget of 30 minutes without a verdict.
+* The tracker ``csw_trk``, laid out whole at 144,536 cells, is routed with
+  no marker and meets setup (+125 ps at WC) and hold at both corners. The
+  equivalence checker gave up after 23 minutes because it found no relation
+  between the registers of the two netlists. Its message suggests that the
+  job should name the reset, which it does not do yet.
+* The filter bank ``csw_sf_bank`` (20,869 cells and 32
+  ``fakeram7_256x256``, on a core of 481 um square at 40 percent) stopped
+  in global routing with congestion: 51,968 tracks of overflow on 39,263
+  gcell edges after the 30 extra passes, so it has no slack, DRC or proof.
+  It has not been tried with the macro placer or a lower utilization.
+
+An undecided proof and a missing figure each fail a unit. The other units
+of this round were proved in 10 to 95 seconds.
+
+With the port clock, most units need few hold buffers. The error block
+needs 329, the ingress buffer 895, the snoop multicast engine 1,484, the
+operation network at 4 ports 4,809, and the tracker 39,298 (34,331 in the
+flow's own pass and 4,967 after the clock tree). The egress needed 17,011
+when its ports were timed from the ideal clock edge, and it has not been
+laid out again since.
 
 At the BC corner the timer passes over one arc of the XOR and XNOR cells
 (a non-unate arc from A to Y) that the fast library has and the slow one,
 which the design is linked to, does not. The two unate arcs of those pins
 are timed at both corners.
+
+A unit of this round took these times with its synthesis and equivalence
+check: the ingress VOQ 14 minutes, the ingress buffer 8, the ingress
+coherence stage 7, ``csw_ingress_rx`` 5, and the operation network 46, of
+which 30 went to the unfinished proof. The tracker took 82 minutes (peak
+3.3 GB in the router), and the filter bank 32 minutes to the end of global
+routing. ``csw_ingress_decode`` took 2 minutes.
 
 These units were not laid out for this table:
 
@@ -734,21 +826,18 @@ These units were not laid out for this table:
 
    * - Unit
      - Reason
-   * - ``csw_trk``
-     - 139,504 cells whole, four times the largest unit above; its run was
-       not started
-   * - ``csw_ingress_voq``, ``csw_egress_gen``, ``csw_egress``,
-       ``csw_coh_net``, ``csw_sf_bank``, ``csw_fab_in``
-     - not reached
+   * - ``csw_egress_gen``, ``csw_egress``, ``csw_snp_mcast``
+     - RTL changed since their last layout and being changed again in the
+       same landing, so not laid out on ea2f1c5
    * - ``csw_fab_elem``, ``csw_fab_first``, ``csw_fab``, ``csw_slice_core``,
        ``csw_slice``, ``csw_ingress``, both builds whole
      - above 40,000 cells at every size of their own parameters that was
        tried, or laid out through their parts only
 
-The units of the earlier table that are not in this one (the egress, its
-generator and the ingress VOQ) passed from the RTL of commit 74e3b80 with
-the port delays timed from the ideal clock edge. Their RTL has changed since, and they have not been laid
-out again.
+The fabric element's part ``csw_fab_in`` is listed under Sizes but is not
+in ``PNR_BLOCKS`` yet. The egress and its generator last passed from the
+RTL of commit 74e3b80, with the port delays timed from the ideal clock
+edge.
 
 
 Gate level
