@@ -431,7 +431,9 @@ Sizes
 The coherent build, at 2.4 million cells, is far too large to lay out whole
 here, so the units are laid out one by one at the coherent build's
 parameters. A unit with more than 40,000 cells is laid out at smaller values
-of its own parameters, or as its parts:
+of its own parameters, or as its parts. The cell counts below are those of
+the synthesis step of ``make pnr-<module>`` at the parameters named, on the
+RTL of the commit given with each count.
 
 .. list-table::
    :header-rows: 1
@@ -440,33 +442,33 @@ of its own parameters, or as its parts:
      - Cells at the coherent build's size
      - Laid out as
    * - ``csw_alloc``
-     - 47,945
-     - ``NUM_IN=8``, ``NUM_OUT=8`` (15,636 cells)
+     - 47,945 (bcced2d)
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (15,636 cells, c92b6b2)
    * - ``csw_xbar``
-     - 77,801
-     - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells)
+     - 77,801 (bcced2d)
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, c92b6b2)
    * - ``csw_coh_net``
-     - 87,821 (47,227 at 8 ports with one VC per class)
-     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=1`` (35,357 cells)
+     - 87,821 (bcced2d), and 47,227 at 8 ports with one VC per class
+       (c92b6b2)
+     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=1`` (35,980 cells, ea2f1c5)
    * - ``csw_ingress``
-     - 51,440
+     - 51,440 (bcced2d)
      - its parts: ``csw_ingress_rx``, ``csw_ingress_decode`` (with
        ``FILTER=1``), ``csw_ingress_credit``, ``csw_ingress_err``,
-       ``csw_ingress_coh``, ``csw_ingress_voq``, ``csw_route_compute``,
-       ``csw_order_route`` (with ``FILTER=1``), ``csw_order`` and
-       ``csw_order_queue``
+       ``csw_ingress_buf``, ``csw_ingress_coh``, ``csw_ingress_voq``,
+       ``csw_route_compute``, ``csw_order_route`` (with ``FILTER=1``),
+       ``csw_order`` and ``csw_order_queue``
    * - ``csw_slice_core``
-     - 164,268 with a 16K-entry filter
+     - 164,268 with a 16K-entry filter (bcced2d)
      - its parts: ``csw_slice_arb``, ``csw_sf_check``, ``csw_slice_decide``,
        ``csw_trk_pend``, ``csw_sf_bank`` and ``csw_trk``
    * - ``csw_trk``
-     - 139,504
+     - 144,536 (ea2f1c5)
      - whole, since its 192 entries are a constant of the package and no
-       parameter of the module makes it smaller (``NUM_AGENTS=4`` gives
-       144,536)
+       parameter of the module makes it smaller
    * - ``csw_fab_elem``
-     - 181,738 in the pooling build with one VC per class
-     - its part ``csw_fab_in`` (18,391 cells, pooling size)
+     - 181,738 in the pooling build with one VC per class (c92b6b2)
+     - its part ``csw_fab_in`` (18,391 cells, pooling size, c92b6b2)
 
 Floorplan and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -479,12 +481,18 @@ Four settings differ from the flow's defaults:
   core utilization (``<module>_PNR_UTILIZATION``). The egress and the
   ingress VOQ get one too, to leave room for their hold buffers.
 * Units with register-file macros (``csw_snp_mcast``, ``csw_trk``,
-  ``csw_trk_pend`` and ``csw_ingress_coh``) have their macros placed by
-  ``syn/macro_edges.tcl`` instead of the macro placer
-  (``MACRO_PLACEMENT_TCL``), with rows kept 4 um from each macro
-  (``MACRO_ROWS_HALO_X``). The macros are stacked against the left and right
-  core edges, each turned so that its pin edge faces the logic, on a 2.16 um
-  grid that puts every pin on an M4 track.
+  ``csw_trk_pend`` and ``csw_ingress_coh``) and the filter bank
+  (``csw_sf_bank``) have their macros placed by ``syn/macro_edges.tcl``
+  instead of the macro placer (``MACRO_PLACEMENT_TCL``), with rows kept 4 um
+  from each macro (``MACRO_ROWS_HALO_X``). The macros are stacked against
+  the left and right core edges, each turned so that its pin edge faces the
+  logic, on a 2.16 um grid that puts every pin on an M4 track. When a column
+  reaches the top of the core, the next column on that side starts further
+  in, about 7 um from the pins of the outer one. No row fits in that
+  channel, and the router crosses it and the inner column above M4, where
+  the macros have no obstruction. The filter bank's 32
+  ``fakeram7_256x256`` macros take three columns of five on each side, and
+  one macro each in a fourth.
 * The ports are timed against a virtual clock ``clk_port`` whose source
   latency (80 ps) stands for the clock tree behind the registers that drive
   and read them, and ``clk`` carries the same latency as its ideal estimate
@@ -511,11 +519,15 @@ Results
 ~~~~~~~
 
 The table is the output of ``syn/pnr_summary.py --table`` on the summary
-lines of the units below. Every unit was laid out from the RTL of commit
-c92b6b2 (column RTL), one unit at a time, or two units under 10,000 cells
-side by side, with three threads each, on a machine shared with other work.
-A unit took 5 to 20 minutes with its synthesis and equivalence check, and
-the snoop multicast engine about 25.
+lines of the units below. The rows with ea2f1c5 in the RTL column were laid
+out from the RTL of main at commit f916f65, whose last change to ``rtl/``
+is ea2f1c5, one or two units at a time with two threads each
+(``PNR_THREADS=2``) on a machine shared with other work. The rows with
+c92b6b2 come from the previous layout, with three threads. Each of those
+modules, except the snoop multicast engine, has the same RTL files at
+ea2f1c5 as at c92b6b2, so their figures stand for the current RTL.
+``csw_ingress_rx`` and ``csw_ingress_decode`` were laid out again as a
+check and came within 1 ps of their earlier slacks.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -712,6 +724,30 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_sf_bank``
+     - coherent
+     - 20,869
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+     - fail
+     - ea2f1c5
+   * - ``csw_trk``
+     - coherent
+     - 144,536
+     - 0
+     - 0
+     - +125 ps
+     - +50 ps
+     - +858 ps
+     - +41 ps
+     - not proved
+     - fail
+     - ea2f1c5
    * - ``csw_ingress_rx``
      - coherent
      - 1,734
@@ -723,7 +759,7 @@ the snoop multicast engine about 25.
      - +39 ps
      - proved
      - pass
-     - c92b6b2
+     - ea2f1c5
    * - ``csw_ingress_decode``
      - FILTER=1
      - 39
@@ -735,7 +771,7 @@ the snoop multicast engine about 25.
      - +100 ps
      - proved
      - pass
-     - c92b6b2
+     - ea2f1c5
    * - ``csw_ingress_credit``
      - coherent
      - 1,407
@@ -760,18 +796,42 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
-   * - ``csw_ingress_coh``
+   * - ``csw_ingress_buf``
      - coherent
-     - 7,937
+     - 13,757
      - 0
      - 0
-     - +1,388 ps
-     - +40 ps
-     - +1,460 ps
-     - +41 ps
+     - +581 ps
+     - +27 ps
+     - +1,058 ps
+     - +42 ps
      - proved
      - pass
-     - c92b6b2
+     - ea2f1c5
+   * - ``csw_ingress_coh``
+     - coherent
+     - 14,162
+     - 0
+     - 0
+     - +1,173 ps
+     - +35 ps
+     - +1,401 ps
+     - +38 ps
+     - proved
+     - pass
+     - ea2f1c5
+   * - ``csw_ingress_voq``
+     - coherent
+     - 26,023
+     - 0
+     - 0
+     - +723 ps
+     - +66 ps
+     - +1,128 ps
+     - +42 ps
+     - proved
+     - pass
+     - ea2f1c5
    * - ``csw_egress_buf``
      - coherent
      - 9,836
@@ -784,16 +844,56 @@ the snoop multicast engine about 25.
      - proved
      - pass
      - c92b6b2
+   * - ``csw_coh_net``
+     - NUM_PORTS=4, VCS_PER_CLASS=1
+     - 35,980
+     - 0
+     - 0
+     - +818 ps
+     - +51 ps
+     - +1,174 ps
+     - +33 ps
+     - not proved
+     - fail
+     - ea2f1c5
 
-Every unit in the table passes. With the port clock, most units need no
-hold buffer, the error block 329 and the snoop multicast engine 1,484. The
-egress needed 17,011 when its ports were timed from the ideal clock edge,
-and it has not been laid out again since.
+Every unit in the table passes except three:
+
+* The operation network ``csw_coh_net`` (4 ports, one VC per class) is
+  routed with no marker and meets setup and hold at both corners, but the
+  equivalence checker used up its budget of 30 minutes without a verdict.
+* The tracker ``csw_trk``, laid out whole at 144,536 cells, is routed with
+  no marker and meets setup (+125 ps at WC) and hold at both corners. The
+  equivalence checker gave up after 23 minutes because it found no relation
+  between the registers of the two netlists. Its message suggests that the
+  job should name the reset, which it does not do yet.
+* The filter bank ``csw_sf_bank`` (20,869 cells and 32
+  ``fakeram7_256x256``, on a core of 481 um square at 40 percent) stopped
+  in global routing with congestion: 51,968 tracks of overflow on 39,263
+  gcell edges after the 30 extra passes, so it has no slack, DRC or proof.
+  It has not been tried with the macro placer or a lower utilization.
+
+An undecided proof and a missing figure each fail a unit. The other units
+of this round were proved in 10 to 95 seconds.
+
+With the port clock, most units need few hold buffers. The error block
+needs 329, the ingress buffer 895, the snoop multicast engine 1,484, the
+operation network at 4 ports 4,809, and the tracker 39,298 (34,331 in the
+flow's own pass and 4,967 after the clock tree). The egress needed 17,011
+when its ports were timed from the ideal clock edge, and it has not been
+laid out again since.
 
 At the BC corner the timer passes over one arc of the XOR and XNOR cells
 (a non-unate arc from A to Y) that the fast library has and the slow one,
 which the design is linked to, does not. The two unate arcs of those pins
 are timed at both corners.
+
+A unit of this round took these times with its synthesis and equivalence
+check: the ingress VOQ 14 minutes, the ingress buffer 8, the ingress
+coherence stage 7, ``csw_ingress_rx`` 5, and the operation network 46, of
+which 30 went to the unfinished proof. The tracker took 82 minutes (peak
+3.3 GB in the router), and the filter bank 32 minutes to the end of global
+routing. ``csw_ingress_decode`` took 2 minutes.
 
 These units were not laid out for this table:
 
@@ -802,21 +902,18 @@ These units were not laid out for this table:
 
    * - Unit
      - Reason
-   * - ``csw_trk``
-     - 139,504 cells whole, four times the largest unit above; its run was
-       not started
-   * - ``csw_ingress_voq``, ``csw_egress_gen``, ``csw_egress``,
-       ``csw_coh_net``, ``csw_sf_bank``, ``csw_fab_in``
-     - not reached
+   * - ``csw_egress_gen``, ``csw_egress``, ``csw_snp_mcast``
+     - RTL changed since their last layout and being changed again in the
+       same landing, so not laid out on ea2f1c5
    * - ``csw_fab_elem``, ``csw_fab_first``, ``csw_fab``, ``csw_slice_core``,
        ``csw_slice``, ``csw_ingress``, both builds whole
      - above 40,000 cells at every size of their own parameters that was
        tried, or laid out through their parts only
 
-The units of the earlier table that are not in this one (the egress, its
-generator and the ingress VOQ) passed from the RTL of commit 74e3b80 with
-the port delays timed from the ideal clock edge. Their RTL has changed since, and they have not been laid
-out again.
+The fabric element's part ``csw_fab_in`` is listed under Sizes but is not
+in ``PNR_BLOCKS`` yet. The egress and its generator last passed from the
+RTL of commit 74e3b80, with the port delays timed from the ideal clock
+edge.
 
 
 Gate level
@@ -843,23 +940,32 @@ and asserts that every control output (``link_ready_o``,
 register and RAM word starts unknown, because the run has no random start
 state.
 
-.. list-table:: Gate level
+.. list-table:: Gate level, RTL of main at commit f916f65 (``rtl/`` last changed in ea2f1c5)
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make gate-synth`` (8 ports with the filter)
-     - not finished: stopped after 19 minutes in its optimization step, to
-       leave the machine to the coherent build's synthesis
+   * - ``make gate-synth`` (8 ports with the 16K-entry filter)
+     - 1,459,870 cells (272,202 registers), -6 ps by the layout estimate
+       and -174 ps with estimated wires, 2.4 GB peak, 21 minutes with two
+       threads (``SYNTH_THREADS=2``)
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - not run, since there is no netlist
+     - passed in 7 minutes: 3,460 cycles, 2,198 messages delivered as the
+       model predicts, 936 messages made by the switch itself (filtered
+       snoops and the answers for excluded agents) matched to the model,
+       none lost, 703 sharer invariant checks, and no control output
+       unknown out of reset
    * - earlier run: 8 ports without a filter, RTL of commit 26b0ca9,
        ``smoke`` on seed 11
      - passed: 399,696 cells, 385 cycles, 40 messages delivered as the model
        predicts, none lost, and no control output unknown out of reset
 
-No build with a filter and no coherent traffic has passed at gate level
-yet.
+The netlist misses 2.5 ns by 6 ps by the layout estimate, which does not
+fail ``make gate-synth`` because the netlist is only simulated. In this run
+the filter evicted no line, so no back-invalidate snoop passed through the
+gates. The testbench's two ``bind`` probes (the fabric monitor and the
+filter error probe) find no target in a netlist and are left out with a
+warning, so a test that needs them cannot run at gate level.
 
 Mutants
 -------
