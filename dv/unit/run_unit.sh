@@ -183,6 +183,7 @@ done
 
 passed=0
 failed=0
+expected=0
 elsewhere=0
 status=0
 
@@ -212,16 +213,20 @@ for entry in "${tests[@]}"; do
   if [ $result = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $label"
+  elif grep -q "^$label " "$known" 2>/dev/null; then
+    expected=$((expected + 1))
+    echo "XFAIL $label (seed $seed, log in $log): known failure, listed in $known"
   else
     failed=$((failed + 1))
     echo "FAIL $label (seed $seed, log in $log)"
     grep -m 3 "^ERROR" "$log" | sed 's/^/  /'
-    if ! grep -q "^$label " "$known" 2>/dev/null; then status=1; fi
+    status=1
   fi
 done
 
 if [ $elsewhere -gt 0 ]; then
   echo "$elsewhere tests left to another part (UNIT_SKIP): ${UNIT_SKIP:-}"
 fi
+echo "$expected known failures"
 echo "$passed passed, $failed failed"
 exit $status
