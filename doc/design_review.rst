@@ -502,3 +502,86 @@ the allocator proofs, and by new top-level tests.
      - ``perf_filter_rate`` (CI: coherent; the 32-port corner in
        ``dv-test-full``) and ``perf_filter_rate_nosharer``
        (``dv-test-full``)
+
+Review of the fabric queues, turns and first-stage pick
+-------------------------------------------------------
+
+A fresh review of the multistage fabric was run from the requirements and
+the changed sections of ``fabric.rst``, ``interface.rst`` and
+``allocator.rst``: the queue caps, the data and response turns, the
+registered first-stage pick and the queues per (class, egress port). It read
+no RTL and ran no test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F-1
+     - Port 24 takes no request, so an ordered request of domain 5 from
+       port 3 stays in flight on path 2 and the next one of domain 5 is
+       pinned to path 2. ``FENCE`` bit 2 is then set. If a fenced path
+       counted as open, the registered pick would keep that head, and every
+       request of port 3 would wait for its head timeout.
+     - high
+     - the first stage already counted a fenced path, or one at its queue
+       caps, as closed, so the pinned head leaves the pick; ``fabric.rst``
+       (Stage one) now says so
+     - ``fab_fence_stuck`` (CI: 16 ports multistage)
+   * - F-2
+     - Ordered requests of one rx port fill its request tracker entries
+       with domains to a port that takes no request, and a later ordered
+       request to another port waits in the class wait queue, against the
+       Performance text that nothing accepted for another destination waits.
+     - medium
+     - ``interface.rst`` (Performance) names these requests as the third
+       thing a blocked destination may hold up
+     - none (text)
+   * - F-3
+     - An idle middle element reads empty. ``FENCE`` is written in cycle w,
+       the first stage still grants onto it in w+1, and a ``FENCE_EMPTY``
+       read in w+2 returns 1 while the flit arrives in w+3.
+     - medium
+     - the empty bit is cleared in the first cycle of a new fence
+     - ``fab_fence_regs`` and ``fab_fence_each``; no test aims at cycle w+1
+   * - F-4
+     - ``interface.rst`` (Where requests meet) promised a bound for every
+       aged head while ``AGE_LIMIT`` is not 0, which the allocator does not
+       give to a head whose input and output stay busy out of step.
+     - medium
+     - the text gives the bound for a head that stays eligible and names
+       the other case as a known issue (row L-5)
+     - unit ``alloc8_busy`` (known failure)
+   * - F-5
+     - A fenced element holds request flits for a slow port whose queue
+       downstream sits at its cap, so it empties after about 1,300 cycles,
+       past the 528-cycle bound.
+     - low
+     - ``fabric.rst`` and ``interface.rst`` state the bound under room and
+       downstream queues below their caps
+     - none (text)
+   * - F-6
+     - ``fabric.rst`` gave one port's queues at most 20 flits and the data
+       credit loop 10 flits, ignoring the grant seen two cycles late and a
+       five-flit message's tail.
+     - low
+     - figures corrected (24 flits, the others keep at least 16 of 40)
+     - ``perf_throughput`` (CI: pooling)
+   * - F-7
+     - ``interface.rst`` (Ordering domains) said a fenced element holds a
+       domain back only until its messages inside have left, while the path
+       stays pinned until they leave their egress.
+     - low
+     - text corrected to what the ingress does
+     - none (text)
+   * - F-8
+     - The pooling latency of 10 cycles has no cycle to spare, and the new
+       pick of an element's queues per egress port sits before its request
+       stage and has not been synthesized.
+     - low
+     - none yet; listed in the known issues
+     - ``perf_latency`` (CI: pooling)
