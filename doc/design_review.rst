@@ -583,5 +583,7 @@ no RTL and ran no test.
        pick of an element's queues per egress port sits before its request
        stage and has not been synthesized.
      - low
-     - none yet; listed in the known issues
+     - none yet: a middle element alone misses 2.5 ns by 543 ps, from its
+       input port into its buffer (``make synth SYNTH_TOP=csw_fab_elem``),
+       as before the change; listed in the known issues
      - ``perf_latency`` (CI: pooling)

@@ -128,15 +128,15 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -206 ps by the layout estimate and -661 ps with estimated wires (`make synth`), worst path from an allocator buffer-credit register through its grant into an ingress queue's aged flag, across the border of the separately built ingress. Pooling -133 ps and -993 ps on an earlier landing's RTL, not synthesized again since the fabric queues per egress port. Alone (`make synth SYNTH_TOP=<module>`): the allocator +53 ps, the egress +12 ps by the layout estimate and -70 ps with estimated wires; the fabric first stage -106 ps and the slice core -64 ps on earlier RTL. Two attempts were made at the first stage and the slice core. |
-| Fabric queues per egress port | every element buffer now keeps one queue per (class, egress port). By estimate that adds about 200,000 registers to the middle elements and 26,000 to the first stage of the pooling build, which has not been synthesized whole with them. |
+| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -206 ps by the layout estimate and -661 ps with estimated wires (`make synth`), worst path from an allocator buffer-credit register through its grant into an ingress queue's aged flag, across the border of the separately built ingress. Pooling -133 ps and -993 ps on an earlier landing's RTL, not synthesized again since the fabric queues per egress port. Alone (`make synth SYNTH_TOP=<module>`): the allocator +53 ps, the egress +12 ps by the layout estimate and -70 ps with estimated wires; a fabric element built as a middle element of the pooling build (`SYNTH_PARAMS=NUM_DEST=32`, 470,564 cells) -543 ps and -731 ps, from `in_meta_i` into its input buffer, as before the queues per egress port; the fabric first stage -106 ps and the slice core -64 ps on earlier RTL. Two attempts were made at the first stage and the slice core. |
+| Fabric queues per egress port | every element buffer now keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 470,564 cells with 87,792 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them. |
 | Layout | on this landing's RTL `make pnr` passes `csw_ingress_voq`, `csw_ingress_buf`, `csw_ingress_coh`, `csw_ingress_rx` and `csw_ingress_decode`; 18 more units keep their passes on earlier RTL that is unchanged. `csw_coh_net` (4 ports, one VC) and `csw_trk` (whole, 144,536 cells) route with no DRC marker and meet WC and BC timing, but their equivalence proofs were undecided (30-minute budget, no register relation found), so they fail. `csw_sf_bank` stopped in global routing with congestion. `csw_snp_mcast`, `csw_egress`, `csw_egress_gen`, the allocator and the fabric units changed in this landing and were not laid out again; `csw_fab_in` is not in the layout list. |
 | Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL at the start of this landing, not on its final RTL. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
 | Aged allocator requests | an aged head whose input and output are kept busy out of step by other pairs' five-flit messages is never eligible and waits as long as that traffic lasts (known failure `alloc8_busy`, design review L-5). A rule that makes the input wait for its busy output added about 150 ps to the grant path and was taken out. A pair that stays eligible has a proved bound of `NUM_IN * NUM_OUT` cycles. |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof and no test in the pooling build. |
 | Seed sweep | the 100-seed sweep of `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` in the 8-port and coherent builds (`make dv-seeds`) has not finished on this landing's RTL. |
-| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 (the element's pick is not synthesized) is open, and no test aims at the cycle of F-3. |
+| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is open: the element alone misses 2.5 ns (see Timing), so its pick may yet need a register, which the pooling latency of 10 cycles has no room for. No test aims at the cycle of F-3. |
 | Formal proofs | the receive credits are proved to 12 cycles from reset, the ingress buffer slots to 7, a fabric element (two inputs, four egress ports) to 8, and the tracker timeout to 56 cycles at two entries; induction did not close on the credit pools or the slots. The tracker proof assumes the slice pipeline's side. Fencing has no proof; its checks run in the simulator (`dv/formal/README.rst`). |
 | Mutants | M30 (reset value of a first-stage route register) survives: no test can see it, and its miters' induction steps were undecided after 26 and 20 minutes, so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots. Mutants M28 to M35 were not run again after the fabric's queues changed. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
