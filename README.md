@@ -135,7 +135,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Aged allocator requests | an aged head whose input and output are kept busy out of step by other pairs' five-flit messages is never eligible and waits as long as that traffic lasts (known failure `alloc8_busy`, design review L-5). A rule that makes the input wait for its busy output added about 150 ps to the grant path and was taken out. A pair that stays eligible has a proved bound of `NUM_IN * NUM_OUT` cycles. |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof and no test in the pooling build. |
-| Seed sweep | the 100-seed sweep of `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` in the 8-port and coherent builds (`make dv-seeds`) has not finished on this landing's RTL. |
+| Seed sweep | `make dv-seeds` on this landing's RTL passed every run it finished: `link_reset`, `order_link_cut` and `order_random` 100 seeds each and `coh_reset` 65 in the 8-port build, and `link_reset` 29 in the coherent build. It was stopped at its time limit, so `coh_random` in the 8-port build and the other four tests in the coherent build have not had 100 seeds (`dv/README.rst`, Running). |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is open: the element alone misses 2.5 ns (see Timing), so its pick may yet need a register, which the pooling latency of 10 cycles has no room for. No test aims at the cycle of F-3. |
 | Formal proofs | the receive credits are proved to 12 cycles from reset, the ingress buffer slots to 7, a fabric element (two inputs, four egress ports) to 8, and the tracker timeout to 56 cycles at two entries; induction did not close on the credit pools or the slots. The tracker proof assumes the slice pipeline's side. Fencing has no proof; its checks run in the simulator (`dv/formal/README.rst`). |
 | Mutants | M30 (reset value of a first-stage route register) survives: no test can see it, and its miters' induction steps were undecided after 26 and 20 minutes, so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots. Mutants M28 to M35 were not run again after the fabric's queues changed. |
