@@ -32,11 +32,6 @@ module csw_fab_elem_tb
   localparam int PLANES = 64 / NUM_DEST;
   localparam int DEST_W = $clog2(NUM_DEST);
 
-  // Queue of a message in the element
-  function automatic int key_of(fmsg_c m);
-    return (NUM_DEST == N) ? m.out : m.dst_port;
-  endfunction
-
   // Output that queue t of input i leads to
   function automatic int out_of(int i, int t);
     return (NUM_DEST == N) ? t : (t / N) * PLANES + i % PLANES;
@@ -64,6 +59,11 @@ module csw_fab_elem_tb
     bit    ordered;
     int    domain_vc;
   endclass
+
+  // Queue of a message in the element
+  function automatic int key_of(fmsg_c m);
+    return (NUM_DEST == N) ? m.out : m.dst_port;
+  endfunction
 
   // DUT connections
   logic      clk;
