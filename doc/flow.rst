@@ -1196,63 +1196,55 @@ in ``dv-coh``.
 Measured run
 ~~~~~~~~~~~~
 
-One ``bash .ci/run`` was started in a fresh clone of this branch with an
-empty ``HOME``, ``CI=true`` and ``CI_JOBS=2``, on this project's shared
-8-core, 23 GB machine while other work kept its load average at 20 to 27,
-with the subsets before the last two cuts below. Every process of the run
-got a third to a half of a core, so it was stopped after 82 minutes of wall
-time, unfinished. By then it had used 7,930 CPU seconds (132 minutes). Lint,
-elab, the proofs, ``unit-test`` and ``dv-coh`` had ended, ``dv-test`` had
-run 22 of its 34 runs, the coverage part had built MIN8 and two of its three
-unit testbenches and run no test, and the mutants had not started. No check
-failed but the listed known failures (``perf_filter_rate`` in coherent and
-``order_full`` in ``max32f16``).
+One ``bash .ci/run`` was run in a fresh clone with an empty ``HOME`` and
+``CI=true`` on this project's 8-core, 23 GB machine, with eight jobs, while
+a sweep of 32-port runs took up to 10 GB beside it. It took 2,575 s of wall
+time and 10,102 CPU seconds (168 minutes). It failed on two points. The
+Verilator lint of the pooling build was killed for lack of memory (the
+other run's doing; run again alone in the same clone, it passed). The
+element testbench did not build in Verilator, so the coverage part ran no
+test; the testbench was fixed, and ``make coverage`` run again in the same
+clone passed every run (99.4% of lines, 98.4% of branches, every required
+cover point). Everything else passed, the mutants included.
 
-.. list-table:: CPU seconds of the stopped CI run
+.. list-table:: CPU seconds of that CI run
    :header-rows: 1
 
    * - Part
      - CPU seconds
      - Contents
    * - ``make lint``
-     - 1,309
-     - Verilator coherent 449 and pooling 849, slang on four builds
+     - 655
+     - Verilator coherent, pooling killed part way, slang on four builds
    * - ``make elab``
-     - 63
+     - 56
      - four builds
    * - ``make formal``
-     - 229
-     - 15 proofs and the known counterexample
+     - 869
+     - 19 proofs, the fabric element 339 and the ingress buffer slots 145
    * - ``unit-test``
-     - 417
-     - 71 tests; 23 left to the coverage part
-   * - ``dv-coh``
-     - 839
-     - coherent 562 (6 runs), ``coh_flows`` in ``max32`` 277
+     - 344
+     - 82 tests and one known failure; 23 left to the coverage part
    * - ``dv-test``
-     - 2,140, unfinished
-     - 22 runs, for example ``random_heavy`` 95 in coherent, 174 in
-       pooling and 426 in ``max32f16``, ``reset_mid`` 81, 205 and 63 in
-       coherent, ``max32f16`` and ``ms16``
+     - 3,551
+     - coherent 568 (7 runs), ``max32f16`` 1,006 (5), ``ms16`` 894 (13),
+       pooling 1,080 (4)
+   * - ``dv-coh``
+     - 798
+     - coherent 510 (7 runs), ``coh_flows`` in ``max32`` 286
    * - coverage
-     - 2,932, unfinished
-     - MIN8 build 1,867 (``-O1`` for the per-cycle code), the ``fab16``
-       and ``fab2`` builds 553 (also with ``-O1``, since put back to
-       ``-O0``), ``sf8`` unfinished
+     - 2,707
+     - the Verilator builds only; the runs, made again afterwards, took
+       314 for the 68 MIN8 runs and a few hundred for the unit testbenches
+   * - ``make mutants``
+     - 1,118
+     - 35 rows
 
-Three MIN8 runs of that coverage build, run alone afterwards, took 14.4
-(``random_heavy``), 14.8 (``coh_random``) and 5.3 CPU seconds
-(``link_reset``), against 25 on average for the 66 runs at ``-O0`` in the
-previous CI run. From these figures, with ``perf_fenced`` in pooling at 230
-CPU seconds (``make top-test TEST=perf_fenced SEED=44 BUILD=pooling``), the
-whole run with the final subsets would take about 9,600 CPU seconds (160
-minutes) under the same load: lint, elab, proofs and unit tests 2,000,
-``dv-coh`` 840, ``dv-test`` about 2,250, coverage about 3,500, and the
-mutants, not measured, about 1,000. CI therefore does not meet its budget of
-110 CPU minutes yet (README, Known issues). After the run, ``random_heavy``
-left ``max32f16`` and ``link_reset`` left coherent (426 and 189 CPU seconds
-in the run), and the unit testbenches of the coverage part went back to
-``-O0``.
+A whole run therefore takes about 11,000 CPU seconds (over 180 minutes) on
+this machine under load, against the 110 CPU minutes aimed at, and the
+largest parts are the 32-port and pooling runs of ``dv-test``, the MIN8
+Verilator build of the coverage part and the mutants (README, Known
+issues).
 
 The previous run, with the subsets before this change, took 51 minutes of
 wall time and 221 CPU minutes.

@@ -82,27 +82,27 @@ landing's RTL unless the row says otherwise.
 |---|---|---|---|---|
 | Zero-load latency, single-flit request that no slice handles, rx to tx | coherent | 5 cycles | at most 6 | `make test` (`perf_latency`, CI run) |
 | Same | pooling | 10 cycles | at most 10 | `make test` (`perf_latency`, CI run) |
-| Same | 8 ports, 1 VC | 5 cycles | none set | `make test` (`perf_latency`, CI run, Verilator) |
+| Same | 8 ports, 1 VC | 5 cycles | none set | `make coverage` (`perf_latency`, Verilator) |
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS="pooling ms16"` |
 | Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
-| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.9% | at least 80% | `make top-test TEST=perf_throughput BUILD=coherent SEED=32` |
-| Same | pooling | 84.1% | at least 80% | `make dv-perf DV_BUILDS="pooling ms16"` |
-| Same | 8 ports, 1 VC | 88.6% | at least 80% | `make top-test TEST=perf_throughput BUILD=min8` |
+| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | pooling | 83.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | 8 ports, 1 VC | 88.6% | at least 80% | `make coverage` (`perf_throughput`, Verilator) |
 | Same | 16 ports, multistage | 84.9% | none set | `make dv-perf DV_BUILDS="pooling ms16"` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 79.8% (67.1% against 84.1%) | at least 70% | `make dv-perf DV_BUILDS="pooling ms16"` |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (67.5% against 84.2%) | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Same | 16 ports, multistage | 55.0% (46.7% against 84.9%) | none set | `make dv-perf DV_BUILDS="pooling ms16"` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
-| Same | 16 ports, multistage | 0.75 | at least 0.4 | `make top-test TEST=fab_blocked_home BUILD=ms16 SEED=46` |
+| Same | 16 ports, multistage | 0.77 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
 | Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
 | Same two figures | 32 ports, 512K filter | 1.00 and 1.00 | 1 | `make top-test TEST=perf_filter_rate BUILD=max32 SEED=78` |
 | Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` |
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.93 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
-| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | not yet measured on this landing's RTL | 90% each | `make coverage` (CI run) |
-| Proofs of the units at small sizes | units | not yet run on this landing's RTL | all | `make formal` (CI run) |
-| Mutant rows of the units in CI | units | not yet run on this landing's RTL | all killed, proved or waived | `make mutants` (CI run) |
+| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.4% of lines, 98.4% of branches, 5 of 5 required cover points hit | 90% each | `make coverage`, run again after the CI run, whose element testbench did not build in Verilator |
+| Proofs of the units at small sizes | units | 19 proved: 14 unbounded, 5 bounded (at 7, 8, 8, 12 and 56 cycles) | all | `make formal` (CI run) |
+| Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -206 ps | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -661 ps | 0 or better | `make synth` |
 | Cells (registers), same run | coherent | 2,874,851 (472,474) | none set | `make synth` |
@@ -141,9 +141,9 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Mutants | M30 (reset value of a first-stage route register) survives: no test can see it, and its miters' induction steps were undecided after 26 and 20 minutes, so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots. Mutants M28 to M35 were not run again after the fabric's queues changed. |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
-| 32-port corner | CI runs five of its tests with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` is not in its test list. |
+| 32-port corner | CI runs five of its tests with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full`. |
 | Full list | `make dv-test-full`, every test in every build, has not been run on this landing's RTL (`doc/flow.rst`, CI, lists what CI leaves out). |
-| CI time | `bash .ci/run` has not been timed on this landing's RTL on a quiet machine. |
+| CI time | the last `bash .ci/run`, in a fresh clone with an empty HOME on this 8-core machine with eight jobs while other runs took up to 10 GB beside it, took 43 minutes of wall time and 168 CPU minutes, and a whole run needs about 180 CPU minutes, against the 30 minutes and 110 CPU minutes aimed at; on two cores it would not end within the CI limit. That run failed on the Verilator lint of the pooling build, killed for lack of memory by the other runs (it passed when run again alone), and on the element testbench, which did not build in Verilator (fixed, and `make coverage` passed when run again). No run with two jobs has ended (`doc/flow.rst`, CI). |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall. |
