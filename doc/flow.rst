@@ -1010,15 +1010,14 @@ Jobs
 
 ``make -j`` of elab, ``DV_COMPILE_JOBS``, ``UNIT_JOBS``, ``FORMAL_JOBS``
 and ``MUTANT_JOBS`` are the core count, from ``CI_JOBS`` or else ``nproc``.
-Lint runs its steps one at a time unless 20 GB are free, so that its two
-Verilator passes (about 3 and 6 GB) run together only where memory allows.
-They are the longest single steps of CI (449 and 849 CPU seconds in the
-run below), so on eight cores they set its wall time.
+Lint runs its steps one at a time unless 28 GB are free, so that its two
+Verilator passes (about 3 and 7.6 GB) run together only where memory allows.
+They take about 450 and 850 CPU seconds, the longest single steps of CI.
 Each top-level part (``dv-test``, ``dv-coh`` and the coverage runs) runs
 half as many simulations at a time, rounded up, and fewer where free memory
-is short: one simulation for every 5 GB above 8 GB free, because Verilator's
-``-Wall`` pass over the pooling build takes about 6 GB and a 32-port run with
-the 512K-entry filter up to 3 GB. On two cores each part thus runs one
+is short: one simulation for every 6 GB above 8 GB free, because Verilator's
+``-Wall`` pass over the pooling build takes about 7.6 GB and a 32-port run
+up to 3.4 GB. With 23 GB free that is two simulations a part. On two cores each part thus runs one
 simulation at a time, and the parts, lint, elab and the proofs share the two
 cores.
 
