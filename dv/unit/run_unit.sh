@@ -80,6 +80,11 @@ skip_tests=" ${UNIT_SKIP:-} "
 fail_fast=${UNIT_FAIL_FAST:-0}
 stopped=0
 
+# True when test label (build_test) is in UNIT_SKIP
+left_out() {
+  [[ $skip_tests == *" $1 "* ]]
+}
+
 # True when a build is left out by UNIT or UNIT_BUILDS
 not_chosen() {
   if [ -n "$only" ] && [[ ${build_list[$1]} != dv/unit/$only/* ]]; then return 0; fi
@@ -93,7 +98,7 @@ skip_build() {
   local entry test_build test seed
   for entry in "${tests[@]}"; do
     read -r test_build test seed <<< "$entry"
-    if [ "$test_build" = "$1" ] && [[ $skip_tests != *" ${1}_$test "* ]]; then return 1; fi
+    if [ "$test_build" = "$1" ] && ! left_out "${1}_$test"; then return 1; fi
   done
   return 0
 }
@@ -107,7 +112,7 @@ if [ "${UNIT_LIST_ONLY:-0}" = 1 ]; then
   done
   for entry in "${tests[@]}"; do
     read -r name test seed <<< "$entry"
-    if not_chosen "$name" || [[ $skip_tests == *" ${name}_$test "* ]]; then continue; fi
+    if not_chosen "$name" || left_out "${name}_$test"; then continue; fi
     echo "${name}_$test"
   done
   exit 0
@@ -131,7 +136,7 @@ for entry in "${builds[@]}"; do
     : > "$rows"
     for test_entry in "${tests[@]}"; do
       read -r test_build test seed <<< "$test_entry"
-      if [ "$test_build" = "$name" ] && [[ $skip_tests != *" ${name}_$test "* ]]; then
+      if [ "$test_build" = "$name" ] && ! left_out "${name}_$test"; then
         echo "${name}_$test +test=${name}_$test +seed=$seed" >> "$rows"
       fi
     done
@@ -191,7 +196,7 @@ for entry in "${tests[@]}"; do
   read -r name test seed <<< "$entry"
   if not_chosen "$name"; then continue; fi
   label=${name}_${test}
-  if [[ $skip_tests == *" $label "* ]]; then
+  if left_out "$label"; then
     elsewhere=$((elsewhere + 1))
     continue
   fi
