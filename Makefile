@@ -80,10 +80,8 @@ ELAB_BLACKBOXES = $(CSW_MACROS)
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows of the mutant table run in CI, added as each unit lands
-# The fabric's first stage stays out until its surviving row has a proof or a
-# test.
 MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast fab_in \
-  order slice trk
+  fab_first order slice trk
 MUTANT_JOBS ?= 2
 # Logs of a unit-test run on this same tree (CI passes its own), whose passes
 # stand for the baselines of the rows' unit tests

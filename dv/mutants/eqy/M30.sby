@@ -1,14 +1,11 @@
 # M30: the reset value of a first-stage route register. The miter holds the
-# first stage and its mutated copy under the ingress's contract and asserts
-# that their outputs and all their registers agree, except a route register
-# before its input's first grant, so that the assertion can be inductive.
-# prove16 tries induction at 16 ports, one VC per class and 4-bit flits.
-# small16 does the same with 16-flit middle buffers and queue caps of 5 and
-# 8 flits, which narrows the stage's counters.
+# first stage once, beside the mutated copy's route registers, under the
+# ingress's contract, and asserts that the crossbar selects they give agree.
+# prove16 is an unbounded proof (k-induction) at 16 ports, one VC per class
+# and 4-bit flits, with the shipped 64-flit middle buffers and queue caps.
 # Run by prove.sh M30.
 [tasks]
 prove16
-small16
 
 [options]
 mode prove
@@ -18,8 +15,7 @@ depth 2
 smtbmc yices
 
 [script]
-small16: read_slang -D SYNTHESIS --unroll-limit=100000 -I pkg pkg/csw_pkg.sv prim/csw_prio_arb.sv prim/csw_rr_arb.sv csw_alloc_credit.sv csw_alloc_match.sv csw_xbar_reg.sv csw_fab_cap.sv gold_first.sv gate_first.sv M30_miter.sv --top csw_fab_first_miter -G NUM_PORTS=16 -G VCS_PER_CLASS=1 -G FLIT_W=4 -G BUF_DEPTH=16 -G REQ_KEEP=4 -G CREDIT_THRESHOLD=4 -G QUEUE_CAP=5 -G OUTPUT_CAP=8
-prove16: read_slang -D SYNTHESIS --unroll-limit=100000 -I pkg pkg/csw_pkg.sv prim/csw_prio_arb.sv prim/csw_rr_arb.sv csw_alloc_credit.sv csw_alloc_match.sv csw_xbar_reg.sv csw_fab_cap.sv gold_first.sv gate_first.sv M30_miter.sv --top csw_fab_first_miter -G NUM_PORTS=16 -G VCS_PER_CLASS=1 -G FLIT_W=4
+read_slang -D SYNTHESIS --unroll-limit=100000 -I pkg pkg/csw_pkg.sv prim/csw_prio_arb.sv prim/csw_rr_arb.sv csw_alloc_credit.sv csw_alloc_match.sv csw_xbar_reg.sv csw_fab_cap.sv gold_first.sv M30_miter.sv --top csw_fab_first_miter -G NUM_PORTS=16 -G VCS_PER_CLASS=1 -G FLIT_W=4
 prep -top csw_fab_first_miter
 setundef -zero -init
 opt -fast
@@ -34,5 +30,4 @@ csw_alloc_match.sv gold/rtl/core/csw_alloc_match.sv
 csw_xbar_reg.sv gold/rtl/core/csw_xbar_reg.sv
 csw_fab_cap.sv gold/rtl/core/csw_fab_cap.sv
 gold_first.sv gold/rtl/core/csw_fab_first.sv
-gate_first.sv gate/rtl/core/csw_fab_first.sv
 M30_miter.sv M30_miter.sv

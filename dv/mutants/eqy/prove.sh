@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prove one mutant row equivalent: ./prove.sh M14, or ./prove.sh M30 small16
+# Prove one mutant row equivalent: ./prove.sh M14, or ./prove.sh M03 prove2
 # to run some tasks of an .sby file only
 # A row with an .eqy file runs eqy. A row with an .sby file runs SymbiYosys on
 # its miter, which instantiates the mutated module's copies as <module>_gold
