@@ -255,6 +255,7 @@ module csw_fab_elem_formal
       .in_tag_i  (in_tag),
       .out_meta_o(out_meta),
       .out_data_o(out_data),
+      .buf_crd_i (buf_crd),
       .empty_o   (empty)
   );
 

@@ -8,12 +8,19 @@
 // a header leaving an output must be the oldest of its key at one of the
 // inputs, and an empty element holds none. The proof follows one key with
 // sequence numbers instead (csw_fab_elem_formal.sv).
+//
+// An element that holds a flit, has no message arriving and whose downstream
+// holds none of its flits must send a flit within DRAIN_GAP cycles. A fenced
+// middle element gets no new message, so this is what empties it.
 module csw_fab_elem_props
   import csw_pkg::*;
 #(
     parameter  int unsigned FLIT_W    = 256,
+    parameter  int unsigned DRAIN_GAP = 4,
     localparam int unsigned NUM_PORTS = 8,
-    localparam int unsigned TAG_W     = 3
+    localparam int unsigned TAG_W     = 3,
+    localparam int unsigned HELD_W    = 8,
+    localparam int unsigned GAP_W     = $clog2(DRAIN_GAP + 1)
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -22,6 +29,7 @@ module csw_fab_elem_props
     input logic      [ TAG_W-1:0] in_tag_i  [NUM_PORTS],
     input fab_meta_t              out_meta_o[NUM_PORTS],
     input logic      [FLIT_W-1:0] out_data_o[NUM_PORTS],
+    input buf_crd_t               buf_crd_i [NUM_PORTS],
     input logic                   empty_o
 );
 
@@ -71,6 +79,47 @@ module csw_fab_elem_props
   end
 
   WholeMessages : assert property (@(posedge clk_i) disable iff (!rst_ni) &link_ok);
+
+  // Drain with room downstream. A message still arriving on an input link
+  // keeps the element waiting for its tail, so the gap counts only while no
+  // input link is open.
+  logic [NUM_PORTS-1:0] in_open_q;
+  logic [NUM_PORTS-1:0][HELD_W-1:0] held_q;
+  logic [GAP_W-1:0] gap_q;
+  logic quiet, room, moved;
+
+  always_comb begin
+    quiet = 1'b1;
+    room  = 1'b1;
+    moved = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      quiet &= !in_meta_i[p].valid && !in_open_q[p];
+      room  &= held_q[p] == '0;
+      moved |= out_meta_o[p].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_open_q <= '0;
+      held_q    <= '0;
+      gap_q     <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (in_meta_i[p].valid) begin
+          in_open_q[p] <= !in_meta_i[p].last;
+        end
+        held_q[p] <= held_q[p] + HELD_W'(out_meta_o[p].valid) - HELD_W'(buf_crd_i[p].valid);
+      end
+      if (!empty_o && quiet && room && !moved) begin
+        gap_q <= (gap_q == GAP_W'(DRAIN_GAP)) ? gap_q : gap_q + 1'b1;
+      end else begin
+        gap_q <= '0;
+      end
+    end
+  end
+
+  DrainsWithRoom : assert property (@(posedge clk_i) disable iff (!rst_ni) gap_q < GAP_W'(DRAIN_GAP));
 
 `ifndef FORMAL
   // Model queues of header words, keyed by (input, class, destination)

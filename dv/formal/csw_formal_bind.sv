@@ -201,5 +201,16 @@ bind csw_fab_elem csw_fab_elem_props #(
     .in_tag_i  (in_tag_i),
     .out_meta_o(out_meta_o),
     .out_data_o(out_data_o),
+    .buf_crd_i (buf_crd_i),
     .empty_o   (empty_o)
+);
+
+bind csw_fab_first csw_fab_first_props #(
+    .NUM_MIDDLE(NUM_MIDDLE)
+) u_fab_first_props (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .fence_i   (fence_i),
+    .gnt_o     (gnt_o),
+    .out_meta_o(out_meta_o)
 );

@@ -2,7 +2,7 @@
 
 FORMAL_BUILD = $(or $(BUILD_DIR),build)/formal
 FORMAL_PROOFS ?= csw_fifo csw_rr_arb csw_order csw_egress_buf csw_alloc csw_ingress_credit \
-  csw_ingress_buf csw_fab_in csw_fab_elem csw_snp_mcast csw_trk
+  csw_ingress_buf csw_fab_in csw_fab_first csw_fab_elem csw_snp_mcast csw_trk
 FORMAL_JOBS ?= 2
 
 .PHONY: formal
