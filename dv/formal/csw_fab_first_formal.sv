@@ -7,26 +7,26 @@
 module csw_fab_first_formal
   import csw_pkg::*;
 #(
-    parameter  int unsigned NUM_PORTS     = 16,
-    parameter  int unsigned VCS_PER_CLASS = 1,
-    parameter  int unsigned FLIT_W        = 1,
-    parameter  int unsigned BUF_DEPTH     = 16,
-    parameter  int unsigned REQ_KEEP      = 4,
+    parameter  int unsigned NUM_PORTS        = 16,
+    parameter  int unsigned VCS_PER_CLASS    = 1,
+    parameter  int unsigned FLIT_W           = 1,
+    parameter  int unsigned BUF_DEPTH        = 16,
+    parameter  int unsigned REQ_KEEP         = 4,
     parameter  int unsigned CREDIT_THRESHOLD = 4,
-    parameter  int unsigned QUEUE_CAP     = 5,
-    parameter  int unsigned OUTPUT_CAP    = 8,
-    localparam int unsigned NUM_MIDDLE    = NUM_PORTS / 8,
-    localparam int unsigned NUM_IN        = 8,
-    localparam int unsigned EGR_W         = $clog2(NUM_PORTS)
+    parameter  int unsigned QUEUE_CAP        = 5,
+    parameter  int unsigned OUTPUT_CAP       = 8,
+    localparam int unsigned NUM_MIDDLE       = NUM_PORTS / 8,
+    localparam int unsigned NUM_IN           = 8,
+    localparam int unsigned EGR_W            = $clog2(NUM_PORTS)
 ) (
-    input logic                               clk_i,
-    input logic                               reset_i,
-    input logic       [NUM_MIDDLE-1:0]        fence_i,
-    input alloc_req_t                         req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
-    input fab_meta_t                          in_meta_i     [   NUM_IN],
-    input logic       [    FLIT_W-1:0]        in_data_i     [   NUM_IN],
-    input buf_crd_t                           buf_crd_i     [NUM_PATHS],
-    input logic       [     EGR_W-1:0]        buf_crd_dest_i[NUM_PATHS]
+    input logic                        clk_i,
+    input logic                        reset_i,
+    input logic       [NUM_MIDDLE-1:0] fence_i,
+    input alloc_req_t                  req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    input fab_meta_t                   in_meta_i     [   NUM_IN],
+    input logic       [    FLIT_W-1:0] in_data_i     [   NUM_IN],
+    input buf_crd_t                    buf_crd_i     [NUM_PATHS],
+    input logic       [     EGR_W-1:0] buf_crd_dest_i[NUM_PATHS]
 );
 
   logic started_q = 1'b0;

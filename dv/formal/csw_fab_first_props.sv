@@ -14,11 +14,11 @@ module csw_fab_first_props
     localparam int unsigned NUM_IN     = 8,
     localparam int unsigned FENCE_AGE  = 3
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic [NUM_MIDDLE-1:0] fence_i,
-    input alloc_gnt_t            gnt_o     [   NUM_IN],
-    input fab_meta_t             out_meta_o[NUM_PATHS]
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic       [NUM_MIDDLE-1:0] fence_i,
+    input alloc_gnt_t                  gnt_o     [   NUM_IN],
+    input fab_meta_t                   out_meta_o[NUM_PATHS]
 );
 
   // Fence of the previous three cycles, clear before reset ends
@@ -50,7 +50,9 @@ module csw_fab_first_props
     end
   end
 
-  NoGrantIntoFencedElement : assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok);
-  NoHeaderIntoFencedElement : assert property (@(posedge clk_i) disable iff (!rst_ni) header_ok);
+  NoGrantIntoFencedElement :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok);
+  NoHeaderIntoFencedElement :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_ok);
 
 endmodule
