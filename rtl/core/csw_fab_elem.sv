@@ -60,6 +60,9 @@ module csw_fab_elem
 
   // Input buffers
   alloc_req_t req[NUM_PORTS][NUM_CLASSES][NUM_DEST];
+  logic [NUM_CLASSES*NUM_DEST-1:0] waiting[NUM_PORTS];
+  alloc_req_t arrival[NUM_PORTS];
+  logic [NUM_CLASSES*NUM_DEST-1:0] arrival_hit[NUM_PORTS];
   alloc_req_t req_open[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
   logic [DEST_W-1:0] req_dest[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
   alloc_gnt_t gnt[NUM_PORTS];
@@ -82,21 +85,24 @@ module csw_fab_elem
         .DEPTH  (BUF_DEPTH),
         .NUM_OUT(NUM_DEST)
     ) u_in (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .age_limit_i(age_limit_i),
-        .tick_i     (tick_i),
-        .in_meta_i  (in_meta_i[i]),
-        .in_data_i  (in_data_i[i]),
-        .in_tag_i   (DEST_W'(in_meta_i[i].dst_port)),
-        .crd_o      (crd_o[i]),
-        .crd_out_o  (crd_dest_o[i]),
-        .req_o      (req[i]),
-        .gnt_i      (gnt_in[i]),
-        .rd_meta_o  (rd_meta[i]),
-        .rd_data_o  (rd_data[i]),
-        .rd_out_o   (rd_dest[i]),
-        .empty_o    (in_empty[i])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .age_limit_i  (age_limit_i),
+        .tick_i       (tick_i),
+        .in_meta_i    (in_meta_i[i]),
+        .in_data_i    (in_data_i[i]),
+        .in_tag_i     (DEST_W'(in_meta_i[i].dst_port)),
+        .crd_o        (crd_o[i]),
+        .crd_out_o    (crd_dest_o[i]),
+        .req_o        (req[i]),
+        .waiting_o    (waiting[i]),
+        .arrival_o    (arrival[i]),
+        .arrival_hit_o(arrival_hit[i]),
+        .gnt_i        (gnt_in[i]),
+        .rd_meta_o    (rd_meta[i]),
+        .rd_data_o    (rd_data[i]),
+        .rd_out_o     (rd_dest[i]),
+        .empty_o      (in_empty[i])
     );
 
     // Output of the message being read
@@ -165,9 +171,12 @@ module csw_fab_elem
     end
   end
 
-  // Offer of each (input, class, output): one of the output's queues with
-  // room downstream, round robin from the one after the last grant, aged
-  // heads first
+  // Offer of each (input, class, output): one of the output's waiting queues
+  // with room downstream, round robin from the one after the last grant, aged
+  // heads first. A message that completes in this cycle into an empty queue
+  // is offered only when no waiting queue is, and joins the round robin from
+  // its queue in the next cycle. That keeps the arrival, which comes late in
+  // the cycle, off the round-robin pick.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_offer
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
@@ -177,20 +186,29 @@ module csw_fab_elem
             req_open[i][c][o] = req[i][c][o];
             req_open[i][c][o].valid = req[i][c][o].valid && queue_open[o][c][o];
           end
+
+          // An output element offers each queue's request as it is
+          logic unused_arrival;
+          assign unused_arrival = ^{waiting[i][c*NUM_DEST+o], arrival_hit[i][c*NUM_DEST+o], arrival[i]};
         end else begin : g_pick
           localparam int unsigned BASE = (o / NUM_PLANES) * CANDS;
           localparam bit REACHED = (o % NUM_PLANES) == (i % NUM_PLANES);
           localparam int unsigned CAND_W = $clog2(CANDS);
-          logic [CANDS-1:0] elig, elig_aged, after, sel;
+          logic [CANDS-1:0] elig, elig_aged, after, sel, arrive_elig;
           logic [1:0][CANDS-1:0] level_sel;
           logic [1:0] level_any;
           logic [CAND_W-1:0] ptr_q;
+          logic [DEST_W-1:0] arrive_dest;
 
           always_comb begin
+            arrive_dest = DEST_W'(BASE);
             for (int unsigned k = 0; k < CANDS; k++) begin
-              elig[k] = REACHED && req[i][c][BASE+k].valid && queue_open[o][c][k];
+              elig[k] = REACHED && waiting[i][c*NUM_DEST+BASE+k] && queue_open[o][c][k];
               elig_aged[k] = elig[k] && req[i][c][BASE+k].aged;
               after[k] = CAND_W'(k) > ptr_q;
+              arrive_elig[k] = REACHED && arrival[i].valid && arrival_hit[i][c*NUM_DEST+BASE+k] &&
+                  !waiting[i][c*NUM_DEST+BASE+k] && queue_open[o][c][k];
+              arrive_dest |= arrive_elig[k] ? DEST_W'(k) : '0;
             end
           end
 
@@ -226,7 +244,11 @@ module csw_fab_elem
                 req_dest[i][c][o] = DEST_W'(BASE + k);
               end
             end
-            req_open[i][c][o].valid = level_any[1];
+            if (!level_any[1]) begin
+              req_open[i][c][o] = arrival[i];
+              req_dest[i][c][o] = arrive_dest;
+            end
+            req_open[i][c][o].valid = level_any[1] || arrive_elig != '0;
           end
 
           always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -18,7 +18,9 @@ module csw_fab_in
     // Egress ports queued apart: all of them in a middle element, the low
     // three bits in an output element
     parameter  int unsigned NUM_OUT = 8,
-    localparam int unsigned OUT_W   = $clog2(NUM_OUT)
+    localparam int unsigned OUT_W   = $clog2(NUM_OUT),
+    localparam int unsigned NUM_Q   = NUM_CLASSES * NUM_OUT,
+    localparam int unsigned Q_W     = CLS_W + OUT_W
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -31,7 +33,12 @@ module csw_fab_in
     output buf_crd_t                crd_o,
     output logic       [ OUT_W-1:0] crd_out_o,
     // Queue heads, and the grant, which names the granted queue in port
-    output alloc_req_t              req_o      [NUM_CLASSES][NUM_OUT],
+    output alloc_req_t              req_o        [NUM_CLASSES][NUM_OUT],
+    // Queues that hold a whole message, and the message completed in this
+    // cycle with its queue, which req_o offers when that queue is empty
+    output logic       [ NUM_Q-1:0] waiting_o,
+    output alloc_req_t              arrival_o,
+    output logic       [ NUM_Q-1:0] arrival_hit_o,
     input  alloc_gnt_t              gnt_i,
     // Read stream toward the crossbar
     output fab_meta_t               rd_meta_o,
@@ -41,8 +48,6 @@ module csw_fab_in
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned NUM_Q = NUM_CLASSES * NUM_OUT;
-  localparam int unsigned Q_W = CLS_W + OUT_W;
   localparam int unsigned CNT_W = PTR_W + 1;
   localparam int unsigned AGE_W = 8;
 
@@ -82,6 +87,7 @@ module csw_fab_in
   logic open_q;
   logic [PTR_W-1:0] open_head_q, open_last_q;
   logic [Q_W-1:0] open_q_idx_q;
+  logic [NUM_Q-1:0] open_hit_q;
   msg_info_t open_info_q;
   msg_info_t head_arrival_info;
 
@@ -93,16 +99,37 @@ module csw_fab_in
     head_arrival_info.dst = in_meta_i.dst_port;
   end
 
+  // Queue of an arriving header, one-hot and zero for any other flit, so
+  // that the queues need no compare of their own on the arrival path and the
+  // header bit reaches only the class decode
+  logic [NUM_CLASSES-1:0] head_cls_hit;
+  logic [NUM_OUT-1:0] head_out_hit;
+  logic [NUM_Q-1:0] head_hit;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      head_cls_hit[c] = in_meta_i.head && in_meta_i.cls == cls_e'(c);
+    end
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      head_out_hit[o] = in_tag_i == OUT_W'(o);
+    end
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      head_hit[q] = head_cls_hit[q/NUM_OUT] && head_out_hit[q%NUM_OUT];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= 1'b0;
       open_head_q <= '0;
       open_last_q <= '0;
       open_q_idx_q <= '0;
+      open_hit_q <= '0;
       open_info_q <= '0;
     end else if (arrive) begin
       open_q <= !in_meta_i.last;
       open_last_q <= alloc_slot;
+      open_hit_q <= in_meta_i.last ? '0 : (head_hit | open_hit_q);
       if (in_meta_i.head) begin
         open_head_q  <= alloc_slot;
         open_q_idx_q <= {in_meta_i.cls, in_tag_i};
@@ -113,19 +140,68 @@ module csw_fab_in
 
   // A message completed in this cycle
   logic [Q_W-1:0] done_q_idx;
+  logic [NUM_Q-1:0] done_hit;
   logic [PTR_W-1:0] done_slot;
   msg_info_t done_info;
 
   assign done_q_idx = in_meta_i.head ? Q_W'({in_meta_i.cls, in_tag_i}) : open_q_idx_q;
+  assign done_hit   = head_hit | open_hit_q;
   assign done_slot  = in_meta_i.head ? alloc_slot : open_head_q;
   assign done_info  = in_meta_i.head ? head_arrival_info : open_info_q;
 
-  // Buffer lists
+  // Queues
+  logic [CNT_W-1:0] count_q[NUM_Q], count_d[NUM_Q];
+  logic [PTR_W-1:0] head_q[NUM_Q], head_d[NUM_Q];
+  logic [PTR_W-1:0] second_q[NUM_Q], second_d[NUM_Q];
+  logic [PTR_W-1:0] tail_q[NUM_Q], tail_d[NUM_Q];
+  msg_info_t head_info_q[NUM_Q], head_info_d[NUM_Q];
+  msg_info_t second_info_q[NUM_Q], second_info_d[NUM_Q];
+  logic [AGE_W-1:0] age_q[NUM_Q], age_d[NUM_Q];
+  logic [NUM_Q-1:0] aged_q, aged_d;
+
+  // Queue fill from the registers alone, to keep the count compares off the
+  // grant and arrival paths
+  logic [NUM_Q-1:0] waiting, one_left, two_left, three_up;
+  logic [CNT_W-1:0] count_up_flip[NUM_Q], count_down_flip[NUM_Q];
+
+  // A count steps up by flipping its trailing ones and the bit above them,
+  // and down by flipping its trailing zeros and the bit above them. Written
+  // as an adder, the step was built behind the grant's select.
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      logic ones, zeros;
+      ones  = 1'b1;
+      zeros = 1'b1;
+      for (int unsigned b = 0; b < CNT_W; b++) begin
+        count_up_flip[q][b]   = ones;
+        count_down_flip[q][b] = zeros;
+        ones &= count_q[q][b];
+        zeros &= !count_q[q][b];
+      end
+      waiting[q]  = count_q[q] != '0;
+      one_left[q] = count_q[q] == CNT_W'(1);
+      two_left[q] = count_q[q] == CNT_W'(2);
+      three_up[q] = count_q[q] >= CNT_W'(3);
+    end
+  end
+
+  // Buffer lists. A message completed behind a waiting one is linked to the
+  // tail whether or not the grant of this cycle pops that tail, because the
+  // link of a popped message is never read again. That keeps the grant off
+  // the write.
   logic [PTR_W-1:0] flit_next_q[DEPTH];
   logic [PTR_W-1:0] msg_next_q[DEPTH];
   msg_info_t info_q[DEPTH];
   logic msg_next_we;
   logic [PTR_W-1:0] msg_next_idx;
+
+  always_comb begin
+    msg_next_we  = arrive_last && (done_hit & waiting) != '0;
+    msg_next_idx = '0;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      msg_next_idx |= done_hit[q] ? tail_q[q] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (arrive && !in_meta_i.head) begin
@@ -139,15 +215,6 @@ module csw_fab_in
     end
   end
 
-  // Queues
-  logic [CNT_W-1:0] count_q[NUM_Q], count_d[NUM_Q];
-  logic [PTR_W-1:0] head_q[NUM_Q], head_d[NUM_Q];
-  logic [PTR_W-1:0] second_q[NUM_Q], second_d[NUM_Q];
-  logic [PTR_W-1:0] tail_q[NUM_Q], tail_d[NUM_Q];
-  msg_info_t head_info_q[NUM_Q], head_info_d[NUM_Q];
-  msg_info_t second_info_q[NUM_Q], second_info_d[NUM_Q];
-  logic [AGE_W-1:0] age_q[NUM_Q], age_d[NUM_Q];
-
   // Fix-up of the second after a pop, from the lists
   logic fix_valid_q, fix_valid_d;
   logic [Q_W-1:0] fix_q_idx_q, fix_q_idx_d;
@@ -157,75 +224,90 @@ module csw_fab_in
   assign fix_second = msg_next_q[head_q[fix_q_idx_q]];
   assign fix_second_info = info_q[fix_second];
 
-  // Grant decode
-  logic [Q_W-1:0] gnt_q_idx;
-  logic gnt_from_queue, gnt_from_arrival;
-  logic [PTR_W-1:0] gnt_slot;
-  msg_info_t gnt_info;
-  logic append;
+  // Grant decode. The granted queue settles in the allocator's request stage
+  // and the grant's valid bit only in its grant stage, so the valid bit is
+  // applied last.
+  logic [  Q_W-1:0] gnt_q_idx;
+  logic [NUM_Q-1:0] gnt_hit;
+  logic gnt_empty, gnt_from_arrival;
+  logic [PTR_W-1:0] gnt_head, gnt_slot;
+  msg_info_t gnt_head_info, gnt_info;
 
   assign gnt_q_idx = Q_W'({gnt_i.cls, OUT_W'(gnt_i.port)});
-  assign gnt_from_queue = gnt_i.valid && count_q[gnt_q_idx] != '0;
-  assign gnt_from_arrival = gnt_i.valid && count_q[gnt_q_idx] == '0;
-  assign gnt_slot = gnt_from_queue ? head_q[gnt_q_idx] : done_slot;
-  assign gnt_info = gnt_from_queue ? head_info_q[gnt_q_idx] : done_info;
-  assign append = arrive_last && !gnt_from_arrival;
 
   always_comb begin
-    msg_next_we  = 1'b0;
-    msg_next_idx = '0;
-    fix_valid_d  = 1'b0;
-    fix_q_idx_d  = gnt_q_idx;
+    gnt_head = '0;
+    gnt_head_info = '0;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      logic pop, push, fixing;
+      gnt_hit[q] = gnt_q_idx == Q_W'(q);
+      gnt_head |= gnt_hit[q] ? head_q[q] : '0;
+      gnt_head_info |= gnt_hit[q] ? head_info_q[q] : '0;
+    end
+    gnt_empty = (gnt_hit & ~waiting) != '0;
+  end
+
+  assign gnt_from_arrival = gnt_i.valid && gnt_empty;
+  assign gnt_slot = gnt_empty ? done_slot : gnt_head;
+  assign gnt_info = gnt_empty ? done_info : gnt_head_info;
+  assign fix_valid_d = gnt_i.valid && (gnt_hit & three_up) != '0;
+  assign fix_q_idx_d = gnt_q_idx;
+
+  // AGE_LIMIT, copied into every input so that it reaches the queues from a
+  // local register
+  logic [7:0] age_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_limit_q <= '0;
+    end else begin
+      age_limit_q <= age_limit_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      logic granted, pop, push, fixing, stay;
       logic [PTR_W-1:0] second_now;
       msg_info_t second_info_now;
+      logic [AGE_W-1:0] age_step;
 
-      pop = gnt_from_queue && gnt_q_idx == Q_W'(q);
-      push = append && done_q_idx == Q_W'(q);
+      granted = gnt_i.valid && gnt_hit[q];
+      pop = granted && waiting[q];
+      push = arrive_last && done_hit[q] && (waiting[q] || !granted);
       fixing = fix_valid_q && fix_q_idx_q == Q_W'(q);
       second_now = fixing ? fix_second : second_q[q];
       second_info_now = fixing ? fix_second_info : second_info_q[q];
 
-      count_d[q] = count_q[q] + CNT_W'(push) - CNT_W'(pop);
+      count_d[q] = count_q[q] ^ (push && !pop ? count_up_flip[q] : '0) ^
+          (pop && !push ? count_down_flip[q] : '0);
       head_d[q] = head_q[q];
       head_info_d[q] = head_info_q[q];
-      second_d[q] = fixing ? fix_second : second_q[q];
-      second_info_d[q] = fixing ? fix_second_info : second_info_q[q];
+      second_d[q] = second_now;
+      second_info_d[q] = second_info_now;
       tail_d[q] = push ? done_slot : tail_q[q];
 
       // The new head comes from the second, or from the message that
       // arrives when the queue holds only the popped one
-      if (pop && count_q[q] != CNT_W'(1)) begin
+      if (pop && !one_left[q]) begin
         head_d[q] = second_now;
         head_info_d[q] = second_info_now;
-      end else if (push && count_d[q] == CNT_W'(1)) begin
+      end else if (push && (pop || !waiting[q])) begin
         head_d[q] = done_slot;
         head_info_d[q] = done_info;
       end
 
       // The second after this cycle is the arriving message, or is looked
       // up in the next cycle when a pop leaves two or more behind
-      if (push && count_d[q] == CNT_W'(2)) begin
+      if (push && ((one_left[q] && !pop) || (two_left[q] && pop))) begin
         second_d[q] = done_slot;
         second_info_d[q] = done_info;
-      end else if (pop && count_q[q] >= CNT_W'(3)) begin
-        fix_valid_d = 1'b1;
       end
 
-      // Link behind the old tail
-      if (push && count_q[q] != '0 && !(pop && count_q[q] == CNT_W'(1))) begin
-        msg_next_we  = 1'b1;
-        msg_next_idx = tail_q[q];
-      end
-
-      if (pop || count_q[q] == '0) begin
-        age_d[q] = '0;
-      end else if (tick_i && age_q[q] != '1) begin
-        age_d[q] = age_q[q] + 1'b1;
-      end else begin
-        age_d[q] = age_q[q];
-      end
+      // Ages, and the age flag compared ahead of the cycle that offers it
+      age_step = (tick_i && age_q[q] != '1) ? age_q[q] + 1'b1 : age_q[q];
+      stay = waiting[q] && !pop;
+      age_d[q] = stay ? age_step : '0;
+      aged_d[q] = stay && age_limit_q != '0 && age_step >= age_limit_q;
     end
   end
 
@@ -240,6 +322,7 @@ module csw_fab_in
         second_info_q[q] <= '0;
         age_q[q] <= '0;
       end
+      aged_q <= '0;
       fix_valid_q <= 1'b0;
       fix_q_idx_q <= '0;
     end else begin
@@ -250,6 +333,7 @@ module csw_fab_in
       head_info_q <= head_info_d;
       second_info_q <= second_info_d;
       age_q <= age_d;
+      aged_q <= aged_d;
       fix_valid_q <= fix_valid_d;
       fix_q_idx_q <= fix_q_idx_d;
     end
@@ -259,16 +343,15 @@ module csw_fab_in
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_req_cls
     for (genvar o = 0; o < NUM_OUT; o++) begin : g_req_out
       localparam int unsigned Q = c * NUM_OUT + o;
-      logic from_queue, from_arrival;
+      logic from_arrival;
 
-      assign from_queue   = count_q[Q] != '0;
-      assign from_arrival = arrive_last && done_q_idx == Q_W'(Q);
+      assign from_arrival = arrive_last && done_hit[Q];
 
       always_comb begin
         req_o[c][o] = '0;
-        if (from_queue) begin
+        if (waiting[Q]) begin
           req_o[c][o].valid = 1'b1;
-          req_o[c][o].aged = age_limit_i != '0 && age_q[Q] >= age_limit_i;
+          req_o[c][o].aged = aged_q[Q];
           req_o[c][o].ordered = head_info_q[Q].ordered;
           req_o[c][o].vc = head_info_q[Q].vc;
           req_o[c][o].len = head_info_q[Q].len;
@@ -280,6 +363,17 @@ module csw_fab_in
         end
       end
     end
+  end
+
+  assign waiting_o = waiting;
+  assign arrival_hit_o = done_hit;
+
+  always_comb begin
+    arrival_o = '0;
+    arrival_o.valid = arrive_last;
+    arrival_o.ordered = done_info.ordered;
+    arrival_o.vc = done_info.vc;
+    arrival_o.len = done_info.len;
   end
 
   // Read stream, one flit per cycle from the grant on. A single flit granted
@@ -413,6 +507,7 @@ module csw_fab_in
   // Checks
   `CSW_ASSERT(SlotOnArrival, arrive |-> free_any)
   `CSW_ASSERT(HeadOpensMessage, arrive |-> in_meta_i.head == !open_q)
+  `CSW_ASSERT(OpenQueueOneHot, $onehot(open_hit_q) == open_q)
   `CSW_ASSERT(ArrivalKnown, !$isunknown(in_meta_i.valid))
   `CSW_ASSERT(LastMatchesLength, arrive_head |-> in_meta_i.last == (in_hdr.len == '0))
   `CSW_ASSERT(PayloadOnlyForData, arrive_head && in_hdr.len != '0 |-> in_meta_i.cls == CLS_DAT)
