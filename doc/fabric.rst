@@ -123,11 +123,15 @@ inputs of plane l (inputs ``i`` with ``i mod L = l``) reach it. In every
 cycle each input offers each output one queue per class: the first one in
 round-robin order, starting after the queue last granted there, among the
 queues that hold a whole message and whose queue behind the output is open
-(next section), aged heads first. The pick works on registered counts and
-cap flags and on the message that completes in the cycle, and adds an
-8-way priority pick in front of the allocator's request stage. An output
-element has one queue per (class, output), so it offers that queue
-directly.
+(next section), aged heads first. The pick works on registered counts, age
+flags and cap flags only, and adds an 8-way priority pick in front of the
+allocator's request stage. A message that completes in the cycle into an
+empty queue is offered in that cycle only when no waiting queue of its class
+is eligible for the same output. Otherwise it joins its queue and the round
+robin from the next cycle. Its tail comes straight from the output register
+of the stage before, late in the cycle, so we keep it off the pick (section
+Timing of the element). An output element has one queue per (class,
+output), so it offers that queue directly.
 
 Queue caps
 ~~~~~~~~~~
@@ -321,13 +325,67 @@ before snoop before request, round robin within a level. A grant of a
 message of n flits keeps its input and output busy for the next n - 1
 cycles.
 
-A message whose queue is empty is offered in the cycle its tail arrives. A
-single-flit message granted in that cycle is read from a bypass register
-rather than the RAM, which returns old data for a read in the cycle of its
-write. The granted flit is read in the next cycle and crosses the 8-to-1
+A message whose queue is empty is offered in the cycle its tail arrives
+(in a middle element, when no other queue of its class waits for the same
+output). A single-flit message granted in that cycle is read from a bypass
+register rather than the RAM, which returns old data for a read in the cycle
+of its write. The granted flit is read in the next cycle and crosses the 8-to-1
 output multiplexer into the output register. An idle element therefore adds
 two cycles: a flit presented on an input in cycle t is presented on its
 output in cycle t+2.
+
+Timing of the element
+~~~~~~~~~~~~~~~~~~~~~
+
+The element's longest paths start at its input link, because a message can
+be granted in the cycle its tail arrives and the grant then updates the
+queues of its input. ``make synth SYNTH_TOP=csw_fab_elem
+SYNTH_PARAMS=NUM_DEST=32`` builds a middle element of the pooling build with
+every input arriving 500 ps into the cycle, as the constraints set for the
+ports of the switch. Inside the pooling build the link comes from the
+output register of the stage before, so this is the harder case. We keep
+the late arrival short in three ways:
+
+* The arriving message reaches the allocator beside the round-robin pick,
+  as a fallback taken when no waiting queue is eligible, instead of through
+  the 8-way pick.
+* The input buffer forms the queue of the completing message as a one-hot
+  vector that the header bit enters only through the class decode, and every
+  queue forms its next state from registers, with the grant's valid bit
+  selecting last. The message link behind a queue's tail is written whenever
+  a message completes behind a waiting one, even if the grant pops that
+  tail in the same cycle, because the link of a popped message is never read
+  again. The count steps by flipping bits rather than through an adder.
+* ``AGE_LIMIT`` is copied into a register in every element input and each
+  queue's aged flag is a register, compared on the next age, so a new limit
+  takes effect two cycles after it is written.
+
+.. list-table:: ``make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32``
+   :header-rows: 1
+
+   * - RTL
+     - Cells (registers)
+     - Slack by the layout estimate
+     - Slack with estimated wires
+     - Worst path
+   * - before these changes
+     - 470,564 (87,792)
+     - -543 ps
+     - -731 ps
+     - ``in_meta_i`` through the arrival's offer and the grant into a
+       queue's fix-up flag
+   * - this RTL
+     - 444,097 (89,848)
+     - +13 ps
+     - -229 ps
+     - ``in_meta_i`` through the arrival's offer and the grant into the
+       read slot register, through the 128-way select of the granted
+       queue's head
+
+The slack with estimated wires moved between -117 ps and -229 ps over runs
+of nearly the same RTL, as "Build and check flow" (Synthesis) says it can.
+Most of its failing endpoints are the read slot and the RAM read address of
+an input, behind the select of the granted head among 128 queues.
 
 Stage one and the path choice
 -----------------------------
@@ -410,6 +468,13 @@ meets the clock by 29 ps with it. The variant that keeps the current and the
 next pick in registers, and lets the grant choose between them a cycle later,
 meets the estimate by 54 ps but has the worse slack (its worst path is the
 pick itself) and 1,280 more registers, so we kept the simpler one.
+
+With the pooling build's buffer parameters and the queue caps, ``make synth
+SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"`` gives
+160,160 cells (13,572 registers). It meets the clock by 53 ps by the layout
+estimate, whose latest path runs from ``req_i`` to ``gnt_o``, and misses by
+23 ps with estimated wires, from a path's registered open flag into the
+pick registers.
 
 Fencing
 -------
@@ -516,16 +581,19 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-The pooling and ``ms16`` rows of the first three figures come from ``make
-dv-perf DV_BUILDS="pooling ms16"`` with the queues per egress port of this
-document, and the blocked-port rows from ``make top-test
-TEST=fab_blocked_home`` (seed 46). The ``max32`` rows come from ``make
-top-test BUILD=max32 TEST=<test>`` on the seeds of the test list, with the
-element buffers of this document but before the queue caps, the registered
-pick and the queues per egress port, and have not been run again. The
-pooling build is 32 ports, two VCs per class and 256-bit flits, the 32-port
-corner (``max32``) four VCs per class and 512-bit flits, and ``ms16`` 16
-ports with one VC per class.
+The pooling rows of the first three figures come from ``make dv-perf
+DV_BUILDS=pooling`` on the RTL of this document, with the element timing
+changes of the section Timing of the element. The ``ms16`` rows come from
+``make dv-perf DV_BUILDS="pooling ms16"`` with the queues per egress port
+but before those changes, and were not run again. The blocked-port rows
+come from ``make top-test TEST=fab_blocked_home`` (seed 46), and the
+``ms16`` one gave the same 0.75 again on this RTL. The ``max32`` rows come
+from ``make top-test BUILD=max32 TEST=<test>`` on the seeds of the test list,
+with the element buffers of this document but before the queue caps, the
+registered pick and the queues per egress port, and have not been run again.
+The pooling build is 32 ports, two VCs per class and 256-bit flits, the
+32-port corner (``max32``) four VCs per class and 512-bit flits, and ``ms16``
+16 ports with one VC per class.
 
 .. list-table::
    :header-rows: 1
@@ -553,7 +621,7 @@ ports with one VC per class.
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 84.1%
+     - 83.6%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -568,7 +636,7 @@ ports with one VC per class.
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 79.8% (67.1% against 84.1%)
+     - 79.4% (66.4% against 83.6%)
      - at least 70%
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``

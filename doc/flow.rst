@@ -375,8 +375,21 @@ start at a register of a neighbouring unit start late there.
      - 29,452
      - 0 ps
      - -292 ps (the same path)
+   * - ``csw_fab_elem``, ``SYNTH_PARAMS=NUM_DEST=32`` (a middle element of
+       the pooling build)
+     - a376d9b
+     - 444,097
+     - +13 ps
+     - -229 ps (from ``in_meta_i`` through the offer of an arriving message
+       and the grant into an input's read slot)
+   * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"`` (the
+       pooling build's first stage)
+     - a376d9b
+     - 160,160
+     - +53 ps
+     - -23 ps (from a path's open flag into the pick registers)
 
-Neither unit misses 2.5 ns by the layout estimate any more. The egress
+None of these units misses 2.5 ns by the layout estimate any more. The egress
 path from ``fab_meta_i`` still takes nearly the whole cycle, because a
 fabric flit can be picked for tx, bypassing the buffer, in the cycle it
 arrives, and that pick sets the credit reservation. Inside a build that
