@@ -581,13 +581,11 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-The pooling rows of the first three figures come from ``make dv-perf
-DV_BUILDS=pooling`` on the RTL of this document, with the element timing
-changes of the section Timing of the element. The ``ms16`` rows come from
-``make dv-perf DV_BUILDS="pooling ms16"`` with the queues per egress port
-but before those changes, and were not run again. The blocked-port rows
-come from ``make top-test TEST=fab_blocked_home`` (seed 46), and the
-``ms16`` one gave the same 0.75 again on this RTL. The ``max32`` rows come
+The pooling and ``ms16`` rows of the first three figures come from ``make
+dv-perf DV_BUILDS=pooling`` and ``make dv-perf DV_BUILDS=ms16`` on the RTL of
+this document, with the element timing changes of the section Timing of the
+element, and the blocked-port rows from ``make top-test
+TEST=fab_blocked_home`` (seed 46) on the same RTL. The ``max32`` rows come
 from ``make top-test BUILD=max32 TEST=<test>`` on the seeds of the test list,
 with the element buffers of this document but before the queue caps, the
 registered pick and the queues per egress port, and have not been run again.
@@ -631,7 +629,7 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - ms16
-     - 84.9%
+     - 84.7%
      - none set
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
@@ -641,7 +639,7 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - ms16
-     - 55.0% (46.7% against 84.9%)
+     - 55.2% (46.8% against 84.7%)
      - none set
    * - fewest request flits per cycle on another tx, over 2,000 cycles,
        while one port takes no request

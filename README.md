@@ -83,15 +83,15 @@ landing's RTL unless the row says otherwise.
 | Zero-load latency, single-flit request that no slice handles, rx to tx | coherent | 5 cycles | at most 6 | `make test` (`perf_latency`, CI run) |
 | Same | pooling | 10 cycles | at most 10 | `make test` (`perf_latency`, CI run) |
 | Same | 8 ports, 1 VC | 5 cycles | none set | `make coverage` (`perf_latency`, Verilator) |
-| Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS="pooling ms16"` |
+| Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
 | Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | pooling | 83.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 88.6% | at least 80% | `make coverage` (`perf_throughput`, Verilator) |
-| Same | 16 ports, multistage | 84.9% | none set | `make dv-perf DV_BUILDS="pooling ms16"` |
+| Same | 16 ports, multistage | 84.7% | none set | `make dv-perf DV_BUILDS=ms16` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (67.5% against 84.2%) | at least 70% | `make test` (`perf_fenced`, CI run) |
-| Same | 16 ports, multistage | 55.0% (46.7% against 84.9%) | none set | `make dv-perf DV_BUILDS="pooling ms16"` |
+| Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
 | Same | 16 ports, multistage | 0.77 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
 | Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` |
@@ -109,6 +109,8 @@ landing's RTL unless the row says otherwise.
 | Layout estimate of setup slack, whole build | pooling | -133 ps, on an earlier landing's RTL | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | pooling | -993 ps | 0 or better | `make synth` |
 | Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
+| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +13 ps (-229 ps with estimated wires, 444,097 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
+| Same, the fabric first stage alone | pooling | +53 ps (-23 ps with estimated wires, 160,160 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed | units | 23 of 26 run, on the RTL at the start of this landing or on earlier unchanged RTL; units changed in this landing not laid out again (`doc/flow.rst`, Layout) | every unit | `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass, on the RTL at the start of this landing | pass | `make gate-synth gate-test` |
 
