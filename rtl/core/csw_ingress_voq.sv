@@ -214,6 +214,7 @@ module csw_ingress_voq
   // Queue update
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_queue
     logic pop;
+    logic popped_q;
     logic [NUM_APPS-1:0] append;
     logic first_port;
     logic incoming, two;
@@ -234,14 +235,7 @@ module csw_ingress_voq
       head_ordered_d[q] = head_ordered_q[q];
       head_vc_d[q] = head_vc_q[q];
       head_entry_d[q] = head_entry_q[q];
-      second_valid_d[q] = eff_sv[q];
-      second_d[q] = eff_second[q];
-      second_len_d[q] = eff_len[q];
-      second_ordered_d[q] = eff_ordered[q];
-      second_vc_d[q] = eff_vc[q];
-      second_entry_d[q] = eff_entry[q];
       tail_d[q] = append[1] ? app_slot_i[1] : (append[0] ? app_slot_i[0] : tail_q[q]);
-      age_d[q] = age_q[q];
       timed_out_d[q] = timed_out_q[q];
 
       if (pop) begin
@@ -252,8 +246,6 @@ module csw_ingress_voq
         head_ordered_d[q] = eff_sv[q] ? eff_ordered[q] : app_ordered_i[first_port];
         head_vc_d[q] = eff_sv[q] ? eff_vc[q] : app_vc_i[first_port];
         head_entry_d[q] = eff_sv[q] ? eff_entry[q] : app_entry_i[first_port];
-        second_valid_d[q] = 1'b0;
-        age_d[q] = '0;
         timed_out_d[q] = 1'b0;
       end else if (!head_valid_q[q]) begin
         if (incoming) begin
@@ -263,33 +255,55 @@ module csw_ingress_voq
           head_ordered_d[q] = app_ordered_i[first_port];
           head_vc_d[q] = app_vc_i[first_port];
           head_entry_d[q] = app_entry_i[first_port];
-          age_d[q] = '0;
         end
+      end else begin
+        if (tick_i && head_timeout_i != '0 && !popped_q && age_q[q] >= head_timeout_i) begin
+          timed_out_d[q] = 1'b1;
+        end
+      end
+    end
+
+    // Second message. After a pop the second is looked up again in the next
+    // cycle, and that lookup stands in for these registers, so they are
+    // written as if there were no pop. This keeps the late grant off them.
+    always_comb begin
+      second_valid_d[q] = eff_sv[q];
+      second_d[q] = eff_second[q];
+      second_len_d[q] = eff_len[q];
+      second_ordered_d[q] = eff_ordered[q];
+      second_vc_d[q] = eff_vc[q];
+      second_entry_d[q] = eff_entry[q];
+      if (!head_valid_q[q]) begin
         second_valid_d[q] = two;
         second_d[q] = app_slot_i[1];
         second_len_d[q] = app_len_i[1];
         second_ordered_d[q] = app_ordered_i[1];
         second_vc_d[q] = app_vc_i[1];
         second_entry_d[q] = app_entry_i[1];
-      end else begin
-        if (incoming && !eff_sv[q]) begin
-          second_valid_d[q] = 1'b1;
-          second_d[q] = app_slot_i[first_port];
-          second_len_d[q] = app_len_i[first_port];
-          second_ordered_d[q] = app_ordered_i[first_port];
-          second_vc_d[q] = app_vc_i[first_port];
-          second_entry_d[q] = app_entry_i[first_port];
-        end
+      end else if (incoming && !eff_sv[q]) begin
+        second_valid_d[q] = 1'b1;
+        second_d[q] = app_slot_i[first_port];
+        second_len_d[q] = app_len_i[first_port];
+        second_ordered_d[q] = app_ordered_i[first_port];
+        second_vc_d[q] = app_vc_i[first_port];
+        second_entry_d[q] = app_entry_i[first_port];
+      end
+    end
 
-        // Head age in ticks
-        if (tick_i) begin
-          if (head_timeout_i != '0 && age_q[q] >= head_timeout_i) begin
-            timed_out_d[q] = 1'b1;
-          end
-          if (age_q[q] != AGE_MAX) begin
-            age_d[q] = age_q[q] + 1'b1;
-          end
-        end
+    // Head age in ticks. A pop is seen here a cycle late, from the fix-up
+    // registers, to keep the late grant off the 16 age registers. The age in
+    // the cycle after a pop is therefore stale, so it is read as 0 then.
+    assign popped_q = (gnt_fix_valid_q && gnt_fix_voq_q == VOQ_W'(q)) ||
+        (tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q));
+
+    always_comb begin
+      age_d[q] = age_q[q];
+      if (popped_q) begin
+        age_d[q] = AGE_W'(head_valid_q[q] && tick_i);
+      end else if (!head_valid_q[q] && incoming) begin
+        age_d[q] = '0;
+      end else if (head_valid_q[q] && tick_i && age_q[q] != AGE_MAX) begin
+        age_d[q] = age_q[q] + 1'b1;
       end
     end
 
@@ -333,8 +347,9 @@ module csw_ingress_voq
 
     // The aged flag is compared on the next age and registered, so that the
     // offer leaves from registers only. A new age limit therefore shows a
-    // cycle later.
-    assign aged_d[q] = (age_limit_i != '0) && (age_d[q] >= AGE_W'(age_limit_i));
+    // cycle later. The compare is made on the age without this cycle's pop,
+    // which then only clears the result, because the grant arrives late.
+    assign aged_d[q] = !pop && (age_limit_i != '0) && (age_d[q] >= AGE_W'(age_limit_i));
 
     // Offer from registers only
     localparam int unsigned CLS = q / NUM_PORTS;
