@@ -31,9 +31,9 @@ builds=(
 tests=(
   "ing16 basic 11" "ing16 errors 12" "ing16 full 13" "ing16 timeout 14" "ing16 link 15" "ing16 reset 16" "ing16 order 17" "ing16 slice 18"
   "ing8 basic 21" "ing8 errors 22" "ing8 full 23" "ing8 timeout 24" "ing8 link 25" "ing8 reset 26" "ing8 order 27"
-  "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34" "alloc16 starve 35" "alloc16 turn 36"
+  "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34" "alloc16 starve 35" "alloc16 turn 36" "alloc16 busy 37"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44" "alloc8 starve 45" "alloc8 turn 46" "alloc8 busy 47"
-  "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54" "alloc32 starve 55" "alloc32 turn 56"
+  "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54" "alloc32 starve 55" "alloc32 turn 56" "alloc32 busy 57"
   "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64" "fab1 fair 65" "fab1 reset 66"
   "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74" "fab2 fair 75" "fab2 reset 76"
   "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84" "fab4 fair 85" "fab4 reset 86"

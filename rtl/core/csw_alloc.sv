@@ -6,7 +6,9 @@
 // order within the level, so every grant is taken. A pair with both a data
 // and a response head offers them in turns. A granted message keeps its input
 // and output busy until its last flit has crossed, and is charged against the
-// egress-buffer credits of its output VC.
+// egress-buffer credits of its output VC. An aged pair that is not granted
+// reserves its input and output, which then take no message of another pair
+// until it is granted.
 `include "csw_assert.svh"
 
 module csw_alloc
@@ -50,6 +52,9 @@ module csw_alloc
   logic [NUM_OUT-1:0] out_granted;
   logic [NUM_IN-1:0] in_granted;
 
+  // Pairs kept off their input or output by another pair's reservation
+  logic [NUM_IN-1:0][NUM_OUT-1:0] held;
+
   // Eligible requests, and the heads with room whatever the busy flags say
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig_aged;
@@ -70,7 +75,7 @@ module csw_alloc
           end
           fits[i][o][c] = req_i[i][c][o].valid && vc_room;
           fits_aged[i][o][c] = fits[i][o][c] && req_i[i][c][o].aged;
-          elig[i][o][c] = fits[i][o][c] && !in_busy_q[i] && !out_busy_q[o];
+          elig[i][o][c] = fits[i][o][c] && !in_busy_q[i] && !out_busy_q[o] && !held[i][o];
           elig_aged[i][o][c] = elig[i][o][c] && req_i[i][c][o].aged;
         end
       end
@@ -240,6 +245,122 @@ module csw_alloc
     );
   end
 
+  // Reservations of aged pairs. From the cycle after a reservation its input
+  // and output take no message of another pair, so both come free together,
+  // even where other pairs kept them busy in turn. The state is registered
+  // and reaches the grant only through the held mask.
+  logic [NUM_IN-1:0][NUM_OUT-1:0] reserved_q, reserved_d;
+  logic [NUM_IN-1:0] in_reserved_q, in_reserved_d;
+  logic [NUM_OUT-1:0] out_reserved_q, out_reserved_d;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] aged_head;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] aged_room;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] aged_wait;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] reserve_pick;
+  logic [NUM_IN-1:0] reserve_found;
+  logic [NUM_IN-1:0][NUM_OUT-1:0] reserve_set;
+
+  // Room is known only while the output is free, because the flags read empty
+  // in the cycle after a multi-flit grant. A pair without room that reserves
+  // while its output is busy lets go once input and output are free.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        aged_head[i][o] = 1'b0;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          aged_head[i][o] |= req_i[i][c][o].valid && req_i[i][c][o].aged;
+        end
+        aged_room[i][o] = fits_aged[i][o] != '0;
+        aged_wait[i][o] = aged_head[i][o] && (aged_room[i][o] || out_busy_q[o]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        held[i][o] = (in_reserved_q[i] || out_reserved_q[o]) && !reserved_q[i][o];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_reserve
+    // First waiting aged pair at or after the pointer, over twice the width
+    logic [NUM_OUT-1:0] reserve_mask_q, reserve_mask_d;
+    logic [2*NUM_OUT-1:0] reserve_wide_req, reserve_wide_gnt;
+    logic [$clog2(2 * NUM_OUT)-1:0] reserve_wide_idx;
+
+    assign reserve_wide_req = {aged_wait[i], aged_wait[i] & reserve_mask_q};
+
+    csw_prio_arb #(
+        .N(2 * NUM_OUT)
+    ) u_reserve_pick (
+        .req_i(reserve_wide_req),
+        .gnt_o(reserve_wide_gnt),
+        .idx_o(reserve_wide_idx),
+        .any_o(reserve_found[i])
+    );
+
+    assign reserve_pick[i] = reserve_wide_gnt[NUM_OUT-1:0] | reserve_wide_gnt[2*NUM_OUT-1:NUM_OUT];
+
+    // The pointer moves past the picked pair whether it reserves or is
+    // granted, so a pair that keeps being granted at once cannot hold it
+    always_comb begin
+      logic past;
+      past = 1'b0;
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        reserve_mask_d[o] = past;
+        past |= reserve_pick[i][o];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reserve_mask_q <= '1;
+      end else if (reserve_found[i] && !in_reserved_q[i]) begin
+        reserve_mask_q <= reserve_mask_d;
+      end
+    end
+
+    logic unused_reserve_wide_idx;
+    assign unused_reserve_wide_idx = ^reserve_wide_idx;
+
+    `CSW_ASSERT(ReserveMaskThermometer, ((reserve_mask_q << 1) & ~reserve_mask_q) == '0)
+    `CSW_ASSERT(OneReservationPerInput, $onehot0(reserved_q[i]))
+  end
+
+  // A reservation ends when its pair is granted, when its aged heads are
+  // gone, or when input and output are free and the pair has no room
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        reserve_set[i][o] = !in_reserved_q[i] && reserve_pick[i][o] && !out_gnt[o][i];
+        reserved_d[i][o] = reserve_set[i][o] ||
+            (reserved_q[i][o] && aged_head[i][o] && !out_gnt[o][i] &&
+             (in_busy_q[i] || out_busy_q[o] || aged_room[i][o]));
+      end
+    end
+    in_reserved_d  = '0;
+    out_reserved_d = '0;
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        in_reserved_d[i] |= reserved_d[i][o];
+        out_reserved_d[o] |= reserved_d[i][o];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q     <= '0;
+      in_reserved_q  <= '0;
+      out_reserved_q <= '0;
+    end else begin
+      reserved_q     <= reserved_d;
+      in_reserved_q  <= in_reserved_d;
+      out_reserved_q <= out_reserved_d;
+    end
+  end
+
   // Busy windows. A message of len+1 flits granted in cycle g keeps its input
   // and output busy in cycles g+1 to g+len.
   logic [NUM_IN-1:0][LEN_W-1:0] in_left_q, in_left_d;
@@ -298,7 +419,7 @@ module csw_alloc
         gnt_at_out[o][i] = gnt_o[i].valid && gnt_o[i].port == PORT_W'(o);
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (gnt_at_out[o][i] && gnt_o[i].cls == cls_e'(c)) begin
-            gnt_legal[i] = req_i[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] &&
+            gnt_legal[i] = req_i[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] && !held[i][o] &&
                            (room[o][c] & (VCS_PER_CLASS'(1) << gnt_o[i].vc)) != '0 &&
                            (!req_i[i][c][o].ordered || req_i[i][c][o].vc == gnt_o[i].vc);
           end

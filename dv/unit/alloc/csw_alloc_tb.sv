@@ -158,6 +158,9 @@ module csw_alloc_tb
   int wait_grants[N][N];
   bit rsp_turn[N][N];
   int aged_run[N][N];
+  int resv[N];
+  int resv_next[N];
+  int resv_ptr[N];
 
   // Egress stand-in: flits in each output buffer per VC, with arrival cycles
   int ebuf_at[N][NUM_VCS][$];
@@ -179,6 +182,8 @@ module csw_alloc_tb
       for (int l = 0; l < NUM_LEVELS; l++) out_ptr[o][l] = 0;
       in_ptr_aged[o] = 0;
       in_ptr_all[o] = 0;
+      resv[o] = -1;
+      resv_ptr[o] = 0;
       ret_valid[o] = 1'b0;
       req_wait[o] = 0;
       req_wait_out[o] = -1;
@@ -222,10 +227,66 @@ module csw_alloc_tb
     return -1;
   endfunction
 
+  // Reservations: an input that holds one takes only its reserved output,
+  // and an output that some input holds takes only its reserving inputs
+  function automatic bit held(int i, int o);
+    bit out_held;
+    out_held = 1'b0;
+    for (int j = 0; j < N; j++) if (resv[j] == o) out_held = 1'b1;
+    return (resv[i] >= 0 || out_held) && resv[i] != o;
+  endfunction
+
   function automatic bit eligible(int i, int c, int o);
     alloc_req_t r;
     r = req[i][c][o];
-    return r.valid && cyc >= in_free[i] && cyc >= out_free[o] && pick_vc(o, c, r) >= 0;
+    return r.valid && cyc >= in_free[i] && cyc >= out_free[o] && !held(i, o) && pick_vc(o, c, r) >= 0;
+  endfunction
+
+  function automatic bit has_aged_head(int i, int o);
+    for (int c = 0; c < NUM_CLASSES; c++) if (req[i][c][o].valid && req[i][c][o].aged) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit has_aged_room(int i, int o);
+    for (int c = 0; c < NUM_CLASSES; c++)
+      if (req[i][c][o].valid && req[i][c][o].aged && pick_vc(o, c, req[i][c][o]) >= 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Next reservations from this cycle's state and grants. An input without
+  // one picks its first waiting aged pair from its pointer, moves the pointer
+  // past it, and reserves it unless it is granted now. Room counts as present
+  // while the output is busy.
+  function automatic void model_reservations();
+    bit waiting[N];
+    bit granted;
+    bit busy;
+    int o;
+    for (int i = 0; i < N; i++) begin
+      if (resv[i] < 0) begin
+        for (o = 0; o < N; o++)
+          waiting[o] = has_aged_head(i, o) && (has_aged_room(i, o) || cyc < out_free[o]);
+        o = rr_pick(waiting, resv_ptr[i]);
+        resv_next[i] = -1;
+        if (o >= 0) begin
+          resv_ptr[i] = (o + 1) % N;
+          granted = gnt[i].valid && int'(gnt[i].port) == o;
+          if (!granted) resv_next[i] = o;
+        end
+      end else begin
+        o = resv[i];
+        granted = gnt[i].valid && int'(gnt[i].port) == o;
+        busy = cyc < in_free[i] || cyc < out_free[o];
+        resv_next[i] = (has_aged_head(i, o) && !granted && (busy || has_aged_room(i, o))) ? o : -1;
+      end
+    end
+  endfunction
+
+  function automatic void apply_reservations();
+    for (int i = 0; i < N; i++) begin
+      if (resv_next[i] >= 0 && resv[i] < 0) cover_hit("reservation");
+      resv[i] = resv_next[i];
+    end
   endfunction
 
   function automatic int req_level(int i, int c, int o);
@@ -321,6 +382,7 @@ module csw_alloc_tb
     alloc_req_t r;
     for (int k = 0; k < N; k++) out_used[k] = 1'b0;
     model_grants();
+    model_reservations();
 
     // an aged request that is refused keeps the aged pointer on its output
     for (int i = 0; i < N; i++) begin
@@ -542,8 +604,9 @@ module csw_alloc_tb
   // Busy windows out of step. Inputs 1 and 2 keep output 0 busy with
   // 5-flit data, and input 0 streams 5-flit data to output 1 one cycle out of
   // phase, so input 0 is busy whenever output 0 is free and the other way
-  // round. An aged data head of input 0 for output 0 then never becomes
-  // eligible, so neither the age override nor the aged pointer reaches it.
+  // round. Without reservations an aged data head of input 0 for output 0
+  // never becomes eligible, so neither the age override nor the aged pointer
+  // reaches it.
   localparam int BusyTarget = 20;
 
   function automatic void directed_busy();
@@ -555,9 +618,10 @@ module csw_alloc_tb
     if (cyc == BusyTarget) push_msgs(0, CLS_DAT, 0, 1, MAX_PAYLOAD_FLITS, 1'b1, BusyTarget);
   endfunction
 
-  // The aged head should be granted within NUM_PORTS * NUM_PORTS *
-  // MAX_MSG_FLITS cycles, as it would be if an input waited for the busy
-  // output of its aged head
+  // An aged head that has room whenever its output is free is granted within
+  // NUM_PORTS * (MAX_MSG_FLITS * NUM_PORTS + 1) cycles (allocator.rst,
+  // Reservations)
+  localparam int ReserveBound = N * (MAX_MSG_FLITS * N + 1);
   bit busy_target_done;
 
   task automatic check_busy();
@@ -566,7 +630,7 @@ module csw_alloc_tb
       busy_target_done = 1'b1;
       cover_hit("busy_target_granted");
       if (cyc - BusyTarget > max_wait) max_wait = cyc - BusyTarget;
-    end else if (cyc - BusyTarget >= N * N * MAX_MSG_FLITS) begin
+    end else if (cyc - BusyTarget >= ReserveBound) begin
       busy_target_done = 1'b1;
       fail($sformatf("aged head of pair (0, 0) waited %0d cycles, out of step with busy windows",
                      cyc - BusyTarget));
@@ -710,7 +774,7 @@ module csw_alloc_tb
         p_new = 600;
         p_aged_random = 300;
         age_cycles = 60;
-        required_covers = '{"aged_grant", "aged_beats_class"};
+        required_covers = '{"aged_grant", "aged_beats_class", "reservation"};
       end
       "_fair": begin
         p_new = 1000;
@@ -729,8 +793,8 @@ module csw_alloc_tb
       "_busy": begin
         directed = "busy";
         p_drain = 1000;
-        traffic_cycles = 2 * N * N * MAX_MSG_FLITS;
-        required_covers = '{"busy_target_granted"};
+        traffic_cycles = 2 * ReserveBound;
+        required_covers = '{"busy_target_granted", "reservation"};
       end
       "_turn": begin
         directed = "turn";
@@ -791,6 +855,7 @@ module csw_alloc_tb
       if (directed == "busy") check_busy();
       check_grants();
       check_waits();
+      apply_reservations();
       apply_returns();
       update_room();
 
