@@ -4,13 +4,15 @@
 // at most MAX_PAYLOAD_FLITS, and an ordered head names a VC of its class.
 // Freed egress-buffer flits are free too, because the checked properties do
 // not depend on the room flags. Reset comes in the first cycle and whenever
-// the inputs ask for it.
+// the inputs ask for it. With RESERVE_BOUND set, the waiting bound of aged
+// pairs is checked too, on the allocator's own busy and room terms.
 module csw_alloc_formal
   import csw_pkg::*;
 #(
     parameter int unsigned NUM_IN = 2,
     parameter int unsigned NUM_OUT = 2,
-    parameter int unsigned VCS_PER_CLASS = 1
+    parameter int unsigned VCS_PER_CLASS = 1,
+    parameter bit RESERVE_BOUND = 1'b0
 ) (
     input logic       clk_i,
     input logic       reset_i,
@@ -71,5 +73,19 @@ module csw_alloc_formal
       .req_i (req),
       .gnt_o (gnt)
   );
+
+  if (RESERVE_BOUND) begin : g_reserve
+    csw_alloc_reserve_props #(
+        .NUM_IN (NUM_IN),
+        .NUM_OUT(NUM_OUT)
+    ) u_reserve_props (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .gnt_o      (gnt),
+        .aged_head_i(u_alloc.aged_head),
+        .aged_room_i(u_alloc.aged_room),
+        .out_busy_i (u_alloc.out_busy_q)
+    );
+  end
 
 endmodule

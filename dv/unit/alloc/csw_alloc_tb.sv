@@ -619,9 +619,9 @@ module csw_alloc_tb
   endfunction
 
   // An aged head that has room whenever its output is free is granted within
-  // NUM_PORTS * (MAX_MSG_FLITS * NUM_PORTS + 1) cycles (allocator.rst,
-  // Reservations)
-  localparam int ReserveBound = N * (MAX_MSG_FLITS * N + 1);
+  // NUM_PORTS * MAX_MSG_FLITS * (NUM_PORTS + 1) cycles (allocator.rst,
+  // Waiting bounds)
+  localparam int ReserveBound = N * MAX_MSG_FLITS * (N + 1);
   bit busy_target_done;
 
   task automatic check_busy();
