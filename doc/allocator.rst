@@ -63,14 +63,14 @@ A head (i, c, o) is eligible in cycle t when all of these hold:
 
 * ``req_i[i][c][o].valid`` is set;
 * input i is not busy and output o is not busy (see Busy windows);
+* the pair is not held by another pair's reservation (see Reservations);
 * its output VC has room at output o. For an ordered head (``ordered`` set)
   this is VC ``vc`` of class c, and ``vc`` must be below ``VCS_PER_CLASS``.
   For any other head it is any VC of class c.
 
-The busy and room flags are registers, so eligibility is a few gates deep
-once the heads are known. The heads come from registers in the ingress,
-except ``aged``, which the ingress forms by comparing each head's age with
-``AGE_LIMIT`` in the same cycle.
+The busy, hold and room flags are registers, so eligibility is a few gates
+deep once the heads are known. The heads, ``aged`` included, come from
+registers in the ingress.
 
 Pair class and level
 ~~~~~~~~~~~~~~~~~~~~
@@ -149,6 +149,61 @@ makes several outputs grant the same input, of which all but one go unused.
 Every pointer resets to index 0, and "first at or after the pointer" wraps
 from the highest index to 0.
 
+Reservations
+~~~~~~~~~~~~
+
+An aged pair can be kept from ever being eligible when its input and its
+output are busy in turn. Take input 0 with an aged data head for output 0
+and a stream of 5-flit data messages for output 1, while inputs 1 and 2 keep
+output 0 busy with 5-flit messages. If input 0's grants fall one cycle after
+output 0's, input 0 is busy in every cycle in which output 0 is free and the
+other way round. Each side is granted again in its next free cycle, so the
+two stay out of step and the aged head would wait until input 0's stream
+ends. Reservations bring the input and the output free in the same cycle.
+
+Every input holds at most one reservation. A pair is *waiting* when it holds
+an aged head that has room at its output, or holds an aged head while its
+output is busy, because the room flags are not known then (see Egress-buffer
+credits). In every cycle in which an input holds no reservation and has
+waiting pairs, it picks the first waiting pair at or after its reservation
+pointer and moves that pointer to one past the picked output. Unless the
+picked pair is granted in that cycle, the input reserves it. From the next
+cycle on:
+
+* the input takes no message of another pair, so it only finishes the
+  message it is streaming;
+* the output takes messages only from inputs that hold a reservation on it.
+  Several inputs can hold one on the same output.
+
+The pair is then at the aged level in every cycle in which its input and
+output are both free, and it is the only pair its input can request. The
+output grants its reserving inputs in the order of its aged-level pointer.
+A reservation ends when its pair is granted, when the pair holds no aged
+head any more, or in a cycle in which input and output are both free and
+none of the pair's aged heads has room, so an output is never held for a
+head that cannot go.
+
+In the example, input 0 is granted a 5-flit message for output 1 in cycle
+10 and is busy in cycles 11 to 14. Input 1 is granted output 0 in cycle 11,
+which is busy in cycles 12 to 15. In cycle 11 input 0 is busy and its aged
+pair (0, 0) is waiting, so input 0 reserves it. From cycle 12 input 0 takes
+nothing for output 1, and output 0 takes nothing from inputs 1 and 2 unless
+they hold a reservation on it. Input 0 is free from cycle 15 and output 0
+from cycle 16, where pair (0, 0) is granted.
+
+A reserving input stays idle while its output finishes other messages, and
+the output turns away heads of other inputs while a reserving input
+finishes its own. Only aged heads reserve, and with the reset ``AGE_LIMIT``
+a head must wait 256 cycles to turn aged, so the cost is paid where a head
+would otherwise wait longer still.
+
+Reservations are registers. The grant sees them only through one hold flag
+per pair, ``held[i][o]``, which is set when input i or output o holds a
+reservation that is not (i, o). A rule that made an input wait for the busy
+output of its aged pointer gave a similar bound, but it put the busy flags
+and the aged heads into the request stage and added about 150 ps to the
+path from a room flag to ``gnt_o``.
+
 Waiting bounds
 ~~~~~~~~~~~~~~
 
@@ -164,21 +219,35 @@ it stays, the input requests at level 0 in every cycle, so the output's level
 3 and 4 ports. A pair that leaves level 0, for example because its output is
 busy with another input's message, starts the count again.
 
-The bound does not cover a pair that is never eligible. Take input 0 with
-an aged data head for output 0 and a stream of 5-flit data messages for
-output 1, while inputs 1 and 2 keep output 0 busy with 5-flit messages. If
-input 0's grants fall one cycle after output 0's, input 0 is busy in every
-cycle in which output 0 is free and the other way round, and each side is
-granted again in its next free cycle, so the two stay out of step. The
-aged head waits until input 0's stream ends. The unit test ``alloc8_busy``
-shows this and is a known failure. A rule that lets an input whose aged
-pointer stands on a busy output wait for that output, rather than request
-another, would give a bound of about ``NUM_OUT * (NUM_IN * MAX_MSG_FLITS +
-MAX_PAYLOAD_FLITS)`` cycles. It is not built. Added to the aged pick of
-``csw_alloc_match`` as it stands, it passed the 8-port unit tests but made
-the path from a room flag to ``gnt_o`` about 150 ps longer in synthesis of
-``csw_alloc`` alone at 16 ports, so it needs a formulation that keeps the
-busy flags and the aged heads off that path.
+Reservations bound the wait of a pair that is not eligible in every cycle.
+A pair that holds an aged head, and has room for it in every cycle in which
+its output is free, is granted within ``NUM_OUT * MAX_MSG_FLITS * (NUM_IN +
+1)`` cycles, however its input and output are kept busy (1,360 in the
+coherent build, 360 at 8 ports, 60 at 3). A pair whose aged heads lack room
+in a cycle in which its output is free, or that holds no aged head for a
+cycle, starts the count again.
+
+The count goes as follows. The input makes one step of its reservation
+pointer in every cycle in which it holds no reservation, because the pair is
+waiting in every cycle. The pointer never passes the pair's output, so the
+pair is picked after at most ``NUM_OUT - 1`` steps for other outputs. A step
+either grants the picked pair at once or reserves it. Take a reservation
+made in cycle s. The input finishes its message by cycle s + 4
+(``MAX_PAYLOAD_FLITS``). Until then the output can still be granted to other
+reserving inputs, possibly at a lower level if their aged heads lack room,
+which leaves the output's aged-level pointer where it was, so the output is
+free again by cycle s + 9. From then on the input requests the output at
+the aged level in every cycle in which the output is free, and the aged-level
+pointer reaches it after at most ``NUM_IN - 1`` grants to other inputs of at
+most ``MAX_MSG_FLITS`` cycles each. The reservation therefore ends by cycle
+``s + MAX_MSG_FLITS * NUM_IN + MAX_PAYLOAD_FLITS``, and a step takes at most
+``MAX_MSG_FLITS * (NUM_IN + 1)`` cycles.
+
+The unit tests ``alloc8_busy``, ``alloc16_busy`` and ``alloc32_busy`` run
+the example of Reservations with every head aged and check the target pair
+against this bound. ``make formal`` proves it for every pair of a 3x3
+allocator with one VC per class (``csw_alloc.reserve3``), where heads and
+lengths are free and the room flags are cut free.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
@@ -300,9 +369,9 @@ The path that sets the clock runs from the registered heads through the
 eligibility gates, the request arbiter of each input (a round robin over up
 to 32 outputs), the level arbiters of each output (round robin over up to 32
 inputs, then a four-way priority pick), to ``gnt_o[i].valid``. The ingress
-uses the grant in the same cycle. Busy flags, room flags, turn flags and both
-pointer sets are registers, and the only logic behind the grant is their
-next-state logic. The pair class is formed from the heads and room flags
+uses the grant in the same cycle. Busy flags, room flags, turn flags,
+reservations and all pointer sets are registers, and the only logic behind
+the grant is their next-state logic. The pair class is formed from the heads and room flags
 alone, without the busy flags, because a busy pair is never granted. That
 keeps the turn flags off the eligibility terms that the grant stage waits
 for. The room flags are corrected for a single-flit grant of the current
@@ -342,10 +411,15 @@ Assertions
    * - ``csw_alloc``
      - ``GrantEligible``
      - a grant names a valid head of that class and output, input and
-       output not busy, room on the granted VC, and an ordered head's own VC
+       output not busy, the pair not held, room on the granted VC, and an
+       ordered head's own VC
    * - ``csw_alloc``
      - ``InputBusyWindow``, ``OutputBusyWindow``
      - no grant to the input or output in the ``len`` cycles after a grant
+   * - ``csw_alloc``
+     - ``OneReservationPerInput``, ``ReserveMaskThermometer``
+     - an input holds at most one reservation, and its reservation pointer
+       is a valid pointer
    * - ``csw_alloc_credit``
      - ``DedicatedInRange``, ``SharedConserved``,
        ``SharedOnlyWhenDedicatedEmpty``
