@@ -382,13 +382,31 @@ next cycle.
 
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
 class, 500 ps of input delay on every request) meets 2.5 ns at the slow
-corner, with 53 ps to spare by the layout estimate and 77 ps with estimated
-wires (61,419 cells). Before the aged pointer and the turn flags it gave
-48 ps and 20 ps (59,042 cells). The latest path by the layout estimate runs
-from a request through the request and grant stages to ``gnt_o``. In the
-whole coherent build the worst path runs from a room flag of the allocator
-through the grant into the ingress queues (Build and check flow,
-Synthesis).
+corner by the layout estimate, with 41 ps to spare, and misses it by 37 ps
+with estimated wires (66,001 cells). Without reservations it gave 53 ps and
+77 ps (61,419 cells). Both latest paths run from a request through the
+request and grant stages to ``gnt_o``. The reservations reach the grant
+only through the hold flags, but the request bits now also feed the
+reservation logic. The path with estimated wires has an unrepaired
+inverter driving 23 loads on it, which costs it 143 ps.
+
+In ``make synth`` of the whole coherent build the grant used to set the
+clock: the worst path ran from a room flag through the grant into the aged
+flag of an ingress queue (-206 ps by the layout estimate, -661 ps with
+estimated wires). The ingress queue now compares its aged flag on the age
+that it would have without a pop, which the pop then only clears, and its
+age and second-message registers take the pop a cycle late from the
+fix-up registers, so the grant meets one gate or mux in front of the head
+registers. On that RTL the build misses 2.5 ns by 85 ps by the layout
+estimate and by 449 ps with estimated wires (2,835,505 cells), and neither
+worst path touches the allocator: both run inside an ingress, from its rx
+registers into the operation queue of its slice requests. By the layout
+estimate the grant reaches the ingress 1,910 ps into the cycle and meets the
+queue registers with 45 ps to spare. With estimated wires the worst path
+from a room flag ends in the read registers of the ingress buffer
+(-439 ps), and the worst into the ingress queues in a head register
+(-325 ps). The run was stopped for lack of memory after it had written its
+reports and before it wrote the netlist.
 
 Assertions
 ----------
