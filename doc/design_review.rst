@@ -477,10 +477,15 @@ the allocator proofs, and by new top-level tests.
        other pairs' five-flit messages is never eligible, and waits as
        long as that traffic lasts (490 cycles in the unit test).
      - high
-     - none yet: a rule that makes the input wait for its busy output
-       passed the unit tests but added about 150 ps to the grant path, and
-       was taken out; listed in the known issues
-     - unit ``alloc8_busy`` (known failure)
+     - an aged pair that is not granted reserves its input and output in
+       registers, and from the next cycle they take no message of another
+       pair; the grant sees one hold flag per pair. Bound NUM_OUT x
+       MAX_MSG_FLITS x (NUM_IN + 1) cycles (``allocator.rst``,
+       Reservations)
+     - unit ``alloc8_busy``, ``alloc16_busy``, ``alloc32_busy``; proofs
+       ``csw_alloc.reserve2`` (CI) and ``csw_alloc_reserve.reserve3``
+       (``make formal-full``), both unbounded; the bound is also checked in
+       every top-level test
    * - L-6
      - An ordered domain is pinned to a port whose partner keeps its link
        up and returns no credit. Its messages wait in the egress forever,
@@ -502,6 +507,22 @@ the allocator proofs, and by new top-level tests.
      - ``perf_filter_rate`` (CI: coherent; the 32-port corner in
        ``dv-test-full``) and ``perf_filter_rate_nosharer``
        (``dv-test-full``)
+   * - L-8
+     - A reservation held for an aged request with no room would keep the
+       snoops and responses of other inputs off that output, while the home
+       waits for those snoops before it takes more requests.
+     - high
+     - a reservation ends in the first cycle in which its input and output
+       are both free and its aged heads have no room
+     - unit ``alloc*_aged`` and ``alloc*_credit`` check every grant against
+       the model; no directed test
+   * - L-9
+     - The first bound given for reservations, NUM_OUT x (5 x NUM_IN + 1),
+       was wrong: a reserving input granted at a lower level leaves the
+       output's aged-level pointer in place (a 95-cycle trace at 3x3).
+     - medium
+     - bound corrected to NUM_OUT x MAX_MSG_FLITS x (NUM_IN + 1)
+     - ``csw_alloc_reserve.reserve3``
 
 Review of the fabric queues, turns and first-stage pick
 -------------------------------------------------------
@@ -579,11 +600,25 @@ no RTL and ran no test.
      - text corrected to what the ingress does
      - none (text)
    * - F-8
-     - The pooling latency of 10 cycles has no cycle to spare, and the new
-       pick of an element's queues per egress port sits before its request
-       stage and has not been synthesized.
+     - The pooling latency of 10 cycles has no cycle to spare, and a middle
+       element alone missed 2.5 ns by 543 ps (731 ps with estimated wires),
+       from its input link through the offer of an arriving message and the
+       grant into its queue registers.
      - low
-     - none yet: a middle element alone misses 2.5 ns by 543 ps, from its
-       input port into its buffer (``make synth SYNTH_TOP=csw_fab_elem``),
-       as before the change; listed in the known issues
-     - ``perf_latency`` (CI: pooling)
+     - an arriving message is offered beside the round-robin pick, queue
+       next states are formed from registers with the grant's valid bit
+       last, the link write does not wait for the grant, and ``AGE_LIMIT``
+       and the aged flags are registered in every input: +13 ps by the
+       layout estimate and -229 ps with estimated wires, latency still 10
+       cycles (``make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32``);
+       no margin, listed in the known issues
+     - ``perf_latency`` (CI: pooling), the fabric unit tests
+   * - F-9
+     - An aged ordered head in the first stage, pinned to a path that other
+       inputs keep busy with five-flit messages while its own input streams
+       five-flit messages to another port one cycle out of step, is never
+       eligible: the first stage keeps its own busy windows and has no
+       reservation like the allocator's (the L-5 case).
+     - medium
+     - none yet; listed in the known issues
+     - none (found by reading)

@@ -99,6 +99,18 @@ bind csw_alloc csw_alloc_props #(
     .gnt_o (gnt_o)
 );
 
+bind csw_alloc csw_alloc_reserve_props #(
+    .NUM_IN (NUM_IN),
+    .NUM_OUT(NUM_OUT)
+) u_alloc_reserve_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .gnt_o      (gnt_o),
+    .aged_head_i(aged_head),
+    .aged_room_i(aged_room),
+    .out_busy_i (out_busy_q)
+);
+
 bind csw_alloc_match csw_alloc_match_props #(
     .NUM_IN    (NUM_IN),
     .NUM_OUT   (NUM_OUT),
