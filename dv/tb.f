@@ -4,6 +4,7 @@
 dv/tb/csw_clk_if.sv
 dv/tb/csw_tb_pkg.sv
 dv/tb/csw_fab_mon.sv
+dv/tb/csw_fab_flit_mon.sv
 dv/tb/csw_tb_sf_probe.sv
 dv/tb/csw_tb_sf_pass_probe.sv
 dv/tb/csw_tb.sv

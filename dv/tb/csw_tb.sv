@@ -74,7 +74,7 @@ module csw_tb;
 
   csw_cfg       cfg;
   csw_env       env;
-  csw_tests_fab test;
+  csw_tests_fence test;
   string        test_name;
   longint       seed;
 
@@ -136,6 +136,11 @@ module csw_tb;
       .clk_i    (clk_i),
       .in_meta_i(in_meta_i),
       .in_data_i(in_data_i)
+  );
+  // Every flit into each element, for the empty-bit test
+  bind csw_fab_elem csw_fab_flit_mon u_fab_flit_mon (
+      .clk_i    (clk_i),
+      .in_meta_i(in_meta_i)
   );
   // Filter array errors are injected through a probe in every bank
   bind csw_sf_bank csw_tb_sf_probe u_sf_probe (.clk_i(clk_i));

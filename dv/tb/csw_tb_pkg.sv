@@ -92,5 +92,6 @@ package csw_tb_pkg;
   `include "csw_tests_coh.svh"
   `include "csw_tests.svh"
   `include "csw_tests_fab.svh"
+  `include "csw_tests_fence.svh"
 
 endpackage
