@@ -141,7 +141,7 @@ class csw_env;
     end else if (a == reg_err_cap_info) begin
       if (r.wdata[31]) model.clear_capture();
     end else if (a == reg_head_timeout) begin
-      model.head_timeout = r.wdata[15:0];
+      model.head_timeout_write(int'(r.wdata[15:0]), at);
     end else begin
       for (int t = 0; t < NUM_ERR_TYPES; t++) if (a == reg_err_count[t]) model.err_count[t] = 0;
       for (int p = 0; p < cfg.num_ports; p++) begin

@@ -15,6 +15,8 @@ class csw_expect;
   int                  exp_vc;
   cls_e                cls;
   longint              earliest;
+  // Cycle from which a head timeout is counted
+  longint              timeout_from;
   int                  err_type;
   // Ports of an ordered message are checked when it is delivered
   bit                  ordered_route;
@@ -567,11 +569,31 @@ class csw_model;
       if (cls == CLS_REQ || cls == CLS_SNP) begin
         csw_expect t = error_response(msg, ST_TIMEOUT);
         t.earliest = cycle + longint'(head_timeout) * TICK_CYCLES;
+        t.timeout_from = cycle;
         add_gen(g, t);
       end else begin
         g.may_vanish = 1'b1;
       end
     end
+  endfunction
+
+  // A lower HEAD_TIMEOUT applies to messages already waiting, which may then
+  // time out from the cycle after the write
+  function void head_timeout_write(int value, longint at);
+    if (value != 0) begin
+      foreach (by_tag[tag]) begin
+        csw_group g = by_tag[tag];
+        if (g.done) continue;
+        foreach (g.alt[i]) begin
+          longint due;
+          if (g.alt[i].kind != OUT_GEN || g.alt[i].err_type != ERR_HEAD_TIMEOUT) continue;
+          due = g.alt[i].timeout_from + longint'(value) * TICK_CYCLES;
+          if (due < at + 1) due = at + 1;
+          if (due < g.alt[i].earliest) g.alt[i].earliest = due;
+        end
+      end
+    end
+    head_timeout = value;
   endfunction
 
   // Credit stall: a request or snoop discarded at the egress is answered as

@@ -309,8 +309,10 @@ class csw_tests extends csw_tests_coh;
     env.model.allow_timeout = 1'b1;
     env.port[blocked].sink_blocked = 1'b1;
     // The buffers of a multistage fabric would hold every message, so they
-    // are filled first and the messages below wait at their queue heads
-    fill_path(3, blocked);
+    // are filled first and the messages below wait at their queue heads.
+    // The fabric keeps a queue per class and egress port, so the fill is of
+    // requests, from a port of the same input element as the senders.
+    fill_path(3, blocked, CLS_REQ);
     apb_write(env.reg_head_timeout, 32'h1);
     for (int i = 0; i < 120; i++) begin
       int     src = i % 3;
