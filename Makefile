@@ -195,8 +195,9 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # Verilator build of the coverage part, so the simulator runs the others, and
 # the unit tests that the coverage part runs are left out of unit-test.
 TEST_PARTS := unit-test dv-test dv-coh coverage
-TEST_DV_BUILDS := coherent pooling max32f16 ms16
-TEST_COH_BUILDS := coherent max32
+# Dearest build first, since each part starts its runs in this order
+TEST_DV_BUILDS := pooling max32f16 ms16 coherent
+TEST_COH_BUILDS := max32 coherent
 
 test:
 	@mkdir -p $(BUILD_DIR)/test

@@ -12,6 +12,7 @@ DV_SIM          ?= team
 DV_BUILD        ?= $(or $(BUILD_DIR),build)/dv
 DV_COMPILE_JOBS ?= 2
 DV_RUN_JOBS     ?= 4
+DV_COH_RUN_JOBS ?= $(DV_RUN_JOBS)
 VERILATOR       ?= verilator
 MIN8_SF_ENTRIES ?= 16384
 COHERENT_SF_ENTRIES ?= 131072
@@ -47,9 +48,16 @@ DV_PARAMS_pooling := -GNUM_PORTS=32 -GVCS_PER_CLASS=2 -GFLIT_W=256 -GFABRIC=1 \
 DV_PARAMS_ms16 := -GNUM_PORTS=16 -GVCS_PER_CLASS=1 -GFLIT_W=512 -GFABRIC=1 \
                   -GSF_ENTRIES=0 -GNUM_AGENTS=4
 
-DV_SOURCES := $(shell sed -n 's/^-f //p' dv/tb.f | xargs cat 2>/dev/null | grep -v '^[-+]') \
+# Source files of a file list and the lists that it takes in with -f
+list_files = $(shell awk 'function expand(list, line, word) { \
+  while ((getline line < list) > 0) { \
+    if (line ~ /^-f /) { split(line, word, " "); print word[2]; expand(word[2]) } \
+    else if (line !~ /^[-+]/ && line != "") print line } \
+  close(list) } BEGIN { expand(ARGV[1]) }' $(1))
+
+DV_SOURCES := $(call list_files,dv/tb.f) \
               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.svh) \
-              include/csw_regs.h dv/tb.f rtl/csw.f
+              include/csw_regs.h dv/tb.f
 
 # Compiler cache, used where one is installed
 DV_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
@@ -96,17 +104,21 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # corner case of the requirements. The fabric's own tests run in the 16-port
 # multistage build, which costs about a third of a 32-port run. The 32-port
 # corner's tests outside the filter run with a 16K-entry filter (max32f16),
-# and its 512K-entry build runs coh_flows. doc/flow.rst lists what each
+# and its 512K-entry build runs coh_flows. The corner is the only build with
+# four VCs per class, so it keeps the two tests that depend on the VC count
+# (flit contiguity per VC and the per-VC reserve of the input buffer), and
+# its reset, ordering and fence tests run in ms16 at about a third of the
+# cost. doc/flow.rst lists what each
 # subset leaves out, and make dv-test-full runs every test in every build.
 DV_CI_TESTS_coherent := reg_access random_heavy reset_mid perf_latency perf_throughput \
                         order_random protected_pool \
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
                         perf_filter_rate perf_filter_rate_onesub
 DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced
-DV_CI_TESTS_max32f16 := multiflit reset_mid order_full protected_pool fab_fence_each
+DV_CI_TESTS_max32f16 := multiflit protected_pool
 DV_CI_TESTS_max32 := coh_flows
 DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order_full \
-                    protected_pool fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs \
+                    fab_fence_regs fab_fence_each fab_fence_stuck fab_all_pairs \
                     fab_blocked_home fab_blocked_deep
 DV_SUBSET_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 DV_LIST_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_LIST_$(b)),DV_LIST_$(b)=$(DV_LIST_$(b))))
@@ -126,7 +138,7 @@ dv-test-full: $(DV_RUN_DEPS)
 # Coherent tests and the filter rate in the builds with a filter
 dv-coh: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
-	  $(DV_RUN_JOBS) $(DV_COH_BUILDS)
+	  $(DV_COH_RUN_JOBS) $(DV_COH_BUILDS)
 
 # Zero-load latency and saturation throughput against the requirements,
 # single-flit saturation throughput in the coherent build for information,

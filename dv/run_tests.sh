@@ -69,6 +69,13 @@ while read -r name seed start rest; do
   done
 done < "$list"
 
+# Runs start build by build in the order given, so that a caller that names
+# its dearest build first keeps the long runs off the end of the part
+for b in "${builds[@]}"; do
+  awk -v b="$b" '$1 == b' "$jobfile"
+done > "$jobfile.ordered"
+mv "$jobfile.ordered" "$jobfile"
+
 run_one() {
   local b=$1 name=$2 seed=$3 start=$4 label=$5
   local var=DV_RUN_${b}_${start}
