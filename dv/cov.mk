@@ -75,7 +75,8 @@ coverage-build: $(foreach b,$(COV_BUILDS),$(COV_BUILD)/$(b)/csw_tb) \
                 $(foreach u,$(COV_UNITS),$(COV_BUILD)/$(u)/Vtb)
 
 define cov_unit_rule
-$(COV_BUILD)/$(1)/Vtb: $(shell grep -v '^+' $(word 2,$(COV_UNIT_$(1)))) $(COV_WAIVERS) $(COV_POINTS)
+$(COV_BUILD)/$(1)/Vtb: $(call list_files,$(word 2,$(COV_UNIT_$(1)))) $(word 2,$(COV_UNIT_$(1))) \
+                       $(COV_WAIVERS) $(COV_POINTS)
 	@mkdir -p $(COV_BUILD)/$(1)
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(COV_UNIT_FLAGS) $(COV_FLAGS) -j $(DV_COMPILE_JOBS) \
 	  --top-module $(word 1,$(COV_UNIT_$(1))) $(wordlist 3,99,$(COV_UNIT_$(1))) \

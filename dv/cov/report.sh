@@ -24,7 +24,13 @@ fi
 # waivers even for a build that predates one of them.
 whole=$(sed -n 's/^coverage_off -file "\([^"]*\)"$/\1/p' "$waivers")
 ranges=$(sed -n 's/^coverage_off -file "\([^"]*\)" -lines \([0-9]*\)\(-\([0-9]*\)\)\{0,1\}$/\1 \2 \4/p' "$waivers")
-files=$(grep -v '^[-+]' "$list" | grep -v '^$' | while read -r f; do
+# The list's source files, with those of the lists it takes in with -f
+sources=$(awk 'function expand(list, line, word) {
+    while ((getline line < list) > 0) {
+      if (line ~ /^-f /) { split(line, word, " "); expand(word[2]) }
+      else if (line !~ /^[-+]/ && line != "") print line }
+    close(list) } BEGIN { expand(ARGV[1]) }' "$list")
+files=$(echo "$sources" | while read -r f; do
   skip=0
   for w in $whole; do
     # shellcheck disable=SC2053

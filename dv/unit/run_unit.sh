@@ -80,6 +80,15 @@ skip_tests=" ${UNIT_SKIP:-} "
 fail_fast=${UNIT_FAIL_FAST:-0}
 stopped=0
 
+# Source files of a file list and the lists that it takes in with -f
+list_files() {
+  awk 'function expand(list, line, word) {
+    while ((getline line < list) > 0) {
+      if (line ~ /^-f /) { split(line, word, " "); print word[2]; expand(word[2]) }
+      else if (line !~ /^[-+]/ && line != "") print line }
+    close(list) } BEGIN { expand(ARGV[1]) }' "$1"
+}
+
 # True when test label (build_test) is in UNIT_SKIP
 left_out() {
   [[ $skip_tests == *" $1 "* ]]
@@ -162,7 +171,7 @@ for entry in "${builds[@]}"; do
   fi
   dir=$build/$name
   binary=$dir/Vtb
-  sources=$(grep -v '^+' "$list" 2>/dev/null)
+  sources=$(list_files "$list")
   stale=0
   if [ ! -f "$list" ] || [ ! -x "$binary" ]; then
     stale=1
