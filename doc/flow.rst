@@ -1008,18 +1008,30 @@ gate-level run are not part of CI.
 Jobs
 ~~~~
 
-``make -j`` of elab, ``DV_COMPILE_JOBS``, ``UNIT_JOBS``, ``FORMAL_JOBS``
-and ``MUTANT_JOBS`` are the core count, from ``CI_JOBS`` or else ``nproc``.
+``make -j`` of elab, ``DV_COMPILE_JOBS``, ``UNIT_JOBS`` and ``FORMAL_JOBS``
+are the core count, from ``CI_JOBS`` or else ``nproc``.
 Lint runs its steps one at a time unless 28 GB are free, so that its two
 Verilator passes (about 3 and 7.6 GB) run together only where memory allows.
 They take about 450 and 850 CPU seconds, the longest single steps of CI.
-Each top-level part (``dv-test``, ``dv-coh`` and the coverage runs) runs
-half as many simulations at a time, rounded up, and fewer where free memory
-is short: one simulation for every 6 GB above 8 GB free, because Verilator's
-``-Wall`` pass over the pooling build takes about 7.6 GB and a 32-port run
-up to 3.4 GB. With 23 GB free that is two simulations a part. On two cores each part thus runs one
-simulation at a time, and the parts, lint, elab and the proofs share the two
-cores.
+Each top-level part (``dv-test``, ``dv-coh`` and the coverage runs) gets
+half as many simulations at a time as there are cores, rounded up, and fewer
+where free memory is short: one simulation for every 6 GB above 8 GB free,
+because Verilator's ``-Wall`` pass over the pooling build takes about 7.6 GB
+and a 32-port run up to 3.4 GB. With 23 GB free that is two a part.
+``dv-test`` holds about three times the CPU time of ``dv-coh``, so where the
+two have four simulations between them ``dv-test`` runs three
+(``DV_RUN_JOBS``) and ``dv-coh`` one (``DV_COH_RUN_JOBS``). Each part starts
+the runs of its dearest build first (pooling, then ``max32f16``, ``ms16``
+and coherent in ``dv-test``, ``max32`` before coherent in ``dv-coh``), so
+that no long run is left to start at the end. On two cores each part runs
+one simulation at a time, and the parts, lint, elab and the proofs share the
+two cores.
+
+The mutants start as soon as the unit tests of ``make test`` have ended,
+since their passes stand for the baselines of the rows' unit-test commands,
+and run beside the top-level parts. Their runs are unit and 8-port
+simulations of under 1 GB, so ``MUTANT_JOBS`` is one for every 3 GB above
+8 GB free, at most half the cores.
 
 Budget
 ~~~~~~
@@ -1043,13 +1055,30 @@ cuts the work in five ways:
 * The coverage part's MIN8 build compiles the code that runs every cycle
   with ``-O1`` and the rest without optimization, since at ``-O0``
   throughout its 66 runs took about four times as long (1,661 CPU seconds
-  in the previous CI run). The unit builds, which run a few tests each, stay
+  in the previous CI run). Every C++ file of that build loads a
+  precompiled header of about 9 MB, and an empty file compiled by hand with
+  it took 1.3 CPU seconds, so the build writes files three times larger
+  than the simulation builds (``--output-split 60000``, 251 files instead
+  of 402). Dead-store elimination (``-fno-tree-dse``) is turned off,
+  because it took about a third of the compile time of the two ``-O1``
+  files that were compiled by hand with and without it. The part's four Verilator
+  builds run side by side, since the MIN8 build spends several minutes in
+  Verilator on one core, and its unit testbench runs go beside the
+  top-level runs. The unit builds, which run a few tests each, stay
   at ``-O0``: the fabric element testbench took 97 CPU seconds to build and
   11.7 to run ``fab2_random`` at ``-O0``, and 179 and 2.7 with ``-O1``.
 * The 32-port corner's runs outside the filter take the 16K-entry filter
   (``max32f16``), whose sweep after reset is 128 cycles rather than 4,096.
   ``coh_flows`` runs with the 512K-entry filter, so the corner of the
-  requirements still gets a filter test at its full size.
+  requirements still gets a filter test at its full size. The corner is the
+  only build with four VCs per class, so ``max32f16`` keeps the two tests
+  whose checks depend on the VC count, ``multiflit`` (flit contiguity per
+  VC) and ``protected_pool`` (the reserved minimum of each VC in the shared
+  input buffer). Its reset, ordering and fence tests run in ``ms16``, which
+  has the same fabric at about a third of the cost. The sweep after reset
+  itself is set by the specification (``SF_ENTRIES / 128`` cycles), and a
+  test waits for it only where the specification holds an operation until
+  it ends.
 * A mutant's unit test stops after the first of its testbench's builds with
   a failing test (``UNIT_FAIL_FAST``), and a mutant is compiled in MIN8 and
   pooling only, which between them elaborate every unit. The unit tests
@@ -1086,8 +1115,8 @@ corner cases:
      - MIN8, ``order_pin`` also in ``ms16``
      - route-table write to a pinned domain
    * - ``fab_fence_each``, ``fab_fence_stuck``, ``perf_fenced``
-     - ``fab_fence_each`` in ``ms16`` and ``max32f16``, ``fab_fence_stuck``
-       in ``ms16``, ``perf_fenced`` in pooling
+     - ``fab_fence_each`` and ``fab_fence_stuck`` in ``ms16``,
+       ``perf_fenced`` in pooling
      - a middle element fenced with flits inside (and the whole-fabric unit
        test ``fab16_fence``)
 
@@ -1111,17 +1140,16 @@ corner cases:
        ``perf_fenced``
    * - ``max32f16``
      - ``dv-test``
-     - ``multiflit``, ``reset_mid``, ``order_full``, ``protected_pool``,
-       ``fab_fence_each``
+     - ``multiflit``, ``protected_pool``
    * - ``max32``
      - ``dv-coh``
      - ``coh_flows``
    * - ``ms16``
      - ``dv-test``
      - ``multiflit``, ``credit_relink``, ``reset_mid``, ``link_reset``,
-       ``order_pin``, ``order_full``, ``protected_pool``, ``fab_fence_regs``,
+       ``order_pin``, ``order_full``, ``fab_fence_regs``,
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
-       ``fab_blocked_home``
+       ``fab_blocked_home``, ``fab_blocked_deep``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
@@ -1167,11 +1195,16 @@ corner cases:
        element under load.
        ``fab_blocked_home`` is a known failure here and passes in ``ms16``
    * - ``max32``
-     - every test but ``coh_flows``; of the rest, ``multiflit``,
-       ``reset_mid``, ``order_full``, ``protected_pool`` and
-       ``fab_fence_each`` run in ``max32f16``
+     - every test but ``coh_flows``; of the rest, ``multiflit`` and
+       ``protected_pool`` run in ``max32f16``
      - the 512K-entry filter's sweep; the coherence tests run in coherent
        and MIN8, and ``perf_filter_rate`` here is a known failure.
+       ``reset_mid``, ``order_full`` and ``fab_fence_each`` (about 220,
+       210 and 260 CPU seconds in ``max32f16`` in the CI run below) take no
+       step of their own that depends on the VC count, and run in ``ms16``
+       (about 90, 30 and 90), where ``fab_fence_each`` fences both middle
+       elements in turn; ``perf_fenced`` fences one of the pooling build's
+       four middle elements under load.
        ``random_heavy`` took 426 CPU seconds in ``max32f16`` (68,233
        messages), so random traffic with backpressure runs in pooling at 32
        ports and in MIN8 and coherent
@@ -1181,9 +1214,12 @@ corner cases:
        ``credit_spend``, ``route_update``, ``reset_first``, ``link_stagger``,
        ``contiguity``, ``perf_latency``, ``perf_throughput``,
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
-       ``order_reset``, ``order_random``
+       ``order_reset``, ``order_random``, ``protected_pool``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
-       target of its own, and pooling runs the fabric's figures
+       target of its own, and pooling runs the fabric's figures.
+       ``protected_pool`` (about 85 CPU seconds here) runs at one VC per
+       class in MIN8, two in coherent and four in ``max32f16``, the last
+       through the same multistage fabric
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
@@ -1247,3 +1283,66 @@ issues).
 
 The previous run, with the subsets before this change, took 51 minutes of
 wall time and 221 CPU minutes.
+
+Since that run
+~~~~~~~~~~~~~~
+
+The changes of the Budget and Jobs sections above were measured part by
+part, not in a whole ``bash .ci/run``, on the same 8-core machine while
+other runs kept its load average between 23 and 32. The CPU seconds of a
+loaded machine are rough, because page faults and cache misses cost more
+there, so each figure below is a guide rather than a budget.
+
+.. list-table:: CPU seconds (user and system) part by part
+   :header-rows: 1
+
+   * - Part
+     - CI run above
+     - Now
+     - How measured
+   * - ``dv-test``, ``max32f16``
+     - 1,006 (5 runs)
+     - about 309 (2 runs)
+     - the per-run CPU seconds of the CI run above for the two tests kept
+   * - ``dv-test``, ``ms16``
+     - 894 (13 runs)
+     - about 808 (12 runs)
+     - the same, without ``protected_pool``
+   * - MIN8 Verilator build of the coverage part
+     - 1,867
+     - 1,436, with its 251 files
+     - ``make build/cov/min8/csw_tb DV_COMPILE_JOBS=2``
+   * - the 68 MIN8 runs of the coverage part
+     - 314 (run again after the CI run)
+     - 396
+     - ``make coverage COV_RUN_JOBS=2``, as printed by the part
+   * - the rest of ``make coverage``: the three unit testbench builds, the
+       68 MIN8 runs and the 23 unit runs
+     - about 840 for the unit builds, 314 for the 68 runs and a few
+       hundred for the unit runs, the runs made again after the CI run
+     - 1,599
+     - ``make coverage COV_RUN_JOBS=2`` with the MIN8 build already made
+   * - ``unit-test``
+     - 344
+     - 383
+     - ``make unit-test`` with the coverage part's tests left out, as in CI
+       (the same tests; the difference is the load)
+
+The system time was looked at in the run that had the most of it in the
+CI run. ``pooling.perf_latency`` took 194 user and
+17 system seconds alone (the command of ``make top-test TEST=perf_latency
+SEED=31 BUILD=pooling``, under GNU ``time``), against 191 and 95 in the CI run, with
+1.4 million minor page faults and a resident size that grows from 1.5 GB
+after the build to over 3 GB during the run. That test sends 64 messages
+one at a time, so the testbench holds little, and the system time of the
+CI run came from the simulator's own memory use on a machine short of
+memory. ``coherent.perf_throughput`` was not run again. Sharing one build between the runs of a build was tried: the
+simulator's batch mode builds again for every run whose random start state
+differs, and each CI run has a start state of its own.
+
+Verilator's ``-Wall`` pass spends most of its time in its DFG optimization
+(363 of 666 seconds in ``dfg-breakCycles`` for MIN8, by ``--stats``).
+Without it (``-fno-dfg``) the MIN8 pass took 75 instead of 222 user
+seconds, but it then reports a ``UNOPTFLAT`` loop on the arbiter's prefix
+chain and ``SYNCASYNCNET`` on the top level's synchronized reset, which the
+default pass does not. So ``make lint`` keeps the default pass.

@@ -16,7 +16,12 @@ COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
 # rest without optimization. Without any, the build took about half the CPU
 # time, but each of its 66 runs about four times as much. The unit builds,
 # which run a few tests each, are built without optimization.
-COV_TOP_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Every C++ file of this build loads a precompiled header of about 9 MB,
+# which alone takes over a second, so the files are made three times larger
+# than in the simulation builds. Dead-store elimination took about a third
+# of the compile time of a file at -O1, so it is turned off.
+COV_TOP_FLAGS := --output-split 60000 -CFLAGS -fno-tree-dse \
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. Its filter is set here, so the
@@ -93,15 +98,22 @@ $(COV_BUILD)/%/csw_tb: $(DV_SOURCES) $(COV_WAIVERS) $(COV_POINTS)
 
 # Runs the tests, merges the data of the runs that passed and reports the
 # figures. A test that fails, like a missed figure, fails the target.
-coverage: coverage-build
+# The four builds run side by side, because the MIN8 build spends several
+# minutes in Verilator on one core. The unit testbench runs go beside the
+# top-level runs, as many at a time.
+coverage:
+	@$(MAKE) -j4 coverage-build
 	@rm -f $(COV_BUILD)/*/*.dat $(COV_BUILD)/merged.dat
 	@status=0; \
+	printf '%s\n' $(COV_UNIT_RUNS) | xargs -P $(COV_RUN_JOBS) -L 1 bash -c 'run=$$1; \
+	  unit=$${run%%:*}; rest=$${run#*:}; test=$${unit}_$${rest%:*}; \
+	  $(COV_BUILD)/$$unit/Vtb +test=$$test +seed=$${rest#*:} \
+	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $(COV_BUILD)/$$unit/$$test.log 2>&1' _ & \
 	$(COV_RUN_ENV) bash dv/run_tests.sh $(COV_BUILD) $(COV_RUN_JOBS) $(COV_BUILDS) || status=1; \
+	wait; \
 	dats=""; \
 	for run in $(COV_UNIT_RUNS); do \
 	  unit=$${run%%:*}; rest=$${run#*:}; test=$${unit}_$${rest%:*}; log=$(COV_BUILD)/$$unit/$$test.log; \
-	  $(COV_BUILD)/$$unit/Vtb +test=$$test +seed=$${rest#*:} \
-	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $$log 2>&1 || true; \
 	  if grep -q "^TEST PASSED $$test$$" $$log && [ -s $(COV_BUILD)/$$unit/$$test.dat ]; then \
 	    echo "PASS $$test (unit testbench)"; dats="$$dats $(COV_BUILD)/$$unit/$$test.dat"; \
 	  else \
