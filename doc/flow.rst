@@ -1320,8 +1320,13 @@ there, so each figure below is a guide rather than a budget.
        68 MIN8 runs and the 23 unit runs
      - about 840 for the unit builds, 314 for the 68 runs and a few
        hundred for the unit runs, the runs made again after the CI run
-     - 1,599
-     - ``make coverage COV_RUN_JOBS=2`` with the MIN8 build already made
+     - 1,599, of which the runs took 989 (396 for the 68 MIN8 runs and the
+       rest for the unit runs, of which the four ``fab16_`` runs took 409
+       when run again one after the other)
+     - ``make coverage COV_RUN_JOBS=2`` with the MIN8 build already made,
+       and ``make coverage COV_RUN_JOBS=1`` again with every build made
+       (runs only, 12 minutes of wall time with the unit runs beside the
+       top-level runs)
    * - ``unit-test``
      - 344
      - 383
@@ -1346,3 +1351,8 @@ Without it (``-fno-dfg``) the MIN8 pass took 75 instead of 222 user
 seconds, but it then reports a ``UNOPTFLAT`` loop on the arbiter's prefix
 chain and ``SYNCASYNCNET`` on the top level's synchronized reset, which the
 default pass does not. So ``make lint`` keeps the default pass.
+
+The next candidate is the whole-fabric unit testbench of the coverage
+part, whose four runs at ``-O0`` take about 410 CPU seconds. A build of it
+at ``-O1`` was started and stopped unfinished, so whether it pays for
+itself is not known.
