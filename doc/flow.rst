@@ -1302,8 +1302,8 @@ there, so each figure below is a guide rather than a budget.
      - How measured
    * - ``dv-test``, ``max32f16``
      - 1,006 (5 runs)
-     - about 309 (2 runs)
-     - the per-run CPU seconds of the CI run above for the two tests kept
+     - 255 (2 runs, 3 minutes of wall time)
+     - ``make dv-test DV_BUILDS=max32f16 DV_RUN_JOBS=2``
    * - ``dv-test``, ``ms16``
      - 894 (13 runs)
      - about 808 (12 runs)
