@@ -1306,8 +1306,9 @@ there, so each figure below is a guide rather than a budget.
      - ``make dv-test DV_BUILDS=max32f16 DV_RUN_JOBS=2``
    * - ``dv-test``, ``ms16``
      - 894 (13 runs)
-     - about 808 (12 runs)
-     - the same, without ``protected_pool``
+     - 578 (12 runs, 5 minutes of wall time; ``protected_pool`` took 86 in
+       the CI run, so most of the difference is the load)
+     - ``make dv-test DV_BUILDS=ms16 DV_RUN_JOBS=2``
    * - MIN8 Verilator build of the coverage part
      - 1,867
      - 1,436, with its 251 files
