@@ -1200,13 +1200,13 @@ corner cases:
        ``reset_first``, ``link_reset``, ``link_stagger``, ``contiguity``,
        the six ``order_`` tests, ``protected_pool``, ``fab_fence_regs``,
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
-       ``fab_blocked_home``
+       ``fab_blocked_home``, ``fab_fence_cycle``, ``order_credit_stall``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
        targets and random traffic, and ``perf_fenced`` fences a middle
-       element under load.
-       ``fab_blocked_home`` is a known failure here and passes in ``ms16``
+       element under load. ``fab_blocked_home`` passes here (0.72) and
+       runs in CI in ``ms16``
    * - ``max32``
      - every test but ``coh_flows``; of the rest, ``multiflit`` and
        ``protected_pool`` run in ``max32f16``
@@ -1227,12 +1227,9 @@ corner cases:
        ``credit_spend``, ``route_update``, ``reset_first``, ``link_stagger``,
        ``contiguity``, ``perf_latency``, ``perf_throughput``,
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
-       ``order_reset``, ``order_random``, ``protected_pool``
+       ``order_reset``, ``order_random``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
-       target of its own, and pooling runs the fabric's figures.
-       ``protected_pool`` (about 85 CPU seconds here) runs at one VC per
-       class in MIN8, two in coherent and four in ``max32f16``, the last
-       through the same multistage fabric
+       target of its own, and pooling runs the fabric's figures
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
@@ -1319,8 +1316,9 @@ there, so each figure below is a guide rather than a budget.
      - ``make dv-test DV_BUILDS=max32f16 DV_RUN_JOBS=2``
    * - ``dv-test``, ``ms16``
      - 894 (13 runs)
-     - 578 (12 runs, 5 minutes of wall time; ``protected_pool`` took 86 in
-       the CI run, so most of the difference is the load)
+     - 578 (12 runs, 5 minutes of wall time, before ``protected_pool``
+       rejoined the subset and ``fab_fence_cycle`` joined it;
+       ``protected_pool`` took 86 in the CI run)
      - ``make dv-test DV_BUILDS=ms16 DV_RUN_JOBS=2``
    * - MIN8 Verilator build of the coverage part
      - 1,867
