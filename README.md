@@ -131,20 +131,20 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -206 ps by the layout estimate and -661 ps with estimated wires (`make synth`), worst path from an allocator buffer-credit register through its grant into an ingress queue's aged flag, across the border of the separately built ingress. Pooling -133 ps and -993 ps on an earlier landing's RTL, not synthesized again since the fabric queues per egress port. Alone (`make synth SYNTH_TOP=<module>`): the allocator +53 ps, the egress +12 ps by the layout estimate and -70 ps with estimated wires; a fabric element built as a middle element of the pooling build (`SYNTH_PARAMS=NUM_DEST=32`, 470,564 cells) -543 ps and -731 ps, from `in_meta_i` into its input buffer, as before the queues per egress port; the fabric first stage -106 ps and the slice core -64 ps on earlier RTL. Two attempts were made at the first stage and the slice core. |
-| Fabric queues per egress port | every element buffer now keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 470,564 cells with 87,792 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them. |
+| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +53 ps and -23 ps; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
+| Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
+| Aged requests in the first stage | `csw_fab_first` keeps its own busy windows and pick and has no reservation like the allocator's, so an aged ordered head pinned to a path that other inputs keep busy with five-flit messages, while its own input streams five-flit messages one cycle out of step, can wait as long as that traffic lasts (design review F-9, found by reading, no test). In the flat crossbar the allocator's reservations bound the wait (`doc/allocator.rst`) |
 | Layout | on this landing's RTL `make pnr` passes `csw_ingress_voq`, `csw_ingress_buf`, `csw_ingress_coh`, `csw_ingress_rx` and `csw_ingress_decode`; 18 more units keep their passes on earlier RTL that is unchanged. `csw_coh_net` (4 ports, one VC) and `csw_trk` (whole, 144,536 cells) route with no DRC marker and meet WC and BC timing, but their equivalence proofs were undecided (30-minute budget, no register relation found), so they fail. `csw_sf_bank` stopped in global routing with congestion. `csw_snp_mcast`, `csw_egress`, `csw_egress_gen`, the allocator and the fabric units changed in this landing and were not laid out again; `csw_fab_in` is not in the layout list. |
 | Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL at the start of this landing, not on its final RTL. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
-| Aged allocator requests | an aged head whose input and output are kept busy out of step by other pairs' five-flit messages is never eligible and waits as long as that traffic lasts (known failure `alloc8_busy`, design review L-5). A rule that makes the input wait for its busy output added about 150 ps to the grant path and was taken out. A pair that stays eligible has a proved bound of `NUM_IN * NUM_OUT` cycles. |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
-| Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof and no test in the pooling build. |
+| Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
 | Seed sweep | `make dv-seeds` on this landing's RTL passed every run it finished: `link_reset`, `order_link_cut` and `order_random` 100 seeds each and `coh_reset` 65 in the 8-port build, and `link_reset` 29 in the coherent build. It was stopped at its time limit, so `coh_random` in the 8-port build and the other four tests in the coherent build have not had 100 seeds (`dv/README.rst`, Running). |
-| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is open: the element alone misses 2.5 ns (see Timing), so its pick may yet need a register, which the pooling latency of 10 cycles has no room for. No test aims at the cycle of F-3. |
-| Formal proofs | the receive credits are proved to 12 cycles from reset, the ingress buffer slots to 7, a fabric element (two inputs, four egress ports) to 8, and the tracker timeout to 56 cycles at two entries; induction did not close on the credit pools or the slots. The tracker proof assumes the slice pipeline's side. Fencing has no proof; its checks run in the simulator (`dv/formal/README.rst`). |
-| Mutants | M30 (reset value of a first-stage route register) survives: no test can see it, and its miters' induction steps were undecided after 26 and 20 minutes, so the fabric first stage's rows are not in CI. M03's proof is unbounded only at 2 slots. Mutants M28 to M35 were not run again after the fabric's queues changed. |
+| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing) and F-9 is open (above). `fab_fence_cycle` checks every empty-bit read from the first fence cycle on (F-3) in the 16-port multistage build and pooling, but was not shown to catch a planted F-3 fault |
+| Formal proofs | the receive credits are proved to 12 cycles from reset, the ingress buffer slots to 7, a fabric element (two inputs, four egress ports) to 8, and the tracker timeout to 56 cycles at two entries; induction did not close on the credit pools or the slots. The tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within the element proof's 8 cycles, and the time it takes to empty has no proof. No element proof is unbounded. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s) (`dv/formal/README.rst`) |
+| Mutants | M03's proof is unbounded only at 2 slots. M30's equivalence proof rests on the ingress's contract that an input streams flits only after its grant, which the simulator checks (`StreamFollowsGrant`) and no proof covers. M29's line is gone from the reworked element input, so the row left the table |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
-| 32-port corner | CI runs five of its tests with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full`. |
+| 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full`, every test in every build, has not been run on this landing's RTL (`doc/flow.rst`, CI, lists what CI leaves out). |
 | CI time | the last `bash .ci/run`, in a fresh clone with an empty HOME on this 8-core machine with eight jobs while other runs took up to 10 GB beside it, took 43 minutes of wall time and 168 CPU minutes, and a whole run needs about 180 CPU minutes, against the 30 minutes and 110 CPU minutes aimed at; on two cores it would not end within the CI limit. That run failed on the Verilator lint of the pooling build, killed for lack of memory by the other runs (it passed when run again alone), and on the element testbench, which did not build in Verilator (fixed, and `make coverage` passed when run again). No run with two jobs has ended (`doc/flow.rst`, CI). |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
