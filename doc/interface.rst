@@ -1147,9 +1147,12 @@ Where requests meet
   egress buffer, with neither its rx port nor its egress moving another
   message, is granted within ``NUM_PORTS * NUM_PORTS`` cycles in the flat
   crossbar, unless an older-than-limit head of a higher class from the same
-  rx port to the same egress is granted in its place. A head whose rx port
-  and egress are kept busy in turn by other multi-flit messages can wait for
-  as long as that traffic lasts (a known issue).
+  rx port to the same egress is granted in its place. A head older than
+  the limit that has room in its egress buffer whenever that egress moves no
+  message is granted within ``NUM_PORTS * 5 * (NUM_PORTS + 1)`` cycles in
+  the flat crossbar, however its rx port and egress are kept busy by other
+  messages. The first stage of the multistage fabric gives no such bound
+  yet (a known issue).
 * Messages of several classes offered to one egress in one cycle: data and
   response before snoop before request, round robin among ports within a
   class. Class priority applies only among the heads offered in that cycle.
