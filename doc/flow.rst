@@ -294,34 +294,38 @@ Results
      - coherent
      - pooling
    * - RTL measured
-     - commit f16a4d9, with the register copies and the registered aged
-       flag
+     - the RTL merged in be3b1cf, with the allocator's reservations and the
+       grant kept off the ingress queues' age registers
      - commit c92b6b2, before the register copies and the registered aged
        flag
    * - cells (registers)
-     - 2,638,348 (425,654)
+     - 2,835,505 (473,018)
      - 5,398,232 (792,674)
    * - cell and macro area
-     - 812,283 um\ :sup:`2`
+     - not read in this run
      - 885,790 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -146 ps, from a buffer-credit register of the allocator through the
-       grant into the ingress queues, over the ingress border
+     - -85 ps, inside an ingress, from its rx registers into its
+       slice-operation queue
      - -133 ps, from the ingress's age-limit register through a queue's
        aged flag to the offer at the ingress border (``alloc_req_o``)
    * - setup slack with estimated wires
-     - -654 ps, from a buffer-credit register of the allocator into an
-       ingress's read bookkeeping
+     - -449 ps, on the same kind of path; the worst from the allocator's
+       grant ends in an ingress buffer's read registers at -439 ps
      - -993 ps, from a route-table entry register, which every ingress
        reads, into an ingress queue
    * - peak memory, wall time
-     - 3.9 GB, 35 minutes on the shared 8-core machine with four threads
+     - killed for lack of memory after its timing reports and before its
+       netlist, on the shared machine beside other runs
      - 3.4 GB, 73 minutes (48 CPU minutes) on the shared 8-core machine
        with four threads
 
 Both builds still miss 2.5 ns by the layout estimate, and ``make synth``
-fails on that. In the coherent build the age-limit path of the previous
-run (-157 ps) is gone, and the worst path now runs from the allocator's
+fails on that. The pooling column is from an earlier landing: its one run on
+the fabric's queues per egress port was killed for lack of memory. In the
+coherent run before the allocator's reservations (commit f16a4d9, -146 ps
+and -654 ps, 2,638,348 cells) the age-limit path of the run before it
+(-157 ps) was gone, and the worst path ran from the allocator's
 buffer credit through its grant into the ingress (``alloc_gnt_i``), which
 synthesis gives a guessed share of the period at the ingress border. Of the
 63,354 endpoints that fail with estimated wires, 51,658 are in ingresses,

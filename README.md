@@ -104,9 +104,9 @@ landing's RTL unless the row says otherwise.
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.4% of lines, 98.4% of branches, 5 of 5 required cover points hit | 90% each | `make coverage`, run again after the CI run, whose element testbench did not build in Verilator |
 | Proofs of the units at small sizes | units | 19 proved: 14 unbounded, 5 bounded (at 7, 8, 8, 12 and 56 cycles) | all | `make formal` (CI run) |
 | Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` (CI run) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -206 ps | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | coherent | -661 ps | 0 or better | `make synth` |
-| Cells (registers), same run | coherent | 2,874,851 (472,474) | none set | `make synth` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports) | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
+| Cells (registers), same run | coherent | 2,835,505 (473,018) | none set | `make synth` |
 | Layout estimate of setup slack, whole build | pooling | -133 ps, on an earlier landing's RTL | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | pooling | -993 ps | 0 or better | `make synth` |
 | Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
