@@ -39,6 +39,16 @@ if ! grep -qE '^ *input +clk_i *;' "$work/in/net.v"; then
   clocks=""
 fi
 
+# Both designs start from a reset held for two clock ticks. Without it the
+# checker looked for a relation between the registers from every power-up
+# state, and on the operation network and the tracker it found none in 30
+# minutes.
+reset_lines=""
+if [ -n "$clocks" ] && grep -qE "^ *input +${EQUIV_RESET:-rst_ni} *;" "$work/in/net.v"; then
+  reset_lines="reset: {${EQUIV_RESET:-rst_ni}: 0}
+reset_cycles: 2"
+fi
+
 hints=""
 if [ -n "$stages" ] && [ -d "$stages" ]; then
   cp -r "$(realpath "$stages")" "$work/in/stages"
@@ -58,6 +68,7 @@ coarse_cells: true
 clock: [$clocks]
 budget_wall_s: ${EQUIV_WALL:-1800}
 threads: ${EQUIV_THREADS:-2}
+$reset_lines
 $hints
 JOB
 
