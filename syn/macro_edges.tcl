@@ -58,6 +58,30 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -integer -decreasing -index 1 $macros]
 
+# Grouped order
+# With MACRO_EDGE_GROUPS=1 the macros are sorted by the indices in their
+# names, innermost first, and the left side takes the first half. The RAM
+# wrapper names a tile g_row[r].g_col[c], and the tiles of one column share
+# their write data and read multiplexer, so a column stays on one side
+# instead of alternating across the core.
+proc name_key {name} {
+  set key {}
+  foreach {match index} [regexp -all -inline {\[([0-9]+)\\?\]} $name] {
+    set key [linsert $key 0 [format %06d $index]]
+  }
+  return [join $key .]
+}
+set grouped [expr {[info exists ::env(MACRO_EDGE_GROUPS)] && $::env(MACRO_EDGE_GROUPS)}]
+if {$grouped} {
+  set keyed {}
+  foreach entry $macros {
+    lappend keyed [list [lindex $entry 0] [lindex $entry 1] [name_key [[lindex $entry 0] getName]]]
+  }
+  set macros [lsort -dictionary -index 2 $keyed]
+}
+set left_count [expr {([llength $macros] + 1) / 2}]
+set placed 0
+
 # A side that runs out of height starts a new column further in. Its back
 # faces the pins of the column outside it across a channel that the router
 # crosses above the macros, whose obstructions stop at M4. The channel is
@@ -86,6 +110,10 @@ foreach entry $macros {
   set left_level [expr {$left_columns * $column_height + $left_y}]
   set right_level [expr {$right_columns * $column_height + $right_y}]
   set left [expr {$left_level <= $right_level}]
+  if {$grouped} {
+    set left [expr {$placed < $left_count}]
+  }
+  incr placed
   if {$left && $left_y + $height > [$core yMax]} {
     set left_x [grid_up [expr {$left_x + $left_width + $channel}] $grid]
     set left_y $bottom

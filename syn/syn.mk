@@ -33,7 +33,7 @@ PNR_INGRESS_PARTS := csw_ingress_rx csw_ingress_decode csw_ingress_credit csw_in
 
 # The slice core has 164,268 cells even with a 16K-entry filter, so its parts
 # are laid out one by one too. The tracker keeps its 192 entries at every
-# size of the switch, so it is laid out whole at 139,504 cells.
+# size of the switch (144,536 cells), so it is laid out with fewer entries.
 PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_trk_pend csw_sf_bank csw_trk
 PNR_DIR := $(BUILD_DIR)/pnr
 
@@ -53,6 +53,10 @@ csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 # 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so
 # laid out at 4 ports with one VC per class (35,357)
 csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
+
+# 144,536 cells at the package's 192 entries, so laid out at a quarter of
+# them, with the same third kept back from requests
+csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
@@ -79,8 +83,12 @@ csw_trk_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_trk_pend_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_ingress_coh_PNR_FLOW := $(PNR_MACRO_EDGES)
 
-# The filter bank's 32 fakeram7_256x256 fill several columns on each side
-csw_sf_bank_PNR_FLOW := $(PNR_MACRO_EDGES)
+# The filter bank's 32 fakeram7_256x256 go in one column on each side of a
+# tall core, each column of the RAM tiles together. On a square core they
+# stood three and four deep, and global routing overflowed where the outer
+# columns' wires crossed the inner ones.
+csw_sf_bank_PNR_FLOW := $(PNR_MACRO_EDGES) MACRO_EDGE_GROUPS=1 CORE_ASPECT_RATIO=5
+csw_sf_bank_PNR_UTILIZATION := 22
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
