@@ -83,17 +83,21 @@ csw_trk_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_trk_pend_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_ingress_coh_PNR_FLOW := $(PNR_MACRO_EDGES)
 
-# The filter bank's 32 fakeram7_256x256 go in one column on each side of a
-# tall core, each column of the RAM tiles together. On a square core they
-# stood three and four deep, and global routing overflowed where the outer
-# columns' wires crossed the inner ones.
-csw_sf_bank_PNR_FLOW := $(PNR_MACRO_EDGES) MACRO_EDGE_GROUPS=1 CORE_ASPECT_RATIO=5
-csw_sf_bank_PNR_UTILIZATION := 22
+# The filter bank's 32 fakeram7_256x256 stand in four parts side by side,
+# one column of RAM tiles to a part, four macros on each side of the part's
+# logic. On a square core with two edge columns they stood three and four
+# deep, and global routing overflowed where the outer columns' wires crossed
+# the inner ones. On a tall core with one column a side the clock tree took
+# 840 ps to reach the far macros.
+csw_sf_bank_PNR_FLOW := $(PNR_MACRO_EDGES) MACRO_EDGE_PARTS=4 CORE_ASPECT_RATIO=0.64
+csw_sf_bank_PNR_UTILIZATION := 45
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
 
-# Every block runs, and the summary fails on any block that misses a check
+# Every block runs, and the summary fails on any block that misses a check.
+# PNR_RESUME=1 keeps a block's folder and netlist and lets the flow go on from
+# the last stage that it finished, after a run was stopped from outside.
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	@cat $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/summary.txt) > $(PNR_DIR)/summary.rpt
 	@cat $(PNR_DIR)/summary.rpt
@@ -110,11 +114,11 @@ $(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_THREADS = $(PNR_THREADS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	$(call require,syn/config.mk)
 	$(call require,syn/csw.sdc)
-	@rm -rf $(PNR_DIR)/$*
+	$(if $(PNR_RESUME),,@rm -rf $(PNR_DIR)/$*)
 	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base
-	$(call team_synth,$(SYNTH_F),$*,syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1
-	@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
-	@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
+	$(if $(PNR_RESUME),@test -s $(PNR_DIR)/$*/synth/netlist.v,$(call team_synth,$(SYNTH_F),$*,syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1)
+	$(if $(PNR_RESUME),,@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v)
+	$(if $(PNR_RESUME),,@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc)
 	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
 	status=0; \
 	$(call team_flow,$(PNR_DIR)/$*,$*,$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
