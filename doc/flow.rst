@@ -412,7 +412,8 @@ these steps, in ``build/pnr/<module>/``:
    wire and the markers of the router's DRC report, and reads the worst
    setup and hold slack at each corner from the extracted parasitics;
 #. the equivalence checker, which proves the routed netlist (without fill,
-   tap and decap cells) equal to the module's RTL.
+   tap and decap cells) equal to the module's RTL for every run that starts
+   with the reset held for two clock ticks.
 
 A unit passes when every net is routed, there is no DRC marker, no slack is
 negative at either corner and the proof holds. ``syn/pnr_summary.py`` reads
@@ -464,8 +465,8 @@ RTL of the commit given with each count.
        ``csw_trk_pend``, ``csw_sf_bank`` and ``csw_trk``
    * - ``csw_trk``
      - 144,536 (ea2f1c5)
-     - whole, since its 192 entries are a constant of the package and no
-       parameter of the module makes it smaller
+     - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's 192 entries
+       with the same third kept back from requests (34,917 cells, 43c9278)
    * - ``csw_fab_elem``
      - 181,738 in the pooling build with one VC per class (c92b6b2)
      - its part ``csw_fab_in`` (18,391 cells, pooling size, c92b6b2)
@@ -490,9 +491,17 @@ Four settings differ from the flow's defaults:
   reaches the top of the core, the next column on that side starts further
   in, about 7 um from the pins of the outer one. No row fits in that
   channel, and the router crosses it and the inner column above M4, where
-  the macros have no obstruction. The filter bank's 32
-  ``fakeram7_256x256`` macros take three columns of five on each side, and
-  one macro each in a fourth.
+  the macros have no obstruction.
+
+  The filter bank's 32 ``fakeram7_256x256`` macros are placed differently
+  (``MACRO_EDGE_PARTS=4``). Each of its two sub-banks is a RAM of four rows
+  by four columns of tiles, and the eight tiles of one column share their
+  write data and their read multiplexer. The script sorts the macros by
+  column, splits the core into four parts side by side, and gives each part
+  one column, with four macros on each side of a 73 um strip that holds
+  that column's logic. The core is about 567 um wide and 362 um tall (45
+  percent, aspect ratio 0.64). Every macro then faces its own logic, and
+  no macro's wires have to pass over another macro.
 * The ports are timed against a virtual clock ``clk_port`` whose source
   latency (80 ps) stands for the clock tree behind the registers that drive
   and read them, and ``clk`` carries the same latency as its ideal estimate

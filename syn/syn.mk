@@ -24,7 +24,13 @@ endif
 
 PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_compute \
   csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar $(PNR_SLICE_PARTS) \
-  $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net
+  $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net $(PNR_FABRIC_PARTS)
+
+# The fabric element (444,097 cells as a middle element of the pooling
+# build) and the first stage (160,160) are laid out as their parts: the
+# input buffer, the queue caps, the registered crossbar and the allocator's
+# matching core
+PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_xbar_reg csw_alloc_match
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
@@ -57,6 +63,10 @@ csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
 # 144,536 cells at the package's 192 entries, so laid out at a quarter of
 # them, with the same third kept back from requests
 csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
+
+# Fabric parts at the sizes of a middle element of the pooling build
+csw_fab_in_PNR_PARAMS := NUM_OUT=32
+csw_fab_cap_PNR_PARAMS := NUM_OUT=32
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
