@@ -481,8 +481,14 @@ RTL of the commit given with each count.
      - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's 192 entries
        with the same third kept back from requests (34,917 cells, 43c9278)
    * - ``csw_fab_elem``
-     - 181,738 in the pooling build with one VC per class (c92b6b2)
-     - its part ``csw_fab_in`` (18,391 cells, pooling size, c92b6b2)
+     - 444,097 as a middle element of the pooling build (a376d9b, ``make
+       synth``)
+     - its parts: ``csw_fab_in`` with ``NUM_OUT=8`` (50,354 cells at
+       ``NUM_OUT=32``, be3b1cf), ``csw_fab_cap`` with ``NUM_OUT=32``,
+       ``csw_xbar_reg``, ``csw_alloc_match`` and ``csw_alloc``
+   * - ``csw_fab_first``
+     - 160,160 as the pooling build's first stage (a376d9b, ``make synth``)
+     - its parts: ``csw_fab_cap``, ``csw_xbar_reg`` and ``csw_alloc_match``
 
 Floorplan and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -64,8 +64,10 @@ csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
 # them, with the same third kept back from requests
 csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
 
-# Fabric parts at the sizes of a middle element of the pooling build
-csw_fab_in_PNR_PARAMS := NUM_OUT=32
+# The queue caps at the size of a pooling middle element (32 egress ports).
+# The input buffer has 50,354 cells at that size, so it is laid out at the
+# size of an output element (8 egress ports).
+csw_fab_in_PNR_PARAMS := NUM_OUT=8
 csw_fab_cap_PNR_PARAMS := NUM_OUT=32
 
 # Core utilization in percent where a block has more port bits than the
