@@ -968,32 +968,35 @@ and asserts that every control output (``link_ready_o``,
 register and RAM word starts unknown, because the run has no random start
 state.
 
-.. list-table:: Gate level, RTL of main at commit f916f65 (``rtl/`` last changed in ea2f1c5)
+.. list-table:: Gate level, RTL of main at commit be3b1cf
    :header-rows: 1
 
    * - Run
      - Result
    * - ``make gate-synth`` (8 ports with the 16K-entry filter)
-     - 1,459,870 cells (272,202 registers), -6 ps by the layout estimate
-       and -174 ps with estimated wires, 2.4 GB peak, 21 minutes with two
-       threads (``SYNTH_THREADS=2``)
+     - 1,467,206 cells (275,621 registers), +27 ps by the layout estimate
+       and -325 ps with estimated wires, 2.8 GB peak, 5 minutes with three
+       threads (``SYNTH_THREADS=3``)
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed in 7 minutes: 3,460 cycles, 2,198 messages delivered as the
-       model predicts, 936 messages made by the switch itself (filtered
+     - passed in 3 minutes: 3,474 cycles, 2,167 messages delivered as the
+       model predicts, 891 messages made by the switch itself (filtered
        snoops and the answers for excluded agents) matched to the model,
-       none lost, 703 sharer invariant checks, and no control output
+       none lost, 680 sharer invariant checks, and no control output
        unknown out of reset
+   * - the same two runs on the RTL of commit 43c9278, before the
+       allocator and fabric changes
+     - passed with the same test figures: 1,475,750 cells (275,477
+       registers), +7 ps by the layout estimate and -283 ps with estimated
+       wires
    * - earlier run: 8 ports without a filter, RTL of commit 26b0ca9,
        ``smoke`` on seed 11
      - passed: 399,696 cells, 385 cycles, 40 messages delivered as the model
        predicts, none lost, and no control output unknown out of reset
 
-The netlist misses 2.5 ns by 6 ps by the layout estimate, which does not
-fail ``make gate-synth`` because the netlist is only simulated. In this run
-the filter evicted no line, so no back-invalidate snoop passed through the
-gates. The testbench's two ``bind`` probes (the fabric monitor and the
-filter error probe) find no target in a netlist and are left out with a
-warning, so a test that needs them cannot run at gate level.
+In these runs the filter evicted no line, so no back-invalidate snoop
+passed through the gates. The testbench's two ``bind`` probes (the fabric
+monitor and the filter error probe) find no target in a netlist and are
+left out with a warning, so a test that needs them cannot run at gate level.
 
 Mutants
 -------
