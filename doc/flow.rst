@@ -429,7 +429,8 @@ these steps, in ``build/pnr/<module>/``:
    wire and the markers of the router's DRC report, and reads the worst
    setup and hold slack at each corner from the extracted parasitics;
 #. the equivalence checker, which proves the routed netlist (without fill,
-   tap and decap cells) equal to the module's RTL.
+   tap and decap cells) equal to the module's RTL for every run that starts
+   with the reset held for two clock ticks.
 
 A unit passes when every net is routed, there is no DRC marker, no slack is
 negative at either corner and the proof holds. ``syn/pnr_summary.py`` reads
@@ -481,11 +482,17 @@ RTL of the commit given with each count.
        ``csw_trk_pend``, ``csw_sf_bank`` and ``csw_trk``
    * - ``csw_trk``
      - 144,536 (ea2f1c5)
-     - whole, since its 192 entries are a constant of the package and no
-       parameter of the module makes it smaller
+     - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's 192 entries
+       with the same third kept back from requests (34,917 cells, 43c9278)
    * - ``csw_fab_elem``
-     - 181,738 in the pooling build with one VC per class (c92b6b2)
-     - its part ``csw_fab_in`` (18,391 cells, pooling size, c92b6b2)
+     - 444,097 as a middle element of the pooling build (a376d9b, ``make
+       synth``)
+     - its parts: ``csw_fab_in`` with ``NUM_OUT=8`` (50,354 cells at
+       ``NUM_OUT=32``, be3b1cf), ``csw_fab_cap`` with ``NUM_OUT=32``,
+       ``csw_xbar_reg``, ``csw_alloc_match`` and ``csw_alloc``
+   * - ``csw_fab_first``
+     - 160,160 as the pooling build's first stage (a376d9b, ``make synth``)
+     - its parts: ``csw_fab_cap``, ``csw_xbar_reg`` and ``csw_alloc_match``
 
 Floorplan and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -507,9 +514,17 @@ Four settings differ from the flow's defaults:
   reaches the top of the core, the next column on that side starts further
   in, about 7 um from the pins of the outer one. No row fits in that
   channel, and the router crosses it and the inner column above M4, where
-  the macros have no obstruction. The filter bank's 32
-  ``fakeram7_256x256`` macros take three columns of five on each side, and
-  one macro each in a fourth.
+  the macros have no obstruction.
+
+  The filter bank's 32 ``fakeram7_256x256`` macros are placed differently
+  (``MACRO_EDGE_PARTS=4``). Each of its two sub-banks is a RAM of four rows
+  by four columns of tiles, and the eight tiles of one column share their
+  write data and their read multiplexer. The script sorts the macros by
+  column, splits the core into four parts side by side, and gives each part
+  one column, with four macros on each side of a 73 um strip that holds
+  that column's logic. The core is about 567 um wide and 362 um tall (45
+  percent, aspect ratio 0.64). Every macro then faces its own logic, and
+  no macro's wires have to pass over another macro.
 * The ports are timed against a virtual clock ``clk_port`` whose source
   latency (80 ps) stands for the clock tree behind the registers that drive
   and read them, and ``clk`` carries the same latency as its ideal estimate
@@ -957,32 +972,35 @@ and asserts that every control output (``link_ready_o``,
 register and RAM word starts unknown, because the run has no random start
 state.
 
-.. list-table:: Gate level, RTL of main at commit f916f65 (``rtl/`` last changed in ea2f1c5)
+.. list-table:: Gate level, RTL of main at commit be3b1cf
    :header-rows: 1
 
    * - Run
      - Result
    * - ``make gate-synth`` (8 ports with the 16K-entry filter)
-     - 1,459,870 cells (272,202 registers), -6 ps by the layout estimate
-       and -174 ps with estimated wires, 2.4 GB peak, 21 minutes with two
-       threads (``SYNTH_THREADS=2``)
+     - 1,467,206 cells (275,621 registers), +27 ps by the layout estimate
+       and -325 ps with estimated wires, 2.8 GB peak, 5 minutes with three
+       threads (``SYNTH_THREADS=3``)
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed in 7 minutes: 3,460 cycles, 2,198 messages delivered as the
-       model predicts, 936 messages made by the switch itself (filtered
+     - passed in 3 minutes: 3,474 cycles, 2,167 messages delivered as the
+       model predicts, 891 messages made by the switch itself (filtered
        snoops and the answers for excluded agents) matched to the model,
-       none lost, 703 sharer invariant checks, and no control output
+       none lost, 680 sharer invariant checks, and no control output
        unknown out of reset
+   * - the same two runs on the RTL of commit 43c9278, before the
+       allocator and fabric changes
+     - passed with the same test figures: 1,475,750 cells (275,477
+       registers), +7 ps by the layout estimate and -283 ps with estimated
+       wires
    * - earlier run: 8 ports without a filter, RTL of commit 26b0ca9,
        ``smoke`` on seed 11
      - passed: 399,696 cells, 385 cycles, 40 messages delivered as the model
        predicts, none lost, and no control output unknown out of reset
 
-The netlist misses 2.5 ns by 6 ps by the layout estimate, which does not
-fail ``make gate-synth`` because the netlist is only simulated. In this run
-the filter evicted no line, so no back-invalidate snoop passed through the
-gates. The testbench's two ``bind`` probes (the fabric monitor and the
-filter error probe) find no target in a netlist and are left out with a
-warning, so a test that needs them cannot run at gate level.
+In these runs the filter evicted no line, so no back-invalidate snoop
+passed through the gates. The testbench's two ``bind`` probes (the fabric
+monitor and the filter error probe) find no target in a netlist and are
+left out with a warning, so a test that needs them cannot run at gate level.
 
 Mutants
 -------

@@ -24,7 +24,13 @@ endif
 
 PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_compute \
   csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar $(PNR_SLICE_PARTS) \
-  $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net
+  $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net $(PNR_FABRIC_PARTS)
+
+# The fabric element (444,097 cells as a middle element of the pooling
+# build) and the first stage (160,160) are laid out as their parts: the
+# input buffer, the queue caps, the registered crossbar and the allocator's
+# matching core
+PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_xbar_reg csw_alloc_match
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
@@ -33,7 +39,7 @@ PNR_INGRESS_PARTS := csw_ingress_rx csw_ingress_decode csw_ingress_credit csw_in
 
 # The slice core has 164,268 cells even with a 16K-entry filter, so its parts
 # are laid out one by one too. The tracker keeps its 192 entries at every
-# size of the switch, so it is laid out whole at 139,504 cells.
+# size of the switch (144,536 cells), so it is laid out with fewer entries.
 PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_trk_pend csw_sf_bank csw_trk
 PNR_DIR := $(BUILD_DIR)/pnr
 
@@ -53,6 +59,16 @@ csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 # 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so
 # laid out at 4 ports with one VC per class (35,357)
 csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
+
+# 144,536 cells at the package's 192 entries, so laid out at a quarter of
+# them, with the same third kept back from requests
+csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
+
+# The queue caps at the size of a pooling middle element (32 egress ports).
+# The input buffer has 50,354 cells at that size, so it is laid out at the
+# size of an output element (8 egress ports).
+csw_fab_in_PNR_PARAMS := NUM_OUT=8
+csw_fab_cap_PNR_PARAMS := NUM_OUT=32
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
@@ -79,13 +95,21 @@ csw_trk_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_trk_pend_PNR_FLOW := $(PNR_MACRO_EDGES)
 csw_ingress_coh_PNR_FLOW := $(PNR_MACRO_EDGES)
 
-# The filter bank's 32 fakeram7_256x256 fill several columns on each side
-csw_sf_bank_PNR_FLOW := $(PNR_MACRO_EDGES)
+# The filter bank's 32 fakeram7_256x256 stand in four parts side by side,
+# one column of RAM tiles to a part, four macros on each side of the part's
+# logic. On a square core with two edge columns they stood three and four
+# deep, and global routing overflowed where the outer columns' wires crossed
+# the inner ones. On a tall core with one column a side the clock tree took
+# 840 ps to reach the far macros.
+csw_sf_bank_PNR_FLOW := $(PNR_MACRO_EDGES) MACRO_EDGE_PARTS=4 CORE_ASPECT_RATIO=0.64
+csw_sf_bank_PNR_UTILIZATION := 45
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 .NOTPARALLEL: pnr
 
-# Every block runs, and the summary fails on any block that misses a check
+# Every block runs, and the summary fails on any block that misses a check.
+# PNR_RESUME=1 keeps a block's folder and netlist and lets the flow go on from
+# the last stage that it finished, after a run was stopped from outside.
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	@cat $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/summary.txt) > $(PNR_DIR)/summary.rpt
 	@cat $(PNR_DIR)/summary.rpt
@@ -102,11 +126,11 @@ $(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_THREADS = $(PNR_THREADS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	$(call require,syn/config.mk)
 	$(call require,syn/csw.sdc)
-	@rm -rf $(PNR_DIR)/$*
+	$(if $(PNR_RESUME),,@rm -rf $(PNR_DIR)/$*)
 	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base
-	$(call team_synth,$(SYNTH_F),$*,syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1
-	@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
-	@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
+	$(if $(PNR_RESUME),@test -s $(PNR_DIR)/$*/synth/netlist.v,$(call team_synth,$(SYNTH_F),$*,syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1)
+	$(if $(PNR_RESUME),,@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v)
+	$(if $(PNR_RESUME),,@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc)
 	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
 	status=0; \
 	$(call team_flow,$(PNR_DIR)/$*,$*,$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
