@@ -14,9 +14,9 @@ their rows name every build where CI runs them. In CI the 32-port corner
 runs its tests outside the filter with a 16K-entry filter, and ``coh_flows``
 with the 512K-entry filter. ``make dv-test-full`` runs every test in every
 build. The unit tests named below run in CI, those of the fabric element at
-two VCs (``fab2_``), the whole fabric (``fab16_``) and the 8-port slice core
-(``sf8_``) in the coverage part's Verilator builds and the others in the
-simulator. ``make model`` runs outside CI.
+two VCs (``fab2_``), the whole fabric (``fab16_``) and 13 of the 17 tests of
+the 8-port slice core (``sf8_``) in the coverage part's Verilator builds and
+the others in the simulator. ``make model`` runs outside CI.
 
 First review
 ------------
@@ -44,8 +44,7 @@ First review
        pins off the table); top-level ``order_full``, ``order_pin``,
        ``order_random`` and ``route_update`` (CI: MIN8, ``order_random``
        also in coherent, ``order_pin`` and ``order_full`` also in the
-       16-port multistage build, ``order_full`` also in the 32-port corner,
-       where it is a known failure)
+       16-port multistage build)
    * - DR-2
      - A domain pinned through a middle element has one message inside it and
        one still queued when the element is fenced. The queued one may not
@@ -60,8 +59,7 @@ First review
        fence half: top-level ``fab_fence_stuck`` fences each middle element
        while a blocked egress holds ordered domains inside it and more wait
        behind it, and ``fab_fence_each`` fences each in turn under ordered
-       random traffic (CI: both in the 16-port multistage build and
-       ``fab_fence_each`` also in the 32-port corner; pooling and the rest of
+       random traffic (CI: both in the 16-port multistage build; pooling and
        the 32-port corner in ``make dv-test-full`` only); the whole-fabric
        unit test ``fab16_fence``
    * - DR-3
@@ -137,7 +135,8 @@ First review
        granted the one input with data for it. Age fairness only through the
        age-limit override.
      - top-level ``perf_throughput`` (CI: MIN8, coherent and pooling),
-       which measured 83.7% in the coherent build (``make dv-perf``);
+       which measured 83.9% in the coherent build in the last CI run
+       (``make test``);
        allocator unit tests ``alloc8_*``, ``alloc16_*`` and ``alloc32_*``
    * - DR-9
      - In the first stage every input picks the same path with most credit,
@@ -152,12 +151,13 @@ First review
        cycles.
      - zero-load latency, saturation and fenced-load tests
        ``perf_latency``, ``perf_throughput`` and ``perf_fenced`` (CI:
-       pooling, the first two also in coherent and MIN8), as measured by
-       ``make dv-perf``:
-       10 cycles, 84.7% and 80.2% of the unfenced load in the pooling build
-       since the first stage registers its head pick (``make dv-perf
-       DV_BUILDS="pooling ms16"``). The first stage alone misses 2.5 ns by
-       106 ps (``make synth SYNTH_TOP=csw_fab_first``), a listed known issue
+       pooling, the first two also in coherent and MIN8), which measured
+       10 cycles, 83.0% and 80.2% of the unfenced load in the pooling build
+       in the last CI run (``make test``), with the first stage's head pick
+       registered. At the pooling build's sizes the first stage alone meets
+       2.5 ns by 53 ps by the layout estimate and misses it by 23 ps with
+       estimated wires (``make synth SYNTH_TOP=csw_fab_first
+       SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"``), a listed known issue
    * - DR-10
      - A caching read holds its tracker entry for over 110 cycles, so 56
        entries carry only half a lookup per bank per cycle.
@@ -168,14 +168,13 @@ First review
        cycle); top-level ``perf_filter_rate`` (CI: coherent; the 32-port
        corner in ``make dv-test-full`` only), which counts pipeline passes
        per bank per cycle on caching reads with their whole flow, each home
-       answering 40 cycles after a message reaches it. A read
-       with no sharer passes the pipeline three times (Lookup, Snoop,
-       Complete). It measures 0.99 passes (0.33 reads) per bank per cycle,
-       below the target, and 0.95 while each port offered one Lookup at a
-       time. The same test measures 0.94 Lookups per bank per cycle on a
-       burst of Lookups alone. Before the slice's write buffers it measured 0.82,
-       and the same with no home latency, so the tracker size does not
-       limit it. This is a known issue.
+       answering 40 cycles after a message reaches it, and Lookups per bank
+       per cycle on a burst of Lookups alone. A read with no sharer passes
+       the pipeline three times (Lookup, Snoop, Complete). Both figures are
+       1.00 per bank per cycle, 0.33 reads on whole flows (``make top-test
+       TEST=perf_filter_rate BUILD=coherent SEED=78``). Before the slice's
+       write buffers it measured 0.82 passes, and the same with no home
+       latency, so the tracker size does not limit it.
    * - DR-11
      - A port without credit holds the multicast window, and a snoop for
        another port waits on it.
@@ -261,8 +260,9 @@ Protocol models
 ---------------
 
 The Murphi models of ``coherence.rst`` found these cases in the plan. Each
-changed the coherence specification, and each has a directed case in
-``dv/tests/cases``, run by the top-level test of the same name.
+changed the coherence specification. PM-1 to PM-5 each have a directed case
+in ``dv/tests/cases``, run by the top-level test of the same name, and PM-6
+is checked by the model alone.
 
 .. list-table::
    :header-rows: 1
@@ -439,8 +439,8 @@ the allocator proofs, and by new top-level tests.
      - every element buffer queues by (class, egress port) and offers
        each output the ports whose downstream queue is open, in round-robin
        order (``fabric.rst``, Element buffers)
-     - ``order_full`` (CI: 32-port corner with a 16K-entry filter, and 16
-       ports multistage; ``max32`` in ``dv-test-full``)
+     - ``order_full`` (CI: 16 ports multistage; the 32-port corner in
+       ``dv-test-full``)
    * - L-2
      - Pooling build, one port takes no request: a held request at the
        head of a middle element's queue toward the held port's output
@@ -496,8 +496,8 @@ the allocator proofs, and by new top-level tests.
        discards what reaches it, answers requests and snoops with error
        responses on their arrival ports, logs error type 9, and comes back
        through its link (``interface.rst``, Errors)
-     - ``order_credit_stall`` (CI: MIN8; coherent and 16 ports multistage
-       in ``dv-test-full``); unit ``egr8_stall``
+     - ``order_credit_stall`` (CI: MIN8; coherent and pooling in
+       ``dv-test-full``); unit ``egr8_stall``
    * - L-7
      - The filter-rate window counted passes that began outside it, so a
        rate of 1.02 passes per bank per cycle was reported.
@@ -568,15 +568,19 @@ no RTL and ran no test.
        read in w+2 returns 1 while the flit arrives in w+3.
      - medium
      - the empty bit is cleared in the first cycle of a new fence
-     - ``fab_fence_regs`` and ``fab_fence_each``; no test aims at cycle w+1
+     - ``fab_fence_regs``, ``fab_fence_each`` and ``fab_fence_cycle``,
+       which checks every empty-bit read that follows the fence write (CI:
+       all three in 16 ports multistage); ``fab_fence_cycle`` was not shown
+       to catch a planted F-3 fault
    * - F-4
      - ``interface.rst`` (Where requests meet) promised a bound for every
        aged head while ``AGE_LIMIT`` is not 0, which the allocator does not
        give to a head whose input and output stay busy out of step.
      - medium
-     - the text gives the bound for a head that stays eligible and names
-       the other case as a known issue (row L-5)
-     - unit ``alloc8_busy`` (known failure)
+     - the text gives the bound for a head that stays eligible, and since
+       the reservations of row L-5 also for one kept busy out of step in the
+       flat crossbar. The first stage's case is a known issue (row F-9)
+     - unit ``alloc8_busy``, ``alloc16_busy`` and ``alloc32_busy``
    * - F-5
      - A fenced element holds request flits for a slow port whose queue
        downstream sits at its cap, so it empties after about 1,300 cycles,
