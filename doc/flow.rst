@@ -28,10 +28,19 @@ Targets
      - ``unit-test``, ``dv-test``, ``dv-coh`` and ``coverage`` side by side,
        with the CI subsets and one closing count
      - ``build/test/``
+   * - ``make unit-test``, ``make dv-test``, ``make dv-coh``
+     - one part of ``make test`` alone: the unit tests, the top-level list
+       without the coherence tests, and the coherence and filter-rate tests
+       (Tests, below)
+     - ``build/unit/``, ``build/dv/team/``, ``build/dv/team-coh/``
    * - ``make dv-test-full``
      - every test of the top-level list in every build, which a release
        must pass
      - ``build/dv/team-full/``
+   * - ``make dv-perf``
+     - the ``perf_`` tests of the list in every build but the 32-port
+       corner, one figure a line
+     - ``build/dv/team/perf/``
    * - ``make top-test``
      - one top-level test in the simulator, for example ``make top-test
        TEST=random SEED=16 BUILD=min8``
@@ -40,8 +49,16 @@ Targets
      - line, branch and cover-point coverage from the Verilator build of
        MIN8 and three unit testbenches (``dv/README.rst``, Coverage)
      - ``build/cov/``
-   * - ``make formal``
-     - SymbiYosys proofs of units at small sizes (``dv/formal/README.rst``)
+   * - ``make dv-build``, ``make dv-verilator-smoke``
+     - Verilator builds of the top-level testbench, and ``smoke`` in the
+       Verilator build of MIN8
+     - ``build/dv/<build>/``
+   * - ``make unit-test-verilator``
+     - the unit tests in Verilator builds
+     - ``build/unit/``
+   * - ``make formal``, ``make formal-full``
+     - SymbiYosys proofs of units at small sizes (``dv/formal/README.rst``);
+       ``formal-full`` adds the proofs that take too long for CI
      - ``build/formal/``
    * - ``make compile``
      - the simulator compiles the RTL of each lint build
@@ -67,15 +84,25 @@ Targets
    * - ``make check-tools``
      - fails when a tool that the targets call is not on ``PATH``
      -
+   * - ``make clean``
+     - removes ``build/``
+     -
 
-The test, model and top-level targets come from make fragments
-(``dv/dv.mk``, ``dv/unit/unit.mk`` and ``model/model.mk``). When a fragment is
-missing, its targets fail and name the file.
+Each build of lint, elab and compile also has a target of its own (for
+example ``make lint-slang-min8``, ``make elab-pooling`` or ``make
+compile-coherent``), and each unit of the layout has ``make pnr-<module>``.
+
+The test, coverage, proof, model and layout targets come from make
+fragments (``dv/dv.mk``, ``dv/cov.mk``, ``dv/unit/unit.mk``,
+``dv/formal/formal.mk``, ``model/model.mk`` and ``syn/syn.mk``). When
+``dv/dv.mk``, ``dv/unit/unit.mk`` or ``model/model.mk`` is missing,
+``dv-build``, ``dv-test``, ``dv-perf``, ``unit-test`` and ``model`` fail and
+name the file.
 
 Builds
 ------
 
-Lint runs on four builds and elab on the first two.
+Lint and elab run on four builds.
 
 .. list-table::
    :header-rows: 1
@@ -118,9 +145,12 @@ Lint runs on four builds and elab on the first two.
 
 Verilator's ``-Wall`` pass over MAX32 took 14 minutes here
 (``make lint-verilator-max32``, flat fabric), more than the whole CI budget,
-so ``make lint`` lints MAX32 with slang alone. The shipped builds and MIN8
-get both linters. ``make lint LINT_POOLING=0`` leaves the pooling build out
-of a quick local lint and says so.
+so ``make lint`` lints MAX32 with slang alone. MIN8 took about 4 CPU
+minutes, and the coverage part builds MIN8 in Verilator anyway, so it gets
+slang alone too. The shipped builds get both linters, and ``make
+lint-verilator-min8`` and ``make lint-verilator-max32`` still run the
+corners' Verilator pass. ``make lint LINT_POOLING=0`` leaves the pooling
+build out of a quick local lint and says so.
 
 Lint waivers are kept in ``lint/waivers.vlt``, one rule to a line and each
 with its reason. Slang runs with its default warnings, and any warning fails.
@@ -1011,7 +1041,7 @@ shuffles the candidate lines of the RTL files it is given with ``shuf`` and a
 random source made from a fixed seed, takes half of the rows from control
 logic, and picks each fault from a fixed list of operators. For example::
 
-   python3 dv/mutants/draw.py --top-test 'make dv-team-sim TEST=random SEED=16' \
+   python3 dv/mutants/draw.py --top-test 'make top-test TEST=random SEED=16 BUILD=min8' \
        rtl/core/csw_ingress*.sv rtl/core/csw_egress*.sv
 
 A row whose unit has its own testbench folder under ``dv/unit/`` is caught by
@@ -1078,7 +1108,7 @@ cuts the work in five ways:
 
 * Nothing runs twice. The 8-port list runs only in the Verilator build of
   the coverage part, and the unit tests that the coverage part runs
-  (``fab2_``, ``fab16_`` and 13 of the 15 ``sf8_`` tests) leave the
+  (``fab2_``, ``fab16_`` and 13 of the 17 ``sf8_`` tests) leave the
   simulator's ``unit-test`` there.
 * Outside MIN8 the simulator runs a subset in each build, set by the
   ``DV_CI_TESTS_<build>`` lists in ``dv/dv.mk``. A test leaves a build's
@@ -1141,7 +1171,7 @@ corner cases:
      - fenced-load target
    * - ``perf_filter_rate``
      - coherent
-     - filter rate target (a known failure)
+     - filter rate target
    * - ``coh_capacity``, ``coh_bi_reqfull``, ``coh_zero_credit``
      - coherent, MIN8
      - capacity eviction of the requester's own line, back-invalidation with
@@ -1168,7 +1198,7 @@ corner cases:
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
-       ``coh_zero_credit``, ``perf_filter_rate``
+       ``coh_zero_credit``, ``perf_filter_rate``, ``perf_filter_rate_onesub``
    * - pooling
      - ``dv-test``
      - ``random_heavy``, ``perf_latency``, ``perf_throughput``,
@@ -1182,9 +1212,10 @@ corner cases:
    * - ``ms16``
      - ``dv-test``
      - ``multiflit``, ``credit_relink``, ``reset_mid``, ``link_reset``,
-       ``order_pin``, ``order_full``, ``fab_fence_regs``,
-       ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
-       ``fab_blocked_home``, ``fab_blocked_deep``
+       ``order_pin``, ``order_full``, ``protected_pool``,
+       ``fab_fence_regs``, ``fab_fence_each``, ``fab_fence_stuck``,
+       ``fab_all_pairs``, ``fab_blocked_home``, ``fab_blocked_deep``,
+       ``fab_fence_cycle``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
@@ -1198,13 +1229,14 @@ corner cases:
    * - coherent
      - ``reset_start``, ``smoke``, ``sweep``, ``multiflit``,
        ``back_to_back``, ``random``, ``credit_spend``, ``credit_relink``,
-       ``route_update``, ``link_reset`` (three seeds), the eight
+       ``route_update``, ``link_reset`` (three seeds), the seven
        ``err_`` tests, ``devices``, ``reset_first``, ``link_stagger``,
        ``link_cut_queued``, ``contiguity``, ``perf_throughput_single``,
        ``order_pin``, ``order_full``, ``order_timeout``, ``order_link_cut``,
-       ``order_reset``, ``order_held_read``, ``coh_broadcast``,
-       ``coh_timeout``, ``coh_reset``, ``coh_regs``, ``coh_ecc``, the ten
-       ``coh_`` cases of the protocol models, ``perf_coh_latency``,
+       ``order_reset``, ``order_held_read``, ``order_credit_stall``,
+       ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
+       ``coh_ecc``, ``coh_init_buffered``, the nine ``coh_`` cases of the
+       protocol models, ``perf_coh_latency``,
        ``perf_filter_rate_nosharer``
      - per-port error, register, reset, credit and ordering logic, the
        per-slice timeout and ECC logic, and the protocol-model cases, which
@@ -1222,7 +1254,8 @@ corner cases:
        ``reset_first``, ``link_reset``, ``link_stagger``, ``contiguity``,
        the six ``order_`` tests, ``protected_pool``, ``fab_fence_regs``,
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
-       ``fab_blocked_home``, ``fab_fence_cycle``, ``order_credit_stall``
+       ``fab_blocked_home``, ``fab_blocked_deep``, ``fab_fence_cycle``,
+       ``order_credit_stall``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
@@ -1233,7 +1266,7 @@ corner cases:
      - every test but ``coh_flows``; of the rest, ``multiflit`` and
        ``protected_pool`` run in ``max32f16``
      - the 512K-entry filter's sweep; the coherence tests run in coherent
-       and MIN8, and ``perf_filter_rate`` here is a known failure.
+       and MIN8, and ``perf_filter_rate`` in coherent.
        ``reset_mid``, ``order_full`` and ``fab_fence_each`` (about 220,
        210 and 260 CPU seconds in ``max32f16`` in the CI run below) take no
        step of their own that depends on the VC count, and run in ``ms16``
@@ -1255,10 +1288,8 @@ corner cases:
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
-coherence cases in MIN8, which runs the whole list. The subsets already name
-``fab_blocked_deep`` (``ms16``) and ``perf_filter_rate_onesub`` (coherent), which
-join CI when the test list has them, and every ``perf_filter_`` test runs
-in ``dv-coh``.
+coherence cases in MIN8, which runs the whole list. The ``perf_filter_``
+tests run in ``dv-coh``, not in ``dv-test``.
 
 Measured run
 ~~~~~~~~~~~~
