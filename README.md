@@ -95,15 +95,15 @@ landing's RTL unless the row says otherwise.
 | Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
 | Same | 16 ports, multistage | 0.77 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
-| Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` |
+| Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` with `BUILD=pooling` and `BUILD=ms16` |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
 | Same two figures | 32 ports, 512K filter | 1.00 and 1.00 | 1 | `make top-test TEST=perf_filter_rate BUILD=max32 SEED=78` |
-| Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` |
+| Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` with `BUILD=coherent` and `BUILD=max32` |
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.93 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.4% of lines, 98.4% of branches, 5 of 5 required cover points hit | 90% each | `make coverage`, run again after the CI run, whose element testbench did not build in Verilator |
-| Proofs of the units at small sizes | units | 19 proved: 14 unbounded, 5 bounded (at 7, 8, 8, 12 and 56 cycles) | all | `make formal` (CI run) |
-| Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` (CI run) |
+| Proofs of the units at small sizes | units | 19 proved: 14 unbounded, 5 bounded (at 7, 8, 8, 12 and 56 cycles). `make formal` now holds 21, and `csw_fab_first.fence16` and `csw_alloc.reserve2`, both unbounded, joined after the CI run | all | `make formal` (CI run) |
+| Mutant rows of the units in CI | units | 36 rows in the table: 30 killed, M03, M14, M21 and M30 proved equivalent, M07 and M11 waived. The CI run had 35, before M29's row left and the first stage's M30 and M35 joined | all killed, proved or waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports) | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
 | Cells (registers), same run | coherent | 2,835,505 (473,018) | none set | `make synth` |
@@ -148,5 +148,5 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Full list | `make dv-test-full`, every test in every build, has not been run on this landing's RTL (`doc/flow.rst`, CI, lists what CI leaves out). |
 | CI time | the last `bash .ci/run`, in a fresh clone with an empty HOME on this 8-core machine with eight jobs while other runs took up to 10 GB beside it, took 43 minutes of wall time and 168 CPU minutes, and a whole run needs about 180 CPU minutes, against the 30 minutes and 110 CPU minutes aimed at; on two cores it would not end within the CI limit. That run failed on the Verilator lint of the pooling build, killed for lack of memory by the other runs (it passed when run again alone), and on the element testbench, which did not build in Verilator (fixed, and `make coverage` passed when run again). No run with two jobs has ended (`doc/flow.rst`, CI). |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
-| Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
+| Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). The late-answer counterexample has its case (`coh_late_answer_alias` in `dv/tests/cases`) but no top-level test yet. |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall. |
