@@ -111,7 +111,7 @@ $(if $(wildcard model/model.mk),,$(eval $(call missing_fragment,model/model.mk,m
   lint-pooling-note compile
 
 help:
-	@echo "make lint        Verilator -Wall and slang on every build that elaborates (MAX32 slang only)"
+	@echo "make lint        Verilator -Wall and slang on every build that elaborates (MIN8 and MAX32 slang only)"
 	@echo "make elab        the synthesis tool refuses latches, loops and bad nets"
 	@echo "make test        unit, top-level and coverage runs, with one closing count"
 	@echo "make synth       full-size synthesis of the coherent and pooling builds (not in CI)"
