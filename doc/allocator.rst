@@ -245,9 +245,10 @@ most ``MAX_MSG_FLITS`` cycles each. The reservation therefore ends by cycle
 
 The unit tests ``alloc8_busy``, ``alloc16_busy`` and ``alloc32_busy`` run
 the example of Reservations with every head aged and check the target pair
-against this bound. ``make formal`` proves it for every pair of a 3x3
-allocator with one VC per class (``csw_alloc.reserve3``), where heads and
-lengths are free and the room flags are cut free.
+against this bound. ``make formal`` proves it for every pair of a 2x2
+allocator (``csw_alloc.reserve2``), and ``make formal-full`` also for a 3x3
+one (``csw_alloc_reserve.reserve3``), both with one VC per class, free heads
+and lengths and the room flags cut free.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
