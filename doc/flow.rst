@@ -1065,7 +1065,8 @@ packages that the targets use, checks that every tool is on ``PATH``, and
 runs ``make lint``, ``make elab``, ``make test`` and ``make formal`` side by
 side, each as a make of its own, and prints their output once all have
 ended. ``make test`` runs its four parts side by side (Tests, above). The
-script then runs ``make mutants`` for the units of ``MUTANT_UNITS``. It
+script also runs ``make mutants`` for the units of ``MUTANT_UNITS``, from
+the end of the unit tests on (Jobs, below). It
 prints the CPU seconds of each target and of each test part, the closing
 count of the tests, and its own wall and CPU time. Synthesis, the model checks, the layout and the
 gate-level run are not part of CI.
