@@ -90,7 +90,7 @@ landing's RTL unless the row says otherwise.
 | Same | pooling | 83.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 88.6% | at least 80% | `make coverage` (`perf_throughput`, Verilator) |
 | Same | 16 ports, multistage | 84.7% | none set | `make dv-perf DV_BUILDS=ms16` |
-| Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32` |
+| Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (67.5% against 84.2%) | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
