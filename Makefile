@@ -321,4 +321,6 @@ SEED ?= 1
 BUILD ?= coherent
 .PHONY: top-test
 top-test:
+	$(call require,tools/tools.mk)
+	$(call require,dv/dv.mk)
 	$(subst @SEED@,$(SEED),$(subst @TEST@,$(TEST),$(call dv_run_team,$(BUILD),random)))
