@@ -476,6 +476,52 @@ estimate, whose latest path runs from ``req_i`` to ``gnt_o``, and misses by
 23 ps with estimated wires, from a path's registered open flag into the
 pick registers.
 
+Reservations in stage one
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An aged head can be kept from ever being offered when its input and its path
+are busy in turn, as in the flat allocator (``allocator.rst``,
+Reservations). Take input 0 of an input element with an aged ordered
+request pinned to path 2, while inputs 1 and 2 keep path 2 busy with 5-flit
+messages and input 0 streams 5-flit messages on another path, with its
+grants one cycle after those of path 2. A pinned head is picked only in a
+cycle after one in which its path was free, so the request is never offered
+in a cycle in which input 0 is free, and it would wait as long as input 0's
+stream lasts.
+
+Stage one therefore gives its aged (input, path) pairs the allocator's
+reservations, with the same rules and the same logic (``csw_alloc_reserve``).
+A pair is waiting when its input holds an aged head that may take the path
+(its pinned path, or a path of the registered path choice for an unpinned
+head) and either one such head has room there or the path is busy. An input
+that holds no reservation picks its first waiting pair at or after its
+reservation pointer and reserves it unless it is granted in that cycle.
+From the next cycle the input's heads see only the reserved path, and the
+reserved path is open only to the inputs that hold a reservation on it. The
+hold masks the paths of each head before the pick, so the pick of a
+reserving input moves to a head that can take its reserved path, aged heads
+first. A reservation ends when its pair is granted, when the input holds no
+aged head for the path any more, or in a cycle in which input and path are
+both free and no aged head has room on the path.
+
+The bound follows the allocator's, with one more cycle per grant of the
+path. A head pinned to a path is picked only from the cycle after the path
+was free, so every grant of a reserved path is followed by at most 4 busy
+cycles and one cycle in which nobody offers to it. A reservation made in
+cycle s therefore ends by cycle ``s + 6 * NUM_IN + 4``, and a step of the
+reservation pointer takes at most ``6 * (NUM_IN + 1)`` cycles. With 8 inputs
+and 8 paths an aged pinned head that has room on its path whenever the path
+is free is granted within ``8 * 6 * 9`` = 432 cycles of the first cycle in
+which it is aged. Room here means the path is not fenced, its VC has credit
+in the middle element's buffer, and its queue and its egress port's queues
+there are below their caps. A head that lacks room while its path is free
+starts the count again. An unpinned head reserves one
+of its paths in the same way, but its set of paths follows the path credits,
+so no figure is given for it.
+
+The reservation state is registered, and the grant sees it only through the
+hold mask of each (input, path) pair, which is formed from registers.
+
 Fencing
 -------
 

@@ -1151,8 +1151,21 @@ Where requests meet
   the limit that has room in its egress buffer whenever that egress moves no
   message is granted within ``NUM_PORTS * 5 * (NUM_PORTS + 1)`` cycles in
   the flat crossbar, however its rx port and egress are kept busy by other
-  messages. The first stage of the multistage fabric gives no such bound
-  yet (a known issue).
+  messages. In the multistage fabric (``FABRIC = 1``) the first stage gives
+  the same kind of bound to an rx port and the middle path that an ordered
+  head keeps while its domain is in flight (section Ordering domains). Such
+  a head older than the limit, whose path has room for it whenever that
+  path moves no message, is granted onto the path within ``8 * 6 * 9`` =
+  432 cycles in both multistage builds, however its rx port and the path
+  are kept busy by other messages, counted from the first cycle in which
+  it is older than the limit. The path has room when its middle element is
+  not fenced, the middle element's input buffer on that path has credit
+  for the head's VC, and the head's (class, egress) queue and its egress
+  port's queues in that buffer are below their caps. A head that lacks room
+  in a cycle in which its path moves no message starts the count again.
+  The figure ends at the grant, and the waits of the message in the middle
+  and output elements come on top of it. An unpinned head older than the limit gets no figure,
+  because the set of paths it may take follows the path credits.
 * Messages of several classes offered to one egress in one cycle: data and
   response before snoop before request, round robin among ports within a
   class. Class priority applies only among the heads offered in that cycle.
