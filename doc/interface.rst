@@ -1162,10 +1162,13 @@ Where requests meet
   not fenced, the middle element's input buffer on that path has credit
   for the head's VC, and the head's (class, egress) queue and its egress
   port's queues in that buffer are below their caps. A head that lacks room
-  in a cycle in which its path moves no message starts the count again.
+  in a cycle in which its path moves no message starts the count again, and
+  another head older than the limit from the same rx port may be granted
+  onto the same path in its place.
   The figure ends at the grant, and the waits of the message in the middle
-  and output elements come on top of it. An unpinned head older than the limit gets no figure,
-  because the set of paths it may take follows the path credits.
+  and output elements come on top of it. An unpinned head older than the
+  limit gets no figure, because the set of paths it may take follows the
+  path credits.
 * Messages of several classes offered to one egress in one cycle: data and
   response before snoop before request, round robin among ports within a
   class. Class priority applies only among the heads offered in that cycle.
