@@ -1,5 +1,6 @@
 -f rtl/csw_base.f
 rtl/core/csw_alloc_match.sv
+rtl/core/csw_alloc_reserve.sv
 rtl/core/csw_alloc.sv
 rtl/core/csw_coh_net.sv
 rtl/core/csw_snp_mcast.sv

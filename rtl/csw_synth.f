@@ -7,6 +7,7 @@ rtl/prim/csw_fifo.sv
 rtl/prim/csw_ram_1r1w.sv
 rtl/prim/csw_ram_1p.sv
 rtl/core/csw_alloc_match.sv
+rtl/core/csw_alloc_reserve.sv
 rtl/core/csw_alloc.sv
 rtl/core/csw_coh_net.sv
 rtl/core/csw_snp_mcast.sv

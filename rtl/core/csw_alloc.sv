@@ -245,23 +245,11 @@ module csw_alloc
     );
   end
 
-  // Reservations of aged pairs. From the cycle after a reservation its input
-  // and output take no message of another pair, so both come free together,
-  // even where other pairs kept them busy in turn. The state is registered
-  // and reaches the grant only through the held mask.
-  logic [NUM_IN-1:0][NUM_OUT-1:0] reserved_q, reserved_d;
-  logic [NUM_IN-1:0] in_reserved_q, in_reserved_d;
-  logic [NUM_OUT-1:0] out_reserved_q, out_reserved_d;
+  // Reservations of aged pairs, which bring the input and output of a
+  // waiting aged pair free in the same cycle
   logic [NUM_IN-1:0][NUM_OUT-1:0] aged_head;
   logic [NUM_IN-1:0][NUM_OUT-1:0] aged_room;
-  logic [NUM_IN-1:0][NUM_OUT-1:0] aged_wait;
-  logic [NUM_IN-1:0][NUM_OUT-1:0] reserve_pick;
-  logic [NUM_IN-1:0] reserve_found;
-  logic [NUM_IN-1:0][NUM_OUT-1:0] reserve_set;
 
-  // Room is known only while the output is free, because the flags read empty
-  // in the cycle after a multi-flit grant. A pair without room that reserves
-  // while its output is busy lets go once input and output are free.
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
@@ -270,96 +258,23 @@ module csw_alloc
           aged_head[i][o] |= req_i[i][c][o].valid && req_i[i][c][o].aged;
         end
         aged_room[i][o] = fits_aged[i][o] != '0;
-        aged_wait[i][o] = aged_head[i][o] && (aged_room[i][o] || out_busy_q[o]);
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_IN; i++) begin
-      for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        held[i][o] = (in_reserved_q[i] || out_reserved_q[o]) && !reserved_q[i][o];
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_reserve
-    // First waiting aged pair at or after the pointer, over twice the width
-    logic [NUM_OUT-1:0] reserve_mask_q, reserve_mask_d;
-    logic [2*NUM_OUT-1:0] reserve_wide_req, reserve_wide_gnt;
-    logic [$clog2(2 * NUM_OUT)-1:0] reserve_wide_idx;
-
-    assign reserve_wide_req = {aged_wait[i], aged_wait[i] & reserve_mask_q};
-
-    csw_prio_arb #(
-        .N(2 * NUM_OUT)
-    ) u_reserve_pick (
-        .req_i(reserve_wide_req),
-        .gnt_o(reserve_wide_gnt),
-        .idx_o(reserve_wide_idx),
-        .any_o(reserve_found[i])
-    );
-
-    assign reserve_pick[i] = reserve_wide_gnt[NUM_OUT-1:0] | reserve_wide_gnt[2*NUM_OUT-1:NUM_OUT];
-
-    // The pointer moves past the picked pair whether it reserves or is
-    // granted, so a pair that keeps being granted at once cannot hold it
-    always_comb begin
-      logic past;
-      past = 1'b0;
-      for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        reserve_mask_d[o] = past;
-        past |= reserve_pick[i][o];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        reserve_mask_q <= '1;
-      end else if (reserve_found[i] && !in_reserved_q[i]) begin
-        reserve_mask_q <= reserve_mask_d;
-      end
-    end
-
-    logic unused_reserve_wide_idx;
-    assign unused_reserve_wide_idx = ^reserve_wide_idx;
-
-    `CSW_ASSERT(ReserveMaskThermometer, ((reserve_mask_q << 1) & ~reserve_mask_q) == '0)
-    `CSW_ASSERT(OneReservationPerInput, $onehot0(reserved_q[i]))
-  end
-
-  // A reservation ends when its pair is granted, when its aged heads are
-  // gone, or when input and output are free and the pair has no room
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_IN; i++) begin
-      for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        reserve_set[i][o] = !in_reserved_q[i] && reserve_pick[i][o] && !out_gnt[o][i];
-        reserved_d[i][o] = reserve_set[i][o] ||
-            (reserved_q[i][o] && aged_head[i][o] && !out_gnt[o][i] &&
-             (in_busy_q[i] || out_busy_q[o] || aged_room[i][o]));
-      end
-    end
-    in_reserved_d  = '0;
-    out_reserved_d = '0;
-    for (int unsigned i = 0; i < NUM_IN; i++) begin
-      for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        in_reserved_d[i] |= reserved_d[i][o];
-        out_reserved_d[o] |= reserved_d[i][o];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q     <= '0;
-      in_reserved_q  <= '0;
-      out_reserved_q <= '0;
-    end else begin
-      reserved_q     <= reserved_d;
-      in_reserved_q  <= in_reserved_d;
-      out_reserved_q <= out_reserved_d;
-    end
-  end
+  csw_alloc_reserve #(
+      .NUM_IN (NUM_IN),
+      .NUM_OUT(NUM_OUT)
+  ) u_reserve (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .aged_head_i(aged_head),
+      .aged_room_i(aged_room),
+      .in_busy_i  (in_busy_q),
+      .out_busy_i (out_busy_q),
+      .out_gnt_i  (out_gnt),
+      .held_o     (held)
+  );
 
   // Busy windows. A message of len+1 flits granted in cycle g keeps its input
   // and output busy in cycles g+1 to g+len.

@@ -1,6 +1,7 @@
 -f rtl/csw_base.f
 rtl/core/csw_alloc_credit.sv
 rtl/core/csw_alloc_match.sv
+rtl/core/csw_alloc_reserve.sv
 rtl/core/csw_alloc.sv
 rtl/core/csw_xbar_reg.sv
 rtl/core/csw_xbar.sv
