@@ -491,9 +491,11 @@ stream lasts.
 
 Stage one therefore gives its aged (input, path) pairs the allocator's
 reservations, with the same rules and the same logic (``csw_alloc_reserve``).
-A pair is waiting when its input holds an aged head that may take the path
-(its pinned path, or a path of the registered path choice for an unpinned
-head) and either one such head has room there or the path is busy. An input
+Only pinned heads reserve. A pair is waiting when its input holds an aged
+head pinned to the path and either one such head has room there or the path
+is busy. Only requests and data can be pinned, so only those classes are
+looked at, which keeps the per-head terms of 64 of the 128 heads of each
+input out of the logic. An input
 that holds no reservation picks its first waiting pair at or after its
 reservation pointer and reserves it unless it is granted in that cycle.
 From the next cycle the input's heads see only the reserved path, and the
@@ -515,9 +517,11 @@ is free is granted within ``8 * 6 * 9`` = 432 cycles of the first cycle in
 which it is aged. Room here means the path is not fenced, its VC has credit
 in the middle element's buffer, and its queue and its egress port's queues
 there are below their caps. A head that lacks room while its path is free
-starts the count again. An unpinned head reserves one
-of its paths in the same way, but its set of paths follows the path credits,
-so no figure is given for it.
+starts the count again. When several aged heads of one input are pinned
+to the same path, the bound holds for the pair, so one of them is granted
+within it. An unpinned aged head makes no reservation. It can take any open
+path whose credit is above the threshold, and it is offered at the aged
+level on whichever of them is free, but no figure is given for it.
 
 The reservation state is registered, and the grant sees it only through the
 hold mask of each (input, path) pair, which is formed from registers.

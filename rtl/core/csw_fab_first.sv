@@ -7,7 +7,8 @@
 // and that head requests every path it may take: a pinned head only its own
 // path, an unpinned one every unfenced path whose registered credit is above
 // the threshold (every unfenced path when none is). The rest is the element
-// allocator: inputs offer one path each, outputs grant by class.
+// allocator: inputs offer one path each, outputs grant by class, and an aged
+// (input, path) pair that is not granted reserves both.
 `include "csw_assert.svh"
 
 module csw_fab_first
@@ -184,15 +185,24 @@ module csw_fab_first
   logic [NUM_IN-1:0] in_busy_q;
   logic [NUM_PATHS-1:0] out_busy_q;
 
-  // Paths each head can take in this cycle
+  // Pairs kept off their input or path by another pair's reservation
+  logic [NUM_IN-1:0][NUM_PATHS-1:0] held;
+
+  // Paths each head can take in this cycle. The aged pinned heads of each
+  // input also give their paths, and those where one has room busy or not,
+  // for the reservations. Only requests and data can be pinned, so the
+  // other classes are left out to save their share of the OR trees.
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
+  logic [NUM_IN-1:0][NUM_PATHS-1:0] aged_head, aged_room;
 
   always_comb begin
+    aged_head = '0;
+    aged_room = '0;
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-          logic [NUM_PATHS-1:0] vc_room, allowed;
+          logic [NUM_PATHS-1:0] vc_room, may_take, allowed;
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
             vc_room[o] = room_any[o][c];
             if (req_i[i][c][e].ordered) begin
@@ -203,20 +213,43 @@ module csw_fab_first
             end
           end
           if (req_i[i][c][e].pinned) begin
-            allowed = path_open_q & (NUM_PATHS'(1) << req_i[i][c][e].path);
+            may_take = path_open_q & (NUM_PATHS'(1) << req_i[i][c][e].path);
           end else begin
-            allowed = path_choice;
+            may_take = path_choice;
           end
+          allowed = may_take;
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
             allowed[o] &= queue_open[o][c][e];
           end
-          head_paths[i][c][e] = allowed & vc_room & ~out_busy_q;
+          head_paths[i][c][e] = allowed & vc_room & ~out_busy_q & ~held[i];
           head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
           head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
+          if ((c == CLS_REQ || c == CLS_DAT) && req_i[i][c][e].valid && req_i[i][c][e].aged &&
+              req_i[i][c][e].pinned) begin
+            aged_head[i] |= may_take;
+            aged_room[i] |= allowed & vc_room;
+          end
         end
       end
     end
   end
+
+  // Reservations of aged pinned (input, path) pairs, as in the flat
+  // allocator. The hold masks the heads' paths before the pick, so a
+  // reserving input picks a head for its reserved path.
+  csw_alloc_reserve #(
+      .NUM_IN (NUM_IN),
+      .NUM_OUT(NUM_PATHS)
+  ) u_reserve (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .aged_head_i(aged_head),
+      .aged_room_i(aged_room),
+      .in_busy_i  (in_busy_q),
+      .out_busy_i (out_busy_q),
+      .out_gnt_i  (out_gnt),
+      .held_o     (held)
+  );
 
   // One head per (input, class). The pick is registered, which keeps the
   // round robin over up to 32 egress ports out of the grant path, so a head
