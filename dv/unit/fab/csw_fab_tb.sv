@@ -31,6 +31,13 @@ module csw_fab_tb
   // Snoops, responses and data must not wait behind held requests
   localparam int OTHER_CLASS_BOUND = 1500;
 
+  // Waiting bound of an aged pinned head in the first stage, from the
+  // fabric specification: 8 paths, 8 inputs, a grant of the path every
+  // MAX_MSG_FLITS + 1 cycles
+  localparam int AGED_PATH_BOUND = 8 * (MAX_MSG_FLITS + 1) * 9;
+  localparam int BUSY_PATH = 2;
+  localparam int STREAM_PATH = 3;
+
   typedef logic [FLIT_W-1:0] flit_t;
 
   class fmsg_c;
@@ -42,6 +49,7 @@ module csw_fab_tb
     bit    ordered;
     int    domain;
     int    domain_vc;
+    int    pin;
     flit_t flit[$];
     int    born;
     int    head_since;
@@ -270,6 +278,7 @@ module csw_fab_tb
     m.ordered = (c == CLS_REQ || c == CLS_DAT) && chance(p_ordered);
     m.domain = urand(4);
     m.domain_vc = m.domain % VCS_PER_CLASS;
+    m.pin = -1;
     m.born = cyc;
     m.head_since = -1;
     m.grant = -1;
@@ -331,6 +340,10 @@ module csw_fab_tb
               alloc_req[i][c][o].pinned = 1'b1;
               alloc_req[i][c][o].path = PATH_W'(dom_path[key]);
             end
+          end
+          if (m.pin >= 0) begin
+            alloc_req[i][c][o].pinned = 1'b1;
+            alloc_req[i][c][o].path = PATH_W'(m.pin);
           end
         end
       end
@@ -804,6 +817,62 @@ module csw_fab_tb
     check_other_classes = 1'b0;
   endtask
 
+  // An aged ordered request of input 0 pinned to one path, while inputs 1
+  // and 2 keep that path busy with 5-flit messages and input 0 streams
+  // 5-flit messages on another path. Every start offset of input 0's stream
+  // is tried, so that some round runs its grants out of step with the
+  // path's. The request must be granted within the bound from the cycle it
+  // turns aged.
+  function automatic fmsg_c pinned_msg(int i, int c, int o, int path, int len);
+    fmsg_c m = make_msg(i, c, o, len);
+    m.pin = path;
+    return m;
+  endfunction
+
+  task automatic run_busy();
+    for (int offset = 0; offset <= MAX_MSG_FLITS; offset++) begin
+      fmsg_c target = null;
+      int    start = cyc;
+      int    aged_at = -1;
+      bit    feed = 1'b1;
+      bit    late = 1'b0;
+      while (feed || target.grant < 0) begin
+        if (feed) begin
+          if (voq[1][CLS_DAT][8].size() < 2) send(pinned_msg(1, CLS_DAT, 8, BUSY_PATH, MAX_PAYLOAD_FLITS));
+          if (voq[2][CLS_DAT][9].size() < 2) send(pinned_msg(2, CLS_DAT, 9, BUSY_PATH, MAX_PAYLOAD_FLITS));
+          if (cyc - start >= offset && voq[0][CLS_DAT][10].size() < 2) begin
+            send(pinned_msg(0, CLS_DAT, 10, STREAM_PATH, MAX_PAYLOAD_FLITS));
+          end
+          if (target == null && cyc - start == 40) begin
+            target = pinned_msg(0, CLS_REQ, 11, BUSY_PATH, 0);
+            target.ordered = 1'b1;
+            send(target);
+          end
+        end
+        step();
+        if (target == null) continue;
+        if (aged_at < 0 && target.head_since >= 0) aged_at = target.head_since + int'(age_limit) * TICK_CYCLES;
+        if (target.grant >= 0 && feed) begin
+          $display("busy offset %0d: aged request granted %0d cycles after it turned aged", offset,
+                   target.grant - aged_at);
+          if (target.grant >= aged_at) cover_hit("aged_pinned_granted");
+          repeat (20) step();
+          feed = 1'b0;
+        end else if (target.grant < 0 && aged_at >= 0 && cyc - aged_at > AGED_PATH_BOUND && !late) begin
+          fail($sformatf("busy offset %0d: aged request pinned to path %0d not granted %0d cycles after it turned aged",
+                         offset, BUSY_PATH, cyc - aged_at));
+          late = 1'b1;
+          feed = 1'b0;
+        end
+        if (cyc - start > DRAIN_LIMIT) begin
+          fail($sformatf("busy offset %0d: aged request not granted after %0d cycles", offset, DRAIN_LIMIT));
+          break;
+        end
+      end
+      wait_drained(DRAIN_LIMIT);
+    end
+  endtask
+
   task automatic configure();
     p_new = 200;
     traffic_cycles = 0;
@@ -836,6 +905,11 @@ module csw_fab_tb
         p_ordered = 500;
         sink_lat = 1;
         required_covers = '{"fence_with_flits_inside", "fenced_middle_emptied", "pinned_grant"};
+      end
+      "busy": begin
+        p_ordered = 0;
+        sink_lat = 1;
+        required_covers = '{"aged_pinned_granted", "pinned_grant", "multi_flit_message"};
       end
       "hold": begin
         traffic_cycles = 2800;
@@ -877,6 +951,7 @@ module csw_fab_tb
       "pairs":  run_pairs();
       "fence":  run_fence();
       "hold":   run_hold();
+      "busy":   run_busy();
       default:  ;
     endcase
     while (cyc < traffic_cycles) step();
