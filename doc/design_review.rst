@@ -568,7 +568,12 @@ no RTL and ran no test.
        read in w+2 returns 1 while the flit arrives in w+3.
      - medium
      - the empty bit is cleared in the first cycle of a new fence
-     - ``fab_fence_regs`` and ``fab_fence_each``; no test aims at cycle w+1
+     - ``fab_fence_cycle`` (CI: 16 ports multistage), which reads the bit
+       in every cycle after the write. With that clear removed from a copy
+       of the RTL (a deliberate test fault, ``empty_o`` taken straight from
+       the registered bit), ``make top-test TEST=fab_fence_cycle BUILD=ms16
+       SEED=49`` failed with 9 errors, the first in round 1: fence written
+       in cycle 1136, bit read set in 1138, a flit into the element in 1139
    * - F-4
      - ``interface.rst`` (Where requests meet) promised a bound for every
        aged head while ``AGE_LIMIT`` is not 0, which the allocator does not
@@ -620,5 +625,10 @@ no RTL and ran no test.
        eligible: the first stage keeps its own busy windows and has no
        reservation like the allocator's (the L-5 case).
      - medium
-     - none yet; listed in the known issues
-     - none (found by reading)
+     - stage one reserves aged pinned (input, path) pairs with the
+       allocator's reservation logic (``csw_alloc_reserve``), so such a head
+       with room is granted within 432 cycles of turning aged
+       (``fabric.rst``, Reservations in stage one)
+     - unit ``fab16_busy``, which runs the case at six start offsets and
+       checks the bound. On the RTL before the fix it failed at four of
+       them, and it passes with the fix
