@@ -471,10 +471,14 @@ pick itself) and 1,280 more registers, so we kept the simpler one.
 
 With the pooling build's buffer parameters and the queue caps, ``make synth
 SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"`` gives
-160,160 cells (13,572 registers). It meets the clock by 53 ps by the layout
+178,500 cells (13,716 registers). It meets the clock by 59 ps by the layout
 estimate, whose latest path runs from ``req_i`` to ``gnt_o``, and misses by
-23 ps with estimated wires, from a path's registered open flag into the
-pick registers.
+133 ps with estimated wires on a path from ``req_i`` to ``gnt_o``, which
+before repair runs through a weak inverter that drives 26 inputs. Without
+the reservations described below the same run gave 160,160 cells, +53
+ps and -23 ps. A first version of the reservations that looked at the heads
+of all four classes gave 190,216 cells, -11 ps and -49 ps, so the snoop and
+response classes, which cannot be pinned, were left out.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
