@@ -202,7 +202,11 @@ per pair, ``held[i][o]``, which is set when input i or output o holds a
 reservation that is not (i, o). A rule that made an input wait for the busy
 output of its aged pointer gave a similar bound, but it put the busy flags
 and the aged heads into the request stage and added about 150 ps to the
-path from a room flag to ``gnt_o``.
+path from a room flag to ``gnt_o``. The reservations sit in a module of
+their own, ``csw_alloc_reserve``, which takes the aged-head and room flags
+of every pair, the busy flags and the grant, and gives the hold flags. The
+first stage of the multistage fabric uses the same module for its (input,
+path) pairs (``fabric.rst``, Reservations in stage one).
 
 Waiting bounds
 ~~~~~~~~~~~~~~
