@@ -8,7 +8,7 @@
 // path, an unpinned one every unfenced path whose registered credit is above
 // the threshold (every unfenced path when none is). The rest is the element
 // allocator: inputs offer one path each, outputs grant by class, and an aged
-// (input, path) pair that is not granted reserves both.
+// pinned (input, path) pair that is not granted reserves both.
 `include "csw_assert.svh"
 
 module csw_fab_first
