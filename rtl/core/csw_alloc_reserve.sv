@@ -12,8 +12,8 @@ module csw_alloc_reserve #(
     parameter int unsigned NUM_IN  = 16,
     parameter int unsigned NUM_OUT = 16
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // The pair holds an aged head, and one of them has room at the output
     input  logic [ NUM_IN-1:0][NUM_OUT-1:0] aged_head_i,
     input  logic [ NUM_IN-1:0][NUM_OUT-1:0] aged_room_i,
