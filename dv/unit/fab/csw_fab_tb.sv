@@ -871,6 +871,70 @@ module csw_fab_tb
       end
       wait_drained(DRAIN_LIMIT);
     end
+    run_busy_shared();
+  endtask
+
+  // Four inputs each stream 5-flit messages on a path of their own and hold
+  // an aged request pinned to path 2, which inputs 4 and 5 keep busy, so
+  // that several reservations meet on one path. Every request must be
+  // granted within the bound from the cycle it turns aged.
+  task automatic run_busy_shared();
+    localparam int NumAged = 4;
+    fmsg_c target[NumAged];
+    int    aged_at[NumAged];
+    bit    late[NumAged];
+    int    start = cyc;
+    bit    feed = 1'b1;
+    int    done;
+    for (int k = 0; k < NumAged; k++) begin
+      target[k] = null;
+      aged_at[k] = -1;
+      late[k] = 1'b0;
+    end
+    do begin
+      if (feed) begin
+        for (int i = 4; i < 6; i++) begin
+          if (voq[i][CLS_DAT][8+i].size() < 2) send(pinned_msg(i, CLS_DAT, 8 + i, BUSY_PATH, MAX_PAYLOAD_FLITS));
+        end
+        for (int k = 0; k < NumAged; k++) begin
+          if (cyc - start >= k && voq[k][CLS_DAT][8+k].size() < 2) begin
+            send(pinned_msg(k, CLS_DAT, 8 + k, STREAM_PATH + k, MAX_PAYLOAD_FLITS));
+          end
+          if (target[k] == null && cyc - start == 40) begin
+            target[k] = pinned_msg(k, CLS_REQ, 12 + k, BUSY_PATH, 0);
+            target[k].ordered = 1'b1;
+            send(target[k]);
+          end
+        end
+      end
+      step();
+      done = 0;
+      for (int k = 0; k < NumAged; k++) begin
+        if (target[k] == null) continue;
+        if (aged_at[k] < 0 && target[k].head_since >= 0) begin
+          aged_at[k] = target[k].head_since + int'(age_limit) * TICK_CYCLES;
+        end
+        if (target[k].grant >= 0) begin
+          done++;
+        end else if (aged_at[k] >= 0 && cyc - aged_at[k] > AGED_PATH_BOUND && !late[k]) begin
+          fail($sformatf("busy shared: aged request of input %0d pinned to path %0d not granted %0d cycles after it turned aged",
+                         k, BUSY_PATH, cyc - aged_at[k]));
+          late[k] = 1'b1;
+        end
+      end
+      if (done == NumAged && feed) begin
+        for (int k = 0; k < NumAged; k++) begin
+          $display("busy shared: aged request of input %0d granted %0d cycles after it turned aged", k,
+                   target[k].grant - aged_at[k]);
+          if (target[k].grant >= aged_at[k]) cover_hit("aged_shared_granted");
+        end
+        repeat (20) step();
+        feed = 1'b0;
+      end
+      if (cyc - start > AGED_PATH_BOUND + 2000) feed = 1'b0;
+    end while ((feed || done < NumAged) && cyc - start <= DRAIN_LIMIT);
+    if (done < NumAged) fail($sformatf("busy shared: %0d aged requests not granted", NumAged - done));
+    wait_drained(DRAIN_LIMIT);
   endtask
 
   task automatic configure();
@@ -909,7 +973,8 @@ module csw_fab_tb
       "busy": begin
         p_ordered = 0;
         sink_lat = 1;
-        required_covers = '{"aged_pinned_granted", "pinned_grant", "multi_flit_message"};
+        required_covers = '{"aged_pinned_granted", "aged_shared_granted", "pinned_grant",
+                           "multi_flit_message"};
       end
       "hold": begin
         traffic_cycles = 2800;
