@@ -582,8 +582,9 @@ no RTL and ran no test.
      - medium
      - the text gives the bound for a head that stays eligible, and since
        the reservations of row L-5 also for one kept busy out of step in the
-       flat crossbar. The first stage's case is a known issue (row F-9)
-     - unit ``alloc8_busy``, ``alloc16_busy`` and ``alloc32_busy``
+       flat crossbar, and in the first stage for a pinned head (row F-9)
+     - unit ``alloc8_busy``, ``alloc16_busy``, ``alloc32_busy`` and
+       ``fab16_busy``
    * - F-5
      - A fenced element holds request flits for a slow port whose queue
        downstream sits at its cap, so it empties after about 1,300 cycles,
