@@ -37,11 +37,20 @@ import "DPI-C" function int csw_reg_fence_empty();
 // Elements and inputs that each tagged header passed, in order
 class csw_fab_paths;
   static string hops[int][$];
+  static longint first_at[int];
 
   static function void seen(string element, int input_index, flit_t data);
     int tag = flit_tag(data);
     if (tag == 0) return;
+    if (!hops.exists(tag)) first_at[tag] = csw_log::cycle;
     hops[tag].push_back($sformatf("%s.%0d", element, input_index));
+  endfunction
+
+  // First element input of the tag, which names its stage-one path among
+  // the messages of one input element
+  static function string first_hop(int tag);
+    if (!hops.exists(tag)) return "";
+    return hops[tag][0];
   endfunction
 
   static function string path_of(int tag);
