@@ -93,5 +93,6 @@ package csw_tb_pkg;
   `include "csw_tests.svh"
   `include "csw_tests_fab.svh"
   `include "csw_tests_fence.svh"
+  `include "csw_tests_aged.svh"
 
 endpackage
