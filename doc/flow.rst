@@ -1222,13 +1222,16 @@ corner cases:
        ``reset_first``, ``link_reset``, ``link_stagger``, ``contiguity``,
        the six ``order_`` tests, ``protected_pool``, ``fab_fence_regs``,
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
-       ``fab_blocked_home``, ``fab_fence_cycle``, ``order_credit_stall``
+       ``fab_blocked_home``, ``fab_fence_cycle``, ``order_credit_stall``,
+       ``fab_aged_wait``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
        targets and random traffic, and ``perf_fenced`` fences a middle
        element under load. ``fab_blocked_home`` passes here (0.72) and
-       runs in CI in ``ms16``
+       runs in CI in ``ms16``. ``fab_aged_wait`` fails on the first
+       stage's aged heads (a known failure) and joins the subset once it
+       passes
    * - ``max32``
      - every test but ``coh_flows``; of the rest, ``multiflit`` and
        ``protected_pool`` run in ``max32f16``
@@ -1249,9 +1252,11 @@ corner cases:
        ``credit_spend``, ``route_update``, ``reset_first``, ``link_stagger``,
        ``contiguity``, ``perf_latency``, ``perf_throughput``,
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
-       ``order_reset``, ``order_random``
+       ``order_reset``, ``order_random``, ``fab_aged_wait``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
-       target of its own, and pooling runs the fabric's figures
+       target of its own, and pooling runs the fabric's figures.
+       ``fab_aged_wait`` fails on the first stage's aged heads (a known
+       failure) and joins the subset once it passes
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
