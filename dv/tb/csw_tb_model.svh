@@ -526,8 +526,10 @@ class csw_model;
       e.ordered_route = 1'b1;
       e.ports = '1;
       e.exp_vc = int'(h.domain) % cfg.vcs_per_class;
-      // Unroutable now, unless the domain turns out to be pinned
-      if (cands.size() == 0 && !surely_pinned) add_unroutable(g, 1'b1);
+      // Unroutable now, unless the domain turns out to be pinned. A message
+      // that may wait for an entry is routed only when it leaves the queue,
+      // and its domain may have drained by then.
+      if (cands.size() == 0 && (!surely_pinned || g.may_wait)) add_unroutable(g, 1'b1);
       // A message that may wait is routed by the entry as it is when it
       // leaves the queue, which may be a value written before its tail
       if (g.may_wait) begin
