@@ -89,7 +89,7 @@ class csw_tests_aged extends csw_tests_fence;
   endtask
 
   function bit stream_done(int src);
-    foreach (stream_sent[src][i]) begin
+    for (int i = 0; i < stream_sent[src].size(); i++) begin
       if (stream_sent[src][i].grp == null || !stream_sent[src][i].grp.done) return 1'b0;
     end
     return 1'b1;
@@ -351,7 +351,7 @@ class csw_tests_aged extends csw_tests_fence;
                                  round, m.tag, csw_fab_paths::first_hop(m.tag), path));
       end
       foreach (busy[i]) begin
-        foreach (stream_sent[busy[i]][k]) begin
+        for (int k = 0; k < stream_sent[busy[i]].size(); k++) begin
           int tag = stream_sent[busy[i]][k].tag;
           if (csw_fab_paths::first_hop(tag) == path && csw_fab_paths::first_at[tag] >= m.tail_cycle &&
               csw_fab_paths::first_at[tag] <= granted + GRANT_TO_MIDDLE) on_path++;
