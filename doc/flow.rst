@@ -1256,13 +1256,13 @@ corner cases:
        the six ``order_`` tests, ``protected_pool``, ``fab_fence_regs``,
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
        ``fab_blocked_home``, ``fab_blocked_deep``, ``fab_fence_cycle``,
-       ``order_credit_stall``
+       ``order_credit_stall``, ``fab_aged_wait``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
        targets and random traffic, and ``perf_fenced`` fences a middle
        element under load. ``fab_blocked_home`` passes here (0.72) and
-       runs in CI in ``ms16``
+       runs in CI in ``ms16``, as does ``fab_aged_wait``
    * - ``max32``
      - every test but ``coh_flows``; of the rest, ``multiflit`` and
        ``protected_pool`` run in ``max32f16``
