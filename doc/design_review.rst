@@ -634,4 +634,6 @@ no RTL and ran no test.
        (``fabric.rst``, Reservations in stage one)
      - unit ``fab16_busy``, which runs the case at six start offsets and
        checks the bound. On the RTL before the fix it failed at four of
-       them, and it passes with the fix
+       them, and it passes with the fix. Top-level ``fab_aged_wait`` (CI: 16 ports
+       multistage) checks the bound from the ports and failed in three of
+       its six rounds on the RTL before the fix

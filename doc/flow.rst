@@ -1216,7 +1216,7 @@ corner cases:
        ``order_pin``, ``order_full``, ``protected_pool``,
        ``fab_fence_regs``, ``fab_fence_each``, ``fab_fence_stuck``,
        ``fab_all_pairs``, ``fab_blocked_home``, ``fab_blocked_deep``,
-       ``fab_fence_cycle``
+       ``fab_fence_cycle``, ``fab_aged_wait``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1

@@ -133,7 +133,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 |---|---|
 | Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
-| Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; only `fab16_busy` checks it |
+| Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; unit `fab16_busy` and the top-level `fab_aged_wait` (pooling and 16 ports multistage, CI in the latter) check it |
 | Layout | on this landing's RTL `make pnr` passes `csw_ingress_voq`, `csw_ingress_buf`, `csw_ingress_coh`, `csw_ingress_rx` and `csw_ingress_decode`; 18 more units keep their passes on earlier RTL that is unchanged. `csw_coh_net` (4 ports, one VC) and `csw_trk` (whole, 144,536 cells) route with no DRC marker and meet WC and BC timing, but their equivalence proofs were undecided (30-minute budget, no register relation found), so they fail. `csw_sf_bank` stopped in global routing with congestion. `csw_snp_mcast`, `csw_egress`, `csw_egress_gen`, the allocator and the fabric units changed in this landing and were not laid out again; `csw_fab_in` is not in the layout list. |
 | Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL at the start of this landing, not on its final RTL. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
