@@ -224,7 +224,7 @@ module csw_fab_first
           head_paths[i][c][e] = allowed & vc_room & ~out_busy_q & ~held[i];
           head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
           head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
-          if ((c == CLS_REQ || c == CLS_DAT) && req_i[i][c][e].valid && req_i[i][c][e].aged &&
+          if ((c == int'(CLS_REQ) || c == int'(CLS_DAT)) && req_i[i][c][e].valid && req_i[i][c][e].aged &&
               req_i[i][c][e].pinned) begin
             aged_head[i] |= may_take;
             aged_room[i] |= allowed & vc_room;
