@@ -303,9 +303,12 @@ module csw_fab
     end
   end
 
+  // A fenced element that has drained stays empty until the fence clears.
+  // The held-value macro keeps the previous cycle in a register of each
+  // element, so the check does not rest on the simulator's own delay of
+  // |=> or $past inside a loop.
   for (genvar m = 0; m < NUM_ELEMS; m++) begin : g_fence_check
-    // A fenced element that has drained stays empty until the fence clears
-    `CSW_ASSERT(FencedStaysEmpty, fence_q[m] && fence_prev_q[m] && empty_q[m] |=> empty_q[m])
+    `CSW_ASSERT_HELD(FencedStaysEmpty, fence_q[m] && fence_prev_q[m] && empty_q[m], empty_q[m])
   end
 `endif
 
