@@ -125,7 +125,9 @@ bind csw_alloc_match csw_alloc_match_props #(
 );
 
 bind csw_ingress_credit csw_ingress_credit_props #(
-    .VCS_PER_CLASS(VCS_PER_CLASS)
+    .VCS_PER_CLASS(VCS_PER_CLASS),
+    .DEPTH        (DEPTH),
+    .PROT         (PROT)
 ) u_ingress_credit_props (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

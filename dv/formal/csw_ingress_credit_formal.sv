@@ -9,6 +9,8 @@ module csw_ingress_credit_formal
   import csw_pkg::*;
 #(
     parameter  int unsigned VCS_PER_CLASS = 1,
+    parameter  int unsigned DEPTH         = IBUF_DEPTH,
+    parameter  int unsigned PROT          = PROT_CREDITS,
     localparam int unsigned NUM_VCS       = NUM_CLASSES * VCS_PER_CLASS,
     localparam int unsigned VC_IDX_W      = $clog2(NUM_VCS),
     localparam int unsigned INC_W         = 4
@@ -48,7 +50,9 @@ module csw_ingress_credit_formal
   crd_t rx_crd;
 
   csw_ingress_credit #(
-      .VCS_PER_CLASS(VCS_PER_CLASS)
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .DEPTH        (DEPTH),
+      .PROT         (PROT)
   ) u_credit (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -64,7 +68,9 @@ module csw_ingress_credit_formal
   );
 
   csw_ingress_credit_props #(
-      .VCS_PER_CLASS(VCS_PER_CLASS)
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .DEPTH        (DEPTH),
+      .PROT         (PROT)
   ) u_props (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -80,7 +86,7 @@ module csw_ingress_credit_formal
   );
 
   // Counters of the unit against the partner's view and the flits inside
-  localparam int unsigned GEN_CREDITS = IBUF_DEPTH - NUM_VCS - PROT_CREDITS;
+  localparam int unsigned GEN_CREDITS = DEPTH - NUM_VCS - PROT;
 
   logic wire_prot, wire_gen;
   logic [NUM_VCS-1:0] wire_ded;
@@ -109,7 +115,7 @@ module csw_ingress_credit_formal
   always_comb begin
     if (rst_n) begin
       ProtectedCounted :
-      assert (prot_sum == 10'(PROT_CREDITS) &&
+      assert (prot_sum == 10'(PROT) &&
               10'(u_credit.held_prot_q) == 10'(u_props.prot_q) + 10'(wire_prot));
       GeneralCounted :
       assert (gen_sum == 10'(GEN_CREDITS) &&

@@ -10,6 +10,8 @@ module csw_ingress_credit_props
   import csw_pkg::*;
 #(
     parameter  int unsigned VCS_PER_CLASS = 2,
+    parameter  int unsigned DEPTH         = IBUF_DEPTH,
+    parameter  int unsigned PROT          = PROT_CREDITS,
     localparam int unsigned NUM_VCS       = NUM_CLASSES * VCS_PER_CLASS,
     localparam int unsigned VC_IDX_W      = $clog2(NUM_VCS),
     localparam int unsigned INC_W         = 4
@@ -27,7 +29,7 @@ module csw_ingress_credit_props
     input crd_t                           rx_crd_o
 );
 
-  localparam int unsigned GEN_CREDITS = IBUF_DEPTH - NUM_VCS - PROT_CREDITS;
+  localparam int unsigned GEN_CREDITS = DEPTH - NUM_VCS - PROT;
   localparam int unsigned CNT_W = 8;
 
   // Credit returned this cycle, seen by the partner only while the link is up
@@ -118,11 +120,11 @@ module csw_ingress_credit_props
   AcceptOnHeldCredit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !credit_ok_o || (link_up_i && spent));
   ProtectedWithinSize :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(prot_now) <= PROT_CREDITS);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(prot_now) <= PROT);
   GeneralWithinSize :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(gen_now) <= GEN_CREDITS);
   AllotmentWithinBuffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(total) <= IBUF_DEPTH);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(total) <= DEPTH);
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     DedicatedWithinSize :

@@ -12,6 +12,10 @@ module csw_ingress_credit
   import csw_pkg::*;
 #(
     parameter int unsigned VCS_PER_CLASS = 2,
+    // Credits of the allotment and of its protected pool. Only the proofs
+    // set them below the buffer's.
+    parameter int unsigned DEPTH = IBUF_DEPTH,
+    parameter int unsigned PROT = PROT_CREDITS,
     localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
     localparam int unsigned VC_IDX_W = $clog2(NUM_VCS),
     localparam int unsigned INC_W = 4
@@ -32,8 +36,8 @@ module csw_ingress_credit
     output crd_t                            rx_crd_o
 );
 
-  localparam int unsigned GEN_CREDITS = IBUF_DEPTH - NUM_VCS - PROT_CREDITS;
-  localparam int unsigned CNT_W = 7;
+  localparam int unsigned GEN_CREDITS = DEPTH - NUM_VCS - PROT;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
   logic [NUM_VCS-1:0] held_ded_d, held_ded_q;
   logic [NUM_VCS-1:0] owed_ded_d, owed_ded_q;
@@ -252,7 +256,7 @@ module csw_ingress_credit
       charged_ded_q <= '0;
       held_prot_q <= '0;
       held_gen_q <= '0;
-      owed_prot_q <= CNT_W'(PROT_CREDITS);
+      owed_prot_q <= CNT_W'(PROT);
       owed_gen_q <= CNT_W'(GEN_CREDITS);
       charged_prot_q <= '0;
       charged_gen_q <= '0;
@@ -301,7 +305,7 @@ module csw_ingress_credit
         32'(pending_q[v]) <= 32'(charged_ded_q[v]) + 32'(charged_prot_q[v]) + 32'(charged_gen_q[v]))
   end
   `CSW_ASSERT(ProtectedAllotment, 32'(held_prot_q) + 32'(owed_prot_q) + sum_counts(charged_prot_q
-              ) == PROT_CREDITS)
+              ) == PROT)
   `CSW_ASSERT(GeneralAllotment, 32'(held_gen_q) + 32'(owed_gen_q) + sum_counts(charged_gen_q
               ) == GEN_CREDITS)
   `CSW_ASSERT(NoReturnWhileDown, !link_up_i |-> !ret_valid)
