@@ -21,6 +21,9 @@ module csw_fab_elem_formal
 #(
     parameter  int unsigned BUF_DEPTH = 6,
     parameter  int unsigned OUT_DEPTH = 12,
+    // Empty time of the two active inputs' buffers and the fabric
+    // description's 16 cycles
+    parameter  int unsigned EMPTY_BOUND = 2 * BUF_DEPTH + 16,
     localparam int unsigned FLIT_W    = HDR_W,
     localparam int unsigned NUM_PORTS = 8,
     localparam int unsigned NUM_ACT   = 2,
@@ -246,7 +249,9 @@ module csw_fab_elem_formal
   );
 
   csw_fab_elem_props #(
-      .FLIT_W(FLIT_W)
+      .FLIT_W     (FLIT_W),
+      .BUF_DEPTH  (BUF_DEPTH),
+      .EMPTY_BOUND(EMPTY_BOUND)
   ) u_props (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),

@@ -11,16 +11,24 @@
 //
 // An element that holds a flit, has no message arriving and whose downstream
 // holds none of its flits must send a flit within DRAIN_GAP cycles. A fenced
-// middle element gets no new message, so this is what empties it.
+// middle element gets no new message, so this is what empties it. It must
+// also be empty after EMPTY_BOUND cycles without an arriving message in
+// which its downstream has room, which we count as every cycle in which the
+// downstream holds at most the flit sent on each output in the cycle before
+// (a downstream that returns every credit at once). The default bound is the
+// fabric description's, eight full input buffers and 16 cycles.
 module csw_fab_elem_props
   import csw_pkg::*;
 #(
-    parameter  int unsigned FLIT_W    = 256,
-    parameter  int unsigned DRAIN_GAP = 4,
-    localparam int unsigned NUM_PORTS = 8,
-    localparam int unsigned TAG_W     = 3,
-    localparam int unsigned HELD_W    = 8,
-    localparam int unsigned GAP_W     = $clog2(DRAIN_GAP + 1)
+    parameter  int unsigned FLIT_W      = 256,
+    parameter  int unsigned DRAIN_GAP   = 4,
+    parameter  int unsigned BUF_DEPTH   = EBUF_DEPTH,
+    parameter  int unsigned EMPTY_BOUND = 8 * BUF_DEPTH + 16,
+    localparam int unsigned NUM_PORTS   = 8,
+    localparam int unsigned TAG_W       = 3,
+    localparam int unsigned HELD_W      = 8,
+    localparam int unsigned GAP_W       = $clog2(DRAIN_GAP + 1),
+    localparam int unsigned WAIT_W      = $clog2(EMPTY_BOUND + 1)
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -120,6 +128,38 @@ module csw_fab_elem_props
   end
 
   DrainsWithRoom : assert property (@(posedge clk_i) disable iff (!rst_ni) gap_q < GAP_W'(DRAIN_GAP));
+
+  // Empty time with a prompt downstream. A cycle without room neither
+  // counts nor restarts the count, as it only adds to the bound.
+  logic [NUM_PORTS-1:0] sent_q;
+  logic [WAIT_W-1:0] wait_q;
+  logic prompt;
+
+  always_comb begin
+    prompt = 1'b1;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      prompt &= held_q[p] <= HELD_W'(sent_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+      wait_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        sent_q[p] <= out_meta_o[p].valid;
+      end
+      if (empty_o || !quiet) begin
+        wait_q <= '0;
+      end else if (prompt && wait_q != WAIT_W'(EMPTY_BOUND)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+  end
+
+  EmptiesInTime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < WAIT_W'(EMPTY_BOUND));
 
 `ifndef FORMAL
   // Model queues of header words, keyed by (input, class, destination)

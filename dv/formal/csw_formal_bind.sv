@@ -206,7 +206,8 @@ bind csw_ingress_buf csw_ingress_buf_props #(
 );
 
 bind csw_fab_elem csw_fab_elem_props #(
-    .FLIT_W(FLIT_W)
+    .FLIT_W   (FLIT_W),
+    .BUF_DEPTH(BUF_DEPTH)
 ) u_fab_elem_props (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
