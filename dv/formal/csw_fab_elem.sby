@@ -3,16 +3,17 @@
 # and none is left inside when the element shows empty; every output link
 # carries whole messages with the class, VC, source and destination of their
 # header
-# mid2: middle element, 2 active inputs, 4 egress ports, bounded (BMC, 8 cycles from reset)
-# It runs the middle element of the 16-port fabric with inputs 0 and 4 active,
-# egress ports 0, 1, 8 and 9, 1 VC per class, 6-flit input buffers, 12-flit
-# downstream buffers and 128-bit flits.
+# mid2: middle element, 2 active inputs, 4 egress ports, bounded (BMC, 7 cycles from reset)
+# It runs the middle element of the 16-port fabric with inputs 0 and 4 built
+# and active, egress ports 0, 1, 8 and 9, 1 VC per class, 6-flit input
+# buffers, 12-flit downstream buffers and 128-bit flits. The same proof to 8
+# cycles is csw_fab_elem_deep.sby, in make formal-full.
 [tasks]
 mid2
 
 [options]
 mode bmc
-depth 8
+depth 7
 
 [engines]
 abc bmc3

@@ -1,14 +1,15 @@
 // Proof wrapper of csw_fab_elem as a middle element of the 16-port fabric
 //
-// Inputs 0 and 4 carry traffic and the other six stay idle. The two share a
-// plane, so they compete for the same two outputs. Each active input
-// sends whole messages, header first, with the length its header gives
-// (payload only on data), each flit on a credit of the element's input
-// buffer. Destinations are ports 0, 1, 8 and 9, two behind each of the
-// two outputs, which the element picks from the port and the input's plane
-// as the middle stage does. Downstream buffers take every flit and return
-// its credit whenever the inputs say, so a credit may be held back without
-// bound. Reset comes in the first cycle and whenever the inputs ask for it.
+// Inputs 0 and 4 carry traffic, and the other six are not built, because
+// they would only stay idle. The two share a plane, so they compete for the
+// same two outputs. Each active input sends whole messages, header first,
+// with the length its header gives (payload only on data), each flit on a
+// credit of the element's input buffer. Destinations are ports 0, 1, 8 and
+// 9, two behind each of the two outputs, which the element picks from the
+// port and the input's plane as the middle stage does. Downstream buffers
+// take every flit and return its credit whenever the inputs say, so a credit
+// may be held back without bound. Reset comes in the first cycle and
+// whenever the inputs ask for it.
 //
 // We follow one key (an active input, a class and a destination port) that
 // the inputs pick and hold. Its messages carry a sequence number in the
@@ -230,7 +231,8 @@ module csw_fab_elem_formal
       .OUT_REQ_KEEP  (2),
       .OUT_QUEUE_CAP (0),
       .OUT_OUTPUT_CAP(OUT_DEPTH),
-      .NUM_DEST      (NUM_DEST)
+      .NUM_DEST      (NUM_DEST),
+      .INPUTS_BUILT  (8'h11)
   ) u_elem (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),

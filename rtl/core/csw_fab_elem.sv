@@ -28,6 +28,9 @@ module csw_fab_elem
     // Egress ports the element reaches: 8 for an output element, every port
     // of the fabric for a middle element
     parameter int unsigned NUM_DEST = 8,
+    // Inputs built. The proofs leave out inputs that carry no traffic, which
+    // then offer nothing and hold no flit.
+    parameter logic [7:0] INPUTS_BUILT = 8'hff,
     localparam int unsigned NUM_PORTS = 8,
     localparam int unsigned TAG_W = 3,
     localparam int unsigned DEST_W = $clog2(NUM_DEST)
@@ -80,30 +83,45 @@ module csw_fab_elem
       gnt_in[i].port = PORT_W'(gnt_dest[i]);
     end
 
-    csw_fab_in #(
-        .FLIT_W (FLIT_W),
-        .DEPTH  (BUF_DEPTH),
-        .NUM_OUT(NUM_DEST)
-    ) u_in (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .age_limit_i  (age_limit_i),
-        .tick_i       (tick_i),
-        .in_meta_i    (in_meta_i[i]),
-        .in_data_i    (in_data_i[i]),
-        .in_tag_i     (DEST_W'(in_meta_i[i].dst_port)),
-        .crd_o        (crd_o[i]),
-        .crd_out_o    (crd_dest_o[i]),
-        .req_o        (req[i]),
-        .waiting_o    (waiting[i]),
-        .arrival_o    (arrival[i]),
-        .arrival_hit_o(arrival_hit[i]),
-        .gnt_i        (gnt_in[i]),
-        .rd_meta_o    (rd_meta[i]),
-        .rd_data_o    (rd_data[i]),
-        .rd_out_o     (rd_dest[i]),
-        .empty_o      (in_empty[i])
-    );
+    if (INPUTS_BUILT[i]) begin : g_built
+      csw_fab_in #(
+          .FLIT_W (FLIT_W),
+          .DEPTH  (BUF_DEPTH),
+          .NUM_OUT(NUM_DEST)
+      ) u_in (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .age_limit_i  (age_limit_i),
+          .tick_i       (tick_i),
+          .in_meta_i    (in_meta_i[i]),
+          .in_data_i    (in_data_i[i]),
+          .in_tag_i     (DEST_W'(in_meta_i[i].dst_port)),
+          .crd_o        (crd_o[i]),
+          .crd_out_o    (crd_dest_o[i]),
+          .req_o        (req[i]),
+          .waiting_o    (waiting[i]),
+          .arrival_o    (arrival[i]),
+          .arrival_hit_o(arrival_hit[i]),
+          .gnt_i        (gnt_in[i]),
+          .rd_meta_o    (rd_meta[i]),
+          .rd_data_o    (rd_data[i]),
+          .rd_out_o     (rd_dest[i]),
+          .empty_o      (in_empty[i])
+      );
+    end else begin : g_left_out
+      assign crd_o[i] = '0;
+      assign crd_dest_o[i] = '0;
+      assign req[i] = '{default: '0};
+      assign waiting[i] = '0;
+      assign arrival[i] = '0;
+      assign arrival_hit[i] = '0;
+      assign rd_meta[i] = '0;
+      assign rd_data[i] = '0;
+      assign rd_dest[i] = '0;
+      assign in_empty[i] = 1'b1;
+
+      `CSW_ASSERT(LeftOutIdle, !in_meta_i[i].valid)
+    end
 
     // Output of the message being read
     if (CANDS == 1) begin : g_out_direct
