@@ -10,8 +10,8 @@ module csw_fab_in_formal
 #(
     parameter  int unsigned DEPTH   = 4,
     localparam int unsigned FLIT_W  = HDR_W,
-    localparam int unsigned NUM_OUT = 8,
-    localparam int unsigned OUT_W   = 3,
+    parameter  int unsigned NUM_OUT = 8,
+    localparam int unsigned OUT_W   = $clog2(NUM_OUT),
     localparam int unsigned CRD_W   = $clog2(DEPTH + 1)
 ) (
     input logic                    clk_i,
@@ -100,8 +100,9 @@ module csw_fab_in_formal
   end
 
   csw_fab_in #(
-      .FLIT_W(FLIT_W),
-      .DEPTH (DEPTH)
+      .FLIT_W (FLIT_W),
+      .DEPTH  (DEPTH),
+      .NUM_OUT(NUM_OUT)
   ) u_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
@@ -121,8 +122,9 @@ module csw_fab_in_formal
   );
 
   csw_fab_in_props #(
-      .FLIT_W(FLIT_W),
-      .DEPTH (DEPTH)
+      .FLIT_W (FLIT_W),
+      .DEPTH  (DEPTH),
+      .NUM_OUT(NUM_OUT)
   ) u_props (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
