@@ -1,14 +1,13 @@
 # Ingress buffer slots: a flit is stored only into a free slot, every free
 # names a slot in use, no slot is freed twice, the free mask is exact and the
 # frees are counted per rx VC for the credit return
-# vcs1: 64 slots, 1 VC per class, bounded (BMC, 6 cycles from reset)
-# The same proof to 7 cycles is csw_ingress_buf_deep.sby, in make formal-full.
+# vcs1: 64 slots, 1 VC per class, bounded (BMC, 7 cycles from reset)
 [tasks]
 vcs1
 
 [options]
 mode bmc
-depth 6
+depth 7
 
 [engines]
 abc bmc3

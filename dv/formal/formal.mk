@@ -5,8 +5,7 @@ FORMAL_PROOFS ?= csw_fifo csw_rr_arb csw_order csw_egress_buf csw_alloc csw_ingr
   csw_ingress_buf csw_fab_in csw_fab_first csw_fab_elem csw_snp_mcast csw_trk
 FORMAL_JOBS ?= 2
 # Proofs over the CI budget of about 150 CPU seconds each, outside CI
-FORMAL_SLOW_PROOFS := csw_alloc_reserve csw_fab_elem_deep csw_ingress_credit_vcs2 \
-  csw_ingress_buf_deep
+FORMAL_SLOW_PROOFS := csw_alloc_reserve csw_fab_elem_deep csw_ingress_credit_vcs2
 
 .PHONY: formal formal-full
 
