@@ -43,6 +43,10 @@ Targets
    * - ``make formal``
      - SymbiYosys proofs of units at small sizes (``dv/formal/README.rst``)
      - ``build/formal/``
+   * - ``make formal-full``
+     - the proofs of ``make formal`` and those over its CPU budget
+       (``FORMAL_SLOW_PROOFS``), outside CI
+     - ``build/formal/``
    * - ``make compile``
      - the simulator compiles the RTL of each lint build
      - ``build/compile/``
