@@ -102,7 +102,7 @@ landing's RTL unless the row says otherwise.
 | Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` |
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.93 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.4% of lines, 98.4% of branches, 5 of 5 required cover points hit | 90% each | `make coverage`, run again after the CI run, whose element testbench did not build in Verilator |
-| Proofs of the units at small sizes | units | 19 proved: 14 unbounded, 5 bounded (at 7, 8, 8, 12 and 56 cycles) | all | `make formal` (CI run) |
+| Proofs of the units at small sizes | units | 23 proved: 17 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal FORMAL_JOBS=1` (the run had the ingress buffer proof at 6 cycles; its 7-cycle form passed beside it) |
 | Mutant rows of the units in CI | units | 35 rows: 30 killed, M03, M14 and M21 proved equivalent, M07 and M11 waived | all killed, proved or waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports) | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
@@ -140,7 +140,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
 | Seed sweep | `make dv-seeds` on this landing's RTL passed every run it finished: `link_reset`, `order_link_cut` and `order_random` 100 seeds each and `coh_reset` 65 in the 8-port build, and `link_reset` 29 in the coherent build. It was stopped at its time limit, so `coh_random` in the 8-port build and the other four tests in the coherent build have not had 100 seeds (`dv/README.rst`, Running). |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing) and F-9 is open (above). `fab_fence_cycle` checks every empty-bit read from the first fence cycle on (F-3) in the 16-port multistage build and pooling, but was not shown to catch a planted F-3 fault |
-| Formal proofs | the receive credits are proved to 12 cycles from reset, the ingress buffer slots to 7, a fabric element (two inputs, four egress ports) to 8, and the tracker timeout to 56 cycles at two entries; induction did not close on the credit pools or the slots. The tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within the element proof's 8 cycles, and the time it takes to empty has no proof. No element proof is unbounded. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s) (`dv/formal/README.rst`) |
+| Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. M30's equivalence proof rests on the ingress's contract that an input streams flits only after its grant, which the simulator checks (`StreamFollowsGrant`) and no proof covers. M29's line is gone from the reworked element input, so the row left the table |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
