@@ -60,6 +60,10 @@ Targets
      - SymbiYosys proofs of units at small sizes (``dv/formal/README.rst``);
        ``formal-full`` adds the proofs that take too long for CI
      - ``build/formal/``
+   * - ``make formal-full``
+     - the proofs of ``make formal`` and those over its CPU budget
+       (``FORMAL_SLOW_PROOFS``), outside CI
+     - ``build/formal/``
    * - ``make compile``
      - the simulator compiles the RTL of each lint build
      - ``build/compile/``
