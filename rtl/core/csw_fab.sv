@@ -280,7 +280,17 @@ module csw_fab
     end
   end
 
-  assign empty_o = MAX_MIDDLE'(empty_q & ~(fence_i[NUM_ELEMS-1:0] & ~fence_q));
+  // Empty bits shown, cleared in the first cycle of a new fence
+  logic [NUM_ELEMS-1:0] empty_shown;
+
+  assign empty_shown = empty_q & ~(fence_i[NUM_ELEMS-1:0] & ~fence_q);
+  assign empty_o = MAX_MIDDLE'(empty_shown);
+
+  // Fence bits above the built middle elements
+  if (NUM_ELEMS < MAX_MIDDLE) begin : g_unused_fence
+    logic unused_fence;
+    assign unused_fence = ^fence_i[MAX_MIDDLE-1:NUM_ELEMS];
+  end
 
   logic unused_last_empty;
   assign unused_last_empty = ^last_empty;
