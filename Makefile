@@ -315,12 +315,14 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # One top-level test in the team simulator from a random start state:
-# make top-test TEST=random SEED=16 BUILD=min8
+# make top-test TEST=random SEED=16 BUILD=min8. The random start state is
+# drawn from SEED unless START_SEED names another, as for a run of dv-test.
 TEST ?= smoke
 SEED ?= 1
+START_SEED ?=
 BUILD ?= coherent
 .PHONY: top-test
 top-test:
 	$(call require,tools/tools.mk)
 	$(call require,dv/dv.mk)
-	$(subst @SEED@,$(SEED),$(subst @TEST@,$(TEST),$(call dv_run_team,$(BUILD),random)))
+	$(subst @START@,$(or $(START_SEED),$(SEED)),$(subst @SEED@,$(SEED),$(subst @TEST@,$(TEST),$(call dv_run_team,$(BUILD),random))))

@@ -78,9 +78,21 @@ DV_VFLAGS := $(DV_VFLAGS_BASE) -CFLAGS -O1
 dv_run_verilator = $(DV_BUILD)/$(1)/csw_tb +test=@TEST@ +seed=@SEED@ +build=$(1) +verilator+seed+@SEED@ \
   +verilator+rand+reset+$(if $(filter random,$(2)),2,0)
 dv_run_team = $(call team_sim,dv/tb.f,csw_tb,+test=@TEST@ +seed=@SEED@ +build=$(1) dv/tb/csw_regs_dpi.c,@SEED@,\
-  $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@SEED@,csw_top)))
+  $(DV_PARAMS_$(1)) -I include $(if $(filter random,$(2)),$(call team_sim_random_start,@START@,csw_top)))
 DV_RUN_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(foreach s,random plain,\
   DV_RUN_$(b)_$(s)='$(strip $(call dv_run_$(DV_SIM),$(b),$(s)))'))
+
+# In the team simulator the runs of one build and start kind share one
+# build, which is about two thirds of a short run's CPU time. Their random
+# start state is therefore one state per build, drawn from DV_START_SEED,
+# and a run is repeated alone by make top-test with START_SEED set to it.
+DV_START_SEED ?= 1
+dv_batch_team = $(call team_sim_batch,dv/tb.f,csw_tb,@ROWS@,@OUT@,@JOBS@,@LIMIT@,\
+  $(DV_PARAMS_$(1)) -I include dv/tb/csw_regs_dpi.c \
+  $(if $(filter random,$(2)),$(call team_sim_random_start,$(DV_START_SEED),csw_top)))
+DV_BATCH_ENV = $(if $(filter team,$(DV_SIM)),DV_START_SEED=$(DV_START_SEED) \
+  $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(foreach s,random plain,\
+  DV_BATCH_$(b)_$(s)='$(strip $(call dv_batch_team,$(b),$(s)))')))
 DV_RUN_DEPS = $(if $(filter verilator,$(DV_SIM)),dv-build)
 
 .PHONY: dv-build dv-test dv-coh dv-perf
@@ -129,16 +141,16 @@ DV_LIST_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_LIST_$
 # Test list on fixed seeds in every build, with the CI subsets, leaving the
 # coherent tests to dv-coh
 dv-test: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+	@$(DV_RUN_ENV) $(DV_BATCH_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
 # Every test of the list in every build
 dv-test-full: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-full $(DV_RUN_JOBS) \
+	@$(DV_RUN_ENV) $(DV_BATCH_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-full $(DV_RUN_JOBS) \
 	  $(filter-out $(DV_SUBSET_BUILDS),$(DV_BUILDS))
 
 # Coherent tests and the filter rate in the builds with a filter
 dv-coh: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	@$(DV_RUN_ENV) $(DV_BATCH_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
 	  $(DV_COH_RUN_JOBS) $(DV_COH_BUILDS)
 
 # Zero-load latency and saturation throughput against the requirements,

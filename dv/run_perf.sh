@@ -27,6 +27,7 @@ for b in "$@"; do
     cmd=${!var}
     cmd=${cmd//@TEST@/$t}
     cmd=${cmd//@SEED@/1}
+    cmd=${cmd//@START@/1}
     log=$runs/$b.$t.log
     timeout 600 bash -c "$cmd" > "$log" 2>&1
     rc=$?

@@ -6,7 +6,10 @@
 # first line in the list runs under its own name, and each later line of the
 # same test, on another seed, under TEST.SEED, which is also the name that
 # known_failures.txt gives it. DV_LIST_<build> names the build whose lines of
-# the list a build takes, where it is another build at other sizes.
+# the list a build takes, where it is another build at other sizes. Where
+# DV_BATCH_<build>_<start> is set, the runs of that build and start kind go
+# to it as one batch of rows, in which @ROWS@, @OUT@, @JOBS@ and @LIMIT@ stand
+# for the rows file, the log folder, the runs at a time and the time limit.
 set -u
 out_dir=$1
 jobs=$2
@@ -82,6 +85,7 @@ run_one() {
   local cmd=${!var}
   cmd=${cmd//@TEST@/$name}
   cmd=${cmd//@SEED@/$seed}
+  cmd=${cmd//@START@/$seed}
   cmd=${cmd//@LABEL@/$label}
   local TIMEFORMAT='%U %S' rc
   { time { timeout "$limit" bash -c "$cmd" > "$runs/$b.$label.log" 2>&1; rc=$?; } ; } 2> "$runs/$b.$label.cpu"
@@ -91,7 +95,29 @@ export -f run_one
 export runs limit
 for v in $(compgen -e | grep '^DV_RUN_'); do export "$v"; done
 
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$jobfile"
+# Batches first, build by build in the order of the job list, then the runs
+# that have no batch command, one at a time up to the job count
+: > "$jobfile.single"
+groups=$(awk '{ print $1 "_" $4 }' "$jobfile" | awk '!seen[$0]++')
+for group in $groups; do
+  var=DV_BATCH_$group
+  if [ -z "${!var:-}" ]; then
+    awk -v g="$group" '$1 "_" $4 == g' "$jobfile" >> "$jobfile.single"
+    continue
+  fi
+  rows=$runs/$group.rows
+  awk -v g="$group" '$1 "_" $4 == g { print $1 "." $5, "+test=" $2, "+seed=" $3, "+build=" $1 }' \
+    "$jobfile" > "$rows"
+  cmd=${!var}
+  cmd=${cmd//@ROWS@/$rows}
+  cmd=${cmd//@OUT@/$runs}
+  cmd=${cmd//@JOBS@/$jobs}
+  cmd=${cmd//@LIMIT@/$limit}
+  echo "${group%_*}: $(wc -l < "$rows") runs in one build, random start state from seed ${DV_START_SEED:-}"
+  TIMEFORMAT='%U %S'
+  { time bash -c "$cmd" > "$runs/$group.batch.log" 2>&1 ; } 2> "$runs/$group.batch.cpu"
+done
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$jobfile.single"
 
 passed=0
 failed=$bad
@@ -121,11 +147,21 @@ while read -r b name seed start label; do
 done < "$jobfile"
 
 for line in "${report[@]+"${report[@]}"}"; do echo "$line"; done
+if [ "$failed" != 0 ] && [ -n "${DV_START_SEED:-}" ]; then
+  echo "A run of a shared build repeats alone with make top-test TEST=<test> SEED=<seed>" \
+    "BUILD=<build> START_SEED=$DV_START_SEED"
+fi
 
 # CPU seconds (user and system) of the runs, per build
-while read -r b name seed start label; do
-  echo "$b $(cat "$runs/$b.$label.cpu" 2>/dev/null)"
-done < "$jobfile" | awk 'NF == 3 { cpu[$1] += $2 + $3; n[$1]++ }
+{
+  while read -r b name seed start label; do
+    [ -f "$runs/$b.$label.cpu" ] && echo "$b 1 $(cat "$runs/$b.$label.cpu")"
+  done < "$jobfile"
+  for group in $groups; do
+    [ -f "$runs/$group.batch.cpu" ] &&
+      echo "${group%_*} $(wc -l < "$runs/$group.rows") $(cat "$runs/$group.batch.cpu")"
+  done
+} | awk 'NF == 4 { cpu[$1] += $3 + $4; n[$1] += $2 }
   END { for (b in cpu) printf "%s: %d runs, %d CPU seconds\n", b, n[b], cpu[b] }' | sort
 for b in "${builds[@]}"; do
   subset=DV_SUBSET_$b
