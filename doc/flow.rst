@@ -60,10 +60,10 @@ Targets
      - the mutant table rows of the units in ``MUTANT_UNITS``
      - ``build/mutants/``
    * - ``make dv-seeds``
-     - top-level tests over a range of seeds in the simulator, outside CI,
-       with the failing seeds per test and build (``dv/README.rst``,
-       Running)
-     - ``build/dv/seeds/``
+     - top-level tests over a range of seeds in the simulator, or in the
+       Verilator builds with ``DV_SIM=verilator``, outside CI, with the
+       failing seeds per test and build (``dv/README.rst``, Running)
+     - ``build/dv/seeds/``, ``build/dv/seeds-verilator/``
    * - ``make check-tools``
      - fails when a tool that the targets call is not on ``PATH``
      -

@@ -148,12 +148,14 @@ DV_PERF_BUILDS ?= $(filter-out max32 $(DV_SUBSET_BUILDS),$(DV_BUILDS))
 dv-perf: $(DV_RUN_DEPS)
 	@$(DV_RUN_ENV) bash dv/run_perf.sh $(DV_BUILD)/$(DV_SIM) $(DV_PERF_BUILDS)
 
-# Tests over a range of seeds in the team simulator, outside CI, with the
-# pass and fail counts and the failing seeds per test and build, for example
+# Tests over a range of seeds, outside CI, with the pass and fail counts and
+# the failing seeds per test and build, for example
 # make dv-seeds TESTS="link_reset order_random" BUILDS="min8 coherent"
-# SEED_FIRST=1000 SEED_COUNT=100. Each build's testbench is built once for
-# all its runs, so they share one random start state, drawn from SEED_FIRST.
-# A failing seed is run again alone by make top-test, from its own start.
+# SEED_FIRST=1000 SEED_COUNT=100. In the team simulator each build's
+# testbench is built once for all its runs, so they share one random start
+# state, drawn from SEED_FIRST, and a failing seed is run again alone by make
+# top-test, from its own start. With DV_SIM=verilator each run draws its own
+# start state from its seed, as in dv-test.
 TESTS ?= link_reset
 BUILDS ?= min8
 SEED_FIRST ?= 1000
@@ -162,10 +164,14 @@ DV_SEEDS_JOBS ?= 3
 DV_SEEDS_TIMEOUT ?= 1800
 dv_seeds_batch = $(call team_sim_batch,dv/tb.f,csw_tb,@ROWS@,@OUT@,$(DV_SEEDS_JOBS),$(DV_SEEDS_TIMEOUT),\
   $(DV_PARAMS_$(1)) -I include dv/tb/csw_regs_dpi.c $(call team_sim_random_start,$(SEED_FIRST),csw_top))
+dv_seeds_env_team = DV_SEEDS_$(1)='$(strip $(call dv_seeds_batch,$(1)))'
+dv_seeds_env_verilator = DV_SEEDS_RUN_$(1)='$(strip $(call dv_run_verilator,$(1),random))'
 .PHONY: dv-seeds
-dv-seeds:
-	@$(foreach b,$(BUILDS),DV_SEEDS_$(b)='$(strip $(call dv_seeds_batch,$(b)))') \
-	  bash dv/run_seeds.sh $(DV_BUILD)/seeds '$(TESTS)' $(SEED_FIRST) $(SEED_COUNT) $(BUILDS)
+dv-seeds: $(if $(filter verilator,$(DV_SIM)),$(foreach b,$(BUILDS),$(DV_BUILD)/$(b)/csw_tb))
+	@$(foreach b,$(BUILDS),$(call dv_seeds_env_$(DV_SIM),$(b))) \
+	  DV_SEEDS_JOBS=$(DV_SEEDS_JOBS) DV_SEEDS_TIMEOUT=$(DV_SEEDS_TIMEOUT) \
+	  bash dv/run_seeds.sh $(DV_BUILD)/seeds$(if $(filter verilator,$(DV_SIM)),-verilator) \
+	  '$(TESTS)' $(SEED_FIRST) $(SEED_COUNT) $(BUILDS)
 
 # One test in the Verilator build of the smallest corner, which keeps the
 # testbench building in Verilator for the coverage runs

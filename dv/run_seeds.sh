@@ -2,7 +2,10 @@
 # Runs top-level tests over a range of seeds, one batch per build.
 # usage: run_seeds.sh OUT_DIR "TESTS" SEED_FIRST SEED_COUNT BUILD...
 # The batch command of a build comes from DV_SEEDS_<build>, in which @ROWS@
-# and @OUT@ stand for the rows file and the folder of the run logs.
+# and @OUT@ stand for the rows file and the folder of the run logs. Where
+# DV_SEEDS_RUN_<build> is set instead, it is the command of one run, with
+# @TEST@ and @SEED@ in place, and the rows run DV_SEEDS_JOBS at a time, each
+# cut off after DV_SEEDS_TIMEOUT seconds.
 set -u
 out_dir=$1
 tests=$2
@@ -17,6 +20,18 @@ if [ -z "$tests" ] || [ "${#builds[@]}" = 0 ] || [ "$count" -lt 1 ]; then
   exit 1
 fi
 last=$((first + count - 1))
+jobs=${DV_SEEDS_JOBS:-3}
+limit=${DV_SEEDS_TIMEOUT:-1800}
+
+# One run of a per-run command: test, seed and folder of the run logs
+run_row() {
+  local cmd=${DV_SEEDS_CMD//@TEST@/$1}
+  cmd=${cmd//@SEED@/$2}
+  timeout "$limit" bash -c "$cmd" > "$3/$1.$2.log" 2>&1
+  echo $? > "$3/$1.$2.rc"
+}
+export -f run_row
+export limit
 
 # Rows of each build, one batch per build so that its testbench is built once
 bad=0
@@ -31,17 +46,25 @@ for b in "${builds[@]}"; do
     done
   done
   var=DV_SEEDS_$b
-  if [ -z "${!var:-}" ]; then
-    echo "FAIL no batch command for build $b ($var)"
+  run=DV_SEEDS_RUN_$b
+  if [ -z "${!var:-}" ] && [ -z "${!run:-}" ]; then
+    echo "FAIL no batch or run command for build $b ($var, $run)"
     bad=$((bad + 1))
     continue
   fi
-  cmd=${!var}
-  cmd=${cmd//@ROWS@/$dir/rows.txt}
-  cmd=${cmd//@OUT@/$dir/runs}
   echo "$b: $(wc -l < "$dir/rows.txt") runs, seeds $first to $last, logs in $dir/runs"
   start=$(date +%s)
-  bash -c "$cmd" > "$dir/batch.log" 2>&1
+  if [ -n "${!run:-}" ]; then
+    # Test names hold no dot, so the label splits into test and seed
+    sed 's/^\([^ .]*\)\.\([0-9]*\) .*/\1 \2/' "$dir/rows.txt" |
+      DV_SEEDS_CMD=${!run} xargs -P "$jobs" -L 1 bash -c 'run_row "$1" "$2" "$0"' "$dir/runs" \
+      > "$dir/batch.log" 2>&1
+  else
+    cmd=${!var}
+    cmd=${cmd//@ROWS@/$dir/rows.txt}
+    cmd=${cmd//@OUT@/$dir/runs}
+    bash -c "$cmd" > "$dir/batch.log" 2>&1
+  fi
   echo "$b: batch took $(( $(date +%s) - start )) s"
 done
 
