@@ -138,7 +138,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL at the start of this landing, not on its final RTL. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
-| Seed sweep | `make dv-seeds` on this landing's RTL passed every run it finished: `link_reset`, `order_link_cut` and `order_random` 100 seeds each and `coh_reset` 65 in the 8-port build, and `link_reset` 29 in the coherent build. It was stopped at its time limit, so `coh_random` in the 8-port build and the other four tests in the coherent build have not had 100 seeds (`dv/README.rst`, Running). |
+| Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit 7534eb1 passed every run: `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port build, and in the coherent build `link_reset` and `order_link_cut` on 50 seeds, `order_random` and `coh_reset` on 30 and `coh_random` on 28. A coherent run costs 9 to 53 CPU seconds in Verilator and the sweep ended at its time limit, so no test has had 100 seeds in the coherent build yet (`dv/README.rst`, Running). |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing) and F-9 is open (above). `fab_fence_cycle` checks every empty-bit read from the first fence cycle on (F-3) in the 16-port multistage build and pooling, but was not shown to catch a planted F-3 fault |
 | Formal proofs | the receive credits are proved to 12 cycles from reset, the ingress buffer slots to 7, a fabric element (two inputs, four egress ports) to 8, and the tracker timeout to 56 cycles at two entries; induction did not close on the credit pools or the slots. The tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within the element proof's 8 cycles, and the time it takes to empty has no proof. No element proof is unbounded. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s) (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. M30's equivalence proof rests on the ingress's contract that an input streams flits only after its grant, which the simulator checks (`StreamFollowsGrant`) and no proof covers. M29's line is gone from the reworked element input, so the row left the table |
