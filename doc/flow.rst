@@ -1411,9 +1411,20 @@ SEED=31 BUILD=pooling``, under GNU ``time``), against 191 and 95 in the CI run, 
 after the build to over 3 GB during the run. That test sends 64 messages
 one at a time, so the testbench holds little, and the system time of the
 CI run came from the simulator's own memory use on a machine short of
-memory. ``coherent.perf_throughput`` was not run again. Sharing one build between the runs of a build was tried: the
-simulator's batch mode builds again for every run whose random start state
-differs, and each CI run has a start state of its own.
+memory. ``coherent.perf_throughput`` was not run again.
+
+The simulator's batch mode builds the testbench again for every run whose
+random start state differs. ``dv-test`` and ``dv-coh`` therefore give every
+run of one build the same start state, drawn from ``DV_START_SEED`` (1 by
+default), and run them as one batch on one build. Each test keeps its own
+seed. A pooling build costs about 125 CPU seconds and ``smoke`` about 60 on
+top of it (``perf_latency`` alone 189, with ``smoke`` in the same batch 251).
+The coherent subset of ``dv-test`` took 483 CPU seconds in one batch, and the
+``ms16`` subset 791 for 15 runs, whose fabric tests spend most of their time
+running (``make dv-test DV_BUILDS=ms16`` and ``DV_BUILDS=coherent``, three
+runs at a time, on a machine loaded by other runs). A run of a batch is
+repeated alone by ``make top-test TEST=<test> SEED=<seed> BUILD=<build>
+START_SEED=1``.
 
 Verilator's ``-Wall`` pass spends most of its time in its DFG optimization
 (363 of 666 seconds in ``dfg-breakCycles`` for MIN8, by ``--stats``).
