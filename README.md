@@ -113,7 +113,7 @@ landing's RTL unless the row says otherwise.
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +13 ps (-229 ps with estimated wires, 444,097 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone | pooling | +59 ps (-133 ps with estimated wires, 178,500 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed | units | 23 of 26 run, on the RTL at the start of this landing or on earlier unchanged RTL; units changed in this landing not laid out again (`doc/flow.rst`, Layout) | every unit | `make pnr` |
-| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass, on the RTL at the start of this landing | pass | `make gate-synth gate-test` |
+| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass, on the RTL of commit be3b1cf (see Known issues, Gate level) | pass | `make gate-synth gate-test` |
 
 The latency and load figures come from the top-level testbench on traffic
 that no slice processes, as the targets are defined. A caching read adds
@@ -135,11 +135,11 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
 | Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; unit `fab16_busy` and the top-level `fab_aged_wait` (pooling and 16 ports multistage, CI in the latter) check it |
 | Layout | on this landing's RTL `make pnr` passes `csw_ingress_voq`, `csw_ingress_buf`, `csw_ingress_coh`, `csw_ingress_rx` and `csw_ingress_decode`; 18 more units keep their passes on earlier RTL that is unchanged. `csw_coh_net` (4 ports, one VC) and `csw_trk` (whole, 144,536 cells) route with no DRC marker and meet WC and BC timing, but their equivalence proofs were undecided (30-minute budget, no register relation found), so they fail. `csw_sf_bank` stopped in global routing with congestion. `csw_snp_mcast`, `csw_egress`, `csw_egress_gen`, the allocator and the fabric units changed in this landing and were not laid out again; `csw_fab_in` is not in the layout list. |
-| Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL at the start of this landing, not on its final RTL. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
+| Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL of commit be3b1cf. Since then that build's RTL changed only where the allocator's reservations moved into `csw_alloc_reserve` with the same logic, and the two targets were not run again. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit 7534eb1 passed every run: `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port build, and in the coherent build `link_reset` and `order_link_cut` on 50 seeds, `order_random` and `coh_reset` on 30 and `coh_random` on 28. A coherent run costs 9 to 53 CPU seconds in Verilator and the sweep ended at its time limit, so no test has had 100 seeds in the coherent build yet (`dv/README.rst`, Running). |
-| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing) and F-9 is open (above). `fab_fence_cycle` checks every empty-bit read from the first fence cycle on (F-3) in the 16-port multistage build and pooling, but was not shown to catch a planted F-3 fault |
+| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing), and F-9 is fixed for pinned heads only (above) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. M30's equivalence proof rests on the ingress's contract that an input streams flits only after its grant, which the simulator checks (`StreamFollowsGrant`) and no proof covers. M29's line is gone from the reworked element input, so the row left the table |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
