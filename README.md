@@ -112,7 +112,7 @@ landing's RTL unless the row says otherwise.
 | Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +13 ps (-229 ps with estimated wires, 444,097 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone | pooling | +53 ps (-23 ps with estimated wires, 160,160 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed | units | 23 of 26 run, on the RTL at the start of this landing or on earlier unchanged RTL; units changed in this landing not laid out again (`doc/flow.rst`, Layout) | every unit | `make pnr` |
+| Units placed and routed at WC and BC with every check passed | units | 19 of the 21 units laid out on this landing's RTL, the filter bank among them; the other 11 keep passes on earlier RTL that differs only in the package (`doc/flow.rst`, Layout) | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass, on the RTL at the start of this landing | pass | `make gate-synth gate-test` |
 
 The latency and load figures come from the top-level testbench on traffic
@@ -134,7 +134,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +53 ps and -23 ps; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
 | Aged requests in the first stage | `csw_fab_first` keeps its own busy windows and pick and has no reservation like the allocator's, so an aged ordered head pinned to a path that other inputs keep busy with five-flit messages, while its own input streams five-flit messages one cycle out of step, can wait as long as that traffic lasts (design review F-9, found by reading, no test). In the flat crossbar the allocator's reservations bound the wait (`doc/allocator.rst`) |
-| Layout | on this landing's RTL `make pnr` passes `csw_ingress_voq`, `csw_ingress_buf`, `csw_ingress_coh`, `csw_ingress_rx` and `csw_ingress_decode`; 18 more units keep their passes on earlier RTL that is unchanged. `csw_coh_net` (4 ports, one VC) and `csw_trk` (whole, 144,536 cells) route with no DRC marker and meet WC and BC timing, but their equivalence proofs were undecided (30-minute budget, no register relation found), so they fail. `csw_sf_bank` stopped in global routing with congestion. `csw_snp_mcast`, `csw_egress`, `csw_egress_gen`, the allocator and the fabric units changed in this landing and were not laid out again; `csw_fab_in` is not in the layout list. |
+| Layout | `make pnr` has not been run as a whole on this landing's RTL. Of the 32 units of its list, 21 were laid out on it one at a time (`make pnr-<module>`) and 19 pass, the filter bank `csw_sf_bank` for the first time, on its four-part macro floorplan (+14 ps setup at WC). `csw_coh_net` (4 ports, one VC) routes with no DRC marker and meets WC and BC timing, but its equivalence proof was undecided after 1,726 s of the 30-minute budget, even with both designs started from a two-tick reset, so it fails. `csw_trk` at 48 entries fails the same way (+581 ps setup at WC, no DRC marker, proof undecided). The other 11 units were not reached; their passes are on earlier RTL (c92b6b2, ea2f1c5) with the same unit files and a package without the credit stall's additions, which none of them names. |
 | Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL at the start of this landing, not on its final RTL. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
