@@ -717,13 +717,13 @@ their figures were measured on the earlier RTL.
      - 17,283
      - 0
      - 0
-     - +256 ps
-     - +79 ps
-     - +902 ps
+     - +253 ps
+     - +77 ps
+     - +900 ps
      - +37 ps
      - proved
      - pass
-     - c14fa22
+     - 496f6a9
    * - ``csw_alloc_credit``
      - coherent
      - 687
@@ -855,7 +855,7 @@ their figures were measured on the earlier RTL.
      - +38 ps
      - proved
      - pass
-     - c92b6b2
+     - 496f6a9
    * - ``csw_ingress_err``
      - coherent
      - 3,786
@@ -1053,7 +1053,7 @@ These units were not laid out for this table:
      - Reason
    * - ``csw_order``, ``csw_order_queue``, ``csw_order_route``,
        ``csw_route_table``, ``csw_xbar``, ``csw_sf_check``,
-       ``csw_trk_pend``, ``csw_ingress_credit``, ``csw_ingress_buf``,
+       ``csw_trk_pend``, ``csw_ingress_buf``,
        ``csw_ingress_coh``, ``csw_egress_buf``
      - not reached on c14fa22 in this round. They keep their passes on
        c92b6b2 or ea2f1c5, whose RTL differs from c14fa22 only in the package
