@@ -612,6 +612,7 @@ class csw_model;
           candidates(rt_val[dst][i], cands);
           if (cands.size() == 0) add_unroutable(x, 1'b1);
         end
+        if (stall_ports != '0) add_stall(x, first_port(stall_ports));
       end
     end
   endfunction
