@@ -43,9 +43,6 @@ class csw_group;
   int        seq;
   bit        may_wait;
   bit        unrouted_drop;
-  // Cycle of the first tail of its port and class seen after it ended, so
-  // no earlier than its release from the wait queue
-  longint    seen_done = -1;
   // Egress whose credit stall may discard the message, or -1
   int        stall_port = -1;
 endclass
@@ -490,14 +487,8 @@ class csw_model;
       end
       maybe_pinned = earlier_live || msg.hdr_cycle <= d.drained_at + 1 ||
                      msg.hdr_cycle <= d.fuzzy_until;
-      // The switch decides at the header whether a message joins the queue.
-      // A message that has ended since may still have been waiting then, so
-      // it stays on the list until a header that comes after its end.
       for (int i = may_wait_q[msg.src_port][cls].size() - 1; i >= 0; i--) begin
-        csw_group x = may_wait_q[msg.src_port][cls][i];
-        if (!x.done) continue;
-        if (x.seen_done < 0) x.seen_done = cycle;
-        if (x.seen_done < msg.hdr_cycle - WAIT_GRACE) may_wait_q[msg.src_port][cls].delete(i);
+        if (may_wait_q[msg.src_port][cls][i].done) may_wait_q[msg.src_port][cls].delete(i);
       end
       waiting = may_wait_q[msg.src_port][cls].size();
       // A caching read of the domain may still be held by its slice, and
@@ -507,7 +498,6 @@ class csw_model;
           domains_in_flight(msg.src_port, cls, d, msg.hdr_cycle) >= TRACKER_ENTRIES)) begin
         g.may_wait = 1'b1;
         may_wait_q[msg.src_port][cls].push_back(g);
-        wait_behind(g, cycle);
       end
     end
 
@@ -585,34 +575,6 @@ class csw_model;
         add_gen(g, t);
       end else begin
         g.may_vanish = 1'b1;
-      end
-    end
-  endfunction
-
-  // A message that may wait holds back every later header of its port and
-  // class from the cycle of its own header, also those whose tails came
-  // first on another VC
-  function void wait_behind(csw_group g, longint cycle);
-    int port = g.msg.src_port;
-    int cls = int'(g.msg.side_cls);
-    foreach (port_domains[port][cls][i]) begin
-      csw_domain d = port_domains[port][cls][i];
-      foreach (d.live[k]) begin
-        csw_group x = d.live[k];
-        int       dst = int'(x.msg.hdr.dst_id);
-        int       cands[$];
-        if (x.may_wait || !x.armed || x.done || x.msg.hdr_cycle <= g.msg.hdr_cycle) continue;
-        x.may_wait = 1'b1;
-        may_wait_q[port][cls].push_back(x);
-        // Routed by the entry as it is when it leaves the queue
-        candidates(route_at(dst, x.msg.hdr_cycle), cands);
-        if (cands.size() == 0) add_unroutable(x, 1'b1);
-        for (int i = 0; i < rt_from[dst].size(); i++) begin
-          if (rt_from[dst][i] <= x.msg.hdr_cycle || rt_from[dst][i] > cycle) continue;
-          candidates(rt_val[dst][i], cands);
-          if (cands.size() == 0) add_unroutable(x, 1'b1);
-        end
-        if (stall_ports != '0) add_stall(x, first_port(stall_ports));
       end
     end
   endfunction
