@@ -304,10 +304,11 @@ Wait queues
 Each class has a queue of ordered messages that are not yet routed, linked
 through the message-next pointers. A message joins at its tail, and its
 header decides whether it will: it joins when its class queue already holds
-a message or a message still being received for it, or when no entry has
-its key and no entry of its class is free. While the queue is busy every
-later ordered message of that class joins, so a domain never overtakes
-itself.
+a whole message, or when no entry has its key and no entry of its class is
+free. While the queue holds a message every later ordered message of that
+class joins, so a domain never overtakes itself. A message still being
+received for the queue does not count, because a later message of its
+domain comes on the same VC and so cannot arrive before its tail.
 
 The head's key, ``len`` and VC are kept in flops. Each cycle each head is
 looked up in the tracker and its route-table entry is read, and a head is

@@ -157,7 +157,6 @@ module csw_ingress
   logic [PORT_W-1:0] rx_port;
   logic [ORDER_IDX_W-1:0] rx_entry;
   logic [ORDER_ENTRIES-1:0] order_hold;
-  logic [1:0] wait_pending;
   logic [ORDER_ENTRIES-1:0] entry_pinned;
   logic [PATH_W-1:0] entry_path[ORDER_ENTRIES];
   logic order_busy;
@@ -302,7 +301,6 @@ module csw_ingress
       .last_slot_o    (last_slot),
       .open_flits_o   (open_flits),
       .order_hold_o   (order_hold),
-      .wait_pending_o (wait_pending),
       .idle_o         (rx_idle)
   );
 
@@ -329,7 +327,6 @@ module csw_ingress
       .rx_held_i         (hold_app && app_ordered),
       .rx_count_idx_i    (app_entry),
       .hold_i            (order_hold),
-      .wait_pending_i    (wait_pending),
       .wait_app_i        (wait_app),
       .wait_data_i       (rx_data_cls),
       .wait_slot_i       (app_slot),

@@ -78,7 +78,6 @@ module csw_ingress_rx
     output logic     [   IBUF_PTR_W-1:0]            last_slot_o,
     output logic     [      NUM_VCS-1:0][LEN_W-1:0] open_flits_o,
     output logic     [ORDER_ENTRIES-1:0]            order_hold_o,
-    output logic     [              1:0]            wait_pending_o,
     output logic                                    idle_o
 );
 
@@ -323,18 +322,12 @@ module csw_ingress_rx
     end
   end
 
-  // Entries held by messages still being received, and messages being
-  // received for a wait queue
+  // Entries held by messages still being received
   always_comb begin
-    order_hold_o   = '0;
-    wait_pending_o = '0;
+    order_hold_o = '0;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (state_q[v] == RX_OPEN && ordered_q[v]) begin
-        if (wait_q[v]) begin
-          wait_pending_o[v/VCS_PER_CLASS==32'(CLS_DAT)] = 1'b1;
-        end else begin
-          order_hold_o[entry_q[v]] = 1'b1;
-        end
+      if (state_q[v] == RX_OPEN && ordered_q[v] && !wait_q[v]) begin
+        order_hold_o[entry_q[v]] = 1'b1;
       end
     end
   end

@@ -35,10 +35,8 @@ module csw_order_route
     input  logic                             rx_count_i,
     input  logic                             rx_held_i,
     input  logic         [  ORDER_IDX_W-1:0] rx_count_idx_i,
-    // entries held by messages being received, and messages being received
-    // for a wait queue
+    // entries held by messages being received
     input  logic         [ORDER_ENTRIES-1:0] hold_i,
-    input  logic         [              1:0] wait_pending_i,
     // whole message appended to a wait queue
     input  logic                             wait_app_i,
     input  logic                             wait_data_i,
@@ -174,11 +172,12 @@ module csw_order_route
   assign rx_entry_o = order_hit[RX_LOOKUP] ? order_hit_idx[RX_LOOKUP] : order_free_idx[hdr_data_i];
 
 
-  // A wait queue is busy with a message in it or one still being received
-  // for it
+  // A wait queue is busy while it holds a whole message. One still being
+  // received for it joins at its tail, and a later message of its domain
+  // comes on the same VC, so it cannot arrive before that tail.
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
-      wait_busy[c] = wait_pending_i[c] || wait_valid[c];
+      wait_busy[c] = wait_valid[c];
     end
   end
 

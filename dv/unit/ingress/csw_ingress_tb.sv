@@ -451,12 +451,8 @@ module csw_ingress_tb
     held_snap.delete();
     for (int v = 0; v < NUM_VCS; v++)
       if (vc_state[v] == VC_RECV && vc_msg[v].ordered && !vc_msg[v].waiting) held_snap[vc_msg[v].okey] = 1'b1;
-    for (int c = 0; c < 2; c++) begin
-      wait_busy_snap[c] = wait_list[c].size() != 0;
-      for (int v = 0; v < NUM_VCS; v++)
-        if (vc_state[v] == VC_RECV && vc_msg[v].waiting && (vc_msg[v].cls == CLS_DAT) == c)
-          wait_busy_snap[c] = 1'b1;
-    end
+    // A message still being received for a queue joins it only at its tail
+    for (int c = 0; c < 2; c++) wait_busy_snap[c] = wait_list[c].size() != 0;
   endfunction
 
   function automatic bit key_live(int key, int at);

@@ -138,12 +138,11 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Layout | `make pnr` has not been run as a whole on this landing's RTL. Of the 32 units of its list, 21 were laid out one at a time on the RTL of commit 7534eb1 (`make pnr-<module>`) and 19 pass, the filter bank `csw_sf_bank` for the first time, on its four-part macro floorplan (+14 ps setup at WC). `csw_coh_net` (4 ports, one VC) routes with no DRC marker and meets WC and BC timing, but its equivalence proof was undecided after 1,726 s of the 30-minute budget, even with both designs started from a two-tick reset, so it fails. `csw_trk` at 48 entries fails the same way (+581 ps setup at WC, no DRC marker, proof undecided). Since that commit `csw_alloc` moved its reservations into `csw_alloc_reserve` and `csw_ingress_credit` took its allotment as parameters, and both pass on this landing's RTL (commit 496f6a9). The other 10 units were not reached; they keep passes on earlier RTL (c92b6b2, ea2f1c5) with the same unit files and a package without the credit stall's additions, which none of them names |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
-| Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit 7534eb1 ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs). All passed but `order_random` on seed 2095 in the coherent build, which fails in both simulators: an ordered message of rx port 10's domain 2 leaves on tx port 9 while the model holds the domain pinned to port 11 (`make top-test TEST=order_random BUILD=coherent SEED=2095`, `dv/README.rst`, Running) |
+| Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit 7534eb1 ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs). All passed but `order_random` on seed 2095 in the coherent build, which found that a wait queue counted as busy while a message was still being received for it, against the interface specification (Waiting for a tracker entry). With that fixed the seed passes (`make top-test TEST=order_random BUILD=coherent SEED=2095`, now in the test list), but the sweep was not run again on the fixed RTL |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing), and F-9 is fixed for pinned heads only (above) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. M30's equivalence proof rests on the ingress's contract that an input streams flits only after its grant, which the simulator checks (`StreamFollowsGrant`) and no proof covers. M29's line is gone from the reworked element input, so the row left the table |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
-| Ordering, wait queue | an ordered message still being received for its class's wait queue makes every later ordered header of that class and port wait too, although the queue holds no whole message, so such a header is routed by the route table at its release instead of at once (`csw_order_route`, where a queue counts as busy with a message pending for it). The interface specification (Waiting for a tracker entry) lets a multi-flit message join the queue only once its tail has arrived. `order_random` seed 2095 in the coherent build fails on it and is listed as a known failure (`make top-test TEST=order_random BUILD=coherent SEED=2095`). |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full DV_BUILDS=coherent` ran the coherent build's whole list (63 runs) on this landing's RTL, in two parts split by test name. On the testbench at the start of the landing `route_update` (seed 18) failed: the model refused an ordered request that waited behind its domain's held caching read and was answered as unroutable once its domain had drained, which the interface specification allows (Waiting for a tracker entry). With the model fixed, all 63 runs passed, with no known failure in that build, in 4,996 CPU seconds. The lists of MIN8, pooling, `ms16` and the 32-port corner have not been run whole on this RTL (`doc/flow.rst`, CI, lists what CI leaves out of them). |
