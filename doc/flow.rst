@@ -1147,11 +1147,11 @@ CI
 
 CI runs ``bash .ci/run`` in a fresh clone. The script installs the Debian
 packages that the targets use, checks that every tool is on ``PATH``, and
-runs ``make lint``, ``make elab``, ``make test`` and ``make formal`` side by
-side, each as a make of its own, and prints their output once all have
-ended. ``make test`` runs its four parts side by side (Tests, above). The
-script also runs ``make mutants`` for the units of ``MUTANT_UNITS``, from
-the end of the unit tests on (Jobs, below). It
+runs ``make lint``, ``make elab`` and ``make formal`` side by side, then
+``make test`` once lint has ended, and ``make mutants`` for the units of
+``MUTANT_UNITS`` once the tests have ended, each as a make of its own. It
+prints their output once all have ended. ``make test`` runs its four parts
+side by side (Tests, above). It
 prints the CPU seconds of each target and of each test part, the closing
 count of the tests, and its own wall and CPU time. Synthesis, the model checks, the layout and the
 gate-level run are not part of CI.
@@ -1159,11 +1159,16 @@ gate-level run are not part of CI.
 Jobs
 ~~~~
 
-``make -j`` of elab, ``DV_COMPILE_JOBS``, ``UNIT_JOBS`` and ``FORMAL_JOBS``
-are the core count, from ``CI_JOBS`` or else ``nproc``.
-Lint runs its steps one at a time unless 28 GB are free, so that its two
-Verilator passes (about 3 and 7.6 GB) run together only where memory allows.
-They take about 450 and 850 CPU seconds, the longest single steps of CI.
+``make -j`` of elab, ``UNIT_JOBS`` and ``FORMAL_JOBS`` are the core count,
+from ``CI_JOBS`` or else ``nproc``. ``DV_COMPILE_JOBS``, the C++ compiles of
+the coverage part's Verilator builds (up to 2 GB each), is one for every
+3 GB above 8 GB free, at most the core count.
+Lint's Verilator pass over the pooling build takes about 7.6 GB, and beside
+the 32-port simulations, the C++ compiles and the mutants' pooling runs it
+ran the machine out of memory in two CI runs, which killed a simulation.
+So the tests wait for lint, and lint runs its two Verilator passes (about 3
+and 7.6 GB) together where 16 GB are free. They take about 450 and 850 CPU
+seconds, the longest single steps of CI.
 Each top-level part (``dv-test``, ``dv-coh`` and the coverage runs) gets
 half as many simulations at a time as there are cores, rounded up, and fewer
 where free memory is short: one simulation for every 6 GB above 8 GB free,
@@ -1178,11 +1183,11 @@ that no long run is left to start at the end. On two cores each part runs
 one simulation at a time, and the parts, lint, elab and the proofs share the
 two cores.
 
-The mutants start as soon as the unit tests of ``make test`` have ended,
-since their passes stand for the baselines of the rows' unit-test commands,
-and run beside the top-level parts. Their runs are unit and 8-port
-simulations of under 1 GB, so ``MUTANT_JOBS`` is one for every 3 GB above
-8 GB free, at most half the cores.
+The mutants start once ``make test`` has ended, whose unit-test passes stand
+for the baselines of the rows' unit-test commands. Most of their runs are
+unit and 8-port simulations of under 1 GB, but the first stage's rows run a
+pooling simulation, so ``MUTANT_JOBS`` is one for every 4 GB above 8 GB
+free, at most half the cores.
 
 Budget
 ~~~~~~
