@@ -104,7 +104,7 @@ landing's RTL unless the row says otherwise.
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.4% of lines, 98.4% of branches, 5 of 5 required cover points hit | 90% each | `make coverage`, run again after the CI run, whose element testbench did not build in Verilator |
 | Proofs of the units at small sizes | units | 23 proved: 17 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal FORMAL_JOBS=1` (the run had the ingress buffer proof at 6 cycles; its 7-cycle form passed beside it) |
 | Mutant rows of the units in CI | units | 36 rows in the table: 30 killed, M03, M14, M21 and M30 proved equivalent, M07 and M11 waived. The CI run had 35, before M29's row left and the first stage's M30 and M35 joined | all killed, proved or waived | `make mutants` (CI run) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports) | 0 or better | `make synth` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports; RTL before the move of the allocator's reservations into `csw_alloc_reserve` and the wait-queue fix) | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
 | Cells (registers), same run | coherent | 2,835,505 (473,018) | none set | `make synth` |
 | Layout estimate of setup slack, whole build | pooling | -133 ps, on an earlier landing's RTL | 0 or better | `make synth` |
