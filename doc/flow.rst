@@ -654,16 +654,16 @@ their figures were measured on the earlier RTL.
      - c92b6b2
    * - ``csw_order_route``
      - FILTER=1
-     - 5,889
+     - 5,923
      - 0
      - 0
-     - +551 ps
-     - +71 ps
-     - +1,039 ps
-     - +47 ps
+     - +616 ps
+     - +58 ps
+     - +1,070 ps
+     - +44 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_route_compute``
      - coherent
      - 710
@@ -822,16 +822,16 @@ their figures were measured on the earlier RTL.
      - c14fa22
    * - ``csw_ingress_rx``
      - coherent
-     - 1,734
+     - 1,730
      - 0
      - 0
-     - +895 ps
-     - +76 ps
-     - +1,204 ps
-     - +39 ps
+     - +795 ps
+     - +73 ps
+     - +1,158 ps
+     - +43 ps
      - proved
      - pass
-     - c14fa22
+     - 3f6944c
    * - ``csw_ingress_decode``
      - FILTER=1
      - 39
@@ -1051,7 +1051,7 @@ These units were not laid out for this table:
 
    * - Unit
      - Reason
-   * - ``csw_order``, ``csw_order_queue``, ``csw_order_route``,
+   * - ``csw_order``, ``csw_order_queue``,
        ``csw_route_table``, ``csw_xbar``, ``csw_sf_check``,
        ``csw_trk_pend``, ``csw_ingress_buf``,
        ``csw_ingress_coh``, ``csw_egress_buf``
