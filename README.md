@@ -147,7 +147,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full DV_BUILDS=coherent` ran the coherent build's whole list (63 runs) on this landing's RTL, in two parts split by test name. On the testbench at the start of the landing `route_update` (seed 18) failed: the model refused an ordered request that waited behind its domain's held caching read and was answered as unroutable once its domain had drained, which the interface specification allows (Waiting for a tracker entry). With the model fixed, all 63 runs passed, with no known failure in that build, in 4,996 CPU seconds. The lists of MIN8, pooling, `ms16` and the 32-port corner have not been run whole on this RTL (`doc/flow.rst`, CI, lists what CI leaves out of them). |
-| CI time | a `bash .ci/run` with two jobs (`CI_JOBS=2`, on 2 of the 8 cores of this machine while other runs filled the rest and most of the memory), in a fresh clone of commit 7534eb1 with an empty HOME, took 2 h 9 min of wall time and 14,073 CPU seconds (lint 1,888, elab 63, formal 1,254, unit tests 594, `dv-test` 3,066, `dv-coh` 996, coverage 3,868, mutants 2,334), against the hour and 110 CPU minutes aimed at, and past the two-hour CI limit. It failed on one run, the 512K-entry 32-port `coh_flows`, killed for lack of memory. Two later runs on eight jobs lost a 32-port simulation the same way when lint's pooling pass ran beside the simulations, so CI now runs the tests after lint and the mutants after the tests. Since that two-job run, each build's runs share one simulator build (about 200 CPU seconds less in pooling). A run in this order on eight jobs (commit b2b4a31) had passed lint (1,433 CPU seconds, 17 minutes), elab, `make formal` (23 proofs, 725 CPU seconds), the unit tests, `dv-coh` and the coverage part after 35 minutes, with `dv-test` and the mutants still running; its whole time was not measured |
+| CI time | a `bash .ci/run` with two jobs (`CI_JOBS=2`, on 2 of the 8 cores of this machine while other runs filled the rest and most of the memory), in a fresh clone of commit 7534eb1 with an empty HOME, took 2 h 9 min of wall time and 14,073 CPU seconds (lint 1,888, elab 63, formal 1,254, unit tests 594, `dv-test` 3,066, `dv-coh` 996, coverage 3,868, mutants 2,334), against the hour and 110 CPU minutes aimed at, and past the two-hour CI limit. It failed on one run, the 512K-entry 32-port `coh_flows`, killed for lack of memory. Two later runs on eight jobs lost a 32-port simulation the same way when lint's pooling pass ran beside the simulations, so CI now runs the tests after lint and the mutants after the tests. Since that two-job run, each build's runs share one simulator build (about 200 CPU seconds less in pooling). A run in this order on eight jobs (commit b2b4a31) passed lint (1,433 CPU seconds, 17 minutes), elab, `make formal` (23 proofs, 725 CPU seconds) and `make test` (191 passed, 0 failed, 6,890 CPU seconds) in about 40 minutes, and its mutant rows were still running when the landing was made, so its whole time was not measured |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). The late-answer counterexample has its case (`coh_late_answer_alias` in `dv/tests/cases`) but no top-level test yet. |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall. |
