@@ -44,7 +44,8 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 SBY ?= sby
-OPEN_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(SBY)
+EQY ?= eqy
+OPEN_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(SBY) $(EQY)
 
 LINT_WAIVERS := lint/waivers.vlt
 VERILATOR_LINT_FLAGS := --lint-only -Wall --error-limit 100
@@ -79,9 +80,10 @@ SYNTH_UNITS := \
 ELAB_BLACKBOXES = $(CSW_MACROS)
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-# Units whose rows of the mutant table run in CI, added as each unit lands
-MUTANT_UNITS ?= ingress alloc egress_credit egress_buf regs err route_compute coh_net snp_mcast fab_in \
-  fab_first order slice trk
+# make mutants runs every row of the table; MUTANT_UNITS or MUTANT_IDS
+# narrows a run by hand to some units (ingress fab_in) or rows (M03,M39)
+MUTANT_UNITS ?=
+MUTANT_IDS ?=
 MUTANT_JOBS ?= 2
 # Logs of a unit-test run on this same tree (CI passes its own), whose passes
 # stand for the baselines of the rows' unit tests
@@ -103,7 +105,7 @@ $(if $(wildcard dv/dv.mk),,$(eval $(call missing_fragment,dv/dv.mk,dv-build dv-t
 $(if $(wildcard dv/unit/unit.mk),,$(eval $(call missing_fragment,dv/unit/unit.mk,unit-test)))
 $(if $(wildcard model/model.mk),,$(eval $(call missing_fragment,model/model.mk,model)))
 
-.PHONY: help lint elab test synth model mutants mutant-units dv-build dv-test dv-perf unit-test \
+.PHONY: help lint elab test synth model mutants dv-build dv-test dv-perf unit-test \
   check-tools clean \
   $(addprefix lint-verilator-,$(LINT_BUILDS)) \
   $(addprefix lint-slang-,$(LINT_BUILDS)) \
@@ -120,7 +122,7 @@ help:
 	@echo "make gate-test   one top-level test of that netlist from X (not in CI)"
 	@echo "make model       protocol model checks (not in CI)"
 	@echo "make compile     the simulator compiles the RTL of every lint build"
-	@echo "make mutants     run the mutant table rows of MUTANT_UNITS"
+	@echo "make mutants     run every row of the mutant table and the proofs of its equivalent rows"
 	@echo "make formal      proofs of the units at small sizes"
 	@echo "make coverage    line, branch and cover-point coverage from Verilator runs"
 	@echo "make check-tools checks that every tool the targets call is on PATH"
@@ -301,15 +303,9 @@ synth-top:
 # Mutants
 mutants:
 	$(call require,$(MUTANT_TABLE))
-	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
-	  echo "error: mutants needs MUTANT_UNITS, the units whose rows run" >&2; exit 1; \
-	fi
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
-	  --units "$(MUTANT_UNITS)" --work $(BUILD_DIR)/mutants \
+	  --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" --work $(BUILD_DIR)/mutants \
 	  $(if $(MUTANT_UNIT_LOGS),--unit-logs $(MUTANT_UNIT_LOGS))
-
-mutant-units:
-	@echo $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)

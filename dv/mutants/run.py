@@ -10,8 +10,9 @@ import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-# A row whose test does not pass for one of these reasons still counts
-ACCEPTED = ("waived", "equivalent")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "eqy")
+# Rows of the whole table that may stand waived
+MAX_WAIVED = 2
 
 
 def read_rows(path):
@@ -135,6 +136,31 @@ def judge(row, work, timeout):
     return "survived" if status == 0 else "killed"
 
 
+def prove(row, work, timeout):
+    """Run the row's equivalence proof; a missing or undecided proof fails."""
+    if not any(os.path.isfile(os.path.join(PROOFS, row["id"] + ext)) for ext in (".sby", ".eqy")):
+        return "no proof"
+    log = os.path.join(work, row["id"] + ".proof.log")
+    status = run(f"bash {PROOFS}/prove.sh {row['id']}", ROOT, log, timeout)
+    if status is None:
+        return "proof time-out"
+    return "proved" if status == 0 else "not proved"
+
+
+def verdict(row, result, proof):
+    """The row's standing: killed, proved, waived, or a reason it is not accepted."""
+    claimed = row["status"]
+    if claimed.startswith("equivalent"):
+        if result == "killed":
+            return "killed, against its equivalence proof"
+        return "proved" if proof == "proved" and result == "survived" else f"{result}, {proof}"
+    if result == "killed":
+        return "killed"
+    if claimed.startswith("waived") and result == "survived":
+        return "waived"
+    return result
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -175,21 +201,34 @@ def main():
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: judge(row, work, args.timeout), rows))
+        proofs = list(pool.map(lambda row: prove(row, work, args.timeout)
+                               if row["status"].startswith("equivalent") else "", rows))
 
-    unaccepted = 0
-    counts = {}
+    verdicts = [verdict(row, result, proof) for row, result, proof in zip(rows, results, proofs)]
+    accepted = ("killed", "proved", "waived")
     with open(os.path.join(work, "results.tsv"), "w", encoding="utf-8") as handle:
-        for row, result in zip(rows, results):
-            counts[result] = counts.get(result, 0) + 1
-            accepted = result == "killed" or row["status"].startswith(ACCEPTED)
-            unaccepted += not accepted
-            note = "" if accepted or result == "killed" else "  (not killed)"
-            print(f"{row['id']}\t{result}\t{row['file']}:{row['line']}\t{row['test']}{note}")
-            handle.write(f"{row['id']}\t{result}\n")
+        for row, result, proof, standing in zip(rows, results, proofs, verdicts):
+            note = "" if standing in accepted else "  (not accepted)"
+            shown = result + (f", {proof}" if proof else "")
+            print(f"{row['id']}\t{shown}\t{row['file']}:{row['line']}\t{row['test']}{note}")
+            handle.write(f"{row['id']}\t{standing}\n")
 
-    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"mutants: {len(rows)} rows run: {summary}")
-    sys.exit(1 if unaccepted else 0)
+    # The waiver limit holds for the whole table, whichever rows ran
+    waived_rows = [row["id"] for row in read_rows(args.table) if row["status"].startswith("waived")]
+    groups = {name: [row["id"] for row, standing in zip(rows, verdicts) if standing == name]
+              for name in accepted}
+    others = [row["id"] for row, standing in zip(rows, verdicts) if standing not in accepted]
+    print(f"mutants: {len(rows)} of {len(read_rows(args.table))} rows of the table run: "
+          f"{len(groups['killed'])} killed, "
+          f"{len(groups['proved'])} proved equivalent ({' '.join(groups['proved']) or 'none'}), "
+          f"{len(groups['waived'])} waived ({' '.join(groups['waived']) or 'none'}), "
+          f"{len(others)} not accepted ({' '.join(others) or 'none'})")
+    failed = bool(others)
+    if len(waived_rows) > MAX_WAIVED:
+        print(f"mutants: the table waives {len(waived_rows)} rows ({' '.join(waived_rows)}), "
+              f"more than the {MAX_WAIVED} allowed")
+        failed = True
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":
