@@ -78,7 +78,7 @@ Targets
      - layout of units, and the gate-level run (sections below)
      - ``build/pnr/`` and the gate-level folder
    * - ``make mutants``
-     - the mutant table rows of the units in ``MUTANT_UNITS``
+     - every row of the mutant table, and the proofs of its equivalent rows
      - ``build/mutants/``
    * - ``make dv-seeds``
      - top-level tests over a range of seeds in the simulator, or in the
@@ -1137,10 +1137,89 @@ and stops if one of them fails there. It then copies the tree to
 ``build/mutants/<id>/`` for each row, applies the fault, checks that the RTL
 still compiles and runs the row's test. A row is killed when the test fails,
 including by its own cycle watchdog. A build error, a wall-clock time-out or a
-test that passes is no kill. The run fails on such a row unless its status
-column begins with ``waived`` or ``equivalent``, followed by the reason or the
-proof. ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``,
-which grows as each unit's tests first pass.
+test that passes is no kill.
+
+A row that no test can kill stands only in two ways. Its status column
+begins with ``equivalent`` when a tool proves the mutated RTL equal to the
+original at the outputs its neighbours read, under their contract. The proof
+lives beside the table (``dv/mutants/eqy/<id>.sby`` with its miter, or
+``<id>.eqy``) and ``dv/mutants/eqy/prove.sh <id>`` runs it. Otherwise the
+status begins with ``waived`` and gives the reason, and at most two rows of
+the whole table may be waived. ``make mutants`` runs every row and the proof
+of every equivalent row. It fails on a row that survives without a waiver or
+a passing proof, on an equivalent row that its test kills, on a missing or
+undecided proof, and on a table with more than two waived rows. It ends with
+one line of counts, for example::
+
+   mutants: 38 of 38 rows of the table run: 32 killed, 4 proved equivalent (M03 M14 M21 M30), 2 waived (M07 M11), 0 not accepted (none)
+
+``MUTANT_UNITS`` (unit names such as ``ingress fab_in``) and ``MUTANT_IDS``
+(``M03,M39``) narrow a run by hand.
+
+.. list-table:: Mutant rows that stand without a kill
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Standing
+   * - M03
+     - reset value of a free egress slot's source field
+     - proved equivalent, unbounded at 2 slots and 2 VCs, and to 8 cycles
+       after reset at 64 slots
+   * - M14
+     - a wider cast in the error counter's add
+     - proved equivalent by a combinational check of the next state
+   * - M21
+     - reset value of an empty wait queue's tail
+     - proved equivalent, unbounded at the shipped size
+   * - M30
+     - reset value of a first-stage route register
+     - proved equivalent, unbounded at 16 ports, on a miter cut at the
+       route register under the ingress's contract that an input streams
+       only after its grant (``StreamFollowsGrant``, checked in simulation)
+   * - M07
+     - reset value of an ingress queue's second-valid flag
+     - waived: the flag is cleared in every cycle while the head is empty,
+       so only a grant of an empty queue could see it
+   * - M11
+     - the header copy written at body-flit slots too
+     - waived: the error queue reads the copy at head slots only
+
+Table history
+~~~~~~~~~~~~~
+
+Rows are added by draws and never rewritten. When the RTL around a row's
+line moves, the row follows its line. When the logic of a line moves to
+another line or file, the row's fault goes to the line that now does that
+job, and the row says so. These are the changes since the table began:
+
+* M05 and M09 followed their lines from ``csw_ingress.sv`` into
+  ``csw_ingress_buf.sv`` when the buffer was split out, where the flag of
+  M05 is the input ``clear_open_i``. M26's line was reformatted. Their
+  faults are the same.
+* M13 survived its first test, ``err_overflow``, and is killed by
+  ``err_capture``, which was written for it. M04 and M10 run in the 8-port
+  allocator build only (``UNIT_BUILDS=alloc8``), and M38's build is now
+  named ``coherent``.
+* The first fabric row drawn as M31 shared its number with a slice-core
+  row and was renumbered M35.
+* M24 (an ordered departure counted for any message of the entry's class,
+  ``csw_order.sv``) left the table before it first ran, when the tracker's
+  departure check was rewritten per port. It came back as M39, with the
+  same fault on the line that now checks an ordered departure, and is
+  killed by the ingress unit tests.
+* M29 (the element input's grant taken as from its queue when the queue is
+  empty, killed) left when the input buffer was reworked. It came back as
+  M40, with the same inverted compare on the line that now decides whether
+  the granted queue is empty, and is killed by the fabric unit tests.
+* Three rows of the slice core (then M28 to M30, all killed) left the
+  table when its arbitrate stage was split out. Their lines counted the
+  timeout and release operations in flight by a loop over the pipeline
+  stages, which reservation counters had replaced, and they were not
+  brought back. The split drew M32 to M34 instead, M31 followed its line,
+  and the numbers M28 to M30 went to rows of the fabric.
+* M03, M21 and M30 were survivors until their proofs closed. No survivor
+  has left the table.
 
 CI
 --
@@ -1148,12 +1227,12 @@ CI
 CI runs ``bash .ci/run`` in a fresh clone. The script installs the Debian
 packages that the targets use, checks that every tool is on ``PATH``, and
 runs ``make lint``, ``make elab`` and ``make formal`` side by side, then
-``make test`` once lint has ended, and ``make mutants`` for the units of
-``MUTANT_UNITS`` once the tests have ended, each as a make of its own. It
+``make test`` once lint has ended, and ``make mutants`` (every row of the
+table and its proofs) once the tests have ended, each as a make of its own. It
 prints their output once all have ended. ``make test`` runs its four parts
 side by side (Tests, above). It
 prints the CPU seconds of each target and of each test part, the closing
-count of the tests, and its own wall and CPU time. Synthesis, the model checks, the layout and the
+count of the tests, the mutant counts, and its own wall and CPU time. Synthesis, the model checks, the layout and the
 gate-level run are not part of CI.
 
 Jobs

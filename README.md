@@ -68,8 +68,8 @@ filter. `doc/flow.rst` lists every build that lint, elab and the tests use.
 `make test` is the test command: unit tests, the top-level list and the
 coverage runs, with one closing count. CI runs `bash .ci/run`, which installs
 what it needs and runs `make lint elab formal`, then `make test` once lint
-has ended, and the mutant rows of the units listed in the Makefile once the
-tests have ended. `doc/flow.rst` lists every target, and
+has ended, and every row of the mutant table with the proofs of its
+equivalent rows once the tests have ended. `doc/flow.rst` lists every target, and
 `tools/README.rst` says which tool runs each step.
 
 ## Measured results
