@@ -426,6 +426,54 @@ start at a register of a neighbouring unit start late there.
      - 160,160
      - +53 ps
      - -23 ps (from a path's open flag into the pick registers)
+   * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"``,
+       with the reservations of aged pinned heads
+     - 3f6944c
+     - 178,500
+     - +59 ps (from ``req_i`` to ``gnt_o``)
+     - -133 ps (from ``req_i`` to ``gnt_o``)
+   * - ``csw_alloc``, with its reservations in ``csw_alloc_reserve``
+     - 3f6944c
+     - 66,001
+     - +41 ps (from ``req_i`` to ``gnt_o``)
+     - -37 ps (from ``req_i`` to ``gnt_o``)
+   * - ``csw_order_route``, ``SYNTH_PARAMS=FILTER=1``
+     - 3f6944c
+     - 5,923
+     - +30 ps (from a wait queue's destination register into an ordering
+       count register)
+     - +105 ps
+   * - ``csw_order_route``, ``SYNTH_PARAMS=FILTER=1``
+     - 496f6a9, before the wait-queue fix
+     - 5,889
+     - +16 ps (from the same register to ``next_we_o``)
+     - +91 ps
+   * - ``csw_ingress_rx``
+     - 3f6944c
+     - 1,730
+     - +416 ps (from ``rx_vc_i`` to ``coh_kind_o``)
+     - +516 ps
+   * - ``csw_ingress_rx``
+     - 496f6a9, before the wait-queue fix
+     - 1,734
+     - +297 ps (the same path)
+     - +405 ps
+
+The rows on 3f6944c were synthesized on main at commit da606b7, whose last
+change to ``rtl/`` is 3f6944c, with two threads (``SYNTH_THREADS=2``). The
+rows on 496f6a9 were synthesized the same way from an export of the tree at
+the parent of 3f6944c, whose last change to ``rtl/`` is 496f6a9.
+
+The first stage and the allocator gave exactly the cells and slacks of
+their runs in the landing that added the reservations ("Multistage fabric",
+Stage one and the path choice, and "Switch allocator and flat crossbar",
+Timing). The allocator was measured there before its reservations moved
+into ``csw_alloc_reserve``, and the first stage before its header comment
+and its class compare changed. The first stage took 82 s of wall time and
+545 MB, the allocator 60 s and 383 MB, and each of the other two a few
+seconds. Note that the order router's latest path by the layout estimate
+runs from register to register, so its small margin is the usual trade of
+spare time for area rather than a late input.
 
 None of these units misses 2.5 ns by the layout estimate any more. The egress
 path from ``fab_meta_i`` still takes nearly the whole cycle, because a
