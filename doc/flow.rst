@@ -1135,21 +1135,33 @@ and asserts that every control output (``link_ready_o``,
 register and RAM word starts unknown, because the run has no random start
 state.
 
-.. list-table:: Gate level, RTL of main at commit be3b1cf
+.. list-table:: Gate level, RTL of commit 3f6944c (main at da606b7)
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make gate-synth`` (8 ports with the 16K-entry filter)
-     - 1,467,206 cells (275,621 registers), +27 ps by the layout estimate
-       and -325 ps with estimated wires, 2.8 GB peak, 5 minutes with three
-       threads (``SYNTH_THREADS=3``)
+   * - ``make gate-synth SYNTH_THREADS=2`` (8 ports with the 16K-entry
+       filter)
+     - 1,464,946 cells (275,458 registers), +24 ps by the layout estimate
+       (latest path inside a slice, from the filter bank's sub-bank read
+       register to a victim-way register) and -316 ps with estimated wires
+       (from an ingress's rx registers into its VOQ link registers),
+       2.6 GB peak, 13.5 minutes of wall time and 774 CPU seconds with two
+       threads on a machine loaded by other runs
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed in 3 minutes: 3,474 cycles, 2,167 messages delivered as the
-       model predicts, 891 messages made by the switch itself (filtered
-       snoops and the answers for excluded agents) matched to the model,
-       none lost, 680 sharer invariant checks, and no control output
-       unknown out of reset
+     - passed in 7 minutes of wall time (205 CPU seconds, 3.6 GB peak
+       resident size by GNU ``time``):
+       3,474 cycles, 2,167 messages delivered as the model predicts, 891
+       messages made by the switch itself (filtered snoops and the answers
+       for excluded agents) matched to the model, none lost, 680 sharer
+       invariant checks, and no control output unknown out of reset
+   * - the same two runs on the RTL of commit be3b1cf, before the move of
+       the allocator's reservations into ``csw_alloc_reserve`` and the
+       wait-queue fix
+     - passed with the same test figures: 1,467,206 cells (275,621
+       registers), +27 ps by the layout estimate and -325 ps with estimated
+       wires, 2.8 GB peak, 5 minutes with three threads
+       (``SYNTH_THREADS=3``)
    * - the same two runs on the RTL of commit 43c9278, before the
        allocator and fabric changes
      - passed with the same test figures: 1,475,750 cells (275,477
