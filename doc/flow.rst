@@ -1155,6 +1155,14 @@ state.
        messages made by the switch itself (filtered snoops and the answers
        for excluded agents) matched to the model, none lost, 680 sharer
        invariant checks, and no control output unknown out of reset
+   * - ``make gate-test GATE_TEST=coh_capacity GATE_SEED=63``, on the same
+       netlist
+     - passed in 18 minutes of wall time (803 CPU seconds, 3.6 GB peak
+       resident size): 22,512 cycles, 1,930 messages delivered and 949
+       made by the switch matched to the model, none lost, 576 sharer
+       invariant checks, 55 back-invalidate snoops (8 of them to a line
+       that its own sharer was upgrading) with their 55 responses, and no
+       control output unknown out of reset
    * - the same two runs on the RTL of commit be3b1cf, before the move of
        the allocator's reservations into ``csw_alloc_reserve`` and the
        wait-queue fix
@@ -1172,10 +1180,13 @@ state.
      - passed: 399,696 cells, 385 cycles, 40 messages delivered as the model
        predicts, none lost, and no control output unknown out of reset
 
-In these runs the filter evicted no line, so no back-invalidate snoop
-passed through the gates. The testbench's two ``bind`` probes (the fabric
-monitor and the filter error probe) find no target in a netlist and are
-left out with a warning, so a test that needs them cannot run at gate level.
+In the ``coh_flows`` runs the filter evicted no line, so no back-invalidate
+snoop passed through the gates. ``coh_capacity`` fills one filter set from
+several agents, so its capacity evictions send back-invalidate snoops
+through the gates. It has been run on the netlist of 3f6944c only. The
+testbench's two ``bind`` probes (the fabric monitor and the filter error
+probe) find no target in a netlist and are left out with a warning, so a
+test that needs them cannot run at gate level.
 
 Mutants
 -------
