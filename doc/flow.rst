@@ -426,6 +426,54 @@ start at a register of a neighbouring unit start late there.
      - 160,160
      - +53 ps
      - -23 ps (from a path's open flag into the pick registers)
+   * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"``,
+       with the reservations of aged pinned heads
+     - 3f6944c
+     - 178,500
+     - +59 ps (from ``req_i`` to ``gnt_o``)
+     - -133 ps (from ``req_i`` to ``gnt_o``)
+   * - ``csw_alloc``, with its reservations in ``csw_alloc_reserve``
+     - 3f6944c
+     - 66,001
+     - +41 ps (from ``req_i`` to ``gnt_o``)
+     - -37 ps (from ``req_i`` to ``gnt_o``)
+   * - ``csw_order_route``, ``SYNTH_PARAMS=FILTER=1``
+     - 3f6944c
+     - 5,923
+     - +30 ps (from a wait queue's destination register into an ordering
+       count register)
+     - +105 ps
+   * - ``csw_order_route``, ``SYNTH_PARAMS=FILTER=1``
+     - 496f6a9, before the wait-queue fix
+     - 5,889
+     - +16 ps (from the same register to ``next_we_o``)
+     - +91 ps
+   * - ``csw_ingress_rx``
+     - 3f6944c
+     - 1,730
+     - +416 ps (from ``rx_vc_i`` to ``coh_kind_o``)
+     - +516 ps
+   * - ``csw_ingress_rx``
+     - 496f6a9, before the wait-queue fix
+     - 1,734
+     - +297 ps (the same path)
+     - +405 ps
+
+The rows on 3f6944c were synthesized on main at commit da606b7, whose last
+change to ``rtl/`` is 3f6944c, with two threads (``SYNTH_THREADS=2``). The
+rows on 496f6a9 were synthesized the same way from an export of the tree at
+the parent of 3f6944c, whose last change to ``rtl/`` is 496f6a9.
+
+The first stage and the allocator gave exactly the cells and slacks of
+their runs in the landing that added the reservations ("Multistage fabric",
+Stage one and the path choice, and "Switch allocator and flat crossbar",
+Timing). The allocator was measured there before its reservations moved
+into ``csw_alloc_reserve``, and the first stage before its header comment
+and its class compare changed. The first stage took 82 s of wall time and
+545 MB, the allocator 60 s and 383 MB, and each of the other two a few
+seconds. Note that the order router's latest path by the layout estimate
+runs from register to register, so its small margin is the usual trade of
+spare time for area rather than a late input.
 
 None of these units misses 2.5 ns by the layout estimate any more. The egress
 path from ``fab_meta_i`` still takes nearly the whole cycle, because a
@@ -1087,21 +1135,41 @@ and asserts that every control output (``link_ready_o``,
 register and RAM word starts unknown, because the run has no random start
 state.
 
-.. list-table:: Gate level, RTL of main at commit be3b1cf
+.. list-table:: Gate level, RTL of commit 3f6944c (main at da606b7)
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make gate-synth`` (8 ports with the 16K-entry filter)
-     - 1,467,206 cells (275,621 registers), +27 ps by the layout estimate
-       and -325 ps with estimated wires, 2.8 GB peak, 5 minutes with three
-       threads (``SYNTH_THREADS=3``)
+   * - ``make gate-synth SYNTH_THREADS=2`` (8 ports with the 16K-entry
+       filter)
+     - 1,464,946 cells (275,458 registers), +24 ps by the layout estimate
+       (latest path inside a slice, from the filter bank's sub-bank read
+       register to a victim-way register) and -316 ps with estimated wires
+       (from an ingress's rx registers into its VOQ link registers),
+       2.6 GB peak, 13.5 minutes of wall time and 774 CPU seconds with two
+       threads on a machine loaded by other runs
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed in 3 minutes: 3,474 cycles, 2,167 messages delivered as the
-       model predicts, 891 messages made by the switch itself (filtered
-       snoops and the answers for excluded agents) matched to the model,
-       none lost, 680 sharer invariant checks, and no control output
-       unknown out of reset
+     - passed in 7 minutes of wall time (205 CPU seconds, 3.6 GB peak
+       resident size by GNU ``time``):
+       3,474 cycles, 2,167 messages delivered as the model predicts, 891
+       messages made by the switch itself (filtered snoops and the answers
+       for excluded agents) matched to the model, none lost, 680 sharer
+       invariant checks, and no control output unknown out of reset
+   * - ``make gate-test GATE_TEST=coh_capacity GATE_SEED=63``, on the same
+       netlist
+     - passed in 18 minutes of wall time (803 CPU seconds, 3.6 GB peak
+       resident size): 22,512 cycles, 1,930 messages delivered and 949
+       made by the switch matched to the model, none lost, 576 sharer
+       invariant checks, 55 back-invalidate snoops (8 of them to a line
+       that its own sharer was upgrading) with their 55 responses, and no
+       control output unknown out of reset
+   * - the same two runs on the RTL of commit be3b1cf, before the move of
+       the allocator's reservations into ``csw_alloc_reserve`` and the
+       wait-queue fix
+     - passed with the same test figures: 1,467,206 cells (275,621
+       registers), +27 ps by the layout estimate and -325 ps with estimated
+       wires, 2.8 GB peak, 5 minutes with three threads
+       (``SYNTH_THREADS=3``)
    * - the same two runs on the RTL of commit 43c9278, before the
        allocator and fabric changes
      - passed with the same test figures: 1,475,750 cells (275,477
@@ -1112,10 +1180,13 @@ state.
      - passed: 399,696 cells, 385 cycles, 40 messages delivered as the model
        predicts, none lost, and no control output unknown out of reset
 
-In these runs the filter evicted no line, so no back-invalidate snoop
-passed through the gates. The testbench's two ``bind`` probes (the fabric
-monitor and the filter error probe) find no target in a netlist and are
-left out with a warning, so a test that needs them cannot run at gate level.
+In the ``coh_flows`` runs the filter evicted no line, so no back-invalidate
+snoop passed through the gates. ``coh_capacity`` fills one filter set from
+several agents, so its capacity evictions send back-invalidate snoops
+through the gates. It has been run on the netlist of 3f6944c only. The
+testbench's two ``bind`` probes (the fabric monitor and the filter error
+probe) find no target in a netlist and are left out with a warning, so a
+test that needs them cannot run at gate level.
 
 Mutants
 -------
