@@ -113,7 +113,7 @@ landing's RTL unless the row says otherwise.
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +13 ps (-229 ps with estimated wires, 444,097 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone | pooling | +59 ps (-133 ps with estimated wires, 178,500 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed | units | 21 of 23 units laid out on this landing's RTL or on the RTL of commit 7534eb1 where the unit is unchanged since, the filter bank among them; the other 9 keep passes on earlier RTL that differs only in the package (`doc/flow.rst`, Layout) | every unit | `make pnr-<module>` for each unit of `make pnr` |
-| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass, on the RTL of commit be3b1cf (see Known issues, Gate level) | pass | `make gate-synth gate-test` |
+| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist) | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
 
 The latency and load figures come from the top-level testbench on traffic
 that no slice processes, as the targets are defined. A caching read adds
@@ -134,7 +134,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
 | Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; unit `fab16_busy` and the top-level `fab_aged_wait` (pooling and 16 ports multistage, CI in the latter) check it |
-| Gate level | `make gate-synth` and `make gate-test` (`coh_flows`, seed 11) pass for the 8-port build with its filter on the RTL of commit be3b1cf. Since then that build's RTL changed where the allocator's reservations moved into `csw_alloc_reserve` with the same logic and where the ordered wait queue no longer counts a message still being received, and the two targets were not run again. The run had no filter eviction, so back-invalidation was not exercised in gates, and tests that need the testbench's bind probes cannot run on a netlist. |
+| Gate level | each gate-level test ran on one seed only (`coh_flows` 11, `coh_capacity` 63), and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole on this landing's RTL. Of the 32 units of its list, 21 were laid out one at a time on the RTL of commit 7534eb1 (`make pnr-<module>`) and 19 pass, the filter bank `csw_sf_bank` for the first time, on its four-part macro floorplan (+14 ps setup at WC). `csw_coh_net` (4 ports, one VC) routes with no DRC marker and meets WC and BC timing, but its equivalence proof was undecided after 1,726 s of the 30-minute budget, even with both designs started from a two-tick reset, so it fails. `csw_trk` at 48 entries fails the same way (+581 ps setup at WC, no DRC marker, proof undecided). Since that commit `csw_alloc` moved its reservations into `csw_alloc_reserve` and `csw_ingress_credit` took its allotment as parameters, and both pass on this landing's RTL (commit 496f6a9); `csw_ingress_rx` and `csw_order_route` changed with the wait-queue fix and pass on it (3f6944c). The other 9 units were not reached; they keep passes on earlier RTL (c92b6b2, ea2f1c5) with the same unit files and a package without the credit stall's additions, which none of them names |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
