@@ -229,3 +229,19 @@ bind csw_fab_first csw_fab_first_props #(
     .gnt_o     (gnt_o),
     .out_meta_o(out_meta_o)
 );
+
+bind csw_ingress csw_ingress_err_props u_ingress_err_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .store_i        (store),
+    .store_head_i   (store_head),
+    .store_slot_i   (alloc_slot),
+    .rx_job_valid_i (u_err.rx_job_valid_i),
+    .rx_job_slot_i  (u_err.rx_job_slot_i),
+    .tmo_job_valid_i(u_err.tmo_job_valid_i),
+    .tmo_job_slot_i (u_err.tmo_job_slot_i),
+    .msg_next_i     (u_err.msg_next_i),
+    .list_pop_i     (u_err.list_pop),
+    .list_head_i    (u_err.list_head_q),
+    .list_tail_i    (u_err.list_tail_q)
+);
