@@ -1142,6 +1142,11 @@ column begins with ``waived`` or ``equivalent``, followed by the reason or the
 proof. ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``,
 which grows as each unit's tests first pass.
 
+A row proved equivalent names its proof, which ``bash dv/mutants/eqy/prove.sh
+<id>`` runs on a pristine and a mutated copy under ``build/eqy/``. The proof of
+M11 assumes four rules of the ingress at its error queue, which only the
+simulator checks (``csw_ingress_err_props``, bound into every top-level test).
+
 CI
 --
 
