@@ -1292,6 +1292,11 @@ job, and the row says so. These are the changes since the table began:
 * M03, M21 and M30 were survivors until their proofs closed. No survivor
   has left the table.
 
+A row proved equivalent names its proof, which ``bash dv/mutants/eqy/prove.sh
+<id>`` runs on a pristine and a mutated copy under ``build/eqy/``. The proof of
+M11 assumes four rules of the ingress at its error queue, which only the
+simulator checks (``csw_ingress_err_props``, bound into every top-level test).
+
 CI
 --
 
