@@ -1214,7 +1214,8 @@ A row that no test can kill stands only in two ways. Its status column
 begins with ``equivalent`` when a tool proves the mutated RTL equal to the
 original at the outputs its neighbours read, under their contract. The proof
 lives beside the table (``dv/mutants/eqy/<id>.sby`` with its miter, or
-``<id>.eqy``) and ``dv/mutants/eqy/prove.sh <id>`` runs it. Otherwise the
+``<id>.eqy``) and ``dv/mutants/eqy/prove.sh <id>`` runs it on a pristine
+and a mutated copy under ``build/eqy/``. Otherwise the
 status begins with ``waived`` and gives the reason, and at most two rows of
 the whole table may be waived. ``make mutants`` runs every row and the proof
 of every equivalent row. It fails on a row that survives without a waiver or
@@ -1222,7 +1223,7 @@ a passing proof, on an equivalent row that its test kills, on a missing or
 undecided proof, and on a table with more than two waived rows. It ends with
 one line of counts, for example::
 
-   mutants: 38 of 38 rows of the table run: 32 killed, 4 proved equivalent (M03 M14 M21 M30), 2 waived (M07 M11), 0 not accepted (none)
+   mutants: 38 of 38 rows of the table run: 32 killed, 6 proved equivalent (M03 M07 M11 M14 M21 M30), 0 waived (none), 0 not accepted (none)
 
 ``MUTANT_UNITS`` (unit names such as ``ingress fab_in``) and ``MUTANT_IDS``
 (``M03,M39``) narrow a run by hand.
@@ -1250,11 +1251,18 @@ one line of counts, for example::
        only after its grant (``StreamFollowsGrant``, checked in simulation)
    * - M07
      - reset value of an ingress queue's second-valid flag
-     - waived: the flag is cleared in every cycle while the head is empty,
-       so only a grant of an empty queue could see it
+     - proved equivalent, unbounded at 16 ports, under the allocator's rule
+       that a grant names a queue that offers a head (``GrantOffered``,
+       checked in simulation)
    * - M11
      - the header copy written at body-flit slots too
-     - waived: the error queue reads the copy at head slots only
+     - proved equivalent, unbounded at 64 slots, on a miter cut at the
+       error queue's header copy, under four rules of the ingress that the
+       simulator checks in every top-level test
+       (``csw_ingress_err_props``): a header is stored only with its flit,
+       a job names a slot whose last stored flit is a header, no flit is
+       stored into a slot that an error list holds, and a list's next head
+       is another slot of that list
 
 Table history
 ~~~~~~~~~~~~~
@@ -1289,13 +1297,8 @@ job, and the row says so. These are the changes since the table began:
   stages, which reservation counters had replaced, and they were not
   brought back. The split drew M32 to M34 instead, M31 followed its line,
   and the numbers M28 to M30 went to rows of the fabric.
-* M03, M21 and M30 were survivors until their proofs closed. No survivor
-  has left the table.
-
-A row proved equivalent names its proof, which ``bash dv/mutants/eqy/prove.sh
-<id>`` runs on a pristine and a mutated copy under ``build/eqy/``. The proof of
-M11 assumes four rules of the ingress at its error queue, which only the
-simulator checks (``csw_ingress_err_props``, bound into every top-level test).
+* M03, M21 and M30 were survivors until their proofs closed, and M07 and
+  M11 were waived until theirs did. No survivor has left the table.
 
 CI
 --

@@ -103,7 +103,7 @@ landing's RTL unless the row says otherwise.
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.93 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.4% of lines, 98.4% of branches, 5 of 5 required cover points hit | 90% each | `make coverage`, run again after the CI run, whose element testbench did not build in Verilator |
 | Proofs of the units at small sizes | units | 23 proved: 17 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal FORMAL_JOBS=1` (the run had the ingress buffer proof at 6 cycles; its 7-cycle form passed beside it) |
-| Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M14, M21 and M30 proved equivalent by their proofs in the same run, M07 and M11 waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants MUTANT_JOBS=2` (2,355 CPU s) |
+| Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports; RTL before the move of the allocator's reservations into `csw_alloc_reserve` and the wait-queue fix) | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
 | Cells (registers), same run | coherent | 2,835,505 (473,018) | none set | `make synth` |
@@ -141,7 +141,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit 7534eb1 ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs). All passed but `order_random` on seed 2095 in the coherent build, which found that a wait queue counted as busy while a message was still being received for it, against the interface specification (Waiting for a tracker entry). With that fixed the seed passes (`make top-test TEST=order_random BUILD=coherent SEED=2095`, now in the test list), but the sweep was not run again on the fixed RTL |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing), and F-9 is fixed for pinned heads only (above) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
-| Mutants | M03's proof is unbounded only at 2 slots. M30's equivalence proof rests on the ingress's contract that an input streams flits only after its grant, which the simulator checks (`StreamFollowsGrant`) and no proof covers. M07 and M11 stand waived, with their reasons in the table, which is the most the table allows |
+| Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
 | Ordering model | the reference model decides at a message's tail, not at its header as the interface specification does (Waiting for a tracker entry), whether an ordered message may have waited in its class's wait queue; other slack in its pin checks hides this in most runs (found by reading while the wait-queue fault of `order_random` seed 2095 was traced, no failing case) |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
