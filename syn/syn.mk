@@ -57,8 +57,11 @@ csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 
 # 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so
-# laid out at 4 ports with one VC per class (35,357)
-csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
+# laid out at 4 ports. Three VCs per class give each completion queue 8
+# entries. With 6 or 7 entries a read past the last entry is x in the RTL,
+# and at one VC per class the equivalence proof stayed undecided for 30
+# minutes.
+csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=3
 
 # 144,536 cells at the package's 192 entries, so laid out at a quarter of
 # them, with the same third kept back from requests
