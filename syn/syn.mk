@@ -28,9 +28,9 @@ PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_
 
 # The fabric element (444,097 cells as a middle element of the pooling
 # build) and the first stage (160,160) are laid out as their parts: the
-# input buffer, the queue caps, the registered crossbar and the allocator's
-# matching core
-PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_xbar_reg csw_alloc_match
+# input buffer, the queue caps, the registered crossbar, the allocator's
+# matching core and the first stage's reservations of aged pairs
+PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_xbar_reg csw_alloc_match csw_alloc_reserve
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
@@ -72,6 +72,9 @@ csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
 # size of an output element (8 egress ports).
 csw_fab_in_PNR_PARAMS := NUM_OUT=8
 csw_fab_cap_PNR_PARAMS := NUM_OUT=32
+
+# The reservations at the first stage's 8 inputs and 4 paths
+csw_alloc_reserve_PNR_PARAMS := NUM_IN=8 NUM_OUT=4
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
