@@ -495,14 +495,15 @@ RTL of the commit given with each count.
      - Laid out as
    * - ``csw_alloc``
      - 47,945 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8`` (17,283 cells, c14fa22)
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (17,283 cells, 496f6a9)
    * - ``csw_xbar``
      - 77,801 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, c92b6b2)
+     - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, 3f6944c)
    * - ``csw_coh_net``
      - 87,821 (bcced2d), and 47,227 at 8 ports with one VC per class
        (c92b6b2)
-     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=1`` (35,980 cells, c14fa22)
+     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=3`` (37,731 cells, 3f6944c), which
+       gives the completion queues 8 entries
    * - ``csw_ingress``
      - 51,440 (bcced2d)
      - its parts: ``csw_ingress_rx``, ``csw_ingress_decode`` (with
@@ -515,9 +516,9 @@ RTL of the commit given with each count.
      - its parts: ``csw_slice_arb``, ``csw_sf_check``, ``csw_slice_decide``,
        ``csw_trk_pend``, ``csw_sf_bank`` and ``csw_trk``
    * - ``csw_trk``
-     - 144,536 (ea2f1c5)
-     - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's 192 entries
-       with the same third kept back from requests (34,917 cells, c14fa22)
+     - 144,536 (ea2f1c5), and 46,749 at 64 entries (3f6944c)
+     - ``ENTRIES=32``, ``KEPT=11``, with about the package's third kept back
+       from requests (31,857 cells, 3f6944c)
    * - ``csw_fab_elem``
      - 444,097 as a middle element of the pooling build (a376d9b, ``make
        synth``)
@@ -527,7 +528,9 @@ RTL of the commit given with each count.
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
      - 160,160 as the pooling build's first stage (a376d9b, ``make synth``)
-     - its parts: ``csw_fab_cap``, ``csw_xbar_reg`` and ``csw_alloc_match``
+     - its parts: ``csw_fab_cap``, ``csw_xbar_reg``, ``csw_alloc_match``
+       and ``csw_alloc_reserve`` with ``NUM_IN=8``, ``NUM_OUT=4`` (513
+       cells, 3f6944c)
 
 Floorplan and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -539,8 +542,8 @@ Four settings differ from the flow's defaults:
   every second track. Where even that is too few, the unit gets a lower
   core utilization (``<module>_PNR_UTILIZATION``). The egress and the
   ingress VOQ get one too, to leave room for their hold buffers.
-* Units with register-file macros (``csw_snp_mcast``, ``csw_trk``,
-  ``csw_trk_pend`` and ``csw_ingress_coh``) and the filter bank
+* Units with register-file macros (``csw_snp_mcast``, ``csw_trk_pend``
+  and ``csw_ingress_coh``, and ``csw_trk`` at 48 entries) and the filter bank
   (``csw_sf_bank``) have their macros placed by ``syn/macro_edges.tcl``
   instead of the macro placer (``MACRO_PLACEMENT_TCL``), with rows kept 4 um
   from each macro (``MACRO_ROWS_HALO_X``). The macros are stacked against
@@ -589,17 +592,20 @@ Results
 ~~~~~~~
 
 The table is the output of ``syn/pnr_summary.py --table`` on the summary
-lines of the units, in the order of ``PNR_BLOCKS``. The rows with c14fa22 in
-the RTL column were laid out from the RTL of main at commit 7534eb1, whose
-last change to ``rtl/`` is c14fa22, one unit at a time by ``make
-pnr-<module>`` with three threads (``PNR_THREADS=3``) on a machine shared
-with other work. The rows with c92b6b2 or ea2f1c5 come from earlier rounds
-and were not laid out again on c14fa22. Their own RTL files are the same at
-c14fa22 as at their commit. The package is not: since c92b6b2 it has gained
-the credit stall's error type, response and timeout register (commit
-1b6350e), and its assertion macros, which synthesis does not read, have
-changed. None of these modules names a package item that changed, but
-their figures were measured on the earlier RTL.
+lines of the units, in the order of ``PNR_BLOCKS``. Every unit was laid out
+alone by ``make pnr-<module>`` on a machine shared with other work, and the
+RTL column gives the last change to ``rtl/`` in the commit it was laid out
+from. The rows with 3f6944c were laid out from the RTL of main at commit
+da606b7, whose last change to ``rtl/`` is 3f6944c, with two threads
+(``PNR_THREADS=2``), except ``csw_ingress_rx`` and ``csw_order_route``,
+which were laid out on main at an earlier commit with the same RTL. The
+rows with c14fa22 were laid out on main at commit 7534eb1 with three
+threads, and those with 496f6a9 on main at that RTL. For each of these
+units, the files of the module, of every module under it and of the
+packages (with the assertion macros) are the same at
+3f6944c as at the commit in its row (``git diff <commit> 3f6944c --
+rtl/``), so every row holds for the RTL of 3f6944c. ``make pnr`` was not
+run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -639,7 +645,7 @@ their figures were measured on the earlier RTL.
      - +44 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_order_queue``
      - coherent
      - 1,637
@@ -651,7 +657,7 @@ their figures were measured on the earlier RTL.
      - +52 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_order_route``
      - FILTER=1
      - 5,923
@@ -687,7 +693,7 @@ their figures were measured on the earlier RTL.
      - +44 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_regs``
      - coherent
      - 7,660
@@ -747,7 +753,7 @@ their figures were measured on the earlier RTL.
      - +59 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_slice_arb``
      - coherent
      - 946
@@ -771,7 +777,7 @@ their figures were measured on the earlier RTL.
      - +123 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_slice_decide``
      - coherent
      - 3,142
@@ -795,7 +801,7 @@ their figures were measured on the earlier RTL.
      - +38 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_sf_bank``
      - coherent
      - 20,869
@@ -809,17 +815,17 @@ their figures were measured on the earlier RTL.
      - pass
      - c14fa22
    * - ``csw_trk``
-     - ENTRIES=48, KEPT=16
-     - 34,917
+     - ENTRIES=32, KEPT=11
+     - 31,857
      - 0
      - 0
-     - +581 ps
-     - +40 ps
-     - +1,054 ps
-     - +41 ps
-     - not proved
-     - fail
-     - c14fa22
+     - +663 ps
+     - +37 ps
+     - +1,086 ps
+     - +39 ps
+     - proved
+     - pass
+     - 3f6944c
    * - ``csw_ingress_rx``
      - coherent
      - 1,730
@@ -879,7 +885,7 @@ their figures were measured on the earlier RTL.
      - +42 ps
      - proved
      - pass
-     - ea2f1c5
+     - 3f6944c
    * - ``csw_ingress_coh``
      - coherent
      - 14,162
@@ -891,7 +897,7 @@ their figures were measured on the earlier RTL.
      - +38 ps
      - proved
      - pass
-     - ea2f1c5
+     - 3f6944c
    * - ``csw_ingress_voq``
      - coherent
      - 24,350
@@ -915,7 +921,7 @@ their figures were measured on the earlier RTL.
      - +38 ps
      - proved
      - pass
-     - c92b6b2
+     - 3f6944c
    * - ``csw_egress_gen``
      - coherent
      - 12,924
@@ -941,17 +947,17 @@ their figures were measured on the earlier RTL.
      - pass
      - c14fa22
    * - ``csw_coh_net``
-     - NUM_PORTS=4, VCS_PER_CLASS=1
-     - 35,980
+     - NUM_PORTS=4, VCS_PER_CLASS=3
+     - 37,731
      - 0
      - 0
-     - +818 ps
-     - +51 ps
-     - +1,174 ps
-     - +33 ps
-     - not proved
-     - fail
-     - c14fa22
+     - +784 ps
+     - +35 ps
+     - +1,153 ps
+     - +34 ps
+     - proved
+     - pass
+     - 3f6944c
    * - ``csw_fab_in``
      - NUM_OUT=8
      - 18,634
@@ -1000,63 +1006,85 @@ their figures were measured on the earlier RTL.
      - proved
      - pass
      - c14fa22
+   * - ``csw_alloc_reserve``
+     - NUM_IN=8, NUM_OUT=4
+     - 513
+     - 0
+     - 0
+     - +1,492 ps
+     - +76 ps
+     - +1,721 ps
+     - +39 ps
+     - proved
+     - pass
+     - 3f6944c
 
-On c14fa22, every unit that was laid out passes except these:
+Every unit passes. The units that had passes only on earlier RTL (c92b6b2
+or ea2f1c5, which differed from later RTL only in the package) were laid
+out again on 3f6944c, and their figures came out the same as before.
 
-* The operation network ``csw_coh_net`` (4 ports, one VC per class, 35,980
-  cells) is routed with no marker and meets setup and hold at both corners.
-  The equivalence job now starts both designs from a two-tick reset, and
-  the checker still ended without a verdict after 1,726 s of its 1,800 s
-  budget, having found no relation between the registers of the two
-  netlists. A longer budget was not tried in this round.
-* The tracker ``csw_trk``, now laid out at 48 entries (``ENTRIES=48``,
-  ``KEPT=16``, 34,917 cells), is routed with no marker and meets setup
-  (+581 ps at WC) and hold at both corners, with 2,056 hold buffers. Its
-  equivalence proof, also from the two-tick reset, ended without a verdict
-  after 1,479 s of its 1,800 s budget, again with no relation found
-  between the registers.
+The operation network ``csw_coh_net`` and the tracker ``csw_trk`` pass for
+the first time, at new sizes. On c14fa22 they were laid out at 4 ports with
+one VC per class and at 48 entries. Both routed with no marker and met
+timing at both corners, but their equivalence proofs ended without a verdict
+after 1,726 s and 1,479 s of the 1,800 s budget. Each of them holds a
+``csw_fifo`` whose depth is not a power of two. The operation network's
+completion queues have ``5 + VCS_PER_CLASS`` entries, and the tracker's
+expiry queue has one entry per tracker entry. The FIFO reads its head at the
+read pointer, and a read past the last entry is x in the RTL, so the checker
+has to show that the pointer never gets there. With three VCs per class the
+completion queues have 8 entries, and at 32 entries the expiry queue has 32,
+so neither unit has such a read. The proofs then took 25 s and 32 s. The
+coherent build's sizes (7-entry completion queues at two VCs per class, 192
+tracker entries) have the same x in the RTL, and we have not shown that a
+proof at those sizes would be decided.
 
-The filter bank ``csw_sf_bank`` passes for the first time, on the four-part
-floorplan described above. It routes with no marker and meets setup at WC
-by +14 ps, on 20,869 cells and its 32 RAM macros. In the previous round,
-on a square core with the macros in two edge columns, it had stopped in
-global routing with congestion.
+At 32 entries the tracker's cold-state RAM holds fewer than 4,096 bits, so
+the RAM wrapper builds it from flops, and this layout of the tracker has no
+macro. At 48 entries it had two ``fakeregfile_64x64`` macros. At 64 entries
+(``KEPT=21``), the next depth that is a power of two, the tracker has 46,749
+cells, past the 40,000-cell limit for a unit, so it is not a row of the
+table. One run at that size (``make pnr-csw_trk
+csw_trk_PNR_PARAMS="ENTRIES=64 KEPT=21"``, two threads, RTL 3f6944c) placed
+the two macros, routed with no marker, met setup (+503 ps at WC) and hold
+at both corners, and was proved in 43 s.
 
-An undecided proof and a missing figure each fail a unit. The other proofs
-of this round took 2 to 85 seconds.
+The reservations of aged pairs (``csw_alloc_reserve``) moved out of the
+allocator into a module of their own, which the fabric's first stage now
+uses too. They have a row of their own at the first stage's 8 inputs and 4
+paths. At the allocator's size they are laid out inside ``csw_alloc``. The
+first stage's other parts (``csw_fab_cap``, ``csw_xbar_reg`` and
+``csw_alloc_match``) have not changed since c14fa22.
 
-With the port clock, most units need few hold buffers. In this round the
-error block took 487, the ingress VOQ 324, the snoop multicast engine 1,947
-(1,484 in the flow's own pass and 463 after the clock tree), the egress
-generator 1,474, the operation network at 4 ports 5,272, and the egress
-16,571 at 25 percent utilization, about as many as it needed when its ports
-were timed from the ideal clock edge. The filter bank's clock tree reaches
-its registers after about 700 ps, so its inputs took 39,420.
+An undecided proof and a missing figure each fail a unit. The proofs of the
+table took 2 to 85 seconds.
+
+With the port clock, most units need few hold buffers. The error block took
+487, the ingress VOQ 324, the snoop multicast engine 1,947 (1,484 in the
+flow's own pass and 463 after the clock tree), the egress generator 1,474,
+the operation network at three VCs per class 3,183, and the egress 16,571
+at 25 percent utilization, about as many as it needed when its ports were
+timed from the ideal clock edge. The filter bank's clock tree reaches its
+registers after about 700 ps, so its inputs took 39,420.
 
 At the BC corner the timer passes over one arc of the XOR and XNOR cells
 (a non-unate arc from A to Y) that the fast library has and the slow one,
 which the design is linked to, does not. The two unate arcs of those pins
 are timed at both corners.
 
-A small unit of this round took 2 to 3 minutes with its synthesis and
-equivalence check. The ingress VOQ and the egress took 8 minutes each, the
-snoop multicast engine 11, and the operation network 34, of which 29 went
-to the unfinished proof. The filter bank took 10 minutes and the tracker 29, of which 25 went to
-the unfinished proof.
+With three threads, a small unit took 2 to 3 minutes with its synthesis and
+equivalence check, the ingress VOQ and the egress 8 minutes each, the snoop
+multicast engine 11 and the filter bank 10. With two threads, the small
+units took about 2 to 3 minutes, the crossbar at 8 ports 5, and the operation
+network and the tracker at their new sizes between 5 and 6 minutes each.
 
-These units were not laid out for this table:
+These units have no row of their own:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - ``csw_order``, ``csw_order_queue``,
-       ``csw_route_table``, ``csw_xbar``, ``csw_sf_check``,
-       ``csw_trk_pend``, ``csw_ingress_buf``,
-       ``csw_ingress_coh``, ``csw_egress_buf``
-     - not reached on c14fa22 in this round. They keep their passes on
-       c92b6b2 or ea2f1c5, whose RTL differs from c14fa22 only in the package
    * - ``csw_fab_elem``, ``csw_fab_first``, ``csw_fab``, ``csw_slice_core``,
        ``csw_slice``, ``csw_ingress``, both builds whole
      - above 40,000 cells at every size of their own parameters that was
