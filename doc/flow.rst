@@ -1034,10 +1034,17 @@ expiry queue has one entry per tracker entry. The FIFO reads its head at the
 read pointer, and a read past the last entry is x in the RTL, so the checker
 has to show that the pointer never gets there. With three VCs per class the
 completion queues have 8 entries, and at 32 entries the expiry queue has 32,
-so neither unit has such a read. The proofs then took 25 s and 32 s. The
-coherent build's sizes (7-entry completion queues at two VCs per class, 192
-tracker entries) have the same x in the RTL, and we have not shown that a
-proof at those sizes would be decided.
+so neither unit has such a read. The proofs then took 25 s and 32 s.
+
+The coherent build's sizes have the same x in the RTL (7-entry completion
+queues at two VCs per class, 192 tracker entries). One run of the operation
+network at 4 ports with two VCs per class (``make pnr-csw_coh_net
+csw_coh_net_PNR_PARAMS="NUM_PORTS=4 VCS_PER_CLASS=2"``, two threads, RTL
+3f6944c, 37,436 cells) routed with no marker and met setup (+860 ps at WC)
+and hold at both corners, and its proof again ended without a verdict after
+1,682 s. It differs from the row of the table only in the depth of the
+completion queues, so we expect the proofs at the coherent build's sizes to
+stay undecided until that read has a defined value in the RTL.
 
 At 32 entries the tracker's cold-state RAM holds fewer than 4,096 bits, so
 the RAM wrapper builds it from flops, and this layout of the tracker has no
