@@ -28,9 +28,9 @@ PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_
 
 # The fabric element (444,097 cells as a middle element of the pooling
 # build) and the first stage (160,160) are laid out as their parts: the
-# input buffer, the queue caps, the registered crossbar and the allocator's
-# matching core
-PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_xbar_reg csw_alloc_match
+# input buffer, the queue caps, the registered crossbar, the allocator's
+# matching core and the first stage's reservations of aged pairs
+PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_xbar_reg csw_alloc_match csw_alloc_reserve
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build
@@ -57,18 +57,26 @@ csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 
 # 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so
-# laid out at 4 ports with one VC per class (35,357)
-csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=1
+# laid out at 4 ports. Three VCs per class give each completion queue 8
+# entries. With 6 or 7 entries a read past the last entry is x in the RTL,
+# and at one VC per class the equivalence proof stayed undecided for 30
+# minutes.
+csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=3
 
-# 144,536 cells at the package's 192 entries, so laid out at a quarter of
-# them, with the same third kept back from requests
-csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
+# 144,536 cells at the package's 192 entries, so laid out at 32 entries with
+# 11 kept back from requests, near the package's third. The expiry queue is
+# as deep as the tracker, and at 48 entries its read past the last entry is
+# x in the RTL and the equivalence proof stayed undecided for 30 minutes.
+csw_trk_PNR_PARAMS := ENTRIES=32 KEPT=11
 
 # The queue caps at the size of a pooling middle element (32 egress ports).
 # The input buffer has 50,354 cells at that size, so it is laid out at the
 # size of an output element (8 egress ports).
 csw_fab_in_PNR_PARAMS := NUM_OUT=8
 csw_fab_cap_PNR_PARAMS := NUM_OUT=32
+
+# The reservations at the first stage's 8 inputs and 4 paths
+csw_alloc_reserve_PNR_PARAMS := NUM_IN=8 NUM_OUT=4
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
