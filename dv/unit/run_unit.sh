@@ -241,6 +241,11 @@ done
 if [ $elsewhere -gt 0 ]; then
   echo "$elsewhere tests left to another part (UNIT_SKIP): ${UNIT_SKIP:-}"
 fi
+# A choice that names no test is an error, not a pass
+if [ $((passed + failed + expected + elsewhere)) -eq 0 ]; then
+  echo "error: no unit test ran (UNIT=${only:-all} UNIT_BUILDS=${only_builds:-all})" >&2
+  status=1
+fi
 echo "$expected known failures"
 echo "$passed passed, $failed failed"
 exit $status
