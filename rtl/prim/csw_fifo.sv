@@ -76,7 +76,20 @@ module csw_fifo #(
     end
   end
 
-  assign data_o  = mem_q[rd_ptr_q];
+  // Read select. Where DEPTH is not a power of two, the pointer's codes past
+  // the last entry read zero instead of x, so that equivalence checks of the
+  // netlist need no proof that the pointer stays in range.
+  if (DEPTH > 1 && (DEPTH & (DEPTH - 1)) == 0) begin : g_read_index
+    assign data_o = mem_q[rd_ptr_q];
+  end else begin : g_read_select
+    always_comb begin
+      data_o = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        data_o |= {WIDTH{rd_ptr_q == PTR_W'(i)}} & mem_q[i];
+      end
+    end
+  end
+
   assign count_o = count_q;
 
   // Checks
