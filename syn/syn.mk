@@ -57,11 +57,9 @@ csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 
 # 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so
-# laid out at 4 ports. Three VCs per class give each completion queue 8
-# entries. With 6 or 7 entries a read past the last entry is x in the RTL,
-# and at one VC per class the equivalence proof stayed undecided for 30
-# minutes.
-csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=3
+# laid out at 4 ports with the coherent build's two VCs per class, which
+# give each completion queue 7 entries
+csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=2
 
 # 144,536 cells at the package's 192 entries, so laid out at 32 entries with
 # 11 kept back from requests, near the package's third. The expiry queue is
