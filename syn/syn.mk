@@ -61,11 +61,9 @@ csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 # give each completion queue 7 entries
 csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=2
 
-# 144,536 cells at the package's 192 entries, so laid out at 32 entries with
-# 11 kept back from requests, near the package's third. The expiry queue is
-# as deep as the tracker, and at 48 entries its read past the last entry is
-# x in the RTL and the equivalence proof stayed undecided for 30 minutes.
-csw_trk_PNR_PARAMS := ENTRIES=32 KEPT=11
+# 144,536 cells at the package's 192 entries, so laid out at a quarter of
+# them, with the same third kept back from requests
+csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
 
 # The queue caps at the size of a pooling middle element (32 egress ports).
 # The input buffer has 50,354 cells at that size, so it is laid out at the
