@@ -550,8 +550,8 @@ RTL of the commit given with each count.
    * - ``csw_coh_net``
      - 87,821 (bcced2d), and 47,227 at 8 ports with one VC per class
        (c92b6b2)
-     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=3`` (37,731 cells, 3f6944c), which
-       gives the completion queues 8 entries
+     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=2`` (36,885 cells, fa9963e), with
+       the coherent build's 7-entry completion queues
    * - ``csw_ingress``
      - 51,440 (bcced2d)
      - its parts: ``csw_ingress_rx``, ``csw_ingress_decode`` (with
@@ -564,9 +564,9 @@ RTL of the commit given with each count.
      - its parts: ``csw_slice_arb``, ``csw_sf_check``, ``csw_slice_decide``,
        ``csw_trk_pend``, ``csw_sf_bank`` and ``csw_trk``
    * - ``csw_trk``
-     - 144,536 (ea2f1c5), and 46,749 at 64 entries (3f6944c)
-     - ``ENTRIES=32``, ``KEPT=11``, with about the package's third kept back
-       from requests (31,857 cells, 3f6944c)
+     - 144,536 (ea2f1c5)
+     - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's entries with
+       the same third kept back from requests (34,764 cells, fa9963e)
    * - ``csw_fab_elem``
      - 444,097 as a middle element of the pooling build (a376d9b, ``make
        synth``)
@@ -590,8 +590,8 @@ Four settings differ from the flow's defaults:
   every second track. Where even that is too few, the unit gets a lower
   core utilization (``<module>_PNR_UTILIZATION``). The egress and the
   ingress VOQ get one too, to leave room for their hold buffers.
-* Units with register-file macros (``csw_snp_mcast``, ``csw_trk_pend``
-  and ``csw_ingress_coh``, and ``csw_trk`` at 48 entries) and the filter bank
+* Units with register-file macros (``csw_snp_mcast``, ``csw_trk_pend``,
+  ``csw_ingress_coh`` and ``csw_trk``) and the filter bank
   (``csw_sf_bank``) have their macros placed by ``syn/macro_edges.tcl``
   instead of the macro placer (``MACRO_PLACEMENT_TCL``), with rows kept 4 um
   from each macro (``MACRO_ROWS_HALO_X``). The macros are stacked against
@@ -652,8 +652,13 @@ threads, and those with 496f6a9 on main at that RTL. For each of these
 units, the files of the module, of every module under it and of the
 packages (with the assertion macros) are the same at
 3f6944c as at the commit in its row (``git diff <commit> 3f6944c --
-rtl/``), so every row holds for the RTL of 3f6944c. ``make pnr`` was not
-run as a whole.
+rtl/``), so every row holds for the RTL of 3f6944c. The rows of the
+operation network and the tracker, with fa9963e, were laid out on that
+commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
+the other units only ``csw_egress_gen``, ``csw_egress`` and
+``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
+read is the same indexed read as before. Those rows were not laid out again
+on fa9963e. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -863,17 +868,17 @@ run as a whole.
      - pass
      - c14fa22
    * - ``csw_trk``
-     - ENTRIES=32, KEPT=11
-     - 31,857
+     - ENTRIES=48, KEPT=16
+     - 34,764
      - 0
      - 0
-     - +663 ps
-     - +37 ps
-     - +1,086 ps
-     - +39 ps
+     - +624 ps
+     - +36 ps
+     - +1,072 ps
+     - +42 ps
      - proved
      - pass
-     - 3f6944c
+     - fa9963e
    * - ``csw_ingress_rx``
      - coherent
      - 1,730
@@ -995,17 +1000,17 @@ run as a whole.
      - pass
      - c14fa22
    * - ``csw_coh_net``
-     - NUM_PORTS=4, VCS_PER_CLASS=3
-     - 37,731
+     - NUM_PORTS=4, VCS_PER_CLASS=2
+     - 36,885
      - 0
      - 0
-     - +784 ps
-     - +35 ps
-     - +1,153 ps
-     - +34 ps
+     - +869 ps
+     - +43 ps
+     - +1,198 ps
+     - +33 ps
      - proved
      - pass
-     - 3f6944c
+     - fa9963e
    * - ``csw_fab_in``
      - NUM_OUT=8
      - 18,634
@@ -1071,38 +1076,28 @@ Every unit passes. The units that had passes only on earlier RTL (c92b6b2
 or ea2f1c5, which differed from later RTL only in the package) were laid
 out again on 3f6944c, and their figures came out the same as before.
 
-The operation network ``csw_coh_net`` and the tracker ``csw_trk`` pass for
-the first time, at new sizes. On c14fa22 they were laid out at 4 ports with
-one VC per class and at 48 entries. Both routed with no marker and met
-timing at both corners, but their equivalence proofs ended without a verdict
-after 1,726 s and 1,479 s of the 1,800 s budget. Each of them holds a
-``csw_fifo`` whose depth is not a power of two. The operation network's
-completion queues have ``5 + VCS_PER_CLASS`` entries, and the tracker's
-expiry queue has one entry per tracker entry. The FIFO reads its head at the
-read pointer, and a read past the last entry is x in the RTL, so the checker
-has to show that the pointer never gets there. With three VCs per class the
-completion queues have 8 entries, and at 32 entries the expiry queue has 32,
-so neither unit has such a read. The proofs then took 25 s and 32 s.
+The operation network ``csw_coh_net`` and the tracker ``csw_trk`` are laid
+out at 4 ports with the coherent build's two VCs per class and at 48
+entries. Each holds a ``csw_fifo`` whose depth is not a power of two. The
+operation network's completion queues have ``5 + VCS_PER_CLASS`` entries,
+and the tracker's expiry queue has one entry per tracker entry. Up to
+3f6944c the FIFO read its head at the read pointer, so a pointer code past
+the last entry read x in the RTL, and the checker had to show that the
+pointer never gets there. It found no such bound within the 1,800 s budget.
+The proofs of the operation network at one VC per class and of the tracker
+at 48 entries ended without a verdict after 1,726 s and 1,479 s (c14fa22),
+and at two VCs per class after 1,682 s (3f6944c), although every one of
+those runs routed with no marker and met timing at both corners. The units
+were therefore laid out at power-of-two depths on 3f6944c, with three VCs
+per class (37,731 cells, proved in 25 s) and at 32 entries (31,857 cells,
+proved in 32 s).
 
-The coherent build's sizes have the same x in the RTL (7-entry completion
-queues at two VCs per class, 192 tracker entries). One run of the operation
-network at 4 ports with two VCs per class (``make pnr-csw_coh_net
-csw_coh_net_PNR_PARAMS="NUM_PORTS=4 VCS_PER_CLASS=2"``, two threads, RTL
-3f6944c, 37,436 cells) routed with no marker and met setup (+860 ps at WC)
-and hold at both corners, and its proof again ended without a verdict after
-1,682 s. It differs from the row of the table only in the depth of the
-completion queues, so we expect the proofs at the coherent build's sizes to
-stay undecided until that read has a defined value in the RTL.
-
-At 32 entries the tracker's cold-state RAM holds fewer than 4,096 bits, so
-the RAM wrapper builds it from flops, and this layout of the tracker has no
-macro. At 48 entries it had two ``fakeregfile_64x64`` macros. At 64 entries
-(``KEPT=21``), the next depth that is a power of two, the tracker has 46,749
-cells, past the 40,000-cell limit for a unit, so it is not a row of the
-table. One run at that size (``make pnr-csw_trk
-csw_trk_PNR_PARAMS="ENTRIES=64 KEPT=21"``, two threads, RTL 3f6944c) placed
-the two macros, routed with no marker, met setup (+503 ps at WC) and hold
-at both corners, and was proved in 43 s.
+Since fa9963e a FIFO whose depth is not a power of two selects its head
+with an AND-OR over the entries, so a code past the last entry reads zero.
+With that, both units pass at their earlier sizes, and each proof took 42 s
+within its ``make pnr-<module>`` run. At 48 entries the tracker's cold-state
+RAM is built from two ``fakeregfile_64x64`` macros, which are placed in edge
+columns like those of the other units.
 
 The reservations of aged pairs (``csw_alloc_reserve``) moved out of the
 allocator into a module of their own, which the fabric's first stage now
@@ -1117,7 +1112,7 @@ table took 2 to 85 seconds.
 With the port clock, most units need few hold buffers. The error block took
 487, the ingress VOQ 324, the snoop multicast engine 1,947 (1,484 in the
 flow's own pass and 463 after the clock tree), the egress generator 1,474,
-the operation network at three VCs per class 3,183, and the egress 16,571
+the operation network 3,820, the tracker 1,797, and the egress 16,571
 at 25 percent utilization, about as many as it needed when its ports were
 timed from the ideal clock edge. The filter bank's clock tree reaches its
 registers after about 700 ps, so its inputs took 39,420.
@@ -1130,8 +1125,8 @@ are timed at both corners.
 With three threads, a small unit took 2 to 3 minutes with its synthesis and
 equivalence check, the ingress VOQ and the egress 8 minutes each, the snoop
 multicast engine 11 and the filter bank 10. With two threads, the small
-units took about 2 to 3 minutes, the crossbar at 8 ports 5, and the operation
-network and the tracker at their new sizes between 5 and 6 minutes each.
+units took about 2 to 3 minutes, the crossbar at 8 ports 5, the operation
+network 5 and the tracker 8.
 
 These units have no row of their own:
 
