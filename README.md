@@ -112,7 +112,7 @@ landing's RTL unless the row says otherwise.
 | Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +13 ps (-229 ps with estimated wires, 444,097 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone | pooling | +59 ps (-133 ps with estimated wires, 178,500 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed | units | 21 of 23 units laid out on this landing's RTL or on the RTL of commit 7534eb1 where the unit is unchanged since, the filter bank among them; the other 9 keep passes on earlier RTL that differs only in the package (`doc/flow.rst`, Layout) | every unit | `make pnr-<module>` for each unit of `make pnr` |
+| Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list pass, each laid out alone, every row on this landing's RTL or on RTL whose unit files are the same; the operation network (4 ports, two VCs a class) and the tracker (48 entries) pass since the FIFO read fix decided their equivalence proofs (`doc/flow.rst`, Layout) | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist) | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
 
 The latency and load figures come from the top-level testbench on traffic
@@ -135,7 +135,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
 | Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; unit `fab16_busy` and the top-level `fab_aged_wait` (pooling and 16 ports multistage, CI in the latter) check it |
 | Gate level | each gate-level test ran on one seed only (`coh_flows` 11, `coh_capacity` 63), and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
-| Layout | `make pnr` has not been run as a whole on this landing's RTL. Of the 32 units of its list, 21 were laid out one at a time on the RTL of commit 7534eb1 (`make pnr-<module>`) and 19 pass, the filter bank `csw_sf_bank` for the first time, on its four-part macro floorplan (+14 ps setup at WC). `csw_coh_net` (4 ports, one VC) routes with no DRC marker and meets WC and BC timing, but its equivalence proof was undecided after 1,726 s of the 30-minute budget, even with both designs started from a two-tick reset, so it fails. `csw_trk` at 48 entries fails the same way (+581 ps setup at WC, no DRC marker, proof undecided). Since that commit `csw_alloc` moved its reservations into `csw_alloc_reserve` and `csw_ingress_credit` took its allotment as parameters, and both pass on this landing's RTL (commit 496f6a9); `csw_ingress_rx` and `csw_order_route` changed with the wait-queue fix and pass on it (3f6944c). The other 9 units were not reached; they keep passes on earlier RTL (c92b6b2, ea2f1c5) with the same unit files and a package without the credit stall's additions, which none of them names |
+| Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit 7534eb1 ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs). All passed but `order_random` on seed 2095 in the coherent build, which found that a wait queue counted as busy while a message was still being received for it, against the interface specification (Waiting for a tracker entry). With that fixed the seed passes (`make top-test TEST=order_random BUILD=coherent SEED=2095`, now in the test list), but the sweep was not run again on the fixed RTL |
