@@ -42,6 +42,10 @@ class csw_group;
   // waited for a tracker entry and so been routed later than its header
   int        seq;
   bit        may_wait;
+  // At the header, an earlier message of the domain may be, or surely is,
+  // routed and still in the switch
+  bit        earlier_live;
+  bit        surely_pinned;
   bit        unrouted_drop;
   // Egress whose credit stall may discard the message, or -1
   int        stall_port = -1;
@@ -60,6 +64,8 @@ class csw_domain;
   // discarded; pin_port is -1 where the egress of a discarded one is unknown
   longint   drained_at;
   int       pin_port;
+  // The last drain was a tail seen on tx, not a cut
+  bit       drained_on_tx;
   // Headers up to this cycle may find the domain drained or still pinned,
   // because a message of it was discarded at a cycle not seen on tx
   longint   fuzzy_until;
@@ -89,9 +95,12 @@ typedef class csw_coh;
 
 class csw_model;
   localparam int TRACKER_ENTRIES = 4;
-  // Cycles by which the model's count of domains in flight may lag the
-  // switch, so a message near the limit may or may not wait for an entry
-  localparam int WAIT_GRACE = 2;
+  // A domain whose last tail left on tx in cycle d may still count as in
+  // flight for a header in cycle d+1, as it may still be pinned for its own.
+  // A message cut on tx is discarded in a cycle not seen on tx, so a drain
+  // by a cut keeps one more cycle.
+  localparam int WAIT_GRACE = 1;
+  localparam int CUT_GRACE = 2;
   localparam int CAP_SLACK = 12;
 
   csw_cfg cfg;
@@ -108,6 +117,10 @@ class csw_model;
   // wait in the per-class queue of their port
   csw_domain port_domains[MAX_PORTS][NUM_CLASSES][$];
   csw_group  may_wait_q[MAX_PORTS][NUM_CLASSES][$];
+  // Header cycle of the latest ordered message of each (rx port, class)
+  // seen on tx. The queue is served in order, so a message whose tail came
+  // before that header has left the queue.
+  longint    queue_passed[MAX_PORTS][NUM_CLASSES];
 
   // Error registers as the specification sets them
   int                     err_count[NUM_ERR_TYPES];
@@ -165,6 +178,7 @@ class csw_model;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         port_domains[p][c].delete();
         may_wait_q[p][c].delete();
+        queue_passed[p][c] = -1;
       end
     end
     for (int t = 0; t < NUM_ERR_TYPES; t++) err_count[t] = 0;
@@ -338,7 +352,8 @@ class csw_model;
     int count = 0;
     for (int i = 0; i < port_domains[port][cls].size(); i++) begin
       csw_domain d = port_domains[port][cls][i];
-      bit        busy = d.drained_at >= h - WAIT_GRACE || d.fuzzy_until >= h;
+      int        grace = d.drained_on_tx ? WAIT_GRACE : CUT_GRACE;
+      bit        busy = d.drained_at >= h - grace || d.fuzzy_until >= h;
       if (d == self) continue;
       foreach (d.live[k]) if (d.live[k].msg.hdr_cycle <= h) busy = 1'b1;
       if (busy) count++;
@@ -363,8 +378,49 @@ class csw_model;
       g.ordered = 1'b1;
       g.seq = d.next_seq;
       d.next_seq++;
+      decide_wait(g, d);
       d.live.push_back(g);
     end
+  endfunction
+
+  // Whether an ordered message may wait for a tracker entry, decided at its
+  // header as the switch does. The queue holds whole messages, so a message
+  // whose tail is still to come holds up no later header.
+  function void decide_wait(csw_group g, csw_domain d);
+    int port = g.msg.src_port;
+    int cls = int'(g.msg.side_cls);
+    int waiting;
+    bit held_read = 1'b0;
+
+    // Earlier messages of the domain came on the same VC, so their tails
+    // are known. One still unknown breaks the source rule and is taken as
+    // possibly routed.
+    foreach (d.live[i]) begin
+      csw_group x = d.live[i];
+      bit       deliver = !x.armed;
+      bit       other = x.may_vanish || x.may_wait || !x.armed;
+      foreach (x.alt[k]) begin
+        if (x.alt[k].kind == OUT_DELIVER) deliver = 1'b1;
+        else other = 1'b1;
+      end
+      if (deliver) g.earlier_live = 1'b1;
+      if (deliver && !other) g.surely_pinned = 1'b1;
+      if (deliver && caching_read(x.msg)) held_read = 1'b1;
+    end
+
+    // Whole messages that may still be in the queue
+    for (int i = may_wait_q[port][cls].size() - 1; i >= 0; i--) begin
+      csw_group x = may_wait_q[port][cls][i];
+      if (x.done || x.msg.tail_cycle < queue_passed[port][cls]) may_wait_q[port][cls].delete(i);
+    end
+    waiting = may_wait_q[port][cls].size();
+
+    // A caching read of the domain may still be held by its slice, and the
+    // requests behind it wait unrouted until its release
+    if (cls == CLS_REQ && held_read) waiting++;
+
+    g.may_wait = waiting != 0 || (!g.earlier_live &&
+        domains_in_flight(port, cls, d, g.msg.hdr_cycle) >= TRACKER_ENTRIES);
   endfunction
 
   // A message that ends without being routed
@@ -424,10 +480,8 @@ class csw_model;
     int        cls = int'(msg.side_cls);
     bit        ordered;
     bit        framing_bad;
-    bit        earlier_live;
     bit        surely_pinned;
     bit        maybe_pinned;
-    bit        held_read;
 
     if (g == null) return;
     g.armed = 1'b1;
@@ -465,40 +519,15 @@ class csw_model;
     candidates(route_at(int'(h.dst_id), msg.hdr_cycle), cands);
 
     // Ordered: the domain may be pinned, or the message may wait for a
-    // tracker entry and be routed by a later table
+    // tracker entry and be routed by a later table. Both were decided at the
+    // header, and a waiting message joins its queue now that it is whole.
     ordered = h.ordered && msg.ordered_class();
     if (ordered) begin
       csw_domain d = domains[g.dom_key];
-      int        waiting = 0;
-      // Earlier messages of the domain that may be, or surely are, routed
-      // and still in the switch
-      foreach (d.live[i]) begin
-        csw_group x = d.live[i];
-        bit       deliver = 1'b0;
-        bit       other = x.may_vanish || x.may_wait;
-        if (x == g || x.seq > g.seq) continue;
-        foreach (x.alt[k]) begin
-          if (x.alt[k].kind == OUT_DELIVER) deliver = 1'b1;
-          else other = 1'b1;
-        end
-        if (deliver) earlier_live = 1'b1;
-        if (deliver && !other) surely_pinned = 1'b1;
-        if (deliver && caching_read(x.msg)) held_read = 1'b1;
-      end
-      maybe_pinned = earlier_live || msg.hdr_cycle <= d.drained_at + 1 ||
+      surely_pinned = g.surely_pinned;
+      maybe_pinned = g.earlier_live || msg.hdr_cycle <= d.drained_at + 1 ||
                      msg.hdr_cycle <= d.fuzzy_until;
-      for (int i = may_wait_q[msg.src_port][cls].size() - 1; i >= 0; i--) begin
-        if (may_wait_q[msg.src_port][cls][i].done) may_wait_q[msg.src_port][cls].delete(i);
-      end
-      waiting = may_wait_q[msg.src_port][cls].size();
-      // A caching read of the domain may still be held by its slice, and
-      // the requests behind it wait unrouted until its release
-      if (cls == CLS_REQ && held_read) waiting++;
-      if (waiting != 0 || (!earlier_live &&
-          domains_in_flight(msg.src_port, cls, d, msg.hdr_cycle) >= TRACKER_ENTRIES)) begin
-        g.may_wait = 1'b1;
-        may_wait_q[msg.src_port][cls].push_back(g);
-      end
+      if (g.may_wait) may_wait_q[msg.src_port][cls].push_back(g);
     end
 
     // Unroutable
@@ -683,6 +712,7 @@ class csw_model;
       port = -1;
     end else if (cycle > d.drained_at) begin
       d.drained_at = cycle;
+      d.drained_on_tx = !g.lost;
     end
     if (g.seq >= d.finished_seq) begin
       d.finished_seq = g.seq;
@@ -960,9 +990,13 @@ class csw_model;
   endfunction
 
   function void finish(csw_group g, longint cycle, int port = -1);
+    int cls = int'(g.msg.side_cls);
     g.done = 1'b1;
     g.deliver_cycle = cycle;
     g.deliver_port = port;
+    if (g.ordered && g.msg.hdr_cycle > queue_passed[g.msg.src_port][cls]) begin
+      queue_passed[g.msg.src_port][cls] = g.msg.hdr_cycle;
+    end
   endfunction
 
   // Once the switch has drained, every message that may have been
