@@ -46,6 +46,8 @@ class csw_group;
   // routed and still in the switch
   bit        earlier_live;
   bit        surely_pinned;
+  // Its header has been presented on tx, so it has been routed
+  bit        tx_seen;
   bit        unrouted_drop;
   // Egress whose credit stall may discard the message, or -1
   int        stall_port = -1;
@@ -118,8 +120,9 @@ class csw_model;
   csw_domain port_domains[MAX_PORTS][NUM_CLASSES][$];
   csw_group  may_wait_q[MAX_PORTS][NUM_CLASSES][$];
   // Header cycle of the latest ordered message of each (rx port, class)
-  // seen on tx. The queue is served in order, so a message whose tail came
-  // before that header has left the queue.
+  // whose header was seen on tx, or which was answered there. The queue is
+  // served in order, so a message whose tail came before that header has
+  // left the queue.
   longint    queue_passed[MAX_PORTS][NUM_CLASSES];
 
   // Error registers as the specification sets them
@@ -411,7 +414,9 @@ class csw_model;
     // Whole messages that may still be in the queue
     for (int i = may_wait_q[port][cls].size() - 1; i >= 0; i--) begin
       csw_group x = may_wait_q[port][cls][i];
-      if (x.done || x.msg.tail_cycle < queue_passed[port][cls]) may_wait_q[port][cls].delete(i);
+      if (x.done || x.tx_seen || x.msg.tail_cycle < queue_passed[port][cls]) begin
+        may_wait_q[port][cls].delete(i);
+      end
     end
     waiting = may_wait_q[port][cls].size();
 
@@ -990,12 +995,25 @@ class csw_model;
   endfunction
 
   function void finish(csw_group g, longint cycle, int port = -1);
-    int cls = int'(g.msg.side_cls);
     g.done = 1'b1;
     g.deliver_cycle = cycle;
     g.deliver_port = port;
-    if (g.ordered && g.msg.hdr_cycle > queue_passed[g.msg.src_port][cls]) begin
-      queue_passed[g.msg.src_port][cls] = g.msg.hdr_cycle;
+    left_queue(g);
+  endfunction
+
+  // A header on tx: the message has been routed, and has left any queue
+  function void on_tx_header(flit_t first);
+    int tag = flit_tag(first);
+    if (tag == 0 || !by_tag.exists(tag)) return;
+    by_tag[tag].tx_seen = 1'b1;
+    left_queue(by_tag[tag]);
+  endfunction
+
+  function void left_queue(csw_group g);
+    int port = g.msg.src_port;
+    int cls = int'(g.msg.side_cls);
+    if (g.ordered && g.msg.hdr_cycle > queue_passed[port][cls]) begin
+      queue_passed[port][cls] = g.msg.hdr_cycle;
     end
   endfunction
 

@@ -243,6 +243,7 @@ class csw_port;
                                  op_class(int'(h.opcode)), side.cls, hdr_str(h)));
       end
       asm_side[v] = side;
+      model.on_tx_header(o.tx_data);
     end
     if (strict_spend && side.pool != want) begin
       csw_log::error($sformatf("port %0d tx: flit on VC %0d.%0d names pool %0d, spending rule gives %0d (held ded %0d since cycle %0d, prot %0d, gen %0d)",
