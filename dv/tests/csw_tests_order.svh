@@ -695,6 +695,108 @@
     coh_end();
   endtask
 
+  // A data message that waits for a tracker entry joins the port's wait
+  // queue only once its tail is in. Port 0 has three data domains pinned to
+  // a home that takes no data and a fourth pinned to a port that takes none
+  // for now. A fifth domain's two-flit message W waits for an entry, and
+  // message S of a sixth domain comes behind it with its payload slowed.
+  // The fourth domain then drains, W leaves and drains too, and while S is
+  // still coming, message P of a new domain arrives on another VC. Three
+  // domains are in flight and the queue holds no whole message, so P must
+  // be routed at once by the entry at its header, not by the one written
+  // just after.
+  task test_order_partial_wait();
+    localparam int SLOW_GAP = 150;
+    int     src = 0;
+    int     home = 3;
+    int     other = 5;
+    int     side = 6;
+    int     target = 7;
+    int     moved_to = 2;
+    int     waited = 0;
+    csw_msg m;
+    csw_msg first;
+    csw_msg slow;
+    csw_msg fresh;
+    csw_msg held[$];
+    csw_msg drained[$];
+
+    start_switch();
+    if (cfg.vcs_per_class < 2) csw_log::error("order_partial_wait needs two VCs a class");
+    set_sinks(4, 4);
+
+    // Use up the data credits of the home and of the side port
+    env.port[home].sink_hold[CLS_DAT] = 1'b1;
+    env.port[side].sink_hold[CLS_DAT] = 1'b1;
+    for (int i = 0; i < 60; i++) begin
+      m = plain_msg(OP_WR_POSTED, home, 1);
+      m.vc = i % cfg.vcs_per_class;
+      env.port[4].send(m);
+      m = plain_msg(OP_WR_POSTED, side, 1);
+      m.vc = i % cfg.vcs_per_class;
+      env.port[8].send(m);
+    end
+    wait_cycles(150);
+
+    // Each domain keeps its last message in the switch
+    for (int i = 0; i < 3; i++) begin
+      for (int domain = 0; domain < 3; domain++) begin
+        m = ordered_msg(OP_WR_POSTED, home, domain, 1);
+        env.port[src].send(m);
+        held.push_back(m);
+      end
+      m = ordered_msg(OP_WR_POSTED, side, 3, 1);
+      env.port[src].send(m);
+      drained.push_back(m);
+    end
+    wait_cycles(60);
+    for (int i = held.size() - 3; i < held.size(); i++) begin
+      expect_waiting(held[i], "data domain to a home that takes no data");
+    end
+    expect_waiting(drained[drained.size()-1], "data domain to a port that takes no data");
+
+    // Domains 5 and 9 are on VC 1 and domain 4 on VC 0 in every build with
+    // two or four VCs a class
+    first = ordered_msg(OP_WR_POSTED, other, 5, 1);
+    env.port[src].send(first);
+    slow = ordered_msg(OP_WR_POSTED, other, 9, 4);
+    slow.gap = SLOW_GAP;
+    env.port[src].send(slow);
+    while (slow.hdr_cycle < 0 && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    wait_cycles(20);
+    expect_waiting(first, "data message that came with every tracker entry taken");
+    env.port[side].sink_hold[CLS_DAT] = 1'b0;
+    waited = 0;
+    while (!(drained[drained.size()-1].grp.done && first.grp.done) && waited < 300) begin
+      wait_cycles(1);
+      waited++;
+    end
+    wait_cycles(10);
+    foreach (drained[i]) expect_done(drained[i], "data domain to the released port");
+    expect_done(first, "data message that waited for an entry");
+
+    fresh = ordered_msg(OP_WR_POSTED, target, 4, 1);
+    env.port[src].send(fresh);
+    wait_cycles(20);
+    if (fresh.hdr_cycle < 0) csw_log::error("the new domain's message was not sent");
+    if (slow.tail_cycle >= 0 && slow.tail_cycle <= fresh.hdr_cycle) begin
+      csw_log::error($sformatf("the slowed message's tail came in cycle %0d, before the new domain's header",
+                               slow.tail_cycle));
+    end
+    apb_write(env.reg_route[target], route_value(moved_to, 0, 0, 0, 4'b0001));
+    wait_cycles(20);
+    env.port[home].sink_hold[CLS_DAT] = 1'b0;
+
+    end_checks();
+    foreach (held[i]) expect_port(held[i], home, "data domain pinned to the home");
+    expect_port(first, other, "message that waited for a tracker entry");
+    expect_port(slow, other, "message that waited for a tracker entry");
+    expect_port(fresh, target, "new domain's message that came while the queue held no whole message");
+  endtask
+
   // A home whose device stops taking requests, flooded with requests from
   // every port. Snoops, responses and data to the home must still move at
   // 33 flits per credit round trip. The home's adapter returns each credit
