@@ -1285,7 +1285,8 @@ corner cases:
    * - coherent
      - ``dv-test``
      - ``reg_access``, ``random_heavy``, ``reset_mid``, ``perf_latency``,
-       ``perf_throughput``, ``order_random``, ``protected_pool``
+       ``perf_throughput``, ``order_random``, ``order_partial_wait``,
+       ``protected_pool``
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
