@@ -138,7 +138,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Layout | `make pnr` has not been run as a whole on this landing's RTL. Of the 32 units of its list, 21 were laid out one at a time on the RTL of commit 7534eb1 (`make pnr-<module>`) and 19 pass, the filter bank `csw_sf_bank` for the first time, on its four-part macro floorplan (+14 ps setup at WC). `csw_coh_net` (4 ports, one VC) routes with no DRC marker and meets WC and BC timing, but its equivalence proof was undecided after 1,726 s of the 30-minute budget, even with both designs started from a two-tick reset, so it fails. `csw_trk` at 48 entries fails the same way (+581 ps setup at WC, no DRC marker, proof undecided). Since that commit `csw_alloc` moved its reservations into `csw_alloc_reserve` and `csw_ingress_credit` took its allotment as parameters, and both pass on this landing's RTL (commit 496f6a9); `csw_ingress_rx` and `csw_order_route` changed with the wait-queue fix and pass on it (3f6944c). The other 9 units were not reached; they keep passes on earlier RTL (c92b6b2, ea2f1c5) with the same unit files and a package without the credit stall's additions, which none of them names |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
-| Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit 7534eb1 ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs). All passed but `order_random` on seed 2095 in the coherent build, which found that a wait queue counted as busy while a message was still being received for it, against the interface specification (Waiting for a tracker entry). With that fixed the seed passes (`make top-test TEST=order_random BUILD=coherent SEED=2095`, now in the test list), but the sweep was not run again on the fixed RTL |
+| Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit da606b7 ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port build and on seeds 2000 to 2079 in the coherent build (900 runs), and every run passed. Seeds 2080 to 2099 of the coherent build were not run, for lack of time (`dv/README.rst`). The sweep before it, on the RTL of commit 7534eb1, failed only `order_random` on seed 2095 in the coherent build, which was fixed in the RTL and is in the test list |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing), and F-9 is fixed for pinned heads only (above) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. M30's equivalence proof rests on the ingress's contract that an input streams flits only after its grant, which the simulator checks (`StreamFollowsGrant`) and no proof covers. M29's line is gone from the reworked element input, so the row left the table |
