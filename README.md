@@ -138,7 +138,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
-| Seed sweep | `make dv-seeds DV_SIM=verilator` on the RTL of commit da606b7 ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port build and on seeds 2000 to 2079 in the coherent build (900 runs), and every run passed. Seeds 2080 to 2099 of the coherent build were not run, for lack of time (`dv/README.rst`). The sweep before it, on the RTL of commit 7534eb1, failed only `order_random` on seed 2095 in the coherent build, which was fixed in the RTL and is in the test list |
+| Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed; it has not run on the FIFO read fix or with the reference model's header-time wait decision (`dv/README.rst`) |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing), and F-9 is fixed for pinned heads only (above) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
@@ -146,7 +146,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Ordering model | the reference model decides at the header, as the interface specification says (Waiting for a tracker entry), and counts a message as possibly queued until its header, or that of a later ordered message of its port and class that came after its tail, is seen on tx. A switch that makes a header wait behind a message still being received is therefore not caught by random runs: `order_random` seed 2095 no longer fails on the RTL before the wait-queue fix, and `order_partial_wait` passes on that RTL too, so no test catches that fault |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
-| Full list | `make dv-test-full DV_BUILDS=coherent` ran the coherent build's whole list (63 runs) on this landing's RTL, in two parts split by test name. On the testbench at the start of the landing `route_update` (seed 18) failed: the model refused an ordered request that waited behind its domain's held caching read and was answered as unroutable once its domain had drained, which the interface specification allows (Waiting for a tracker entry). With the model fixed, all 63 runs passed, with no known failure in that build, in 4,996 CPU seconds. The lists of MIN8, pooling, `ms16` and the 32-port corner have not been run whole on this RTL (`doc/flow.rst`, CI, lists what CI leaves out of them). |
+| Full list | `make dv-test-full` passed whole in MIN8 (68 runs), `ms16` (42) and pooling (43) on the RTL of commit 3f6944c with the earlier reference model, and in the coherent build (65 runs, 4,491 CPU seconds) on this landing's RTL and model; the 32-port corner's list has not run whole on either (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | CI time | a `bash .ci/run` with two jobs (`CI_JOBS=2`, on 2 of the 8 cores of this machine while other runs filled the rest and most of the memory), in a fresh clone of commit 7534eb1 with an empty HOME, took 2 h 9 min of wall time and 14,073 CPU seconds (lint 1,888, elab 63, formal 1,254, unit tests 594, `dv-test` 3,066, `dv-coh` 996, coverage 3,868, mutants 2,334), against the hour and 110 CPU minutes aimed at, and past the two-hour CI limit. It failed on one run, the 512K-entry 32-port `coh_flows`, killed for lack of memory. Two later runs on eight jobs lost a 32-port simulation the same way when lint's pooling pass ran beside the simulations, so CI now runs the tests after lint and the mutants after the tests. Since that two-job run, each build's runs share one simulator build (about 200 CPU seconds less in pooling). A run in this order on eight jobs (commit b2b4a31) passed lint (1,433 CPU seconds, 17 minutes), elab, `make formal` (23 proofs, 725 CPU seconds) and `make test` (191 passed, 0 failed, 6,890 CPU seconds) in about 40 minutes, and its mutant rows were still running when the landing was made, so its whole time was not measured |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). The late-answer counterexample has its case (`coh_late_answer_alias` in `dv/tests/cases`) but no top-level test yet. |
