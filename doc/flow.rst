@@ -1294,6 +1294,14 @@ one line of counts, for example::
        stored into a slot that an error list holds, and a list's next head
        is another slot of that list
 
+The miters of M03, M07, M21 and M14's check hold the pristine and the
+mutated module side by side. Those of M11 and M30 are cut at one register
+and do not read the mutated file: each holds the unit once and restates the
+row's fault at the cut (the two write enables of the header copy, the reset
+value of the route register). ``prove.sh`` still applies the row to its copy
+and fails when the row no longer applies, but such a miter must follow its
+row by hand if the row's line changes.
+
 Table history
 ~~~~~~~~~~~~~
 
