@@ -1579,7 +1579,48 @@ figures with a target in coherent, and new per-port, ordering and
 coherence cases in MIN8, which runs the whole list. The ``perf_filter_``
 tests run in ``dv-coh``, not in ``dv-test``.
 
-Measured run
+Latest run
+~~~~~~~~~~
+
+The latest ``bash .ci/run`` ran with eight jobs in a fresh clone of commit
+7656e71 with an empty ``HOME`` and ``CI=true``, on this project's 8-core,
+23 GB machine with nothing else running. It passed in 2,785 s of wall time
+and 10,550 CPU seconds (176 minutes), with 192 tests passed and 0 failed,
+23 proofs, and 38 of 38 mutant rows killed or proved.
+
+.. list-table:: CPU seconds of the latest CI run
+   :header-rows: 1
+
+   * - Part
+     - CPU seconds
+     - Contents
+   * - ``make lint``
+     - 1,256
+     - Verilator on coherent and pooling, slang on four builds
+   * - ``make elab``
+     - 59
+     - four builds
+   * - ``make formal``
+     - 615
+     - 23 proofs
+   * - ``unit-test``
+     - 503
+     - 86 tests, 23 left to the coverage part
+   * - ``dv-test``
+     - 2,340
+     - coherent 536 (9 runs), ``max32f16`` 298 (2), ``ms16`` 669 (15),
+       pooling 834 (4)
+   * - ``dv-coh``
+     - 893
+     - coherent (7 runs) and ``coh_flows`` in ``max32``
+   * - coverage
+     - 2,782
+     - four Verilator builds, 68 MIN8 runs and the unit testbench runs
+   * - ``make mutants``
+     - 2,094
+     - 38 rows, three at a time, and the proofs of the six equivalent rows
+
+Earlier runs
 ~~~~~~~~~~~~
 
 One ``bash .ci/run`` was run in a fresh clone with an empty ``HOME`` and

@@ -87,22 +87,22 @@ landing's RTL unless the row says otherwise.
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
 | Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | pooling | 83.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | pooling | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 88.6% | at least 80% | `make coverage` (`perf_throughput`, Verilator) |
 | Same | 16 ports, multistage | 84.7% | none set | `make dv-perf DV_BUILDS=ms16` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (67.5% against 84.2%) | at least 70% | `make test` (`perf_fenced`, CI run) |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.1% (66.7% against 83.2%) | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
-| Same | 16 ports, multistage | 0.77 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
+| Same | 16 ports, multistage | 0.71 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
 | Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` with `BUILD=pooling` and `BUILD=ms16` |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
 | Same two figures | 32 ports, 512K filter | 1.00 and 1.00 | 1 | `make top-test TEST=perf_filter_rate BUILD=max32 SEED=78` |
 | Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` with `BUILD=coherent` and `BUILD=max32` |
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.93 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
-| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.4% of lines, 98.4% of branches, 5 of 5 required cover points hit | 90% each | `make coverage`, run again after the CI run, whose element testbench did not build in Verilator |
-| Proofs of the units at small sizes | units | 23 proved: 17 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal FORMAL_JOBS=1` (the run had the ingress buffer proof at 6 cycles; its 7-cycle form passed beside it) |
+| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.5% of lines, 98.5% of branches, 5 of 5 required cover points hit | 90% each | `make coverage` (CI run) |
+| Proofs of the units at small sizes | units | 23 proved: 17 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports; RTL before the move of the allocator's reservations into `csw_alloc_reserve` and the wait-queue fix) | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
@@ -147,7 +147,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full` passed whole in MIN8 (68 runs), `ms16` (42) and pooling (43) on the RTL of commit 3f6944c with the earlier reference model, and in the coherent build (65 runs, 4,491 CPU seconds) on this landing's RTL and model; the 32-port corner's list has not run whole on either (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
-| CI time | a `bash .ci/run` with two jobs (`CI_JOBS=2`, on 2 of the 8 cores of this machine while other runs filled the rest and most of the memory), in a fresh clone of commit 7534eb1 with an empty HOME, took 2 h 9 min of wall time and 14,073 CPU seconds (lint 1,888, elab 63, formal 1,254, unit tests 594, `dv-test` 3,066, `dv-coh` 996, coverage 3,868, mutants 2,334), against the hour and 110 CPU minutes aimed at, and past the two-hour CI limit. It failed on one run, the 512K-entry 32-port `coh_flows`, killed for lack of memory. Two later runs on eight jobs lost a 32-port simulation the same way when lint's pooling pass ran beside the simulations, so CI now runs the tests after lint and the mutants after the tests. Since that two-job run, each build's runs share one simulator build (about 200 CPU seconds less in pooling). A run in this order on eight jobs (commit b2b4a31) passed lint (1,433 CPU seconds, 17 minutes), elab, `make formal` (23 proofs, 725 CPU seconds) and `make test` (191 passed, 0 failed, 6,890 CPU seconds) in about 40 minutes, and its mutant rows were still running when the landing was made, so its whole time was not measured |
+| CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit 7656e71, whose code is this landing's), passed in 46 minutes of wall time (2,785 s) and 10,550 CPU seconds: lint 1,256, elab 59, `make formal` 615, `make test` 6,519 (unit tests 503, `dv-test` 2,340, `dv-coh` 893, coverage 2,782) and `make mutants` 2,094. That misses the half hour aimed at and the 110 CPU minutes that an hour on two cores allows. The last run with two jobs (`CI_JOBS=2`, on 2 of the 8 cores while other runs filled the rest), on commit 7534eb1, took 2 h 9 min and 14,073 CPU seconds and lost the 512K-entry 32-port `coh_flows` to the kernel for lack of memory, so CI on a two-core machine would pass the two-hour limit. Since then CI runs the tests after lint and the mutants after the tests, and each build's runs share one simulator build |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). The late-answer counterexample has its case (`coh_late_answer_alias` in `dv/tests/cases`) but no top-level test yet. |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall. |
