@@ -25,6 +25,8 @@ module csw_fifo #(
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
   localparam logic [CNT_W-1:0] FULL_COUNT = CNT_W'(DEPTH);
+  // Every pointer code names an entry
+  localparam bit PTR_DENSE = DEPTH > 1 && (DEPTH & (DEPTH - 1)) == 0;
 
   logic [DEPTH-1:0][WIDTH-1:0] mem_q;
   logic [PTR_W-1:0] wr_ptr_d, wr_ptr_q;
@@ -79,7 +81,7 @@ module csw_fifo #(
   // Read select. Where DEPTH is not a power of two, the pointer's codes past
   // the last entry read zero instead of x, so that equivalence checks of the
   // netlist need no proof that the pointer stays in range.
-  if (DEPTH > 1 && (DEPTH & (DEPTH - 1)) == 0) begin : g_read_index
+  if (PTR_DENSE) begin : g_read_index
     assign data_o = mem_q[rd_ptr_q];
   end else begin : g_read_select
     always_comb begin
@@ -97,7 +99,7 @@ module csw_fifo #(
   if ((DEPTH & (DEPTH + 1)) != 0) begin : g_count_check
     `CSW_ASSERT(CountInRange, count_q <= FULL_COUNT)
   end
-  if ((DEPTH & (DEPTH - 1)) != 0 || DEPTH == 1) begin : g_ptr_check
+  if (!PTR_DENSE) begin : g_ptr_check
     `CSW_ASSERT(PtrInRange, wr_ptr_q <= LAST_PTR && rd_ptr_q <= LAST_PTR)
   end
   `CSW_ASSERT(NoOverflow, push |-> count_q < FULL_COUNT)
