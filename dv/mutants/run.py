@@ -174,7 +174,8 @@ def main():
                              "for the baselines of unit-test commands")
     args = parser.parse_args()
 
-    rows = read_rows(args.table)
+    table = read_rows(args.table)
+    rows = table
     units = args.units.split()
     ids = args.ids.replace(",", " ").split()
     if units:
@@ -214,11 +215,11 @@ def main():
             handle.write(f"{row['id']}\t{standing}\n")
 
     # The waiver limit holds for the whole table, whichever rows ran
-    waived_rows = [row["id"] for row in read_rows(args.table) if row["status"].startswith("waived")]
+    waived_rows = [row["id"] for row in table if row["status"].startswith("waived")]
     groups = {name: [row["id"] for row, standing in zip(rows, verdicts) if standing == name]
               for name in accepted}
     others = [row["id"] for row, standing in zip(rows, verdicts) if standing not in accepted]
-    print(f"mutants: {len(rows)} of {len(read_rows(args.table))} rows of the table run: "
+    print(f"mutants: {len(rows)} of {len(table)} rows of the table run: "
           f"{len(groups['killed'])} killed, "
           f"{len(groups['proved'])} proved equivalent ({' '.join(groups['proved']) or 'none'}), "
           f"{len(groups['waived'])} waived ({' '.join(groups['waived']) or 'none'}), "
