@@ -270,15 +270,29 @@ The interface specification (Errors, Credit stall) gives what a stalled
 port does at the pins. Inside the egress we reuse the normal pick for the
 discards, so no new logic sits on the fabric input or in front of the pick.
 
-The timer is a 16-bit tick counter, ``stall_count_q``. It restarts while the
-link is down, when a credit comes back on ``tx_crd_valid_i``, while
-``tx_valid_q`` is high, while ``waiting_q`` is low (no queued flit and no
-generated message, registered), while ``cmp_hold_i`` is high, and while a
-stall is due or on. The compare with ``CRD_TIMEOUT`` (kept in a local
-register) is made on a tick and registered as ``stall_due_q``. In the cycle
-that ``stall_due_q`` is high no flit wins, so nothing is in the read stage or
-the tx register in the next cycle. ``stall_q`` is set at the end of that
-cycle unless a credit came back or a flit was on tx.
+There is one 16-bit tick counter per class, ``stall_count_q[c]``. It
+restarts while the link is down, when a credit naming class c comes back on
+``tx_crd_valid_i``, while ``tx_valid_q`` is high with a class-c flit, while
+``waiting_q[c]`` is low (no queued flit of a class-c VC and no class-c
+generated message at a queue head, registered), while ``cmp_hold_i`` is high,
+and while the port is stalled. On a tick each count is compared with
+``CRD_TIMEOUT`` (kept in a local register), and a class that has reached it
+fires. The firing sets ``stall_due_q`` and records the class in
+``due_cls_q``, the lowest one if several fire together.
+
+While ``stall_due_q`` is high no header wins. Only VCs with a message open on
+tx keep their requests, so those messages are sent to their tails with the
+credit they already hold. We gate the requests here rather than the winner,
+because a winner gate would let the deficit round robin pick a header again
+and again while a payload flit waits. ``stall_due_q`` is a register, so the
+gate is an AND on early terms. The port stalls (``stall_q``) at the end of the
+first due cycle in which no VC has a message open, the read stage is empty
+and ``tx_valid_q`` is low. Nothing can win in that cycle, so nothing is on
+its way to tx when the stall starts. The due state is dropped instead, with
+no stall, if the restart of ``due_cls_q`` comes first (a credit of that
+class, a tx flit of that class, the link going down, the class no longer
+waiting, or ``cmp_hold_i``). The counters of the other classes keep running
+through the due cycles, and one of them may fire on a later tick.
 
 While ``stall_q`` is high:
 
@@ -286,30 +300,44 @@ While ``stall_q`` is high:
   as for a down link, drops returns without an overflow report, and loads
   its ``spare`` and general flags with ones, so that every head and every
   generated message fits from the second stalled cycle on;
-* a flit may win only in a cycle in which ``stall_slot_i`` is high. The top
-  gives one slot every 8 cycles to the stalled ports in turn;
+* a flit may win only in a cycle in which ``stall_slot_i`` is high, and not
+  in the first stalled cycle. The top gives one slot every 8 cycles to the
+  stalled ports in turn;
 * every flit is loaded as usual but ``tx_valid_q`` stays low and nothing is
   spent. The departure, the buffer credit and the read of the RAM happen as
   for a sent flit, so ordering counts drain and the allocator keeps granting
   to the port;
 * a fabric header that is loaded is reported on ``err_o`` as
-  ``ERR_CRD_STALL`` with its header. For a request or a snoop the error
-  response is built here and registered on ``stall_rsp_o`` with the port the
-  message came from. The first stalled cycle's report has a zero header.
+  ``ERR_CRD_STALL`` with its header and class. For a request or a snoop the
+  error response is built here and registered on ``stall_rsp_o`` with the
+  port the message came from.
+
+The stall itself is reported in the first stalled cycle, with a zero header
+and ``due_cls_q`` as its class. A credit overflow needs an unstalled port and
+a discard report needs a slot, which the first stalled cycle never has, so
+the three kinds of report never meet and ``err_o`` is a single register fed
+by a mux ahead of it.
 
 The top ORs the ``stall_rsp_o`` of every egress (at most one is valid in a
 cycle, asserted), registers it and sends it to every egress on
 ``stall_rsp_i``. The egress of the named port puts it in a two-entry queue
 of ``csw_egress_gen``, beside the turnaround queue, and sends it as any
-generated message. ``stall_room_o`` is that queue's ready. The top gives a
-slot only while every port has room, and the response of a slot reaches its
-queue within six cycles, before the next slot is handed out, so the queue
-never overflows. A stalled port flushes its own queue of these responses,
-because it would only discard them.
+generated message. ``stall_room_o`` is a register that is set while that
+queue holds at most one entry after this cycle's push. It does not look at
+this cycle's pop, so room comes back a cycle after a pop, and the pick stays
+off the path to the top. The top gives a slot only while every port has
+room, and the response of a slot reaches its queue within six cycles, before
+the next slot is handed out, so the queue never overflows. A stalled port
+flushes its own queue of these responses, because it would only discard
+them.
 
 The stall ends when ``link_up_i`` falls. The counters are then already
 zero, as for any link drop, and the egress waits for the allotment once the
 link is up again.
+
+Every output of the stall logic to the rest of the switch (``stalled_o``,
+``stall_rsp_o``, ``stall_room_o`` and ``err_o``) comes straight from a
+register.
 
 Departures
 ----------
@@ -399,4 +427,6 @@ Known limits
 * Credit is checked for a whole message at its header. While the partner
   returns credit slowly, single-flit messages of other VCs can take each
   credit as it comes, and a data message waiting for ``len + 1`` credits can
-  wait for as long as they keep coming.
+  wait for as long as they keep coming. If none of those credits names the
+  data class, the data timer runs meanwhile, and after ``CRD_TIMEOUT`` ticks
+  the port stalls although its partner is alive.

@@ -264,7 +264,8 @@ by credits.
 
 The receiver returns at most one credit per cycle, naming a pool and a
 (class, VC). A dedicated credit names its own VC. For protected and general
-credits the (class, VC) is informational. The receiver counts, per VC, the
+credits the (class, VC) is informational, apart from the credit-stall timer,
+which reads the class (see `Credit stall`_). The receiver counts, per VC, the
 buffered flits charged to each pool. When a flit of VC v leaves its buffer it
 returns a general credit if v still has flits charged to the general pool,
 else a protected credit if v has flits charged to the protected pool, else
@@ -884,7 +885,7 @@ with all its flits received. A queue head is the oldest message of one
 
 Every error is logged: the status bit of its type is set, its counter is
 incremented, and, if the capture is empty, the capture takes its type, port
-and header. When several errors occur in one cycle all are counted. The one
+and header, and for a credit stall its class (see `Credit stall`_). When several errors occur in one cycle all are counted. The one
 captured is the one from the lowest-numbered rx port, then the lowest tx
 port, then the slices.
 
@@ -896,52 +897,65 @@ logged once, though it is never delivered.
 Credit stall
 ~~~~~~~~~~~~
 
-Each tx port has a credit-stall timer, which finds a link partner that has
-stopped returning credit while its link stays up. The timer counts ticks
-(the 16-cycle tick of the head timeout) and restarts from zero in every cycle
-in which one of these holds:
+Each tx port has a credit-stall timer per class, which finds a link partner
+that has stopped returning the credit of a class while its link stays up.
+The timer of class c counts ticks (the 16-cycle tick of the head timeout)
+and restarts from zero in every cycle in which one of these holds:
 
 * the link of the port is down;
-* the partner returns a credit on tx, of any pool, class and VC (one dropped
-  as a credit overflow counts too);
-* a flit is presented on tx;
-* nothing waits at the port's egress for tx: it holds no flit of a message,
-  and no message that the switch generates for the port (error response,
-  snoop copy or filtered response) is queued there;
+* the partner returns a credit on tx that names class c, of any pool and VC
+  (one dropped as a credit overflow counts too);
+* a flit of class c is presented on tx;
+* nothing of class c waits at the port's egress for tx: it holds no flit of
+  a class-c message, and no message of class c that the switch generates for
+  the port (error response, snoop copy or filtered response) is at the head
+  of its queue there;
 * in a filter build, the port's tx is held while the Completes of its
-  departures wait for their slices.
+  departures wait for their slices;
+* the port is stalled.
 
-So the timer runs only while the port has something to send and sends
-nothing. Credit is not tracked per class or VC, because only the dedicated
-credits name their VC. A partner that returns credit of some classes only
-(for example a home that takes no request) is a slow partner, not a stalled
-one, and its messages are left to the head timeout.
+So the timer of a class runs only while that class has something to send,
+sends nothing and hears of no credit of its own. Only the class named by a
+returned credit counts, whatever pool it refills. For example, a partner
+that keeps answering snoops and returning response and data credit but
+holds every request flit it was sent (and so returns no credit naming the
+request class) stops the request timer from restarting, while the other
+three timers keep restarting. A protected or general credit that names
+another class can still let a waiting request go, and the request flit on
+tx then restarts the request timer.
 
-When ``CRD_TIMEOUT`` is not 0 and a tick arrives while the count is already
-``CRD_TIMEOUT`` or more, the timer fires, so it fires between ``CRD_TIMEOUT``
-and ``CRD_TIMEOUT + 1`` ticks after its last restart. In the cycle after that
-tick the port starts nothing new on tx. If a credit is returned in that
-cycle, or a flit is presented on tx in that cycle or the next, the timer
-restarts instead. Otherwise
-the port is *stalled* from the second cycle after the tick. A write of
-``CRD_TIMEOUT`` is used from the second cycle after its access phase, and
-changes nothing for a port that is already stalled.
+When ``CRD_TIMEOUT`` is not 0 and a tick arrives while the count of class c
+is already ``CRD_TIMEOUT`` or more, the timer of class c *fires*, so it fires
+between ``CRD_TIMEOUT`` and ``CRD_TIMEOUT + 1`` ticks after its last restart.
+If several classes fire on one tick, the lowest-numbered one is taken
+(request 0, snoop 1, response 2, data 3). From the cycle after that tick the
+port starts no new message on tx, and messages already open on tx are sent
+to their tails. The port is then *stalled* from cycle s, the earliest cycle
+from the second after the tick on such that no flit is presented on tx in
+cycles s - 1 and s and no message is open on tx in cycle s - 1. If the port
+was quiet, s is the second cycle after the tick. If before s the timer of
+the class that fired restarts (for example a credit naming that class is
+returned, or a flit of that class is presented on tx), the port does not
+stall and goes on as before. The timers of the other classes are not
+affected by the firing. A write of ``CRD_TIMEOUT`` is used from the second cycle after its
+access phase, and changes nothing for a port that is already stalled.
 
 A stalled port presents nothing on tx and drops every credit the partner
 returns, without an overflow event. It publishes zero credit in every class,
 so an unordered message goes to another valid candidate whenever one has
-credit. Its egress discards messages instead of sending them: those queued
-there when the port stalled, every message granted to the port while it is
-stalled (ordered messages of domains pinned to it, and messages that the
-route table still sends to it), and the messages that the switch generates
-for it. The discards of all stalled ports share one slot every 8 cycles,
-given to the stalled ports in turn, and a slot discards one flit. A slot is
-given only while every port has room for another error response in its
-queue (two entries), so a port discards at least one flit every ``8 * s``
-cycles while ``s`` ports are stalled, unless a port with a slow partner
-holds back the error responses. Messages that wait at a VOQ head for a stalled port keep moving
-into its egress as it discards, and some of them may reach the head timeout
-first (type 2). The source gets the same error response either way.
+credit. Its egress discards messages of every class instead of sending them:
+those queued there when the port stalled, every message granted to the port
+while it is stalled (ordered messages of domains pinned to it, and messages
+that the route table still sends to it), and the messages that the switch
+generates for it. The discards of all stalled ports share one slot every 8
+cycles, given to the stalled ports in turn, and a slot discards one flit. A
+slot is given only while every port has room for another error response in
+its queue (two entries), so a port discards at least one flit every ``8 * s``
+cycles while ``s`` ports are stalled, unless a port with a slow partner holds
+back the error responses. Messages that wait at a VOQ head for a stalled port
+keep moving into its egress as it discards, and some of them may reach the
+head timeout first (type 2). The source gets the same error response either
+way.
 
 A discarded message that came through the switch counts as sent: it stops
 counting for its ordering domain, so a domain pinned to the port drains, and
@@ -949,44 +963,78 @@ in a filter build it makes the Complete that a delivered message would. In
 addition:
 
 * it is logged as a credit stall (type 9) with the stalled port, the tx
-  flag, and its header as it was forwarded (so poisoned data has its
-  rewritten header);
+  flag, the message's class, and its header as it was forwarded (so poisoned
+  data has its rewritten header);
 * a request or a snoop is answered with the error response that a head
   timeout gives it (status 3), which leaves on the port the message arrived
   on. If that port is stalled too, the response is discarded there without
   an event;
 * a response or data message is dropped, with its event only.
 
-A generated message is discarded without an event or a response. In a
-filter build a discarded snoop copy is never answered, and its slice treats
-it as an agent that does not answer (``coherence.rst``, Timeouts).
+A generated message is discarded without an event or a response.
 
 The stall itself is logged once, as a credit-stall event with the port, the
-tx flag and a zero header, and bit p of ``CRD_STALLED`` is set while port p
-is stalled. A stall that discards n messages that came through the switch
-therefore adds n + 1 to ``ERR_COUNT[9]``.
+tx flag, the class whose timer fired and a zero header, and bit p of
+``CRD_STALLED`` is set while port p is stalled. A stall that discards n
+messages that came through the switch therefore adds n + 1 to
+``ERR_COUNT[9]``.
 
 No message is cut on tx by a stall. A message that the switch has started
-on tx holds credit for all its flits, and the timer only runs while nothing
-is presented on tx, so no message is open on tx when the port stalls. A
-multi-flit message that reaches a stalled egress is discarded whole.
+on tx holds credit for all its flits and is sent to its tail before the port
+stalls, so no message is open on tx when the port stalls. A multi-flit
+message that reaches a stalled egress is discarded whole.
 
 A stalled port comes back only through its link. When the partner lowers
 ``link_ready_i[p]``, the switch sees the link go down one cycle later, and
-that ends the stall in the cycle after, when bit p of ``CRD_STALLED`` clears. From then on the
-port behaves as any port whose link is down: messages that reach its egress
-are kept, and once the link is up again the partner grants its allotment and
-they are sent. Credits returned during the stall do not end it, because the
-port cleared its credit counters when it stalled and no longer knows which
-credits the partner believes it holds. Messages discarded during the stall
-are not sent again.
+that ends the stall in the cycle after, when bit p of ``CRD_STALLED`` clears.
+From then on the port behaves as any port whose link is down: messages that
+reach its egress are kept, and once the link is up again the partner grants
+its allotment and they are sent. Credits returned during the stall do not
+end it, because the port cleared its credit counters when it stalled and no
+longer knows which credits the partner believes it holds. Messages discarded
+during the stall are not sent again.
 
 For example, with ``CRD_TIMEOUT`` at 4, port 5 holds ordered requests of
-domain 2 from port 1 and the partner of port 5 stops returning credit. About
-64 cycles after the last flit on tx, port 5 stalls and logs one event. Each
-queued request leaves port 1 as ``DATA_ERR`` with status 3 and is logged,
-the domain drains, and the next ordered request of domain 2 is routed by
-the table. When the partner of port 5 retrains its link, port 5 sends again.
+domain 2 from port 1, and the partner of port 5 keeps every request it gets
+while it goes on answering snoops and returning response and data credit.
+About 64 cycles after the last request flit on tx, or the last credit naming
+the request class, the request timer of port 5 fires, port 5 stalls and logs
+one event naming port 5 and class 0. Each queued request leaves port 1 as
+``DATA_ERR`` with status 3 and is logged, the domain drains, and the next
+ordered request of domain 2 is routed by the table. Traffic of other ports
+is not held up. When the partner of port 5 retrains its link, port 5 sends
+again.
+
+Snoop copies at a port without snoop credit
+"""""""""""""""""""""""""""""""""""""""""""
+
+In a filter build, a snoop copy of a multicast waits at each target port
+only for that port's own credit, so the copies to the other targets leave as
+usual. A copy to a port whose partner returns no credit naming the snoop
+class, and whose shared credit does not cover it, waits in its slice's queue
+at that egress, and its snoop timer runs from the cycle the copy (or an
+earlier waiting snoop) reaches the head of the queue. The transaction then
+ends in one of two ways, by whichever timer runs out first:
+
+* The snoop timer fires and the port stalls. The copy is discarded at the
+  port without an event or a response, and its slice treats its agent as
+  one that does not answer. When the tracker entry's timer expires, the
+  slice logs a tracker timeout (type 8) and sends the home ``RSP_ERR``
+  covering that agent, and the home completes the transaction with an error
+  (``coherence.rst``, Timeouts). Every other transaction that needs that
+  agent ends the same way while the port is stalled.
+* The tracker entry's timer expires first. The slice cancels the copy, which
+  leaves the egress queue unsent, and the home gets ``RSP_ERR`` as above. If
+  no other snoop waits at the port, the snoop timer restarts and the port
+  does not stall.
+
+The stall comes first when ``CRD_TIMEOUT + 1`` ticks, counted from the copy
+reaching its egress queue head, end before ``TRK_TIMEOUT`` ticks counted
+from the entry opening. For example, with ``CRD_TIMEOUT`` at 4 and
+``TRK_TIMEOUT`` at its reset value, a copy that reaches its egress within a
+few hundred cycles of the lookup ends in the stall. The same-address
+transactions behind the entry wait for it as for any open entry, until the
+tracker timeout closes it.
 
 Registers
 ---------
@@ -1047,8 +1095,8 @@ read-only registers are ignored without error. The C header
      - ``CRD_TIMEOUT``
      - RW
      - 0x1000
-     - [15:0] credit-stall timeout of every tx port in ticks; 0 disables
-       (see `Credit stall`_)
+     - [15:0] credit-stall timeout of every tx port and class in ticks; 0
+       disables (see `Credit stall`_)
    * - 0x038
      - ``CRD_STALLED``
      - RO
@@ -1070,8 +1118,9 @@ read-only registers are ignored without error. The C header
      - ``ERR_CAP_INFO``
      - RO, bit 31 RW1C
      - 0
-     - [3:0] type, [8:4] port, [9] 0 for rx and 1 for tx or slice, [31]
-       capture valid; writing 1 to bit 31 empties the capture
+     - [3:0] type, [8:4] port, [9] 0 for rx and 1 for tx or slice, [11:10]
+       class (type 9 only, 0 otherwise), [31] capture valid; writing 1 to bit
+       31 empties the capture
    * - 0x050 to 0x05C
      - ``ERR_CAP_HDR0`` to ``3``
      - RO
@@ -1181,8 +1230,9 @@ Where requests meet
   A write never moves a domain that is in flight.
 * An error and the clearing write of its status bit or counter: the status
   bit stays set, and the counter clear wins.
-* A credit return on tx and the firing of that port's credit-stall timer:
-  the credit wins, and the timer restarts.
+* A credit return on tx that names class c and the firing of that port's
+  class-c timer: the credit wins, and the timer restarts. A credit that names
+  another class does not stop the firing.
 * A credit return and tx flits: the switch registers its choice of the next
   tx flit, so a credit returned on tx in cycle t is first spent by a flit
   presented in cycle t+2. The pool named by the flit in cycle t+1 follows the
