@@ -5,9 +5,10 @@
 // over the VCs that can send. A flit whose VC queue is empty can go straight
 // from the fabric register to the tx register. A buffered flit is picked a
 // cycle ahead and its RAM read fills a second stage, which generated messages
-// share, so reads run back to back at full rate. A port whose partner returns
-// no credit for CRD_TIMEOUT ticks stalls: it then picks as if it had credit,
-// but in the discard slots it is given, and drops every flit it would send.
+// share, so reads run back to back at full rate. A port where some class
+// waits CRD_TIMEOUT ticks without sending or getting credit of its own
+// stalls: it then picks as if it had credit, but in the discard slots it is
+// given, and drops every flit it would send.
 `include "csw_assert.svh"
 
 module csw_egress
@@ -148,8 +149,9 @@ module csw_egress
       .head_len_o  (head_len)
   );
 
-  // Credit stall state, the timer is further down
+  // Credit stall state, the timers are further down
   logic stall_q;
+  logic stall_old_q;
   logic stall_due_q;
 
   // Downstream credits
@@ -166,11 +168,10 @@ module csw_egress
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
-  err_evt_t credit_err;
+  logic credit_overflow;
 
   csw_egress_credit #(
       .VCS_PER_CLASS(VCS_PER_CLASS),
-      .PORT_ID      (PORT_ID),
       .NUM_COPIES   (NUM_PORTS)
   ) u_credit (
       .clk_i        (clk_i),
@@ -187,14 +188,13 @@ module csw_egress
       .ded_o        (ded),
       .room_o       (room),
       .egr_credit_o (egr_credit_o),
-      .err_o        (credit_err)
+      .overflow_o   (credit_overflow)
   );
 
   // Generated messages
   logic [NUM_CLASSES-1:0] gen_offer;
-  logic gen_pending;
+  logic [NUM_CLASSES-1:0] gen_pending;
   gen_msg_t stall_msg;
-  logic stall_ready;
   hdr_t gen_hdr[NUM_CLASSES];
   logic [VC_W-1:0] gen_vc[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] gen_take;
@@ -212,7 +212,7 @@ module csw_egress
       .rsp_msg_i   (rsp_msg_i),
       .rsp_ready_o (rsp_ready_o),
       .stall_msg_i (stall_msg),
-      .stall_ready_o(stall_ready),
+      .stall_room_o(stall_room_o),
       .stall_flush_i(stall_q),
       .pending_o   (gen_pending),
       .vc_free_i   (idle),
@@ -226,7 +226,13 @@ module csw_egress
 
   // Requests per VC. A header needs credit for its whole message. A flit
   // can only bypass while the read stage is empty, because both load the tx
-  // register at the end of the cycle.
+  // register at the end of the cycle. While a stall is due only the open
+  // messages may go on. This gates requests, not the winner, so that the
+  // deficit round robin cannot keep picking a held header over a payload.
+  logic new_ok;
+
+  assign new_ok = !stall_due_q;
+
   logic [NUM_VCS-1:0] read_req;
   logic [NUM_VCS-1:0] bypass_req;
   logic [NUM_VCS-1:0] gen_payload_req;
@@ -253,9 +259,10 @@ module csw_egress
     assign head_fits = fits(room[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
     assign in_fits = fits(room[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
-    assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
+    assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits && new_ok));
     assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&
-        ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
+        ((open_fabric[vc] && !fab_meta_i.head) ||
+         (idle[vc] && fab_meta_i.head && in_fits && new_ok));
     assign gen_payload_req[vc] = open_gen_q[vc];
     assign discard_req[vc] = drain_q[vc] && (queued[vc] || in_here[vc]);
   end
@@ -272,11 +279,11 @@ module csw_egress
   // A flit picked from the buffer or the generators reaches tx a cycle after
   // the pick, so nothing is picked in the last cycle before the link goes
   // down. A header picked then would leave its queue and never be shown.
-  // A stalled port sends only in its discard slots. In the cycle before a
-  // stall starts nothing is sent, so no flit is on its way to tx when it does.
+  // A stalled port sends only in its discard slots, from its second stalled
+  // cycle on, so that the stall event has that cycle's report to itself.
   logic send_allow;
 
-  assign send_allow = stall_q ? stall_slot_i : !stall_due_q;
+  assign send_allow = !stall_q || (stall_slot_i && stall_old_q);
 
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
@@ -308,7 +315,7 @@ module csw_egress
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .vc_req_i   (read_req | bypass_req | gen_payload_req),
-      .gen_req_i  (gen_offer),
+      .gen_req_i  (new_ok ? gen_offer : '0),
       .weight_i   (csr_i.class_weight),
       .take_i     (send_ok),
       .win_valid_o(arb_valid),
@@ -640,67 +647,119 @@ module csw_egress
   assign depart_o  = depart_q;
   assign buf_crd_o = buf_crd_q;
 
-  // Credit-stall timer. It counts ticks while something waits here and
-  // nothing moves on tx in either direction, and its compare is registered.
+  // Credit-stall timers, one per class. A class's timer counts ticks while
+  // the class has something waiting here, sends nothing on tx and gets no
+  // credit that names it. The compare is registered.
   logic [15:0] crd_timeout_q;
-  logic [15:0] stall_count_q;
-  logic waiting_q;
-  logic stall_restart;
+  logic [15:0] stall_count_q[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] waiting_q;
+  logic [NUM_CLASSES-1:0] class_restart;
+  logic [NUM_CLASSES-1:0] class_fire;
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_stall_timer
+    localparam logic [NUM_VCS-1:0] CLASS_VCS =
+        NUM_VCS'(((1 << VCS_PER_CLASS) - 1) << (cls * VCS_PER_CLASS));
+
+    logic credit_here;
+    logic tx_here;
+
+    assign credit_here = tx_crd_valid_i && tx_crd_i.cls == cls_e'(cls);
+    assign tx_here = tx_valid_q && tx_side_q.cls == cls_e'(cls);
+    assign class_restart[cls] = !link_up_i || stall_q || cmp_hold_i || !waiting_q[cls] ||
+        credit_here || tx_here;
+    assign class_fire[cls] = tick_i && !class_restart[cls] && crd_timeout_q != '0 &&
+        stall_count_q[cls] >= crd_timeout_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stall_count_q[cls] <= '0;
+        waiting_q[cls] <= 1'b0;
+      end else begin
+        waiting_q[cls] <= (queued & CLASS_VCS) != '0 || gen_pending[cls];
+        if (class_restart[cls]) begin
+          stall_count_q[cls] <= '0;
+        end else if (tick_i && stall_count_q[cls] != '1) begin
+          stall_count_q[cls] <= stall_count_q[cls] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A firing makes the stall due and names the lowest class that fired. The
+  // port then starts nothing new and stalls once nothing is open or on its
+  // way to tx, unless the class's own timer restarts first.
+  cls_e due_cls_d, due_cls_q;
+  logic due_restart;
+  logic quiet;
   logic stall_due_d;
   logic stall_d;
 
-  assign stall_restart = !link_up_i || tx_crd_valid_i || tx_valid_q || !waiting_q || cmp_hold_i ||
-      stall_q || stall_due_q;
-  assign stall_due_d = tick_i && !stall_restart && crd_timeout_q != '0 &&
-      stall_count_q >= crd_timeout_q;
+  always_comb begin
+    due_cls_d = due_cls_q;
+    if (!stall_due_q) begin
+      for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
+        if (class_fire[cls]) begin
+          due_cls_d = cls_e'(cls);
+        end
+      end
+    end
+  end
 
-  // A credit or a tx flit in the cycle after the due tick restarts the
-  // timer instead. The link going down ends a stall.
-  assign stall_d = link_up_i &&
-      (stall_q || (stall_due_q && !tx_crd_valid_i && !tx_valid_q && !sb_valid_q));
+  assign due_restart = class_restart[due_cls_q];
+  assign quiet = idle == '1 && !sb_valid_q && !tx_valid_q;
+  assign stall_due_d = stall_due_q ? !due_restart && !quiet : class_fire != '0;
+
+  // The link going down ends a stall
+  assign stall_d = link_up_i && (stall_q || (stall_due_q && !due_restart && quiet));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crd_timeout_q <= CSR_CTRL_RESET.crd_timeout;
-      stall_count_q <= '0;
-      waiting_q <= 1'b0;
+      due_cls_q <= CLS_REQ;
       stall_due_q <= 1'b0;
       stall_q <= 1'b0;
+      stall_old_q <= 1'b0;
     end else begin
       crd_timeout_q <= csr_i.crd_timeout;
-      waiting_q <= queued != '0 || gen_pending;
-      if (stall_restart) begin
-        stall_count_q <= '0;
-      end else if (tick_i && stall_count_q != '1) begin
-        stall_count_q <= stall_count_q + 1'b1;
-      end
+      due_cls_q <= due_cls_d;
       stall_due_q <= stall_due_d;
       stall_q <= stall_d;
+      stall_old_q <= stall_q;
     end
   end
 
   assign stalled_o = stall_q;
 
-  // Discards of a stalled port. Each message that came through the fabric
-  // is logged with its header, and a request or snoop gets the error
-  // response of a head timeout on the port it arrived on.
+  // Reports. The stall is reported in its first cycle, which has no discard
+  // slot, and an overflow needs an unstalled port, so at most one report is
+  // made per cycle. Each message that came through the fabric and is
+  // discarded is logged with its header, and a request or snoop gets the
+  // error response of a head timeout on the port it arrived on.
   logic load_gen;
   logic load_void_header;
-  err_evt_t stall_err_d, stall_err_q;
+  logic stall_start;
+  err_evt_t err_d, err_q;
   stall_rsp_t stall_rsp_d, stall_rsp_q;
 
   assign load_gen = sb_valid_q && sb_gen_q;
   assign load_void_header = stall_q && load && load_header && !load_gen;
+  assign stall_start = stall_q && !stall_old_q;
 
   always_comb begin
-    stall_err_d = '0;
-    stall_err_d.etype = ERR_CRD_STALL;
-    stall_err_d.port = PORT_W'(PORT_ID);
-    if (stall_d && !stall_q) begin
-      stall_err_d.valid = 1'b1;
+    err_d = '0;
+    err_d.port = PORT_W'(PORT_ID);
+    if (credit_overflow) begin
+      err_d.valid = 1'b1;
+      err_d.etype = ERR_CRD_OVERFLOW;
+    end else if (stall_start) begin
+      err_d.valid = 1'b1;
+      err_d.etype = ERR_CRD_STALL;
+      err_d.cls = due_cls_q;
     end else if (load_void_header) begin
-      stall_err_d.valid = 1'b1;
-      stall_err_d.hdr = load_hdr;
+      err_d.valid = 1'b1;
+      err_d.etype = ERR_CRD_STALL;
+      err_d.cls = load_side.cls;
+      err_d.hdr = load_hdr;
     end
   end
 
@@ -738,10 +797,10 @@ module csw_egress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_err_q <= '0;
+      err_q <= '0;
       stall_rsp_q <= '0;
     end else begin
-      stall_err_q <= stall_err_d;
+      err_q <= err_d;
       stall_rsp_q <= stall_rsp_d;
     end
   end
@@ -753,11 +812,8 @@ module csw_egress
   assign stall_msg.valid = stall_rsp_i.valid && stall_rsp_i.port == PORT_W'(PORT_ID);
   assign stall_msg.cls = stall_rsp_i.cls;
   assign stall_msg.hdr = stall_rsp_i.hdr;
-  assign stall_room_o = stall_ready;
 
-  // Credit overflows cannot happen while the port is stalled or in the cycle
-  // it stalls, so the two reports never meet
-  assign err_o = credit_err.valid ? credit_err : stall_err_q;
+  assign err_o = err_q;
 
   // Only the class weights are used here
   logic unused_csr;
@@ -766,7 +822,10 @@ module csw_egress
   // Stall checks
   `CSW_ASSERT(StallStartsIdle, stall_d && !stall_q |-> idle == '1 && !sb_valid_q && !tx_valid_q)
   `CSW_ASSERT(StallShowsNothing, stall_q |-> !tx_valid_q)
-  `CSW_ASSERT(StallReportsApart, !(credit_err.valid && stall_err_q.valid))
+  `CSW_ASSERT(StallReportsApart, $onehot0({credit_overflow, stall_start, load_void_header}))
+  `CSW_ASSERT(StallDueNoHeader, stall_due_q && pick |-> !sel_is_header)
+  `CSW_ASSERT(StallDueNotStalled, stall_due_q |-> !stall_q)
+  `CSW_ASSERT(StallNoSlotFirst, stall_start |-> !load)
   `CSW_ASSERT(StallResponseOnlyStalled, stall_rsp_d.valid |-> stall_q)
   `CSW_ASSERT(StallResponseIdleZero, !stall_rsp_q.valid |-> stall_rsp_q == '0)
 

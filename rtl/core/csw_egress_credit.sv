@@ -15,7 +15,6 @@ module csw_egress_credit
   import csw_pkg::*;
 #(
     parameter int unsigned VCS_PER_CLASS = 2,
-    parameter int unsigned PORT_ID = 0,
     parameter int unsigned NUM_COPIES = 16,
     localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
     localparam int unsigned CRD_W = 7
@@ -47,7 +46,8 @@ module csw_egress_credit
     output logic     [    NUM_VCS-1:0]                  ded_o,
     output logic     [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
     output logic     [            5:0]                  egr_credit_o[NUM_COPIES][NUM_CLASSES],
-    output err_evt_t                                    err_o
+    // Credit overflow, the egress registers its report
+    output logic                                        overflow_o
 );
 
   localparam int unsigned GEN_CREDITS = IBUF_DEPTH - NUM_VCS - PROT_CREDITS;
@@ -59,7 +59,6 @@ module csw_egress_credit
   logic [CRD_W-1:0] reserve_d, reserve_q;
   logic [CRD_W-1:0] spare_d, spare_q;
   logic [5:0] figure_d[NUM_CLASSES];
-  err_evt_t err_d, err_q;
 
   // Counting, while the link is up and the port not stalled
   logic up;
@@ -235,14 +234,6 @@ module csw_egress_credit
     end
   end
 
-  // Overflow report
-  always_comb begin
-    err_d = '0;
-    err_d.valid = overflow;
-    err_d.etype = ERR_CRD_OVERFLOW;
-    err_d.port = PORT_W'(PORT_ID);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ded_q <= '0;
@@ -252,7 +243,6 @@ module csw_egress_credit
       spare_q <= '0;
       spare_ge_q <= '0;
       gen_ge_q <= '0;
-      err_q <= '0;
     end else begin
       ded_q <= ded_d;
       prot_q <= prot_d;
@@ -261,7 +251,6 @@ module csw_egress_credit
       spare_q <= spare_d;
       spare_ge_q <= spare_ge_d;
       gen_ge_q <= gen_ge_d;
-      err_q <= err_d;
     end
   end
 
@@ -286,7 +275,7 @@ module csw_egress_credit
       assign egr_credit_o[copy][cls] = figure_q[cls];
     end
   end
-  assign err_o = err_q;
+  assign overflow_o = overflow;
 
   // Checks
   `CSW_ASSERT_INIT(

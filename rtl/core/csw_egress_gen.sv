@@ -29,13 +29,14 @@ module csw_egress_gen
     input  gen_msg_t rsp_msg_i   [NUM_SLICES],
     output logic     rsp_ready_o [NUM_SLICES],
     input  gen_msg_t stall_msg_i,
-    output logic     stall_ready_o,
+    // Registered room for one more stalled-port response
+    output logic     stall_room_o,
     // Empty the stalled-port response queue, whose responses would only be
     // discarded
     input  logic     stall_flush_i,
 
-    // Some queue holds a message
-    output logic pending_o,
+    // Some queue head of the class holds a message
+    output logic [NUM_CLASSES-1:0] pending_o,
 
     // Room on tx
     input logic [    NUM_VCS-1:0]            vc_free_i,
@@ -74,9 +75,13 @@ module csw_egress_gen
     assign rsp_ready_o[slice] = source_ready[1+NUM_SLICES+slice];
   end
   assign source[STALL_QUEUE] = stall_msg_i;
-  assign stall_ready_o = source_ready[STALL_QUEUE];
 
-  assign pending_o = head_valid != '0;
+  always_comb begin
+    pending_o = '0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      pending_o[head[queue].cls] |= head_valid[queue];
+    end
+  end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
     entry_t entry_in;
@@ -133,7 +138,7 @@ module csw_egress_gen
       `CSW_ASSERT(DropNotTaken, drop |-> !pop[queue])
     end else begin : g_fifo
       logic [ENTRY_W-1:0] entry_out;
-      logic [1:0] unused_count;
+      logic [1:0] count;
 
       csw_fifo #(
           .DEPTH(2),
@@ -147,10 +152,32 @@ module csw_egress_gen
           .valid_o(head_valid[queue]),
           .ready_i(pop[queue]),
           .data_o (entry_out),
-          .count_o(unused_count)
+          .count_o(count)
       );
 
       assign head[queue] = entry_t'(entry_out);
+
+      // The room of the stalled-port queue goes to the top, so it leaves a
+      // register. It counts this cycle's push but not its pop, which keeps
+      // the tx pick off the path, and so it rises a cycle late after a pop.
+      if (queue == STALL_QUEUE) begin : g_stall_room
+        logic room_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            room_q <= 1'b0;
+          end else begin
+            room_q <= 3'(count) + 3'(source[queue].valid) < 3'd2;
+          end
+        end
+
+        assign stall_room_o = room_q;
+
+        `CSW_ASSERT(RoomIsReady, room_q |-> source_ready[queue])
+      end else begin : g_other_count
+        logic unused_count;
+        assign unused_count = ^count;
+      end
     end
   end
 
@@ -264,6 +291,6 @@ module csw_egress_gen
   end
 
   // The discard slots are handed out only while this queue has room
-  `CSW_ASSERT(StallPushHasRoom, stall_msg_i.valid |-> stall_ready_o)
+  `CSW_ASSERT(StallPushHasRoom, stall_msg_i.valid |-> source_ready[STALL_QUEUE])
 
 endmodule

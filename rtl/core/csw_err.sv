@@ -25,6 +25,7 @@ module csw_err
     output err_e                         capture_type_o,
     output logic     [       PORT_W-1:0] capture_port_o,
     output logic                         capture_tx_o,
+    output cls_e                         capture_cls_o,
     output hdr_t                         capture_hdr_o,
     output logic                         irq_o
 );
@@ -102,6 +103,7 @@ module csw_err
   logic [PORT_W-1:0] stage_port_q;
   hdr_t stage_hdr_q;
   logic stage_tx_q;
+  cls_e stage_cls_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,6 +122,7 @@ module csw_err
       stage_port_q <= first_evt.port;
       stage_hdr_q  <= first_evt.hdr;
       stage_tx_q   <= first_tx;
+      stage_cls_q  <= first_evt.cls;
     end
   end
 
@@ -180,6 +183,7 @@ module csw_err
   err_e capture_type_q;
   logic [PORT_W-1:0] capture_port_q;
   logic capture_tx_q;
+  cls_e capture_cls_q;
   hdr_t capture_hdr_q;
 
   assign capture_load = stage_valid_q && !capture_valid_q;
@@ -190,18 +194,21 @@ module csw_err
       capture_type_q  <= ERR_UNROUTABLE;
       capture_port_q  <= '0;
       capture_tx_q    <= 1'b0;
+      capture_cls_q   <= CLS_REQ;
       capture_hdr_q   <= '0;
     end else if (capture_load) begin
       capture_valid_q <= 1'b1;
       capture_type_q  <= stage_type_q;
       capture_port_q  <= stage_port_q;
       capture_tx_q    <= stage_tx_q;
+      capture_cls_q   <= stage_cls_q;
       capture_hdr_q   <= stage_hdr_q;
     end else if (capture_clear_i) begin
       capture_valid_q <= 1'b0;
       capture_type_q  <= ERR_UNROUTABLE;
       capture_port_q  <= '0;
       capture_tx_q    <= 1'b0;
+      capture_cls_q   <= CLS_REQ;
       capture_hdr_q   <= '0;
     end
   end
@@ -211,6 +218,7 @@ module csw_err
   assign capture_type_o  = capture_type_q;
   assign capture_port_o  = capture_port_q;
   assign capture_tx_o    = capture_tx_q;
+  assign capture_cls_o   = capture_cls_q;
   assign capture_hdr_o   = capture_hdr_q;
   assign irq_o           = irq_q;
 

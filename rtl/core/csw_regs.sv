@@ -48,6 +48,7 @@ module csw_regs
     input  err_e                                     err_capture_type_i,
     input  logic         [               PORT_W-1:0] err_capture_port_i,
     input  logic                                     err_capture_tx_i,
+    input  cls_e                                     err_capture_cls_i,
     input  hdr_t                                     err_capture_hdr_i,
     // Port flit counters
     input  logic         [            NUM_PORTS-1:0] rx_flit_i,
@@ -500,6 +501,7 @@ module csw_regs
     cap_info_word[3:0]           = err_capture_type_i;
     cap_info_word[8:4]           = err_capture_port_i;
     cap_info_word[9]             = err_capture_tx_i;
+    cap_info_word[11:10]         = err_capture_cls_i;
     cap_info_word[CAP_VALID_BIT] = err_capture_valid_i;
   end
 

@@ -212,6 +212,8 @@ package csw_pkg;
     err_e              etype;
     logic [PORT_W-1:0] port;
     hdr_t              hdr;
+    // Credit stall: the class whose timer fired, or of the discarded message
+    cls_e              cls;
   } err_evt_t;
 
   // Generated single-header message for an egress (payload, if any, is zero)

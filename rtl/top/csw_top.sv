@@ -203,6 +203,7 @@ module csw_top
   err_e err_capture_type;
   logic [PORT_W-1:0] err_capture_port;
   logic err_capture_tx;
+  cls_e err_capture_cls;
   hdr_t err_capture_hdr;
   logic [NUM_PORTS-1:0] rx_flit;
   logic [NUM_PORTS-1:0] tx_flit;
@@ -250,6 +251,7 @@ module csw_top
       .err_capture_type_i (err_capture_type),
       .err_capture_port_i (err_capture_port),
       .err_capture_tx_i   (err_capture_tx),
+      .err_capture_cls_i  (err_capture_cls),
       .err_capture_hdr_i  (err_capture_hdr),
       .rx_flit_i          (rx_flit),
       .tx_flit_i          (tx_flit),
@@ -293,6 +295,7 @@ module csw_top
       .capture_type_o (err_capture_type),
       .capture_port_o (err_capture_port),
       .capture_tx_o   (err_capture_tx),
+      .capture_cls_o  (err_capture_cls),
       .capture_hdr_o  (err_capture_hdr),
       .irq_o          (irq_o)
   );

@@ -1,4 +1,4 @@
-// Directed unit testbench of csw_egress: the credit-stall timeout
+// Directed unit testbench of csw_egress: the credit-stall timeouts
 
 module csw_egress_tb
   import csw_pkg::*;
@@ -116,12 +116,15 @@ module csw_egress_tb
   int buf_credits;
   int tx_rem;
   longint last_tx;
+  int tx_per_class[NUM_CLASSES];
+  int snp_pops;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (tx_valid) begin
         tx_flits++;
         last_tx = cycle;
+        tx_per_class[tx_side.cls]++;
         if (tx_rem == 0) begin
           tx_headers.push_back(hdr_t'(tx_data[HDR_W-1:0]));
           tx_rem = int'(hdr_t'(tx_data[HDR_W-1:0]).len);
@@ -133,6 +136,7 @@ module csw_egress_tb
       if (err.valid) events.push_back(err);
       if (stall_rsp_out.valid) responses.push_back(stall_rsp_out);
       if (buf_crd.valid) buf_credits++;
+      if (snp_pop[0]) snp_pops++;
     end
   end
 
@@ -249,7 +253,7 @@ module csw_egress_tb
       fail($sformatf("stall %0d cycles after the last tx flit", stall_cycle - last_tx));
     if (stall_cycle - last_tx < TIMEOUT_TICKS * TICK_CYCLES)
       fail($sformatf("stall only %0d cycles after the last tx flit", stall_cycle - last_tx));
-    step();
+    step(2);
     if (events.size() != 1 || events[0].etype != ERR_CRD_STALL || events[0].hdr != '0 ||
         events[0].port != PORT_W'(PORT_ID))
       fail($sformatf("stall event missing or wrong, %0d events", events.size()));
@@ -337,6 +341,144 @@ module csw_egress_tb
     if (events.size() != 1 + waiting.size() + 1) fail("events after the stall ended");
   endtask
 
+
+  // One cycle of a partner that returns the credit of every tx flit of the
+  // classes in answer, in the pool the flit spent, and of a fabric that
+  // offers the given single-flit message (none when hdr is zero)
+  crd_t partner_owed[$];
+  longint last_credit[NUM_CLASSES];
+
+  task automatic partner_cycle(logic [NUM_CLASSES-1:0] answer, hdr_t hdr, int src_port);
+    fab_meta = '0;
+    fab_data = '0;
+    if (hdr != '0) begin
+      fab_meta.valid = 1'b1;
+      fab_meta.src_port = PORT_W'(src_port);
+      fab_meta.dst_port = PORT_W'(PORT_ID);
+      fab_meta.cls = opcode_class(hdr.opcode);
+      fab_meta.head = 1'b1;
+      fab_meta.last = 1'b1;
+      fab_data[HDR_W-1:0] = hdr;
+    end
+    tx_crd_valid = partner_owed.size() != 0;
+    tx_crd = tx_crd_valid ? partner_owed.pop_front() : '0;
+    if (tx_crd_valid) last_credit[tx_crd.cls] = cycle;
+    step();
+    if (tx_valid && answer[tx_side.cls]) begin
+      partner_owed.push_back('{cls: tx_side.cls, vc: tx_side.vc, pool: tx_side.pool});
+    end
+    fab_meta = '0;
+    tx_crd_valid = 1'b0;
+  endtask
+
+  // The stall event names the port and the class whose timer fired
+  task automatic check_stall_event(cls_e cls);
+    if (events.size() < 1 || events[0].etype != ERR_CRD_STALL || events[0].hdr != '0 ||
+        events[0].port != PORT_W'(PORT_ID) || events[0].cls != cls)
+      fail($sformatf("stall event missing or wrong, %0d events, first %p, expected class %s",
+                     events.size(), events.size() ? events[0] : '0, cls.name()));
+  endtask
+
+  // A waiting request with no request credit, while the partner answers
+  // responses and keeps the response credit coming. A protected credit that
+  // names the request class restarts the request timer even though a
+  // request cannot use it, and once those stop the port stalls on the
+  // request class.
+  task automatic run_class_stall();
+    hdr_t request;
+    longint restart;
+    longint stall_cycle;
+    int rsp_before;
+    int txn;
+    int found;
+
+    give_credit(POOL_DED, CLS_RSP, 1);
+    request = make_hdr(OP_RD_SHARED, 1, 1, 0);
+    send(request, 1);
+
+    // Request-class credits the request cannot spend, every 20 cycles
+    txn = 100;
+    for (int i = 0; i < 12 * TICK_CYCLES; i++) begin
+      hdr_t offer;
+      offer = i % 6 == 0 ? make_hdr(OP_RSP_I, 7, txn++, 0) : '0;
+      if (i % 20 == 10) partner_owed.push_back('{cls: CLS_REQ, vc: '0, pool: POOL_PROT});
+      partner_cycle(4'b0100, offer, 7);
+    end
+    restart = last_credit[CLS_REQ];
+    if (stalled) fail("stalled while request credit still came");
+    if (tx_per_class[CLS_REQ] != 0) fail("request sent without credit");
+    if (tx_per_class[CLS_RSP] < 12 * TICK_CYCLES / 6 - 2)
+      fail($sformatf("only %0d responses sent", tx_per_class[CLS_RSP]));
+
+    // Only response credit from here on
+    rsp_before = tx_per_class[CLS_RSP];
+    while (!stalled && cycle < restart + 200) begin
+      partner_cycle(4'b0100, (cycle % 6 == 0) ? make_hdr(OP_RSP_I, 7, txn++, 0) : '0, 7);
+    end
+    stall_cycle = cycle;
+    if (!stalled) fail("no stall on the request class");
+    if (stall_cycle - restart > (TIMEOUT_TICKS + 1) * TICK_CYCLES + 4)
+      fail($sformatf("stall %0d cycles after the last request credit", stall_cycle - restart));
+    if (stall_cycle - restart < TIMEOUT_TICKS * TICK_CYCLES)
+      fail($sformatf("stall only %0d cycles after the last request credit", stall_cycle - restart));
+    if (tx_per_class[CLS_RSP] <= rsp_before) fail("responses stopped before the stall");
+
+    // The request is discarded and answered, and everything is logged
+    step(8 * STALL_SLOT_CYCLES);
+    check_stall_event(CLS_REQ);
+    found = 0;
+    foreach (events[j])
+      if (events[j].etype == ERR_CRD_STALL && events[j].hdr == request && events[j].cls == CLS_REQ)
+        found++;
+    if (found != 1) fail($sformatf("discarded request logged %0d times", found));
+    found = 0;
+    foreach (responses[j]) begin
+      if (responses[j].hdr.txn_id == request.txn_id) begin
+        found++;
+        check_response(responses[j], request, 1);
+      end
+    end
+    if (found != 1) fail($sformatf("discarded request answered %0d times", found));
+  endtask
+
+  // A snoop copy from a slice waits with no snoop credit while requests go
+  // out and their credits come back. The port stalls on the snoop class and
+  // the copy leaves its ring unsent, without an event or a response.
+  task automatic run_snoop_stall();
+    hdr_t copy;
+    longint arrived;
+    int txn;
+
+    give_credit(POOL_DED, CLS_REQ, 1);
+    copy = make_hdr(OP_SNP_INV, 62, 50, 0);
+    snp_msg[0].valid = 1'b1;
+    snp_msg[0].cls = CLS_SNP;
+    snp_msg[0].hdr = copy;
+    step();
+    snp_msg[0] = '0;
+    arrived = cycle;
+
+    txn = 200;
+    while (!stalled && cycle < arrived + 300) begin
+      partner_cycle(4'b0001, (cycle % 5 == 0) ? make_hdr(OP_RD_CUR, 3, txn++, 0) : '0, 3);
+    end
+    if (!stalled) fail("no stall on the snoop class");
+    if (cycle - arrived > (TIMEOUT_TICKS + 1) * TICK_CYCLES + 4)
+      fail($sformatf("stall %0d cycles after the copy arrived", cycle - arrived));
+    if (cycle - arrived < TIMEOUT_TICKS * TICK_CYCLES)
+      fail($sformatf("stall only %0d cycles after the copy arrived", cycle - arrived));
+    if (tx_per_class[CLS_REQ] < 4)
+      fail($sformatf("only %0d requests sent before the stall", tx_per_class[CLS_REQ]));
+    if (tx_per_class[CLS_SNP] != 0) fail("snoop copy sent without credit");
+
+    step(4 * STALL_SLOT_CYCLES);
+    check_stall_event(CLS_SNP);
+    if (snp_pops != 1) fail($sformatf("%0d snoop copies left the ring, expected 1", snp_pops));
+    foreach (events[j]) if (events[j].hdr == copy) fail("discarded snoop copy logged");
+    foreach (responses[j]) if (responses[j].hdr.txn_id == copy.txn_id) fail("discarded snoop copy answered");
+    if (tx_per_class[CLS_SNP] != 0) fail("snoop copy on tx");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "egr8_stall";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -345,6 +487,8 @@ module csw_egress_tb
     tx_flits = 0;
     tx_rem = 0;
     buf_credits = 0;
+    snp_pops = 0;
+    foreach (tx_per_class[c]) tx_per_class[c] = 0;
     rst_n = 1'b0;
     link_up = 1'b0;
     link_up_next = 1'b0;
@@ -369,7 +513,11 @@ module csw_egress_tb
     link_up = 1'b1;
     step(2);
 
-    run_stall();
+    case (test_name)
+      "egr8_class": run_class_stall();
+      "egr8_snoop": run_snoop_stall();
+      default: run_stall();
+    endcase
 
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s", test_name);
