@@ -418,8 +418,10 @@ with ``last`` on flit ``len + 1``, tx flits of a VC forming whole messages,
 no credit spent that is not held, the reservation covered by the shared
 counters, one buffer credit and one departure per cycle at most, the RAM
 header length matching the one used for the credit check, every flit loaded
-into the tx register being shown while the link is up, and the valid/ready
-handshakes of the generated-message sources.
+into the tx register being shown while the link is up, no header winning
+while a stall is due, a stall starting with nothing open or on its way to
+tx, at most one error report per cycle, and the valid/ready handshakes of
+the generated-message sources.
 
 Known limits
 ------------

@@ -168,6 +168,7 @@ module csw_egress
   side_t sb_side_q;
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
+  logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_new;
   logic credit_overflow;
 
   csw_egress_credit #(
@@ -217,22 +218,27 @@ module csw_egress
       .pending_o   (gen_pending),
       .vc_free_i   (idle),
       .ded_i       (ded),
-      .room_i      (room),
+      .room_i      (room_new),
       .req_o       (gen_offer),
       .hdr_o       (gen_hdr),
       .vc_o        (gen_vc),
       .take_i      (gen_take)
   );
 
+  // While a stall is due no header fits, so only the open messages go on.
+  // Clearing the room flags keeps the gate off the head-length side of the
+  // fit and out of the arbiter, so that the deficit round robin never picks
+  // a held header over a payload flit.
+  always_comb begin
+    room_new = room;
+    if (stall_due_q) begin
+      room_new = '0;
+    end
+  end
+
   // Requests per VC. A header needs credit for its whole message. A flit
   // can only bypass while the read stage is empty, because both load the tx
-  // register at the end of the cycle. While a stall is due only the open
-  // messages may go on. This gates requests, not the winner, so that the
-  // deficit round robin cannot keep picking a held header over a payload.
-  logic new_ok;
-
-  assign new_ok = !stall_due_q;
-
+  // register at the end of the cycle.
   logic [NUM_VCS-1:0] read_req;
   logic [NUM_VCS-1:0] bypass_req;
   logic [NUM_VCS-1:0] gen_payload_req;
@@ -256,13 +262,12 @@ module csw_egress
     logic head_fits;
     logic in_fits;
 
-    assign head_fits = fits(room[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
-    assign in_fits = fits(room[vc/VCS_PER_CLASS], in_len, ded[vc]);
+    assign head_fits = fits(room_new[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
+    assign in_fits = fits(room_new[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
-    assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits && new_ok));
+    assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
     assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&
-        ((open_fabric[vc] && !fab_meta_i.head) ||
-         (idle[vc] && fab_meta_i.head && in_fits && new_ok));
+        ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
     assign gen_payload_req[vc] = open_gen_q[vc];
     assign discard_req[vc] = drain_q[vc] && (queued[vc] || in_here[vc]);
   end
@@ -315,7 +320,7 @@ module csw_egress
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .vc_req_i   (read_req | bypass_req | gen_payload_req),
-      .gen_req_i  (new_ok ? gen_offer : '0),
+      .gen_req_i  (gen_offer),
       .weight_i   (csr_i.class_weight),
       .take_i     (send_ok),
       .win_valid_o(arb_valid),
