@@ -280,14 +280,16 @@ and while the port is stalled. On a tick each count is compared with
 fires. The firing sets ``stall_due_q`` and records the class in
 ``due_cls_q``, the lowest one if several fire together.
 
-While ``stall_due_q`` is high no header wins. Only VCs with a message open on
-tx keep their requests, so those messages are sent to their tails with the
-credit they already hold. We gate the requests here rather than the winner,
-because a winner gate would let the deficit round robin pick a header again
-and again while a payload flit waits. ``stall_due_q`` is a register, so the
-gate is an AND on early terms. The port stalls (``stall_q``) at the end of the
-first due cycle in which no VC has a message open, the read stage is empty
-and ``tx_valid_q`` is low. Nothing can win in that cycle, so nothing is on
+While ``stall_due_q`` is high no header wins. The room flags of every class
+read as zero, so no header and no generated message fits, and only VCs with
+a message open on tx keep their requests. Those messages are sent to their
+tails with the credit they already hold. We clear the flags rather than gate
+the winner, because a winner gate would let the deficit round robin pick a
+header again and again while a payload flit waits, and the flags sit on the
+register side of the fit, away from the head lengths.
+
+The port stalls (``stall_q``) at the end of the first due cycle in which no
+VC has a message open, the read stage is empty and ``tx_valid_q`` is low. Nothing can win in that cycle, so nothing is on
 its way to tx when the stall starts. The due state is dropped instead, with
 no stall, if the restart of ``due_cls_q`` comes first (a credit of that
 class, a tx flit of that class, the link going down, the class no longer
@@ -380,6 +382,18 @@ day, gave 29,524 cells, +1 ps and -204 ps (gen-queue read pointer through the
 tx pick into the ``spare`` counter). None of the failing endpoints belongs to
 the stall logic, whose timer compare is registered and which enters the pick
 only as registered terms of the winner gate.
+
+With a credit-stall timer per class, ``make synth SYNTH_TOP=csw_egress``
+gives 31,937 cells, +27 ps by the layout estimate and -206 ps with estimated
+wires, on 423 endpoints (worst path from a generated-message queue's read
+pointer through the tx pick into the departure header register). The RTL
+before the change, synthesized the same way on the same day, gave 31,814
+cells, +12 ps and -70 ps (from a dedicated credit through the tx pick into
+the same register). An earlier form of the change, which gated the pick's
+requests instead of the room flags while a stall is due, gave 32,108 cells,
++4 ps and -144 ps. No failing endpoint belongs to the stall timers or the
+error report. The stall enters the pick only through registered terms: the
+winner gate and, while a stall is due, cleared room flags.
 
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through

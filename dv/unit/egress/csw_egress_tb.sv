@@ -479,6 +479,49 @@ module csw_egress_tb
     if (tx_per_class[CLS_SNP] != 0) fail("snoop copy on tx");
   endtask
 
+
+  // Between the firing and the stall: a credit that names the class that
+  // fired keeps the port going, and a credit of another class does not. The
+  // due state is watched inside the egress only to time the credits.
+  task automatic run_due();
+    hdr_t first;
+    hdr_t second;
+    int found;
+
+    first = make_hdr(OP_RD_SHARED, 1, 1, 0);
+    send(first, 1);
+    while (!dut.stall_due_q && cycle < 200) step();
+    if (!dut.stall_due_q) fail("request timer never fired");
+    give_credit(POOL_DED, CLS_REQ, 1);
+    step(10);
+    if (stalled) fail("stalled although a request credit came before the stall");
+    if (tx_per_class[CLS_REQ] != 1) fail("request not sent after its credit");
+
+    // The second request waits while responses and their credits flow
+    give_credit(POOL_DED, CLS_RSP, 1);
+    second = make_hdr(OP_RD_OWN, 2, 2, 0);
+    send(second, 2);
+    while (!dut.stall_due_q && cycle < 600) begin
+      partner_cycle(4'b0100, (cycle % 4 == 0) ? make_hdr(OP_RSP_I, 7, int'(cycle), 0) : '0, 7);
+    end
+    if (!dut.stall_due_q) fail("request timer never fired again");
+    partner_owed.push_back('{cls: CLS_RSP, vc: '0, pool: POOL_PROT});
+    repeat (6) partner_cycle(4'b0100, '0, 7);
+    if (!stalled) fail("a response credit stopped the request stall");
+    step(4 * STALL_SLOT_CYCLES);
+    found = 0;
+    foreach (events[j]) if (events[j].hdr == '0 && events[j].etype == ERR_CRD_STALL) found++;
+    if (found != 1) fail($sformatf("%0d stall events", found));
+    found = 0;
+    foreach (events[j])
+      if (events[j].etype == ERR_CRD_STALL && events[j].hdr == '0 && events[j].cls == CLS_REQ)
+        found++;
+    if (found != 1) fail("stall event does not name the request class");
+    found = 0;
+    foreach (responses[j]) if (responses[j].hdr.txn_id == second.txn_id) found++;
+    if (found != 1) fail($sformatf("second request answered %0d times", found));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "egr8_stall";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -516,6 +559,7 @@ module csw_egress_tb
     case (test_name)
       "egr8_class": run_class_stall();
       "egr8_snoop": run_snoop_stall();
+      "egr8_due": run_due();
       default: run_stall();
     endcase
 
