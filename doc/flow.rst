@@ -413,6 +413,18 @@ start at a register of a neighbouring unit start late there.
      - 29,452
      - 0 ps
      - -292 ps (the same path)
+   * - ``csw_egress``
+     - 5caf652, with the credit stall
+     - 31,814
+     - +12 ps
+     - -70 ps (from a dedicated credit through the tx pick into the
+       departure header register)
+   * - ``csw_egress``
+     - b11e523, with a credit-stall timer per class
+     - 31,937
+     - +27 ps
+     - -206 ps (from a generated-message queue's read pointer through the
+       tx pick into the departure header register)
    * - ``csw_fab_elem``, ``SYNTH_PARAMS=NUM_DEST=32`` (a middle element of
        the pooling build)
      - a376d9b
@@ -658,7 +670,10 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. ``make pnr`` was not run as a whole.
+on fa9963e. The ``csw_egress_gen`` row with b11e523 (its per-class pending
+flags and registered stall-queue room) was laid out on that commit with
+three threads. The ``csw_egress`` row was not laid out again after that
+change. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -977,16 +992,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_egress_gen``
      - coherent
-     - 12,924
+     - 13,009
      - 0
      - 0
-     - +419 ps
+     - +488 ps
      - +34 ps
-     - +973 ps
+     - +1,003 ps
      - +40 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_egress``
      - coherent
      - 31,814
