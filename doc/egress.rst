@@ -394,8 +394,8 @@ requests instead of the room flags while a stall is due, gave 32,108 cells,
 +4 ps and -144 ps, and a trial of the final form with the per-class pending
 flags of ``csw_egress_gen`` folded into one gave 31,841 cells, +6 ps and
 -325 ps. The estimated-wire figure therefore moves by more than 100 ps with
-changes off the worst path, and the difference to the RTL before is not
-the stall's own logic. No failing endpoint belongs to the stall timers or the
+changes off the worst path, and these runs do not show how much of the
+difference to the RTL before comes from the stall's own logic. No failing endpoint belongs to the stall timers or the
 error report. The stall enters the pick only through registered terms: the
 winner gate and, while a stall is due, cleared room flags.
 
