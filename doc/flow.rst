@@ -670,10 +670,9 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. The ``csw_egress_gen`` row with b11e523 (its per-class pending
-flags and registered stall-queue room) was laid out on that commit with
-three threads. The ``csw_egress`` row was not laid out again after that
-change. ``make pnr`` was not run as a whole.
+on fa9963e. The ``csw_egress_gen`` and ``csw_egress`` rows with b11e523 (the
+credit-stall timer per class) were laid out on that commit with three
+threads. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -1004,16 +1003,16 @@ change. ``make pnr`` was not run as a whole.
      - b11e523
    * - ``csw_egress``
      - coherent
-     - 31,814
+     - 31,937
      - 0
      - 0
-     - +423 ps
-     - +48 ps
-     - +1,225 ps
-     - +34 ps
+     - +437 ps
+     - +41 ps
+     - +1,266 ps
+     - +32 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_coh_net``
      - NUM_PORTS=4, VCS_PER_CLASS=2
      - 36,885
