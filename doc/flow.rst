@@ -670,9 +670,12 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. The ``csw_egress_gen`` and ``csw_egress`` rows with b11e523 (the
-credit-stall timer per class) were laid out on that commit with three
-threads. ``make pnr`` was not run as a whole.
+on fa9963e. The ``csw_egress_gen``, ``csw_egress``, ``csw_err``,
+``csw_regs``, ``csw_ingress_err`` and ``csw_ingress_rx`` rows with b11e523
+(the credit-stall timer per class, which also adds the class field to the
+error event) were laid out on that commit with three threads. The error
+event is also carried by ``csw_slice_decide``, whose row was not laid out
+again after that change. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -763,28 +766,28 @@ threads. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_regs``
      - coherent
-     - 7,660
+     - 7,674
      - 0
      - 0
-     - +1,216 ps
-     - +47 ps
-     - +1,361 ps
-     - +46 ps
+     - +1,194 ps
+     - +57 ps
+     - +1,357 ps
+     - +45 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_err``
      - coherent
-     - 9,253
+     - 9,460
      - 0
      - 0
-     - +1,027 ps
-     - +68 ps
-     - +1,492 ps
+     - +973 ps
+     - +62 ps
+     - +1,454 ps
      - +37 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8
      - 17,283
@@ -895,16 +898,16 @@ threads. ``make pnr`` was not run as a whole.
      - fa9963e
    * - ``csw_ingress_rx``
      - coherent
-     - 1,730
+     - 1,728
      - 0
      - 0
-     - +795 ps
-     - +73 ps
-     - +1,158 ps
-     - +43 ps
+     - +820 ps
+     - +89 ps
+     - +1,170 ps
+     - +45 ps
      - proved
      - pass
-     - 3f6944c
+     - b11e523
    * - ``csw_ingress_decode``
      - FILTER=1
      - 39
@@ -931,16 +934,16 @@ threads. ``make pnr`` was not run as a whole.
      - 496f6a9
    * - ``csw_ingress_err``
      - coherent
-     - 3,786
+     - 3,801
      - 0
      - 0
-     - +1,332 ps
-     - +30 ps
+     - +1,331 ps
+     - +35 ps
      - +1,419 ps
      - +39 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_ingress_buf``
      - coherent
      - 13,757
