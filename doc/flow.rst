@@ -671,11 +671,10 @@ the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
 on fa9963e. The ``csw_egress_gen``, ``csw_egress``, ``csw_err``,
-``csw_regs``, ``csw_ingress_err`` and ``csw_ingress_rx`` rows with b11e523
-(the credit-stall timer per class, which also adds the class field to the
-error event) were laid out on that commit with three threads. The error
-event is also carried by ``csw_slice_decide``, whose row was not laid out
-again after that change. ``make pnr`` was not run as a whole.
+``csw_regs``, ``csw_ingress_err``, ``csw_ingress_rx`` and
+``csw_slice_decide`` rows with b11e523 (the credit-stall timer per class,
+which also adds the class field to the error event) were laid out on that
+commit with three threads. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -850,16 +849,16 @@ again after that change. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_slice_decide``
      - coherent
-     - 3,142
+     - 3,144
      - 0
      - 0
-     - +395 ps
+     - +415 ps
      - +100 ps
-     - +963 ps
+     - +982 ps
      - +100 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_trk_pend``
      - coherent
      - 5,721
