@@ -830,6 +830,8 @@ class csw_tests extends csw_tests_coh;
       "order_held_read": test_order_held_read();
       "order_partial_wait": test_order_partial_wait();
       "protected_pool":  test_protected_pool();
+      "protected_pool_stall": test_protected_pool(4);
+      "timeout_read_ahead": test_timeout_read_ahead();
       default: begin
         bit found;
         run_coh_test(name, found);

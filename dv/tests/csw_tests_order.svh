@@ -802,8 +802,10 @@
   // 33 flits per credit round trip. The home's adapter returns each credit
   // so that the switch can spend it again 40 cycles after it spent it (the
   // adapter's 38 cycles and the switch's two), so the check is 33 flits
-  // every 40 cycles.
-  task test_protected_pool();
+  // every 40 cycles. With crd_timeout set, the window runs many times that
+  // many ticks, and the home, which keeps taking and returning the credit of
+  // the other classes, must never stall.
+  task test_protected_pool(int crd_timeout = 0);
     int     home = cfg.num_ports - 1;
     int     window = 2000;
     longint start_flits;
@@ -826,6 +828,7 @@
     env.port[home].ret_lat_min = 19;
     env.port[home].ret_lat_max = 19;
     env.port[home].sink_hold[CLS_REQ] = 1'b1;
+    if (crd_timeout != 0) apb_write(env.reg_crd_timeout, crd_timeout);
 
     for (int c = 0; c < 500 + window; c++) begin
       for (int p = 0; p < cfg.num_ports - 1; p++) begin
@@ -874,8 +877,79 @@
       end
     end
     if (from_home == 0) csw_log::error("the home sent nothing during the request flood");
+    if (crd_timeout != 0) begin
+      apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED of a home that takes no request");
+    end
 
     env.port[home].sink_hold[CLS_REQ] = 1'b0;
+    end_checks();
+  endtask
+
+  // A request that its ingress may have read ahead times out at the head of
+  // its queue, and the request behind it is granted to an egress that has
+  // been idle for a while, as soon as room comes back there. The second must
+  // leave once as itself and the first only as its error response. The
+  // egress is kept full by a home that takes no request, filled from another
+  // port, and room comes back a few cycles after the first request's
+  // response shows, at a different offset in each round.
+  task test_timeout_read_ahead();
+    int     home = cfg.num_ports - 1;
+    int     filler = 1;
+    int     vcs = cfg.vcs_per_class;
+    // Request flits that the home's egress buffer and its partner's credits
+    // take before requests wait at the ingress queue heads
+    int     absorbed = 2 * vcs + (56 - 8 * (vcs - 1)) - 16 + (64 - 4 * vcs - 32);
+    int     delivered = 0;
+    int     answered = 0;
+    int     waited;
+    csw_msg first;
+    csw_msg second;
+    start_switch();
+    set_sinks(1, 1);
+    env.model.allow_timeout = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      int src = round % 2 == 0 ? 0 : 2;
+      apb_write(env.reg_head_timeout, 32'h0);
+      env.port[home].sink_hold[CLS_REQ] = 1'b1;
+      for (int i = 0; i < absorbed + 6; i++) env.port[filler].send(plain_msg(OP_RD_CUR, home));
+      wait_cycles(absorbed + 300);
+      // The requests left in the filler's queue time out
+      apb_write(env.reg_head_timeout, 32'h3);
+      wait_cycles(700);
+
+      first = plain_msg(OP_RD_CUR, home);
+      second = plain_msg(OP_RD_CUR, home);
+      env.port[src].send(first);
+      env.port[src].send(second);
+      waited = 0;
+      while ((first.grp == null || !first.grp.done) && waited < 400) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (first.grp == null || !first.grp.done || first.grp.deliver_port != src) begin
+        csw_log::error($sformatf("round %0d: the first request was not answered on port %0d within %0d cycles",
+                                 round, src, waited));
+      end
+      wait_cycles(round);
+      env.port[home].sink_hold[CLS_REQ] = 1'b0;
+      waited = 0;
+      while ((second.grp == null || !second.grp.done) && waited < 400) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (second.grp == null || !second.grp.done) begin
+        csw_log::error($sformatf("round %0d: the second request neither left nor was answered", round));
+      end else if (second.grp.deliver_port == home) begin
+        delivered++;
+      end else begin
+        answered++;
+      end
+      drain();
+    end
+    $display("timeout read ahead: second request delivered in %0d rounds, answered in %0d", delivered,
+             answered);
+    if (delivered == 0) csw_log::error("the second request never reached the home, so no round tested a grant after the timeout");
+    apb_write(env.reg_head_timeout, 32'h0);
     end_checks();
   endtask
 
