@@ -832,6 +832,7 @@ class csw_tests extends csw_tests_coh;
       "protected_pool":  test_protected_pool();
       "protected_pool_stall": test_protected_pool(4);
       "timeout_read_ahead": test_timeout_read_ahead();
+      "route_reset":     test_route_reset();
       default: begin
         bit found;
         run_coh_test(name, found);

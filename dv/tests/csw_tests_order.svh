@@ -953,6 +953,36 @@
     end_checks();
   endtask
 
+  // A block reset clears the route table that routing uses, not only the
+  // one that APB reads. Entries written before the reset and not written
+  // again must leave requests, snoops and data unroutable, on every rx port,
+  // and an entry written after the reset routes by its new value.
+  task test_route_reset();
+    int     node = 2;
+    int     fresh = 3;
+    longint rise;
+    csw_msg m;
+    start_switch();
+    set_sinks(2, 2);
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].send(plain_msg(OP_RD_CUR, node));
+    drain();
+    rise = env.start_reset(4);
+    while (env.cycle < rise) wait_cycles(1);
+    wait_links_up();
+    apb_expect(env.reg_route[node], 32'h0, '1, "ROUTE after reset");
+    apb_write(env.reg_route[fresh], route_value(cfg.num_ports - 1, 0, 0, 0, 4'b0001));
+    wait_cycles(4);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      env.port[p].send(plain_msg(OP_RD_CUR, node));
+      m = plain_msg(OP_SNP_INV, node);
+      env.port[p].send(m);
+      env.port[p].send(plain_msg(OP_WR_POSTED, node, 1));
+      env.port[p].send(plain_msg(OP_RD_CUR, fresh));
+    end
+    drain();
+    end_checks();
+  endtask
+
   // Saturation throughput of single-flit messages only, reported without a
   // target
   task test_perf_throughput_single();
