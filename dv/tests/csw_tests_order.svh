@@ -443,7 +443,7 @@
     env.port[target].sink_blocked = 1'b1;
     fill_path(2, target);
     apb_write(env.reg_head_timeout, 32'h1);
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 33; round++) begin
       for (int domain = 0; domain < 8; domain++) begin
         env.port[src].send(ordered_msg(OP_RD_CUR, target, domain));
         env.port[src].send(ordered_msg(OP_WR_POSTED, target, domain, 1));
@@ -891,7 +891,9 @@
   // leave once as itself and the first only as its error response. The
   // egress is kept full by a home that takes no request, filled from another
   // port, and room comes back a few cycles after the first request's
-  // response shows, at a different offset in each round.
+  // response shows, at a different offset in each round. The later rounds
+  // move the return of room across the tick on which the second request
+  // times out, with a third request behind it.
   task test_timeout_read_ahead();
     int     home = cfg.num_ports - 1;
     int     filler = 1;
@@ -904,10 +906,11 @@
     int     waited;
     csw_msg first;
     csw_msg second;
+    csw_msg third;
     start_switch();
     set_sinks(1, 1);
     env.model.allow_timeout = 1'b1;
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 33; round++) begin
       int src = round % 2 == 0 ? 0 : 2;
       apb_write(env.reg_head_timeout, 32'h0);
       env.port[home].sink_hold[CLS_REQ] = 1'b1;
@@ -919,8 +922,10 @@
 
       first = plain_msg(OP_RD_CUR, home);
       second = plain_msg(OP_RD_CUR, home);
+      third = plain_msg(OP_RD_CUR, home);
       env.port[src].send(first);
       env.port[src].send(second);
+      env.port[src].send(third);
       waited = 0;
       while ((first.grp == null || !first.grp.done) && waited < 400) begin
         wait_cycles(1);
@@ -930,7 +935,7 @@
         csw_log::error($sformatf("round %0d: the first request was not answered on port %0d within %0d cycles",
                                  round, src, waited));
       end
-      wait_cycles(round);
+      wait_cycles(round < 8 ? round : 28 + round);
       env.port[home].sink_hold[CLS_REQ] = 1'b0;
       waited = 0;
       while ((second.grp == null || !second.grp.done) && waited < 400) begin
