@@ -833,6 +833,7 @@ class csw_tests extends csw_tests_coh;
       "protected_pool_stall": test_protected_pool(4);
       "timeout_read_ahead": test_timeout_read_ahead();
       "route_reset":     test_route_reset();
+      "voq_stream":      test_voq_stream();
       default: begin
         bit found;
         run_coh_test(name, found);

@@ -988,6 +988,47 @@
     end_checks();
   endtask
 
+  // One rx port sends a long run of single-flit messages of one class to
+  // one egress, with nothing else in the switch and every sink ready. The
+  // messages of one rx port follow each other on tx at one flit per cycle
+  // (interface specification, Performance), so the run must leave at that
+  // rate from its first message to its last.
+  task test_voq_stream();
+    int     count = 200;
+    int     ops[3] = '{OP_RD_CUR, OP_SNP_CUR, OP_RSP_I};
+    csw_msg run[$];
+    longint first;
+    longint last;
+    real    rate;
+    start_switch();
+    set_sinks(0, 0);
+    foreach (ops[k]) begin
+      int src = k;
+      int dst = (k + 3) % cfg.num_ports;
+      run.delete();
+      for (int i = 0; i < count; i++) begin
+        csw_msg m = plain_msg(ops[k], dst);
+        run.push_back(m);
+        env.port[src].send(m);
+      end
+      drain();
+      first = run[0].grp.deliver_cycle;
+      last = first;
+      foreach (run[i]) begin
+        if (run[i].grp.deliver_cycle < first) first = run[i].grp.deliver_cycle;
+        if (run[i].grp.deliver_cycle > last) last = run[i].grp.deliver_cycle;
+      end
+      rate = real'(count - 1) / real'(last - first);
+      $display("PERF voq stream build %s class %0d port %0d to %0d: %0.2f messages per cycle on tx, check at least 0.95",
+               cfg.name, k, src, dst, rate);
+      if (rate < 0.95) begin
+        csw_log::error($sformatf("single-flit run of class %0d from port %0d to port %0d left at %0.2f flits per cycle, expected one per cycle",
+                                 k, src, dst, rate));
+      end
+    end
+    end_checks();
+  endtask
+
   // Saturation throughput of single-flit messages only, reported without a
   // target
   task test_perf_throughput_single();
