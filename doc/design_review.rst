@@ -637,3 +637,98 @@ no RTL and ran no test.
        them, and it passes with the fix. Top-level ``fab_aged_wait`` (CI: 16 ports
        multistage) checks the bound from the ports and failed in three of
        its six rounds on the RTL before the fix
+
+Review of the registered unit borders
+-------------------------------------
+
+A fresh review of the registers on the borders between the port units and
+the central units was run from the requirements and the changed sections of
+``interface.rst``, ``allocator.rst``, ``ingress.rst``, ``egress.rst`` and
+``fabric.rst``: the registered grant of the flat allocator with its mask and
+read-ahead, the per-port copies of the route table, the registered slice
+operations of the ingress, the per-class credit-stall timers of the egress,
+and the first fabric stage's bound for aged unpinned heads. It read no RTL.
+Each case with a test was run with ``make top-test`` on a merge of the
+designers' branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B-1
+     - ``CRD_TIMEOUT`` is 4. The partner of port 7 is a home that takes no
+       request but keeps taking snoops, responses and data and returning
+       their credit, as in the blocked-home rule of ``interface.rst``
+       (Performance). Requests for port 7 wait in its egress, and no credit
+       naming the request class comes back, so the request timer fires
+       about 70 cycles later and port 7 stalls. From then on every snoop,
+       response and data message for port 7 is discarded (snoops answered
+       with ``RSP_ERR`` status 3), although the partner sinks them. That
+       breaks the blocked-home rule, which keeps these classes moving to
+       the blocked port, and the requirement that a blocked request never
+       holds up a snoop or a response. With the reset value of
+       ``CRD_TIMEOUT`` the same happens after 65,536 cycles.
+     - high
+     - open: a firing of the request class while the partner takes the
+       other classes must not stall the port. Either only the class that
+       fired is discarded while the others keep their credit and keep
+       sending, or the request class is left to the head timeout as
+       before, and the Performance and Credit stall sections of
+       ``interface.rst`` must then agree
+     - ``protected_pool_stall`` fails on the per-class timers: 15.7 flits
+       per 40 cycles into the home against 33, with 472 errors, in MIN8,
+       and 1.6 flits with 726 errors in the coherent build. It passes on
+       the single timer
+   * - B-2
+     - ``CRD_TIMEOUT`` is 4. The partner of port 5 returns each credit
+       100 cycles after its flit, several ports keep a stream of
+       single-flit responses queued for port 5, and a ``CMP_DATA`` of four
+       payload flits waits there for five credits at once. Each protected
+       credit that comes back is spent by a response before five have
+       gathered, so no data flit leaves and no credit names the data class.
+       The data timer fires and port 5 stalls, and the messages for a
+       partner that returns credit every cycle are discarded. The egress
+       notes list this as a known limit, but the interface specification
+       does not say it.
+     - medium
+     - open: a returned protected or general credit should restart the
+       timer of every class that may spend it, or a class whose timer nears
+       its limit should be given the credits it waits for
+     - no test yet
+   * - B-3
+     - Port 0 sends 200 single-flit requests to port 3 back to back, with
+       nothing else in the switch and every sink ready. They share one
+       VOQ, which the allocator masks in the cycle after each grant, so
+       the queue is granted every other cycle and port 3's tx carries 0.5
+       flits per cycle. Port 0's buffer then fills, and its partner is held
+       to half the link rate. ``interface.rst`` says the messages of one rx
+       port still follow each other at one flit per cycle, and before the
+       registered grant they did. Snoop and response runs behave the same
+       way, and a home's stream of completions to one agent is such a run.
+     - medium
+     - open: the VOQ's second message should be offered beside its head,
+       both from registers, with the allocator taking the second in place
+       of the head named by its registered grant
+     - ``voq_stream`` fails on the registered grant with 0.50 flits per
+       cycle in every class, in MIN8 and in the coherent build. It passes
+       at 1.00 before the change
+
+These cases were worked through and run without finding a fault. A head
+that the ingress has read ahead times out, and the message behind it is
+granted on an idle egress at 33 offsets from the response, across its own
+timeout tick (``timeout_read_ahead``, MIN8 and coherent, passes on the
+registered grant, though the pins do not show which grants were fast). A block reset after route writes leaves every entry
+unroutable at every rx port until it is written again
+(``route_reset``, MIN8, passes on the route-table copies). The zero-load
+latency stays t+5 with the read-ahead and the fast grant, and t+6 without
+them, inside the requirements' 6 cycles. The first stage's bound of 432
+cycles for an aged unpinned head was recomputed as eight reservation steps
+of ``6 * (8 + 1)`` cycles, which also covers a reservation that the input
+already holds when the head turns aged (52 cycles and seven steps). The
+grant mask meeting a reservation, an aged head, a multi-flit message and a
+link going down was worked by hand, and no case grants a head twice.
