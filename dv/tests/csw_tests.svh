@@ -834,6 +834,7 @@ class csw_tests extends csw_tests_coh;
       "timeout_read_ahead": test_timeout_read_ahead();
       "route_reset":     test_route_reset();
       "voq_stream":      test_voq_stream();
+      "stall_slow_partner": test_stall_slow_partner();
       default: begin
         bit found;
         run_coh_test(name, found);

@@ -1029,6 +1029,38 @@
     end_checks();
   endtask
 
+  // A live partner that returns every credit 100 cycles after its flit,
+  // while single-flit responses from four ports keep its response VCs busy
+  // and a data message of four payload flits waits for five credits at
+  // once. The partner returns credit all the time, so with a short
+  // CRD_TIMEOUT the port must not stall, and once the responses stop every
+  // message is delivered.
+  task test_stall_slow_partner();
+    int     slow = cfg.num_ports - 1;
+    csw_msg data[$];
+    start_switch();
+    if (cfg.filter_present) wait_init_done();
+    set_sinks(0, 0);
+    env.port[slow].ret_lat_min = 100;
+    env.port[slow].ret_lat_max = 100;
+    apb_write(env.reg_crd_timeout, 4);
+    for (int c = 0; c < 2000; c++) begin
+      for (int p = 0; p < 4; p++) begin
+        if (env.port[p].queued() < 4) env.port[p].send(plain_msg(OP_RSP_I, slow));
+      end
+      if (c % 400 == 100) begin
+        csw_msg m = plain_msg(OP_CMP_DATA, slow, MAX_PAYLOAD_FLITS);
+        data.push_back(m);
+        env.port[4].send(m);
+      end
+      wait_cycles(1);
+    end
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED of a partner that returns credit");
+    drain();
+    foreach (data[i]) expect_port(data[i], slow, "data for a slow partner");
+    end_checks();
+  endtask
+
   // Saturation throughput of single-flit messages only, reported without a
   // target
   task test_perf_throughput_single();
