@@ -686,7 +686,7 @@ designers' branch.
        the single timer
    * - B-2
      - ``CRD_TIMEOUT`` is 4. The partner of port 5 returns each credit
-       100 cycles after its flit, several ports keep a stream of
+       100 cycles after its flit, four ports keep a stream of
        single-flit responses queued for port 5, and a ``CMP_DATA`` of four
        payload flits waits there for five credits at once. Each protected
        credit that comes back is spent by a response before five have
@@ -699,7 +699,9 @@ designers' branch.
      - open: a returned protected or general credit should restart the
        timer of every class that may spend it, or a class whose timer nears
        its limit should be given the credits it waits for
-     - no test yet
+     - ``stall_slow_partner`` fails on the per-class timers in MIN8: the
+       port stalls (``CRD_STALLED`` 0x80), 523 messages are owed and the
+       data is never delivered. It passes on the single timer
    * - B-3
      - Port 0 sends 200 single-flit requests to port 3 back to back, with
        nothing else in the switch and every sink ready. They share one

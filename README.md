@@ -140,7 +140,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed; it has not run on the FIFO read fix or with the reference model's header-time wait decision (`dv/README.rst`) |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing), and F-9 is fixed for pinned heads only (above) |
-| Review of the registered borders | design review B-1 (a home that takes no request but sinks the other classes is stalled by a per-class request timer, `protected_pool_stall`), B-2 (a live partner that returns credit slowly is stalled by a starved data message, no test yet) and B-3 (with the registered grant a run of single-flit messages in one VOQ leaves at half a flit per cycle, `voq_stream`) are open. Both tests pass on the RTL without the per-class timers and the registered grant, fail with them, and are listed in `dv/tests/known_failures.txt` |
+| Review of the registered borders | design review B-1 (a home that takes no request but sinks the other classes is stalled by a per-class request timer, `protected_pool_stall`), B-2 (a live partner that returns credit slowly is stalled by a starved data message, `stall_slow_partner`) and B-3 (with the registered grant a run of single-flit messages in one VOQ leaves at half a flit per cycle, `voq_stream`) are open. The three tests pass on the RTL without the per-class timers and the registered grant, fail with them, and are listed in `dv/tests/known_failures.txt` |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
