@@ -699,9 +699,9 @@ designers' branch.
      - open: a returned protected or general credit should restart the
        timer of every class that may spend it, or a class whose timer nears
        its limit should be given the credits it waits for
-     - ``stall_slow_partner`` fails on the per-class timers in MIN8: the
-       port stalls (``CRD_STALLED`` 0x80), 523 messages are owed and the
-       data is never delivered. It passes on the single timer
+     - ``stall_slow_partner`` fails on the per-class timers: the port
+       stalls, and 523 messages in MIN8 and 503 in the coherent build are
+       owed, the data among them. It passes on the single timer
    * - B-3
      - Port 0 sends 200 single-flit requests to port 3 back to back, with
        nothing else in the switch and every sink ready. They share one
