@@ -643,8 +643,8 @@ Review of the registered unit borders
 
 A fresh review of the registers on the borders between the port units and
 the central units was run from the requirements and the changed sections of
-``interface.rst``, ``allocator.rst``, ``ingress.rst``, ``egress.rst`` and
-``fabric.rst``: the registered grant of the flat allocator with its mask and
+the interface specification and of the notes on the allocator, the ingress,
+the egress and the multistage fabric: the registered grant of the flat allocator with its mask and
 read-ahead, the per-port copies of the route table, the registered slice
 operations of the ingress, the per-class credit-stall timers of the egress,
 and the first fabric stage's bound for aged unpinned heads. It read no RTL.
@@ -663,8 +663,8 @@ designers' branch.
    * - B-1
      - ``CRD_TIMEOUT`` is 4. The partner of port 7 is a home that takes no
        request but keeps taking snoops, responses and data and returning
-       their credit, as in the blocked-home rule of ``interface.rst``
-       (Performance). Requests for port 7 wait in its egress, and no credit
+       their credit, as in the blocked-home rule of the interface
+       specification (Performance). Requests for port 7 wait in its egress, and no credit
        naming the request class comes back, so the request timer fires
        about 70 cycles later and port 7 stalls. From then on every snoop,
        response and data message for port 7 is discarded (snoops answered
@@ -678,8 +678,8 @@ designers' branch.
        other classes must not stall the port. Either only the class that
        fired is discarded while the others keep their credit and keep
        sending, or the request class is left to the head timeout as
-       before, and the Performance and Credit stall sections of
-       ``interface.rst`` must then agree
+       before, and the Performance and Credit stall sections of the
+       interface specification must then agree
      - ``protected_pool_stall`` fails on the per-class timers: 15.7 flits
        per 40 cycles into the home against 33, with 472 errors, in MIN8,
        and 1.6 flits with 726 errors in the coherent build. It passes on
@@ -708,8 +708,8 @@ designers' branch.
        VOQ, which the allocator masks in the cycle after each grant, so
        the queue is granted every other cycle and port 3's tx carries 0.5
        flits per cycle. Port 0's buffer then fills, and its partner is held
-       to half the link rate. ``interface.rst`` says the messages of one rx
-       port still follow each other at one flit per cycle, and before the
+       to half the link rate. The interface specification (Performance)
+       says the messages of one rx port still follow each other at one flit per cycle, and before the
        registered grant they did. Snoop and response runs behave the same
        way, and a home's stream of completions to one agent is such a run.
      - medium
@@ -724,9 +724,10 @@ These cases were worked through and run without finding a fault. A head
 that the ingress has read ahead times out, and the message behind it is
 granted on an idle egress at 33 offsets from the response, across its own
 timeout tick (``timeout_read_ahead``, MIN8 and coherent, passes on the
-registered grant, though the pins do not show which grants were fast). A block reset after route writes leaves every entry
-unroutable at every rx port until it is written again
-(``route_reset``, MIN8, passes on the route-table copies). The zero-load
+registered grant, though the pins do not show which grants were fast). A
+block reset after route writes leaves every entry unroutable at every rx
+port until it is written again (``route_reset``, MIN8, passes on the
+route-table copies, and in the coherent build before them). The zero-load
 latency stays t+5 with the read-ahead and the fast grant, and t+6 without
 them, inside the requirements' 6 cycles. The first stage's bound of 432
 cycles for an aged unpinned head was recomputed as eight reservation steps
