@@ -443,7 +443,7 @@
     env.port[target].sink_blocked = 1'b1;
     fill_path(2, target);
     apb_write(env.reg_head_timeout, 32'h1);
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 33; round++) begin
       for (int domain = 0; domain < 8; domain++) begin
         env.port[src].send(ordered_msg(OP_RD_CUR, target, domain));
         env.port[src].send(ordered_msg(OP_WR_POSTED, target, domain, 1));
@@ -802,8 +802,10 @@
   // 33 flits per credit round trip. The home's adapter returns each credit
   // so that the switch can spend it again 40 cycles after it spent it (the
   // adapter's 38 cycles and the switch's two), so the check is 33 flits
-  // every 40 cycles.
-  task test_protected_pool();
+  // every 40 cycles. With crd_timeout set, the window runs many times that
+  // many ticks, and the home, which keeps taking and returning the credit of
+  // the other classes, must never stall.
+  task test_protected_pool(int crd_timeout = 0);
     int     home = cfg.num_ports - 1;
     int     window = 2000;
     longint start_flits;
@@ -826,6 +828,7 @@
     env.port[home].ret_lat_min = 19;
     env.port[home].ret_lat_max = 19;
     env.port[home].sink_hold[CLS_REQ] = 1'b1;
+    if (crd_timeout != 0) apb_write(env.reg_crd_timeout, crd_timeout);
 
     for (int c = 0; c < 500 + window; c++) begin
       for (int p = 0; p < cfg.num_ports - 1; p++) begin
@@ -874,8 +877,187 @@
       end
     end
     if (from_home == 0) csw_log::error("the home sent nothing during the request flood");
+    if (crd_timeout != 0) begin
+      apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED of a home that takes no request");
+    end
 
     env.port[home].sink_hold[CLS_REQ] = 1'b0;
+    end_checks();
+  endtask
+
+  // A request that its ingress may have read ahead times out at the head of
+  // its queue, and the request behind it is granted to an egress that has
+  // been idle for a while, as soon as room comes back there. The second must
+  // leave once as itself and the first only as its error response. The
+  // egress is kept full by a home that takes no request, filled from another
+  // port, and room comes back a few cycles after the first request's
+  // response shows, at a different offset in each round. The later rounds
+  // move the return of room across the tick on which the second request
+  // times out, with a third request behind it.
+  task test_timeout_read_ahead();
+    int     home = cfg.num_ports - 1;
+    int     filler = 1;
+    int     vcs = cfg.vcs_per_class;
+    // Request flits that the home's egress buffer and its partner's credits
+    // take before requests wait at the ingress queue heads
+    int     absorbed = 2 * vcs + (56 - 8 * (vcs - 1)) - 16 + (64 - 4 * vcs - 32);
+    int     delivered = 0;
+    int     answered = 0;
+    int     waited;
+    csw_msg first;
+    csw_msg second;
+    csw_msg third;
+    start_switch();
+    set_sinks(1, 1);
+    env.model.allow_timeout = 1'b1;
+    for (int round = 0; round < 33; round++) begin
+      int src = round % 2 == 0 ? 0 : 2;
+      apb_write(env.reg_head_timeout, 32'h0);
+      env.port[home].sink_hold[CLS_REQ] = 1'b1;
+      for (int i = 0; i < absorbed + 6; i++) env.port[filler].send(plain_msg(OP_RD_CUR, home));
+      wait_cycles(absorbed + 300);
+      // The requests left in the filler's queue time out
+      apb_write(env.reg_head_timeout, 32'h3);
+      wait_cycles(700);
+
+      first = plain_msg(OP_RD_CUR, home);
+      second = plain_msg(OP_RD_CUR, home);
+      third = plain_msg(OP_RD_CUR, home);
+      env.port[src].send(first);
+      env.port[src].send(second);
+      env.port[src].send(third);
+      waited = 0;
+      while ((first.grp == null || !first.grp.done) && waited < 400) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (first.grp == null || !first.grp.done || first.grp.deliver_port != src) begin
+        csw_log::error($sformatf("round %0d: the first request was not answered on port %0d within %0d cycles",
+                                 round, src, waited));
+      end
+      wait_cycles(round < 8 ? round : 28 + round);
+      env.port[home].sink_hold[CLS_REQ] = 1'b0;
+      waited = 0;
+      while ((second.grp == null || !second.grp.done) && waited < 400) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (second.grp == null || !second.grp.done) begin
+        csw_log::error($sformatf("round %0d: the second request neither left nor was answered", round));
+      end else if (second.grp.deliver_port == home) begin
+        delivered++;
+      end else begin
+        answered++;
+      end
+      drain();
+    end
+    $display("timeout read ahead: second request delivered in %0d rounds, answered in %0d", delivered,
+             answered);
+    if (delivered == 0) csw_log::error("the second request never reached the home, so no round tested a grant after the timeout");
+    apb_write(env.reg_head_timeout, 32'h0);
+    end_checks();
+  endtask
+
+  // A block reset clears the route table that routing uses, not only the
+  // one that APB reads. Entries written before the reset and not written
+  // again must leave requests, snoops and data unroutable, on every rx port,
+  // and an entry written after the reset routes by its new value.
+  task test_route_reset();
+    int     node = 2;
+    int     fresh = 3;
+    longint rise;
+    csw_msg m;
+    start_switch();
+    set_sinks(2, 2);
+    for (int p = 0; p < cfg.num_ports; p++) env.port[p].send(plain_msg(OP_RD_CUR, node));
+    drain();
+    rise = env.start_reset(4);
+    while (env.cycle < rise) wait_cycles(1);
+    wait_links_up();
+    apb_expect(env.reg_route[node], 32'h0, '1, "ROUTE after reset");
+    apb_write(env.reg_route[fresh], route_value(cfg.num_ports - 1, 0, 0, 0, 4'b0001));
+    wait_cycles(4);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      env.port[p].send(plain_msg(OP_RD_CUR, node));
+      m = plain_msg(OP_SNP_INV, node);
+      env.port[p].send(m);
+      env.port[p].send(plain_msg(OP_WR_POSTED, node, 1));
+      env.port[p].send(plain_msg(OP_RD_CUR, fresh));
+    end
+    drain();
+    end_checks();
+  endtask
+
+  // One rx port sends a long run of single-flit messages of one class to
+  // one egress, with nothing else in the switch and every sink ready. The
+  // messages of one rx port follow each other on tx at one flit per cycle
+  // (interface specification, Performance), so the run must leave at that
+  // rate from its first message to its last.
+  task test_voq_stream();
+    int     count = 200;
+    int     ops[3] = '{OP_RD_CUR, OP_SNP_CUR, OP_RSP_I};
+    csw_msg run[$];
+    longint first;
+    longint last;
+    real    rate;
+    start_switch();
+    set_sinks(0, 0);
+    foreach (ops[k]) begin
+      int src = k;
+      int dst = (k + 3) % cfg.num_ports;
+      run.delete();
+      for (int i = 0; i < count; i++) begin
+        csw_msg m = plain_msg(ops[k], dst);
+        run.push_back(m);
+        env.port[src].send(m);
+      end
+      drain();
+      first = run[0].grp.deliver_cycle;
+      last = first;
+      foreach (run[i]) begin
+        if (run[i].grp.deliver_cycle < first) first = run[i].grp.deliver_cycle;
+        if (run[i].grp.deliver_cycle > last) last = run[i].grp.deliver_cycle;
+      end
+      rate = real'(count - 1) / real'(last - first);
+      $display("PERF voq stream build %s class %0d port %0d to %0d: %0.2f messages per cycle on tx, check at least 0.95",
+               cfg.name, k, src, dst, rate);
+      if (rate < 0.95) begin
+        csw_log::error($sformatf("single-flit run of class %0d from port %0d to port %0d left at %0.2f flits per cycle, expected one per cycle",
+                                 k, src, dst, rate));
+      end
+    end
+    end_checks();
+  endtask
+
+  // A live partner that returns every credit 100 cycles after its flit,
+  // while single-flit responses from four ports keep its response VCs busy
+  // and a data message of four payload flits waits for five credits at
+  // once. The partner returns credit all the time, so with a short
+  // CRD_TIMEOUT the port must not stall, and once the responses stop every
+  // message is delivered.
+  task test_stall_slow_partner();
+    int     slow = cfg.num_ports - 1;
+    csw_msg data[$];
+    start_switch();
+    if (cfg.filter_present) wait_init_done();
+    set_sinks(0, 0);
+    env.port[slow].ret_lat_min = 100;
+    env.port[slow].ret_lat_max = 100;
+    apb_write(env.reg_crd_timeout, 4);
+    for (int c = 0; c < 2000; c++) begin
+      for (int p = 0; p < 4; p++) begin
+        if (env.port[p].queued() < 4) env.port[p].send(plain_msg(OP_RSP_I, slow));
+      end
+      if (c % 400 == 100) begin
+        csw_msg m = plain_msg(OP_CMP_DATA, slow, MAX_PAYLOAD_FLITS);
+        data.push_back(m);
+        env.port[4].send(m);
+      end
+      wait_cycles(1);
+    end
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED of a partner that returns credit");
+    drain();
+    foreach (data[i]) expect_port(data[i], slow, "data for a slow partner");
     end_checks();
   endtask
 
