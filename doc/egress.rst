@@ -267,58 +267,72 @@ Credit stall
 ------------
 
 The interface specification (Errors, Credit stall) gives what a stalled
-port does at the pins. Inside the egress we reuse the normal pick for the
-discards, so no new logic sits on the fabric input or in front of the pick.
+class does at the pins. Only the class whose timer fired stalls, and the
+other classes of the port keep sending with the credit counters as they are.
+Inside the egress we reuse the normal pick for the discards, so no new logic
+sits on the fabric input or in front of the VC arbiters.
 
 There is one 16-bit tick counter per class, ``stall_count_q[c]``. It
 restarts while the link is down, when a credit naming class c comes back on
 ``tx_crd_valid_i``, while ``tx_valid_q`` is high with a class-c flit, while
 ``waiting_q[c]`` is low (no queued flit of a class-c VC and no class-c
 generated message at a queue head, registered), while ``cmp_hold_i`` is high,
-and while the port is stalled. On a tick each count is compared with
+and while class c is stalled. On a tick each count is compared with
 ``CRD_TIMEOUT`` (kept in a local register), and a class that has reached it
-fires. The firing sets ``stall_due_q`` and records the class in
-``due_cls_q``, the lowest one if several fire together.
+fires and sets its bit of ``stall_due_q``.
 
-While ``stall_due_q`` is high no header wins. The room flags of every class
-read as zero, so no header and no generated message fits, and only VCs with
-a message open on tx keep their requests. Those messages are sent to their
-tails with the credit they already hold. We clear the flags rather than gate
-the winner, because a winner gate would let the deficit round robin pick a
-header again and again while a payload flit waits, and the flags sit on the
-register side of the fit, away from the head lengths.
+While ``stall_due_q[c]`` is high no header of class c wins. The room flags
+of class c read as zero, so no header and no generated message of the class
+fits, and only its VCs with a message open on tx keep their requests. We
+clear the flags rather than gate the winner, because a winner gate would let
+the deficit round robin pick a header again and again while a payload flit
+waits, and the flags sit on the register side of the fit, away from the
+head lengths.
 
-The port stalls (``stall_q``) at the end of the first due cycle in which no
-VC has a message open, the read stage is empty and ``tx_valid_q`` is low. Nothing can win in that cycle, so nothing is on
-its way to tx when the stall starts. The due state is dropped instead, with
-no stall, if the restart of ``due_cls_q`` comes first (a credit of that
-class, a tx flit of that class, the link going down, the class no longer
-waiting, or ``cmp_hold_i``). The counters of the other classes keep running
-through the due cycles, and one of them may fire on a later tick.
+Class c stalls (``stall_q[c]``) at the end of the first due cycle in which no
+class-c VC has a message open, the read stage holds no class-c flit and
+``tx_valid_q`` carries none. Nothing of the class can win in that cycle, so
+nothing of it is on its way to tx when the stall starts. The due state is
+dropped instead, with no stall, if the timer of class c restarts first.
 
-While ``stall_q`` is high:
+The credit counters keep counting through a stall, because the protected and
+general pools are shared with the classes that still send. They stay exact,
+since a stalled class has nothing open and spends nothing. ``csw_egress_credit``
+only clears the published figure of a stalled class. The room flags of a
+stalled class read as all ones, so that every head and every generated
+message of the class fits.
 
-* ``csw_egress_credit`` holds its counters, reservation and ``spare`` at zero
-  as for a down link, drops returns without an overflow report, and loads
-  its ``spare`` and general flags with ones, so that every head and every
-  generated message fits from the second stalled cycle on;
-* a flit may win only in a cycle in which ``stall_slot_i`` is high, and not
-  in the first stalled cycle. The top gives one slot every 8 cycles to the
-  stalled ports in turn;
-* every flit is loaded as usual but ``tx_valid_q`` stays low and nothing is
-  spent. The departure, the buffer credit and the read of the RAM happen as
-  for a sent flit, so ordering counts drain and the allocator keeps granting
-  to the port;
-* a fabric header that is loaded is reported on ``err_o`` as
-  ``ERR_CRD_STALL`` with its header and class. For a request or a snoop the
-  error response is built here and registered on ``stall_rsp_o`` with the
-  port the message came from.
+A stalled class may win only in a cycle in which ``stall_slot_i`` is high.
+The top gives one slot every 8 cycles to the ports with a stalled class in
+turn. A slot is *used* (``slot_use``) when some stalled class has its stall
+event logged and has work, that is a queued flit or a generated message
+waiting (``waiting_q``) or a generated message open on tx. In a used slot
+only the stalled classes take part in the class pick, and in every other
+cycle only the classes that are not stalled. So a discard and a normal send
+never meet in one pick, every pick of a used slot is a discard, and the
+decision is made from registers before the requests are formed. The class
+masks enter the deficit round robin after the VC arbiters, next to the
+class requests. A used slot in which the stalled classes cannot win after
+all (a cancelled snoop head, for example) picks nothing, which costs the
+other classes one cycle.
 
-The stall itself is reported in the first stalled cycle, with a zero header
-and ``due_cls_q`` as its class. A credit overflow needs an unstalled port and
-a discard report needs a slot, which the first stalled cycle never has, so
-the three kinds of report never meet and ``err_o`` is a single register fed
-by a mux ahead of it.
+A discarded flit is loaded as usual, but it is marked void in the read stage
+(``sb_void_q``), ``tx_valid_q`` stays low and nothing is spent, reserved or
+released. The departure, the buffer credit and the read of the RAM happen as
+for a sent flit, so ordering counts drain and the allocator keeps granting
+to the port. A fabric header that is loaded void is reported on ``err_o`` as
+``ERR_CRD_STALL`` with its header and class. For a request or a snoop the
+error response is built here and registered on ``stall_rsp_o`` with the port
+the message came from.
+
+The stall of a class is reported with a zero header and its class. Its
+report waits in ``start_pend_q[c]`` until ``err_o`` is free, and the class
+uses no slot before it has been reported, so its own discards follow its
+event. Because the counters run during a stall, a credit overflow can now
+meet a discard report. The overflow is reported at once and the discard
+report waits in a one-entry hold (``report_hold_q``), which also keeps slots
+from being used until it has gone out. The priority is overflow, held
+discard, new discard, stall event, and ``err_o`` stays a single register.
 
 The top ORs the ``stall_rsp_o`` of every egress (at most one is valid in a
 cycle, asserted), registers it and sends it to every egress on
@@ -329,13 +343,15 @@ queue holds at most one entry after this cycle's push. It does not look at
 this cycle's pop, so room comes back a cycle after a pop, and the pick stays
 off the path to the top. The top gives a slot only while every port has
 room, and the response of a slot reaches its queue within six cycles, before
-the next slot is handed out, so the queue never overflows. A stalled port
-flushes its own queue of these responses, because it would only discard
-them.
+the next slot is handed out, so the queue never overflows. A queue head
+whose class is stalled at this port is flushed, because it would only be
+discarded, and a stalled response class cannot then hold back the slots of
+every port.
 
-The stall ends when ``link_up_i`` falls. The counters are then already
-zero, as for any link drop, and the egress waits for the allotment once the
-link is up again.
+The stall of every class ends when ``link_up_i`` falls. The counters are
+then zero, as for any link drop, and the egress waits for the allotment once
+the link is up again. ``stalled_o`` is a register that is set while any
+class is stalled, and feeds the slot turn and ``CRD_STALLED``.
 
 Every output of the stall logic to the rest of the switch (``stalled_o``,
 ``stall_rsp_o``, ``stall_room_o`` and ``err_o``) comes straight from a
@@ -436,9 +452,9 @@ with ``last`` on flit ``len + 1``, tx flits of a VC forming whole messages,
 no credit spent that is not held, the reservation covered by the shared
 counters, one buffer credit and one departure per cycle at most, the RAM
 header length matching the one used for the credit check, every flit loaded
-into the tx register being shown while the link is up, no header winning
-while a stall is due, a stall starting with nothing open or on its way to
-tx, at most one error report per cycle, and the valid/ready handshakes of
+into the tx register being shown while the link is up, no header of a
+class winning while its stall is due, a class stalling with nothing of it
+open or on its way to tx, no flit of a stalled class on tx, at most one error report per cycle, and the valid/ready handshakes of
 the generated-message sources.
 
 Known limits
@@ -449,4 +465,6 @@ Known limits
   credit as it comes, and a data message waiting for ``len + 1`` credits can
   wait for as long as they keep coming. If none of those credits names the
   data class, the data timer runs meanwhile, and after ``CRD_TIMEOUT`` ticks
-  the port stalls although its partner is alive.
+  the data class of the port stalls although its partner is alive, and
+  the data messages for that port are discarded while its other classes
+  keep sending.

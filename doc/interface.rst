@@ -187,8 +187,8 @@ When a link goes down while the switch is running:
   sent on that tx, so the partner never sees payload without its header;
 * it discards each partly received message on that rx;
 * complete messages held in the switch for that port are kept and are sent
-  once the link is up again (a port whose credits have stalled discards them
-  instead, see `Credit stall`_);
+  once the link is up again (messages of a class whose credits have stalled
+  at that port are discarded instead, see `Credit stall`_);
 * credits that the partner held are granted again after the link comes up,
   together with the credits of flits freed meanwhile.
 
@@ -492,8 +492,8 @@ messages of one source, class and destination may leave in either order.
 A domain is *in flight* from the cycle its first message is routed until no
 routed message of it is left in the switch. A message stops counting when its
 tail has been presented on tx, when it is discarded after a head timeout, or
-when its egress discards it because the egress link went down or its credits
-stalled (see `Credit stall`_). Each rx port
+when its egress discards it because the egress link went down or the credits
+of its class stalled (see `Credit stall`_). Each rx port
 tracks at most four request domains and four data domains in flight at a
 time.
 
@@ -546,12 +546,12 @@ message joins it only once its tail has arrived.
 The queue moves again once a domain of its class has drained. A domain
 drains as its egress sends. Its messages that wait at the head of a virtual
 output queue are discarded by the head timeout, and those already granted
-into the egress wait there until the partner returns credit or the port's
-credit-stall timeout fires. For example, with four request domains pinned to
+into the egress wait there until the partner returns credit or the
+credit-stall timer of their class fires. For example, with four request domains pinned to
 an egress whose partner has stopped returning credit, every later ordered
 request of the port waits in the queue, and none of them times out. Once
-``CRD_TIMEOUT`` ticks have passed without a credit, the port stalls, the
-pinned messages are discarded and answered with error responses, the four
+``CRD_TIMEOUT`` ticks have passed without a credit, the request class of
+the port stalls, the pinned messages are discarded and answered with error responses, the four
 domains drain, and the waiting requests are routed by the table as it is
 then.
 
@@ -789,6 +789,10 @@ uniformly over every egress port except its own and the blocked one. From
 port must present at least 0.4 request flits per cycle on tx, averaged over
 any window of 2,000 cycles. Snoops, responses and data meanwhile keep moving
 to every port, the blocked one included, at the rates of the credit pools.
+This also holds once the blocked port's request timer has fired (see `Credit
+stall`_), because only the request class of that port stalls. Its requests
+are then discarded and answered with error responses, and its other classes
+keep sending with their credit.
 
 A destination that takes no request may hold up exactly three things:
 
@@ -912,7 +916,7 @@ and restarts from zero in every cycle in which one of these holds:
   of its queue there;
 * in a filter build, the port's tx is held while the Completes of its
   departures wait for their slices;
-* the port is stalled.
+* class c of the port is stalled.
 
 So the timer of a class runs only while that class has something to send,
 sends nothing and hears of no credit of its own. Only the class named by a
@@ -927,35 +931,43 @@ tx then restarts the request timer.
 When ``CRD_TIMEOUT`` is not 0 and a tick arrives while the count of class c
 is already ``CRD_TIMEOUT`` or more, the timer of class c *fires*, so it fires
 between ``CRD_TIMEOUT`` and ``CRD_TIMEOUT + 1`` ticks after its last restart.
-If several classes fire on one tick, the lowest-numbered one is taken
-(request 0, snoop 1, response 2, data 3). From the cycle after that tick the
-port starts no new message on tx, and messages already open on tx are sent
-to their tails. The port is then *stalled* from cycle s, the earliest cycle
-from the second after the tick on such that no flit is presented on tx in
-cycles s - 1 and s and no message is open on tx in cycle s - 1. If the port
-was quiet, s is the second cycle after the tick. If before s the timer of
-the class that fired restarts (for example a credit naming that class is
-returned, or a flit of that class is presented on tx), the port does not
-stall and goes on as before. The timers of the other classes are not
-affected by the firing. A write of ``CRD_TIMEOUT`` is used from the second cycle after its
-access phase, and changes nothing for a port that is already stalled.
+From the cycle after that tick the port starts no new message of class c on
+tx, and messages of class c already open on tx are sent to their tails.
+Class c of the port is then *stalled* from cycle s, the earliest cycle from
+the second after the tick on such that no flit of class c is presented on tx
+in cycles s - 1 and s and no message of class c is open on tx in cycle
+s - 1. If the port was sending nothing of class c, s is the second cycle
+after the tick. If before s the timer of class c restarts (for example a
+credit naming class c is returned, or a flit of class c is presented on tx),
+the class does not stall and goes on as before. Only class c is affected.
+The other classes keep sending, and their timers keep running and may fire
+later, so several classes of a port can be stalled at once. A write of
+``CRD_TIMEOUT`` is used from the second cycle after its access phase, and
+changes nothing for a class that is already stalled.
 
-A stalled port presents nothing on tx and drops every credit the partner
-returns, without an overflow event. It publishes zero credit in every class,
-so an unordered message goes to another valid candidate whenever one has
-credit. Its egress discards messages of every class instead of sending them:
-those queued there when the port stalled, every message granted to the port
-while it is stalled (ordered messages of domains pinned to it, and messages
-that the route table still sends to it), and the messages that the switch
-generates for it. The discards of all stalled ports share one slot every 8
-cycles, given to the stalled ports in turn, and a slot discards one flit. A
-slot is given only while every port has room for another error response in
-its queue (two entries), so a port discards at least one flit every ``8 * s``
-cycles while ``s`` ports are stalled, unless a port with a slow partner holds
-back the error responses. Messages that wait at a VOQ head for a stalled port
-keep moving into its egress as it discards, and some of them may reach the
-head timeout first (type 2). The source gets the same error response either
-way.
+A stalled class presents nothing on tx, and the port publishes zero credit
+in that class, so an unordered message of the class goes to another valid
+candidate whenever one has credit. Credits that the partner returns are
+counted as usual, whatever class they name, because the protected and
+general pools are shared with the classes that still send, and a credit
+beyond the allotment is still a credit overflow. The egress discards the
+messages of the stalled class instead of sending them: those queued there
+when the class stalled, every message of the class granted to the port while
+it is stalled (ordered messages of domains pinned to it, and messages that
+the route table still sends to it), and the messages of the class that the
+switch generates for it.
+
+The discards of all stalled classes share one slot every 8 cycles, given to
+the ports with a stalled class in turn, and a slot discards one flit. A port
+sends nothing else on tx in a cycle in which it discards, so a discard costs
+the classes that still send one tx cycle in 8 at most. A slot is given only
+while every port has room for another error response in its queue (two
+entries), so a port discards at least one flit every ``8 * s`` cycles while
+``s`` ports have a stalled class, unless a port with a slow partner holds
+back the error responses. Messages that wait at a VOQ head for a stalled
+class keep moving into its egress as it discards, and some of them may
+reach the head timeout first (type 2). The source gets the same error
+response either way.
 
 A discarded message that came through the switch counts as sent: it stops
 counting for its ordering domain, so a domain pinned to the port drains, and
@@ -967,43 +979,47 @@ addition:
   data has its rewritten header);
 * a request or a snoop is answered with the error response that a head
   timeout gives it (status 3), which leaves on the port the message arrived
-  on. If that port is stalled too, the response is discarded there without
-  an event;
+  on. If the class of the response is stalled at that port too, the response
+  is discarded there without an event;
 * a response or data message is dropped, with its event only.
 
 A generated message is discarded without an event or a response.
 
-The stall itself is logged once, as a credit-stall event with the port, the
-tx flag, the class whose timer fired and a zero header, and bit p of
-``CRD_STALLED`` is set while port p is stalled. A stall that discards n
-messages that came through the switch therefore adds n + 1 to
-``ERR_COUNT[9]``.
+The stall of each class is logged once, as a credit-stall event with the
+port, the tx flag, the class and a zero header. It is logged in the first
+stalled cycle unless a credit overflow or a discard of another class is
+logged by the port in that cycle, and otherwise in the first cycle after
+that in which neither is. The class discards nothing before its event is
+logged. A stall of a class that discards n messages that came through the
+switch therefore adds n + 1 to ``ERR_COUNT[9]``. Bit p of ``CRD_STALLED`` is
+set while port p has at least one stalled class. The register does not say
+which classes, and the capture of the stall events gives the first.
 
 No message is cut on tx by a stall. A message that the switch has started
-on tx holds credit for all its flits and is sent to its tail before the port
-stalls, so no message is open on tx when the port stalls. A multi-flit
-message that reaches a stalled egress is discarded whole.
+on tx holds credit for all its flits and is sent to its tail before its
+class stalls, so no message of the class is open on tx when it stalls. A
+multi-flit message that reaches a stalled class is discarded whole.
 
-A stalled port comes back only through its link. When the partner lowers
+A stalled class comes back only through its link. When the partner lowers
 ``link_ready_i[p]``, the switch sees the link go down one cycle later, and
-that ends the stall in the cycle after, when bit p of ``CRD_STALLED`` clears.
-From then on the port behaves as any port whose link is down: messages that
-reach its egress are kept, and once the link is up again the partner grants
-its allotment and they are sent. Credits returned during the stall do not
-end it, because the port cleared its credit counters when it stalled and no
-longer knows which credits the partner believes it holds. Messages discarded
-during the stall are not sent again.
+that ends the stall of every class of the port in the cycle after, when bit
+p of ``CRD_STALLED`` clears. From then on the port behaves as any port whose
+link is down: messages that reach its egress are kept, and once the link is
+up again the partner grants its allotment and they are sent. Credits
+returned during the stall do not end it, whatever class they name.
+Messages discarded during the stall are not sent again.
 
 For example, with ``CRD_TIMEOUT`` at 4, port 5 holds ordered requests of
 domain 2 from port 1, and the partner of port 5 keeps every request it gets
 while it goes on answering snoops and returning response and data credit.
 About 64 cycles after the last request flit on tx, or the last credit naming
-the request class, the request timer of port 5 fires, port 5 stalls and logs
-one event naming port 5 and class 0. Each queued request leaves port 1 as
-``DATA_ERR`` with status 3 and is logged, the domain drains, and the next
-ordered request of domain 2 is routed by the table. Traffic of other ports
-is not held up. When the partner of port 5 retrains its link, port 5 sends
-again.
+the request class, the request timer of port 5 fires, the request class of
+port 5 stalls and the port logs one event naming port 5 and class 0. Each
+queued request leaves port 1 as ``DATA_ERR`` with status 3 and is logged,
+the domain drains, and the next ordered request of domain 2 is routed by the
+table. Snoops, responses and data for port 5 are sent to its partner as
+before, and traffic of other ports is not held up. When the partner of port
+5 retrains its link, port 5 sends requests again.
 
 Snoop copies at a port without snoop credit
 """""""""""""""""""""""""""""""""""""""""""
@@ -1016,16 +1032,16 @@ at that egress, and its snoop timer runs from the cycle the copy (or an
 earlier waiting snoop) reaches the head of the queue. The transaction then
 ends in one of two ways, by whichever timer runs out first:
 
-* The snoop timer fires and the port stalls. The copy is discarded at the
-  port without an event or a response, and its slice treats its agent as
+* The snoop timer fires and the snoop class of the port stalls. The copy is
+  discarded at the port without an event or a response, and its slice treats its agent as
   one that does not answer. When the tracker entry's timer expires, the
   slice logs a tracker timeout (type 8) and sends the home ``RSP_ERR``
   covering that agent, and the home completes the transaction with an error
   (``coherence.rst``, Timeouts). Every other transaction that needs that
-  agent ends the same way while the port is stalled.
+  agent ends the same way while the snoop class of the port is stalled.
 * The tracker entry's timer expires first. The slice cancels the copy, which
   leaves the egress queue unsent, and the home gets ``RSP_ERR`` as above. If
-  no other snoop waits at the port, the snoop timer restarts and the port
+  no other snoop waits at the port, the snoop timer restarts and the class
   does not stall.
 
 The stall comes first when ``CRD_TIMEOUT + 1`` ticks, counted from the copy
@@ -1101,8 +1117,8 @@ read-only registers are ignored without error. The C header
      - ``CRD_STALLED``
      - RO
      - 0
-     - bit p set while tx port p is stalled; bits of ports the build does
-       not have read 0
+     - bit p set while tx port p has a stalled class; bits of ports the build
+       does not have read 0
    * - 0x040
      - ``ERR_STATUS``
      - RW1C
