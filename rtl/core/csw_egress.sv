@@ -5,10 +5,10 @@
 // over the VCs that can send. A flit whose VC queue is empty can go straight
 // from the fabric register to the tx register. A buffered flit is picked a
 // cycle ahead and its RAM read fills a second stage, which generated messages
-// share, so reads run back to back at full rate. A port where some class
-// waits CRD_TIMEOUT ticks without sending or getting credit of its own
-// stalls: it then picks as if it had credit, but in the discard slots it is
-// given, and drops every flit it would send.
+// share, so reads run back to back at full rate. A class that waits
+// CRD_TIMEOUT ticks without sending or getting credit of its own stalls: it
+// then picks as if it had credit, but only in the discard slots the port is
+// given, and drops every flit it would send. The other classes go on.
 `include "csw_assert.svh"
 
 module csw_egress
@@ -43,13 +43,13 @@ module csw_egress
     input  csr_ctrl_t              csr_i,
 
     // Generated messages
-    input  gen_msg_t turn_msg_i,
-    output logic     turn_ready_o,
-    input  gen_msg_t         snp_msg_i   [NUM_SLICES],
-    input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
-    output logic             snp_pop_o   [NUM_SLICES],
-    input  gen_msg_t rsp_msg_i   [NUM_SLICES],
-    output logic     rsp_ready_o [NUM_SLICES],
+    input  gen_msg_t       turn_msg_i,
+    output logic           turn_ready_o,
+    input  gen_msg_t       snp_msg_i   [NUM_SLICES],
+    input  logic     [1:0] snp_cancel_i[NUM_SLICES],
+    output logic           snp_pop_o   [NUM_SLICES],
+    input  gen_msg_t       rsp_msg_i   [NUM_SLICES],
+    output logic           rsp_ready_o [NUM_SLICES],
 
     // Credit stall: discard slot, responses for discarded messages out to
     // their ports and in from the other ports, room for one of them
@@ -149,10 +149,12 @@ module csw_egress
       .head_len_o  (head_len)
   );
 
-  // Credit stall state, the timers are further down
-  logic stall_q;
-  logic stall_old_q;
-  logic stall_due_q;
+  // Credit stall state per class, the timers are further down
+  logic [NUM_CLASSES-1:0] stall_q;
+  logic [NUM_CLASSES-1:0] stall_due_q;
+  logic [NUM_CLASSES-1:0] start_pend_q;
+  logic [NUM_CLASSES-1:0] waiting_q;
+  err_evt_t report_hold_q;
 
   // Downstream credits
   logic pick;
@@ -203,36 +205,41 @@ module csw_egress
   csw_egress_gen #(
       .VCS_PER_CLASS(VCS_PER_CLASS)
   ) u_gen (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .turn_msg_i  (turn_msg_i),
-      .turn_ready_o(turn_ready_o),
-      .snp_msg_i   (snp_msg_i),
-      .snp_cancel_i(snp_cancel_i),
-      .snp_pop_o   (snp_pop_o),
-      .rsp_msg_i   (rsp_msg_i),
-      .rsp_ready_o (rsp_ready_o),
-      .stall_msg_i (stall_msg),
-      .stall_room_o(stall_room_o),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .turn_msg_i   (turn_msg_i),
+      .turn_ready_o (turn_ready_o),
+      .snp_msg_i    (snp_msg_i),
+      .snp_cancel_i (snp_cancel_i),
+      .snp_pop_o    (snp_pop_o),
+      .rsp_msg_i    (rsp_msg_i),
+      .rsp_ready_o  (rsp_ready_o),
+      .stall_msg_i  (stall_msg),
+      .stall_room_o (stall_room_o),
       .stall_flush_i(stall_q),
-      .pending_o   (gen_pending),
-      .vc_free_i   (idle),
-      .ded_i       (ded),
-      .room_i      (room_new),
-      .req_o       (gen_offer),
-      .hdr_o       (gen_hdr),
-      .vc_o        (gen_vc),
-      .take_i      (gen_take)
+      .pending_o    (gen_pending),
+      .vc_free_i    (idle),
+      .ded_i        (ded),
+      .room_i       (room_new),
+      .req_o        (gen_offer),
+      .hdr_o        (gen_hdr),
+      .vc_o         (gen_vc),
+      .take_i       (gen_take)
   );
 
-  // While a stall is due no header fits, so only the open messages go on.
-  // Clearing the room flags keeps the gate off the head-length side of the
-  // fit and out of the arbiter, so that the deficit round robin never picks
-  // a held header over a payload flit.
+  // While a class's stall is due none of its headers fits, so only its open
+  // messages go on. Clearing the room flags keeps the gate off the
+  // head-length side of the fit and out of the arbiter, so that the deficit
+  // round robin never picks a held header over a payload flit. A stalled
+  // class needs no credit for its discards.
   always_comb begin
     room_new = room;
-    if (stall_due_q) begin
-      room_new = '0;
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (stall_q[cls]) begin
+        room_new[cls] = '1;
+      end else if (stall_due_q[cls]) begin
+        room_new[cls] = '0;
+      end
     end
   end
 
@@ -284,15 +291,25 @@ module csw_egress
   // A flit picked from the buffer or the generators reaches tx a cycle after
   // the pick, so nothing is picked in the last cycle before the link goes
   // down. A header picked then would leave its queue and never be shown.
-  // A stalled port sends only in its discard slots, from its second stalled
-  // cycle on, so that the stall event has that cycle's report to itself.
-  logic send_allow;
-
-  assign send_allow = !stall_q || (stall_slot_i && stall_old_q);
-
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && link_up_next_i && !discard_any && !cmp_hold_i && send_allow;
+  assign send_ok = link_up_i && link_up_next_i && !discard_any && !cmp_hold_i;
+
+  // Discard slot use. In a used slot only the stalled classes that have
+  // work and whose stall has been reported take part in the pick, and in
+  // every other cycle only the classes that are not stalled. So every pick
+  // of a used slot is a discard, decided from registers alone.
+  logic [NUM_CLASSES-1:0] stall_ready;
+  logic [NUM_CLASSES-1:0] class_allow;
+  logic slot_use;
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_stall_ready
+    assign stall_ready[cls] = stall_q[cls] && !start_pend_q[cls] &&
+        (waiting_q[cls] || open_gen_q[cls*VCS_PER_CLASS+:VCS_PER_CLASS] != '0);
+  end
+
+  assign slot_use = stall_slot_i && !report_hold_q.valid && stall_ready != '0;
+  assign class_allow = slot_use ? stall_ready : ~stall_q;
 
   csw_prio_arb #(
       .N(NUM_VCS)
@@ -317,16 +334,17 @@ module csw_egress
   csw_egress_arb #(
       .VCS_PER_CLASS(VCS_PER_CLASS)
   ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .vc_req_i   (read_req | bypass_req | gen_payload_req),
-      .gen_req_i  (gen_offer),
-      .weight_i   (csr_i.class_weight),
-      .take_i     (send_ok),
-      .win_valid_o(arb_valid),
-      .win_cls_o  (arb_cls),
-      .win_gen_o  (arb_gen),
-      .win_vc_o   (arb_vc)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .vc_req_i     (read_req | bypass_req | gen_payload_req),
+      .gen_req_i    (gen_offer),
+      .class_allow_i(class_allow),
+      .weight_i     (csr_i.class_weight),
+      .take_i       (send_ok),
+      .win_valid_o  (arb_valid),
+      .win_cls_o    (arb_cls),
+      .win_gen_o    (arb_gen),
+      .win_vc_o     (arb_vc)
   );
 
   assign win_valid = arb_valid && send_ok;
@@ -402,9 +420,10 @@ module csw_egress
   assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? sel_head_len : in_len);
   assign sel_last = sel_is_header ? sel_len == '0 : sel_rem == LEN_W'(1);
 
+  // A discard neither reserves nor releases shared credit
   assign pick = do_read || do_bypass || do_gen_payload || do_gen_header;
-  assign reserve_add = (pick && sel_is_header) ? sel_len : '0;
-  assign reserve_sub = pick && !sel_is_header;
+  assign reserve_add = (pick && sel_is_header && !slot_use) ? sel_len : '0;
+  assign reserve_sub = pick && !sel_is_header && !slot_use;
 
   // The pool is named when the flit is loaded into the tx register
   always_comb begin
@@ -469,6 +488,7 @@ module csw_egress
   // Read stage, for buffered and generated flits
   logic sb_valid_d;
   logic sb_gen_d, sb_gen_q;
+  logic sb_void_q;
   logic sb_header_d, sb_header_q;
   side_t sb_side_d;
   hdr_t sb_hdr_d, sb_hdr_q;
@@ -484,6 +504,7 @@ module csw_egress
     if (!rst_ni) begin
       sb_valid_q <= 1'b0;
       sb_gen_q <= 1'b0;
+      sb_void_q <= 1'b0;
       sb_header_q <= 1'b0;
       sb_vc_q <= '0;
       sb_side_q <= '0;
@@ -493,6 +514,7 @@ module csw_egress
       sb_valid_q <= sb_valid_d;
       if (sb_valid_d) begin
         sb_gen_q <= sb_gen_d;
+        sb_void_q <= slot_use;
         sb_header_q <= sb_header_d;
         sb_vc_q <= sel_onehot;
         sb_side_q <= sb_side_d;
@@ -508,13 +530,17 @@ module csw_egress
   logic load_header;
   logic [PORT_W-1:0] load_src;
   hdr_t load_hdr;
+  logic load_void;
 
-  assign load  = do_bypass || sb_valid_q;
+  // A discarded flit is loaded but neither shown nor spent
+  assign load = do_bypass || sb_valid_q;
+  assign load_void = sb_valid_q ? sb_void_q : slot_use;
+
   // The read-stage flit lowers the credit seen by the next pick whether or
   // not the link is up, which keeps link_up_i out of the front of the pick.
   // Nothing is picked while the link is down.
-  assign pend  = sb_valid_q ? sb_vc_q : '0;
-  assign spend = (link_up_i && !stall_q) ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
+  assign pend = (sb_valid_q && !sb_void_q) ? sb_vc_q : '0;
+  assign spend = (link_up_i && !load_void) ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
 
   // A bypass only happens with the read stage empty, so the data mux is
   // steered by the read stage alone, and the data register also takes fabric
@@ -547,13 +573,13 @@ module csw_egress
   side_t tx_side_q;
 
   // Flits picked before the link went down are not shown on tx, and neither
-  // is any flit of a stalled port
+  // are discards
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_valid_q <= 1'b0;
       tx_side_q  <= '0;
     end else begin
-      tx_valid_q <= load && link_up_i && !stall_q;
+      tx_valid_q <= load && link_up_i && !load_void;
       if (load) begin
         tx_side_q <= load_side;
       end
@@ -657,9 +683,11 @@ module csw_egress
   // credit that names it. The compare is registered.
   logic [15:0] crd_timeout_q;
   logic [15:0] stall_count_q[NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] waiting_q;
   logic [NUM_CLASSES-1:0] class_restart;
   logic [NUM_CLASSES-1:0] class_fire;
+  logic [NUM_CLASSES-1:0] quiet;
+  logic [NUM_CLASSES-1:0] stall_due_d;
+  logic [NUM_CLASSES-1:0] stall_d;
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_stall_timer
     localparam logic [NUM_VCS-1:0] CLASS_VCS =
@@ -667,13 +695,24 @@ module csw_egress
 
     logic credit_here;
     logic tx_here;
+    logic read_here;
 
     assign credit_here = tx_crd_valid_i && tx_crd_i.cls == cls_e'(cls);
     assign tx_here = tx_valid_q && tx_side_q.cls == cls_e'(cls);
-    assign class_restart[cls] = !link_up_i || stall_q || cmp_hold_i || !waiting_q[cls] ||
+    assign read_here = sb_valid_q && sb_side_q.cls == cls_e'(cls);
+    assign class_restart[cls] = !link_up_i || stall_q[cls] || cmp_hold_i || !waiting_q[cls] ||
         credit_here || tx_here;
     assign class_fire[cls] = tick_i && !class_restart[cls] && crd_timeout_q != '0 &&
         stall_count_q[cls] >= crd_timeout_q;
+
+    // A firing makes the stall due. The class then starts nothing new and
+    // stalls once nothing of it is open or on its way to tx, unless its
+    // timer restarts first. The link going down ends a stall.
+    assign quiet[cls] = (idle & CLASS_VCS) == CLASS_VCS && !read_here && !tx_here;
+    assign stall_due_d[cls] = stall_due_q[cls] ? !class_restart[cls] && !quiet[cls] :
+        class_fire[cls];
+    assign stall_d[cls] = link_up_i &&
+        (stall_q[cls] || (stall_due_q[cls] && !class_restart[cls] && quiet[cls]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -690,83 +729,87 @@ module csw_egress
     end
   end
 
-  // A firing makes the stall due and names the lowest class that fired. The
-  // port then starts nothing new and stalls once nothing is open or on its
-  // way to tx, unless the class's own timer restarts first.
-  cls_e due_cls_d, due_cls_q;
-  logic due_restart;
-  logic quiet;
-  logic stall_due_d;
-  logic stall_d;
+  // Reports, one per cycle on err_o. An overflow goes out at once. A
+  // discard that meets it waits in the hold, and no slot is used until the
+  // hold is empty. A stall event waits for a cycle with neither, and its
+  // class uses no slot before, so the event comes ahead of its discards.
+  // Each message that came through the fabric and is discarded is logged
+  // with its header, and a request or snoop gets the error response of a
+  // head timeout on the port it arrived on.
+  logic load_gen;
+  logic load_void_header;
+  err_evt_t void_report;
+  logic [NUM_CLASSES-1:0] start_take;
+  logic [NUM_CLASSES-1:0] start_pend_d;
+  err_evt_t report_hold_d;
+  logic stalled_q;
+  err_evt_t err_d, err_q;
+  stall_rsp_t stall_rsp_d, stall_rsp_q;
+
+  assign load_gen = sb_valid_q && sb_gen_q;
+  assign load_void_header = load && load_void && load_header && !load_gen;
 
   always_comb begin
-    due_cls_d = due_cls_q;
-    if (!stall_due_q) begin
+    void_report = '0;
+    void_report.valid = load_void_header;
+    void_report.port = PORT_W'(PORT_ID);
+    void_report.etype = ERR_CRD_STALL;
+    void_report.cls = load_side.cls;
+    void_report.hdr = load_hdr;
+  end
+
+  always_comb begin
+    err_d = '0;
+    err_d.port = PORT_W'(PORT_ID);
+    start_take = '0;
+    report_hold_d = report_hold_q;
+    if (credit_overflow) begin
+      err_d.valid = 1'b1;
+      err_d.etype = ERR_CRD_OVERFLOW;
+      if (load_void_header) begin
+        report_hold_d = void_report;
+      end
+    end else if (report_hold_q.valid) begin
+      err_d = report_hold_q;
+      report_hold_d = '0;
+    end else if (load_void_header) begin
+      err_d = void_report;
+    end else begin
       for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
-        if (class_fire[cls]) begin
-          due_cls_d = cls_e'(cls);
+        if (start_pend_q[cls]) begin
+          err_d.valid = 1'b1;
+          err_d.etype = ERR_CRD_STALL;
+          err_d.cls = cls_e'(cls);
+          start_take = '0;
+          start_take[cls] = 1'b1;
         end
       end
     end
   end
 
-  assign due_restart = class_restart[due_cls_q];
-  assign quiet = idle == '1 && !sb_valid_q && !tx_valid_q;
-  assign stall_due_d = stall_due_q ? !due_restart && !quiet : class_fire != '0;
-
-  // The link going down ends a stall
-  assign stall_d = link_up_i && (stall_q || (stall_due_q && !due_restart && quiet));
+  assign start_pend_d = (start_pend_q & ~start_take) | (stall_d & ~stall_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crd_timeout_q <= CSR_CTRL_RESET.crd_timeout;
-      due_cls_q <= CLS_REQ;
-      stall_due_q <= 1'b0;
-      stall_q <= 1'b0;
-      stall_old_q <= 1'b0;
+      stall_due_q <= '0;
+      stall_q <= '0;
+      stalled_q <= 1'b0;
+      start_pend_q <= '0;
+      report_hold_q <= '0;
+      err_q <= '0;
     end else begin
       crd_timeout_q <= csr_i.crd_timeout;
-      due_cls_q <= due_cls_d;
       stall_due_q <= stall_due_d;
       stall_q <= stall_d;
-      stall_old_q <= stall_q;
+      stalled_q <= stall_d != '0;
+      start_pend_q <= start_pend_d;
+      report_hold_q <= report_hold_d;
+      err_q <= err_d;
     end
   end
 
-  assign stalled_o = stall_q;
-
-  // Reports. The stall is reported in its first cycle, which has no discard
-  // slot, and an overflow needs an unstalled port, so at most one report is
-  // made per cycle. Each message that came through the fabric and is
-  // discarded is logged with its header, and a request or snoop gets the
-  // error response of a head timeout on the port it arrived on.
-  logic load_gen;
-  logic load_void_header;
-  logic stall_start;
-  err_evt_t err_d, err_q;
-  stall_rsp_t stall_rsp_d, stall_rsp_q;
-
-  assign load_gen = sb_valid_q && sb_gen_q;
-  assign load_void_header = stall_q && load && load_header && !load_gen;
-  assign stall_start = stall_q && !stall_old_q;
-
-  always_comb begin
-    err_d = '0;
-    err_d.port = PORT_W'(PORT_ID);
-    if (credit_overflow) begin
-      err_d.valid = 1'b1;
-      err_d.etype = ERR_CRD_OVERFLOW;
-    end else if (stall_start) begin
-      err_d.valid = 1'b1;
-      err_d.etype = ERR_CRD_STALL;
-      err_d.cls = due_cls_q;
-    end else if (load_void_header) begin
-      err_d.valid = 1'b1;
-      err_d.etype = ERR_CRD_STALL;
-      err_d.cls = load_side.cls;
-      err_d.hdr = load_hdr;
-    end
-  end
+  assign stalled_o = stalled_q;
 
   // The top ORs the responses of every port, so an idle one is all zero
   logic stall_rsp_valid;
@@ -802,10 +845,8 @@ module csw_egress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
       stall_rsp_q <= '0;
     end else begin
-      err_q <= err_d;
       stall_rsp_q <= stall_rsp_d;
     end
   end
@@ -825,13 +866,14 @@ module csw_egress
   assign unused_csr = ^{csr_i.age_limit, csr_i.head_timeout, csr_i.trk_timeout};
 
   // Stall checks
-  `CSW_ASSERT(StallStartsIdle, stall_d && !stall_q |-> idle == '1 && !sb_valid_q && !tx_valid_q)
-  `CSW_ASSERT(StallShowsNothing, stall_q |-> !tx_valid_q)
-  `CSW_ASSERT(StallReportsApart, $onehot0({credit_overflow, stall_start, load_void_header}))
-  `CSW_ASSERT(StallDueNoHeader, stall_due_q && pick |-> !sel_is_header)
-  `CSW_ASSERT(StallDueNotStalled, stall_due_q |-> !stall_q)
-  `CSW_ASSERT(StallNoSlotFirst, stall_start |-> !load)
-  `CSW_ASSERT(StallResponseOnlyStalled, stall_rsp_d.valid |-> stall_q)
+  `CSW_ASSERT(StallStartsIdle, ((stall_d & ~stall_q) & ~quiet) == '0)
+  `CSW_ASSERT(StallShowsNothing, tx_valid_q |-> !stall_q[tx_side_q.cls])
+  `CSW_ASSERT(StallDueNoHeader, pick && sel_is_header |-> !stall_due_q[sel_cls])
+  `CSW_ASSERT(StallDueNotStalled, (stall_due_q & stall_q) == '0)
+  `CSW_ASSERT(DiscardOnlyStalled, pick |-> stall_q[sel_cls] == slot_use)
+  `CSW_ASSERT(DiscardAfterEvent, pick && slot_use |-> !start_pend_q[sel_cls])
+  `CSW_ASSERT(HoldFreeForDiscard, load_void_header |-> !report_hold_q.valid)
+  `CSW_ASSERT(StallResponseOnlyStalled, stall_rsp_d.valid |-> stall_q != '0)
   `CSW_ASSERT(StallResponseIdleZero, !stall_rsp_q.valid |-> stall_rsp_q == '0)
 
   // Checks

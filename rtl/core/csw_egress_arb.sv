@@ -6,6 +6,7 @@
 // messages. A class keeps the turn while it has requests and deficit left,
 // and a new round reloads every class with its weight once no requesting
 // class has deficit. The state moves only when the user takes the winner.
+// A class outside class_allow_i takes no part in the class pick.
 `include "csw_assert.svh"
 
 module csw_egress_arb
@@ -19,6 +20,7 @@ module csw_egress_arb
     input  logic                                 rst_ni,
     input  logic [    NUM_VCS-1:0]               vc_req_i,
     input  logic [NUM_CLASSES-1:0]               gen_req_i,
+    input  logic [NUM_CLASSES-1:0]               class_allow_i,
     input  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] weight_i,
     input  logic                                 take_i,
     output logic                                 win_valid_o,
@@ -31,6 +33,7 @@ module csw_egress_arb
   localparam int unsigned GEN_SLOT = VCS_PER_CLASS;
 
   // VC pick per class
+  logic [NUM_CLASSES-1:0] class_any;
   logic [NUM_CLASSES-1:0] class_req;
   logic [NUM_CLASSES-1:0][SLOTS-1:0] slot_gnt;
 
@@ -49,9 +52,11 @@ module csw_egress_arb
         .update_i(take_i && win_cls_o[cls]),
         .gnt_o   (slot_gnt[cls]),
         .idx_o   (unused_idx),
-        .any_o   (class_req[cls])
+        .any_o   (class_any[cls])
     );
   end
+
+  assign class_req = class_any & class_allow_i;
 
   // Class pick
   logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] deficit_d, deficit_q;
@@ -148,6 +153,7 @@ module csw_egress_arb
   `CSW_ASSERT(WinnerRequested, win_valid_o |-> (win_cls_o & class_req) != '0)
   `CSW_ASSERT(OneSlot, win_valid_o |-> $onehot({win_gen_o, win_vc_o}))
   `CSW_ASSERT(WinVcRequested, (win_vc_o & ~vc_req_i) == '0)
-  `CSW_ASSERT(WorkConserving, (vc_req_i != '0 || gen_req_i != '0) |-> win_valid_o)
+  `CSW_ASSERT(WinClassAllowed, (win_cls_o & ~class_allow_i) == '0)
+  `CSW_ASSERT(WorkConserving, class_req != '0 |-> win_valid_o)
 
 endmodule

@@ -6,9 +6,8 @@
 // held as a reservation on the two shared pools, so a started message never
 // waits. Each flit spends by the link rule in the cycle it is loaded into the
 // tx register, so the pool it names follows every credit returned up to two
-// cycles before it is on tx. A port stalled for credit keeps its counters at
-// zero as a down link does, but shows room for every message, so that the
-// egress discards through its normal pick.
+// cycles before it is on tx. A class stalled for credit publishes zero, and
+// the counters go on for the classes that still send.
 `include "csw_assert.svh"
 
 module csw_egress_credit
@@ -22,7 +21,8 @@ module csw_egress_credit
     input logic clk_i,
     input logic rst_ni,
     input logic link_up_i,
-    input logic stall_i,
+    // Classes stalled for credit
+    input logic [NUM_CLASSES-1:0] stall_i,
 
     // Returns from the partner
     input logic crd_valid_i,
@@ -43,11 +43,11 @@ module csw_egress_credit
     // Credit on hand for the next pick, after the flit in the read stage.
     // Bit j of room_o[c] is set when class c holds at least j shared
     // credits.
-    output logic     [    NUM_VCS-1:0]                  ded_o,
-    output logic     [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
-    output logic     [            5:0]                  egr_credit_o[NUM_COPIES][NUM_CLASSES],
+    output logic [    NUM_VCS-1:0]                  ded_o,
+    output logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
+    output logic [            5:0]                  egr_credit_o[NUM_COPIES][NUM_CLASSES],
     // Credit overflow, the egress registers its report
-    output logic                                        overflow_o
+    output logic                                    overflow_o
 );
 
   localparam int unsigned GEN_CREDITS = IBUF_DEPTH - NUM_VCS - PROT_CREDITS;
@@ -59,11 +59,6 @@ module csw_egress_credit
   logic [CRD_W-1:0] reserve_d, reserve_q;
   logic [CRD_W-1:0] spare_d, spare_q;
   logic [5:0] figure_d[NUM_CLASSES];
-
-  // Counting, while the link is up and the port not stalled
-  logic up;
-
-  assign up = link_up_i && !stall_i;
 
   // Request VCs, which cannot take the protected pool
   localparam logic [NUM_VCS-1:0] REQ_VCS = NUM_VCS'((1 << VCS_PER_CLASS) - 1);
@@ -158,7 +153,7 @@ module csw_egress_credit
       (ded_return == '0 || (ded_return & ded_q) != '0);
   assign prot_return = crd_valid_i && crd_i.pool == POOL_PROT;
   assign gen_return = crd_valid_i && crd_i.pool == POOL_GEN;
-  assign overflow = up && crd_valid_i &&
+  assign overflow = link_up_i && crd_valid_i &&
       (ded_overflow || (prot_return && prot_q == CRD_W'(PROT_CREDITS)) ||
        (gen_return && gen_q == CRD_W'(GEN_CREDITS)) ||
        !(crd_i.pool inside {POOL_DED, POOL_PROT, POOL_GEN}));
@@ -180,8 +175,8 @@ module csw_egress_credit
     gen_d  = gen_q + CRD_W'(gen_return && !overflow) - CRD_W'(spend_gen);
 
     // Counters stay at zero while the link is down, and the open messages
-    // are discarded with their reservations. A stall clears them the same way.
-    if (!up) begin
+    // are discarded with their reservations
+    if (!link_up_i) begin
       ded_d = '0;
       prot_d = '0;
       gen_d = '0;
@@ -212,9 +207,9 @@ module csw_egress_credit
         spare_ge_d[step] |= spare_take == 3'(take) && spare_base + CRD_W'(1) >= CRD_W'(step + take);
       end
       gen_ge_d[step] = spend_gen ? gen_base >= CRD_W'(step + 1) : gen_base >= CRD_W'(step);
-      if (!up) begin
-        spare_ge_d[step] = stall_i && link_up_i;
-        gen_ge_d[step]   = stall_i && link_up_i;
+      if (!link_up_i) begin
+        spare_ge_d[step] = 1'b0;
+        gen_ge_d[step]   = 1'b0;
       end
     end
   end
@@ -231,6 +226,9 @@ module csw_egress_credit
         sum += CRD_W'(ded_q[cls*VCS_PER_CLASS+vc]);
       end
       figure_d[cls] = (sum > CRD_W'(FIGURE_MAX)) ? 6'(FIGURE_MAX) : sum[5:0];
+      if (stall_i[cls]) begin
+        figure_d[cls] = '0;
+      end
     end
   end
 
@@ -283,32 +281,21 @@ module csw_egress_credit
       VCS_PER_CLASS >= 1 && VCS_PER_CLASS <= MAX_VCS_PER_CLASS && GEN_CREDITS >= 1 && NUM_COPIES >= 1)
   `CSW_ASSERT(ProtInRange, prot_q <= CRD_W'(PROT_CREDITS))
   `CSW_ASSERT(GenInRange, gen_q <= CRD_W'(GEN_CREDITS))
-  `CSW_ASSERT(ReserveCovered, up |-> reserve_q + CRD_W'(pend_shared) <= prot_q + gen_q)
+  `CSW_ASSERT(ReserveCovered, link_up_i |-> reserve_q + CRD_W'(pend_shared) <= prot_q + gen_q)
   `CSW_ASSERT(SpareMatches, spare_q == prot_q + gen_q - reserve_q)
-  // The flags are forced on from the cycle after a stall starts
-  logic stall_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_prev_q <= 1'b0;
-    end else begin
-      stall_prev_q <= stall_i && link_up_i;
-    end
-  end
 
   for (genvar step = 1; step <= STEPS; step++) begin : g_flag_check
-    `CSW_ASSERT(SpareFlag, !stall_prev_q |-> spare_ge_q[step] == (spare_q >= CRD_W'(step)))
-    `CSW_ASSERT(GenFlag, !stall_prev_q |-> gen_ge_q[step] == (gen_q >= CRD_W'(step)))
-    `CSW_ASSERT(StallFlags, stall_prev_q |-> spare_ge_q[step] && gen_ge_q[step])
+    `CSW_ASSERT(SpareFlag, spare_ge_q[step] == (spare_q >= CRD_W'(step)))
+    `CSW_ASSERT(GenFlag, gen_ge_q[step] == (gen_q >= CRD_W'(step)))
   end
   `CSW_ASSERT(TakeInRange,
               4'(reserve_add_i) + 4'(spend_prot || spend_gen) + 4'(!reserve_sub_i) < 4'(TAKES))
   `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))
   `CSW_ASSERT(SpendHeld, spend_any |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
-  `CSW_ASSERT(SpendOnlyUp, spend_any |-> up)
-  `CSW_ASSERT(PendIsSpent, pend_i != '0 && up |-> spend_i == pend_i)
-  `CSW_ASSERT(ReserveSubHeld, reserve_sub_i && up |-> reserve_q != '0)
-  `CSW_ASSERT(ZeroWhileDown, !up |=> ded_q == '0 && prot_q == '0 && gen_q == '0 && reserve_q == '0)
-  `CSW_ASSERT(NoOverflowWhileStalled, stall_i |-> !overflow)
+  `CSW_ASSERT(SpendOnlyUp, spend_any |-> link_up_i)
+  `CSW_ASSERT(PendIsSpent, pend_i != '0 && link_up_i |-> spend_i == pend_i)
+  `CSW_ASSERT(ReserveSubHeld, reserve_sub_i && link_up_i |-> reserve_q != '0)
+  `CSW_ASSERT(ZeroWhileDown,
+              !link_up_i |=> ded_q == '0 && prot_q == '0 && gen_q == '0 && reserve_q == '0)
 
 endmodule

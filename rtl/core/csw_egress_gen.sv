@@ -21,26 +21,26 @@ module csw_egress_gen
     input logic rst_ni,
 
     // Sources
-    input  gen_msg_t turn_msg_i,
-    output logic     turn_ready_o,
-    input  gen_msg_t         snp_msg_i   [NUM_SLICES],
-    input  logic     [1:0]   snp_cancel_i[NUM_SLICES],
-    output logic             snp_pop_o   [NUM_SLICES],
-    input  gen_msg_t rsp_msg_i   [NUM_SLICES],
-    output logic     rsp_ready_o [NUM_SLICES],
-    input  gen_msg_t stall_msg_i,
+    input  gen_msg_t                   turn_msg_i,
+    output logic                       turn_ready_o,
+    input  gen_msg_t                   snp_msg_i    [NUM_SLICES],
+    input  logic     [            1:0] snp_cancel_i [NUM_SLICES],
+    output logic                       snp_pop_o    [NUM_SLICES],
+    input  gen_msg_t                   rsp_msg_i    [NUM_SLICES],
+    output logic                       rsp_ready_o  [NUM_SLICES],
+    input  gen_msg_t                   stall_msg_i,
     // Registered room for one more stalled-port response
-    output logic     stall_room_o,
-    // Empty the stalled-port response queue, whose responses would only be
-    // discarded
-    input  logic     stall_flush_i,
+    output logic                       stall_room_o,
+    // Classes stalled at this port, whose responses in the stalled-port
+    // queue would only be discarded
+    input  logic     [NUM_CLASSES-1:0] stall_flush_i,
 
     // Some queue head of the class holds a message
     output logic [NUM_CLASSES-1:0] pending_o,
 
     // Room on tx
-    input logic [    NUM_VCS-1:0]            vc_free_i,
-    input logic [    NUM_VCS-1:0]            ded_i,
+    input logic [    NUM_VCS-1:0]                  vc_free_i,
+    input logic [    NUM_VCS-1:0]                  ded_i,
     input logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_i,
 
     // Offer per class
@@ -271,7 +271,7 @@ module csw_egress_gen
         pop[queue] |= take_i[cls] && class_gnt[cls][queue];
       end
     end
-    pop[STALL_QUEUE] |= stall_flush_i && head_valid[STALL_QUEUE];
+    pop[STALL_QUEUE] |= stall_flush_i[head[STALL_QUEUE].cls] && head_valid[STALL_QUEUE];
   end
 
   // Checks

@@ -114,7 +114,7 @@ module csw_egress_tb
   stall_rsp_t responses[$];
   int tx_flits;
   int buf_credits;
-  int tx_rem;
+  int tx_rem[NUM_CLASSES];
   longint last_tx;
   int tx_per_class[NUM_CLASSES];
   int snp_pops;
@@ -125,11 +125,11 @@ module csw_egress_tb
         tx_flits++;
         last_tx = cycle;
         tx_per_class[tx_side.cls]++;
-        if (tx_rem == 0) begin
+        if (tx_rem[tx_side.cls] == 0) begin
           tx_headers.push_back(hdr_t'(tx_data[HDR_W-1:0]));
-          tx_rem = int'(hdr_t'(tx_data[HDR_W-1:0]).len);
+          tx_rem[tx_side.cls] = int'(hdr_t'(tx_data[HDR_W-1:0]).len);
         end else begin
-          tx_rem--;
+          tx_rem[tx_side.cls]--;
         end
       end
       if (depart.valid) departed.push_back(depart.hdr);
@@ -253,13 +253,20 @@ module csw_egress_tb
       fail($sformatf("stall %0d cycles after the last tx flit", stall_cycle - last_tx));
     if (stall_cycle - last_tx < TIMEOUT_TICKS * TICK_CYCLES)
       fail($sformatf("stall only %0d cycles after the last tx flit", stall_cycle - last_tx));
-    step(2);
-    if (events.size() != 1 || events[0].etype != ERR_CRD_STALL || events[0].hdr != '0 ||
-        events[0].port != PORT_W'(PORT_ID))
-      fail($sformatf("stall event missing or wrong, %0d events", events.size()));
+    // Every class has a message waiting without credit, so each stalls on
+    // its own, at most a tick apart, with one event each
+    step(TICK_CYCLES + 4);
+    if (dut.stall_q != '1) fail($sformatf("stalled classes %b, expected all", dut.stall_q));
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      found = 0;
+      foreach (events[j])
+        if (events[j].etype == ERR_CRD_STALL && events[j].hdr == '0 &&
+            events[j].port == PORT_W'(PORT_ID) && events[j].cls == cls_e'(c))
+          found++;
+      if (found != 1) fail($sformatf("%0d stall events of class %0d", found, c));
+    end
 
-    // A credit while stalled is dropped without a report and ends nothing
-    give_credit(POOL_DED, CLS_REQ, 1);
+    // A credit while stalled is counted without a report and ends nothing
     give_credit(POOL_DED, CLS_REQ, 1);
 
     // Discards at one flit a slot, 8 cycles apart
@@ -269,8 +276,8 @@ module csw_egress_tb
     if (!stalled) fail("stall ended without a link drop");
     if (departed.size() != 4 + waiting.size())
       fail($sformatf("%0d departures, expected %0d", departed.size(), 4 + waiting.size()));
-    if (events.size() != 1 + waiting.size())
-      fail($sformatf("%0d events, expected %0d", events.size(), 1 + waiting.size()));
+    if (events.size() != NUM_CLASSES + waiting.size())
+      fail($sformatf("%0d events, expected %0d", events.size(), NUM_CLASSES + waiting.size()));
     foreach (waiting[i]) begin
       found = 0;
       foreach (departed[j]) if (same_msg(departed[j], waiting[i])) found++;
@@ -338,7 +345,7 @@ module csw_egress_tb
     if (tx_headers.size() != tx_before + 2)
       fail($sformatf("%0d messages on tx after the link came back, expected 2",
                      tx_headers.size() - tx_before));
-    if (events.size() != 1 + waiting.size() + 1) fail("events after the stall ended");
+    if (events.size() != NUM_CLASSES + waiting.size() + 1) fail("events after the stall ended");
   endtask
 
 
@@ -528,7 +535,7 @@ module csw_egress_tb
     errors = 0;
     cycle = 0;
     tx_flits = 0;
-    tx_rem = 0;
+    foreach (tx_rem[c]) tx_rem[c] = 0;
     buf_credits = 0;
     snp_pops = 0;
     foreach (tx_per_class[c]) tx_per_class[c] = 0;
