@@ -529,6 +529,154 @@ module csw_egress_tb
     if (found != 1) fail($sformatf("second request answered %0d times", found));
   endtask
 
+  // Fabric flits queued for the partner cycles of run_live, one a cycle,
+  // kept within the egress buffer as the allocator would
+  fab_meta_t fab_flits[$];
+  logic [FLIT_W-1:0] fab_words[$];
+  int fab_sent;
+
+  task automatic queue_msg(hdr_t hdr, int src_port);
+    for (int k = 0; k <= int'(hdr.len); k++) begin
+      fab_meta_t meta;
+      logic [FLIT_W-1:0] word;
+      meta = '0;
+      meta.valid = 1'b1;
+      meta.src_port = PORT_W'(src_port);
+      meta.dst_port = PORT_W'(PORT_ID);
+      meta.cls = opcode_class(hdr.opcode);
+      meta.head = k == 0;
+      meta.last = k == int'(hdr.len);
+      word = '0;
+      if (k == 0) word[HDR_W-1:0] = hdr;
+      else word = {(FLIT_W / 32) {32'(k)}};
+      fab_flits.push_back(meta);
+      fab_words.push_back(word);
+    end
+  endtask
+
+  task automatic live_cycle(logic [NUM_CLASSES-1:0] answer);
+    fab_meta = '0;
+    fab_data = '0;
+    if (fab_flits.size() != 0) begin
+      fab_meta = fab_flits.pop_front();
+      fab_data = fab_words.pop_front();
+      fab_sent++;
+    end
+    tx_crd_valid = partner_owed.size() != 0;
+    tx_crd = tx_crd_valid ? partner_owed.pop_front() : '0;
+    step();
+    if (tx_valid && answer[tx_side.cls]) begin
+      partner_owed.push_back('{cls: tx_side.cls, vc: tx_side.vc, pool: tx_side.pool});
+    end
+    fab_meta = '0;
+    tx_crd_valid = 1'b0;
+  endtask
+
+  // A partner that takes no request but sinks snoops, responses and data.
+  // Once the request class has stalled, the other classes keep sending with
+  // their credit while the requests are discarded in the slots among them.
+  task automatic run_live();
+    hdr_t offered[$];
+    hdr_t requests[$];
+    int txn;
+    int found;
+    int sent_before[NUM_CLASSES];
+
+    fab_sent = 0;
+    give_credit(POOL_DED, CLS_SNP, 1);
+    give_credit(POOL_DED, CLS_RSP, 1);
+    give_credit(POOL_DED, CLS_DAT, 1);
+    give_credit(POOL_PROT, CLS_DAT, 8);
+    requests.push_back(make_hdr(OP_RD_SHARED, 1, 1, 0));
+    queue_msg(requests[0], 1);
+
+    // Mixed traffic of the other classes until the request class stalls
+    txn = 100;
+    while (!dut.stall_q[CLS_REQ] && cycle < 400) begin
+      if (fab_flits.size() == 0) begin
+        case (txn % 3)
+          0: offered.push_back(make_hdr(OP_SNP_INV, 5, txn, 0));
+          1: offered.push_back(make_hdr(OP_RSP_I, 7, txn, 0));
+          default: offered.push_back(make_hdr(OP_CMP_DATA, 6, txn, LINE));
+        endcase
+        queue_msg(offered[$], 4 + txn % 3);
+        txn++;
+      end
+      live_cycle(4'b1110);
+    end
+    if (!dut.stall_q[CLS_REQ]) fail("no stall on the request class");
+    if (dut.stall_q != 4'b0001) fail($sformatf("stalled classes %b, expected the request only", dut.stall_q));
+    if (!stalled) fail("port not shown as stalled");
+    foreach (sent_before[c]) sent_before[c] = tx_per_class[c];
+
+    // Keep the other classes busy, with a request granted now and then
+    for (int i = 0; i < 800; i++) begin
+      if (fab_flits.size() == 0 && fab_sent - buf_credits < 48) begin
+        if (txn % 10 == 0) begin
+          requests.push_back(make_hdr(OP_RD_OWN, 2, txn, 0));
+          queue_msg(requests[$], 2);
+        end else begin
+          case (txn % 3)
+            0: offered.push_back(make_hdr(OP_SNP_INV, 5, txn, 0));
+            1: offered.push_back(make_hdr(OP_RSP_I, 7, txn, 0));
+            default: offered.push_back(make_hdr(OP_CMP_DATA, 6, txn, LINE));
+          endcase
+          queue_msg(offered[$], 4 + txn % 3);
+        end
+        txn++;
+      end
+      // A run of request credits, all but the first beyond the allotment,
+      // so that overflow reports meet discard reports
+      if (i >= 500 && i < 560) partner_owed.push_back('{cls: CLS_REQ, vc: '0, pool: POOL_DED});
+      live_cycle(4'b1110);
+      if (i == 400) begin
+        if (egr_credit[0][CLS_REQ] != '0) fail("request credit published while stalled");
+        if (egr_credit[0][CLS_RSP] == '0) fail("no response credit published");
+      end
+    end
+    for (int i = 0; i < 600 && (fab_flits.size() != 0 || fab_sent != buf_credits); i++)
+      live_cycle(4'b1110);
+    repeat (4) live_cycle(4'b1110);
+
+    if (tx_per_class[CLS_REQ] != 0) fail("request on tx");
+    for (int c = 1; c < NUM_CLASSES; c++)
+      if (tx_per_class[c] - sent_before[c] < 100)
+        fail($sformatf("only %0d flits of class %0d after the stall", tx_per_class[c] - sent_before[c], c));
+    foreach (offered[i]) begin
+      found = 0;
+      foreach (tx_headers[j]) if (same_msg(tx_headers[j], offered[i])) found++;
+      if (found != 1) fail($sformatf("%s txn %0d sent %0d times", offered[i].opcode.name(),
+                                     offered[i].txn_id, found));
+    end
+    if (requests.size() < 20) fail($sformatf("only %0d requests offered", requests.size()));
+    foreach (requests[i]) begin
+      found = 0;
+      foreach (events[j])
+        if (events[j].etype == ERR_CRD_STALL && events[j].hdr == requests[i] &&
+            events[j].cls == CLS_REQ)
+          found++;
+      if (found != 1) fail($sformatf("request txn %0d logged %0d times", requests[i].txn_id, found));
+      found = 0;
+      foreach (responses[j]) begin
+        if (responses[j].hdr.txn_id == requests[i].txn_id) begin
+          found++;
+          check_response(responses[j], requests[i], requests[i].src_id);
+        end
+      end
+      if (found != 1)
+        fail($sformatf("request txn %0d answered %0d times", requests[i].txn_id, found));
+    end
+    $display("%0d requests discarded, %0d messages of other classes sent, %0d %0d %0d flits after the stall",
+             requests.size(), offered.size(), tx_per_class[1] - sent_before[1],
+             tx_per_class[2] - sent_before[2], tx_per_class[3] - sent_before[3]);
+    check_stall_event(CLS_REQ);
+    found = 0;
+    foreach (events[j]) if (events[j].etype == ERR_CRD_OVERFLOW) found++;
+    if (found != 59) fail($sformatf("%0d overflow events, expected 59", found));
+    if (events.size() != 1 + requests.size() + 59)
+      fail($sformatf("%0d events, expected %0d", events.size(), 1 + requests.size() + 59));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "egr8_stall";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -567,6 +715,7 @@ module csw_egress_tb
       "egr8_class": run_class_stall();
       "egr8_snoop": run_snoop_stall();
       "egr8_due": run_due();
+      "egr8_live": run_live();
       default: run_stall();
     endcase
 
