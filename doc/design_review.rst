@@ -674,16 +674,20 @@ designers' branch.
        holds up a snoop or a response. With the reset value of
        ``CRD_TIMEOUT`` the same happens after 65,536 cycles.
      - high
-     - open: a firing of the request class while the partner takes the
-       other classes must not stall the port. Either only the class that
-       fired is discarded while the others keep their credit and keep
-       sending, or the request class is left to the head timeout as
-       before, and the Performance and Credit stall sections of the
-       interface specification must then agree
-     - ``protected_pool_stall`` fails on the per-class timers: 15.7 flits
-       per 40 cycles into the home against 33, with 472 errors, in MIN8,
-       and 1.6 flits with 726 errors in the coherent build. It passes on
-       the single timer
+     - fixed: only the class whose timer fired stalls. Its messages at the
+       port are discarded with their events and error responses, the port
+       publishes zero credit in that class alone, and the other classes
+       keep sending with their credit (interface specification, Credit
+       stall and Performance)
+     - egress unit case ``egr8_live`` passes: with the request class
+       stalled, every snoop, response and data message offered is sent
+       and every request is discarded and answered. ``protected_pool_stall``
+       now moves 34.8 flits per 40 cycles into the home in MIN8 and 34.2
+       in the coherent build, against 33, but still fails: the test expects
+       the home never to stall and its reference model predicts no error
+       response, while the specification now discards the home's requests
+       once its request timer fires (328 errors in MIN8 and 624 in the
+       coherent build, with seed 41)
    * - B-2
      - ``CRD_TIMEOUT`` is 4. The partner of port 5 returns each credit
        100 cycles after its flit, four ports keep a stream of
