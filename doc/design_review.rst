@@ -705,7 +705,10 @@ designers' branch.
        its limit should be given the credits it waits for
      - ``stall_slow_partner`` fails on the per-class timers: the port
        stalls, and 523 messages in MIN8 and 503 in the coherent build are
-       owed, the data among them. It passes on the single timer
+       owed, the data among them. It passes on the single timer. With the
+       fix of B-1 only the data class of port 5 stalls, and the test
+       (seed 51) still fails in both builds with 5 data messages
+       discarded and everything else delivered
    * - B-3
      - Port 0 sends 200 single-flit requests to port 3 back to back, with
        nothing else in the switch and every sink ready. They share one
