@@ -853,8 +853,8 @@ module csw_egress
 
   assign stall_rsp_o = stall_rsp_q;
 
-  // Responses from the other ports for messages that came in here. While
-  // this port is stalled they are flushed, since they would be discarded.
+  // Responses from the other ports for messages that came in here. Those of
+  // a class stalled here are flushed, since they would be discarded.
   assign stall_msg.valid = stall_rsp_i.valid && stall_rsp_i.port == PORT_W'(PORT_ID);
   assign stall_msg.cls = stall_rsp_i.cls;
   assign stall_msg.hdr = stall_rsp_i.hdr;

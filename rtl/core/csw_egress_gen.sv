@@ -1,7 +1,7 @@
 // Generated-message queues of one egress
 //
 // Error responses from the port's own ingress, error responses for messages
-// that a stalled port discarded and, in filter builds, snoop copies and
+// that a stalled class discarded and, in filter builds, snoop copies and
 // filtered responses from the slices each land in a two-entry queue, so
 // every ready is a register. Per class we offer one queue head
 // that fits: a VC of the class with no message open on tx and credit for all
@@ -60,7 +60,7 @@ module csw_egress_gen
   } entry_t;
 
   // Queues, turnaround first, then snoop copies, then slice responses, then
-  // the responses for stalled ports
+  // the responses for stalled classes
   gen_msg_t source[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] source_ready;
   logic [NUM_QUEUES-1:0] head_valid;

@@ -137,7 +137,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Gate level | each gate-level test ran on one seed only (`coh_flows` 11, `coh_capacity` 63), and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
-| Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. The timeout runs per class, so a data message that single-flit traffic starves of its `len + 1` credits, while no returned credit names the data class, stalls a live partner after `CRD_TIMEOUT` ticks (`doc/egress.rst`, Known limits). A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
+| Credit stall | only the class whose timer fired stalls, and it discards at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A data message that single-flit traffic starves of its `len + 1` credits, while no returned credit names the data class, stalls the data class of a live partner after `CRD_TIMEOUT` ticks (`doc/egress.rst`, Known limits). A class comes back only through its link. The stall has no proof. `order_credit_stall` and `protected_pool_stall` still expect the stall of a whole port and are listed in `dv/tests/known_failures.txt` |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed; it has not run on the FIFO read fix or with the reference model's header-time wait decision (`dv/README.rst`) |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by the element's layout estimate with no margin (see Timing), and F-9 is fixed for pinned heads only (above) |
 | Review of the registered borders | design review B-1 (a home that takes no request but sinks the other classes is stalled by a per-class request timer, `protected_pool_stall`), B-2 (a live partner that returns credit slowly is stalled by a starved data message, `stall_slow_partner`) and B-3 (with the registered grant a run of single-flit messages in one VOQ leaves at half a flit per cycle, `voq_stream`) are open. The three tests pass on the RTL without the per-class timers and the registered grant, fail with them, and are listed in `dv/tests/known_failures.txt` |
