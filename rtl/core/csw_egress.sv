@@ -516,7 +516,8 @@ module csw_egress
         sb_gen_q <= sb_gen_d;
         sb_void_q <= slot_use;
         sb_header_q <= sb_header_d;
-        sb_vc_q <= sel_onehot;
+        // A discard spends nothing, so its VC is kept as zero
+        sb_vc_q <= slot_use ? '0 : sel_onehot;
         sb_side_q <= sb_side_d;
         sb_hdr_q <= sb_hdr_d;
         sb_len_q <= sel_len;
@@ -539,8 +540,8 @@ module csw_egress
   // The read-stage flit lowers the credit seen by the next pick whether or
   // not the link is up, which keeps link_up_i out of the front of the pick.
   // Nothing is picked while the link is down.
-  assign pend = (sb_valid_q && !sb_void_q) ? sb_vc_q : '0;
-  assign spend = (link_up_i && !load_void) ? (sb_valid_q ? sb_vc_q : bypass_take) : '0;
+  assign pend = sb_valid_q ? sb_vc_q : '0;
+  assign spend = link_up_i ? (sb_valid_q ? sb_vc_q : (slot_use ? '0 : bypass_take)) : '0;
 
   // A bypass only happens with the read stage empty, so the data mux is
   // steered by the read stage alone, and the data register also takes fabric
