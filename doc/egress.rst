@@ -415,6 +415,15 @@ difference to the RTL before comes from the stall's own logic. No failing endpoi
 error report. The stall enters the pick only through registered terms: the
 winner gate and, while a stall is due, cleared room flags.
 
+With the stall per class, ``make synth SYNTH_TOP=csw_egress`` gives 32,766
+cells, +32 ps by the layout estimate and -14 ps with estimated wires, on five
+endpoints (worst path from a snoop-copy ring's read pointer through the tx
+pick into the ``spare`` flags). A first form of the change, which kept the
+VC of a discard in the read stage and masked the spend with the void flag,
+gave 33,044 cells, +5 ps and -160 ps, with the void flag at the start of the
+worst path. The class masks of the pick come from registers only, and no
+failing endpoint belongs to the stall logic.
+
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through
 synthesis yet.
