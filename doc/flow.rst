@@ -299,6 +299,21 @@ built, but one at a time. Synthesis does not optimize across these borders
 and builds each unit for the least time that any of its instances leaves it.
 The layout estimate still times the whole build across the borders.
 
+Unit borders
+~~~~~~~~~~~~
+
+A port unit (ingress, egress) and a central unit (the allocator and
+crossbar, a fabric stage, the route table, the register block, the
+port-to-slice network) sit far apart on the die, and the wire between them
+takes a large part of the cycle. The constraints therefore assume one rule
+at every such border: each signal leaves a register on one side and meets
+at most a short decode on the other. Between the stages of the multistage
+fabric the same holds from element to element. A unit synthesized alone has
+its inputs arrive 500 ps into the cycle (below), which is the budget this
+rule leaves for the wire and the decode. Where a border signal changes what
+a unit sees, the unit's notes say so (for example the registered grant in
+``doc/allocator.rst``, The border).
+
 Register copies
 ~~~~~~~~~~~~~~~
 
