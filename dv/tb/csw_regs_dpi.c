@@ -75,6 +75,11 @@ int csw_cap_info_tx(int value)
   return (int)(((unsigned)value & CSW_ERR_CAP_INFO_TX_MASK) >> CSW_ERR_CAP_INFO_TX_SHIFT);
 }
 
+int csw_cap_info_class(int value)
+{
+  return (int)(((unsigned)value & CSW_ERR_CAP_INFO_CLASS_MASK) >> CSW_ERR_CAP_INFO_CLASS_SHIFT);
+}
+
 int csw_cap_info_valid(int value)
 {
   return (int)(((unsigned)value & CSW_ERR_CAP_INFO_VALID_MASK) >> CSW_ERR_CAP_INFO_VALID_SHIFT);

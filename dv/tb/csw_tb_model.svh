@@ -91,6 +91,9 @@ typedef struct {
   bit     hdr_known;
   hdr_t   hdr;
   longint cycle;
+  // Class field of the capture: 0 for every type but the credit stall,
+  // -1 where the class of a stall cannot be told
+  int     cls;
 } err_event_t;
 
 typedef class csw_coh;
@@ -285,7 +288,7 @@ class csw_model;
 
   function void log_error(int etype, int port, bit tx, bit side_known, bit precise,
                           bit hdr_known, hdr_t hdr, longint cycle,
-                          bit [MAX_PORTS-1:0] alt_ports = '0);
+                          bit [MAX_PORTS-1:0] alt_ports = '0, int cls = 0);
     err_event_t ev;
     if (err_count[etype] < 16'hFFFF) err_count[etype]++;
     err_status[etype] = 1'b1;
@@ -298,7 +301,26 @@ class csw_model;
     ev.hdr_known = hdr_known;
     ev.hdr = hdr;
     ev.cycle = cycle;
+    ev.cls = cls;
     cap_events.push_back(ev);
+  endfunction
+
+  // The stall of a port, seen by a test: one event with a zero header and
+  // the class whose timer fired
+  function void log_stall(int port, int cls, longint cycle);
+    log_error(CRD_STALL_ERR, port, 1'b1, 1'b1, 1'b0, 1'b1, '0, cycle, '0, cls);
+  endfunction
+
+  // A message discarded by a stalled egress, logged with its class and its
+  // header as forwarded
+  function void log_discard(csw_group g, longint cycle);
+    hdr_t h = g.msg.hdr;
+    if (g.msg.side_cls == CLS_DAT && h.poison) begin
+      h.opcode = OP_DATA_ERR;
+      h.status = ST_POISON;
+    end
+    log_error(CRD_STALL_ERR, g.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, h, cycle, '0,
+              int'(g.msg.side_cls));
   endfunction
 
   // Error response made by the switch for a message it cannot deliver
@@ -729,7 +751,7 @@ class csw_model;
   // after waiting for a tracker entry
   function void vanish(csw_group g, longint cycle);
     if (g.stall_port >= 0) begin
-      log_error(CRD_STALL_ERR, g.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, g.msg.hdr, cycle);
+      log_discard(g, cycle);
       g.done = 1'b1;
       close_domain(g, cycle, 1'b1, -1, 1'b0);
       return;
@@ -972,7 +994,7 @@ class csw_model;
         log_error(ERR_HEAD_TIMEOUT, e.grp.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, e.grp.msg.hdr,
                   cycle, egress);
       end else if (e.err_type == CRD_STALL_ERR) begin
-        log_error(CRD_STALL_ERR, e.grp.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, e.grp.msg.hdr, cycle);
+        log_discard(e.grp, cycle);
       end else if (e.late_log) begin
         log_error(ERR_UNROUTABLE, e.grp.msg.src_port, 1'b0, 1'b1, 1'b0, 1'b1, e.grp.msg.hdr,
                   cycle);

@@ -69,6 +69,7 @@ package csw_tb_pkg;
   import "DPI-C" function int csw_cap_info_type(input int value);
   import "DPI-C" function int csw_cap_info_port(input int value);
   import "DPI-C" function int csw_cap_info_tx(input int value);
+  import "DPI-C" function int csw_cap_info_class(input int value);
   import "DPI-C" function int csw_cap_info_valid(input int value);
   import "DPI-C" function int csw_reg_agent(input int index);
   import "DPI-C" function int csw_reg_sf_ctrl();

@@ -21,6 +21,52 @@ class csw_test_base;
     repeat (n) @(posedge vif.clk);
   endtask
 
+  // A steady stream of single-flit messages (data with one payload flit)
+  // from one port to a node, one every six cycles, taking feed_ops in turn.
+  // The next goes once the last has started, because the rx queue of the
+  // port may hold other traffic. Waits made with wait_feeding keep it going.
+  int     feed_ops[$];
+  int     feed_from;
+  int     feed_node;
+  int     feed_turn;
+  longint feed_due;
+  csw_msg feed_last;
+
+  function void feed_start(int from, int node, int ops[$]);
+    feed_ops = ops;
+    feed_from = from;
+    feed_node = node;
+    feed_turn = 0;
+    feed_due = env.cycle;
+    feed_last = null;
+  endfunction
+
+  function void feed_step();
+    csw_msg m;
+    int     op;
+    if (feed_ops.size() == 0 || env.cycle < feed_due) return;
+    if (feed_last != null && feed_last.sent == 0) return;
+    op = feed_ops[feed_turn % feed_ops.size()];
+    m = env.make_msg(op, feed_node, (op_class(op) == CLS_DAT) ? 1 : 0);
+    m.hdr.poison = 1'b0;
+    env.rebuild(m);
+    env.port[feed_from].send(m);
+    feed_last = m;
+    feed_turn++;
+    feed_due = env.cycle + 6;
+  endfunction
+
+  function void feed_stop();
+    feed_ops.delete();
+  endfunction
+
+  task wait_feeding(int n);
+    repeat (n) begin
+      @(posedge vif.clk);
+      feed_step();
+    end
+  endtask
+
   task apb_write(int addr, logic [31:0] data, bit expect_err = 1'b0);
     csw_apb_req r = env.apb.push(1'b1, addr, data);
     while (!r.done) @(posedge vif.clk);
@@ -188,16 +234,19 @@ class csw_test_base;
         end
         if (!where_ok) continue;
         if (pick[i].hdr_known && seen != pick[i].hdr) continue;
+        if (pick[i].cls >= 0 && csw_cap_info_class(info) != pick[i].cls) continue;
         found = 1'b1;
       end
       if (!found) begin
-        csw_log::error($sformatf("capture type %0d port %0d tx %0d %s matches no first error (expected type %0d port %0d tx %0d %s)",
+        csw_log::error($sformatf("capture type %0d port %0d tx %0d class %0d %s matches no first error (expected type %0d port %0d tx %0d class %0d %s)",
                                  csw_cap_info_type(info), csw_cap_info_port(info),
-                                 csw_cap_info_tx(info), hdr_str(seen), pick[0].etype,
-                                 pick[0].port, pick[0].tx, hdr_str(pick[0].hdr)));
+                                 csw_cap_info_tx(info), csw_cap_info_class(info), hdr_str(seen),
+                                 pick[0].etype, pick[0].port, pick[0].tx, pick[0].cls,
+                                 hdr_str(pick[0].hdr)));
         foreach (pick[i]) begin
-          $display("  candidate type %0d port %0d tx %0d cycle %0d precise %0d", pick[i].etype,
-                   pick[i].port, pick[i].tx, pick[i].cycle, pick[i].precise);
+          $display("  candidate type %0d port %0d tx %0d class %0d cycle %0d precise %0d",
+                   pick[i].etype, pick[i].port, pick[i].tx, pick[i].cls, pick[i].cycle,
+                   pick[i].precise);
         end
         foreach (env.model.cap_events[i]) begin
           if (env.model.cap_events[i].hdr == seen) begin
@@ -217,6 +266,24 @@ class csw_test_base;
     if (env.irq !== |(env.model.err_status & env.model.irq_en)) begin
       csw_log::error($sformatf("env.irq %b with status %03h and enable %03h", env.irq,
                                env.model.err_status, env.model.irq_en));
+    end
+  endtask
+
+  // The capture holds the stall of a port: type 9 on its tx, the class
+  // whose timer fired and a zero header
+  task expect_stall_capture(int port, int cls, string what);
+    logic [31:0] info;
+    logic [31:0] words[4];
+    apb_read(env.reg_err_cap_info, info);
+    for (int w = 0; w < 4; w++) apb_read(env.reg_err_cap_hdr[w], words[w]);
+    if (!csw_cap_info_valid(info) || csw_cap_info_type(info) != CRD_STALL_ERR ||
+        csw_cap_info_port(info) != port || csw_cap_info_tx(info) != 1 ||
+        csw_cap_info_class(info) != cls || {words[3], words[2], words[1], words[0]} != '0) begin
+      csw_log::error($sformatf("%s: capture valid %0d type %0d port %0d tx %0d class %0d, header %08h_%08h_%08h_%08h; expected the stall of port %0d on tx, class %0d, zero header",
+                               what, csw_cap_info_valid(info), csw_cap_info_type(info),
+                               csw_cap_info_port(info), csw_cap_info_tx(info),
+                               csw_cap_info_class(info), words[3], words[2], words[1], words[0],
+                               port, cls));
     end
   endtask
 

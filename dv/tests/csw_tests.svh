@@ -822,6 +822,7 @@ class csw_tests extends csw_tests_coh;
       "perf_throughput_single": test_perf_throughput_single();
       "order_pin":       test_order_pin();
       "order_credit_stall": test_order_credit_stall();
+      "order_class_stall": test_order_class_stall();
       "order_full":      test_order_full();
       "order_timeout":   test_order_timeout();
       "order_link_cut":  test_order_link_cut();

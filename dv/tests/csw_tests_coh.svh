@@ -469,6 +469,132 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
+  // A multicast snoop whose copy targets a port that holds no snoop credit,
+  // while its partner keeps taking and crediting responses. The port's snoop
+  // timer fires and the port stalls, the copy is discarded without an
+  // answer, and the tracker timeout answers the home for that agent. The
+  // other copy, and the traffic of other agents and homes, keep moving.
+  localparam int SNOOP_STALL_CRD_TICKS = 4;
+  localparam int SNOOP_STALL_TRK_TICKS = 48;
+
+  task test_coh_snoop_stall();
+    logic [ADDR_W-1:0]   x = line_addr(0, 40, 5);
+    logic [ADDR_W-1:0]   y = line_addr(1, 42, 5);
+    bit [MAX_PORTS-1:0]  any_port = '1;
+    csw_coh_agent        stuck;
+    csw_coh_snoop        snoop;
+    int                  port;
+    int                  stuck_agent;
+    int                  waited;
+    longint              snoops_before;
+    longint              start;
+    logic [31:0]         value;
+    coh_build(2);
+    coh_start();
+    stuck = agent[1];
+    port = stuck.ports[0];
+    stuck_agent = env.coh.agent_of_node(stuck.node);
+    env.coh.home_map[x] = home[0].node;
+    env.coh.home_map[y] = home[home.size()-1].node;
+    agent[1].request(OP_RD_SHARED, x);
+    agent[2].request(OP_RD_SHARED, x);
+    agent[3].request(OP_RD_SHARED, y);
+    agent[0].request(OP_RD_SHARED, y);
+    coh_drain();
+
+    // The partner of agent 1 keeps its snoop credit and both shared pools,
+    // and returns the dedicated credit of every other class. Responses to a
+    // second node on the port keep that credit coming; the agent ignores
+    // them.
+    apb_write(env.reg_crd_timeout, SNOOP_STALL_CRD_TICKS);
+    apb_write(env.reg_trk_timeout, SNOOP_STALL_TRK_TICKS);
+    env.coh.allow_trk_timeout = 1'b1;
+    starve_port(port, 4'b0010, 1'b1);
+    apb_write(env.reg_err_cap_info, 32'h8000_0000);
+    env.model.arm_stall(port);
+    stuck.dead = 1'b1;
+    snoops_before = env.port[port].rcvd_cls_flits[CLS_SNP];
+    feed_start(io[1].ports[0], port + cfg.num_ports, '{OP_RSP_S});
+
+    // A posted write to x: the home's snoop is copied to agents 1 and 2
+    start = env.cycle;
+    io[0].issue(OP_WR_POSTED, x);
+    waited = 0;
+    do begin
+      feed_step();
+      apb_read(env.reg_crd_stalled, value);
+      waited += 4;
+    end while (!value[port] && waited < 2000);
+    feed_stop();
+    if (!value[port]) begin
+      csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after a snoop copy for it found no snoop credit; %0d response flits left on it meanwhile",
+                               port, env.cycle - start, env.port[port].rcvd_cls_flits[CLS_RSP]));
+      return;
+    end
+    if (value != (32'h1 << port)) begin
+      csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, port));
+    end
+    $display("COH snoop stall: CRD_STALLED bit %0d read set %0d cycles after the posted write",
+             port, env.cycle - start);
+    expect_stall_capture(port, CLS_SNP, "snoop copy without snoop credit");
+    env.model.log_stall(port, CLS_SNP, env.cycle);
+
+    // Other snoops of the same slice and other homes keep going
+    for (int i = 0; i < 6; i++) begin
+      io[1].issue(OP_WR_POSTED, y);
+      if (agent[3].holds(y)) agent[3].request(OP_CLEAN_EVICT, y);
+      else if (agent[3].state_of(y) == CL_I) agent[3].request(OP_RD_SHARED, y);
+      wait_stable(agent[3], y, 3000);
+    end
+
+    // The entry of x times out and answers the home for agent 1 alone
+    waited = 0;
+    while (env.coh.trk_errors == 0 && waited < SNOOP_STALL_TRK_TICKS * TICK_CYCLES + 2000) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    if (env.coh.trk_errors == 0) begin
+      csw_log::error($sformatf("no RSP_ERR for the discarded copy %0d cycles after the posted write",
+                               env.cycle - start));
+      return;
+    end
+    env.model.log_error(ERR_TRK_TIMEOUT, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
+    wait_cycles(100);
+    snoop = null;
+    foreach (env.coh.snoops[i]) begin
+      if (env.coh.snoops[i].hdr.addr == x && env.coh.snoops[i].cycle >= start) snoop = env.coh.snoops[i];
+    end
+    if (snoop == null) begin
+      csw_log::error("the home's snoop of the posted write was not seen");
+    end else begin
+      $display("COH snoop stall: snoop of x closed %0d, copies %0h, RSP_FLT %0h, RSP_ERR %0h",
+               snoop.closed, snoop.copies, snoop.flt, snoop.err);
+      if (!snoop.closed || snoop.copies[stuck_agent] || !snoop.err[stuck_agent] ||
+          !snoop.copies[env.coh.agent_of_node(agent[2].node)]) begin
+        csw_log::error($sformatf("snoop of x: closed %0d, copies %0h, RSP_ERR %0h; expected it closed with a copy to agent %0d and RSP_ERR for agent %0d",
+                                 snoop.closed, snoop.copies, snoop.err,
+                                 env.coh.agent_of_node(agent[2].node), stuck_agent));
+      end
+    end
+    if (env.port[port].rcvd_cls_flits[CLS_SNP] != snoops_before) begin
+      csw_log::error("a snoop left on the port without snoop credit");
+    end
+    apb_expect(env.reg_crd_stalled, 32'h1 << port, 32'hFFFF_FFFF, "CRD_STALLED before the link retrains");
+
+    // The partner retrains its link, which ends the stall, and agent 1
+    // answers the next snoop of x
+    feed_port(port);
+    env.port[port].partner_down_left = 12;
+    wait_cycles(3);
+    env.model.disarm_stall(port);
+    stuck.dead = 1'b0;
+    wait_cycles(40);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the link retrained");
+    io[0].issue(OP_WR_POSTED, x);
+    wait_line(stuck, x, CL_I, 3000);
+    coh_end();
+  endtask
+
   // Short tracker timeout: a caching agent that returns no credit, and a
   // home that never answers
   task test_coh_timeout();
@@ -1202,6 +1328,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_capacity":                  test_coh_capacity();
       "coh_bi_reqfull":                test_coh_bi_reqfull();
       "coh_zero_credit":               test_coh_zero_credit();
+      "coh_snoop_stall":               test_coh_snoop_stall();
       "coh_timeout":                   test_coh_timeout();
       "coh_reset":                     test_coh_reset();
       "coh_ecc":                       test_coh_ecc();

@@ -243,7 +243,9 @@
       return;
     end
     if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
-    env.model.log_error(CRD_STALL_ERR, stalled, 1'b1, 1'b1, 1'b0, 1'b1, '0, env.cycle);
+    // Every class of the port holds back credit, and which timer fires
+    // first depends on what waits there
+    env.model.log_stall(stalled, -1, env.cycle);
     stall_at = env.cycle;
     $display("ORDER credit stall: CRD_STALLED bit %0d read set %0d cycles after the route write, %0d after the credits stopped",
              stalled, waited, env.cycle - hold_at);
@@ -316,6 +318,205 @@
     end
 
     // The partner retrains its link, which ends the stall
+    env.port[stalled].partner_down_left = 12;
+    wait_cycles(3);
+    env.model.disarm_stall(stalled);
+    wait_cycles(40);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the link retrained");
+    apb_write(env.reg_route[node], route_value(stalled, 0, 0, 0, 4'b0001));
+    for (int i = 0; i < 4; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 1);
+      env.port[src].send(m);
+      after.push_back(m);
+    end
+    wait_cycles(500);
+    env.gen_on = 1'b0;
+    drain();
+    foreach (after[i]) expect_port(after[i], stalled, "request to the port after its link retrained");
+    end_checks();
+  endtask
+
+  // A partner that stops taking requests, and so returns no request credit,
+  // while it takes every other class and returns its credit. The request
+  // class of its port times out alone and the port stalls: the ordering
+  // domain pinned to it is answered with error responses and drains, the
+  // log names the port and the request class, and the rest of the switch
+  // keeps moving throughout.
+  task test_order_class_stall();
+    int          src = 1;
+    int          node = 5;
+    int          stalled = 5;
+    int          other = 6;
+    int          feeder = 2;
+    int          filler = 3;
+    int          timeout_ticks = 4;
+    // A second node on the port, whose entry the route write leaves alone
+    int          alias_node = stalled + cfg.num_ports;
+    int          waited;
+    int          answered;
+    int          bound;
+    int          still;
+    longint      hold_at;
+    longint      req_seen;
+    longint      other_before;
+    longint      tx_before;
+    longint      delivered_before;
+    logic [31:0] value;
+    csw_msg      m;
+    csw_msg      pinned[$];
+    csw_msg      beside[$];
+    csw_msg      moved[$];
+    csw_msg      after[$];
+    if (NUM_ERR_TYPES <= CRD_STALL_ERR) begin
+      csw_log::error("this build logs no credit stall (no error type 9)");
+      return;
+    end
+    start_switch();
+    set_sinks(2, 2);
+    apb_write(env.reg_crd_timeout, timeout_ticks);
+
+    // Background traffic between all ports, the stalled one included
+    for (int d = 0; d < cfg.num_ports; d++) env.gen_dst_ids.push_back(d);
+    env.gen_rate = 20;
+    env.gen_ordered_pct = 20;
+    env.gen_domains = 2;
+    env.gen_poison_pct = 0;
+    env.gen_on = 1'b1;
+    wait_cycles(200);
+
+    // The partner stops taking requests. Unordered requests use up the
+    // request credit it held out, so that nothing more of the class can
+    // leave on the port. No error came before, so the capture is emptied
+    // for the stall.
+    apb_write(env.reg_err_cap_info, 32'h8000_0000);
+    env.model.arm_stall(stalled);
+    env.port[stalled].sink_hold[CLS_REQ] = 1'b1;
+    hold_at = env.cycle;
+    feed_start(feeder, alias_node, '{OP_SNP_CUR, OP_RSP_S, OP_CMP_DATA});
+    for (int i = 0; i < cfg.gen_credits + cfg.vcs_per_class + 8; i++) begin
+      env.port[filler].send(plain_msg(OP_RD_CUR, node));
+    end
+    req_seen = env.port[stalled].rcvd_cls_flits[CLS_REQ];
+    still = 0;
+    for (int c = 0; c < 2000 && still < 60; c++) begin
+      wait_feeding(1);
+      if (env.port[stalled].rcvd_cls_flits[CLS_REQ] != req_seen) begin
+        req_seen = env.port[stalled].rcvd_cls_flits[CLS_REQ];
+        still = 0;
+      end else begin
+        still++;
+      end
+    end
+
+    // The pinned request domain, with requests of the same rx port to
+    // another port beside it
+    other_before = env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ];
+    delivered_before = env.model.delivered;
+    for (int i = 0; i < 6; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      m = plain_msg(OP_RD_CUR, 3);
+      env.port[src].send(m);
+      beside.push_back(m);
+    end
+    wait_feeding(30);
+    feed_step();
+    apb_write(env.reg_route[node], route_value(other, 0, 0, 0, 4'b0001));
+
+    // Responses, snoops and single-flit data have kept flowing into the
+    // port since the hold, so its partner keeps returning credit of those
+    // classes until the port stalls
+    waited = 0;
+    do begin
+      feed_step();
+      apb_read(env.reg_crd_stalled, value);
+      waited += 4;
+    end while (!value[stalled] && waited < 2000 + 32 * timeout_ticks * TICK_CYCLES);
+    feed_stop();
+    if (!value[stalled]) begin
+      csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after its partner stopped returning request credit; %0d request flits received on its tx in all and %0d of other classes since the pinned domain was sent, the switch holds %0d protected and %0d general credits of it",
+                               stalled, env.cycle - hold_at, env.port[stalled].rcvd_cls_flits[CLS_REQ],
+                               env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before,
+                               env.port[stalled].sw_prot, env.port[stalled].sw_gen));
+      env.gen_on = 1'b0;
+      env.port[stalled].sink_hold[CLS_REQ] = 1'b0;
+      return;
+    end
+    if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
+    $display("ORDER class stall: CRD_STALLED bit %0d read set %0d cycles after the request credit stopped, %0d flits of other classes sent on it meanwhile",
+             stalled, env.cycle - hold_at,
+             env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before);
+    if (env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] < other_before + 4) begin
+      csw_log::error($sformatf("%0d flits of other classes left on the port while its request class waited, expected a steady stream",
+                               env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before));
+    end
+    foreach (beside[i]) expect_done(beside[i], "request to another port beside a pinned domain");
+    if (env.model.delivered - delivered_before < 50) begin
+      csw_log::error($sformatf("only %0d messages delivered while the port's request class waited",
+                               env.model.delivered - delivered_before));
+    end
+
+    // The stall event is the first error of the test, and names the port
+    // and the request class
+    expect_stall_capture(stalled, CLS_REQ, "request credit withheld");
+    env.model.log_stall(stalled, CLS_REQ, env.cycle);
+
+    // Nothing leaves on the port while it is stalled, and every pinned
+    // request is answered on its own rx port
+    tx_before = env.port[stalled].rcvd_flits;
+    bound = 0;
+    foreach (env.model.by_tag[tag]) begin
+      csw_group g = env.model.by_tag[tag];
+      if (g.armed && !g.done && g.stall_port == stalled) bound += g.msg.flit.size();
+    end
+    bound = STALL_DISCARD_CYCLES * bound + 300;
+    waited = 0;
+    while (waited < bound) begin
+      bit all_done = 1'b1;
+      foreach (pinned[i]) if (pinned[i].grp == null || !pinned[i].grp.done) all_done = 1'b0;
+      if (all_done) break;
+      wait_cycles(10);
+      waited += 10;
+    end
+    answered = 0;
+    foreach (pinned[i]) begin
+      if (pinned[i].grp == null || !pinned[i].grp.done) begin
+        csw_log::error($sformatf("pinned tag %0d still in the switch %0d cycles after the stall",
+                                 pinned[i].tag, bound));
+      end else if (pinned[i].grp.deliver_port != src) begin
+        csw_log::error($sformatf("pinned tag %0d left on port %0d, expected an error response on port %0d",
+                                 pinned[i].tag, pinned[i].grp.deliver_port, src));
+      end else begin
+        answered++;
+      end
+    end
+    $display("ORDER class stall: %0d of %0d pinned requests answered after %0d cycles (bound %0d)",
+             answered, pinned.size(), waited, bound);
+
+    // The domain drained, so it takes the entry written meanwhile
+    for (int i = 0; i < 4; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      moved.push_back(m);
+    end
+    waited = 0;
+    while (waited < 1000) begin
+      bit all_done = 1'b1;
+      foreach (moved[i]) if (moved[i].grp == null || !moved[i].grp.done) all_done = 1'b0;
+      if (all_done) break;
+      wait_cycles(10);
+      waited += 10;
+    end
+    foreach (moved[i]) expect_port(moved[i], other, "pinned domain after the stall answered its requests");
+    apb_expect(env.reg_crd_stalled, 32'h1 << stalled, 32'hFFFF_FFFF, "CRD_STALLED before the link retrains");
+    if (env.port[stalled].rcvd_flits != tx_before) begin
+      csw_log::error($sformatf("port %0d sent %0d flits while stalled", stalled,
+                               env.port[stalled].rcvd_flits - tx_before));
+    end
+
+    // The partner takes requests again and retrains its link
+    env.port[stalled].sink_hold[CLS_REQ] = 1'b0;
     env.port[stalled].partner_down_left = 12;
     wait_cycles(3);
     env.model.disarm_stall(stalled);
