@@ -823,6 +823,7 @@ class csw_tests extends csw_tests_coh;
       "order_pin":       test_order_pin();
       "order_credit_stall": test_order_credit_stall();
       "order_class_stall": test_order_class_stall();
+      "route_write_burst": test_route_write_burst();
       "order_full":      test_order_full();
       "order_timeout":   test_order_timeout();
       "order_link_cut":  test_order_link_cut();

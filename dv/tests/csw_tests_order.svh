@@ -66,6 +66,16 @@
     if (still < 100) csw_log::error($sformatf("port %0d rx still took flits after 5000 cycles", from));
   endtask
 
+  // After use_tx_credits, one request on each VC takes the dedicated
+  // credits that the responses left, so that no request can leave on the
+  // port. They are ordered, because an unordered message may leave on any
+  // VC of its class, and they open domains 0 and up of their rx port. The
+  // data VCs keep their credits, which no data message fits into.
+  task use_dedicated_credits(int from, int port);
+    for (int v = 0; v < cfg.vcs_per_class; v++) env.port[from].send(ordered_msg(OP_RD_CUR, port, v));
+    wait_cycles(30);
+  endtask
+
   function bit tx_partial(int port);
     for (int v = 0; v < cfg.num_vcs; v++) if (env.port[port].asm_flit[v].size() != 0) return 1'b1;
     return 1'b0;
@@ -532,6 +542,155 @@
     env.gen_on = 1'b0;
     drain();
     foreach (after[i]) expect_port(after[i], stalled, "request to the port after its link retrained");
+    end_checks();
+  endtask
+
+  // Route-table writes that land while several ingresses route ordered and
+  // unordered traffic to the entry's destination in the same cycles. Each
+  // round blocks the old egress, so that the pinned domains stay in flight
+  // across the write, releases one header a cycle from every source around
+  // the write, and then drains the old egress. The model checks every
+  // message against the entry of its header cycle and its domain's pin;
+  // the test checks that the burst met the write and that the pinned
+  // domains move only once drained.
+  localparam int ROUTE_BURST = 18;
+  localparam int ROUTE_ROUNDS = 6;
+
+  task test_route_write_burst();
+    int     node = 4;
+    int     port_of[$];
+    int     sources[$];
+    int     burst_domain = 4;
+    int     late_domain = 5;
+    int     covered_rounds = 0;
+    csw_msg m;
+
+    start_switch();
+    set_sinks(4, 4);
+    // Destination ports of the rounds, each round moving the entry on
+    for (int r = 0; r <= ROUTE_ROUNDS; r++) port_of.push_back((2 + 3 * r) % cfg.num_ports);
+    apb_write(env.reg_route[node], route_value(port_of[0], 0, 0, 0, 4'b0001));
+    for (int p = 0; p < cfg.num_ports && sources.size() < 8; p++) sources.push_back(p);
+    for (int r = 0; r < ROUTE_ROUNDS && cfg.num_ports > sources.size(); r++) begin
+      if (port_of[r] == sources.size()) port_of[r] = sources.size() + 1;
+    end
+
+    for (int r = 0; r < ROUTE_ROUNDS; r++) begin
+      int          old_port = port_of[r];
+      int          new_port = port_of[r + 1];
+      // A port outside the sources where the build has one, so that the
+      // domains it opens leave the sources' tracker entries alone
+      int          filler = (cfg.num_ports > sources.size()) ? sources.size() :
+                                                                 (old_port + 1) % cfg.num_ports;
+      longint      at;
+      int          before_write = 0;
+      int          at_write = 0;
+      int          after_write = 0;
+      csw_msg      burst[$];
+      csw_msg      pinned[$];
+      csw_msg      fresh[$];
+      csw_msg      moved[$];
+      csw_apb_req  req;
+
+      // Domains pinned to the old egress, held there by its blocked sink
+      env.port[old_port].sink_blocked = 1'b1;
+      use_tx_credits(filler, old_port);
+      use_dedicated_credits(filler, old_port);
+      foreach (sources[i]) begin
+        int s = sources[i];
+        m = ordered_msg(OP_RD_CUR, node, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+        m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+      end
+      wait_cycles(40);
+
+      // A burst of one header a cycle from every source, with the write
+      // landing inside it
+      foreach (sources[i]) env.port[sources[i]].hold = 1'b1;
+      foreach (sources[i]) begin
+        int s = sources[i];
+        for (int k = 0; k < ROUTE_BURST; k++) begin
+          case ((k + i) % 6)
+            0: m = ordered_msg(OP_RD_CUR, node, 1);
+            1: m = plain_msg(OP_RD_CUR, node);
+            2: m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+            3: m = plain_msg(OP_RSP_S, node);
+            4: m = ordered_msg(OP_RD_CUR, node, burst_domain);
+            default: m = plain_msg(OP_SNP_CUR, node);
+          endcase
+          env.port[s].send(m);
+          burst.push_back(m);
+          if ((k + i) % 6 inside {0, 2}) pinned.push_back(m);
+        end
+      end
+      wait_cycles(1);
+      foreach (sources[i]) env.port[sources[i]].hold = 1'b0;
+      wait_cycles(4 + r);
+      req = env.apb.push(1'b1, env.reg_route[node], route_value(new_port, 0, 0, 0, 4'b0001));
+      while (!req.done) wait_cycles(1);
+      at = req.done_cycle;
+      wait_cycles(ROUTE_BURST + 10);
+
+      // Headers around the write, by ingress
+      foreach (sources[i]) begin
+        bit b = 1'b0;
+        bit w = 1'b0;
+        bit a = 1'b0;
+        foreach (burst[k]) begin
+          if (burst[k].src_port != sources[i]) continue;
+          if (burst[k].hdr_cycle == at - 1) b = 1'b1;
+          if (burst[k].hdr_cycle == at) w = 1'b1;
+          if (burst[k].hdr_cycle == at + 1) a = 1'b1;
+        end
+        before_write += b;
+        at_write += w;
+        after_write += a;
+      end
+      $display("ROUTE round %0d: entry %0d from port %0d to %0d, access phase in cycle %0d; headers from %0d, %0d and %0d of %0d ingresses in the cycles before, of and after it",
+               r, node, old_port, new_port, at, before_write, at_write, after_write, sources.size());
+      if (before_write >= 2 && at_write >= 2) covered_rounds++;
+
+      // Later messages of the pinned domains stay on the old egress, and a
+      // domain not in flight takes the new entry
+      foreach (sources[i]) begin
+        int s = sources[i];
+        m = ordered_msg(OP_RD_CUR, node, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+        m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+        m = ordered_msg(OP_RD_CUR, node, late_domain);
+        env.port[s].send(m);
+        fresh.push_back(m);
+      end
+      wait_cycles(100);
+      foreach (fresh[i]) expect_port(fresh[i], new_port, "domain not in flight after a route write");
+      foreach (pinned[i]) expect_waiting(pinned[i], "pinned domain behind a blocked egress");
+
+      // Drained, the pinned domains follow the new entry
+      env.port[old_port].sink_blocked = 1'b0;
+      drain();
+      foreach (pinned[i]) expect_port(pinned[i], old_port, "pinned domain across a route write");
+      foreach (sources[i]) begin
+        int s = sources[i];
+        m = ordered_msg(OP_RD_CUR, node, 1);
+        env.port[s].send(m);
+        moved.push_back(m);
+        m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+        env.port[s].send(m);
+        moved.push_back(m);
+      end
+      drain();
+      foreach (moved[i]) expect_port(moved[i], new_port, "drained domain after a route write");
+    end
+    if (covered_rounds < ROUTE_ROUNDS / 2) begin
+      csw_log::error($sformatf("only %0d of %0d rounds had headers from two ingresses in the cycle before the write and in its own",
+                               covered_rounds, ROUTE_ROUNDS));
+    end
     end_checks();
   endtask
 
