@@ -352,6 +352,16 @@
   // domain pinned to it is answered with error responses and drains, the
   // log names the port and the request class, and the rest of the switch
   // keeps moving throughout.
+  // The switch holds no credit that a request may spend on the port, as
+  // its partner counts them
+  function bit tx_request_credit_spent(int port);
+    if (env.port[port].sw_gen != 0) return 1'b0;
+    for (int v = 0; v < cfg.vcs_per_class; v++) begin
+      if (env.port[port].sw_ded[cfg.gvc(CLS_REQ, v)] != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task test_order_class_stall();
     int          src = 1;
     int          node = 5;
@@ -365,9 +375,7 @@
     int          waited;
     int          answered;
     int          bound;
-    int          still;
     longint      hold_at;
-    longint      req_seen;
     longint      other_before;
     longint      tx_before;
     longint      delivered_before;
@@ -406,20 +414,18 @@
     for (int i = 0; i < cfg.gen_credits + cfg.vcs_per_class + 8; i++) begin
       env.port[filler].send(plain_msg(OP_RD_CUR, node));
     end
-    req_seen = env.port[stalled].rcvd_cls_flits[CLS_REQ];
-    still = 0;
-    for (int c = 0; c < 2000 && still < 60; c++) begin
+    waited = 0;
+    while (!tx_request_credit_spent(stalled) && waited < 2000) begin
       wait_feeding(1);
-      if (env.port[stalled].rcvd_cls_flits[CLS_REQ] != req_seen) begin
-        req_seen = env.port[stalled].rcvd_cls_flits[CLS_REQ];
-        still = 0;
-      end else begin
-        still++;
-      end
+      waited++;
+    end
+    if (!tx_request_credit_spent(stalled)) begin
+      csw_log::error($sformatf("the switch still holds request credit of port %0d %0d cycles after its partner stopped taking requests",
+                               stalled, waited));
     end
 
-    // The pinned request domain, with requests of the same rx port to
-    // another port beside it
+    // The pinned request domain, sent before the request timer can fire,
+    // with requests of the same rx port to another port beside it
     other_before = env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ];
     delivered_before = env.model.delivered;
     for (int i = 0; i < 6; i++) begin
@@ -461,7 +467,6 @@
       csw_log::error($sformatf("%0d flits of other classes left on the port while its request class waited, expected a steady stream",
                                env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before));
     end
-    foreach (beside[i]) expect_done(beside[i], "request to another port beside a pinned domain");
     if (env.model.delivered - delivered_before < 50) begin
       csw_log::error($sformatf("only %0d messages delivered while the port's request class waited",
                                env.model.delivered - delivered_before));
@@ -519,6 +524,7 @@
       waited += 10;
     end
     foreach (moved[i]) expect_port(moved[i], other, "pinned domain after the stall answered its requests");
+    foreach (beside[i]) expect_done(beside[i], "request to another port beside the pinned domain");
     apb_expect(env.reg_crd_stalled, 32'h1 << stalled, 32'hFFFF_FFFF, "CRD_STALLED before the link retrains");
     if (env.port[stalled].rcvd_flits != tx_before) begin
       csw_log::error($sformatf("port %0d sent %0d flits while stalled", stalled,
@@ -583,9 +589,10 @@
       int          filler = (cfg.num_ports > sources.size()) ? sources.size() :
                                                                  (old_port + 1) % cfg.num_ports;
       longint      at;
+      longint      first_new;
       int          before_write = 0;
-      int          at_write = 0;
-      int          after_write = 0;
+      int          last_old = 0;
+      int          first_on_new = 0;
       csw_msg      burst[$];
       csw_msg      pinned[$];
       csw_msg      fresh[$];
@@ -632,26 +639,29 @@
       req = env.apb.push(1'b1, env.reg_route[node], route_value(new_port, 0, 0, 0, 4'b0001));
       while (!req.done) wait_cycles(1);
       at = req.done_cycle;
+      // First header cycle that the model routes by the new entry
+      first_new = env.model.rt_from[node][env.model.rt_from[node].size() - 1];
       wait_cycles(ROUTE_BURST + 10);
 
-      // Headers around the write, by ingress
+      // Headers on each side of the change, by ingress
       foreach (sources[i]) begin
         bit b = 1'b0;
         bit w = 1'b0;
         bit a = 1'b0;
         foreach (burst[k]) begin
           if (burst[k].src_port != sources[i]) continue;
-          if (burst[k].hdr_cycle == at - 1) b = 1'b1;
-          if (burst[k].hdr_cycle == at) w = 1'b1;
-          if (burst[k].hdr_cycle == at + 1) a = 1'b1;
+          if (burst[k].hdr_cycle == first_new - 2) b = 1'b1;
+          if (burst[k].hdr_cycle == first_new - 1) w = 1'b1;
+          if (burst[k].hdr_cycle == first_new) a = 1'b1;
         end
         before_write += b;
-        at_write += w;
-        after_write += a;
+        last_old += w;
+        first_on_new += a;
       end
-      $display("ROUTE round %0d: entry %0d from port %0d to %0d, access phase in cycle %0d; headers from %0d, %0d and %0d of %0d ingresses in the cycles before, of and after it",
-               r, node, old_port, new_port, at, before_write, at_write, after_write, sources.size());
-      if (before_write >= 2 && at_write >= 2) covered_rounds++;
+      $display("ROUTE round %0d: entry %0d from port %0d to %0d, access phase in cycle %0d, new entry from headers of cycle %0d; headers from %0d, %0d and %0d of %0d ingresses in the last two cycles of the old entry and the first of the new",
+               r, node, old_port, new_port, at, first_new, before_write, last_old, first_on_new,
+               sources.size());
+      if (last_old >= 2 && first_on_new >= 2) covered_rounds++;
 
       // Later messages of the pinned domains stay on the old egress, and a
       // domain not in flight takes the new entry
@@ -688,7 +698,7 @@
       foreach (moved[i]) expect_port(moved[i], new_port, "drained domain after a route write");
     end
     if (covered_rounds < ROUTE_ROUNDS / 2) begin
-      csw_log::error($sformatf("only %0d of %0d rounds had headers from two ingresses in the cycle before the write and in its own",
+      csw_log::error($sformatf("only %0d of %0d rounds had headers from two ingresses in the last cycle of the old entry and in the first of the new",
                                covered_rounds, ROUTE_ROUNDS));
     end
     end_checks();
