@@ -414,6 +414,9 @@
     for (int i = 0; i < cfg.gen_credits + cfg.vcs_per_class + 8; i++) begin
       env.port[filler].send(plain_msg(OP_RD_CUR, node));
     end
+    // The switch may queue every unordered request on one VC, so one
+    // ordered request on each VC takes any dedicated credit left
+    for (int v = 0; v < cfg.vcs_per_class; v++) env.port[filler].send(ordered_msg(OP_RD_CUR, node, v));
     waited = 0;
     while (!tx_request_credit_spent(stalled) && waited < 2000) begin
       wait_feeding(1);
