@@ -476,6 +476,8 @@ class csw_tests_coh extends csw_test_base;
   // other copy, and the traffic of other agents and homes, keep moving.
   localparam int SNOOP_STALL_CRD_TICKS = 4;
   localparam int SNOOP_STALL_TRK_TICKS = 48;
+  localparam int SNOOP_CANCEL_TRK_TICKS = 8;
+  localparam int SNOOP_CANCEL_CRD_TICKS = 32;
 
   task test_coh_snoop_stall();
     logic [ADDR_W-1:0]   x = line_addr(0, 40, 5);
@@ -488,6 +490,7 @@ class csw_tests_coh extends csw_test_base;
     int                  waited;
     longint              snoops_before;
     longint              start;
+    int                  errors_before;
     logic [31:0]         value;
     coh_build(2);
     coh_start();
@@ -592,6 +595,42 @@ class csw_tests_coh extends csw_test_base;
     apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the link retrained");
     io[0].issue(OP_WR_POSTED, x);
     wait_line(stuck, x, CL_I, 3000);
+    coh_drain();
+
+    // The other order: with the tracker timeout the shorter, the entry
+    // cancels the waiting copy first, the snoop class has nothing left to
+    // wait for, and the port does not stall
+    stuck.request(OP_RD_SHARED, x);
+    wait_stable(stuck, x);
+    apb_write(env.reg_trk_timeout, SNOOP_CANCEL_TRK_TICKS);
+    apb_write(env.reg_crd_timeout, SNOOP_CANCEL_CRD_TICKS);
+    starve_port(port, 4'b0010, 1'b1);
+    stuck.dead = 1'b1;
+    snoops_before = env.port[port].rcvd_cls_flits[CLS_SNP];
+    errors_before = env.coh.trk_errors;
+    start = env.cycle;
+    io[0].issue(OP_WR_POSTED, x);
+    waited = 0;
+    while (env.coh.trk_errors == errors_before && waited < SNOOP_CANCEL_CRD_TICKS * TICK_CYCLES) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    if (env.coh.trk_errors == errors_before) begin
+      csw_log::error($sformatf("no RSP_ERR %0d cycles after a snoop copy waited for a port without snoop credit, tracker timeout %0d ticks",
+                               env.cycle - start, SNOOP_CANCEL_TRK_TICKS));
+    end else begin
+      env.model.log_error(ERR_TRK_TIMEOUT, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
+    end
+    $display("COH snoop stall: tracker timeout answered the home %0d cycles after the posted write",
+             env.cycle - start);
+    wait_cycles((SNOOP_CANCEL_CRD_TICKS + 2) * TICK_CYCLES);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the tracker timeout cancelled the copy");
+    if (env.port[port].rcvd_cls_flits[CLS_SNP] != snoops_before) begin
+      csw_log::error("a cancelled snoop copy left on the port");
+    end
+    feed_port(port);
+    stuck.dead = 1'b0;
+    apb_write(env.reg_trk_timeout, 32'h1000);
     coh_end();
   endtask
 
