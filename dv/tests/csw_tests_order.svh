@@ -369,6 +369,7 @@
     int          other = 6;
     int          feeder = 2;
     int          filler = 3;
+    int          eater = 4;
     int          timeout_ticks = 4;
     // A second node on the port, whose entry the route write leaves alone
     int          alias_node = stalled + cfg.num_ports;
@@ -393,8 +394,10 @@
     set_sinks(2, 2);
     apb_write(env.reg_crd_timeout, timeout_ticks);
 
-    // Background traffic between all ports, the stalled one included
-    for (int d = 0; d < cfg.num_ports; d++) env.gen_dst_ids.push_back(d);
+    // Background traffic between the other ports, whose requests must
+    // keep moving while the stalled port's requests fill no rx buffer but
+    // the filler's
+    for (int d = 0; d < cfg.num_ports; d++) if (d != stalled) env.gen_dst_ids.push_back(d);
     env.gen_rate = 20;
     env.gen_ordered_pct = 20;
     env.gen_domains = 2;
@@ -415,8 +418,10 @@
       env.port[filler].send(plain_msg(OP_RD_CUR, node));
     end
     // The switch may queue every unordered request on one VC, so one
-    // ordered request on each VC takes any dedicated credit left
-    for (int v = 0; v < cfg.vcs_per_class; v++) env.port[filler].send(ordered_msg(OP_RD_CUR, node, v));
+    // ordered request on each VC takes any dedicated credit left. They come
+    // from another port, because the requests above may fill the filler's
+    // rx buffer.
+    for (int v = 0; v < cfg.vcs_per_class; v++) env.port[eater].send(ordered_msg(OP_RD_CUR, node, v));
     waited = 0;
     while (!tx_request_credit_spent(stalled) && waited < 2000) begin
       wait_feeding(1);
