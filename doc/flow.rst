@@ -1478,7 +1478,11 @@ corner cases:
      - coherent, MIN8
      - capacity eviction of the requester's own line, back-invalidation with
        the request VCs full, a snoop copy to a port with no credit
-   * - ``order_pin``, ``route_update``
+   * - ``coh_snoop_stall``
+     - coherent
+     - a snoop copy to a port with no snoop credit, ended by the port's
+       snoop timer or by the tracker timeout
+   * - ``order_pin``, ``route_update``, ``route_write_burst``
      - MIN8, ``order_pin`` also in ``ms16``
      - route-table write to a pinned domain
    * - ``fab_fence_each``, ``fab_fence_stuck``, ``perf_fenced``
@@ -1501,7 +1505,8 @@ corner cases:
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
-       ``coh_zero_credit``, ``perf_filter_rate``, ``perf_filter_rate_onesub``
+       ``coh_zero_credit``, ``coh_snoop_stall``, ``perf_filter_rate``,
+       ``perf_filter_rate_onesub``
    * - pooling
      - ``dv-test``
      - ``random_heavy``, ``perf_latency``, ``perf_throughput``,
@@ -1537,7 +1542,7 @@ corner cases:
        ``link_cut_queued``, ``contiguity``, ``perf_throughput_single``,
        ``order_pin``, ``order_full``, ``order_timeout``, ``order_link_cut``,
        ``order_reset``, ``order_held_read``, ``order_credit_stall``,
-       ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
+       ``order_class_stall``, ``route_write_burst``, ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
        ``coh_ecc``, ``coh_init_buffered``, the nine ``coh_`` cases of the
        protocol models, ``perf_coh_latency``,
        ``perf_filter_rate_nosharer``
@@ -1558,7 +1563,8 @@ corner cases:
        the six ``order_`` tests, ``protected_pool``, ``fab_fence_regs``,
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
        ``fab_blocked_home``, ``fab_blocked_deep``, ``fab_fence_cycle``,
-       ``order_credit_stall``, ``fab_aged_wait``
+       ``order_credit_stall``, ``order_class_stall``, ``route_write_burst``,
+       ``fab_aged_wait``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
