@@ -394,9 +394,8 @@
     set_sinks(2, 2);
     apb_write(env.reg_crd_timeout, timeout_ticks);
 
-    // Background traffic between the other ports, whose requests must
-    // keep moving while the stalled port's requests fill no rx buffer but
-    // the filler's
+    // Background traffic among the other ports only, so that no rx buffer
+    // but the filler's fills with requests for the stalled port
     for (int d = 0; d < cfg.num_ports; d++) if (d != stalled) env.gen_dst_ids.push_back(d);
     env.gen_rate = 20;
     env.gen_ordered_pct = 20;
@@ -468,7 +467,7 @@
       return;
     end
     if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
-    $display("ORDER class stall: CRD_STALLED bit %0d read set %0d cycles after the request credit stopped, %0d flits of other classes sent on it meanwhile",
+    $display("ORDER class stall: CRD_STALLED bit %0d read set %0d cycles after the partner stopped taking requests, %0d flits of other classes sent on it after the pinned domain",
              stalled, env.cycle - hold_at,
              env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before);
     if (env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] < other_before + 4) begin
