@@ -479,12 +479,34 @@ class csw_tests_coh extends csw_test_base;
   localparam int SNOOP_CANCEL_TRK_TICKS = 8;
   localparam int SNOOP_CANCEL_CRD_TICKS = 32;
 
+  // The home snoop of a line opened since a cycle closed with RSP_ERR for
+  // one agent and no copy to it, and with a copy to another where given
+  function void expect_timeout_answer(logic [ADDR_W-1:0] addr, longint since, int silent,
+                                      int answered);
+    csw_coh_snoop snoop = null;
+    foreach (env.coh.snoops[i]) begin
+      if (env.coh.snoops[i].hdr.addr == addr && env.coh.snoops[i].cycle >= since) snoop = env.coh.snoops[i];
+    end
+    if (snoop == null) begin
+      csw_log::error($sformatf("no home snoop of line %0h seen", addr));
+      return;
+    end
+    $display("COH snoop stall: snoop of line %0h closed %0d, copies %0h, RSP_FLT %0h, RSP_ERR %0h",
+             addr, snoop.closed, snoop.copies, snoop.flt, snoop.err);
+    if (!snoop.closed || snoop.copies[silent] || !snoop.err[silent] ||
+        (answered >= 0 && !snoop.copies[answered])) begin
+      csw_log::error($sformatf("snoop of line %0h: closed %0d, copies %0h, RSP_ERR %0h; expected it closed with RSP_ERR and no copy for agent %0d%s",
+                               addr, snoop.closed, snoop.copies, snoop.err, silent,
+                               answered >= 0 ? $sformatf(" and a copy to agent %0d", answered) : ""));
+    end
+  endfunction
+
   task test_coh_snoop_stall();
     logic [ADDR_W-1:0]   x = line_addr(0, 40, 5);
     logic [ADDR_W-1:0]   y = line_addr(1, 42, 5);
+    logic [ADDR_W-1:0]   x2 = line_addr(2, 44, 5);
     bit [MAX_PORTS-1:0]  any_port = '1;
     csw_coh_agent        stuck;
-    csw_coh_snoop        snoop;
     int                  port;
     int                  stuck_agent;
     int                  waited;
@@ -499,7 +521,9 @@ class csw_tests_coh extends csw_test_base;
     stuck_agent = env.coh.agent_of_node(stuck.node);
     env.coh.home_map[x] = home[0].node;
     env.coh.home_map[y] = home[home.size()-1].node;
+    env.coh.home_map[x2] = home[home.size()-1].node;
     agent[1].request(OP_RD_SHARED, x);
+    agent[1].request(OP_RD_SHARED, x2);
     agent[2].request(OP_RD_SHARED, x);
     agent[3].request(OP_RD_SHARED, y);
     agent[0].request(OP_RD_SHARED, y);
@@ -542,6 +566,9 @@ class csw_tests_coh extends csw_test_base;
     expect_stall_capture(port, CLS_SNP, "snoop copy without snoop credit");
     env.model.log_stall(port, CLS_SNP, env.cycle);
 
+    // A later snoop that needs agent 1 ends the same way
+    io[1].issue(OP_WR_POSTED, x2);
+
     // Other snoops of the same slice and other homes keep going
     for (int i = 0; i < 6; i++) begin
       io[1].issue(OP_WR_POSTED, y);
@@ -550,35 +577,21 @@ class csw_tests_coh extends csw_test_base;
       wait_stable(agent[3], y, 3000);
     end
 
-    // The entry of x times out and answers the home for agent 1 alone
+    // Each entry times out and answers its home for agent 1 alone
     waited = 0;
-    while (env.coh.trk_errors == 0 && waited < SNOOP_STALL_TRK_TICKS * TICK_CYCLES + 2000) begin
+    while (env.coh.trk_errors < 2 && waited < SNOOP_STALL_TRK_TICKS * TICK_CYCLES + 2000) begin
       wait_cycles(10);
       waited += 10;
     end
-    if (env.coh.trk_errors == 0) begin
-      csw_log::error($sformatf("no RSP_ERR for the discarded copy %0d cycles after the posted write",
-                               env.cycle - start));
+    if (env.coh.trk_errors < 2) begin
+      csw_log::error($sformatf("%0d RSP_ERR for the two discarded copies %0d cycles after the first posted write",
+                               env.coh.trk_errors, env.cycle - start));
       return;
     end
-    env.model.log_error(ERR_TRK_TIMEOUT, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
+    repeat (2) env.model.log_error(ERR_TRK_TIMEOUT, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
     wait_cycles(100);
-    snoop = null;
-    foreach (env.coh.snoops[i]) begin
-      if (env.coh.snoops[i].hdr.addr == x && env.coh.snoops[i].cycle >= start) snoop = env.coh.snoops[i];
-    end
-    if (snoop == null) begin
-      csw_log::error("the home's snoop of the posted write was not seen");
-    end else begin
-      $display("COH snoop stall: snoop of x closed %0d, copies %0h, RSP_FLT %0h, RSP_ERR %0h",
-               snoop.closed, snoop.copies, snoop.flt, snoop.err);
-      if (!snoop.closed || snoop.copies[stuck_agent] || !snoop.err[stuck_agent] ||
-          !snoop.copies[env.coh.agent_of_node(agent[2].node)]) begin
-        csw_log::error($sformatf("snoop of x: closed %0d, copies %0h, RSP_ERR %0h; expected it closed with a copy to agent %0d and RSP_ERR for agent %0d",
-                                 snoop.closed, snoop.copies, snoop.err,
-                                 env.coh.agent_of_node(agent[2].node), stuck_agent));
-      end
-    end
+    expect_timeout_answer(x, start, stuck_agent, env.coh.agent_of_node(agent[2].node));
+    expect_timeout_answer(x2, start, stuck_agent, -1);
     if (env.port[port].rcvd_cls_flits[CLS_SNP] != snoops_before) begin
       csw_log::error("a snoop left on the port without snoop credit");
     end
@@ -594,7 +607,9 @@ class csw_tests_coh extends csw_test_base;
     wait_cycles(40);
     apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the link retrained");
     io[0].issue(OP_WR_POSTED, x);
+    io[1].issue(OP_WR_POSTED, x2);
     wait_line(stuck, x, CL_I, 3000);
+    wait_line(stuck, x2, CL_I, 3000);
     coh_drain();
 
     // The other order: with the tracker timeout the shorter, the entry
