@@ -21,21 +21,24 @@ class csw_test_base;
     repeat (n) @(posedge vif.clk);
   endtask
 
-  // A steady stream of single-flit messages (data with one payload flit)
-  // from one port to a node, one every six cycles, taking feed_ops in turn.
-  // The next goes once the last has started, because the rx queue of the
-  // port may hold other traffic. Waits made with wait_feeding keep it going.
+  // A steady stream of messages from one port to a node, one every six
+  // cycles, taking feed_ops in turn. Only data has payload, of
+  // feed_data_len flits. The next goes once the last has started, because
+  // the rx queue of the port may hold other traffic. Waits made with
+  // wait_feeding keep it going.
   int     feed_ops[$];
   int     feed_from;
   int     feed_node;
+  int     feed_data_len;
   int     feed_turn;
   longint feed_due;
   csw_msg feed_last;
 
-  function void feed_start(int from, int node, int ops[$]);
+  function void feed_start(int from, int node, int ops[$], int data_len = 1);
     feed_ops = ops;
     feed_from = from;
     feed_node = node;
+    feed_data_len = data_len;
     feed_turn = 0;
     feed_due = env.cycle;
     feed_last = null;
@@ -47,7 +50,7 @@ class csw_test_base;
     if (feed_ops.size() == 0 || env.cycle < feed_due) return;
     if (feed_last != null && feed_last.sent == 0) return;
     op = feed_ops[feed_turn % feed_ops.size()];
-    m = env.make_msg(op, feed_node, (op_class(op) == CLS_DAT) ? 1 : 0);
+    m = env.make_msg(op, feed_node, (op_class(op) == CLS_DAT) ? feed_data_len : 0);
     m.hdr.poison = 1'b0;
     env.rebuild(m);
     env.port[feed_from].send(m);

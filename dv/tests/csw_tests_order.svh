@@ -412,7 +412,9 @@
     env.model.arm_stall(stalled);
     env.port[stalled].sink_hold[CLS_REQ] = 1'b1;
     hold_at = env.cycle;
-    feed_start(feeder, alias_node, '{OP_SNP_CUR, OP_RSP_S, OP_CMP_DATA});
+    // Five-flit data keeps a message open on tx most of the time, so the
+    // firing is likely to find one, which must be sent to its tail
+    feed_start(feeder, alias_node, '{OP_SNP_CUR, OP_RSP_S, OP_CMP_DATA}, MAX_PAYLOAD_FLITS);
     for (int i = 0; i < cfg.gen_credits + cfg.vcs_per_class + 8; i++) begin
       env.port[filler].send(plain_msg(OP_RD_CUR, node));
     end
@@ -467,6 +469,7 @@
       return;
     end
     if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
+    if (tx_partial(stalled)) csw_log::error($sformatf("port %0d stalled with a message cut on tx", stalled));
     $display("ORDER class stall: CRD_STALLED bit %0d read set %0d cycles after the partner stopped taking requests, %0d flits of other classes sent on it after the pinned domain",
              stalled, env.cycle - hold_at,
              env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before);
