@@ -66,6 +66,16 @@
     if (still < 100) csw_log::error($sformatf("port %0d rx still took flits after 5000 cycles", from));
   endtask
 
+  // After use_tx_credits, one request on each VC takes the dedicated
+  // credits that the responses left, so that no request can leave on the
+  // port. They are ordered, because an unordered message may leave on any
+  // VC of its class, and they open domains 0 and up of their rx port. The
+  // data VCs keep their credits, which no data message fits into.
+  task use_dedicated_credits(int from, int port);
+    for (int v = 0; v < cfg.vcs_per_class; v++) env.port[from].send(ordered_msg(OP_RD_CUR, port, v));
+    wait_cycles(30);
+  endtask
+
   function bit tx_partial(int port);
     for (int v = 0; v < cfg.num_vcs; v++) if (env.port[port].asm_flit[v].size() != 0) return 1'b1;
     return 1'b0;
@@ -243,7 +253,9 @@
       return;
     end
     if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
-    env.model.log_error(CRD_STALL_ERR, stalled, 1'b1, 1'b1, 1'b0, 1'b1, '0, env.cycle);
+    // Every class of the port holds back credit, and which timer fires
+    // first depends on what waits there
+    env.model.log_stall(stalled, -1, env.cycle);
     stall_at = env.cycle;
     $display("ORDER credit stall: CRD_STALLED bit %0d read set %0d cycles after the route write, %0d after the credits stopped",
              stalled, waited, env.cycle - hold_at);
@@ -331,6 +343,374 @@
     env.gen_on = 1'b0;
     drain();
     foreach (after[i]) expect_port(after[i], stalled, "request to the port after its link retrained");
+    end_checks();
+  endtask
+
+  // A partner that stops taking requests, and so returns no request credit,
+  // while it takes every other class and returns its credit. The request
+  // class of its port times out alone and the port stalls: the ordering
+  // domain pinned to it is answered with error responses and drains, the
+  // log names the port and the request class, and the rest of the switch
+  // keeps moving throughout.
+  // The switch holds no credit that a request may spend on the port, as
+  // its partner counts them
+  function bit tx_request_credit_spent(int port);
+    if (env.port[port].sw_gen != 0) return 1'b0;
+    for (int v = 0; v < cfg.vcs_per_class; v++) begin
+      if (env.port[port].sw_ded[cfg.gvc(CLS_REQ, v)] != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task test_order_class_stall();
+    int          src = 1;
+    int          node = 5;
+    int          stalled = 5;
+    int          other = 6;
+    int          feeder = 2;
+    int          filler = 3;
+    int          eater = 4;
+    int          timeout_ticks = 4;
+    // A second node on the port, whose entry the route write leaves alone
+    int          alias_node = stalled + cfg.num_ports;
+    int          waited;
+    int          answered;
+    int          bound;
+    longint      hold_at;
+    longint      other_before;
+    longint      tx_before;
+    longint      delivered_before;
+    logic [31:0] value;
+    csw_msg      m;
+    csw_msg      pinned[$];
+    csw_msg      beside[$];
+    csw_msg      moved[$];
+    csw_msg      after[$];
+    if (NUM_ERR_TYPES <= CRD_STALL_ERR) begin
+      csw_log::error("this build logs no credit stall (no error type 9)");
+      return;
+    end
+    start_switch();
+    set_sinks(2, 2);
+    apb_write(env.reg_crd_timeout, timeout_ticks);
+
+    // Background traffic among the other ports only, so that no rx buffer
+    // but the filler's fills with requests for the stalled port
+    for (int d = 0; d < cfg.num_ports; d++) if (d != stalled) env.gen_dst_ids.push_back(d);
+    env.gen_rate = 20;
+    env.gen_ordered_pct = 20;
+    env.gen_domains = 2;
+    env.gen_poison_pct = 0;
+    env.gen_on = 1'b1;
+    wait_cycles(200);
+
+    // The partner stops taking requests. Unordered requests use up the
+    // request credit it held out, so that nothing more of the class can
+    // leave on the port. No error came before, so the capture is emptied
+    // for the stall.
+    apb_write(env.reg_err_cap_info, 32'h8000_0000);
+    env.model.arm_stall(stalled);
+    env.port[stalled].sink_hold[CLS_REQ] = 1'b1;
+    hold_at = env.cycle;
+    // Five-flit data keeps a message open on tx most of the time, so the
+    // firing is likely to find one, which must be sent to its tail
+    feed_start(feeder, alias_node, '{OP_SNP_CUR, OP_RSP_S, OP_CMP_DATA}, MAX_PAYLOAD_FLITS);
+    for (int i = 0; i < cfg.gen_credits + cfg.vcs_per_class + 8; i++) begin
+      env.port[filler].send(plain_msg(OP_RD_CUR, node));
+    end
+    // The switch may queue every unordered request on one VC, so one
+    // ordered request on each VC takes any dedicated credit left. They come
+    // from another port, because the requests above may fill the filler's
+    // rx buffer.
+    for (int v = 0; v < cfg.vcs_per_class; v++) env.port[eater].send(ordered_msg(OP_RD_CUR, node, v));
+    waited = 0;
+    while (!tx_request_credit_spent(stalled) && waited < 2000) begin
+      wait_feeding(1);
+      waited++;
+    end
+    if (!tx_request_credit_spent(stalled)) begin
+      csw_log::error($sformatf("the switch still holds request credit of port %0d %0d cycles after its partner stopped taking requests",
+                               stalled, waited));
+    end
+
+    // The pinned request domain, sent before the request timer can fire,
+    // with requests of the same rx port to another port beside it
+    other_before = env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ];
+    delivered_before = env.model.delivered;
+    for (int i = 0; i < 6; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      pinned.push_back(m);
+      m = plain_msg(OP_RD_CUR, 3);
+      env.port[src].send(m);
+      beside.push_back(m);
+    end
+    wait_feeding(30);
+    feed_step();
+    apb_write(env.reg_route[node], route_value(other, 0, 0, 0, 4'b0001));
+
+    // Responses, snoops and single-flit data have kept flowing into the
+    // port since the hold, so its partner keeps returning credit of those
+    // classes until the port stalls
+    waited = 0;
+    do begin
+      feed_step();
+      apb_read(env.reg_crd_stalled, value);
+      waited += 4;
+    end while (!value[stalled] && waited < 2000 + 32 * timeout_ticks * TICK_CYCLES);
+    feed_stop();
+    if (!value[stalled]) begin
+      csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after its partner stopped returning request credit; %0d request flits received on its tx in all and %0d of other classes since the pinned domain was sent, the switch holds %0d protected and %0d general credits of it",
+                               stalled, env.cycle - hold_at, env.port[stalled].rcvd_cls_flits[CLS_REQ],
+                               env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before,
+                               env.port[stalled].sw_prot, env.port[stalled].sw_gen));
+      env.gen_on = 1'b0;
+      env.port[stalled].sink_hold[CLS_REQ] = 1'b0;
+      return;
+    end
+    if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
+    if (tx_partial(stalled)) csw_log::error($sformatf("port %0d stalled with a message cut on tx", stalled));
+    $display("ORDER class stall: CRD_STALLED bit %0d read set %0d cycles after the partner stopped taking requests, %0d flits of other classes sent on it after the pinned domain",
+             stalled, env.cycle - hold_at,
+             env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before);
+    if (env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] < other_before + 4) begin
+      csw_log::error($sformatf("%0d flits of other classes left on the port while its request class waited, expected a steady stream",
+                               env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before));
+    end
+    if (env.model.delivered - delivered_before < 50) begin
+      csw_log::error($sformatf("only %0d messages delivered while the port's request class waited",
+                               env.model.delivered - delivered_before));
+    end
+
+    // The stall event is the first error of the test, and names the port
+    // and the request class
+    expect_stall_capture(stalled, CLS_REQ, "request credit withheld");
+    env.model.log_stall(stalled, CLS_REQ, env.cycle);
+
+    // Nothing leaves on the port while it is stalled, and every pinned
+    // request is answered on its own rx port
+    tx_before = env.port[stalled].rcvd_flits;
+    bound = 0;
+    foreach (env.model.by_tag[tag]) begin
+      csw_group g = env.model.by_tag[tag];
+      if (g.armed && !g.done && g.stall_port == stalled) bound += g.msg.flit.size();
+    end
+    bound = STALL_DISCARD_CYCLES * bound + 300;
+    waited = 0;
+    while (waited < bound) begin
+      bit all_done = 1'b1;
+      foreach (pinned[i]) if (pinned[i].grp == null || !pinned[i].grp.done) all_done = 1'b0;
+      if (all_done) break;
+      wait_cycles(10);
+      waited += 10;
+    end
+    answered = 0;
+    foreach (pinned[i]) begin
+      if (pinned[i].grp == null || !pinned[i].grp.done) begin
+        csw_log::error($sformatf("pinned tag %0d still in the switch %0d cycles after the stall",
+                                 pinned[i].tag, bound));
+      end else if (pinned[i].grp.deliver_port != src) begin
+        csw_log::error($sformatf("pinned tag %0d left on port %0d, expected an error response on port %0d",
+                                 pinned[i].tag, pinned[i].grp.deliver_port, src));
+      end else begin
+        answered++;
+      end
+    end
+    $display("ORDER class stall: %0d of %0d pinned requests answered after %0d cycles (bound %0d)",
+             answered, pinned.size(), waited, bound);
+
+    // The domain drained, so it takes the entry written meanwhile
+    for (int i = 0; i < 4; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 5);
+      env.port[src].send(m);
+      moved.push_back(m);
+    end
+    waited = 0;
+    while (waited < 1000) begin
+      bit all_done = 1'b1;
+      foreach (moved[i]) if (moved[i].grp == null || !moved[i].grp.done) all_done = 1'b0;
+      if (all_done) break;
+      wait_cycles(10);
+      waited += 10;
+    end
+    foreach (moved[i]) expect_port(moved[i], other, "pinned domain after the stall answered its requests");
+    foreach (beside[i]) expect_done(beside[i], "request to another port beside the pinned domain");
+    apb_expect(env.reg_crd_stalled, 32'h1 << stalled, 32'hFFFF_FFFF, "CRD_STALLED before the link retrains");
+    if (env.port[stalled].rcvd_flits != tx_before) begin
+      csw_log::error($sformatf("port %0d sent %0d flits while stalled", stalled,
+                               env.port[stalled].rcvd_flits - tx_before));
+    end
+
+    // The partner takes requests again and retrains its link
+    env.port[stalled].sink_hold[CLS_REQ] = 1'b0;
+    env.port[stalled].partner_down_left = 12;
+    wait_cycles(3);
+    env.model.disarm_stall(stalled);
+    wait_cycles(40);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the link retrained");
+    apb_write(env.reg_route[node], route_value(stalled, 0, 0, 0, 4'b0001));
+    for (int i = 0; i < 4; i++) begin
+      m = ordered_msg(OP_RD_CUR, node, 1);
+      env.port[src].send(m);
+      after.push_back(m);
+    end
+    wait_cycles(500);
+    env.gen_on = 1'b0;
+    drain();
+    foreach (after[i]) expect_port(after[i], stalled, "request to the port after its link retrained");
+    end_checks();
+  endtask
+
+  // Route-table writes that land while several ingresses route ordered and
+  // unordered traffic to the entry's destination in the same cycles. Each
+  // round blocks the old egress, so that the pinned domains stay in flight
+  // across the write, releases one header a cycle from every source around
+  // the write, and then drains the old egress. The model checks every
+  // message against the entry of its header cycle and its domain's pin;
+  // the test checks that the burst met the write and that the pinned
+  // domains move only once drained.
+  localparam int ROUTE_BURST = 18;
+  localparam int ROUTE_ROUNDS = 6;
+
+  task test_route_write_burst();
+    int     node = 4;
+    int     port_of[$];
+    int     sources[$];
+    int     burst_domain = 4;
+    int     late_domain = 5;
+    int     covered_rounds = 0;
+    csw_msg m;
+
+    start_switch();
+    set_sinks(4, 4);
+    // Destination ports of the rounds, each round moving the entry on
+    for (int r = 0; r <= ROUTE_ROUNDS; r++) port_of.push_back((2 + 3 * r) % cfg.num_ports);
+    apb_write(env.reg_route[node], route_value(port_of[0], 0, 0, 0, 4'b0001));
+    for (int p = 0; p < cfg.num_ports && sources.size() < 8; p++) sources.push_back(p);
+    for (int r = 0; r < ROUTE_ROUNDS && cfg.num_ports > sources.size(); r++) begin
+      if (port_of[r] == sources.size()) port_of[r] = sources.size() + 1;
+    end
+
+    for (int r = 0; r < ROUTE_ROUNDS; r++) begin
+      int          old_port = port_of[r];
+      int          new_port = port_of[r + 1];
+      // A port outside the sources where the build has one, so that the
+      // domains it opens leave the sources' tracker entries alone
+      int          filler = (cfg.num_ports > sources.size()) ? sources.size() :
+                                                                 (old_port + 1) % cfg.num_ports;
+      longint      at;
+      longint      first_new;
+      int          before_write = 0;
+      int          last_old = 0;
+      int          first_on_new = 0;
+      csw_msg      burst[$];
+      csw_msg      pinned[$];
+      csw_msg      fresh[$];
+      csw_msg      moved[$];
+      csw_apb_req  req;
+
+      // Domains pinned to the old egress, held there by its blocked sink
+      env.port[old_port].sink_blocked = 1'b1;
+      use_tx_credits(filler, old_port);
+      use_dedicated_credits(filler, old_port);
+      foreach (sources[i]) begin
+        int s = sources[i];
+        m = ordered_msg(OP_RD_CUR, node, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+        m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+      end
+      wait_cycles(40);
+
+      // A burst of one header a cycle from every source, with the write
+      // landing inside it
+      foreach (sources[i]) env.port[sources[i]].hold = 1'b1;
+      foreach (sources[i]) begin
+        int s = sources[i];
+        for (int k = 0; k < ROUTE_BURST; k++) begin
+          case ((k + i) % 6)
+            0: m = ordered_msg(OP_RD_CUR, node, 1);
+            1: m = plain_msg(OP_RD_CUR, node);
+            2: m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+            3: m = plain_msg(OP_RSP_S, node);
+            4: m = ordered_msg(OP_RD_CUR, node, burst_domain);
+            default: m = plain_msg(OP_SNP_CUR, node);
+          endcase
+          env.port[s].send(m);
+          burst.push_back(m);
+          if ((k + i) % 6 inside {0, 2}) pinned.push_back(m);
+        end
+      end
+      wait_cycles(1);
+      foreach (sources[i]) env.port[sources[i]].hold = 1'b0;
+      wait_cycles(4 + r);
+      req = env.apb.push(1'b1, env.reg_route[node], route_value(new_port, 0, 0, 0, 4'b0001));
+      while (!req.done) wait_cycles(1);
+      at = req.done_cycle;
+      // First header cycle that the model routes by the new entry
+      first_new = env.model.rt_from[node][env.model.rt_from[node].size() - 1];
+      wait_cycles(ROUTE_BURST + 10);
+
+      // Headers on each side of the change, by ingress
+      foreach (sources[i]) begin
+        bit b = 1'b0;
+        bit w = 1'b0;
+        bit a = 1'b0;
+        foreach (burst[k]) begin
+          if (burst[k].src_port != sources[i]) continue;
+          if (burst[k].hdr_cycle == first_new - 2) b = 1'b1;
+          if (burst[k].hdr_cycle == first_new - 1) w = 1'b1;
+          if (burst[k].hdr_cycle == first_new) a = 1'b1;
+        end
+        before_write += b;
+        last_old += w;
+        first_on_new += a;
+      end
+      $display("ROUTE round %0d: entry %0d from port %0d to %0d, access phase in cycle %0d, new entry from headers of cycle %0d; headers from %0d, %0d and %0d of %0d ingresses in the last two cycles of the old entry and the first of the new",
+               r, node, old_port, new_port, at, first_new, before_write, last_old, first_on_new,
+               sources.size());
+      if (last_old >= 2 && first_on_new >= 2) covered_rounds++;
+
+      // Later messages of the pinned domains stay on the old egress, and a
+      // domain not in flight takes the new entry
+      foreach (sources[i]) begin
+        int s = sources[i];
+        m = ordered_msg(OP_RD_CUR, node, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+        m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+        env.port[s].send(m);
+        pinned.push_back(m);
+        m = ordered_msg(OP_RD_CUR, node, late_domain);
+        env.port[s].send(m);
+        fresh.push_back(m);
+      end
+      wait_cycles(100);
+      foreach (fresh[i]) expect_port(fresh[i], new_port, "domain not in flight after a route write");
+      foreach (pinned[i]) expect_waiting(pinned[i], "pinned domain behind a blocked egress");
+
+      // Drained, the pinned domains follow the new entry
+      env.port[old_port].sink_blocked = 1'b0;
+      drain();
+      foreach (pinned[i]) expect_port(pinned[i], old_port, "pinned domain across a route write");
+      foreach (sources[i]) begin
+        int s = sources[i];
+        m = ordered_msg(OP_RD_CUR, node, 1);
+        env.port[s].send(m);
+        moved.push_back(m);
+        m = ordered_msg(OP_WR_POSTED, node, 2, 1);
+        env.port[s].send(m);
+        moved.push_back(m);
+      end
+      drain();
+      foreach (moved[i]) expect_port(moved[i], new_port, "drained domain after a route write");
+    end
+    if (covered_rounds < ROUTE_ROUNDS / 2) begin
+      csw_log::error($sformatf("only %0d of %0d rounds had headers from two ingresses in the last cycle of the old entry and in the first of the new",
+                               covered_rounds, ROUTE_ROUNDS));
+    end
     end_checks();
   endtask
 
