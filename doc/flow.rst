@@ -1482,7 +1482,7 @@ corner cases:
      - ``dv-test``
      - ``reg_access``, ``random_heavy``, ``reset_mid``, ``perf_latency``,
        ``perf_throughput``, ``order_random``, ``order_partial_wait``,
-       ``protected_pool``
+       ``order_partial_header``, ``protected_pool``
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,

@@ -123,7 +123,7 @@ $(DV_BUILD)/%/csw_tb: $(DV_SOURCES)
 # cost. doc/flow.rst lists what each
 # subset leaves out, and make dv-test-full runs every test in every build.
 DV_CI_TESTS_coherent := reg_access random_heavy reset_mid perf_latency perf_throughput \
-                        order_random order_partial_wait protected_pool \
+                        order_random order_partial_wait order_partial_header protected_pool \
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
                         perf_filter_rate perf_filter_rate_onesub
 DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced

@@ -543,7 +543,7 @@ class csw_port;
       csw_msg m = (cur[v] != null) ? cur[v] : (pend[v].size() != 0 ? pend[v][0] : null);
       bit     ok;
       pool_e  pool;
-      if (m == null || next < next_ok[v]) continue;
+      if (m == null || next < next_ok[v] || (m.sent != 0 && m.hold_payload)) continue;
       if (m.sent == m.nocredit_at) begin
         if (!pool_empty(m.nocredit_pool, v, m.side_cls)) continue;
         pool = m.nocredit_pool;

@@ -134,6 +134,8 @@ class csw_msg;
   pool_e nocredit_pool;
   int    src_port;
   int    gap;
+  // Flits after the header wait at the sender while this is set
+  bit    hold_payload;
 
   // Progress at the sender
   int     sent;

@@ -829,6 +829,7 @@ class csw_tests extends csw_tests_coh;
       "order_random":    test_order_random();
       "order_held_read": test_order_held_read();
       "order_partial_wait": test_order_partial_wait();
+      "order_partial_header": test_order_partial_header();
       "protected_pool":  test_protected_pool();
       default: begin
         bit found;

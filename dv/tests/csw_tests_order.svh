@@ -39,6 +39,23 @@
     end
   endfunction
 
+  task wait_header(csw_msg m, int limit = 1000);
+    int waited = 0;
+    while (m.hdr_cycle < 0 && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (m.hdr_cycle < 0) csw_log::error($sformatf("tag %0d not sent after %0d cycles", m.tag, limit));
+  endtask
+
+  task wait_done(csw_msg m, int limit = 1000);
+    int waited = 0;
+    while ((m.grp == null || !m.grp.done) && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+  endtask
+
   // Single-flit responses from one port take the tx credits of another,
   // and with more of them its egress buffer too
   task use_tx_credits(int from, int port, int count = 70);
@@ -795,6 +812,116 @@
     expect_port(first, other, "message that waited for a tracker entry");
     expect_port(slow, other, "message that waited for a tracker entry");
     expect_port(fresh, target, "new domain's message that came while the queue held no whole message");
+  endtask
+
+  // A header that arrives while a waiting message of its port and class is
+  // still being received must not wait behind it, because the queue holds
+  // only whole messages. Port 0 has three data domains pinned to a home that
+  // takes no data and a fourth (domain 3) pinned to a port that takes none
+  // for now, so message W of a new domain waits for an entry, and W's
+  // payload is held back at the sender for the whole test. Two messages
+  // then come on the other VC, each with its payload held too:
+  //  - P of domain 3, pinned at its header. Domain 3 drains before P's
+  //    payload is sent, so a switch that made P wait would route it afresh
+  //    by the entry rewritten meanwhile.
+  //  - F of a new domain, with three domains in flight, routed at its header.
+  //    Its entry is rewritten before its payload is sent, so a switch that
+  //    made F wait would take the new entry.
+  task test_order_partial_header();
+    int     src = 0;
+    int     home = 3;
+    int     other = 5;
+    int     side = 6;
+    int     target = 7;
+    int     moved_to = 2;
+    int     waited;
+    csw_msg m;
+    csw_msg whole;
+    csw_msg pinned;
+    csw_msg fresh;
+    csw_msg held[$];
+    csw_msg drained[$];
+
+    start_switch();
+    if (cfg.vcs_per_class < 2) csw_log::error("order_partial_header needs two VCs a class");
+    set_sinks(4, 4);
+
+    // Use up the data credits of the home and of the side port
+    env.port[home].sink_hold[CLS_DAT] = 1'b1;
+    env.port[side].sink_hold[CLS_DAT] = 1'b1;
+    for (int i = 0; i < 60; i++) begin
+      m = plain_msg(OP_WR_POSTED, home, 1);
+      m.vc = i % cfg.vcs_per_class;
+      env.port[4].send(m);
+      m = plain_msg(OP_WR_POSTED, side, 1);
+      m.vc = i % cfg.vcs_per_class;
+      env.port[8].send(m);
+    end
+    wait_cycles(150);
+
+    // Four data domains in flight, each with its last message in the switch
+    for (int i = 0; i < 3; i++) begin
+      for (int domain = 0; domain < 3; domain++) begin
+        m = ordered_msg(OP_WR_POSTED, home, domain, 1);
+        env.port[src].send(m);
+        held.push_back(m);
+      end
+      m = ordered_msg(OP_WR_POSTED, side, 3, 1);
+      env.port[src].send(m);
+      drained.push_back(m);
+    end
+    wait_cycles(60);
+    expect_waiting(held[held.size()-1], "data domain to a home that takes no data");
+    expect_waiting(drained[drained.size()-1], "data domain to a port that takes no data");
+
+    // Domain 4 is on VC 0, and domains 3 and 5 share another VC
+    whole = ordered_msg(OP_WR_POSTED, other, 4, 4);
+    whole.hold_payload = 1'b1;
+    env.port[src].send(whole);
+    wait_header(whole);
+
+    // Pinned domain drained before the tail
+    pinned = ordered_msg(OP_WR_POSTED, side, 3, 2);
+    pinned.hold_payload = 1'b1;
+    env.port[src].send(pinned);
+    wait_header(pinned);
+    expect_waiting(drained[drained.size()-1], "data domain to a port that takes no data");
+    wait_cycles(20);
+    apb_write(env.reg_route[side], route_value(moved_to, 0, 0, 0, 4'b0001));
+    env.port[side].sink_hold[CLS_DAT] = 1'b0;
+    waited = 0;
+    while (!drained[drained.size()-1].grp.done && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    foreach (drained[i]) expect_done(drained[i], "data domain to the released port");
+    wait_cycles(20);
+    pinned.hold_payload = 1'b0;
+    wait_done(pinned);
+    expect_port(pinned, side, "message of a pinned domain whose header came while a waiting message was still being received");
+
+    // New domain, entry rewritten between its header and its tail
+    wait_cycles(20);
+    fresh = ordered_msg(OP_WR_POSTED, target, 5, 2);
+    fresh.hold_payload = 1'b1;
+    env.port[src].send(fresh);
+    wait_header(fresh);
+    wait_cycles(20);
+    apb_write(env.reg_route[target], route_value(moved_to, 0, 0, 0, 4'b0001));
+    wait_cycles(20);
+    fresh.hold_payload = 1'b0;
+    wait_done(fresh);
+    expect_port(fresh, target, "new domain's message whose header came while a waiting message was still being received");
+
+    // The waiting message takes an entry once it is whole
+    expect_waiting(whole, "data message that came with every tracker entry taken");
+    whole.hold_payload = 1'b0;
+    wait_done(whole);
+    expect_port(whole, other, "message that waited for a tracker entry");
+    env.port[home].sink_hold[CLS_DAT] = 1'b0;
+
+    end_checks();
+    foreach (held[i]) expect_port(held[i], home, "data domain pinned to the home");
   endtask
 
   // A home whose device stops taking requests, flooded with requests from
