@@ -1486,7 +1486,8 @@ corner cases:
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
-       ``coh_zero_credit``, ``perf_filter_rate``, ``perf_filter_rate_onesub``
+       ``coh_zero_credit``, ``coh_late_answer_alias``, ``perf_filter_rate``,
+       ``perf_filter_rate_onesub``
    * - pooling
      - ``dv-test``
      - ``random_heavy``, ``perf_latency``, ``perf_throughput``,

@@ -1128,6 +1128,114 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
+  // A late snoop answer must not count for the next use of its entry.
+  // Agent 1 holds its answer to the copy of agent 0's read of L0 past the
+  // tracker timeout, so the home gets RSP_ERR for it and completes the read
+  // with DATA_ERR. Agent 0 then reads L0 again until a copy to agent 1 comes
+  // from the same entry index, under a new generation. The held answer is
+  // sent then and must be dropped: the home must not see it, and the read
+  // must wait for agent 1's answer to its own copy.
+  task test_coh_late_answer_alias();
+    localparam int ROUNDS = 400;
+    logic [ADDR_W-1:0] l0 = line_addr(0, 55, 500);
+    logic [31:0]       value;
+    csw_coh_agent      a0;
+    csw_coh_agent      a1;
+    csw_msg            late;
+    csw_msg            fresh;
+    int                late_port;
+    int                errors_before;
+    bit                aliased = 1'b0;
+
+    coh_build(2);
+    coh_start(1'b0);
+    a0 = agent[0];
+    a1 = agent[1];
+    env.coh.allow_trk_timeout = 1'b1;
+    apb_write(env.reg_trk_timeout, 32'h10);
+
+    // Agent 1's answer to the first copy is kept back
+    a1.answer_delay = 1_000_000;
+    a0.request(OP_RD_SHARED, l0);
+    wait_answer(a1);
+    if (a1.late_q.size() == 0) return;
+    late = a1.late_q.pop_front();
+    late_port = a1.late_port.pop_front();
+    void'(a1.late_at.pop_front());
+    if (late.hdr.opcode != OP_RSP_I) csw_log::error($sformatf("agent 1 answered %s", hdr_str(late.hdr)));
+
+    // Timeout: RSP_ERR for agent 1, and the home completes with DATA_ERR
+    wait_stable(a0, l0, 2000);
+    if (a0.errors_seen != 1) csw_log::error("agent 0's read did not end in an error completion after the tracker timeout");
+    if (env.coh.trk_errors != 1) csw_log::error($sformatf("%0d tracker timeout answers, expected one RSP_ERR", env.coh.trk_errors));
+    apb_read(env.reg_err_status, value);
+    if (!value[ERR_TRK_TIMEOUT]) csw_log::error("ERR_STATUS shows no tracker timeout");
+    wait_cycles(100);
+    apb_write(env.reg_trk_timeout, 32'h1000);
+
+    // Reads of L0 until one is copied to agent 1 from the held answer's entry
+    for (int r = 0; r < ROUNDS && !aliased && csw_log::errors == 0; r++) begin
+      if (a0.holds(l0)) begin
+        a0.request(a0.state_of(l0) == CL_M ? OP_WRITE_BACK : OP_CLEAN_EVICT, l0);
+        wait_stable(a0, l0);
+      end
+      a0.request(OP_RD_SHARED, l0);
+      wait_answer(a1);
+      if (a1.late_q.size() == 0) break;
+      fresh = a1.late_q[0];
+      if (fresh.hdr.agent_mask[7:0] != late.hdr.agent_mask[7:0]) begin
+        a1.late_at[0] = env.cycle;
+        wait_stable(a0, l0);
+        continue;
+      end
+      aliased = 1'b1;
+      $display("COH round %0d: entry %0d in use again, generation %0h after %0h", r,
+               late.hdr.agent_mask[7:0], fresh.hdr.agent_mask[31:8], late.hdr.agent_mask[31:8]);
+      if (fresh.hdr.agent_mask[31:8] == late.hdr.agent_mask[31:8]) begin
+        csw_log::error("a copy from a reused entry carries the generation of its earlier use");
+      end
+
+      // The stale answer comes while the entry waits for agent 1
+      errors_before = a0.errors_seen;
+      a1.send(late, late_port);
+      wait_cycles(300);
+      if (late.grp != null && late.grp.done) begin
+        csw_log::error($sformatf("the late answer was forwarded on port %0d", late.grp.deliver_port));
+      end
+      if (a0.state_of(l0) != CL_IS_D) begin
+        csw_log::error($sformatf("agent 0's read ended in %s before agent 1 answered its copy",
+                                 a0.state_of(l0).name()));
+      end
+      a1.late_at[0] = env.cycle;
+      wait_stable(a0, l0);
+      if (!a0.holds(l0) || a0.errors_seen != errors_before) begin
+        csw_log::error("agent 0's read did not complete with data after agent 1's answer");
+      end
+    end
+    if (!aliased && csw_log::errors == 0) begin
+      csw_log::error($sformatf("no copy to agent 1 came from entry %0d in %0d reads",
+                               late.hdr.agent_mask[7:0], ROUNDS));
+    end
+
+    a1.answer_delay = 0;
+    coh_drain();
+    if (late.grp != null && late.grp.done) csw_log::error("the late answer was delivered");
+    clear_errors();
+    env.model.err_status = '0;
+    foreach (env.model.err_count[t]) env.model.err_count[t] = 0;
+    env.model.clear_capture();
+    coh_end();
+  endtask
+
+  task wait_answer(csw_coh_agent a, int limit = 2000);
+    int waited = 0;
+    while (a.late_q.size() == 0 && waited < limit && csw_log::errors == 0) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (a.late_q.size() == 0) csw_log::error($sformatf("%s: no snoop copy answered in %0d cycles", a.name, limit));
+  endtask
+
   // Operations of one set back to back
   task test_coh_pipe_same_set();
     csw_coh_agent a0;
@@ -1217,6 +1325,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_lookup_before_own_count":   test_coh_lookup_before_own_count();
       "coh_link_at_arrival_deadlock":  test_coh_link_at_arrival_deadlock();
       "coh_bi_generation_alias":       test_coh_bi_generation_alias();
+      "coh_late_answer_alias":         test_coh_late_answer_alias();
       "coh_pipe_same_set":             test_coh_pipe_same_set();
       "coh_pipe_tracker_alloc":        test_coh_pipe_tracker_alloc();
       "coh_pipe_pending_overflow":     test_coh_pipe_pending_overflow();
