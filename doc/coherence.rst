@@ -753,8 +753,8 @@ Corner cases of the requirements, each a cover point that the run must hit:
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each became a directed case in ``dv/tests/cases``, and each but the
-late-answer case is a top-level test of the same name. Two of them no
+Each became a directed case in ``dv/tests/cases`` and a top-level test of
+the same name. Two of them no
 longer fail: since the ingress holds a snoop answer until its slice has
 counted it, no home can move on before the Count, so a REQ entry cannot close
 before the Count of a snoop on its line and an agent cannot read the line
@@ -793,7 +793,7 @@ specification as a second line of defence, and their directed tests stay.
    * - tag check of late answers
      - a late ``RSP_I`` is counted by the next use of its entry and reaches
        the home as an answer to the next transaction
-     - ``coh_late_answer_alias`` (case only, no test yet)
+     - ``coh_late_answer_alias``
    * - same-set wait
      - lost row update of back-to-back operations on one set
      - ``coh_pipe_same_set``

@@ -523,6 +523,23 @@ the allocator proofs, and by new top-level tests.
      - medium
      - bound corrected to NUM_OUT x MAX_MSG_FLITS x (NUM_IN + 1)
      - ``csw_alloc_reserve.reserve3``
+   * - L-10
+     - Coherent build: a data message that must wait for a tracker entry is
+       still being received when an ordered header of the same port and
+       class arrives on another VC. The ingress counted the wait queue busy
+       and made that header wait as well, so it was routed only after its
+       own tail: afresh by a route entry written meanwhile, or by the table
+       after its pinned domain had drained (``order_random`` seed 2095).
+     - medium
+     - the wait queue counts as busy only while it holds a whole message,
+       as ``interface.rst`` (Waiting for a tracker entry) says
+     - ``order_partial_header`` (CI: coherent). With the fix reversed in a
+       copy of the RTL (a deliberate test fault), ``make top-test
+       TEST=order_partial_header BUILD=coherent SEED=52`` fails with three
+       errors: the pinned domain's message left on port 2, the rewritten
+       entry's port, instead of its domain's port 6, and the new domain's
+       message on port 2 instead of port 7 (the same with seeds 53 and 54).
+       It passes on the product with seeds 52 to 55
 
 Review of the fabric queues, turns and first-stage pick
 -------------------------------------------------------
