@@ -818,15 +818,14 @@
   // still being received must not wait behind it, because the queue holds
   // only whole messages. Port 0 has three data domains pinned to a home that
   // takes no data and a fourth (domain 3) pinned to a port that takes none
-  // for now, so message W of a new domain waits for an entry, and W's
-  // payload is held back at the sender for the whole test. Two messages
-  // then come on the other VC, each with its payload held too:
-  //  - P of domain 3, pinned at its header. Domain 3 drains before P's
-  //    payload is sent, so a switch that made P wait would route it afresh
-  //    by the entry rewritten meanwhile.
-  //  - F of a new domain, with three domains in flight, routed at its header.
-  //    Its entry is rewritten before its payload is sent, so a switch that
-  //    made F wait would take the new entry.
+  // for now, so the next new domain's message waits for an entry. Its
+  // payload is held back at the sender while two more messages come on
+  // another VC, each with its payload held too. The first is of domain 3
+  // and pinned at its header, and domain 3 drains before its payload is
+  // sent, so a switch that made it wait would route it afresh by the entry
+  // rewritten meanwhile. The second starts a new domain with three in flight
+  // and is routed at its header. Its entry is rewritten before its payload
+  // is sent, so a switch that made it wait would take the new entry.
   task test_order_partial_header();
     int     src = 0;
     int     home = 3;
