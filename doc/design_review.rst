@@ -535,11 +535,12 @@ the allocator proofs, and by new top-level tests.
        as ``interface.rst`` (Waiting for a tracker entry) says
      - ``order_partial_header`` (CI: coherent). With the fix reversed in a
        copy of the RTL (a deliberate test fault), ``make top-test
-       TEST=order_partial_header BUILD=coherent SEED=52`` fails with three
-       errors: the pinned domain's message left on port 2, the rewritten
-       entry's port, instead of its domain's port 6, and the new domain's
-       message on port 2 instead of port 7 (the same with seeds 53 and 54).
-       It passes on the product with seeds 52 to 55
+       TEST=order_partial_header BUILD=coherent SEED=52`` fails with four
+       errors, from the reference model and the test: the pinned domain's
+       message left on port 2, the rewritten entry's port, instead of its
+       domain's port 6, and the new domain's message on port 2 instead of
+       port 7 (the same with seeds 53 and 54). It passes on the product
+       with seeds 52 to 55
 
 Review of the fabric queues, turns and first-stage pick
 -------------------------------------------------------

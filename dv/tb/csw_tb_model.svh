@@ -46,6 +46,9 @@ class csw_group;
   // routed and still in the switch
   bit        earlier_live;
   bit        surely_pinned;
+  // At the header, its own domain was surely not in flight and four others
+  // surely were, so it is not routed before its tail has arrived
+  bit        surely_wait;
   // Its header has been presented on tx, so it has been routed
   bit        tx_seen;
   bit        unrouted_drop;
@@ -358,7 +361,34 @@ class csw_model;
       int        grace = d.drained_on_tx ? WAIT_GRACE : CUT_GRACE;
       bit        busy = d.drained_at >= h - grace || d.fuzzy_until >= h;
       if (d == self) continue;
-      foreach (d.live[k]) if (d.live[k].msg.hdr_cycle <= h) busy = 1'b1;
+      foreach (d.live[k]) if (d.live[k].msg.hdr_cycle <= h && !unrouted_at(d.live[k], h)) busy = 1'b1;
+      if (busy) count++;
+    end
+    return count;
+  endfunction
+
+  // A message that surely waits joins its queue only once its tail is in,
+  // so until then its domain is not in flight
+  function bit unrouted_at(csw_group x, longint h);
+    return x.surely_wait && (x.msg.tail_cycle < 0 || x.msg.tail_cycle > h);
+  endfunction
+
+  // Domains of the port and class, other than one, that surely are in flight
+  // for a header in cycle h: each holds a whole message routed at its header
+  // that can only leave on tx and has not yet left
+  function int domains_surely_in_flight(int port, int cls, csw_domain self, longint h);
+    int count = 0;
+    for (int i = 0; i < port_domains[port][cls].size(); i++) begin
+      csw_domain d = port_domains[port][cls][i];
+      bit        busy = 1'b0;
+      if (d == self) continue;
+      foreach (d.live[k]) begin
+        csw_group y = d.live[k];
+        bit       plain = y.armed && !y.done && !y.lost && !y.may_wait && !y.may_vanish &&
+                          y.stall_port < 0 && y.alt.size() != 0 && y.msg.hdr_cycle < h;
+        foreach (y.alt[a]) if (y.alt[a].kind != OUT_DELIVER) plain = 1'b0;
+        if (plain) busy = 1'b1;
+      end
       if (busy) count++;
     end
     return count;
@@ -426,6 +456,9 @@ class csw_model;
 
     g.may_wait = waiting != 0 || (!g.earlier_live &&
         domains_in_flight(port, cls, d, g.msg.hdr_cycle) >= TRACKER_ENTRIES);
+    g.surely_wait = !g.earlier_live && g.msg.hdr_cycle > d.drained_at + 2 &&
+        g.msg.hdr_cycle > d.fuzzy_until + 2 &&
+        domains_surely_in_flight(port, cls, d, g.msg.hdr_cycle) >= TRACKER_ENTRIES;
   endfunction
 
   // A message that ends without being routed

@@ -143,7 +143,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
-| Ordering model | the reference model decides at the header, as the interface specification says (Waiting for a tracker entry), and counts a message as possibly queued until its header, or that of a later ordered message of its port and class that came after its tail, is seen on tx. It also counts the domain of a message that may have waited as possibly in flight until that message leaves, so a new domain's message whose header comes while such a message is still being received may take any route entry up to its delivery. Random runs therefore do not catch a switch that makes a header wait behind a message still being received: `order_random` seed 2095 and `order_partial_wait` pass on the RTL before the wait-queue fix. `order_partial_header` (CI: coherent) checks both outcomes of that case directly and fails on that RTL (`dv/README.rst`) |
+| Ordering model | the reference model decides at the header, as the interface specification says (Waiting for a tracker entry), and counts a message as possibly queued until its header, or that of a later ordered message of its port and class that came after its tail, is seen on tx. It knows that a message waited only when four other domains surely held whole routed messages at its header, so random runs do not catch a switch that makes a header wait behind a message still being received: `order_random` seed 2095 and `order_partial_wait` pass on the RTL before the wait-queue fix. `order_partial_header` (CI: coherent) fails on that RTL, in the model's checks and its own (`dv/README.rst`) |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full` passed whole in MIN8 (68 runs), `ms16` (42) and pooling (43) on the RTL of commit 3f6944c with the earlier reference model, and in the coherent build (65 runs, 4,491 CPU seconds) on this landing's RTL and model; the 32-port corner's list has not run whole on either (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
