@@ -440,6 +440,12 @@ start at a register of a neighbouring unit start late there.
      - +27 ps
      - -206 ps (from a generated-message queue's read pointer through the
        tx pick into the departure header register)
+   * - ``csw_egress``
+     - 02c7c22, with the stall per class
+     - 32,766
+     - +32 ps
+     - -14 ps (from a snoop-copy ring's read pointer through the tx pick
+       into the ``spare`` flags)
    * - ``csw_fab_elem``, ``SYNTH_PARAMS=NUM_DEST=32`` (a middle element of
        the pooling build)
      - a376d9b
@@ -1020,16 +1026,16 @@ commit with three threads. ``make pnr`` was not run as a whole.
      - b11e523
    * - ``csw_egress``
      - coherent
-     - 31,937
+     - 32,766
      - 0
      - 0
-     - +437 ps
-     - +41 ps
-     - +1,266 ps
-     - +32 ps
+     - +351 ps
+     - +47 ps
+     - +1,217 ps
+     - +36 ps
      - proved
      - pass
-     - b11e523
+     - 02c7c22
    * - ``csw_coh_net``
      - NUM_PORTS=4, VCS_PER_CLASS=2
      - 36,885
