@@ -587,6 +587,32 @@ module csw_ingress
   // Slice operations, in builds with a filter
 
   if (FILTER) begin : g_coh
+    // An operation from rx joins its list a cycle after the rx decisions,
+    // from this register, so that the decisions never reach the list
+    // pointers. Its hold, tracker count and held bit are set in the decision
+    // cycle as before, and the header copy is written then too.
+    logic rx_op_valid_q;
+    logic [IBUF_PTR_W-1:0] rx_op_slot_q;
+    cop_e rx_op_kind_q;
+    logic [SLICE_W-1:0] rx_op_slice_q;
+    logic coh_unit_busy;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_op_valid_q <= 1'b0;
+        rx_op_slot_q  <= '0;
+        rx_op_kind_q  <= COP_LOOKUP;
+        rx_op_slice_q <= '0;
+      end else begin
+        rx_op_valid_q <= coh_app;
+        rx_op_slot_q  <= app_slot;
+        rx_op_kind_q  <= coh_kind;
+        rx_op_slice_q <= hdr.addr[SLICE_W-1:0];
+      end
+    end
+
+    assign coh_busy = coh_unit_busy || rx_op_valid_q;
+
     csw_ingress_coh #(
         .PORT_ID(PORT_ID)
     ) u_coh (
@@ -595,9 +621,10 @@ module csw_ingress
         .hdr_we_i         (store && store_head),
         .hdr_waddr_i      (alloc_slot),
         .hdr_wdata_i      (hdr),
-        .rx_app_i         (coh_app),
-        .rx_slot_i        (app_slot),
-        .rx_kind_i        (coh_kind),
+        .rx_app_i         (rx_op_valid_q),
+        .rx_slot_i        (rx_op_slot_q),
+        .rx_kind_i        (rx_op_kind_q),
+        .rx_slice_i       (rx_op_slice_q),
         .wait_app_i       (rel_lookup),
         .wait_slot_i      (rel_slot),
         .flit_next_i      (flit_next),
@@ -613,7 +640,7 @@ module csw_ingress
         .coh_rel_i        (coh_rel_i),
         .link_valid_o     (coh_link_valid),
         .link_slot_o      (coh_link_slot),
-        .busy_o           (coh_busy)
+        .busy_o           (coh_unit_busy)
     );
   end else begin : g_no_coh
     assign coh_free_valid = 1'b0;

@@ -22,10 +22,11 @@ module csw_ingress_coh
     input  logic                      hdr_we_i,
     input  logic     [IBUF_PTR_W-1:0] hdr_waddr_i,
     input  hdr_t                      hdr_wdata_i,
-    // operation of a message from rx
+    // operation of a message from rx, a cycle after its header was written
     input  logic                      rx_app_i,
     input  logic     [IBUF_PTR_W-1:0] rx_slot_i,
     input  cop_e                      rx_kind_i,
+    input  logic     [   SLICE_W-1:0] rx_slice_i,
     // Lookup of an ordered read leaving the wait queue
     input  logic                      wait_app_i,
     input  logic     [IBUF_PTR_W-1:0] wait_slot_i,
@@ -78,8 +79,9 @@ module csw_ingress_coh
   logic [SLICE_W-1:0] slice_q[IBUF_DEPTH];
   logic [IBUF_DEPTH-1:0] held_q, gen_q;
 
-  // Lists. A Lookup list can take two appends in one cycle, the read leaving
-  // the wait queue first and the one from rx behind it.
+  // Lists. A Lookup list can take two appends in one cycle. The one from rx
+  // goes first, because its header came a cycle before the release of the
+  // read leaving the wait queue.
   logic [SLICE_W-1:0] rx_slice, wait_slice;
   logic [NUM_LISTS-1:0] list_app, list_wait_app, list_pop, list_last;
   logic list_valid_d[NUM_LISTS], list_valid_q[NUM_LISTS];
@@ -87,7 +89,7 @@ module csw_ingress_coh
   logic [IBUF_PTR_W-1:0] list_tail_d[NUM_LISTS], list_tail_q[NUM_LISTS];
   logic [IBUF_PTR_W-1:0] list_first[NUM_LISTS];
 
-  assign rx_slice = hdr_wdata_i.addr[SLICE_W-1:0];
+  assign rx_slice = rx_slice_i;
   assign wait_slice = slice_q[wait_slot_i];
 
   assign list_app[LIST_OTHER] = rx_app_i && rx_kind_i != COP_LOOKUP;
@@ -99,13 +101,13 @@ module csw_ingress_coh
   end
 
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
-    assign list_first[l] = list_wait_app[l] ? wait_slot_i : rx_slot_i;
+    assign list_first[l] = list_app[l] ? rx_slot_i : wait_slot_i;
     assign list_last[l]  = list_pop[l] && list_head_q[l] == list_tail_q[l];
 
     always_comb begin
       list_valid_d[l] = list_valid_q[l];
       list_head_d[l]  = list_head_q[l];
-      list_tail_d[l]  = list_app[l] ? rx_slot_i : list_wait_app[l] ? wait_slot_i : list_tail_q[l];
+      list_tail_d[l]  = list_wait_app[l] ? wait_slot_i : list_app[l] ? rx_slot_i : list_tail_q[l];
       if (list_last[l] || !list_valid_q[l]) begin
         list_valid_d[l] = list_app[l] || list_wait_app[l];
         list_head_d[l]  = list_first[l];
@@ -379,7 +381,7 @@ module csw_ingress_coh
           op_next_q[list_tail_q[l]] <= list_first[l];
         end
         if (list_app[l] && list_wait_app[l]) begin
-          op_next_q[wait_slot_i] <= rx_slot_i;
+          op_next_q[rx_slot_i] <= wait_slot_i;
         end
       end
       // A held message has left its operation list, so the discard queue
@@ -422,8 +424,11 @@ module csw_ingress_coh
   `CSW_ASSERT(OtherRoom, iss_valid_q && !iss_lookup_q |-> other_room_unused)
   `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i |=> coh_op_o.valid && $stable(coh_op_o))
   `CSW_ASSERT(OtherNotLookup, coh_op_o.valid |-> coh_op_o.kind != COP_LOOKUP)
-  `CSW_ASSERT(RxLookupWithHeader,
-              rx_app_i && rx_kind_i == COP_LOOKUP |-> hdr_we_i && hdr_waddr_i == rx_slot_i)
+  `CSW_ASSERT(RxLookupAfterHeader,
+              rx_app_i && rx_kind_i == COP_LOOKUP |->
+              $past(hdr_we_i) && $past(hdr_waddr_i) == rx_slot_i &&
+              $past(hdr_wdata_i.addr[SLICE_W-1:0]) == rx_slice_i)
+  `CSW_ASSERT(RxHeaderOld, rx_app_i |-> !(hdr_we_i && hdr_waddr_i == rx_slot_i))
   `CSW_ASSERT(WaitHeaderOld, wait_app_i |-> !(hdr_we_i && hdr_waddr_i == wait_slot_i))
   `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i])
   `CSW_ASSERT(WaitHoldFree, wait_app_i |-> !held_q[wait_slot_i])

@@ -85,7 +85,7 @@ landing's RTL unless the row says otherwise.
 | Same | pooling | 10 cycles | at most 10 | `make test` (`perf_latency`, CI run) |
 | Same | 8 ports, 1 VC | 5 cycles | none set | `make coverage` (`perf_latency`, Verilator) |
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
-| Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
+| Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 19 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | pooling | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 88.6% | at least 80% | `make coverage` (`perf_throughput`, Verilator) |
