@@ -75,7 +75,7 @@ SYNTH_UNITS := \
   egress_gen=u_top.g_egress*.u_egress.u_gen.* \
   egress=u_top.g_egress* \
   regs=u_top.u_regs.* \
-  route_table=u_top.u_route_table.* \
+  route_table=u_top.g_ingress*.u_ingress.u_route_table.* \
   err=u_top.u_err.*
 ELAB_BLACKBOXES = $(CSW_MACROS)
 

@@ -312,6 +312,10 @@ buffers of repair:
 * The timer tick has one copy per ingress, and one more for the multistage
   fabric.
 * The link-up register of each port has a second copy for its egress.
+* Every ingress and every slice keeps its own copy of the route table,
+  written from one registered broadcast of the register block
+  (``doc/ingress.rst``, Routing). The copies hold 25,600 registers in the
+  coherent build and 49,152 in the pooling build.
 
 The copies carry the ``dont_touch`` attribute, because synthesis would
 otherwise merge registers that always hold the same value. They add

@@ -18,6 +18,8 @@ The unit is split into these modules:
    * - ``csw_ingress``
      - rx register, route-table read ahead, the register in front of the
        slice operations, and the connections between the parts
+   * - ``csw_route_table``
+     - the unit's own copy of the route table
    * - ``csw_ingress_buf``
      - buffer RAM, free and open masks, per-slot pointers and message facts,
        freed flits per VC, fabric read
@@ -238,16 +240,31 @@ slices exist.
 Routing
 -------
 
+Each ingress routes from its own copy of the route table
+(``csw_route_table``), so that no lookup reads an array across the die. The
+register block keeps the table that APB reads, and registers every write it
+takes. In the cycle after the access phase it broadcasts that register on
+``route_we_i``, ``route_index_i`` and ``route_entry_i`` to every ingress and
+every slice, and each copy takes the write at the end of that cycle. All
+copies therefore change in the same cycle, and no ingress ever routes by an
+entry that another has already replaced, so the pin rule of the tracker
+holds without any skew between ports.
+
+For example, with an APB access phase in cycle a, the broadcast is on
+``route_we_i`` in cycle a+1 and the copies hold the new entry from cycle
+a+2. A header received in cycle a+1 is routed in a+2 by the new entry, and
+one received in cycle a is routed in a+1 by the old one.
+
 A message is routed in cycle t+1, but its route-table entry is read in
 cycle t from the flit on ``rx_data_i`` and registered, so that the table mux
 does not sit in front of the VOQ append. Every flit is looked up, and only a
-header's entry is used.
+header's entry is used. A broadcast write in cycle t is forwarded into that
+register when its index matches, so the routing in t+1 sees the same table
+as the wait queues, which read the copy in t+1.
 
-A route-table write in cycle t would only reach ``route_table_i`` in t+1, so
-the ingress also takes the write itself (``route_we_i``, ``route_index_i``,
-``route_entry_i``) and registers the written entry when the index matches.
-The routing in t+1 therefore sees the table as the interface specification
-gives it, including a write whose access phase ends in cycle t.
+A copy keeps per candidate a usable bit (valid and below ``NUM_PORTS``) and
+as many port bits as ``NUM_PORTS`` needs, 1,280 registers at 16 ports and
+1,536 at 32. The four slices keep a copy each for their responses.
 
 In cycle t+1 ``csw_route_compute`` works on the registered entry. A
 candidate is valid when its valid bit is set and its port is below

@@ -463,9 +463,11 @@ An unordered message goes to the valid candidate with the most downstream
 credit for its class, as published by the egresses, and ties go to the lowest
 candidate index.
 
-A route-table write takes effect for messages routed from the cycle after
-the APB access phase. A message routed in the same cycle as the write uses
-the old entry.
+A route-table write takes effect for messages routed from the second cycle
+after its APB access phase, that is for headers received on rx from the
+cycle after the access phase on. A message routed in the cycle after the
+access phase, or earlier, uses the old entry. Every rx port sees the write
+in the same cycle.
 
 Snoops addressed to ID 63 go to the snoop filter in a build that has one and
 are multicast as ``coherence.rst`` describes (see `Messages that visit a
@@ -1088,7 +1090,9 @@ read-only registers are ignored without error. The C header
      - RW
      - 0
      - [4:0] candidate 0, [9:5] candidate 1, [14:10] candidate 2, [19:15]
-       candidate 3, [23:20] valid bit of candidates 0 to 3
+       candidate 3, [23:20] valid bit of candidates 0 to 3. A read returns
+       the value written at once, and routing takes a write from the second
+       cycle after its access phase (see `Routing and ordering`_)
    * - 0x200 + 4i
      - ``AGENT[i]``, i = 0 to ``NUM_AGENTS`` - 1
      - RW

@@ -133,7 +133,9 @@ class csw_env;
     if (!r.write || r.slverr) return;
     if (cfg.filter_present) coh.on_apb_write(a, r.wdata, at);
     if (a >= reg_route[0] && a <= reg_route[ROUTE_ENTRIES-1] && ((a - reg_route[0]) % 4) == 0) begin
-      model.route_write((a - reg_route[0]) / 4, r.wdata & 32'h00FF_FFFF, at);
+      // A table write routes headers received from the cycle after its
+      // access phase on
+      model.route_write((a - reg_route[0]) / 4, r.wdata & 32'h00FF_FFFF, at + 1);
     end else if (a == reg_err_status) begin
       model.err_status &= ~r.wdata[NUM_ERR_TYPES-1:0];
     end else if (a == reg_err_irq_en) begin

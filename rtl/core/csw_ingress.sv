@@ -27,7 +27,6 @@ module csw_ingress
     input  side_t                         rx_side_i,
     output logic                          rx_crd_valid_o,
     output crd_t                          rx_crd_o,
-    input  route_entry_t                  route_table_i  [ROUTE_ENTRIES],
     input  logic                          route_we_i,
     input  logic         [    NODE_W-1:0] route_index_i,
     input  route_entry_t                  route_entry_i,
@@ -77,10 +76,25 @@ module csw_ingress
     rx_data_q <= rx_data_i;
   end
 
+  // Route-table copy, written by the register block's broadcast in the same
+  // cycle as every other copy
+  route_entry_t route_table[ROUTE_ENTRIES];
+
+  csw_route_table #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_route_table (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .we_i         (route_we_i),
+      .index_i      (route_index_i),
+      .entry_i      (route_entry_i),
+      .route_table_o(route_table)
+  );
+
   // Route-table entry of the flit on rx, read a cycle ahead so that the
-  // table mux stays out of the cycle that queues the message. A table write
-  // of the same cycle is forwarded, because routing in the next cycle must
-  // already see it.
+  // table mux stays out of the cycle that queues the message. A write to the
+  // copy in the same cycle is forwarded, so that routing in the next cycle
+  // sees the table as the wait queues see it then.
   hdr_t ahead_hdr;
   logic [NODE_W-1:0] ahead_dst_id;
   route_entry_t ahead_entry, route_entry_q;
@@ -88,7 +102,7 @@ module csw_ingress
   assign ahead_hdr = hdr_t'(rx_data_i[HDR_W-1:0]);
   assign ahead_dst_id = ahead_hdr.dst_id;
   assign ahead_entry = (route_we_i && route_index_i == ahead_dst_id) ?
-      route_entry_i : route_table_i[ahead_dst_id];
+      route_entry_i : route_table[ahead_dst_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,7 +369,7 @@ module csw_ingress
       .rel_vc_o          (rel_vc),
       .rel_entry_o       (rel_entry),
       .wait_valid_o      (wait_valid),
-      .route_table_i     (route_table_i),
+      .route_table_i     (route_table),
       .egr_credit_i      (egr_credit_i),
       .held_clear_i      (coh_link_valid && msg_ordered[coh_link_slot]),
       .held_clear_idx_i  (msg_entry[coh_link_slot]),

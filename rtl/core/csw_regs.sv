@@ -36,7 +36,6 @@ module csw_regs
     output logic                                     route_we_o,
     output logic         [$clog2(ROUTE_ENTRIES)-1:0] route_index_o,
     output route_entry_t                             route_entry_o,
-    input  route_entry_t                             route_table_i      [ROUTE_ENTRIES],
     // Error log
     output logic         [        NUM_ERR_TYPES-1:0] err_status_clear_o,
     output logic         [        NUM_ERR_TYPES-1:0] err_count_clear_o,
@@ -304,10 +303,46 @@ module csw_regs
   assign csr_o.trk_timeout  = trk_timeout_q;
   assign csr_o.crd_timeout  = crd_timeout_q;
 
-  // Route table write
-  assign route_we_o    = write && write_sel_q == SEL_ROUTE;
-  assign route_index_o = write_route_index_q;
-  assign route_entry_o = route_entry_t'(pwdata_i[$bits(route_entry_t)-1:0]);
+  // Route table. The table here serves reads only. Every ingress and slice
+  // keeps a copy for routing, written from the registered write below, so
+  // that the broadcast across the die leaves from a register.
+  logic route_write;
+  route_entry_t route_write_entry;
+  route_entry_t route_q[ROUTE_ENTRIES];
+  logic route_we_q;
+  logic [ROUTE_INDEX_W-1:0] route_index_q;
+  route_entry_t route_entry_q;
+
+  assign route_write = write && write_sel_q == SEL_ROUTE;
+  assign route_write_entry = route_entry_t'(pwdata_i[$bits(route_entry_t)-1:0]);
+
+  for (genvar d = 0; d < ROUTE_ENTRIES; d++) begin : g_route
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        route_q[d] <= '0;
+      end else if (route_write && write_route_index_q == ROUTE_INDEX_W'(d)) begin
+        route_q[d] <= route_write_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_we_q    <= 1'b0;
+      route_index_q <= '0;
+      route_entry_q <= '0;
+    end else begin
+      route_we_q <= route_write;
+      if (route_write) begin
+        route_index_q <= write_route_index_q;
+        route_entry_q <= route_write_entry;
+      end
+    end
+  end
+
+  assign route_we_o    = route_we_q;
+  assign route_index_o = route_index_q;
+  assign route_entry_o = route_entry_q;
 
   // Error log writes
   always_comb begin
@@ -489,7 +524,7 @@ module csw_regs
     end
   end
 
-  assign route_word = DATA_W'(route_table_i[route_index]);
+  assign route_word = DATA_W'(route_q[route_index]);
   assign rx_count_word = 32'(port_index) < NUM_PORTS ? rx_count_q[port_index] : '0;
   assign tx_count_word = 32'(port_index) < NUM_PORTS ? tx_count_q[port_index] : '0;
   assign cap_hdr_words = err_capture_hdr_i;

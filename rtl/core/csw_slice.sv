@@ -31,7 +31,9 @@ module csw_slice
 
     // Configuration and status
     input  agent_cfg_t   [MAX_AGENTS-1:0] agent_cfg_i,
-    input  route_entry_t                  route_table_i  [ROUTE_ENTRIES],
+    input  logic                          route_we_i,
+    input  logic         [    NODE_W-1:0] route_index_i,
+    input  route_entry_t                  route_entry_i,
     input  logic                          sf_bcast_i,
     input  logic                          sf_init_i,
     output logic                          sf_init_done_o,
@@ -104,13 +106,27 @@ module csw_slice
       .copy_pop_i   (copy_pop_i)
   );
 
+  // Route-table copy, written by the register block's broadcast
+  route_entry_t route_table[ROUTE_ENTRIES];
+
+  csw_route_table #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_route_table (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .we_i         (route_we_i),
+      .index_i      (route_index_i),
+      .entry_i      (route_entry_i),
+      .route_table_o(route_table)
+  );
+
   // Response route, first valid candidate of the destination
   route_entry_t route;
   logic [ROUTE_CANDS-1:0] cand_ok;
   logic route_ok;
   logic [PORT_W-1:0] route_port;
 
-  assign route = route_table_i[gen.hdr.dst_id];
+  assign route = route_table[gen.hdr.dst_id];
 
   always_comb begin
     route_port = '0;

@@ -192,7 +192,6 @@ module csw_top
   logic route_we;
   logic [$clog2(ROUTE_ENTRIES)-1:0] route_index;
   route_entry_t route_entry;
-  route_entry_t route_table[ROUTE_ENTRIES];
   logic [NUM_ERR_TYPES-1:0] err_status_clear;
   logic [NUM_ERR_TYPES-1:0] err_count_clear;
   logic err_capture_clear;
@@ -239,7 +238,6 @@ module csw_top
       .route_we_o         (route_we),
       .route_index_o      (route_index),
       .route_entry_o      (route_entry),
-      .route_table_i      (route_table),
       .err_status_clear_o (err_status_clear),
       .err_count_clear_o  (err_count_clear),
       .err_capture_clear_o(err_capture_clear),
@@ -262,15 +260,6 @@ module csw_top
       .fence_o            (fence),
       .fence_empty_i      (fence_empty),
       .crd_stalled_i      (stalled)
-  );
-
-  csw_route_table u_route_table (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .we_i         (route_we),
-      .index_i      (route_index),
-      .entry_i      (route_entry),
-      .route_table_o(route_table)
   );
 
   // Error containment, sources are rx ports, then tx ports, then slices
@@ -402,7 +391,9 @@ module csw_top
           .rel_o          (slice_rel[s]),
           .rel_ready_i    (slice_rel_ready[s]),
           .agent_cfg_i    (agent_cfg),
-          .route_table_i  (route_table),
+          .route_we_i     (route_we),
+          .route_index_i  (route_index),
+          .route_entry_i  (route_entry),
           .sf_bcast_i     (sf_broadcast),
           .sf_init_i      (sf_init),
           .sf_init_done_o (sf_init_done[s]),
@@ -495,7 +486,6 @@ module csw_top
         .rx_side_i      (rx_side_i[p]),
         .rx_crd_valid_o (rx_crd_valid_o[p]),
         .rx_crd_o       (rx_crd_o[p]),
-        .route_table_i  (route_table),
         .route_we_i     (route_we),
         .route_index_i  (route_index),
         .route_entry_i  (route_entry),

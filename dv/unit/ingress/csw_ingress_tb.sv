@@ -125,7 +125,6 @@ module csw_ingress_tb
       .rx_side_i(rx_side),
       .rx_crd_valid_o(rx_crd_valid),
       .rx_crd_o(rx_crd),
-      .route_table_i(route_table),
       .route_we_i(route_we),
       .route_index_i(route_index),
       .route_entry_i(route_entry),
@@ -316,6 +315,8 @@ module csw_ingress_tb
   bit in_reset;
   int reset_release_at;
   int link_up_at;
+  // Table entries still to be written into the unit's copy after a reset
+  int reload_left;
   int reset_start;
   int cut_pool[NUM_VCS][3];
 
@@ -2029,7 +2030,8 @@ module csw_ingress_tb
       if (cyc >= reset_release_at) begin
         in_reset = 1'b0;
         link_target = 1'b0;
-        link_up_at = cyc + 3 + urand(5);
+        reload_left = ROUTE_ENTRIES;
+        link_up_at = cyc + ROUTE_ENTRIES + 3 + urand(5);
       end
       reset_model();
       link_hist[cyc] = 1'b0;
@@ -2078,6 +2080,7 @@ module csw_ingress_tb
       link_up_at = 0;
     end
     if (!traffic) link_target = 1'b1;
+    if (reload_left != 0) link_target = 1'b0;
     link_hist[cyc] = link_target;
     near_link_change = (link_toggle != 0 && link_change_at - cyc <= 4 && traffic) ||
                        (link_up_at != 0 && link_up_at - cyc <= 4) ||
@@ -2090,10 +2093,17 @@ module csw_ingress_tb
     if (tick) tick_cum[cyc]++;
 
     // route table and egress credit figures. A table write is presented a
-    // cycle before the table changes, as the register block does.
+    // cycle before the table changes, as the register block does. The unit's
+    // copy comes out of reset empty, so the whole table is written again
+    // before the link comes up.
     if (route_we) route_table[route_index] = route_entry;
     route_we = 1'b0;
-    if (chance(p_route_change)) begin
+    if (reload_left != 0) begin
+      route_we = 1'b1;
+      route_index = NODE_W'(ROUTE_ENTRIES - reload_left);
+      route_entry = route_table[ROUTE_ENTRIES-reload_left];
+      reload_left--;
+    end else if (chance(p_route_change)) begin
       int dst;
       dst = urand(ROUTE_ENTRIES);
       if (p_ordered != 0 && frozen_routes == 0 && chance(700)) dst = ord_dst[urand(ord_dst.size())];
@@ -2301,6 +2311,7 @@ module csw_ingress_tb
     route_we = 1'b0;
     route_index = '0;
     route_entry = '0;
+    reload_left = 0;
     for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < NUM_CLASSES; c++) egr_credit[p][c] = 6'(urand(8));
     link_up = 1'b0;

@@ -1,4 +1,5 @@
 -f rtl/csw_base.f
+rtl/core/csw_route_table.sv
 rtl/core/csw_route_compute.sv
 rtl/core/csw_ingress_decode.sv
 rtl/core/csw_ingress_credit.sv

@@ -150,4 +150,4 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit 7656e71, whose code is this landing's), passed in 46 minutes of wall time (2,785 s) and 10,550 CPU seconds: lint 1,256, elab 59, `make formal` 615, `make test` 6,519 (unit tests 503, `dv-test` 2,340, `dv-coh` 893, coverage 2,782) and `make mutants` 2,094. That misses the half hour aimed at and the 110 CPU minutes that an hour on two cores allows. The last run with two jobs (`CI_JOBS=2`, on 2 of the 8 cores while other runs filled the rest), on commit 7534eb1, took 2 h 9 min and 14,073 CPU seconds and lost the 512K-entry 32-port `coh_flows` to the kernel for lack of memory, so CI on a two-core machine would pass the two-hour limit. Since then CI runs the tests after lint and the mutants after the tests, and each build's runs share one simulator build |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). The late-answer counterexample has its case (`coh_late_answer_alias` in `dv/tests/cases`) but no top-level test yet. |
-| Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall. |
+| Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
