@@ -684,7 +684,7 @@ an operation of another kind. For example, port 2 receives ``RD_SHARED`` of
 a line in slice 0 and then ``RD_OWN`` of a line in slice 1 while the Lookup
 queue of slice 0 is full. The ``RD_OWN`` Lookup is transferred first, and the
 ``RD_SHARED`` Lookup follows once slice 0 has room. An operation is offered at
-the earliest four cycles after its message's tail was presented on rx.
+the earliest five cycles after its message's tail was presented on rx.
 
 The order across slices does not touch ordering domains. A held ordered read
 keeps every later ordered request of its domain unrouted until its release

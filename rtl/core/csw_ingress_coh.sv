@@ -424,10 +424,10 @@ module csw_ingress_coh
   `CSW_ASSERT(OtherRoom, iss_valid_q && !iss_lookup_q |-> other_room_unused)
   `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i |=> coh_op_o.valid && $stable(coh_op_o))
   `CSW_ASSERT(OtherNotLookup, coh_op_o.valid |-> coh_op_o.kind != COP_LOOKUP)
-  `CSW_ASSERT(RxLookupAfterHeader,
-              rx_app_i && rx_kind_i == COP_LOOKUP |->
-              $past(hdr_we_i) && $past(hdr_waddr_i) == rx_slot_i &&
-              $past(hdr_wdata_i.addr[SLICE_W-1:0]) == rx_slice_i)
+  logic rx_lookup;
+  assign rx_lookup = rx_app_i && rx_kind_i == COP_LOOKUP;
+  `CSW_ASSERT(RxLookupAfterHeader, rx_lookup |-> $past(hdr_we_i) && $past(hdr_waddr_i) == rx_slot_i)
+  `CSW_ASSERT(RxLookupSlice, rx_lookup |-> $past(hdr_wdata_i.addr[SLICE_W-1:0]) == rx_slice_i)
   `CSW_ASSERT(RxHeaderOld, rx_app_i |-> !(hdr_we_i && hdr_waddr_i == rx_slot_i))
   `CSW_ASSERT(WaitHeaderOld, wait_app_i |-> !(hdr_we_i && hdr_waddr_i == wait_slot_i))
   `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i])

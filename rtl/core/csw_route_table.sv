@@ -21,7 +21,7 @@ module csw_route_table
 );
 
   localparam int unsigned INDEX_W = $clog2(ROUTE_ENTRIES);
-  localparam int unsigned KEEP_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned KEEP_W = $clog2(NUM_PORTS);
 
   typedef struct packed {
     logic [ROUTE_CANDS-1:0]             usable;

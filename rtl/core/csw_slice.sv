@@ -49,9 +49,9 @@ module csw_slice
     input  logic [NUM_PORTS-1:0] copy_pop_i,
 
     // Response queues of the egresses
-    output gen_msg_t             rsp_msg_o,
-    output logic [NUM_PORTS-1:0] rsp_valid_o,
-    input  logic [NUM_PORTS-1:0] rsp_ready_i
+    output gen_msg_t                 rsp_msg_o,
+    output logic     [NUM_PORTS-1:0] rsp_valid_o,
+    input  logic     [NUM_PORTS-1:0] rsp_ready_i
 );
 
   // Core
