@@ -16,7 +16,7 @@ The unit is split into these modules:
    * - Module
      - Contents
    * - ``csw_ingress``
-     - rx register, route-table read ahead, the register in front of the
+     - rx register, route-table read ahead, the registers in front of the
        slice operations, and the connections between the parts
    * - ``csw_route_table``
      - the unit's own copy of the route table
@@ -445,19 +445,18 @@ the one of the error queue, so the two never compete for a read port).
        held at the tail; not linked into a VOQ until the verdict
 
 Operations wait in lists linked through next pointers of their own, one for
-the kinds other than Lookup and one of Lookups for each slice. A message from
-rx joins its list one cycle after the cycle that decides it, from a register
-in ``csw_ingress``, so that the rx decisions never reach the list pointers.
+the kinds other than Lookup and one of Lookups for each slice. A message joins
+its list one cycle after the cycle that decides it, from a register in
+``csw_ingress``, whether it comes from rx or leaves the wait queue, so that
+neither the rx decisions nor a wait-queue release reach the list pointers.
 Its hold, tracker count and held bit, and its header copy, are still written
 in the deciding cycle. The slice of a Lookup is taken from its header's
 ``addr[1:0]`` and kept per slot, so that a read leaving the wait queue joins
-the right list. A Lookup list takes up to two messages in one cycle, the one
-from rx ahead of a read leaving the wait queue, because the rx message was
-decided a cycle before that release. So a port's Lookups to one slice are
-offered in the order of their deciding cycles. Each cycle one list head is read from the header copy into that list's
-2-deep output queue, the other kinds first, and the Lookup lists round robin
-among those whose queue has room (the read still on its way counts). The
-other kinds are offered on ``coh_op_o`` and each slice's Lookups on
+the right list. A Lookup list takes up to two messages in one cycle, a read
+leaving the wait queue ahead of one from rx. Each cycle one list head is
+read from the header copy into that list's 2-deep output queue, the other
+kinds first, and the Lookup lists round robin among those whose queue has
+room (the read still on its way counts). The other kinds are offered on ``coh_op_o`` and each slice's Lookups on
 ``coh_lkp_o[s]``, every head held until it is taken. A Lookup queue that is
 not drained therefore stops only its own list, and the port's Lookups to the
 other slices and its other operations go on. A message whose tail is on rx

@@ -601,31 +601,38 @@ module csw_ingress
   // Slice operations, in builds with a filter
 
   if (FILTER) begin : g_coh
-    // An operation from rx joins its list a cycle after the rx decisions,
-    // from this register, so that the decisions never reach the list
-    // pointers. Its hold, tracker count and held bit are set in the decision
-    // cycle as before, and the header copy is written then too.
+    // Every operation joins its list a cycle after the cycle that decides
+    // it, from these registers, so that neither the rx decisions nor the
+    // release of a wait-queue head reach the list pointers. The hold,
+    // tracker count, held bit and header copy are still written in the
+    // deciding cycle. Both appends are delayed alike, so their order is kept.
     logic rx_op_valid_q;
     logic [IBUF_PTR_W-1:0] rx_op_slot_q;
     cop_e rx_op_kind_q;
     logic [SLICE_W-1:0] rx_op_slice_q;
+    logic wait_op_valid_q;
+    logic [IBUF_PTR_W-1:0] wait_op_slot_q;
     logic coh_unit_busy;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rx_op_valid_q <= 1'b0;
-        rx_op_slot_q  <= '0;
-        rx_op_kind_q  <= COP_LOOKUP;
-        rx_op_slice_q <= '0;
+        rx_op_valid_q   <= 1'b0;
+        rx_op_slot_q    <= '0;
+        rx_op_kind_q    <= COP_LOOKUP;
+        rx_op_slice_q   <= '0;
+        wait_op_valid_q <= 1'b0;
+        wait_op_slot_q  <= '0;
       end else begin
-        rx_op_valid_q <= coh_app;
-        rx_op_slot_q  <= app_slot;
-        rx_op_kind_q  <= coh_kind;
-        rx_op_slice_q <= hdr.addr[SLICE_W-1:0];
+        rx_op_valid_q   <= coh_app;
+        rx_op_slot_q    <= app_slot;
+        rx_op_kind_q    <= coh_kind;
+        rx_op_slice_q   <= hdr.addr[SLICE_W-1:0];
+        wait_op_valid_q <= rel_lookup;
+        wait_op_slot_q  <= rel_slot;
       end
     end
 
-    assign coh_busy = coh_unit_busy || rx_op_valid_q;
+    assign coh_busy = coh_unit_busy || rx_op_valid_q || wait_op_valid_q;
 
     csw_ingress_coh #(
         .PORT_ID(PORT_ID)
@@ -639,8 +646,8 @@ module csw_ingress
         .rx_slot_i        (rx_op_slot_q),
         .rx_kind_i        (rx_op_kind_q),
         .rx_slice_i       (rx_op_slice_q),
-        .wait_app_i       (rel_lookup),
-        .wait_slot_i      (rel_slot),
+        .wait_app_i       (wait_op_valid_q),
+        .wait_slot_i      (wait_op_slot_q),
         .flit_next_i      (flit_next),
         .msg_len_i        (msg_len),
         .free_valid_o     (coh_free_valid),

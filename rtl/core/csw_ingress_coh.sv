@@ -22,12 +22,12 @@ module csw_ingress_coh
     input  logic                      hdr_we_i,
     input  logic     [IBUF_PTR_W-1:0] hdr_waddr_i,
     input  hdr_t                      hdr_wdata_i,
-    // operation of a message from rx, a cycle after its header was written
+    // operation of a message from rx, a cycle after the cycle that decided it
     input  logic                      rx_app_i,
     input  logic     [IBUF_PTR_W-1:0] rx_slot_i,
     input  cop_e                      rx_kind_i,
     input  logic     [   SLICE_W-1:0] rx_slice_i,
-    // Lookup of an ordered read leaving the wait queue
+    // Lookup of an ordered read, a cycle after it left the wait queue
     input  logic                      wait_app_i,
     input  logic     [IBUF_PTR_W-1:0] wait_slot_i,
     // flit lists of the buffer, for discards
@@ -79,9 +79,8 @@ module csw_ingress_coh
   logic [SLICE_W-1:0] slice_q[IBUF_DEPTH];
   logic [IBUF_DEPTH-1:0] held_q, gen_q;
 
-  // Lists. A Lookup list can take two appends in one cycle. The one from rx
-  // goes first, because its header came a cycle before the release of the
-  // read leaving the wait queue.
+  // Lists. A Lookup list can take two appends in one cycle, the read leaving
+  // the wait queue first and the one from rx behind it.
   logic [SLICE_W-1:0] rx_slice, wait_slice;
   logic [NUM_LISTS-1:0] list_app, list_wait_app, list_pop, list_last;
   logic list_valid_d[NUM_LISTS], list_valid_q[NUM_LISTS];
@@ -101,13 +100,13 @@ module csw_ingress_coh
   end
 
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
-    assign list_first[l] = list_app[l] ? rx_slot_i : wait_slot_i;
+    assign list_first[l] = list_wait_app[l] ? wait_slot_i : rx_slot_i;
     assign list_last[l]  = list_pop[l] && list_head_q[l] == list_tail_q[l];
 
     always_comb begin
       list_valid_d[l] = list_valid_q[l];
       list_head_d[l]  = list_head_q[l];
-      list_tail_d[l]  = list_wait_app[l] ? wait_slot_i : list_app[l] ? rx_slot_i : list_tail_q[l];
+      list_tail_d[l]  = list_app[l] ? rx_slot_i : list_wait_app[l] ? wait_slot_i : list_tail_q[l];
       if (list_last[l] || !list_valid_q[l]) begin
         list_valid_d[l] = list_app[l] || list_wait_app[l];
         list_head_d[l]  = list_first[l];
@@ -381,7 +380,7 @@ module csw_ingress_coh
           op_next_q[list_tail_q[l]] <= list_first[l];
         end
         if (list_app[l] && list_wait_app[l]) begin
-          op_next_q[rx_slot_i] <= wait_slot_i;
+          op_next_q[wait_slot_i] <= rx_slot_i;
         end
       end
       // A held message has left its operation list, so the discard queue

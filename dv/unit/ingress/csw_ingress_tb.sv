@@ -1391,8 +1391,10 @@ module csw_ingress_tb
           last_at = flits - 1;
         end
         3: begin
-          // tail early, possibly on the header
+          // tail early, possibly on the header. At least two payload
+          // flits, so that a tail on a payload flit is drawn often enough.
           if (cls == CLS_DAT && hdr.len >= 1) begin
+            if (hdr.len < 2) hdr.len = LEN_W'(2 + urand(3));
             flits = urand(int'(hdr.len)) + 1;
             last_at = flits - 1;
           end
