@@ -406,6 +406,33 @@ start at a register of a neighbouring unit start late there.
      - 52,892
      - +33 ps
      - +3 ps (from ``egr_credit_i`` into a queue's second entry)
+   * - ``csw_ingress``, ``SYNTH_PARAMS="NUM_PORTS=16 VCS_PER_CLASS=2
+       FLIT_W=512 FILTER=1"`` (the coherent build's ingress)
+     - 5caf652, before the registers in front of the slice operations and
+       the route-table copy
+     - 67,786
+     - +18 ps
+     - -112 ps (from ``rx_data_q`` into a queue's aged flag; 234 of the 301
+       failing endpoints are next pointers of the slice-operation lists)
+   * - the same
+     - d15f7c4
+     - 72,273
+     - +7 ps
+     - -110 ps (from ``egr_credit_i`` into a queue's aged flag; 11 failing
+       endpoints, all in the queues, none in the slice operations)
+   * - ``csw_ingress``, ``SYNTH_PARAMS="NUM_PORTS=32 VCS_PER_CLASS=2
+       FLIT_W=256 FILTER=0"`` (the pooling build's ingress)
+     - 5caf652, before the route-table copy
+     - 75,164
+     - +2 ps
+     - -44 ps (from ``route_table_i`` through a wait-queue release into a
+       queue's aged flag)
+   * - the same
+     - 2d8d486
+     - 80,752
+     - +5 ps
+     - -140 ps (from ``rx_data_q`` through the tracker lookup into a
+       queue's aged flag)
    * - ``csw_egress``
      - c92b6b2
      - 27,286

@@ -499,11 +499,15 @@ Known limitations
    * - Item
      - Reason
    * - the tracker lookup, the rx decisions and the VOQ append sit in one
-       cycle (``make synth SYNTH_TOP=csw_ingress`` misses 2.5 ns by 65 ps
-       from the rx side-band register into the VOQ heads, and the layout
-       estimate of that run meets it by 9 ps)
-     - the unit run takes every input as late as a link input; the full
-       build was not run after this change
+       cycle (``make synth SYNTH_TOP=csw_ingress`` with the coherent build's
+       parameters misses 2.5 ns by 110 ps with estimated wires, and with the
+       pooling build's by 140 ps, from the rx registers or
+       ``egr_credit_i`` into the VOQs' aged flags; the layout estimate of
+       those runs meets it by 7 ps and 5 ps)
+     - the unit run takes every input as late as a link input. The VOQ
+       append is on the zero-load path, so no register can be added there
+       without a cycle of latency. The full builds were not run after this
+       change
    * - an error-queue event can be delayed without bound by a flit on rx
        with an error in every cycle
      - rx events take ``err_o`` first so that none is lost

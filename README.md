@@ -131,7 +131,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
+| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage. Since those runs, the slice operations of an ingress join their lists from registers and every ingress and slice routes from its own copy of the route table, which remove the coherent build's worst path and the pooling build's path from the route table by the ingress's own runs (`doc/flow.rst`, Synthesis); neither whole build has been synthesized again |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
 | Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; unit `fab16_busy` and the top-level `fab_aged_wait` (pooling and 16 ports multistage, CI in the latter) check it |
 | Gate level | each gate-level test ran on one seed only (`coh_flows` 11, `coh_capacity` 63), and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
