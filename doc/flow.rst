@@ -689,7 +689,11 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. ``make pnr`` was not run as a whole.
+on fa9963e. The rows with d15f7c4 were laid out on that commit with two
+threads: ``csw_route_table`` is now the copy of the route table that each
+ingress and slice keeps, ``csw_regs`` holds the table that APB reads, and
+``csw_ingress_coh`` takes the slice of a Lookup from rx as an input.
+``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -768,28 +772,28 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - c14fa22
    * - ``csw_route_table``
      - coherent
-     - 4,769
+     - 4,266
      - 0
      - 0
-     - +1,674 ps
-     - +47 ps
-     - +1,806 ps
+     - +1,722 ps
+     - +45 ps
+     - +1,826 ps
      - +44 ps
      - proved
      - pass
-     - 3f6944c
+     - d15f7c4
    * - ``csw_regs``
      - coherent
-     - 7,660
+     - 12,620
      - 0
      - 0
-     - +1,216 ps
-     - +47 ps
-     - +1,361 ps
-     - +46 ps
+     - +1,298 ps
+     - +54 ps
+     - +1,398 ps
+     - +38 ps
      - proved
      - pass
-     - c14fa22
+     - d15f7c4
    * - ``csw_err``
      - coherent
      - 9,253
@@ -972,16 +976,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_ingress_coh``
      - coherent
-     - 14,162
+     - 14,170
      - 0
      - 0
-     - +1,173 ps
+     - +1,140 ps
      - +35 ps
-     - +1,401 ps
-     - +38 ps
+     - +1,406 ps
+     - +40 ps
      - proved
      - pass
-     - 3f6944c
+     - d15f7c4
    * - ``csw_ingress_voq``
      - coherent
      - 24,350
