@@ -444,6 +444,18 @@ start at a register of a neighbouring unit start late there.
      - 29,452
      - 0 ps
      - -292 ps (the same path)
+   * - ``csw_egress``
+     - 5caf652, with the credit stall
+     - 31,814
+     - +12 ps
+     - -70 ps (from a dedicated credit through the tx pick into the
+       departure header register)
+   * - ``csw_egress``
+     - b11e523, with a credit-stall timer per class
+     - 31,937
+     - +27 ps
+     - -206 ps (from a generated-message queue's read pointer through the
+       tx pick into the departure header register)
    * - ``csw_fab_elem``, ``SYNTH_PARAMS=NUM_DEST=32`` (a middle element of
        the pooling build)
      - a376d9b
@@ -689,11 +701,14 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. The rows with d15f7c4 were laid out on that commit with two
-threads: ``csw_route_table`` is now the copy of the route table that each
-ingress and slice keeps, ``csw_regs`` holds the table that APB reads, and
-``csw_ingress_coh`` takes the slice of a Lookup from rx as an input.
-``make pnr`` was not run as a whole.
+on fa9963e. The ``csw_egress_gen``, ``csw_egress``, ``csw_err``,
+``csw_regs``, ``csw_ingress_err``, ``csw_ingress_rx`` and
+``csw_slice_decide`` rows with b11e523 (the credit-stall timer per class,
+which also adds the class field to the error event) were laid out on that
+commit with three threads. The rows with d15f7c4 were laid out on that
+commit with two threads: ``csw_route_table`` is now the copy of the route
+table that each ingress and slice keeps, and ``csw_ingress_coh`` takes the
+slice of a Lookup from rx as an input. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -784,28 +799,28 @@ ingress and slice keeps, ``csw_regs`` holds the table that APB reads, and
      - d15f7c4
    * - ``csw_regs``
      - coherent
-     - 12,620
+     - 7,674
      - 0
      - 0
-     - +1,298 ps
-     - +54 ps
-     - +1,398 ps
-     - +38 ps
+     - +1,194 ps
+     - +57 ps
+     - +1,357 ps
+     - +45 ps
      - proved
      - pass
-     - d15f7c4
+     - b11e523
    * - ``csw_err``
      - coherent
-     - 9,253
+     - 9,460
      - 0
      - 0
-     - +1,027 ps
-     - +68 ps
-     - +1,492 ps
+     - +973 ps
+     - +62 ps
+     - +1,454 ps
      - +37 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8
      - 17,283
@@ -868,16 +883,16 @@ ingress and slice keeps, ``csw_regs`` holds the table that APB reads, and
      - 3f6944c
    * - ``csw_slice_decide``
      - coherent
-     - 3,142
+     - 3,144
      - 0
      - 0
-     - +395 ps
+     - +415 ps
      - +100 ps
-     - +963 ps
+     - +982 ps
      - +100 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_trk_pend``
      - coherent
      - 5,721
@@ -916,16 +931,16 @@ ingress and slice keeps, ``csw_regs`` holds the table that APB reads, and
      - fa9963e
    * - ``csw_ingress_rx``
      - coherent
-     - 1,730
+     - 1,728
      - 0
      - 0
-     - +795 ps
-     - +73 ps
-     - +1,158 ps
-     - +43 ps
+     - +820 ps
+     - +89 ps
+     - +1,170 ps
+     - +45 ps
      - proved
      - pass
-     - 3f6944c
+     - b11e523
    * - ``csw_ingress_decode``
      - FILTER=1
      - 39
@@ -952,16 +967,16 @@ ingress and slice keeps, ``csw_regs`` holds the table that APB reads, and
      - 496f6a9
    * - ``csw_ingress_err``
      - coherent
-     - 3,786
+     - 3,801
      - 0
      - 0
-     - +1,332 ps
-     - +30 ps
+     - +1,331 ps
+     - +35 ps
      - +1,419 ps
      - +39 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_ingress_buf``
      - coherent
      - 13,757
@@ -1012,28 +1027,28 @@ ingress and slice keeps, ``csw_regs`` holds the table that APB reads, and
      - 3f6944c
    * - ``csw_egress_gen``
      - coherent
-     - 12,924
+     - 13,009
      - 0
      - 0
-     - +419 ps
+     - +488 ps
      - +34 ps
-     - +973 ps
+     - +1,003 ps
      - +40 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_egress``
      - coherent
-     - 31,814
+     - 31,937
      - 0
      - 0
-     - +423 ps
-     - +48 ps
-     - +1,225 ps
-     - +34 ps
+     - +437 ps
+     - +41 ps
+     - +1,266 ps
+     - +32 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_coh_net``
      - NUM_PORTS=4, VCS_PER_CLASS=2
      - 36,885
