@@ -708,7 +708,9 @@ which also adds the class field to the error event) were laid out on that
 commit with three threads. The rows with d15f7c4 were laid out on that
 commit with two threads: ``csw_route_table`` is now the copy of the route
 table that each ingress and slice keeps, and ``csw_ingress_coh`` takes the
-slice of a Lookup from rx as an input. ``make pnr`` was not run as a whole.
+slice of a Lookup from rx as an input. ``csw_regs``, which now holds the
+table that APB reads and registers the write it broadcasts, was laid out on
+a565bb0 with two threads. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -799,16 +801,16 @@ slice of a Lookup from rx as an input. ``make pnr`` was not run as a whole.
      - d15f7c4
    * - ``csw_regs``
      - coherent
-     - 7,674
+     - 12,762
      - 0
      - 0
-     - +1,194 ps
-     - +57 ps
-     - +1,357 ps
-     - +45 ps
+     - +1,276 ps
+     - +52 ps
+     - +1,395 ps
+     - +37 ps
      - proved
      - pass
-     - b11e523
+     - a565bb0
    * - ``csw_err``
      - coherent
      - 9,460
