@@ -327,6 +327,10 @@ buffers of repair:
 * The timer tick has one copy per ingress, and one more for the multistage
   fabric.
 * The link-up register of each port has a second copy for its egress.
+* Every ingress and every slice keeps its own copy of the route table,
+  written from one registered broadcast of the register block
+  (``doc/ingress.rst``, Routing). The copies hold 25,600 registers in the
+  coherent build and 49,152 in the pooling build.
 
 The copies carry the ``dont_touch`` attribute, because synthesis would
 otherwise merge registers that always hold the same value. They add
@@ -417,6 +421,33 @@ start at a register of a neighbouring unit start late there.
      - 52,892
      - +33 ps
      - +3 ps (from ``egr_credit_i`` into a queue's second entry)
+   * - ``csw_ingress``, ``SYNTH_PARAMS="NUM_PORTS=16 VCS_PER_CLASS=2
+       FLIT_W=512 FILTER=1"`` (the coherent build's ingress)
+     - 5caf652, before the registers in front of the slice operations and
+       the route-table copy
+     - 67,786
+     - +18 ps
+     - -112 ps (from ``rx_data_q`` into a queue's aged flag; 234 of the 301
+       failing endpoints are next pointers of the slice-operation lists)
+   * - the same
+     - d15f7c4
+     - 72,273
+     - +7 ps
+     - -110 ps (from ``egr_credit_i`` into a queue's aged flag; 11 failing
+       endpoints, all in the queues, none in the slice operations)
+   * - ``csw_ingress``, ``SYNTH_PARAMS="NUM_PORTS=32 VCS_PER_CLASS=2
+       FLIT_W=256 FILTER=0"`` (the pooling build's ingress)
+     - 5caf652, before the route-table copy
+     - 75,164
+     - +2 ps
+     - -44 ps (from ``route_table_i`` through a wait-queue release into a
+       queue's aged flag)
+   * - the same
+     - 2d8d486
+     - 80,752
+     - +5 ps
+     - -140 ps (from ``rx_data_q`` through the tracker lookup into a
+       queue's aged flag)
    * - ``csw_egress``
      - c92b6b2
      - 27,286
@@ -689,7 +720,12 @@ on fa9963e. The ``csw_egress_gen``, ``csw_egress``, ``csw_err``,
 ``csw_regs``, ``csw_ingress_err``, ``csw_ingress_rx`` and
 ``csw_slice_decide`` rows with b11e523 (the credit-stall timer per class,
 which also adds the class field to the error event) were laid out on that
-commit with three threads. ``make pnr`` was not run as a whole.
+commit with three threads. The rows with d15f7c4 were laid out on that
+commit with two threads: ``csw_route_table`` is now the copy of the route
+table that each ingress and slice keeps, and ``csw_ingress_coh`` takes the
+slice of a Lookup from rx as an input. ``csw_regs``, which now holds the
+table that APB reads and registers the write it broadcasts, was laid out on
+a565bb0 with two threads. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -768,28 +804,28 @@ commit with three threads. ``make pnr`` was not run as a whole.
      - c14fa22
    * - ``csw_route_table``
      - coherent
-     - 4,769
+     - 4,266
      - 0
      - 0
-     - +1,674 ps
-     - +47 ps
-     - +1,806 ps
+     - +1,722 ps
+     - +45 ps
+     - +1,826 ps
      - +44 ps
      - proved
      - pass
-     - 3f6944c
+     - d15f7c4
    * - ``csw_regs``
      - coherent
-     - 7,674
+     - 12,762
      - 0
      - 0
-     - +1,194 ps
-     - +57 ps
-     - +1,357 ps
-     - +45 ps
+     - +1,276 ps
+     - +52 ps
+     - +1,395 ps
+     - +37 ps
      - proved
      - pass
-     - b11e523
+     - a565bb0
    * - ``csw_err``
      - coherent
      - 9,460
@@ -972,16 +1008,16 @@ commit with three threads. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_ingress_coh``
      - coherent
-     - 14,162
+     - 14,170
      - 0
      - 0
-     - +1,173 ps
+     - +1,140 ps
      - +35 ps
-     - +1,401 ps
-     - +38 ps
+     - +1,406 ps
+     - +40 ps
      - proved
      - pass
-     - 3f6944c
+     - d15f7c4
    * - ``csw_ingress_voq``
      - coherent
      - 24,350

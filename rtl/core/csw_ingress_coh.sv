@@ -22,11 +22,12 @@ module csw_ingress_coh
     input  logic                      hdr_we_i,
     input  logic     [IBUF_PTR_W-1:0] hdr_waddr_i,
     input  hdr_t                      hdr_wdata_i,
-    // operation of a message from rx
+    // operation of a message from rx, a cycle after the cycle that decided it
     input  logic                      rx_app_i,
     input  logic     [IBUF_PTR_W-1:0] rx_slot_i,
     input  cop_e                      rx_kind_i,
-    // Lookup of an ordered read leaving the wait queue
+    input  logic     [   SLICE_W-1:0] rx_slice_i,
+    // Lookup of an ordered read, a cycle after it left the wait queue
     input  logic                      wait_app_i,
     input  logic     [IBUF_PTR_W-1:0] wait_slot_i,
     // flit lists of the buffer, for discards
@@ -87,7 +88,7 @@ module csw_ingress_coh
   logic [IBUF_PTR_W-1:0] list_tail_d[NUM_LISTS], list_tail_q[NUM_LISTS];
   logic [IBUF_PTR_W-1:0] list_first[NUM_LISTS];
 
-  assign rx_slice = hdr_wdata_i.addr[SLICE_W-1:0];
+  assign rx_slice = rx_slice_i;
   assign wait_slice = slice_q[wait_slot_i];
 
   assign list_app[LIST_OTHER] = rx_app_i && rx_kind_i != COP_LOOKUP;
@@ -422,8 +423,11 @@ module csw_ingress_coh
   `CSW_ASSERT(OtherRoom, iss_valid_q && !iss_lookup_q |-> other_room_unused)
   `CSW_ASSERT(OfferHeld, coh_op_o.valid && !coh_op_ready_i |=> coh_op_o.valid && $stable(coh_op_o))
   `CSW_ASSERT(OtherNotLookup, coh_op_o.valid |-> coh_op_o.kind != COP_LOOKUP)
-  `CSW_ASSERT(RxLookupWithHeader,
-              rx_app_i && rx_kind_i == COP_LOOKUP |-> hdr_we_i && hdr_waddr_i == rx_slot_i)
+  logic rx_lookup;
+  assign rx_lookup = rx_app_i && rx_kind_i == COP_LOOKUP;
+  `CSW_ASSERT(RxLookupAfterHeader, rx_lookup |-> $past(hdr_we_i) && $past(hdr_waddr_i) == rx_slot_i)
+  `CSW_ASSERT(RxLookupSlice, rx_lookup |-> $past(hdr_wdata_i.addr[SLICE_W-1:0]) == rx_slice_i)
+  `CSW_ASSERT(RxHeaderOld, rx_app_i |-> !(hdr_we_i && hdr_waddr_i == rx_slot_i))
   `CSW_ASSERT(WaitHeaderOld, wait_app_i |-> !(hdr_we_i && hdr_waddr_i == wait_slot_i))
   `CSW_ASSERT(NewHoldFree, rx_app_i |-> !held_q[rx_slot_i])
   `CSW_ASSERT(WaitHoldFree, wait_app_i |-> !held_q[wait_slot_i])

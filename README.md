@@ -85,7 +85,7 @@ landing's RTL unless the row says otherwise.
 | Same | pooling | 10 cycles | at most 10 | `make test` (`perf_latency`, CI run) |
 | Same | 8 ports, 1 VC | 5 cycles | none set | `make coverage` (`perf_latency`, Verilator) |
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
-| Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 18 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
+| Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 19 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | pooling | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 88.6% | at least 80% | `make coverage` (`perf_throughput`, Verilator) |
@@ -131,7 +131,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
+| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage. Since those runs, the slice operations of an ingress join their lists from registers and every ingress and slice routes from its own copy of the route table, which remove the coherent build's worst path and the pooling build's path from the route table by the ingress's own runs (`doc/flow.rst`, Synthesis); neither whole build has been synthesized again |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
 | Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; unit `fab16_busy` and the top-level `fab_aged_wait` (pooling and 16 ports multistage, CI in the latter) check it |
 | Gate level | each gate-level test ran on one seed only (`coh_flows` 11, `coh_capacity` 63), and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
@@ -151,4 +151,4 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit 7656e71, whose code is this landing's), passed in 46 minutes of wall time (2,785 s) and 10,550 CPU seconds: lint 1,256, elab 59, `make formal` 615, `make test` 6,519 (unit tests 503, `dv-test` 2,340, `dv-coh` 893, coverage 2,782) and `make mutants` 2,094. That misses the half hour aimed at and the 110 CPU minutes that an hour on two cores allows. The last run with two jobs (`CI_JOBS=2`, on 2 of the 8 cores while other runs filled the rest), on commit 7534eb1, took 2 h 9 min and 14,073 CPU seconds and lost the 512K-entry 32-port `coh_flows` to the kernel for lack of memory, so CI on a two-core machine would pass the two-hour limit. Since then CI runs the tests after lint and the mutants after the tests, and each build's runs share one simulator build |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
-| Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall. |
+| Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
