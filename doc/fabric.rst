@@ -66,15 +66,18 @@ Element buffers
 
 An element input buffer is sized from the credit loop of the link into it.
 A message granted in cycle g by the upstream allocator is on the link in
-cycle g+2. The element can grant it in that cycle and reads it in g+3, its
-credit is on ``crd_o`` in g+4, and the upstream allocator registers the
-credit in g+5 and its room flags in g+6, when it can grant the same flit of
-room again. So the loop is 6 cycles, and because a grant charges its whole
-message at once, a link streaming single flits or short messages at full
-rate has up to 6 + 4 = 10 flits outstanding. A 5-flit data message adds its
-tail wait, because the element can grant it only when its tail has arrived,
-four cycles after its header, so a link streaming data at full rate has up
-to 14 flits outstanding. Under uniform traffic messages also wait for their
+cycle g+2. The element registers it, can grant it in g+3 and reads it in
+g+4, its credit is on ``crd_o`` in g+5, and the upstream allocator registers
+the credit in g+6 and its room flags in g+7, when it can grant the same flit
+of room again. So the loop is 7 cycles, and because a grant charges its
+whole message at once, a link streaming single flits or short messages at
+full rate has up to 7 + 4 = 11 flits outstanding. A 5-flit data message adds
+its tail wait, because the element can grant it only when its tail has
+arrived, four cycles after its header, so a link streaming data at full rate
+has up to 15 flits outstanding. A message that crosses in its grant cycle
+(section The element) returns its first credit a cycle earlier, but a link
+at full rate has no idle cycles for that, so the sizing takes the longer
+loop. Under uniform traffic messages also wait for their
 element output, so we add 22 flits of room for that queueing. The buffer is
 the VC reserves plus this 32-flit shared part:
 
@@ -89,8 +92,9 @@ the VC reserves plus this 32-flit shared part:
 As in the egress buffer, requests stop taking shared flits while only a few
 are left (``REQ_KEEP`` in ``allocator.rst``), so requests that wait for a
 blocked egress cannot hold the other classes to their reserves. In an
-element buffer the flits kept back are the 10 of the credit loop, which let
-snoops and responses cross such a link at full rate, and data at about 10 of
+element buffer 10 flits are kept back, which with a VC's reserve flit cover
+the 11 flits of the credit loop, so snoops and responses cross such a link at
+full rate, and data at about 10 of
 every 14 cycles with the data reserves adding the rest, while requests use
 at most 22 of the shared flits. The egress buffers keep 16.
 
@@ -128,9 +132,8 @@ flags and cap flags only, and adds an 8-way priority pick in front of the
 allocator's request stage. A message that completes in the cycle into an
 empty queue is offered in that cycle only when no waiting queue of its class
 is eligible for the same output. Otherwise it joins its queue and the round
-robin from the next cycle. Its tail comes straight from the output register
-of the stage before, late in the cycle, so we keep it off the pick (section
-Timing of the element). An output element has one queue per (class,
+robin from the next cycle. That keeps the arrival, which has the most
+logic in front of it, off the pick (section Timing of the element). An output element has one queue per (class,
 output), so it offers that queue directly.
 
 Queue caps
@@ -165,17 +168,18 @@ middle elements). The egress buffers behind the output elements hold one
 egress port each, so they need no cap.
 
 The values were sized as follows. A queue that streams at the full link rate
-needs the 10 flits of the credit loop above, so a cap of 12 costs a single
+needs the 11 flits of the credit loop above, so a cap of 12 costs a single
 stream nothing. A blocked request queue then holds at most 13 flits, its
 reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
-(one VC per class) to the requests for the other ports, a full credit loop.
+(one VC per class) to the requests for the other ports, one flit short of a
+credit loop.
 The port cap matters for a port that all classes oversubscribe: four
 queues of 12 flits for one egress port would fill a 40-flit buffer and hold
 up the other ports' traffic on that link, so the queues of one port share 20
 flits. The flag sees a grant two cycles late, and one link carries one
 message at a time, so the queues of one port reach at most 19 + 5 = 24
 flits, and the other ports keep at least 16 of a 40-flit buffer, more than
-the 10 flits of a single-flit credit loop.
+the 11 flits of a single-flit credit loop.
 
 Why not admission at the egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -205,10 +209,11 @@ accepted for another port, as the interface specification requires
 (Performance).
 
 The cost is registers. A middle-element input keeps 4P queues instead of
-32, each with its head, second and tail slots, the two heads' message
-facts, a count and an age (about 65 bits), which adds about 200,000
-registers in the pooling build, and every stage-one path counts 4P queues
-instead of 32 (about 26,000 more). Neither has been synthesized.
+32, each with its head, second and tail slots, the length, order bit and
+VC of its two first messages, a count, a waiting flag and an age (47 bits),
+and every stage-one path counts 4P queues instead of 32 (about 26,000
+registers more in the pooling build). A middle element of the pooling build
+has 71,616 registers in 374,042 cells (section Timing of the element).
 
 Order
 -----
@@ -311,51 +316,66 @@ An upstream sender must keep these rules, and the element asserts them:
   returned by ``crd_o``), and a message is sent only when its VC has room for
   it under the credit model above.
 
-Each input writes every arriving flit into its buffer, chains the flits of a
-message, and queues the message by (class, egress port) when its tail
-arrives, so a message for a blocked port never stands in front of one for
-another port, and the caps of the section Queue caps keep one port from
-taking the shared buffer space. Snoops,
-responses and data keep their reserves and the keep-back, so a blocked
-request never holds them up. The allocator is ``csw_alloc`` with eight inputs and eight
-outputs (see ``allocator.rst``): every input offers, per class and output,
-the queue head picked as in the section Queues per egress port, every output
-grants one input, with aged heads first, then data and response
-before snoop before request, round robin within a level. A grant of a
-message of n flits keeps its input and output busy for the next n - 1
-cycles.
+Each input writes every flit into its buffer RAM in the cycle it is on the
+link and takes a free slot for it, and registers the flit with its slot and
+its decoded queue. From that register it chains the flits of a message and
+queues the message by (class, egress port) once its tail is there, so a
+message for a blocked port never stands in front of one for another port,
+and the caps of the section Queue caps keep one port from taking the shared
+buffer space. Snoops, responses and data keep their reserves and the
+keep-back, so a blocked request never holds them up. The allocator is
+``csw_alloc`` with eight inputs and eight outputs (see ``allocator.rst``):
+every input offers, per class and output, the queue head picked as in the
+section Queues per egress port, every output grants one input, with aged
+heads first, then data and response before snoop before request, round
+robin within a level. A grant of a message of n flits keeps its input and
+output busy for the next n - 1 cycles.
 
-A message whose queue is empty is offered in the cycle its tail arrives
-(in a middle element, when no other queue of its class waits for the same
-output). A single-flit message granted in that cycle is read from a bypass
-register rather than the RAM, which returns old data for a read in the cycle
-of its write. The granted flit is read in the next cycle and crosses the 8-to-1
-output multiplexer into the output register. An idle element therefore adds
-two cycles: a flit presented on an input in cycle t is presented on its
-output in cycle t+2.
+Each queue keeps in flops its head, second and tail slots, the length,
+order bit and VC of its head and second message, a message count with its
+own waiting flag, and an age. The source and destination ports of every
+flit sit in a small array per slot beside the buffer, read with the read
+slot, so the queues do not carry them.
+
+A message whose queue is empty is offered in the cycle its tail leaves the
+input register (in a middle element, when no other queue of its class waits
+for the same output). A message granted later is read from the RAM in the
+cycle after its grant, one flit per cycle, and each flit crosses the 8-to-1
+output multiplexer into the output register. A message granted in that first
+cycle crosses at once instead, from the input register for a single flit,
+or from the RAM output for a longer message, whose header the input reads
+while the tail is on the link if the read port is free. It does so only
+when its input has no flit in the read slot and no read slot sends to its
+output in that cycle. The allocator's schedule places every grant's first
+flit a cycle after the grant, so that output is free of other grants, and
+the crossing message just leaves it idle one cycle early. An idle element
+therefore adds two cycles: a flit presented on an input in cycle t is in
+the input register in t+1, granted and crossing in t+1, and presented on its
+output in cycle t+2. Under load, a message that does not cross at once adds
+three cycles from its tail.
 
 Timing of the element
 ~~~~~~~~~~~~~~~~~~~~~
 
-The element's longest paths start at its input link, because a message can
-be granted in the cycle its tail arrives and the grant then updates the
-queues of its input. ``make synth SYNTH_TOP=csw_fab_elem
-SYNTH_PARAMS=NUM_DEST=32`` builds a middle element of the pooling build with
-every input arriving 500 ps into the cycle, as the constraints set for the
-ports of the switch. Inside the pooling build the link comes from the
-output register of the stage before, so this is the harder case. We keep
-the late arrival short in three ways:
+Every element input and output is a register, with only the slot write, the
+decode of the completing message's queue and the header read ahead between
+the link and the input register. The element's longest paths therefore run
+from its own registers through the offer, the allocator and the grant into
+the queues and the read slot of an input. ``make synth SYNTH_TOP=csw_fab_elem
+SYNTH_PARAMS=NUM_DEST=32`` builds a middle element of the pooling build
+with every input arriving 500 ps into the cycle, as the constraints set for
+the ports of the switch. We keep the allocation cycle short in three ways:
 
-* The arriving message reaches the allocator beside the round-robin pick,
+* The completed message reaches the allocator beside the round-robin pick,
   as a fallback taken when no waiting queue is eligible, instead of through
-  the 8-way pick.
-* The input buffer forms the queue of the completing message as a one-hot
-  vector that the header bit enters only through the class decode, and every
-  queue forms its next state from registers, with the grant's valid bit
-  selecting last. The message link behind a queue's tail is written whenever
-  a message completes behind a waiting one, even if the grant pops that
-  tail in the same cycle, because the link of a popped message is never read
-  again. The count steps by flipping bits rather than through an adder.
+  the 8-way pick. Its queue arrives as a one-hot register, decoded before
+  the input register.
+* Every queue forms its next state from registers, with the grant's valid
+  bit selecting last. The message link behind a queue's tail is written
+  whenever a message completes behind a waiting one, even if the grant pops
+  that tail in the same cycle, because the link of a popped message is never
+  read again. The count steps by flipping bits rather than through an adder,
+  and the waiting flag that every offer starts from is a register of its own.
 * ``AGE_LIMIT`` is copied into a register in every element input and each
   queue's aged flag is a register, compared on the next age, so a new limit
   takes effect two cycles after it is written.
@@ -368,24 +388,27 @@ the late arrival short in three ways:
      - Slack by the layout estimate
      - Slack with estimated wires
      - Worst path
-   * - before these changes
-     - 470,564 (87,792)
-     - -543 ps
-     - -731 ps
-     - ``in_meta_i`` through the arrival's offer and the grant into a
-       queue's fix-up flag
-   * - this RTL
-     - 444,097 (89,848)
-     - +13 ps
-     - -229 ps
+   * - link into the offer, ports in every queue
+     - 446,149 (89,928)
+     - -83 ps
+     - -224 ps
      - ``in_meta_i`` through the arrival's offer and the grant into the
        read slot register, through the 128-way select of the granted
        queue's head
+   * - this RTL
+     - 374,042 (71,616)
+     - +18 ps
+     - -51 ps
+     - an input's pick pointer through the offer, the allocator and the
+       grant's select of the granted head into the read slot; by the layout
+       estimate a waiting flag into the RAM read address
 
-The slack with estimated wires moved between -117 ps and -229 ps over runs
-of nearly the same RTL, as "Build and check flow" (Synthesis) says it can.
-Most of its failing endpoints are the read slot and the RAM read address of
-an input, behind the select of the granted head among 128 queues.
+The slack with estimated wires has moved by up to about 110 ps over runs of
+nearly the same RTL, as "Build and check flow" (Synthesis) says it can. In
+this RTL the failing endpoints with estimated wires are the read slot and
+the RAM read address of an input, behind the select of the granted head
+among 128 queues, with a total negative slack of 3.4 ns against 346 ns
+before.
 
 Stage one and the path choice
 -----------------------------
@@ -635,14 +658,13 @@ The requirement is at most 10 cycles in the pooling build.
 Measured figures
 ----------------
 
-The pooling and ``ms16`` rows of the first three figures come from ``make
-dv-perf DV_BUILDS=pooling`` and ``make dv-perf DV_BUILDS=ms16`` on the RTL of
-this document, with the element timing changes of the section Timing of the
-element, and the blocked-port rows from ``make top-test
-TEST=fab_blocked_home`` (seed 46) on the same RTL. The ``max32`` rows come
-from ``make top-test BUILD=max32 TEST=<test>`` on the seeds of the test list,
-with the element buffers of this document but before the queue caps, the
-registered pick and the queues per egress port, and have not been run again.
+The pooling and ``ms16`` rows come from ``make top-test TEST=<test>
+BUILD=pooling`` and ``BUILD=ms16`` on the seeds of the test list (31, 32, 44
+and 46), on the RTL of this document with the registered element inputs.
+The ``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on
+the seeds of the test list, with the element buffers of this document but
+before the queue caps, the registered pick and the queues per egress port,
+and have not been run again.
 The pooling build is 32 ports, two VCs per class and 256-bit flits, the
 32-port corner (``max32``) four VCs per class and 512-bit flits, and ``ms16``
 16 ports with one VC per class.
@@ -673,7 +695,7 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 83.6%
+     - 82.7%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -683,28 +705,28 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - ms16
-     - 84.7%
+     - 83.8%
      - none set
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 79.4% (66.4% against 83.6%)
+     - 79.7% (66.3% against 83.2%)
      - at least 70%
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - ms16
-     - 55.2% (46.8% against 84.7%)
+     - 55.6% (46.9% against 84.5%)
      - none set
    * - fewest request flits per cycle on another tx, over 2,000 cycles,
        while one port takes no request
      - ``fab_blocked_home``
      - pooling
-     - 0.72
+     - 0.69
      - at least 0.4
    * - the same
      - ``fab_blocked_home``
      - ms16
-     - 0.75
+     - 0.72
      - at least 0.4
 
 With one of four middle elements fenced, six of the eight paths out of each

@@ -22,7 +22,8 @@ module csw_fab_in_formal
     input fab_meta_t               meta_i,
     input logic       [FLIT_W-1:0] data_i,
     input logic       [ OUT_W-1:0] tag_i,
-    input alloc_gnt_t              gnt_i
+    input alloc_gnt_t              gnt_i,
+    input logic                    cross_free_i
 );
 
   logic started_q = 1'b0;
@@ -83,8 +84,12 @@ module csw_fab_in_formal
     end
   end
 
-  // Allocator
+  // Allocator, and the element's crossing decision: a grant of the message
+  // completing now crosses when the input offers it and cross_free_i holds
   alloc_req_t req[NUM_CLASSES][NUM_OUT];
+  logic [NUM_CLASSES*NUM_OUT-1:0] waiting, arrival_hit;
+  alloc_req_t arrival;
+  logic arrival_cross, slot_busy, crossing;
   logic [OUT_W-1:0] crd_out;
   alloc_gnt_t gnt;
   fab_meta_t rd_meta;
@@ -95,8 +100,10 @@ module csw_fab_in_formal
   always_comb begin
     gnt = gnt_i;
     gnt.port = PORT_W'(gnt_i.port[OUT_W-1:0]);
-    gnt.valid = gnt_i.valid && req[gnt_i.cls][gnt_i.port[OUT_W-1:0]].valid &&
-        !(rd_meta.valid && !rd_meta.last);
+    gnt.valid = gnt_i.valid && (req[gnt_i.cls][gnt_i.port[OUT_W-1:0]].valid ||
+        arrival_hit[{gnt_i.cls, gnt_i.port[OUT_W-1:0]}]) && !(slot_busy && !rd_meta.last);
+    crossing = gnt.valid && arrival_cross && arrival_hit[{gnt.cls, OUT_W'(gnt.port)}] &&
+        !waiting[{gnt.cls, OUT_W'(gnt.port)}];
   end
 
   csw_fab_in #(
@@ -104,21 +111,28 @@ module csw_fab_in_formal
       .DEPTH  (DEPTH),
       .NUM_OUT(NUM_OUT)
   ) u_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .age_limit_i(age_limit_i),
-      .tick_i     (tick_i),
-      .in_meta_i  (in_meta),
-      .in_data_i  (in_data),
-      .in_tag_i   (tag_i),
-      .crd_o      (crd),
-      .crd_out_o  (crd_out),
-      .req_o      (req),
-      .gnt_i      (gnt),
-      .rd_meta_o  (rd_meta),
-      .rd_data_o  (rd_data),
-      .rd_out_o   (rd_out),
-      .empty_o    (empty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .age_limit_i    (age_limit_i),
+      .tick_i         (tick_i),
+      .in_meta_i      (in_meta),
+      .in_data_i      (in_data),
+      .in_tag_i       (tag_i),
+      .crd_o          (crd),
+      .crd_out_o      (crd_out),
+      .req_o          (req),
+      .waiting_o      (waiting),
+      .arrival_o      (arrival),
+      .arrival_hit_o  (arrival_hit),
+      .gnt_i          (gnt),
+      .cross_free_i   (cross_free_i),
+      .arrival_cross_o(arrival_cross),
+      .cross_i        (crossing),
+      .rd_meta_o      (rd_meta),
+      .rd_data_o      (rd_data),
+      .rd_out_o       (rd_out),
+      .slot_busy_o    (slot_busy),
+      .empty_o        (empty)
   );
 
   csw_fab_in_props #(
@@ -133,7 +147,9 @@ module csw_fab_in_formal
       .in_data_i(in_data),
       .in_tag_i (tag_i),
       .req_o    (req),
+      .arrival_o(arrival),
       .gnt_i    (gnt),
+      .cross_i  (crossing),
       .rd_meta_o(rd_meta),
       .rd_data_o(rd_data),
       .rd_out_o (rd_out)

@@ -1,9 +1,12 @@
 // Checks of a fabric element input that the proofs and the simulator share
 //
-// A message joins the queue of its (class, output) when its tail arrives and
-// is offered to the allocator until it is granted, once. A granted message
-// leaves as len + 1 consecutive flits, header first, with the class, VC and
-// output of its grant, so no other message interleaves with it. Within a
+// A message completes in the cycle after its tail arrives, may be granted
+// then, and otherwise joins the queue of its (class, output), whose head is
+// offered to the allocator until it is granted, once. A
+// granted message leaves as len + 1 consecutive flits, header first, with the
+// class, VC and output of its grant, so no other message interleaves with it.
+// It starts in the cycle after its grant, or in its grant cycle where the
+// input says it crosses (cross_i). Within a
 // queue messages leave in arrival order with the data they came with. The
 // proof follows one flit that its wrapper picks (watch_i), and the simulator
 // follows every message with model queues.
@@ -25,11 +28,33 @@ module csw_fab_in_props
     input logic       [FLIT_W-1:0] in_data_i,
     input logic       [ OUT_W-1:0] in_tag_i,
     input alloc_req_t              req_o      [NUM_CLASSES][NUM_OUT],
+    input alloc_req_t              arrival_o,
     input alloc_gnt_t              gnt_i,
+    input logic                    cross_i,
     input fab_meta_t               rd_meta_o,
     input logic       [FLIT_W-1:0] rd_data_o,
     input logic       [ OUT_W-1:0] rd_out_o
 );
+
+  // The link one cycle late, as the input takes it
+  fab_meta_t link_meta_q;
+  logic [FLIT_W-1:0] link_data_q;
+  logic [OUT_W-1:0] link_tag_q;
+  logic link_watch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_meta_q  <= '0;
+      link_data_q  <= '0;
+      link_tag_q   <= '0;
+      link_watch_q <= 1'b0;
+    end else begin
+      link_meta_q  <= in_meta_i;
+      link_data_q  <= in_data_i;
+      link_tag_q   <= in_tag_i;
+      link_watch_q <= watch_i;
+    end
+  end
 
   // Queue of the arriving flit's message
   logic arrive, arrive_last;
@@ -38,12 +63,12 @@ module csw_fab_in_props
   logic [LEN_W-1:0] flit_idx_q, arrive_flit_idx;
   hdr_t in_hdr;
 
-  assign arrive = in_meta_i.valid;
-  assign arrive_last = arrive && in_meta_i.last;
-  assign in_hdr = hdr_t'(in_data_i[HDR_W-1:0]);
-  assign arrive_q_idx = in_meta_i.head ? Q_W'({in_meta_i.cls, in_tag_i}) : open_q_idx_q;
-  assign arrive_len = in_meta_i.head ? in_hdr.len : open_len_q;
-  assign arrive_flit_idx = in_meta_i.head ? '0 : flit_idx_q;
+  assign arrive = link_meta_q.valid;
+  assign arrive_last = arrive && link_meta_q.last;
+  assign in_hdr = hdr_t'(link_data_q[HDR_W-1:0]);
+  assign arrive_q_idx = link_meta_q.head ? Q_W'({link_meta_q.cls, link_tag_q}) : open_q_idx_q;
+  assign arrive_len = link_meta_q.head ? in_hdr.len : open_len_q;
+  assign arrive_flit_idx = link_meta_q.head ? '0 : flit_idx_q;
   assign gnt_q_idx = Q_W'({gnt_i.cls, OUT_W'(gnt_i.port)});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,17 +102,22 @@ module csw_fab_in_props
 
     RequestWhileWaiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_o[q/NUM_OUT][q%NUM_OUT].valid == (waiting_q[q] != '0 || done));
+        req_o[q/NUM_OUT][q%NUM_OUT].valid == (waiting_q[q] != '0));
     GrantHasMessage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !taken || waiting_q[q] != '0 || done);
   end
 
-  // The granted message's stream
+  // The granted message's stream, whose header crosses at once when the
+  // input says so
   logic stream_q, stream_head_q;
-  logic [LEN_W-1:0] stream_left_q;
+  logic [LEN_W-1:0] stream_left_q, gnt_len;
   alloc_gnt_t stream_gnt_q;
-  logic stream_ok;
+  logic stream_ok, cross_now, cross_ok;
+
+  assign gnt_len = req_o[gnt_i.cls][OUT_W'(gnt_i.port)].valid ?
+      req_o[gnt_i.cls][OUT_W'(gnt_i.port)].len : arrival_o.len;
+  assign cross_now = gnt_i.valid && cross_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,9 +126,9 @@ module csw_fab_in_props
       stream_left_q <= '0;
       stream_gnt_q  <= '0;
     end else if (gnt_i.valid) begin
-      stream_q      <= 1'b1;
-      stream_head_q <= 1'b1;
-      stream_left_q <= req_o[gnt_i.cls][OUT_W'(gnt_i.port)].len;
+      stream_q      <= !cross_i || gnt_len != '0;
+      stream_head_q <= !cross_i;
+      stream_left_q <= gnt_len - LEN_W'(cross_i);
       stream_gnt_q  <= gnt_i;
     end else if (stream_q && stream_left_q != '0) begin
       stream_head_q <= 1'b0;
@@ -108,13 +138,17 @@ module csw_fab_in_props
     end
   end
 
-  assign stream_ok = rd_meta_o.valid == stream_q && (!stream_q ||
+  assign stream_ok = rd_meta_o.valid == (stream_q || cross_now) && (!stream_q ||
       (rd_meta_o.head == stream_head_q && rd_meta_o.last == (stream_left_q == '0) &&
        rd_meta_o.cls == stream_gnt_q.cls && rd_meta_o.vc == stream_gnt_q.vc &&
        rd_out_o == OUT_W'(stream_gnt_q.port)));
+  assign cross_ok = !cross_now || (!stream_q && rd_meta_o.head && rd_meta_o.last == (gnt_len == '0) &&
+      rd_meta_o.cls == gnt_i.cls && rd_meta_o.vc == gnt_i.vc && rd_out_o == OUT_W'(gnt_i.port));
 
   StreamWhole :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stream_ok);
+  CrossWhole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cross_ok);
 
 `ifdef FORMAL
 
@@ -126,12 +160,21 @@ module csw_fab_in_props
   logic [CNT_W-1:0] ahead_q;
   logic [FLIT_W-1:0] watch_data_q;
   logic [LEN_W-1:0] out_idx_q;
-  logic watch_start, start_pop, watch_tail, watch_taken;
+  logic watch_start, start_pop, watch_tail, watch_taken, watch_go;
+  logic [LEN_W-1:0] watch_idx_now;
+  logic [FLIT_W-1:0] watch_data_now;
 
   assign watch_start = !seen_q && arrive && watch_i;
   assign start_pop = gnt_i.valid && gnt_q_idx == arrive_q_idx;
   assign watch_tail = watching_q && !whole_q && arrive_last;
   assign watch_taken = watching_q && !out_q && gnt_i.valid && gnt_q_idx == watch_q_idx_q;
+  assign watch_idx_now = watch_start ? arrive_flit_idx : watch_idx_q;
+  assign watch_data_now = watch_start ? link_data_q : watch_data_q;
+
+  // Granted in its own tail's arrival cycle when nothing waits ahead, or
+  // later once the messages ahead have gone
+  assign watch_go = watch_start ? start_pop && waiting_q[arrive_q_idx] == '0 :
+      watch_taken && ahead_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,35 +187,34 @@ module csw_fab_in_props
       ahead_q       <= '0;
       watch_data_q  <= '0;
       out_idx_q     <= '0;
-    end else if (watch_start) begin
-      watching_q    <= 1'b1;
-      seen_q        <= 1'b1;
-      whole_q       <= in_meta_i.last;
-      watch_q_idx_q <= arrive_q_idx;
-      watch_idx_q   <= arrive_flit_idx;
-      watch_data_q  <= in_data_i;
-      out_idx_q     <= '0;
-      // Granted in its own tail's arrival cycle when nothing waits ahead
-      if (start_pop && waiting_q[arrive_q_idx] == '0) begin
-        out_q   <= 1'b1;
-        ahead_q <= '0;
-      end else begin
-        ahead_q <= waiting_q[arrive_q_idx] - CNT_W'(start_pop);
+    end else begin
+      if (watch_start) begin
+        watching_q    <= 1'b1;
+        seen_q        <= 1'b1;
+        whole_q       <= link_meta_q.last;
+        watch_q_idx_q <= arrive_q_idx;
+        watch_idx_q   <= arrive_flit_idx;
+        watch_data_q  <= link_data_q;
+        ahead_q       <= waiting_q[arrive_q_idx] - CNT_W'(start_pop);
+      end else if (watching_q && !out_q) begin
+        if (watch_tail) begin
+          whole_q <= 1'b1;
+        end
+        if (watch_taken) begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end else if (out_q) begin
+        out_idx_q <= out_idx_q + 1'b1;
+        if (out_idx_q == watch_idx_q) begin
+          watching_q <= 1'b0;
+          out_q      <= 1'b0;
+        end
       end
-    end else if (watching_q && !out_q) begin
-      if (watch_tail) begin
-        whole_q <= 1'b1;
-      end
-      if (watch_taken && ahead_q == '0) begin
-        out_q <= 1'b1;
-      end else if (watch_taken) begin
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end else if (out_q) begin
-      out_idx_q <= out_idx_q + 1'b1;
-      if (out_idx_q == watch_idx_q) begin
-        watching_q <= 1'b0;
-        out_q      <= 1'b0;
+      if (watch_go) begin
+        out_q     <= !(cross_i && watch_idx_now == '0);
+        watching_q <= !(cross_i && watch_idx_now == '0);
+        ahead_q   <= '0;
+        out_idx_q <= LEN_W'(cross_i);
       end
     end
   end
@@ -188,6 +230,9 @@ module csw_fab_in_props
   WatchedIntact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(out_q && out_idx_q == watch_idx_q) || rd_data_o == watch_data_q);
+  WatchedCrossIntact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(watch_go && cross_i && watch_idx_now == '0) || rd_data_o == watch_data_now);
 
 `else
 
@@ -212,23 +257,38 @@ module csw_fab_in_props
         void'(out_flits.pop_front());
       end
       if (arrive) begin
-        if (in_meta_i.head) begin
+        if (link_meta_q.head) begin
           open_flits.delete();
         end
-        open_flits.push_back(in_data_i);
-        if (in_meta_i.last) begin
+        open_flits.push_back(link_data_q);
+        if (link_meta_q.last) begin
           model[arrive_q_idx].push_back(open_flits);
         end
       end
       if (gnt_i.valid && model[gnt_q_idx].size() != 0) begin
         out_flits = model[gnt_q_idx].pop_front();
+        if (cross_i) begin
+          void'(out_flits.pop_front());
+        end
       end
     end
   end
 
+  // A crossing header is the first flit of the message completing now
   always_comb begin
-    expected = out_flits.size() != 0 ? out_flits[0] : '0;
-    data_ok  = out_flits.size() != 0 && rd_data_o == expected;
+    if (cross_now) begin
+      if (model[gnt_q_idx].size() != 0) begin
+        expected = model[gnt_q_idx][0][0];
+      end else if (link_meta_q.head) begin
+        expected = link_data_q;
+      end else begin
+        expected = open_flits.size() != 0 ? open_flits[0] : '0;
+      end
+      data_ok = rd_data_o == expected;
+    end else begin
+      expected = out_flits.size() != 0 ? out_flits[0] : '0;
+      data_ok  = out_flits.size() != 0 && rd_data_o == expected;
+    end
   end
 
   FlitsInOrder :

@@ -176,7 +176,9 @@ bind csw_fab_in csw_fab_in_props #(
     .in_data_i(in_data_i),
     .in_tag_i (in_tag_i),
     .req_o    (req_o),
+    .arrival_o(arrival_o),
     .gnt_i    (gnt_i),
+    .cross_i  (cross_i),
     .rd_meta_o(rd_meta_o),
     .rd_data_o(rd_data_o),
     .rd_out_o (rd_out_o)

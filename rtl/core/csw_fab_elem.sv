@@ -1,13 +1,14 @@
 // Buffered 8x8 crossbar element of the multistage fabric
 //
-// Each input has its own buffer queued by (class, egress port), and offers
-// each output, per class, the queues whose downstream queue is open, in
-// round-robin order. The element allocator matches whole messages to outputs
-// with the same rules as the flat fabric: class priority, round robin, the
-// age override, and a whole message charged against the downstream buffer at
-// grant. A message is granted in its tail's arrival cycle at the earliest,
-// and crosses the crossbar in the next cycle into the output register, so an
-// idle element adds two cycles.
+// Each input registers its link and buffers by (class, egress port), and
+// offers each output, per class, the queues whose downstream queue is open,
+// in round-robin order. The element allocator matches whole messages to
+// outputs with the same rules as the flat fabric: class priority, round
+// robin, the age override, and a whole message charged against the
+// downstream buffer at grant. A message is granted in the cycle after its
+// tail arrives at the earliest and crosses the crossbar into the output
+// register in the cycle after its grant, or at zero load in its grant cycle,
+// so an idle element adds two cycles.
 `include "csw_assert.svh"
 
 module csw_fab_elem
@@ -76,6 +77,8 @@ module csw_fab_elem
   logic [DEST_W-1:0] rd_dest[NUM_PORTS];
   logic [TAG_W-1:0] rd_out[NUM_PORTS];
   logic [NUM_PORTS-1:0] in_empty;
+  logic [NUM_PORTS-1:0] slot_busy, arrival_cross, cross_free, crossing;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] offered_arrival;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     always_comb begin
@@ -89,24 +92,28 @@ module csw_fab_elem
           .DEPTH  (BUF_DEPTH),
           .NUM_OUT(NUM_DEST)
       ) u_in (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .age_limit_i  (age_limit_i),
-          .tick_i       (tick_i),
-          .in_meta_i    (in_meta_i[i]),
-          .in_data_i    (in_data_i[i]),
-          .in_tag_i     (DEST_W'(in_meta_i[i].dst_port)),
-          .crd_o        (crd_o[i]),
-          .crd_out_o    (crd_dest_o[i]),
-          .req_o        (req[i]),
-          .waiting_o    (waiting[i]),
-          .arrival_o    (arrival[i]),
-          .arrival_hit_o(arrival_hit[i]),
-          .gnt_i        (gnt_in[i]),
-          .rd_meta_o    (rd_meta[i]),
-          .rd_data_o    (rd_data[i]),
-          .rd_out_o     (rd_dest[i]),
-          .empty_o      (in_empty[i])
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .age_limit_i    (age_limit_i),
+          .tick_i         (tick_i),
+          .in_meta_i      (in_meta_i[i]),
+          .in_data_i      (in_data_i[i]),
+          .in_tag_i       (DEST_W'(in_meta_i[i].dst_port)),
+          .crd_o          (crd_o[i]),
+          .crd_out_o      (crd_dest_o[i]),
+          .req_o          (req[i]),
+          .waiting_o      (waiting[i]),
+          .arrival_o      (arrival[i]),
+          .arrival_hit_o  (arrival_hit[i]),
+          .gnt_i          (gnt_in[i]),
+          .cross_free_i   (cross_free[i]),
+          .arrival_cross_o(arrival_cross[i]),
+          .cross_i        (crossing[i]),
+          .rd_meta_o      (rd_meta[i]),
+          .rd_data_o      (rd_data[i]),
+          .rd_out_o       (rd_dest[i]),
+          .slot_busy_o    (slot_busy[i]),
+          .empty_o        (in_empty[i])
       );
     end else begin : g_left_out
       assign crd_o[i] = '0;
@@ -118,7 +125,12 @@ module csw_fab_elem
       assign rd_meta[i] = '0;
       assign rd_data[i] = '0;
       assign rd_dest[i] = '0;
+      assign slot_busy[i] = 1'b0;
+      assign arrival_cross[i] = 1'b0;
       assign in_empty[i] = 1'b1;
+
+      logic unused_cross;
+      assign unused_cross = ^{cross_free[i], crossing[i], gnt_in[i]};
 
       `CSW_ASSERT(LeftOutIdle, !in_meta_i[i].valid)
     end
@@ -199,15 +211,17 @@ module csw_fab_elem
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
         if (CANDS == 1) begin : g_direct
+          // An output element offers each queue's head, or the completed
+          // message when the queue is empty
+          assign offered_arrival[i][c][o] = arrival_hit[i][c*NUM_DEST+o] &&
+              !waiting[i][c*NUM_DEST+o];
+
           always_comb begin
             req_dest[i][c][o] = DEST_W'(o);
-            req_open[i][c][o] = req[i][c][o];
-            req_open[i][c][o].valid = req[i][c][o].valid && queue_open[o][c][o];
+            req_open[i][c][o] = offered_arrival[i][c][o] ? arrival[i] : req[i][c][o];
+            req_open[i][c][o].valid = (req[i][c][o].valid || offered_arrival[i][c][o]) &&
+                queue_open[o][c][o];
           end
-
-          // An output element offers each queue's request as it is
-          logic unused_arrival;
-          assign unused_arrival = ^{waiting[i][c*NUM_DEST+o], arrival_hit[i][c*NUM_DEST+o], arrival[i]};
         end else begin : g_pick
           localparam int unsigned BASE = (o / NUM_PLANES) * CANDS;
           localparam bit REACHED = (o % NUM_PLANES) == (i % NUM_PLANES);
@@ -269,6 +283,8 @@ module csw_fab_elem
             req_open[i][c][o].valid = level_any[1] || arrive_elig != '0;
           end
 
+          assign offered_arrival[i][c][o] = !level_any[1] && arrive_elig != '0;
+
           always_ff @(posedge clk_i or negedge rst_ni) begin
             if (!rst_ni) begin
               ptr_q <= '0;
@@ -296,6 +312,33 @@ module csw_fab_elem
                 in_meta_i[i].valid && in_meta_i[i].head |-> in_tag_i[i] == (
                     (CANDS == 1) ? TAG_W'(in_meta_i[i].dst_port) :
                     TAG_W'((int'(in_meta_i[i].dst_port) / NUM_PORTS) * NUM_PLANES + i % NUM_PLANES)))
+  end
+
+  // Crossing in the grant cycle. An output takes a crossing message only
+  // when no read slot sends to it in this cycle, which the allocator's
+  // schedule, made for a crossing one cycle after the grant, leaves free.
+  // The flag of each input comes from registers, so the grant meets only
+  // the match of its class and output here.
+  logic [NUM_PORTS-1:0] out_used;
+
+  always_comb begin
+    out_used = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        out_used[o] |= slot_busy[i] && rd_out[i] == TAG_W'(o);
+      end
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      cross_free[i] = !out_used[rd_out[i]];
+      crossing[i]   = 1'b0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          crossing[i] |= gnt[i].port == PORT_W'(o) && gnt[i].cls == cls_e'(c) &&
+              offered_arrival[i][c][o];
+        end
+      end
+      crossing[i] &= gnt[i].valid && arrival_cross[i];
+    end
   end
 
   // Allocation
