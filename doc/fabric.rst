@@ -213,7 +213,7 @@ The cost is registers. A middle-element input keeps 4P queues instead of
 VC of its two first messages, a count, a waiting flag and an age (47 bits),
 and every stage-one path counts 4P queues instead of 32 (about 26,000
 registers more in the pooling build). A middle element of the pooling build
-has 71,616 registers in 374,042 cells (section Timing of the element).
+has 71,616 registers in 360,691 cells (section Timing of the element).
 
 Order
 -----
@@ -370,6 +370,10 @@ the ports of the switch. We keep the allocation cycle short in three ways:
   as a fallback taken when no waiting queue is eligible, instead of through
   the 8-way pick. Its queue arrives as a one-hot register, decoded before
   the input register.
+* The element hands each input the granted queue as a one-hot vector, the
+  match of the grant's class and output with the pick of that offer, since
+  every egress port is reached through one output only. The input then
+  selects the granted head without decoding a queue number.
 * Every queue forms its next state from registers, with the grant's valid
   bit selecting last. The message link behind a queue's tail is written
   whenever a message completes behind a waiting one, even if the grant pops
@@ -395,20 +399,25 @@ the ports of the switch. We keep the allocation cycle short in three ways:
      - ``in_meta_i`` through the arrival's offer and the grant into the
        read slot register, through the 128-way select of the granted
        queue's head
-   * - this RTL
+   * - link registered, ports beside the buffer
      - 374,042 (71,616)
      - +18 ps
      - -51 ps
      - an input's pick pointer through the offer, the allocator and the
-       grant's select of the granted head into the read slot; by the layout
-       estimate a waiting flag into the RAM read address
+       grant's select of the granted head into the read slot
+   * - this RTL, granted queue one-hot
+     - 360,691 (71,616)
+     - +2 ps
+     - -27 ps
+     - a queue's waiting flag through the offer, the allocator and the
+       select of the granted head into the RAM read address
 
 The slack with estimated wires has moved by up to about 110 ps over runs of
 nearly the same RTL, as "Build and check flow" (Synthesis) says it can. In
-this RTL the failing endpoints with estimated wires are the read slot and
-the RAM read address of an input, behind the select of the granted head
-among 128 queues, with a total negative slack of 3.4 ns against 346 ns
-before.
+this RTL the failing endpoints with estimated wires are the RAM read address
+and the read slot of an input, behind the select of the granted head among
+128 queues, with a total negative slack of 1.2 ns against 346 ns with the
+link into the offer.
 
 Stage one and the path choice
 -----------------------------

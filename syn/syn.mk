@@ -26,7 +26,7 @@ PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_
   csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar $(PNR_SLICE_PARTS) \
   $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net $(PNR_FABRIC_PARTS)
 
-# The fabric element (374,042 cells as a middle element of the pooling
+# The fabric element (360,691 cells as a middle element of the pooling
 # build) and the first stage (160,160) are laid out as their parts: the
 # input buffer, the queue caps, the registered crossbar, the allocator's
 # matching core and the first stage's reservations of aged pairs

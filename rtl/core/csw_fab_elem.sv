@@ -79,6 +79,8 @@ module csw_fab_elem
   logic [NUM_PORTS-1:0] in_empty;
   logic [NUM_PORTS-1:0] slot_busy, arrival_cross, cross_free, crossing;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] offered_arrival;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][CANDS-1:0] offer_hit;
+  logic [NUM_CLASSES*NUM_DEST-1:0] gnt_hit[NUM_PORTS];
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     always_comb begin
@@ -106,6 +108,7 @@ module csw_fab_elem
           .arrival_o      (arrival[i]),
           .arrival_hit_o  (arrival_hit[i]),
           .gnt_i          (gnt_in[i]),
+          .gnt_hit_i      (gnt_hit[i]),
           .cross_free_i   (cross_free[i]),
           .arrival_cross_o(arrival_cross[i]),
           .cross_i        (crossing[i]),
@@ -130,7 +133,7 @@ module csw_fab_elem
       assign in_empty[i] = 1'b1;
 
       logic unused_cross;
-      assign unused_cross = ^{cross_free[i], crossing[i], gnt_in[i]};
+      assign unused_cross = ^{cross_free[i], crossing[i], gnt_in[i], gnt_hit[i]};
 
       `CSW_ASSERT(LeftOutIdle, !in_meta_i[i].valid)
     end
@@ -215,6 +218,7 @@ module csw_fab_elem
           // message when the queue is empty
           assign offered_arrival[i][c][o] = arrival_hit[i][c*NUM_DEST+o] &&
               !waiting[i][c*NUM_DEST+o];
+          assign offer_hit[i][c][o] = 1'b1;
 
           always_comb begin
             req_dest[i][c][o] = DEST_W'(o);
@@ -284,6 +288,7 @@ module csw_fab_elem
           end
 
           assign offered_arrival[i][c][o] = !level_any[1] && arrive_elig != '0;
+          assign offer_hit[i][c][o] = level_any[1] ? sel : arrive_elig;
 
           always_ff @(posedge clk_i or negedge rst_ni) begin
             if (!rst_ni) begin
@@ -293,6 +298,20 @@ module csw_fab_elem
             end
           end
         end
+      end
+    end
+
+    // Granted queue, one-hot. Destination d is reached through one output
+    // only, so its bit is the match of the grant's class and that output
+    // with the offer's pick.
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_hit_cls
+      for (genvar d = 0; d < NUM_DEST; d++) begin : g_hit_dest
+        localparam int unsigned OUT = (CANDS == 1) ? d :
+            (d / NUM_PORTS) * NUM_PLANES + i % NUM_PLANES;
+        localparam int unsigned CAND = (CANDS == 1) ? 0 : d % NUM_PORTS;
+
+        assign gnt_hit[i][c*NUM_DEST+d] = gnt[i].cls == cls_e'(c) &&
+            gnt[i].port == PORT_W'(OUT) && offer_hit[i][c][OUT][CAND];
       end
     end
 

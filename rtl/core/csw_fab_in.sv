@@ -43,6 +43,9 @@ module csw_fab_in
     output alloc_req_t              arrival_o,
     output logic       [ NUM_Q-1:0] arrival_hit_o,
     input  alloc_gnt_t              gnt_i,
+    // The granted queue, one-hot, formed by the element from its offers so
+    // that the grant needs no decode here
+    input  logic       [ NUM_Q-1:0] gnt_hit_i,
     // Crossing in the grant cycle: the completed message could cross now, as
     // its element output takes no other flit (cross_free_i), and the grant
     // of this cycle is that message's and it crosses (cross_i)
@@ -335,7 +338,8 @@ module csw_fab_in
 
   // Grant decode. The granted queue settles in the allocator's request stage
   // and the grant's valid bit only in its grant stage, so the valid bit is
-  // applied last.
+  // applied last. The queue comes one-hot from the element, and its index
+  // only goes into registers.
   logic [  Q_W-1:0] gnt_q_idx;
   logic [NUM_Q-1:0] gnt_hit;
   logic gnt_empty, gnt_from_arrival;
@@ -348,7 +352,7 @@ module csw_fab_in
     gnt_head = '0;
     gnt_head_info = '0;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      gnt_hit[q] = gnt_q_idx == Q_W'(q);
+      gnt_hit[q] = gnt_hit_i[q];
       gnt_head |= gnt_hit[q] ? head_q[q] : '0;
       gnt_head_info |= gnt_hit[q] ? head_info_q[q] : '0;
     end
@@ -628,6 +632,7 @@ module csw_fab_in
   `CSW_ASSERT(ArrivalKnown, !$isunknown(in_meta_i.valid))
   `CSW_ASSERT(LastMatchesLength, arrive_head |-> in_meta_q.last == (in_hdr.len == '0))
   `CSW_ASSERT(PayloadOnlyForData, arrive_head && in_hdr.len != '0 |-> in_meta_q.cls == CLS_DAT)
+  `CSW_ASSERT(GrantHitMatches, gnt_i.valid |-> gnt_hit_i == NUM_Q'(1) << gnt_q_idx)
   `CSW_ASSERT(ArrivalGrantMatches, gnt_from_arrival |-> arrive_last && done_q_idx == gnt_q_idx)
   `CSW_ASSERT(CrossOnlyArrival, cross_i |-> gnt_from_arrival && arrival_cross_o)
   `CSW_ASSERT(CrossWhenAsked, gnt_from_arrival && arrival_cross_o |-> cross_i)

@@ -110,7 +110,7 @@ landing's RTL unless the row says otherwise.
 | Layout estimate of setup slack, whole build | pooling | -133 ps, on an earlier landing's RTL | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | pooling | -993 ps | 0 or better | `make synth` |
 | Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
-| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +18 ps (-51 ps with estimated wires, 374,042 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
+| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +2 ps (-27 ps with estimated wires, 360,691 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone | pooling | +59 ps (-133 ps with estimated wires, 178,500 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list pass, each laid out alone, every row on this landing's RTL or on RTL whose unit files are the same; the operation network (4 ports, two VCs a class) and the tracker (48 entries) pass since the FIFO read fix decided their equivalence proofs (`doc/flow.rst`, Layout) | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist) | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
@@ -131,15 +131,15 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +18 ps by the layout estimate and -51 ps with estimated wires, now with its input link registered, from an input's pick pointer through the offer, the allocator and the select of the granted head into the read slot; the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
-| Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 374,042 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues), and the pooling build has not been synthesized whole with them |
+| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +2 ps by the layout estimate and -27 ps with estimated wires, now with its input link registered, from a queue's waiting flag through the offer, the allocator and the select of the granted head into the RAM read address (+18 ps and -51 ps in the run before the granted queue came one-hot from the element); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
+| Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues), and the pooling build has not been synthesized whole with them |
 | Aged unpinned requests in the first stage | `csw_fab_first` reserves the input and path of an aged pinned head as the allocator does, so such a head with room on its path is granted within 432 cycles of turning aged (`doc/fabric.rst`, Reservations in stage one; unit `fab16_busy`, design review F-9). An aged unpinned head makes no reservation and has no stated bound, because the paths it may take follow the path credits. The bound for pinned heads has no proof and is not bound into the top-level tests as the allocator's is; unit `fab16_busy` and the top-level `fab_aged_wait` (pooling and 16 ports multistage, CI in the latter) check it |
 | Gate level | each gate-level test ran on one seed only (`coh_flows` 11, `coh_capacity` 63), and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | a stalled port discards at one flit per 8-cycle slot shared by all stalled ports, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled port holds element queues meanwhile. A partner that returns credit for some classes only is never stalled. A port comes back only through its link. The stall has no proof; `order_credit_stall` passes in the pooling build (`make top-test TEST=order_credit_stall BUILD=pooling SEED=48`) and runs there in `make dv-test-full` only |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed; it has not run on the FIFO read fix or with the reference model's header-time wait decision (`dv/README.rst`) |
-| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by registering the element's input link, and the element still misses by 51 ps with estimated wires inside its allocation cycle (see Timing), and F-9 is fixed for pinned heads only (above) |
+| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by registering the element's input link, and the element still misses by 27 ps with estimated wires inside its allocation cycle (see Timing), and F-9 is fixed for pinned heads only (above) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
