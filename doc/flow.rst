@@ -568,10 +568,10 @@ RTL of the commit given with each count.
      - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's entries with
        the same third kept back from requests (34,764 cells, fa9963e)
    * - ``csw_fab_elem``
-     - 444,097 as a middle element of the pooling build (a376d9b, ``make
+     - 360,691 as a middle element of the pooling build (027e7c7, ``make
        synth``)
-     - its parts: ``csw_fab_in`` with ``NUM_OUT=8`` (18,634 cells,
-       c14fa22, and 50,354 at ``NUM_OUT=32``, be3b1cf), ``csw_fab_cap``
+     - its parts: ``csw_fab_in`` with ``NUM_OUT=8`` (16,960 cells,
+       027e7c7, and 50,354 at ``NUM_OUT=32``, be3b1cf), ``csw_fab_cap``
        with ``NUM_OUT=32`` (5,975), ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
@@ -647,6 +647,8 @@ from. The rows with 3f6944c were laid out from the RTL of main at commit
 da606b7, whose last change to ``rtl/`` is 3f6944c, with two threads
 (``PNR_THREADS=2``), except ``csw_ingress_rx`` and ``csw_order_route``,
 which were laid out on main at an earlier commit with the same RTL. The
+``csw_fab_in`` row was laid out with three threads from commit 027e7c7, the
+element input with its registered link. The
 rows with c14fa22 were laid out on main at commit 7534eb1 with three
 threads, and those with 496f6a9 on main at that RTL. For each of these
 units, the files of the module, of every module under it and of the
@@ -1013,16 +1015,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - fa9963e
    * - ``csw_fab_in``
      - NUM_OUT=8
-     - 18,634
+     - 16,960
      - 0
      - 0
-     - +993 ps
-     - +32 ps
-     - +1,254 ps
-     - +36 ps
+     - +1,125 ps
+     - +43 ps
+     - +1,442 ps
+     - +37 ps
      - proved
      - pass
-     - c14fa22
+     - 027e7c7
    * - ``csw_fab_cap``
      - NUM_OUT=32
      - 5,975
