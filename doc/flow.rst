@@ -570,8 +570,8 @@ RTL of the commit given with each count.
    * - ``csw_fab_elem``
      - 360,691 as a middle element of the pooling build (027e7c7, ``make
        synth``)
-     - its parts: ``csw_fab_in`` with ``NUM_OUT=8`` (16,960 cells,
-       027e7c7, and 50,354 at ``NUM_OUT=32``, be3b1cf), ``csw_fab_cap``
+     - its parts: ``csw_fab_in`` with ``NUM_OUT=32`` (38,446 cells,
+       027e7c7), ``csw_fab_cap``
        with ``NUM_OUT=32`` (5,975), ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
@@ -648,7 +648,10 @@ da606b7, whose last change to ``rtl/`` is 3f6944c, with two threads
 (``PNR_THREADS=2``), except ``csw_ingress_rx`` and ``csw_order_route``,
 which were laid out on main at an earlier commit with the same RTL. The
 ``csw_fab_in`` row was laid out with three threads from commit 027e7c7, the
-element input with its registered link. The
+element input with its registered link, at the size of a middle element,
+which fits under the cell limit since its queues no longer carry the flit
+ports. At the output element's size (``NUM_OUT=8``) it had 16,960 cells,
++1,125 ps and +43 ps at WC, and +1,442 ps and +37 ps at BC, proved equal. The
 rows with c14fa22 were laid out on main at commit 7534eb1 with three
 threads, and those with 496f6a9 on main at that RTL. For each of these
 units, the files of the module, of every module under it and of the
@@ -1014,14 +1017,14 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - pass
      - fa9963e
    * - ``csw_fab_in``
-     - NUM_OUT=8
-     - 16,960
+     - NUM_OUT=32
+     - 38,446
      - 0
      - 0
-     - +1,125 ps
-     - +43 ps
-     - +1,442 ps
-     - +37 ps
+     - +861 ps
+     - +48 ps
+     - +1,343 ps
+     - +39 ps
      - proved
      - pass
      - 027e7c7

@@ -65,10 +65,9 @@ csw_coh_net_PNR_PARAMS := NUM_PORTS=4 VCS_PER_CLASS=2
 # them, with the same third kept back from requests
 csw_trk_PNR_PARAMS := ENTRIES=48 KEPT=16
 
-# The queue caps at the size of a pooling middle element (32 egress ports).
-# The input buffer has 50,354 cells at that size, so it is laid out at the
-# size of an output element (8 egress ports).
-csw_fab_in_PNR_PARAMS := NUM_OUT=8
+# The queue caps and the input buffer at the size of a pooling middle
+# element (32 egress ports), where the input buffer has 38,446 cells
+csw_fab_in_PNR_PARAMS := NUM_OUT=32
 csw_fab_cap_PNR_PARAMS := NUM_OUT=32
 
 # The reservations at the first stage's 8 inputs and 4 paths
