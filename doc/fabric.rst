@@ -153,7 +153,11 @@ and its low three bits from an output element). A message is offered only
 while its queue holds fewer than ``QUEUE_CAP`` flits and the queues of its
 egress port hold fewer than ``OUTPUT_CAP`` flits together. The flags are
 registered and see a grant two cycles late, so one more message can follow,
-and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
+and a queue holds at most ``QUEUE_CAP`` plus 5 flits. A middle element
+registers the credits of its outputs before it counts them, because they
+come from the output elements across the die, so its flags see a freed flit
+two cycles after ``crd_o`` of the output element shows it, which only keeps
+a queue closed a cycle longer.
 
 ===============  =====  ==================================================
 Parameter        Reset  Meaning
@@ -359,7 +363,8 @@ Timing of the element
 
 Every element input and output is a register, with only the slot write, the
 decode of the completing message's queue and the header read ahead between
-the link and the input register. The element's longest paths therefore run
+the link and the input register, and the output credits enter the allocator
+and the queue caps through registers of their own. The element's longest paths therefore run
 from its own registers through the offer, the allocator and the grant into
 the queues and the read slot of an input. ``make synth SYNTH_TOP=csw_fab_elem
 SYNTH_PARAMS=NUM_DEST=32`` builds a middle element of the pooling build
@@ -669,7 +674,8 @@ Measured figures
 
 The pooling and ``ms16`` rows come from ``make top-test TEST=<test>
 BUILD=pooling`` and ``BUILD=ms16`` on the seeds of the test list (31, 32, 44
-and 46), on the RTL of this document with the registered element inputs.
+and 46), on the RTL of this document with the registered element inputs
+and output credits.
 The ``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on
 the seeds of the test list, with the element buffers of this document but
 before the queue caps, the registered pick and the queues per egress port,
@@ -704,7 +710,7 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 82.7%
+     - 83.2%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -714,23 +720,23 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - ms16
-     - 83.8%
+     - 84.7%
      - none set
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 79.7% (66.3% against 83.2%)
+     - 80.0% (66.2% against 82.8%)
      - at least 70%
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - ms16
-     - 55.6% (46.9% against 84.5%)
+     - 55.8% (46.9% against 84.1%)
      - none set
    * - fewest request flits per cycle on another tx, over 2,000 cycles,
        while one port takes no request
      - ``fab_blocked_home``
      - pooling
-     - 0.69
+     - 0.68
      - at least 0.4
    * - the same
      - ``fab_blocked_home``

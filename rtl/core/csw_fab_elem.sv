@@ -175,6 +175,22 @@ module csw_fab_elem
         gnt_cls = cls_e'(cls);
       end
 
+      // The credits come from the next element across the die, so the caps
+      // take them from a register, as the allocator does, and a freed flit
+      // opens a queue a cycle later
+      buf_crd_t cap_crd_q;
+      logic [TAG_W-1:0] cap_crd_dest_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cap_crd_q <= '0;
+          cap_crd_dest_q <= '0;
+        end else begin
+          cap_crd_q <= buf_crd_i[o];
+          cap_crd_dest_q <= buf_crd_dest_i[o];
+        end
+      end
+
       csw_fab_cap #(
           .DEPTH  (OUT_DEPTH),
           .CAP    (OUT_QUEUE_CAP),
@@ -187,8 +203,8 @@ module csw_fab_elem
           .gnt_cls_i  (gnt_cls),
           .gnt_out_i  (gnt_next),
           .gnt_len_i  (gnt_len),
-          .crd_i      (buf_crd_i[o]),
-          .crd_out_i  (buf_crd_dest_i[o]),
+          .crd_i      (cap_crd_q),
+          .crd_out_i  (cap_crd_dest_q),
           .open_o     (queue_open[o])
       );
     end
