@@ -299,6 +299,21 @@ built, but one at a time. Synthesis does not optimize across these borders
 and builds each unit for the least time that any of its instances leaves it.
 The layout estimate still times the whole build across the borders.
 
+Unit borders
+~~~~~~~~~~~~
+
+A port unit (ingress, egress) and a central unit (the allocator and
+crossbar, a fabric stage, the route table, the register block, the
+port-to-slice network) sit far apart on the die, and the wire between them
+takes a large part of the cycle. The constraints therefore assume one rule
+at every such border: each signal leaves a register on one side and meets
+at most a short decode on the other. Between the stages of the multistage
+fabric the same holds from element to element. A unit synthesized alone has
+its inputs arrive 500 ps into the cycle (below), which is the budget this
+rule leaves for the wire and the decode. Where a border signal changes what
+a unit sees, the unit's notes say so (for example the registered grant in
+``doc/allocator.rst``, The border).
+
 Register copies
 ~~~~~~~~~~~~~~~
 
@@ -413,6 +428,18 @@ start at a register of a neighbouring unit start late there.
      - 29,452
      - 0 ps
      - -292 ps (the same path)
+   * - ``csw_egress``
+     - 5caf652, with the credit stall
+     - 31,814
+     - +12 ps
+     - -70 ps (from a dedicated credit through the tx pick into the
+       departure header register)
+   * - ``csw_egress``
+     - b11e523, with a credit-stall timer per class
+     - 31,937
+     - +27 ps
+     - -206 ps (from a generated-message queue's read pointer through the
+       tx pick into the departure header register)
    * - ``csw_fab_elem``, ``SYNTH_PARAMS=NUM_DEST=32`` (a middle element of
        the pooling build)
      - a376d9b
@@ -663,7 +690,11 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. ``make pnr`` was not run as a whole.
+on fa9963e. The ``csw_egress_gen``, ``csw_egress``, ``csw_err``,
+``csw_regs``, ``csw_ingress_err``, ``csw_ingress_rx`` and
+``csw_slice_decide`` rows with b11e523 (the credit-stall timer per class,
+which also adds the class field to the error event) were laid out on that
+commit with three threads. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -754,28 +785,28 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_regs``
      - coherent
-     - 7,660
+     - 7,674
      - 0
      - 0
-     - +1,216 ps
-     - +47 ps
-     - +1,361 ps
-     - +46 ps
+     - +1,194 ps
+     - +57 ps
+     - +1,357 ps
+     - +45 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_err``
      - coherent
-     - 9,253
+     - 9,460
      - 0
      - 0
-     - +1,027 ps
-     - +68 ps
-     - +1,492 ps
+     - +973 ps
+     - +62 ps
+     - +1,454 ps
      - +37 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8
      - 17,283
@@ -838,16 +869,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_slice_decide``
      - coherent
-     - 3,142
+     - 3,144
      - 0
      - 0
-     - +395 ps
+     - +415 ps
      - +100 ps
-     - +963 ps
+     - +982 ps
      - +100 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_trk_pend``
      - coherent
      - 5,721
@@ -886,16 +917,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - fa9963e
    * - ``csw_ingress_rx``
      - coherent
-     - 1,730
+     - 1,728
      - 0
      - 0
-     - +795 ps
-     - +73 ps
-     - +1,158 ps
-     - +43 ps
+     - +820 ps
+     - +89 ps
+     - +1,170 ps
+     - +45 ps
      - proved
      - pass
-     - 3f6944c
+     - b11e523
    * - ``csw_ingress_decode``
      - FILTER=1
      - 39
@@ -922,16 +953,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - 496f6a9
    * - ``csw_ingress_err``
      - coherent
-     - 3,786
+     - 3,801
      - 0
      - 0
-     - +1,332 ps
-     - +30 ps
+     - +1,331 ps
+     - +35 ps
      - +1,419 ps
      - +39 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_ingress_buf``
      - coherent
      - 13,757
@@ -982,28 +1013,28 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_egress_gen``
      - coherent
-     - 12,924
+     - 13,009
      - 0
      - 0
-     - +419 ps
+     - +488 ps
      - +34 ps
-     - +973 ps
+     - +1,003 ps
      - +40 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_egress``
      - coherent
-     - 31,814
+     - 31,937
      - 0
      - 0
-     - +423 ps
-     - +48 ps
-     - +1,225 ps
-     - +34 ps
+     - +437 ps
+     - +41 ps
+     - +1,266 ps
+     - +32 ps
      - proved
      - pass
-     - c14fa22
+     - b11e523
    * - ``csw_coh_net``
      - NUM_PORTS=4, VCS_PER_CLASS=2
      - 36,885
@@ -1468,7 +1499,11 @@ corner cases:
      - coherent, MIN8
      - capacity eviction of the requester's own line, back-invalidation with
        the request VCs full, a snoop copy to a port with no credit
-   * - ``order_pin``, ``route_update``
+   * - ``coh_snoop_stall``
+     - coherent
+     - a snoop copy to a port with no snoop credit, ended by the port's
+       snoop timer or by the tracker timeout
+   * - ``order_pin``, ``route_update``, ``route_write_burst``
      - MIN8, ``order_pin`` also in ``ms16``
      - route-table write to a pinned domain
    * - ``fab_fence_each``, ``fab_fence_stuck``, ``perf_fenced``
@@ -1487,11 +1522,12 @@ corner cases:
      - ``dv-test``
      - ``reg_access``, ``random_heavy``, ``reset_mid``, ``perf_latency``,
        ``perf_throughput``, ``order_random``, ``order_partial_wait``,
-       ``protected_pool``
+       ``order_partial_header``, ``protected_pool``
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
-       ``coh_zero_credit``, ``perf_filter_rate``, ``perf_filter_rate_onesub``
+       ``coh_zero_credit``, ``coh_snoop_stall``, ``coh_late_answer_alias``,
+       ``perf_filter_rate``, ``perf_filter_rate_onesub``
    * - pooling
      - ``dv-test``
      - ``random_heavy``, ``perf_latency``, ``perf_throughput``,
@@ -1527,7 +1563,7 @@ corner cases:
        ``link_cut_queued``, ``contiguity``, ``perf_throughput_single``,
        ``order_pin``, ``order_full``, ``order_timeout``, ``order_link_cut``,
        ``order_reset``, ``order_held_read``, ``order_credit_stall``,
-       ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
+       ``order_class_stall``, ``route_write_burst``, ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
        ``coh_ecc``, ``coh_init_buffered``, the nine ``coh_`` cases of the
        protocol models, ``perf_coh_latency``,
        ``perf_filter_rate_nosharer``
@@ -1548,7 +1584,8 @@ corner cases:
        the six ``order_`` tests, ``protected_pool``, ``fab_fence_regs``,
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
        ``fab_blocked_home``, ``fab_blocked_deep``, ``fab_fence_cycle``,
-       ``order_credit_stall``, ``fab_aged_wait``
+       ``order_credit_stall``, ``order_class_stall``, ``route_write_burst``,
+       ``fab_aged_wait``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its

@@ -46,6 +46,9 @@ class csw_group;
   // routed and still in the switch
   bit        earlier_live;
   bit        surely_pinned;
+  // At the header, its own domain was surely not in flight and four others
+  // surely were, so it is not routed before its tail has arrived
+  bit        surely_wait;
   // Its header has been presented on tx, so it has been routed
   bit        tx_seen;
   bit        unrouted_drop;
@@ -91,6 +94,9 @@ typedef struct {
   bit     hdr_known;
   hdr_t   hdr;
   longint cycle;
+  // Class field of the capture: 0 for every type but the credit stall,
+  // -1 where the class of a stall cannot be told
+  int     cls;
 } err_event_t;
 
 typedef class csw_coh;
@@ -285,7 +291,7 @@ class csw_model;
 
   function void log_error(int etype, int port, bit tx, bit side_known, bit precise,
                           bit hdr_known, hdr_t hdr, longint cycle,
-                          bit [MAX_PORTS-1:0] alt_ports = '0);
+                          bit [MAX_PORTS-1:0] alt_ports = '0, int cls = 0);
     err_event_t ev;
     if (err_count[etype] < 16'hFFFF) err_count[etype]++;
     err_status[etype] = 1'b1;
@@ -298,7 +304,26 @@ class csw_model;
     ev.hdr_known = hdr_known;
     ev.hdr = hdr;
     ev.cycle = cycle;
+    ev.cls = cls;
     cap_events.push_back(ev);
+  endfunction
+
+  // The stall of a port, seen by a test: one event with a zero header and
+  // the class whose timer fired
+  function void log_stall(int port, int cls, longint cycle);
+    log_error(CRD_STALL_ERR, port, 1'b1, 1'b1, 1'b0, 1'b1, '0, cycle, '0, cls);
+  endfunction
+
+  // A message discarded by a stalled egress, logged with its class and its
+  // header as forwarded
+  function void log_discard(csw_group g, longint cycle);
+    hdr_t h = g.msg.hdr;
+    if (g.msg.side_cls == CLS_DAT && h.poison) begin
+      h.opcode = OP_DATA_ERR;
+      h.status = ST_POISON;
+    end
+    log_error(CRD_STALL_ERR, g.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, h, cycle, '0,
+              int'(g.msg.side_cls));
   endfunction
 
   // Error response made by the switch for a message it cannot deliver
@@ -358,7 +383,34 @@ class csw_model;
       int        grace = d.drained_on_tx ? WAIT_GRACE : CUT_GRACE;
       bit        busy = d.drained_at >= h - grace || d.fuzzy_until >= h;
       if (d == self) continue;
-      foreach (d.live[k]) if (d.live[k].msg.hdr_cycle <= h) busy = 1'b1;
+      foreach (d.live[k]) if (d.live[k].msg.hdr_cycle <= h && !unrouted_at(d.live[k], h)) busy = 1'b1;
+      if (busy) count++;
+    end
+    return count;
+  endfunction
+
+  // A message that surely waits joins its queue only once its tail is in,
+  // so until then its domain is not in flight
+  function bit unrouted_at(csw_group x, longint h);
+    return x.surely_wait && (x.msg.tail_cycle < 0 || x.msg.tail_cycle > h);
+  endfunction
+
+  // Domains of the port and class, other than one, that surely are in flight
+  // for a header in cycle h: each holds a whole message routed at its header
+  // that can only leave on tx and has not yet left
+  function int domains_surely_in_flight(int port, int cls, csw_domain self, longint h);
+    int count = 0;
+    for (int i = 0; i < port_domains[port][cls].size(); i++) begin
+      csw_domain d = port_domains[port][cls][i];
+      bit        busy = 1'b0;
+      if (d == self) continue;
+      foreach (d.live[k]) begin
+        csw_group y = d.live[k];
+        bit       plain = y.armed && !y.done && !y.lost && !y.may_wait && !y.may_vanish &&
+                          y.stall_port < 0 && y.alt.size() != 0 && y.msg.hdr_cycle < h;
+        foreach (y.alt[a]) if (y.alt[a].kind != OUT_DELIVER) plain = 1'b0;
+        if (plain) busy = 1'b1;
+      end
       if (busy) count++;
     end
     return count;
@@ -426,6 +478,9 @@ class csw_model;
 
     g.may_wait = waiting != 0 || (!g.earlier_live &&
         domains_in_flight(port, cls, d, g.msg.hdr_cycle) >= TRACKER_ENTRIES);
+    g.surely_wait = !g.earlier_live && g.msg.hdr_cycle > d.drained_at + 2 &&
+        g.msg.hdr_cycle > d.fuzzy_until + 2 &&
+        domains_surely_in_flight(port, cls, d, g.msg.hdr_cycle) >= TRACKER_ENTRIES;
   endfunction
 
   // A message that ends without being routed
@@ -729,7 +784,7 @@ class csw_model;
   // after waiting for a tracker entry
   function void vanish(csw_group g, longint cycle);
     if (g.stall_port >= 0) begin
-      log_error(CRD_STALL_ERR, g.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, g.msg.hdr, cycle);
+      log_discard(g, cycle);
       g.done = 1'b1;
       close_domain(g, cycle, 1'b1, -1, 1'b0);
       return;
@@ -972,7 +1027,7 @@ class csw_model;
         log_error(ERR_HEAD_TIMEOUT, e.grp.msg.src_port, 1'b0, 1'b0, 1'b0, 1'b1, e.grp.msg.hdr,
                   cycle, egress);
       end else if (e.err_type == CRD_STALL_ERR) begin
-        log_error(CRD_STALL_ERR, e.grp.stall_port, 1'b1, 1'b1, 1'b0, 1'b1, e.grp.msg.hdr, cycle);
+        log_discard(e.grp, cycle);
       end else if (e.late_log) begin
         log_error(ERR_UNROUTABLE, e.grp.msg.src_port, 1'b0, 1'b1, 1'b0, 1'b1, e.grp.msg.hdr,
                   cycle);

@@ -469,6 +469,186 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
+  // A multicast snoop whose copy targets a port that holds no snoop credit,
+  // while its partner keeps taking and crediting responses. The port's snoop
+  // timer fires and the port stalls, the copy is discarded without an
+  // answer, and the tracker timeout answers the home for that agent. The
+  // other copy, and the traffic of other agents and homes, keep moving.
+  localparam int SNOOP_STALL_CRD_TICKS = 4;
+  localparam int SNOOP_STALL_TRK_TICKS = 48;
+  localparam int SNOOP_CANCEL_TRK_TICKS = 8;
+  localparam int SNOOP_CANCEL_CRD_TICKS = 32;
+
+  // The home snoop of a line opened since a cycle closed with RSP_ERR for
+  // one agent and no copy to it, and with a copy to another where given
+  function void expect_timeout_answer(logic [ADDR_W-1:0] addr, longint since, int silent,
+                                      int answered);
+    csw_coh_snoop snoop = null;
+    foreach (env.coh.snoops[i]) begin
+      if (env.coh.snoops[i].hdr.addr == addr && env.coh.snoops[i].cycle >= since) snoop = env.coh.snoops[i];
+    end
+    if (snoop == null) begin
+      csw_log::error($sformatf("no home snoop of line %0h seen", addr));
+      return;
+    end
+    $display("COH snoop stall: snoop of line %0h closed %0d, copies %0h, RSP_FLT %0h, RSP_ERR %0h",
+             addr, snoop.closed, snoop.copies, snoop.flt, snoop.err);
+    if (!snoop.closed || snoop.copies[silent] || !snoop.err[silent] ||
+        (answered >= 0 && !snoop.copies[answered])) begin
+      csw_log::error($sformatf("snoop of line %0h: closed %0d, copies %0h, RSP_ERR %0h; expected it closed with RSP_ERR and no copy for agent %0d%s",
+                               addr, snoop.closed, snoop.copies, snoop.err, silent,
+                               answered >= 0 ? $sformatf(" and a copy to agent %0d", answered) : ""));
+    end
+  endfunction
+
+  task test_coh_snoop_stall();
+    logic [ADDR_W-1:0]   x = line_addr(0, 40, 5);
+    logic [ADDR_W-1:0]   y = line_addr(1, 42, 5);
+    logic [ADDR_W-1:0]   x2 = line_addr(2, 44, 5);
+    bit [MAX_PORTS-1:0]  any_port = '1;
+    csw_coh_agent        stuck;
+    int                  port;
+    int                  stuck_agent;
+    int                  waited;
+    longint              snoops_before;
+    longint              start;
+    int                  errors_before;
+    logic [31:0]         value;
+    coh_build(2);
+    coh_start();
+    stuck = agent[1];
+    port = stuck.ports[0];
+    stuck_agent = env.coh.agent_of_node(stuck.node);
+    env.coh.home_map[x] = home[0].node;
+    env.coh.home_map[y] = home[home.size()-1].node;
+    env.coh.home_map[x2] = home[home.size()-1].node;
+    agent[1].request(OP_RD_SHARED, x);
+    agent[1].request(OP_RD_SHARED, x2);
+    agent[2].request(OP_RD_SHARED, x);
+    agent[3].request(OP_RD_SHARED, y);
+    agent[0].request(OP_RD_SHARED, y);
+    coh_drain();
+
+    // The partner of agent 1 keeps its snoop credit and both shared pools,
+    // and returns the dedicated credit of every other class. Responses to a
+    // second node on the port keep that credit coming; the agent ignores
+    // them.
+    apb_write(env.reg_crd_timeout, SNOOP_STALL_CRD_TICKS);
+    apb_write(env.reg_trk_timeout, SNOOP_STALL_TRK_TICKS);
+    env.coh.allow_trk_timeout = 1'b1;
+    starve_port(port, 4'b0010, 1'b1);
+    apb_write(env.reg_err_cap_info, 32'h8000_0000);
+    env.model.arm_stall(port);
+    stuck.dead = 1'b1;
+    snoops_before = env.port[port].rcvd_cls_flits[CLS_SNP];
+    feed_start(io[1].ports[0], port + cfg.num_ports, '{OP_RSP_S});
+
+    // A posted write to x: the home's snoop is copied to agents 1 and 2
+    start = env.cycle;
+    io[0].issue(OP_WR_POSTED, x);
+    waited = 0;
+    do begin
+      feed_step();
+      apb_read(env.reg_crd_stalled, value);
+      waited += 4;
+    end while (!value[port] && waited < 2000);
+    feed_stop();
+    if (!value[port]) begin
+      csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after a snoop copy for it found no snoop credit; %0d response flits left on it meanwhile",
+                               port, env.cycle - start, env.port[port].rcvd_cls_flits[CLS_RSP]));
+      return;
+    end
+    if (value != (32'h1 << port)) begin
+      csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, port));
+    end
+    $display("COH snoop stall: CRD_STALLED bit %0d read set %0d cycles after the posted write",
+             port, env.cycle - start);
+    expect_stall_capture(port, CLS_SNP, "snoop copy without snoop credit");
+    env.model.log_stall(port, CLS_SNP, env.cycle);
+
+    // A later snoop that needs agent 1 ends the same way
+    io[1].issue(OP_WR_POSTED, x2);
+
+    // Other snoops of the same slice and other homes keep going
+    for (int i = 0; i < 6; i++) begin
+      io[1].issue(OP_WR_POSTED, y);
+      if (agent[3].holds(y)) agent[3].request(OP_CLEAN_EVICT, y);
+      else if (agent[3].state_of(y) == CL_I) agent[3].request(OP_RD_SHARED, y);
+      wait_stable(agent[3], y, 3000);
+    end
+
+    // Each entry times out and answers its home for agent 1 alone
+    waited = 0;
+    while (env.coh.trk_errors < 2 && waited < SNOOP_STALL_TRK_TICKS * TICK_CYCLES + 2000) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    if (env.coh.trk_errors < 2) begin
+      csw_log::error($sformatf("%0d RSP_ERR for the two discarded copies %0d cycles after the first posted write",
+                               env.coh.trk_errors, env.cycle - start));
+      return;
+    end
+    repeat (2) env.model.log_error(ERR_TRK_TIMEOUT, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
+    wait_cycles(100);
+    expect_timeout_answer(x, start, stuck_agent, env.coh.agent_of_node(agent[2].node));
+    expect_timeout_answer(x2, start, stuck_agent, -1);
+    if (env.port[port].rcvd_cls_flits[CLS_SNP] != snoops_before) begin
+      csw_log::error("a snoop left on the port without snoop credit");
+    end
+    apb_expect(env.reg_crd_stalled, 32'h1 << port, 32'hFFFF_FFFF, "CRD_STALLED before the link retrains");
+
+    // The partner retrains its link, which ends the stall, and agent 1
+    // answers the next snoop of x
+    feed_port(port);
+    env.port[port].partner_down_left = 12;
+    wait_cycles(3);
+    env.model.disarm_stall(port);
+    stuck.dead = 1'b0;
+    wait_cycles(40);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the link retrained");
+    io[0].issue(OP_WR_POSTED, x);
+    io[1].issue(OP_WR_POSTED, x2);
+    wait_line(stuck, x, CL_I, 3000);
+    wait_line(stuck, x2, CL_I, 3000);
+    coh_drain();
+
+    // The other order: with the tracker timeout the shorter, the entry
+    // cancels the waiting copy first, the snoop class has nothing left to
+    // wait for, and the port does not stall
+    stuck.request(OP_RD_SHARED, x);
+    wait_stable(stuck, x);
+    apb_write(env.reg_trk_timeout, SNOOP_CANCEL_TRK_TICKS);
+    apb_write(env.reg_crd_timeout, SNOOP_CANCEL_CRD_TICKS);
+    starve_port(port, 4'b0010, 1'b1);
+    stuck.dead = 1'b1;
+    snoops_before = env.port[port].rcvd_cls_flits[CLS_SNP];
+    errors_before = env.coh.trk_errors;
+    start = env.cycle;
+    io[0].issue(OP_WR_POSTED, x);
+    waited = 0;
+    while (env.coh.trk_errors == errors_before && waited < SNOOP_CANCEL_CRD_TICKS * TICK_CYCLES) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    if (env.coh.trk_errors == errors_before) begin
+      csw_log::error($sformatf("no RSP_ERR %0d cycles after a snoop copy waited for a port without snoop credit, tracker timeout %0d ticks",
+                               env.cycle - start, SNOOP_CANCEL_TRK_TICKS));
+    end else begin
+      env.model.log_error(ERR_TRK_TIMEOUT, 0, 1'b1, 1'b0, 1'b0, 1'b0, '0, env.cycle, any_port);
+    end
+    $display("COH snoop stall: tracker timeout answered the home %0d cycles after the posted write",
+             env.cycle - start);
+    wait_cycles((SNOOP_CANCEL_CRD_TICKS + 2) * TICK_CYCLES);
+    apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED after the tracker timeout cancelled the copy");
+    if (env.port[port].rcvd_cls_flits[CLS_SNP] != snoops_before) begin
+      csw_log::error("a cancelled snoop copy left on the port");
+    end
+    feed_port(port);
+    stuck.dead = 1'b0;
+    apb_write(env.reg_trk_timeout, 32'h1000);
+    coh_end();
+  endtask
+
   // Short tracker timeout: a caching agent that returns no credit, and a
   // home that never answers
   task test_coh_timeout();
@@ -1128,6 +1308,114 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
+  // A late snoop answer must not count for the next use of its entry.
+  // Agent 1 holds its answer to the copy of agent 0's read of L0 past the
+  // tracker timeout, so the home gets RSP_ERR for it and completes the read
+  // with DATA_ERR. Agent 0 then reads L0 again until a copy to agent 1 comes
+  // from the same entry index, under a new generation. The held answer is
+  // sent then and must be dropped: the home must not see it, and the read
+  // must wait for agent 1's answer to its own copy.
+  task test_coh_late_answer_alias();
+    localparam int ROUNDS = 400;
+    logic [ADDR_W-1:0] l0 = line_addr(0, 55, 500);
+    logic [31:0]       value;
+    csw_coh_agent      a0;
+    csw_coh_agent      a1;
+    csw_msg            late;
+    csw_msg            fresh;
+    int                late_port;
+    int                errors_before;
+    bit                aliased = 1'b0;
+
+    coh_build(2);
+    coh_start(1'b0);
+    a0 = agent[0];
+    a1 = agent[1];
+    env.coh.allow_trk_timeout = 1'b1;
+    apb_write(env.reg_trk_timeout, 32'h10);
+
+    // Agent 1's answer to the first copy is kept back
+    a1.answer_delay = 1_000_000;
+    a0.request(OP_RD_SHARED, l0);
+    wait_answer(a1);
+    if (a1.late_q.size() == 0) return;
+    late = a1.late_q.pop_front();
+    late_port = a1.late_port.pop_front();
+    void'(a1.late_at.pop_front());
+    if (late.hdr.opcode != OP_RSP_I) csw_log::error($sformatf("agent 1 answered %s", hdr_str(late.hdr)));
+
+    // Timeout: RSP_ERR for agent 1, and the home completes with DATA_ERR
+    wait_stable(a0, l0, 2000);
+    if (a0.errors_seen != 1) csw_log::error("agent 0's read did not end in an error completion after the tracker timeout");
+    if (env.coh.trk_errors != 1) csw_log::error($sformatf("%0d tracker timeout answers, expected one RSP_ERR", env.coh.trk_errors));
+    apb_read(env.reg_err_status, value);
+    if (!value[ERR_TRK_TIMEOUT]) csw_log::error("ERR_STATUS shows no tracker timeout");
+    wait_cycles(100);
+    apb_write(env.reg_trk_timeout, 32'h1000);
+
+    // Reads of L0 until one is copied to agent 1 from the held answer's entry
+    for (int r = 0; r < ROUNDS && !aliased && csw_log::errors == 0; r++) begin
+      if (a0.holds(l0)) begin
+        a0.request(a0.state_of(l0) == CL_M ? OP_WRITE_BACK : OP_CLEAN_EVICT, l0);
+        wait_stable(a0, l0);
+      end
+      a0.request(OP_RD_SHARED, l0);
+      wait_answer(a1);
+      if (a1.late_q.size() == 0) break;
+      fresh = a1.late_q[0];
+      if (fresh.hdr.agent_mask[7:0] != late.hdr.agent_mask[7:0]) begin
+        a1.late_at[0] = env.cycle;
+        wait_stable(a0, l0);
+        continue;
+      end
+      aliased = 1'b1;
+      $display("COH round %0d: entry %0d in use again, generation %0h after %0h", r,
+               late.hdr.agent_mask[7:0], fresh.hdr.agent_mask[31:8], late.hdr.agent_mask[31:8]);
+      if (fresh.hdr.agent_mask[31:8] == late.hdr.agent_mask[31:8]) begin
+        csw_log::error("a copy from a reused entry carries the generation of its earlier use");
+      end
+
+      // The stale answer comes while the entry waits for agent 1
+      errors_before = a0.errors_seen;
+      a1.send(late, late_port);
+      wait_cycles(300);
+      if (late.grp != null && late.grp.done) begin
+        csw_log::error($sformatf("the late answer was forwarded on port %0d", late.grp.deliver_port));
+      end
+      if (a0.state_of(l0) != CL_IS_D) begin
+        csw_log::error($sformatf("agent 0's read ended in %s before agent 1 answered its copy",
+                                 a0.state_of(l0).name()));
+      end
+      a1.late_at[0] = env.cycle;
+      wait_stable(a0, l0);
+      if (!a0.holds(l0) || a0.errors_seen != errors_before) begin
+        csw_log::error("agent 0's read did not complete with data after agent 1's answer");
+      end
+    end
+    if (!aliased && csw_log::errors == 0) begin
+      csw_log::error($sformatf("no copy to agent 1 came from entry %0d in %0d reads",
+                               late.hdr.agent_mask[7:0], ROUNDS));
+    end
+
+    a1.answer_delay = 0;
+    coh_drain();
+    if (late.grp != null && late.grp.done) csw_log::error("the late answer was delivered");
+    clear_errors();
+    env.model.err_status = '0;
+    foreach (env.model.err_count[t]) env.model.err_count[t] = 0;
+    env.model.clear_capture();
+    coh_end();
+  endtask
+
+  task wait_answer(csw_coh_agent a, int limit = 2000);
+    int waited = 0;
+    while (a.late_q.size() == 0 && waited < limit && csw_log::errors == 0) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (a.late_q.size() == 0) csw_log::error($sformatf("%s: no snoop copy answered in %0d cycles", a.name, limit));
+  endtask
+
   // Operations of one set back to back
   task test_coh_pipe_same_set();
     csw_coh_agent a0;
@@ -1202,6 +1490,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_capacity":                  test_coh_capacity();
       "coh_bi_reqfull":                test_coh_bi_reqfull();
       "coh_zero_credit":               test_coh_zero_credit();
+      "coh_snoop_stall":               test_coh_snoop_stall();
       "coh_timeout":                   test_coh_timeout();
       "coh_reset":                     test_coh_reset();
       "coh_ecc":                       test_coh_ecc();
@@ -1217,6 +1506,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_lookup_before_own_count":   test_coh_lookup_before_own_count();
       "coh_link_at_arrival_deadlock":  test_coh_link_at_arrival_deadlock();
       "coh_bi_generation_alias":       test_coh_bi_generation_alias();
+      "coh_late_answer_alias":         test_coh_late_answer_alias();
       "coh_pipe_same_set":             test_coh_pipe_same_set();
       "coh_pipe_tracker_alloc":        test_coh_pipe_tracker_alloc();
       "coh_pipe_pending_overflow":     test_coh_pipe_pending_overflow();
