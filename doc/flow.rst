@@ -626,10 +626,10 @@ RTL of the commit given with each count.
      - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's entries with
        the same third kept back from requests (34,764 cells, fa9963e)
    * - ``csw_fab_elem``
-     - 444,097 as a middle element of the pooling build (a376d9b, ``make
+     - 360,691 as a middle element of the pooling build (027e7c7, ``make
        synth``)
-     - its parts: ``csw_fab_in`` with ``NUM_OUT=8`` (18,634 cells,
-       c14fa22, and 50,354 at ``NUM_OUT=32``, be3b1cf), ``csw_fab_cap``
+     - its parts: ``csw_fab_in`` with ``NUM_OUT=32`` (38,446 cells,
+       027e7c7), ``csw_fab_cap``
        with ``NUM_OUT=32`` (5,975), ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
@@ -705,6 +705,11 @@ from. The rows with 3f6944c were laid out from the RTL of main at commit
 da606b7, whose last change to ``rtl/`` is 3f6944c, with two threads
 (``PNR_THREADS=2``), except ``csw_ingress_rx`` and ``csw_order_route``,
 which were laid out on main at an earlier commit with the same RTL. The
+``csw_fab_in`` row was laid out with three threads from commit 027e7c7, the
+element input with its registered link, at the size of a middle element,
+which fits under the cell limit since its queues no longer carry the flit
+ports. At the output element's size (``NUM_OUT=8``) it had 16,960 cells,
++1,125 ps and +43 ps at WC, and +1,442 ps and +37 ps at BC, proved equal. The
 rows with c14fa22 were laid out on main at commit 7534eb1 with three
 threads, and those with 496f6a9 on main at that RTL. For each of these
 units, the files of the module, of every module under it and of the
@@ -1079,17 +1084,17 @@ a565bb0 with two threads. ``make pnr`` was not run as a whole.
      - pass
      - fa9963e
    * - ``csw_fab_in``
-     - NUM_OUT=8
-     - 18,634
+     - NUM_OUT=32
+     - 38,446
      - 0
      - 0
-     - +993 ps
-     - +32 ps
-     - +1,254 ps
-     - +36 ps
+     - +861 ps
+     - +48 ps
+     - +1,343 ps
+     - +39 ps
      - proved
      - pass
-     - c14fa22
+     - 027e7c7
    * - ``csw_fab_cap``
      - NUM_OUT=32
      - 5,975
