@@ -637,3 +637,23 @@ no RTL and ran no test.
        them, and it passes with the fix. Top-level ``fab_aged_wait`` (CI: 16 ports
        multistage) checks the bound from the ports and failed in three of
        its six rounds on the RTL before the fix
+   * - F-10
+     - An aged unordered head in the first stage has room on seven paths
+       that other inputs keep busy with five-flit messages, and none on the
+       path its own input streams five-flit messages on (its request queue
+       for a held egress port is at its cap behind that path). Its input is
+       free only while the seven paths are busy, so it is never offered:
+       only aged pinned heads made reservations, and an unpinned head had no
+       stated bound.
+     - medium
+     - an aged head of any class reserves as a pinned one does, on any
+       unfenced path it has room on or that is busy, and an aged unpinned
+       head may take every unfenced path whatever its credit, so a pair
+       with an aged head and room is granted within 432 cycles of turning
+       aged (``fabric.rst``, Reservations in stage one)
+     - unit ``fab16_unpinned``, which runs the case at six start offsets
+       and checks the bound. On a copy of the RTL before the fix it failed
+       at four of them (offsets 2 to 5), and on a copy with only the
+       reservation of unpinned heads taken back at the same four, and it
+       passes with the fix. Every top-level test checks the bound of every
+       pair (``csw_fab_first_wait_props``)

@@ -408,7 +408,8 @@ requests paths:
   every unfenced path. The credit count, which takes a grant a cycle after
   it is made, and the resulting set of paths are registered to keep them
   out of the grant path, so the set is three cycles old. The fence bits
-  mask it again in the current cycle.
+  mask it again in the current cycle. An aged unpinned head requests every
+  unfenced path (section Reservations in stage one).
 * A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
   and waits while that path's middle element is fenced.
 * A path is open to a head when it is not fenced (from the fence register
@@ -483,52 +484,76 @@ response classes, which cannot be pinned, were left out.
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An aged head can be kept from ever being offered when its input and its path
-are busy in turn, as in the flat allocator (``allocator.rst``,
+An aged head can be kept from ever being offered when its input and its
+paths are busy in turn, as in the flat allocator (``allocator.rst``,
 Reservations). Take input 0 of an input element with an aged ordered
 request pinned to path 2, while inputs 1 and 2 keep path 2 busy with 5-flit
 messages and input 0 streams 5-flit messages on another path, with its
-grants one cycle after those of path 2. A pinned head is picked only in a
-cycle after one in which its path was free, so the request is never offered
-in a cycle in which input 0 is free, and it would wait as long as input 0's
-stream lasts.
+grants one cycle after those of path 2. A head is picked only in a cycle
+after one in which one of its paths was free, so the request is never
+offered in a cycle in which input 0 is free, and it would wait as long as
+input 0's stream lasts.
+
+An unpinned head fares no better when every path it has room on is busy
+whenever its input is free. Take an unordered request of input 0 for
+egress 8, which holds its requests, so that the request queue for egress 8
+behind path 3 is at its cap. Input 0 streams 5-flit messages on path 3, and
+inputs 1 to 7 stream 5-flit messages on the seven other paths, all granted
+two or three cycles after input 0. Input 0 is free in the cycle of its own
+grant and the one before, and in both the other paths are busy, so the
+request is never offered.
 
 Stage one therefore gives its aged (input, path) pairs the allocator's
 reservations, with the same rules and the same logic (``csw_alloc_reserve``).
-Only pinned heads reserve. A pair is waiting when its input holds an aged
-head pinned to the path and either one such head has room there or the path
-is busy. Only requests and data can be pinned, so only those classes are
-looked at, which keeps the per-head terms of 64 of the 128 heads of each
-input out of the logic. An input
-that holds no reservation picks its first waiting pair at or after its
-reservation pointer and reserves it unless it is granted in that cycle.
-From the next cycle the input's heads see only the reserved path, and the
-reserved path is open only to the inputs that hold a reservation on it. The
-hold masks the paths of each head before the pick, so the pick of a
-reserving input moves to a head that can take its reserved path, aged heads
-first. A reservation ends when its pair is granted, when the input holds no
-aged head for the path any more, or in a cycle in which input and path are
-both free and no aged head has room on the path.
+An aged head may take every unfenced path, whatever its credit, unless it is
+pinned, when it may take its pinned path only. A pair is waiting when its
+input holds an aged head that may take the path and either one such head
+has room there or the path is busy. An input that holds no reservation picks
+its first waiting pair at or after its reservation pointer and reserves it
+unless it is granted in that cycle. From the next cycle the input's heads
+see only the reserved path, and the reserved path is open only to the
+inputs that hold a reservation on it. The hold masks the paths of each head
+before the pick, so the pick of a reserving input moves to a head that can
+take its reserved path, aged heads first. A reservation ends when its pair
+is granted, when the input holds no aged head for the path any more, or in
+a cycle in which input and path are both free and no aged head has room on
+the path. An unpinned head that lacks room on its reserved path therefore
+lets go, and the pointer, which has moved past that path, reserves one of
+the head's other paths next.
 
 The bound follows the allocator's, with one more cycle per grant of the
-path. A head pinned to a path is picked only from the cycle after the path
-was free, so every grant of a reserved path is followed by at most 4 busy
-cycles and one cycle in which nobody offers to it. A reservation made in
-cycle s therefore ends by cycle ``s + 6 * NUM_IN + 4``, and a step of the
+path. A head is picked only from the cycle after one of its paths was free,
+so every grant of a reserved path is followed by at most 4 busy cycles and
+one cycle in which nobody offers to it. A reservation made in cycle s
+therefore ends by cycle ``s + 6 * NUM_IN + 4``, and a step of the
 reservation pointer takes at most ``6 * (NUM_IN + 1)`` cycles. With 8 inputs
-and 8 paths an aged pinned head that has room on its path whenever the path
-is free is granted within ``8 * 6 * 9`` = 432 cycles of the first cycle in
-which it is aged. Room here means the path is not fenced, its VC has credit
-in the middle element's buffer, and its queue and its egress port's queues
-there are below their caps. A head that lacks room while its path is free
-starts the count again. When several aged heads of one input are pinned
-to the same path, the bound holds for the pair, so one of them is granted
-within it. An unpinned aged head makes no reservation. It can take any open
-path whose credit is above the threshold, and it is offered at the aged
-level on whichever of them is free, but no figure is given for it.
+and 8 paths, a pair that holds an aged head, and has room for one in every
+cycle in which its path is free, is granted within ``8 * 6 * 9`` = 432
+cycles. A pair whose aged heads lack room while its path is free, or that
+holds no aged head for a cycle, starts the count again. Room here means the
+path is not fenced, a VC of the head's class (the head's own VC if it is
+ordered) has credit in the middle element's buffer, and the head's queue and
+its egress port's queues there are below their caps.
+
+For a single aged head of an input, pinned or not, the pair bound is the
+head's bound: it is granted within 432 cycles of turning aged if it has room
+on its path, or for an unpinned head on one of the unfenced paths, in every
+cycle in which that path is free. When several aged heads of one input may
+take the same path, the bound holds for the pair, so one of them is granted
+within it. Within the pair the aged heads of data and responses go before
+those of snoops and requests, so an aged request can wait longer while its
+input keeps sending aged data.
 
 The reservation state is registered, and the grant sees it only through the
-hold mask of each (input, path) pair, which is formed from registers.
+hold mask of each (input, path) pair, which is formed from registers. The
+waiting and room terms now cover the heads of all four classes, where they
+covered only the pinned requests and data before.
+
+The bound is checked in every top-level test: ``csw_fab_first_wait_props``
+counts the cycles each pair waits, with the stage's own waiting and room
+terms, and fails the test at 432. The unit tests ``fab16_busy`` (pinned
+heads) and ``fab16_unpinned`` (the unpinned example above, at six start
+offsets of input 0's stream) check it from the ports.
 
 Fencing
 -------

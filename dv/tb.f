@@ -22,5 +22,6 @@ dv/formal/csw_fab_in_props.sv
 dv/formal/csw_ingress_buf_props.sv
 dv/formal/csw_fab_elem_props.sv
 dv/formal/csw_fab_first_props.sv
+dv/formal/csw_fab_first_wait_props.sv
 dv/formal/csw_ingress_err_props.sv
 dv/formal/csw_formal_bind.sv

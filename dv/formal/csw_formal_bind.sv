@@ -230,6 +230,15 @@ bind csw_fab_first csw_fab_first_props #(
     .out_meta_o(out_meta_o)
 );
 
+bind csw_fab_first csw_fab_first_wait_props u_fab_first_wait_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .out_gnt_i  (out_gnt),
+    .aged_head_i(aged_head),
+    .aged_room_i(aged_room),
+    .out_busy_i (out_busy_q)
+);
+
 bind csw_ingress csw_ingress_err_props u_ingress_err_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

@@ -8,7 +8,7 @@
 // path, an unpinned one every unfenced path whose registered credit is above
 // the threshold (every unfenced path when none is). The rest is the element
 // allocator: inputs offer one path each, outputs grant by class, and an aged
-// pinned (input, path) pair that is not granted reserves both.
+// (input, path) pair that is not granted reserves both.
 `include "csw_assert.svh"
 
 module csw_fab_first
@@ -188,10 +188,10 @@ module csw_fab_first
   // Pairs kept off their input or path by another pair's reservation
   logic [NUM_IN-1:0][NUM_PATHS-1:0] held;
 
-  // Paths each head can take in this cycle. The aged pinned heads of each
-  // input also give their paths, and those where one has room busy or not,
-  // for the reservations. Only requests and data can be pinned, so the
-  // other classes are left out to save their share of the OR trees.
+  // Paths each head can take in this cycle. The aged heads of each input
+  // also give their paths, and those where one has room busy or not, for the
+  // reservations. An aged unpinned head may take every unfenced path, above
+  // the credit threshold or not, so that a path it reserves stays open to it.
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0] aged_head, aged_room;
@@ -214,6 +214,8 @@ module csw_fab_first
           end
           if (req_i[i][c][e].pinned) begin
             may_take = path_open_q & (NUM_PATHS'(1) << req_i[i][c][e].path);
+          end else if (req_i[i][c][e].aged) begin
+            may_take = path_open_q;
           end else begin
             may_take = path_choice;
           end
@@ -224,8 +226,7 @@ module csw_fab_first
           head_paths[i][c][e] = allowed & vc_room & ~out_busy_q & ~held[i];
           head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
           head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
-          if ((c == int'(CLS_REQ) || c == int'(CLS_DAT)) && req_i[i][c][e].valid && req_i[i][c][e].aged &&
-              req_i[i][c][e].pinned) begin
+          if (req_i[i][c][e].valid && req_i[i][c][e].aged) begin
             aged_head[i] |= may_take;
             aged_room[i] |= allowed & vc_room;
           end
@@ -234,9 +235,9 @@ module csw_fab_first
     end
   end
 
-  // Reservations of aged pinned (input, path) pairs, as in the flat
-  // allocator. The hold masks the heads' paths before the pick, so a
-  // reserving input picks a head for its reserved path.
+  // Reservations of aged (input, path) pairs, as in the flat allocator. The
+  // hold masks the heads' paths before the pick, so a reserving input picks a
+  // head for its reserved path.
   csw_alloc_reserve #(
       .NUM_IN (NUM_IN),
       .NUM_OUT(NUM_PATHS)

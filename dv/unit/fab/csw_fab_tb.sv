@@ -937,6 +937,100 @@ module csw_fab_tb
     wait_drained(DRAIN_LIMIT);
   endtask
 
+  // An aged unordered request of input 0 to egress 8 that no path lets in.
+  // Egress 8 holds its requests while input 1 fills the request queue for
+  // egress 8 behind path 3 to its cap, so the request has room on every
+  // path but 3. Input 0 then streams 5-flit messages on path 3, and inputs 1
+  // to 7 each stream 5-flit messages on one of the other seven paths. Every
+  // start offset of input 0's stream is tried, so that in some rounds input
+  // 0 is free only while the other paths are busy. The request must be
+  // granted within the bound from the cycle it turns aged.
+  task automatic run_unpinned();
+    localparam int HeldPort = 8;
+    localparam int SettleCycles = 100;
+    fmsg_c fill[$];
+    int    filled = 0;
+    int    last_move = cyc;
+    dn_hold[HeldPort][CLS_REQ] = 1'b1;
+    while (cyc - last_move < SettleCycles) begin
+      int granted = 0;
+      if (voq[1][CLS_REQ][HeldPort].size() < 2) begin
+        fill.push_back(pinned_msg(1, CLS_REQ, HeldPort, STREAM_PATH, 0));
+        send(fill[$]);
+      end
+      step();
+      foreach (fill[k]) if (fill[k].grant >= 0) granted++;
+      if (granted != filled) begin
+        filled = granted;
+        last_move = cyc;
+      end
+      if (cyc > DRAIN_LIMIT) begin
+        fail("unpinned: the request queue behind path 3 never reached its cap");
+        break;
+      end
+    end
+    // The fillers that found the queue at its cap are taken back, as an
+    // ingress discards a head
+    foreach (voq[1][CLS_REQ][HeldPort][k]) begin
+      by_id.delete(voq[1][CLS_REQ][HeldPort][k].id);
+      queued[1]--;
+    end
+    voq[1][CLS_REQ][HeldPort].delete();
+    $display("unpinned: %0d requests for egress %0d sent on path %0d before its cap", filled,
+             HeldPort, STREAM_PATH);
+
+    for (int offset = 0; offset <= MAX_MSG_FLITS; offset++) begin
+      fmsg_c target = null;
+      int    start = cyc;
+      int    aged_at = -1;
+      bit    feed = 1'b1;
+      bit    late = 1'b0;
+      while (feed || target.grant < 0) begin
+        if (feed) begin
+          for (int i = 1; i < 8; i++) begin
+            int path = (i <= STREAM_PATH) ? i - 1 : i;
+            int port = (i == 7) ? 1 : 9 + i;
+            if (voq[i][CLS_DAT][port].size() < 2) send(pinned_msg(i, CLS_DAT, port, path, MAX_PAYLOAD_FLITS));
+          end
+          if (cyc - start >= offset && voq[0][CLS_DAT][9].size() < 2) begin
+            send(pinned_msg(0, CLS_DAT, 9, STREAM_PATH, MAX_PAYLOAD_FLITS));
+          end
+          if (target == null && cyc - start == 40) begin
+            if (dut.g_first[0].u_first.queue_open[STREAM_PATH][CLS_REQ][HeldPort] !== 1'b0) begin
+              fail($sformatf("unpinned offset %0d: the request queue for egress %0d behind path %0d is below its cap",
+                             offset, HeldPort, STREAM_PATH));
+            end
+            target = make_msg(0, CLS_REQ, HeldPort, 0);
+            target.ordered = 1'b0;
+            send(target);
+          end
+        end
+        step();
+        if (target == null) continue;
+        if (aged_at < 0 && target.head_since >= 0) aged_at = target.head_since + int'(age_limit) * TICK_CYCLES;
+        if (target.grant >= 0 && feed) begin
+          $display("unpinned offset %0d: aged request granted path %0d, %0d cycles after it turned aged",
+                   offset, target.path, target.grant - aged_at);
+          if (target.grant >= aged_at) cover_hit("aged_unpinned_granted");
+          repeat (20) step();
+          feed = 1'b0;
+        end else if (target.grant < 0 && aged_at >= 0 && cyc - aged_at > AGED_PATH_BOUND && !late) begin
+          fail($sformatf("unpinned offset %0d: aged unpinned request not granted %0d cycles after it turned aged",
+                         offset, cyc - aged_at));
+          late = 1'b1;
+          feed = 1'b0;
+        end
+        if (cyc - start > DRAIN_LIMIT) begin
+          fail($sformatf("unpinned offset %0d: aged request not granted after %0d cycles", offset, DRAIN_LIMIT));
+          break;
+        end
+      end
+      // Let the streams drain while the fillers stay held
+      repeat (200) step();
+    end
+    dn_hold[HeldPort][CLS_REQ] = 1'b0;
+  endtask
+
   task automatic configure();
     p_new = 200;
     traffic_cycles = 0;
@@ -975,6 +1069,11 @@ module csw_fab_tb
         sink_lat = 1;
         required_covers = '{"aged_pinned_granted", "aged_shared_granted", "pinned_grant",
                            "multi_flit_message"};
+      end
+      "unpinned": begin
+        p_ordered = 0;
+        sink_lat = 1;
+        required_covers = '{"aged_unpinned_granted", "pinned_grant", "multi_flit_message"};
       end
       "hold": begin
         traffic_cycles = 2800;
@@ -1017,6 +1116,7 @@ module csw_fab_tb
       "fence":  run_fence();
       "hold":   run_hold();
       "busy":   run_busy();
+      "unpinned": run_unpinned();
       default:  ;
     endcase
     while (cyc < traffic_cycles) step();
