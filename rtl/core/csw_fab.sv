@@ -97,6 +97,33 @@ module csw_fab
   logic [TAG_W-1:0] last_out_crd_dest[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0] last_empty;
 
+  // Age limit and tick, one register copy per element of stages two and
+  // three, so that the register block and the timer drive only these copies
+  // across the die. The copies keep dont_touch because synthesis would merge
+  // registers that always hold the same value. A new limit reaches the
+  // element inputs a cycle later, and the tick is a cycle late everywhere.
+  (* dont_touch = "true" *) logic [7:0] middle_age_limit_q[NUM_ELEMS];
+  (* dont_touch = "true" *) logic [7:0] last_age_limit_q[NUM_ELEMS];
+  (* dont_touch = "true" *) logic [NUM_ELEMS-1:0] middle_tick_q, last_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned m = 0; m < NUM_ELEMS; m++) begin
+        middle_age_limit_q[m] <= CSR_CTRL_RESET.age_limit;
+        last_age_limit_q[m]   <= CSR_CTRL_RESET.age_limit;
+      end
+      middle_tick_q <= '0;
+      last_tick_q   <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_ELEMS; m++) begin
+        middle_age_limit_q[m] <= age_limit_i;
+        last_age_limit_q[m]   <= age_limit_i;
+      end
+      middle_tick_q <= {NUM_ELEMS{tick_i}};
+      last_tick_q   <= {NUM_ELEMS{tick_i}};
+    end
+  end
+
   // Stage one
   for (genvar k = 0; k < NUM_ELEMS; k++) begin : g_first
     alloc_req_t req[ELEM_PORTS][NUM_CLASSES][NUM_PORTS];
@@ -176,8 +203,8 @@ module csw_fab
     ) u_elem (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .age_limit_i   (age_limit_i),
-        .tick_i        (tick_i),
+        .age_limit_i   (middle_age_limit_q[m]),
+        .tick_i        (middle_tick_q[m]),
         .in_meta_i     (middle_in_meta[m]),
         .in_data_i     (middle_in_data[m]),
         .in_tag_i      (middle_in_tag[m]),
@@ -232,8 +259,8 @@ module csw_fab
     ) u_elem (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .age_limit_i   (age_limit_i),
-        .tick_i        (tick_i),
+        .age_limit_i   (last_age_limit_q[j]),
+        .tick_i        (last_tick_q[j]),
         .in_meta_i     (last_in_meta[j]),
         .in_data_i     (last_in_data[j]),
         .in_tag_i      (last_in_tag[j]),
