@@ -99,6 +99,28 @@ module csw_fab_first
     );
   end
 
+  // Credits from the middle elements, registered where they enter, so that
+  // the cap counters and the owed counts work from registers. The room flags
+  // register buf_crd_i on their own. Both counts see a credit a cycle later,
+  // which keeps them high for that cycle and never lets a cap or the
+  // threshold open early.
+  buf_crd_t crd_q[NUM_PATHS];
+  logic [NUM_PATHS-1:0][EGR_W-1:0] crd_dest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        crd_q[o] <= '0;
+      end
+      crd_dest_q <= '0;
+    end else begin
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        crd_q[o]      <= buf_crd_i[o];
+        crd_dest_q[o] <= buf_crd_dest_i[o];
+      end
+    end
+  end
+
   // Queue caps of the middle-element buffers, which queue by (class, egress
   // port)
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] queue_open;
@@ -117,8 +139,8 @@ module csw_fab_first
         .gnt_cls_i  (out_cls[o]),
         .gnt_out_i  (out_egress[o]),
         .gnt_len_i  (out_len[o]),
-        .crd_i      (buf_crd_i[o]),
-        .crd_out_i  (buf_crd_dest_i[o]),
+        .crd_i      (crd_q[o]),
+        .crd_out_i  (crd_dest_q[o]),
         .open_o     (queue_open[o])
     );
   end
@@ -133,7 +155,7 @@ module csw_fab_first
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-      owed_d[o] = owed_q[o] - OCC_W'(buf_crd_i[o].valid);
+      owed_d[o] = owed_q[o] - OCC_W'(crd_q[o].valid);
       if (charge_q[o]) begin
         owed_d[o] += OCC_W'(charge_len_q[o]) + OCC_W'(1);
       end
@@ -575,7 +597,7 @@ module csw_fab_first
 
     `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(BUF_DEPTH))
     `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> path_open_q[o])
-    `CSW_ASSERT(NoCreditUnowed, buf_crd_i[o].valid |-> owed_q[o] != '0)
+    `CSW_ASSERT(NoCreditUnowed, crd_q[o].valid |-> owed_q[o] != '0)
   end
 
   // Checks
