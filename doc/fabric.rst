@@ -448,7 +448,11 @@ much longer than that of an element, so it works a cycle ahead, as above.
 We keep everything that only follows from the grant off the grant path: the
 fence bits are registered inside ``csw_fab_first``, the owed-flit counts take
 the grant a cycle late from registers, and the room flags of each path are formed for every input from its pair's class, VC and
-length while the grant stage works, so the grant only selects one of them.
+length while the grant stage works, so the grant only selects one of them. The
+credits of each path are registered where they enter the stage, and the cap
+and owed counts work from that register, so they see a freed flit a cycle
+after the room flags do, which only keeps a cap or the threshold closed a
+cycle longer.
 The synthesis run ``make synth SYNTH_TOP=csw_fab_first`` (slow corner, 2.5
 ns) gives every input 500 ps of input delay. In the build ``req_i`` comes
 from ingress registers, except ``aged``, which the ingress forms with a
@@ -479,7 +483,14 @@ before repair runs through a weak inverter that drives 26 inputs. Without
 the reservations described below the same run gave 160,160 cells, +53
 ps and -23 ps. A first version of the reservations that looked at the heads
 of all four classes gave 190,216 cells, -11 ps and -49 ps, so the snoop and
-response classes, which cannot be pinned, were left out.
+response classes, which cannot be pinned, were left out at first. The
+reservations of every aged head, pinned or not (section Reservations in
+stage one), with the path credits registered where they enter, give 193,452
+cells (13,780 registers), +41 ps by the layout estimate, whose latest path
+runs from a path's open flag to ``gnt_o``, and +51 ps with estimated wires,
+from ``req_i`` to ``gnt_o``. The slack with estimated wires moves by more
+than that between runs of nearly the same RTL, so the gain is not a property
+of the change.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -635,6 +646,68 @@ unmapped in flat builds.
      - RO
      - one bit per element
      - bit m set while middle element m is empty; higher bits read 0
+
+Borders
+-------
+
+Every signal that crosses between the ingresses, the stages and the egresses
+should leave a register on one side and meet at most a short decode on the
+other, because each of these borders is a wire across the die. The table
+gives what holds in this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Sent from
+     - Received by
+     - Holds
+   * - ``alloc_req_i``
+     - ingress queue head registers (the aged flag is a register; ``pinned``
+       and ``path`` pass the select of the head's ordering entry)
+     - stage-one pick, request and grant stages
+     - no: the stage allocates on it in the same cycle
+   * - ``alloc_gnt_o``
+     - stage-one grant stage
+     - ingress queues and read
+     - no
+   * - ``in_meta_i``, ``in_data_i`` (stage one)
+     - ingress read register or RAM
+     - the stage-one crossbar select and its output register
+     - yes
+   * - stage-one paths into middle elements, middle into output elements
+     - element output registers
+     - element input, which can offer and grant an arriving message in its
+       arrival cycle (section Timing of the element)
+     - no
+   * - ``crd_o`` of a middle element
+     - element register
+     - stage one: a register for the cap and owed counts, and the room
+       flags' own register
+     - yes
+   * - ``crd_o`` of an output element
+     - element register
+     - middle element's output credits
+     - not changed here (inside the element)
+   * - ``out_meta_o``, ``out_data_o`` into the egress
+     - output element register
+     - egress flit input, which takes an arriving flit through its tx pick
+       in the same cycle when it bypasses its buffer
+     - no
+   * - ``AGE_LIMIT`` and the timer tick
+     - register block and timer
+     - one register copy per middle and output element, then one per element
+       input
+     - yes
+   * - ``FENCE``
+     - register block
+     - a register in ``csw_fab`` and one in each stage-one element
+     - yes
+
+A register on the egress side of the last border would add a cycle to the
+zero-load path, which has none to spare (section Latency), so it waits for
+a cycle found elsewhere on the path. The same holds for a register after
+``alloc_req_i``.
 
 Latency
 -------

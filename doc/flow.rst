@@ -432,6 +432,13 @@ start at a register of a neighbouring unit start late there.
      - 178,500
      - +59 ps (from ``req_i`` to ``gnt_o``)
      - -133 ps (from ``req_i`` to ``gnt_o``)
+   * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"``,
+       with reservations of every aged head and the path credits registered
+       where they enter
+     - this branch's RTL
+     - 193,452
+     - +41 ps (from ``path_open_q`` to ``gnt_o``)
+     - +51 ps (from ``req_i`` to ``gnt_o``)
    * - ``csw_alloc``, with its reservations in ``csw_alloc_reserve``
      - 3f6944c
      - 66,001
@@ -1335,6 +1342,10 @@ job, and the row says so. These are the changes since the table began:
   stages, which reservation counters had replaced, and they were not
   brought back. The split drew M32 to M34 instead, M31 followed its line,
   and the numbers M28 to M30 went to rows of the fabric.
+* M35 followed its line when the first stage's path credits were
+  registered where they enter the stage. Its line now decrements the owed
+  count by the registered credit, and its fault is the same. M30's line
+  moved with the lines above it.
 * M03, M21 and M30 were survivors until their proofs closed, and M07 and
   M11 were waived until theirs did. No survivor has left the table.
 
