@@ -585,14 +585,16 @@ next grant.
 The empty bit of element m is set when the element holds no flit, nothing is
 being read inside it or sits in its output registers, and every stage-one
 path into it has all its credits back (every flit ever sent toward it has
-left its buffers). The bit is registered, so it shows the cycle before. In
-the first cycle of a new fence (the first cycle in which ``fence_i`` is set)
-stage one can still grant a message onto the element's paths, so the bit is
-cleared in that cycle, and a read of ``FENCE_EMPTY`` whose setup cycle
-follows the write of ``FENCE`` never sees it set while such a message is on
-its way. From the next cycle the grant is counted in the registered bit. It
-can also be set while the element is in service and idle, and in a fenced
-element it stays set until the fence is cleared.
+left its buffers). The idle flag of each stage-one path is a register, and
+so is the bit, so the bit shows the paths as they were two cycles before and
+the element as it was the cycle before. In the first cycle of a new fence
+(the first cycle in which ``fence_i`` is set) stage one can still grant a
+message onto the element's paths, and the bit counts that grant only from
+the third cycle, so the bit is cleared in the first two cycles. A read of
+``FENCE_EMPTY`` whose setup cycle follows the write of ``FENCE`` therefore
+never sees it set while such a message is on its way. It can also be set
+while the element is in service and idle, and in a fenced element it stays
+set until the fence is cleared.
 
 The empty bit rises within 528 cycles of the end of the write that sets the
 fence, provided that every output link of the fenced element has downstream

@@ -291,26 +291,29 @@ module csw_fab
     end
   end
 
-  // Fence as the first stage sees it, a cycle after the register. In the
-  // first cycle of a new fence, stage one can still grant onto the element's
-  // paths while the registered bit shows the cycle before, so the bit is
-  // cleared in that cycle.
-  logic [NUM_ELEMS-1:0] fence_q;
+  // Fence as the first stage sees it, a cycle after the register, and a
+  // cycle later. In the first cycle of a new fence, stage one can still grant
+  // onto the element's paths. Its idle flags are registered, so the bit
+  // counts that grant only from the third cycle, and it is cleared in the
+  // first two.
+  logic [NUM_ELEMS-1:0] fence_q, fence_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      empty_q <= '1;
-      fence_q <= '0;
+      empty_q      <= '1;
+      fence_q      <= '0;
+      fence_prev_q <= '0;
     end else begin
-      empty_q <= empty_d;
-      fence_q <= fence_i[NUM_ELEMS-1:0];
+      empty_q      <= empty_d;
+      fence_q      <= fence_i[NUM_ELEMS-1:0];
+      fence_prev_q <= fence_q;
     end
   end
 
-  // Empty bits shown, cleared in the first cycle of a new fence
+  // Empty bits shown, cleared in the first two cycles of a new fence
   logic [NUM_ELEMS-1:0] empty_shown;
 
-  assign empty_shown = empty_q & ~(fence_i[NUM_ELEMS-1:0] & ~fence_q);
+  assign empty_shown = empty_q & ~(fence_i[NUM_ELEMS-1:0] & ~fence_q) & ~(fence_q & ~fence_prev_q);
   assign empty_o = MAX_MIDDLE'(empty_shown);
 
   // Fence bits above the built middle elements
@@ -328,18 +331,6 @@ module csw_fab
   end
 
 `ifndef SYNTHESIS
-  // The fence a cycle before fence_q. It is a register rather than $past,
-  // which the simulator would share across the loop.
-  logic [NUM_ELEMS-1:0] fence_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_prev_q <= '0;
-    end else begin
-      fence_prev_q <= fence_q;
-    end
-  end
-
   // A fenced element that has drained stays empty until the fence clears.
   // The held-value macro keeps the previous cycle in a register of each
   // element, so the check does not rest on the simulator's own delay of

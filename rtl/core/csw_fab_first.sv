@@ -592,8 +592,23 @@ module csw_fab_first
       .out_data_o(out_data_o)
   );
 
+  // Idle paths, registered so that the fence status reads no grant logic.
+  // The flag shows the cycle before.
+  logic [NUM_PATHS-1:0] path_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_idle_q <= '1;
+    end else begin
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        path_idle_q[o] <= owed_q[o] == '0 && !charge_q[o] && !out_granted[o];
+      end
+    end
+  end
+
+  assign path_idle_o = path_idle_q;
+
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_path
-    assign path_idle_o[o] = owed_q[o] == '0 && !charge_q[o] && !out_granted[o];
 
     `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(BUF_DEPTH))
     `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> path_open_q[o])
