@@ -1167,8 +1167,11 @@ Where requests meet
   onto the same path in its place.
   The figure ends at the grant, and the waits of the message in the middle
   and output elements come on top of it. An unpinned head older than the
-  limit gets no figure, because the set of paths it may take follows the
-  path credits.
+  limit may take every path whose middle element is not fenced, and it has
+  the same bound of 432 cycles on any one of those paths on which it has
+  room whenever that path moves no message, where again another head older
+  than the limit from the same rx port may be granted onto that path in its
+  place.
 * Messages of several classes offered to one egress in one cycle: data and
   response before snoop before request, round robin among ports within a
   class. Class priority applies only among the heads offered in that cycle.
