@@ -646,9 +646,10 @@ no RTL and ran no test.
        only aged pinned heads made reservations, and an unpinned head had no
        stated bound.
      - medium
-     - an aged head of any class reserves as a pinned one does, on any
-       unfenced path it has room on or that is busy, and an aged unpinned
-       head may take every unfenced path whatever its credit, so a pair
+     - an aged head of any class reserves as a pinned one does, an
+       unpinned one on any unfenced path below its caps that has room or is
+       busy, and an aged unpinned head may take every unfenced path
+       whatever its credit, so a pair
        with an aged head and room is granted within 432 cycles of turning
        aged (``fabric.rst``, Reservations in stage one)
      - unit ``fab16_unpinned``, which runs the case at six start offsets

@@ -515,22 +515,26 @@ grant and the one before, and in both the other paths are busy, so the
 request is never offered.
 
 Stage one therefore gives its aged (input, path) pairs the allocator's
-reservations, with the same rules and the same logic (``csw_alloc_reserve``).
-An aged head may take every unfenced path, whatever its credit, unless it is
-pinned, when it may take its pinned path only. A pair is waiting when its
-input holds an aged head that may take the path and either one such head
-has room there or the path is busy. An input that holds no reservation picks
-its first waiting pair at or after its reservation pointer and reserves it
-unless it is granted in that cycle. From the next cycle the input's heads
-see only the reserved path, and the reserved path is open only to the
-inputs that hold a reservation on it. The hold masks the paths of each head
-before the pick, so the pick of a reserving input moves to a head that can
-take its reserved path, aged heads first. A reservation ends when its pair
-is granted, when the input holds no aged head for the path any more, or in
-a cycle in which input and path are both free and no aged head has room on
-the path. An unpinned head that lacks room on its reserved path therefore
-lets go, and the pointer, which has moved past that path, reserves one of
-the head's other paths next.
+reservations, with the same rules and the same logic
+(``csw_alloc_reserve``). An aged head may take every unfenced path, whatever
+its credit, unless it is pinned, when it may take its pinned path only. A
+pair is waiting when its input holds an aged head that may take the path and
+either one such head has room there or the path is busy. An aged unpinned
+head counts only the paths on which its queue and its port's queues are
+below their caps, busy or not. Otherwise an input whose aged head could go
+nowhere, such as a request for an egress port that takes none, would reserve
+one busy path after another and hold its other traffic to that path. An
+input that holds no reservation picks its first waiting pair at or after its
+reservation pointer and reserves it unless it is granted in that cycle. From
+the next cycle the input's heads see only the reserved path, and the
+reserved path is open only to the inputs that hold a reservation on it. The
+hold masks the paths of each head before the pick, so the pick of a
+reserving input moves to a head that can take its reserved path, aged heads
+first. A reservation ends when its pair is granted, when the input holds no
+aged head for the path any more, or in a cycle in which input and path are
+both free and no aged head has room on the path. An unpinned head that lacks
+room on its reserved path therefore lets go, and the pointer, which has
+moved past that path, reserves one of the head's other paths next.
 
 The bound follows the allocator's, with one more cycle per grant of the
 path. A head is picked only from the cycle after one of its paths was free,
@@ -541,7 +545,8 @@ reservation pointer takes at most ``6 * (NUM_IN + 1)`` cycles. With 8 inputs
 and 8 paths, a pair that holds an aged head, and has room for one in every
 cycle in which its path is free, is granted within ``8 * 6 * 9`` = 432
 cycles. A pair whose aged heads lack room while its path is free, or that
-holds no aged head for a cycle, starts the count again. Room here means the
+holds no aged head for a cycle, starts the count again, and for an unpinned
+head so does a cycle in which the path is at one of its caps. Room here means the
 path is not fenced, a VC of the head's class (the head's own VC if it is
 ordered) has credit in the middle element's buffer, and the head's queue and
 its egress port's queues there are below their caps.

@@ -1169,7 +1169,8 @@ Where requests meet
   and output elements come on top of it. An unpinned head older than the
   limit may take every path whose middle element is not fenced, and it has
   the same bound of 432 cycles on any one of those paths on which it has
-  room whenever that path moves no message, where again another head older
+  room whenever that path moves no message and whose queues for it are
+  below their caps in every cycle, where again another head older
   than the limit from the same rx port may be granted onto that path in its
   place.
 * Messages of several classes offered to one egress in one cycle: data and

@@ -214,6 +214,8 @@ module csw_fab_first
   // also give their paths, and those where one has room busy or not, for the
   // reservations. An aged unpinned head may take every unfenced path, above
   // the credit threshold or not, so that a path it reserves stays open to it.
+  // It gives only the paths below its caps, because an input whose head can
+  // go nowhere would otherwise reserve one busy path after another.
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0] aged_head, aged_room;
@@ -249,7 +251,7 @@ module csw_fab_first
           head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
           head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
           if (req_i[i][c][e].valid && req_i[i][c][e].aged) begin
-            aged_head[i] |= may_take;
+            aged_head[i] |= req_i[i][c][e].pinned ? may_take : allowed;
             aged_room[i] |= allowed & vc_room;
           end
         end
