@@ -216,7 +216,7 @@ module csw_fab_first
   // the credit threshold or not, so that a path it reserves stays open to it.
   // It gives only the paths below its caps, because an input whose head can
   // go nowhere would otherwise reserve one busy path after another.
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_open, head_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0] aged_head, aged_room;
 
@@ -247,7 +247,8 @@ module csw_fab_first
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
             allowed[o] &= queue_open[o][c][e];
           end
-          head_paths[i][c][e] = allowed & vc_room & ~out_busy_q & ~held[i];
+          head_open[i][c][e]  = allowed & vc_room;
+          head_paths[i][c][e] = head_open[i][c][e] & ~out_busy_q & ~held[i];
           head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
           head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
           if (req_i[i][c][e].valid && req_i[i][c][e].aged) begin
@@ -297,21 +298,22 @@ module csw_fab_first
       logic [NUM_REQ_LEVELS-1:0][EGR_W-1:0] next_idx;
       logic [NUM_REQ_LEVELS-1:0] next_any;
       logic [NUM_PORTS-1:0] after;
+      logic [NUM_PATHS-1:0] pick_open;
       logic ready, aged, keep, granted;
 
-      // Offer of this cycle
+      // Offer of this cycle. The busy and hold masks are applied after the
+      // select of the picked head, so their fan-out to every head stays off
+      // the grant path.
       always_comb begin
         pick_head[i][c] = '0;
-        pick_paths[i][c] = '0;
-        ready = 1'b0;
-        aged = 1'b0;
+        pick_open = '0;
         for (int unsigned e = 0; e < NUM_PORTS; e++) begin
           pick_head[i][c] |= pick_onehot_q[i][c][e] ? req_i[i][c][e] : '0;
-          pick_paths[i][c] |= pick_onehot_q[i][c][e] ? head_paths[i][c][e] : '0;
-          ready |= pick_onehot_q[i][c][e] && head_ready[i][c][e];
-          aged |= pick_onehot_q[i][c][e] && head_aged[i][c][e];
+          pick_open |= pick_onehot_q[i][c][e] ? head_open[i][c][e] : '0;
         end
-        ready &= pick_valid_q[i][c];
+        pick_paths[i][c] = pick_open & ~out_busy_q & ~held[i];
+        ready = pick_valid_q[i][c] && pick_head[i][c].valid && pick_paths[i][c] != '0;
+        aged = ready && pick_head[i][c].aged;
         if (!ready || in_busy_q[i]) begin
           pick_paths[i][c] = '0;
         end
