@@ -485,12 +485,14 @@ ps and -23 ps. A first version of the reservations that looked at the heads
 of all four classes gave 190,216 cells, -11 ps and -49 ps, so the snoop and
 response classes, which cannot be pinned, were left out at first. The
 reservations of every aged head, pinned or not (section Reservations in
-stage one), with the path credits registered where they enter, give 193,452
-cells (13,780 registers), +41 ps by the layout estimate, whose latest path
-runs from a path's open flag to ``gnt_o``, and +51 ps with estimated wires,
-from ``req_i`` to ``gnt_o``. The slack with estimated wires moves by more
-than that between runs of nearly the same RTL, so the gain is not a property
-of the change.
+stage one), with the path credits registered where they enter, and with the
+busy and hold masks applied after the select of each input's picked heads
+rather than to every head, give 192,593 cells (13,788 registers), +62 ps by
+the layout estimate, whose latest path runs from a path's open flag to
+``gnt_o``, and +91 ps with estimated wires, from ``req_i`` to ``gnt_o``. The
+same RTL with the masks still on every head gave 194,502 cells, +47 ps and
+-47 ps, its worst path with estimated wires running from a reservation
+register through the hold mask to ``gnt_o``.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -811,6 +813,33 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
      - ms16
      - 0.75
      - at least 0.4
+
+The reservations of every aged head (section Reservations in stage one) and
+the registered path credits of stage one were measured with ``make top-test
+TEST=<test> BUILD=<build> SEED=<seed>`` on the seeds of the test list. The
+same ``perf_throughput`` run on the RTL before these changes gave 83.8%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - pooling
+     - ms16
+   * - ``perf_latency`` (31)
+     - 10 cycles
+     - 10 cycles
+   * - ``perf_throughput`` (32)
+     - 82.9%
+     - 85.4%
+   * - ``perf_fenced`` (44)
+     - 80.6% (66.9% against 83.0%)
+     - 55.7% (46.9% against 84.2%)
+   * - ``fab_blocked_home`` (46)
+     - 0.69
+     - 0.72
+   * - ``fab_blocked_deep`` (47), over 500 cycles
+     - 0.60
+     - 0.65
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port

@@ -435,10 +435,17 @@ start at a register of a neighbouring unit start late there.
    * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"``,
        with reservations of every aged head and the path credits registered
        where they enter
-     - this branch's RTL
-     - 193,452
-     - +41 ps (from ``path_open_q`` to ``gnt_o``)
-     - +51 ps (from ``req_i`` to ``gnt_o``)
+     - 6ea8602
+     - 194,502
+     - +47 ps (from ``path_open_q`` to ``gnt_o``)
+     - -47 ps (from a reservation register through the hold mask to
+       ``gnt_o``)
+   * - the same, with the busy and hold masks applied after the select of
+       the picked heads
+     - 2efa8e9
+     - 192,593
+     - +62 ps (from ``path_open_q`` to ``gnt_o``)
+     - +91 ps (from ``req_i`` to ``gnt_o``)
    * - ``csw_alloc``, with its reservations in ``csw_alloc_reserve``
      - 3f6944c
      - 66,001

@@ -111,7 +111,7 @@ landing's RTL unless the row says otherwise.
 | Worst setup slack with estimated wires, same run | pooling | -993 ps | 0 or better | `make synth` |
 | Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +13 ps (-229 ps with estimated wires, 444,097 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
-| Same, the fabric first stage alone | pooling | +41 ps (+51 ps with estimated wires, 193,452 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
+| Same, the fabric first stage alone | pooling | +62 ps (+91 ps with estimated wires, 192,593 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list pass, each laid out alone, every row on this landing's RTL or on RTL whose unit files are the same; the operation network (4 ports, two VCs a class) and the tracker (48 entries) pass since the FIFO read fix decided their equivalence proofs (`doc/flow.rst`, Layout) | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist) | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
 
@@ -131,7 +131,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +41 ps and +51 ps with the reservations of every aged head (+59 ps and -133 ps, 178,500 cells, with those of pinned heads only, its worst path then running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair); the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
+| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +13 ps by the layout estimate and -229 ps with estimated wires, from `in_meta_i` through the offer of an arriving message and the grant into an input's read slot, with no margin (-83 ps in one run with the allocator's reservations); the first stage at pooling parameters +62 ps and +91 ps with the reservations of every aged head and the busy and hold masks applied after the head select (+59 ps and -133 ps, 178,500 cells, with those of pinned heads only, its worst path then running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair); the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 444,097 cells with 89,848 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`), and the pooling build has not been synthesized whole with them |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it, and an aged request can wait longer while its input keeps sending aged data or responses. It has no proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Fabric borders | the ingress queue heads (`alloc_req_i`) go through the first stage's pick, request and grant stages in the cycle they arrive, the stage's grant returns to the ingress unregistered, an element input offers and grants an arriving message in its arrival cycle, and the egress takes an arriving flit through its tx pick in the same cycle. A register on the receiving side of any of them adds a cycle to the pooling zero-load path, which is at its target of 10 cycles (`doc/fabric.rst`, Borders) |
