@@ -737,7 +737,11 @@ egress to tx register                   1
 Total                                   10
 ======================================  =====
 
-The requirement is at most 10 cycles in the pooling build.
+The requirement is at most 10 cycles in the pooling build. The border
+registers of section Borders (the copies of the age limit and the tick, the
+registered path credits and idle flags of stage one) are all off this path.
+A register after ``alloc_req_i`` or before the egress's tx pick would put one
+more cycle on it, so either needs a cycle taken out elsewhere first.
 
 Measured figures
 ----------------
