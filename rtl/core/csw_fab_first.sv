@@ -613,7 +613,6 @@ module csw_fab_first
   assign path_idle_o = path_idle_q;
 
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_path
-
     `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(BUF_DEPTH))
     `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> path_open_q[o])
     `CSW_ASSERT(NoCreditUnowed, crd_q[o].valid |-> owed_q[o] != '0)
