@@ -820,8 +820,10 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
 
 The reservations of every aged head (section Reservations in stage one) and
 the registered path credits of stage one were measured with ``make top-test
-TEST=<test> BUILD=<build> SEED=<seed>`` on the seeds of the test list. The
-same ``perf_throughput`` run on the RTL before these changes gave 83.8%.
+TEST=<test> BUILD=<build> SEED=<seed>`` on the seeds of the test list, the
+32-port corner as ``max32f16`` (its fabric with the 16K-entry filter of the
+CI runs). The same ``perf_throughput`` runs on the RTL before these changes
+gave 83.8% in the pooling build and 83.8% in ``max32f16``.
 
 .. list-table::
    :header-rows: 1
@@ -829,21 +831,27 @@ same ``perf_throughput`` run on the RTL before these changes gave 83.8%.
    * - Test (seed)
      - pooling
      - ms16
+     - max32f16
    * - ``perf_latency`` (31)
+     - 10 cycles
      - 10 cycles
      - 10 cycles
    * - ``perf_throughput`` (32)
      - 82.9%
      - 85.4%
+     - 84.5%
    * - ``perf_fenced`` (44)
      - 80.6% (66.9% against 83.0%)
      - 55.7% (46.9% against 84.2%)
+     - 79.7% (66.9% against 83.9%)
    * - ``fab_blocked_home`` (46)
      - 0.69
      - 0.72
+     - 0.69
    * - ``fab_blocked_deep`` (47), over 500 cycles
      - 0.60
      - 0.65
+     - not run
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port
