@@ -445,7 +445,8 @@ requests paths:
   every unfenced path. The credit count, which takes a grant a cycle after
   it is made, and the resulting set of paths are registered to keep them
   out of the grant path, so the set is three cycles old. The fence bits
-  mask it again in the current cycle.
+  mask it again in the current cycle. An aged unpinned head requests every
+  unfenced path (section Reservations in stage one).
 * A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
   and waits while that path's middle element is fenced.
 * A path is open to a head when it is not fenced (from the fence register
@@ -484,7 +485,11 @@ much longer than that of an element, so it works a cycle ahead, as above.
 We keep everything that only follows from the grant off the grant path: the
 fence bits are registered inside ``csw_fab_first``, the owed-flit counts take
 the grant a cycle late from registers, and the room flags of each path are formed for every input from its pair's class, VC and
-length while the grant stage works, so the grant only selects one of them.
+length while the grant stage works, so the grant only selects one of them. The
+credits of each path are registered where they enter the stage, and the cap
+and owed counts work from that register, so they see a freed flit a cycle
+after the room flags do, which only keeps a cap or the threshold closed a
+cycle longer.
 The synthesis run ``make synth SYNTH_TOP=csw_fab_first`` (slow corner, 2.5
 ns) gives every input 500 ps of input delay. In the build ``req_i`` comes
 from ingress registers, except ``aged``, which the ingress forms with a
@@ -515,57 +520,95 @@ before repair runs through a weak inverter that drives 26 inputs. Without
 the reservations described below the same run gave 160,160 cells, +53
 ps and -23 ps. A first version of the reservations that looked at the heads
 of all four classes gave 190,216 cells, -11 ps and -49 ps, so the snoop and
-response classes, which cannot be pinned, were left out.
+response classes, which cannot be pinned, were left out at first. The
+reservations of every aged head, pinned or not (section Reservations in
+stage one), with the path credits registered where they enter, and with the
+busy and hold masks applied after the select of each input's picked heads
+rather than to every head, give 192,593 cells (13,788 registers), +62 ps by
+the layout estimate, whose latest path runs from a path's open flag to
+``gnt_o``, and +91 ps with estimated wires, from ``req_i`` to ``gnt_o``. The
+same RTL with the masks still on every head gave 194,502 cells, +47 ps and
+-47 ps, its worst path with estimated wires running from a reservation
+register through the hold mask to ``gnt_o``.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An aged head can be kept from ever being offered when its input and its path
-are busy in turn, as in the flat allocator (``allocator.rst``,
+An aged head can be kept from ever being offered when its input and its
+paths are busy in turn, as in the flat allocator (``allocator.rst``,
 Reservations). Take input 0 of an input element with an aged ordered
 request pinned to path 2, while inputs 1 and 2 keep path 2 busy with 5-flit
 messages and input 0 streams 5-flit messages on another path, with its
-grants one cycle after those of path 2. A pinned head is picked only in a
-cycle after one in which its path was free, so the request is never offered
-in a cycle in which input 0 is free, and it would wait as long as input 0's
-stream lasts.
+grants one cycle after those of path 2. A head is picked only in a cycle
+after one in which one of its paths was free, so the request is never
+offered in a cycle in which input 0 is free, and it would wait as long as
+input 0's stream lasts.
+
+An unpinned head fares no better when every path it has room on is busy
+whenever its input is free. Take an unordered request of input 0 for
+egress 8, which holds its requests, so that the request queue for egress 8
+behind path 3 is at its cap. Input 0 streams 5-flit messages on path 3, and
+inputs 1 to 7 stream 5-flit messages on the seven other paths, all granted
+two or three cycles after input 0. Input 0 is free in the cycle of its own
+grant and the one before, and in both the other paths are busy, so the
+request is never offered.
 
 Stage one therefore gives its aged (input, path) pairs the allocator's
-reservations, with the same rules and the same logic (``csw_alloc_reserve``).
-Only pinned heads reserve. A pair is waiting when its input holds an aged
-head pinned to the path and either one such head has room there or the path
-is busy. Only requests and data can be pinned, so only those classes are
-looked at, which keeps the per-head terms of 64 of the 128 heads of each
-input out of the logic. An input
-that holds no reservation picks its first waiting pair at or after its
-reservation pointer and reserves it unless it is granted in that cycle.
-From the next cycle the input's heads see only the reserved path, and the
+reservations, with the same rules and the same logic
+(``csw_alloc_reserve``). An aged head may take every unfenced path, whatever
+its credit, unless it is pinned, when it may take its pinned path only. A
+pair is waiting when its input holds an aged head that may take the path and
+either one such head has room there or the path is busy. An aged unpinned
+head counts only the paths on which its queue and its port's queues are
+below their caps, busy or not. Otherwise an input whose aged head could go
+nowhere, such as a request for an egress port that takes none, would reserve
+one busy path after another and hold its other traffic to that path. An
+input that holds no reservation picks its first waiting pair at or after its
+reservation pointer and reserves it unless it is granted in that cycle. From
+the next cycle the input's heads see only the reserved path, and the
 reserved path is open only to the inputs that hold a reservation on it. The
 hold masks the paths of each head before the pick, so the pick of a
 reserving input moves to a head that can take its reserved path, aged heads
 first. A reservation ends when its pair is granted, when the input holds no
 aged head for the path any more, or in a cycle in which input and path are
-both free and no aged head has room on the path.
+both free and no aged head has room on the path. An unpinned head that lacks
+room on its reserved path therefore lets go, and the pointer, which has
+moved past that path, reserves one of the head's other paths next.
 
 The bound follows the allocator's, with one more cycle per grant of the
-path. A head pinned to a path is picked only from the cycle after the path
-was free, so every grant of a reserved path is followed by at most 4 busy
-cycles and one cycle in which nobody offers to it. A reservation made in
-cycle s therefore ends by cycle ``s + 6 * NUM_IN + 4``, and a step of the
+path. A head is picked only from the cycle after one of its paths was free,
+so every grant of a reserved path is followed by at most 4 busy cycles and
+one cycle in which nobody offers to it. A reservation made in cycle s
+therefore ends by cycle ``s + 6 * NUM_IN + 4``, and a step of the
 reservation pointer takes at most ``6 * (NUM_IN + 1)`` cycles. With 8 inputs
-and 8 paths an aged pinned head that has room on its path whenever the path
-is free is granted within ``8 * 6 * 9`` = 432 cycles of the first cycle in
-which it is aged. Room here means the path is not fenced, its VC has credit
-in the middle element's buffer, and its queue and its egress port's queues
-there are below their caps. A head that lacks room while its path is free
-starts the count again. When several aged heads of one input are pinned
-to the same path, the bound holds for the pair, so one of them is granted
-within it. An unpinned aged head makes no reservation. It can take any open
-path whose credit is above the threshold, and it is offered at the aged
-level on whichever of them is free, but no figure is given for it.
+and 8 paths, a pair that holds an aged head, and has room for one in every
+cycle in which its path is free, is granted within ``8 * 6 * 9`` = 432
+cycles. A pair whose aged heads lack room while its path is free, or that
+holds no aged head for a cycle, starts the count again, and for an unpinned
+head so does a cycle in which the path is at one of its caps. Room here means the
+path is not fenced, a VC of the head's class (the head's own VC if it is
+ordered) has credit in the middle element's buffer, and the head's queue and
+its egress port's queues there are below their caps.
+
+For a single aged head of an input, pinned or not, the pair bound is the
+head's bound: it is granted within 432 cycles of turning aged if it has room
+on its path, or for an unpinned head on one of the unfenced paths, in every
+cycle in which that path is free. When several aged heads of one input may
+take the same path, the bound holds for the pair, so one of them is granted
+within it. Within the pair the aged heads of data and responses go before
+those of snoops and requests, so an aged request can wait longer while its
+input keeps sending aged data.
 
 The reservation state is registered, and the grant sees it only through the
-hold mask of each (input, path) pair, which is formed from registers.
+hold mask of each (input, path) pair, which is formed from registers. The
+waiting and room terms now cover the heads of all four classes, where they
+covered only the pinned requests and data before.
+
+The bound is checked in every top-level test: ``csw_fab_first_wait_props``
+counts the cycles each pair waits, with the stage's own waiting and room
+terms, and fails the test at 432. The unit tests ``fab16_busy`` (pinned
+heads) and ``fab16_unpinned`` (the unpinned example above, at six start
+offsets of input 0's stream) check it from the ports.
 
 Fencing
 -------
@@ -586,14 +629,16 @@ next grant.
 The empty bit of element m is set when the element holds no flit, nothing is
 being read inside it or sits in its output registers, and every stage-one
 path into it has all its credits back (every flit ever sent toward it has
-left its buffers). The bit is registered, so it shows the cycle before. In
-the first cycle of a new fence (the first cycle in which ``fence_i`` is set)
-stage one can still grant a message onto the element's paths, so the bit is
-cleared in that cycle, and a read of ``FENCE_EMPTY`` whose setup cycle
-follows the write of ``FENCE`` never sees it set while such a message is on
-its way. From the next cycle the grant is counted in the registered bit. It
-can also be set while the element is in service and idle, and in a fenced
-element it stays set until the fence is cleared.
+left its buffers). The idle flag of each stage-one path is a register, and
+so is the bit, so the bit shows the paths as they were two cycles before and
+the element as it was the cycle before. In the first cycle of a new fence
+(the first cycle in which ``fence_i`` is set) stage one can still grant a
+message onto the element's paths, and the bit counts that grant only from
+the third cycle, so the bit is cleared in the first two cycles. A read of
+``FENCE_EMPTY`` whose setup cycle follows the write of ``FENCE`` therefore
+never sees it set while such a message is on its way. It can also be set
+while the element is in service and idle, and in a fenced element it stays
+set until the fence is cleared.
 
 The empty bit rises within 528 cycles of the end of the write that sets the
 fence, provided that every output link of the fenced element has downstream
@@ -648,6 +693,68 @@ unmapped in flat builds.
      - one bit per element
      - bit m set while middle element m is empty; higher bits read 0
 
+Borders
+-------
+
+Every signal that crosses between the ingresses, the stages and the egresses
+should leave a register on one side and meet at most a short decode on the
+other, because each of these borders is a wire across the die. The table
+gives what holds in this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Sent from
+     - Received by
+     - Holds
+   * - ``alloc_req_i``
+     - ingress queue head registers (the aged flag is a register; ``pinned``
+       and ``path`` pass the select of the head's ordering entry)
+     - stage-one pick, request and grant stages
+     - no: the stage allocates on it in the same cycle
+   * - ``alloc_gnt_o``
+     - stage-one grant stage
+     - ingress queues and read
+     - no
+   * - ``in_meta_i``, ``in_data_i`` (stage one)
+     - ingress read register or RAM
+     - the stage-one crossbar select and its output register
+     - yes
+   * - stage-one paths into middle elements, middle into output elements
+     - element output registers
+     - element input, which can offer and grant an arriving message in its
+       arrival cycle (section Timing of the element)
+     - no
+   * - ``crd_o`` of a middle element
+     - element register
+     - stage one: a register for the cap and owed counts, and the room
+       flags' own register
+     - yes
+   * - ``crd_o`` of an output element
+     - element register
+     - middle element's output credits
+     - not changed here (inside the element)
+   * - ``out_meta_o``, ``out_data_o`` into the egress
+     - output element register
+     - egress flit input, which takes an arriving flit through its tx pick
+       in the same cycle when it bypasses its buffer
+     - no
+   * - ``AGE_LIMIT`` and the timer tick
+     - register block and timer
+     - one register copy per middle and output element, then one per element
+       input
+     - yes
+   * - ``FENCE``
+     - register block
+     - a register in ``csw_fab`` and one in each stage-one element
+     - yes
+
+A register on the egress side of the last border would add a cycle to the
+zero-load path, which has none to spare (section Latency), so it waits for
+a cycle found elsewhere on the path. The same holds for a register after
+``alloc_req_i``.
+
 Latency
 -------
 
@@ -667,7 +774,11 @@ egress to tx register                   1
 Total                                   10
 ======================================  =====
 
-The requirement is at most 10 cycles in the pooling build.
+The requirement is at most 10 cycles in the pooling build. The border
+registers of section Borders (the copies of the age limit and the tick, the
+registered path credits and idle flags of stage one) are all off this path.
+A register after ``alloc_req_i`` or before the egress's tx pick would put one
+more cycle on it, so either needs a cycle taken out elsewhere first.
 
 Measured figures
 ----------------
@@ -743,6 +854,41 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
      - ms16
      - 0.72
      - at least 0.4
+
+The reservations of every aged head (section Reservations in stage one) and
+the registered path credits of stage one were measured with ``make top-test
+TEST=<test> BUILD=<build> SEED=<seed>`` on the seeds of the test list, the
+32-port corner as ``max32f16`` (its fabric with the 16K-entry filter of the
+CI runs). The same ``perf_throughput`` runs on the RTL before these changes
+gave 83.8% in the pooling build and 83.8% in ``max32f16``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - pooling
+     - ms16
+     - max32f16
+   * - ``perf_latency`` (31)
+     - 10 cycles
+     - 10 cycles
+     - 10 cycles
+   * - ``perf_throughput`` (32)
+     - 82.9%
+     - 85.4%
+     - 84.5%
+   * - ``perf_fenced`` (44)
+     - 80.6% (66.9% against 83.0%)
+     - 55.7% (46.9% against 84.2%)
+     - 79.7% (66.9% against 83.9%)
+   * - ``fab_blocked_home`` (46)
+     - 0.69
+     - 0.72
+     - 0.69
+   * - ``fab_blocked_deep`` (47), over 500 cycles
+     - 0.60
+     - 0.65
+     - not run
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port

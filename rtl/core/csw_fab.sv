@@ -97,6 +97,33 @@ module csw_fab
   logic [TAG_W-1:0] last_out_crd_dest[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0] last_empty;
 
+  // Age limit and tick, one register copy per element of stages two and
+  // three, so that the register block and the timer drive only these copies
+  // across the die. The copies keep dont_touch because synthesis would merge
+  // registers that always hold the same value. A new limit reaches the
+  // element inputs a cycle later, and the tick is a cycle late everywhere.
+  (* dont_touch = "true" *) logic [7:0] middle_age_limit_q[NUM_ELEMS];
+  (* dont_touch = "true" *) logic [7:0] last_age_limit_q[NUM_ELEMS];
+  (* dont_touch = "true" *) logic [NUM_ELEMS-1:0] middle_tick_q, last_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned m = 0; m < NUM_ELEMS; m++) begin
+        middle_age_limit_q[m] <= CSR_CTRL_RESET.age_limit;
+        last_age_limit_q[m]   <= CSR_CTRL_RESET.age_limit;
+      end
+      middle_tick_q <= '0;
+      last_tick_q   <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_ELEMS; m++) begin
+        middle_age_limit_q[m] <= age_limit_i;
+        last_age_limit_q[m]   <= age_limit_i;
+      end
+      middle_tick_q <= {NUM_ELEMS{tick_i}};
+      last_tick_q   <= {NUM_ELEMS{tick_i}};
+    end
+  end
+
   // Stage one
   for (genvar k = 0; k < NUM_ELEMS; k++) begin : g_first
     alloc_req_t req[ELEM_PORTS][NUM_CLASSES][NUM_PORTS];
@@ -176,8 +203,8 @@ module csw_fab
     ) u_elem (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .age_limit_i   (age_limit_i),
-        .tick_i        (tick_i),
+        .age_limit_i   (middle_age_limit_q[m]),
+        .tick_i        (middle_tick_q[m]),
         .in_meta_i     (middle_in_meta[m]),
         .in_data_i     (middle_in_data[m]),
         .in_tag_i      (middle_in_tag[m]),
@@ -232,8 +259,8 @@ module csw_fab
     ) u_elem (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .age_limit_i   (age_limit_i),
-        .tick_i        (tick_i),
+        .age_limit_i   (last_age_limit_q[j]),
+        .tick_i        (last_tick_q[j]),
         .in_meta_i     (last_in_meta[j]),
         .in_data_i     (last_in_data[j]),
         .in_tag_i      (last_in_tag[j]),
@@ -264,26 +291,29 @@ module csw_fab
     end
   end
 
-  // Fence as the first stage sees it, a cycle after the register. In the
-  // first cycle of a new fence, stage one can still grant onto the element's
-  // paths while the registered bit shows the cycle before, so the bit is
-  // cleared in that cycle.
-  logic [NUM_ELEMS-1:0] fence_q;
+  // Fence as the first stage sees it, a cycle after the register, and a
+  // cycle later. In the first cycle of a new fence, stage one can still grant
+  // onto the element's paths. Its idle flags are registered, so the bit
+  // counts that grant only from the third cycle, and it is cleared in the
+  // first two.
+  logic [NUM_ELEMS-1:0] fence_q, fence_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      empty_q <= '1;
-      fence_q <= '0;
+      empty_q      <= '1;
+      fence_q      <= '0;
+      fence_prev_q <= '0;
     end else begin
-      empty_q <= empty_d;
-      fence_q <= fence_i[NUM_ELEMS-1:0];
+      empty_q      <= empty_d;
+      fence_q      <= fence_i[NUM_ELEMS-1:0];
+      fence_prev_q <= fence_q;
     end
   end
 
-  // Empty bits shown, cleared in the first cycle of a new fence
+  // Empty bits shown, cleared in the first two cycles of a new fence
   logic [NUM_ELEMS-1:0] empty_shown;
 
-  assign empty_shown = empty_q & ~(fence_i[NUM_ELEMS-1:0] & ~fence_q);
+  assign empty_shown = empty_q & ~(fence_i[NUM_ELEMS-1:0] & ~fence_q) & ~(fence_q & ~fence_prev_q);
   assign empty_o = MAX_MIDDLE'(empty_shown);
 
   // Fence bits above the built middle elements
@@ -301,18 +331,6 @@ module csw_fab
   end
 
 `ifndef SYNTHESIS
-  // The fence a cycle before fence_q. It is a register rather than $past,
-  // which the simulator would share across the loop.
-  logic [NUM_ELEMS-1:0] fence_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_prev_q <= '0;
-    end else begin
-      fence_prev_q <= fence_q;
-    end
-  end
-
   // A fenced element that has drained stays empty until the fence clears.
   // The held-value macro keeps the previous cycle in a register of each
   // element, so the check does not rest on the simulator's own delay of
