@@ -66,15 +66,18 @@ Element buffers
 
 An element input buffer is sized from the credit loop of the link into it.
 A message granted in cycle g by the upstream allocator is on the link in
-cycle g+2. The element can grant it in that cycle and reads it in g+3, its
-credit is on ``crd_o`` in g+4, and the upstream allocator registers the
-credit in g+5 and its room flags in g+6, when it can grant the same flit of
-room again. So the loop is 6 cycles, and because a grant charges its whole
-message at once, a link streaming single flits or short messages at full
-rate has up to 6 + 4 = 10 flits outstanding. A 5-flit data message adds its
-tail wait, because the element can grant it only when its tail has arrived,
-four cycles after its header, so a link streaming data at full rate has up
-to 14 flits outstanding. Under uniform traffic messages also wait for their
+cycle g+2. The element registers it, can grant it in g+3 and reads it in
+g+4, its credit is on ``crd_o`` in g+5, and the upstream allocator registers
+the credit in g+6 and its room flags in g+7, when it can grant the same flit
+of room again. So the loop is 7 cycles, and because a grant charges its
+whole message at once, a link streaming single flits or short messages at
+full rate has up to 7 + 4 = 11 flits outstanding. A 5-flit data message adds
+its tail wait, because the element can grant it only when its tail has
+arrived, four cycles after its header, so a link streaming data at full rate
+has up to 15 flits outstanding. A message that crosses in its grant cycle
+(section The element) returns its first credit a cycle earlier, but a link
+at full rate has no idle cycles for that, so the sizing takes the longer
+loop. Under uniform traffic messages also wait for their
 element output, so we add 22 flits of room for that queueing. The buffer is
 the VC reserves plus this 32-flit shared part:
 
@@ -89,8 +92,9 @@ the VC reserves plus this 32-flit shared part:
 As in the egress buffer, requests stop taking shared flits while only a few
 are left (``REQ_KEEP`` in ``allocator.rst``), so requests that wait for a
 blocked egress cannot hold the other classes to their reserves. In an
-element buffer the flits kept back are the 10 of the credit loop, which let
-snoops and responses cross such a link at full rate, and data at about 10 of
+element buffer 10 flits are kept back, which with a VC's reserve flit cover
+the 11 flits of the credit loop, so snoops and responses cross such a link at
+full rate, and data at about 10 of
 every 14 cycles with the data reserves adding the rest, while requests use
 at most 22 of the shared flits. The egress buffers keep 16.
 
@@ -128,9 +132,8 @@ flags and cap flags only, and adds an 8-way priority pick in front of the
 allocator's request stage. A message that completes in the cycle into an
 empty queue is offered in that cycle only when no waiting queue of its class
 is eligible for the same output. Otherwise it joins its queue and the round
-robin from the next cycle. Its tail comes straight from the output register
-of the stage before, late in the cycle, so we keep it off the pick (section
-Timing of the element). An output element has one queue per (class,
+robin from the next cycle. That keeps the arrival, which has the most
+logic in front of it, off the pick (section Timing of the element). An output element has one queue per (class,
 output), so it offers that queue directly.
 
 Queue caps
@@ -150,7 +153,11 @@ and its low three bits from an output element). A message is offered only
 while its queue holds fewer than ``QUEUE_CAP`` flits and the queues of its
 egress port hold fewer than ``OUTPUT_CAP`` flits together. The flags are
 registered and see a grant two cycles late, so one more message can follow,
-and a queue holds at most ``QUEUE_CAP`` plus 5 flits.
+and a queue holds at most ``QUEUE_CAP`` plus 5 flits. A middle element
+registers the credits of its outputs before it counts them, because they
+come from the output elements across the die, so its flags see a freed flit
+two cycles after ``crd_o`` of the output element shows it, which only keeps
+a queue closed a cycle longer.
 
 ===============  =====  ==================================================
 Parameter        Reset  Meaning
@@ -165,17 +172,18 @@ middle elements). The egress buffers behind the output elements hold one
 egress port each, so they need no cap.
 
 The values were sized as follows. A queue that streams at the full link rate
-needs the 10 flits of the credit loop above, so a cap of 12 costs a single
+needs the 11 flits of the credit loop above, so a cap of 12 costs a single
 stream nothing. A blocked request queue then holds at most 13 flits, its
 reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
-(one VC per class) to the requests for the other ports, a full credit loop.
+(one VC per class) to the requests for the other ports, one flit short of a
+credit loop.
 The port cap matters for a port that all classes oversubscribe: four
 queues of 12 flits for one egress port would fill a 40-flit buffer and hold
 up the other ports' traffic on that link, so the queues of one port share 20
 flits. The flag sees a grant two cycles late, and one link carries one
 message at a time, so the queues of one port reach at most 19 + 5 = 24
 flits, and the other ports keep at least 16 of a 40-flit buffer, more than
-the 10 flits of a single-flit credit loop.
+the 11 flits of a single-flit credit loop.
 
 Why not admission at the egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -205,10 +213,11 @@ accepted for another port, as the interface specification requires
 (Performance).
 
 The cost is registers. A middle-element input keeps 4P queues instead of
-32, each with its head, second and tail slots, the two heads' message
-facts, a count and an age (about 65 bits), which adds about 200,000
-registers in the pooling build, and every stage-one path counts 4P queues
-instead of 32 (about 26,000 more). Neither has been synthesized.
+32, each with its head, second and tail slots, the length, order bit and
+VC of its two first messages, a count, a waiting flag and an age (47 bits),
+and every stage-one path counts 4P queues instead of 32 (about 26,000
+registers more in the pooling build). A middle element of the pooling build
+has 71,616 registers in 360,691 cells (section Timing of the element).
 
 Order
 -----
@@ -311,51 +320,71 @@ An upstream sender must keep these rules, and the element asserts them:
   returned by ``crd_o``), and a message is sent only when its VC has room for
   it under the credit model above.
 
-Each input writes every arriving flit into its buffer, chains the flits of a
-message, and queues the message by (class, egress port) when its tail
-arrives, so a message for a blocked port never stands in front of one for
-another port, and the caps of the section Queue caps keep one port from
-taking the shared buffer space. Snoops,
-responses and data keep their reserves and the keep-back, so a blocked
-request never holds them up. The allocator is ``csw_alloc`` with eight inputs and eight
-outputs (see ``allocator.rst``): every input offers, per class and output,
-the queue head picked as in the section Queues per egress port, every output
-grants one input, with aged heads first, then data and response
-before snoop before request, round robin within a level. A grant of a
-message of n flits keeps its input and output busy for the next n - 1
-cycles.
+Each input writes every flit into its buffer RAM in the cycle it is on the
+link and takes a free slot for it, and registers the flit with its slot and
+its decoded queue. From that register it chains the flits of a message and
+queues the message by (class, egress port) once its tail is there, so a
+message for a blocked port never stands in front of one for another port,
+and the caps of the section Queue caps keep one port from taking the shared
+buffer space. Snoops, responses and data keep their reserves and the
+keep-back, so a blocked request never holds them up. The allocator is
+``csw_alloc`` with eight inputs and eight outputs (see ``allocator.rst``):
+every input offers, per class and output, the queue head picked as in the
+section Queues per egress port, every output grants one input, with aged
+heads first, then data and response before snoop before request, round
+robin within a level. A grant of a message of n flits keeps its input and
+output busy for the next n - 1 cycles.
 
-A message whose queue is empty is offered in the cycle its tail arrives
-(in a middle element, when no other queue of its class waits for the same
-output). A single-flit message granted in that cycle is read from a bypass
-register rather than the RAM, which returns old data for a read in the cycle
-of its write. The granted flit is read in the next cycle and crosses the 8-to-1
-output multiplexer into the output register. An idle element therefore adds
-two cycles: a flit presented on an input in cycle t is presented on its
-output in cycle t+2.
+Each queue keeps in flops its head, second and tail slots, the length,
+order bit and VC of its head and second message, a message count with its
+own waiting flag, and an age. The source and destination ports of every
+flit sit in a small array per slot beside the buffer, read with the read
+slot, so the queues do not carry them.
+
+A message whose queue is empty is offered in the cycle its tail leaves the
+input register (in a middle element, when no other queue of its class waits
+for the same output). A message granted later is read from the RAM in the
+cycle after its grant, one flit per cycle, and each flit crosses the 8-to-1
+output multiplexer into the output register. A message granted in that first
+cycle crosses at once instead, from the input register for a single flit,
+or from the RAM output for a longer message, whose header the input reads
+while the tail is on the link if the read port is free. It does so only
+when its input has no flit in the read slot and no read slot sends to its
+output in that cycle. The allocator's schedule places every grant's first
+flit a cycle after the grant, so that output is free of other grants, and
+the crossing message just leaves it idle one cycle early. An idle element
+therefore adds two cycles: a flit presented on an input in cycle t is in
+the input register in t+1, granted and crossing in t+1, and presented on its
+output in cycle t+2. Under load, a message that does not cross at once adds
+three cycles from its tail.
 
 Timing of the element
 ~~~~~~~~~~~~~~~~~~~~~
 
-The element's longest paths start at its input link, because a message can
-be granted in the cycle its tail arrives and the grant then updates the
-queues of its input. ``make synth SYNTH_TOP=csw_fab_elem
-SYNTH_PARAMS=NUM_DEST=32`` builds a middle element of the pooling build with
-every input arriving 500 ps into the cycle, as the constraints set for the
-ports of the switch. Inside the pooling build the link comes from the
-output register of the stage before, so this is the harder case. We keep
-the late arrival short in three ways:
+Every element input and output is a register, with only the slot write, the
+decode of the completing message's queue and the header read ahead between
+the link and the input register, and the output credits enter the allocator
+and the queue caps through registers of their own. The element's longest paths therefore run
+from its own registers through the offer, the allocator and the grant into
+the queues and the read slot of an input. ``make synth SYNTH_TOP=csw_fab_elem
+SYNTH_PARAMS=NUM_DEST=32`` builds a middle element of the pooling build
+with every input arriving 500 ps into the cycle, as the constraints set for
+the ports of the switch. We keep the allocation cycle short in three ways:
 
-* The arriving message reaches the allocator beside the round-robin pick,
+* The completed message reaches the allocator beside the round-robin pick,
   as a fallback taken when no waiting queue is eligible, instead of through
-  the 8-way pick.
-* The input buffer forms the queue of the completing message as a one-hot
-  vector that the header bit enters only through the class decode, and every
-  queue forms its next state from registers, with the grant's valid bit
-  selecting last. The message link behind a queue's tail is written whenever
-  a message completes behind a waiting one, even if the grant pops that
-  tail in the same cycle, because the link of a popped message is never read
-  again. The count steps by flipping bits rather than through an adder.
+  the 8-way pick. Its queue arrives as a one-hot register, decoded before
+  the input register.
+* The element hands each input the granted queue as a one-hot vector, the
+  match of the grant's class and output with the pick of that offer, since
+  every egress port is reached through one output only. The input then
+  selects the granted head without decoding a queue number.
+* Every queue forms its next state from registers, with the grant's valid
+  bit selecting last. The message link behind a queue's tail is written
+  whenever a message completes behind a waiting one, even if the grant pops
+  that tail in the same cycle, because the link of a popped message is never
+  read again. The count steps by flipping bits rather than through an adder,
+  and the waiting flag that every offer starts from is a register of its own.
 * ``AGE_LIMIT`` is copied into a register in every element input and each
   queue's aged flag is a register, compared on the next age, so a new limit
   takes effect two cycles after it is written.
@@ -368,24 +397,32 @@ the late arrival short in three ways:
      - Slack by the layout estimate
      - Slack with estimated wires
      - Worst path
-   * - before these changes
-     - 470,564 (87,792)
-     - -543 ps
-     - -731 ps
-     - ``in_meta_i`` through the arrival's offer and the grant into a
-       queue's fix-up flag
-   * - this RTL
-     - 444,097 (89,848)
-     - +13 ps
-     - -229 ps
+   * - link into the offer, ports in every queue
+     - 446,149 (89,928)
+     - -83 ps
+     - -224 ps
      - ``in_meta_i`` through the arrival's offer and the grant into the
        read slot register, through the 128-way select of the granted
        queue's head
+   * - link registered, ports beside the buffer
+     - 374,042 (71,616)
+     - +18 ps
+     - -51 ps
+     - an input's pick pointer through the offer, the allocator and the
+       grant's select of the granted head into the read slot
+   * - this RTL, granted queue one-hot
+     - 360,691 (71,616)
+     - +2 ps
+     - -27 ps
+     - a queue's waiting flag through the offer, the allocator and the
+       select of the granted head into the RAM read address
 
-The slack with estimated wires moved between -117 ps and -229 ps over runs
-of nearly the same RTL, as "Build and check flow" (Synthesis) says it can.
-Most of its failing endpoints are the read slot and the RAM read address of
-an input, behind the select of the granted head among 128 queues.
+The slack with estimated wires has moved by up to about 110 ps over runs of
+nearly the same RTL, as "Build and check flow" (Synthesis) says it can. In
+this RTL the failing endpoints with estimated wires are the RAM read address
+and the read slot of an input, behind the select of the granted head among
+128 queues, with a total negative slack of 1.2 ns against 346 ns with the
+link into the offer.
 
 Stage one and the path choice
 -----------------------------
@@ -408,7 +445,8 @@ requests paths:
   every unfenced path. The credit count, which takes a grant a cycle after
   it is made, and the resulting set of paths are registered to keep them
   out of the grant path, so the set is three cycles old. The fence bits
-  mask it again in the current cycle.
+  mask it again in the current cycle. An aged unpinned head requests every
+  unfenced path (section Reservations in stage one).
 * A head with ``alloc_req_t.pinned`` set requests only ``alloc_req_t.path``,
   and waits while that path's middle element is fenced.
 * A path is open to a head when it is not fenced (from the fence register
@@ -447,7 +485,11 @@ much longer than that of an element, so it works a cycle ahead, as above.
 We keep everything that only follows from the grant off the grant path: the
 fence bits are registered inside ``csw_fab_first``, the owed-flit counts take
 the grant a cycle late from registers, and the room flags of each path are formed for every input from its pair's class, VC and
-length while the grant stage works, so the grant only selects one of them.
+length while the grant stage works, so the grant only selects one of them. The
+credits of each path are registered where they enter the stage, and the cap
+and owed counts work from that register, so they see a freed flit a cycle
+after the room flags do, which only keeps a cap or the threshold closed a
+cycle longer.
 The synthesis run ``make synth SYNTH_TOP=csw_fab_first`` (slow corner, 2.5
 ns) gives every input 500 ps of input delay. In the build ``req_i`` comes
 from ingress registers, except ``aged``, which the ingress forms with a
@@ -478,57 +520,95 @@ before repair runs through a weak inverter that drives 26 inputs. Without
 the reservations described below the same run gave 160,160 cells, +53
 ps and -23 ps. A first version of the reservations that looked at the heads
 of all four classes gave 190,216 cells, -11 ps and -49 ps, so the snoop and
-response classes, which cannot be pinned, were left out.
+response classes, which cannot be pinned, were left out at first. The
+reservations of every aged head, pinned or not (section Reservations in
+stage one), with the path credits registered where they enter, and with the
+busy and hold masks applied after the select of each input's picked heads
+rather than to every head, give 192,593 cells (13,788 registers), +62 ps by
+the layout estimate, whose latest path runs from a path's open flag to
+``gnt_o``, and +91 ps with estimated wires, from ``req_i`` to ``gnt_o``. The
+same RTL with the masks still on every head gave 194,502 cells, +47 ps and
+-47 ps, its worst path with estimated wires running from a reservation
+register through the hold mask to ``gnt_o``.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An aged head can be kept from ever being offered when its input and its path
-are busy in turn, as in the flat allocator (``allocator.rst``,
+An aged head can be kept from ever being offered when its input and its
+paths are busy in turn, as in the flat allocator (``allocator.rst``,
 Reservations). Take input 0 of an input element with an aged ordered
 request pinned to path 2, while inputs 1 and 2 keep path 2 busy with 5-flit
 messages and input 0 streams 5-flit messages on another path, with its
-grants one cycle after those of path 2. A pinned head is picked only in a
-cycle after one in which its path was free, so the request is never offered
-in a cycle in which input 0 is free, and it would wait as long as input 0's
-stream lasts.
+grants one cycle after those of path 2. A head is picked only in a cycle
+after one in which one of its paths was free, so the request is never
+offered in a cycle in which input 0 is free, and it would wait as long as
+input 0's stream lasts.
+
+An unpinned head fares no better when every path it has room on is busy
+whenever its input is free. Take an unordered request of input 0 for
+egress 8, which holds its requests, so that the request queue for egress 8
+behind path 3 is at its cap. Input 0 streams 5-flit messages on path 3, and
+inputs 1 to 7 stream 5-flit messages on the seven other paths, all granted
+two or three cycles after input 0. Input 0 is free in the cycle of its own
+grant and the one before, and in both the other paths are busy, so the
+request is never offered.
 
 Stage one therefore gives its aged (input, path) pairs the allocator's
-reservations, with the same rules and the same logic (``csw_alloc_reserve``).
-Only pinned heads reserve. A pair is waiting when its input holds an aged
-head pinned to the path and either one such head has room there or the path
-is busy. Only requests and data can be pinned, so only those classes are
-looked at, which keeps the per-head terms of 64 of the 128 heads of each
-input out of the logic. An input
-that holds no reservation picks its first waiting pair at or after its
-reservation pointer and reserves it unless it is granted in that cycle.
-From the next cycle the input's heads see only the reserved path, and the
+reservations, with the same rules and the same logic
+(``csw_alloc_reserve``). An aged head may take every unfenced path, whatever
+its credit, unless it is pinned, when it may take its pinned path only. A
+pair is waiting when its input holds an aged head that may take the path and
+either one such head has room there or the path is busy. An aged unpinned
+head counts only the paths on which its queue and its port's queues are
+below their caps, busy or not. Otherwise an input whose aged head could go
+nowhere, such as a request for an egress port that takes none, would reserve
+one busy path after another and hold its other traffic to that path. An
+input that holds no reservation picks its first waiting pair at or after its
+reservation pointer and reserves it unless it is granted in that cycle. From
+the next cycle the input's heads see only the reserved path, and the
 reserved path is open only to the inputs that hold a reservation on it. The
 hold masks the paths of each head before the pick, so the pick of a
 reserving input moves to a head that can take its reserved path, aged heads
 first. A reservation ends when its pair is granted, when the input holds no
 aged head for the path any more, or in a cycle in which input and path are
-both free and no aged head has room on the path.
+both free and no aged head has room on the path. An unpinned head that lacks
+room on its reserved path therefore lets go, and the pointer, which has
+moved past that path, reserves one of the head's other paths next.
 
 The bound follows the allocator's, with one more cycle per grant of the
-path. A head pinned to a path is picked only from the cycle after the path
-was free, so every grant of a reserved path is followed by at most 4 busy
-cycles and one cycle in which nobody offers to it. A reservation made in
-cycle s therefore ends by cycle ``s + 6 * NUM_IN + 4``, and a step of the
+path. A head is picked only from the cycle after one of its paths was free,
+so every grant of a reserved path is followed by at most 4 busy cycles and
+one cycle in which nobody offers to it. A reservation made in cycle s
+therefore ends by cycle ``s + 6 * NUM_IN + 4``, and a step of the
 reservation pointer takes at most ``6 * (NUM_IN + 1)`` cycles. With 8 inputs
-and 8 paths an aged pinned head that has room on its path whenever the path
-is free is granted within ``8 * 6 * 9`` = 432 cycles of the first cycle in
-which it is aged. Room here means the path is not fenced, its VC has credit
-in the middle element's buffer, and its queue and its egress port's queues
-there are below their caps. A head that lacks room while its path is free
-starts the count again. When several aged heads of one input are pinned
-to the same path, the bound holds for the pair, so one of them is granted
-within it. An unpinned aged head makes no reservation. It can take any open
-path whose credit is above the threshold, and it is offered at the aged
-level on whichever of them is free, but no figure is given for it.
+and 8 paths, a pair that holds an aged head, and has room for one in every
+cycle in which its path is free, is granted within ``8 * 6 * 9`` = 432
+cycles. A pair whose aged heads lack room while its path is free, or that
+holds no aged head for a cycle, starts the count again, and for an unpinned
+head so does a cycle in which the path is at one of its caps. Room here means the
+path is not fenced, a VC of the head's class (the head's own VC if it is
+ordered) has credit in the middle element's buffer, and the head's queue and
+its egress port's queues there are below their caps.
+
+For a single aged head of an input, pinned or not, the pair bound is the
+head's bound: it is granted within 432 cycles of turning aged if it has room
+on its path, or for an unpinned head on one of the unfenced paths, in every
+cycle in which that path is free. When several aged heads of one input may
+take the same path, the bound holds for the pair, so one of them is granted
+within it. Within the pair the aged heads of data and responses go before
+those of snoops and requests, so an aged request can wait longer while its
+input keeps sending aged data.
 
 The reservation state is registered, and the grant sees it only through the
-hold mask of each (input, path) pair, which is formed from registers.
+hold mask of each (input, path) pair, which is formed from registers. The
+waiting and room terms now cover the heads of all four classes, where they
+covered only the pinned requests and data before.
+
+The bound is checked in every top-level test: ``csw_fab_first_wait_props``
+counts the cycles each pair waits, with the stage's own waiting and room
+terms, and fails the test at 432. The unit tests ``fab16_busy`` (pinned
+heads) and ``fab16_unpinned`` (the unpinned example above, at six start
+offsets of input 0's stream) check it from the ports.
 
 Fencing
 -------
@@ -549,14 +629,16 @@ next grant.
 The empty bit of element m is set when the element holds no flit, nothing is
 being read inside it or sits in its output registers, and every stage-one
 path into it has all its credits back (every flit ever sent toward it has
-left its buffers). The bit is registered, so it shows the cycle before. In
-the first cycle of a new fence (the first cycle in which ``fence_i`` is set)
-stage one can still grant a message onto the element's paths, so the bit is
-cleared in that cycle, and a read of ``FENCE_EMPTY`` whose setup cycle
-follows the write of ``FENCE`` never sees it set while such a message is on
-its way. From the next cycle the grant is counted in the registered bit. It
-can also be set while the element is in service and idle, and in a fenced
-element it stays set until the fence is cleared.
+left its buffers). The idle flag of each stage-one path is a register, and
+so is the bit, so the bit shows the paths as they were two cycles before and
+the element as it was the cycle before. In the first cycle of a new fence
+(the first cycle in which ``fence_i`` is set) stage one can still grant a
+message onto the element's paths, and the bit counts that grant only from
+the third cycle, so the bit is cleared in the first two cycles. A read of
+``FENCE_EMPTY`` whose setup cycle follows the write of ``FENCE`` therefore
+never sees it set while such a message is on its way. It can also be set
+while the element is in service and idle, and in a fenced element it stays
+set until the fence is cleared.
 
 The empty bit rises within 528 cycles of the end of the write that sets the
 fence, provided that every output link of the fenced element has downstream
@@ -611,6 +693,68 @@ unmapped in flat builds.
      - one bit per element
      - bit m set while middle element m is empty; higher bits read 0
 
+Borders
+-------
+
+Every signal that crosses between the ingresses, the stages and the egresses
+should leave a register on one side and meet at most a short decode on the
+other, because each of these borders is a wire across the die. The table
+gives what holds in this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Sent from
+     - Received by
+     - Holds
+   * - ``alloc_req_i``
+     - ingress queue head registers (the aged flag is a register; ``pinned``
+       and ``path`` pass the select of the head's ordering entry)
+     - stage-one pick, request and grant stages
+     - no: the stage allocates on it in the same cycle
+   * - ``alloc_gnt_o``
+     - stage-one grant stage
+     - ingress queues and read
+     - no
+   * - ``in_meta_i``, ``in_data_i`` (stage one)
+     - ingress read register or RAM
+     - the stage-one crossbar select and its output register
+     - yes
+   * - stage-one paths into middle elements, middle into output elements
+     - element output registers
+     - element input, which can offer and grant an arriving message in its
+       arrival cycle (section Timing of the element)
+     - no
+   * - ``crd_o`` of a middle element
+     - element register
+     - stage one: a register for the cap and owed counts, and the room
+       flags' own register
+     - yes
+   * - ``crd_o`` of an output element
+     - element register
+     - middle element's output credits
+     - not changed here (inside the element)
+   * - ``out_meta_o``, ``out_data_o`` into the egress
+     - output element register
+     - egress flit input, which takes an arriving flit through its tx pick
+       in the same cycle when it bypasses its buffer
+     - no
+   * - ``AGE_LIMIT`` and the timer tick
+     - register block and timer
+     - one register copy per middle and output element, then one per element
+       input
+     - yes
+   * - ``FENCE``
+     - register block
+     - a register in ``csw_fab`` and one in each stage-one element
+     - yes
+
+A register on the egress side of the last border would add a cycle to the
+zero-load path, which has none to spare (section Latency), so it waits for
+a cycle found elsewhere on the path. The same holds for a register after
+``alloc_req_i``.
+
 Latency
 -------
 
@@ -630,19 +774,23 @@ egress to tx register                   1
 Total                                   10
 ======================================  =====
 
-The requirement is at most 10 cycles in the pooling build.
+The requirement is at most 10 cycles in the pooling build. The border
+registers of section Borders (the copies of the age limit and the tick, the
+registered path credits and idle flags of stage one) are all off this path.
+A register after ``alloc_req_i`` or before the egress's tx pick would put one
+more cycle on it, so either needs a cycle taken out elsewhere first.
 
 Measured figures
 ----------------
 
-The pooling and ``ms16`` rows of the first three figures come from ``make
-dv-perf DV_BUILDS=pooling`` and ``make dv-perf DV_BUILDS=ms16`` on the RTL of
-this document, with the element timing changes of the section Timing of the
-element, and the blocked-port rows from ``make top-test
-TEST=fab_blocked_home`` (seed 46) on the same RTL. The ``max32`` rows come
-from ``make top-test BUILD=max32 TEST=<test>`` on the seeds of the test list,
-with the element buffers of this document but before the queue caps, the
-registered pick and the queues per egress port, and have not been run again.
+The pooling and ``ms16`` rows come from ``make top-test TEST=<test>
+BUILD=pooling`` and ``BUILD=ms16`` on the seeds of the test list (31, 32, 44
+and 46), on the RTL of this document with the registered element inputs
+and output credits.
+The ``max32`` rows come from ``make top-test BUILD=max32 TEST=<test>`` on
+the seeds of the test list, with the element buffers of this document but
+before the queue caps, the registered pick and the queues per egress port,
+and have not been run again.
 The pooling build is 32 ports, two VCs per class and 256-bit flits, the
 32-port corner (``max32``) four VCs per class and 512-bit flits, and ``ms16``
 16 ports with one VC per class.
@@ -673,7 +821,7 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
      - pooling
-     - 83.6%
+     - 83.2%
      - at least 80%
    * - uniform random traffic at saturation, all classes
      - ``perf_throughput``
@@ -688,24 +836,59 @@ The pooling build is 32 ports, two VCs per class and 256-bit flits, the
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - pooling
-     - 79.4% (66.4% against 83.6%)
+     - 80.0% (66.2% against 82.8%)
      - at least 70%
    * - the same with middle element 0 fenced, against unfenced
      - ``perf_fenced``
      - ms16
-     - 55.2% (46.8% against 84.7%)
+     - 55.8% (46.9% against 84.1%)
      - none set
    * - fewest request flits per cycle on another tx, over 2,000 cycles,
        while one port takes no request
      - ``fab_blocked_home``
      - pooling
-     - 0.72
+     - 0.68
      - at least 0.4
    * - the same
      - ``fab_blocked_home``
      - ms16
-     - 0.75
+     - 0.72
      - at least 0.4
+
+The reservations of every aged head (section Reservations in stage one) and
+the registered path credits of stage one were measured with ``make top-test
+TEST=<test> BUILD=<build> SEED=<seed>`` on the seeds of the test list, the
+32-port corner as ``max32f16`` (its fabric with the 16K-entry filter of the
+CI runs). The same ``perf_throughput`` runs on the RTL before these changes
+gave 83.8% in the pooling build and 83.8% in ``max32f16``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - pooling
+     - ms16
+     - max32f16
+   * - ``perf_latency`` (31)
+     - 10 cycles
+     - 10 cycles
+     - 10 cycles
+   * - ``perf_throughput`` (32)
+     - 82.9%
+     - 85.4%
+     - 84.5%
+   * - ``perf_fenced`` (44)
+     - 80.6% (66.9% against 83.0%)
+     - 55.7% (46.9% against 84.2%)
+     - 79.7% (66.9% against 83.9%)
+   * - ``fab_blocked_home`` (46)
+     - 0.69
+     - 0.72
+     - 0.69
+   * - ``fab_blocked_deep`` (47), over 500 cycles
+     - 0.60
+     - 0.65
+     - not run
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port

@@ -327,6 +327,10 @@ buffers of repair:
 * The timer tick has one copy per ingress, and one more for the multistage
   fabric.
 * The link-up register of each port has a second copy for its egress.
+* Every ingress and every slice keeps its own copy of the route table,
+  written from one registered broadcast of the register block
+  (``doc/ingress.rst``, Routing). The copies hold 25,600 registers in the
+  coherent build and 49,152 in the pooling build.
 
 The copies carry the ``dont_touch`` attribute, because synthesis would
 otherwise merge registers that always hold the same value. They add
@@ -417,6 +421,33 @@ start at a register of a neighbouring unit start late there.
      - 52,892
      - +33 ps
      - +3 ps (from ``egr_credit_i`` into a queue's second entry)
+   * - ``csw_ingress``, ``SYNTH_PARAMS="NUM_PORTS=16 VCS_PER_CLASS=2
+       FLIT_W=512 FILTER=1"`` (the coherent build's ingress)
+     - 5caf652, before the registers in front of the slice operations and
+       the route-table copy
+     - 67,786
+     - +18 ps
+     - -112 ps (from ``rx_data_q`` into a queue's aged flag; 234 of the 301
+       failing endpoints are next pointers of the slice-operation lists)
+   * - the same
+     - d15f7c4
+     - 72,273
+     - +7 ps
+     - -110 ps (from ``egr_credit_i`` into a queue's aged flag; 11 failing
+       endpoints, all in the queues, none in the slice operations)
+   * - ``csw_ingress``, ``SYNTH_PARAMS="NUM_PORTS=32 VCS_PER_CLASS=2
+       FLIT_W=256 FILTER=0"`` (the pooling build's ingress)
+     - 5caf652, before the route-table copy
+     - 75,164
+     - +2 ps
+     - -44 ps (from ``route_table_i`` through a wait-queue release into a
+       queue's aged flag)
+   * - the same
+     - 2d8d486
+     - 80,752
+     - +5 ps
+     - -140 ps (from ``rx_data_q`` through the tracker lookup into a
+       queue's aged flag)
    * - ``csw_egress``
      - c92b6b2
      - 27,286
@@ -465,6 +496,20 @@ start at a register of a neighbouring unit start late there.
      - 178,500
      - +59 ps (from ``req_i`` to ``gnt_o``)
      - -133 ps (from ``req_i`` to ``gnt_o``)
+   * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"``,
+       with reservations of every aged head and the path credits registered
+       where they enter
+     - 6ea8602
+     - 194,502
+     - +47 ps (from ``path_open_q`` to ``gnt_o``)
+     - -47 ps (from a reservation register through the hold mask to
+       ``gnt_o``)
+   * - the same, with the busy and hold masks applied after the select of
+       the picked heads
+     - 2efa8e9
+     - 192,593
+     - +62 ps (from ``path_open_q`` to ``gnt_o``)
+     - +91 ps (from ``req_i`` to ``gnt_o``)
    * - ``csw_alloc``, with its reservations in ``csw_alloc_reserve``
      - 3f6944c
      - 66,001
@@ -601,10 +646,10 @@ RTL of the commit given with each count.
      - ``ENTRIES=48``, ``KEPT=16``, a quarter of the package's entries with
        the same third kept back from requests (34,764 cells, fa9963e)
    * - ``csw_fab_elem``
-     - 444,097 as a middle element of the pooling build (a376d9b, ``make
+     - 360,691 as a middle element of the pooling build (027e7c7, ``make
        synth``)
-     - its parts: ``csw_fab_in`` with ``NUM_OUT=8`` (18,634 cells,
-       c14fa22, and 50,354 at ``NUM_OUT=32``, be3b1cf), ``csw_fab_cap``
+     - its parts: ``csw_fab_in`` with ``NUM_OUT=32`` (38,446 cells,
+       027e7c7), ``csw_fab_cap``
        with ``NUM_OUT=32`` (5,975), ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
@@ -680,6 +725,11 @@ from. The rows with 3f6944c were laid out from the RTL of main at commit
 da606b7, whose last change to ``rtl/`` is 3f6944c, with two threads
 (``PNR_THREADS=2``), except ``csw_ingress_rx`` and ``csw_order_route``,
 which were laid out on main at an earlier commit with the same RTL. The
+``csw_fab_in`` row was laid out with three threads from commit 027e7c7, the
+element input with its registered link, at the size of a middle element,
+which fits under the cell limit since its queues no longer carry the flit
+ports. At the output element's size (``NUM_OUT=8``) it had 16,960 cells,
++1,125 ps and +43 ps at WC, and +1,442 ps and +37 ps at BC, proved equal. The
 rows with c14fa22 were laid out on main at commit 7534eb1 with three
 threads, and those with 496f6a9 on main at that RTL. For each of these
 units, the files of the module, of every module under it and of the
@@ -695,7 +745,12 @@ on fa9963e. The ``csw_egress_gen``, ``csw_egress``, ``csw_err``,
 ``csw_regs``, ``csw_ingress_err``, ``csw_ingress_rx`` and
 ``csw_slice_decide`` rows with b11e523 (the credit-stall timer per class,
 which also adds the class field to the error event) were laid out on that
-commit with three threads. ``make pnr`` was not run as a whole.
+commit with three threads. The rows with d15f7c4 were laid out on that
+commit with two threads: ``csw_route_table`` is now the copy of the route
+table that each ingress and slice keeps, and ``csw_ingress_coh`` takes the
+slice of a Lookup from rx as an input. ``csw_regs``, which now holds the
+table that APB reads and registers the write it broadcasts, was laid out on
+a565bb0 with two threads. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -774,28 +829,28 @@ commit with three threads. ``make pnr`` was not run as a whole.
      - c14fa22
    * - ``csw_route_table``
      - coherent
-     - 4,769
+     - 4,266
      - 0
      - 0
-     - +1,674 ps
-     - +47 ps
-     - +1,806 ps
+     - +1,722 ps
+     - +45 ps
+     - +1,826 ps
      - +44 ps
      - proved
      - pass
-     - 3f6944c
+     - d15f7c4
    * - ``csw_regs``
      - coherent
-     - 7,674
+     - 12,762
      - 0
      - 0
-     - +1,194 ps
-     - +57 ps
-     - +1,357 ps
-     - +45 ps
+     - +1,276 ps
+     - +52 ps
+     - +1,395 ps
+     - +37 ps
      - proved
      - pass
-     - b11e523
+     - a565bb0
    * - ``csw_err``
      - coherent
      - 9,460
@@ -978,16 +1033,16 @@ commit with three threads. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_ingress_coh``
      - coherent
-     - 14,162
+     - 14,170
      - 0
      - 0
-     - +1,173 ps
+     - +1,140 ps
      - +35 ps
-     - +1,401 ps
-     - +38 ps
+     - +1,406 ps
+     - +40 ps
      - proved
      - pass
-     - 3f6944c
+     - d15f7c4
    * - ``csw_ingress_voq``
      - coherent
      - 24,350
@@ -1049,17 +1104,17 @@ commit with three threads. ``make pnr`` was not run as a whole.
      - pass
      - fa9963e
    * - ``csw_fab_in``
-     - NUM_OUT=8
-     - 18,634
+     - NUM_OUT=32
+     - 38,446
      - 0
      - 0
-     - +993 ps
-     - +32 ps
-     - +1,254 ps
-     - +36 ps
+     - +861 ps
+     - +48 ps
+     - +1,343 ps
+     - +39 ps
      - proved
      - pass
-     - c14fa22
+     - 027e7c7
    * - ``csw_fab_cap``
      - NUM_OUT=32
      - 5,975
@@ -1372,6 +1427,10 @@ job, and the row says so. These are the changes since the table began:
   stages, which reservation counters had replaced, and they were not
   brought back. The split drew M32 to M34 instead, M31 followed its line,
   and the numbers M28 to M30 went to rows of the fabric.
+* M35 followed its line when the first stage's path credits were
+  registered where they enter the stage. Its line now decrements the owed
+  count by the registered credit, and its fault is the same. M30's line
+  moved with the lines above it.
 * M03, M21 and M30 were survivors until their proofs closed, and M07 and
   M11 were waived until theirs did. No survivor has left the table.
 

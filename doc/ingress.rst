@@ -16,8 +16,10 @@ The unit is split into these modules:
    * - Module
      - Contents
    * - ``csw_ingress``
-     - rx register, route-table read ahead, and the connections between the
-       parts
+     - rx register, route-table read ahead, the registers in front of the
+       slice operations, and the connections between the parts
+   * - ``csw_route_table``
+     - the unit's own copy of the route table
    * - ``csw_ingress_buf``
      - buffer RAM, free and open masks, per-slot pointers and message facts,
        freed flits per VC, fabric read
@@ -238,16 +240,31 @@ slices exist.
 Routing
 -------
 
+Each ingress routes from its own copy of the route table
+(``csw_route_table``), so that no lookup reads an array across the die. The
+register block keeps the table that APB reads, and registers every write it
+takes. In the cycle after the access phase it broadcasts that register on
+``route_we_i``, ``route_index_i`` and ``route_entry_i`` to every ingress and
+every slice, and each copy takes the write at the end of that cycle. All
+copies therefore change in the same cycle, and no ingress ever routes by an
+entry that another has already replaced, so the pin rule of the tracker
+holds without any skew between ports.
+
+For example, with an APB access phase in cycle a, the broadcast is on
+``route_we_i`` in cycle a+1 and the copies hold the new entry from cycle
+a+2. A header received in cycle a+1 is routed in a+2 by the new entry, and
+one received in cycle a is routed in a+1 by the old one.
+
 A message is routed in cycle t+1, but its route-table entry is read in
 cycle t from the flit on ``rx_data_i`` and registered, so that the table mux
 does not sit in front of the VOQ append. Every flit is looked up, and only a
-header's entry is used.
+header's entry is used. A broadcast write in cycle t is forwarded into that
+register when its index matches, so the routing in t+1 sees the same table
+as the wait queues, which read the copy in t+1.
 
-A route-table write in cycle t would only reach ``route_table_i`` in t+1, so
-the ingress also takes the write itself (``route_we_i``, ``route_index_i``,
-``route_entry_i``) and registers the written entry when the index matches.
-The routing in t+1 therefore sees the table as the interface specification
-gives it, including a write whose access phase ends in cycle t.
+A copy keeps per candidate a usable bit (valid and below ``NUM_PORTS``) and
+as many port bits as ``NUM_PORTS`` needs, 1,280 registers at 16 ports and
+1,536 at 32. The four slices keep a copy each for their responses.
 
 In cycle t+1 ``csw_route_compute`` works on the registered entry. A
 candidate is valid when its valid bit is set and its port is below
@@ -428,18 +445,22 @@ the one of the error queue, so the two never compete for a read port).
        held at the tail; not linked into a VOQ until the verdict
 
 Operations wait in lists linked through next pointers of their own, one for
-the kinds other than Lookup and one of Lookups for each slice. The slice of a
-Lookup is taken from its header's ``addr[1:0]`` and kept per slot, so that a
-read leaving the wait queue joins the right list. A Lookup list takes up to
-two messages in one cycle, a read leaving the wait queue ahead of one from
-rx. Each cycle one list head is read from the header copy into that list's
-2-deep output queue, the other kinds first, and the Lookup lists round robin
-among those whose queue has room (the read still on its way counts). The
-other kinds are offered on ``coh_op_o`` and each slice's Lookups on
+the kinds other than Lookup and one of Lookups for each slice. A message joins
+its list one cycle after the cycle that decides it, from a register in
+``csw_ingress``, whether it comes from rx or leaves the wait queue, so that
+neither the rx decisions nor a wait-queue release reach the list pointers.
+Its hold, tracker count and held bit, and its header copy, are still written
+in the deciding cycle. The slice of a Lookup is taken from its header's
+``addr[1:0]`` and kept per slot, so that a read leaving the wait queue joins
+the right list. A Lookup list takes up to two messages in one cycle, a read
+leaving the wait queue ahead of one from rx. Each cycle one list head is
+read from the header copy into that list's 2-deep output queue, the other
+kinds first, and the Lookup lists round robin among those whose queue has
+room (the read still on its way counts). The other kinds are offered on ``coh_op_o`` and each slice's Lookups on
 ``coh_lkp_o[s]``, every head held until it is taken. A Lookup queue that is
 not drained therefore stops only its own list, and the port's Lookups to the
 other slices and its other operations go on. A message whose tail is on rx
-in cycle t has its operation offered in cycle t+4 at the earliest.
+in cycle t has its operation offered in cycle t+5 at the earliest.
 
 A single port can feed one slice at two Lookups in three cycles, because a
 header read reaches its output queue two cycles after the read starts and
@@ -478,11 +499,15 @@ Known limitations
    * - Item
      - Reason
    * - the tracker lookup, the rx decisions and the VOQ append sit in one
-       cycle (``make synth SYNTH_TOP=csw_ingress`` misses 2.5 ns by 65 ps
-       from the rx side-band register into the VOQ heads, and the layout
-       estimate of that run meets it by 9 ps)
-     - the unit run takes every input as late as a link input; the full
-       build was not run after this change
+       cycle (``make synth SYNTH_TOP=csw_ingress`` with the coherent build's
+       parameters misses 2.5 ns by 110 ps with estimated wires, and with the
+       pooling build's by 140 ps, from the rx registers or
+       ``egr_credit_i`` into the VOQs' aged flags; the layout estimate of
+       those runs meets it by 7 ps and 5 ps)
+     - the unit run takes every input as late as a link input. The VOQ
+       append is on the zero-load path, so no register can be added there
+       without a cycle of latency. The full builds were not run after this
+       change
    * - an error-queue event can be delayed without bound by a flit on rx
        with an error in every cycle
      - rx events take ``err_o`` first so that none is lost

@@ -464,9 +464,11 @@ An unordered message goes to the valid candidate with the most downstream
 credit for its class, as published by the egresses, and ties go to the lowest
 candidate index.
 
-A route-table write takes effect for messages routed from the cycle after
-the APB access phase. A message routed in the same cycle as the write uses
-the old entry.
+A route-table write takes effect for messages routed from the second cycle
+after its APB access phase, that is for headers received on rx from the
+cycle after the access phase on. A message routed in the cycle after the
+access phase, or earlier, uses the old entry. Every rx port sees the write
+in the same cycle.
 
 Snoops addressed to ID 63 go to the snoop filter in a build that has one and
 are multicast as ``coherence.rst`` describes (see `Messages that visit a
@@ -683,7 +685,7 @@ an operation of another kind. For example, port 2 receives ``RD_SHARED`` of
 a line in slice 0 and then ``RD_OWN`` of a line in slice 1 while the Lookup
 queue of slice 0 is full. The ``RD_OWN`` Lookup is transferred first, and the
 ``RD_SHARED`` Lookup follows once slice 0 has room. An operation is offered at
-the earliest four cycles after its message's tail was presented on rx.
+the earliest five cycles after its message's tail was presented on rx.
 
 The order across slices does not touch ordering domains. A held ordered read
 keeps every later ordered request of its domain unrouted until its release
@@ -1153,7 +1155,9 @@ read-only registers are ignored without error. The C header
      - RW
      - 0
      - [4:0] candidate 0, [9:5] candidate 1, [14:10] candidate 2, [19:15]
-       candidate 3, [23:20] valid bit of candidates 0 to 3
+       candidate 3, [23:20] valid bit of candidates 0 to 3. A read returns
+       the value written at once, and routing takes a write from the second
+       cycle after its access phase (see `Routing and ordering`_)
    * - 0x200 + 4i
      - ``AGENT[i]``, i = 0 to ``NUM_AGENTS`` - 1
      - RW
@@ -1232,8 +1236,12 @@ Where requests meet
   onto the same path in its place.
   The figure ends at the grant, and the waits of the message in the middle
   and output elements come on top of it. An unpinned head older than the
-  limit gets no figure, because the set of paths it may take follows the
-  path credits.
+  limit may take every path whose middle element is not fenced, and it has
+  the same bound of 432 cycles on any one of those paths on which it has
+  room whenever that path moves no message and whose queues for it are
+  below their caps in every cycle, where again another head older
+  than the limit from the same rx port may be granted onto that path in its
+  place.
 * Messages of several classes offered to one egress in one cycle: data and
   response before snoop before request, round robin among ports within a
   class. Class priority applies only among the heads offered in that cycle.

@@ -176,7 +176,9 @@ bind csw_fab_in csw_fab_in_props #(
     .in_data_i(in_data_i),
     .in_tag_i (in_tag_i),
     .req_o    (req_o),
+    .arrival_o(arrival_o),
     .gnt_i    (gnt_i),
+    .cross_i  (cross_i),
     .rd_meta_o(rd_meta_o),
     .rd_data_o(rd_data_o),
     .rd_out_o (rd_out_o)
@@ -228,6 +230,15 @@ bind csw_fab_first csw_fab_first_props #(
     .fence_i   (fence_i),
     .gnt_o     (gnt_o),
     .out_meta_o(out_meta_o)
+);
+
+bind csw_fab_first csw_fab_first_wait_props u_fab_first_wait_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .out_gnt_i  (out_gnt),
+    .aged_head_i(aged_head),
+    .aged_room_i(aged_room),
+    .out_busy_i (out_busy_q)
 );
 
 bind csw_ingress csw_ingress_err_props u_ingress_err_props (

@@ -8,7 +8,7 @@
 // path, an unpinned one every unfenced path whose registered credit is above
 // the threshold (every unfenced path when none is). The rest is the element
 // allocator: inputs offer one path each, outputs grant by class, and an aged
-// pinned (input, path) pair that is not granted reserves both.
+// (input, path) pair that is not granted reserves both.
 `include "csw_assert.svh"
 
 module csw_fab_first
@@ -99,6 +99,28 @@ module csw_fab_first
     );
   end
 
+  // Credits from the middle elements, registered where they enter, so that
+  // the cap counters and the owed counts work from registers. The room flags
+  // register buf_crd_i on their own. Both counts see a credit a cycle later,
+  // which keeps them high for that cycle and never lets a cap or the
+  // threshold open early.
+  buf_crd_t crd_q[NUM_PATHS];
+  logic [NUM_PATHS-1:0][EGR_W-1:0] crd_dest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        crd_q[o] <= '0;
+      end
+      crd_dest_q <= '0;
+    end else begin
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        crd_q[o]      <= buf_crd_i[o];
+        crd_dest_q[o] <= buf_crd_dest_i[o];
+      end
+    end
+  end
+
   // Queue caps of the middle-element buffers, which queue by (class, egress
   // port)
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] queue_open;
@@ -117,8 +139,8 @@ module csw_fab_first
         .gnt_cls_i  (out_cls[o]),
         .gnt_out_i  (out_egress[o]),
         .gnt_len_i  (out_len[o]),
-        .crd_i      (buf_crd_i[o]),
-        .crd_out_i  (buf_crd_dest_i[o]),
+        .crd_i      (crd_q[o]),
+        .crd_out_i  (crd_dest_q[o]),
         .open_o     (queue_open[o])
     );
   end
@@ -133,7 +155,7 @@ module csw_fab_first
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-      owed_d[o] = owed_q[o] - OCC_W'(buf_crd_i[o].valid);
+      owed_d[o] = owed_q[o] - OCC_W'(crd_q[o].valid);
       if (charge_q[o]) begin
         owed_d[o] += OCC_W'(charge_len_q[o]) + OCC_W'(1);
       end
@@ -188,11 +210,13 @@ module csw_fab_first
   // Pairs kept off their input or path by another pair's reservation
   logic [NUM_IN-1:0][NUM_PATHS-1:0] held;
 
-  // Paths each head can take in this cycle. The aged pinned heads of each
-  // input also give their paths, and those where one has room busy or not,
-  // for the reservations. Only requests and data can be pinned, so the
-  // other classes are left out to save their share of the OR trees.
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_paths;
+  // Paths each head can take in this cycle. The aged heads of each input
+  // also give their paths, and those where one has room busy or not, for the
+  // reservations. An aged unpinned head may take every unfenced path, above
+  // the credit threshold or not, so that a path it reserves stays open to it.
+  // It gives only the paths below its caps, because an input whose head can
+  // go nowhere would otherwise reserve one busy path after another.
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_open, head_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0] aged_head, aged_room;
 
@@ -214,6 +238,8 @@ module csw_fab_first
           end
           if (req_i[i][c][e].pinned) begin
             may_take = path_open_q & (NUM_PATHS'(1) << req_i[i][c][e].path);
+          end else if (req_i[i][c][e].aged) begin
+            may_take = path_open_q;
           end else begin
             may_take = path_choice;
           end
@@ -221,12 +247,12 @@ module csw_fab_first
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
             allowed[o] &= queue_open[o][c][e];
           end
-          head_paths[i][c][e] = allowed & vc_room & ~out_busy_q & ~held[i];
+          head_open[i][c][e]  = allowed & vc_room;
+          head_paths[i][c][e] = head_open[i][c][e] & ~out_busy_q & ~held[i];
           head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
           head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
-          if ((c == int'(CLS_REQ) || c == int'(CLS_DAT)) && req_i[i][c][e].valid && req_i[i][c][e].aged &&
-              req_i[i][c][e].pinned) begin
-            aged_head[i] |= may_take;
+          if (req_i[i][c][e].valid && req_i[i][c][e].aged) begin
+            aged_head[i] |= req_i[i][c][e].pinned ? may_take : allowed;
             aged_room[i] |= allowed & vc_room;
           end
         end
@@ -234,9 +260,9 @@ module csw_fab_first
     end
   end
 
-  // Reservations of aged pinned (input, path) pairs, as in the flat
-  // allocator. The hold masks the heads' paths before the pick, so a
-  // reserving input picks a head for its reserved path.
+  // Reservations of aged (input, path) pairs, as in the flat allocator. The
+  // hold masks the heads' paths before the pick, so a reserving input picks a
+  // head for its reserved path.
   csw_alloc_reserve #(
       .NUM_IN (NUM_IN),
       .NUM_OUT(NUM_PATHS)
@@ -272,21 +298,22 @@ module csw_fab_first
       logic [NUM_REQ_LEVELS-1:0][EGR_W-1:0] next_idx;
       logic [NUM_REQ_LEVELS-1:0] next_any;
       logic [NUM_PORTS-1:0] after;
+      logic [NUM_PATHS-1:0] pick_open;
       logic ready, aged, keep, granted;
 
-      // Offer of this cycle
+      // Offer of this cycle. The busy and hold masks are applied after the
+      // select of the picked head, so their fan-out to every head stays off
+      // the grant path.
       always_comb begin
         pick_head[i][c] = '0;
-        pick_paths[i][c] = '0;
-        ready = 1'b0;
-        aged = 1'b0;
+        pick_open = '0;
         for (int unsigned e = 0; e < NUM_PORTS; e++) begin
           pick_head[i][c] |= pick_onehot_q[i][c][e] ? req_i[i][c][e] : '0;
-          pick_paths[i][c] |= pick_onehot_q[i][c][e] ? head_paths[i][c][e] : '0;
-          ready |= pick_onehot_q[i][c][e] && head_ready[i][c][e];
-          aged |= pick_onehot_q[i][c][e] && head_aged[i][c][e];
+          pick_open |= pick_onehot_q[i][c][e] ? head_open[i][c][e] : '0;
         end
-        ready &= pick_valid_q[i][c];
+        pick_paths[i][c] = pick_open & ~out_busy_q & ~held[i];
+        ready = pick_valid_q[i][c] && pick_head[i][c].valid && pick_paths[i][c] != '0;
+        aged = ready && pick_head[i][c].aged;
         if (!ready || in_busy_q[i]) begin
           pick_paths[i][c] = '0;
         end
@@ -569,12 +596,26 @@ module csw_fab_first
       .out_data_o(out_data_o)
   );
 
-  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_path
-    assign path_idle_o[o] = owed_q[o] == '0 && !charge_q[o] && !out_granted[o];
+  // Idle paths, registered so that the fence status reads no grant logic.
+  // The flag shows the cycle before.
+  logic [NUM_PATHS-1:0] path_idle_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_idle_q <= '1;
+    end else begin
+      for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+        path_idle_q[o] <= owed_q[o] == '0 && !charge_q[o] && !out_granted[o];
+      end
+    end
+  end
+
+  assign path_idle_o = path_idle_q;
+
+  for (genvar o = 0; o < NUM_PATHS; o++) begin : g_path
     `CSW_ASSERT(OwedInRange, owed_q[o] <= OCC_W'(BUF_DEPTH))
     `CSW_ASSERT(NoGrantIntoFence, out_granted[o] |-> path_open_q[o])
-    `CSW_ASSERT(NoCreditUnowed, buf_crd_i[o].valid |-> owed_q[o] != '0)
+    `CSW_ASSERT(NoCreditUnowed, crd_q[o].valid |-> owed_q[o] != '0)
   end
 
   // Checks

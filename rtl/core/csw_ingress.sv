@@ -27,16 +27,15 @@ module csw_ingress
     input  side_t                         rx_side_i,
     output logic                          rx_crd_valid_o,
     output crd_t                          rx_crd_o,
-    input  route_entry_t                  route_table_i  [ROUTE_ENTRIES],
     input  logic                          route_we_i,
     input  logic         [    NODE_W-1:0] route_index_i,
     input  route_entry_t                  route_entry_i,
-    input  logic         [           5:0] egr_credit_i   [    NUM_PORTS][NUM_CLASSES],
+    input  logic         [           5:0] egr_credit_i   [  NUM_PORTS][NUM_CLASSES],
     input  csr_ctrl_t                     csr_i,
     input  logic                          tick_i,
-    output alloc_req_t                    alloc_req_o    [  NUM_CLASSES][  NUM_PORTS],
+    output alloc_req_t                    alloc_req_o    [NUM_CLASSES][  NUM_PORTS],
     input  alloc_gnt_t                    alloc_gnt_i,
-    input  depart_t                       depart_i       [    NUM_PORTS],
+    input  depart_t                       depart_i       [  NUM_PORTS],
     output fab_meta_t                     fab_meta_o,
     output logic         [    FLIT_W-1:0] fab_data_o,
     output gen_msg_t                      turn_msg_o,
@@ -45,7 +44,7 @@ module csw_ingress
     output logic                          rx_flit_o,
     output coh_op_t                       coh_op_o,
     input  logic                          coh_op_ready_i,
-    output coh_op_t                       coh_lkp_o      [   NUM_SLICES],
+    output coh_op_t                       coh_lkp_o      [ NUM_SLICES],
     input  logic         [NUM_SLICES-1:0] coh_lkp_ready_i,
     input  coh_rel_t                      coh_rel_i
 );
@@ -77,10 +76,25 @@ module csw_ingress
     rx_data_q <= rx_data_i;
   end
 
+  // Route-table copy, written by the register block's broadcast in the same
+  // cycle as every other copy
+  route_entry_t route_table[ROUTE_ENTRIES];
+
+  csw_route_table #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_route_table (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .we_i         (route_we_i),
+      .index_i      (route_index_i),
+      .entry_i      (route_entry_i),
+      .route_table_o(route_table)
+  );
+
   // Route-table entry of the flit on rx, read a cycle ahead so that the
-  // table mux stays out of the cycle that queues the message. A table write
-  // of the same cycle is forwarded, because routing in the next cycle must
-  // already see it.
+  // table mux stays out of the cycle that queues the message. A write to the
+  // copy in the same cycle is forwarded, so that routing in the next cycle
+  // sees the table as the wait queues see it then.
   hdr_t ahead_hdr;
   logic [NODE_W-1:0] ahead_dst_id;
   route_entry_t ahead_entry, route_entry_q;
@@ -88,7 +102,7 @@ module csw_ingress
   assign ahead_hdr = hdr_t'(rx_data_i[HDR_W-1:0]);
   assign ahead_dst_id = ahead_hdr.dst_id;
   assign ahead_entry = (route_we_i && route_index_i == ahead_dst_id) ?
-      route_entry_i : route_table_i[ahead_dst_id];
+      route_entry_i : route_table[ahead_dst_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,7 +369,7 @@ module csw_ingress
       .rel_vc_o          (rel_vc),
       .rel_entry_o       (rel_entry),
       .wait_valid_o      (wait_valid),
-      .route_table_i     (route_table_i),
+      .route_table_i     (route_table),
       .egr_credit_i      (egr_credit_i),
       .held_clear_i      (coh_link_valid && msg_ordered[coh_link_slot]),
       .held_clear_idx_i  (msg_entry[coh_link_slot]),
@@ -587,6 +601,39 @@ module csw_ingress
   // Slice operations, in builds with a filter
 
   if (FILTER) begin : g_coh
+    // Every operation joins its list a cycle after the cycle that decides
+    // it, from these registers, so that neither the rx decisions nor the
+    // release of a wait-queue head reach the list pointers. The hold,
+    // tracker count, held bit and header copy are still written in the
+    // deciding cycle. Both appends are delayed alike, so their order is kept.
+    logic rx_op_valid_q;
+    logic [IBUF_PTR_W-1:0] rx_op_slot_q;
+    cop_e rx_op_kind_q;
+    logic [SLICE_W-1:0] rx_op_slice_q;
+    logic wait_op_valid_q;
+    logic [IBUF_PTR_W-1:0] wait_op_slot_q;
+    logic coh_unit_busy;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_op_valid_q   <= 1'b0;
+        rx_op_slot_q    <= '0;
+        rx_op_kind_q    <= COP_LOOKUP;
+        rx_op_slice_q   <= '0;
+        wait_op_valid_q <= 1'b0;
+        wait_op_slot_q  <= '0;
+      end else begin
+        rx_op_valid_q   <= coh_app;
+        rx_op_slot_q    <= app_slot;
+        rx_op_kind_q    <= coh_kind;
+        rx_op_slice_q   <= hdr.addr[SLICE_W-1:0];
+        wait_op_valid_q <= rel_lookup;
+        wait_op_slot_q  <= rel_slot;
+      end
+    end
+
+    assign coh_busy = coh_unit_busy || rx_op_valid_q || wait_op_valid_q;
+
     csw_ingress_coh #(
         .PORT_ID(PORT_ID)
     ) u_coh (
@@ -595,11 +642,12 @@ module csw_ingress
         .hdr_we_i         (store && store_head),
         .hdr_waddr_i      (alloc_slot),
         .hdr_wdata_i      (hdr),
-        .rx_app_i         (coh_app),
-        .rx_slot_i        (app_slot),
-        .rx_kind_i        (coh_kind),
-        .wait_app_i       (rel_lookup),
-        .wait_slot_i      (rel_slot),
+        .rx_app_i         (rx_op_valid_q),
+        .rx_slot_i        (rx_op_slot_q),
+        .rx_kind_i        (rx_op_kind_q),
+        .rx_slice_i       (rx_op_slice_q),
+        .wait_app_i       (wait_op_valid_q),
+        .wait_slot_i      (wait_op_slot_q),
         .flit_next_i      (flit_next),
         .msg_len_i        (msg_len),
         .free_valid_o     (coh_free_valid),
@@ -613,7 +661,7 @@ module csw_ingress
         .coh_rel_i        (coh_rel_i),
         .link_valid_o     (coh_link_valid),
         .link_slot_o      (coh_link_slot),
-        .busy_o           (coh_busy)
+        .busy_o           (coh_unit_busy)
     );
   end else begin : g_no_coh
     assign coh_free_valid = 1'b0;
