@@ -139,8 +139,10 @@ class csw_model;
   bit                     cap_cleared;
 
   // Egress ports whose partner a test has stopped from returning credit,
-  // so that the credit-stall timeout may discard what is routed to them
+  // so that the credit-stall timeout may discard what is routed to them,
+  // with the classes that may stall at each
   bit [MAX_PORTS-1:0] stall_ports;
+  bit [NUM_CLASSES-1:0] stall_cls[MAX_PORTS];
 
   // Timeouts are allowed only where a test sets a short head timeout
   bit allow_timeout;
@@ -197,6 +199,7 @@ class csw_model;
     head_timeout = 16'h1000;
     timeouts = 0;
     stall_ports = '0;
+    foreach (stall_cls[p]) stall_cls[p] = '0;
   endfunction
 
   // Route table
@@ -312,6 +315,22 @@ class csw_model;
   // the class whose timer fired
   function void log_stall(int port, int cls, longint cycle);
     log_error(CRD_STALL_ERR, port, 1'b1, 1'b1, 1'b0, 1'b1, '0, cycle, '0, cls);
+  endfunction
+
+  // Messages of a class discarded by the stall of that class at a port,
+  // those logged so far and those still to be logged once the switch drains
+  function int stall_discards(int port, int cls);
+    int count = 0;
+    foreach (cap_events[i]) begin
+      if (cap_events[i].etype == CRD_STALL_ERR && cap_events[i].port == port &&
+          cap_events[i].cls == cls && cap_events[i].hdr != '0) count++;
+    end
+    foreach (by_tag[tag]) begin
+      csw_group g = by_tag[tag];
+      if (g.armed && !g.done && g.may_vanish && g.stall_port == port &&
+          int'(g.msg.side_cls) == cls) count++;
+    end
+    return count;
   endfunction
 
   // A message discarded by a stalled egress, logged with its class and its
@@ -643,14 +662,16 @@ class csw_model;
     end
     g.alt.push_back(e);
 
-    // A stalled egress discards instead of sending
+    // A stalled class of the egress discards instead of sending
     if (stall_ports != '0) begin
+      bit [MAX_PORTS-1:0] cls_ports = '0;
       int port = -1;
+      foreach (stall_cls[p]) cls_ports[p] = stall_cls[p][cls];
       if (ordered) begin
-        foreach (cands[i]) if (stall_ports[cands[i]]) port = cands[i];
-        if (port < 0 && (maybe_pinned || g.may_wait)) port = first_port(stall_ports);
+        foreach (cands[i]) if (cls_ports[cands[i]]) port = cands[i];
+        if (port < 0 && (maybe_pinned || g.may_wait)) port = first_port(cls_ports);
       end else begin
-        port = first_port(e.ports & stall_ports);
+        port = first_port(e.ports & cls_ports);
       end
       if (port >= 0) add_stall(g, port);
     end
@@ -693,24 +714,29 @@ class csw_model;
   function void add_stall(csw_group g, int port);
     if (g.stall_port >= 0 || g.done) return;
     g.stall_port = port;
-    // The answer to a message from a stalled port is discarded there too
-    if (g.msg.side_cls inside {CLS_REQ, CLS_SNP} && !stall_ports[g.msg.src_port]) begin
+    // The answer is discarded without an event where its own class has
+    // stalled at the source port, and that class may not have stalled yet
+    if (g.msg.side_cls inside {CLS_REQ, CLS_SNP}) begin
       csw_expect t = error_response(g.msg, ST_TIMEOUT);
       t.err_type = CRD_STALL_ERR;
       add_gen(g, t);
+      if (stall_cls[g.msg.src_port][int'(t.cls)]) g.may_vanish = 1'b1;
     end else begin
       g.may_vanish = 1'b1;
     end
   endfunction
 
-  // From now on the partner of the port returns no credit. Every message
-  // that may still leave on it may be discarded instead.
-  function void arm_stall(int port);
+  // From now on the partner of the port returns no credit in the given
+  // classes. Every message of those classes that may still leave on it may
+  // be discarded instead.
+  function void arm_stall(int port, bit [NUM_CLASSES-1:0] classes = '1);
     stall_ports[port] = 1'b1;
+    stall_cls[port] |= classes;
     foreach (by_tag[tag]) begin
       csw_group  g = by_tag[tag];
       bit        hit = 1'b0;
       if (!g.armed || g.done) continue;
+      if (!stall_cls[port][int'(g.msg.side_cls)]) continue;
       foreach (g.alt[i]) begin
         if (g.alt[i].kind != OUT_DELIVER) continue;
         if (g.alt[i].ordered_route) begin
@@ -731,6 +757,7 @@ class csw_model;
   // tail arrives later reach the egress after the stall.
   function void disarm_stall(int port);
     stall_ports[port] = 1'b0;
+    stall_cls[port] = '0;
   endfunction
 
   function int first_port(bit [MAX_PORTS-1:0] ports);

@@ -98,6 +98,13 @@
     return 1'b0;
   endfunction
 
+  function bit tx_partial_class(int port, int cls);
+    for (int v = 0; v < cfg.vcs_per_class; v++) begin
+      if (env.port[port].asm_flit[cfg.gvc(cls, v)].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Two route-table writes hit a request domain and a data domain that are
   // pinned, with their messages spread among other traffic in the ingress
   task test_order_pin();
@@ -188,10 +195,11 @@
 
   // A link partner that stops returning credit in mid-traffic, with an
   // ordered request domain and an ordered data domain pinned to its port.
-  // After CRD_TIMEOUT the port stalls: what waits for it is discarded and
-  // answered or logged, the pinned domains drain and take the route table
-  // as it is then. Credits returned while stalled change nothing, and the
-  // port sends again once its link has retrained.
+  // After CRD_TIMEOUT each class with something to send stalls on its own:
+  // what waits for it is discarded and answered or logged, the pinned
+  // domains drain and take the route table as it is then. Credits returned
+  // while stalled change nothing for a stalled class, the others send with
+  // them, and the port sends every class again once its link has retrained.
   localparam int STALL_DISCARD_CYCLES = 8;
 
   task test_order_credit_stall();
@@ -206,8 +214,10 @@
     int          bound;
     longint      stall_at;
     longint      hold_at;
-    longint      tx_before;
-    longint      tx_after;
+    longint      tx_before[NUM_CLASSES];
+    longint      tx_after[NUM_CLASSES];
+    int          discards[NUM_CLASSES];
+    int          stalled_classes;
     logic [31:0] value;
     csw_msg      m;
     csw_msg      pinned[$];
@@ -251,7 +261,7 @@
     wait_cycles(30);
     apb_write(env.reg_route[node], route_value(other, 0, 0, 0, 4'b0001));
 
-    // The stall, seen in CRD_STALLED and logged once
+    // The first class to stall sets CRD_STALLED
     waited = 0;
     do begin
       apb_read(env.reg_crd_stalled, value);
@@ -270,17 +280,15 @@
       return;
     end
     if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
-    // Every class of the port holds back credit, and which timer fires
-    // first depends on what waits there
-    env.model.log_stall(stalled, -1, env.cycle);
     stall_at = env.cycle;
     $display("ORDER credit stall: CRD_STALLED bit %0d read set %0d cycles after the route write, %0d after the credits stopped",
              stalled, waited, env.cycle - hold_at);
 
-    // Credits returned while stalled are dropped: still stalled, nothing on
-    // tx. The port discards at least one flit every 8 cycles, so the wait is
+    // Credits returned now are dropped by a stalled class, which sends
+    // nothing more, and spent by the classes that have not stalled. The
+    // port discards at least one flit every 8 cycles, so the wait is
     // bounded by what may still leave on it.
-    tx_before = env.port[stalled].rcvd_flits;
+    for (int c = 0; c < NUM_CLASSES; c++) tx_before[c] = env.port[stalled].rcvd_cls_flits[c];
     for (int c = 0; c < NUM_CLASSES; c++) env.port[stalled].crd_hold_cls[c] = 1'b0;
     env.port[stalled].crd_hold_shared = 1'b0;
     owed_flits = 0;
@@ -316,7 +324,17 @@
     end
     $display("ORDER credit stall: %0d of %0d pinned requests answered with an error response", answered,
              pinned.size() / 2);
-    if (answered == 0) csw_log::error("no pinned request was discarded by the stall");
+    // Pinned requests that hold credit for their flits leave on tx before
+    // any class stalls, and then the request class may not stall at all
+    if (answered == 0) begin
+      foreach (pinned[i]) begin
+        if (pinned[i].side_cls == CLS_REQ && pinned[i].grp != null && pinned[i].grp.done &&
+            pinned[i].grp.deliver_port != stalled) begin
+          csw_log::error($sformatf("pinned tag %0d neither answered with an error response nor sent on port %0d",
+                                   pinned[i].tag, stalled));
+        end
+      end
+    end
 
     // The data domain stays pinned until its last queued message is gone,
     // and a discarded data message leaves no trace, so wait out the bound
@@ -339,10 +357,7 @@
     end
     foreach (moved[i]) expect_port(moved[i], other, "pinned domain after the stall discarded its messages");
     apb_expect(env.reg_crd_stalled, 32'h1 << stalled, 32'hFFFF_FFFF, "CRD_STALLED after credits came back");
-    tx_after = env.port[stalled].rcvd_flits;
-    if (tx_after != tx_before) begin
-      csw_log::error($sformatf("port %0d sent %0d flits while stalled", stalled, tx_after - tx_before));
-    end
+    for (int c = 0; c < NUM_CLASSES; c++) tx_after[c] = env.port[stalled].rcvd_cls_flits[c];
 
     // The partner retrains its link, which ends the stall
     env.port[stalled].partner_down_left = 12;
@@ -360,15 +375,33 @@
     env.gen_on = 1'b0;
     drain();
     foreach (after[i]) expect_port(after[i], stalled, "request to the port after its link retrained");
+
+    // A class that discarded a message has stalled: it sent nothing once
+    // credits came back, and logged its own stall event. Which classes had
+    // something to send when their timers fired depends on the traffic.
+    stalled_classes = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      discards[c] = env.model.stall_discards(stalled, c);
+      $display("ORDER credit stall: class %0d of port %0d discarded %0d messages and sent %0d flits after credits came back",
+               c, stalled, discards[c], tx_after[c] - tx_before[c]);
+      if (discards[c] == 0) continue;
+      stalled_classes++;
+      env.model.log_stall(stalled, -1, stall_at);
+      if (tx_after[c] != tx_before[c]) begin
+        csw_log::error($sformatf("class %0d of port %0d sent %0d flits while stalled", c, stalled,
+                                 tx_after[c] - tx_before[c]));
+      end
+    end
+    if (stalled_classes == 0) csw_log::error($sformatf("no class of port %0d discarded a message", stalled));
     end_checks();
   endtask
 
   // A partner that stops taking requests, and so returns no request credit,
   // while it takes every other class and returns its credit. The request
-  // class of its port times out alone and the port stalls: the ordering
-  // domain pinned to it is answered with error responses and drains, the
-  // log names the port and the request class, and the rest of the switch
-  // keeps moving throughout.
+  // class of its port times out and stalls alone: the ordering domain
+  // pinned to it is answered with error responses and drains, the log
+  // names the port and the request class, the other classes of the port
+  // keep sending, and the rest of the switch keeps moving throughout.
   // The switch holds no credit that a request may spend on the port, as
   // its partner counts them
   function bit tx_request_credit_spent(int port);
@@ -396,6 +429,7 @@
     longint      hold_at;
     longint      other_before;
     longint      tx_before;
+    longint      live_before;
     longint      delivered_before;
     logic [31:0] value;
     csw_msg      m;
@@ -426,7 +460,7 @@
     // leave on the port. No error came before, so the capture is emptied
     // for the stall.
     apb_write(env.reg_err_cap_info, 32'h8000_0000);
-    env.model.arm_stall(stalled);
+    env.model.arm_stall(stalled, NUM_CLASSES'(1) << CLS_REQ);
     env.port[stalled].sink_hold[CLS_REQ] = 1'b1;
     hold_at = env.cycle;
     // Five-flit data keeps a message open on tx most of the time, so the
@@ -486,7 +520,9 @@
       return;
     end
     if (value != (32'h1 << stalled)) csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, stalled));
-    if (tx_partial(stalled)) csw_log::error($sformatf("port %0d stalled with a message cut on tx", stalled));
+    if (tx_partial_class(stalled, CLS_REQ)) begin
+      csw_log::error($sformatf("request class of port %0d stalled with a request cut on tx", stalled));
+    end
     $display("ORDER class stall: CRD_STALLED bit %0d read set %0d cycles after the partner stopped taking requests, %0d flits of other classes sent on it after the pinned domain",
              stalled, env.cycle - hold_at,
              env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before);
@@ -504,9 +540,12 @@
     expect_stall_capture(stalled, CLS_REQ, "request credit withheld");
     env.model.log_stall(stalled, CLS_REQ, env.cycle);
 
-    // Nothing leaves on the port while it is stalled, and every pinned
-    // request is answered on its own rx port
-    tx_before = env.port[stalled].rcvd_flits;
+    // No request leaves on the port while its class is stalled, every
+    // pinned request is answered on its own rx port, and the feeder's
+    // snoops, responses and data still leave there
+    tx_before = env.port[stalled].rcvd_cls_flits[CLS_REQ];
+    live_before = env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ];
+    feed_start(feeder, alias_node, '{OP_SNP_CUR, OP_RSP_S, OP_CMP_DATA}, MAX_PAYLOAD_FLITS);
     bound = 0;
     foreach (env.model.by_tag[tag]) begin
       csw_group g = env.model.by_tag[tag];
@@ -518,9 +557,10 @@
       bit all_done = 1'b1;
       foreach (pinned[i]) if (pinned[i].grp == null || !pinned[i].grp.done) all_done = 1'b0;
       if (all_done) break;
-      wait_cycles(10);
+      wait_feeding(10);
       waited += 10;
     end
+    feed_stop();
     answered = 0;
     foreach (pinned[i]) begin
       if (pinned[i].grp == null || !pinned[i].grp.done) begin
@@ -553,9 +593,14 @@
     foreach (moved[i]) expect_port(moved[i], other, "pinned domain after the stall answered its requests");
     foreach (beside[i]) expect_done(beside[i], "request to another port beside the pinned domain");
     apb_expect(env.reg_crd_stalled, 32'h1 << stalled, 32'hFFFF_FFFF, "CRD_STALLED before the link retrains");
-    if (env.port[stalled].rcvd_flits != tx_before) begin
-      csw_log::error($sformatf("port %0d sent %0d flits while stalled", stalled,
-                               env.port[stalled].rcvd_flits - tx_before));
+    if (env.port[stalled].rcvd_cls_flits[CLS_REQ] != tx_before) begin
+      csw_log::error($sformatf("port %0d sent %0d request flits while its request class was stalled",
+                               stalled, env.port[stalled].rcvd_cls_flits[CLS_REQ] - tx_before));
+    end
+    if (env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] < live_before + 4) begin
+      csw_log::error($sformatf("%0d flits of other classes left on port %0d while its request class was stalled, expected a steady stream",
+                               env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - live_before,
+                               stalled));
     end
 
     // The partner takes requests again and retrains its link
@@ -1309,8 +1354,9 @@
   // so that the switch can spend it again 40 cycles after it spent it (the
   // adapter's 38 cycles and the switch's two), so the check is 33 flits
   // every 40 cycles. With crd_timeout set, the window runs many times that
-  // many ticks, and the home, which keeps taking and returning the credit of
-  // the other classes, must never stall.
+  // many ticks, so the request class of the home stalls alone and its
+  // requests are answered with error responses, while the home keeps taking
+  // the other classes at the same rate.
   task test_protected_pool(int crd_timeout = 0);
     int     home = cfg.num_ports - 1;
     int     window = 2000;
@@ -1334,7 +1380,10 @@
     env.port[home].ret_lat_min = 19;
     env.port[home].ret_lat_max = 19;
     env.port[home].sink_hold[CLS_REQ] = 1'b1;
-    if (crd_timeout != 0) apb_write(env.reg_crd_timeout, crd_timeout);
+    if (crd_timeout != 0) begin
+      apb_write(env.reg_crd_timeout, crd_timeout);
+      env.model.arm_stall(home, NUM_CLASSES'(1) << CLS_REQ);
+    end
 
     for (int c = 0; c < 500 + window; c++) begin
       for (int p = 0; p < cfg.num_ports - 1; p++) begin
@@ -1383,8 +1432,12 @@
       end
     end
     if (from_home == 0) csw_log::error("the home sent nothing during the request flood");
+    // Only the request class of the home has stalled, and its stall is the
+    // first error of the test
     if (crd_timeout != 0) begin
-      apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED of a home that takes no request");
+      apb_expect(env.reg_crd_stalled, 32'h1 << home, 32'hFFFF_FFFF, "CRD_STALLED of a home that takes no request");
+      expect_stall_capture(home, CLS_REQ, "home that takes no request");
+      env.model.log_stall(home, CLS_REQ, env.cycle);
     end
 
     env.port[home].sink_hold[CLS_REQ] = 1'b0;
