@@ -201,6 +201,8 @@ bind csw_ingress_buf csw_ingress_buf_props #(
     .free_inc_o      (free_inc_o),
     .rd_valid_q      (rd_valid_q),
     .rd_slot_q       (rd_slot_q),
+    .fast            (fast),
+    .pf_slot_i       (pf_slot_i),
     .free_q          (free_q),
     .open_q          (open_q)
 );

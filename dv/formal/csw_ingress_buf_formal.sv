@@ -10,6 +10,10 @@
 // store, leave one free. The credit unit keeps this, because a freed slot's
 // credit waits in its pending count for at least a cycle before it returns.
 //
+// The queues also name any waiting whole message as the head to read ahead,
+// and a grant of it may be fast, which sends its first flit in the grant's
+// cycle if the read register holds it.
+//
 // Ghost state per slot says which message a slot belongs to and where: its
 // head slot, its place in the message, and whether the message is being
 // read or was killed. The invariants at the end tie the buffer's free mask,
@@ -41,6 +45,9 @@ module csw_ingress_buf_formal
     // grant of a waiting message, and a message handed to the error side
     input logic                gnt_i,
     input logic [   PTR_W-1:0] gnt_head_i,
+    input logic                gnt_fast_i,
+    input logic                pf_i,
+    input logic [   PTR_W-1:0] pf_head_i,
     input logic                kill_i,
     input logic [   PTR_W-1:0] kill_head_i,
     // frees of killed slots
@@ -83,6 +90,8 @@ module csw_ingress_buf_formal
   alloc_gnt_t alloc_gnt;
   logic [PTR_W-1:0] gnt_slot;
   logic [LEN_W-1:0] gnt_len;
+  logic pf_valid, gnt_pf;
+  logic [LEN_W-1:0] pf_len;
   logic err_free, coh_free, coh_drop, drop_credit;
   logic rd_more;
 
@@ -119,8 +128,14 @@ module csw_ingress_buf_formal
     kill = kill_i && used[kill_head_i] && head_q[kill_head_i] == kill_head_i &&
         pos_q[kill_head_i] == '0 && !reading_q[kill_head_i] && !dead_q[kill_head_i] &&
         done_q[kill_head_i] && !(grant && gnt_head_i == kill_head_i);
+    pf_valid = pf_i && used[pf_head_i] && head_q[pf_head_i] == pf_head_i &&
+        pos_q[pf_head_i] == '0 && !reading_q[pf_head_i] && !dead_q[pf_head_i] &&
+        done_q[pf_head_i];
+    pf_len = links_q[pf_head_i];
+    gnt_pf = grant && pf_valid && gnt_head_i == pf_head_i;
     alloc_gnt = '0;
     alloc_gnt.valid = grant;
+    alloc_gnt.fast = gnt_fast_i;
     gnt_slot = gnt_head_i;
     gnt_len = links_q[gnt_head_i];
     err_free = err_i && used[err_slot_i] && dead_q[err_slot_i];
@@ -218,6 +233,10 @@ module csw_ingress_buf_formal
       .alloc_gnt_i     (alloc_gnt),
       .gnt_slot_i      (gnt_slot),
       .gnt_len_i       (gnt_len),
+      .pf_valid_i      (pf_valid),
+      .pf_slot_i       (pf_head_i),
+      .pf_len_i        (pf_len),
+      .gnt_pf_i        (gnt_pf),
       .fab_meta_o      (),
       .fab_data_o      (),
       .hdr_ordered_i   (1'b0),
@@ -274,6 +293,8 @@ module csw_ingress_buf_formal
       .free_inc_o      (free_inc),
       .rd_valid_q      (u_buf.rd_valid_q),
       .rd_slot_q       (u_buf.rd_slot_q),
+      .fast            (u_buf.fast),
+      .pf_slot_i       (pf_head_i),
       .free_q          (u_buf.free_q),
       .open_q          (u_buf.open_q)
   );

@@ -2,7 +2,9 @@
 //
 // We keep our own set of the slots in use, from the stores and the frees at
 // the ports. A flit is stored only into a slot outside that set, every free
-// (fabric read, error queue, slice operations, link drop) names a slot in it,
+// (fabric read, including a head flit sent from the read register in the
+// cycle of a fast grant, error queue, slice operations, link drop) names a
+// slot in it,
 // no two frees name one slot in a cycle, and the buffer's free mask is the
 // complement of the set. Each slot is thus freed exactly once per store. The
 // frees are also counted per rx VC exactly as the credit return reports them.
@@ -30,6 +32,8 @@ module csw_ingress_buf_props
     input logic [   NUM_VCS-1:0][   INC_W-1:0] free_inc_o,
     input logic                                rd_valid_q,
     input logic [IBUF_PTR_W-1:0]               rd_slot_q,
+    input logic                                fast,
+    input logic [IBUF_PTR_W-1:0]               pf_slot_i,
     input logic [IBUF_DEPTH-1:0]               free_q,
     input logic [IBUF_DEPTH-1:0]               open_q
 );
@@ -45,6 +49,9 @@ module csw_ingress_buf_props
     drop_vec = '0;
     store_vec[alloc_slot_o] = store_i;
     read_vec[rd_slot_q] = rd_valid_q;
+    if (fast) begin
+      read_vec[pf_slot_i] = 1'b1;
+    end
     err_vec[err_free_slot_i] = err_free_valid_i;
     coh_vec[coh_free_slot_i] = coh_free_valid_i;
     drop_vec[coh_drop_slot_i] = coh_drop_valid_i;

@@ -8,7 +8,9 @@
 // and output busy until its last flit has crossed, and is charged against the
 // egress-buffer credits of its output VC. An aged pair that is not granted
 // reserves its input and output, which then take no message of another pair
-// until it is granted.
+// until it is granted. With GNT_REG the grant leaves from registers a cycle
+// later, the granted head is masked for that cycle, and the grant says
+// whether the head flit may leave in the cycle it arrives (fast).
 `include "csw_assert.svh"
 
 module csw_alloc
@@ -20,7 +22,10 @@ module csw_alloc
     // Flits in each output's downstream buffer, and the shared flits of it
     // that requests leave to the other classes
     parameter int unsigned BUF_DEPTH = EBUF_DEPTH,
-    parameter int unsigned BUF_REQ_KEEP = 16
+    parameter int unsigned BUF_REQ_KEEP = 16,
+    // Grant from registers, in the cycle after the one that decided it. The
+    // flat fabric sets it; the fabric elements keep the same-cycle grant.
+    parameter bit GNT_REG = 1'b0
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -55,6 +60,26 @@ module csw_alloc
   // Pairs kept off their input or output by another pair's reservation
   logic [NUM_IN-1:0][NUM_OUT-1:0] held;
 
+  // Heads offered in this cycle. With a registered grant the head granted in
+  // the previous cycle is still offered, because its input pops it only
+  // now, so it is masked for this cycle.
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] head_valid;
+  alloc_gnt_t gnt_q[NUM_IN];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned o = 0; o < NUM_OUT; o++) begin
+          head_valid[i][c][o] = req_i[i][c][o].valid;
+          if (GNT_REG && gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
+              gnt_q[i].port == PORT_W'(o)) begin
+            head_valid[i][c][o] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Eligible requests, and the heads with room whatever the busy flags say
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig_aged;
@@ -73,7 +98,7 @@ module csw_alloc
               vc_room |= room[o][c][v] && req_i[i][c][o].vc == VC_W'(v);
             end
           end
-          fits[i][o][c] = req_i[i][c][o].valid && vc_room;
+          fits[i][o][c] = head_valid[i][c][o] && vc_room;
           fits_aged[i][o][c] = fits[i][o][c] && req_i[i][c][o].aged;
           elig[i][o][c] = fits[i][o][c] && !in_busy_q[i] && !out_busy_q[o] && !held[i][o];
           elig_aged[i][o][c] = elig[i][o][c] && req_i[i][c][o].aged;
@@ -176,6 +201,8 @@ module csw_alloc
   // Grants to the inputs. Port, class and VC follow from the request alone,
   // so they settle while the grant stage is still working.
   logic [NUM_IN-1:0][LEN_W-1:0] in_len;
+  alloc_gnt_t gnt[NUM_IN];
+  logic [NUM_IN-1:0] in_fast;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -190,11 +217,12 @@ module csw_alloc
         vc |= req_sel[i][o] ? pair_vc[i][o] : '0;
         len |= req_sel[i][o] ? pair_len[i][o] : '0;
       end
-      gnt_o[i].valid = in_granted[i];
-      gnt_o[i].port = PORT_W'(req_idx[i]);
-      gnt_o[i].cls = cls_e'(cls);
-      gnt_o[i].vc = vc;
-      gnt_o[i].path = '0;
+      gnt[i].valid = in_granted[i];
+      gnt[i].port = PORT_W'(req_idx[i]);
+      gnt[i].cls = cls_e'(cls);
+      gnt[i].vc = vc;
+      gnt[i].path = '0;
+      gnt[i].fast = in_fast[i];
       in_len[i] = len;
     end
   end
@@ -255,7 +283,7 @@ module csw_alloc
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         aged_head[i][o] = 1'b0;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          aged_head[i][o] |= req_i[i][c][o].valid && req_i[i][c][o].aged;
+          aged_head[i][o] |= head_valid[i][c][o] && req_i[i][c][o].aged;
         end
         aged_room[i][o] = fits_aged[i][o] != '0;
       end
@@ -316,6 +344,46 @@ module csw_alloc
     end
   end
 
+  // Registered grant. An input or output that had a message in the previous
+  // cycle (granted, or busy with one) may still have a flit of it in the cycle
+  // the grant arrives, if that message left a cycle after its grant. Its new
+  // message then starts a cycle after the grant arrives; otherwise the head
+  // flit may leave in the arrival cycle (fast).
+  if (GNT_REG) begin : g_gnt_reg
+    logic [NUM_IN-1:0] in_act_q;
+    logic [NUM_OUT-1:0] out_act_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_act_q  <= '0;
+        out_act_q <= '0;
+        for (int unsigned i = 0; i < NUM_IN; i++) begin
+          gnt_q[i] <= '0;
+        end
+      end else begin
+        in_act_q  <= in_granted | in_busy_q;
+        out_act_q <= out_granted | out_busy_q;
+        for (int unsigned i = 0; i < NUM_IN; i++) begin
+          gnt_q[i] <= gnt[i];
+        end
+      end
+    end
+
+    for (genvar i = 0; i < NUM_IN; i++) begin : g_fast
+      assign in_fast[i] = !in_act_q[i] && (req_sel[i] & out_act_q) == '0;
+    end
+
+    assign gnt_o = gnt_q;
+  end else begin : g_gnt_comb
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        gnt_q[i] = '0;
+      end
+    end
+    assign in_fast = '0;
+    assign gnt_o = gnt;
+  end
+
   // Checks
   `CSW_ASSERT_INIT(InputRange, NUM_IN >= 2 && NUM_IN <= MAX_PORTS)
   `CSW_ASSERT_INIT(OutputRange, NUM_OUT >= 2 && NUM_OUT <= MAX_PORTS)
@@ -331,16 +399,16 @@ module csw_alloc
     gnt_legal  = '0;
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        gnt_at_out[o][i] = gnt_o[i].valid && gnt_o[i].port == PORT_W'(o);
+        gnt_at_out[o][i] = gnt[i].valid && gnt[i].port == PORT_W'(o);
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          if (gnt_at_out[o][i] && gnt_o[i].cls == cls_e'(c)) begin
+          if (gnt_at_out[o][i] && gnt[i].cls == cls_e'(c)) begin
             gnt_legal[i] = req_i[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] && !held[i][o] &&
-                           (room[o][c] & (VCS_PER_CLASS'(1) << gnt_o[i].vc)) != '0 &&
-                           (!req_i[i][c][o].ordered || req_i[i][c][o].vc == gnt_o[i].vc);
+                           (room[o][c] & (VCS_PER_CLASS'(1) << gnt[i].vc)) != '0 &&
+                           (!req_i[i][c][o].ordered || req_i[i][c][o].vc == gnt[i].vc);
           end
         end
       end
-      gnt_legal[i] |= !gnt_o[i].valid;
+      gnt_legal[i] |= !gnt[i].valid;
     end
   end
 
@@ -355,10 +423,43 @@ module csw_alloc
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in_check
     `CSW_ASSERT(GrantEligible, gnt_legal[i])
-    `CSW_ASSERT(GrantKnown, !$isunknown(gnt_o[i].valid))
+    `CSW_ASSERT(GrantKnown, !$isunknown(gnt[i].valid))
     for (genvar k = 1; k <= MAX_PAYLOAD_FLITS; k++) begin : g_window
       `CSW_ASSERT(InputBusyWindow,
-                  gnt_o[i].valid && in_len[i] == LEN_W'(k) |=> !gnt_o[i].valid [* k])
+                  gnt[i].valid && in_len[i] == LEN_W'(k) |=> !gnt[i].valid [* k])
+    end
+  end
+
+  // With a registered grant a message leaves one or two cycles after its
+  // grant. Counted from the cycle after a grant, it may still have flits in
+  // the next len+1 cycles. A fast grant needs none of them in the cycle after
+  // it, and any grant none in the cycle after that.
+  if (GNT_REG) begin : g_reg_check
+    logic [NUM_IN-1:0][LEN_W:0] in_occ_q;
+    logic [NUM_OUT-1:0][LEN_W:0] out_occ_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_occ_q  <= '0;
+        out_occ_q <= '0;
+      end else begin
+        for (int unsigned i = 0; i < NUM_IN; i++) begin
+          in_occ_q[i] <= gnt[i].valid ? (LEN_W + 1)'(in_len[i]) + 1'b1 :
+              (in_occ_q[i] != '0) ? in_occ_q[i] - 1'b1 : '0;
+        end
+        for (int unsigned o = 0; o < NUM_OUT; o++) begin
+          out_occ_q[o] <= out_granted[o] ? (LEN_W + 1)'(out_len[o]) + 1'b1 :
+              (out_occ_q[o] != '0) ? out_occ_q[o] - 1'b1 : '0;
+        end
+      end
+    end
+
+    for (genvar i = 0; i < NUM_IN; i++) begin : g_in
+      `CSW_ASSERT(NoRegrant,
+                  gnt[i].valid && gnt_q[i].valid |-> gnt[i].port != gnt_q[i].port || gnt[i].cls != gnt_q[i].cls)
+      `CSW_ASSERT(InputStreamsApart, gnt[i].valid |-> in_occ_q[i] <= (LEN_W + 1)'(!gnt[i].fast))
+      `CSW_ASSERT(OutputStreamsApart,
+                  gnt[i].valid |-> out_occ_q[gnt[i].port[OUT_W-1:0]] <= (LEN_W + 1)'(!gnt[i].fast))
     end
   end
 `endif

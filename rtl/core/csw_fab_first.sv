@@ -469,6 +469,7 @@ module csw_fab_first
       gnt_o[i].cls = cls_e'(cls);
       gnt_o[i].vc = in_vc[i];
       gnt_o[i].path = req_idx[i];
+      gnt_o[i].fast = 1'b0;
     end
   end
 

@@ -17,7 +17,10 @@ module csw_ingress
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 512,
     parameter int unsigned PORT_ID = 0,
-    parameter bit FILTER = 1'b0
+    parameter bit FILTER = 1'b0,
+    // The grant comes from a register, decided on the previous cycle's offer
+    // (flat fabric), rather than in the cycle of the offer (first stage)
+    parameter bit GNT_REG = 1'b1
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -418,6 +421,9 @@ module csw_ingress
   logic [LEN_W-1:0] gnt_len;
   logic [IBUF_PTR_W-1:0] tmo_slot;
   logic voq_busy, err_busy;
+  logic pf_valid, gnt_pf;
+  logic [IBUF_PTR_W-1:0] pf_slot;
+  logic [LEN_W-1:0] pf_len;
 
   // The limits are registered at each port, so that the register block's
   // fan-out to every port is a path of its own.
@@ -435,7 +441,8 @@ module csw_ingress
   end
 
   csw_ingress_voq #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .GNT_REG  (GNT_REG)
   ) u_voq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -465,6 +472,10 @@ module csw_ingress
       .gnt_len_o     (gnt_len),
       .gnt_ordered_o (gnt_ordered),
       .gnt_entry_o   (gnt_entry),
+      .pf_valid_o    (pf_valid),
+      .pf_slot_o     (pf_slot),
+      .pf_len_o      (pf_len),
+      .gnt_pf_o      (gnt_pf),
       .tmo_valid_o   (tmo_valid),
       .tmo_slot_o    (tmo_slot),
       .tmo_ordered_o (tmo_ordered),
@@ -518,7 +529,8 @@ module csw_ingress
       .NUM_PORTS    (NUM_PORTS),
       .VCS_PER_CLASS(VCS_PER_CLASS),
       .FLIT_W       (FLIT_W),
-      .PORT_ID      (PORT_ID)
+      .PORT_ID      (PORT_ID),
+      .GNT_REG      (GNT_REG)
   ) u_buf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -547,6 +559,10 @@ module csw_ingress
       .alloc_gnt_i     (alloc_gnt_i),
       .gnt_slot_i      (gnt_slot),
       .gnt_len_i       (gnt_len),
+      .pf_valid_i      (pf_valid),
+      .pf_slot_i       (pf_slot),
+      .pf_len_i        (pf_len),
+      .gnt_pf_i        (gnt_pf),
       .fab_meta_o      (fab_meta_o),
       .fab_data_o      (fab_data_o),
       .hdr_ordered_i   (hdr_ordered),

@@ -6,6 +6,12 @@
 // slot that leaves (read to the fabric, freed by the error queue or the slice
 // operations, or cut by a link going down) is counted per rx VC for the
 // credit return.
+//
+// With GNT_REG the grant comes from a register. While the read port is idle
+// it reads the first flit of the head that the queues name (pf_*), and the
+// RAM's read register keeps it, so a fast grant of that head sends it in the
+// cycle the grant arrives. Any other grant reads its first flit then, and the
+// message leaves from the next cycle.
 `include "csw_assert.svh"
 
 module csw_ingress_buf
@@ -15,6 +21,7 @@ module csw_ingress_buf
     parameter int unsigned VCS_PER_CLASS = 2,
     parameter int unsigned FLIT_W = 512,
     parameter int unsigned PORT_ID = 0,
+    parameter bit GNT_REG = 1'b1,
     localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS,
     localparam int unsigned VC_IDX_W = $clog2(NUM_VCS),
     localparam int unsigned INC_W = 4,
@@ -50,6 +57,10 @@ module csw_ingress_buf
     input  alloc_gnt_t                              alloc_gnt_i,
     input  logic       [ IBUF_PTR_W-1:0]            gnt_slot_i,
     input  logic       [      LEN_W-1:0]            gnt_len_i,
+    input  logic                                    pf_valid_i,
+    input  logic       [ IBUF_PTR_W-1:0]            pf_slot_i,
+    input  logic       [      LEN_W-1:0]            pf_len_i,
+    input  logic                                    gnt_pf_i,
     output fab_meta_t                               fab_meta_o,
     output logic       [     FLIT_W-1:0]            fab_data_o,
     // message facts, written with the header and when a message is routed,
@@ -186,9 +197,42 @@ module csw_ingress_buf
   logic [VC_W-1:0] rd_vc_q;
   logic rd_more;
 
+  // Read ahead. The RAM's read register holds the flit of mo_slot_q while
+  // mo_valid_q; a store into that slot ends it. The named head is read in a
+  // cycle with no grant and no message to stream.
+  logic mo_valid_q;
+  logic [IBUF_PTR_W-1:0] mo_slot_q;
+  logic pf_held, pf_read, fast;
+  logic [IBUF_PTR_W-1:0] pf_next;
+
+  assign pf_held = GNT_REG && pf_valid_i && mo_valid_q && mo_slot_q == pf_slot_i;
+  assign pf_read = GNT_REG && pf_valid_i && !pf_held && !alloc_gnt_i.valid && !rd_more;
+  assign fast = GNT_REG && alloc_gnt_i.valid && alloc_gnt_i.fast && gnt_pf_i && pf_held;
+  assign pf_next = flit_next_q[pf_slot_i];
+
   assign rd_more = rd_valid_q && rd_left_q != '0;
-  assign ram_re = alloc_gnt_i.valid || rd_more;
-  assign ram_raddr = alloc_gnt_i.valid ? gnt_slot_i : flit_next_q[rd_slot_q];
+  assign ram_re = alloc_gnt_i.valid && !(fast && pf_len_i == '0) || rd_more || pf_read;
+  assign ram_raddr = alloc_gnt_i.valid ? (fast ? pf_next : gnt_slot_i) :
+      rd_more ? flit_next_q[rd_slot_q] : pf_slot_i;
+
+  if (GNT_REG) begin : g_mo
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mo_valid_q <= 1'b0;
+        mo_slot_q  <= '0;
+      end else if (ram_re) begin
+        mo_valid_q <= 1'b1;
+        mo_slot_q  <= ram_raddr;
+      end else if (store_i && alloc_slot_q == mo_slot_q) begin
+        mo_valid_q <= 1'b0;
+      end
+    end
+  end else begin : g_no_mo
+    assign mo_valid_q = 1'b0;
+    assign mo_slot_q  = '0;
+    logic unused_pf;
+    assign unused_pf = ^{pf_valid_i, pf_slot_i, pf_len_i, gnt_pf_i, alloc_gnt_i.fast};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,6 +243,15 @@ module csw_ingress_buf
       rd_port_q <= '0;
       rd_cls_q <= CLS_REQ;
       rd_vc_q <= '0;
+    end else if (fast) begin
+      // The head flit leaves now, from the read register
+      rd_valid_q <= pf_len_i != '0;
+      rd_head_q <= 1'b0;
+      rd_slot_q <= pf_next;
+      rd_left_q <= pf_len_i - 1'b1;
+      rd_port_q <= alloc_gnt_i.port;
+      rd_cls_q <= alloc_gnt_i.cls;
+      rd_vc_q <= alloc_gnt_i.vc;
     end else if (alloc_gnt_i.valid) begin
       rd_valid_q <= 1'b1;
       rd_head_q <= 1'b1;
@@ -225,6 +278,14 @@ module csw_ingress_buf
     fab_meta_o.vc = rd_vc_q;
     fab_meta_o.head = rd_head_q;
     fab_meta_o.last = rd_left_q == '0;
+    if (fast) begin
+      fab_meta_o.valid = 1'b1;
+      fab_meta_o.dst_port = alloc_gnt_i.port;
+      fab_meta_o.cls = alloc_gnt_i.cls;
+      fab_meta_o.vc = alloc_gnt_i.vc;
+      fab_meta_o.head = 1'b1;
+      fab_meta_o.last = pf_len_i == '0;
+    end
   end
 
   // Slot bookkeeping
@@ -236,6 +297,9 @@ module csw_ingress_buf
     coh_free_vec = '0;
     store_vec = '0;
     rd_free_vec[rd_slot_q] = rd_valid_q;
+    if (fast) begin
+      rd_free_vec[pf_slot_i] = 1'b1;
+    end
     err_free_vec[err_free_slot_i] = err_free_valid_i;
     for (int unsigned s = 0; s < IBUF_DEPTH; s++) begin
       coh_free_vec[s] = (coh_free_valid_i && coh_free_slot_i == IBUF_PTR_W'(s)) ||
@@ -267,6 +331,9 @@ module csw_ingress_buf
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       free_inc_o[v] = '0;
       if (rd_valid_q && slot_vc_q[rd_slot_q] == VC_IDX_W'(v)) begin
+        free_inc_o[v] = free_inc_o[v] + 1'b1;
+      end
+      if (fast && slot_vc_q[pf_slot_i] == VC_IDX_W'(v)) begin
         free_inc_o[v] = free_inc_o[v] + 1'b1;
       end
       if (coh_free_valid_i && slot_vc_q[coh_free_slot_i] == VC_IDX_W'(v)) begin
@@ -404,6 +471,8 @@ module csw_ingress_buf
       FreesApart,
       (rd_free_vec & err_free_vec) == '0 && (rd_free_vec & discard_vec) == '0 && (err_free_vec & discard_vec) == '0 && (coh_free_vec & (rd_free_vec | err_free_vec | discard_vec)) == '0)
   `CSW_ASSERT(GrantAfterTail, alloc_gnt_i.valid |-> !rd_more)
+  `CSW_ASSERT(FastOnIdleRead, fast |-> !rd_valid_q)
+  `CSW_ASSERT(FastHeadStored, fast |-> !free_q[pf_slot_i])
 
   // Every writer of the message-next pointers targets its own slot
   logic [4:0] next_we_all;

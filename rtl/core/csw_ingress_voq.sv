@@ -8,12 +8,18 @@
 // and until then the looked-up value stands in for the second's flops. Two
 // messages can be appended in one cycle: one released from the ordering wait
 // queue (port 0, linked first) and one from rx (port 1).
+//
+// With GNT_REG the grant comes from a register and was decided on the offer
+// of the previous cycle. The head that last arrived in an empty queue is then
+// named to the buffer, which reads its first flit ahead while its read port
+// is idle, so that a fast grant can send it in the cycle the grant arrives.
 `include "csw_assert.svh"
 
 module csw_ingress_voq
   import csw_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 16,
+    parameter bit GNT_REG = 1'b1,
     localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS,
     localparam int unsigned VOQ_W = $clog2(NUM_VOQS),
     localparam int unsigned NUM_APPS = 2
@@ -50,6 +56,11 @@ module csw_ingress_voq
     output logic       [        LEN_W-1:0] gnt_len_o,
     output logic                           gnt_ordered_o,
     output logic       [  ORDER_IDX_W-1:0] gnt_entry_o,
+    // head whose first flit the buffer reads ahead, and the grant naming it
+    output logic                           pf_valid_o,
+    output logic       [   IBUF_PTR_W-1:0] pf_slot_o,
+    output logic       [        LEN_W-1:0] pf_len_o,
+    output logic                           gnt_pf_o,
     // head timeout
     output logic                           tmo_valid_o,
     output logic       [   IBUF_PTR_W-1:0] tmo_slot_o,
@@ -102,8 +113,11 @@ module csw_ingress_voq
   logic [VOQ_W-1:0] tmo_voq;
   logic tmo_any;
 
+  // A registered grant may name a head that has timed out since it was
+  // offered. The grant takes it, and the timeout passes it by.
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_tmo_vec
-    assign timed_out_vec[q] = timed_out_q[q];
+    assign timed_out_vec[q] = timed_out_q[q] &&
+        !(GNT_REG && alloc_gnt_i.valid && gnt_voq == VOQ_W'(q));
   end
 
   csw_prio_arb #(
@@ -212,6 +226,8 @@ module csw_ingress_voq
   end
 
   // Queue update
+  logic [NUM_VOQS-1:0] pop_vec;
+
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_queue
     logic pop;
     logic popped_q;
@@ -220,6 +236,7 @@ module csw_ingress_voq
     logic incoming, two;
 
     assign pop = (alloc_gnt_i.valid && gnt_voq == VOQ_W'(q)) || tmo_gnt[q];
+    assign pop_vec[q] = pop;
     for (genvar a = 0; a < NUM_APPS; a++) begin : g_append
       assign append[a] = app_valid_i[a] && app_voq_i[a] == VOQ_W'(q);
     end
@@ -430,12 +447,63 @@ module csw_ingress_voq
     end
   end
 
+  // Head read ahead: the last message that arrived in an empty queue, from
+  // the rx port if both did, kept until its queue pops. The append ports
+  // leave from registers (app_nonempty is the link logic's own lookup).
+  logic pf_valid_q;
+  logic [VOQ_W-1:0] pf_voq_q;
+  logic [IBUF_PTR_W-1:0] pf_slot_q;
+  logic [LEN_W-1:0] pf_len_q;
+
+  if (GNT_REG) begin : g_pf
+    logic pf_pop, pf_take;
+    logic [NUM_APPS-1:0] pf_new;
+
+    assign pf_pop = pf_valid_q && pop_vec[pf_voq_q];
+    assign pf_take = !pf_valid_q || pf_pop;
+    // A message that arrives beside a released one for the same queue is not
+    // its head
+    assign pf_new[0] = app_valid_i[0] && !app_nonempty[0];
+    assign pf_new[1] = app_valid_i[1] && !app_nonempty[1] &&
+        !(app_valid_i[0] && app_voq_i[0] == app_voq_i[1]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pf_valid_q <= 1'b0;
+        pf_voq_q   <= '0;
+        pf_slot_q  <= '0;
+        pf_len_q   <= '0;
+      end else if (pf_take && pf_new != '0) begin
+        pf_valid_q <= 1'b1;
+        pf_voq_q   <= app_voq_i[pf_new[1]];
+        pf_slot_q  <= app_slot_i[pf_new[1]];
+        pf_len_q   <= app_len_i[pf_new[1]];
+      end else if (pf_pop) begin
+        pf_valid_q <= 1'b0;
+      end
+    end
+
+    `CSW_ASSERT(PrefetchIsHead,
+                pf_valid_q |-> head_valid_q[pf_voq_q] && head_q[pf_voq_q] == pf_slot_q &&
+                head_len_q[pf_voq_q] == pf_len_q)
+  end else begin : g_no_pf
+    assign pf_valid_q = 1'b0;
+    assign pf_voq_q   = '0;
+    assign pf_slot_q  = '0;
+    assign pf_len_q   = '0;
+  end
+
+  assign pf_valid_o = pf_valid_q;
+  assign pf_slot_o  = pf_slot_q;
+  assign pf_len_o   = pf_len_q;
+  assign gnt_pf_o   = pf_valid_q && alloc_gnt_i.valid && gnt_voq == pf_voq_q;
+
   assign next_we_o  = link_we_q;
   assign next_idx_o = link_idx_q;
   assign next_val_o = link_val_q;
 
   logic unused_gnt_vc;
-  assign unused_gnt_vc = ^{alloc_gnt_i.vc, alloc_gnt_i.path};
+  assign unused_gnt_vc = ^{alloc_gnt_i.vc, alloc_gnt_i.path, alloc_gnt_i.fast};
 
   always_comb begin
     busy_o = 1'b0;
@@ -447,7 +515,8 @@ module csw_ingress_voq
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS)
   `CSW_ASSERT(GrantPortInRange, alloc_gnt_i.valid |-> 32'(alloc_gnt_i.port) < NUM_PORTS)
-  `CSW_ASSERT(GrantOffered, alloc_gnt_i.valid |-> head_valid_q[gnt_voq] && !timed_out_q[gnt_voq])
+  `CSW_ASSERT(GrantOffered,
+              alloc_gnt_i.valid |-> head_valid_q[gnt_voq] && (GNT_REG || !timed_out_q[gnt_voq]))
   `CSW_ASSERT(GrantNotTimeout, alloc_gnt_i.valid && tmo_any |-> gnt_voq != tmo_voq)
   `CSW_ASSERT(FixSourcesApart,
               gnt_fix_valid_q && tmo_fix_valid_q |-> gnt_fix_voq_q != tmo_fix_voq_q)

@@ -172,6 +172,10 @@ package csw_pkg;
     logic [VC_W-1:0]   vc;
     // Path the first stage took (zero in the flat fabric)
     logic [PATH_W-1:0] path;
+    // Registered grant only: no earlier message of this input or output has
+    // a flit in this cycle, so the head flit may leave now if it is already
+    // read (allocator.rst, The grant)
+    logic              fast;
   } alloc_gnt_t;
 
   // Flit metadata on the fabric, beside the flit data

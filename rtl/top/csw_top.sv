@@ -485,7 +485,8 @@ module csw_top
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W),
         .PORT_ID      (p),
-        .FILTER       (FILTER)
+        .FILTER       (FILTER),
+        .GNT_REG      (FABRIC == 0)
     ) u_ingress (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
@@ -524,7 +525,8 @@ module csw_top
     csw_alloc #(
         .NUM_IN       (NUM_PORTS),
         .NUM_OUT      (NUM_PORTS),
-        .VCS_PER_CLASS(VCS_PER_CLASS)
+        .VCS_PER_CLASS(VCS_PER_CLASS),
+        .GNT_REG      (1'b1)
     ) u_alloc (
         .clk_i    (clk_i),
         .rst_ni   (rst_n),
