@@ -5,14 +5,17 @@
 // Freed egress-buffer flits are free too, because the checked properties do
 // not depend on the room flags. Reset comes in the first cycle and whenever
 // the inputs ask for it. With RESERVE_BOUND set, the waiting bound of aged
-// pairs is checked too, on the allocator's own busy and room terms.
+// pairs is checked too, on the allocator's own busy and room terms. With
+// GNT_REG the properties look at the grant of the cycle inside the
+// allocator, and the grant port must give it a cycle later.
 module csw_alloc_formal
   import csw_pkg::*;
 #(
     parameter int unsigned NUM_IN = 2,
     parameter int unsigned NUM_OUT = 2,
     parameter int unsigned VCS_PER_CLASS = 1,
-    parameter bit RESERVE_BOUND = 1'b0
+    parameter bit RESERVE_BOUND = 1'b0,
+    parameter bit GNT_REG = 1'b0
 ) (
     input logic       clk_i,
     input logic       reset_i,
@@ -50,18 +53,34 @@ module csw_alloc_formal
   end
 
   alloc_gnt_t gnt[NUM_IN];
+  alloc_gnt_t gnt_port[NUM_IN];
 
   csw_alloc #(
       .NUM_IN       (NUM_IN),
       .NUM_OUT      (NUM_OUT),
-      .VCS_PER_CLASS(VCS_PER_CLASS)
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .GNT_REG      (GNT_REG)
   ) u_alloc (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
       .req_i    (req),
-      .gnt_o    (gnt),
+      .gnt_o    (gnt_port),
       .buf_crd_i(buf_crd_i)
   );
+
+  assign gnt = u_alloc.gnt;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_port
+    if (GNT_REG) begin : g_reg
+      GrantPortRegistered :
+      assert property (@(posedge clk_i) disable iff (!rst_n) gnt_port[i] == $past(gnt[i]));
+      GrantPortAfterReset :
+      assert property (@(posedge clk_i) !$past(rst_n) |-> !gnt_port[i].valid);
+    end else begin : g_comb
+      GrantPortNow :
+      assert property (@(posedge clk_i) gnt_port[i] == gnt[i]);
+    end
+  end
 
   csw_alloc_props #(
       .NUM_IN       (NUM_IN),

@@ -96,7 +96,7 @@ bind csw_alloc csw_alloc_props #(
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .req_i (req_i),
-    .gnt_o (gnt_o)
+    .gnt_o (gnt)
 );
 
 bind csw_alloc csw_alloc_reserve_props #(
@@ -105,7 +105,7 @@ bind csw_alloc csw_alloc_reserve_props #(
 ) u_alloc_reserve_props (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .gnt_o      (gnt_o),
+    .gnt_o      (gnt),
     .aged_head_i(aged_head),
     .aged_room_i(aged_room),
     .out_busy_i (out_busy_q)

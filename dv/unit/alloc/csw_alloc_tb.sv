@@ -1,10 +1,16 @@
 // Unit testbench of csw_alloc with its own reference model
+//
+// With GNT_REG the model follows the allocator's grant of the cycle inside
+// it, and the grant port must give it a cycle later. The queues then pop a
+// granted head only when that registered grant arrives, so the head is still
+// offered in the cycle after its grant, where the allocator must mask it.
 
 module csw_alloc_tb
   import csw_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 16,
-    parameter int unsigned VCS_PER_CLASS = 2
+    parameter int unsigned VCS_PER_CLASS = 2,
+    parameter bit GNT_REG = 1'b0
 );
 
   localparam int N = NUM_PORTS;
@@ -27,19 +33,26 @@ module csw_alloc_tb
   logic rst_n;
   alloc_req_t req[N][NUM_CLASSES][N];
   alloc_gnt_t gnt[N];
+  alloc_gnt_t gnt_port[N];
   buf_crd_t buf_crd[N];
 
   csw_alloc #(
       .NUM_IN(N),
       .NUM_OUT(N),
-      .VCS_PER_CLASS(VCS_PER_CLASS)
+      .VCS_PER_CLASS(VCS_PER_CLASS),
+      .GNT_REG(GNT_REG)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .req_i(req),
-      .gnt_o(gnt),
+      .gnt_o(gnt_port),
       .buf_crd_i(buf_crd)
   );
+
+  // The grant of this cycle, inside the allocator
+  always_comb begin
+    for (int i = 0; i < N; i++) gnt[i] = dut.gnt[i];
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -161,6 +174,14 @@ module csw_alloc_tb
   int resv[N];
   int resv_next[N];
   int resv_ptr[N];
+  // Registered grant: the head granted in the previous cycle of each input
+  // (class, output; -1 none), the grants the port must show in this cycle,
+  // and the last cycle in which each input and output had a message
+  int pend_c[N];
+  int pend_o[N];
+  alloc_gnt_t gnt_last[N];
+  int in_act[N];
+  int out_act[N];
 
   // Egress stand-in: flits in each output buffer per VC, with arrival cycles
   int ebuf_at[N][NUM_VCS][$];
@@ -184,6 +205,11 @@ module csw_alloc_tb
       in_ptr_all[o] = 0;
       resv[o] = -1;
       resv_ptr[o] = 0;
+      pend_c[o] = -1;
+      pend_o[o] = -1;
+      gnt_last[o] = '0;
+      in_act[o] = -10;
+      out_act[o] = -10;
       ret_valid[o] = 1'b0;
       req_wait[o] = 0;
       req_wait_out[o] = -1;
@@ -236,20 +262,26 @@ module csw_alloc_tb
     return (resv[i] >= 0 || out_held) && resv[i] != o;
   endfunction
 
+  // A head granted in the previous cycle is still offered with a registered
+  // grant, and masked
+  function automatic bit offered(int i, int c, int o);
+    return req[i][c][o].valid && !(GNT_REG && pend_c[i] == c && pend_o[i] == o);
+  endfunction
+
   function automatic bit eligible(int i, int c, int o);
     alloc_req_t r;
     r = req[i][c][o];
-    return r.valid && cyc >= in_free[i] && cyc >= out_free[o] && !held(i, o) && pick_vc(o, c, r) >= 0;
+    return offered(i, c, o) && cyc >= in_free[i] && cyc >= out_free[o] && !held(i, o) && pick_vc(o, c, r) >= 0;
   endfunction
 
   function automatic bit has_aged_head(int i, int o);
-    for (int c = 0; c < NUM_CLASSES; c++) if (req[i][c][o].valid && req[i][c][o].aged) return 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) if (offered(i, c, o) && req[i][c][o].aged) return 1'b1;
     return 1'b0;
   endfunction
 
   function automatic bit has_aged_room(int i, int o);
     for (int c = 0; c < NUM_CLASSES; c++)
-      if (req[i][c][o].valid && req[i][c][o].aged && pick_vc(o, c, req[i][c][o]) >= 0) return 1'b1;
+      if (offered(i, c, o) && req[i][c][o].aged && pick_vc(o, c, req[i][c][o]) >= 0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -380,9 +412,35 @@ module csw_alloc_tb
     int len;
     int level;
     alloc_req_t r;
+    alloc_gnt_t prev_gnt[N];
+    alloc_gnt_t exp_gnt;
     for (int k = 0; k < N; k++) out_used[k] = 1'b0;
     model_grants();
     model_reservations();
+
+    // the grant port: this cycle's grant, or with GNT_REG the last cycle's
+    for (int i = 0; i < N; i++) begin
+      exp_gnt = GNT_REG ? gnt_last[i] : gnt[i];
+      if (gnt_port[i].valid != exp_gnt.valid || (exp_gnt.valid && gnt_port[i] != exp_gnt))
+        fail($sformatf("input %0d: grant port shows %s fast %0d, expected %s", i,
+                       show_grant(gnt_port[i]), gnt_port[i].fast,
+                       show_grant(GNT_REG ? gnt_last[i] : gnt[i])));
+      prev_gnt[i] = gnt_last[i];
+      gnt_last[i] = gnt[i];
+    end
+
+    // heads granted in the last cycle leave now, and the next heads are
+    // offered from the next cycle
+    if (GNT_REG) begin
+      for (int i = 0; i < N; i++) begin
+        if (pend_c[i] >= 0) begin
+          void'(voq[i][pend_c[i]][pend_o[i]].pop_front());
+          head_vis[i][pend_c[i]][pend_o[i]] = cyc + 1;
+        end
+        pend_c[i] = -1;
+        pend_o[i] = -1;
+      end
+    end
 
     // an aged request that is refused keeps the aged pointer on its output
     for (int i = 0; i < N; i++) begin
@@ -424,12 +482,20 @@ module csw_alloc_tb
         fail($sformatf("ordered request of input %0d granted VC %0d, not its VC %0d", i, gnt[i].vc, r.vc));
       v = c * VCS_PER_CLASS + int'(gnt[i].vc);
       if (!room[o][v]) fail($sformatf("output %0d VC %0d granted without room", o, v));
+      // fast: neither the input nor the output had a message in the last
+      // cycle
+      if (gnt[i].fast != (GNT_REG && in_act[i] < cyc - 1 && out_act[o] < cyc - 1))
+        fail($sformatf("input %0d: grant of output %0d fast %0d, input active to %0d, output to %0d",
+                       i, o, gnt[i].fast, in_act[i], out_act[o]));
+      if (gnt[i].fast) cover_hit("fast_grant");
 
       // state update from the grant that was made
       len = int'(r.len) + 1;
       level = plev[i][o];
       in_free[i] = cyc + len;
       out_free[o] = cyc + len;
+      in_act[i] = cyc + len - 1;
+      out_act[o] = cyc + len - 1;
       if (level < NUM_LEVELS) out_ptr[o][level] = (i + 1) % N;
       if (level == 0) in_ptr_aged[i] = (o + 1) % N;
       else in_ptr_all[i] = (o + 1) % N;
@@ -461,9 +527,16 @@ module csw_alloc_tb
       wait_since[i][o] = -1;
       for (int j = 0; j < N; j++) if (j != i && wait_since[j][o] >= 0) wait_grants[j][o]++;
 
-      // the ingress offers its next head from the next cycle
-      void'(voq[i][c][o].pop_front());
-      head_vis[i][c][o] = cyc + 1;
+      // the ingress offers its next head from the next cycle, or with a
+      // registered grant pops this one in the next cycle
+      if (GNT_REG) begin
+        pend_c[i] = c;
+        pend_o[i] = o;
+        if (prev_gnt[i].valid) cover_hit("back_to_back_grant");
+      end else begin
+        void'(voq[i][c][o].pop_front());
+        head_vis[i][c][o] = cyc + 1;
+      end
     end
   endtask
 
@@ -657,7 +730,7 @@ module csw_alloc_tb
 
   task automatic check_turn();
     bit rsp_offered;
-    rsp_offered = req[0][CLS_RSP][0].valid;
+    rsp_offered = offered(0, CLS_RSP, 0);
     if (rsp_offered && rsp_since < 0) begin
       rsp_since = cyc;
       rsp_data_grants = 0;
@@ -804,6 +877,16 @@ module csw_alloc_tb
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    if (GNT_REG && test_name.substr(test_name.len() - 5, test_name.len() - 1) == "andom") begin
+      required_covers.push_back("fast_grant");
+      required_covers.push_back("back_to_back_grant");
+    end
+    // With a registered grant the response queue is masked in the cycle after
+    // its grant, which is when the data of the pair goes, and the next
+    // response meets the data at the pair's turn, so no response waits
+    // behind data
+    if (GNT_REG && directed == "turn")
+      required_covers = '{"response_granted", "multi_flit_grant"};
     // the model costs N * N work a cycle, so the large builds run fewer cycles
     if (directed == "") begin
       if (N >= 32) traffic_cycles = traffic_cycles * 2 / 5;
