@@ -13,7 +13,9 @@ stays idle in that cycle even when some input holds a head for it. The same
 module serves the flat crossbar (``NUM_IN = NUM_OUT = NUM_PORTS``) and each
 8x8 element of the multistage fabric. Its request and grant stages are a
 module of their own, ``csw_alloc_match``, which the first stage of the
-multistage fabric uses as well.
+multistage fabric uses as well. In the flat fabric the grant leaves the
+allocator from registers, in the cycle after the one that decided it
+(``GNT_REG``, see The grant and The border).
 
 The matching efficiency of one pass is not a design figure. The saturation
 throughput that the requirements set is measured at the top level by
@@ -42,15 +44,17 @@ Ports
    * - ``gnt_o[i]``
      - out
      - ``alloc_gnt_t``
-     - grant to input i (``valid``, ``port``, ``cls``, output ``vc``); same
-       cycle as the request
+     - grant to input i (``valid``, ``port``, ``cls``, output ``vc``,
+       ``fast``); same cycle as the request, or with ``GNT_REG`` from
+       registers in the next cycle
    * - ``buf_crd_i[o]``
      - in
      - ``buf_crd_t``
      - one egress-buffer flit of output o freed (``valid``, ``cls``, ``vc``)
 
-Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32) and ``VCS_PER_CLASS`` (1
-to 4). A global VC index is ``cls * VCS_PER_CLASS + vc``, and the class
+Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32), ``VCS_PER_CLASS`` (1
+to 4) and ``GNT_REG``, which the flat fabric sets and whose default (clear)
+keeps the same-cycle grant for the fabric elements. A global VC index is ``cls * VCS_PER_CLASS + vc``, and the class
 numbers are REQ 0, SNP 1, RSP 2 and DAT 3.
 
 Allocation in one cycle
@@ -61,15 +65,17 @@ Eligibility
 
 A head (i, c, o) is eligible in cycle t when all of these hold:
 
-* ``req_i[i][c][o].valid`` is set;
+* ``req_i[i][c][o].valid`` is set, and with ``GNT_REG`` the head is not the
+  one granted to input i in cycle t-1 (see The grant);
 * input i is not busy and output o is not busy (see Busy windows);
 * the pair is not held by another pair's reservation (see Reservations);
 * its output VC has room at output o. For an ordered head (``ordered`` set)
   this is VC ``vc`` of class c, and ``vc`` must be below ``VCS_PER_CLASS``.
   For any other head it is any VC of class c.
 
-The busy, hold and room flags are registers, so eligibility is a few gates
-deep once the heads are known. The heads, ``aged`` included, come from
+The busy, hold and room flags are registers, and so is the mask of the
+head granted in the cycle before, so eligibility is a few gates deep once
+the heads are known. The heads, ``aged`` included, come from
 registers in the ingress.
 
 Pair class and level
@@ -189,7 +195,11 @@ which is busy in cycles 12 to 15. In cycle 11 input 0 is busy and its aged
 pair (0, 0) is waiting, so input 0 reserves it. From cycle 12 input 0 takes
 nothing for output 1, and output 0 takes nothing from inputs 1 and 2 unless
 they hold a reservation on it. Input 0 is free from cycle 15 and output 0
-from cycle 16, where pair (0, 0) is granted.
+from cycle 16, where pair (0, 0) is granted. These are the cycles in which
+the allocator decides. With ``GNT_REG`` every message crosses one or two
+cycles after its grant (The grant), which moves nothing here, and a head
+masked in the cycle after its grant holds no aged head there, so it neither
+makes its pair wait nor keeps a reservation.
 
 A reserving input stays idle while its output finishes other messages, and
 the output turns away heads of other inputs while a reserving input
@@ -252,7 +262,10 @@ the example of Reservations with every head aged and check the target pair
 against this bound. ``make formal`` proves it for every pair of a 2x2
 allocator (``csw_alloc.reserve2``), and ``make formal-full`` also for a 3x3
 one (``csw_alloc_reserve.reserve3``), both with one VC per class, free heads
-and lengths and the room flags cut free.
+and lengths and the room flags cut free. ``csw_alloc.alloc3r`` proves the 3x3 allocator
+with ``GNT_REG``: the grant port gives the grant of the cycle before, no
+head is granted in two cycles running, and no grant meets an earlier
+message on its input or output in the cycles it may stream in, fast or not.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
@@ -271,9 +284,66 @@ The grant carries:
 * ``vc``: the head's ``vc`` if it is ordered, otherwise the lowest VC of the
   class that has room at the output.
 
-The ingress pops that head in the same cycle and streams the message from the
-next cycle on. Port, class and VC depend only on the request stage, so they
-settle before the grant stage finishes.
+Port, class and VC depend only on the request stage, so they settle before
+the grant stage finishes.
+
+Without ``GNT_REG`` (the fabric elements) ``gnt_o`` is the grant of the
+cycle: the input pops the head in that cycle and streams the message from the
+next cycle on.
+
+With ``GNT_REG`` (the flat fabric) ``gnt_o`` comes from registers. A grant
+decided in cycle g reaches the ingress in cycle g+1, and the ingress pops the
+head and reads the first flit of the message only then. So the head is still
+offered in cycle g+1, and the allocator masks it there: for the head named by
+its registered grant (input, class and output) it takes ``valid`` as clear,
+before the pair class, the room candidates and the aged heads of the
+reservations are formed. The head's queue offers its next head from cycle
+g+2. The other heads of the input are not masked, so single-flit messages of
+one input go back to back to different outputs, and one queue of single-flit
+messages is granted at most every other cycle. A head is therefore never
+granted twice.
+
+A message granted in cycle g then crosses in cycles g+2 to g+2+len, one
+flit per cycle, or one cycle earlier when the grant is fast. The ingress
+reads ahead the first flit of one queue head, one that arrived in an empty
+queue, while its read port has nothing else to do, and keeps it in the
+RAM's read register. When a grant names that head and has ``fast`` set, the
+head flit leaves in cycle g+1, the cycle the grant arrives, and the rest
+follow in cycles g+2 to g+1+len. The allocator sets ``fast`` when neither the
+input nor the output was granted or busy in cycle g-1 (two registers, one per
+input and one per output), and leaves the choice to the ingress. That is
+what makes both timings safe: a message granted in cycle h with ``len``
+payload flits is done by cycle h+2+len, and if its input and output were
+free and not granted in cycle g-1, then h+len < g-1, so it has no flit left
+in cycle g+1; a grant in cycle g that is not fast still finds the last
+message gone by cycle g+1, because input and output are free in cycle g. At
+zero load the head is read ahead by the time it is granted, so the grant
+register costs no cycle. Under load most grants are not fast, and a stream
+of messages of one input or one output is then still gapless, one cycle
+later.
+
+The border
+~~~~~~~~~~
+
+Between the allocator and an ingress the grant crosses from a register:
+``gnt_o`` leaves flops in the flat fabric, and the ingress meets it with no
+more than the decode of the granted queue, the select of its head slot and
+the choice between the read-ahead flit and a read. Nothing of the ingress
+(queue pops, buffer read address, read registers, tracker counts) waits for
+the allocator's grant stage in the same cycle, and nothing of the allocator
+waits for the ingress's decode of its grant. What each side sees:
+
+* the allocator sees each head it granted once more in the next cycle, and
+  masks it;
+* the ingress sees a grant of a head that it offered in the cycle before. A
+  head that timed out in between is taken by the grant, and the timeout pick
+  passes it by in that cycle;
+* the crossbar and the egress see a message one or two cycles after its
+  grant, in its busy window moved by that much.
+
+The first stage of the multistage fabric still gives its grant in the cycle
+of the offer, and its ingresses (``GNT_REG`` clear in ``csw_ingress``) act
+on it in that cycle, as before.
 
 Busy windows
 ~~~~~~~~~~~~
@@ -284,7 +354,12 @@ eligible head, so neither is granted again before cycle g+len+1, which is the
 cycle after the tail is read. A single-flit message leaves both free in the
 next cycle. For example, a data message with ``len`` 1 granted in cycle 10
 blocks its input and output in cycle 11 only, and both can be granted again
-in cycle 12.
+in cycle 12. With ``GNT_REG`` its input learns of the grant in cycle 11, and
+its two flits leave in cycles 11 and 12 if the grant is fast and the head
+was read ahead, otherwise in cycles 12 and 13. A message granted in cycle 12
+to that input or output is not fast, because both were busy in cycle 11, so
+it leaves from cycle 14: right behind the first message if that one was not
+fast, and after a one-cycle gap if it was.
 
 Egress-buffer credits
 ---------------------
@@ -439,6 +514,14 @@ Assertions
    * - ``csw_alloc``
      - ``InputBusyWindow``, ``OutputBusyWindow``
      - no grant to the input or output in the ``len`` cycles after a grant
+   * - ``csw_alloc`` with ``GNT_REG``
+     - ``NoRegrant``
+     - the head granted in the cycle before is not granted again
+   * - ``csw_alloc`` with ``GNT_REG``
+     - ``InputStreamsApart``, ``OutputStreamsApart``
+     - a grant finds its input and output free of earlier messages from the
+       cycle it may start in: the cycle after it if fast, the one after that
+       otherwise
    * - ``csw_alloc``
      - ``OneReservationPerInput``, ``ReserveMaskThermometer``
      - an input holds at most one reservation, and its reservation pointer

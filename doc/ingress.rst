@@ -55,10 +55,24 @@ its (class, egress port) when its tail is written, so the VOQs hold only
 whole messages. The head of every VOQ is offered on ``alloc_req_o`` from
 registers, in cycle t+2 for a tail received in cycle t.
 
-A grant in cycle g pops the VOQ and presents the buffer read address in the
-same cycle. The flits of the message then appear on ``fab_meta_o`` and
-``fab_data_o`` in cycles g+1 to g+1+len, one per cycle with no gap. A flit
-leaves the buffer in the cycle it appears on the fabric.
+A grant arriving in cycle g pops the VOQ and presents the buffer read
+address in the same cycle. The flits of the message then appear on
+``fab_meta_o`` and ``fab_data_o`` in cycles g+1 to g+1+len, one per cycle
+with no gap. A flit leaves the buffer in the cycle it appears on the fabric.
+
+With ``GNT_REG`` set (the flat fabric) the grant comes from the allocator's
+registers and was decided on the offer of cycle g-1, so the head it names is
+still the head of its VOQ in cycle g (``allocator.rst``, The grant and The
+border). The unit also reads ahead: while it names no head, it names the
+next message that arrives in an empty VOQ (from rx if a released message
+arrives in another one in the same cycle), until that VOQ pops. In a cycle with no grant and no message to stream the
+buffer reads that head's first flit, which the RAM's read register then
+keeps until the next read. A grant of that head with ``fast`` set sends the
+head flit in cycle g itself, with ``fab_meta_o`` formed from the grant, and
+the payload flits follow in cycles g+1 to g+len. Every other grant takes the
+timing above. The first stage of the multistage fabric grants in the cycle
+of the offer and never sets ``fast``, and its ingresses have ``GNT_REG``
+clear and do not read ahead.
 
 .. list-table:: Timing at the unit's ports
    :header-rows: 1
@@ -74,11 +88,11 @@ leaves the buffer in the cycle it appears on the fabric.
    * - head offered on ``alloc_req_o``, if its VOQ was empty
      - t+2
    * - grant on ``alloc_gnt_i``
-     - g, at t+2 or later
+     - g, at t+2 or later (t+3 with ``GNT_REG``)
    * - header flit on ``fab_meta_o``/``fab_data_o``, ``head`` set
-     - g+1
+     - g+1, or g for a fast grant of the head read ahead
    * - payload flit k (1 to len), ``last`` on the final one
-     - g+1+k
+     - g+1+k, or g+k after a fast grant
    * - earliest credit return for a flit that appeared on the fabric in cycle f
      - f+2
    * - earliest credit return for a flit dropped on arrival in cycle t
@@ -92,7 +106,10 @@ and ``last`` on the final one. Every offered request has ``len`` and, for an
 ordered message, ``ordered`` set and ``vc`` = ``domain mod VCS_PER_CLASS``.
 The ordered bit is kept only for the request and data classes. A VOQ can be
 granted in consecutive cycles when its messages are single flits, because
-the VOQ keeps its head and its second message in flops.
+the VOQ keeps its head and its second message in flops. With ``GNT_REG`` the
+allocator masks a VOQ in the cycle after its grant, so such a VOQ is granted
+every other cycle, while the other VOQs of the port may be granted in
+between.
 
 Within one VOQ messages leave in the order their tails arrived. Messages of
 different VOQs are independent.

@@ -52,8 +52,9 @@ PNR_RTL_COMMIT = $(or $(shell git log -1 --format=%h -- rtl 2>/dev/null),unknown
 csw_order_route_PNR_PARAMS := FILTER=1
 csw_ingress_decode_PNR_PARAMS := FILTER=1
 
-# Past 40,000 cells at 16 ports (47,945 and 77,801), so laid out at 8
-csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
+# Past 40,000 cells at 16 ports (47,945 and 77,801), so laid out at 8, the
+# allocator with the flat fabric's registered grant
+csw_alloc_PNR_PARAMS := NUM_IN=8 NUM_OUT=8 GNT_REG=1
 csw_xbar_PNR_PARAMS := NUM_IN=8 NUM_OUT=8
 
 # 87,821 cells at 16 ports and 47,227 at 8 ports with one VC per class, so

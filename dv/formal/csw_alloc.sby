@@ -6,8 +6,7 @@
 # free3: as match3 with aged pairs free to drop, unbounded (PDR)
 # free4: as free3 with 4 inputs and 4 outputs, unbounded (PDR)
 # alloc3: whole allocator, 3 inputs, 3 outputs, 1 VC per class, unbounded (PDR)
-# alloc3r: as alloc3 with the registered grant of the flat fabric: the port a cycle late, the
-# granted head masked for a cycle, and fast only where no earlier message can still stream
+# alloc3r: as alloc3 with the flat fabric's registered grant, no head granted twice, streams apart, unbounded (PDR)
 # reserve2: as alloc3 at 2 inputs and 2 outputs with the waiting bound of aged pairs (30 cycles)
 # and the room flags free, unbounded (PDR)
 [tasks]

@@ -70,12 +70,26 @@ module csw_alloc_formal
 
   assign gnt = u_alloc.gnt;
 
+  // Reset and grant of the cycle before
+  logic rst_n_q = 1'b0;
+  alloc_gnt_t gnt_q[NUM_IN];
+
+  always_ff @(posedge clk_i) begin
+    rst_n_q <= rst_n;
+    gnt_q   <= gnt;
+  end
+
   for (genvar i = 0; i < NUM_IN; i++) begin : g_port
     if (GNT_REG) begin : g_reg
       GrantPortRegistered :
-      assert property (@(posedge clk_i) disable iff (!rst_n) gnt_port[i] == $past(gnt[i]));
+      assert property (@(posedge clk_i) !rst_n_q || !rst_n || gnt_port[i].valid == gnt_q[i].valid &&
+                       (!gnt_q[i].valid || gnt_port[i] == gnt_q[i]));
       GrantPortAfterReset :
-      assert property (@(posedge clk_i) !$past(rst_n) |-> !gnt_port[i].valid);
+      assert property (@(posedge clk_i) rst_n_q || !gnt_port[i].valid);
+      // The head granted in the cycle before is not granted again
+      GrantNotRepeated :
+      assert property (@(posedge clk_i) !rst_n_q || !rst_n || !gnt[i].valid || !gnt_q[i].valid ||
+                       gnt[i].port != gnt_q[i].port || gnt[i].cls != gnt_q[i].cls);
     end else begin : g_comb
       GrantPortNow :
       assert property (@(posedge clk_i) gnt_port[i] == gnt[i]);
@@ -92,6 +106,65 @@ module csw_alloc_formal
       .req_i (req),
       .gnt_o (gnt)
   );
+
+  // With the registered grant a message granted in cycle g crosses in cycles
+  // g+1 to g+1+len if fast, otherwise g+2 to g+2+len. Counted from the cycle
+  // after a grant, an input or output may still stream in the next len+1
+  // cycles, and a new message must start after them: a fast one needs none
+  // left, any other at most one.
+  if (GNT_REG) begin : g_streams
+    logic [NUM_IN-1:0][LEN_W:0] in_occ_q;
+    logic [NUM_OUT-1:0][LEN_W:0] out_occ_q;
+    logic [NUM_IN-1:0][LEN_W-1:0] gnt_len;
+
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        gnt_len[i] = '0;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned o = 0; o < NUM_OUT; o++) begin
+            if (gnt[i].valid && gnt[i].cls == cls_e'(c) && gnt[i].port == PORT_W'(o)) begin
+              gnt_len[i] = req[i][c][o].len;
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        in_occ_q  <= '0;
+        out_occ_q <= '0;
+      end else begin
+        for (int unsigned i = 0; i < NUM_IN; i++) begin
+          in_occ_q[i] <= gnt[i].valid ? (LEN_W + 1)'(gnt_len[i]) + 1'b1 :
+              (in_occ_q[i] != '0) ? in_occ_q[i] - 1'b1 : '0;
+        end
+        for (int unsigned o = 0; o < NUM_OUT; o++) begin
+          logic granted;
+          logic [LEN_W:0] len;
+          granted = 1'b0;
+          len = '0;
+          for (int unsigned i = 0; i < NUM_IN; i++) begin
+            if (gnt[i].valid && gnt[i].port == PORT_W'(o)) begin
+              granted = 1'b1;
+              len = (LEN_W + 1)'(gnt_len[i]);
+            end
+          end
+          out_occ_q[o] <= granted ? len + 1'b1 : (out_occ_q[o] != '0) ? out_occ_q[o] - 1'b1 : '0;
+        end
+      end
+    end
+
+    for (genvar i = 0; i < NUM_IN; i++) begin : g_in
+      InputStreamsApart :
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+                       !gnt[i].valid || in_occ_q[i] <= (LEN_W + 1)'(!gnt[i].fast));
+      OutputStreamsApart :
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+                       !gnt[i].valid || 32'(gnt[i].port) >= NUM_OUT ||
+                       out_occ_q[gnt[i].port] <= (LEN_W + 1)'(!gnt[i].fast));
+    end
+  end
 
   if (RESERVE_BOUND) begin : g_reserve
     csw_alloc_reserve_props #(

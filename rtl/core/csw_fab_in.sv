@@ -499,10 +499,11 @@ module csw_fab_in
   assign crd_out_o = crd_out_q;
   assign empty_o = &free_q && !rd_valid_q;
 
-  // The grant's path, the header fields other than length and order, and the
-  // granted message's order bit are not needed here
+  // The grant's path and fast flag (which the element's allocator leaves
+  // clear), the header fields other than length and order, and the granted
+  // message's order bit are not needed here
   logic unused_fields;
-  assign unused_fields = ^{gnt_i.path, gnt_i.port, in_hdr, gnt_info.ordered};
+  assign unused_fields = ^{gnt_i.path, gnt_i.port, gnt_i.fast, in_hdr, gnt_info.ordered};
 
   // Checks
   `CSW_ASSERT(SlotOnArrival, arrive |-> free_any)

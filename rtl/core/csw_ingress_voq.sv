@@ -10,7 +10,7 @@
 // queue (port 0, linked first) and one from rx (port 1).
 //
 // With GNT_REG the grant comes from a register and was decided on the offer
-// of the previous cycle. The head that last arrived in an empty queue is then
+// of the previous cycle. One head that arrived in an empty queue is then
 // named to the buffer, which reads its first flit ahead while its read port
 // is idle, so that a fast grant can send it in the cycle the grant arrives.
 `include "csw_assert.svh"
@@ -447,9 +447,9 @@ module csw_ingress_voq
     end
   end
 
-  // Head read ahead: the last message that arrived in an empty queue, from
-  // the rx port if both did, kept until its queue pops. The append ports
-  // leave from registers (app_nonempty is the link logic's own lookup).
+  // Head read ahead: while none is named, the next message that arrives in
+  // an empty queue (the rx one if both do), named until its queue pops.
+  // app_nonempty is the link logic's own lookup of the queue.
   logic pf_valid_q;
   logic [VOQ_W-1:0] pf_voq_q;
   logic [IBUF_PTR_W-1:0] pf_slot_q;
