@@ -448,8 +448,11 @@ Timing
 The path that sets the clock runs from the registered heads through the
 eligibility gates, the request arbiter of each input (a round robin over up
 to 32 outputs), the level arbiters of each output (round robin over up to 32
-inputs, then a four-way priority pick), to ``gnt_o[i].valid``. The ingress
-uses the grant in the same cycle. Busy flags, room flags, turn flags,
+inputs, then a four-way priority pick), to ``gnt_o[i].valid``, or with
+``GNT_REG`` to the grant registers. Without ``GNT_REG`` the input uses the
+grant in the same cycle; with it the path ends at the allocator's border,
+and the ingress starts from the registered grant in the next cycle (The
+border). Busy flags, room flags, turn flags,
 reservations and all pointer sets are registers, and the only logic behind
 the grant is their next-state logic. The pair class is formed from the heads and room flags
 alone, without the busy flags, because a busy pair is never granted. That
@@ -470,6 +473,17 @@ only through the hold flags, but the request bits now also feed the
 reservation logic. The path with estimated wires has an unrepaired
 inverter driving 23 loads on it, which costs it 143 ps.
 
+With the registered grant of the flat fabric, ``make synth
+SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 67,432 cells (4,240
+registers, 192 of them the grant and its two activity flags per port), +21 ps
+by the layout estimate and -9 ps with estimated wires. No path ends at
+``gnt_o`` any more: the latest by the layout estimate runs from a request
+into a room flag of an output's credits, the worst with estimated wires from
+a freed-flit register into a room flag, and the worst into the grant
+registers has 209 ps to spare with estimated wires (from a request through
+both stages). ``gnt_o`` leaves its registers 264 ps into the cycle and has
+1,691 ps to spare at the border.
+
 In ``make synth`` of the whole coherent build the grant used to set the
 clock: the worst path ran from a room flag through the grant into the aged
 flag of an ingress queue (-206 ps by the layout estimate, -661 ps with
@@ -487,6 +501,12 @@ from a room flag ends in the read registers of the ingress buffer
 (-439 ps), and the worst into the ingress queues in a head register
 (-325 ps). The run was stopped for lack of memory after it had written its
 reports and before it wrote the netlist.
+
+The registered grant (The grant, The border) removes those paths: the
+ingress now starts from the allocator's grant registers, so neither the room
+flags nor the request and grant stages reach its read registers or queue
+registers in the same cycle. The whole build has not been synthesized again
+on this RTL.
 
 Assertions
 ----------

@@ -111,13 +111,10 @@ module csw_ingress_voq
   // Timeout pick, one queue per cycle
   logic [NUM_VOQS-1:0] timed_out_vec, tmo_gnt;
   logic [VOQ_W-1:0] tmo_voq;
-  logic tmo_any;
+  logic tmo_pick, tmo_any;
 
-  // A registered grant may name a head that has timed out since it was
-  // offered. The grant takes it, and the timeout passes it by.
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_tmo_vec
-    assign timed_out_vec[q] = timed_out_q[q] &&
-        !(GNT_REG && alloc_gnt_i.valid && gnt_voq == VOQ_W'(q));
+    assign timed_out_vec[q] = timed_out_q[q];
   end
 
   csw_prio_arb #(
@@ -126,8 +123,14 @@ module csw_ingress_voq
       .req_i(timed_out_vec),
       .gnt_o(tmo_gnt),
       .idx_o(tmo_voq),
-      .any_o(tmo_any)
+      .any_o(tmo_pick)
   );
+
+  // A registered grant may name a head that has timed out since it was
+  // offered. The grant takes it, and the timeout of that cycle is dropped;
+  // the pop clears the flag. The check sits behind the pick, so the grant
+  // meets only a compare and a gate there.
+  assign tmo_any = tmo_pick && !(GNT_REG && alloc_gnt_i.valid && gnt_voq == tmo_voq);
 
   always_comb begin
     tmo_slot_o = '0;
@@ -447,25 +450,53 @@ module csw_ingress_voq
     end
   end
 
-  // Head read ahead: while none is named, the next message that arrives in
-  // an empty queue (the rx one if both do), named until its queue pops.
-  // app_nonempty is the link logic's own lookup of the queue.
+  // Head read ahead: while none is named, a message appended in the last
+  // cycle that is now the head of its queue (the rx one if both are), named
+  // until its queue pops. The appends are taken into registers as they come
+  // (their slots are the link registers), so the rx path meets no more than
+  // those registers here, and the check runs on registers in the next cycle.
   logic pf_valid_q;
   logic [VOQ_W-1:0] pf_voq_q;
   logic [IBUF_PTR_W-1:0] pf_slot_q;
   logic [LEN_W-1:0] pf_len_q;
+  logic pf_valid;
+  logic [VOQ_W-1:0] pf_voq;
+  logic [IBUF_PTR_W-1:0] pf_slot;
+  logic [LEN_W-1:0] pf_len;
 
   if (GNT_REG) begin : g_pf
-    logic pf_pop, pf_take;
-    logic [NUM_APPS-1:0] pf_new;
+    logic [NUM_APPS-1:0] cand_valid_q, cand_head;
+    logic [VOQ_W-1:0] cand_voq_q[NUM_APPS];
+    logic [LEN_W-1:0] cand_len_q[NUM_APPS];
+    logic cand_sel, pf_pop;
 
-    assign pf_pop = pf_valid_q && pop_vec[pf_voq_q];
-    assign pf_take = !pf_valid_q || pf_pop;
-    // A message that arrives beside a released one for the same queue is not
-    // its head
-    assign pf_new[0] = app_valid_i[0] && !app_nonempty[0];
-    assign pf_new[1] = app_valid_i[1] && !app_nonempty[1] &&
-        !(app_valid_i[0] && app_voq_i[0] == app_voq_i[1]);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_valid_q <= '0;
+        for (int unsigned a = 0; a < NUM_APPS; a++) begin
+          cand_voq_q[a] <= '0;
+          cand_len_q[a] <= '0;
+        end
+      end else begin
+        cand_valid_q <= app_valid_i;
+        cand_voq_q   <= app_voq_i;
+        cand_len_q   <= app_len_i;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned a = 0; a < NUM_APPS; a++) begin
+        cand_head[a] = cand_valid_q[a] && head_valid_q[cand_voq_q[a]] &&
+            head_q[cand_voq_q[a]] == link_val_q[a];
+      end
+      cand_sel = cand_head[1];
+      pf_valid = pf_valid_q || cand_head != '0;
+      pf_voq   = pf_valid_q ? pf_voq_q : cand_voq_q[cand_sel];
+      pf_slot  = pf_valid_q ? pf_slot_q : link_val_q[cand_sel];
+      pf_len   = pf_valid_q ? pf_len_q : cand_len_q[cand_sel];
+    end
+
+    assign pf_pop = pf_valid && pop_vec[pf_voq];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -473,29 +504,37 @@ module csw_ingress_voq
         pf_voq_q   <= '0;
         pf_slot_q  <= '0;
         pf_len_q   <= '0;
-      end else if (pf_take && pf_new != '0) begin
-        pf_valid_q <= 1'b1;
-        pf_voq_q   <= app_voq_i[pf_new[1]];
-        pf_slot_q  <= app_slot_i[pf_new[1]];
-        pf_len_q   <= app_len_i[pf_new[1]];
-      end else if (pf_pop) begin
-        pf_valid_q <= 1'b0;
+      end else begin
+        pf_valid_q <= pf_valid && !pf_pop;
+        pf_voq_q   <= pf_voq;
+        pf_slot_q  <= pf_slot;
+        pf_len_q   <= pf_len;
       end
     end
 
     `CSW_ASSERT(PrefetchIsHead,
-                pf_valid_q |-> head_valid_q[pf_voq_q] && head_q[pf_voq_q] == pf_slot_q &&
-                head_len_q[pf_voq_q] == pf_len_q)
+                pf_valid |-> head_valid_q[pf_voq] && head_q[pf_voq] == pf_slot &&
+                head_len_q[pf_voq] == pf_len)
   end else begin : g_no_pf
     assign pf_valid_q = 1'b0;
     assign pf_voq_q   = '0;
     assign pf_slot_q  = '0;
     assign pf_len_q   = '0;
+    assign pf_valid   = 1'b0;
+    assign pf_voq     = '0;
+    assign pf_slot    = '0;
+    assign pf_len     = '0;
+
+    logic unused_pf;
+    assign unused_pf = ^{pop_vec, pf_slot_q, pf_len_q, pf_voq};
   end
 
-  assign pf_valid_o = pf_valid_q;
-  assign pf_slot_o  = pf_slot_q;
-  assign pf_len_o   = pf_len_q;
+  // The grant can name only a head that was offered, which a head named
+  // from the appends of the last cycle was not, so the registered one is
+  // compared
+  assign pf_valid_o = pf_valid;
+  assign pf_slot_o  = pf_slot;
+  assign pf_len_o   = pf_len;
   assign gnt_pf_o   = pf_valid_q && alloc_gnt_i.valid && gnt_voq == pf_voq_q;
 
   assign next_we_o  = link_we_q;
