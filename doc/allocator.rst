@@ -262,8 +262,9 @@ the example of Reservations with every head aged and check the target pair
 against this bound. ``make formal`` proves it for every pair of a 2x2
 allocator (``csw_alloc.reserve2``), and ``make formal-full`` also for a 3x3
 one (``csw_alloc_reserve.reserve3``), both with one VC per class, free heads
-and lengths and the room flags cut free. ``csw_alloc.alloc3r`` proves the 3x3 allocator
-with ``GNT_REG``: the grant port gives the grant of the cycle before, no
+and lengths and the room flags cut free. ``csw_alloc.reserve2r`` proves the bound for the 2x2
+allocator with ``GNT_REG`` too, and ``csw_alloc.alloc3r`` proves the 3x3
+allocator with it: the grant port gives the grant of the cycle before, no
 head is granted in two cycles running, and no grant meets an earlier
 message on its input or output in the cycles it may stream in, fast or not.
 
@@ -305,8 +306,8 @@ granted twice.
 
 A message granted in cycle g then crosses in cycles g+2 to g+2+len, one
 flit per cycle, or one cycle earlier when the grant is fast. The ingress
-reads ahead the first flit of one queue head, one that arrived in an empty
-queue, while its read port has nothing else to do, and keeps it in the
+reads ahead the first flit of one queue head, one that has just become the
+head of its queue, while its read port has nothing else to do, and keeps it in the
 RAM's read register. When a grant names that head and has ``fast`` set, the
 head flit leaves in cycle g+1, the cycle the grant arrives, and the rest
 follow in cycles g+2 to g+1+len. The allocator sets ``fast`` when neither the

@@ -744,13 +744,13 @@ rx in cycle t leaves on tx in cycle t+5). A multi-flit message is forwarded
 once its tail has arrived, so its header leaves five cycles after its tail
 arrived, and its flits then leave one per cycle while credit lasts. In the
 flat crossbar the grant reaches the rx port from a register a cycle after it
-is made. The figures above hold where the rx port has read the message's
-header ahead, which it does for a message that arrives in an empty queue
-while its buffer is not otherwise read, and where neither the rx port nor
-the egress moved a message in the cycle before the grant. That is the case
-at zero load. Other messages leave a cycle later after their grant, and a
-stream of messages of one rx port or to one egress still moves one flit per
-cycle. An
+is made, and a header leaves without waiting for that cycle only when its rx
+port has read it ahead: the rx port does so for a message that arrives in an
+empty queue while it has no other header read ahead and no message to move,
+and the grant allows it when neither the rx port nor the egress moved a
+message in the cycle before. All of this holds at zero load. Any other
+message leaves a cycle later than these figures, and the messages of one rx
+port or to one egress still follow each other at one flit per cycle. An
 ordered message has the same latency, unless it waits for a tracker entry.
 In the multistage fabric (``FABRIC = 1``) a single-flit message takes ten
 cycles (t+10), and a message with n payload flits leaves 10 + 2n cycles after

@@ -9,6 +9,7 @@
 # alloc3r: as alloc3 with the flat fabric's registered grant, no head granted twice, streams apart, unbounded (PDR)
 # reserve2: as alloc3 at 2 inputs and 2 outputs with the waiting bound of aged pairs (30 cycles)
 # and the room flags free, unbounded (PDR)
+# reserve2r: as reserve2 with the flat fabric's registered grant, unbounded (PDR)
 [tasks]
 match3
 free3
@@ -16,6 +17,7 @@ free4
 alloc3
 alloc3r
 reserve2
+reserve2r
 
 [options]
 mode prove
@@ -30,13 +32,16 @@ free4: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_prio_arb.sv rtl/csw_rr_a
 alloc3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1
 alloc3r: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1 -G GNT_REG=1
 reserve2: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_reserve_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=2 -G NUM_OUT=2 -G VCS_PER_CLASS=1 -G RESERVE_BOUND=1
+reserve2r: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_reserve_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=2 -G NUM_OUT=2 -G VCS_PER_CLASS=1 -G RESERVE_BOUND=1 -G GNT_REG=1
 match3: prep -top csw_alloc_match_formal
 free3: prep -top csw_alloc_match_formal
 free4: prep -top csw_alloc_match_formal
 alloc3: prep -top csw_alloc_formal
 alloc3r: prep -top csw_alloc_formal
 reserve2: prep -top csw_alloc_formal
+reserve2r: prep -top csw_alloc_formal
 reserve2: cutpoint -noscopeinfo w:u_alloc.room w:u_alloc.room_any
+reserve2r: cutpoint -noscopeinfo w:u_alloc.room w:u_alloc.room_any
 
 [files]
 rtl/csw_pkg.sv rtl/pkg/csw_pkg.sv
