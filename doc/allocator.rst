@@ -45,17 +45,18 @@ Ports
      - out
      - ``alloc_gnt_t``
      - grant to input i (``valid``, ``port``, ``cls``, output ``vc``,
-       ``fast``); same cycle as the request, or with ``GNT_REG`` from
+       ``fast``), in the cycle of the request, or with ``GNT_REG`` from
        registers in the next cycle
    * - ``buf_crd_i[o]``
      - in
      - ``buf_crd_t``
      - one egress-buffer flit of output o freed (``valid``, ``cls``, ``vc``)
 
-Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32), ``VCS_PER_CLASS`` (1
-to 4) and ``GNT_REG``, which the flat fabric sets and whose default (clear)
-keeps the same-cycle grant for the fabric elements. A global VC index is ``cls * VCS_PER_CLASS + vc``, and the class
-numbers are REQ 0, SNP 1, RSP 2 and DAT 3.
+Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32), ``VCS_PER_CLASS`` (1 to
+4) and ``GNT_REG``, which the flat fabric sets and whose default (clear)
+keeps the same-cycle grant for the fabric elements. A global VC index is
+``cls * VCS_PER_CLASS + vc``, and the class numbers are REQ 0, SNP 1, RSP 2
+and DAT 3.
 
 Allocation in one cycle
 -----------------------
@@ -262,11 +263,12 @@ the example of Reservations with every head aged and check the target pair
 against this bound. ``make formal`` proves it for every pair of a 2x2
 allocator (``csw_alloc.reserve2``), and ``make formal-full`` also for a 3x3
 one (``csw_alloc_reserve.reserve3``), both with one VC per class, free heads
-and lengths and the room flags cut free. ``csw_alloc.reserve2r`` proves the bound for the 2x2
-allocator with ``GNT_REG`` too, and ``csw_alloc.alloc3r`` proves the 3x3
-allocator with it: the grant port gives the grant of the cycle before, no
-head is granted in two cycles running, and no grant meets an earlier
-message on its input or output in the cycles it may stream in, fast or not.
+and lengths and the room flags cut free. ``csw_alloc.reserve2r`` proves the
+bound for the 2x2 allocator with ``GNT_REG`` too, and ``csw_alloc.alloc3r``
+proves the 3x3 allocator with it: the grant port gives the grant of the
+cycle before, no head is granted in two cycles running, and no grant meets
+an earlier message on its input or output in the cycles it may stream in,
+fast or not.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
@@ -283,7 +285,9 @@ The grant carries:
 * ``port``: the requested output;
 * ``cls``: the pair class;
 * ``vc``: the head's ``vc`` if it is ordered, otherwise the lowest VC of the
-  class that has room at the output.
+  class that has room at the output;
+* ``fast``: with ``GNT_REG``, whether the head flit may leave in the cycle
+  the grant arrives (below); clear without it.
 
 Port, class and VC depend only on the request stage, so they settle before
 the grant stage finishes.
@@ -304,19 +308,19 @@ one input go back to back to different outputs, and one queue of single-flit
 messages is granted at most every other cycle. A head is therefore never
 granted twice.
 
-A message granted in cycle g then crosses in cycles g+2 to g+2+len, one
-flit per cycle, or one cycle earlier when the grant is fast. The ingress
-reads ahead the first flit of one queue head, one that has just become the
-head of its queue, while its read port has nothing else to do, and keeps it in the
+A message granted in cycle g then crosses in cycles g+2 to g+2+len, one flit
+per cycle, or one cycle earlier when the grant is fast. The ingress reads
+ahead the first flit of one queue head, one that has just become the head of
+its queue, while its read port has nothing else to do, and keeps it in the
 RAM's read register. When a grant names that head and has ``fast`` set, the
 head flit leaves in cycle g+1, the cycle the grant arrives, and the rest
-follow in cycles g+2 to g+1+len. The allocator sets ``fast`` when neither the
-input nor the output was granted or busy in cycle g-1 (two registers, one per
-input and one per output), and leaves the choice to the ingress. That is
-what makes both timings safe: a message granted in cycle h with ``len``
-payload flits is done by cycle h+2+len, and if its input and output were
-free and not granted in cycle g-1, then h+len < g-1, so it has no flit left
-in cycle g+1; a grant in cycle g that is not fast still finds the last
+follow in cycles g+2 to g+1+len. The allocator sets ``fast`` when neither
+the input nor the output was granted or busy in cycle g-1 (two registers,
+one per input and one per output), and leaves the choice to the ingress.
+That is what makes both timings safe: a message granted in cycle h with
+``len`` payload flits is done by cycle h+2+len, and if its input and output
+were free and not granted in cycle g-1, then h+len < g-1, so it has no flit
+left in cycle g+1. A grant in cycle g that is not fast still finds the last
 message gone by cycle g+1, because input and output are free in cycle g. At
 zero load the head is read ahead by the time it is granted, so the grant
 register costs no cycle. Under load most grants are not fast, and a stream
@@ -337,10 +341,10 @@ waits for the ingress's decode of its grant. What each side sees:
 * the allocator sees each head it granted once more in the next cycle, and
   masks it;
 * the ingress sees a grant of a head that it offered in the cycle before. A
-  head that timed out in between is taken by the grant, and the timeout pick
-  passes it by in that cycle;
-* the crossbar and the egress see a message one or two cycles after its
-  grant, in its busy window moved by that much.
+  head that timed out in between is taken by the grant, and a timeout of the
+  same queue in that cycle is dropped;
+* the crossbar and the egress see a message's flits from one or two cycles
+  after its grant, its busy window moved by that much.
 
 The first stage of the multistage fabric still gives its grant in the cycle
 of the offer, and its ingresses (``GNT_REG`` clear in ``csw_ingress``) act
@@ -451,7 +455,7 @@ eligibility gates, the request arbiter of each input (a round robin over up
 to 32 outputs), the level arbiters of each output (round robin over up to 32
 inputs, then a four-way priority pick), to ``gnt_o[i].valid``, or with
 ``GNT_REG`` to the grant registers. Without ``GNT_REG`` the input uses the
-grant in the same cycle; with it the path ends at the allocator's border,
+grant in the same cycle. With it the path ends at the allocator's border,
 and the ingress starts from the registered grant in the next cycle (The
 border). Busy flags, room flags, turn flags,
 reservations and all pointer sets are registers, and the only logic behind
@@ -484,6 +488,17 @@ a freed-flit register into a room flag, and the worst into the grant
 registers has 209 ps to spare with estimated wires (from a request through
 both stages). ``gnt_o`` leaves its registers 264 ps into the cycle and has
 1,691 ps to spare at the border.
+
+On the ingress side, ``make synth SYNTH_TOP=csw_ingress`` at its default
+parameters, which have ``GNT_REG`` set and let the grant arrive 500 ps into
+the cycle like every input, gives 52,838 cells, +131 ps by the layout estimate
+and +126 ps with estimated wires, against 51,792 cells, +5 ps and +94 ps on
+the RTL before the registered grant. Its latest paths run from the route
+table and the rx registers into the aged flags of the queues, as before.
+The worst paths into the buffer's read registers (803 ps to spare) and into
+the RAM's read address (530 ps) now start at the read-ahead's registered
+appends and run through the head select, not at the grant. Before, both
+started at the grant (880 ps and 986 ps).
 
 In ``make synth`` of the whole coherent build the grant used to set the
 clock: the worst path ran from a room flag through the grant into the aged

@@ -62,19 +62,20 @@ with no gap. A flit leaves the buffer in the cycle it appears on the fabric.
 
 With ``GNT_REG`` set (the flat fabric) the grant comes from the allocator's
 registers and was decided on the offer of cycle g-1, so the head it names is
-still the head of its VOQ in cycle g (``allocator.rst``, The grant and The
-border). The unit also reads ahead: while it names no head, it names a
-message appended in the cycle before that is now the head of its VOQ (the
-one from rx if both are), until that VOQ pops. The appends are taken into
-registers as they come and checked against the heads in the next cycle, so
-the read-ahead adds no logic behind the routing cycle. In a cycle with no grant and no message to stream the
-buffer reads that head's first flit, which the RAM's read register then
-keeps until the next read. A grant of that head with ``fast`` set sends the
-head flit in cycle g itself, with ``fab_meta_o`` formed from the grant, and
-the payload flits follow in cycles g+1 to g+len. Every other grant takes the
-timing above. The first stage of the multistage fabric grants in the cycle
-of the offer and never sets ``fast``, and its ingresses have ``GNT_REG``
-clear and do not read ahead.
+still the head of its VOQ in cycle g (Switch allocator and flat crossbar,
+The grant and The border). The unit also reads ahead: while it names no
+head, it names a message appended in the cycle before that is now the head
+of its VOQ (the one from rx if both are), until that VOQ pops. The appends
+are taken into registers as they come and checked against the heads in the
+next cycle, so the read-ahead adds no logic behind the routing cycle. In a
+cycle with no grant and no message to stream the buffer reads that head's
+first flit, which the RAM's read register then keeps until the next read. A
+grant of that head with ``fast`` set sends the head flit in cycle g itself,
+with ``fab_meta_o`` formed from the grant, and the payload flits follow in
+cycles g+1 to g+len. Every other grant takes the timing above. The first
+stage of the multistage fabric grants in the cycle of the offer and never
+sets ``fast``, and its ingresses have ``GNT_REG`` clear and do not read
+ahead.
 
 .. list-table:: Timing at the unit's ports
    :header-rows: 1
