@@ -437,6 +437,18 @@ start at a register of a neighbouring unit start late there.
      - 66,001
      - +41 ps (from ``req_i`` to ``gnt_o``)
      - -37 ps (from ``req_i`` to ``gnt_o``)
+   * - ``csw_alloc``, ``SYNTH_PARAMS=GNT_REG=1`` (the flat fabric's
+       registered grant)
+     - 9bd75fd
+     - 67,432
+     - +21 ps (from ``req_i`` into a room flag of an output's credits)
+     - -9 ps (from a freed-flit register into a room flag); +209 ps into
+       the grant registers
+   * - ``csw_ingress``, with the registered grant and its read-ahead
+     - 9bd75fd
+     - 52,838
+     - +131 ps (from ``route_table_i`` into a queue's aged flag)
+     - +126 ps (from the rx registers into a queue's aged flag)
    * - ``csw_order_route``, ``SYNTH_PARAMS=FILTER=1``
      - 3f6944c
      - 5,923
@@ -462,7 +474,11 @@ start at a register of a neighbouring unit start late there.
 The rows on 3f6944c were synthesized on main at commit da606b7, whose last
 change to ``rtl/`` is 3f6944c, with two threads (``SYNTH_THREADS=2``). The
 rows on 496f6a9 were synthesized the same way from an export of the tree at
-the parent of 3f6944c, whose last change to ``rtl/`` is 496f6a9.
+the parent of 3f6944c, whose last change to ``rtl/`` is 496f6a9. The rows
+on 9bd75fd were synthesized with three threads. On 1fd6fdf, the RTL before
+the registered grant, the same runs gave ``csw_alloc`` exactly its row above
+and ``csw_ingress`` 51,792 cells, +5 ps (from ``egr_credit_i`` into a
+queue's aged flag) and +94 ps.
 
 The first stage and the allocator gave exactly the cells and slacks of
 their runs in the landing that added the reservations ("Multistage fabric",
@@ -543,7 +559,7 @@ RTL of the commit given with each count.
      - Laid out as
    * - ``csw_alloc``
      - 47,945 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8`` (17,283 cells, 496f6a9)
+     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (17,889 cells, 9bd75fd)
    * - ``csw_xbar``
      - 77,801 (bcced2d)
      - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, 3f6944c)
@@ -658,7 +674,12 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. ``make pnr`` was not run as a whole.
+on fa9963e. The rows with 9bd75fd, the allocator with the flat fabric's
+registered grant and the ingress buffer and queues with its read-ahead,
+were laid out at that RTL with three threads. It also adds the grant's
+``fast`` field to the package, which only the allocator, the ingress and
+the fabric stages use, and the other rows were not laid out again on it.
+``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -772,17 +793,17 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - pass
      - c14fa22
    * - ``csw_alloc``
-     - NUM_IN=8, NUM_OUT=8
-     - 17,283
+     - NUM_IN=8, NUM_OUT=8, GNT_REG=1
+     - 17,889
      - 0
      - 0
-     - +253 ps
-     - +77 ps
-     - +900 ps
+     - +511 ps
+     - +79 ps
+     - +1,246 ps
      - +37 ps
      - proved
      - pass
-     - 496f6a9
+     - 9bd75fd
    * - ``csw_alloc_credit``
      - coherent
      - 687
@@ -929,16 +950,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - c14fa22
    * - ``csw_ingress_buf``
      - coherent
-     - 13,757
+     - 14,212
      - 0
      - 0
-     - +581 ps
-     - +27 ps
-     - +1,058 ps
-     - +42 ps
+     - +603 ps
+     - +29 ps
+     - +1,067 ps
+     - +41 ps
      - proved
      - pass
-     - 3f6944c
+     - 9bd75fd
    * - ``csw_ingress_coh``
      - coherent
      - 14,162
@@ -953,16 +974,16 @@ on fa9963e. ``make pnr`` was not run as a whole.
      - 3f6944c
    * - ``csw_ingress_voq``
      - coherent
-     - 24,350
+     - 24,995
      - 0
      - 0
-     - +747 ps
-     - +58 ps
-     - +1,137 ps
-     - +42 ps
+     - +682 ps
+     - +49 ps
+     - +1,114 ps
+     - +41 ps
      - proved
      - pass
-     - c14fa22
+     - 9bd75fd
    * - ``csw_egress_buf``
      - coherent
      - 9,836
