@@ -1,7 +1,10 @@
 // Proof wrapper of csw_alloc
 //
 // Heads are free within the ingress contract: only data heads carry payload,
-// at most MAX_PAYLOAD_FLITS, and an ordered head names a VC of its class.
+// at most MAX_PAYLOAD_FLITS, and an ordered head names a VC of its class. The
+// same holds for the second message each queue offers beside its head. The
+// properties look at the heads as the allocator takes them, with the second
+// in place of a head granted in the cycle before.
 // Freed egress-buffer flits are free too, because the checked properties do
 // not depend on the room flags. Reset comes in the first cycle and whenever
 // the inputs ask for it. With RESERVE_BOUND set, the waiting bound of aged
@@ -41,11 +44,20 @@ module csw_alloc_formal
           req[i][c][o] = head_i[i][c][o];
           if (c != int'(CLS_DAT)) begin
             req[i][c][o].len = '0;
-          end else if (32'(head_i[i][c][o].len) > MAX_PAYLOAD_FLITS) begin
-            req[i][c][o].len = LEN_W'(MAX_PAYLOAD_FLITS);
+            req[i][c][o].next_len = '0;
+          end else begin
+            if (32'(head_i[i][c][o].len) > MAX_PAYLOAD_FLITS) begin
+              req[i][c][o].len = LEN_W'(MAX_PAYLOAD_FLITS);
+            end
+            if (32'(head_i[i][c][o].next_len) > MAX_PAYLOAD_FLITS) begin
+              req[i][c][o].next_len = LEN_W'(MAX_PAYLOAD_FLITS);
+            end
           end
           if (32'(head_i[i][c][o].vc) >= VCS_PER_CLASS) begin
             req[i][c][o].vc = '0;
+          end
+          if (32'(head_i[i][c][o].next_vc) >= VCS_PER_CLASS) begin
+            req[i][c][o].next_vc = '0;
           end
         end
       end
@@ -86,10 +98,25 @@ module csw_alloc_formal
                        (!gnt_q[i].valid || gnt_port[i] == gnt_q[i]));
       GrantPortAfterReset :
       assert property (@(posedge clk_i) rst_n_q || !gnt_port[i].valid);
-      // The head granted in the cycle before is not granted again
+      // The head granted in the cycle before is not granted again: a grant
+      // of the same queue takes its second message
+      logic regrant;
+
+      always_comb begin
+        regrant = 1'b0;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned o = 0; o < NUM_OUT; o++) begin
+            if (gnt[i].valid && gnt_q[i].valid && gnt[i].cls == cls_e'(c) &&
+                gnt_q[i].cls == cls_e'(c) && gnt[i].port == PORT_W'(o) &&
+                gnt_q[i].port == PORT_W'(o)) begin
+              regrant = !req[i][c][o].next_valid;
+            end
+          end
+        end
+      end
+
       GrantNotRepeated :
-      assert property (@(posedge clk_i) !rst_n_q || !rst_n || !gnt[i].valid || !gnt_q[i].valid ||
-                       gnt[i].port != gnt_q[i].port || gnt[i].cls != gnt_q[i].cls);
+      assert property (@(posedge clk_i) !rst_n_q || !rst_n || !regrant);
     end else begin : g_comb
       GrantPortNow :
       assert property (@(posedge clk_i) gnt_port[i] == gnt[i]);
@@ -103,7 +130,7 @@ module csw_alloc_formal
   ) u_props (
       .clk_i (clk_i),
       .rst_ni(rst_n),
-      .req_i (req),
+      .req_i (u_alloc.head),
       .gnt_o (gnt)
   );
 
@@ -123,7 +150,7 @@ module csw_alloc_formal
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           for (int unsigned o = 0; o < NUM_OUT; o++) begin
             if (gnt[i].valid && gnt[i].cls == cls_e'(c) && gnt[i].port == PORT_W'(o)) begin
-              gnt_len[i] = req[i][c][o].len;
+              gnt_len[i] = u_alloc.head[i][c][o].len;
             end
           end
         end

@@ -95,7 +95,7 @@ bind csw_alloc csw_alloc_props #(
 ) u_alloc_props (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .req_i (req_i),
+    .req_i (head),
     .gnt_o (gnt)
 );
 

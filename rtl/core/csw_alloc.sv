@@ -62,18 +62,23 @@ module csw_alloc
 
   // Heads offered in this cycle. With a registered grant the head granted in
   // the previous cycle is still offered, because its input pops it only
-  // now, so it is masked for this cycle.
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] head_valid;
+  // now, so the queue's second message stands in for it. The second has not
+  // waited at the head yet, so it is not aged.
+  alloc_req_t head[NUM_IN][NUM_CLASSES][NUM_OUT];
   alloc_gnt_t gnt_q[NUM_IN];
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         for (int unsigned o = 0; o < NUM_OUT; o++) begin
-          head_valid[i][c][o] = req_i[i][c][o].valid;
+          head[i][c][o] = req_i[i][c][o];
           if (GNT_REG && gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
               gnt_q[i].port == PORT_W'(o)) begin
-            head_valid[i][c][o] = 1'b0;
+            head[i][c][o].valid = req_i[i][c][o].next_valid;
+            head[i][c][o].aged = 1'b0;
+            head[i][c][o].ordered = req_i[i][c][o].next_ordered;
+            head[i][c][o].vc = req_i[i][c][o].next_vc;
+            head[i][c][o].len = req_i[i][c][o].next_len;
           end
         end
       end
@@ -92,16 +97,16 @@ module csw_alloc
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           logic vc_room;
           vc_room = room_any[o][c];
-          if (req_i[i][c][o].ordered) begin
+          if (head[i][c][o].ordered) begin
             vc_room = 1'b0;
             for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
-              vc_room |= room[o][c][v] && req_i[i][c][o].vc == VC_W'(v);
+              vc_room |= room[o][c][v] && head[i][c][o].vc == VC_W'(v);
             end
           end
-          fits[i][o][c] = head_valid[i][c][o] && vc_room;
-          fits_aged[i][o][c] = fits[i][o][c] && req_i[i][c][o].aged;
+          fits[i][o][c] = head[i][c][o].valid && vc_room;
+          fits_aged[i][o][c] = fits[i][o][c] && head[i][c][o].aged;
           elig[i][o][c] = fits[i][o][c] && !in_busy_q[i] && !out_busy_q[o] && !held[i][o];
-          elig_aged[i][o][c] = elig[i][o][c] && req_i[i][c][o].aged;
+          elig_aged[i][o][c] = elig[i][o][c] && head[i][c][o].aged;
         end
       end
     end
@@ -155,9 +160,9 @@ module csw_alloc
             pair_cls[i][o] = cls_e'(c);
           end
         end
-        pair_vc[i][o] = req_i[i][pair_cls[i][o]][o].ordered ? req_i[i][pair_cls[i][o]][o].vc :
+        pair_vc[i][o] = head[i][pair_cls[i][o]][o].ordered ? head[i][pair_cls[i][o]][o].vc :
                         low_vc[o][pair_cls[i][o]];
-        pair_len[i][o] = req_i[i][pair_cls[i][o]][o].len;
+        pair_len[i][o] = head[i][pair_cls[i][o]][o].len;
       end
     end
   end
@@ -283,7 +288,7 @@ module csw_alloc
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         aged_head[i][o] = 1'b0;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          aged_head[i][o] |= head_valid[i][c][o] && req_i[i][c][o].aged;
+          aged_head[i][o] |= head[i][c][o].valid && head[i][c][o].aged;
         end
         aged_room[i][o] = fits_aged[i][o] != '0;
       end
@@ -402,9 +407,9 @@ module csw_alloc
         gnt_at_out[o][i] = gnt[i].valid && gnt[i].port == PORT_W'(o);
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (gnt_at_out[o][i] && gnt[i].cls == cls_e'(c)) begin
-            gnt_legal[i] = req_i[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] && !held[i][o] &&
+            gnt_legal[i] = head[i][c][o].valid && !in_busy_q[i] && !out_busy_q[o] && !held[i][o] &&
                            (room[o][c] & (VCS_PER_CLASS'(1) << gnt[i].vc)) != '0 &&
-                           (!req_i[i][c][o].ordered || req_i[i][c][o].vc == gnt[i].vc);
+                           (!head[i][c][o].ordered || head[i][c][o].vc == gnt[i].vc);
           end
         end
       end
@@ -455,8 +460,9 @@ module csw_alloc
     end
 
     for (genvar i = 0; i < NUM_IN; i++) begin : g_in
-      `CSW_ASSERT(NoRegrant,
-                  gnt[i].valid && gnt_q[i].valid |-> gnt[i].port != gnt_q[i].port || gnt[i].cls != gnt_q[i].cls)
+      `CSW_ASSERT(RegrantTakesSecond,
+                  gnt[i].valid && gnt_q[i].valid && gnt[i].port == gnt_q[i].port &&
+                  gnt[i].cls == gnt_q[i].cls |-> req_i[i][gnt[i].cls][gnt[i].port[OUT_W-1:0]].next_valid)
       `CSW_ASSERT(InputStreamsApart, gnt[i].valid |-> in_occ_q[i] <= (LEN_W + 1)'(!gnt[i].fast))
       `CSW_ASSERT(OutputStreamsApart,
                   gnt[i].valid |-> out_occ_q[gnt[i].port[OUT_W-1:0]] <= (LEN_W + 1)'(!gnt[i].fast))

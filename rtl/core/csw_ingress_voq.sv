@@ -10,9 +10,12 @@
 // queue (port 0, linked first) and one from rx (port 1).
 //
 // With GNT_REG the grant comes from a register and was decided on the offer
-// of the previous cycle. One head that arrived in an empty queue is then
-// named to the buffer, which reads its first flit ahead while its read port
-// is idle, so that a fast grant can send it in the cycle the grant arrives.
+// of the previous cycle. A grant's pop then looks up the new second at once,
+// and every queue offers its second beside its head, which the allocator
+// takes in the cycle after it granted the head. One head that has just
+// arrived is named to the buffer, which reads its first flit ahead while its
+// read port is idle, so that a fast grant can send it in the cycle the grant
+// arrives.
 `include "csw_assert.svh"
 
 module csw_ingress_voq
@@ -210,7 +213,7 @@ module csw_ingress_voq
       eff_ordered[q] = second_ordered_q[q];
       eff_vc[q] = second_vc_q[q];
       eff_entry[q] = second_entry_q[q];
-      if (gnt_fix_valid_q && gnt_fix_voq_q == VOQ_W'(q)) begin
+      if (!GNT_REG && gnt_fix_valid_q && gnt_fix_voq_q == VOQ_W'(q)) begin
         eff_sv[q] = gnt_fix_sv;
         eff_second[q] = gnt_fix_slot;
         eff_len[q] = msg_len_i[gnt_fix_slot];
@@ -228,6 +231,30 @@ module csw_ingress_voq
     end
   end
 
+  // With a registered grant the grant arrives early, so the queue it pops
+  // looks up its new second at once, from the link of the second it has now.
+  // The second registers then hold the message behind the head, except in
+  // the fix-up cycle after a timeout, which the offer leaves out.
+  logic gnt_third_valid;
+  logic [IBUF_PTR_W-1:0] gnt_third;
+
+  always_comb begin
+    logic [IBUF_PTR_W-1:0] old_second, old_tail;
+    logic old_sv;
+    old_second = '0;
+    old_tail = '0;
+    old_sv = 1'b0;
+    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+      if (gnt_voq == VOQ_W'(q)) begin
+        old_second = eff_second[q];
+        old_tail = tail_q[q];
+        old_sv = eff_sv[q];
+      end
+    end
+    gnt_third_valid = old_sv && old_second != old_tail;
+    gnt_third = next_of(old_second);
+  end
+
   // Queue update
   logic [NUM_VOQS-1:0] pop_vec;
 
@@ -238,7 +265,10 @@ module csw_ingress_voq
     logic first_port;
     logic incoming, two;
 
-    assign pop = (alloc_gnt_i.valid && gnt_voq == VOQ_W'(q)) || tmo_gnt[q];
+    logic gnt_pop;
+
+    assign gnt_pop = alloc_gnt_i.valid && gnt_voq == VOQ_W'(q);
+    assign pop = gnt_pop || tmo_gnt[q];
     assign pop_vec[q] = pop;
     for (genvar a = 0; a < NUM_APPS; a++) begin : g_append
       assign append[a] = app_valid_i[a] && app_voq_i[a] == VOQ_W'(q);
@@ -286,6 +316,7 @@ module csw_ingress_voq
     // Second message. After a pop the second is looked up again in the next
     // cycle, and that lookup stands in for these registers, so they are
     // written as if there were no pop. This keeps the late grant off them.
+    // A registered grant is early, so its pop writes the new second at once.
     always_comb begin
       second_valid_d[q] = eff_sv[q];
       second_d[q] = eff_second[q];
@@ -307,6 +338,30 @@ module csw_ingress_voq
         second_ordered_d[q] = app_ordered_i[first_port];
         second_vc_d[q] = app_vc_i[first_port];
         second_entry_d[q] = app_entry_i[first_port];
+      end
+      if (GNT_REG && gnt_pop) begin
+        if (!eff_sv[q]) begin
+          second_valid_d[q] = two;
+          second_d[q] = app_slot_i[1];
+          second_len_d[q] = app_len_i[1];
+          second_ordered_d[q] = app_ordered_i[1];
+          second_vc_d[q] = app_vc_i[1];
+          second_entry_d[q] = app_entry_i[1];
+        end else if (gnt_third_valid) begin
+          second_valid_d[q] = 1'b1;
+          second_d[q] = gnt_third;
+          second_len_d[q] = msg_len_i[gnt_third];
+          second_ordered_d[q] = msg_ordered_i[gnt_third];
+          second_vc_d[q] = msg_vc_i[gnt_third];
+          second_entry_d[q] = msg_entry_i[gnt_third];
+        end else begin
+          second_valid_d[q] = incoming;
+          second_d[q] = app_slot_i[first_port];
+          second_len_d[q] = app_len_i[first_port];
+          second_ordered_d[q] = app_ordered_i[first_port];
+          second_vc_d[q] = app_vc_i[first_port];
+          second_entry_d[q] = app_entry_i[first_port];
+        end
       end
     end
 
@@ -381,6 +436,13 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].len = head_len_q[q];
     assign alloc_req_o[CLS][PORT].pinned = head_ordered_q[q] && entry_pinned_i[head_entry_q[q]];
     assign alloc_req_o[CLS][PORT].path = entry_path_i[head_entry_q[q]];
+    // The second, for the allocator to take in the cycle it pops the head.
+    // It is stale while a timeout's fix-up looks up the new second.
+    assign alloc_req_o[CLS][PORT].next_valid = GNT_REG && head_valid_q[q] && second_valid_q[q] &&
+        !(tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q));
+    assign alloc_req_o[CLS][PORT].next_ordered = second_ordered_q[q];
+    assign alloc_req_o[CLS][PORT].next_vc = second_vc_q[q];
+    assign alloc_req_o[CLS][PORT].next_len = second_len_q[q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

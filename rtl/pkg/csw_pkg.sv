@@ -162,6 +162,12 @@ package csw_pkg;
     // Middle path pinned by the head's ordering domain (multistage only)
     logic              pinned;
     logic [PATH_W-1:0] path;
+    // Second message of the queue, which a registered grant takes in place
+    // of the head it named in the cycle before (flat fabric only)
+    logic              next_valid;
+    logic              next_ordered;
+    logic [VC_W-1:0]   next_vc;
+    logic [LEN_W-1:0]  next_len;
   } alloc_req_t;
 
   // Grant back to the input that offered the head
@@ -174,7 +180,7 @@ package csw_pkg;
     logic [PATH_W-1:0] path;
     // Registered grant only: no earlier message of this input or output has
     // a flit in this cycle, so the head flit may leave now if it is already
-    // read (allocator.rst, The grant)
+    // read (Switch allocator and flat crossbar, The grant)
     logic              fast;
   } alloc_gnt_t;
 

@@ -3,7 +3,8 @@
 // With GNT_REG the model follows the allocator's grant of the cycle inside
 // it, and the grant port must give it a cycle later. The queues then pop a
 // granted head only when that registered grant arrives, so the head is still
-// offered in the cycle after its grant, where the allocator must mask it.
+// offered in the cycle after its grant, where the allocator must take the
+// second message that the queue offers beside it.
 
 module csw_alloc_tb
   import csw_pkg::*;
@@ -262,26 +263,40 @@ module csw_alloc_tb
     return (resv[i] >= 0 || out_held) && resv[i] != o;
   endfunction
 
-  // A head granted in the previous cycle is still offered with a registered
-  // grant, and masked
+  // The head as the allocator takes it. A head granted in the previous cycle
+  // is still offered with a registered grant, and the queue's second message,
+  // not yet aged, stands in for it.
+  function automatic alloc_req_t head_of(int i, int c, int o);
+    alloc_req_t r;
+    r = req[i][c][o];
+    if (GNT_REG && pend_c[i] == c && pend_o[i] == o) begin
+      r.valid = req[i][c][o].next_valid;
+      r.aged = 1'b0;
+      r.ordered = req[i][c][o].next_ordered;
+      r.vc = req[i][c][o].next_vc;
+      r.len = req[i][c][o].next_len;
+    end
+    return r;
+  endfunction
+
   function automatic bit offered(int i, int c, int o);
-    return req[i][c][o].valid && !(GNT_REG && pend_c[i] == c && pend_o[i] == o);
+    return head_of(i, c, o).valid;
   endfunction
 
   function automatic bit eligible(int i, int c, int o);
     alloc_req_t r;
-    r = req[i][c][o];
-    return offered(i, c, o) && cyc >= in_free[i] && cyc >= out_free[o] && !held(i, o) && pick_vc(o, c, r) >= 0;
+    r = head_of(i, c, o);
+    return r.valid && cyc >= in_free[i] && cyc >= out_free[o] && !held(i, o) && pick_vc(o, c, r) >= 0;
   endfunction
 
   function automatic bit has_aged_head(int i, int o);
-    for (int c = 0; c < NUM_CLASSES; c++) if (offered(i, c, o) && req[i][c][o].aged) return 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) if (offered(i, c, o) && head_of(i, c, o).aged) return 1'b1;
     return 1'b0;
   endfunction
 
   function automatic bit has_aged_room(int i, int o);
     for (int c = 0; c < NUM_CLASSES; c++)
-      if (offered(i, c, o) && req[i][c][o].aged && pick_vc(o, c, req[i][c][o]) >= 0) return 1'b1;
+      if (offered(i, c, o) && head_of(i, c, o).aged && pick_vc(o, c, head_of(i, c, o)) >= 0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -322,7 +337,7 @@ module csw_alloc_tb
   endfunction
 
   function automatic int req_level(int i, int c, int o);
-    return req[i][c][o].aged ? 0 : class_level(c);
+    return head_of(i, c, o).aged ? 0 : class_level(c);
   endfunction
 
   // Round robin from a pointer over a mask
@@ -364,7 +379,7 @@ module csw_alloc_tb
         bit can_aged[NUM_CLASSES];
         for (int c = 0; c < NUM_CLASSES; c++) begin
           can[c] = eligible(i, c, o);
-          can_aged[c] = can[c] && req[i][c][o].aged;
+          can_aged[c] = can[c] && head_of(i, c, o).aged;
         end
         best_aged = pair_pick(can_aged, rsp_turn[i][o]);
         best_any = pair_pick(can, rsp_turn[i][o]);
@@ -394,7 +409,7 @@ module csw_alloc_tb
       i = rr_pick(mask, out_ptr[o][level]);
       exp_port[i] = o;
       exp_cls[i] = pcls[i][o];
-      exp_vc[i] = pick_vc(o, exp_cls[i], req[i][exp_cls[i]][o]);
+      exp_vc[i] = pick_vc(o, exp_cls[i], head_of(i, exp_cls[i], o));
     end
   endfunction
 
@@ -414,6 +429,8 @@ module csw_alloc_tb
     alloc_req_t r;
     alloc_gnt_t prev_gnt[N];
     alloc_gnt_t exp_gnt;
+    int next_c[N];
+    int next_o[N];
     for (int k = 0; k < N; k++) out_used[k] = 1'b0;
     model_grants();
     model_reservations();
@@ -429,17 +446,9 @@ module csw_alloc_tb
       gnt_last[i] = gnt[i];
     end
 
-    // heads granted in the last cycle leave now, and the next heads are
-    // offered from the next cycle
-    if (GNT_REG) begin
-      for (int i = 0; i < N; i++) begin
-        if (pend_c[i] >= 0) begin
-          void'(voq[i][pend_c[i]][pend_o[i]].pop_front());
-          head_vis[i][pend_c[i]][pend_o[i]] = cyc + 1;
-        end
-        pend_c[i] = -1;
-        pend_o[i] = -1;
-      end
+    for (int i = 0; i < N; i++) begin
+      next_c[i] = -1;
+      next_o[i] = -1;
     end
 
     // an aged request that is refused keeps the aged pointer on its output
@@ -465,7 +474,7 @@ module csw_alloc_tb
         fail($sformatf("input %0d granted output %0d that does not exist", i, o));
         continue;
       end
-      r = req[i][c][o];
+      r = head_of(i, c, o);
       if (!r.valid) begin
         fail($sformatf("input %0d granted (class %0d, output %0d) with no request", i, c, o));
         continue;
@@ -530,12 +539,26 @@ module csw_alloc_tb
       // the ingress offers its next head from the next cycle, or with a
       // registered grant pops this one in the next cycle
       if (GNT_REG) begin
-        pend_c[i] = c;
-        pend_o[i] = o;
+        next_c[i] = c;
+        next_o[i] = o;
         if (prev_gnt[i].valid) cover_hit("back_to_back_grant");
+        if (pend_c[i] == c && pend_o[i] == o) cover_hit("second_granted");
       end else begin
         void'(voq[i][c][o].pop_front());
         head_vis[i][c][o] = cyc + 1;
+      end
+    end
+
+    // heads granted in the last cycle leave now, and the next heads are
+    // offered from the next cycle
+    if (GNT_REG) begin
+      for (int i = 0; i < N; i++) begin
+        if (pend_c[i] >= 0) begin
+          void'(voq[i][pend_c[i]][pend_o[i]].pop_front());
+          head_vis[i][pend_c[i]][pend_o[i]] = cyc + 1;
+        end
+        pend_c[i] = next_c[i];
+        pend_o[i] = next_o[i];
       end
     end
   endtask
@@ -792,6 +815,14 @@ module csw_alloc_tb
             r.aged = (age_cycles != 0 && cyc - msg.since >= age_cycles) || aged_random[i][c][o];
             if (p_aged_random != 0 && chance(20)) aged_random[i][c][o] = chance(p_aged_random);
             r.aged = r.aged || aged_random[i][c][o];
+            // the second message, which the allocator takes in place of a
+            // head it granted in the cycle before
+            if (GNT_REG && voq[i][c][o].size() >= 2) begin
+              r.next_valid = 1'b1;
+              r.next_len = LEN_W'(voq[i][c][o][1].len);
+              r.next_ordered = voq[i][c][o][1].ordered;
+              r.next_vc = VC_W'(voq[i][c][o][1].vc);
+            end
             if (wait_since[i][o] < 0) begin
               wait_since[i][o] = cyc;
               wait_grants[i][o] = 0;
@@ -880,13 +911,8 @@ module csw_alloc_tb
     if (GNT_REG && test_name.substr(test_name.len() - 5, test_name.len() - 1) == "andom") begin
       required_covers.push_back("fast_grant");
       required_covers.push_back("back_to_back_grant");
+      required_covers.push_back("second_granted");
     end
-    // With a registered grant the response queue is masked in the cycle after
-    // its grant, which is when the data of the pair goes, and the next
-    // response meets the data at the pair's turn, so no response waits
-    // behind data
-    if (GNT_REG && directed == "turn")
-      required_covers = '{"response_granted", "multi_flit_grant"};
     // the model costs N * N work a cycle, so the large builds run fewer cycles
     if (directed == "") begin
       if (N >= 32) traffic_cycles = traffic_cycles * 2 / 5;
