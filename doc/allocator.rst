@@ -40,7 +40,9 @@ Ports
      - in
      - ``alloc_req_t``
      - head of the queue of input i, class c, output o (``valid``, ``aged``,
-       ``ordered``, ``vc``, ``len``); from registers in the ingress
+       ``ordered``, ``vc``, ``len``), and its second message (``next_valid``,
+       ``next_ordered``, ``next_vc``, ``next_len``, used with ``GNT_REG``
+       only); from registers in the ingress
    * - ``gnt_o[i]``
      - out
      - ``alloc_gnt_t``
@@ -66,17 +68,18 @@ Eligibility
 
 A head (i, c, o) is eligible in cycle t when all of these hold:
 
-* ``req_i[i][c][o].valid`` is set, and with ``GNT_REG`` the head is not the
-  one granted to input i in cycle t-1 (see The grant);
+* ``req_i[i][c][o].valid`` is set. With ``GNT_REG``, for the queue granted
+  to input i in cycle t-1 the queue's second message takes the place of its
+  head, so there ``next_valid`` must be set (see The grant);
 * input i is not busy and output o is not busy (see Busy windows);
 * the pair is not held by another pair's reservation (see Reservations);
 * its output VC has room at output o. For an ordered head (``ordered`` set)
   this is VC ``vc`` of class c, and ``vc`` must be below ``VCS_PER_CLASS``.
   For any other head it is any VC of class c.
 
-The busy, hold and room flags are registers, and so is the mask of the
-head granted in the cycle before, so eligibility is a few gates deep once
-the heads are known. The heads, ``aged`` included, come from
+The busy, hold and room flags are registers, and so is the grant that
+selects a second message in place of a head, so eligibility is a few gates
+deep once the heads are known. The heads, ``aged`` included, come from
 registers in the ingress.
 
 Pair class and level
@@ -198,9 +201,10 @@ nothing for output 1, and output 0 takes nothing from inputs 1 and 2 unless
 they hold a reservation on it. Input 0 is free from cycle 15 and output 0
 from cycle 16, where pair (0, 0) is granted. These are the cycles in which
 the allocator decides. With ``GNT_REG`` every message crosses one or two
-cycles after its grant (The grant), which moves nothing here, and a head
-masked in the cycle after its grant holds no aged head there, so it neither
-makes its pair wait nor keeps a reservation.
+cycles after its grant (The grant), which moves nothing here. In the cycle
+after a grant its queue offers its second message, which is not aged, so a
+pair whose aged head was just granted neither waits nor keeps a reservation
+for it.
 
 A reserving input stays idle while its output finishes other messages, and
 the output turns away heads of other inputs while a reserving input
@@ -266,9 +270,9 @@ one (``csw_alloc_reserve.reserve3``), both with one VC per class, free heads
 and lengths and the room flags cut free. ``csw_alloc.reserve2r`` proves the
 bound for the 2x2 allocator with ``GNT_REG`` too, and ``csw_alloc.alloc3r``
 proves the 3x3 allocator with it: the grant port gives the grant of the
-cycle before, no head is granted in two cycles running, and no grant meets
-an earlier message on its input or output in the cycles it may stream in,
-fast or not.
+cycle before, a queue granted in two cycles running has offered a second
+message, and no grant meets an earlier message on its input or output in
+the cycles it may stream in, fast or not.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
@@ -299,14 +303,16 @@ next cycle on.
 With ``GNT_REG`` (the flat fabric) ``gnt_o`` comes from registers. A grant
 decided in cycle g reaches the ingress in cycle g+1, and the ingress pops the
 head and reads the first flit of the message only then. So the head is still
-offered in cycle g+1, and the allocator masks it there: for the head named by
-its registered grant (input, class and output) it takes ``valid`` as clear,
-before the pair class, the room candidates and the aged heads of the
-reservations are formed. The head's queue offers its next head from cycle
-g+2. The other heads of the input are not masked, so single-flit messages of
-one input go back to back to different outputs, and one queue of single-flit
-messages is granted at most every other cycle. A head is therefore never
-granted twice.
+offered in cycle g+1. Every queue also offers its second message from
+registers (``next_*``), and for the queue named by its registered grant
+(input, class and output) the allocator takes that second in place of the
+head in cycle g+1, before the pair class, the room candidates and the aged
+heads of the reservations are formed. The second has not waited at the head
+yet, so it is taken as not aged. A head is therefore never granted twice,
+and a queue of single-flit messages is granted in every cycle, as before
+the grant was registered. The ingress queue writes its new second in the
+cycle of the pop (Ingress unit, Buffer), so the offer of cycle g+2 names the
+message behind the new head again.
 
 A message granted in cycle g then crosses in cycles g+2 to g+2+len, one flit
 per cycle, or one cycle earlier when the grant is fast. The ingress reads
@@ -339,7 +345,7 @@ the allocator's grant stage in the same cycle, and nothing of the allocator
 waits for the ingress's decode of its grant. What each side sees:
 
 * the allocator sees each head it granted once more in the next cycle, and
-  masks it;
+  takes the queue's second message in its place;
 * the ingress sees a grant of a head that it offered in the cycle before. A
   head that timed out in between is taken by the grant, and a timeout of the
   same queue in that cycle is dropped;
@@ -551,8 +557,9 @@ Assertions
      - ``InputBusyWindow``, ``OutputBusyWindow``
      - no grant to the input or output in the ``len`` cycles after a grant
    * - ``csw_alloc`` with ``GNT_REG``
-     - ``NoRegrant``
-     - the head granted in the cycle before is not granted again
+     - ``RegrantTakesSecond``
+     - a queue granted in the cycle before is granted again only for its
+       second message
    * - ``csw_alloc`` with ``GNT_REG``
      - ``InputStreamsApart``, ``OutputStreamsApart``
      - a grant finds its input and output free of earlier messages from the

@@ -109,10 +109,10 @@ and ``last`` on the final one. Every offered request has ``len`` and, for an
 ordered message, ``ordered`` set and ``vc`` = ``domain mod VCS_PER_CLASS``.
 The ordered bit is kept only for the request and data classes. A VOQ can be
 granted in consecutive cycles when its messages are single flits, because
-the VOQ keeps its head and its second message in flops. With ``GNT_REG`` the
-allocator masks a VOQ in the cycle after its grant, so such a VOQ is granted
-every other cycle, while the other VOQs of the port may be granted in
-between.
+the VOQ keeps its head and its second message in flops. With ``GNT_REG``
+every VOQ also offers its second message (``next_valid``, ``next_ordered``,
+``next_vc``, ``next_len``), which the allocator takes in the cycle after it
+granted the head, because the head is popped only in that cycle.
 
 Within one VOQ messages leave in the order their tails arrived. Messages of
 different VOQs are independent.
@@ -141,7 +141,11 @@ one cycle: one released from a wait queue, which is linked first, and one
 from rx. When a VOQ is popped the second moves up. The new
 second is read from the message-next pointers in the next cycle, and until
 then that read stands in for the second's flops, so no lookup sits behind
-the grant.
+the grant. With ``GNT_REG`` the grant comes from a register early in the
+cycle, so a grant's pop reads the new second at once, from the link of the
+second that moves up, and the second's flops always hold the message behind
+the head except in the cycle after a timeout. The offer leaves the second
+out in that cycle.
 
 The link of an appended message behind the old tail is registered and
 written into the message-next pointers one cycle after the append, which
