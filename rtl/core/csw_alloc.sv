@@ -66,15 +66,17 @@ module csw_alloc
   // now, so the queue's second message stands in for it. The second has not
   // waited at the head yet, so it is not aged.
   alloc_req_t head[NUM_IN][NUM_CLASSES][NUM_OUT];
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] take_next;
   alloc_gnt_t gnt_q[NUM_IN];
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         for (int unsigned o = 0; o < NUM_OUT; o++) begin
+          take_next[i][c][o] = GNT_REG && gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
+              gnt_q[i].port == PORT_W'(o);
           head[i][c][o] = req_i[i][c][o];
-          if (GNT_REG && gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
-              gnt_q[i].port == PORT_W'(o)) begin
+          if (take_next[i][c][o]) begin
             head[i][c][o].valid = req_i[i][c][o].next_valid;
             head[i][c][o].aged = 1'b0;
             head[i][c][o].ordered = req_i[i][c][o].next_ordered;
@@ -86,7 +88,9 @@ module csw_alloc
     end
   end
 
-  // Eligible requests, and the heads with room whatever the busy flags say
+  // Eligible requests, and the heads with room whatever the busy flags say.
+  // The room of the head and of the second are looked up side by side, so
+  // the choice between them adds no more than a gate to the requests.
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig_aged;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] fits;
@@ -96,15 +100,23 @@ module csw_alloc
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          logic vc_room;
+          logic vc_room, next_room;
           vc_room = room_any[o][c];
-          if (head[i][c][o].ordered) begin
+          if (req_i[i][c][o].ordered) begin
             vc_room = 1'b0;
             for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
-              vc_room |= room[o][c][v] && head[i][c][o].vc == VC_W'(v);
+              vc_room |= room[o][c][v] && req_i[i][c][o].vc == VC_W'(v);
             end
           end
-          fits[i][o][c] = head[i][c][o].valid && vc_room;
+          next_room = room_any[o][c];
+          if (req_i[i][c][o].next_ordered) begin
+            next_room = 1'b0;
+            for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
+              next_room |= room[o][c][v] && req_i[i][c][o].next_vc == VC_W'(v);
+            end
+          end
+          fits[i][o][c] = take_next[i][c][o] ? req_i[i][c][o].next_valid && next_room :
+              req_i[i][c][o].valid && vc_room;
           fits_aged[i][o][c] = fits[i][o][c] && head[i][c][o].aged;
           elig[i][o][c] = fits[i][o][c] && !in_busy_q[i] && !out_busy_q[o] && !held[i][o];
           elig_aged[i][o][c] = elig[i][o][c] && head[i][c][o].aged;
