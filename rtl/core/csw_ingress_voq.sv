@@ -171,6 +171,13 @@ module csw_ingress_voq
   // Second-message fix-up after a pop, one unit per pop source
   logic gnt_fix_valid_q, tmo_fix_valid_q;
   logic [VOQ_W-1:0] gnt_fix_voq_q, tmo_fix_voq_q;
+  // A grant's pop that still needs the fix-up: every one with a late grant,
+  // and with a registered grant only one that meets a timeout's fix-up
+  logic gnt_late_d, gnt_late_q;
+  logic gnt_tmo_fix;
+
+  assign gnt_tmo_fix = tmo_fix_valid_q && tmo_fix_voq_q == gnt_voq;
+  assign gnt_late_d  = alloc_gnt_i.valid && (!GNT_REG || gnt_tmo_fix);
 
   logic gnt_fix_sv, tmo_fix_sv;
   logic [IBUF_PTR_W-1:0] gnt_fix_slot, tmo_fix_slot;
@@ -213,7 +220,7 @@ module csw_ingress_voq
       eff_ordered[q] = second_ordered_q[q];
       eff_vc[q] = second_vc_q[q];
       eff_entry[q] = second_entry_q[q];
-      if (!GNT_REG && gnt_fix_valid_q && gnt_fix_voq_q == VOQ_W'(q)) begin
+      if (gnt_late_q && gnt_fix_voq_q == VOQ_W'(q)) begin
         eff_sv[q] = gnt_fix_sv;
         eff_second[q] = gnt_fix_slot;
         eff_len[q] = msg_len_i[gnt_fix_slot];
@@ -232,9 +239,11 @@ module csw_ingress_voq
   end
 
   // With a registered grant the grant arrives early, so the queue it pops
-  // looks up its new second at once, from the link of the second it has now.
+  // looks up its new second at once, from the link of its second register.
   // The second registers then hold the message behind the head, except in
-  // the fix-up cycle after a timeout, which the offer leaves out.
+  // a fix-up cycle, which the offer leaves out. A pop that meets a timeout's
+  // fix-up takes the fix-up of the next cycle instead, to keep the two
+  // lookups apart.
   logic gnt_third_valid;
   logic [IBUF_PTR_W-1:0] gnt_third;
 
@@ -246,9 +255,9 @@ module csw_ingress_voq
     old_sv = 1'b0;
     for (int unsigned q = 0; q < NUM_VOQS; q++) begin
       if (gnt_voq == VOQ_W'(q)) begin
-        old_second = eff_second[q];
+        old_second = second_q[q];
         old_tail = tail_q[q];
-        old_sv = eff_sv[q];
+        old_sv = second_valid_q[q];
       end
     end
     gnt_third_valid = old_sv && old_second != old_tail;
@@ -339,7 +348,7 @@ module csw_ingress_voq
         second_vc_d[q] = app_vc_i[first_port];
         second_entry_d[q] = app_entry_i[first_port];
       end
-      if (GNT_REG && gnt_pop) begin
+      if (GNT_REG && gnt_pop && !gnt_tmo_fix) begin
         if (!eff_sv[q]) begin
           second_valid_d[q] = two;
           second_d[q] = app_slot_i[1];
@@ -437,9 +446,9 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].pinned = head_ordered_q[q] && entry_pinned_i[head_entry_q[q]];
     assign alloc_req_o[CLS][PORT].path = entry_path_i[head_entry_q[q]];
     // The second, for the allocator to take in the cycle it pops the head.
-    // It is stale while a timeout's fix-up looks up the new second.
+    // It is stale while a fix-up looks up the new second.
     assign alloc_req_o[CLS][PORT].next_valid = GNT_REG && head_valid_q[q] && second_valid_q[q] &&
-        !(tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q));
+        !(tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q)) && !(gnt_late_q && gnt_fix_voq_q == VOQ_W'(q));
     assign alloc_req_o[CLS][PORT].next_ordered = second_ordered_q[q];
     assign alloc_req_o[CLS][PORT].next_vc = second_vc_q[q];
     assign alloc_req_o[CLS][PORT].next_len = second_len_q[q];
@@ -448,11 +457,13 @@ module csw_ingress_voq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gnt_fix_valid_q <= 1'b0;
+      gnt_late_q      <= 1'b0;
       gnt_fix_voq_q   <= '0;
       tmo_fix_valid_q <= 1'b0;
       tmo_fix_voq_q   <= '0;
     end else begin
       gnt_fix_valid_q <= alloc_gnt_i.valid;
+      gnt_late_q      <= gnt_late_d;
       gnt_fix_voq_q   <= gnt_voq;
       tmo_fix_valid_q <= tmo_any;
       tmo_fix_voq_q   <= tmo_voq;
