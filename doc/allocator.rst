@@ -485,26 +485,34 @@ reservation logic. The path with estimated wires has an unrepaired
 inverter driving 23 loads on it, which costs it 143 ps.
 
 With the registered grant of the flat fabric, ``make synth
-SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 67,432 cells (4,240
-registers, 192 of them the grant and its two activity flags per port), +21 ps
-by the layout estimate and -9 ps with estimated wires. No path ends at
-``gnt_o`` any more: the latest by the layout estimate runs from a request
-into a room flag of an output's credits, the worst with estimated wires from
-a freed-flit register into a room flag, and the worst into the grant
-registers has 209 ps to spare with estimated wires (from a request through
-both stages). ``gnt_o`` leaves its registers 264 ps into the cycle and has
-1,691 ps to spare at the border.
+SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 78,034 cells (4,240
+registers, 192 of them the grant and its two activity flags per port), +36 ps
+by the layout estimate and -75 ps with estimated wires. No path ends at
+``gnt_o`` any more. The latest by the layout estimate runs from a room flag
+through the request and grant stages into the room flag of another output,
+the worst with estimated wires from a freed-flit register into a room flag,
+and the worst into the grant registers has 147 ps to spare with estimated
+wires (from a request through both stages). ``gnt_o`` leaves its registers
+239 ps into the cycle and has 1,717 ps to spare at the border. The choice
+between a head and its queue's second costs about 11,000 cells. Taking the
+second's fields into the requests before the room lookup gave 74,955 cells,
++2 ps and -109 ps, with the worst path from a request through that choice
+into a request pointer, so the room of the head and of the second are now
+looked up side by side and the choice is made on their results.
 
 On the ingress side, ``make synth SYNTH_TOP=csw_ingress`` at its default
 parameters, which have ``GNT_REG`` set and let the grant arrive 500 ps into
-the cycle like every input, gives 52,838 cells, +131 ps by the layout estimate
-and +126 ps with estimated wires, against 51,792 cells, +5 ps and +94 ps on
-the RTL before the registered grant. Its latest paths run from the route
-table and the rx registers into the aged flags of the queues, as before.
-The worst paths into the buffer's read registers (803 ps to spare) and into
-the RAM's read address (530 ps) now start at the read-ahead's registered
-appends and run through the head select, not at the grant. Before, both
-started at the grant (880 ps and 986 ps).
+the cycle like every input, gives 55,800 cells, +5 ps by the layout estimate
+and +17 ps with estimated wires, against 51,792 cells, +5 ps and +94 ps on
+the RTL before the registered grant. Its latest paths run from the rx
+registers into the aged flags of the queues, as before. The worst paths into
+the buffer's read registers (764 ps to spare) and into the RAM's read
+address (519 ps) now start at the read-ahead's registered appends, not at the
+grant (880 ps and 986 ps from the grant before). The grant's own worst path
+runs through the lookup of the new second into the second registers, with
+25 ps to spare from 500 ps. Inside the build the grant leaves the
+allocator's registers about 240 ps into the cycle, so it reaches the ingress
+at about the time that the unit alone assumes.
 
 In ``make synth`` of the whole coherent build the grant used to set the
 clock: the worst path ran from a room flag through the grant into the aged

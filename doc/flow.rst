@@ -439,16 +439,17 @@ start at a register of a neighbouring unit start late there.
      - -37 ps (from ``req_i`` to ``gnt_o``)
    * - ``csw_alloc``, ``SYNTH_PARAMS=GNT_REG=1`` (the flat fabric's
        registered grant)
-     - 9bd75fd
-     - 67,432
-     - +21 ps (from ``req_i`` into a room flag of an output's credits)
-     - -9 ps (from a freed-flit register into a room flag); +209 ps into
+     - 11618e2
+     - 78,034
+     - +36 ps (from a room flag through the grant into another output's
+       room flag)
+     - -75 ps (from a freed-flit register into a room flag); +147 ps into
        the grant registers
    * - ``csw_ingress``, with the registered grant and its read-ahead
-     - 9bd75fd
-     - 52,838
-     - +131 ps (from ``route_table_i`` into a queue's aged flag)
-     - +126 ps (from the rx registers into a queue's aged flag)
+     - 11618e2
+     - 55,800
+     - +5 ps (from the rx registers into a queue's aged flag)
+     - +17 ps (the same kind of path)
    * - ``csw_order_route``, ``SYNTH_PARAMS=FILTER=1``
      - 3f6944c
      - 5,923
@@ -475,7 +476,7 @@ The rows on 3f6944c were synthesized on main at commit da606b7, whose last
 change to ``rtl/`` is 3f6944c, with two threads (``SYNTH_THREADS=2``). The
 rows on 496f6a9 were synthesized the same way from an export of the tree at
 the parent of 3f6944c, whose last change to ``rtl/`` is 496f6a9. The rows
-on 9bd75fd were synthesized with three threads. On 1fd6fdf, the RTL before
+on 11618e2 were synthesized with three threads. On 1fd6fdf, the RTL before
 the registered grant, the same runs gave ``csw_alloc`` exactly its row above
 and ``csw_ingress`` 51,792 cells, +5 ps (from ``egr_credit_i`` into a
 queue's aged flag) and +94 ps.
