@@ -13,7 +13,9 @@ stays idle in that cycle even when some input holds a head for it. The same
 module serves the flat crossbar (``NUM_IN = NUM_OUT = NUM_PORTS``) and each
 8x8 element of the multistage fabric. Its request and grant stages are a
 module of their own, ``csw_alloc_match``, which the first stage of the
-multistage fabric uses as well.
+multistage fabric uses as well. In the flat fabric the grant leaves the
+allocator from registers, in the cycle after the one that decided it
+(``GNT_REG``, see The grant and The border).
 
 The matching efficiency of one pass is not a design figure. The saturation
 throughput that the requirements set is measured at the top level by
@@ -38,20 +40,25 @@ Ports
      - in
      - ``alloc_req_t``
      - head of the queue of input i, class c, output o (``valid``, ``aged``,
-       ``ordered``, ``vc``, ``len``); from registers in the ingress
+       ``ordered``, ``vc``, ``len``), and its second message (``next_valid``,
+       ``next_ordered``, ``next_vc``, ``next_len``, used with ``GNT_REG``
+       only); from registers in the ingress
    * - ``gnt_o[i]``
      - out
      - ``alloc_gnt_t``
-     - grant to input i (``valid``, ``port``, ``cls``, output ``vc``); same
-       cycle as the request
+     - grant to input i (``valid``, ``port``, ``cls``, output ``vc``,
+       ``fast``), in the cycle of the request, or with ``GNT_REG`` from
+       registers in the next cycle
    * - ``buf_crd_i[o]``
      - in
      - ``buf_crd_t``
      - one egress-buffer flit of output o freed (``valid``, ``cls``, ``vc``)
 
-Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32) and ``VCS_PER_CLASS`` (1
-to 4). A global VC index is ``cls * VCS_PER_CLASS + vc``, and the class
-numbers are REQ 0, SNP 1, RSP 2 and DAT 3.
+Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32), ``VCS_PER_CLASS`` (1 to
+4) and ``GNT_REG``, which the flat fabric sets and whose default (clear)
+keeps the same-cycle grant for the fabric elements. A global VC index is
+``cls * VCS_PER_CLASS + vc``, and the class numbers are REQ 0, SNP 1, RSP 2
+and DAT 3.
 
 Allocation in one cycle
 -----------------------
@@ -61,14 +68,17 @@ Eligibility
 
 A head (i, c, o) is eligible in cycle t when all of these hold:
 
-* ``req_i[i][c][o].valid`` is set;
+* ``req_i[i][c][o].valid`` is set. With ``GNT_REG``, for the queue granted
+  to input i in cycle t-1 the queue's second message takes the place of its
+  head, so there ``next_valid`` must be set (see The grant);
 * input i is not busy and output o is not busy (see Busy windows);
 * the pair is not held by another pair's reservation (see Reservations);
 * its output VC has room at output o. For an ordered head (``ordered`` set)
   this is VC ``vc`` of class c, and ``vc`` must be below ``VCS_PER_CLASS``.
   For any other head it is any VC of class c.
 
-The busy, hold and room flags are registers, so eligibility is a few gates
+The busy, hold and room flags are registers, and so is the grant that
+selects a second message in place of a head, so eligibility is a few gates
 deep once the heads are known. The heads, ``aged`` included, come from
 registers in the ingress.
 
@@ -189,7 +199,12 @@ which is busy in cycles 12 to 15. In cycle 11 input 0 is busy and its aged
 pair (0, 0) is waiting, so input 0 reserves it. From cycle 12 input 0 takes
 nothing for output 1, and output 0 takes nothing from inputs 1 and 2 unless
 they hold a reservation on it. Input 0 is free from cycle 15 and output 0
-from cycle 16, where pair (0, 0) is granted.
+from cycle 16, where pair (0, 0) is granted. These are the cycles in which
+the allocator decides. With ``GNT_REG`` every message crosses one or two
+cycles after its grant (The grant), which moves nothing here. In the cycle
+after a grant its queue offers its second message, which is not aged, so a
+pair whose aged head was just granted neither waits nor keeps a reservation
+for it.
 
 A reserving input stays idle while its output finishes other messages, and
 the output turns away heads of other inputs while a reserving input
@@ -252,7 +267,12 @@ the example of Reservations with every head aged and check the target pair
 against this bound. ``make formal`` proves it for every pair of a 2x2
 allocator (``csw_alloc.reserve2``), and ``make formal-full`` also for a 3x3
 one (``csw_alloc_reserve.reserve3``), both with one VC per class, free heads
-and lengths and the room flags cut free.
+and lengths and the room flags cut free. ``csw_alloc.reserve2r`` proves the
+bound for the 2x2 allocator with ``GNT_REG`` too, and ``csw_alloc.alloc3r``
+proves the 3x3 allocator with it: the grant port gives the grant of the
+cycle before, a queue granted in two cycles running has offered a second
+message, and no grant meets an earlier message on its input or output in
+the cycles it may stream in, fast or not.
 
 A pair that holds an eligible DAT head and an eligible RSP head at the same
 level grants them in turns, so a response waits behind at most one data
@@ -269,11 +289,72 @@ The grant carries:
 * ``port``: the requested output;
 * ``cls``: the pair class;
 * ``vc``: the head's ``vc`` if it is ordered, otherwise the lowest VC of the
-  class that has room at the output.
+  class that has room at the output;
+* ``fast``: with ``GNT_REG``, whether the head flit may leave in the cycle
+  the grant arrives (below); clear without it.
 
-The ingress pops that head in the same cycle and streams the message from the
-next cycle on. Port, class and VC depend only on the request stage, so they
-settle before the grant stage finishes.
+Port, class and VC depend only on the request stage, so they settle before
+the grant stage finishes.
+
+Without ``GNT_REG`` (the fabric elements) ``gnt_o`` is the grant of the
+cycle: the input pops the head in that cycle and streams the message from the
+next cycle on.
+
+With ``GNT_REG`` (the flat fabric) ``gnt_o`` comes from registers. A grant
+decided in cycle g reaches the ingress in cycle g+1, and the ingress pops the
+head and reads the first flit of the message only then. So the head is still
+offered in cycle g+1. Every queue also offers its second message from
+registers (``next_*``), and for the queue named by its registered grant
+(input, class and output) the allocator takes that second in place of the
+head in cycle g+1, before the pair class, the room candidates and the aged
+heads of the reservations are formed. The second has not waited at the head
+yet, so it is taken as not aged. A head is therefore never granted twice,
+and a queue of single-flit messages is granted in every cycle, as before
+the grant was registered. The ingress queue writes its new second in the
+cycle of the pop (Ingress unit, Buffer), so the offer of cycle g+2 names the
+message behind the new head again.
+
+A message granted in cycle g then crosses in cycles g+2 to g+2+len, one flit
+per cycle, or one cycle earlier when the grant is fast. The ingress reads
+ahead the first flit of one queue head, one that has just become the head of
+its queue, while its read port has nothing else to do, and keeps it in the
+RAM's read register. When a grant names that head and has ``fast`` set, the
+head flit leaves in cycle g+1, the cycle the grant arrives, and the rest
+follow in cycles g+2 to g+1+len. The allocator sets ``fast`` when neither
+the input nor the output was granted or busy in cycle g-1 (two registers,
+one per input and one per output), and leaves the choice to the ingress.
+That is what makes both timings safe: a message granted in cycle h with
+``len`` payload flits is done by cycle h+2+len, and if its input and output
+were free and not granted in cycle g-1, then h+len < g-1, so it has no flit
+left in cycle g+1. A grant in cycle g that is not fast still finds the last
+message gone by cycle g+1, because input and output are free in cycle g. At
+zero load the head is read ahead by the time it is granted, so the grant
+register costs no cycle. Under load most grants are not fast, and a stream
+of messages of one input or one output is then still gapless, one cycle
+later.
+
+The border
+~~~~~~~~~~
+
+Between the allocator and an ingress the grant crosses from a register:
+``gnt_o`` leaves flops in the flat fabric, and the ingress meets it with no
+more than the decode of the granted queue, the select of its head slot and
+the choice between the read-ahead flit and a read. Nothing of the ingress
+(queue pops, buffer read address, read registers, tracker counts) waits for
+the allocator's grant stage in the same cycle, and nothing of the allocator
+waits for the ingress's decode of its grant. What each side sees:
+
+* the allocator sees each head it granted once more in the next cycle, and
+  takes the queue's second message in its place;
+* the ingress sees a grant of a head that it offered in the cycle before. A
+  head that timed out in between is taken by the grant, and a timeout of the
+  same queue in that cycle is dropped;
+* the crossbar and the egress see a message's flits from one or two cycles
+  after its grant, its busy window moved by that much.
+
+The first stage of the multistage fabric still gives its grant in the cycle
+of the offer, and its ingresses (``GNT_REG`` clear in ``csw_ingress``) act
+on it in that cycle, as before.
 
 Busy windows
 ~~~~~~~~~~~~
@@ -284,7 +365,12 @@ eligible head, so neither is granted again before cycle g+len+1, which is the
 cycle after the tail is read. A single-flit message leaves both free in the
 next cycle. For example, a data message with ``len`` 1 granted in cycle 10
 blocks its input and output in cycle 11 only, and both can be granted again
-in cycle 12.
+in cycle 12. With ``GNT_REG`` its input learns of the grant in cycle 11, and
+its two flits leave in cycles 11 and 12 if the grant is fast and the head
+was read ahead, otherwise in cycles 12 and 13. A message granted in cycle 12
+to that input or output is not fast, because both were busy in cycle 11, so
+it leaves from cycle 14: right behind the first message if that one was not
+fast, and after a one-cycle gap if it was.
 
 Egress-buffer credits
 ---------------------
@@ -373,8 +459,11 @@ Timing
 The path that sets the clock runs from the registered heads through the
 eligibility gates, the request arbiter of each input (a round robin over up
 to 32 outputs), the level arbiters of each output (round robin over up to 32
-inputs, then a four-way priority pick), to ``gnt_o[i].valid``. The ingress
-uses the grant in the same cycle. Busy flags, room flags, turn flags,
+inputs, then a four-way priority pick), to ``gnt_o[i].valid``, or with
+``GNT_REG`` to the grant registers. Without ``GNT_REG`` the input uses the
+grant in the same cycle. With it the path ends at the allocator's border,
+and the ingress starts from the registered grant in the next cycle (The
+border). Busy flags, room flags, turn flags,
 reservations and all pointer sets are registers, and the only logic behind
 the grant is their next-state logic. The pair class is formed from the heads and room flags
 alone, without the busy flags, because a busy pair is never granted. That
@@ -395,6 +484,36 @@ only through the hold flags, but the request bits now also feed the
 reservation logic. The path with estimated wires has an unrepaired
 inverter driving 23 loads on it, which costs it 143 ps.
 
+With the registered grant of the flat fabric, ``make synth
+SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 78,034 cells (4,240
+registers, 192 of them the grant and its two activity flags per port), +36 ps
+by the layout estimate and -75 ps with estimated wires. No path ends at
+``gnt_o`` any more. The latest by the layout estimate runs from a room flag
+through the request and grant stages into the room flag of another output,
+the worst with estimated wires from a freed-flit register into a room flag,
+and the worst into the grant registers has 147 ps to spare with estimated
+wires (from a request through both stages). ``gnt_o`` leaves its registers
+239 ps into the cycle and has 1,717 ps to spare at the border. The choice
+between a head and its queue's second costs about 11,000 cells. Taking the
+second's fields into the requests before the room lookup gave 74,955 cells,
++2 ps and -109 ps, with the worst path from a request through that choice
+into a request pointer, so the room of the head and of the second are now
+looked up side by side and the choice is made on their results.
+
+On the ingress side, ``make synth SYNTH_TOP=csw_ingress`` at its default
+parameters, which have ``GNT_REG`` set and let the grant arrive 500 ps into
+the cycle like every input, gives 55,800 cells, +5 ps by the layout estimate
+and +17 ps with estimated wires, against 51,792 cells, +5 ps and +94 ps on
+the RTL before the registered grant. Its latest paths run from the rx
+registers into the aged flags of the queues, as before. The worst paths into
+the buffer's read registers (764 ps to spare) and into the RAM's read
+address (519 ps) now start at the read-ahead's registered appends, not at the
+grant (880 ps and 986 ps from the grant before). The grant's own worst path
+runs through the lookup of the new second into the second registers, with
+25 ps to spare from 500 ps. Inside the build the grant leaves the
+allocator's registers about 240 ps into the cycle, so it reaches the ingress
+at about the time that the unit alone assumes.
+
 In ``make synth`` of the whole coherent build the grant used to set the
 clock: the worst path ran from a room flag through the grant into the aged
 flag of an ingress queue (-206 ps by the layout estimate, -661 ps with
@@ -412,6 +531,12 @@ from a room flag ends in the read registers of the ingress buffer
 (-439 ps), and the worst into the ingress queues in a head register
 (-325 ps). The run was stopped for lack of memory after it had written its
 reports and before it wrote the netlist.
+
+The registered grant (The grant, The border) removes those paths: the
+ingress now starts from the allocator's grant registers, so neither the room
+flags nor the request and grant stages reach its read registers or queue
+registers in the same cycle. The whole build has not been synthesized again
+on this RTL.
 
 Assertions
 ----------
@@ -439,6 +564,15 @@ Assertions
    * - ``csw_alloc``
      - ``InputBusyWindow``, ``OutputBusyWindow``
      - no grant to the input or output in the ``len`` cycles after a grant
+   * - ``csw_alloc`` with ``GNT_REG``
+     - ``RegrantTakesSecond``
+     - a queue granted in the cycle before is granted again only for its
+       second message
+   * - ``csw_alloc`` with ``GNT_REG``
+     - ``InputStreamsApart``, ``OutputStreamsApart``
+     - a grant finds its input and output free of earlier messages from the
+       cycle it may start in: the cycle after it if fast, the one after that
+       otherwise
    * - ``csw_alloc``
      - ``OneReservationPerInput``, ``ReserveMaskThermometer``
      - an input holds at most one reservation, and its reservation pointer

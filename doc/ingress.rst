@@ -57,10 +57,27 @@ its (class, egress port) when its tail is written, so the VOQs hold only
 whole messages. The head of every VOQ is offered on ``alloc_req_o`` from
 registers, in cycle t+2 for a tail received in cycle t.
 
-A grant in cycle g pops the VOQ and presents the buffer read address in the
-same cycle. The flits of the message then appear on ``fab_meta_o`` and
-``fab_data_o`` in cycles g+1 to g+1+len, one per cycle with no gap. A flit
-leaves the buffer in the cycle it appears on the fabric.
+A grant arriving in cycle g pops the VOQ and presents the buffer read
+address in the same cycle. The flits of the message then appear on
+``fab_meta_o`` and ``fab_data_o`` in cycles g+1 to g+1+len, one per cycle
+with no gap. A flit leaves the buffer in the cycle it appears on the fabric.
+
+With ``GNT_REG`` set (the flat fabric) the grant comes from the allocator's
+registers and was decided on the offer of cycle g-1, so the head it names is
+still the head of its VOQ in cycle g (Switch allocator and flat crossbar,
+The grant and The border). The unit also reads ahead: while it names no
+head, it names a message appended in the cycle before that is now the head
+of its VOQ (the one from rx if both are), until that VOQ pops. The appends
+are taken into registers as they come and checked against the heads in the
+next cycle, so the read-ahead adds no logic behind the routing cycle. In a
+cycle with no grant and no message to stream the buffer reads that head's
+first flit, which the RAM's read register then keeps until the next read. A
+grant of that head with ``fast`` set sends the head flit in cycle g itself,
+with ``fab_meta_o`` formed from the grant, and the payload flits follow in
+cycles g+1 to g+len. Every other grant takes the timing above. The first
+stage of the multistage fabric grants in the cycle of the offer and never
+sets ``fast``, and its ingresses have ``GNT_REG`` clear and do not read
+ahead.
 
 .. list-table:: Timing at the unit's ports
    :header-rows: 1
@@ -76,11 +93,11 @@ leaves the buffer in the cycle it appears on the fabric.
    * - head offered on ``alloc_req_o``, if its VOQ was empty
      - t+2
    * - grant on ``alloc_gnt_i``
-     - g, at t+2 or later
+     - g, at t+2 or later (t+3 with ``GNT_REG``)
    * - header flit on ``fab_meta_o``/``fab_data_o``, ``head`` set
-     - g+1
+     - g+1, or g for a fast grant of the head read ahead
    * - payload flit k (1 to len), ``last`` on the final one
-     - g+1+k
+     - g+1+k, or g+k after a fast grant
    * - earliest credit return for a flit that appeared on the fabric in cycle f
      - f+2
    * - earliest credit return for a flit dropped on arrival in cycle t
@@ -94,7 +111,10 @@ and ``last`` on the final one. Every offered request has ``len`` and, for an
 ordered message, ``ordered`` set and ``vc`` = ``domain mod VCS_PER_CLASS``.
 The ordered bit is kept only for the request and data classes. A VOQ can be
 granted in consecutive cycles when its messages are single flits, because
-the VOQ keeps its head and its second message in flops.
+the VOQ keeps its head and its second message in flops. With ``GNT_REG``
+every VOQ also offers its second message (``next_valid``, ``next_ordered``,
+``next_vc``, ``next_len``), which the allocator takes in the cycle after it
+granted the head, because the head is popped only in that cycle.
 
 Within one VOQ messages leave in the order their tails arrived. Messages of
 different VOQs are independent.
@@ -123,7 +143,11 @@ one cycle: one released from a wait queue, which is linked first, and one
 from rx. When a VOQ is popped the second moves up. The new
 second is read from the message-next pointers in the next cycle, and until
 then that read stands in for the second's flops, so no lookup sits behind
-the grant.
+the grant. With ``GNT_REG`` the grant comes from a register early in the
+cycle, so a grant's pop reads the new second at once, from the link of the
+second that moves up, and the second's flops always hold the message behind
+the head except in the cycle after a timeout. The offer leaves the second
+out in that cycle.
 
 The link of an appended message behind the old tail is registered and
 written into the message-next pointers one cycle after the append, which

@@ -95,8 +95,8 @@ bind csw_alloc csw_alloc_props #(
 ) u_alloc_props (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .req_i (req_i),
-    .gnt_o (gnt_o)
+    .req_i (head),
+    .gnt_o (gnt)
 );
 
 bind csw_alloc csw_alloc_reserve_props #(
@@ -105,7 +105,7 @@ bind csw_alloc csw_alloc_reserve_props #(
 ) u_alloc_reserve_props (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .gnt_o      (gnt_o),
+    .gnt_o      (gnt),
     .aged_head_i(aged_head),
     .aged_room_i(aged_room),
     .out_busy_i (out_busy_q)
@@ -203,6 +203,8 @@ bind csw_ingress_buf csw_ingress_buf_props #(
     .free_inc_o      (free_inc_o),
     .rd_valid_q      (rd_valid_q),
     .rd_slot_q       (rd_slot_q),
+    .fast            (fast),
+    .pf_slot_i       (pf_slot_i),
     .free_q          (free_q),
     .open_q          (open_q)
 );

@@ -8,12 +8,21 @@
 // and until then the looked-up value stands in for the second's flops. Two
 // messages can be appended in one cycle: one released from the ordering wait
 // queue (port 0, linked first) and one from rx (port 1).
+//
+// With GNT_REG the grant comes from a register and was decided on the offer
+// of the previous cycle. A grant's pop then looks up the new second at once,
+// and every queue offers its second beside its head, which the allocator
+// takes in the cycle after it granted the head. One head that has just
+// arrived is named to the buffer, which reads its first flit ahead while its
+// read port is idle, so that a fast grant can send it in the cycle the grant
+// arrives.
 `include "csw_assert.svh"
 
 module csw_ingress_voq
   import csw_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 16,
+    parameter bit GNT_REG = 1'b1,
     localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS,
     localparam int unsigned VOQ_W = $clog2(NUM_VOQS),
     localparam int unsigned NUM_APPS = 2
@@ -50,6 +59,11 @@ module csw_ingress_voq
     output logic       [        LEN_W-1:0] gnt_len_o,
     output logic                           gnt_ordered_o,
     output logic       [  ORDER_IDX_W-1:0] gnt_entry_o,
+    // head whose first flit the buffer reads ahead, and the grant naming it
+    output logic                           pf_valid_o,
+    output logic       [   IBUF_PTR_W-1:0] pf_slot_o,
+    output logic       [        LEN_W-1:0] pf_len_o,
+    output logic                           gnt_pf_o,
     // head timeout
     output logic                           tmo_valid_o,
     output logic       [   IBUF_PTR_W-1:0] tmo_slot_o,
@@ -100,7 +114,7 @@ module csw_ingress_voq
   // Timeout pick, one queue per cycle
   logic [NUM_VOQS-1:0] timed_out_vec, tmo_gnt;
   logic [VOQ_W-1:0] tmo_voq;
-  logic tmo_any;
+  logic tmo_pick, tmo_any;
 
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_tmo_vec
     assign timed_out_vec[q] = timed_out_q[q];
@@ -112,8 +126,14 @@ module csw_ingress_voq
       .req_i(timed_out_vec),
       .gnt_o(tmo_gnt),
       .idx_o(tmo_voq),
-      .any_o(tmo_any)
+      .any_o(tmo_pick)
   );
+
+  // A registered grant may name a head that has timed out since it was
+  // offered. The grant takes it, and the timeout of that cycle is dropped;
+  // the pop clears the flag. The check sits behind the pick, so the grant
+  // meets only a compare and a gate there.
+  assign tmo_any = tmo_pick && !(GNT_REG && alloc_gnt_i.valid && gnt_voq == tmo_voq);
 
   always_comb begin
     tmo_slot_o = '0;
@@ -151,6 +171,13 @@ module csw_ingress_voq
   // Second-message fix-up after a pop, one unit per pop source
   logic gnt_fix_valid_q, tmo_fix_valid_q;
   logic [VOQ_W-1:0] gnt_fix_voq_q, tmo_fix_voq_q;
+  // A grant's pop that still needs the fix-up: every one with a late grant,
+  // and with a registered grant only one that meets a timeout's fix-up
+  logic gnt_late_d, gnt_late_q;
+  logic gnt_tmo_fix;
+
+  assign gnt_tmo_fix = tmo_fix_valid_q && tmo_fix_voq_q == gnt_voq;
+  assign gnt_late_d  = alloc_gnt_i.valid && (!GNT_REG || gnt_tmo_fix);
 
   logic gnt_fix_sv, tmo_fix_sv;
   logic [IBUF_PTR_W-1:0] gnt_fix_slot, tmo_fix_slot;
@@ -193,7 +220,7 @@ module csw_ingress_voq
       eff_ordered[q] = second_ordered_q[q];
       eff_vc[q] = second_vc_q[q];
       eff_entry[q] = second_entry_q[q];
-      if (gnt_fix_valid_q && gnt_fix_voq_q == VOQ_W'(q)) begin
+      if (gnt_late_q && gnt_fix_voq_q == VOQ_W'(q)) begin
         eff_sv[q] = gnt_fix_sv;
         eff_second[q] = gnt_fix_slot;
         eff_len[q] = msg_len_i[gnt_fix_slot];
@@ -211,7 +238,35 @@ module csw_ingress_voq
     end
   end
 
+  // With a registered grant the grant arrives early, so the queue it pops
+  // looks up its new second at once, from the link of its second register.
+  // The second registers then hold the message behind the head, except in
+  // a fix-up cycle, which the offer leaves out. A pop that meets a timeout's
+  // fix-up takes the fix-up of the next cycle instead, to keep the two
+  // lookups apart.
+  logic gnt_third_valid;
+  logic [IBUF_PTR_W-1:0] gnt_third;
+
+  always_comb begin
+    logic [IBUF_PTR_W-1:0] old_second, old_tail;
+    logic old_sv;
+    old_second = '0;
+    old_tail = '0;
+    old_sv = 1'b0;
+    for (int unsigned q = 0; q < NUM_VOQS; q++) begin
+      if (gnt_voq == VOQ_W'(q)) begin
+        old_second = second_q[q];
+        old_tail = tail_q[q];
+        old_sv = second_valid_q[q];
+      end
+    end
+    gnt_third_valid = old_sv && old_second != old_tail;
+    gnt_third = next_of(old_second);
+  end
+
   // Queue update
+  logic [NUM_VOQS-1:0] pop_vec;
+
   for (genvar q = 0; q < NUM_VOQS; q++) begin : g_queue
     logic pop;
     logic popped_q;
@@ -219,7 +274,11 @@ module csw_ingress_voq
     logic first_port;
     logic incoming, two;
 
-    assign pop = (alloc_gnt_i.valid && gnt_voq == VOQ_W'(q)) || tmo_gnt[q];
+    logic gnt_pop;
+
+    assign gnt_pop = alloc_gnt_i.valid && gnt_voq == VOQ_W'(q);
+    assign pop = gnt_pop || tmo_gnt[q];
+    assign pop_vec[q] = pop;
     for (genvar a = 0; a < NUM_APPS; a++) begin : g_append
       assign append[a] = app_valid_i[a] && app_voq_i[a] == VOQ_W'(q);
     end
@@ -266,6 +325,7 @@ module csw_ingress_voq
     // Second message. After a pop the second is looked up again in the next
     // cycle, and that lookup stands in for these registers, so they are
     // written as if there were no pop. This keeps the late grant off them.
+    // A registered grant is early, so its pop writes the new second at once.
     always_comb begin
       second_valid_d[q] = eff_sv[q];
       second_d[q] = eff_second[q];
@@ -287,6 +347,30 @@ module csw_ingress_voq
         second_ordered_d[q] = app_ordered_i[first_port];
         second_vc_d[q] = app_vc_i[first_port];
         second_entry_d[q] = app_entry_i[first_port];
+      end
+      if (GNT_REG && gnt_pop && !gnt_tmo_fix) begin
+        if (!eff_sv[q]) begin
+          second_valid_d[q] = two;
+          second_d[q] = app_slot_i[1];
+          second_len_d[q] = app_len_i[1];
+          second_ordered_d[q] = app_ordered_i[1];
+          second_vc_d[q] = app_vc_i[1];
+          second_entry_d[q] = app_entry_i[1];
+        end else if (gnt_third_valid) begin
+          second_valid_d[q] = 1'b1;
+          second_d[q] = gnt_third;
+          second_len_d[q] = msg_len_i[gnt_third];
+          second_ordered_d[q] = msg_ordered_i[gnt_third];
+          second_vc_d[q] = msg_vc_i[gnt_third];
+          second_entry_d[q] = msg_entry_i[gnt_third];
+        end else begin
+          second_valid_d[q] = incoming;
+          second_d[q] = app_slot_i[first_port];
+          second_len_d[q] = app_len_i[first_port];
+          second_ordered_d[q] = app_ordered_i[first_port];
+          second_vc_d[q] = app_vc_i[first_port];
+          second_entry_d[q] = app_entry_i[first_port];
+        end
       end
     end
 
@@ -361,16 +445,25 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].len = head_len_q[q];
     assign alloc_req_o[CLS][PORT].pinned = head_ordered_q[q] && entry_pinned_i[head_entry_q[q]];
     assign alloc_req_o[CLS][PORT].path = entry_path_i[head_entry_q[q]];
+    // The second, for the allocator to take in the cycle it pops the head.
+    // It is stale while a fix-up looks up the new second.
+    assign alloc_req_o[CLS][PORT].next_valid = GNT_REG && head_valid_q[q] && second_valid_q[q] &&
+        !(tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q)) && !(gnt_late_q && gnt_fix_voq_q == VOQ_W'(q));
+    assign alloc_req_o[CLS][PORT].next_ordered = second_ordered_q[q];
+    assign alloc_req_o[CLS][PORT].next_vc = second_vc_q[q];
+    assign alloc_req_o[CLS][PORT].next_len = second_len_q[q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gnt_fix_valid_q <= 1'b0;
+      gnt_late_q      <= 1'b0;
       gnt_fix_voq_q   <= '0;
       tmo_fix_valid_q <= 1'b0;
       tmo_fix_voq_q   <= '0;
     end else begin
       gnt_fix_valid_q <= alloc_gnt_i.valid;
+      gnt_late_q      <= gnt_late_d;
       gnt_fix_voq_q   <= gnt_voq;
       tmo_fix_valid_q <= tmo_any;
       tmo_fix_voq_q   <= tmo_voq;
@@ -430,12 +523,99 @@ module csw_ingress_voq
     end
   end
 
+  // Head read ahead: while none is named, a message appended in the last
+  // cycle that is now the head of its queue (the rx one if both are), named
+  // until its queue pops. The appends are taken into registers as they come
+  // (their slots are the link registers), so the rx path meets no more than
+  // those registers here, and the check runs on registers in the next cycle.
+  logic pf_valid_q;
+  logic [VOQ_W-1:0] pf_voq_q;
+  logic [IBUF_PTR_W-1:0] pf_slot_q;
+  logic [LEN_W-1:0] pf_len_q;
+  logic pf_valid;
+  logic [VOQ_W-1:0] pf_voq;
+  logic [IBUF_PTR_W-1:0] pf_slot;
+  logic [LEN_W-1:0] pf_len;
+
+  if (GNT_REG) begin : g_pf
+    logic [NUM_APPS-1:0] cand_valid_q, cand_head;
+    logic [VOQ_W-1:0] cand_voq_q[NUM_APPS];
+    logic [LEN_W-1:0] cand_len_q[NUM_APPS];
+    logic cand_sel, pf_pop;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_valid_q <= '0;
+        for (int unsigned a = 0; a < NUM_APPS; a++) begin
+          cand_voq_q[a] <= '0;
+          cand_len_q[a] <= '0;
+        end
+      end else begin
+        cand_valid_q <= app_valid_i;
+        cand_voq_q   <= app_voq_i;
+        cand_len_q   <= app_len_i;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned a = 0; a < NUM_APPS; a++) begin
+        cand_head[a] = cand_valid_q[a] && head_valid_q[cand_voq_q[a]] &&
+            head_q[cand_voq_q[a]] == link_val_q[a];
+      end
+      cand_sel = cand_head[1];
+      pf_valid = pf_valid_q || cand_head != '0;
+      pf_voq   = pf_valid_q ? pf_voq_q : cand_voq_q[cand_sel];
+      pf_slot  = pf_valid_q ? pf_slot_q : link_val_q[cand_sel];
+      pf_len   = pf_valid_q ? pf_len_q : cand_len_q[cand_sel];
+    end
+
+    assign pf_pop = pf_valid && pop_vec[pf_voq];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pf_valid_q <= 1'b0;
+        pf_voq_q   <= '0;
+        pf_slot_q  <= '0;
+        pf_len_q   <= '0;
+      end else begin
+        pf_valid_q <= pf_valid && !pf_pop;
+        pf_voq_q   <= pf_voq;
+        pf_slot_q  <= pf_slot;
+        pf_len_q   <= pf_len;
+      end
+    end
+
+    `CSW_ASSERT(PrefetchIsHead,
+                pf_valid |-> head_valid_q[pf_voq] && head_q[pf_voq] == pf_slot &&
+                head_len_q[pf_voq] == pf_len)
+  end else begin : g_no_pf
+    assign pf_valid_q = 1'b0;
+    assign pf_voq_q   = '0;
+    assign pf_slot_q  = '0;
+    assign pf_len_q   = '0;
+    assign pf_valid   = 1'b0;
+    assign pf_voq     = '0;
+    assign pf_slot    = '0;
+    assign pf_len     = '0;
+
+    logic unused_pf;
+    assign unused_pf = ^{pop_vec, pf_slot_q, pf_len_q, pf_voq};
+  end
+
+  // The grant can name only a head that was offered, which a head named
+  // from the appends of the last cycle was not, so the registered one is
+  // compared
+  assign pf_valid_o = pf_valid;
+  assign pf_slot_o  = pf_slot;
+  assign pf_len_o   = pf_len;
+  assign gnt_pf_o   = pf_valid_q && alloc_gnt_i.valid && gnt_voq == pf_voq_q;
+
   assign next_we_o  = link_we_q;
   assign next_idx_o = link_idx_q;
   assign next_val_o = link_val_q;
 
   logic unused_gnt_vc;
-  assign unused_gnt_vc = ^{alloc_gnt_i.vc, alloc_gnt_i.path};
+  assign unused_gnt_vc = ^{alloc_gnt_i.vc, alloc_gnt_i.path, alloc_gnt_i.fast};
 
   always_comb begin
     busy_o = 1'b0;
@@ -447,7 +627,8 @@ module csw_ingress_voq
   // Checks
   `CSW_ASSERT_INIT(ParamCheck, NUM_PORTS >= 2 && NUM_PORTS <= MAX_PORTS)
   `CSW_ASSERT(GrantPortInRange, alloc_gnt_i.valid |-> 32'(alloc_gnt_i.port) < NUM_PORTS)
-  `CSW_ASSERT(GrantOffered, alloc_gnt_i.valid |-> head_valid_q[gnt_voq] && !timed_out_q[gnt_voq])
+  `CSW_ASSERT(GrantOffered,
+              alloc_gnt_i.valid |-> head_valid_q[gnt_voq] && (GNT_REG || !timed_out_q[gnt_voq]))
   `CSW_ASSERT(GrantNotTimeout, alloc_gnt_i.valid && tmo_any |-> gnt_voq != tmo_voq)
   `CSW_ASSERT(FixSourcesApart,
               gnt_fix_valid_q && tmo_fix_valid_q |-> gnt_fix_voq_q != tmo_fix_voq_q)
