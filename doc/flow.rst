@@ -560,7 +560,7 @@ RTL of the commit given with each count.
      - Laid out as
    * - ``csw_alloc``
      - 47,945 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (17,889 cells, 9bd75fd)
+     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (20,497 cells, 11618e2)
    * - ``csw_xbar``
      - 77,801 (bcced2d)
      - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, 3f6944c)
@@ -675,11 +675,12 @@ commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
 the other units only ``csw_egress_gen``, ``csw_egress`` and
 ``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
 read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. The rows with 9bd75fd, the allocator with the flat fabric's
-registered grant and the ingress buffer and queues with its read-ahead,
-were laid out at that RTL with three threads. It also adds the grant's
-``fast`` field to the package, which only the allocator, the ingress and
-the fabric stages use, and the other rows were not laid out again on it.
+on fa9963e. The rows with 11618e2, the allocator with the flat fabric's
+registered grant and the ingress buffer and queues with the read-ahead and
+the second message beside the head, were laid out at that RTL with three
+threads. It also adds the grant's ``fast`` field and the head's ``next_*``
+fields to the package, which only the allocator, the ingress and the fabric
+stages use, and the other rows were not laid out again on it.
 ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
@@ -795,16 +796,16 @@ the fabric stages use, and the other rows were not laid out again on it.
      - c14fa22
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 17,889
+     - 20,497
      - 0
      - 0
-     - +511 ps
-     - +79 ps
-     - +1,246 ps
+     - +412 ps
+     - +74 ps
+     - +1,228 ps
      - +37 ps
      - proved
      - pass
-     - 9bd75fd
+     - 11618e2
    * - ``csw_alloc_credit``
      - coherent
      - 687
@@ -960,7 +961,7 @@ the fabric stages use, and the other rows were not laid out again on it.
      - +41 ps
      - proved
      - pass
-     - 9bd75fd
+     - 11618e2
    * - ``csw_ingress_coh``
      - coherent
      - 14,162
@@ -975,16 +976,16 @@ the fabric stages use, and the other rows were not laid out again on it.
      - 3f6944c
    * - ``csw_ingress_voq``
      - coherent
-     - 24,995
+     - 27,508
      - 0
      - 0
-     - +682 ps
-     - +49 ps
-     - +1,114 ps
-     - +41 ps
+     - +519 ps
+     - +51 ps
+     - +1,124 ps
+     - +39 ps
      - proved
      - pass
-     - 9bd75fd
+     - 11618e2
    * - ``csw_egress_buf``
      - coherent
      - 9,836
