@@ -638,7 +638,7 @@ RTL of the commit given with each count.
      - Laid out as
    * - ``csw_alloc``
      - 47,945 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (17,889 cells, 9bd75fd)
+     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (20,497 cells, 11618e2)
    * - ``csw_xbar``
      - 77,801 (bcced2d)
      - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, 3f6944c)
@@ -767,11 +767,13 @@ commit with two threads: ``csw_route_table`` is now the copy of the route
 table that each ingress and slice keeps, and ``csw_ingress_coh`` takes the
 slice of a Lookup from rx as an input. ``csw_regs``, which now holds the
 table that APB reads and registers the write it broadcasts, was laid out on
-a565bb0 with two threads. The rows with 9bd75fd, the allocator with the flat fabric's
-registered grant and the ingress buffer and queues with its read-ahead,
-were laid out at that RTL with three threads. It also adds the grant's
-``fast`` field to the package, which only the allocator, the ingress and
-the fabric stages use, and the other rows were not laid out again on it.
+a565bb0 with two threads.
+The rows with 11618e2, the allocator with the flat fabric's
+registered grant and the ingress buffer and queues with the read-ahead and
+the second message beside the head, were laid out at that RTL with three
+threads. It also adds the grant's ``fast`` field and the head's ``next_*``
+fields to the package, which only the allocator, the ingress and the fabric
+stages use, and the other rows were not laid out again on it.
 ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
@@ -887,16 +889,16 @@ the fabric stages use, and the other rows were not laid out again on it.
      - b11e523
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 17,889
+     - 20,497
      - 0
      - 0
-     - +511 ps
-     - +79 ps
-     - +1,246 ps
+     - +412 ps
+     - +74 ps
+     - +1,228 ps
      - +37 ps
      - proved
      - pass
-     - 9bd75fd
+     - 11618e2
    * - ``csw_alloc_credit``
      - coherent
      - 687
@@ -1052,7 +1054,7 @@ the fabric stages use, and the other rows were not laid out again on it.
      - +41 ps
      - proved
      - pass
-     - 9bd75fd
+     - 11618e2
    * - ``csw_ingress_coh``
      - coherent
      - 14,170
@@ -1067,16 +1069,16 @@ the fabric stages use, and the other rows were not laid out again on it.
      - d15f7c4
    * - ``csw_ingress_voq``
      - coherent
-     - 24,995
+     - 27,508
      - 0
      - 0
-     - +682 ps
-     - +49 ps
-     - +1,114 ps
-     - +41 ps
+     - +519 ps
+     - +51 ps
+     - +1,124 ps
+     - +39 ps
      - proved
      - pass
-     - 9bd75fd
+     - 11618e2
    * - ``csw_egress_buf``
      - coherent
      - 9,836
