@@ -759,12 +759,12 @@ designers' branch.
        registered grant they did. Snoop and response runs behave the same
        way, and a home's stream of completions to one agent is such a run.
      - medium
-     - open: the VOQ's second message should be offered beside its head,
-       both from registers, with the allocator taking the second in place
-       of the head named by its registered grant
-     - ``voq_stream`` fails on the registered grant with 0.50 flits per
-       cycle in every class, in MIN8 and in the coherent build. It passes
-       at 1.00 before the change
+     - fixed: each VOQ offers its second message beside its head, both
+       from registers, and the allocator takes the second in place of the
+       head named by its registered grant (``doc/allocator.rst``, The
+       grant)
+     - ``voq_stream`` (MIN8 in CI): 0.99 messages per cycle in every class
+       in the coherent build (seed 50), against 0.50 with the mask alone
 
 These cases were worked through and run without finding a fault. A head
 that the ingress has read ahead times out, and the message behind it is
