@@ -112,8 +112,8 @@ landing's RTL unless the row says otherwise.
 | Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +2 ps (-27 ps with estimated wires, 360,691 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone | pooling | +62 ps (+91 ps with estimated wires, 192,593 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list pass, each laid out alone, every row on this landing's RTL or on RTL whose unit files are the same; the operation network (4 ports, two VCs a class) and the tracker (48 entries) pass since the FIFO read fix decided their equivalence proofs (`doc/flow.rst`, Layout) | every unit | `make pnr-<module>` for each unit of `make pnr` |
-| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist) | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
+| Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list pass, each laid out alone on the RTL named in its row of `doc/flow.rst` (Layout). Since their rows, `csw_egress_gen` changed with the stall per class and `csw_fab_in` by one line that marks the grant's new `fast` field unused, and the package gained fields that other rows predate. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
+| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist), on RTL before the registered borders and the stall per class, not on this RTL | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
 
 The latency and load figures come from the top-level testbench on traffic
 that no slice processes, as the targets are defined. A caching read adds
@@ -131,24 +131,24 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither build meets 2.5 ns as a whole. Coherent -85 ps by the layout estimate and -449 ps with estimated wires (`make synth`; the run was killed for lack of memory after it had written its timing reports and before its netlist, so the target exited with an error and the figures were read from its reports), both worst paths inside an ingress, from its rx registers into its slice-operation queue; the allocator's grant reaches the ingress queues with 45 ps to spare by the layout estimate and misses by 439 ps with estimated wires into the ingress buffer's read registers. Pooling -133 ps and -993 ps on an earlier landing's RTL; its one whole run on the queues per egress port was killed for lack of memory, so it has not been synthesized with them. Alone (`make synth SYNTH_TOP=<module>`): a middle fabric element (`SYNTH_PARAMS=NUM_DEST=32`) +2 ps by the layout estimate and -27 ps with estimated wires, now with its input link registered, from a queue's waiting flag through the offer, the allocator and the select of the granted head into the RAM read address (+18 ps and -51 ps in the run before the granted queue came one-hot from the element); the first stage at pooling parameters +59 ps and -133 ps with its reservations of aged pinned heads (+53 ps and -23 ps, 160,160 cells, without them; -11 ps and -49 ps, 190,216 cells, when every class was looked at), its worst path with estimated wires running from `req_i` to `gnt_o` through a weak inverter that drives 26 inputs before repair; the allocator +41 ps and -37 ps; the ingress +18 ps and +38 ps; the egress +12 ps and -70 ps and the slice core -64 ps on earlier RTL. Three attempts were made at the allocator-to-ingress path and two at the element and the first stage. Since those runs, the slice operations of an ingress join their lists from registers and every ingress and slice routes from its own copy of the route table, which remove the coherent build's worst path and the pooling build's path from the route table by the ingress's own runs (`doc/flow.rst`, Synthesis); neither whole build has been synthesized again |
+| Timing at 400 MHz | neither whole build has been synthesized on this RTL, so the pass figure (0 ps or better by the layout estimate in both builds, `make synth`) is not measured. The last whole runs were on earlier RTL: coherent -85 ps by the layout estimate and -449 ps with estimated wires (killed for lack of memory after its timing reports), both inside an ingress from its rx registers into its slice-operation queue, and pooling -133 ps and -993 ps, whose worst path ran from the route table into every ingress. Both paths are now cut: an ingress adds its slice operations to their lists from registers, and every ingress and slice routes from its own copy of the route table. The flat fabric's grant leaves the allocator from registers, with the head flit read ahead and each VOQ's second message offered beside its head, so it costs no latency and no rate (`doc/allocator.rst`, The grant). The fabric element registers its input link, the first stage registers the path credits it receives, and every element has its own age-limit and tick register. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): ingress at coherent parameters +7 ps and -110 ps, at pooling parameters +5 ps and -140 ps, both on the same-cycle path from the rx decisions through the tracker lookup and VOQ append into a queue's aged flag; allocator with the registered grant +36 ps and -75 ps; egress +32 ps and -14 ps; middle element +2 ps and -27 ps (two attempts); first stage +62 ps and +91 ps (its estimated-wire slack moved by about 100 ps between runs of nearly the same RTL) |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues), and the pooling build has not been synthesized whole with them |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it, and an aged request can wait longer while its input keeps sending aged data or responses. It has no proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
-| Fabric borders | the ingress queue heads (`alloc_req_i`) go through the first stage's pick, request and grant stages in the cycle they arrive, the stage's grant returns to the ingress unregistered, an element input offers and grants an arriving message in its arrival cycle, and the egress takes an arriving flit through its tx pick in the same cycle. A register on the receiving side of any of them adds a cycle to the pooling zero-load path, which is at its target of 10 cycles (`doc/fabric.rst`, Borders) |
-| Gate level | each gate-level test ran on one seed only (`coh_flows` 11, `coh_capacity` 63), and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
+| Unit borders still open | four border paths keep logic on both sides: in the pooling build the ingress queue heads (`alloc_req_i`) go through the first stage's pick, request and grant in the cycle they arrive and the stage's grant returns to the ingress unregistered; in both builds the egress takes an arriving fabric flit through its tx pick in the cycle it arrives; the egress's `rsp_ready_o` to the slices is a decode of a queue count; and the stalled flags go through the discard-slot arbiter before its register. A register on the receiving side of the first two adds a cycle to the pooling zero-load path, which is at its target of 10 cycles, and no cycle was found elsewhere on it (`doc/fabric.rst`, Borders) |
+| Gate level | `make gate-synth gate-test` last ran on RTL before the registered borders (the 8-port build, `coh_flows` seed 11 and `coh_capacity` seed 63), not on this RTL, and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
-| Credit stall | only the class whose timer fired stalls, and it discards at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A data message that single-flit traffic starves of its `len + 1` credits, while no returned credit names the data class, stalls the data class of a live partner after `CRD_TIMEOUT` ticks (`doc/egress.rst`, Known limits). A class comes back only through its link. The stall has no proof. `order_credit_stall` and `protected_pool_stall` still expect the stall of a whole port and are listed in `dv/tests/known_failures.txt` |
-| Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed; it has not run on the FIFO read fix or with the reference model's header-time wait decision (`dv/README.rst`) |
-| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by registering the element's input link, and the element still misses by 27 ps with estimated wires inside its allocation cycle (see Timing), and F-9 is fixed for pinned heads only (above) |
-| Review of the registered borders | design review B-1 (a home that takes no request but sinks the other classes is stalled by a per-class request timer, `protected_pool_stall`), B-2 (a live partner that returns credit slowly is stalled by a starved data message, `stall_slow_partner`) and B-3 (with the registered grant a run of single-flit messages in one VOQ leaves at half a flit per cycle, `voq_stream`) are open. The three tests pass on the RTL without the per-class timers and the registered grant, fail with them, and are listed in `dv/tests/known_failures.txt` |
+| Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). Its messages are discarded at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle, so the live classes of that port lose up to one cycle in 8. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall has no proof. A data message that single-flit traffic starves of its `len + 1` credits, while no returned credit names the data class, stalls the data class of a live partner after `CRD_TIMEOUT` ticks (design review B-2, `stall_slow_partner`, listed in `dv/tests/known_failures.txt`) |
+| Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
+| Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by registering the element's input link, which still misses by 27 ps with estimated wires inside its allocation cycle (see Timing); F-9 and F-10 give pinned and unpinned aged heads in the first stage their reservation and bound |
+| Review of the registered borders | design review B-2 is open (above). B-1 (a home that takes no request lost its other classes to the request timer) is fixed by stalling the class that ran out alone, and B-3 (a VOQ granted only every other cycle behind the grant register) by offering the second message beside the head; `protected_pool_stall` and `voq_stream` pass |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
 | Ordering model | the reference model decides at the header, as the interface specification says (Waiting for a tracker entry), and counts a message as possibly queued until its header, or that of a later ordered message of its port and class that came after its tail, is seen on tx. It knows that a message waited only when four other domains surely held whole routed messages at its header, so random runs do not catch a switch that makes a header wait behind a message still being received: `order_random` seed 2095 and `order_partial_wait` pass on the RTL before the wait-queue fix. `order_partial_header` (CI: coherent) fails on that RTL, in the model's checks and its own (`dv/README.rst`) |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
-| Full list | `make dv-test-full` passed whole in MIN8 (68 runs), `ms16` (42) and pooling (43) on the RTL of commit 3f6944c with the earlier reference model, and in the coherent build (65 runs, 4,491 CPU seconds) on this landing's RTL and model; the 32-port corner's list has not run whole on either (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
+| Full list | `make dv-test-full` has not run on this RTL. It last passed whole in MIN8 (68 runs), `ms16` (42) and pooling (43) on the RTL of commit 3f6944c, and in the coherent build (65 runs) on the RTL of commit 5caf652; the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit 7656e71, whose code is this landing's), passed in 46 minutes of wall time (2,785 s) and 10,550 CPU seconds: lint 1,256, elab 59, `make formal` 615, `make test` 6,519 (unit tests 503, `dv-test` 2,340, `dv-coh` 893, coverage 2,782) and `make mutants` 2,094. That misses the half hour aimed at and the 110 CPU minutes that an hour on two cores allows. The last run with two jobs (`CI_JOBS=2`, on 2 of the 8 cores while other runs filled the rest), on commit 7534eb1, took 2 h 9 min and 14,073 CPU seconds and lost the 512K-entry 32-port `coh_flows` to the kernel for lack of memory, so CI on a two-core machine would pass the two-hour limit. Since then CI runs the tests after lint and the mutants after the tests, and each build's runs share one simulator build |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
