@@ -368,7 +368,7 @@ module csw_alloc
   // message then starts a cycle after the grant arrives; otherwise the head
   // flit may leave in the arrival cycle (fast).
   if (GNT_REG) begin : g_gnt_reg
-    logic [NUM_IN-1:0] in_act_q;
+    logic [ NUM_IN-1:0] in_act_q;
     logic [NUM_OUT-1:0] out_act_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,7 +399,7 @@ module csw_alloc
       end
     end
     assign in_fast = '0;
-    assign gnt_o = gnt;
+    assign gnt_o   = gnt;
   end
 
   // Checks
@@ -443,8 +443,7 @@ module csw_alloc
     `CSW_ASSERT(GrantEligible, gnt_legal[i])
     `CSW_ASSERT(GrantKnown, !$isunknown(gnt[i].valid))
     for (genvar k = 1; k <= MAX_PAYLOAD_FLITS; k++) begin : g_window
-      `CSW_ASSERT(InputBusyWindow,
-                  gnt[i].valid && in_len[i] == LEN_W'(k) |=> !gnt[i].valid [* k])
+      `CSW_ASSERT(InputBusyWindow, gnt[i].valid && in_len[i] == LEN_W'(k) |=> !gnt[i].valid [* k])
     end
   end
 
@@ -453,7 +452,7 @@ module csw_alloc
   // the next len+1 cycles. A fast grant needs none of them in the cycle after
   // it, and any grant none in the cycle after that.
   if (GNT_REG) begin : g_reg_check
-    logic [NUM_IN-1:0][LEN_W:0] in_occ_q;
+    logic [ NUM_IN-1:0][LEN_W:0] in_occ_q;
     logic [NUM_OUT-1:0][LEN_W:0] out_occ_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -441,7 +441,7 @@ module csw_ingress
 
   // The limits are registered at each port, so that the register block's
   // fan-out to every port is a path of its own.
-  logic [ 7:0] age_limit_q;
+  logic [7:0] age_limit_q;
   logic [15:0] head_timeout_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
