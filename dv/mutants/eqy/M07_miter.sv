@@ -193,6 +193,7 @@ module csw_ingress_voq_miter
     end
 
     regs_match = u_gold.gnt_fix_valid_q == u_gate.gnt_fix_valid_q &&
+        u_gold.gnt_late_q == u_gate.gnt_late_q &&
         u_gold.gnt_fix_voq_q == u_gate.gnt_fix_voq_q &&
         u_gold.tmo_fix_valid_q == u_gate.tmo_fix_valid_q &&
         u_gold.tmo_fix_voq_q == u_gate.tmo_fix_voq_q && u_gold.link_we_q == u_gate.link_we_q;
