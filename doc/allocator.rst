@@ -264,7 +264,11 @@ most ``MAX_MSG_FLITS`` cycles each. The reservation therefore ends by cycle
 
 The unit tests ``alloc8_busy``, ``alloc16_busy`` and ``alloc32_busy`` run
 the example of Reservations with every head aged and check the target pair
-against this bound. ``make formal`` proves it for every pair of a 2x2
+against this bound, and ``alloc8r_busy`` and ``alloc16r_busy`` do the same
+with ``GNT_REG``. The builds ``alloc8r`` and ``alloc16r`` run every test of
+the allocator's testbench with the registered grant, where the queues pop a
+head only when its grant arrives and offer their second messages beside
+their heads. ``make formal`` proves it for every pair of a 2x2
 allocator (``csw_alloc.reserve2``), and ``make formal-full`` also for a 3x3
 one (``csw_alloc_reserve.reserve3``), both with one VC per class, free heads
 and lengths and the room flags cut free. ``csw_alloc.reserve2r`` proves the
