@@ -721,12 +721,11 @@ designers' branch.
      - egress unit case ``egr8_live`` passes: with the request class
        stalled, every snoop, response and data message offered is sent
        and every request is discarded and answered. ``protected_pool_stall``
-       now moves 34.9 flits per 40 cycles into the home in MIN8 and 34.2
-       in the coherent build, against 33, but still fails: the test expects
-       the home never to stall and its reference model predicts no error
-       response, while the specification now discards the home's requests
-       once its request timer fires (331 errors in MIN8 and 628 in the
-       coherent build, with seed 41)
+       (MIN8 in CI) passes with the test brought to the specification:
+       34.9 flits per 40 cycles reach the home in MIN8 and 34.2 in the
+       coherent build, against 33, and the home's requests are answered
+       with error responses once its request timer fires (315 in MIN8 and
+       612 in the coherent build, with seed 41)
    * - B-2
      - ``CRD_TIMEOUT`` is 4. The partner of port 5 returns each credit
        100 cycles after its flit, four ports keep a stream of
