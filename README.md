@@ -75,35 +75,38 @@ equivalent rows once the tests have ended. `doc/flow.rst` lists every target, an
 ## Measured results
 
 Each figure names the make target that measured it. Figures marked *CI
-run* come from the logs of the last `bash .ci/run` on the RTL that this
-README describes; the others were measured by the named target on this
-landing's RTL unless the row says otherwise.
+run* come from the logs of the last `bash .ci/run`, on the RTL that this
+README describes (commit d36f055). The rows of the fabric at 16 ports, the
+32-port corner, the filter rates, the caching read's latency and the
+blocked home in pooling were measured by the named target on earlier RTL,
+before the registered borders and the credit stall per class, unless the
+row says otherwise.
 
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
 | Zero-load latency, single-flit request that no slice handles, rx to tx | coherent | 5 cycles | at most 6 | `make test` (`perf_latency`, CI run) |
 | Same | pooling | 10 cycles | at most 10 | `make test` (`perf_latency`, CI run) |
-| Same | 8 ports, 1 VC | 5 cycles | none set | `make coverage` (`perf_latency`, Verilator) |
+| Same | 8 ports, 1 VC | 5 cycles | none set | `make coverage` (`perf_latency`, Verilator, CI run) |
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
-| Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 19 cycles (5 for a read that no slice handles) | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
-| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | pooling | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | 8 ports, 1 VC | 88.6% | at least 80% | `make coverage` (`perf_throughput`, Verilator) |
+| Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 19 cycles (5 for a read that no slice handles), on this RTL | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
+| Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | pooling | 82.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | 8 ports, 1 VC | 89.5% | at least 80% | `make coverage` (`perf_throughput`, Verilator, CI run) |
 | Same | 16 ports, multistage | 84.7% | none set | `make dv-perf DV_BUILDS=ms16` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.1% (66.7% against 83.2%) | at least 70% | `make test` (`perf_fenced`, CI run) |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.7% (66.6% against 82.4%) | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
-| Same | 16 ports, multistage | 0.71 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
+| Same | 16 ports, multistage | 0.73 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
 | Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` with `BUILD=pooling` and `BUILD=ms16` |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
 | Same two figures | 32 ports, 512K filter | 1.00 and 1.00 | 1 | `make top-test TEST=perf_filter_rate BUILD=max32 SEED=78` |
 | Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` with `BUILD=coherent` and `BUILD=max32` |
-| Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.93 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
-| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.5% of lines, 98.5% of branches, 5 of 5 required cover points hit | 90% each | `make coverage` (CI run) |
+| Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.95 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
+| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.5% of lines, 98.6% of branches, 5 of 5 required cover points hit | 90% each | `make coverage` (CI run) |
 | Murphi models of the protocol and the slice pipeline | models | 6 checked cuts pass (the largest 576,642 states), and each of the 7 counterexample copies fails with its expected message | all | `make model` (run on this landing's models, which this work did not change) |
-| Proofs of the units at small sizes | units | 23 proved: 17 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal` (CI run) |
+| Proofs of the units at small sizes | units | 25 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports; RTL before the move of the allocator's reservations into `csw_alloc_reserve` and the wait-queue fix) | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
