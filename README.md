@@ -153,7 +153,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full` has not run on this RTL. It last passed whole in MIN8 (68 runs), `ms16` (42) and pooling (43) on the RTL of commit 3f6944c, and in the coherent build (65 runs) on the RTL of commit 5caf652; the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
-| CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit 7656e71, whose code is this landing's), passed in 46 minutes of wall time (2,785 s) and 10,550 CPU seconds: lint 1,256, elab 59, `make formal` 615, `make test` 6,519 (unit tests 503, `dv-test` 2,340, `dv-coh` 893, coverage 2,782) and `make mutants` 2,094. That misses the half hour aimed at and the 110 CPU minutes that an hour on two cores allows. The last run with two jobs (`CI_JOBS=2`, on 2 of the 8 cores while other runs filled the rest), on commit 7534eb1, took 2 h 9 min and 14,073 CPU seconds and lost the 512K-entry 32-port `coh_flows` to the kernel for lack of memory, so CI on a two-core machine would pass the two-hour limit. Since then CI runs the tests after lint and the mutants after the tests, and each build's runs share one simulator build |
+| CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit d36f055, whose code is this landing's), passed in 33 minutes of wall time (1,980 s) and 115 CPU minutes (6,909 s): lint 1,058, elab 30, `make formal` 426, `make test` 4,001 (unit tests 309, `dv-test` 1,510, `dv-coh` 504, coverage 1,676) and `make mutants` 1,389 CPU seconds, with 221 tests passed. That misses the half hour aimed at and the 110 CPU minutes asked for a two-core machine. A two-core run (`CI_JOBS=2`, pinned to two cores while other work used the other six) was made only on the previous landing's code (commit 5caf652): 65 minutes (3,908 s) and 99 CPU minutes. This landing adds about a dozen top-level runs, and its two-core time has not been measured |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
