@@ -101,20 +101,18 @@ module csw_alloc
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           logic vc_room, next_room;
-          vc_room = room_any[o][c];
-          if (req_i[i][c][o].ordered) begin
-            vc_room = 1'b0;
-            for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
-              vc_room |= room[o][c][v] && req_i[i][c][o].vc == VC_W'(v);
-            end
-          end
-          next_room = room_any[o][c];
-          if (req_i[i][c][o].next_ordered) begin
-            next_room = 1'b0;
-            for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
-              next_room |= room[o][c][v] && req_i[i][c][o].next_vc == VC_W'(v);
-            end
-          end
+          vc_room = head_room(
+            req_i[i][c][o].ordered,
+            req_i[i][c][o].vc,
+            room_any[o][c],
+            MAX_VCS_PER_CLASS'(room[o][c])
+          );
+          next_room = head_room(
+            req_i[i][c][o].next_ordered,
+            req_i[i][c][o].next_vc,
+            room_any[o][c],
+            MAX_VCS_PER_CLASS'(room[o][c])
+          );
           fits[i][o][c] = take_next[i][c][o] ? req_i[i][c][o].next_valid && next_room :
               req_i[i][c][o].valid && vc_room;
           fits_aged[i][o][c] = fits[i][o][c] && head[i][c][o].aged;

@@ -228,13 +228,12 @@ module csw_fab_first
         for (int unsigned e = 0; e < NUM_PORTS; e++) begin
           logic [NUM_PATHS-1:0] vc_room, may_take, allowed;
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-            vc_room[o] = room_any[o][c];
-            if (req_i[i][c][e].ordered) begin
-              vc_room[o] = 1'b0;
-              for (int unsigned v = 0; v < VCS_PER_CLASS; v++) begin
-                vc_room[o] |= room[o][c][v] && req_i[i][c][e].vc == VC_W'(v);
-              end
-            end
+            vc_room[o] = head_room(
+              req_i[i][c][e].ordered,
+              req_i[i][c][e].vc,
+              room_any[o][c],
+              MAX_VCS_PER_CLASS'(room[o][c])
+            );
           end
           if (req_i[i][c][e].pinned) begin
             may_take = path_open_q & (NUM_PATHS'(1) << req_i[i][c][e].path);

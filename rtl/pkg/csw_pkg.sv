@@ -170,6 +170,13 @@ package csw_pkg;
     logic [LEN_W-1:0]  next_len;
   } alloc_req_t;
 
+  // Room at an output for a head: any VC of its class with room, or for an
+  // ordered head its own VC. VC flags past the build's count are zero.
+  function automatic logic head_room(logic ordered, logic [VC_W-1:0] vc, logic any_room,
+                                     logic [MAX_VCS_PER_CLASS-1:0] vc_room);
+    return ordered ? vc_room[vc] : any_room;
+  endfunction
+
   // Grant back to the input that offered the head
   typedef struct packed {
     logic              valid;
