@@ -63,13 +63,18 @@ read_rtl -top $top {*}$parameters {*}$list_options {*}$sources
 
 read_sdc $env(SYNTH_SDC)
 
-# Inner stages guide the equivalence checker
+# Effort of the mapping, empty for the default, and the inner stages that
+# guide the equivalence checker
+set synth_options {}
+set effort [env_words SYNTH_EFFORT]
+if {$effort ne ""} {
+  lappend synth_options -effort $effort
+}
 set stages [env_words SYNTH_STAGES]
 if {$stages ne ""} {
-  synthesize -stages $stages
-} else {
-  synthesize
+  lappend synth_options -stages $stages
 }
+synthesize {*}$synth_options
 
 report_results > $out/summary.rpt
 report_worst_slack -max > $out/slack.rpt

@@ -57,11 +57,16 @@ SYNTH_RESET ?= rst_ni
 SYNTH_KEEP ?=
 SYNTH_PARAMS ?=
 SYNTH_STAGES ?=
+# Mapping effort: empty for the default (medium). The shipped builds take
+# high, which builds at medium as well and keeps the better result, in
+# about five times the time (make synth passes SYNTH_BUILD_EFFORT).
+SYNTH_EFFORT ?=
+SYNTH_BUILD_EFFORT ?= high
 team_synth = SYNTH_FILELIST=$(1) SYNTH_TOP=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
   SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
   SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_RESET=$(SYNTH_RESET) SYNTH_UNITS="$(SYNTH_UNITS)" \
   SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_STAGES="$(SYNTH_STAGES)" \
-  $(GATESYN) tools/synth.tcl
+  SYNTH_EFFORT="$(SYNTH_EFFORT)" $(GATESYN) tools/synth.tcl
 
 # Figures of a synthesis run
 #   $(call team_synth_figures,OUTDIR,TOPMODULE)
