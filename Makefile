@@ -266,7 +266,7 @@ ifeq ($(origin SYNTH_TOP),file)
 synth:
 	@status=0; \
 	for top in $(SYNTH_BUILD_TOPS); do \
-	  $(MAKE) synth-top SYNTH_TOP=$$top || status=1; \
+	  $(MAKE) synth-top SYNTH_TOP=$$top SYNTH_EFFORT=$(SYNTH_BUILD_EFFORT) || status=1; \
 	done; \
 	for top in $(SYNTH_BUILD_TOPS); do \
 	  dir=$(BUILD_DIR)/synth$$([ $$top = csw_coherent ] || echo -$$top); \
