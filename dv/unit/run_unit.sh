@@ -32,7 +32,9 @@ builds=(
 # Tests: build, test, seed
 tests=(
   "ing16 basic 11" "ing16 errors 12" "ing16 full 13" "ing16 timeout 14" "ing16 link 15" "ing16 reset 16" "ing16 order 17" "ing16 slice 18"
+  "ing16 fast 19" "ing16 second 20" "ing16 fast_tmo 28"
   "ing8 basic 21" "ing8 errors 22" "ing8 full 23" "ing8 timeout 24" "ing8 link 25" "ing8 reset 26" "ing8 order 27"
+  "ing8 fast 29" "ing8 second 30" "ing8 fast_tmo 39"
   "alloc16 random 31" "alloc16 credit 32" "alloc16 aged 33" "alloc16 fair 34" "alloc16 starve 35" "alloc16 turn 36" "alloc16 busy 37"
   "alloc8 random 41" "alloc8 credit 42" "alloc8 aged 43" "alloc8 fair 44" "alloc8 starve 45" "alloc8 turn 46" "alloc8 busy 47"
   "alloc32 random 51" "alloc32 credit 52" "alloc32 aged 53" "alloc32 fair 54" "alloc32 starve 55" "alloc32 turn 56" "alloc32 busy 57"

@@ -173,6 +173,11 @@ module csw_ingress_tb
   int traffic_cycles;
   int age_limit;
   int head_timeout;
+  int dst_count;
+  bit reg_grant;
+  int p_second;
+  int p_other_busy;
+  int p_tmo_grant;
   string required_covers[$];
 
   // Random source
@@ -295,6 +300,23 @@ module csw_ingress_tb
   int amb_tick[NUM_VOQS];
   int amb_count;
   int input_free_at;
+
+  // Registered allocator stand-in. A grant is decided on the offers of one
+  // cycle and reaches the unit in the next.
+  alloc_gnt_t gnt_next;
+  msg_c gnt_next_msg;
+  msg_c gnt_arriving_msg;
+  int last_grant_at;
+  int last_grant_len;
+  int other_until[NUM_PORTS];
+  bit other_now[NUM_PORTS];
+  bit other_before[NUM_PORTS];
+  int decided_q;
+
+  // A fast grant may leave in its own cycle or in the next one
+  msg_c fast_msg;
+  logic [VC_W-1:0] fast_vc;
+  int fast_at;
 
   // Model state: expected outputs
   err_evt_t exact_evt[int];
@@ -1281,6 +1303,18 @@ module csw_ingress_tb
       amb_timeout[q] = 1'b0;
     end
     input_free_at = 0;
+    gnt_next = '0;
+    gnt_next_msg = null;
+    gnt_arriving_msg = null;
+    last_grant_at = -100;
+    last_grant_len = 0;
+    foreach (other_until[o]) begin
+      other_until[o] = -1;
+      other_now[o] = 1'b0;
+      other_before[o] = 1'b0;
+    end
+    decided_q = -1;
+    fast_msg = null;
     exact_evt.delete();
     rx_flit_exp.delete();
     fab_exp.delete();
@@ -1364,7 +1398,7 @@ module csw_ingress_tb
     cls = cls_e'(v / VCS_PER_CLASS);
     hdr = hdr_t'({rnd32(), rnd32(), rnd32(), rnd32()});
     hdr.opcode = opcode_e'(rand_opcode(cls));
-    hdr.dst_id = NODE_W'(urand(56));
+    hdr.dst_id = NODE_W'(urand(dst_count));
     if (cls == CLS_SNP && chance(100)) begin
       hdr.dst_id = NODE_BCAST;
       hdr.opcode = opcode_e'(5'(8 + urand(3)));
@@ -1470,23 +1504,109 @@ module csw_ingress_tb
     return gnt;
   endfunction
 
+  // Registered allocator stand-in. The grant decided in this cycle arrives
+  // in the next. For the queue that the arriving grant names, the second
+  // message stands in for the head, which the unit pops only on arrival.
+  // The grant is fast when neither the input nor its output was granted or
+  // busy in the cycle before the decision, as in the allocator. Other
+  // inputs take outputs for a few cycles at random.
+  function automatic alloc_gnt_t pick_grant_reg(alloc_gnt_t arriving);
+    alloc_gnt_t gnt;
+    alloc_req_t req;
+    int cands[$];
+    int due[$];
+    int arriving_q;
+    int q;
+    int c;
+    int o;
+    bit second;
+    gnt = '0;
+    decided_q = -1;
+    for (o = 0; o < NUM_PORTS; o++) begin
+      other_before[o] = other_now[o];
+      if (other_until[o] < cyc && chance(p_other_busy)) other_until[o] = cyc + urand(MAX_MSG_FLITS);
+      other_now[o] = other_until[o] >= cyc;
+    end
+    arriving_q = arriving.valid ? int'(arriving.cls) * NUM_PORTS + int'(arriving.port) : -1;
+    if (cyc <= last_grant_at + last_grant_len) return gnt;
+
+    // candidates
+    for (q = 0; q < NUM_VOQS; q++) begin
+      c = q / NUM_PORTS;
+      o = q % NUM_PORTS;
+      if (other_now[o]) continue;
+      if (q == arriving_q) begin
+        if (alloc_req[c][o].next_valid && voq[q].size() >= 2 && voq[q][1].vis <= cyc)
+          cands.push_back(q);
+      end else if (alloc_req[c][o].valid && voq[q].size() != 0 && cyc >= head_may[q]) begin
+        cands.push_back(q);
+        if (tick && head_timeout != 0 &&
+            ticks_between(head_lo_start[q], cyc - 1) >= head_timeout)
+          due.push_back(q);
+      end
+    end
+
+    // choice: a head that this tick times out, the second, or any
+    if (due.size() != 0 && chance(p_tmo_grant)) q = due[urand(due.size())];
+    else if (grant_stall || !chance(p_grant) || cands.size() == 0) return gnt;
+    else if (arriving_q >= 0 && arriving_q inside {cands} && chance(p_second)) q = arriving_q;
+    else q = cands[urand(cands.size())];
+    c = q / NUM_PORTS;
+    o = q % NUM_PORTS;
+    second = (q == arriving_q);
+    req = alloc_req[c][o];
+    gnt.valid = 1'b1;
+    gnt.port = PORT_W'(o);
+    gnt.cls = cls_e'(c);
+    if (second) gnt.vc = req.next_ordered ? req.next_vc : VC_W'(urand(VCS_PER_CLASS));
+    else gnt.vc = req.ordered ? req.vc : VC_W'(urand(VCS_PER_CLASS));
+    gnt.path = PATH_W'(urand(NUM_PATHS));
+    gnt.fast = (last_grant_at + last_grant_len < cyc - 1) && !other_before[o];
+    gnt_next_msg = voq[q][second ? 1 : 0];
+
+    // covers
+    if (second) cover_hit("second_granted");
+    else if (last_grant_at == cyc - 1 && arriving_q >= 0) cover_hit("grant_after_single_other_queue");
+    if (last_grant_len != 0 && cyc == last_grant_at + last_grant_len + 1)
+      cover_hit("grant_behind_multi_flit");
+    if (gnt.fast) cover_hit(gnt_next_msg.flit.size() > 1 ? "fast_grant_multi_flit" : "fast_grant");
+    else cover_hit("grant_not_fast");
+    if (!second) decided_q = q;
+    last_grant_at = cyc;
+    last_grant_len = gnt_next_msg.flit.size() - 1;
+    return gnt;
+  endfunction
+
   function automatic void apply_grant(alloc_gnt_t gnt);
     int q;
     msg_c msg;
     fab_exp_c expect_flit;
     int flits;
+    int planned;
     q = int'(gnt.cls) * NUM_PORTS + int'(gnt.port);
     msg = voq[q].pop_front();
     flits = msg.flit.size();
+    if (reg_grant && msg != gnt_arriving_msg) begin
+      fail($sformatf("grant of VOQ (class %0d, egress %0d) pops message %0d, decided on message %0d",
+                     gnt.cls, gnt.port, msg.id, gnt_arriving_msg == null ? -1 : gnt_arriving_msg.id));
+    end
     if (msg.ordered) begin
       dom_event(msg.okey, cyc + 1, 0, 1);
       dom_path[msg.okey] = int'(gnt.path);
     end
-    for (int k = 0; k < flits; k++) begin
+    // Where a fast grant leaves is known in its own cycle
+    if (reg_grant && gnt.fast) begin
+      fast_msg = msg;
+      fast_vc = gnt.vc;
+      fast_at = cyc;
+    end
+    planned = (reg_grant && gnt.fast) ? 0 : flits;
+    for (int k = 0; k < planned; k++) begin
       expect_flit = new;
       expect_flit.msg = msg;
       expect_flit.k = k;
       expect_flit.vc = gnt.vc;
+      if (fab_exp.exists(cyc + 1 + k)) fail("two flits due on the fabric in one cycle");
       fab_exp[cyc+1+k] = expect_flit;
       free_flit(msg.gvc, cyc + 3 + k);
     end
@@ -1506,11 +1626,58 @@ module csw_ingress_tb
     return -1;
   endfunction
 
-  // Output checks of one cycle
-  task automatic check_outputs();
+  // Fabric output of one cycle. With the registered stand-in it is checked
+  // after the inputs of the cycle are driven, because a fast grant forms the
+  // head's meta from the grant itself.
+  task automatic check_fabric();
     fab_meta_t meta_exp;
     fab_exp_c expect_flit;
     flit_t data_exp;
+    int start;
+    if (fast_msg != null && fast_at == cyc) begin
+      start = (fab_meta.valid && fab_meta.head && !fab_exp.exists(cyc)) ? cyc : cyc + 1;
+      cover_hit(start == cyc ? "fast_sent" : "fast_not_taken");
+      if (start == cyc && fast_msg.flit.size() > 1) cover_hit("fast_sent_multi_flit");
+      for (int k = 0; k < fast_msg.flit.size(); k++) begin
+        expect_flit = new;
+        expect_flit.msg = fast_msg;
+        expect_flit.k = k;
+        expect_flit.vc = fast_vc;
+        if (fab_exp.exists(start + k)) fail("two flits due on the fabric in one cycle");
+        fab_exp[start+k] = expect_flit;
+        free_flit(fast_msg.gvc, start + k + 2);
+      end
+      fast_msg = null;
+    end
+    if (fab_exp.exists(cyc)) begin
+      expect_flit = fab_exp[cyc];
+      meta_exp.valid = 1'b1;
+      meta_exp.src_port = PORT_W'(PORT_ID);
+      meta_exp.dst_port = PORT_W'(expect_flit.msg.egress);
+      meta_exp.cls = expect_flit.msg.cls;
+      meta_exp.vc = expect_flit.vc;
+      meta_exp.head = (expect_flit.k == 0);
+      meta_exp.last = (expect_flit.k == expect_flit.msg.flit.size() - 1);
+      data_exp = expect_flit.msg.flit[expect_flit.k];
+      if (fab_meta != meta_exp) begin
+        fail($sformatf("fab_meta_o %p, expected %p (message %0d flit %0d)", fab_meta, meta_exp,
+                       expect_flit.msg.id, expect_flit.k));
+      end else if (fab_data != data_exp) begin
+        fail($sformatf("fab_data_o of message %0d flit %0d differs: %h, expected %h",
+                       expect_flit.msg.id, expect_flit.k, fab_data[HDR_W-1:0], data_exp[HDR_W-1:0]));
+      end
+      if (expect_flit.k == expect_flit.msg.flit.size() - 1) begin
+        stored_flits -= expect_flit.msg.flit.size();
+        plan_departure(expect_flit.msg, cyc + 1 + urand(depart_delay));
+      end
+      fab_exp.delete(cyc);
+    end else if (fab_meta.valid) begin
+      fail($sformatf("fab_meta_o valid with no granted flit due (%p)", fab_meta));
+    end
+  endtask
+
+  // Output checks of one cycle
+  task automatic check_outputs();
     int matched;
 
     // error events
@@ -1544,32 +1711,7 @@ module csw_ingress_tb
     end
     rx_flit_exp.delete(cyc);
 
-    // fabric
-    if (fab_exp.exists(cyc)) begin
-      expect_flit = fab_exp[cyc];
-      meta_exp.valid = 1'b1;
-      meta_exp.src_port = PORT_W'(PORT_ID);
-      meta_exp.dst_port = PORT_W'(expect_flit.msg.egress);
-      meta_exp.cls = expect_flit.msg.cls;
-      meta_exp.vc = expect_flit.vc;
-      meta_exp.head = (expect_flit.k == 0);
-      meta_exp.last = (expect_flit.k == expect_flit.msg.flit.size() - 1);
-      data_exp = expect_flit.msg.flit[expect_flit.k];
-      if (fab_meta != meta_exp) begin
-        fail($sformatf("fab_meta_o %p, expected %p (message %0d flit %0d)", fab_meta, meta_exp,
-                       expect_flit.msg.id, expect_flit.k));
-      end else if (fab_data != data_exp) begin
-        fail($sformatf("fab_data_o of message %0d flit %0d differs: %h, expected %h",
-                       expect_flit.msg.id, expect_flit.k, fab_data[HDR_W-1:0], data_exp[HDR_W-1:0]));
-      end
-      if (expect_flit.k == expect_flit.msg.flit.size() - 1) begin
-        stored_flits -= expect_flit.msg.flit.size();
-        plan_departure(expect_flit.msg, cyc + 1 + urand(depart_delay));
-      end
-      fab_exp.delete(cyc);
-    end else if (fab_meta.valid) begin
-      fail($sformatf("fab_meta_o valid with no granted flit due (%p)", fab_meta));
-    end
+    if (!reg_grant) check_fabric();
 
     if (!FILTER && coh_op.valid) fail("coh_op_o valid in a build without slices");
     foreach (coh_lkp[s])
@@ -1610,6 +1752,14 @@ module csw_ingress_tb
         continue;
       end
       msg = voq[q][0];
+      // A head that timed out on the tick of its grant's decision is no
+      // longer offered when the grant arrives
+      if (!req.valid && gnt_next.valid && q == int'(gnt_next.cls) * NUM_PORTS + int'(gnt_next.port) &&
+          head_timeout != 0 && tick_cum[cyc-1] != tick_cum[cyc-2] &&
+          ticks_between(head_hi_start[q], cyc - 2) >= head_timeout) begin
+        cover_hit("timed_out_head_granted");
+        continue;
+      end
       if (!req.valid) begin
         if (cyc >= head_exact[q])
           fail($sformatf("VOQ (class %0d, egress %0d) holds message %0d since cycle %0d but is not offered",
@@ -1637,6 +1787,20 @@ module csw_ingress_tb
         fail($sformatf("VOQ (class %0d, egress %0d) head aged after %0d ticks", q / NUM_PORTS,
                        q % NUM_PORTS, hi));
       if (req.aged) cover_hit("aged_head");
+
+      // second message
+      if (req.next_valid) begin
+        if (voq[q].size() < 2) begin
+          fail($sformatf("VOQ (class %0d, egress %0d) offers a second message behind message %0d, which is alone",
+                         q / NUM_PORTS, q % NUM_PORTS, msg.id));
+        end else if (req.next_len != voq[q][1].hdr.len || req.next_ordered != voq[q][1].ordered ||
+                     (voq[q][1].ordered && req.next_vc != voq[q][1].vc)) begin
+          fail($sformatf("VOQ (class %0d, egress %0d) offers second len %0d ordered %0b vc %0d, expected message %0d len %0d ordered %0b vc %0d",
+                         q / NUM_PORTS, q % NUM_PORTS, req.next_len, req.next_ordered, req.next_vc,
+                         voq[q][1].id, voq[q][1].hdr.len, voq[q][1].ordered, voq[q][1].vc));
+        end
+        cover_hit("second_offered");
+      end
     end
   endtask
 
@@ -1655,6 +1819,13 @@ module csw_ingress_tb
       hi = ticks_between(head_hi_start[q], cyc - 1);
       // a grant in the tick cycle wins, because the head was offered
       if (q == granted_q) continue;
+      // So does a grant decided on this cycle's offer, which arrives after
+      // the timeout. The unit may still spend its timeout pick on it.
+      if (q == decided_q) begin
+        if (hi >= head_timeout) amb_count++;
+        if (lo >= head_timeout) cover_hit("grant_of_timed_out_head");
+        continue;
+      end
       if (lo >= head_timeout) definite.push_back(q);
       else if (hi >= head_timeout) begin
         amb_count++;
@@ -1772,6 +1943,11 @@ module csw_ingress_tb
     traffic_cycles = 6000;
     age_limit = 3;
     head_timeout = 0;
+    dst_count = 56;
+    reg_grant = 1'b0;
+    p_second = 0;
+    p_other_busy = 0;
+    p_tmo_grant = 0;
     if (test_name.len() < 6) $fatal(1, "unknown test %s", test_name);
     case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
       "basic": begin
@@ -1855,6 +2031,55 @@ module csw_ingress_tb
         grant_phase = 700;
         traffic_cycles = 7000;
         required_covers = '{"mid_traffic_reset"};
+      end
+      "_fast": begin
+        // Light load, so that most heads are read ahead before their grant,
+        // and slots are reused soon after they are read
+        reg_grant = 1'b1;
+        p_send = 400;
+        p_new_msg = 40;
+        p_grant = 500;
+        p_second = 500;
+        p_other_busy = 150;
+        p_err = 20;
+        traffic_cycles = 6000;
+        required_covers = '{"fast_grant", "fast_grant_multi_flit", "fast_sent",
+                            "fast_sent_multi_flit", "grant_not_fast"};
+      end
+      "econd": begin
+        // Queues of few destinations fill behind grant stalls, then drain
+        // one grant a cycle with their second messages
+        reg_grant = 1'b1;
+        p_send = 950;
+        p_new_msg = 600;
+        grant_phase = 150;
+        p_grant = 900;
+        p_second = 700;
+        p_other_busy = 100;
+        dst_count = 6;
+        p_ordered = 300;
+        traffic_cycles = 8000;
+        required_covers = '{"second_offered", "second_granted", "grant_after_single_other_queue",
+                            "grant_behind_multi_flit", "fast_sent", "fast_not_taken",
+                            "buffer_full"};
+      end
+      "t_tmo": begin
+        // Heads time out often, and a head is granted on the tick that
+        // times it out, so the grant reaches the unit after the timeout
+        reg_grant = 1'b1;
+        p_grant = 100;
+        grant_phase = 900;
+        p_second = 500;
+        p_other_busy = 100;
+        p_tmo_grant = 500;
+        age_limit = 1;
+        head_timeout = 2;
+        p_err = 30;
+        p_turn_ready = 500;
+        traffic_cycles = 10000;
+        required_covers = '{"grant_of_timed_out_head", "timed_out_head_granted",
+                            "timeout_with_response", "timeout_dropped", "second_granted",
+                            "fast_sent"};
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -2128,7 +2353,13 @@ module csw_ingress_tb
       end
     end
     if (!traffic) grant_stall = 1'b0;
-    gnt = pick_grant();
+    if (reg_grant) begin
+      gnt = gnt_next;
+      gnt_arriving_msg = gnt_next_msg;
+      gnt_next = pick_grant_reg(gnt);
+    end else begin
+      gnt = pick_grant();
+    end
     turn_ready = traffic ? chance(p_turn_ready) : chance(700);
 
     // model of this cycle
@@ -2341,6 +2572,10 @@ module csw_ingress_tb
     forever begin
       @(negedge clk);
       step();
+      if (reg_grant && !in_reset) begin
+        #1;
+        check_fabric();
+      end
       if (cyc >= traffic_cycles && !in_reset) begin
         if (drain_start < 0) drain_start = cyc;
         if (idle_after < 0 && drained()) idle_after = cyc;
