@@ -258,6 +258,8 @@ module csw_ingress_tb
   bit link_hist[MAX_CYCLES+8];
   int tick_cum[MAX_CYCLES+8];
   int sent_v[MAX_CYCLES+8];
+  int voq_total_at[MAX_CYCLES+8];
+  bit fab_due_at[MAX_CYCLES+8];
   pool_e sent_p[MAX_CYCLES+8];
 
   function automatic int ticks_between(int first, int last);
@@ -1577,7 +1579,7 @@ module csw_ingress_tb
     return gnt;
   endfunction
 
-  function automatic void apply_grant(alloc_gnt_t gnt);
+  task automatic apply_grant(alloc_gnt_t gnt);
     int q;
     msg_c msg;
     fab_exp_c expect_flit;
@@ -1615,7 +1617,7 @@ module csw_ingress_tb
     gate_exact[q] = (flits == 1) ? cyc + 1 : cyc + flits;
     set_head(q);
     amb_timeout[q] = 1'b0;
-  endfunction
+  endtask
 
   // Messages timed out on one tick may enter their list in any order
   function automatic int resp_find(int list);
@@ -1634,9 +1636,27 @@ module csw_ingress_tb
     fab_exp_c expect_flit;
     flit_t data_exp;
     int start;
+    bit quiet;
     if (fast_msg != null && fast_at == cyc) begin
       start = (fab_meta.valid && fab_meta.head && !fab_exp.exists(cyc)) ? cyc : cyc + 1;
       cover_hit(start == cyc ? "fast_sent" : "fast_not_taken");
+
+      // A message that arrived at an idle unit, with no other message in
+      // any VOQ and no flit on the fabric until its grant, is read ahead
+      // in its first cycle at the head, so its fast grant must send it at
+      // once. Not with timeouts, because the model drops a timed-out head
+      // from its VOQ before the unit does.
+      quiet = fast_msg.vis >= 1 && head_timeout == 0;
+      for (int c = fast_msg.vis - 1; quiet && c <= cyc; c++)
+        if (voq_total_at[c] > int'(c >= fast_msg.vis)) quiet = 1'b0;
+      for (int c = fast_msg.vis; quiet && c < cyc; c++) if (fab_due_at[c]) quiet = 1'b0;
+      if (quiet) begin
+        cover_hit("fast_at_zero_load");
+        if (start != cyc)
+          fail($sformatf("fast grant of message %0d, alone at the head since cycle %0d, not sent in its cycle",
+                         fast_msg.id, fast_msg.vis));
+      end
+
       if (start == cyc && fast_msg.flit.size() > 1) cover_hit("fast_sent_multi_flit");
       for (int k = 0; k < fast_msg.flit.size(); k++) begin
         expect_flit = new;
@@ -1649,6 +1669,7 @@ module csw_ingress_tb
       end
       fast_msg = null;
     end
+    fab_due_at[cyc] = fab_exp.exists(cyc);
     if (fab_exp.exists(cyc)) begin
       expect_flit = fab_exp[cyc];
       meta_exp.valid = 1'b1;
@@ -1744,6 +1765,8 @@ module csw_ingress_tb
     msg_c msg;
     int lo;
     int hi;
+    voq_total_at[cyc] = 0;
+    for (int q = 0; q < NUM_VOQS; q++) voq_total_at[cyc] += voq[q].size();
     for (int q = 0; q < NUM_VOQS; q++) begin
       req = alloc_req[q/NUM_PORTS][q%NUM_PORTS];
       if (voq[q].size() == 0 || cyc < head_may[q]) begin
@@ -2044,7 +2067,7 @@ module csw_ingress_tb
         p_err = 20;
         traffic_cycles = 6000;
         required_covers = '{"fast_grant", "fast_grant_multi_flit", "fast_sent",
-                            "fast_sent_multi_flit", "grant_not_fast"};
+                            "fast_sent_multi_flit", "fast_at_zero_load", "grant_not_fast"};
       end
       "econd": begin
         // Queues of few destinations fill behind grant stalls, then drain
