@@ -146,6 +146,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by registering the element's input link, which still misses by 27 ps with estimated wires inside its allocation cycle (see Timing); F-9 and F-10 give pinned and unpinned aged heads in the first stage their reservation and bound |
 | Review of the registered borders | design review B-2 is open (above). B-1 (a home that takes no request lost its other classes to the request timer) is fixed by stalling the class that ran out alone, and B-3 (a VOQ granted only every other cycle behind the grant register) by offering the second message beside the head; `protected_pool_stall` and `voq_stream` pass |
+| Ingress unit testbench | the cases `fast`, `second` and `fast_tmo` grant as the registered allocator may, with fast grants, second messages and grants of heads that time out before the grant arrives (`dv/README.rst`, Unit tests). The testbench predicts which heads are read ahead only for a lone head at an idle unit, so the fast path under load is checked for what it sends, not for being taken. Its model lowers an ordered domain's count after a head timeout at the latest cycle that the timeouts of one tick allow, so a wait-queue release can be predicted late: `ing16_fast_tmo` fails in this way on a copy of the RTL that never takes the fast path, which the allocator's rules allow, and passes on the shipped RTL (`make unit-test UNIT=ingress`) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
 | Ordering | a caching read held for its slice makes every later ordered request of its port's request class wait, since the wait queue is per class (as the specification says). |
