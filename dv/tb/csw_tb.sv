@@ -74,7 +74,7 @@ module csw_tb;
 
   csw_cfg       cfg;
   csw_env       env;
-  csw_tests_aged test;
+  csw_tests_border test;
   string        test_name;
   longint       seed;
 

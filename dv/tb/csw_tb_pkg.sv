@@ -95,5 +95,6 @@ package csw_tb_pkg;
   `include "csw_tests_fab.svh"
   `include "csw_tests_fence.svh"
   `include "csw_tests_aged.svh"
+  `include "csw_tests_border.svh"
 
 endpackage
