@@ -26,6 +26,14 @@ localparam int FILL_QUIET = 60;
 localparam int TIMEOUT_ROUNDS = 8;
 localparam int TIMEOUT_SPREAD = 64;
 
+// Zero-load latency from rx to tx (interface specification, Performance): a
+// single-flit message leaves 5 cycles after it arrived in the flat crossbar
+// and 10 in the multistage fabric. A message with n payload flits sends its
+// header 5 cycles after its tail arrived in the flat crossbar and 10 + 2n in
+// the multistage fabric, and its flits follow one per cycle.
+localparam int FLAT_LATENCY = 5;
+localparam int MULTISTAGE_LATENCY = 10;
+
 class csw_tests_border extends csw_tests_aged;
 
   function new(csw_env e, virtual csw_clk_if clock, string name, longint test_seed);
@@ -433,12 +441,66 @@ class csw_tests_border extends csw_tests_aged;
     end_checks();
   endtask
 
+  // Latest cycle of a message's last flit on tx, counted from its tail on rx
+  function int latency_bound(int payload);
+    if (cfg.fabric != 0) return MULTISTAGE_LATENCY + 3 * payload;
+    return FLAT_LATENCY + payload;
+  endfunction
+
+  // One message at a time, each into an idle switch with every sink ready:
+  // a request, a snoop, a response and data of each length, from two ports
+  // of every group of eight to outputs in every other group
+  task test_latency_lengths();
+    int     inputs[$];
+    int     ops[7] = '{OP_RD_CUR, OP_SNP_INV, OP_RSP_I, OP_WR_POSTED, OP_WR_POSTED, OP_WR_POSTED,
+                       OP_WR_POSTED};
+    int     worst = 0;
+    int     late = 0;
+    int     early = 0;
+    int     checked = 0;
+    start_switch();
+    set_sinks(0, 0);
+    pick_inputs(inputs);
+    foreach (inputs[i]) begin
+      for (int k = 0; k < 7; k++) begin
+        int     payload = (k < 3) ? 0 : k - 2;
+        int     dst = (inputs[i] + 8 * (1 + k % 3) + k) % cfg.num_ports;
+        int     took;
+        csw_msg m;
+        if (dst == inputs[i]) dst = (dst + 1) % cfg.num_ports;
+        m = plain_msg(ops[k], dst, payload);
+        env.port[inputs[i]].send(m);
+        drain();
+        if (m.grp == null || !m.grp.done || m.grp.lost) begin
+          csw_log::error($sformatf("latency: tag %0d from port %0d to port %0d not delivered", m.tag,
+                                   inputs[i], dst));
+          continue;
+        end
+        took = int'(m.grp.deliver_cycle - m.tail_cycle);
+        checked++;
+        if (took - latency_bound(payload) > worst) worst = took - latency_bound(payload);
+        if (took > latency_bound(payload)) begin
+          late++;
+          csw_log::error($sformatf("latency: %s with %0d payload flits from port %0d to port %0d took %0d cycles from its tail to its last flit, at most %0d at zero load",
+                                   op_name(ops[k]), payload, inputs[i], dst, took,
+                                   latency_bound(payload)));
+        end else if (took < latency_bound(payload)) begin
+          early++;
+        end
+      end
+    end
+    $display("PERF zero-load latency by length build %s: %0d messages, %0d later than the specification's figure, %0d earlier, worst %0d cycles past it",
+             cfg.name, checked, late, early, worst);
+    end_checks();
+  endtask
+
   task run_test(string name);
     case (name)
       "fab_input_fanout":         test_fab_input_fanout();
       "fab_input_fanout_classes": test_fab_input_fanout_classes();
       "fab_reset_midflow":        test_fab_reset_midflow();
       "fab_timeout_grant":        test_fab_timeout_grant();
+      "latency_lengths":          test_latency_lengths();
       default:                    super.run_test(name);
     endcase
   endtask
