@@ -80,6 +80,11 @@ class csw_port;
   // protected and general pools
   bit          crd_hold_cls[NUM_CLASSES];
   bit          crd_hold_shared;
+  // Protected and general credits kept out of circulation, so that the
+  // switch works with a smaller allotment
+  int          crd_keep_prot;
+  int          crd_keep_gen;
+  crd_entry_t  kept_crd[$];
   // Classes whose flits the device stops consuming, so their credits stay out
   bit          sink_hold[NUM_CLASSES];
   longint      rcvd_flits;
@@ -88,6 +93,18 @@ class csw_port;
   // message
   longint      idle_with_prot;
   longint      last_tx_cycle;
+  // Flits that spent the last usable credit of their pool in the first
+  // cycle it could be spent, and headers that started on exactly the
+  // credit their message and the open messages needed
+  longint      edge_flits;
+  longint      tight_starts;
+  longint      sw_prot_at;
+  longint      sw_gen_at;
+  // Last cycle in which the credit-stall timer of each class restarted as
+  // seen on the pins (a credit naming the class, a flit of it, link down),
+  // and the longest wait between two such cycles
+  longint      quiet_from[NUM_CLASSES];
+  longint      quiet_max[NUM_CLASSES];
 
   // Values driven in the next cycle
   port_in_t drive;
@@ -135,6 +152,7 @@ class csw_port;
     fresh_gen = 0;
     sink.delete();
     crd_q.delete();
+    kept_crd.delete();
     crd_now_valid = 1'b0;
     first_credit_seen = 1'b0;
   endfunction
@@ -180,6 +198,72 @@ class csw_port;
       POOL_GEN:  return sw_gen;
       default:   return 0;
     endcase
+  endfunction
+
+  // Credits of a pool that a flit of VC v may spend in this cycle: those
+  // returned two cycles ago or earlier
+  function int usable(pool_e pool, int v);
+    case (pool)
+      POOL_DED:  return sw_ded[v] - fresh_ded[v];
+      POOL_PROT: return sw_prot - fresh_prot;
+      POOL_GEN:  return sw_gen - fresh_gen;
+      default:   return 0;
+    endcase
+  endfunction
+
+  function longint pool_at(pool_e pool, int v);
+    case (pool)
+      POOL_DED:  return sw_ded_at[v];
+      POOL_PROT: return sw_prot_at;
+      default:   return sw_gen_at;
+    endcase
+  endfunction
+
+  // A message starts only when the credits held cover its own flits and
+  // the flits still to come of every message open on tx, so that no
+  // started message waits for credit. A dedicated credit covers one flit of
+  // its own VC, and request flits cannot take protected credit.
+  function void check_open_cover(int v, hdr_t h);
+    int need_req = 0;
+    int need_other = 0;
+    int owed = 0;
+    int shared = usable(POOL_PROT, v) + usable(POOL_GEN, v);
+    for (int u = 0; u < cfg.num_vcs; u++) begin
+      int left;
+      if (u == v) left = asm_need[v];
+      else if (asm_flit[u].size() != 0) left = asm_need[u] - asm_flit[u].size();
+      else continue;
+      if (u != v) owed += left;
+      if (usable(POOL_DED, u) > 0) left--;
+      if (left <= 0) continue;
+      if (u / cfg.vcs_per_class == CLS_REQ) need_req += left;
+      else need_other += left;
+    end
+    if (need_req > usable(POOL_GEN, v) || need_req + need_other > shared) begin
+      csw_log::error($sformatf("port %0d tx: message of %0d flits started while messages open on tx still owe %0d flits, with %0d protected and %0d general credits held beside the dedicated ones: %s",
+                               id, asm_need[v], owed, usable(POOL_PROT, v), usable(POOL_GEN, v),
+                               hdr_str(h)));
+    end else if (need_req + need_other == shared && shared > 0) begin
+      tight_starts++;
+    end
+  endfunction
+
+  function void restart_quiet(int cls, longint cycle);
+    if (cycle - quiet_from[cls] > quiet_max[cls]) quiet_max[cls] = cycle - quiet_from[cls];
+    quiet_from[cls] = cycle;
+  endfunction
+
+  // Longest wait so far between two restarts of a class's timer
+  function longint longest_quiet(int cls, longint cycle);
+    if (cycle - quiet_from[cls] > quiet_max[cls]) return cycle - quiet_from[cls];
+    return quiet_max[cls];
+  endfunction
+
+  function void clear_quiet(longint cycle);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      quiet_from[c] = cycle;
+      quiet_max[c] = 0;
+    end
   endfunction
 
   // Receive one tx flit
@@ -237,6 +321,8 @@ class csw_port;
       if (covered < asm_need[v]) begin
         csw_log::error($sformatf("port %0d tx: message of %0d flits started with credit for %0d: %s",
                                  id, asm_need[v], covered, hdr_str(h)));
+      end else begin
+        check_open_cover(v, h);
       end
       if (op_class(int'(h.opcode)) != int'(side.cls)) begin
         csw_log::error($sformatf("port %0d tx: header class %0d on sideband class %0d: %s", id,
@@ -250,6 +336,8 @@ class csw_port;
                                id, side.cls, side.vc, side.pool, want, sw_ded[v], sw_ded_at[v],
                                sw_prot, sw_gen));
     end
+    if (usable(side.pool, v) == 1 && pool_at(side.pool, v) == cycle - 2) edge_flits++;
+    restart_quiet(side.cls, cycle);
     if (sw_held(side.pool, v) <= 0) begin
       csw_log::error($sformatf("port %0d tx: flit on VC %0d.%0d without credit in pool %0d", id,
                                side.cls, side.vc, side.pool));
@@ -350,9 +438,11 @@ class csw_port;
     fresh_gen  = 0;
     if (crd_now_valid) begin
       if (crd_now.overflow) begin
+        restart_quiet(crd_now.crd.cls, cycle);
         model.log_error(ERR_CRD_OVERFLOW, id, 1'b1, 1'b1, 1'b1, 1'b0, '0, cycle);
       end else if (up || up_q) begin
         int v = cfg.gvc(crd_now.crd.cls, crd_now.crd.vc);
+        restart_quiet(crd_now.crd.cls, cycle);
         case (crd_now.crd.pool)
           POOL_DED: begin
             sw_ded[v]++;
@@ -361,10 +451,12 @@ class csw_port;
           end
           POOL_PROT: begin
             sw_prot++;
+            sw_prot_at = cycle;
             fresh_prot++;
           end
           default: begin
             sw_gen++;
+            sw_gen_at = cycle;
             fresh_gen++;
           end
         endcase
@@ -389,6 +481,7 @@ class csw_port;
       first_credit_seen = 1'b1;
     end
     if (!up && up_q) link_down(cycle, in_reset);
+    if (!up) for (int c = 0; c < NUM_CLASSES; c++) quiet_from[c] = cycle;
 
     // Flits leave our sink buffer in order, except that flits of held
     // classes stay behind, and their credits go back
@@ -486,6 +579,12 @@ class csw_port;
     endcase
   endfunction
 
+  function int kept(pool_e pool);
+    int count = 0;
+    foreach (kept_crd[i]) if (kept_crd[i].crd.pool == pool) count++;
+    return count;
+  endfunction
+
   // Decide the pins of the next cycle
   function void plan(longint cycle, bit in_reset);
     longint next = cycle + 1;
@@ -518,6 +617,28 @@ class csw_port;
     end
 
     if (!up || in_reset || !partner_ready) return;
+
+    // Shared credits kept back, and those let go again
+    for (int i = 0; i < crd_q.size();) begin
+      pool_e pool = crd_q[i].crd.pool;
+      if (crd_q[i].ready > next) break;
+      if (!crd_q[i].overflow && ((pool == POOL_PROT && kept(POOL_PROT) < crd_keep_prot) ||
+                                 (pool == POOL_GEN && kept(POOL_GEN) < crd_keep_gen))) begin
+        kept_crd.push_back(crd_q[i]);
+        crd_q.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    for (int i = kept_crd.size() - 1; i >= 0; i--) begin
+      pool_e pool = kept_crd[i].crd.pool;
+      if (kept(pool) > (pool == POOL_PROT ? crd_keep_prot : crd_keep_gen)) begin
+        crd_entry_t c = kept_crd[i];
+        kept_crd.delete(i);
+        c.ready = next;
+        crd_q.push_front(c);
+      end
+    end
 
     // Credit return, one per cycle
     foreach (crd_q[i]) begin
