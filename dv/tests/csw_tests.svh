@@ -789,6 +789,7 @@ class csw_tests extends csw_tests_coh;
   endtask
 
   `include "csw_tests_order.svh"
+  `include "csw_tests_egress.svh"
 
   task run_test(string name);
     case (name)
@@ -838,6 +839,9 @@ class csw_tests extends csw_tests_coh;
       "route_reset":     test_route_reset();
       "voq_stream":      test_voq_stream();
       "stall_slow_partner": test_stall_slow_partner();
+      "egr_credit_edge": test_egr_credit_edge();
+      "stall_live_partner": test_stall_live_partner();
+      "coh_rsp_backpressure": test_coh_rsp_backpressure();
       default: begin
         bit found;
         run_coh_test(name, found);
