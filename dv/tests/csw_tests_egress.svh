@@ -64,10 +64,10 @@
       int in_prot = env.rng.range(MAX_MSG_FLITS - in_gen, 10 - in_gen);
       bit [NUM_CLASSES-1:0] ded_kept;
       longint edge_before = env.port[target].edge_flits;
-      foreach (ded_kept[c]) ded_kept[c] = env.rng.chance(35);
+      for (int c = 0; c < NUM_CLASSES; c++) ded_kept[c] = env.rng.chance(35);
       env.port[target].crd_keep_prot = cfg.prot_credits - in_prot;
       env.port[target].crd_keep_gen = cfg.gen_credits - in_gen;
-      foreach (ded_kept[c]) env.port[target].crd_hold_cls[c] = ded_kept[c];
+      for (int c = 0; c < NUM_CLASSES; c++) env.port[target].crd_hold_cls[c] = ded_kept[c];
       for (int c = 0; c < EDGE_BURST; c++) begin
         foreach (sources[i]) begin
           if (env.port[sources[i]].queued() >= 4 || !env.rng.chance(EDGE_RATE)) continue;
@@ -79,7 +79,7 @@
       wait_sources_done(sources, 5000, $sformatf("credit edge round %0d", round));
       $display("EDGE round %0d: %0d protected and %0d general credits in use, dedicated credits of classes %b kept back, %0d flits spent a credit in its first cycle",
                round, in_prot, in_gen, ded_kept, env.port[target].edge_flits - edge_before);
-      foreach (ded_kept[c]) env.port[target].crd_hold_cls[c] = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) env.port[target].crd_hold_cls[c] = 1'b0;
       apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF, "CRD_STALLED with a partner that returns credit at once");
     end
     env.port[target].crd_keep_prot = 0;
