@@ -73,7 +73,8 @@ Every cycle one winner is chosen, and it does one of the following:
    * - Winner
      - Tx register loaded
      - Fabric register to tx pins
-   * - Flit in the fabric register whose VC queue is empty (bypass)
+   * - Flit in the fabric register whose VC queue is empty, in a cycle in
+       which nothing else can send (bypass)
      - end of this cycle
      - 1 cycle
    * - Head of a VC queue (RAM read)
@@ -90,6 +91,24 @@ because both would load the tx register at the same edge. Note that when a
 VC's backlog ends in a read and the next flit arrives to an empty queue in
 the following cycle, that flit is written and read (one cycle lost on tx)
 rather than bypassed.
+
+The fabric flit arrives from a register in the last fabric stage (the
+crossbar or the output element) across the die, so it takes no part in the
+arbitration. The arbiter sees only the buffered and generated flits, whose
+requests come from registers. A bypass goes in a cycle in which the arbiter
+has no winner, the read stage is empty, the flit's VC has no queued flit and
+its class is allowed by the discard slot (section Credit stall). A header
+must also fit, which is the room flag of its class selected by the header's
+``len`` and the VC's dedicated credit, as for a queue head. A payload flit
+must continue the fabric message open on its VC. Every term except the
+flit's class, VC, ``head`` bit and ``len`` comes from registers, so the
+arriving flit meets only the decode that selects one flag and the muxes of
+the tx register. A bypassed flit is charged to its class in the deficit
+round robin as a lone request would be, and the VC pointer of its class
+does not move. At zero load nothing else can send, so every flit that finds
+its queue empty is bypassed as before. Under load a buffered flit wins the
+cycle and the arriving flit is queued, which costs no tx cycle because the
+winner fills it.
 
 The tx register is loaded only while ``link_up_i`` is high. ``tx_flit_o`` is
 ``tx_valid_o``. Its data bits are steered by the read stage alone (fabric
@@ -178,8 +197,7 @@ Arbitration
 
 A VC can send when one of these holds:
 
-* its queue head, or the fabric flit for an empty queue, continues the
-  message the VC has open on tx;
+* its queue head continues the message the VC has open on tx;
 * it has no message open and credit covers the whole message at its head;
 * it carries a generated message that is open on tx (the payload flits are
   zero and need no buffer).
@@ -238,8 +256,9 @@ each VC with a message open on tx:
 
 * a generated message is closed, its remaining zero flits are not sent;
 * a fabric message enters drain. Its remaining flits are removed one per
-  cycle from the queue, or from the fabric register if the queue is empty,
-  freed and returned as buffer credits.
+  cycle from the queue, freed and returned as buffer credits. A flit that
+  arrives for a draining VC is queued first and removed from there, so the
+  fabric input stays out of the drain pick.
 
 Drain has priority over sending. A drain step waits for an empty read stage,
 so a discarded tail never reports its departure in the same cycle as a tx
@@ -375,10 +394,10 @@ reports no departure.
 Timing
 ------
 
-Within one cycle the requests are formed from registers and the registered
-fabric flit, the deficit round robin picks, and the pick then only steers
-muxes: the queue pointers, the RAM read address, the read stage and the tx
-register. After the pick only counters step by one or by ``len``, and the
+Within one cycle the requests are formed from registers, the deficit round
+robin picks, and the pick then only steers muxes: the queue pointers, the
+RAM read address, the read stage and the tx register. The arriving fabric
+flit selects a bypass flag and joins the pick only at those muxes. After the pick only counters step by one or by ``len``, and the
 ``spare`` flags of the next cycle are selected from compares made before it.
 
 The table below gives the worst paths of ``make synth`` of the coherent

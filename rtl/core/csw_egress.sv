@@ -243,11 +243,12 @@ module csw_egress
     end
   end
 
-  // Requests per VC. A header needs credit for its whole message. A flit
-  // can only bypass while the read stage is empty, because both load the tx
-  // register at the end of the cycle.
+  // Requests per VC. A header needs credit for its whole message.
   logic [NUM_VCS-1:0] read_req;
   logic [NUM_VCS-1:0] bypass_req;
+  logic [NUM_VCS-1:0] bypass_take;
+  logic [NUM_CLASSES-1:0] bypass_cls;
+  logic [NUM_CLASSES-1:0] class_allow;
   logic [NUM_VCS-1:0] gen_payload_req;
   logic [NUM_VCS-1:0] discard_req;
 
@@ -273,14 +274,16 @@ module csw_egress
     assign in_fits = fits(room_new[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
-    assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&
+    assign bypass_req[vc] = in_here[vc] && !queued[vc] && class_allow[vc/VCS_PER_CLASS] &&
         ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
     assign gen_payload_req[vc] = open_gen_q[vc];
-    assign discard_req[vc] = drain_q[vc] && (queued[vc] || in_here[vc]);
+    assign discard_req[vc] = drain_q[vc] && queued[vc];
   end
 
   // Discards go first and keep new sends out until the read stage is empty,
-  // so a discarded tail and a tx tail never report in the same cycle.
+  // so a discarded tail and a tx tail never report in the same cycle. A
+  // flit that arrives for a draining VC is queued and discarded from there,
+  // which keeps the fabric input out of the discard pick.
   logic discard_any;
   logic discard_go;
   logic send_ok;
@@ -300,7 +303,6 @@ module csw_egress
   // every other cycle only the classes that are not stalled. So every pick
   // of a used slot is a discard, decided from registers alone.
   logic [NUM_CLASSES-1:0] stall_ready;
-  logic [NUM_CLASSES-1:0] class_allow;
   logic slot_use;
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_stall_ready
@@ -336,16 +338,30 @@ module csw_egress
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .vc_req_i     (read_req | bypass_req | gen_payload_req),
+      .vc_req_i     (read_req | gen_payload_req),
       .gen_req_i    (gen_offer),
       .class_allow_i(class_allow),
       .weight_i     (csr_i.class_weight),
       .take_i       (send_ok),
+      .bypass_cls_i (bypass_cls),
       .win_valid_o  (arb_valid),
       .win_cls_o    (arb_cls),
       .win_gen_o    (arb_gen),
       .win_vc_o     (arb_vc)
   );
+
+  // Bypass. The arbiter sees only buffered and generated flits, all of them
+  // from registers. A fabric flit goes straight to tx in a cycle in which
+  // none of those can send and the read stage is empty (both would load the
+  // tx register), so the arriving class, VC and length only select a flag.
+  logic bypass_free;
+
+  assign bypass_free = send_ok && !sb_valid_q && !arb_valid;
+  assign bypass_take = bypass_free ? bypass_req : '0;
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_bypass_cls
+    assign bypass_cls[cls] = bypass_take[cls*VCS_PER_CLASS+:VCS_PER_CLASS] != '0;
+  end
 
   assign win_valid = arb_valid && send_ok;
   assign win_cls = send_ok ? arb_cls : '0;
@@ -361,8 +377,6 @@ module csw_egress
   logic do_bypass;
   logic do_gen_payload;
   logic do_gen_header;
-  logic do_discard_queued;
-  logic do_discard_in;
   logic do_discard;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_gen_vc
@@ -370,24 +384,18 @@ module csw_egress
   end
 
   logic [NUM_VCS-1:0] read_take;
-  logic [NUM_VCS-1:0] bypass_take;
-  logic [NUM_VCS-1:0] discard_queued_take;
-  logic [NUM_VCS-1:0] discard_in_take;
+  logic [NUM_VCS-1:0] discard_take;
 
-  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
+  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot | bypass_take);
 
   assign read_take = win_vc & read_req;
-  assign bypass_take = win_vc & bypass_req;
-  assign discard_queued_take = discard_go ? (discard_gnt & queued) : '0;
-  assign discard_in_take = discard_go ? (discard_gnt & ~queued) : '0;
+  assign discard_take = discard_go ? discard_gnt : '0;
 
   assign do_read = read_take != '0;
   assign do_bypass = bypass_take != '0;
   assign do_gen_payload = (win_vc & gen_payload_req) != '0;
   assign do_gen_header = win_valid && win_gen;
-  assign do_discard_queued = discard_queued_take != '0;
-  assign do_discard_in = discard_in_take != '0;
-  assign do_discard = do_discard_queued || do_discard_in;
+  assign do_discard = discard_take != '0;
 
   logic [VC_W-1:0] sel_num;
   logic [LEN_W-1:0] sel_rem;
@@ -481,8 +489,8 @@ module csw_egress
   end
 
   // Buffer control
-  assign buf_push = in_here & ~bypass_take & ~discard_in_take;
-  assign buf_pop = read_take | discard_queued_take;
+  assign buf_push = in_here & ~bypass_take;
+  assign buf_pop = read_take | discard_take;
   assign buf_pop_read = do_read;
 
   // Read stage, for buffered and generated flits
@@ -887,9 +895,9 @@ module csw_egress
   `CSW_ASSERT(FabricPayloadOnlyData,
               in_valid && fab_meta_i.head && in_hdr.len != '0 |-> fab_meta_i.cls == CLS_DAT)
   `CSW_ASSERT(OneSelect, $onehot0(sel_onehot))
-  `CSW_ASSERT(OneAction, $onehot0({do_read, do_bypass, do_gen_payload, do_gen_header,
-                                   do_discard_queued, do_discard_in}))
+  `CSW_ASSERT(OneAction, $onehot0({do_read, do_bypass, do_gen_payload, do_gen_header, do_discard}))
   `CSW_ASSERT(OneTxLoad, !(do_bypass && sb_valid_q))
+  `CSW_ASSERT(BypassAlone, do_bypass |-> !arb_valid && $onehot(bypass_take))
   `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)

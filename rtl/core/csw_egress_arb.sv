@@ -6,7 +6,9 @@
 // messages. A class keeps the turn while it has requests and deficit left,
 // and a new round reloads every class with its weight once no requesting
 // class has deficit. The state moves only when the user takes the winner.
-// A class outside class_allow_i takes no part in the class pick.
+// A class outside class_allow_i takes no part in the class pick. A flit
+// that the egress bypasses in a cycle with no request here is charged to
+// its class as a lone request would be.
 `include "csw_assert.svh"
 
 module csw_egress_arb
@@ -23,6 +25,7 @@ module csw_egress_arb
     input  logic [NUM_CLASSES-1:0]               class_allow_i,
     input  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] weight_i,
     input  logic                                 take_i,
+    input  logic [NUM_CLASSES-1:0]               bypass_cls_i,
     output logic                                 win_valid_o,
     output logic [NUM_CLASSES-1:0]               win_cls_o,
     output logic                                 win_gen_o,
@@ -100,25 +103,34 @@ module csw_egress_arb
 
   assign win_cls_o = wide_gnt[NUM_CLASSES-1:0] | wide_gnt[2*NUM_CLASSES-1:NUM_CLASSES];
 
+  // Class charged this cycle, the winner or a bypassed flit's class
+  logic charge;
+  logic [NUM_CLASSES-1:0] charge_cls;
+  logic charge_new_round;
+
+  assign charge = (win_valid_o && take_i) || bypass_cls_i != '0;
+  assign charge_cls = win_valid_o ? win_cls_o : bypass_cls_i;
+  assign charge_new_round = win_valid_o ? new_round : (bypass_cls_i & has_deficit) == '0;
+
   // Deficit and turn update
   always_comb begin
     deficit_d = deficit_q;
     turn_d = turn_q;
-    if (win_valid_o && take_i) begin
+    if (charge) begin
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (new_round) begin
+        if (charge_new_round) begin
           deficit_d[cls] = (weight_i[cls] == '0) ? WEIGHT_W'(1) : weight_i[cls];
         end
-        if (win_cls_o[cls]) begin
+        if (charge_cls[cls]) begin
           deficit_d[cls] = deficit_d[cls] - 1'b1;
         end
       end
 
       // The turn stays with the winner until its deficit is spent
-      turn_d = win_cls_o;
+      turn_d = charge_cls;
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (win_cls_o[cls] && deficit_d[cls] == '0) begin
-          turn_d = {win_cls_o[NUM_CLASSES-2:0], win_cls_o[NUM_CLASSES-1]};
+        if (charge_cls[cls] && deficit_d[cls] == '0) begin
+          turn_d = {charge_cls[NUM_CLASSES-2:0], charge_cls[NUM_CLASSES-1]};
         end
       end
     end
@@ -155,5 +167,6 @@ module csw_egress_arb
   `CSW_ASSERT(WinVcRequested, (win_vc_o & ~vc_req_i) == '0)
   `CSW_ASSERT(WinClassAllowed, (win_cls_o & ~class_allow_i) == '0)
   `CSW_ASSERT(WorkConserving, class_req != '0 |-> win_valid_o)
+  `CSW_ASSERT(BypassAlone, bypass_cls_i != '0 |-> !win_valid_o && $onehot(bypass_cls_i))
 
 endmodule
