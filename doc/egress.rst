@@ -222,8 +222,16 @@ Generated messages
 ------------------
 
 The turnaround queue from the port's own ingress (``turn_msg_i``) and the
-response queue of each slice (``rsp_msg_i``) are two entries deep, so every
-``*_ready_o`` depends only on a queue count. A generated message is a header
+response queue of each slice (``rsp_msg_i``) are two entries deep.
+``turn_ready_o`` is decoded from its queue count. ``rsp_ready_o`` runs to
+the slices across the die, so it comes straight from a register. In each
+cycle that register is loaded with the ready that the queue's count will
+give in the next cycle, and this cycle's pop only selects between two
+compares made before it. The register is therefore equal to the decode of
+the count in every cycle (this is asserted). A slice pushes only while it
+sees ready, so no response can find the queue full and none is in flight
+beyond the count, and a stream from one slice still moves one response per
+cycle. A generated message is a header
 built from ``hdr`` (bits above 127 zero) followed by ``hdr.len`` zero payload
 flits, in class ``cls``.
 

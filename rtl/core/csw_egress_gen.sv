@@ -2,8 +2,8 @@
 //
 // Error responses from the port's own ingress, error responses for messages
 // that a stalled class discarded and, in filter builds, snoop copies and
-// filtered responses from the slices each land in a two-entry queue, so
-// every ready is a register. Per class we offer one queue head
+// filtered responses from the slices each land in a two-entry queue, and
+// the ready to each slice is a register. Per class we offer one queue head
 // that fits: a VC of the class with no message open on tx and credit for all
 // its flits. The VC is the lowest free one holding its dedicated credit, else
 // the lowest free one. A snoop-copy queue is a two-slot ring that its slice
@@ -72,7 +72,6 @@ module csw_egress_gen
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     assign source[1+slice] = snp_msg_i[slice];
     assign source[1+NUM_SLICES+slice] = rsp_msg_i[slice];
-    assign rsp_ready_o[slice] = source_ready[1+NUM_SLICES+slice];
   end
   assign source[STALL_QUEUE] = stall_msg_i;
 
@@ -174,6 +173,26 @@ module csw_egress_gen
         assign stall_room_o = room_q;
 
         `CSW_ASSERT(RoomIsReady, room_q |-> source_ready[queue])
+      end else if (queue > NUM_SLICES) begin : g_rsp_ready
+        // The ready to a slice leaves a register. It is loaded with the
+        // ready of next cycle's count, and this cycle's pop only selects
+        // between two compares at the end.
+        logic [2:0] filled;
+        logic ready_q;
+
+        assign filled = 3'(count) + 3'(source[queue].valid && source_ready[queue]);
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            ready_q <= 1'b1;
+          end else begin
+            ready_q <= pop[queue] ? filled <= 3'd2 : filled < 3'd2;
+          end
+        end
+
+        assign rsp_ready_o[queue-1-NUM_SLICES] = ready_q;
+
+        `CSW_ASSERT(ReadyMatchesCount, ready_q == source_ready[queue])
       end else begin : g_other_count
         logic unused_count;
         assign unused_count = ^count;
