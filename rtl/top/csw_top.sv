@@ -137,10 +137,12 @@ module csw_top
   // STALL_SLOT_CYCLES cycles goes to the stalled ports in turn, and only
   // while every port has room for the error response it may cause. A
   // response reaches its port's queue within six cycles of its slot, so the
-  // next slot already sees it in the room flags.
+  // next slot already sees it in the room flags. The stalled flags are
+  // registered here before the turn, so a port joins it a cycle later.
   localparam int unsigned SLOT_W = $clog2(STALL_SLOT_CYCLES);
 
   logic [NUM_PORTS-1:0] stalled;
+  logic [NUM_PORTS-1:0] stalled_q;
   logic [NUM_PORTS-1:0] stall_room;
   logic stall_room_all_q;
   logic [SLOT_W-1:0] slot_count_q;
@@ -159,7 +161,7 @@ module csw_top
   ) u_slot_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_n),
-      .req_i   (stalled),
+      .req_i   (stalled_q),
       .update_i(slot_open),
       .gnt_o   (slot_pick),
       .idx_o   (unused_slot_idx),
@@ -176,11 +178,13 @@ module csw_top
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       stall_room_all_q <= 1'b0;
+      stalled_q <= '0;
       slot_count_q <= '0;
       stall_slot_q <= '0;
       stall_rsp_q <= '0;
     end else begin
       stall_room_all_q <= &stall_room;
+      stalled_q <= stalled;
       slot_count_q <= slot_count_q + 1'b1;
       stall_slot_q <= slot_open ? slot_pick : '0;
       stall_rsp_q <= stall_rsp_d;
@@ -621,7 +625,7 @@ module csw_top
   `CSW_ASSERT(LinkUpFollowsReady, link_up_q == $past(link_ready_q & partner_ready), clk_i, rst_n)
   `CSW_ASSERT(LinkUpCopiesAgree, link_up_egress_q == link_up_q, clk_i, rst_n)
   `CSW_ASSERT(OneSlot, $onehot0(stall_slot_q), clk_i, rst_n)
-  `CSW_ASSERT(SlotOnlyStalled, (stall_slot_q & ~$past(stalled)) == '0, clk_i, rst_n)
+  `CSW_ASSERT(SlotOnlyStalled, (stall_slot_q & ~$past(stalled_q)) == '0, clk_i, rst_n)
 
   logic [NUM_PORTS-1:0] stall_rsp_valid;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stall_rsp_valid
