@@ -738,15 +738,21 @@ designers' branch.
        notes list this as a known limit, but the interface specification
        does not say it.
      - medium
-     - open: a returned protected or general credit should restart the
-       timer of every class that may spend it, or a class whose timer nears
-       its limit should be given the credits it waits for
-     - ``stall_slow_partner`` fails on the per-class timers: the port
-       stalls, and 523 messages in MIN8 and 503 in the coherent build are
-       owed, the data among them. It passes on the single timer. With the
-       fix of B-1 only the data class of port 5 stalls, and the test
-       (seed 51) still fails in both builds with 5 data messages
-       discarded and everything else delivered
+     - fixed: a returned protected or general credit restarts the timer
+       of every class that may spend it, besides the class it names
+       (interface specification, Credit stall). A class whose partner
+       returns no credit that it can spend still stalls. The data message
+       can still wait while the responses take each credit, which the
+       egress notes list as a known limit
+     - ``stall_slow_partner`` (seed 51) passes in MIN8 and the coherent
+       build: ``CRD_STALLED`` stays zero and every data message is
+       delivered once the responses stop (``make top-test
+       TEST=stall_slow_partner SEED=51 BUILD=min8`` and
+       ``BUILD=coherent``). ``order_class_stall``, ``order_credit_stall``,
+       ``protected_pool_stall``, ``coh_snoop_stall`` and the egress unit
+       cases ``egr8_class``, ``egr8_snoop``, ``egr8_due`` and ``egr8_live``
+       still stall the class whose credit is held. Before the fix the test
+       failed in both builds with 5 data messages discarded
    * - B-3
      - Port 0 sends 200 single-flit requests to port 3 back to back, with
        nothing else in the switch and every sink ready. They share one

@@ -300,8 +300,10 @@ Inside the egress we reuse the normal pick for the discards, so no new logic
 sits on the fabric input or in front of the VC arbiters.
 
 There is one 16-bit tick counter per class, ``stall_count_q[c]``. It
-restarts while the link is down, when a credit naming class c comes back on
-``tx_crd_valid_i``, while ``tx_valid_q`` is high with a class-c flit, while
+restarts while the link is down, when a credit comes back on
+``tx_crd_valid_i`` that names class c or that class c may spend (a general
+credit, or a protected credit unless c is the request class), while
+``tx_valid_q`` is high with a class-c flit, while
 ``waiting_q[c]`` is low (no queued flit of a class-c VC and no class-c
 generated message at a queue head, registered), while ``cmp_hold_i`` is high,
 and while class c is stalled. On a tick each count is compared with
@@ -505,8 +507,15 @@ Known limits
 * Credit is checked for a whole message at its header. While the partner
   returns credit slowly, single-flit messages of other VCs can take each
   credit as it comes, and a data message waiting for ``len + 1`` credits can
-  wait for as long as they keep coming. If none of those credits names the
-  data class, the data timer runs meanwhile, and after ``CRD_TIMEOUT`` ticks
-  the data class of the port stalls although its partner is alive, and
-  the data messages for that port are discarded while its other classes
-  keep sending.
+  wait for as long as they keep coming. Every shared credit that comes back
+  restarts the data timer, so the data class does not stall for this, but
+  no share of the returned credits is kept for the waiting message. Data
+  for the port backs up into the VOQs meanwhile, where the head timeout
+  still applies.
+
+The restart by shared credits was chosen over handing a class whose timer
+nears its limit the credits it waits for. The restart keeps the pick as it
+is and adds two terms per class to the timer. A class still stalls when
+the partner returns no credit that it can spend. For example, when the
+partner holds every request flit, the request class stalls once no general
+credit comes back, since a request cannot spend a protected one.

@@ -917,8 +917,10 @@ The timer of class c counts ticks (the 16-cycle tick of the head timeout)
 and restarts from zero in every cycle in which one of these holds:
 
 * the link of the port is down;
-* the partner returns a credit on tx that names class c, of any pool and VC
-  (one dropped as a credit overflow counts too);
+* the partner returns a credit on tx that names class c, of any pool and VC,
+  or a shared credit that class c may spend: a general credit, or a
+  protected credit if c is not the request class, whatever class it names
+  (a credit dropped as a credit overflow counts too);
 * a flit of class c is presented on tx;
 * nothing of class c waits at the port's egress for tx: it holds no flit of
   a class-c message, and no message of class c that the switch generates for
@@ -929,14 +931,23 @@ and restarts from zero in every cycle in which one of these holds:
 * class c of the port is stalled.
 
 So the timer of a class runs only while that class has something to send,
-sends nothing and hears of no credit of its own. Only the class named by a
-returned credit counts, whatever pool it refills. For example, a partner
-that keeps answering snoops and returning response and data credit but
-holds every request flit it was sent (and so returns no credit naming the
-request class) stops the request timer from restarting, while the other
-three timers keep restarting. A protected or general credit that names
-another class can still let a waiting request go, and the request flit on
-tx then restarts the request timer.
+sends nothing and hears of no credit that names it or that it could spend.
+A returned dedicated credit restarts only the timer of the class it names.
+For example, a partner that keeps answering snoops and returning their
+dedicated and protected credit but holds every request flit it was sent
+stops the request timer from restarting once no general credit comes back,
+while the timers of the classes that can use the protected pool keep
+restarting.
+
+A shared credit restarts every class that may spend it, because a message
+can wait for credit while the partner is alive. For example, a data
+message of four payload flits needs five credits at once. While
+single-flit responses take each protected credit as it comes back, the
+data message keeps waiting, but every protected credit that is returned
+restarts the data timer, so the data class of a live partner does not
+stall. The message leaves once five credits have gathered, for example when
+the responses stop. Messages for the port that wait at VOQ heads meanwhile
+are still subject to the head timeout.
 
 When ``CRD_TIMEOUT`` is not 0 and a tick arrives while the count of class c
 is already ``CRD_TIMEOUT`` or more, the timer of class c *fires*, so it fires
@@ -948,10 +959,11 @@ the second after the tick on such that no flit of class c is presented on tx
 in cycles s - 1 and s and no message of class c is open on tx in cycle
 s - 1. If the port was sending nothing of class c, s is the second cycle
 after the tick. If before s the timer of class c restarts (for example a
-credit naming class c is returned, or a flit of class c is presented on tx),
-the class does not stall and goes on as before. Only class c is affected.
-The other classes keep sending, and their timers keep running and may fire
-later, so several classes of a port can be stalled at once. A write of
+credit that names class c or that it may spend is returned, or a flit of
+class c is presented on tx), the class does not stall and goes on as
+before. Only class c is affected. The other classes keep sending, and
+their timers keep running and may fire later, so several classes of a port
+can be stalled at once. A write of
 ``CRD_TIMEOUT`` is used from the second cycle after its access phase, and
 changes nothing for a class that is already stalled.
 
@@ -1262,9 +1274,11 @@ Where requests meet
   A write never moves a domain that is in flight.
 * An error and the clearing write of its status bit or counter: the status
   bit stays set, and the counter clear wins.
-* A credit return on tx that names class c and the firing of that port's
-  class-c timer: the credit wins, and the timer restarts. A credit that names
-  another class does not stop the firing.
+* A credit return on tx that names class c or that class c may spend, and
+  the firing of that port's class-c timer: the credit wins, and the timer
+  restarts. A dedicated credit that names another class does not stop the
+  firing, and neither does a protected credit of another class for the
+  request class.
 * A credit return and tx flits: the switch registers its choice of the next
   tx flit, so a credit returned on tx in cycle t is first spent by a flit
   presented in cycle t+2. The pool named by the flit in cycle t+1 follows the

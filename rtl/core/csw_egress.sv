@@ -6,7 +6,7 @@
 // from the fabric register to the tx register. A buffered flit is picked a
 // cycle ahead and its RAM read fills a second stage, which generated messages
 // share, so reads run back to back at full rate. A class that waits
-// CRD_TIMEOUT ticks without sending or getting credit of its own stalls: it
+// CRD_TIMEOUT ticks without sending or getting credit it can use stalls: it
 // then picks as if it had credit, but only in the discard slots the port is
 // given, and drops every flit it would send. The other classes go on.
 `include "csw_assert.svh"
@@ -689,7 +689,10 @@ module csw_egress
 
   // Credit-stall timers, one per class. A class's timer counts ticks while
   // the class has something waiting here, sends nothing on tx and gets no
-  // credit that names it. The compare is registered.
+  // credit that names it or that it may spend. The compare is registered.
+  // A shared credit restarts every class that may spend it, because a
+  // message waiting for several credits can watch single-flit messages of
+  // other classes take each one as it comes back from a live partner.
   logic [15:0] crd_timeout_q;
   logic [15:0] stall_count_q[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] class_restart;
@@ -706,7 +709,8 @@ module csw_egress
     logic tx_here;
     logic read_here;
 
-    assign credit_here = tx_crd_valid_i && tx_crd_i.cls == cls_e'(cls);
+    assign credit_here = tx_crd_valid_i && (tx_crd_i.cls == cls_e'(cls) ||
+        tx_crd_i.pool == POOL_GEN || (tx_crd_i.pool == POOL_PROT && cls != int'(CLS_REQ)));
     assign tx_here = tx_valid_q && tx_side_q.cls == cls_e'(cls);
     assign read_here = sb_valid_q && sb_side_q.cls == cls_e'(cls);
     assign class_restart[cls] = !link_up_i || stall_q[cls] || cmp_hold_i || !waiting_q[cls] ||
