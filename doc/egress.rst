@@ -459,6 +459,19 @@ gave 33,044 cells, +5 ps and -160 ps, with the void flag at the start of the
 worst path. The class masks of the pick come from registers only, and no
 failing endpoint belongs to the stall logic.
 
+With the fabric flit out of the arbitration, the registered ready to the
+slices and the timer restart by shared credits, ``make synth
+SYNTH_TOP=csw_egress`` gives 33,426 cells, +23 ps by the layout estimate
+and -22 ps with estimated wires, on six endpoints (worst path from a
+snoop-copy ring's read pointer through the tx pick into the ``spare``
+counter and flags). The RTL before these changes, synthesized the same way
+on the same day, gave 32,766 cells, +32 ps and -14 ps on five endpoints of
+the same kind. No failing endpoint starts at the fabric input. A first
+form of the bypass, in which the bypass select also steered the wide
+per-VC muxes of the picked VC's fields, gave 33,188 cells, +31 ps and
+-82 ps on 385 endpoints, most of them the departure header and the held
+data headers.
+
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through
 synthesis yet.

@@ -354,9 +354,21 @@ module csw_egress
   // from registers. A fabric flit goes straight to tx in a cycle in which
   // none of those can send and the read stage is empty (both would load the
   // tx register), so the arriving class, VC and length only select a flag.
+  logic [NUM_CLASSES-1:0] class_can_send;
+  logic send_any;
   logic bypass_free;
 
-  assign bypass_free = send_ok && !sb_valid_q && !arb_valid;
+  // The arbiter's valid, formed straight from the requests so that the
+  // bypass does not wait for the class pick
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_can_send
+    logic [VCS_PER_CLASS-1:0] vc_send;
+    assign vc_send = read_req[cls*VCS_PER_CLASS+:VCS_PER_CLASS] |
+        gen_payload_req[cls*VCS_PER_CLASS+:VCS_PER_CLASS];
+    assign class_can_send[cls] = vc_send != '0 || gen_offer[cls];
+  end
+
+  assign send_any = (class_can_send & class_allow) != '0;
+  assign bypass_free = send_ok && !sb_valid_q && !send_any;
   assign bypass_take = bypass_free ? bypass_req : '0;
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_bypass_cls
@@ -386,7 +398,10 @@ module csw_egress
   logic [NUM_VCS-1:0] read_take;
   logic [NUM_VCS-1:0] discard_take;
 
-  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot | bypass_take);
+  logic [NUM_VCS-1:0] pick_onehot;
+
+  assign pick_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
+  assign sel_onehot = pick_onehot | bypass_take;
 
   assign read_take = win_vc & read_req;
   assign discard_take = discard_go ? discard_gnt : '0;
@@ -406,27 +421,45 @@ module csw_egress
   logic sel_last;
   side_t sel_side;
 
+  // Fields of the arbiter's or the discard's VC, and of a bypassed flit.
+  // The bypass takes its fields from the arriving flit, so that its late
+  // select only gates them and stays out of the wide per-VC muxes.
+  cls_e pick_cls;
+  logic [VC_W-1:0] pick_num;
+  logic [LEN_W-1:0] pick_rem;
+  logic [LEN_W-1:0] in_rem;
+
   always_comb begin
     logic [CLS_W-1:0] cls_bits;
     cls_bits = '0;
-    sel_num = '0;
-    sel_rem = '0;
+    pick_num = '0;
+    pick_rem = '0;
     sel_head_len = '0;
+    in_rem = '0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
-      if (sel_onehot[vc]) begin
+      if (pick_onehot[vc]) begin
         cls_bits |= vc_cls[vc];
-        sel_num |= vc_num[vc];
-        sel_rem |= rem_q[vc];
+        pick_num |= vc_num[vc];
+        pick_rem |= rem_q[vc];
         sel_head_len |= head_len[vc];
       end
+      if (in_here[vc]) begin
+        in_rem |= rem_q[vc];
+      end
     end
-    sel_cls = cls_e'(cls_bits);
+    pick_cls = cls_e'(cls_bits);
   end
 
-  assign sel_gen_hdr = gen_hdr[sel_cls];
-  assign sel_is_header = do_gen_header || ((do_read || do_bypass) && sel_rem == '0);
+  assign sel_cls = do_bypass ? fab_meta_i.cls : pick_cls;
+  assign sel_num = do_bypass ? fab_meta_i.vc : pick_num;
+  assign sel_rem = do_bypass ? in_rem : pick_rem;
+
+  assign sel_gen_hdr = gen_hdr[pick_cls];
+  assign sel_is_header = do_gen_header || (do_read && pick_rem == '0) ||
+      (do_bypass && fab_meta_i.head);
   assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? sel_head_len : in_len);
-  assign sel_last = sel_is_header ? sel_len == '0 : sel_rem == LEN_W'(1);
+  assign sel_last = do_bypass ? fab_meta_i.last :
+      (sel_is_header ? sel_len == '0 : pick_rem == LEN_W'(1));
 
   // A discard neither reserves nor releases shared credit
   assign pick = do_read || do_bypass || do_gen_payload || do_gen_header;
@@ -644,8 +677,8 @@ module csw_egress
   depart_t depart_d, depart_q;
 
   assign load_tail = load && load_side.last;
-  assign discard_tail = do_discard && sel_rem == LEN_W'(1);
-  assign depart_num = load_tail ? load_side.vc : sel_num;
+  assign discard_tail = do_discard && pick_rem == LEN_W'(1);
+  assign depart_num = load_tail ? load_side.vc : pick_num;
 
   always_comb begin
     depart_d.valid = load_tail || discard_tail;
@@ -902,6 +935,10 @@ module csw_egress
   `CSW_ASSERT(OneAction, $onehot0({do_read, do_bypass, do_gen_payload, do_gen_header, do_discard}))
   `CSW_ASSERT(OneTxLoad, !(do_bypass && sb_valid_q))
   `CSW_ASSERT(BypassAlone, do_bypass |-> !arb_valid && $onehot(bypass_take))
+  `CSW_ASSERT(SendAnyIsValid, send_any == arb_valid)
+  `CSW_ASSERT(BypassFieldsMatch,
+              do_bypass |-> (fab_meta_i.head == (in_rem == '0)) &&
+              fab_meta_i.last == (fab_meta_i.head ? in_len == '0 : in_rem == LEN_W'(1)))
   `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
