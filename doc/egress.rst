@@ -511,8 +511,10 @@ counters, one buffer credit and one departure per cycle at most, the RAM
 header length matching the one used for the credit check, every flit loaded
 into the tx register being shown while the link is up, no header of a
 class winning while its stall is due, a class stalling with nothing of it
-open or on its way to tx, no flit of a stalled class on tx, at most one error report per cycle, and the valid/ready handshakes of
-the generated-message sources.
+open or on its way to tx, no flit of a stalled class on tx, at most one error report per cycle, a bypass only in a cycle in which the
+arbiter has no request and with the arriving flit's fields matching its
+VC, the registered ready to each slice matching its queue count, and the
+valid/ready handshakes of the generated-message sources.
 
 Known limits
 ------------
