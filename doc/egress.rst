@@ -73,7 +73,8 @@ Every cycle one winner is chosen, and it does one of the following:
    * - Winner
      - Tx register loaded
      - Fabric register to tx pins
-   * - Flit in the fabric register whose VC queue is empty (bypass)
+   * - Flit in the fabric register whose VC queue is empty, in a cycle in
+       which nothing else can send (bypass)
      - end of this cycle
      - 1 cycle
    * - Head of a VC queue (RAM read)
@@ -90,6 +91,24 @@ because both would load the tx register at the same edge. Note that when a
 VC's backlog ends in a read and the next flit arrives to an empty queue in
 the following cycle, that flit is written and read (one cycle lost on tx)
 rather than bypassed.
+
+The fabric flit arrives from a register in the last fabric stage (the
+crossbar or the output element) across the die, so it takes no part in the
+arbitration. The arbiter sees only the buffered and generated flits, whose
+requests come from registers. A bypass goes in a cycle in which the arbiter
+has no winner, the read stage is empty, the flit's VC has no queued flit and
+its class is allowed by the discard slot (section Credit stall). A header
+must also fit, which is the room flag of its class selected by the header's
+``len`` and the VC's dedicated credit, as for a queue head. A payload flit
+must continue the fabric message open on its VC. Every term except the
+flit's class, VC, ``head`` bit and ``len`` comes from registers, so the
+arriving flit meets only the decode that selects one flag and the muxes of
+the tx register. A bypassed flit is charged to its class in the deficit
+round robin as a lone request would be, and the VC pointer of its class
+does not move. At zero load nothing else can send, so every flit that finds
+its queue empty is bypassed as before. Under load a buffered flit wins the
+cycle and the arriving flit is queued, which costs no tx cycle because the
+winner fills it.
 
 The tx register is loaded only while ``link_up_i`` is high. ``tx_flit_o`` is
 ``tx_valid_o``. Its data bits are steered by the read stage alone (fabric
@@ -178,8 +197,7 @@ Arbitration
 
 A VC can send when one of these holds:
 
-* its queue head, or the fabric flit for an empty queue, continues the
-  message the VC has open on tx;
+* its queue head continues the message the VC has open on tx;
 * it has no message open and credit covers the whole message at its head;
 * it carries a generated message that is open on tx (the payload flits are
   zero and need no buffer).
@@ -204,8 +222,16 @@ Generated messages
 ------------------
 
 The turnaround queue from the port's own ingress (``turn_msg_i``) and the
-response queue of each slice (``rsp_msg_i``) are two entries deep, so every
-``*_ready_o`` depends only on a queue count. A generated message is a header
+response queue of each slice (``rsp_msg_i``) are two entries deep.
+``turn_ready_o`` is decoded from its queue count. ``rsp_ready_o`` runs to
+the slices across the die, so it comes straight from a register. In each
+cycle that register is loaded with the ready that the queue's count will
+give in the next cycle, and this cycle's pop only selects between two
+compares made before it. The register is therefore equal to the decode of
+the count in every cycle (this is asserted). A slice pushes only while it
+sees ready, so no response can find the queue full and none is in flight
+beyond the count, and a stream from one slice still moves one response per
+cycle. A generated message is a header
 built from ``hdr`` (bits above 127 zero) followed by ``hdr.len`` zero payload
 flits, in class ``cls``.
 
@@ -238,8 +264,9 @@ each VC with a message open on tx:
 
 * a generated message is closed, its remaining zero flits are not sent;
 * a fabric message enters drain. Its remaining flits are removed one per
-  cycle from the queue, or from the fabric register if the queue is empty,
-  freed and returned as buffer credits.
+  cycle from the queue, freed and returned as buffer credits. A flit that
+  arrives for a draining VC is queued first and removed from there, so the
+  fabric input stays out of the drain pick.
 
 Drain has priority over sending. A drain step waits for an empty read stage,
 so a discarded tail never reports its departure in the same cycle as a tx
@@ -273,8 +300,10 @@ Inside the egress we reuse the normal pick for the discards, so no new logic
 sits on the fabric input or in front of the VC arbiters.
 
 There is one 16-bit tick counter per class, ``stall_count_q[c]``. It
-restarts while the link is down, when a credit naming class c comes back on
-``tx_crd_valid_i``, while ``tx_valid_q`` is high with a class-c flit, while
+restarts while the link is down, when a credit comes back on
+``tx_crd_valid_i`` that names class c or that class c may spend (a general
+credit, or a protected credit unless c is the request class), while
+``tx_valid_q`` is high with a class-c flit, while
 ``waiting_q[c]`` is low (no queued flit of a class-c VC and no class-c
 generated message at a queue head, registered), while ``cmp_hold_i`` is high,
 and while class c is stalled. On a tick each count is compared with
@@ -351,7 +380,13 @@ every port.
 The stall of every class ends when ``link_up_i`` falls. The counters are
 then zero, as for any link drop, and the egress waits for the allotment once
 the link is up again. ``stalled_o`` is a register that is set while any
-class is stalled, and feeds the slot turn and ``CRD_STALLED``.
+class is stalled, and feeds the slot turn and ``CRD_STALLED``. The top
+registers it again before the slot turn, so a port joins the turn a cycle
+after its first stalled cycle. Only the first slot of a stall can be later
+for this, by one slot period when the port stalls in the cycle in which a
+slot is handed out, and the path from a slot to the room flags (the six
+cycles above) is unchanged. A slot that reaches a port whose stall has just
+ended is left unused.
 
 Every output of the stall logic to the rest of the switch (``stalled_o``,
 ``stall_rsp_o``, ``stall_room_o`` and ``err_o``) comes straight from a
@@ -375,10 +410,10 @@ reports no departure.
 Timing
 ------
 
-Within one cycle the requests are formed from registers and the registered
-fabric flit, the deficit round robin picks, and the pick then only steers
-muxes: the queue pointers, the RAM read address, the read stage and the tx
-register. After the pick only counters step by one or by ``len``, and the
+Within one cycle the requests are formed from registers, the deficit round
+robin picks, and the pick then only steers muxes: the queue pointers, the
+RAM read address, the read stage and the tx register. The arriving fabric
+flit selects a bypass flag and joins the pick only at those muxes. After the pick only counters step by one or by ``len``, and the
 ``spare`` flags of the next cycle are selected from compares made before it.
 
 The table below gives the worst paths of ``make synth`` of the coherent
@@ -424,6 +459,19 @@ gave 33,044 cells, +5 ps and -160 ps, with the void flag at the start of the
 worst path. The class masks of the pick come from registers only, and no
 failing endpoint belongs to the stall logic.
 
+With the fabric flit out of the arbitration, the registered ready to the
+slices and the timer restart by shared credits, ``make synth
+SYNTH_TOP=csw_egress`` gives 33,426 cells, +23 ps by the layout estimate
+and -22 ps with estimated wires, on six endpoints (worst path from a
+snoop-copy ring's read pointer through the tx pick into the ``spare``
+counter and flags). The RTL before these changes, synthesized the same way
+on the same day, gave 32,766 cells, +32 ps and -14 ps on five endpoints of
+the same kind. No failing endpoint starts at the fabric input. A first
+form of the bypass, in which the bypass select also steered the wide
+per-VC muxes of the picked VC's fields, gave 33,188 cells, +31 ps and
+-82 ps on 385 endpoints, most of them the departure header and the held
+data headers.
+
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through
 synthesis yet.
@@ -463,8 +511,10 @@ counters, one buffer credit and one departure per cycle at most, the RAM
 header length matching the one used for the credit check, every flit loaded
 into the tx register being shown while the link is up, no header of a
 class winning while its stall is due, a class stalling with nothing of it
-open or on its way to tx, no flit of a stalled class on tx, at most one error report per cycle, and the valid/ready handshakes of
-the generated-message sources.
+open or on its way to tx, no flit of a stalled class on tx, at most one error report per cycle, a bypass only in a cycle in which the
+arbiter has no request and with the arriving flit's fields matching its
+VC, the registered ready to each slice matching its queue count, and the
+valid/ready handshakes of the generated-message sources.
 
 Known limits
 ------------
@@ -472,8 +522,15 @@ Known limits
 * Credit is checked for a whole message at its header. While the partner
   returns credit slowly, single-flit messages of other VCs can take each
   credit as it comes, and a data message waiting for ``len + 1`` credits can
-  wait for as long as they keep coming. If none of those credits names the
-  data class, the data timer runs meanwhile, and after ``CRD_TIMEOUT`` ticks
-  the data class of the port stalls although its partner is alive, and
-  the data messages for that port are discarded while its other classes
-  keep sending.
+  wait for as long as they keep coming. Every shared credit that comes back
+  restarts the data timer, so the data class does not stall for this, but
+  no share of the returned credits is kept for the waiting message. Data
+  for the port backs up into the VOQs meanwhile, where the head timeout
+  still applies.
+
+The restart by shared credits was chosen over handing a class whose timer
+nears its limit the credits it waits for. The restart keeps the pick as it
+is and adds two terms per class to the timer. A class still stalls when
+the partner returns no credit that it can spend. For example, when the
+partner holds every request flit, the request class stalls once no general
+credit comes back, since a request cannot spend a protected one.

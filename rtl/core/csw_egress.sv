@@ -6,7 +6,7 @@
 // from the fabric register to the tx register. A buffered flit is picked a
 // cycle ahead and its RAM read fills a second stage, which generated messages
 // share, so reads run back to back at full rate. A class that waits
-// CRD_TIMEOUT ticks without sending or getting credit of its own stalls: it
+// CRD_TIMEOUT ticks without sending or getting credit it can use stalls: it
 // then picks as if it had credit, but only in the discard slots the port is
 // given, and drops every flit it would send. The other classes go on.
 `include "csw_assert.svh"
@@ -243,11 +243,12 @@ module csw_egress
     end
   end
 
-  // Requests per VC. A header needs credit for its whole message. A flit
-  // can only bypass while the read stage is empty, because both load the tx
-  // register at the end of the cycle.
+  // Requests per VC. A header needs credit for its whole message.
   logic [NUM_VCS-1:0] read_req;
   logic [NUM_VCS-1:0] bypass_req;
+  logic [NUM_VCS-1:0] bypass_take;
+  logic [NUM_CLASSES-1:0] bypass_cls;
+  logic [NUM_CLASSES-1:0] class_allow;
   logic [NUM_VCS-1:0] gen_payload_req;
   logic [NUM_VCS-1:0] discard_req;
 
@@ -273,14 +274,16 @@ module csw_egress
     assign in_fits = fits(room_new[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
-    assign bypass_req[vc] = !queued[vc] && in_here[vc] && !sb_valid_q &&
+    assign bypass_req[vc] = in_here[vc] && !queued[vc] && class_allow[vc/VCS_PER_CLASS] &&
         ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
     assign gen_payload_req[vc] = open_gen_q[vc];
-    assign discard_req[vc] = drain_q[vc] && (queued[vc] || in_here[vc]);
+    assign discard_req[vc] = drain_q[vc] && queued[vc];
   end
 
   // Discards go first and keep new sends out until the read stage is empty,
-  // so a discarded tail and a tx tail never report in the same cycle.
+  // so a discarded tail and a tx tail never report in the same cycle. A
+  // flit that arrives for a draining VC is queued and discarded from there,
+  // which keeps the fabric input out of the discard pick.
   logic discard_any;
   logic discard_go;
   logic send_ok;
@@ -300,7 +303,6 @@ module csw_egress
   // every other cycle only the classes that are not stalled. So every pick
   // of a used slot is a discard, decided from registers alone.
   logic [NUM_CLASSES-1:0] stall_ready;
-  logic [NUM_CLASSES-1:0] class_allow;
   logic slot_use;
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_stall_ready
@@ -336,16 +338,42 @@ module csw_egress
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .vc_req_i     (read_req | bypass_req | gen_payload_req),
+      .vc_req_i     (read_req | gen_payload_req),
       .gen_req_i    (gen_offer),
       .class_allow_i(class_allow),
       .weight_i     (csr_i.class_weight),
       .take_i       (send_ok),
+      .bypass_cls_i (bypass_cls),
       .win_valid_o  (arb_valid),
       .win_cls_o    (arb_cls),
       .win_gen_o    (arb_gen),
       .win_vc_o     (arb_vc)
   );
+
+  // Bypass. The arbiter sees only buffered and generated flits, all of them
+  // from registers. A fabric flit goes straight to tx in a cycle in which
+  // none of those can send and the read stage is empty (both would load the
+  // tx register), so the arriving class, VC and length only select a flag.
+  logic [NUM_CLASSES-1:0] class_can_send;
+  logic send_any;
+  logic bypass_free;
+
+  // The arbiter's valid, formed straight from the requests so that the
+  // bypass does not wait for the class pick
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_can_send
+    logic [VCS_PER_CLASS-1:0] vc_send;
+    assign vc_send = read_req[cls*VCS_PER_CLASS+:VCS_PER_CLASS] |
+        gen_payload_req[cls*VCS_PER_CLASS+:VCS_PER_CLASS];
+    assign class_can_send[cls] = vc_send != '0 || gen_offer[cls];
+  end
+
+  assign send_any = (class_can_send & class_allow) != '0;
+  assign bypass_free = send_ok && !sb_valid_q && !send_any;
+  assign bypass_take = bypass_free ? bypass_req : '0;
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_bypass_cls
+    assign bypass_cls[cls] = bypass_take[cls*VCS_PER_CLASS+:VCS_PER_CLASS] != '0;
+  end
 
   assign win_valid = arb_valid && send_ok;
   assign win_cls = send_ok ? arb_cls : '0;
@@ -361,8 +389,6 @@ module csw_egress
   logic do_bypass;
   logic do_gen_payload;
   logic do_gen_header;
-  logic do_discard_queued;
-  logic do_discard_in;
   logic do_discard;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_gen_vc
@@ -370,24 +396,21 @@ module csw_egress
   end
 
   logic [NUM_VCS-1:0] read_take;
-  logic [NUM_VCS-1:0] bypass_take;
-  logic [NUM_VCS-1:0] discard_queued_take;
-  logic [NUM_VCS-1:0] discard_in_take;
+  logic [NUM_VCS-1:0] discard_take;
 
-  assign sel_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
+  logic [NUM_VCS-1:0] pick_onehot;
+
+  assign pick_onehot = discard_go ? discard_gnt : (win_vc | gen_vc_onehot);
+  assign sel_onehot = pick_onehot | bypass_take;
 
   assign read_take = win_vc & read_req;
-  assign bypass_take = win_vc & bypass_req;
-  assign discard_queued_take = discard_go ? (discard_gnt & queued) : '0;
-  assign discard_in_take = discard_go ? (discard_gnt & ~queued) : '0;
+  assign discard_take = discard_go ? discard_gnt : '0;
 
   assign do_read = read_take != '0;
   assign do_bypass = bypass_take != '0;
   assign do_gen_payload = (win_vc & gen_payload_req) != '0;
   assign do_gen_header = win_valid && win_gen;
-  assign do_discard_queued = discard_queued_take != '0;
-  assign do_discard_in = discard_in_take != '0;
-  assign do_discard = do_discard_queued || do_discard_in;
+  assign do_discard = discard_take != '0;
 
   logic [VC_W-1:0] sel_num;
   logic [LEN_W-1:0] sel_rem;
@@ -398,27 +421,45 @@ module csw_egress
   logic sel_last;
   side_t sel_side;
 
+  // Fields of the arbiter's or the discard's VC, and of a bypassed flit.
+  // The bypass takes its fields from the arriving flit, so that its late
+  // select only gates them and stays out of the wide per-VC muxes.
+  cls_e pick_cls;
+  logic [VC_W-1:0] pick_num;
+  logic [LEN_W-1:0] pick_rem;
+  logic [LEN_W-1:0] in_rem;
+
   always_comb begin
     logic [CLS_W-1:0] cls_bits;
     cls_bits = '0;
-    sel_num = '0;
-    sel_rem = '0;
+    pick_num = '0;
+    pick_rem = '0;
     sel_head_len = '0;
+    in_rem = '0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
-      if (sel_onehot[vc]) begin
+      if (pick_onehot[vc]) begin
         cls_bits |= vc_cls[vc];
-        sel_num |= vc_num[vc];
-        sel_rem |= rem_q[vc];
+        pick_num |= vc_num[vc];
+        pick_rem |= rem_q[vc];
         sel_head_len |= head_len[vc];
       end
+      if (in_here[vc]) begin
+        in_rem |= rem_q[vc];
+      end
     end
-    sel_cls = cls_e'(cls_bits);
+    pick_cls = cls_e'(cls_bits);
   end
 
-  assign sel_gen_hdr = gen_hdr[sel_cls];
-  assign sel_is_header = do_gen_header || ((do_read || do_bypass) && sel_rem == '0);
+  assign sel_cls = do_bypass ? fab_meta_i.cls : pick_cls;
+  assign sel_num = do_bypass ? fab_meta_i.vc : pick_num;
+  assign sel_rem = do_bypass ? in_rem : pick_rem;
+
+  assign sel_gen_hdr = gen_hdr[pick_cls];
+  assign sel_is_header = do_gen_header || (do_read && pick_rem == '0) ||
+      (do_bypass && fab_meta_i.head);
   assign sel_len = do_gen_header ? sel_gen_hdr.len : (do_read ? sel_head_len : in_len);
-  assign sel_last = sel_is_header ? sel_len == '0 : sel_rem == LEN_W'(1);
+  assign sel_last = do_bypass ? fab_meta_i.last :
+      (sel_is_header ? sel_len == '0 : pick_rem == LEN_W'(1));
 
   // A discard neither reserves nor releases shared credit
   assign pick = do_read || do_bypass || do_gen_payload || do_gen_header;
@@ -481,8 +522,8 @@ module csw_egress
   end
 
   // Buffer control
-  assign buf_push = in_here & ~bypass_take & ~discard_in_take;
-  assign buf_pop = read_take | discard_queued_take;
+  assign buf_push = in_here & ~bypass_take;
+  assign buf_pop = read_take | discard_take;
   assign buf_pop_read = do_read;
 
   // Read stage, for buffered and generated flits
@@ -636,8 +677,8 @@ module csw_egress
   depart_t depart_d, depart_q;
 
   assign load_tail = load && load_side.last;
-  assign discard_tail = do_discard && sel_rem == LEN_W'(1);
-  assign depart_num = load_tail ? load_side.vc : sel_num;
+  assign discard_tail = do_discard && pick_rem == LEN_W'(1);
+  assign depart_num = load_tail ? load_side.vc : pick_num;
 
   always_comb begin
     depart_d.valid = load_tail || discard_tail;
@@ -681,7 +722,10 @@ module csw_egress
 
   // Credit-stall timers, one per class. A class's timer counts ticks while
   // the class has something waiting here, sends nothing on tx and gets no
-  // credit that names it. The compare is registered.
+  // credit that names it or that it may spend. The compare is registered.
+  // A shared credit restarts every class that may spend it, because a
+  // message waiting for several credits can watch single-flit messages of
+  // other classes take each one as it comes back from a live partner.
   logic [15:0] crd_timeout_q;
   logic [15:0] stall_count_q[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] class_restart;
@@ -698,7 +742,8 @@ module csw_egress
     logic tx_here;
     logic read_here;
 
-    assign credit_here = tx_crd_valid_i && tx_crd_i.cls == cls_e'(cls);
+    assign credit_here = tx_crd_valid_i && (tx_crd_i.cls == cls_e'(cls) ||
+        tx_crd_i.pool == POOL_GEN || (tx_crd_i.pool == POOL_PROT && cls != int'(CLS_REQ)));
     assign tx_here = tx_valid_q && tx_side_q.cls == cls_e'(cls);
     assign read_here = sb_valid_q && sb_side_q.cls == cls_e'(cls);
     assign class_restart[cls] = !link_up_i || stall_q[cls] || cmp_hold_i || !waiting_q[cls] ||
@@ -887,9 +932,13 @@ module csw_egress
   `CSW_ASSERT(FabricPayloadOnlyData,
               in_valid && fab_meta_i.head && in_hdr.len != '0 |-> fab_meta_i.cls == CLS_DAT)
   `CSW_ASSERT(OneSelect, $onehot0(sel_onehot))
-  `CSW_ASSERT(OneAction, $onehot0({do_read, do_bypass, do_gen_payload, do_gen_header,
-                                   do_discard_queued, do_discard_in}))
+  `CSW_ASSERT(OneAction, $onehot0({do_read, do_bypass, do_gen_payload, do_gen_header, do_discard}))
   `CSW_ASSERT(OneTxLoad, !(do_bypass && sb_valid_q))
+  `CSW_ASSERT(BypassAlone, do_bypass |-> !arb_valid && $onehot(bypass_take))
+  `CSW_ASSERT(SendAnyIsValid, send_any == arb_valid)
+  `CSW_ASSERT(BypassFieldsMatch,
+              do_bypass |-> (fab_meta_i.head == (in_rem == '0)) &&
+              fab_meta_i.last == (fab_meta_i.head ? in_len == '0 : in_rem == LEN_W'(1)))
   `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
