@@ -30,21 +30,23 @@ bind csw_rr_arb csw_rr_arb_props #(
 bind csw_order csw_order_props #(
     .COUNT_W(COUNT_W)
 ) u_order_props (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .live       (live),
-    .domain_q   (domain_q),
-    .dst_q      (dst_q),
-    .port_q     (port_q),
-    .path_q     (path_q),
-    .count_q    (count_q),
-    .granted_q  (granted_q),
-    .depart_q   (depart_q),
-    .discard_q  (discard_q),
-    .inc_valid_i(inc_valid_i),
-    .inc_idx_i  (inc_idx_i),
-    .gnt_valid_i(gnt_valid_i),
-    .gnt_idx_i  (gnt_idx_i)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .live         (live),
+    .domain_q     (domain_q),
+    .dst_q        (dst_q),
+    .port_q       (port_q),
+    .path_q       (path_q),
+    .count_q      (count_q),
+    .granted_q    (granted_q),
+    .pinned_next_o(pinned_next_o),
+    .path_next_o  (path_next_o),
+    .depart_q     (depart_q),
+    .discard_q    (discard_q),
+    .inc_valid_i  (inc_valid_i),
+    .inc_idx_i    (inc_idx_i),
+    .gnt_valid_i  (gnt_valid_i),
+    .gnt_idx_i    (gnt_idx_i)
 );
 
 bind csw_egress_buf csw_egress_buf_props #(

@@ -58,6 +58,8 @@ module csw_order_formal
   logic [ORDER_ENTRIES-1:0] held;
   logic [ORDER_ENTRIES-1:0] pinned;
   logic [PATH_W-1:0] path[ORDER_ENTRIES];
+  logic [ORDER_ENTRIES-1:0] pinned_next;
+  logic [PATH_W-1:0] path_next[ORDER_ENTRIES];
   logic busy;
   depart_t depart[NUM_PORTS];
 
@@ -98,27 +100,31 @@ module csw_order_formal
       .depart_i        (depart),
       .pinned_o        (pinned),
       .path_o          (path),
+      .pinned_next_o   (pinned_next),
+      .path_next_o     (path_next),
       .busy_o          (busy)
   );
 
   bind csw_order csw_order_props #(
       .COUNT_W(COUNT_W)
   ) u_order_props (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .live       (live),
-      .domain_q   (domain_q),
-      .dst_q      (dst_q),
-      .port_q     (port_q),
-      .path_q     (path_q),
-      .count_q    (count_q),
-      .granted_q  (granted_q),
-      .depart_q   (depart_q),
-      .discard_q  (discard_q),
-      .inc_valid_i(inc_valid_i),
-      .inc_idx_i  (inc_idx_i),
-      .gnt_valid_i(gnt_valid_i),
-      .gnt_idx_i  (gnt_idx_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .live         (live),
+      .domain_q     (domain_q),
+      .dst_q        (dst_q),
+      .port_q       (port_q),
+      .path_q       (path_q),
+      .count_q      (count_q),
+      .granted_q    (granted_q),
+      .pinned_next_o(pinned_next_o),
+      .path_next_o  (path_next_o),
+      .depart_q     (depart_q),
+      .discard_q    (discard_q),
+      .inc_valid_i  (inc_valid_i),
+      .inc_idx_i    (inc_idx_i),
+      .gnt_valid_i  (gnt_valid_i),
+      .gnt_idx_i    (gnt_idx_i)
   );
 
   // Opens take the free entry of their class, after a lookup that missed
@@ -266,6 +272,6 @@ module csw_order_formal
   end
 
   logic unused;
-  assign unused = ^{hit_port[0], hit_port[1], held, busy};
+  assign unused = ^{hit_port[0], hit_port[1], held, busy, pinned_next};
 
 endmodule

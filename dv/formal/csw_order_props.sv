@@ -3,7 +3,8 @@
 // Checks of the ordering tracker that the proofs and the simulator share
 //
 // A live entry keeps its key and egress port, a pinned entry keeps its middle
-// path, no two live entries of a class share a key, and no count wraps.
+// path, no two live entries of a class share a key, no count wraps, and the
+// next-state outputs of the pin are those of the next cycle.
 module csw_order_props
   import csw_pkg::*;
 #(
@@ -13,16 +14,18 @@ module csw_order_props
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic [ORDER_ENTRIES-1:0] live,
-    input logic [     DOMAIN_W-1:0] domain_q   [ORDER_ENTRIES],
-    input logic [       NODE_W-1:0] dst_q      [ORDER_ENTRIES],
-    input logic [       PORT_W-1:0] port_q     [ORDER_ENTRIES],
-    input logic [       PATH_W-1:0] path_q     [ORDER_ENTRIES],
-    input logic [      COUNT_W-1:0] count_q    [ORDER_ENTRIES],
-    input logic [      COUNT_W-1:0] granted_q  [ORDER_ENTRIES],
+    input logic [     DOMAIN_W-1:0] domain_q     [ORDER_ENTRIES],
+    input logic [       NODE_W-1:0] dst_q        [ORDER_ENTRIES],
+    input logic [       PORT_W-1:0] port_q       [ORDER_ENTRIES],
+    input logic [       PATH_W-1:0] path_q       [ORDER_ENTRIES],
+    input logic [      COUNT_W-1:0] count_q      [ORDER_ENTRIES],
+    input logic [      COUNT_W-1:0] granted_q    [ORDER_ENTRIES],
+    input logic [ORDER_ENTRIES-1:0] pinned_next_o,
+    input logic [       PATH_W-1:0] path_next_o  [ORDER_ENTRIES],
     input logic [ORDER_ENTRIES-1:0] depart_q,
     input logic [ORDER_ENTRIES-1:0] discard_q,
     input logic [     NUM_INCS-1:0] inc_valid_i,
-    input logic [  ORDER_IDX_W-1:0] inc_idx_i  [     NUM_INCS],
+    input logic [  ORDER_IDX_W-1:0] inc_idx_i    [     NUM_INCS],
     input logic                     gnt_valid_i,
     input logic [  ORDER_IDX_W-1:0] gnt_idx_i
 );
@@ -71,6 +74,24 @@ module csw_order_props
 
     `CSW_ASSERT_HELD(PinKept, live[e], pin)
     `CSW_ASSERT_HELD(PathKept, pinned, path)
+
+    // The next-state outputs give the pin and path of the next cycle
+    logic pinned_next_q;
+    logic [PATH_W-1:0] path_next_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pinned_next_q <= 1'b0;
+        path_next_q   <= '0;
+      end else begin
+        pinned_next_q <= pinned_next_o[e];
+        path_next_q   <= path_next_o[e];
+      end
+    end
+
+    NextPinExact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pinned == pinned_next_q && path == path_next_q);
   end
 
 endmodule

@@ -176,6 +176,8 @@ module csw_ingress
   logic [ORDER_ENTRIES-1:0] order_hold;
   logic [ORDER_ENTRIES-1:0] entry_pinned;
   logic [PATH_W-1:0] entry_path[ORDER_ENTRIES];
+  logic [ORDER_ENTRIES-1:0] entry_pin_next;
+  logic [PATH_W-1:0] entry_path_next[ORDER_ENTRIES];
   logic order_busy;
   logic coh_link_valid;
   logic [IBUF_PTR_W-1:0] coh_link_slot;
@@ -384,6 +386,8 @@ module csw_ingress
       .depart_i          (depart_i),
       .entry_pinned_o    (entry_pinned),
       .entry_path_o      (entry_path),
+      .entry_pin_next_o  (entry_pin_next),
+      .entry_path_next_o (entry_path_next),
       .busy_o            (order_busy)
   );
 
@@ -480,6 +484,8 @@ module csw_ingress
       .next_val_o    (voq_next_val),
       .entry_pinned_i(entry_pinned),
       .entry_path_i  (entry_path),
+      .pin_next_i    (entry_pin_next),
+      .path_next_i   (entry_path_next),
       .alloc_req_o   (alloc_req_o),
       .alloc_gnt_i   (alloc_gnt_i),
       .gnt_slot_o    (gnt_slot),

@@ -49,9 +49,12 @@ module csw_ingress_voq
     output logic       [     NUM_APPS-1:0] next_we_o,
     output logic       [   IBUF_PTR_W-1:0] next_idx_o    [     NUM_APPS],
     output logic       [   IBUF_PTR_W-1:0] next_val_o    [     NUM_APPS],
-    // middle-path pin of each tracker entry
+    // middle-path pin of each tracker entry, now (for the checks) and in the
+    // next cycle
     input  logic       [ORDER_ENTRIES-1:0] entry_pinned_i,
     input  logic       [       PATH_W-1:0] entry_path_i  [ORDER_ENTRIES],
+    input  logic       [ORDER_ENTRIES-1:0] pin_next_i,
+    input  logic       [       PATH_W-1:0] path_next_i   [ORDER_ENTRIES],
     // allocator
     output alloc_req_t                     alloc_req_o   [  NUM_CLASSES][NUM_PORTS],
     input  alloc_gnt_t                     alloc_gnt_i,
@@ -91,6 +94,10 @@ module csw_ingress_voq
   logic [AGE_W-1:0] age_d[NUM_VOQS], age_q[NUM_VOQS];
   logic timed_out_d[NUM_VOQS], timed_out_q[NUM_VOQS];
   logic aged_d[NUM_VOQS], aged_q[NUM_VOQS];
+  logic offer_valid_d[NUM_VOQS], offer_valid_q[NUM_VOQS];
+  logic head_pinned_d[NUM_VOQS], head_pinned_q[NUM_VOQS];
+  logic [PATH_W-1:0] head_path_d[NUM_VOQS], head_path_q[NUM_VOQS];
+  logic offer_next_d[NUM_VOQS], offer_next_q[NUM_VOQS];
 
   // Grant decode
   logic [VOQ_W-1:0] gnt_voq;
@@ -435,23 +442,56 @@ module csw_ingress_voq
     // which then only clears the result, because the grant arrives late.
     assign aged_d[q] = !pop && (age_limit_i != '0) && (age_d[q] >= AGE_W'(age_limit_i));
 
+    // Offer registers, written with the value each field takes from the
+    // state of the next cycle, so that the offer leaves flops only. The pin
+    // and path are the tracker's next state at the head's next entry. A
+    // second is stale while a fix-up looks up the new one, so it is not
+    // offered in a fix-up cycle.
+    assign offer_valid_d[q] = head_valid_d[q] && !timed_out_d[q];
+    assign head_pinned_d[q] = head_ordered_d[q] && pin_next_i[head_entry_d[q]];
+    assign head_path_d[q] = path_next_i[head_entry_d[q]];
+    assign offer_next_d[q] = GNT_REG && head_valid_d[q] && second_valid_d[q] &&
+        !(tmo_any && tmo_voq == VOQ_W'(q)) && !(gnt_late_d && gnt_voq == VOQ_W'(q));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        offer_valid_q[q] <= 1'b0;
+        head_pinned_q[q] <= 1'b0;
+        head_path_q[q]   <= '0;
+        offer_next_q[q]  <= 1'b0;
+      end else begin
+        offer_valid_q[q] <= offer_valid_d[q];
+        head_pinned_q[q] <= head_pinned_d[q];
+        head_path_q[q]   <= head_path_d[q];
+        offer_next_q[q]  <= offer_next_d[q];
+      end
+    end
+
     // Offer from registers only
     localparam int unsigned CLS = q / NUM_PORTS;
     localparam int unsigned PORT = q % NUM_PORTS;
-    assign alloc_req_o[CLS][PORT].valid = head_valid_q[q] && !timed_out_q[q];
+    assign alloc_req_o[CLS][PORT].valid = offer_valid_q[q];
     assign alloc_req_o[CLS][PORT].aged = aged_q[q];
     assign alloc_req_o[CLS][PORT].ordered = head_ordered_q[q];
     assign alloc_req_o[CLS][PORT].vc = head_vc_q[q];
     assign alloc_req_o[CLS][PORT].len = head_len_q[q];
-    assign alloc_req_o[CLS][PORT].pinned = head_ordered_q[q] && entry_pinned_i[head_entry_q[q]];
-    assign alloc_req_o[CLS][PORT].path = entry_path_i[head_entry_q[q]];
-    // The second, for the allocator to take in the cycle it pops the head.
-    // It is stale while a fix-up looks up the new second.
-    assign alloc_req_o[CLS][PORT].next_valid = GNT_REG && head_valid_q[q] && second_valid_q[q] &&
-        !(tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q)) && !(gnt_late_q && gnt_fix_voq_q == VOQ_W'(q));
+    assign alloc_req_o[CLS][PORT].pinned = head_pinned_q[q];
+    assign alloc_req_o[CLS][PORT].path = head_path_q[q];
+    // The second, for the allocator to take in the cycle it pops the head
+    assign alloc_req_o[CLS][PORT].next_valid = offer_next_q[q];
     assign alloc_req_o[CLS][PORT].next_ordered = second_ordered_q[q];
     assign alloc_req_o[CLS][PORT].next_vc = second_vc_q[q];
     assign alloc_req_o[CLS][PORT].next_len = second_len_q[q];
+
+    // The offer registers hold the select of the current state
+    `CSW_ASSERT(OfferValidExact, offer_valid_q[q] == (head_valid_q[q] && !timed_out_q[q]))
+    `CSW_ASSERT(OfferPinExact,
+                head_pinned_q[q] == (head_ordered_q[q] && entry_pinned_i[head_entry_q[q]]) &&
+                head_path_q[q] == entry_path_i[head_entry_q[q]])
+    `CSW_ASSERT(OfferNextExact,
+                offer_next_q[q] == (GNT_REG && head_valid_q[q] && second_valid_q[q] &&
+                !(tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q)) &&
+                !(gnt_late_q && gnt_fix_voq_q == VOQ_W'(q))))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -57,9 +57,11 @@ module csw_order
     input  logic    [       PATH_W-1:0] gnt_path_i,
     // departures of every egress
     input  depart_t                     depart_i        [    NUM_PORTS],
-    // middle-path pin per entry
+    // middle-path pin per entry, and its value in the next cycle
     output logic    [ORDER_ENTRIES-1:0] pinned_o,
     output logic    [       PATH_W-1:0] path_o          [ORDER_ENTRIES],
+    output logic    [ORDER_ENTRIES-1:0] pinned_next_o,
+    output logic    [       PATH_W-1:0] path_next_o     [ORDER_ENTRIES],
     output logic                        busy_o
 );
 
@@ -70,7 +72,7 @@ module csw_order
   logic [DOMAIN_W-1:0] domain_q[ORDER_ENTRIES];
   logic [NODE_W-1:0] dst_q[ORDER_ENTRIES];
   logic [PORT_W-1:0] port_q[ORDER_ENTRIES];
-  logic [PATH_W-1:0] path_q[ORDER_ENTRIES];
+  logic [PATH_W-1:0] path_d[ORDER_ENTRIES], path_q[ORDER_ENTRIES];
   logic [COUNT_W-1:0] count_d[ORDER_ENTRIES], count_q[ORDER_ENTRIES];
   logic [COUNT_W-1:0] granted_d[ORDER_ENTRIES], granted_q[ORDER_ENTRIES];
   logic [ORDER_ENTRIES-1:0] live;
@@ -177,6 +179,9 @@ module csw_order
   for (genvar e = 0; e < ORDER_ENTRIES; e++) begin : g_count
     logic [1:0] incs;
     logic open;
+    logic gnt_hit;
+
+    assign gnt_hit = gnt_valid_i && gnt_idx_i == ORDER_IDX_W'(e);
 
     always_comb begin
       incs = '0;
@@ -192,8 +197,8 @@ module csw_order
         end
       end
       count_d[e] = count_q[e] + COUNT_W'(incs) - COUNT_W'(depart_q[e]) - COUNT_W'(discard_q[e]);
-      granted_d[e] = granted_q[e] + COUNT_W'(gnt_valid_i && gnt_idx_i == ORDER_IDX_W'(e)) -
-          COUNT_W'(depart_q[e]);
+      granted_d[e] = granted_q[e] + COUNT_W'(gnt_hit) - COUNT_W'(depart_q[e]);
+      path_d[e] = gnt_hit ? gnt_path_i : path_q[e];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,6 +213,7 @@ module csw_order
         discard_q[e] <= 1'b0;
         held_q[e] <= 1'b0;
       end else begin
+        path_q[e]    <= path_d[e];
         count_q[e]   <= count_d[e];
         granted_q[e] <= granted_d[e];
         depart_q[e]  <= depart_d[e];
@@ -218,9 +224,6 @@ module csw_order
             dst_q[e] <= open_dst_i[o];
             port_q[e] <= open_port_i[o];
           end
-        end
-        if (gnt_valid_i && gnt_idx_i == ORDER_IDX_W'(e)) begin
-          path_q[e] <= gnt_path_i;
         end
         if (held_clear_i && held_clear_idx_i == ORDER_IDX_W'(e)) begin
           held_q[e] <= 1'b0;
@@ -241,6 +244,14 @@ module csw_order
                 held_q[e] |-> !(held_set_i[0] && held_set_idx_i[0] == ORDER_IDX_W'(e)) &&
                                      !(held_set_i[1] && held_set_idx_i[1] == ORDER_IDX_W'(e)))
     assign path_o[e] = path_q[e];
+
+    // Next pin, for the offer registers of the queues. It is built without
+    // the count's adder, so the grant meets only an OR here. A departure
+    // takes the pin away only from the last granted message.
+    assign pinned_next_o[e] = gnt_hit || granted_q[e] > COUNT_W'(depart_q[e]);
+    assign path_next_o[e] = path_d[e];
+
+    `CSW_ASSERT(PinnedNextExact, pinned_next_o[e] == (granted_d[e] != '0))
 
     `CSW_ASSERT(OpenIdle, open |-> !live[e] && !depart_q[e] && !discard_q[e])
     `CSW_ASSERT(CountNoOverflow, count_q[e] <= COUNT_MAX - 2)

@@ -82,6 +82,8 @@ module csw_order_route
     input  depart_t                          depart_i          [    NUM_PORTS],
     output logic         [ORDER_ENTRIES-1:0] entry_pinned_o,
     output logic         [       PATH_W-1:0] entry_path_o      [ORDER_ENTRIES],
+    output logic         [ORDER_ENTRIES-1:0] entry_pin_next_o,
+    output logic         [       PATH_W-1:0] entry_path_next_o [ORDER_ENTRIES],
     output logic                             busy_o
 );
 
@@ -149,6 +151,8 @@ module csw_order_route
       .depart_i        (depart_i),
       .pinned_o        (entry_pinned_o),
       .path_o          (entry_path_o),
+      .pinned_next_o   (entry_pin_next_o),
+      .path_next_o     (entry_path_next_o),
       .busy_o          (busy_o)
   );
 

@@ -32,6 +32,8 @@ module csw_ingress_voq_miter
     input logic       [  ORDER_IDX_W-1:0] msg_entry_i   [   IBUF_DEPTH],
     input logic       [ORDER_ENTRIES-1:0] entry_pinned_i,
     input logic       [       PATH_W-1:0] entry_path_i  [ORDER_ENTRIES],
+    input logic       [ORDER_ENTRIES-1:0] pin_next_i,
+    input logic       [       PATH_W-1:0] path_next_i   [ORDER_ENTRIES],
     input alloc_gnt_t                     alloc_gnt_i
 );
 
@@ -99,6 +101,8 @@ module csw_ingress_voq_miter
       .next_val_o    (gold_next_val),
       .entry_pinned_i(entry_pinned_i),
       .entry_path_i  (entry_path_i),
+      .pin_next_i    (pin_next_i),
+      .path_next_i   (path_next_i),
       .alloc_req_o   (gold_req),
       .alloc_gnt_i   (alloc_gnt_i),
       .gnt_slot_o    (gold.gnt_slot),
@@ -137,6 +141,8 @@ module csw_ingress_voq_miter
       .next_val_o    (gate_next_val),
       .entry_pinned_i(entry_pinned_i),
       .entry_path_i  (entry_path_i),
+      .pin_next_i    (pin_next_i),
+      .path_next_i   (path_next_i),
       .alloc_req_o   (gate_req),
       .alloc_gnt_i   (alloc_gnt_i),
       .gnt_slot_o    (gate.gnt_slot),
@@ -189,6 +195,10 @@ module csw_ingress_voq_miter
           u_gold.tail_q[q] == u_gate.tail_q[q] && u_gold.age_q[q] == u_gate.age_q[q] &&
           u_gold.timed_out_q[q] == u_gate.timed_out_q[q] &&
           u_gold.aged_q[q] == u_gate.aged_q[q] &&
+          u_gold.offer_valid_q[q] == u_gate.offer_valid_q[q] &&
+          u_gold.head_pinned_q[q] == u_gate.head_pinned_q[q] &&
+          u_gold.head_path_q[q] == u_gate.head_path_q[q] &&
+          u_gold.offer_next_q[q] == u_gate.offer_next_q[q] &&
           (!u_gold.timed_out_q[q] || u_gold.head_valid_q[q]);
     end
 
