@@ -712,7 +712,8 @@ gives what holds in this RTL.
      - ingress queue head registers (the aged flag is a register; ``pinned``
        and ``path`` pass the select of the head's ordering entry)
      - stage-one pick, request and grant stages
-     - no: the stage allocates on it in the same cycle
+     - no: every field leaves an ingress register, but the stage allocates
+       on it in the same cycle
    * - ``alloc_gnt_o``
      - stage-one grant stage
      - ingress queues and read

@@ -116,6 +116,20 @@ every VOQ also offers its second message (``next_valid``, ``next_ordered``,
 ``next_vc``, ``next_len``), which the allocator takes in the cycle after it
 granted the head, because the head is popped only in that cycle.
 
+Every field of the offer leaves a register of its VOQ, because the fabric's
+first stage allocates on the offer in the cycle it arrives. Most fields are
+the head and second registers themselves. ``valid``, ``pinned``, ``path``
+and ``next_valid`` have registers of their own, written with the value
+that the state of the next cycle gives them. For ``pinned`` and ``path``
+this is the tracker's next state (the next ``granted`` count and path of
+every entry) at the entry of the head that the VOQ will have, so a grant
+or a departure of that entry, or a new head, in the same cycle is already
+included. The offer is therefore exactly what a select of the current
+state would give in every cycle, and assertions in ``csw_ingress_voq``
+check this. The copies cost five registers per VOQ, and one more with
+``GNT_REG`` for ``next_valid``: 640 per ingress in the pooling build and
+384 in the coherent build.
+
 Within one VOQ messages leave in the order their tails arrived. Messages of
 different VOQs are independent.
 
@@ -326,7 +340,8 @@ held for its slice, so a message dropped while it is received never counts,
 and its entry is held only by its rx VC until then. ``granted`` goes up with the grant, and the grant's
 ``path`` is recorded. A VOQ head offered to the allocator carries ``pinned``
 while the head is ordered and its entry's ``granted`` is above zero, and
-``path`` from the entry, both from registers.
+``path`` from the entry. Both come from the VOQ's own offer registers,
+which the tracker's next state writes (Normal operation).
 
 Both counts go down when the egress of the entry reports the message's
 departure on ``depart_i``. Each entry compares the report of its own egress
