@@ -174,8 +174,10 @@ module csw_ingress_voq_miter
 
   // Queue state agrees, except the second-valid flag of an empty queue,
   // which the M07 copy holds at 1 in the first cycle after reset. A timed-out
-  // queue is never empty, so the timeout pick never pops one. Together with
-  // the contract this makes the check inductive in one step.
+  // queue is never empty, so the timeout pick never pops one, and a queue
+  // offers exactly while its head is valid and not timed out, so the contract
+  // never lets a grant pop an empty one. Together with the contract this
+  // makes the check inductive in one step.
   logic queues_match, regs_match;
 
   always_comb begin
@@ -199,7 +201,8 @@ module csw_ingress_voq_miter
           u_gold.head_pinned_q[q] == u_gate.head_pinned_q[q] &&
           u_gold.head_path_q[q] == u_gate.head_path_q[q] &&
           u_gold.offer_next_q[q] == u_gate.offer_next_q[q] &&
-          (!u_gold.timed_out_q[q] || u_gold.head_valid_q[q]);
+          (!u_gold.timed_out_q[q] || u_gold.head_valid_q[q]) &&
+          u_gold.offer_valid_q[q] == (u_gold.head_valid_q[q] && !u_gold.timed_out_q[q]);
     end
 
     regs_match = u_gold.gnt_fix_valid_q == u_gate.gnt_fix_valid_q &&
