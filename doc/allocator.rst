@@ -356,9 +356,11 @@ waits for the ingress's decode of its grant. What each side sees:
 * the crossbar and the egress see a message's flits from one or two cycles
   after its grant, its busy window moved by that much.
 
-The first stage of the multistage fabric still gives its grant in the cycle
-of the offer, and its ingresses (``GNT_REG`` clear in ``csw_ingress``) act
-on it in that cycle, as before.
+The first stage of the multistage fabric gives its grant from registers in
+the same way, with the same ``fast`` rule, and its ingresses set
+``GNT_REG`` too (``fabric.rst``, Stage one and the path choice). It also
+takes the pin of a second message from the ingress, because its paths keep
+the order of a domain.
 
 Busy windows
 ~~~~~~~~~~~~

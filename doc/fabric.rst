@@ -77,7 +77,10 @@ arrived, four cycles after its header, so a link streaming data at full rate
 has up to 15 flits outstanding. A message that crosses in its grant cycle
 (section The element) returns its first credit a cycle earlier, but a link
 at full rate has no idle cycles for that, so the sizing takes the longer
-loop. Under uniform traffic messages also wait for their
+loop. On a link out of stage one a grant that is not fast puts its message
+on the link a cycle later (section Stage one and the path choice), so that
+loop is 8 cycles, with 12 and 16 flits outstanding. Under uniform traffic
+messages also wait for their
 element output, so we add 22 flits of room for that queueing. The buffer is
 the VC reserves plus this 32-flit shared part:
 
@@ -96,7 +99,9 @@ element buffer 10 flits are kept back, which with a VC's reserve flit cover
 the 11 flits of the credit loop, so snoops and responses cross such a link at
 full rate, and data at about 10 of
 every 14 cycles with the data reserves adding the rest, while requests use
-at most 22 of the shared flits. The egress buffers keep 16.
+at most 22 of the shared flits. On a link out of stage one, whose loop is a
+cycle longer, a single stream of snoops or responses on one path is one flit
+short of full rate. The egress buffers keep 16.
 
 The queueing room was set by measurement. With the 64-flit buffers (48
 shared flits, no keep-back) ``make dv-perf`` measured 89.1% at saturation in
@@ -173,7 +178,9 @@ egress port each, so they need no cap.
 
 The values were sized as follows. A queue that streams at the full link rate
 needs the 11 flits of the credit loop above, so a cap of 12 costs a single
-stream nothing. A blocked request queue then holds at most 13 flits, its
+stream nothing. The loop of a link out of stage one is a cycle longer, so a
+stream held to one such path, as an ordered domain's is, may meet the cap
+now and then, which has not been measured. A blocked request queue then holds at most 13 flits, its
 reserve flit and 12 more, which leaves 10 of the 23 request flits of a link
 (one VC per class) to the requests for the other ports, one flit short of a
 credit loop.
@@ -476,9 +483,43 @@ which the ordering tracker records for a pinned domain. A pinned head whose
 path is fenced waits until its domain has no message left in the fabric, the
 tracker drops the pin, and the head then chooses afresh.
 
-Each input keeps the path of its last grant in a register, which steers the
-message the ingress streams in the following cycles through the stage-one
-crossbar into its output register.
+The grant leaves the stage from registers (``gnt_o``), a cycle after the
+cycle in which it was decided, as the flat allocator's grant does with
+``GNT_REG`` (``allocator.rst``, The grant). The ingress pops the head only
+when the grant arrives, so in the cycle after a grant the stage still sees
+the granted head among its requests. In that cycle it takes the queue's
+second message in its place (``alloc_req_t.next_*``) in the offer of the
+picked head, and it treats the granted head as neither aged nor waiting for
+the reservations. The pick stage, which chooses the head for the next
+cycle, skips that queue unless it has a second, since the head it sees is
+leaving. Nothing more is needed. The pick register decides only which queue
+is offered, and every offer is formed again from the requests of its own
+cycle, so a head picked before its grant was decided is seen two cycles
+later only as the queue's new head. A second has not waited at the head, so
+it is not aged. A second of an ordered domain needs its pin as well. The
+ingress offers the pin of the second's domain (``next_pinned``,
+``next_path``) and whether the second belongs to the head's own domain
+(``next_same``). The ordering tracker counts the head's grant only when it
+arrives, so a second of the head's own domain is pinned here to the path of
+the head's grant. A queue of single-flit messages is therefore granted in
+every cycle, as before the grant was registered.
+
+The grant is fast under the flat allocator's rule: neither the input nor the
+granted path was granted or busy in the cycle before the decision. The
+ingress may then send the head flit that it read ahead in the cycle the
+grant arrives, and otherwise sends it in the cycle after. The stage-one
+crossbar steers a header by the path of the grant register when that grant
+is fast, and otherwise by the path of the grant that arrived in the cycle
+before. A grant that is not fast follows another grant of its input by at
+least a cycle, so the two cannot be confused. The rest of the message
+follows its header's path, which each input keeps in a register.
+
+For example, a stream of single-flit requests of one queue is decided in
+cycles 10, 11, 12 and so on. The grant of cycle 10 reaches the ingress in
+cycle 11 and is fast, so its header crosses the stage-one crossbar in cycle
+11. In cycle 11 the stage offers the queue's second message and grants it.
+That grant is not fast, because the input was granted in cycle 10, so its
+header crosses in cycle 13, and the later messages follow one per cycle.
 
 The pick over up to 32 egress ports would make the grant path of stage one
 much longer than that of an element, so it works a cycle ahead, as above.
@@ -599,6 +640,13 @@ within it. Within the pair the aged heads of data and responses go before
 those of snoops and requests, so an aged request can wait longer while its
 input keeps sending aged data.
 
+The grant register leaves the bound as it is. Reservations, busy windows and
+the pick all work on the cycles in which grants are decided, and the
+granted head, which the stage still sees in the next cycle, is neither aged
+nor waiting there, so it makes no reservation. The bound of 432 cycles
+counts to the cycle the grant is decided, and the grant reaches the ingress
+one cycle later.
+
 The reservation state is registered, and the grant sees it only through the
 hold mask of each (input, path) pair, which is formed from registers. The
 waiting and room terms now cover the heads of all four classes, where they
@@ -709,18 +757,27 @@ gives what holds in this RTL.
      - Received by
      - Holds
    * - ``alloc_req_i``
-     - ingress queue head registers (the aged flag is a register; ``pinned``
-       and ``path`` pass the select of the head's ordering entry)
-     - stage-one pick, request and grant stages
-     - no: the stage allocates on it in the same cycle
+     - ingress queue head and second registers (the aged flag is a register;
+       ``pinned``, ``path`` and ``next_pinned``, ``next_path`` pass the
+       select of an ordering entry, and ``next_same`` a compare of two
+       entry numbers)
+     - stage-one pick, request and grant stages, ending in the grant
+       register
+     - partly: the stage allocates on it in the same cycle, but the path
+       ends in the stage's own registers and crosses the border once
    * - ``alloc_gnt_o``
-     - stage-one grant stage
-     - ingress queues and read
-     - no
-   * - ``in_meta_i``, ``in_data_i`` (stage one)
-     - ingress read register or RAM
-     - the stage-one crossbar select and its output register
+     - stage-one grant register
+     - ingress queues and read: the decode of the granted queue, the select
+       of its head slot and the choice between the read-ahead flit and a
+       read
      - yes
+   * - ``in_meta_i``, ``in_data_i`` (stage one)
+     - ingress read register or RAM, and for a fast grant the meta that the
+       ingress forms from ``alloc_gnt_o``
+     - the stage-one crossbar select, with the header's path from the grant
+       register, and its output register
+     - yes, but a fast header's meta comes from the stage's grant register
+       through the ingress's decode, as in the flat fabric
    * - stage-one paths into middle elements, middle into output elements
      - element output registers
      - element input, which can offer and grant an arriving message in its
@@ -753,32 +810,37 @@ gives what holds in this RTL.
 A register on the egress side of the last border would add a cycle to the
 zero-load path, which has none to spare (section Latency), so it waits for
 a cycle found elsewhere on the path. The same holds for a register after
-``alloc_req_i``.
+``alloc_req_i``. The grant register did not cost a cycle, because the
+ingress reads the head flit ahead and a fast grant sends it in the cycle the
+grant arrives.
 
 Latency
 -------
 
 The zero-load path of a single-flit message, counted from rx to tx:
 
-======================================  =====
-Step                                    Cycles
-======================================  =====
-rx capture and credit check             1
-decode, route                           1
-stage-one pick                          1
-stage-one allocation                    1
-ingress read and stage-one crossbar     1
-middle element                          2
-output element                          2
-egress to tx register                   1
-Total                                   10
-======================================  =====
+==============================================  =====
+Step                                            Cycles
+==============================================  =====
+rx capture and credit check                     1
+decode, route                                   1
+stage-one pick                                  1
+stage-one allocation into the grant register    1
+grant, read-ahead flit into stage-one crossbar  1
+middle element                                  2
+output element                                  2
+egress to tx register                           1
+Total                                           10
+==============================================  =====
 
-The requirement is at most 10 cycles in the pooling build. The border
-registers of section Borders (the copies of the age limit and the tick, the
-registered path credits and idle flags of stage one) are all off this path.
-A register after ``alloc_req_i`` or before the egress's tx pick would put one
-more cycle on it, so either needs a cycle taken out elsewhere first.
+The requirement is at most 10 cycles in the pooling build. The grant
+register takes the cycle in which the ingress used to read the head flit:
+the ingress reads it ahead while the head waits for its pick, and the grant
+arrives fast at zero load. The border registers of section Borders (the
+copies of the age limit and the tick, the registered path credits and idle
+flags of stage one) are off this path. A register after ``alloc_req_i`` or
+before the egress's tx pick would put one more cycle on it, so either needs
+a cycle taken out elsewhere first.
 
 Measured figures
 ----------------

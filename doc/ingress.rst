@@ -62,7 +62,7 @@ address in the same cycle. The flits of the message then appear on
 ``fab_meta_o`` and ``fab_data_o`` in cycles g+1 to g+1+len, one per cycle
 with no gap. A flit leaves the buffer in the cycle it appears on the fabric.
 
-With ``GNT_REG`` set (the flat fabric) the grant comes from the allocator's
+With ``GNT_REG`` set (both fabrics) the grant comes from the allocator's
 registers and was decided on the offer of cycle g-1, so the head it names is
 still the head of its VOQ in cycle g (Switch allocator and flat crossbar,
 The grant and The border). The unit also reads ahead: while it names no
@@ -75,9 +75,8 @@ first flit, which the RAM's read register then keeps until the next read. A
 grant of that head with ``fast`` set sends the head flit in cycle g itself,
 with ``fab_meta_o`` formed from the grant, and the payload flits follow in
 cycles g+1 to g+len. Every other grant takes the timing above. The first
-stage of the multistage fabric grants in the cycle of the offer and never
-sets ``fast``, and its ingresses have ``GNT_REG`` clear and do not read
-ahead.
+stage of the multistage fabric gives its grant from registers in the same
+way (Multistage fabric, Stage one and the path choice).
 
 .. list-table:: Timing at the unit's ports
    :header-rows: 1
@@ -93,7 +92,8 @@ ahead.
    * - head offered on ``alloc_req_o``, if its VOQ was empty
      - t+2
    * - grant on ``alloc_gnt_i``
-     - g, at t+2 or later (t+3 with ``GNT_REG``)
+     - g, at t+2 or later (t+3 with ``GNT_REG``, t+4 from the first stage
+       of the multistage fabric, which picks a head a cycle ahead)
    * - header flit on ``fab_meta_o``/``fab_data_o``, ``head`` set
      - g+1, or g for a fast grant of the head read ahead
    * - payload flit k (1 to len), ``last`` on the final one
@@ -114,7 +114,11 @@ granted in consecutive cycles when its messages are single flits, because
 the VOQ keeps its head and its second message in flops. With ``GNT_REG``
 every VOQ also offers its second message (``next_valid``, ``next_ordered``,
 ``next_vc``, ``next_len``), which the allocator takes in the cycle after it
-granted the head, because the head is popped only in that cycle.
+granted the head, because the head is popped only in that cycle. For the
+first stage of the multistage fabric the offer also carries the pin of the
+second's ordering entry (``next_pinned``, ``next_path``) and whether the
+second's entry is the head's (``next_same``), which the flat allocator does
+not read.
 
 Within one VOQ messages leave in the order their tails arrived. Messages of
 different VOQs are independent.

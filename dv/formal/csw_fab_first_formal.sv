@@ -1,9 +1,10 @@
 // Proof wrapper of the first fabric stage for the fence checks
 //
 // Every input of the stage is free except the read streams, which follow the
-// ingress's contract: an input's header arrives only in the cycle after that
-// input's grant. Body flits and the credit returns are free. Reset comes in
-// the first cycle and whenever the inputs ask for it.
+// ingress's contract: an input's header arrives in the cycle its grant
+// arrives if that grant is fast, or in the cycle after. Body flits and the
+// credit returns are free. Reset comes in the first cycle and whenever the
+// inputs ask for it.
 module csw_fab_first_formal
   import csw_pkg::*;
 #(
@@ -78,7 +79,7 @@ module csw_fab_first_formal
       .out_meta_o(out_meta)
   );
 
-  // Headers follow their input's grant by one cycle
+  // Headers follow their input's grant
   logic [NUM_IN-1:0] granted_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -96,7 +97,7 @@ module csw_fab_first_formal
   always_comb begin
     stream_ok = 1'b1;
     for (int unsigned i = 0; i < NUM_IN; i++) begin
-      if (in_meta_i[i].valid && in_meta_i[i].head && !granted_q[i]) begin
+      if (in_meta_i[i].valid && in_meta_i[i].head && !granted_q[i] && !(gnt[i].valid && gnt[i].fast)) begin
         stream_ok = 1'b0;
       end
     end

@@ -8,7 +8,10 @@
 // path, an unpinned one every unfenced path whose registered credit is above
 // the threshold (every unfenced path when none is). The rest is the element
 // allocator: inputs offer one path each, outputs grant by class, and an aged
-// (input, path) pair that is not granted reserves both.
+// (input, path) pair that is not granted reserves both. The grant leaves from
+// registers a cycle after the decision, so in that cycle the granted queue's
+// second message stands in for its head, and the grant says whether the head
+// flit may leave in the cycle it arrives (fast), as in csw_alloc.
 `include "csw_assert.svh"
 
 module csw_fab_first
@@ -210,12 +213,29 @@ module csw_fab_first
   // Pairs kept off their input or path by another pair's reservation
   logic [NUM_IN-1:0][NUM_PATHS-1:0] held;
 
+  // Grant register, and the queue each input pops in this cycle. That head is
+  // still offered, so the queue's second message stands in for it.
+  alloc_gnt_t gnt_q[NUM_IN];
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] popping;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          popping[i][c][e] = gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
+              gnt_q[i].port == PORT_W'(e);
+        end
+      end
+    end
+  end
+
   // Paths each head can take in this cycle. The aged heads of each input
   // also give their paths, and those where one has room busy or not, for the
   // reservations. An aged unpinned head may take every unfenced path, above
   // the credit threshold or not, so that a path it reserves stays open to it.
   // It gives only the paths below its caps, because an input whose head can
-  // go nowhere would otherwise reserve one busy path after another.
+  // go nowhere would otherwise reserve one busy path after another. A head
+  // that pops in this cycle is neither aged nor picked without a second.
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_open, head_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0] aged_head, aged_room;
@@ -246,11 +266,12 @@ module csw_fab_first
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
             allowed[o] &= queue_open[o][c][e];
           end
-          head_open[i][c][e]  = allowed & vc_room;
+          head_open[i][c][e] = allowed & vc_room;
           head_paths[i][c][e] = head_open[i][c][e] & ~out_busy_q & ~held[i];
-          head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
-          head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
-          if (req_i[i][c][e].valid && req_i[i][c][e].aged) begin
+          head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0 &&
+              (!popping[i][c][e] || req_i[i][c][e].next_valid);
+          head_aged[i][c][e] = head_ready[i][c][e] && req_i[i][c][e].aged && !popping[i][c][e];
+          if (req_i[i][c][e].valid && req_i[i][c][e].aged && !popping[i][c][e]) begin
             aged_head[i] |= req_i[i][c][e].pinned ? may_take : allowed;
             aged_room[i] |= allowed & vc_room;
           end
@@ -297,19 +318,52 @@ module csw_fab_first
       logic [NUM_REQ_LEVELS-1:0][EGR_W-1:0] next_idx;
       logic [NUM_REQ_LEVELS-1:0] next_any;
       logic [NUM_PORTS-1:0] after;
-      logic [NUM_PATHS-1:0] pick_open;
-      logic ready, aged, keep, granted;
+      logic [NUM_PATHS-1:0] pick_open, head_open_sel, next_open, cap_open;
+      alloc_req_t picked;
+      logic ready, aged, keep, granted, take_next;
+
+      // The picked queue pops in this cycle, from registers only
+      assign take_next = gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
+          gnt_q[i].port == PORT_W'(pick_idx_q[i][c]);
 
       // Offer of this cycle. The busy and hold masks are applied after the
       // select of the picked head, so their fan-out to every head stays off
-      // the grant path.
+      // the grant path. The paths of a second are formed after the select,
+      // beside the head's, so the choice between them is the last gate.
       always_comb begin
-        pick_head[i][c] = '0;
-        pick_open = '0;
-        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-          pick_head[i][c] |= pick_onehot_q[i][c][e] ? req_i[i][c][e] : '0;
-          pick_open |= pick_onehot_q[i][c][e] ? head_open[i][c][e] : '0;
+        picked = '0;
+        head_open_sel = '0;
+        for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+          cap_open[o] = (pick_onehot_q[i][c] & queue_open[o][c]) != '0;
         end
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          picked |= pick_onehot_q[i][c][e] ? req_i[i][c][e] : '0;
+          head_open_sel |= pick_onehot_q[i][c][e] ? head_open[i][c][e] : '0;
+        end
+
+        // Second message in place of the popped head. One of the head's own
+        // domain goes where the head's grant went.
+        pick_head[i][c] = picked;
+        if (take_next) begin
+          pick_head[i][c].valid = picked.next_valid;
+          pick_head[i][c].aged = 1'b0;
+          pick_head[i][c].ordered = picked.next_ordered;
+          pick_head[i][c].vc = picked.next_vc;
+          pick_head[i][c].len = picked.next_len;
+          pick_head[i][c].pinned = picked.next_same || picked.next_pinned;
+          pick_head[i][c].path = picked.next_same ? gnt_q[i].path : picked.next_path;
+        end
+        for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+          next_open[o] = cap_open[o] && head_room(picked.next_ordered, picked.next_vc,
+                                                  room_any[o][c], MAX_VCS_PER_CLASS'(room[o][c]));
+        end
+        if (pick_head[i][c].pinned) begin
+          next_open &= path_open_q & (NUM_PATHS'(1) << pick_head[i][c].path);
+        end else begin
+          next_open &= path_choice;
+        end
+        pick_open = take_next ? next_open : head_open_sel;
+
         pick_paths[i][c] = pick_open & ~out_busy_q & ~held[i];
         ready = pick_valid_q[i][c] && pick_head[i][c].valid && pick_paths[i][c] != '0;
         aged = ready && pick_head[i][c].aged;
@@ -478,6 +532,8 @@ module csw_fab_first
 
   // Grants to the inputs
   alloc_req_t in_head[NUM_IN];
+  alloc_gnt_t gnt[NUM_IN];
+  logic [NUM_IN-1:0] in_fast;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -490,12 +546,12 @@ module csw_fab_first
       in_cls[i] = cls;
       in_len[i] = in_head[i].len;
       in_vc[i] = in_head[i].ordered ? in_head[i].vc : low_vc[req_idx[i]][cls];
-      gnt_o[i].valid = in_granted[i];
-      gnt_o[i].port = PORT_W'(pick_idx[i][cls]);
-      gnt_o[i].cls = cls_e'(cls);
-      gnt_o[i].vc = in_vc[i];
-      gnt_o[i].path = req_idx[i];
-      gnt_o[i].fast = 1'b0;
+      gnt[i].valid = in_granted[i];
+      gnt[i].port = PORT_W'(pick_idx[i][cls]);
+      gnt[i].cls = cls_e'(cls);
+      gnt[i].vc = in_vc[i];
+      gnt[i].path = req_idx[i];
+      gnt[i].fast = in_granted[i] && in_fast[i];
     end
   end
 
@@ -557,18 +613,63 @@ module csw_fab_first
     end
   end
 
-  // Crossbar. Each input keeps the path of its last grant, and the ingress
-  // streams that message in the cycles after it.
-  logic [NUM_IN-1:0][PATH_W-1:0] route_q;
+  // Registered grant. An input or path that had a message in the previous
+  // cycle (granted, or busy with one) may still have a flit of it in the
+  // cycle the grant arrives, if that message left a cycle after its grant.
+  // Its new message then starts a cycle after the grant arrives; otherwise
+  // the head flit may leave in the arrival cycle (fast).
+  logic [NUM_IN-1:0] in_act_q;
+  logic [NUM_PATHS-1:0] out_act_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_act_q  <= '0;
+      out_act_q <= '0;
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        gnt_q[i] <= '0;
+      end
+    end else begin
+      in_act_q  <= in_granted | in_busy_q;
+      out_act_q <= out_granted | out_busy_q;
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        gnt_q[i] <= gnt[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_fast
+    assign in_fast[i] = !in_act_q[i] && (req_sel[i] & out_act_q) == '0;
+  end
+
+  assign gnt_o = gnt_q;
+
+  // Crossbar. A header arrives in the cycle its grant arrives, if that grant
+  // is fast, or in the cycle after, and the rest of the message follows on
+  // the header's path. A grant that is not fast comes a cycle after another
+  // grant of its input at the earliest, so the previous grant's path is kept.
+  logic [NUM_IN-1:0][PATH_W-1:0] route_q, last_path_q, route;
   logic [NUM_PATHS-1:0][NUM_IN-1:0] sel;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      route[i] = route_q[i];
+      if (in_meta_i[i].head) begin
+        route[i] = gnt_q[i].fast ? gnt_q[i].path : last_path_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       route_q <= '0;
+      last_path_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        if (in_granted[i]) begin
-          route_q[i] <= req_idx[i];
+        if (in_meta_i[i].valid) begin
+          route_q[i] <= route[i];
+        end
+        if (gnt_q[i].valid) begin
+          last_path_q[i] <= gnt_q[i].path;
         end
       end
     end
@@ -577,7 +678,7 @@ module csw_fab_first
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        sel[o][i] = in_meta_i[i].valid && route_q[i] == PATH_W'(o);
+        sel[o][i] = in_meta_i[i].valid && route[i] == PATH_W'(o);
       end
     end
   end
@@ -625,13 +726,14 @@ module csw_fab_first
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in_check
     `CSW_ASSERT(PinnedGrantOnPin,
-                gnt_o[i].valid && in_head[i].pinned |-> gnt_o[i].path == in_head[i].path)
-    `CSW_ASSERT(OrderedKeepsVc,
-                gnt_o[i].valid && in_head[i].ordered |-> gnt_o[i].vc == in_head[i].vc)
-    `CSW_ASSERT(GrantedHeadValid,
-                gnt_o[i].valid |-> req_i[i][in_cls[i]][gnt_o[i].port[EGR_W-1:0]].valid)
+                gnt[i].valid && in_head[i].pinned |-> gnt[i].path == in_head[i].path)
+    `CSW_ASSERT(OrderedKeepsVc, gnt[i].valid && in_head[i].ordered |-> gnt[i].vc == in_head[i].vc)
+    `CSW_ASSERT(GrantedHeadValid, gnt[i].valid |-> in_head[i].valid)
+    `CSW_ASSERT(RegrantTakesSecond,
+                gnt[i].valid && gnt_q[i].valid && gnt[i].port == gnt_q[i].port &&
+                gnt[i].cls == gnt_q[i].cls |-> req_i[i][gnt[i].cls][gnt[i].port[EGR_W-1:0]].next_valid)
     `CSW_ASSERT(StreamFollowsGrant,
-                in_meta_i[i].valid && in_meta_i[i].head |-> $past(in_granted[i]))
+                in_meta_i[i].valid && in_meta_i[i].head |-> $past(gnt_q[i].valid) || gnt_q[i].fast)
   end
 
   // Head fields that only the checks read

@@ -19,7 +19,7 @@ module csw_ingress
     parameter int unsigned PORT_ID = 0,
     parameter bit FILTER = 1'b0,
     // The grant comes from a register, decided on the previous cycle's offer
-    // (flat fabric), rather than in the cycle of the offer (first stage)
+    // (both fabrics), rather than in the cycle of the offer
     parameter bit GNT_REG = 1'b1
 ) (
     input  logic                          clk_i,

@@ -452,6 +452,10 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].next_ordered = second_ordered_q[q];
     assign alloc_req_o[CLS][PORT].next_vc = second_vc_q[q];
     assign alloc_req_o[CLS][PORT].next_len = second_len_q[q];
+    assign alloc_req_o[CLS][PORT].next_pinned = second_ordered_q[q] && entry_pinned_i[second_entry_q[q]];
+    assign alloc_req_o[CLS][PORT].next_path = entry_path_i[second_entry_q[q]];
+    assign alloc_req_o[CLS][PORT].next_same = head_ordered_q[q] && second_ordered_q[q] &&
+        second_entry_q[q] == head_entry_q[q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

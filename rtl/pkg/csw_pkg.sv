@@ -163,11 +163,17 @@ package csw_pkg;
     logic              pinned;
     logic [PATH_W-1:0] path;
     // Second message of the queue, which a registered grant takes in place
-    // of the head it named in the cycle before (flat fabric only)
+    // of the head it named in the cycle before
     logic              next_valid;
     logic              next_ordered;
     logic [VC_W-1:0]   next_vc;
     logic [LEN_W-1:0]  next_len;
+    // Pin of the second's domain (multistage only). A second in the head's
+    // own domain (next_same) takes the path of the head's grant instead,
+    // because the tracker learns of that pin only when the grant arrives.
+    logic              next_pinned;
+    logic [PATH_W-1:0] next_path;
+    logic              next_same;
   } alloc_req_t;
 
   // Room at an output for a head: any VC of its class with room, or for an

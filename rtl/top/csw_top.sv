@@ -480,7 +480,7 @@ module csw_top
         .FLIT_W       (FLIT_W),
         .PORT_ID      (p),
         .FILTER       (FILTER),
-        .GNT_REG      (FABRIC == 0)
+        .GNT_REG      (1'b1)
     ) u_ingress (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),

@@ -3,17 +3,17 @@
 //
 // The M30 copy differs from the stage only in the reset value of the route
 // registers, which the stage reads in one place, the crossbar select of an
-// input's valid flit. So the miter holds the stage once and, beside it, the
-// copy's route registers: reset to all ones and loaded by the same grants.
-// If the selects that the copy's registers give equal the stage's own in
-// every cycle, the two stages have the same state and outputs in every
-// cycle.
+// input's valid flit that is not a header. So the miter holds the stage once
+// and, beside it, the copy's route registers: reset to all ones and loaded
+// by the same flits. If the selects that the copy's registers give equal the
+// stage's own in every cycle, the two stages have the same state and outputs
+// in every cycle.
 //
 // The stage starts from reset, held in the first cycle only. The ingress
-// streams an input's message only after that input has been granted, so an
-// input's read stream is masked until the input's first grant since reset.
-// The copy's route register of a granted input must equal the stage's, which
-// makes the select check inductive.
+// sends the body of a message only after its header, so an input's body
+// flits are masked until the input's first header since reset. The copy's
+// route register of such an input must equal the stage's, which makes the
+// select check inductive.
 
 module csw_fab_first_miter
   import csw_pkg::*;
@@ -44,17 +44,17 @@ module csw_fab_first_miter
     started_q <= 1'b1;
   end
 
-  // Read streams begin after the first grant of their input
+  // Body flits come after the first header of their input
   alloc_gnt_t gnt[NUM_IN];
   fab_meta_t meta[NUM_IN];
-  logic [NUM_IN-1:0] granted_q;
+  logic [NUM_IN-1:0] headed_q;
 
   always_ff @(posedge clk_i or negedge started_q) begin
     if (!started_q) begin
-      granted_q <= '0;
+      headed_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        granted_q[i] <= granted_q[i] || gnt[i].valid;
+        headed_q[i] <= headed_q[i] || meta[i].valid && meta[i].head;
       end
     end
   end
@@ -62,7 +62,7 @@ module csw_fab_first_miter
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       meta[i] = in_meta_i[i];
-      meta[i].valid = in_meta_i[i].valid && granted_q[i];
+      meta[i].valid = in_meta_i[i].valid && (in_meta_i[i].head || headed_q[i]);
     end
   end
 
@@ -95,31 +95,41 @@ module csw_fab_first_miter
       .path_idle_o   (path_idle)
   );
 
-  // Route registers of the M30 copy
-  logic [NUM_IN-1:0][PATH_W-1:0] gate_route_q;
+  // Route registers of the M30 copy, and the route of each flit
+  logic [NUM_IN-1:0][PATH_W-1:0] gate_route_q, gate_route;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      gate_route[i] = gate_route_q[i];
+      if (meta[i].head) begin
+        gate_route[i] = u_gold.gnt_q[i].valid && u_gold.gnt_q[i].fast ? u_gold.gnt_q[i].path :
+            u_gold.last_path_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge started_q) begin
     if (!started_q) begin
       gate_route_q <= '1;
     end else begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
-        if (u_gold.in_granted[i]) begin
-          gate_route_q[i] <= u_gold.req_idx[i];
+        if (meta[i].valid) begin
+          gate_route_q[i] <= gate_route[i];
         end
       end
     end
   end
 
-  // Selects agree, and so do the route registers of granted inputs
+  // Selects agree, and so do the route registers of inputs past a header
   logic selects_match, routes_match;
 
   always_comb begin
     selects_match = 1'b1;
     routes_match  = 1'b1;
     for (int unsigned i = 0; i < NUM_IN; i++) begin
-      routes_match &= !granted_q[i] || gate_route_q[i] == u_gold.route_q[i];
+      routes_match &= !headed_q[i] || gate_route_q[i] == u_gold.route_q[i];
       for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-        selects_match &= u_gold.sel[o][i] == (meta[i].valid && gate_route_q[i] == PATH_W'(o));
+        selects_match &= u_gold.sel[o][i] == (meta[i].valid && gate_route[i] == PATH_W'(o));
       end
     end
     assert (selects_match && routes_match);
@@ -128,6 +138,9 @@ module csw_fab_first_miter
   logic unused;
   always_comb begin
     unused = ^path_idle;
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      unused ^= ^gnt[i];
+    end
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
       unused ^= ^{out_meta[o], out_data[o]};
     end

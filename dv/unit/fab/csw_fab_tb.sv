@@ -21,9 +21,10 @@ module csw_fab_tb
   localparam int OUT_DEPTH = EBUF_DEPTH;
   localparam int OUT_REQ_KEEP = 16;
 
-  // Fence rules of the fabric specification: no grant onto a fenced path
-  // from the cycle after the fence input rises, and the empty bit within
-  // the bound once the element's outputs find room
+  // Fence rules of the fabric specification: no grant decided onto a fenced
+  // path from the cycle after the fence input rises (it reaches the ingress
+  // a cycle later), and the empty bit within the bound once the element's
+  // outputs find room
   localparam int FENCE_GRANT_DELAY = 1;
   localparam int FENCE_EMPTY_BOUND = 528;
   localparam int EMPTY_AFTER_DRAIN = 32;
@@ -33,7 +34,8 @@ module csw_fab_tb
 
   // Waiting bound of an aged pinned head in the first stage, from the
   // fabric specification: 8 paths, 8 inputs, a grant of the path every
-  // MAX_MSG_FLITS + 1 cycles
+  // MAX_MSG_FLITS + 1 cycles. It counts to the cycle the grant is decided,
+  // the cycle before it reaches the ingress.
   localparam int AGED_PATH_BOUND = 8 * (MAX_MSG_FLITS + 1) * 9;
   localparam int BUSY_PATH = 2;
   localparam int STREAM_PATH = 3;
@@ -54,6 +56,7 @@ module csw_fab_tb
     int    born;
     int    head_since;
     int    grant;
+    int    start;
     int    path;
     int    gnt_vc;
     int    sent;
@@ -192,11 +195,13 @@ module csw_fab_tb
     return OUT_DEPTH - total;
   endfunction
 
-  // Ingress side: queue heads per (input, class, egress), and the message
-  // each input streams after its grant
+  // Ingress side: queue heads per (input, class, egress), and the messages
+  // each input streams after their grants
   fmsg_c voq     [P][NUM_CLASSES][P][$];
-  fmsg_c in_cur  [P];
+  fmsg_c in_cur  [P][$];
   int    queued  [P];
+  int    last_gnt[P];
+  int    last_voq[P];
 
   // Ordering tracker of the bench: a domain with a message in the fabric
   // keeps the path of its last grant
@@ -237,7 +242,9 @@ module csw_fab_tb
 
   function automatic void reset_model();
     for (int p = 0; p < P; p++) begin
-      in_cur[p] = null;
+      in_cur[p].delete();
+      last_gnt[p] = -2;
+      last_voq[p] = -1;
       queued[p] = 0;
       out_open[p] = null;
       dn_shared[p] = shared_size();
@@ -314,7 +321,27 @@ module csw_fab_tb
     queued[m.src]++;
   endfunction
 
-  // Heads offered this cycle, as the ingress registers them
+  // Pin of a message's domain as the ingress offers it: the domain's path
+  // while it has a message in the fabric, or the path a test forces
+  function automatic bit pin_of(fmsg_c m, output int path);
+    int key;
+    path = 0;
+    if (m.pin >= 0) begin
+      path = m.pin;
+      return 1'b1;
+    end
+    if (!m.ordered) return 1'b0;
+    key = dom_key(m);
+    if (dom_live.exists(key) && dom_live[key] > 0) begin
+      path = dom_path[key];
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Heads offered this cycle, as the ingress registers them, each with the
+  // message behind it. A head granted in the last cycle is still offered in
+  // the cycle its grant arrives.
   function automatic void drive_heads();
     for (int i = 0; i < P; i++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -327,6 +354,18 @@ module csw_fab_tb
           end
           alloc_req[i][c][o] = '0;
           m = voq[i][c][o][0];
+          if (voq[i][c][o].size() > 1) begin
+            fmsg_c n = voq[i][c][o][1];
+            int    path;
+            alloc_req[i][c][o].next_valid = 1'b1;
+            alloc_req[i][c][o].next_ordered = n.ordered;
+            alloc_req[i][c][o].next_vc = n.ordered ? VC_W'(n.domain_vc) : '0;
+            alloc_req[i][c][o].next_len = LEN_W'(n.len);
+            alloc_req[i][c][o].next_pinned = pin_of(n, path);
+            alloc_req[i][c][o].next_path = PATH_W'(path);
+            alloc_req[i][c][o].next_same = m.ordered && n.ordered && dom_key(m) == dom_key(n) &&
+                m.pin == n.pin;
+          end
           if (m.head_since < 0) m.head_since = cyc;
           alloc_req[i][c][o].valid = 1'b1;
           alloc_req[i][c][o].aged = age_limit != 0 &&
@@ -350,7 +389,10 @@ module csw_fab_tb
     end
   endfunction
 
-  // Grants of this cycle: pop the head, stream it from the next cycle
+  // Grants arriving in this cycle, decided in the last one: pop the head and
+  // stream it from this cycle if the grant is fast (three times in four),
+  // else from the next. Until the next cycle's edge an earlier message may
+  // still send its last flit, unless the grant is fast.
   task automatic take_grants();
     for (int i = 0; i < P; i++) begin
       alloc_gnt_t g = alloc_gnt[i];
@@ -370,9 +412,14 @@ module csw_fab_tb
         fail($sformatf("input %0d granted class %0d to egress %0d with no head there", i, c, o));
         continue;
       end
-      if (in_cur[i] != null && in_cur[i].sent <= in_cur[i].len) begin
-        fail($sformatf("input %0d granted while message %0d still streams", i, in_cur[i].id));
-        continue;
+      begin
+        int left = 0;
+        foreach (in_cur[i][k]) left += in_cur[i][k].len + 1 - in_cur[i][k].sent;
+        if (left > (g.fast ? 0 : 1)) begin
+          fail($sformatf("input %0d granted (fast %0b) with %0d flits of earlier messages unsent", i,
+                         g.fast, left));
+          continue;
+        end
       end
       m = voq[i][c][o].pop_front();
       queued[i]--;
@@ -381,18 +428,23 @@ module csw_fab_tb
         fail($sformatf("ordered message %0d granted VC %0d, its domain's VC is %0d", m.id, g.vc,
                        m.domain_vc));
       end
-      m.grant = cyc;
+      m.grant = cyc - 1;
+      m.start = g.fast && chance(750) ? cyc : cyc + 1;
       m.path = int'(g.path);
       m.gnt_vc = int'(g.vc);
       mid = middle_of(m.path);
-      if (alloc_req[i][c][o].pinned) begin
-        cover_hit("pinned_grant");
-        if (m.path != int'(alloc_req[i][c][o].path)) begin
-          fail($sformatf("pinned message %0d granted path %0d, pinned to %0d", m.id, m.path,
-                         alloc_req[i][c][o].path));
+      begin
+        int pin;
+        if (pin_of(m, pin)) begin
+          cover_hit("pinned_grant");
+          if (m.path != pin) fail($sformatf("pinned message %0d granted path %0d, pinned to %0d", m.id, m.path, pin));
         end
       end
-      if (fence_since[mid] >= 0 && cyc >= fence_since[mid] + FENCE_GRANT_DELAY) begin
+      if (g.fast) cover_hit("fast_grant");
+      if (last_gnt[i] == cyc - 1 && last_voq[i] == c * P + o) cover_hit("second_granted");
+      last_gnt[i] = cyc;
+      last_voq[i] = c * P + o;
+      if (fence_since[mid] >= 0 && m.grant >= fence_since[mid] + FENCE_GRANT_DELAY) begin
         fail($sformatf("message %0d granted path %0d through middle %0d, fenced since cycle %0d",
                        m.id, m.path, mid, fence_since[mid]));
       end
@@ -405,18 +457,20 @@ module csw_fab_tb
       end
       grant_q[order_key(m)].push_back(m.id);
       pairs_paths[m.src*P+m.dst][m.path] = 1;
-      in_cur[i] = m;
+      in_cur[i].push_back(m);
     end
   endtask
 
-  // Ingress streaming, one flit per cycle from the cycle after the grant
+  // Ingress streaming, one flit per cycle from each message's start
   function automatic void drive_inputs();
     for (int i = 0; i < P; i++) begin
-      fmsg_c m = in_cur[i];
+      fmsg_c m;
       int    k;
       in_meta[i] = '0;
       in_data[i] = rand_flit();
-      if (m == null || m.sent > m.len) continue;
+      if (in_cur[i].size() == 0) continue;
+      m = in_cur[i][0];
+      if (cyc < m.start) continue;
       k = m.sent;
       in_meta[i].valid = 1'b1;
       in_meta[i].src_port = PORT_W'(m.src);
@@ -427,6 +481,7 @@ module csw_fab_tb
       in_meta[i].last = (k == m.len);
       in_data[i] = m.flit[k];
       m.sent++;
+      if (m.sent > m.len) void'(in_cur[i].pop_front());
     end
   endfunction
 
@@ -647,12 +702,11 @@ module csw_fab_tb
     @(negedge clk);
     check_outputs();
     gen_traffic();
-    drive_inputs();
     drive_heads();
     drive_credits();
     tick = (cyc % TICK_CYCLES) == 0;
-    #1;
     take_grants();
+    drive_inputs();
     cyc++;
     if (cyc - last_flit > IDLE_LIMIT && by_id.size() != 0) begin
       bit held = 1'b0;
@@ -858,7 +912,7 @@ module csw_fab_tb
           if (target.grant >= aged_at) cover_hit("aged_pinned_granted");
           repeat (20) step();
           feed = 1'b0;
-        end else if (target.grant < 0 && aged_at >= 0 && cyc - aged_at > AGED_PATH_BOUND && !late) begin
+        end else if (target.grant < 0 && aged_at >= 0 && cyc - 1 - aged_at > AGED_PATH_BOUND && !late) begin
           fail($sformatf("busy offset %0d: aged request pinned to path %0d not granted %0d cycles after it turned aged",
                          offset, BUSY_PATH, cyc - aged_at));
           late = 1'b1;
@@ -916,7 +970,7 @@ module csw_fab_tb
         end
         if (target[k].grant >= 0) begin
           done++;
-        end else if (aged_at[k] >= 0 && cyc - aged_at[k] > AGED_PATH_BOUND && !late[k]) begin
+        end else if (aged_at[k] >= 0 && cyc - 1 - aged_at[k] > AGED_PATH_BOUND && !late[k]) begin
           fail($sformatf("busy shared: aged request of input %0d pinned to path %0d not granted %0d cycles after it turned aged",
                          k, BUSY_PATH, cyc - aged_at[k]));
           late[k] = 1'b1;
@@ -1014,7 +1068,7 @@ module csw_fab_tb
           if (target.grant >= aged_at) cover_hit("aged_unpinned_granted");
           repeat (20) step();
           feed = 1'b0;
-        end else if (target.grant < 0 && aged_at >= 0 && cyc - aged_at > AGED_PATH_BOUND && !late) begin
+        end else if (target.grant < 0 && aged_at >= 0 && cyc - 1 - aged_at > AGED_PATH_BOUND && !late) begin
           fail($sformatf("unpinned offset %0d: aged unpinned request not granted %0d cycles after it turned aged",
                          offset, cyc - aged_at));
           late = 1'b1;
@@ -1053,7 +1107,8 @@ module csw_fab_tb
         p_new = 350;
         fence_period = 500;
         required_covers = '{"multi_flit_message", "ordered_message", "pinned_grant",
-                           "grant_while_fenced", "fenced_middle_empty", "flit_into_held_class"};
+                           "grant_while_fenced", "fenced_middle_empty", "flit_into_held_class",
+                           "fast_grant", "second_granted"};
       end
       "pairs": begin
         p_ordered = 0;
