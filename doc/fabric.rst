@@ -490,13 +490,15 @@ when the grant arrives, so in the cycle after a grant the stage still sees
 the granted head among its requests. In that cycle it takes the queue's
 second message in its place (``alloc_req_t.next_*``) in the offer of the
 picked head, and it treats the granted head as neither aged nor waiting for
-the reservations. The pick stage, which chooses the head for the next
-cycle, skips that queue unless it has a second, since the head it sees is
-leaving. Nothing more is needed. The pick register decides only which queue
-is offered, and every offer is formed again from the requests of its own
-cycle, so a head picked before its grant was decided is seen two cycles
-later only as the queue's new head. A second has not waited at the head, so
-it is not aged. A second of an ordered domain needs its pin as well. The
+the reservations. Nothing more is needed. The pick stage, which chooses
+the queue for the next cycle, still sees the granted head, but the pick
+register decides only which queue is offered, and every offer is formed
+again from the requests of its own cycle. So a head picked before its grant
+was decided is seen two cycles later only as the queue's new head. Keeping
+the pick blind to the grant register also keeps the pop off the pick's
+arbiters, which are on the longest path of the stage. At worst a class
+offers an empty queue for a cycle after its last message was granted, or
+the aged flag of a granted head draws the pick for a cycle. A second has not waited at the head, so it is not aged. A second of an ordered domain needs its pin as well. The
 ingress offers the pin of the second's domain (``next_pinned``,
 ``next_path``) and whether the second belongs to the head's own domain
 (``next_same``). The ordering tracker counts the head's grant only when it
@@ -951,6 +953,45 @@ gave 83.8% in the pooling build and 83.8% in ``max32f16``.
      - 0.60
      - 0.65
      - not run
+
+The registered grant of stage one (section Stage one and the path choice)
+was measured with the same commands, ``make top-test TEST=<test>
+BUILD=<build> SEED=<seed>`` on the seeds of the test list, against the RTL
+just before it. The single-queue streams of ``voq_stream`` now leave a
+one-cycle gap after their first message, whose grant is fast while the
+next one is not, as in the flat fabric.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - Build
+     - Before
+     - Registered grant
+   * - ``perf_latency`` (31)
+     - pooling
+     - 10 cycles
+     - 10 cycles
+   * - ``perf_throughput`` (32)
+     - pooling
+     - 82.9%
+     - 82.8%
+   * - ``perf_fenced`` (44)
+     - pooling
+     - 80.7% (66.6% against 82.4%)
+     - 80.2% (66.7% against 83.2%)
+   * - ``voq_stream`` (50), messages per cycle of each of its three streams
+     - pooling
+     - 1.00
+     - 0.99
+   * - ``voq_stream`` (50), the same
+     - ms16
+     - 1.00
+     - 0.99
+   * - ``fab_blocked_home`` (46)
+     - ms16
+     - 0.72
+     - 0.72
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port

@@ -235,7 +235,9 @@ module csw_fab_first
   // the credit threshold or not, so that a path it reserves stays open to it.
   // It gives only the paths below its caps, because an input whose head can
   // go nowhere would otherwise reserve one busy path after another. A head
-  // that pops in this cycle is neither aged nor picked without a second.
+  // that pops in this cycle is not aged for them. The pick still sees it as
+  // it is: a pick is only a choice of queue, and every offer is checked
+  // again in its own cycle, so we keep the pop off the pick's arbiters.
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][NUM_PATHS-1:0] head_open, head_paths;
   logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_ready, head_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0] aged_head, aged_room;
@@ -266,11 +268,10 @@ module csw_fab_first
           for (int unsigned o = 0; o < NUM_PATHS; o++) begin
             allowed[o] &= queue_open[o][c][e];
           end
-          head_open[i][c][e] = allowed & vc_room;
+          head_open[i][c][e]  = allowed & vc_room;
           head_paths[i][c][e] = head_open[i][c][e] & ~out_busy_q & ~held[i];
-          head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0 &&
-              (!popping[i][c][e] || req_i[i][c][e].next_valid);
-          head_aged[i][c][e] = head_ready[i][c][e] && req_i[i][c][e].aged && !popping[i][c][e];
+          head_ready[i][c][e] = req_i[i][c][e].valid && head_paths[i][c][e] != '0;
+          head_aged[i][c][e]  = head_ready[i][c][e] && req_i[i][c][e].aged;
           if (req_i[i][c][e].valid && req_i[i][c][e].aged && !popping[i][c][e]) begin
             aged_head[i] |= req_i[i][c][e].pinned ? may_take : allowed;
             aged_room[i] |= allowed & vc_room;
