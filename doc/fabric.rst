@@ -498,13 +498,16 @@ was decided is seen two cycles later only as the queue's new head. Keeping
 the pick blind to the grant register also keeps the pop off the pick's
 arbiters, which are on the longest path of the stage. At worst a class
 offers an empty queue for a cycle after its last message was granted, or
-the aged flag of a granted head draws the pick for a cycle. A second has not waited at the head, so it is not aged. A second of an ordered domain needs its pin as well. The
-ingress offers the pin of the second's domain (``next_pinned``,
-``next_path``) and whether the second belongs to the head's own domain
-(``next_same``). The ordering tracker counts the head's grant only when it
-arrives, so a second of the head's own domain is pinned here to the path of
-the head's grant. A queue of single-flit messages is therefore granted in
-every cycle, as before the grant was registered.
+the aged flag of a granted head draws the pick for a cycle.
+
+A second has not waited at the head, so it is not aged. A second of an
+ordered domain needs its pin as well. The ingress offers the pin of the
+second's domain (``next_pinned``, ``next_path``) and whether the second
+belongs to the head's own domain (``next_same``). The ordering tracker
+counts the head's grant only when it arrives, so a second of the head's own
+domain is pinned here to the path of the head's grant. A queue of
+single-flit messages is therefore granted in every cycle, as before the
+grant was registered.
 
 The grant is fast under the flat allocator's rule: neither the input nor the
 granted path was granted or busy in the cycle before the decision. The
@@ -573,6 +576,18 @@ the layout estimate, whose latest path runs from a path's open flag to
 same RTL with the masks still on every head gave 194,502 cells, +47 ps and
 -47 ps, its worst path with estimated wires running from a reservation
 register through the hold mask to ``gnt_o``.
+
+The registered grant moves the end of the grant path from ``gnt_o`` into the
+grant registers, and adds the choice of the second message after the select
+of each picked head. The same command on this RTL gives 209,404 cells
+(13,900 registers) and +22 ps by the layout estimate, whose latest path runs
+from a path's open flag into a room flag. With estimated wires it misses by
+161 ps, on a path from ``req_i`` through the select of a picked head and
+the request and grant stages into the pick registers, with a total negative
+slack of 31 ns. The RTL just before the registered grant, synthesized again
+in the same session, gave 193,251 cells, +42 ps and +46 ps. A first version
+that also kept the popped head out of the pick's arbiters gave 206,288
+cells, +1 ps and -186 ps, so we left the pick as it was.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -975,11 +990,11 @@ next one is not, as in the flat fabric.
    * - ``perf_throughput`` (32)
      - pooling
      - 82.9%
-     - 82.8%
+     - 83.4%
    * - ``perf_fenced`` (44)
      - pooling
      - 80.7% (66.6% against 82.4%)
-     - 80.2% (66.7% against 83.2%)
+     - 79.8% (65.9% against 82.6%)
    * - ``voq_stream`` (50), messages per cycle of each of its three streams
      - pooling
      - 1.00
@@ -991,7 +1006,12 @@ next one is not, as in the flat fabric.
    * - ``fab_blocked_home`` (46)
      - ms16
      - 0.72
-     - 0.72
+     - 0.70
+
+The same runs gave 10 cycles, 83.7% and 55.9% (46.6% against 83.4%) for
+``perf_latency``, ``perf_throughput`` and ``perf_fenced`` in ``ms16``, and
+0.64 for ``fab_blocked_deep`` there, and 0.67 for ``fab_blocked_home`` in
+the pooling build, which were not run on the RTL before it. The 32-port corner was not run with the registered grant.
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port
