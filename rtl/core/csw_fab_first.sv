@@ -720,6 +720,23 @@ module csw_fab_first
     `CSW_ASSERT(NoCreditUnowed, crd_q[o].valid |-> owed_q[o] != '0)
   end
 
+  // Grants that arrived in the cycle before, kept in a register of our own
+  // because Verilator gives a $past inside a generate loop one register for
+  // all iterations
+`ifndef SYNTHESIS
+  logic [NUM_IN-1:0] arrived_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        arrived_q[i] <= gnt_q[i].valid;
+      end
+    end
+  end
+`endif
+
   // Checks
   `CSW_ASSERT_INIT(
       ParamCheck,
@@ -734,7 +751,7 @@ module csw_fab_first
                 gnt[i].valid && gnt_q[i].valid && gnt[i].port == gnt_q[i].port &&
                 gnt[i].cls == gnt_q[i].cls |-> req_i[i][gnt[i].cls][gnt[i].port[EGR_W-1:0]].next_valid)
     `CSW_ASSERT(StreamFollowsGrant,
-                in_meta_i[i].valid && in_meta_i[i].head |-> $past(gnt_q[i].valid) || gnt_q[i].fast)
+                in_meta_i[i].valid && in_meta_i[i].head |-> arrived_q[i] || gnt_q[i].fast)
   end
 
   // Head fields that only the checks read
