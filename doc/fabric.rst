@@ -774,10 +774,9 @@ gives what holds in this RTL.
      - Received by
      - Holds
    * - ``alloc_req_i``
-     - ingress queue head and second registers (every field leaves a
-       register but ``next_pinned`` and ``next_path``, which pass the select
-       of the second's ordering entry, and ``next_same``, a compare of two
-       entry numbers)
+     - ingress queue head and second registers (every field, the pins and
+       paths of head and second among them, leaves a register written from
+       the next state)
      - stage-one pick, request and grant stages, ending in the grant
        register
      - partly: the stage allocates on it in the same cycle, but the path

@@ -98,6 +98,9 @@ module csw_ingress_voq
   logic head_pinned_d[NUM_VOQS], head_pinned_q[NUM_VOQS];
   logic [PATH_W-1:0] head_path_d[NUM_VOQS], head_path_q[NUM_VOQS];
   logic offer_next_d[NUM_VOQS], offer_next_q[NUM_VOQS];
+  logic second_pinned_d[NUM_VOQS], second_pinned_q[NUM_VOQS];
+  logic [PATH_W-1:0] second_path_d[NUM_VOQS], second_path_q[NUM_VOQS];
+  logic second_same_d[NUM_VOQS], second_same_q[NUM_VOQS];
 
   // Grant decode
   logic [VOQ_W-1:0] gnt_voq;
@@ -452,6 +455,10 @@ module csw_ingress_voq
     assign head_path_d[q] = path_next_i[head_entry_d[q]];
     assign offer_next_d[q] = GNT_REG && head_valid_d[q] && second_valid_d[q] &&
         !(tmo_any && tmo_voq == VOQ_W'(q)) && !(gnt_late_d && gnt_voq == VOQ_W'(q));
+    assign second_pinned_d[q] = second_ordered_d[q] && pin_next_i[second_entry_d[q]];
+    assign second_path_d[q] = path_next_i[second_entry_d[q]];
+    assign second_same_d[q] = head_ordered_d[q] && second_ordered_d[q] &&
+        second_entry_d[q] == head_entry_d[q];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -459,11 +466,17 @@ module csw_ingress_voq
         head_pinned_q[q] <= 1'b0;
         head_path_q[q]   <= '0;
         offer_next_q[q]  <= 1'b0;
+        second_pinned_q[q] <= 1'b0;
+        second_path_q[q] <= '0;
+        second_same_q[q] <= 1'b0;
       end else begin
         offer_valid_q[q] <= offer_valid_d[q];
         head_pinned_q[q] <= head_pinned_d[q];
         head_path_q[q]   <= head_path_d[q];
         offer_next_q[q]  <= offer_next_d[q];
+        second_pinned_q[q] <= second_pinned_d[q];
+        second_path_q[q] <= second_path_d[q];
+        second_same_q[q] <= second_same_d[q];
       end
     end
 
@@ -482,16 +495,20 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].next_ordered = second_ordered_q[q];
     assign alloc_req_o[CLS][PORT].next_vc = second_vc_q[q];
     assign alloc_req_o[CLS][PORT].next_len = second_len_q[q];
-    assign alloc_req_o[CLS][PORT].next_pinned = second_ordered_q[q] && entry_pinned_i[second_entry_q[q]];
-    assign alloc_req_o[CLS][PORT].next_path = entry_path_i[second_entry_q[q]];
-    assign alloc_req_o[CLS][PORT].next_same = head_ordered_q[q] && second_ordered_q[q] &&
-        second_entry_q[q] == head_entry_q[q];
+    assign alloc_req_o[CLS][PORT].next_pinned = second_pinned_q[q];
+    assign alloc_req_o[CLS][PORT].next_path = second_path_q[q];
+    assign alloc_req_o[CLS][PORT].next_same = second_same_q[q];
 
     // The offer registers hold the select of the current state
     `CSW_ASSERT(OfferValidExact, offer_valid_q[q] == (head_valid_q[q] && !timed_out_q[q]))
     `CSW_ASSERT(OfferPinExact,
                 head_pinned_q[q] == (head_ordered_q[q] && entry_pinned_i[head_entry_q[q]]) &&
                 head_path_q[q] == entry_path_i[head_entry_q[q]])
+    `CSW_ASSERT(SecondPinExact,
+                second_pinned_q[q] == (second_ordered_q[q] && entry_pinned_i[second_entry_q[q]]) &&
+                second_path_q[q] == entry_path_i[second_entry_q[q]] &&
+                second_same_q[q] == (head_ordered_q[q] && second_ordered_q[q] &&
+                                     second_entry_q[q] == head_entry_q[q]))
     `CSW_ASSERT(OfferNextExact,
                 offer_next_q[q] == (GNT_REG && head_valid_q[q] && second_valid_q[q] &&
                 !(tmo_fix_valid_q && tmo_fix_voq_q == VOQ_W'(q)) &&
