@@ -810,9 +810,10 @@ gives what holds in this RTL.
      - not changed here (inside the element)
    * - ``out_meta_o``, ``out_data_o`` into the egress
      - output element register
-     - egress flit input, which takes an arriving flit through its tx pick
-       in the same cycle when it bypasses its buffer
-     - no
+     - egress flit input, where the flit's class, VC, head bit and length
+       select one bypass flag formed from egress registers and steer the tx
+       register's muxes and the buffer write (``doc/egress.rst``)
+     - yes
    * - ``AGE_LIMIT`` and the timer tick
      - register block and timer
      - one register copy per middle and output element, then one per element
@@ -823,12 +824,15 @@ gives what holds in this RTL.
      - a register in ``csw_fab`` and one in each stage-one element
      - yes
 
-A register on the egress side of the last border would add a cycle to the
-zero-load path, which has none to spare (section Latency), so it waits for
-a cycle found elsewhere on the path. The same holds for a register after
-``alloc_req_i``. The grant register did not cost a cycle, because the
+A register after ``alloc_req_i`` would add a cycle to the zero-load path,
+which has none to spare (section Latency), so the stage still allocates on
+the offer in the cycle it arrives. Every field of the offer leaves an
+ingress register, so the path crosses the border once and ends in the
+stage's grant register. The grant register did not cost a cycle, because the
 ingress reads the head flit ahead and a fast grant sends it in the cycle the
-grant arrives.
+grant arrives. The egress takes an arriving flit to tx only through a flag
+that it formed from its own registers in the cycle before, so the last
+border costs no cycle either.
 
 Latency
 -------
@@ -854,9 +858,9 @@ register takes the cycle in which the ingress used to read the head flit:
 the ingress reads it ahead while the head waits for its pick, and the grant
 arrives fast at zero load. The border registers of section Borders (the
 copies of the age limit and the tick, the registered path credits and idle
-flags of stage one) are off this path. A register after ``alloc_req_i`` or
-before the egress's tx pick would put one more cycle on it, so either needs
-a cycle taken out elsewhere first.
+flags of stage one) are off this path. A register after ``alloc_req_i``
+would put one more cycle on it, so it would need a cycle taken out
+elsewhere first.
 
 Measured figures
 ----------------
