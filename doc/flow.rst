@@ -1628,7 +1628,9 @@ corner cases:
        ``order_pin``, ``order_full``, ``protected_pool``,
        ``fab_fence_regs``, ``fab_fence_each``, ``fab_fence_stuck``,
        ``fab_all_pairs``, ``fab_blocked_home``, ``fab_blocked_deep``,
-       ``fab_fence_cycle``, ``fab_aged_wait``
+       ``fab_fence_cycle``, ``fab_aged_wait``, ``voq_stream``,
+       ``fab_input_fanout``, ``fab_reset_midflow``, ``fab_timeout_grant``,
+       ``route_reset``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
@@ -1647,9 +1649,14 @@ corner cases:
        ``link_cut_queued``, ``contiguity``, ``perf_throughput_single``,
        ``order_pin``, ``order_full``, ``order_timeout``, ``order_link_cut``,
        ``order_reset``, ``order_held_read``, ``order_credit_stall``,
-       ``order_class_stall``, ``route_write_burst``, ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
-       ``coh_ecc``, ``coh_init_buffered``, the nine ``coh_`` cases of the
-       protocol models, ``perf_coh_latency``,
+       ``order_class_stall``, ``route_write_burst``, ``route_reset``,
+       ``timeout_read_ahead``, ``voq_stream``, ``protected_pool_stall``,
+       ``stall_slow_partner``, ``stall_live_partner``, ``egr_credit_edge``,
+       ``fab_input_fanout``, ``fab_input_fanout_classes``,
+       ``fab_reset_midflow``, ``latency_lengths``, ``link_cut_queued``,
+       ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
+       ``coh_ecc``, ``coh_init_buffered``, ``coh_rsp_backpressure``, the
+       nine ``coh_`` cases of the protocol models, ``perf_coh_latency``,
        ``perf_filter_rate_nosharer``
      - per-port error, register, reset, credit and ordering logic, the
        per-slice timeout and ECC logic, and the protocol-model cases, which
@@ -1669,7 +1676,9 @@ corner cases:
        ``fab_fence_each``, ``fab_fence_stuck``, ``fab_all_pairs``,
        ``fab_blocked_home``, ``fab_blocked_deep``, ``fab_fence_cycle``,
        ``order_credit_stall``, ``order_class_stall``, ``route_write_burst``,
-       ``fab_aged_wait``
+       ``fab_aged_wait``, ``order_partial_header``, ``route_reset``,
+       ``voq_stream``, ``fab_input_fanout``, ``fab_input_fanout_classes``,
+       ``fab_reset_midflow``, ``fab_timeout_grant``, ``latency_lengths``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
@@ -1696,9 +1705,12 @@ corner cases:
        ``credit_spend``, ``route_update``, ``reset_first``, ``link_stagger``,
        ``contiguity``, ``perf_latency``, ``perf_throughput``,
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
-       ``order_reset``, ``order_random``
+       ``order_reset``, ``order_random``, ``fab_input_fanout_classes``,
+       ``latency_lengths``, ``egr_credit_edge``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
-       target of its own, and pooling runs the fabric's figures
+       target of its own, and pooling runs the fabric's figures. The
+       fan-out test with two classes and the latency of every length run
+       in MIN8, and their fabric part is the single-class fan-out's
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
