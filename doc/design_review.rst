@@ -770,6 +770,38 @@ designers' branch.
        grant)
      - ``voq_stream`` (MIN8 in CI): 0.99 messages per cycle in every class
        in the coherent build (seed 50), against 0.50 with the mask alone
+   * - B-4
+     - ``CRD_TIMEOUT`` is 4. The partner of port 7 returns every credit 60
+       to 90 cycles after its flit, and single-flit requests, snoops and
+       responses for port 7 arrive without a break beside data messages.
+       Each returned shared credit is spent by a single-flit message before
+       a data header has ``len + 1`` of them, and a request, which cannot
+       spend protected credit, finds each general credit taken by the
+       other classes once the protected pool is empty. The timers restart
+       on every shared credit (B-2), so nothing stalls, but in
+       ``stall_live_partner`` port 7 goes 326 cycles without a data flit
+       or a credit naming data and 209 without a request, and nothing
+       bounds either wait while the stream lasts.
+     - high
+     - fixed: the credit hold (interface specification, Egress
+       arbitration, Credit hold). A header that stays short of credit for
+       eight returned credits that its class may spend arms its class, and
+       one armed class at a time is held. The other classes then start
+       only single-flit messages on dedicated credit, or keep one shared
+       credit back while requests are held, so the returned credit gathers
+       for the held class. The hold ends when a header of the class starts,
+       when its timer fires or the link goes down. The specification gives
+       the bound for a partner that returns usable credit every T cycles
+     - egress unit case ``egr8_hold`` passes: with eight protected credits
+       returned 40 cycles after their flits and a stream of snoops and
+       responses, the data message leaves within the bound, against 2,455
+       cycles (after the stream ends) on the RTL before the fix.
+       ``stall_live_partner`` (seed 87) passes in MIN8 and the coherent
+       build, as it did before the fix, and the longest time without a
+       data flit or a credit naming data on port 7 falls from 326 to 72
+       cycles in MIN8 and on port 15 from 298 to 60 in the coherent build.
+       ``perf_throughput`` keeps 83.8% (coherent) and 89.5% (MIN8) with no
+       hold engaged
 
 These cases were worked through and run without finding a fault. A head
 that the ingress has read ahead times out, and the message behind it is

@@ -163,7 +163,8 @@ every threshold the late spend and reservation can ask for, and the late
 terms only select among those compares. ``S`` for the other classes is
 kept as its own register (``spare``, equal to ``prot + gen - R``) and updated
 by the same returns, spends and reservations, and registered flags say
-whether ``spare`` and ``gen`` reach each threshold from 1 to 6. The pick reads
+whether ``spare`` reaches each threshold from 1 to 7 and ``gen`` each from 1
+to 6 (the seventh ``spare`` flag serves the credit hold). The pick reads
 the flag for ``len + 1`` flits, or ``len`` with the dedicated credit held, one
 threshold higher while the read stage holds a flit that takes shared credit.
 For example, a data header with ``len`` 1 on a VC without its dedicated
@@ -392,6 +393,89 @@ Every output of the stall logic to the rest of the switch (``stalled_o``,
 ``stall_rsp_o``, ``stall_room_o`` and ``err_o``) comes straight from a
 register.
 
+Credit hold
+-----------
+
+Credit is checked for the whole message at its header, so a header can be
+passed over by smaller messages. Take a partner that returns credit slowly
+and a stream of single-flit responses: each protected credit that comes back
+is spent by the next response, and a data message that needs ``len + 1``
+credits at once never sees them gather. Every shared credit restarts the
+data timer, so nothing stalls, and without more the message would wait for
+as long as the stream lasts. The same happens to a request, which needs one
+general credit, when the other classes spend each general credit once the
+protected pool is empty. The hold bounds that wait.
+
+A header *waits* while it is at the head of its VC queue with no message open
+on the VC, or at the head of a generated-message queue. It is *short* while
+it waits and does not fit. Each VC and each class's generated-message slot
+has a counter, ``hold_count_q``, that steps on every returned credit that
+its class may spend (a general credit, a protected credit unless the class
+is request, a dedicated credit of a VC of the class) in a cycle in which its
+header is short (``slot_short_q``, registered). It clears when the slot has
+no waiting header, so it restarts with every header that starts, and stops
+at ``HOLD_CREDITS`` (8). A slot at 8 whose header is still short arms its
+class. While no class is held, a round-robin pick among the armed classes
+that are not stalled or due to stall loads ``hold_q``, and at most one class
+is held at a time.
+
+The hold acts on the room flags, in the same mux as the stall:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Held class
+     - Room flags of the held class
+     - Room flags of every other class
+   * - request
+     - unchanged
+     - one shared credit kept back (``room_keep``): bit j needs j + 1
+       credits for j > 0
+   * - snoop or response
+     - unchanged
+     - bit 0 only, so a header starts only with ``len`` 0 on a dedicated
+       credit
+   * - data
+     - every bit equal to bit 5, so any data header fits only once the room
+       covers a five-flit message
+     - bit 0 only
+
+For example, with data held, a snoop on a VC that holds its dedicated credit
+still goes, but a response that would spend a protected credit waits. The
+shared credit that comes back then gathers, because the ``spare`` count
+(``prot + gen - R``) only falls when a header reserves or a flit spends
+shared credit, and payload flits of open messages release as much as they
+spend. Setting all data flags to bit 5 makes every waiting data head of the
+class fit in the same cycle, so the VC round robin serves them in turn, and
+a data VC whose messages are short cannot pass a longer one for ever. The
+request hold keeps the protected pool open to the other classes, because the
+request cannot use it. They spend protected credit first and always leave
+one shared credit uncommitted, so the general credit that comes back stays
+for the request. Protected credit keeps moving to a home whose requests are
+blocked, as the blocked-home rule asks.
+
+The hold ends (``hold_d`` cleared) when the tx register shows a header of
+the held class (``tx_header_q``), when the class has nothing waiting
+(``waiting_q``), when its stall is due or has started, and while the link is
+down. So a class whose partner stops returning the credit it can use holds
+the others only until its own timer fires. A header that was picked just
+before the hold began can end it early. A slot of the held class that is
+still at 8 then arms the class again at once, behind any other armed class.
+
+``hold_q`` is a register and selects among registered flags, so the bypass
+flag of an arriving flit already includes it. The counters, the pick among
+armed classes and the end of the hold work from registers and the returned
+credit on the link pins, and nothing of the hold follows the pick. In the throughput tests the sinks are always
+ready and no head stays short for 8 returned credits, so the hold never
+engages and the class weights are kept.
+
+The bound, worked from these rules, is in the interface specification
+(Egress arbitration, Credit hold). The unit case ``egr8_hold`` runs it:
+eight protected credits come back 40 cycles after their flits, snoops and
+responses arrive without a break, and a data message of ``LINE`` payload
+flits must go within the bound. Without the hold the same case sends the
+data message only after the stream ends, 2,455 cycles after it arrived.
+
 Departures
 ----------
 
@@ -511,7 +595,10 @@ counters, one buffer credit and one departure per cycle at most, the RAM
 header length matching the one used for the credit check, every flit loaded
 into the tx register being shown while the link is up, no header of a
 class winning while its stall is due, a class stalling with nothing of it
-open or on its way to tx, no flit of a stalled class on tx, at most one error report per cycle, a bypass only in a cycle in which the
+open or on its way to tx, no flit of a stalled class on tx, at most one
+held class and none that is stalled, no header of another class that takes
+shared credit while snoop, response or data is held, at most one error
+report per cycle, a bypass only in a cycle in which the
 arbiter has no request and with the arriving flit's fields matching its
 VC, the registered ready to each slice matching its queue count, and the
 valid/ready handshakes of the generated-message sources.
@@ -519,18 +606,11 @@ valid/ready handshakes of the generated-message sources.
 Known limits
 ------------
 
-* Credit is checked for a whole message at its header. While the partner
-  returns credit slowly, single-flit messages of other VCs can take each
-  credit as it comes, and a data message waiting for ``len + 1`` credits can
-  wait for as long as they keep coming. Every shared credit that comes back
-  restarts the data timer, so the data class does not stall for this, but
-  no share of the returned credits is kept for the waiting message. Data
-  for the port backs up into the VOQs meanwhile, where the head timeout
-  still applies.
-
-The restart by shared credits was chosen over handing a class whose timer
-nears its limit the credits it waits for. The restart keeps the pick as it
-is and adds two terms per class to the timer. A class still stalls when
-the partner returns no credit that it can spend. For example, when the
-partner holds every request flit, the request class stalls once no general
-credit comes back, since a request cannot spend a protected one.
+* The bound of the credit hold assumes the partner keeps returning credit
+  that the waiting class may spend. When the partner stops returning credit
+  that the held class can use, the hold lasts until that class's stall is
+  due, which at the reset value of ``CRD_TIMEOUT`` is 4,096 ticks. The
+  shared credit that the switch already holds, less than the held header
+  needs, then stays unused by the other classes (all of it while snoop,
+  response or data is held, one credit while request is held), and a
+  header of another class that needs it waits as long.

@@ -260,7 +260,8 @@ credit if it holds it, otherwise a protected credit if the class is not
 request, otherwise a general credit, and names the pool in ``side.pool``.
 The switch as sender starts a message on tx only when the credits it holds
 cover every flit of the message, so a message it starts is never stalled
-by credits.
+by credits. While a class of the port is held for credit, the other classes
+start messages under the stricter rule of `Credit hold`_.
 
 The receiver returns at most one credit per cycle, naming a pool and a
 (class, VC). A dedicated credit names its own VC. For protected and general
@@ -832,10 +833,70 @@ Each egress picks the next tx flit by deficit round robin over the four
 classes, with a weight in flits per round for each class from
 ``CLASS_WEIGHT``, then round robin over the VCs of the chosen class that can
 send. A VC can send when it holds a buffered flit and either has a message
-open on tx or holds credit for the whole of its next message. A weight of 0
+open on tx or holds credit for the whole of its next message, within the
+rule of `Credit hold`_ below. A weight of 0
 acts as 1. Messages the switch generates (error responses and, in filter
 builds, snoop copies and filtered responses) take a VC of their class that
 has no message open on tx, so they never split another message.
+
+Credit hold
+~~~~~~~~~~~
+
+A message starts only when the credit the switch holds covers all its
+flits, so smaller messages of other classes or VCs could take each credit as
+it comes back and keep a larger one waiting. The credit hold bounds that
+wait. Here a header *waits* while it is at the head of its VC queue at the
+egress with no message open on that VC on tx, or is a generated message at
+the head of its queue there. It is *short* while it waits and the credit
+held does not cover its message. A credit that class c *may spend* is a
+general credit, a protected credit if c is not the request class, or a
+dedicated credit of a VC of class c.
+
+* Each VC, and the generated messages of each class, count the credits
+  returned on tx that their class may spend in cycles in which their header
+  is short. The count restarts whenever no header waits there. Once a count
+  has reached 8 and its header is still short, its class is *armed*.
+* At most one class of a port is *held* at a time. When none is, one of the
+  armed classes that is not stalled and whose timer has not fired becomes
+  held, taken in round robin.
+* While the request class is held, a message of another class starts only
+  if the shared credit held, less the payload flits still owed by started
+  messages, covers its own flits besides a dedicated credit and one more.
+* While the snoop, response or data class is held, a message of another
+  class starts only if it is a single flit on a dedicated credit of its VC.
+  While data is held, a data header starts only once the shared credit
+  held, less the payload flits still owed, covers five flits.
+* The hold ends in the cycle after a header of the held class starts on
+  tx, after the held class has nothing waiting at the egress, after its
+  credit-stall timer fires, and when the link goes down.
+
+Messages already open on tx keep going through a hold, and the class weights
+apply to everything that may start. The hold never applies while credit is
+plentiful, because no header is then short for eight returned credits.
+
+Take a port whose partner returns, at least once every T cycles, a credit
+that class c may spend, and let W be the sum of the four class weights (0
+counting as 1). If no other class of the port is armed or held, a short
+header of class c is presented on tx within the following number of cycles
+from the cycle it became short:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class c
+     - Bound in cycles
+   * - snoop, response
+     - ``15 T + 2 W + 6``
+   * - data
+     - ``(8 + 7 n) T + n (2 W + 6)``, with n = ``VCS_PER_CLASS + 1``,
+       because the other data heads of the port may go first, one at a time
+   * - request
+     - ``(11 + 4 VCS_PER_CLASS) T + 2 W + 6``, because payload flits of
+       data messages started before the hold may still take general credit
+
+Each other class that is armed meanwhile can be held once ahead of class c,
+for at most its own bound, or until its credit-stall timer fires if its
+partner stops returning credit that it may spend.
 
 Errors
 ------
@@ -945,9 +1006,10 @@ message of four payload flits needs five credits at once. While
 single-flit responses take each protected credit as it comes back, the
 data message keeps waiting, but every protected credit that is returned
 restarts the data timer, so the data class of a live partner does not
-stall. The message leaves once five credits have gathered, for example when
-the responses stop. Messages for the port that wait at VOQ heads meanwhile
-are still subject to the head timeout.
+stall, and the credit hold (`Egress arbitration`_) makes the responses
+leave the returned credit to the data message after eight of them, so it
+leaves within the bound given there. Messages for the port that wait at VOQ
+heads meanwhile are still subject to the head timeout.
 
 When ``CRD_TIMEOUT`` is not 0 and a tick arrives while the count of class c
 is already ``CRD_TIMEOUT`` or more, the timer of class c *fires*, so it fires

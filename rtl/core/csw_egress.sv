@@ -8,7 +8,10 @@
 // share, so reads run back to back at full rate. A class that waits
 // CRD_TIMEOUT ticks without sending or getting credit it can use stalls: it
 // then picks as if it had credit, but only in the discard slots the port is
-// given, and drops every flit it would send. The other classes go on.
+// given, and drops every flit it would send. The other classes go on. A
+// header that stays short of credit while credit it could use keeps coming
+// back gets a hold, which keeps that credit from the other classes until it
+// starts.
 `include "csw_assert.svh"
 
 module csw_egress
@@ -171,6 +174,7 @@ module csw_egress
   logic [NUM_VCS-1:0] ded;
   logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room;
   logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_new;
+  logic [MAX_MSG_FLITS:0] room_keep;
   logic credit_overflow;
 
   csw_egress_credit #(
@@ -190,6 +194,7 @@ module csw_egress
       .reserve_sub_i(reserve_sub),
       .ded_o        (ded),
       .room_o       (room),
+      .room_keep_o  (room_keep),
       .egr_credit_o (egr_credit_o),
       .overflow_o   (credit_overflow)
   );
@@ -227,11 +232,21 @@ module csw_egress
       .take_i       (gen_take)
   );
 
+  // Credit hold, at most one class at a time
+  logic [NUM_CLASSES-1:0] hold_q;
+
   // While a class's stall is due none of its headers fits, so only its open
   // messages go on. Clearing the room flags keeps the gate off the
   // head-length side of the fit and out of the arbiter, so that the deficit
   // round robin never picks a held header over a payload flit. A stalled
   // class needs no credit for its discards.
+  //
+  // A hold works on the same flags. A held data class starts a header only
+  // once the room covers the longest message, so that all its waiting heads
+  // fit together and the VC round robin takes them in turn. The other
+  // classes keep one shared credit back while requests are held, because a
+  // request needs one general credit and the others spend protected credit
+  // first. Otherwise they start only on a dedicated credit.
   always_comb begin
     room_new = room;
     for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -239,6 +254,14 @@ module csw_egress
         room_new[cls] = '1;
       end else if (stall_due_q[cls]) begin
         room_new[cls] = '0;
+      end else if (hold_q[cls]) begin
+        if (cls == int'(CLS_DAT)) begin
+          room_new[cls] = {(MAX_MSG_FLITS + 1) {room[cls][MAX_MSG_FLITS]}};
+        end
+      end else if (hold_q[CLS_REQ]) begin
+        room_new[cls] = room_keep;
+      end else if (hold_q != '0) begin
+        room_new[cls] = (MAX_MSG_FLITS + 1)'(1);
       end
     end
   end
@@ -251,6 +274,7 @@ module csw_egress
   logic [NUM_CLASSES-1:0] class_allow;
   logic [NUM_VCS-1:0] gen_payload_req;
   logic [NUM_VCS-1:0] discard_req;
+  logic [NUM_VCS-1:0] head_short;
 
   // A message of len payload flits fits when the shared credit covers len
   // flits besides a held dedicated credit, or len + 1 without one.
@@ -274,6 +298,7 @@ module csw_egress
     assign in_fits = fits(room_new[vc/VCS_PER_CLASS], in_len, ded[vc]);
 
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
+    assign head_short[vc] = queued[vc] && idle[vc] && !head_fits;
     assign bypass_req[vc] = in_here[vc] && !queued[vc] && class_allow[vc/VCS_PER_CLASS] &&
         ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
     assign gen_payload_req[vc] = open_gen_q[vc];
@@ -613,17 +638,20 @@ module csw_egress
   logic tx_valid_q;
   logic [FLIT_W-1:0] tx_data_q;
   side_t tx_side_q;
+  logic tx_header_q;
 
   // Flits picked before the link went down are not shown on tx, and neither
   // are discards
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_valid_q <= 1'b0;
-      tx_side_q  <= '0;
+      tx_side_q <= '0;
+      tx_header_q <= 1'b0;
     end else begin
       tx_valid_q <= load && link_up_i && !load_void;
       if (load) begin
         tx_side_q <= load_side;
+        tx_header_q <= load_header;
       end
     end
   end
@@ -775,6 +803,98 @@ module csw_egress
     end
   end
 
+  // Credit hold. Each VC and each class's generated-message slot counts the
+  // credits returned that its class could spend while its header waits short
+  // of credit. A slot whose count reaches HOLD_CREDITS arms its class, and
+  // one armed class at a time, in round robin, is held. The hold ends when a
+  // header of the class is on tx, when the class has nothing waiting, when its
+  // stall is due, and on link down, so a class whose partner has gone quiet
+  // holds the others no longer than its own stall timer.
+  localparam int unsigned HOLD_CREDITS = 8;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CREDITS + 1);
+  localparam int unsigned HOLD_SLOTS = NUM_VCS + NUM_CLASSES;
+
+  logic [HOLD_SLOTS-1:0] slot_wait_d, slot_wait_q;
+  logic [HOLD_SLOTS-1:0] slot_short_d, slot_short_q;
+  logic [HOLD_SLOTS-1:0] slot_armed;
+  logic [HOLD_W-1:0] hold_count_q[HOLD_SLOTS];
+  logic [NUM_CLASSES-1:0] usable;
+  logic [NUM_CLASSES-1:0] hold_armed;
+  logic [NUM_CLASSES-1:0] hold_pick;
+  logic [NUM_CLASSES-1:0] hold_d;
+  logic hold_engage;
+  logic hold_started;
+  logic hold_end;
+  logic [$clog2(NUM_CLASSES)-1:0] unused_hold_idx;
+  logic unused_hold_any;
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_hold_class
+    localparam logic [HOLD_SLOTS-1:0] CLASS_SLOTS = HOLD_SLOTS'(
+        (((1 << VCS_PER_CLASS) - 1) << (cls * VCS_PER_CLASS)) | (1 << (NUM_VCS + cls)));
+
+    assign usable[cls] = tx_crd_valid_i && (tx_crd_i.pool == POOL_GEN ||
+        (tx_crd_i.pool == POOL_PROT && cls != int'(CLS_REQ)) ||
+        (tx_crd_i.pool == POOL_DED && tx_crd_i.cls == cls_e'(cls)));
+    assign slot_wait_d[NUM_VCS+cls] = gen_pending[cls];
+    assign slot_short_d[NUM_VCS+cls] = gen_pending[cls] && !gen_offer[cls];
+    assign hold_armed[cls] = (slot_armed & CLASS_SLOTS) != '0 && !stall_q[cls] &&
+        !stall_due_q[cls];
+  end
+
+  assign slot_wait_d[NUM_VCS-1:0]  = queued & idle;
+  assign slot_short_d[NUM_VCS-1:0] = head_short;
+
+  for (genvar slot = 0; slot < HOLD_SLOTS; slot++) begin : g_hold_count
+    localparam int unsigned SLOT_CLS = slot < NUM_VCS ? slot / VCS_PER_CLASS : slot - NUM_VCS;
+
+    assign slot_armed[slot] = hold_count_q[slot] == HOLD_W'(HOLD_CREDITS) && slot_short_q[slot];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_count_q[slot] <= '0;
+      end else if (!link_up_i || !slot_wait_q[slot]) begin
+        hold_count_q[slot] <= '0;
+      end else if (usable[SLOT_CLS] && slot_short_q[slot] &&
+                   hold_count_q[slot] != HOLD_W'(HOLD_CREDITS)) begin
+        hold_count_q[slot] <= hold_count_q[slot] + 1'b1;
+      end
+    end
+  end
+
+  assign hold_engage = hold_q == '0 && link_up_i && hold_armed != '0;
+
+  csw_rr_arb #(
+      .N(NUM_CLASSES)
+  ) u_hold_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (hold_engage ? hold_armed : '0),
+      .update_i(hold_engage),
+      .gnt_o   (hold_pick),
+      .idx_o   (unused_hold_idx),
+      .any_o   (unused_hold_any)
+  );
+
+  // The hold ends on a header of the class on tx, so that it stays off the
+  // pick. One that was picked before the hold can end it early, and the
+  // class is then armed again.
+  assign hold_started = tx_valid_q && tx_header_q && hold_q[tx_side_q.cls];
+  assign hold_end = !link_up_i || hold_started ||
+      (hold_q & (stall_due_q | stall_q | ~waiting_q)) != '0;
+  assign hold_d = hold_end ? '0 : (hold_q | hold_pick);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wait_q <= '0;
+      slot_short_q <= '0;
+      hold_q <= '0;
+    end else begin
+      slot_wait_q <= slot_wait_d;
+      slot_short_q <= slot_short_d;
+      hold_q <= hold_d;
+    end
+  end
+
   // Reports, one per cycle on err_o. An overflow goes out at once. A
   // discard that meets it waits in the hold, and no slot is used until the
   // hold is empty. A stall event waits for a cycle with neither, and its
@@ -910,6 +1030,13 @@ module csw_egress
   // Only the class weights are used here
   logic unused_csr;
   assign unused_csr = ^{csr_i.age_limit, csr_i.head_timeout, csr_i.trk_timeout};
+
+  // Hold checks
+  `CSW_ASSERT(HoldOneHot, $onehot0(hold_q))
+  `CSW_ASSERT(HoldNotStalled, (hold_q & stall_q) == '0)
+  `CSW_ASSERT(HoldNoSharedForOthers,
+              pick && sel_is_header && hold_q != '0 && !hold_q[CLS_REQ] && !hold_q[sel_cls] && !slot_use
+              |-> ded[vc_index(sel_onehot)] && sel_len == '0)
 
   // Stall checks
   `CSW_ASSERT(StallStartsIdle, ((stall_d & ~stall_q) & ~quiet) == '0)

@@ -42,9 +42,11 @@ module csw_egress_credit
 
     // Credit on hand for the next pick, after the flit in the read stage.
     // Bit j of room_o[c] is set when class c holds at least j shared
-    // credits.
+    // credits, and bit j of room_keep_o when a class other than request
+    // holds j + 1 (j > 0).
     output logic [    NUM_VCS-1:0]                  ded_o,
     output logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
+    output logic [  MAX_MSG_FLITS:0]                  room_keep_o,
     output logic [            5:0]                  egr_credit_o[NUM_COPIES][NUM_CLASSES],
     // Credit overflow, the egress registers its report
     output logic                                    overflow_o
@@ -106,16 +108,19 @@ module csw_egress_credit
   // as its own register with threshold flags, so the pick only reads flags.
   // The flit in the read stage moves each threshold up by one. Data flits
   // take protected credit before general, so a request sees only the part
-  // of the general pool that the reservation cannot reach.
+  // of the general pool that the reservation cannot reach. The spare flags
+  // go one step further for the keep-back room of a credit hold.
   localparam int unsigned STEPS = MAX_MSG_FLITS + 1;
 
-  logic [STEPS:1] spare_ge_d, spare_ge_q;
+  logic [STEPS+1:1] spare_ge_d, spare_ge_q;
   logic [STEPS:1] gen_ge_d, gen_ge_q;
   logic [MAX_MSG_FLITS:0] room_any;
   logic [MAX_MSG_FLITS:0] room_req;
+  logic [MAX_MSG_FLITS:0] room_keep;
 
-  assign room_any[0] = 1'b1;
-  assign room_req[0] = 1'b1;
+  assign room_any[0]  = 1'b1;
+  assign room_req[0]  = 1'b1;
+  assign room_keep[0] = 1'b1;
   for (genvar step = 1; step <= MAX_MSG_FLITS; step++) begin : g_room
     logic spare_ok;
     logic gen_ok;
@@ -123,6 +128,7 @@ module csw_egress_credit
     assign gen_ok = pend_gen ? gen_ge_q[step+1] : gen_ge_q[step];
     assign room_any[step] = spare_ok;
     assign room_req[step] = spare_ok && gen_ok;
+    assign room_keep[step] = pend_shared ? spare_ge_q[step+2] : spare_ge_q[step+1];
   end
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
@@ -134,6 +140,7 @@ module csw_egress_credit
   end
 
   assign ded_o = ded_left;
+  assign room_keep_o = room_keep;
 
   // Return decode
   logic [NUM_VCS-1:0] ded_return;
@@ -201,15 +208,19 @@ module csw_egress_credit
   assign spare_take = 3'(reserve_add_i) + 3'(spend_prot || spend_gen) + 3'(!reserve_sub_i);
 
   always_comb begin
-    for (int unsigned step = 1; step <= STEPS; step++) begin
+    for (int unsigned step = 1; step <= STEPS + 1; step++) begin
       spare_ge_d[step] = 1'b0;
       for (int unsigned take = 0; take < TAKES; take++) begin
         spare_ge_d[step] |= spare_take == 3'(take) && spare_base + CRD_W'(1) >= CRD_W'(step + take);
       end
-      gen_ge_d[step] = spend_gen ? gen_base >= CRD_W'(step + 1) : gen_base >= CRD_W'(step);
       if (!link_up_i) begin
         spare_ge_d[step] = 1'b0;
-        gen_ge_d[step]   = 1'b0;
+      end
+    end
+    for (int unsigned step = 1; step <= STEPS; step++) begin
+      gen_ge_d[step] = spend_gen ? gen_base >= CRD_W'(step + 1) : gen_base >= CRD_W'(step);
+      if (!link_up_i) begin
+        gen_ge_d[step] = 1'b0;
       end
     end
   end
@@ -288,6 +299,7 @@ module csw_egress_credit
     `CSW_ASSERT(SpareFlag, spare_ge_q[step] == (spare_q >= CRD_W'(step)))
     `CSW_ASSERT(GenFlag, gen_ge_q[step] == (gen_q >= CRD_W'(step)))
   end
+  `CSW_ASSERT(SpareKeepFlag, spare_ge_q[STEPS+1] == (spare_q >= CRD_W'(STEPS + 1)))
   `CSW_ASSERT(TakeInRange,
               4'(reserve_add_i) + 4'(spend_prot || spend_gen) + 4'(!reserve_sub_i) < 4'(TAKES))
   `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))

@@ -677,6 +677,109 @@ module csw_egress_tb
       fail($sformatf("%0d events, expected %0d", events.size(), 1 + requests.size() + 59));
   endtask
 
+  // A partner that returns each credit a fixed time after its flit
+  localparam int SLOW_RETURN = 40;
+  crd_t slow_owed[$];
+  longint slow_due[$];
+  longint returned_at[$];
+
+  task automatic slow_cycle();
+    fab_meta = '0;
+    fab_data = '0;
+    if (fab_flits.size() != 0) begin
+      fab_meta = fab_flits.pop_front();
+      fab_data = fab_words.pop_front();
+      fab_sent++;
+    end
+    tx_crd_valid = slow_due.size() != 0 && slow_due[0] <= cycle;
+    tx_crd = '0;
+    if (tx_crd_valid) begin
+      tx_crd = slow_owed.pop_front();
+      void'(slow_due.pop_front());
+      if (tx_crd.pool != POOL_DED) returned_at.push_back(cycle);
+    end
+    step();
+    if (tx_valid) begin
+      slow_owed.push_back('{cls: tx_side.cls, vc: tx_side.vc, pool: tx_side.pool});
+      slow_due.push_back(cycle + SLOW_RETURN);
+    end
+    fab_meta = '0;
+    tx_crd_valid = 1'b0;
+  endtask
+
+  // Single-flit snoops and responses take each protected credit as it comes
+  // back, while a data message waits for LINE + 1 of them. The hold must
+  // let it go within the bound of the egress notes, and nothing stalls.
+  task automatic run_hold();
+    hdr_t offered[$];
+    hdr_t data_msg;
+    int txn;
+    int found;
+    longint data_at;
+    longint sent_at;
+    longint bound;
+    int weights;
+
+    // A timeout well past the gaps between returns, since credits come back
+    // in bursts a return time apart
+    csr.crd_timeout = 16'(16);
+    fab_sent = 0;
+    give_credit(POOL_PROT, CLS_RSP, 8);
+    txn = 100;
+    data_at = -1;
+    sent_at = -1;
+    for (int i = 0; i < 3000; i++) begin
+      if (i == 300) begin
+        data_msg = make_hdr(OP_CMP_DATA, 6, 1, LINE);
+        queue_msg(data_msg, 6);
+        data_at = cycle + LINE + 1;
+      end else if (i < 2500 && fab_flits.size() == 0 && fab_sent - buf_credits < 48) begin
+        if (txn % 2 == 0) offered.push_back(make_hdr(OP_SNP_INV, 5, txn, 0));
+        else offered.push_back(make_hdr(OP_RSP_I, 7, txn, 0));
+        queue_msg(offered[$], 4 + txn % 2);
+        txn++;
+      end
+      slow_cycle();
+      if (sent_at < 0 && data_at >= 0 && tx_headers.size() != 0 && same_msg(tx_headers[$], data_msg))
+        sent_at = cycle;
+      if (dut.stall_q != '0) fail($sformatf("classes %b stalled by a live partner", dut.stall_q));
+    end
+
+    // The bound of the interface specification (Credit hold) with one data
+    // VC and no generated data: 8 returns to arm, 7 to gather room for the
+    // longest message, then two rounds of the class weights and the
+    // pipeline, (8 + 7) T + 2 W + 6
+    weights = 0;
+    for (int c = 0; c < NUM_CLASSES; c++)
+      weights += csr.class_weight[c] == 0 ? 1 : int'(csr.class_weight[c]);
+    found = 0;
+    bound = -1;
+    foreach (returned_at[i]) begin
+      if (returned_at[i] >= data_at) begin
+        found++;
+        if (found == 15) bound = returned_at[i] + 2 * weights + 6;
+      end
+    end
+    if (sent_at < 0) fail($sformatf("data message not sent in %0d cycles", cycle - data_at));
+    else if (bound < 0 || sent_at > bound)
+      fail($sformatf("data message sent %0d cycles after it arrived, bound cycle %0d", sent_at - data_at, bound));
+    else
+      $display("data message sent %0d cycles after it arrived, %0d cycles inside the bound",
+               sent_at - data_at, bound - sent_at);
+    if (tx_per_class[CLS_SNP] + tx_per_class[CLS_RSP] < 200)
+      fail($sformatf("only %0d snoop and response flits sent", tx_per_class[CLS_SNP] + tx_per_class[CLS_RSP]));
+    foreach (offered[i]) begin
+      found = 0;
+      foreach (tx_headers[j]) if (same_msg(tx_headers[j], offered[i])) found++;
+      if (found != 1) fail($sformatf("%s txn %0d sent %0d times", offered[i].opcode.name(),
+                                     offered[i].txn_id, found));
+    end
+    found = 0;
+    foreach (departed[j]) if (same_msg(departed[j], data_msg)) found++;
+    if (found != 1) fail($sformatf("data message departed %0d times", found));
+    if (events.size() != 0) fail($sformatf("%0d error events", events.size()));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "egr8_stall";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -716,6 +819,7 @@ module csw_egress_tb
       "egr8_snoop": run_snoop_stall();
       "egr8_due": run_due();
       "egr8_live": run_live();
+      "egr8_hold": run_hold();
       default: run_stall();
     endcase
 
