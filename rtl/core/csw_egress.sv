@@ -644,13 +644,13 @@ module csw_egress
   // are discards
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_valid_q <= 1'b0;
-      tx_side_q <= '0;
+      tx_valid_q  <= 1'b0;
+      tx_side_q   <= '0;
       tx_header_q <= 1'b0;
     end else begin
       tx_valid_q <= load && link_up_i && !load_void;
       if (load) begin
-        tx_side_q <= load_side;
+        tx_side_q   <= load_side;
         tx_header_q <= load_header;
       end
     end
@@ -837,8 +837,7 @@ module csw_egress
         (tx_crd_i.pool == POOL_DED && tx_crd_i.cls == cls_e'(cls)));
     assign slot_wait_d[NUM_VCS+cls] = gen_pending[cls];
     assign slot_short_d[NUM_VCS+cls] = gen_pending[cls] && !gen_offer[cls];
-    assign hold_armed[cls] = (slot_armed & CLASS_SLOTS) != '0 && !stall_q[cls] &&
-        !stall_due_q[cls];
+    assign hold_armed[cls] = (slot_armed & CLASS_SLOTS) != '0 && !stall_q[cls] && !stall_due_q[cls];
   end
 
   assign slot_wait_d[NUM_VCS-1:0]  = queued & idle;
@@ -1032,11 +1031,14 @@ module csw_egress
   assign unused_csr = ^{csr_i.age_limit, csr_i.head_timeout, csr_i.trk_timeout};
 
   // Hold checks
+  logic hold_other_header;
+
+  assign hold_other_header = pick && sel_is_header && !slot_use && hold_q != '0 &&
+      !hold_q[CLS_REQ] && !hold_q[sel_cls];
+
   `CSW_ASSERT(HoldOneHot, $onehot0(hold_q))
   `CSW_ASSERT(HoldNotStalled, (hold_q & stall_q) == '0)
-  `CSW_ASSERT(HoldNoSharedForOthers,
-              pick && sel_is_header && hold_q != '0 && !hold_q[CLS_REQ] && !hold_q[sel_cls] && !slot_use
-              |-> ded[vc_index(sel_onehot)] && sel_len == '0)
+  `CSW_ASSERT(HoldDedicatedOnly, hold_other_header |-> ded[vc_index(sel_onehot)] && sel_len == '0)
 
   // Stall checks
   `CSW_ASSERT(StallStartsIdle, ((stall_d & ~stall_q) & ~quiet) == '0)

@@ -46,7 +46,7 @@ module csw_egress_credit
     // holds j + 1 (j > 0).
     output logic [    NUM_VCS-1:0]                  ded_o,
     output logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
-    output logic [  MAX_MSG_FLITS:0]                  room_keep_o,
+    output logic [MAX_MSG_FLITS:0]                  room_keep_o,
     output logic [            5:0]                  egr_credit_o[NUM_COPIES][NUM_CLASSES],
     // Credit overflow, the egress registers its report
     output logic                                    overflow_o
