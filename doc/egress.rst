@@ -429,15 +429,16 @@ The hold acts on the room flags, in the same mux as the stall:
      - Room flags of every other class
    * - request
      - unchanged
-     - one shared credit kept back (``room_keep``): bit j needs j + 1
-       credits for j > 0
+     - one shared credit kept back while a general credit is held
+       (``room_keep``): bit j needs j + 1 credits for j > 0
    * - snoop or response
      - unchanged
      - bit 0 only, so a header starts only with ``len`` 0 on a dedicated
        credit
    * - data
-     - every bit equal to bit 5, so any data header fits only once the room
-       covers a five-flit message
+     - every bit also needs the bit of the longest data message waiting
+       (``data_need_q``, ``len + 1``, or 5 while a generated data message
+       waits)
      - bit 0 only
 
 For example, with data held, a snoop on a VC that holds its dedicated credit
@@ -445,14 +446,26 @@ still goes, but a response that would spend a protected credit waits. The
 shared credit that comes back then gathers, because the ``spare`` count
 (``prot + gen - R``) only falls when a header reserves or a flit spends
 shared credit, and payload flits of open messages release as much as they
-spend. Setting all data flags to bit 5 makes every waiting data head of the
-class fit in the same cycle, so the VC round robin serves them in turn, and
-a data VC whose messages are short cannot pass a longer one for ever. The
-request hold keeps the protected pool open to the other classes, because the
-request cannot use it. They spend protected credit first and always leave
-one shared credit uncommitted, so the general credit that comes back stays
-for the request. Protected credit keeps moving to a home whose requests are
-blocked, as the blocked-home rule asks.
+spend. Tying the data flags to the longest data message waiting makes every
+waiting data head of the class fit in the same cycle, so the VC round robin
+serves them in turn, and a data VC whose messages are short cannot pass a
+longer one for ever. Only the generated-message head that the queues offer
+is seen here, so a waiting generated data message counts as five flits.
+
+The request hold keeps the protected pool open to the other classes, because
+the request cannot use it. They spend protected credit first, so while the
+switch holds no general credit a message that fits is covered by protected
+credit alone. Once a general credit is held they leave one shared credit
+uncommitted, and the general credit stays for the request. Protected credit
+keeps moving to a home whose requests are blocked, as the blocked-home rule
+asks.
+
+An earlier form in which a held data class waited for room for five flits,
+whatever the data messages were, left the coherent build at 32.9 flits per
+40 cycles in ``protected_pool_stall`` (seed 41), under the 33 of that rule,
+with 118 idle cycles in which the switch held protected credit for a whole
+message. Tied to the longest data message waiting, the same run gives 34.0
+and 29 such cycles, against 34.1 and 11 before the hold.
 
 The hold ends (``hold_d`` cleared) when the tx register shows a header of
 the held class (``tx_header_q``), when the class has nothing waiting

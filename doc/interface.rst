@@ -862,10 +862,14 @@ dedicated credit of a VC of class c.
 * While the request class is held, a message of another class starts only
   if the shared credit held, less the payload flits still owed by started
   messages, covers its own flits besides a dedicated credit and one more.
+  While the switch holds no general credit, covering its own flits is
+  enough.
 * While the snoop, response or data class is held, a message of another
   class starts only if it is a single flit on a dedicated credit of its VC.
   While data is held, a data header starts only once the shared credit
-  held, less the payload flits still owed, covers five flits.
+  held, less the payload flits still owed, also covers the longest data
+  message waiting at the egress, counting a generated data message there as
+  five flits.
 * The hold ends in the cycle after a header of the held class starts on
   tx, after the held class has nothing waiting at the egress, after its
   credit-stall timer fires, and when the link goes down.

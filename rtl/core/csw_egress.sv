@@ -232,8 +232,10 @@ module csw_egress
       .take_i       (gen_take)
   );
 
-  // Credit hold, at most one class at a time
+  // Credit hold, at most one class at a time, and the room index of the
+  // longest data message waiting
   logic [NUM_CLASSES-1:0] hold_q;
+  logic [$clog2(MAX_MSG_FLITS + 1)-1:0] data_need_q;
 
   // While a class's stall is due none of its headers fits, so only its open
   // messages go on. Clearing the room flags keeps the gate off the
@@ -242,8 +244,9 @@ module csw_egress
   // class needs no credit for its discards.
   //
   // A hold works on the same flags. A held data class starts a header only
-  // once the room covers the longest message, so that all its waiting heads
-  // fit together and the VC round robin takes them in turn. The other
+  // once the room also covers the longest data message waiting, so that all
+  // its waiting heads fit together and the VC round robin takes them in
+  // turn. The other
   // classes keep one shared credit back while requests are held, because a
   // request needs one general credit and the others spend protected credit
   // first. Otherwise they start only on a dedicated credit.
@@ -256,7 +259,7 @@ module csw_egress
         room_new[cls] = '0;
       end else if (hold_q[cls]) begin
         if (cls == int'(CLS_DAT)) begin
-          room_new[cls] = {(MAX_MSG_FLITS + 1) {room[cls][MAX_MSG_FLITS]}};
+          room_new[cls] = room[cls] & {(MAX_MSG_FLITS + 1) {room[cls][data_need_q]}};
         end
       end else if (hold_q[CLS_REQ]) begin
         room_new[cls] = room_keep;
@@ -843,6 +846,23 @@ module csw_egress
   assign slot_wait_d[NUM_VCS-1:0]  = queued & idle;
   assign slot_short_d[NUM_VCS-1:0] = head_short;
 
+  // Longest data message waiting, len + 1 flits. A generated one counts as
+  // the longest possible, since only the picked generated head is seen here.
+  logic [$clog2(MAX_MSG_FLITS + 1)-1:0] data_need_d;
+
+  always_comb begin
+    data_need_d = '0;
+    for (int unsigned vc = 0; vc < VCS_PER_CLASS; vc++) begin
+      if (slot_wait_d[int'(CLS_DAT)*VCS_PER_CLASS+vc] &&
+          head_len[int'(CLS_DAT)*VCS_PER_CLASS+vc] >= LEN_W'(data_need_d)) begin
+        data_need_d = $bits(data_need_d)'(head_len[int'(CLS_DAT)*VCS_PER_CLASS+vc]) + 1'b1;
+      end
+    end
+    if (gen_pending[CLS_DAT]) begin
+      data_need_d = $bits(data_need_d)'(MAX_MSG_FLITS);
+    end
+  end
+
   for (genvar slot = 0; slot < HOLD_SLOTS; slot++) begin : g_hold_count
     localparam int unsigned SLOT_CLS = slot < NUM_VCS ? slot / VCS_PER_CLASS : slot - NUM_VCS;
 
@@ -887,10 +907,12 @@ module csw_egress
       slot_wait_q <= '0;
       slot_short_q <= '0;
       hold_q <= '0;
+      data_need_q <= '0;
     end else begin
       slot_wait_q <= slot_wait_d;
       slot_short_q <= slot_short_d;
       hold_q <= hold_d;
+      data_need_q <= data_need_d;
     end
   end
 

@@ -42,8 +42,9 @@ module csw_egress_credit
 
     // Credit on hand for the next pick, after the flit in the read stage.
     // Bit j of room_o[c] is set when class c holds at least j shared
-    // credits, and bit j of room_keep_o when a class other than request
-    // holds j + 1 (j > 0).
+    // credits. Bit j of room_keep_o is set when a class other than request
+    // holds j + 1 of them (j > 0) or j while no general credit is held, so
+    // that it leaves a general credit it finds.
     output logic [    NUM_VCS-1:0]                  ded_o,
     output logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
     output logic [MAX_MSG_FLITS:0]                  room_keep_o,
@@ -109,7 +110,9 @@ module csw_egress_credit
   // The flit in the read stage moves each threshold up by one. Data flits
   // take protected credit before general, so a request sees only the part
   // of the general pool that the reservation cannot reach. The spare flags
-  // go one step further for the keep-back room of a credit hold.
+  // go one step further for the keep-back room of a request hold. With no
+  // general credit held, a message that fits is covered by protected credit
+  // alone and leaves the general pool untouched.
   localparam int unsigned STEPS = MAX_MSG_FLITS + 1;
 
   logic [STEPS+1:1] spare_ge_d, spare_ge_q;
@@ -128,7 +131,8 @@ module csw_egress_credit
     assign gen_ok = pend_gen ? gen_ge_q[step+1] : gen_ge_q[step];
     assign room_any[step] = spare_ok;
     assign room_req[step] = spare_ok && gen_ok;
-    assign room_keep[step] = pend_shared ? spare_ge_q[step+2] : spare_ge_q[step+1];
+    assign room_keep[step] = !gen_ge_q[1] ? spare_ok :
+        (pend_shared ? spare_ge_q[step+2] : spare_ge_q[step+1]);
   end
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
