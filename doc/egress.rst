@@ -478,9 +478,14 @@ still at 8 then arms the class again at once, behind any other armed class.
 ``hold_q`` is a register and selects among registered flags, so the bypass
 flag of an arriving flit already includes it. The counters, the pick among
 armed classes and the end of the hold work from registers and the returned
-credit on the link pins, and nothing of the hold follows the pick. In the throughput tests the sinks are always
-ready and no head stays short for 8 returned credits, so the hold never
-engages and the class weights are kept.
+credit on the link pins, and nothing of the hold follows the pick.
+
+In the throughput tests the sinks are always ready, so the hold should not
+engage and the class weights are kept. A run of ``perf_throughput`` (seed
+32, coherent and MIN8) with a simulation-only count of hold engagements
+added to a copy of the egress counted none. It was made on the form before
+the data hold was tied to the longest data message, which differs only
+while a hold is engaged.
 
 The bound, worked from these rules, is in the interface specification
 (Egress arbitration, Credit hold). The unit case ``egr8_hold`` runs it:

@@ -875,8 +875,8 @@ dedicated credit of a VC of class c.
   credit-stall timer fires, and when the link goes down.
 
 Messages already open on tx keep going through a hold, and the class weights
-apply to everything that may start. The hold never applies while credit is
-plentiful, because no header is then short for eight returned credits.
+apply to everything that may start. While the credit held covers the
+messages waiting, no header is short and no class is armed.
 
 Take a port whose partner returns, at least once every T cycles, a credit
 that class c may spend, and let W be the sum of the four class weights (0

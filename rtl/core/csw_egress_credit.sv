@@ -109,13 +109,10 @@ module csw_egress_credit
   // as its own register with threshold flags, so the pick only reads flags.
   // The flit in the read stage moves each threshold up by one. Data flits
   // take protected credit before general, so a request sees only the part
-  // of the general pool that the reservation cannot reach. The spare flags
-  // go one step further for the keep-back room of a request hold. With no
-  // general credit held, a message that fits is covered by protected credit
-  // alone and leaves the general pool untouched.
+  // of the general pool that the reservation cannot reach.
   localparam int unsigned STEPS = MAX_MSG_FLITS + 1;
 
-  logic [STEPS+1:1] spare_ge_d, spare_ge_q;
+  logic [STEPS:1] spare_ge_d, spare_ge_q;
   logic [STEPS:1] gen_ge_d, gen_ge_q;
   logic [MAX_MSG_FLITS:0] room_any;
   logic [MAX_MSG_FLITS:0] room_req;
@@ -124,15 +121,26 @@ module csw_egress_credit
   assign room_any[0]  = 1'b1;
   assign room_req[0]  = 1'b1;
   assign room_keep[0] = 1'b1;
+
+  // Room that keeps one shared credit back for a held request. With no
+  // general credit held, a message that fits is covered by protected credit
+  // alone and leaves the general pool untouched. There is no flag for seven
+  // credits, so the longest message waits while the read stage holds a
+  // shared flit, which keeps the spare flags as short as before.
   for (genvar step = 1; step <= MAX_MSG_FLITS; step++) begin : g_room
     logic spare_ok;
     logic gen_ok;
+    logic keep_ok;
     assign spare_ok = pend_shared ? spare_ge_q[step+1] : spare_ge_q[step];
     assign gen_ok = pend_gen ? gen_ge_q[step+1] : gen_ge_q[step];
     assign room_any[step] = spare_ok;
     assign room_req[step] = spare_ok && gen_ok;
-    assign room_keep[step] = !gen_ge_q[1] ? spare_ok :
-        (pend_shared ? spare_ge_q[step+2] : spare_ge_q[step+1]);
+    if (step < MAX_MSG_FLITS) begin : g_keep
+      assign keep_ok = pend_shared ? spare_ge_q[step+2] : spare_ge_q[step+1];
+    end else begin : g_keep_top
+      assign keep_ok = !pend_shared && spare_ge_q[step+1];
+    end
+    assign room_keep[step] = !gen_ge_q[1] ? spare_ok : keep_ok;
   end
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
@@ -212,19 +220,15 @@ module csw_egress_credit
   assign spare_take = 3'(reserve_add_i) + 3'(spend_prot || spend_gen) + 3'(!reserve_sub_i);
 
   always_comb begin
-    for (int unsigned step = 1; step <= STEPS + 1; step++) begin
+    for (int unsigned step = 1; step <= STEPS; step++) begin
       spare_ge_d[step] = 1'b0;
       for (int unsigned take = 0; take < TAKES; take++) begin
         spare_ge_d[step] |= spare_take == 3'(take) && spare_base + CRD_W'(1) >= CRD_W'(step + take);
       end
-      if (!link_up_i) begin
-        spare_ge_d[step] = 1'b0;
-      end
-    end
-    for (int unsigned step = 1; step <= STEPS; step++) begin
       gen_ge_d[step] = spend_gen ? gen_base >= CRD_W'(step + 1) : gen_base >= CRD_W'(step);
       if (!link_up_i) begin
-        gen_ge_d[step] = 1'b0;
+        spare_ge_d[step] = 1'b0;
+        gen_ge_d[step]   = 1'b0;
       end
     end
   end
@@ -303,7 +307,6 @@ module csw_egress_credit
     `CSW_ASSERT(SpareFlag, spare_ge_q[step] == (spare_q >= CRD_W'(step)))
     `CSW_ASSERT(GenFlag, gen_ge_q[step] == (gen_q >= CRD_W'(step)))
   end
-  `CSW_ASSERT(SpareKeepFlag, spare_ge_q[STEPS+1] == (spare_q >= CRD_W'(STEPS + 1)))
   `CSW_ASSERT(TakeInRange,
               4'(reserve_add_i) + 4'(spend_prot || spend_gen) + 4'(!reserve_sub_i) < 4'(TAKES))
   `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))
