@@ -232,10 +232,18 @@ module csw_egress
       .take_i       (gen_take)
   );
 
-  // Credit hold, at most one class at a time, and the room index of the
-  // longest data message waiting
+  // Credit hold, at most one class at a time, and the room flag of the
+  // longest data message waiting as a one-hot
   logic [NUM_CLASSES-1:0] hold_q;
-  logic [$clog2(MAX_MSG_FLITS + 1)-1:0] data_need_q;
+  logic [MAX_MSG_FLITS:0] data_need_q;
+
+  // Room mode per class, one-hot and registered, so the flags of the next
+  // pick pass a single AND-OR
+  logic [NUM_CLASSES-1:0] mode_plain_q;
+  logic [NUM_CLASSES-1:0] mode_ones_q;
+  logic [NUM_CLASSES-1:0] mode_keep_q;
+  logic [NUM_CLASSES-1:0] mode_ded_q;
+  logic [NUM_CLASSES-1:0] mode_data_q;
 
   // While a class's stall is due none of its headers fits, so only its open
   // messages go on. Clearing the room flags keeps the gate off the
@@ -250,22 +258,17 @@ module csw_egress
   // classes keep one shared credit back while requests are held, because a
   // request needs one general credit and the others spend protected credit
   // first. Otherwise they start only on a dedicated credit.
+  logic data_need_room;
+
+  assign data_need_room = (room[CLS_DAT] & data_need_q) != '0;
+
   always_comb begin
-    room_new = room;
     for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (stall_q[cls]) begin
-        room_new[cls] = '1;
-      end else if (stall_due_q[cls]) begin
-        room_new[cls] = '0;
-      end else if (hold_q[cls]) begin
-        if (cls == int'(CLS_DAT)) begin
-          room_new[cls] = room[cls] & {(MAX_MSG_FLITS + 1) {room[cls][data_need_q]}};
-        end
-      end else if (hold_q[CLS_REQ]) begin
-        room_new[cls] = room_keep;
-      end else if (hold_q != '0) begin
-        room_new[cls] = (MAX_MSG_FLITS + 1)'(1);
-      end
+      room_new[cls] = ({(MAX_MSG_FLITS + 1) {mode_plain_q[cls]}} & room[cls]) |
+          {(MAX_MSG_FLITS + 1) {mode_ones_q[cls]}} |
+          ({(MAX_MSG_FLITS + 1) {mode_keep_q[cls]}} & room_keep) |
+          ({(MAX_MSG_FLITS + 1) {mode_ded_q[cls]}} & (MAX_MSG_FLITS + 1)'(1)) |
+          ({(MAX_MSG_FLITS + 1) {mode_data_q[cls] && data_need_room}} & room[cls]);
     end
   end
 
@@ -848,18 +851,39 @@ module csw_egress
 
   // Longest data message waiting, len + 1 flits. A generated one counts as
   // the longest possible, since only the picked generated head is seen here.
-  logic [$clog2(MAX_MSG_FLITS + 1)-1:0] data_need_d;
+  logic [$clog2(MAX_MSG_FLITS + 1)-1:0] data_need;
+  logic [MAX_MSG_FLITS:0] data_need_d;
 
   always_comb begin
-    data_need_d = '0;
+    data_need = '0;
     for (int unsigned vc = 0; vc < VCS_PER_CLASS; vc++) begin
       if (slot_wait_d[int'(CLS_DAT)*VCS_PER_CLASS+vc] &&
-          head_len[int'(CLS_DAT)*VCS_PER_CLASS+vc] >= LEN_W'(data_need_d)) begin
-        data_need_d = $bits(data_need_d)'(head_len[int'(CLS_DAT)*VCS_PER_CLASS+vc]) + 1'b1;
+          head_len[int'(CLS_DAT)*VCS_PER_CLASS+vc] >= LEN_W'(data_need)) begin
+        data_need = $bits(data_need)'(head_len[int'(CLS_DAT)*VCS_PER_CLASS+vc]) + 1'b1;
       end
     end
     if (gen_pending[CLS_DAT]) begin
-      data_need_d = $bits(data_need_d)'(MAX_MSG_FLITS);
+      data_need = $bits(data_need)'(MAX_MSG_FLITS);
+    end
+    data_need_d = (MAX_MSG_FLITS + 1)'(1) << data_need;
+  end
+
+  // Room mode of the next cycle, by the priority stalled, due, held
+  logic [NUM_CLASSES-1:0] mode_plain_d;
+  logic [NUM_CLASSES-1:0] mode_ones_d;
+  logic [NUM_CLASSES-1:0] mode_keep_d;
+  logic [NUM_CLASSES-1:0] mode_ded_d;
+  logic [NUM_CLASSES-1:0] mode_data_d;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      logic free;
+      free = !stall_d[cls] && !stall_due_d[cls];
+      mode_ones_d[cls] = stall_d[cls];
+      mode_data_d[cls] = free && hold_d[cls] && cls == int'(CLS_DAT);
+      mode_keep_d[cls] = free && !hold_d[cls] && hold_d[CLS_REQ];
+      mode_ded_d[cls] = free && !hold_d[cls] && !hold_d[CLS_REQ] && hold_d != '0;
+      mode_plain_d[cls] = free && (hold_d == '0 || (hold_d[cls] && cls != int'(CLS_DAT)));
     end
   end
 
@@ -908,11 +932,21 @@ module csw_egress
       slot_short_q <= '0;
       hold_q <= '0;
       data_need_q <= '0;
+      mode_plain_q <= '1;
+      mode_ones_q <= '0;
+      mode_keep_q <= '0;
+      mode_ded_q <= '0;
+      mode_data_q <= '0;
     end else begin
       slot_wait_q <= slot_wait_d;
       slot_short_q <= slot_short_d;
       hold_q <= hold_d;
       data_need_q <= data_need_d;
+      mode_plain_q <= mode_plain_d;
+      mode_ones_q <= mode_ones_d;
+      mode_keep_q <= mode_keep_d;
+      mode_ded_q <= mode_ded_d;
+      mode_data_q <= mode_data_d;
     end
   end
 
@@ -1059,6 +1093,14 @@ module csw_egress
       !hold_q[CLS_REQ] && !hold_q[sel_cls];
 
   `CSW_ASSERT(HoldOneHot, $onehot0(hold_q))
+  `CSW_ASSERT(RoomModeStall, mode_ones_q == stall_q)
+  `CSW_ASSERT(RoomModeDue,
+              (mode_plain_q | mode_keep_q | mode_ded_q | mode_data_q) == ~(stall_q | stall_due_q))
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_mode_check
+    `CSW_ASSERT(RoomModeOne,
+                $onehot0({mode_plain_q[cls], mode_ones_q[cls], mode_keep_q[cls], mode_ded_q[cls], mode_data_q[cls]}))
+  end
   `CSW_ASSERT(HoldNotStalled, (hold_q & stall_q) == '0)
   `CSW_ASSERT(HoldDedicatedOnly, hold_other_header |-> ded[vc_index(sel_onehot)] && sel_len == '0)
 
