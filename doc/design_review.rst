@@ -799,7 +799,7 @@ designers' branch.
        ``stall_live_partner`` (seed 87) passes in MIN8 and the coherent
        build, as it did before the fix, and the longest time without a
        data flit or a credit naming data on the slow port falls from 326
-       to 72 cycles in MIN8 and from 298 to 55 in the coherent build.
+       to 72 cycles in MIN8 and from 298 to 57 in the coherent build.
        ``protected_pool_stall`` (seed 41) gives 34.0 flits per 40 cycles in
        the coherent build and 34.9 in MIN8, and ``perf_throughput`` keeps
        83.8% (coherent) and 89.5% (MIN8)

@@ -163,8 +163,7 @@ every threshold the late spend and reservation can ask for, and the late
 terms only select among those compares. ``S`` for the other classes is
 kept as its own register (``spare``, equal to ``prot + gen - R``) and updated
 by the same returns, spends and reservations, and registered flags say
-whether ``spare`` reaches each threshold from 1 to 7 and ``gen`` each from 1
-to 6 (the seventh ``spare`` flag serves the credit hold). The pick reads
+whether ``spare`` and ``gen`` reach each threshold from 1 to 6. The pick reads
 the flag for ``len + 1`` flits, or ``len`` with the dedicated credit held, one
 threshold higher while the read stage holds a flit that takes shared credit.
 For example, a data header with ``len`` 1 on a VC without its dedicated
@@ -419,7 +418,11 @@ class. While no class is held, a round-robin pick among the armed classes
 that are not stalled or due to stall loads ``hold_q``, and at most one class
 is held at a time.
 
-The hold acts on the room flags, in the same mux as the stall:
+The hold acts on the room flags, as the stall does. Each class has a
+one-hot room mode in registers (``mode_plain_q``, ``mode_ones_q`` for a
+stalled class, none for a class whose stall is due, ``mode_keep_q``,
+``mode_ded_q`` and ``mode_data_q``), loaded from the next cycle's stall, due
+and hold state, so the flags of the pick pass one AND-OR:
 
 .. list-table::
    :header-rows: 1
@@ -430,15 +433,17 @@ The hold acts on the room flags, in the same mux as the stall:
    * - request
      - unchanged
      - one shared credit kept back while a general credit is held
-       (``room_keep``): bit j needs j + 1 credits for j > 0
+       (``room_keep``): bit j needs j + 1 credits for j > 0, and bit 5
+       reads zero while the read stage holds a flit that takes shared
+       credit, since there is no flag for seven
    * - snoop or response
      - unchanged
      - bit 0 only, so a header starts only with ``len`` 0 on a dedicated
        credit
    * - data
      - every bit also needs the bit of the longest data message waiting
-       (``data_need_q``, ``len + 1``, or 5 while a generated data message
-       waits)
+       (``data_need_q``, a one-hot of ``len + 1``, or of 5 while a
+       generated data message waits)
      - bit 0 only
 
 For example, with data held, a snoop on a VC that holds its dedicated credit
@@ -574,6 +579,17 @@ per-VC muxes of the picked VC's fields, gave 33,188 cells, +31 ps and
 -82 ps on 385 endpoints, most of them the departure header and the held
 data headers.
 
+With the credit hold, ``make synth SYNTH_TOP=csw_egress`` gives 33,788
+cells, +17 ps by the layout estimate and -53 ps with estimated wires, on
+400 endpoints, nearly all of them the departure header (worst path from a
+snoop-copy ring's read pointer through the tx pick into ``depart_q``). The
+RTL before the hold, synthesized the same way on the same day, gave 33,426
+cells, +23 ps and -22 ps on six endpoints. A first form with the hold's
+cases in a priority mux after the stall's, and a seventh ``spare`` flag for
+the keep-back room, gave 33,918 cells, +13 ps and -133 ps on 163 endpoints
+(worst path into the ``spare`` flags), which led to the registered room
+mode and to six flags.
+
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through
 synthesis yet.
@@ -614,7 +630,8 @@ header length matching the one used for the credit check, every flit loaded
 into the tx register being shown while the link is up, no header of a
 class winning while its stall is due, a class stalling with nothing of it
 open or on its way to tx, no flit of a stalled class on tx, at most one
-held class and none that is stalled, no header of another class that takes
+held class and none that is stalled, one room mode per class matching its
+stall state, no header of another class that takes
 shared credit while snoop, response or data is held, at most one error
 report per cycle, a bypass only in a cycle in which the
 arbiter has no request and with the arriving flit's fields matching its
