@@ -42,9 +42,12 @@ module csw_egress_credit
 
     // Credit on hand for the next pick, after the flit in the read stage.
     // Bit j of room_o[c] is set when class c holds at least j shared
-    // credits.
+    // credits. Bit j of room_keep_o is set when a class other than request
+    // holds j + 1 of them (j > 0) or j while no general credit is held, so
+    // that it leaves a general credit it finds.
     output logic [    NUM_VCS-1:0]                  ded_o,
     output logic [NUM_CLASSES-1:0][MAX_MSG_FLITS:0] room_o,
+    output logic [MAX_MSG_FLITS:0]                  room_keep_o,
     output logic [            5:0]                  egr_credit_o[NUM_COPIES][NUM_CLASSES],
     // Credit overflow, the egress registers its report
     output logic                                    overflow_o
@@ -113,16 +116,31 @@ module csw_egress_credit
   logic [STEPS:1] gen_ge_d, gen_ge_q;
   logic [MAX_MSG_FLITS:0] room_any;
   logic [MAX_MSG_FLITS:0] room_req;
+  logic [MAX_MSG_FLITS:0] room_keep;
 
-  assign room_any[0] = 1'b1;
-  assign room_req[0] = 1'b1;
+  assign room_any[0]  = 1'b1;
+  assign room_req[0]  = 1'b1;
+  assign room_keep[0] = 1'b1;
+
+  // Room that keeps one shared credit back for a held request. With no
+  // general credit held, a message that fits is covered by protected credit
+  // alone and leaves the general pool untouched. There is no flag for seven
+  // credits, so the longest message waits while the read stage holds a
+  // shared flit, which keeps the spare flags as short as before.
   for (genvar step = 1; step <= MAX_MSG_FLITS; step++) begin : g_room
     logic spare_ok;
     logic gen_ok;
+    logic keep_ok;
     assign spare_ok = pend_shared ? spare_ge_q[step+1] : spare_ge_q[step];
     assign gen_ok = pend_gen ? gen_ge_q[step+1] : gen_ge_q[step];
     assign room_any[step] = spare_ok;
     assign room_req[step] = spare_ok && gen_ok;
+    if (step < MAX_MSG_FLITS) begin : g_keep
+      assign keep_ok = pend_shared ? spare_ge_q[step+2] : spare_ge_q[step+1];
+    end else begin : g_keep_top
+      assign keep_ok = !pend_shared && spare_ge_q[step+1];
+    end
+    assign room_keep[step] = !gen_ge_q[1] ? spare_ok : keep_ok;
   end
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
@@ -134,6 +152,7 @@ module csw_egress_credit
   end
 
   assign ded_o = ded_left;
+  assign room_keep_o = room_keep;
 
   // Return decode
   logic [NUM_VCS-1:0] ded_return;
