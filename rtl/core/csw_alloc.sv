@@ -64,19 +64,20 @@ module csw_alloc
   // Heads offered in this cycle. With a registered grant the head granted in
   // the previous cycle is still offered, because its input pops it only
   // now, so the queue's second message stands in for it. The second has not
-  // waited at the head yet, so it is not aged.
+  // waited at the head yet, so it is not aged. The queue to take the second
+  // from has its own one-hot register, written with the grant, so the
+  // substitution is a mux select from a flop rather than a decode of the
+  // grant register, which also drives the long wires to the ingresses.
   alloc_req_t head[NUM_IN][NUM_CLASSES][NUM_OUT];
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] take_next;
+  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] take_next_q;
   alloc_gnt_t gnt_q[NUM_IN];
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         for (int unsigned o = 0; o < NUM_OUT; o++) begin
-          take_next[i][c][o] = GNT_REG && gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
-              gnt_q[i].port == PORT_W'(o);
           head[i][c][o] = req_i[i][c][o];
-          if (take_next[i][c][o]) begin
+          if (take_next_q[i][c][o]) begin
             head[i][c][o].valid = req_i[i][c][o].next_valid;
             head[i][c][o].aged = 1'b0;
             head[i][c][o].ordered = req_i[i][c][o].next_ordered;
@@ -89,8 +90,8 @@ module csw_alloc
   end
 
   // Eligible requests, and the heads with room whatever the busy flags say.
-  // The room of the head and of the second are looked up side by side, so
-  // the choice between them adds no more than a gate to the requests.
+  // The head and the second are checked side by side, and the flop of the
+  // substitution picks one of the two results.
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] elig_aged;
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_CLASSES-1:0] fits;
@@ -100,24 +101,25 @@ module csw_alloc
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          logic vc_room, next_room;
-          vc_room = head_room(
+          logic free, head_fits, next_fits, head_aged;
+          free = !in_busy_q[i] && !out_busy_q[o] && !held[i][o];
+          head_fits = req_i[i][c][o].valid && head_room(
             req_i[i][c][o].ordered,
             req_i[i][c][o].vc,
             room_any[o][c],
             MAX_VCS_PER_CLASS'(room[o][c])
           );
-          next_room = head_room(
+          next_fits = req_i[i][c][o].next_valid && head_room(
             req_i[i][c][o].next_ordered,
             req_i[i][c][o].next_vc,
             room_any[o][c],
             MAX_VCS_PER_CLASS'(room[o][c])
           );
-          fits[i][o][c] = take_next[i][c][o] ? req_i[i][c][o].next_valid && next_room :
-              req_i[i][c][o].valid && vc_room;
-          fits_aged[i][o][c] = fits[i][o][c] && head[i][c][o].aged;
-          elig[i][o][c] = fits[i][o][c] && !in_busy_q[i] && !out_busy_q[o] && !held[i][o];
-          elig_aged[i][o][c] = elig[i][o][c] && head[i][c][o].aged;
+          head_aged = head_fits && req_i[i][c][o].aged;
+          fits[i][o][c] = take_next_q[i][c][o] ? next_fits : head_fits;
+          fits_aged[i][o][c] = !take_next_q[i][c][o] && head_aged;
+          elig[i][o][c] = fits[i][o][c] && free;
+          elig_aged[i][o][c] = fits_aged[i][o][c] && free;
         end
       end
     end
@@ -366,21 +368,35 @@ module csw_alloc
   // message then starts a cycle after the grant arrives; otherwise the head
   // flit may leave in the arrival cycle (fast).
   if (GNT_REG) begin : g_gnt_reg
-    logic [ NUM_IN-1:0] in_act_q;
+    logic [NUM_IN-1:0] in_act_q;
     logic [NUM_OUT-1:0] out_act_q;
+    logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] take_next_d;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        in_act_q  <= '0;
+        in_act_q <= '0;
         out_act_q <= '0;
+        take_next_q <= '0;
         for (int unsigned i = 0; i < NUM_IN; i++) begin
           gnt_q[i] <= '0;
         end
       end else begin
-        in_act_q  <= in_granted | in_busy_q;
-        out_act_q <= out_granted | out_busy_q;
+        in_act_q    <= in_granted | in_busy_q;
+        out_act_q   <= out_granted | out_busy_q;
+        take_next_q <= take_next_d;
         for (int unsigned i = 0; i < NUM_IN; i++) begin
           gnt_q[i] <= gnt[i];
+        end
+      end
+    end
+
+    // Queue of each grant, one-hot
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned o = 0; o < NUM_OUT; o++) begin
+            take_next_d[i][c][o] = out_gnt[o][i] && pair_cls[i][o] == cls_e'(c);
+          end
         end
       end
     end
@@ -396,8 +412,9 @@ module csw_alloc
         gnt_q[i] = '0;
       end
     end
-    assign in_fast = '0;
-    assign gnt_o   = gnt;
+    assign take_next_q = '0;
+    assign in_fast     = '0;
+    assign gnt_o       = gnt;
   end
 
   // Checks
@@ -470,6 +487,13 @@ module csw_alloc
     end
 
     for (genvar i = 0; i < NUM_IN; i++) begin : g_in
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+        for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
+          `CSW_ASSERT(TakeNextIsGrant,
+                      take_next_q[i][c][o] == (gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
+                      gnt_q[i].port == PORT_W'(o)))
+        end
+      end
       `CSW_ASSERT(RegrantTakesSecond,
                   gnt[i].valid && gnt_q[i].valid && gnt[i].port == gnt_q[i].port &&
                   gnt[i].cls == gnt_q[i].cls |-> req_i[i][gnt[i].cls][gnt[i].port[OUT_W-1:0]].next_valid)
