@@ -66,6 +66,7 @@ module csw_alloc_formal
 
   alloc_gnt_t gnt[NUM_IN];
   alloc_gnt_t gnt_port[NUM_IN];
+  logic gnt_voq[NUM_IN][NUM_CLASSES][NUM_OUT];
 
   csw_alloc #(
       .NUM_IN       (NUM_IN),
@@ -77,6 +78,7 @@ module csw_alloc_formal
       .rst_ni   (rst_n),
       .req_i    (req),
       .gnt_o    (gnt_port),
+      .gnt_voq_o(gnt_voq),
       .buf_crd_i(buf_crd_i)
   );
 
@@ -92,6 +94,15 @@ module csw_alloc_formal
   end
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_port
+    // The one-hot queue beside the grant names the granted queue
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+      for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
+        GrantVoqOneHot :
+        assert property (@(posedge clk_i) gnt_voq[i][c][o] == (gnt_port[i].valid &&
+                         gnt_port[i].cls == cls_e'(c) && gnt_port[i].port == PORT_W'(o)));
+      end
+    end
+
     if (GNT_REG) begin : g_reg
       GrantPortRegistered :
       assert property (@(posedge clk_i) !rst_n_q || !rst_n || gnt_port[i].valid == gnt_q[i].valid &&

@@ -32,6 +32,8 @@ module csw_alloc
     input  logic       rst_ni,
     input  alloc_req_t req_i    [ NUM_IN][NUM_CLASSES][NUM_OUT],
     output alloc_gnt_t gnt_o    [ NUM_IN],
+    // Queue (class, output) of each grant, one-hot, beside gnt_o
+    output logic       gnt_voq_o[ NUM_IN][NUM_CLASSES][NUM_OUT],
     input  buf_crd_t   buf_crd_i[NUM_OUT]
 );
 
@@ -69,7 +71,7 @@ module csw_alloc
   // substitution is a mux select from a flop rather than a decode of the
   // grant register, which also drives the long wires to the ingresses.
   alloc_req_t head[NUM_IN][NUM_CLASSES][NUM_OUT];
-  logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] take_next_q;
+  (* dont_touch = "true" *) logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] take_next_q;
   alloc_gnt_t gnt_q[NUM_IN];
 
   always_comb begin
@@ -371,12 +373,16 @@ module csw_alloc
     logic [NUM_IN-1:0] in_act_q;
     logic [NUM_OUT-1:0] out_act_q;
     logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] take_next_d;
+    // Copy of take_next_q for the ingresses, which must stay a register of
+    // its own because its wires cross the die
+    (* dont_touch = "true" *) logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_OUT-1:0] gnt_voq_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         in_act_q <= '0;
         out_act_q <= '0;
         take_next_q <= '0;
+        gnt_voq_q <= '0;
         for (int unsigned i = 0; i < NUM_IN; i++) begin
           gnt_q[i] <= '0;
         end
@@ -384,6 +390,7 @@ module csw_alloc
         in_act_q    <= in_granted | in_busy_q;
         out_act_q   <= out_granted | out_busy_q;
         take_next_q <= take_next_d;
+        gnt_voq_q   <= take_next_d;
         for (int unsigned i = 0; i < NUM_IN; i++) begin
           gnt_q[i] <= gnt[i];
         end
@@ -406,6 +413,15 @@ module csw_alloc
     end
 
     assign gnt_o = gnt_q;
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned o = 0; o < NUM_OUT; o++) begin
+            gnt_voq_o[i][c][o] = gnt_voq_q[i][c][o];
+          end
+        end
+      end
+    end
   end else begin : g_gnt_comb
     always_comb begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -415,6 +431,16 @@ module csw_alloc
     assign take_next_q = '0;
     assign in_fast     = '0;
     assign gnt_o       = gnt;
+
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned o = 0; o < NUM_OUT; o++) begin
+            gnt_voq_o[i][c][o] = out_gnt[o][i] && pair_cls[i][o] == cls_e'(c);
+          end
+        end
+      end
+    end
   end
 
   // Checks
@@ -489,6 +515,7 @@ module csw_alloc
     for (genvar i = 0; i < NUM_IN; i++) begin : g_in
       for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
         for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
+          `CSW_ASSERT(VoqIsGrant, gnt_voq_o[i][c][o] == take_next_q[i][c][o])
           `CSW_ASSERT(TakeNextIsGrant,
                       take_next_q[i][c][o] == (gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
                       gnt_q[i].port == PORT_W'(o)))

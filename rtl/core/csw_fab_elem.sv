@@ -376,7 +376,22 @@ module csw_fab_elem
     end
   end
 
-  // Allocation
+  // Allocation. The one-hot queue of each grant serves the ingresses of the
+  // flat fabric only.
+  logic gnt_voq[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
+  logic unused_gnt_voq;
+
+  always_comb begin
+    unused_gnt_voq = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          unused_gnt_voq ^= gnt_voq[p][c][o];
+        end
+      end
+    end
+  end
+
   csw_alloc #(
       .NUM_IN       (NUM_PORTS),
       .NUM_OUT      (NUM_PORTS),
@@ -388,6 +403,7 @@ module csw_fab_elem
       .rst_ni   (rst_ni),
       .req_i    (req_open),
       .gnt_o    (gnt),
+      .gnt_voq_o(gnt_voq),
       .buf_crd_i(buf_crd_i)
   );
 

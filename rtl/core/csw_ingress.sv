@@ -38,6 +38,7 @@ module csw_ingress
     input  logic                          tick_i,
     output alloc_req_t                    alloc_req_o    [NUM_CLASSES][  NUM_PORTS],
     input  alloc_gnt_t                    alloc_gnt_i,
+    input  logic                          alloc_gnt_voq_i[NUM_CLASSES][  NUM_PORTS],
     input  depart_t                       depart_i       [  NUM_PORTS],
     output fab_meta_t                     fab_meta_o,
     output logic         [    FLIT_W-1:0] fab_data_o,
@@ -454,6 +455,15 @@ module csw_ingress
     end
   end
 
+  // Granted queue, one-hot by queue index
+  logic [NUM_CLASSES*NUM_PORTS-1:0] gnt_voq;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_gnt_cls
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gnt_port
+      assign gnt_voq[c*NUM_PORTS+p] = alloc_gnt_voq_i[c][p];
+    end
+  end
+
   csw_ingress_voq #(
       .NUM_PORTS(NUM_PORTS),
       .GNT_REG  (GNT_REG)
@@ -482,6 +492,7 @@ module csw_ingress
       .entry_path_i  (entry_path),
       .alloc_req_o   (alloc_req_o),
       .alloc_gnt_i   (alloc_gnt_i),
+      .gnt_voq_i     (gnt_voq),
       .gnt_slot_o    (gnt_slot),
       .gnt_len_o     (gnt_len),
       .gnt_ordered_o (gnt_ordered),

@@ -55,6 +55,7 @@ module csw_ingress_voq
     // allocator
     output alloc_req_t                     alloc_req_o   [  NUM_CLASSES][NUM_PORTS],
     input  alloc_gnt_t                     alloc_gnt_i,
+    input  logic       [     NUM_VOQS-1:0] gnt_voq_i,
     output logic       [   IBUF_PTR_W-1:0] gnt_slot_o,
     output logic       [        LEN_W-1:0] gnt_len_o,
     output logic                           gnt_ordered_o,
@@ -92,7 +93,9 @@ module csw_ingress_voq
   logic timed_out_d[NUM_VOQS], timed_out_q[NUM_VOQS];
   logic aged_d[NUM_VOQS], aged_q[NUM_VOQS];
 
-  // Grant decode
+  // Grant decode. The allocator sends the granted queue one-hot beside the
+  // grant, so the selects below are AND-OR trees from its register; the
+  // index serves the compares with single registers.
   logic [VOQ_W-1:0] gnt_voq;
   assign gnt_voq = VOQ_W'(32'(alloc_gnt_i.cls) * NUM_PORTS + 32'(alloc_gnt_i.port));
 
@@ -102,12 +105,10 @@ module csw_ingress_voq
     gnt_ordered_o = 1'b0;
     gnt_entry_o = '0;
     for (int unsigned q = 0; q < NUM_VOQS; q++) begin
-      if (gnt_voq == VOQ_W'(q)) begin
-        gnt_slot_o = head_q[q];
-        gnt_len_o = head_len_q[q];
-        gnt_ordered_o = head_ordered_q[q];
-        gnt_entry_o = head_entry_q[q];
-      end
+      gnt_slot_o |= gnt_voq_i[q] ? head_q[q] : '0;
+      gnt_len_o |= gnt_voq_i[q] ? head_len_q[q] : '0;
+      gnt_ordered_o |= gnt_voq_i[q] && head_ordered_q[q];
+      gnt_entry_o |= gnt_voq_i[q] ? head_entry_q[q] : '0;
     end
   end
 
@@ -133,7 +134,7 @@ module csw_ingress_voq
   // offered. The grant takes it, and the timeout of that cycle is dropped;
   // the pop clears the flag. The check sits behind the pick, so the grant
   // meets only a compare and a gate there.
-  assign tmo_any = tmo_pick && !(GNT_REG && alloc_gnt_i.valid && gnt_voq == tmo_voq);
+  assign tmo_any = tmo_pick && !(GNT_REG && (gnt_voq_i & tmo_gnt) != '0);
 
   always_comb begin
     tmo_slot_o = '0;
@@ -254,11 +255,9 @@ module csw_ingress_voq
     old_tail = '0;
     old_sv = 1'b0;
     for (int unsigned q = 0; q < NUM_VOQS; q++) begin
-      if (gnt_voq == VOQ_W'(q)) begin
-        old_second = second_q[q];
-        old_tail = tail_q[q];
-        old_sv = second_valid_q[q];
-      end
+      old_second |= gnt_voq_i[q] ? second_q[q] : '0;
+      old_tail |= gnt_voq_i[q] ? tail_q[q] : '0;
+      old_sv |= gnt_voq_i[q] && second_valid_q[q];
     end
     gnt_third_valid = old_sv && old_second != old_tail;
     gnt_third = next_of(old_second);
@@ -276,7 +275,7 @@ module csw_ingress_voq
 
     logic gnt_pop;
 
-    assign gnt_pop = alloc_gnt_i.valid && gnt_voq == VOQ_W'(q);
+    assign gnt_pop = gnt_voq_i[q];
     assign pop = gnt_pop || tmo_gnt[q];
     assign pop_vec[q] = pop;
     for (genvar a = 0; a < NUM_APPS; a++) begin : g_append
@@ -633,6 +632,7 @@ module csw_ingress_voq
   `CSW_ASSERT(FixSourcesApart,
               gnt_fix_valid_q && tmo_fix_valid_q |-> gnt_fix_voq_q != tmo_fix_voq_q)
   `CSW_ASSERT(GrantKnown, !$isunknown(alloc_gnt_i.valid))
+  `CSW_ASSERT(GrantVoqOneHot, gnt_voq_i == (NUM_VOQS'(alloc_gnt_i.valid) << gnt_voq))
   `CSW_ASSERT(AppendsApart, &app_valid_i |-> app_slot_i[0] != app_slot_i[1])
   `CSW_ASSERT(LinksApart, &link_we_q |-> link_idx_q[0] != link_idx_q[1])
 

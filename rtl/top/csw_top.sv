@@ -292,6 +292,7 @@ module csw_top
   // Fabric nets
   alloc_req_t alloc_req[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
   alloc_gnt_t alloc_gnt[NUM_PORTS];
+  logic alloc_gnt_voq[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
   buf_crd_t buf_crd[NUM_PORTS];
   fab_meta_t in_meta[NUM_PORTS];
   logic [FLIT_W-1:0] in_data[NUM_PORTS];
@@ -498,6 +499,7 @@ module csw_top
         .tick_i         (tick_q[p]),
         .alloc_req_o    (alloc_req[p]),
         .alloc_gnt_i    (alloc_gnt[p]),
+        .alloc_gnt_voq_i(alloc_gnt_voq[p]),
         .depart_i       (depart),
         .fab_meta_o     (in_meta[p]),
         .fab_data_o     (in_data[p]),
@@ -525,6 +527,7 @@ module csw_top
         .rst_ni   (rst_n),
         .req_i    (alloc_req),
         .gnt_o    (alloc_gnt),
+        .gnt_voq_o(alloc_gnt_voq),
         .buf_crd_i(buf_crd)
     );
 
@@ -566,6 +569,18 @@ module csw_top
         .out_data_o (out_data),
         .buf_crd_i  (buf_crd)
     );
+
+    // Granted queue of each ingress, one-hot
+    always_comb begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+            alloc_gnt_voq[p][c][o] = alloc_gnt[p].valid && alloc_gnt[p].cls == cls_e'(c) &&
+                alloc_gnt[p].port == PORT_W'(o);
+          end
+        end
+      end
+    end
   end
 
   // Egress

@@ -60,6 +60,11 @@ module csw_ingress_voq_miter
     logic                   busy;
   } side_t;
 
+  // Granted queue one-hot, as the allocator sends it beside the grant
+  logic [NUM_VOQS-1:0] gnt_voq;
+  assign gnt_voq = NUM_VOQS'(alloc_gnt_i.valid)
+      << (32'(alloc_gnt_i.cls) * NUM_PORTS + 32'(alloc_gnt_i.port));
+
   side_t gold, gate;
   logic [IBUF_PTR_W-1:0] gold_next_idx[NUM_APPS], gate_next_idx[NUM_APPS];
   logic [IBUF_PTR_W-1:0] gold_next_val[NUM_APPS], gate_next_val[NUM_APPS];
@@ -101,6 +106,7 @@ module csw_ingress_voq_miter
       .entry_path_i  (entry_path_i),
       .alloc_req_o   (gold_req),
       .alloc_gnt_i   (alloc_gnt_i),
+      .gnt_voq_i     (gnt_voq),
       .gnt_slot_o    (gold.gnt_slot),
       .gnt_len_o     (gold.gnt_len),
       .gnt_ordered_o (gold.gnt_ordered),
@@ -139,6 +145,7 @@ module csw_ingress_voq_miter
       .entry_path_i  (entry_path_i),
       .alloc_req_o   (gate_req),
       .alloc_gnt_i   (alloc_gnt_i),
+      .gnt_voq_i     (gnt_voq),
       .gnt_slot_o    (gate.gnt_slot),
       .gnt_len_o     (gate.gnt_len),
       .gnt_ordered_o (gate.gnt_ordered),

@@ -35,6 +35,7 @@ module csw_alloc_tb
   alloc_req_t req[N][NUM_CLASSES][N];
   alloc_gnt_t gnt[N];
   alloc_gnt_t gnt_port[N];
+  logic gnt_voq[N][NUM_CLASSES][N];
   buf_crd_t buf_crd[N];
 
   csw_alloc #(
@@ -47,8 +48,25 @@ module csw_alloc_tb
       .rst_ni(rst_n),
       .req_i(req),
       .gnt_o(gnt_port),
+      .gnt_voq_o(gnt_voq),
       .buf_crd_i(buf_crd)
   );
+
+  // The one-hot queue beside each grant port names the granted queue
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < N; i++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          for (int o = 0; o < N; o++) begin
+            if (gnt_voq[i][c][o] !== (gnt_port[i].valid && gnt_port[i].cls == cls_e'(c) &&
+                                      gnt_port[i].port == PORT_W'(o))) begin
+              $error("input %0d: one-hot queue (%0d, %0d) disagrees with the grant port", i, c, o);
+            end
+          end
+        end
+      end
+    end
+  end
 
   // The grant of this cycle, inside the allocator
   always_comb begin

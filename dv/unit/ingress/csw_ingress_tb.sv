@@ -97,6 +97,7 @@ module csw_ingress_tb
   logic tick;
   alloc_req_t alloc_req[NUM_CLASSES][NUM_PORTS];
   alloc_gnt_t alloc_gnt;
+  logic alloc_gnt_voq[NUM_CLASSES][NUM_PORTS];
   depart_t depart[NUM_PORTS];
   fab_meta_t fab_meta;
   flit_t fab_data;
@@ -109,6 +110,16 @@ module csw_ingress_tb
   coh_op_t coh_lkp[NUM_SLICES];
   logic [NUM_SLICES-1:0] coh_lkp_ready;
   coh_rel_t coh_rel;
+
+  // The allocator sends the granted queue one-hot beside the grant
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        alloc_gnt_voq[c][p] = alloc_gnt.valid && alloc_gnt.cls == cls_e'(c) &&
+            alloc_gnt.port == PORT_W'(p);
+      end
+    end
+  end
 
   csw_ingress #(
       .NUM_PORTS(NUM_PORTS),
@@ -133,6 +144,7 @@ module csw_ingress_tb
       .tick_i(tick),
       .alloc_req_o(alloc_req),
       .alloc_gnt_i(alloc_gnt),
+      .alloc_gnt_voq_i(alloc_gnt_voq),
       .depart_i(depart),
       .fab_meta_o(fab_meta),
       .fab_data_o(fab_data),
