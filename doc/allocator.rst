@@ -49,6 +49,12 @@ Ports
      - grant to input i (``valid``, ``port``, ``cls``, output ``vc``,
        ``fast``), in the cycle of the request, or with ``GNT_REG`` from
        registers in the next cycle
+   * - ``gnt_voq_o[i][c][o]``
+     - out
+     - bit
+     - set when the grant to input i names class c and output o, beside
+       ``gnt_o[i]`` and from registers of its own with ``GNT_REG``, so the
+       ingress needs no decode of the grant (see The border)
    * - ``buf_crd_i[o]``
      - in
      - ``buf_crd_t``
@@ -311,7 +317,11 @@ offered in cycle g+1. Every queue also offers its second message from
 registers (``next_*``), and for the queue named by its registered grant
 (input, class and output) the allocator takes that second in place of the
 head in cycle g+1, before the pair class, the room candidates and the aged
-heads of the reservations are formed. The second has not waited at the head
+heads of the reservations are formed. That queue is kept in a one-hot
+register per input, class and output, written with the grant, so the
+choice is a mux select from a flop. The room and eligibility of the head
+and of the second are formed side by side, and the flop picks one of the
+two results. The second has not waited at the head
 yet, so it is taken as not aged. A head is therefore never granted twice,
 and a queue of single-flit messages is granted in every cycle, as before
 the grant was registered. The ingress queue writes its new second in the
@@ -342,8 +352,20 @@ The border
 
 Between the allocator and an ingress the grant crosses from a register:
 ``gnt_o`` leaves flops in the flat fabric, and the ingress meets it with no
-more than the decode of the granted queue, the select of its head slot and
-the choice between the read-ahead flit and a read. Nothing of the ingress
+more than the select of the granted queue's head slot and the choice between
+the read-ahead flit and a read. The granted queue comes one-hot on
+``gnt_voq_o``, from a copy of the substitution register that drives only
+the ingresses, so the pop of each queue is a flop and the selects of the
+granted head and second are AND-OR trees. The binary ``port`` and ``cls``
+serve the compares with single registers (the read-ahead head, the
+fix-up of a timed-out head) and the flit's metadata. One use is longer
+than a decode: the popped queue looks up its new second at once, from the
+link of its second register through the message-next pointers and the
+message facts of the buffer, which are two lookups behind the grant
+(Ingress unit, Buffer). Moving that lookup off the grant needs a third
+message per queue in registers, or a second message that a pop leaves
+stale for a cycle, which would take back the grant in every cycle of a
+queue. Nothing of the ingress
 (queue pops, buffer read address, read registers, tracker counts) waits for
 the allocator's grant stage in the same cycle, and nothing of the allocator
 waits for the ingress's decode of its grant. What each side sees:
@@ -539,8 +561,58 @@ reports and before it wrote the netlist.
 The registered grant (The grant, The border) removes those paths: the
 ingress now starts from the allocator's grant registers, so neither the room
 flags nor the request and grant stages reach its read registers or queue
-registers in the same cycle. The whole build has not been synthesized again
-on this RTL.
+registers in the same cycle.
+
+``make synth SYNTH_TOP=csw_coherent`` (four threads) on the registered
+grant, at commit 9b8f7db, missed 2.5 ns by 93 ps by the layout estimate and
+by 694 ps with estimated wires (3,038,327 cells, 501,978 registers). Its
+latest path by the layout estimate ran from a grant register through the
+choice of the second message, the room lookup and both stages into a
+request pointer of the matching core. The grant register drove the long
+wires to the ingresses as well as that decode. The grant also reached
+the ingresses 183 ps into the cycle, 25 ps after the time that the ingress
+needs it by, because the ingress decoded it into the pop of each queue and
+the selects of the granted head and second. The results of the two changes
+are:
+
+.. list-table:: ``make synth SYNTH_TOP=csw_coherent``, slow corner, 2.5 ns
+   :header-rows: 1
+
+   * - Commit
+     - Change
+     - Cells (registers)
+     - Slack by the layout estimate
+     - Slack with estimated wires
+   * - 9b8f7db
+     - before
+     - 3,038,327 (501,978)
+     - -93 ps, from a grant register into a request pointer
+     - -694 ps
+   * - de665ca
+     - the one-hot substitution register
+     - 3,041,954 (503,003)
+     - -78 ps, inside an egress (into its credit flags)
+     - -694 ps
+   * - cf1326b
+     - and the one-hot queue beside the grant
+     - 3,026,900 (504,027)
+     - -88 ps, inside an egress (into its credit flags)
+     - -694 ps
+
+On de665ca no path of the allocator is the latest any more, and the grant
+meets the ingress with time to spare. Its worst path inside the ingress
+runs into the second-message registers of the queues (the lookup above) and
+has 17 ps to spare. On cf1326b no path from the grant or the one-hot queue
+is among the listed paths of the layout estimate, whose lists reach about
+48 ps of slack in every ingress. The worst path with estimated wires is the
+same on all three, inside an egress. With estimated wires the allocator's
+worst endpoints are still its request pointers: -477 ps on 9b8f7db from a
+grant register, -386 ps on de665ca from an ingress queue's head and -497 ps
+on cf1326b from a room flag. That path is the allocator's own, from a registered flag through eligibility,
+the request and grant stages and the OR of the grants of an input into
+the pointer's enable, and is not made shorter by these changes. The
+difference between -78 ps and -88 ps is within the run-to-run spread that
+"Build and check flow", Synthesis, describes.
 
 Assertions
 ----------
@@ -572,6 +644,10 @@ Assertions
      - ``RegrantTakesSecond``
      - a queue granted in the cycle before is granted again only for its
        second message
+   * - ``csw_alloc`` with ``GNT_REG``
+     - ``TakeNextIsGrant``, ``VoqIsGrant``
+     - the substitution register and the one-hot queue on ``gnt_voq_o``
+       name the queue of the registered grant
    * - ``csw_alloc`` with ``GNT_REG``
      - ``InputStreamsApart``, ``OutputStreamsApart``
      - a grant finds its input and output free of earlier messages from the

@@ -347,34 +347,39 @@ Results
      - coherent
      - pooling
    * - RTL measured
-     - the RTL merged in be3b1cf, with the allocator's reservations and the
-       grant kept off the ingress queues' age registers
+     - commit cf1326b, with the registered grant and the granted queue
+       sent one-hot beside it
      - commit c92b6b2, before the register copies and the registered aged
        flag
    * - cells (registers)
-     - 2,835,505 (473,018)
+     - 3,026,900 (504,027)
      - 5,398,232 (792,674)
    * - cell and macro area
-     - not read in this run
+     - 867,899 um\ :sup:`2`
      - 885,790 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -85 ps, inside an ingress, from its rx registers into its
-       slice-operation queue
+     - -88 ps, inside an egress, from a protected-credit register into
+       its spare-credit flags
      - -133 ps, from the ingress's age-limit register through a queue's
        aged flag to the offer at the ingress border (``alloc_req_o``)
    * - setup slack with estimated wires
-     - -449 ps, on the same kind of path; the worst from the allocator's
-       grant ends in an ingress buffer's read registers at -439 ps
+     - -694 ps, inside an egress, from a generated-message queue's read
+       pointer into its spare-credit flags
      - -993 ps, from a route-table entry register, which every ingress
        reads, into an ingress queue
    * - peak memory, wall time
-     - killed for lack of memory after its timing reports and before its
-       netlist, on the shared machine beside other runs
+     - 3.2 GB, 6 minutes (674 CPU seconds) on the shared 8-core machine
+       with four threads
      - 3.4 GB, 73 minutes (48 CPU minutes) on the shared 8-core machine
        with four threads
 
 Both builds still miss 2.5 ns by the layout estimate, and ``make synth``
-fails on that. The pooling column is from an earlier landing: its one run on
+fails on that. The coherent run on commit 9b8f7db, before the allocator's
+one-hot registers, gave 3,038,327 cells, -93 ps with its latest path from
+the allocator's grant register into a request pointer, and -694 ps
+("Switch allocator and flat crossbar", Timing). The run on the RTL merged
+in be3b1cf gave 2,835,505 cells, -85 ps inside an ingress and -449 ps, and
+was killed for lack of memory before its netlist. The pooling column is from an earlier landing: its one run on
 the fabric's queues per egress port was killed for lack of memory. In the
 coherent run before the allocator's reservations (commit f16a4d9, -146 ps
 and -654 ps, 2,638,348 cells) the age-limit path of the run before it

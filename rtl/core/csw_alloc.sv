@@ -9,9 +9,9 @@
 // egress-buffer credits of its output VC. An aged pair that is not granted
 // reserves its input and output, which then take no message of another pair
 // until it is granted. With GNT_REG the grant leaves from registers a cycle
-// later, the granted queue's second message stands in for its head in that
-// cycle, and the grant says whether the head flit may leave in the cycle it
-// arrives (fast).
+// later, with its queue one-hot beside it, the granted queue's second message
+// stands in for its head in that cycle, and the grant says whether the head
+// flit may leave in the cycle it arrives (fast).
 `include "csw_assert.svh"
 
 module csw_alloc
