@@ -423,9 +423,13 @@ module csw_alloc
       end
     end
   end else begin : g_gnt_comb
+    logic unused_gnt_q;
+
     always_comb begin
+      unused_gnt_q = 1'b0;
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         gnt_q[i] = '0;
+        unused_gnt_q ^= ^gnt_q[i];
       end
     end
     assign take_next_q = '0;
