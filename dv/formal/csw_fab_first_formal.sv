@@ -60,6 +60,7 @@ module csw_fab_first_formal
       .fence_i       (fence_i),
       .req_i         (req_i),
       .gnt_o         (gnt),
+      .gnt_voq_o     (),
       .in_meta_i     (in_meta_i),
       .in_data_i     (in_data_i),
       .out_meta_o    (out_meta),

@@ -31,6 +31,7 @@ module csw_fab
     // Ingress side
     input  alloc_req_t                  alloc_req_i[NUM_PORTS][NUM_CLASSES][NUM_PORTS],
     output alloc_gnt_t                  alloc_gnt_o[NUM_PORTS],
+    output logic                        alloc_gnt_voq_o[NUM_PORTS][NUM_CLASSES][NUM_PORTS],
     input  fab_meta_t                   in_meta_i  [NUM_PORTS],
     input  logic       [    FLIT_W-1:0] in_data_i  [NUM_PORTS],
     // Egress side
@@ -128,12 +129,14 @@ module csw_fab
   for (genvar k = 0; k < NUM_ELEMS; k++) begin : g_first
     alloc_req_t req[ELEM_PORTS][NUM_CLASSES][NUM_PORTS];
     alloc_gnt_t gnt[ELEM_PORTS];
+    logic gnt_voq[ELEM_PORTS][NUM_CLASSES][NUM_PORTS];
     fab_meta_t meta[ELEM_PORTS];
     logic [FLIT_W-1:0] data[ELEM_PORTS];
 
     for (genvar p = 0; p < ELEM_PORTS; p++) begin : g_port
       assign req[p] = alloc_req_i[k*ELEM_PORTS+p];
       assign alloc_gnt_o[k*ELEM_PORTS+p] = gnt[p];
+      assign alloc_gnt_voq_o[k*ELEM_PORTS+p] = gnt_voq[p];
       assign meta[p] = in_meta_i[k*ELEM_PORTS+p];
       assign data[p] = in_data_i[k*ELEM_PORTS+p];
     end
@@ -153,6 +156,7 @@ module csw_fab
         .fence_i       (fence_i[NUM_ELEMS-1:0]),
         .req_i         (req),
         .gnt_o         (gnt),
+        .gnt_voq_o     (gnt_voq),
         .in_meta_i     (meta),
         .in_data_i     (data),
         .out_meta_o    (first_meta[k]),

@@ -40,6 +40,7 @@ module csw_fab_first
     // Ingress queue heads and their grants
     input  alloc_req_t                  req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
     output alloc_gnt_t                  gnt_o         [   NUM_IN],
+    output logic                        gnt_voq_o     [   NUM_IN][NUM_CLASSES][NUM_PORTS],
     // Ingress read streams
     input  fab_meta_t                   in_meta_i     [   NUM_IN],
     input  logic       [    FLIT_W-1:0] in_data_i     [   NUM_IN],
@@ -644,6 +645,32 @@ module csw_fab_first
 
   assign gnt_o = gnt_q;
 
+  // Granted queue, one-hot, from a register copy of its own, so that the
+  // ingresses pop and select their heads without a decode of the grant
+  (* dont_touch = "true" *) logic [NUM_IN-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] gnt_voq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_voq_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          gnt_voq_q[i][c] <= (in_granted[i] && in_cls[i] == CLS_W'(c)) ? pick_onehot_q[i][c] : '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          gnt_voq_o[i][c][e] = gnt_voq_q[i][c][e];
+        end
+      end
+    end
+  end
+
   // Crossbar. A header arrives in the cycle its grant arrives, if that grant
   // is fast, or in the cycle after, and the rest of the message follows on
   // the header's path. A grant that is not fast comes a cycle after another
@@ -738,6 +765,16 @@ module csw_fab_first
 `endif
 
   // Checks
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_voq_check
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+      for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egr
+        `CSW_ASSERT(VoqIsGrant,
+                    gnt_voq_q[i][c][e] == (gnt_q[i].valid && gnt_q[i].cls == cls_e'(c) &&
+                                           gnt_q[i].port == PORT_W'(e)))
+      end
+    end
+  end
+
   `CSW_ASSERT_INIT(
       ParamCheck,
       (NUM_PORTS == 16 || NUM_PORTS == 32) && NUM_MIDDLE == NUM_PORTS / 8 && CREDIT_THRESHOLD < BUF_DEPTH)

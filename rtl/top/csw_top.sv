@@ -567,6 +567,7 @@ module csw_top
         .empty_o    (fence_empty),
         .alloc_req_i(alloc_req),
         .alloc_gnt_o(alloc_gnt),
+        .alloc_gnt_voq_o(alloc_gnt_voq),
         .in_meta_i  (in_meta),
         .in_data_i  (in_data),
         .out_meta_o (out_meta),
@@ -574,17 +575,6 @@ module csw_top
         .buf_crd_i  (buf_crd)
     );
 
-    // Granted queue of each ingress, one-hot
-    always_comb begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-            alloc_gnt_voq[p][c][o] = alloc_gnt[p].valid && alloc_gnt[p].cls == cls_e'(c) &&
-                alloc_gnt[p].port == PORT_W'(o);
-          end
-        end
-      end
-    end
   end
 
   // Egress

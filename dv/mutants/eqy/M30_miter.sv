@@ -86,6 +86,7 @@ module csw_fab_first_miter
       .fence_i       (fence_i),
       .req_i         (req_i),
       .gnt_o         (gnt),
+      .gnt_voq_o     (),
       .in_meta_i     (meta),
       .in_data_i     (in_data_i),
       .out_meta_o    (out_meta),

@@ -93,6 +93,7 @@ module csw_fab_tb
       .empty_o(empty),
       .alloc_req_i(alloc_req),
       .alloc_gnt_o(alloc_gnt),
+      .alloc_gnt_voq_o(),
       .in_meta_i(in_meta),
       .in_data_i(in_data),
       .out_meta_o(out_meta),
