@@ -74,7 +74,7 @@ module csw_tb;
 
   csw_cfg       cfg;
   csw_env       env;
-  csw_tests_border test;
+  csw_tests_review test;
   string        test_name;
   longint       seed;
 

@@ -96,5 +96,6 @@ package csw_tb_pkg;
   `include "csw_tests_fence.svh"
   `include "csw_tests_aged.svh"
   `include "csw_tests_border.svh"
+  `include "csw_tests_review.svh"
 
 endpackage
