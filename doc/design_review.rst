@@ -786,3 +786,193 @@ of ``6 * (8 + 1)`` cycles, which also covers a reservation that the input
 already holds when the head turns aged (52 cycles and seven steps). The
 grant mask meeting a reservation, an aged head, a multi-flit message and a
 link going down was worked by hand, and no case grants a head twice.
+
+A further fresh review of this section's borders read the requirements, the
+interface specification and the sections of the unit notes that changed
+with the registered first-stage grant, the offer registers and the egress
+borders: "Multistage fabric" (Stage one and the path choice, Reservations
+in stage one, Borders, Latency), "Ingress unit" (Normal operation, Buffer,
+Routing, Ordering tracker), "Egress" (Tx path and latency, Generated
+messages, Credit stall, Timing) and "Switch allocator and flat crossbar"
+(The grant, The border). It read no RTL and ran no unit test or proof. The
+cases below were worked by hand. Two top-level tests were written from the
+interface specification, ``review_domain_paths`` and
+``review_stall_bypass``, and run with ``make top-test`` together with
+``route_write_burst`` (ms16, seed 53), ``fab_reset_midflow`` (ms16, seed
+92), ``egr_credit_edge`` (ms16, seed 85) and ``coh_rsp_backpressure``
+(MIN8, seed 86), which all passed. ``review_stall_bypass`` also passed in
+the Verilator build of MIN8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B-5
+     - Ordered requests A1 and A2 of one domain, which has nothing in
+       flight, are the head and second of one queue of port 2. Stage one
+       grants A1 onto path 3 in cycle g. The grant reaches the ingress in
+       g+1 and the tracker counts it only then, so the offer of g+1 still
+       shows the domain unpinned, and in g+1 stage one offers A2 in place
+       of A1. Taken as unpinned, A2 could be granted onto another path
+       while A1 is in flight, and the two could leave out of order.
+     - high, if open
+     - none needed: the offer carries ``next_same``, and stage one pins a
+       second of the head's own domain to the path of the head's grant
+       register ("Multistage fabric", Stage one and the path choice)
+     - ``review_domain_paths`` (ms16 and pooling, seed 95). From the
+       element inputs it checks that each ordered message that entered a
+       middle element before the message ahead of it in its domain had
+       left on tx took that message's path. With three request and three
+       data domains mixed with unordered messages in one queue, a slow
+       sink, ``AGE_LIMIT`` 1 and fences in turn, 1,187 messages in ms16
+       (54 granted in the cycle after the one ahead) and 1,272 in the
+       pooling build (48) kept their path, and 240 and 155 took a new one
+       after their domain drained
+   * - B-6
+     - The queue holds A1, B1 and A2, of domains A and B with nothing in
+       flight. A1 is granted onto path 3 in g, and B1 in its place in g+1.
+       In g+2 A2 is the second behind B1, so ``next_same`` is clear, and
+       its pin comes from the offer register written in g+1, the cycle in
+       which A1's grant reaches the tracker. A register written from the
+       tracker's state of g+1 would still show domain A unpinned in g+2,
+       and A2 could take another path while A1 is in flight.
+     - high, if open
+     - none needed: ``pinned``, ``path``, ``next_pinned`` and
+       ``next_path`` are written from the tracker's next state at the
+       entries of the head and second that the queue will have ("Ingress
+       unit", Normal operation)
+     - ``review_domain_paths``: 35 such triples granted in three
+       consecutive cycles in ms16 and 23 in the pooling
+       build, each domain on one path
+   * - B-7
+     - A fast grant of port 4's head reaches the ingress in g+1, but the
+       head was not read ahead, so its header is sent in g+2. In g+2 the
+       grant register may already hold the input's next grant, decided in
+       g+1. Steered by that grant's path, the header would cross onto a
+       path whose credit was charged for another message.
+     - high, if open
+     - none needed: a grant decided in g+1 follows the input's grant of g,
+       so it is not fast, and the stage-one crossbar steers by the grant
+       that arrived in g+1 ("Multistage fabric", Stage one and the path
+       choice). The same holds when the input's earlier grant was not
+       fast
+     - not shown at the pins. Every multistage top-level test runs the
+       crossbar's one-input-per-output assertion and the elements' credit
+       assertions, ``review_domain_paths`` and ``latency_lengths`` among
+       them
+   * - B-8
+     - The response class of port 5 is stalled, and a stall response in
+       that class for port 5 is flushed at the head of its queue. If the
+       registered waiting flag still shows it in the next cycle, a slot
+       that reaches port 5 then is used, and nothing of the stalled class
+       can win (the egress notes name a cancelled snoop head as another
+       such slot). A single response for port 5 arrives from
+       the fabric in the same cycle, with its VC queue empty. The egress
+       notes allow a bypass when the arbiter has no winner and the slot
+       allows the flit's class, and in a used slot the slot allows the
+       stalled classes. The room flags of a stalled class read all ones,
+       and a discard is marked void only in the read stage, which a bypass
+       skips. Read so, the response is shown on tx, perhaps without
+       credit, where the interface specification (Credit stall) says that
+       a stalled class presents nothing on tx.
+     - medium, not shown
+     - proposed: a stalled class never bypasses, in any cycle, so its
+       flit is queued and discarded from the queue in a later slot, and
+       "Egress" (Tx path and latency) says so beside the assertion that
+       no flit of a stalled class is on tx
+     - ``review_stall_bypass`` (ms16 seeds 96 and 97, MIN8 seed 96) passes:
+       port 5 stalls in the response class and port 6 in the request
+       class, the partner of port 5 keeps ``CLEAN_EVICT`` messages for
+       port 6 queued, so every discard at port 6 makes a ``CMP_ERR`` that
+       port 5 drops, and single responses reach port 5 at 3% of cycles.
+       Over 30,000 cycles of the stall (871 responses and ``ERR_COUNT[9]``
+       at 2,748 in ms16 with seed 96, 771 and 2,649 with seed 97, 633 and
+       2,509 in MIN8) no response flit left on its tx. The pins do not
+       show whether a response arrived in such a slot
+   * - B-9
+     - "Multistage fabric" (Stage one and the path choice, its synthesis
+       paragraph) says that ``req_i`` comes from ingress registers except
+       ``aged``, which the ingress forms with a compare in the same cycle.
+       The Borders table there, "Switch allocator and flat crossbar"
+       (Eligibility) and "Ingress unit" (Normal operation) say that every
+       field of the offer leaves a register. The timing runs quoted in the
+       stage-one section depend on which holds.
+     - low
+     - proposed: bring the stage-one paragraph, or the Borders row, to
+       what the RTL does
+     - none (text)
+   * - B-10
+     - The Borders row of ``out_meta_o`` and ``out_data_o`` into the egress
+       ("Multistage fabric") says that the egress takes an arriving flit
+       through its tx pick in the same cycle and that the border does not
+       hold. "Egress" (Tx path and latency, Timing) now keeps the fabric
+       flit out of the arbitration, so it meets only the select of one
+       registered bypass flag and the muxes of the tx register.
+     - low
+     - proposed: the row says that the border holds with a short decode on
+       the egress side
+     - none (text)
+   * - B-11
+     - A ``ROUTE`` write has its access phase in cycle a. A header received
+       in a+1 is routed in a+2 from the entry read ahead in a+1, into
+       which the broadcast of a+1 is forwarded, so it takes the new entry.
+       A wait-queue head released in a+1 reads its ingress's copy in a+1
+       and takes the old one, and a head released in a+2 the new one.
+       The interface specification (Routing and ordering) draws the line
+       at the routing cycle, old up to a+1 and new from a+2, and every
+       copy changes at the end of a+1, so no ingress routes by an entry
+       that another has replaced.
+     - none
+     - none needed ("Ingress unit", Routing)
+     - ``route_write_burst`` (coherent, MIN8 and pooling in the list),
+       also run in ms16 (seed 53): 6 to 8 of its 8 sending ingresses
+       sent headers in each of the last two cycles of the old entry and
+       the first of the new, and it passed
+   * - B-12
+     - A block reset in the cycle after stage one decided a grant, with
+       offer registers of second messages set, the header path of each
+       input held for a message in flight, and a stalled flag in the
+       top's register before the slot turn. After the reset every queue
+       is empty, so a grant or offer register that kept its value would
+       pop an empty queue or offer a message that is gone.
+     - high, if open
+     - none needed: these registers are control state, which the
+       requirements have reset, and the interface specification (Reset
+       and link start) says that a reset loses every message and clears
+       every register
+     - ``fab_reset_midflow`` (ms16, pooling, coherent and MIN8 in the
+       list), also run here in ms16 (seed 92), and it passed
+   * - B-13
+     - Port 3's two-entry queue of slice responses holds one response,
+       and a slice pushes another in cycle t with no pop. A ready register
+       loaded from the count of t would still read high in t+1, and a push
+       then would meet a full queue and be lost. With the queue full and a
+       pop in t, the same register would read low in t+1, and a stream
+       from one slice would lose a cycle per response.
+     - none
+     - none needed: the register is loaded with the ready that the next
+       count gives, the pop selecting between two compares, and asserted
+       equal to the decode of the count ("Egress", Generated messages)
+     - ``coh_rsp_backpressure`` (coherent and MIN8 in the list), also
+       run here in MIN8 (seed 86), and it passed
+   * - B-14
+     - Port 15 holds one general credit and no other credit a request may
+       spend. A single-flit request from the fabric is bypassed in cycle
+       t and spends it when it is loaded into the tx register, and in t+1
+       a buffered request of the other VC would win. If the flags of t+1
+       did not take the bypass's spend, that request would start on a
+       credit already spent.
+     - none
+     - none needed: a bypass goes only in a cycle with no winner and an
+       empty read stage, so it spends alone, and it spends and reserves at
+       the load as a read flit does ("Egress", Tx path and latency and
+       Downstream credits)
+     - ``egr_credit_edge`` (coherent, MIN8 and ms16 in the list), also run
+       here in ms16 (seed 85): 218 flits spent a credit in the first cycle
+       it could be spent and 31 headers started on exactly the credit they
+       needed, and the port model checks the credit of every tx flit
