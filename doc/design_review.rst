@@ -914,10 +914,10 @@ the Verilator build of MIN8.
        credit, where the interface specification (Credit stall) says that
        a stalled class presents nothing on tx.
      - medium, not shown
-     - proposed: a stalled class never bypasses, in any cycle, so its
-       flit is queued and discarded from the queue in a later slot, and
-       "Egress" (Tx path and latency) says so beside the assertion that
-       no flit of a stalled class is on tx
+     - fixed: a stalled class never bypasses, in any cycle, so its flit is
+       queued and discarded from the queue in a later slot. "Egress" (Tx
+       path and latency) says so, and the assertion ``StalledNoBypass``
+       checks it in every top-level test
      - ``review_stall_bypass`` (ms16 seeds 96 and 97, MIN8 seed 96) passes:
        port 5 stalls in the response class and port 6 in the request
        class, the partner of port 5 keeps ``CLEAN_EVICT`` messages for

@@ -97,7 +97,10 @@ crossbar or the output element) across the die, so it takes no part in the
 arbitration. The arbiter sees only the buffered and generated flits, whose
 requests come from registers. A bypass goes in a cycle in which the arbiter
 has no winner, the read stage is empty, the flit's VC has no queued flit and
-its class is allowed by the discard slot (section Credit stall). A header
+its class is allowed by the discard slot (section Credit stall) and not
+stalled. A flit of a stalled class is always queued and discarded from the
+queue in a later slot, because only the read stage marks a discard void, and
+an assertion (``StalledNoBypass``) checks that no such flit bypasses. A header
 must also fit, which is the room flag of its class selected by the header's
 ``len`` and the VC's dedicated credit, as for a queue head. A payload flit
 must continue the fabric message open on its VC. Every term except the

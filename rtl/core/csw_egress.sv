@@ -306,9 +306,13 @@ module csw_egress
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
     assign head_short[vc] = queued[vc] && idle[vc] && !head_fits;
     assign bypass_req[vc] = in_here[vc] && !queued[vc] && class_allow[vc/VCS_PER_CLASS] &&
+        !stall_q[vc/VCS_PER_CLASS] &&
         ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
     assign gen_payload_req[vc] = open_gen_q[vc];
     assign discard_req[vc] = drain_q[vc] && queued[vc];
+
+    // A stalled class's flit never reaches tx past the read stage's discard
+    `CSW_ASSERT(StalledNoBypass, !(bypass_take[vc] && stall_q[vc/VCS_PER_CLASS]))
   end
 
   // Discards go first and keep new sends out until the read stage is empty,
