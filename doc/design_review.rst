@@ -936,8 +936,9 @@ the Verilator build of MIN8.
        field of the offer leaves a register. The timing runs quoted in the
        stage-one section depend on which holds.
      - low
-     - proposed: bring the stage-one paragraph, or the Borders row, to
-       what the RTL does
+     - fixed in the text: the stage-one paragraph now says that every
+       field of ``req_i`` leaves an ingress register, and that its table
+       predates that
      - none (text)
    * - B-10
      - The Borders row of ``out_meta_o`` and ``out_data_o`` into the egress
@@ -947,8 +948,8 @@ the Verilator build of MIN8.
        flit out of the arbitration, so it meets only the select of one
        registered bypass flag and the muxes of the tx register.
      - low
-     - proposed: the row says that the border holds with a short decode on
-       the egress side
+     - fixed in the text: the row says that the border holds, with the
+       select of one registered bypass flag on the egress side
      - none (text)
    * - B-11
      - A ``ROUTE`` write has its access phase in cycle a. A header received

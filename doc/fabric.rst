@@ -537,9 +537,10 @@ and owed counts work from that register, so they see a freed flit a cycle
 after the room flags do, which only keeps a cap or the threshold closed a
 cycle longer.
 The synthesis run ``make synth SYNTH_TOP=csw_fab_first`` (slow corner, 2.5
-ns) gives every input 500 ps of input delay. In the build ``req_i`` comes
-from ingress registers, except ``aged``, which the ingress forms with a
-compare in the same cycle.
+ns) gives every input 500 ps of input delay. In the build every field of
+``req_i`` comes from an ingress register (section Borders). The table
+below was measured while ``aged`` and the pins were still formed in the
+ingress in the same cycle.
 
 ==========================================  ==============  ===============
 RTL                                         Worst slack     Worst path
