@@ -103,6 +103,15 @@ module csw_ingress_voq
   logic [PATH_W-1:0] second_path_d[NUM_VOQS], second_path_q[NUM_VOQS];
   logic second_same_d[NUM_VOQS], second_same_q[NUM_VOQS];
 
+  // Copies of the head and second fields that only the offer reads, so the
+  // queue's own logic adds no load to the wires across the border
+  (* dont_touch = "true" *) logic offer_ordered_q[NUM_VOQS];
+  (* dont_touch = "true" *) logic [VC_W-1:0] offer_vc_q[NUM_VOQS];
+  (* dont_touch = "true" *) logic [LEN_W-1:0] offer_len_q[NUM_VOQS];
+  (* dont_touch = "true" *) logic offer_next_ordered_q[NUM_VOQS];
+  (* dont_touch = "true" *) logic [VC_W-1:0] offer_next_vc_q[NUM_VOQS];
+  (* dont_touch = "true" *) logic [LEN_W-1:0] offer_next_len_q[NUM_VOQS];
+
   // Grant decode. The allocator sends the granted queue one-hot beside the
   // grant, so the selects below are AND-OR trees from its register; the
   // index serves the compares with single registers.
@@ -468,6 +477,12 @@ module csw_ingress_voq
         second_pinned_q[q] <= 1'b0;
         second_path_q[q] <= '0;
         second_same_q[q] <= 1'b0;
+        offer_ordered_q[q] <= 1'b0;
+        offer_vc_q[q] <= '0;
+        offer_len_q[q] <= '0;
+        offer_next_ordered_q[q] <= 1'b0;
+        offer_next_vc_q[q] <= '0;
+        offer_next_len_q[q] <= '0;
       end else begin
         offer_valid_q[q] <= offer_valid_d[q];
         head_pinned_q[q] <= head_pinned_d[q];
@@ -476,6 +491,12 @@ module csw_ingress_voq
         second_pinned_q[q] <= second_pinned_d[q];
         second_path_q[q] <= second_path_d[q];
         second_same_q[q] <= second_same_d[q];
+        offer_ordered_q[q] <= head_ordered_d[q];
+        offer_vc_q[q] <= head_vc_d[q];
+        offer_len_q[q] <= head_len_d[q];
+        offer_next_ordered_q[q] <= second_ordered_d[q];
+        offer_next_vc_q[q] <= second_vc_d[q];
+        offer_next_len_q[q] <= second_len_d[q];
       end
     end
 
@@ -484,16 +505,16 @@ module csw_ingress_voq
     localparam int unsigned PORT = q % NUM_PORTS;
     assign alloc_req_o[CLS][PORT].valid = offer_valid_q[q];
     assign alloc_req_o[CLS][PORT].aged = aged_q[q];
-    assign alloc_req_o[CLS][PORT].ordered = head_ordered_q[q];
-    assign alloc_req_o[CLS][PORT].vc = head_vc_q[q];
-    assign alloc_req_o[CLS][PORT].len = head_len_q[q];
+    assign alloc_req_o[CLS][PORT].ordered = offer_ordered_q[q];
+    assign alloc_req_o[CLS][PORT].vc = offer_vc_q[q];
+    assign alloc_req_o[CLS][PORT].len = offer_len_q[q];
     assign alloc_req_o[CLS][PORT].pinned = head_pinned_q[q];
     assign alloc_req_o[CLS][PORT].path = head_path_q[q];
     // The second, for the allocator to take in the cycle it pops the head
     assign alloc_req_o[CLS][PORT].next_valid = offer_next_q[q];
-    assign alloc_req_o[CLS][PORT].next_ordered = second_ordered_q[q];
-    assign alloc_req_o[CLS][PORT].next_vc = second_vc_q[q];
-    assign alloc_req_o[CLS][PORT].next_len = second_len_q[q];
+    assign alloc_req_o[CLS][PORT].next_ordered = offer_next_ordered_q[q];
+    assign alloc_req_o[CLS][PORT].next_vc = offer_next_vc_q[q];
+    assign alloc_req_o[CLS][PORT].next_len = offer_next_len_q[q];
     assign alloc_req_o[CLS][PORT].next_pinned = second_pinned_q[q];
     assign alloc_req_o[CLS][PORT].next_path = second_path_q[q];
     assign alloc_req_o[CLS][PORT].next_same = second_same_q[q];
@@ -503,6 +524,11 @@ module csw_ingress_voq
     `CSW_ASSERT(OfferPinExact,
                 head_pinned_q[q] == (head_ordered_q[q] && entry_pinned_i[head_entry_q[q]]) &&
                 head_path_q[q] == entry_path_i[head_entry_q[q]])
+    `CSW_ASSERT(OfferCopiesExact,
+                offer_ordered_q[q] == head_ordered_q[q] && offer_vc_q[q] == head_vc_q[q] &&
+                offer_len_q[q] == head_len_q[q] &&
+                offer_next_ordered_q[q] == second_ordered_q[q] &&
+                offer_next_vc_q[q] == second_vc_q[q] && offer_next_len_q[q] == second_len_q[q])
     `CSW_ASSERT(SecondPinExact,
                 second_pinned_q[q] == (second_ordered_q[q] && entry_pinned_i[second_entry_q[q]]) &&
                 second_path_q[q] == entry_path_i[second_entry_q[q]] &&
