@@ -121,18 +121,20 @@ second's entry is the head's (``next_same``), which the flat allocator does
 not read.
 
 Every field of the offer leaves a register of its VOQ, because the fabric's
-first stage allocates on the offer in the cycle it arrives. Most fields are
-the head and second registers themselves. ``valid``, ``pinned``, ``path``
-and ``next_valid`` have registers of their own, written with the value
-that the state of the next cycle gives them. For ``pinned`` and ``path``
-this is the tracker's next state (the next ``granted`` count and path of
-every entry) at the entry of the head that the VOQ will have, so a grant
-or a departure of that entry, or a new head, in the same cycle is already
-included. The offer is therefore exactly what a select of the current
-state would give in every cycle, and assertions in ``csw_ingress_voq``
-check this. The copies cost five registers per VOQ, and one more with
-``GNT_REG`` for ``next_valid``: 640 per ingress in the pooling build and
-384 in the coherent build.
+first stage allocates on the offer in the cycle it arrives. Each field has a
+register that only the offer reads, so the queue's own logic adds no load
+to the wires across the border: copies of the head's and the second's
+``ordered``, ``vc`` and ``len``, and registers for ``valid``, ``pinned``,
+``path``, ``next_valid``, ``next_pinned``, ``next_path`` and ``next_same``
+written with the value that the state of the next cycle gives them. For the
+pins and paths this is the tracker's next state (the next ``granted`` count
+and path of every entry) at the entry of the head or second that the VOQ
+will have, so a grant or a departure of that entry, or a new head, in the
+same cycle is already included. The offer is therefore exactly what a
+select of the current state would give in every cycle, and assertions in
+``csw_ingress_voq`` check this. The offer registers cost
+2 x (``PATH_W`` + ``VC_W`` + ``LEN_W``) + 7 bits per VOQ, and synthesis
+removes those that the flat allocator does not read.
 
 Within one VOQ messages leave in the order their tails arrived. Messages of
 different VOQs are independent.
