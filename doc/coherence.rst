@@ -283,7 +283,9 @@ agent does not reuse the ``txn_id`` of a read that ended in an error (see
 the first queue of their slice beside the ports' operations. While two
 Completes of a port wait, that port starts no new flit on tx, so a burst of
 completions to one slice slows their ports down instead of losing a
-Complete.
+Complete. The hold reaches the egress from a register, which is loaded each
+cycle with the hold of the queue's next count, so it follows the count with no
+added cycle and the egress meets it in its tx pick without a decode.
 
 A release (or a drop verdict) for a held message reaches its port three
 cycles after the slice makes it, when no other release waits for that port.

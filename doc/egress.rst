@@ -163,7 +163,12 @@ every threshold the late spend and reservation can ask for, and the late
 terms only select among those compares. ``S`` for the other classes is
 kept as its own register (``spare``, equal to ``prot + gen - R``) and updated
 by the same returns, spends and reservations, and registered flags say
-whether ``spare`` and ``gen`` reach each threshold from 1 to 6. The pick reads
+whether ``spare`` and ``gen`` reach each threshold from 1 to 6. The next
+``prot``, ``gen`` and ``spare`` counts and flags are made twice, for no shared
+spend and for one, from the registers, the returns and the reservation, and
+the spend of the flit loaded into tx only selects between the two at the
+register inputs. Each VC's pool is decoded from registers, so that spend is
+one AND-OR of the one-hot VC per pool. The pick reads
 the flag for ``len + 1`` flits, or ``len`` with the dedicated credit held, one
 threshold higher while the read stage holds a flit that takes shared credit.
 For example, a data header with ``len`` 1 on a VC without its dedicated
@@ -589,6 +594,20 @@ cases in a priority mux after the stall's, and a seventh ``spare`` flag for
 the keep-back room, gave 33,918 cells, +13 ps and -133 ps on 163 endpoints
 (worst path into the ``spare`` flags), which led to the registered room
 mode and to six flags.
+
+With the next credit counts made for both spends and selected by the spend,
+``make synth SYNTH_TOP=csw_egress`` gives 33,956 cells, +23 ps by the layout
+estimate and -94 ps with estimated wires, on endpoints of the ``spare``
+counter and flags and the departure header only (worst path from a
+generated-message queue's read pointer through the tx pick into the
+``spare`` flags). The RTL before, synthesized the same way on the same day,
+gave 33,788 cells, +17 ps and -53 ps. A first form that subtracted the
+reservation after the pick with an adder gave +9 ps and -169 ps, and one
+that selected the reservation through a three-bit sum gave +27 ps and
+-131 ps (worst path into the read-stage header). The whole coherent build
+(``make synth``) misses 2.5 ns by 47 ps by the layout estimate, with its
+latest path in an ingress, where the run before missed by 88 ps on the
+path from ``prot`` to ``spare``.
 
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through

@@ -150,7 +150,26 @@ module csw_coh_net
     );
 
     assign cmp_head[p] = complete_t'(entry_out);
-    assign cmp_hold_o[p] = count >= CMP_COUNT_W'(CMP_HOLD);
+
+    // Registered hold. The egress meets it in its tx pick, so we load the
+    // hold of next cycle's count instead of decoding the count there.
+    logic [CMP_COUNT_W-1:0] count_next;
+    logic hold_q;
+
+    assign count_next = count + CMP_COUNT_W'(cmp_push[p] && cmp_room[p]) -
+        CMP_COUNT_W'(cmp_valid[p] && cmp_pop[p]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q <= 1'b0;
+      end else begin
+        hold_q <= count_next >= CMP_COUNT_W'(CMP_HOLD);
+      end
+    end
+
+    assign cmp_hold_o[p] = hold_q;
+
+    `CSW_ASSERT(HoldMatchesCount, hold_q == (count >= CMP_COUNT_W'(CMP_HOLD)))
 
     always_comb begin
       cmp_op[p]            = '0;

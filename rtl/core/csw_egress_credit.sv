@@ -66,18 +66,25 @@ module csw_egress_credit
   // Request VCs, which cannot take the protected pool
   localparam logic [NUM_VCS-1:0] REQ_VCS = NUM_VCS'((1 << VCS_PER_CLASS) - 1);
 
-  // Spend by the link rule
+  // Spend by the link rule. The pool each VC would spend from is decoded
+  // from registers, so the late one-hot spend only meets an AND-OR per pool.
   logic prot_held;
+  logic [NUM_VCS-1:0] prot_vcs;
+  logic [NUM_VCS-1:0] gen_vcs;
   logic spend_any;
   logic spend_ded;
   logic spend_prot;
   logic spend_gen;
+  logic spend_shared;
 
-  assign prot_held  = prot_q != '0;
-  assign spend_any  = spend_i != '0;
-  assign spend_ded  = (spend_i & ded_q) != '0;
-  assign spend_prot = spend_any && !spend_ded && (spend_i & REQ_VCS) == '0 && prot_held;
-  assign spend_gen  = spend_any && !spend_ded && !spend_prot;
+  assign prot_held    = prot_q != '0;
+  assign prot_vcs     = prot_held ? ~ded_q & ~REQ_VCS : '0;
+  assign gen_vcs      = ~ded_q & ~prot_vcs;
+  assign spend_any    = spend_i != '0;
+  assign spend_ded    = (spend_i & ded_q) != '0;
+  assign spend_prot   = (spend_i & prot_vcs) != '0;
+  assign spend_gen    = (spend_i & gen_vcs) != '0;
+  assign spend_shared = (spend_i & ~ded_q) != '0;
 
   always_comb begin
     if (spend_ded) begin
@@ -177,21 +184,55 @@ module csw_egress_credit
        (gen_return && gen_q == CRD_W'(GEN_CREDITS)) ||
        !(crd_i.pool inside {POOL_DED, POOL_PROT, POOL_GEN}));
 
+  // Next counts for no shared spend and for one, made from registers, the
+  // returns and the reservation. The spend only selects between them.
+  localparam int unsigned TAKES = MAX_MSG_FLITS + 2;
+
+  logic [CRD_W-1:0] spare_base;
+  logic [CRD_W-1:0] prot_base;
+  logic [CRD_W-1:0] gen_base;
+  logic [CRD_W-1:0] spare_less[TAKES+1];
+  logic [CRD_W-1:0] spare_kept;
+  logic [CRD_W-1:0] spare_spent;
+
+  assign spare_base = spare_q + CRD_W'((prot_return || gen_return) && !overflow);
+  assign prot_base  = prot_q + CRD_W'(prot_return && !overflow);
+  assign gen_base   = gen_q + CRD_W'(gen_return && !overflow);
+
+  // Shared credits taken, plus one so that a payload flit's release is 0.
+  // A header reserves len and a payload flit releases one, never both, so
+  // the release and each length select a take directly, with no adder.
+  for (genvar take = 0; take <= TAKES; take++) begin : g_spare_less
+    assign spare_less[take] = spare_base + CRD_W'(1) - CRD_W'(take);
+  end
+
+  always_comb begin
+    spare_kept  = '0;
+    spare_spent = '0;
+    for (int unsigned len = 0; len + 1 < TAKES; len++) begin
+      spare_kept |= {CRD_W{reserve_add_i == LEN_W'(len)}} & spare_less[len+1];
+      spare_spent |= {CRD_W{reserve_add_i == LEN_W'(len)}} & spare_less[len+2];
+    end
+    if (reserve_sub_i) begin
+      spare_kept  = spare_less[0];
+      spare_spent = spare_less[1];
+    end
+  end
+
   always_comb begin
     ded_d = ded_q;
     prot_d = prot_q;
     gen_d = gen_q;
     reserve_d = reserve_q + CRD_W'(reserve_add_i) - CRD_W'(reserve_sub_i);
-    spare_d = spare_q + CRD_W'((prot_return || gen_return) && !overflow) -
-        CRD_W'(spend_prot || spend_gen) - CRD_W'(reserve_add_i) + CRD_W'(reserve_sub_i);
+    spare_d = spend_shared ? spare_spent : spare_kept;
 
     ded_d = ded_d & ~spend_i;
     if (!overflow) begin
       ded_d = ded_d | ded_return;
     end
 
-    prot_d = prot_q + CRD_W'(prot_return && !overflow) - CRD_W'(spend_prot);
-    gen_d  = gen_q + CRD_W'(gen_return && !overflow) - CRD_W'(spend_gen);
+    prot_d = spend_prot ? prot_base - CRD_W'(1) : prot_base;
+    gen_d  = spend_gen ? gen_base - CRD_W'(1) : gen_base;
 
     // Counters stay at zero while the link is down, and the open messages
     // are discarded with their reservations
@@ -205,27 +246,29 @@ module csw_egress_credit
 
   end
 
-  // Flags for the next cycle. This cycle's spend and reservation come late,
-  // so they only select among compares made on the early sums.
-  localparam int unsigned TAKES = MAX_MSG_FLITS + 2;
-
-  logic [CRD_W-1:0] spare_base;
-  logic [CRD_W-1:0] gen_base;
-  logic [2:0] spare_take;
-
-  assign spare_base = spare_q + CRD_W'((prot_return || gen_return) && !overflow);
-  assign gen_base   = gen_q + CRD_W'(gen_return && !overflow);
-
-  // Shared credits taken, plus one so that a payload flit's release is 0
-  assign spare_take = 3'(reserve_add_i) + 3'(spend_prot || spend_gen) + 3'(!reserve_sub_i);
-
+  // Flags for the next cycle. This cycle's reservation and spend come late,
+  // so they only select among compares made on the early sums, the spend
+  // last.
   always_comb begin
     for (int unsigned step = 1; step <= STEPS; step++) begin
-      spare_ge_d[step] = 1'b0;
-      for (int unsigned take = 0; take < TAKES; take++) begin
-        spare_ge_d[step] |= spare_take == 3'(take) && spare_base + CRD_W'(1) >= CRD_W'(step + take);
+      logic ge_kept;
+      logic ge_spent;
+      ge_kept  = 1'b0;
+      ge_spent = 1'b0;
+      for (int unsigned len = 0; len + 1 < TAKES; len++) begin
+        ge_kept |= reserve_add_i == LEN_W'(len) &&
+            spare_base + CRD_W'(1) >= CRD_W'(step + len + 1);
+        if (len + 2 < TAKES) begin
+          ge_spent |= reserve_add_i == LEN_W'(len) &&
+              spare_base + CRD_W'(1) >= CRD_W'(step + len + 2);
+        end
       end
-      gen_ge_d[step] = spend_gen ? gen_base >= CRD_W'(step + 1) : gen_base >= CRD_W'(step);
+      if (reserve_sub_i) begin
+        ge_kept  = spare_base + CRD_W'(1) >= CRD_W'(step);
+        ge_spent = spare_base + CRD_W'(1) >= CRD_W'(step + 1);
+      end
+      spare_ge_d[step] = spend_shared ? ge_spent : ge_kept;
+      gen_ge_d[step]   = spend_gen ? gen_base >= CRD_W'(step + 1) : gen_base >= CRD_W'(step);
       if (!link_up_i) begin
         spare_ge_d[step] = 1'b0;
         gen_ge_d[step]   = 1'b0;
@@ -307,8 +350,27 @@ module csw_egress_credit
     `CSW_ASSERT(SpareFlag, spare_ge_q[step] == (spare_q >= CRD_W'(step)))
     `CSW_ASSERT(GenFlag, gen_ge_q[step] == (gen_q >= CRD_W'(step)))
   end
+  `CSW_ASSERT(ReserveOneWay, reserve_sub_i |-> reserve_add_i == '0)
   `CSW_ASSERT(TakeInRange,
-              4'(reserve_add_i) + 4'(spend_prot || spend_gen) + 4'(!reserve_sub_i) < 4'(TAKES))
+              4'(reserve_add_i) + 4'(spend_shared) + 4'(!reserve_sub_i) < 4'(TAKES))
+
+  // Next counts equal the plain sums with the spend decoded in full
+  logic spend_prot_rule;
+  logic spend_gen_rule;
+
+  assign spend_prot_rule = spend_any && !spend_ded && (spend_i & REQ_VCS) == '0 && prot_held;
+  assign spend_gen_rule  = spend_any && !spend_ded && !spend_prot_rule;
+
+  `CSW_ASSERT(SpendProtRule, spend_prot == spend_prot_rule)
+  `CSW_ASSERT(SpendGenRule, spend_gen == spend_gen_rule)
+  `CSW_ASSERT(SpareNext, link_up_i |-> spare_d == spare_q +
+              CRD_W'((prot_return || gen_return) && !overflow) -
+              CRD_W'(spend_prot_rule || spend_gen_rule) - CRD_W'(reserve_add_i) +
+              CRD_W'(reserve_sub_i))
+  `CSW_ASSERT(ProtNext, link_up_i |-> prot_d == prot_q + CRD_W'(prot_return && !overflow) -
+              CRD_W'(spend_prot_rule))
+  `CSW_ASSERT(GenNext, link_up_i |-> gen_d == gen_q + CRD_W'(gen_return && !overflow) -
+              CRD_W'(spend_gen_rule))
   `CSW_ASSERT(SpendOneHot, $onehot0(spend_i))
   `CSW_ASSERT(SpendHeld, spend_any |-> spend_ded || spend_prot || (spend_gen && gen_q != '0))
   `CSW_ASSERT(SpendOnlyUp, spend_any |-> link_up_i)
