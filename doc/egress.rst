@@ -605,9 +605,10 @@ gave 33,788 cells, +17 ps and -53 ps. A first form that subtracted the
 reservation after the pick with an adder gave +9 ps and -169 ps, and one
 that selected the reservation through a three-bit sum gave +27 ps and
 -131 ps (worst path into the read-stage header). The whole coherent build
-(``make synth``) misses 2.5 ns by 47 ps by the layout estimate, with its
-latest path in an ingress, where the run before missed by 88 ps on the
-path from ``prot`` to ``spare``.
+(``make synth SYNTH_TOP=csw_coherent``) misses 2.5 ns by 47 ps by the layout
+estimate, with its latest path in an ingress. The RTL before was not
+synthesized whole on the same day. Its last whole run missed by 88 ps, on
+the path from ``prot`` to ``spare``.
 
 ``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
 and gates the winner next to ``link_up_i``. Its path has not been through
