@@ -20,7 +20,9 @@ module csw_ingress
     parameter bit FILTER = 1'b0,
     // The grant comes from a register, decided on the previous cycle's offer
     // (both fabrics), rather than in the cycle of the offer
-    parameter bit GNT_REG = 1'b1
+    parameter bit GNT_REG = 1'b1,
+    // The offer carries pins and paths for the multistage fabric
+    parameter bit OFFER_PINS = 1'b1
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -469,8 +471,9 @@ module csw_ingress
   end
 
   csw_ingress_voq #(
-      .NUM_PORTS(NUM_PORTS),
-      .GNT_REG  (GNT_REG)
+      .NUM_PORTS (NUM_PORTS),
+      .GNT_REG   (GNT_REG),
+      .OFFER_PINS(OFFER_PINS)
   ) u_voq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -23,6 +23,9 @@ module csw_ingress_voq
 #(
     parameter int unsigned NUM_PORTS = 16,
     parameter bit GNT_REG = 1'b1,
+    // The offer carries the pins and paths of head and second, which only
+    // the multistage fabric's first stage reads
+    parameter bit OFFER_PINS = 1'b1,
     localparam int unsigned NUM_VOQS = NUM_CLASSES * NUM_PORTS,
     localparam int unsigned VOQ_W = $clog2(NUM_VOQS),
     localparam int unsigned NUM_APPS = 2
@@ -508,16 +511,16 @@ module csw_ingress_voq
     assign alloc_req_o[CLS][PORT].ordered = offer_ordered_q[q];
     assign alloc_req_o[CLS][PORT].vc = offer_vc_q[q];
     assign alloc_req_o[CLS][PORT].len = offer_len_q[q];
-    assign alloc_req_o[CLS][PORT].pinned = head_pinned_q[q];
-    assign alloc_req_o[CLS][PORT].path = head_path_q[q];
+    assign alloc_req_o[CLS][PORT].pinned = OFFER_PINS && head_pinned_q[q];
+    assign alloc_req_o[CLS][PORT].path = OFFER_PINS ? head_path_q[q] : '0;
     // The second, for the allocator to take in the cycle it pops the head
     assign alloc_req_o[CLS][PORT].next_valid = offer_next_q[q];
     assign alloc_req_o[CLS][PORT].next_ordered = offer_next_ordered_q[q];
     assign alloc_req_o[CLS][PORT].next_vc = offer_next_vc_q[q];
     assign alloc_req_o[CLS][PORT].next_len = offer_next_len_q[q];
-    assign alloc_req_o[CLS][PORT].next_pinned = second_pinned_q[q];
-    assign alloc_req_o[CLS][PORT].next_path = second_path_q[q];
-    assign alloc_req_o[CLS][PORT].next_same = second_same_q[q];
+    assign alloc_req_o[CLS][PORT].next_pinned = OFFER_PINS && second_pinned_q[q];
+    assign alloc_req_o[CLS][PORT].next_path = OFFER_PINS ? second_path_q[q] : '0;
+    assign alloc_req_o[CLS][PORT].next_same = OFFER_PINS && second_same_q[q];
 
     // The offer registers hold the select of the current state
     `CSW_ASSERT(OfferValidExact, offer_valid_q[q] == (head_valid_q[q] && !timed_out_q[q]))

@@ -485,7 +485,8 @@ module csw_top
         .FLIT_W       (FLIT_W),
         .PORT_ID      (p),
         .FILTER       (FILTER),
-        .GNT_REG      (1'b1)
+        .GNT_REG      (1'b1),
+        .OFFER_PINS   (FABRIC != 0)
     ) u_ingress (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
