@@ -98,6 +98,7 @@ module csw_ingress_voq
   logic [AGE_W-1:0] age_d[NUM_VOQS], age_q[NUM_VOQS];
   logic timed_out_d[NUM_VOQS], timed_out_q[NUM_VOQS];
   logic aged_d[NUM_VOQS], aged_q[NUM_VOQS];
+  logic [AGE_W-1:0] age_kept[NUM_VOQS];
   logic offer_valid_d[NUM_VOQS], offer_valid_q[NUM_VOQS];
   logic head_pinned_d[NUM_VOQS], head_pinned_q[NUM_VOQS];
   logic [PATH_W-1:0] head_path_d[NUM_VOQS], head_path_q[NUM_VOQS];
@@ -454,7 +455,17 @@ module csw_ingress_voq
     // offer leaves from registers only. A new age limit therefore shows a
     // cycle later. The compare is made on the age without this cycle's pop,
     // which then only clears the result, because the grant arrives late.
-    assign aged_d[q] = !pop && (age_limit_i != '0) && (age_d[q] >= AGE_W'(age_limit_i));
+    // A message that arrives at an empty queue starts at age 0, so it is
+    // never aged in its first cycle. The compare is made on the age that the
+    // registers alone give, and the arrival only clears the result at the
+    // end, which keeps the rx decisions off the compare.
+    assign age_kept[q] = popped_q ? AGE_W'(head_valid_q[q] && tick_i) :
+        (head_valid_q[q] && tick_i && age_q[q] != AGE_MAX) ? age_q[q] + 1'b1 : age_q[q];
+    assign aged_d[q] = !pop && !(!head_valid_q[q] && incoming) && (age_limit_i != '0) &&
+        (age_kept[q] >= AGE_W'(age_limit_i));
+
+    `CSW_ASSERT(AgedFromKept,
+                aged_d[q] == (!pop && (age_limit_i != '0) && (age_d[q] >= AGE_W'(age_limit_i))))
 
     // Offer registers, written with the value each field takes from the
     // state of the next cycle, so that the offer leaves flops only. The pin
