@@ -340,72 +340,65 @@ build, which the register counts below include.
 Results
 ~~~~~~~
 
-.. list-table:: ``make synth``, slow corner, 2.5 ns
+Both builds are synthesized at high effort (``SYNTH_BUILD_EFFORT``), which
+also builds every unit at medium effort and keeps the better result.
+
+.. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
 
    * - Figure
      - coherent
      - pooling
    * - RTL measured
-     - commit cf1326b, with the registered grant and the granted queue
-       sent one-hot beside it
-     - commit c92b6b2, before the register copies and the registered aged
-       flag
+     - commit f1ebae3
+     - commit f1ebae3
    * - cells (registers)
-     - 3,026,900 (504,027)
-     - 5,398,232 (792,674)
+     - 3,007,215 (518,441)
+     - 7,229,008 (1,160,943)
    * - cell and macro area
-     - 867,899 um\ :sup:`2`
-     - 885,790 um\ :sup:`2`
+     - 872,203 um\ :sup:`2`
+     - 1,175,307 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -88 ps, inside an egress, from a protected-credit register into
-       its spare-credit flags
-     - -133 ps, from the ingress's age-limit register through a queue's
-       aged flag to the offer at the ingress border (``alloc_req_o``)
+     - -19 ps, inside an egress, from its read stage's valid register through
+       the tx pick into the spare-credit flags
+     - -38 ps, by a unit's own estimate (see below): an egress's
+       error-response register into the top's OR of all ports
    * - setup slack with estimated wires
-     - -694 ps, inside an egress, from a generated-message queue's read
-       pointer into its spare-credit flags
-     - -993 ps, from a route-table entry register, which every ingress
-       reads, into an ingress queue
-   * - peak memory, wall time
-     - 3.2 GB, 6 minutes (674 CPU seconds) on the shared 8-core machine
-       with four threads
-     - 3.4 GB, 73 minutes (48 CPU minutes) on the shared 8-core machine
-       with four threads
+     - -540 ps, inside an egress, from a generated-message queue's read
+       pointer into its spare-credit count
+     - -466 ps, inside an ingress, from its rx registers through the new
+       head's entry into the offer's pin register
+   * - peak memory, CPU time
+     - 4.9 GB, 2,073 CPU seconds (12 minutes with four threads beside
+       other runs)
+     - 5.0 GB, 3,487 CPU seconds (about 16 minutes with four threads
+       beside other runs)
 
-Both builds still miss 2.5 ns by the layout estimate, and ``make synth``
-fails on that. The coherent run on commit 9b8f7db, before the allocator's
-one-hot registers, gave 3,038,327 cells, -93 ps with its latest path from
-the allocator's grant register into a request pointer, and -694 ps
-("Switch allocator and flat crossbar", Timing). The run on the RTL merged
-in be3b1cf gave 2,835,505 cells, -85 ps inside an ingress and -449 ps, and
-was killed for lack of memory before its netlist. The pooling column is from an earlier landing: its one run on
-the fabric's queues per egress port was killed for lack of memory. In the
-coherent run before the allocator's reservations (commit f16a4d9, -146 ps
-and -654 ps, 2,638,348 cells) the age-limit path of the run before it
-(-157 ps) was gone, and the worst path ran from the allocator's
-buffer credit through its grant into the ingress (``alloc_gnt_i``), which
-synthesis gives a guessed share of the period at the ingress border. Of the
-63,354 endpoints that fail with estimated wires, 51,658 are in ingresses,
-11,275 in egresses, 414 in the allocator and 7 in the slices, and 50,404 of
-their worst paths start in the allocator, 8,170 in egresses and 3,105 in
-the crossbar. The previous run, on the RTL of an earlier landing,
-gave 2,608,292 cells, -157 ps and -731 ps.
+Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
+fails on that. Each run in this round moved the worst path: in the coherent
+build from the allocator's grant register into its request pointers (-93 ps
+at medium effort on commit 9b8f7db, -71 ps at high effort), then, with the
+allocator's one-hot registers, into an egress's spare-credit count (-88 ps,
+commit cf1326b), then, with the spend selected at the count's register
+input, into the offer registers that an ingress writes from the tracker's
+next state (-47 ps), then into the aged flag behind the rx decisions (-14 ps at high effort on
+commit 2582046), and, with the age compare made on the registers alone,
+back into the egress's spare-credit flags (-19 ps, commit f1ebae3). In the pooling build the worst
+path was the offer's select of the tracker's pin (-67 ps at medium effort,
+-44 ps at high effort, commit 9b8f7db), then the first stage's grant
+register into the ingresses' decode (-82 ps), then the offer's fields into
+the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
+on commits 2582046 and f1ebae3).
 
 With more than 4 million cells the layout estimate of the pooling build
 does not time the paths that cross a border between units built apart, so
-its slack is that of the worst path inside a unit. Its per-module estimate
-(``estimate.rpt``) shows two border paths of the top that miss by more than
-the rest: the age-limit register of the register block into the age input
-of a middle fabric element (-34 ps), and an element's output register into
-the egress flit input (-26 ps). Both inputs are read deep in the receiving
-unit, so the border leaves them about 120 ps after the clock edge.
-
-The pooling figure was measured before two changes that address its worst
-path and the fan-out of the published credit. The aged flag of each ingress
-queue is now a register of its own, compared on the next age, so the offer
-to the allocator leaves from registers only. A new age limit therefore
-takes effect a cycle later than before.
+its slack is that of the worst path of a unit's own estimate, which takes a
+guessed share of the period at each port. In this run those border paths
+are the only ones past -30 ps: an egress's error-response register into the
+top's OR of all ports (``stall_rsp_o``, -38 ps), and the offer registers
+into the first stage, which allocates on them in the cycle they arrive
+(``alloc_req_o``, -33 ps). Inside units the worst is an egress's read stage
+into its spare-credit count (-32 ps).
 
 ``make synth SYNTH_TOP=<module>`` synthesizes one module at its default
 parameters, which are the coherent build's, into ``build/synth-<module>/``.

@@ -108,15 +108,15 @@ row says otherwise.
 | Murphi models of the protocol and the slice pipeline | models | 6 checked cuts pass (the largest 576,642 states), and each of the 7 counterexample copies fails with its expected message | all | `make model` (run on this landing's models, which this work did not change) |
 | Proofs of the units at small sizes | units | 25 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, whole build | coherent | -85 ps (the run was killed for lack of memory after its timing reports; RTL before the move of the allocator's reservations into `csw_alloc_reserve` and the wait-queue fix) | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | coherent | -449 ps | 0 or better | `make synth` |
-| Cells (registers), same run | coherent | 2,835,505 (473,018) | none set | `make synth` |
-| Layout estimate of setup slack, whole build | pooling | -133 ps, on an earlier landing's RTL | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | pooling | -993 ps | 0 or better | `make synth` |
-| Cells (registers), same run | pooling | 5,398,232 (792,674) | none set | `make synth` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -19 ps (commit f1ebae3), inside an egress | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | coherent | -540 ps | 0 or better | `make synth` |
+| Cells (registers), same run | coherent | 3,007,215 (518,441) | none set | `make synth` |
+| Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit f1ebae3), at the border of an egress's error-response bus | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | pooling | -466 ps | 0 or better | `make synth` |
+| Cells (registers), same run | pooling | 7,229,008 (1,160,943) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +2 ps (-27 ps with estimated wires, 360,691 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
-| Same, the fabric first stage alone | pooling | +62 ps (+91 ps with estimated wires, 192,593 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list pass, each laid out alone on the RTL named in its row of `doc/flow.rst` (Layout). Since their rows, `csw_egress_gen` changed with the stall per class and `csw_fab_in` by one line that marks the grant's new `fast` field unused, and the package gained fields that other rows predate. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
+| Same, the fabric first stage alone, with its registered grant | pooling | +22 ps (-161 ps with estimated wires, 209,404 cells; +42 ps and +46 ps before the registered grant, in a run of the same day) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
+| Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list passed, each laid out alone on the RTL named in its row of `doc/flow.rst` (Layout). Since their rows the RTL of `csw_alloc`, `csw_ingress_voq`, `csw_order`, `csw_egress`, `csw_egress_credit`, `csw_egress_gen`, `csw_coh_net`, `csw_fab_in` and the first stage changed for the registered borders, and they were not laid out again. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist), on RTL before the registered borders and the stall per class, not on this RTL | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
 
 The latency and load figures come from the top-level testbench on traffic
@@ -135,17 +135,17 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | neither whole build has been synthesized on this RTL, so the pass figure (0 ps or better by the layout estimate in both builds, `make synth`) is not measured. The last whole runs were on earlier RTL: coherent -85 ps by the layout estimate and -449 ps with estimated wires (killed for lack of memory after its timing reports), both inside an ingress from its rx registers into its slice-operation queue, and pooling -133 ps and -993 ps, whose worst path ran from the route table into every ingress. Both paths are now cut: an ingress adds its slice operations to their lists from registers, and every ingress and slice routes from its own copy of the route table. The flat fabric's grant leaves the allocator from registers, with the head flit read ahead and each VOQ's second message offered beside its head, so it costs no latency and no rate (`doc/allocator.rst`, The grant). The fabric element registers its input link, the first stage registers the path credits it receives, and every element has its own age-limit and tick register. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): ingress at coherent parameters +7 ps and -110 ps, at pooling parameters +5 ps and -140 ps, both on the same-cycle path from the rx decisions through the tracker lookup and VOQ append into a queue's aged flag; allocator with the registered grant +36 ps and -75 ps; egress +32 ps and -14 ps; middle element +2 ps and -27 ps (two attempts); first stage +62 ps and +91 ps (its estimated-wire slack moved by about 100 ps between runs of nearly the same RTL) |
-| Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues), and the pooling build has not been synthesized whole with them |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate and the pooling build by 38 ps (`make synth`, both builds at high effort on commit f1ebae3; `doc/flow.rst`, Synthesis, Results). The pass figure is 0 ps or better in both. This is after two rounds of work on the border paths. The coherent build's worst path is inside an egress, from its read stage through the tx pick into the spare-credit flags. The pooling build's worst are two border paths by a unit's own estimate, which takes a guessed share of the period at each port: the egresses' error-response bus into the top's OR of all ports (-38 ps) and the ingress offer into the first stage (-32 ps), although both leave registers (see Unit borders). Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +23 ps and -94 ps, first fabric stage with its registered grant +22 ps and -161 ps (+42 ps and +46 ps before it), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element +2 ps and -27 ps |
+| Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it, and an aged request can wait longer while its input keeps sending aged data or responses. It has no proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
-| Unit borders still open | four border paths keep logic on both sides: in the pooling build the ingress queue heads (`alloc_req_i`) go through the first stage's pick, request and grant in the cycle they arrive and the stage's grant returns to the ingress unregistered; in both builds the egress takes an arriving fabric flit through its tx pick in the cycle it arrives; the egress's `rsp_ready_o` to the slices is a decode of a queue count; and the stalled flags go through the discard-slot arbiter before its register. A register on the receiving side of the first two adds a cycle to the pooling zero-load path, which is at its target of 10 cycles, and no cycle was found elsewhere on it (`doc/fabric.rst`, Borders) |
+| Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
 | Gate level | `make gate-synth gate-test` last ran on RTL before the registered borders (the 8-port build, `coh_flows` seed 11 and `coh_capacity` seed 63), not on this RTL, and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
-| Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). Its messages are discarded at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle, so the live classes of that port lose up to one cycle in 8. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall has no proof. A data message that single-flit traffic starves of its `len + 1` credits, while no returned credit names the data class, stalls the data class of a live partner after `CRD_TIMEOUT` ticks (design review B-2, `stall_slow_partner`, listed in `dv/tests/known_failures.txt`) |
+| Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
 | Design review | R3-2 (one-sub-bank streams) and R3-3 (the pipeline model holds one buffered row and no sweep) stay open. Of the fabric review, F-8 is met by registering the element's input link, which still misses by 27 ps with estimated wires inside its allocation cycle (see Timing); F-9 and F-10 give pinned and unpinned aged heads in the first stage their reservation and bound |
-| Review of the registered borders | design review B-2 is open (above). B-1 (a home that takes no request lost its other classes to the request timer) is fixed by stalling the class that ran out alone, and B-3 (a VOQ granted only every other cycle behind the grant register) by offering the second message beside the head; `protected_pool_stall` and `voq_stream` pass |
+| Review of the registered borders | design review B-1, B-2 and B-3 are fixed, and B-4 (a message starved by single-flit traffic on a live partner) by the credit hold. A second review of this round's registers (B-5 to B-14) found one case that the documents allowed, a flit of a stalled class bypassing to tx in a discard slot (B-8), fixed by never bypassing a stalled class, and two out-of-date paragraphs (B-9, B-10), mended. `review_domain_paths` and `review_stall_bypass` pass; neither shows B-8 at the pins, and the assertion `StalledNoBypass` checks it in every top-level test |
 | Ingress unit testbench | the cases `fast`, `second` and `fast_tmo` grant as the registered allocator may, with fast grants, second messages and grants of heads that time out before the grant arrives (`dv/README.rst`, Unit tests). The testbench predicts which heads are read ahead only for a lone head at an idle unit, so the fast path under load is checked for what it sends, not for being taken. Its model lowers an ordered domain's count after a head timeout at the latest cycle that the timeouts of one tick allow, so a wait-queue release can be predicted late: `ing16_fast_tmo` fails in this way on a copy of the RTL that never takes the fast path, which the allocator's rules allow, and passes on the shipped RTL (`make unit-test UNIT=ingress`) |
 | Formal proofs | the receive credit pools are proved unbounded only with reduced allotments (12 credits in `make formal`, 15 with two VCs per class in `make formal-full`) and to 12 cycles from reset at the full 64. The ingress buffer slots are proved to 7 cycles, and induction did not close on them, not even at 8 slots. A fabric element (two inputs, four egress ports) is proved to 7 cycles in `make formal` and 8 in `make formal-full`, and its input buffer to 8 cycles (10 with two outputs), with no unbounded proof of either. The tracker timeout is proved to 56 cycles at two entries, and the tracker proof assumes the slice pipeline's side. Of fencing, the first stage's part (no new message into a fenced middle element) is proved unbounded at 16 ports given the ingress's header contract; that a fenced element empties is proved only as a 4-cycle drain step within 8 cycles, and its empty time (`EmptiesInTime`, 528 cycles at full size) is checked in the simulator only, because no proof reaches its bound. The reservations' bound is proved unbounded at 2x2 in `make formal` and at 3x3 only in `make formal-full` (887 CPU s). `csw_ingress_buf.vcs1` (202 CPU s) and `csw_fab_first.fence16` (172 s) are over the budget of about 150 s a proof in `make formal` (`dv/formal/README.rst`) |
 | Mutants | M03's proof is unbounded only at 2 slots. The proofs of M30 and M11 are cut at a register and rest on rules of the ingress that the simulator checks in every top-level test (`StreamFollowsGrant`, and the four checks of `csw_ingress_err_props`) and no proof covers |
