@@ -139,7 +139,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it, and an aged request can wait longer while its input keeps sending aged data or responses. It has no proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
-| Gate level | `make gate-synth gate-test` last ran on RTL before the registered borders (the 8-port build, `coh_flows` seed 11 and `coh_capacity` seed 63), not on this RTL, and tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
+| Gate level | `make gate-synth gate-test` fails on the RTL of commit 2582046: the 8-port build with its filter synthesizes (1,559,677 cells, +1 ps by the layout estimate), but from unknown register values `coh_flows` seed 11 sees an unknown control output on port 4 at cycle 240, then an unknown write address at the buffer RAM of egress 4, and the unknown spreads to every port and no message is delivered; `coh_capacity` seed 63 fails the same way on port 5 from cycle 241. Both runs fail again when repeated, and the same tests pass in RTL, whose runs start from drawn values and so cannot show an unknown. The cause has not been found. Both tests last passed at gate level on the RTL of commit 3f6944c, before the registered grant with its read-ahead flit, the egress bypass flag and the credit-unit changes. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
@@ -153,7 +153,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Ordering model | the reference model decides at the header, as the interface specification says (Waiting for a tracker entry), and counts a message as possibly queued until its header, or that of a later ordered message of its port and class that came after its tail, is seen on tx. It knows that a message waited only when four other domains surely held whole routed messages at its header, so random runs do not catch a switch that makes a header wait behind a message still being received: `order_random` seed 2095 and `order_partial_wait` pass on the RTL before the wait-queue fix. `order_partial_header` (CI: coherent) fails on that RTL, in the model's checks and its own (`dv/README.rst`) |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
-| Full list | `make dv-test-full` has not run on this RTL. It last passed whole in MIN8 (68 runs), `ms16` (42) and pooling (43) on the RTL of commit 3f6944c, and in the coherent build (65 runs) on the RTL of commit 5caf652; the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
+| Full list | `make dv-test-full` passed whole on the RTL of commit 2582046 in MIN8 (84 runs), `ms16` (52) and the coherent build (82). The pooling build last passed its whole list on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit d36f055, whose code is this landing's), passed in 33 minutes of wall time (1,980 s) and 115 CPU minutes (6,909 s): lint 1,058, elab 30, `make formal` 426, `make test` 4,001 (unit tests 309, `dv-test` 1,510, `dv-coh` 504, coverage 1,676) and `make mutants` 1,389 CPU seconds, with 221 tests passed. That misses the half hour aimed at and the 110 CPU minutes asked for a two-core machine. A two-core run (`CI_JOBS=2`, pinned to two cores while other work used the other six) was made only on the previous landing's code (commit 5caf652): 65 minutes (3,908 s) and 99 CPU minutes. This landing adds about a dozen top-level runs, and its two-core time has not been measured |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
