@@ -1760,43 +1760,48 @@ tests run in ``dv-coh``, not in ``dv-test``.
 Latest run
 ~~~~~~~~~~
 
-The latest ``bash .ci/run`` ran with eight jobs in a fresh clone of commit
-7656e71 with an empty ``HOME`` and ``CI=true``, on this project's 8-core,
-23 GB machine with nothing else running. It passed in 2,785 s of wall time
-and 10,550 CPU seconds (176 minutes), with 192 tests passed and 0 failed,
-23 proofs, and 38 of 38 mutant rows killed or proved.
+@CI8TEXT@
 
-.. list-table:: CPU seconds of the latest CI run
+A run on two cores, ``CI_JOBS=2`` and pinned to two cores with
+``taskset``, ran in a fresh clone of commit 2582046 (this RTL but for the
+age compare of commit f1ebae3) with an empty ``HOME`` and ``CI=true``, while
+a whole-build synthesis and the release runs used the other six cores. It
+passed in 5,127 s of wall time (85 minutes) and 7,939 CPU seconds (132
+minutes), with 242 tests passed and 0 failed, 25 proofs, and 38 of 38
+mutant rows killed or proved. That is inside the 100 minutes aimed at for
+two cores, and over the 110 CPU minutes. A run beside other work takes more
+CPU time than one alone, and no quiet two-core run was made on this code.
+
+.. list-table:: CPU seconds of the two-core CI run
    :header-rows: 1
 
    * - Part
      - CPU seconds
      - Contents
    * - ``make lint``
-     - 1,256
+     - 1,160
      - Verilator on coherent and pooling, slang on four builds
    * - ``make elab``
-     - 59
+     - 38
      - four builds
    * - ``make formal``
-     - 615
-     - 23 proofs
+     - 415
+     - 25 proofs
    * - ``unit-test``
-     - 503
-     - 86 tests, 23 left to the coverage part
+     - 422
+     - the unit tests but those left to the coverage part
    * - ``dv-test``
-     - 2,340
-     - coherent 536 (9 runs), ``max32f16`` 298 (2), ``ms16`` 669 (15),
-       pooling 834 (4)
+     - 1,817
+     - pooling (4 runs), ``max32f16`` (2), ``ms16`` (20), coherent (10)
    * - ``dv-coh``
-     - 893
-     - coherent (7 runs) and ``coh_flows`` in ``max32``
+     - 668
+     - coherent and ``coh_flows`` in ``max32``
    * - coverage
-     - 2,782
-     - four Verilator builds, 68 MIN8 runs and the unit testbench runs
+     - 1,897
+     - four Verilator builds, 84 MIN8 runs and the unit testbench runs
    * - ``make mutants``
-     - 2,094
-     - 38 rows, three at a time, and the proofs of the six equivalent rows
+     - 1,515
+     - 38 rows, one at a time, and the proofs of the six equivalent rows
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -75,12 +75,13 @@ equivalent rows once the tests have ended. `doc/flow.rst` lists every target, an
 ## Measured results
 
 Each figure names the make target that measured it. Figures marked *CI
-run* come from the logs of the last `bash .ci/run`, on the RTL that this
-README describes (commit d36f055). The rows of the fabric at 16 ports, the
-32-port corner, the filter rates, the caching read's latency and the
-blocked home in pooling were measured by the named target on earlier RTL,
-before the registered borders and the credit stall per class, unless the
-row says otherwise.
+run* come from the logs of the CI runs on this RTL (`bash .ci/run` on commit
+2582046 on two cores and @CI8COMMIT@ on eight; the simulations of the two
+commits are the same, because the one RTL change between them, the age
+compare, gives the same value in every cycle). The rows of the fabric at 16
+ports, the 32-port corner, the filter rates, the caching read's latency and
+the blocked home in pooling were measured by the named target on earlier
+RTL, before this round's border registers, unless the row says otherwise.
 
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
@@ -90,14 +91,14 @@ row says otherwise.
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
 | Zero-load latency, single-flit caching read through its slice, rx to the home's tx | coherent | 19 cycles (5 for a read that no slice handles), on this RTL | none set | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
 | Accepted load, uniform random unicast, four classes, sinks always ready | coherent | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | pooling | 82.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | pooling | 83.4% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 89.5% | at least 80% | `make coverage` (`perf_throughput`, Verilator, CI run) |
 | Same | 16 ports, multistage | 84.7% | none set | `make dv-perf DV_BUILDS=ms16` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.7% (66.6% against 82.4%) | at least 70% | `make test` (`perf_fenced`, CI run) |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 79.8% (65.9% against 82.6%) | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
-| Same | 16 ports, multistage | 0.73 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
+| Same | 16 ports, multistage | 0.70 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
 | Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` with `BUILD=pooling` and `BUILD=ms16` |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
@@ -154,7 +155,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full` passed whole on the RTL of commit 2582046 in MIN8 (84 runs), `ms16` (52) and the coherent build (82). The pooling build last passed its whole list on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
-| CI time | the last `bash .ci/run`, on eight jobs in a fresh clone with an empty HOME on a quiet machine (commit d36f055, whose code is this landing's), passed in 33 minutes of wall time (1,980 s) and 115 CPU minutes (6,909 s): lint 1,058, elab 30, `make formal` 426, `make test` 4,001 (unit tests 309, `dv-test` 1,510, `dv-coh` 504, coverage 1,676) and `make mutants` 1,389 CPU seconds, with 221 tests passed. That misses the half hour aimed at and the 110 CPU minutes asked for a two-core machine. A two-core run (`CI_JOBS=2`, pinned to two cores while other work used the other six) was made only on the previous landing's code (commit 5caf652): 65 minutes (3,908 s) and 99 CPU minutes. This landing adds about a dozen top-level runs, and its two-core time has not been measured |
+| CI time | two cores: `bash .ci/run` with `CI_JOBS=2`, pinned to two cores, in a fresh clone of commit 2582046 (this RTL but for the age compare of commit f1ebae3) with an empty HOME, while a whole-build synthesis and the release runs used the other six cores, passed in 85 minutes of wall time (5,127 s) and 132 CPU minutes (7,939 s): lint 1,160, elab 38, `make formal` 415, `make test` 4,806 and `make mutants` 1,515 CPU seconds, with 242 tests passed and 38 of 38 mutant rows killed or proved. That is inside the 100 minutes asked for two cores, but over the 110 CPU minutes; the CPU time of a run beside others is higher than alone, and no quiet two-core run was made. @CI8@ |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
