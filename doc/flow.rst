@@ -1760,7 +1760,15 @@ tests run in ``dv-coh``, not in ``dv-test``.
 Latest run
 ~~~~~~~~~~
 
-@CI8TEXT@
+The latest ``bash .ci/run`` ran with eight jobs in a fresh clone of commit
+9b4e9c0 (the code of commit f1ebae3) with an empty ``HOME`` and ``CI=true``,
+on this project's 8-core, 23 GB machine. The two-core run below still ran
+its last mutant rows in the first seven minutes, so the run found 19 GB
+free and ran one simulation at a time in each test part. It passed in
+3,147 s of wall time and 7,239 CPU seconds (121 minutes), with
+242 tests passed and 0 failed, 25 proofs, and 38 of 38 mutant rows
+killed or proved: lint 1,260, elab 38, ``make formal`` 420,
+``make test`` 4,200 and ``make mutants`` 1,315 CPU seconds.
 
 A run on two cores, ``CI_JOBS=2`` and pinned to two cores with
 ``taskset``, ran in a fresh clone of commit 2582046 (this RTL but for the
