@@ -138,7 +138,10 @@ switch. Data in ``RSP_I_DATA`` or ``RSP_S_DATA`` is written to memory as it
 arrives, and the completion carries memory's value. If any agent was covered
 by ``RSP_ERR``, a read completes with ``DATA_ERR`` and a posted write is
 dropped (an agent that did not answer may still own the line). Both are
-logged by the home.
+logged by the home. A snoop answer that arrives as ``DATA_ERR`` (a poisoned
+``RSP_S_DATA`` or ``RSP_I_DATA``, with ``status`` 2 and ``mcast`` set) covers
+its agent as ``RSP_ERR`` does: nothing is written to memory, a read completes
+with ``DATA_ERR`` and a posted write is dropped.
 
 A ``CLEAN_EVICT`` or ``WRITE_BACK`` is completed with ``CMP`` at once, even
 while a transaction on the same line is in flight, and a ``WRITE_BACK``
@@ -280,8 +283,9 @@ Complete is also made for an error completion of a read, for the slice's own
 match keeps these from completing a later read of the same agent, because an
 agent does not reuse the ``txn_id`` of a read that ended in an error (see
 `Timeouts`_). The Completes of one port wait in a small queue and compete for
-the first queue of their slice beside the ports' operations. While two
-Completes of a port wait, that port starts no new flit on tx, so a burst of
+the first queue of their slice beside the ports' operations. While its own
+Complete queue holds two, after the operation network has taken the earlier
+ones, a port starts no new flit on tx, so a burst of
 completions to one slice slows their ports down instead of losing a
 Complete. The hold reaches the egress from a register, which is loaded each
 cycle with the hold of the queue's next count, so it follows the count with no

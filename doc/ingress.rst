@@ -278,8 +278,7 @@ A header addressed to ID 63 is accepted only with ``SNP_SHARED``,
 ``SNP_INV`` or ``SNP_CUR``. With ``FILTER`` clear it is then routed by its
 route-table entry, and with ``FILTER`` set it becomes a Snoop operation. A
 header addressed to ID 62 is accepted only with opcode ``BI_RSP`` and only
-when ``FILTER`` is set. The top sets ``FILTER`` to 0 until the coherence
-slices exist.
+when ``FILTER`` is set.
 
 Routing
 -------

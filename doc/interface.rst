@@ -276,9 +276,10 @@ free.
 A flit whose named pool has no credit outstanding at the receiver (a
 dedicated flit while its VC's credit is not held by the sender, a protected
 flit of the request class, or a pool whose credits are all charged) is a
-flit without credit. The switch drops it and logs it. If it belongs to a
-message, the whole message is dropped, and flits of the rest of that message
-are dropped as they arrive.
+flit without credit. The switch drops it, and if it belongs to a message,
+the whole message is dropped. Only the first flit without credit of a
+message is logged; the rest of the message is dropped without an event (a
+flit presented while the link is down is logged on its own).
 
 A credit returned on tx that would take a counter above its allotment (a
 second dedicated credit for one VC, or more than 32 protected or more than
@@ -728,8 +729,8 @@ or discarded. Lookups, Snoops, Counts, Evict done operations, BI responses
 and Completes wait in their ports and in the operation network, and the
 messages they stand for stay held: a caching read is released, a snoop
 answer forwarded or dropped and a ``CMP`` delivered only after the sweep.
-A port with two Completes waiting for the slice starts no new flit on tx
-until the sweep ends (see ``coherence.rst``, Operations from the ports),
+A port whose own Complete queue holds two, after the operation network has
+taken the earlier ones, starts no new flit on tx until the sweep ends (see ``coherence.rst``, Operations from the ports),
 and a port whose next operation on ``coh_op_o`` is for a sweeping slice
 holds its later operations on that output, to every slice, behind it.
 Operations parked in the slice before the write are retried only after the
@@ -753,15 +754,27 @@ port has read it ahead: the rx port does so for a message that arrives in an
 empty queue while it has no other header read ahead and no message to move,
 and the grant allows it when neither the rx port nor the egress moved a
 message in the cycle before. All of this holds at zero load. Any other
-message leaves a cycle later than these figures, and the messages of one rx
-port or to one egress still follow each other at one flit per cycle. An
+message leaves a cycle later than these figures. In the flat crossbar the
+messages of one rx port or to one egress still follow each other at one flit
+per cycle. In the multistage fabric a stream of messages from one rx port
+that is held to one path out of the first stage, as an ordered domain's is,
+may lose a cycle now and then, because the credit loop of a link out of the
+first stage is a cycle longer than its queue cap covers. An
 ordered message has the same latency, unless it waits for a tracker entry.
 In the multistage fabric (``FABRIC = 1``) a single-flit message takes ten
 cycles (t+10), and a message with n payload flits leaves 10 + 2n cycles after
 its tail arrived, because each of the two buffered stages also waits for the
 tail. The requirements' targets are at most 6 cycles in the coherent build and 10 in
 the pooling build, and at least 80% of port bandwidth accepted under uniform
-random traffic with sinks always ready.
+random traffic with sinks always ready. That traffic is measured as follows.
+Every port offers a new message in every cycle in which fewer than 24 of its
+messages wait to be sent, the class is drawn uniformly from the four, the
+opcode uniformly from the class's opcodes and the destination uniformly from
+all ports, a data message has 1 to 4 payload flits, and no message is
+ordered or poisoned. In the coherent build no caching agent is configured,
+so each ``RD_SHARED`` and ``RD_OWN`` makes a Lookup that its slice releases
+at once, and the load includes no caching read with its tracker entry,
+home snoop and Complete.
 
 The snoop filter's target is one lookup per bank per cycle, sustained on a
 conflict-free stream. A stream of caching reads (``RD_SHARED`` and
@@ -968,9 +981,11 @@ and header, and for a credit stall its class (see `Credit stall`_). When several
 captured is the one from the lowest-numbered rx port, then the lowest tx
 port, then the slices.
 
-Poisoned data is logged when its header is received with credit and is not
-dropped as malformed or unroutable, whatever happens to the rest of the
-message. A poisoned message cut short by its link going down is therefore
+Poisoned data is logged when its header flit is received with credit,
+passes the checks of the header flit itself, and is not found unroutable on
+arrival, whatever happens to the rest of the message. A poisoned message that
+is later dropped because ``side.last`` is misplaced, that is cut short by its
+link, or that waits for a tracker entry and is then unroutable is therefore
 logged once, though it is never delivered.
 
 Credit stall
@@ -1146,7 +1161,8 @@ Registers
 The APB4 slave answers every access in its first access cycle (``pready_o``
 high with ``penable_i``) once the block is out of reset. Unmapped addresses
 answer with ``pslverr_o`` high, read data 0, and no effect. Writes to
-read-only registers are ignored without error. The C header
+read-only registers are ignored without error. Bits outside the fields
+read 0 and ignore writes. The C header
 ``include/csw_regs.h`` gives every offset and field.
 
 .. list-table::
@@ -1168,7 +1184,8 @@ read-only registers are ignored without error. The C header
      - build
      - [5:0] ``NUM_PORTS``,
        [10:8] ``VCS_PER_CLASS``, [12] flits are 512 bits, [13] multistage
-       fabric, [21:16] ``NUM_AGENTS``
+       fabric, [21:16] ``NUM_AGENTS`` (the parameter's value, also in a
+       build without a filter, where it is unused)
    * - 0x008
      - ``BUILD1``
      - RO
@@ -1194,7 +1211,8 @@ read-only registers are ignored without error. The C header
      - ``TRK_TIMEOUT``
      - RW
      - 0x1000
-     - [15:0] tracker timeout in ticks (filter builds)
+     - [15:0] tracker timeout in ticks; mapped and read-write in every
+       build, used only in builds with a filter
    * - 0x034
      - ``CRD_TIMEOUT``
      - RW
@@ -1280,12 +1298,14 @@ read-only registers are ignored without error. The C header
      - ``PORT_RX_FLITS[p]``
      - RW
      - 0
-     - flits accepted on port p rx with credit, wrapping; any write clears
+     - every flit presented on port p rx with credit, also the flits of a
+       message that is then dropped, wrapping; any write clears
    * - 0x404 + 8p
      - ``PORT_TX_FLITS[p]``
      - RW
      - 0
-     - flits sent on port p tx, wrapping; any write clears
+     - flits presented on port p tx, also those that the partner ignores
+       after lowering its link, wrapping; any write clears
 
 Ranges of units that a build does not have, and port counters of ports the
 build does not have, are unmapped.
