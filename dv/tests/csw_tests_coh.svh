@@ -1094,6 +1094,8 @@ class csw_tests_coh extends csw_test_base;
     int best = 1000;
     int plain_worst = 0;
     int plain_best = 1000;
+    // The requirements' latency target of the coherent build
+    string target = (cfg.fabric == 0 && cfg.num_ports == 16) ? "at most 6" : "none set";
     coh_build(2);
     coh_start();
     set_sinks(0, 0);
@@ -1119,7 +1121,7 @@ class csw_tests_coh extends csw_test_base;
     end
     coh_perf_row("Zero-load latency, single-flit caching read through its slice, rx to home tx",
              $sformatf("%0d cycles (min %0d), non-caching read %0d cycles (min %0d)", worst, best,
-                       plain_worst, plain_best), "none set");
+                       plain_worst, plain_best), target);
     coh_end();
   endtask
 
