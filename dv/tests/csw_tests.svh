@@ -841,6 +841,7 @@ class csw_tests extends csw_tests_coh;
       "stall_slow_partner": test_stall_slow_partner();
       "egr_credit_edge": test_egr_credit_edge();
       "stall_live_partner": test_stall_live_partner();
+      "egr_class_weights": test_egr_class_weights();
       "coh_rsp_backpressure": test_coh_rsp_backpressure();
       default: begin
         bit found;

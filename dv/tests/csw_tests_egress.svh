@@ -425,3 +425,99 @@
     foreach (after[i]) expect_port(after[i], slow, "data after the link retrained");
     end_checks();
   endtask
+
+  // Class weights on a congested egress: four ports each offer one class to
+  // one egress at the full rx rate, and the tx shares in flits must follow
+  // CLASS_WEIGHT (interface specification, Egress arbitration)
+  localparam int WEIGHT_SETTLE = 300;
+  localparam int WEIGHT_WINDOW = 2500;
+  localparam int WEIGHT_QUEUE = 4;
+
+  // Allowed distance of a class's share from its weight over the sum, in
+  // percentage points. Deficit round robin in flits keeps a class that
+  // always has a message waiting within about one round (the sum of the
+  // weights, 10 to 16 flits here) and one message (2 flits) of its
+  // weighted count over any window, under one point at 2,500 cycles. The
+  // rest leaves room for tx cycles lost while a queue at the egress
+  // refills.
+  localparam real WEIGHT_TOLERANCE = 3.0;
+
+  logic [31:0] weight_values[3] = '{32'h0403_0201, 32'h0001_0108, 32'h0404_0404};
+  int          weight_ops[NUM_CLASSES] = '{OP_RD_CUR, OP_SNP_INV, OP_RSP_S, OP_WR_POSTED};
+  int          weight_sources[NUM_CLASSES];
+  int          weight_target;
+
+  // Keep every source's rx busy: single flits, and data of one payload flit
+  function void weight_feed();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int src = weight_sources[c];
+      if (env.port[src].queued() >= WEIGHT_QUEUE) continue;
+      env.port[src].send(plain_msg(weight_ops[c], weight_target, (c == CLS_DAT) ? 1 : 0));
+    end
+  endfunction
+
+  task weight_cycles(int n);
+    repeat (n) begin
+      weight_feed();
+      wait_cycles(1);
+    end
+  endtask
+
+  task test_egr_class_weights();
+    longint start_count[NUM_CLASSES];
+    int     worst_setting = -1;
+    real    worst = 0.0;
+
+    start_switch();
+    set_sinks(0, 0);
+    set_stalls(0, 1);
+    weight_target = cfg.num_ports - 1;
+    // Sources spread over the port groups, so that in the multistage
+    // fabric they enter through different first-stage elements
+    for (int c = 0; c < NUM_CLASSES; c++) weight_sources[c] = c * cfg.num_ports / NUM_CLASSES;
+
+    foreach (weight_values[s]) begin
+      csw_apb_req write = env.apb.push(1'b1, env.reg_class_weight, weight_values[s]);
+      int         weight[NUM_CLASSES];
+      int         sum = 0;
+      longint     total = 0;
+      longint     count[NUM_CLASSES];
+      string      line = "";
+
+      while (!write.done && !env.hung) weight_cycles(1);
+      weight_cycles(WEIGHT_SETTLE);
+      for (int c = 0; c < NUM_CLASSES; c++) start_count[c] = env.port[weight_target].rcvd_cls_flits[c];
+      weight_cycles(WEIGHT_WINDOW);
+
+      // A weight of 0 acts as 1
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        weight[c] = int'(weight_values[s][8*c+:8]);
+        if (weight[c] == 0) weight[c] = 1;
+        sum += weight[c];
+        count[c] = env.port[weight_target].rcvd_cls_flits[c] - start_count[c];
+        total += count[c];
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        real share = (total == 0) ? 0.0 : 100.0 * real'(count[c]) / real'(total);
+        real want = 100.0 * real'(weight[c]) / real'(sum);
+        real off = (share > want) ? share - want : want - share;
+        line = {line, $sformatf(" class %0d %0d flits %0.1f%% (weight %0d, %0.1f%%)", c, count[c],
+                                share, weight[c], want)};
+        if (off > worst) begin
+          worst = off;
+          worst_setting = s;
+        end
+        if (off > WEIGHT_TOLERANCE) begin
+          csw_log::error($sformatf("CLASS_WEIGHT %08h: class %0d took %0.1f%% of the %0d flits on tx %0d in cycles %0d to %0d, expected %0.1f%% within %0.1f points",
+                                   weight_values[s], c, share, total, weight_target,
+                                   env.cycle - WEIGHT_WINDOW, env.cycle, want, WEIGHT_TOLERANCE));
+        end
+      end
+      $display("WEIGHTS build %s CLASS_WEIGHT %08h, %0d flits on tx %0d in %0d cycles:%s",
+               cfg.name, weight_values[s], total, weight_target, WEIGHT_WINDOW, line);
+    end
+    $display("WEIGHTS build %s: largest distance from the weighted share %0.1f points (CLASS_WEIGHT %08h), tolerance %0.1f",
+             cfg.name, worst, worst_setting < 0 ? 0 : weight_values[worst_setting],
+             WEIGHT_TOLERANCE);
+    end_checks();
+  endtask
