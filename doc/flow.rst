@@ -1670,7 +1670,7 @@ corner cases:
        ``fab_all_pairs``, ``fab_blocked_home``, ``fab_blocked_deep``,
        ``fab_fence_cycle``, ``fab_aged_wait``, ``voq_stream``,
        ``fab_input_fanout``, ``fab_reset_midflow``, ``fab_timeout_grant``,
-       ``route_reset``, ``egr_class_weights``
+       ``route_reset``, ``egr_class_weights``, ``fab_aged_class``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
@@ -1694,7 +1694,7 @@ corner cases:
        ``stall_slow_partner``, ``stall_live_partner``, ``egr_credit_edge``,
        ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``latency_lengths``, ``link_cut_queued``,
-       ``egr_class_weights``,
+       ``egr_class_weights``, ``fab_aged_class``,
        ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
        ``coh_ecc``, ``coh_init_buffered``, ``coh_rsp_backpressure``, the
        nine ``coh_`` cases of the protocol models, ``perf_coh_latency``,
@@ -1720,14 +1720,14 @@ corner cases:
        ``fab_aged_wait``, ``order_partial_header``, ``route_reset``,
        ``voq_stream``, ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``fab_timeout_grant``, ``latency_lengths``,
-       ``egr_class_weights``
+       ``egr_class_weights``, ``fab_aged_class``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
        targets and random traffic, and ``perf_fenced`` fences a middle
        element under load. ``fab_blocked_home`` passes here (0.72) and
-       runs in CI in ``ms16``, as do ``fab_aged_wait`` and
-       ``egr_class_weights``
+       runs in CI in ``ms16``, as do ``fab_aged_wait``,
+       ``egr_class_weights`` and ``fab_aged_class``
    * - ``max32``
      - every test but ``coh_flows``; of the rest, ``multiflit`` and
        ``protected_pool`` run in ``max32f16``

@@ -33,6 +33,31 @@ localparam int AGED_PERIOD = MAX_MSG_FLITS + 1;
 // One round for each place of the rx port's idle cycle against the path's
 localparam int AGED_ROUNDS = AGED_PERIOD;
 
+// Bound on the grant of a head older than AGE_LIMIT, however its rx port
+// and egress are kept busy by other messages: the specification's figure
+// for the flat crossbar (Where requests meet), which the aged-class test
+// also holds the multistage fabric to
+function automatic int aged_class_bound(int ports);
+  return ports * 5 * (ports + 1);
+endfunction
+
+// Cycles of flood before the aged-class test sends its head, and the
+// messages each flooding port keeps queued
+localparam int AGED_CLASS_START = 200;
+localparam int AGED_CLASS_QUEUE = 4;
+
+// AGE_LIMIT of the aged-class test is drawn from these ticks
+localparam int AGED_CLASS_LIMIT_MIN = 1;
+localparam int AGED_CLASS_LIMIT_MAX = 4;
+
+// From the grant to the head on tx: the crossing of the fabric and one
+// round of the default class weights (16 flits) at the egress
+localparam int AGED_CLASS_TX = 40;
+
+// A head that misses its bound is watched this many bounds more while the
+// flood lasts, so that its wait is measured, and then the flood stops
+localparam int AGED_CLASS_WATCH = 2;
+
 class csw_tests_aged extends csw_tests_fence;
 
   // Five-flit data streams, per source port: two messages queued (gap 0),
@@ -381,9 +406,118 @@ class csw_tests_aged extends csw_tests_fence;
     end_checks();
   endtask
 
+  // Flood of one egress from every port but the egress and the sender of
+  // the aged head: responses from odd ports, one-flit posted writes from
+  // even ones, at the full rx rate
+  bit flood_on;
+  int flood_target;
+  int flood_sender;
+
+  function void flood_feed();
+    if (!flood_on) return;
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      if (p == flood_target || p == flood_sender) continue;
+      if (env.port[p].queued() >= AGED_CLASS_QUEUE) continue;
+      if (p % 2) env.port[p].send(plain_msg(OP_RSP_S, flood_target, 0));
+      else env.port[p].send(plain_msg(OP_WR_POSTED, flood_target, 1));
+    end
+  endfunction
+
+  task flood_cycles(int n);
+    repeat (n) begin
+      flood_feed();
+      wait_cycles(1);
+    end
+  endtask
+
+  function bit on_tx(csw_msg m);
+    return m.grp != null && m.grp.done;
+  endfunction
+
+  // An aged snoop, and then an aged request, from the port next to an
+  // egress that all other ports flood with aged data and responses must
+  // reach its tx within the bound (interface specification, Where
+  // requests meet)
+  task test_fab_aged_class();
+    int ops[2] = '{OP_SNP_INV, OP_RD_CUR};
+    int limit;
+    int bound;
+    int late = 0;
+    int longest = -1;
+
+    flood_target = env.rng.below(cfg.num_ports - 1);
+    flood_sender = flood_target + 1;
+    limit = env.rng.range(AGED_CLASS_LIMIT_MIN, AGED_CLASS_LIMIT_MAX);
+    bound = aged_class_bound(cfg.num_ports);
+    start_switch();
+    set_sinks(0, 0);
+    set_stalls(0, 1);
+    apb_write(env.reg_age_limit, limit);
+    csw_log::note($sformatf("egress %0d flooded by every port but %0d, AGE_LIMIT %0d ticks",
+                            flood_target, flood_sender, limit));
+
+    foreach (ops[k]) begin
+      csw_msg   m;
+      opcode_e  op = opcode_e'(ops[k]);
+      longint   aged_from;
+      longint   deadline;
+      longint   watch_end;
+      longint   stopped_at = -1;
+      int       wait_rx;
+
+      flood_on = 1'b1;
+      flood_cycles(AGED_CLASS_START);
+      m = plain_msg(ops[k], flood_target, 0);
+      env.port[flood_sender].send(m);
+      while (m.tail_cycle < 0 && !env.hung) flood_cycles(1);
+
+      // Routed in the next cycle, at its queue head in the one after, and
+      // older than the limit one cycle after the tick that takes it past
+      aged_from = m.tail_cycle + 2 + (limit + 1) * AGE_TICK + 1;
+      deadline = aged_from + bound + AGED_CLASS_TX;
+      watch_end = deadline + AGED_CLASS_WATCH * bound;
+      while (!on_tx(m) && env.cycle <= watch_end && !env.hung) flood_cycles(1);
+      if (!on_tx(m)) begin
+        flood_on = 1'b0;
+        stopped_at = env.cycle;
+        while (!on_tx(m) && env.cycle < stopped_at + 3000 && !env.hung) wait_cycles(1);
+      end
+
+      if (!on_tx(m)) begin
+        late++;
+        csw_log::error($sformatf("%s tag %0d from port %0d, rx cycle %0d, not on tx %0d %0d cycles after the flood stopped in cycle %0d",
+                                 op.name(), m.tag, flood_sender, m.tail_cycle,
+                                 flood_target, env.cycle - stopped_at, stopped_at));
+      end else begin
+        wait_rx = int'(m.grp.deliver_cycle - m.tail_cycle);
+        if (wait_rx > longest) longest = wait_rx;
+        if (m.grp.deliver_cycle > deadline) begin
+          late++;
+          csw_log::error($sformatf("%s tag %0d from port %0d, rx cycle %0d, older than AGE_LIMIT by cycle %0d, on tx %0d only in cycle %0d%s; due by cycle %0d (bound %0d cycles and %0d to tx)",
+                                   op.name(), m.tag, flood_sender, m.tail_cycle,
+                                   aged_from, flood_target, m.grp.deliver_cycle,
+                                   stopped_at < 0 ? "" : $sformatf(", after the flood stopped in cycle %0d", stopped_at),
+                                   deadline, bound, AGED_CLASS_TX));
+        end
+        $display("AGED CLASS build %s: %s tag %0d from port %0d to port %0d, rx cycle %0d, on tx in cycle %0d, %0d cycles after rx, %s (due by %0d cycles after rx, AGE_LIMIT %0d ticks)",
+                 cfg.name, op.name(), m.tag, flood_sender, flood_target, m.tail_cycle,
+                 m.grp.deliver_cycle, wait_rx,
+                 stopped_at < 0 ? "during the flood" : $sformatf("after the flood stopped in cycle %0d", stopped_at),
+                 deadline - m.tail_cycle, limit);
+      end
+
+      flood_on = 1'b0;
+      drain();
+    end
+    $display("AGED CLASS build %s: %0d of %0d heads late, longest wait from rx to tx %0d cycles, bound %0d cycles from the aged cycle",
+             cfg.name, late, $size(ops), longest, bound);
+    end_checks();
+  endtask
+
   task run_test(string name);
     case (name)
       "fab_aged_wait": test_fab_aged_wait();
+      "fab_aged_class": test_fab_aged_class();
       default:         super.run_test(name);
     endcase
   endtask
