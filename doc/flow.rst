@@ -1670,7 +1670,8 @@ corner cases:
        ``fab_all_pairs``, ``fab_blocked_home``, ``fab_blocked_deep``,
        ``fab_fence_cycle``, ``fab_aged_wait``, ``voq_stream``,
        ``fab_input_fanout``, ``fab_reset_midflow``, ``fab_timeout_grant``,
-       ``route_reset``, ``egr_class_weights``, ``fab_aged_class``
+       ``route_reset``, ``egr_class_weights``, ``fab_aged_class``,
+       ``fab_hold_request``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
@@ -1694,7 +1695,7 @@ corner cases:
        ``stall_slow_partner``, ``stall_live_partner``, ``egr_credit_edge``,
        ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``latency_lengths``, ``link_cut_queued``,
-       ``egr_class_weights``, ``fab_aged_class``,
+       ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``,
        ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
        ``coh_ecc``, ``coh_init_buffered``, ``coh_rsp_backpressure``, the
        nine ``coh_`` cases of the protocol models, ``perf_coh_latency``,

@@ -84,6 +84,10 @@ class csw_port;
   // switch works with a smaller allotment
   int          crd_keep_prot;
   int          crd_keep_gen;
+  // Fewest cycles between two credits returned to the switch (0: one a
+  // cycle), for a partner that returns credit at a fixed slow rate
+  int          crd_gap;
+  longint      crd_gap_next;
   crd_entry_t  kept_crd[$];
   // Classes whose flits the device stops consuming, so their credits stay out
   bit          sink_hold[NUM_CLASSES];
@@ -642,13 +646,14 @@ class csw_port;
 
     // Credit return, one per cycle
     foreach (crd_q[i]) begin
-      if (crd_q[i].ready > next) break;
+      if (crd_q[i].ready > next || next < crd_gap_next) break;
       if (crd_q[i].crd.pool == POOL_DED ? crd_hold_cls[crd_q[i].crd.cls] : crd_hold_shared) continue;
       crd_now = crd_q[i];
       crd_q.delete(i);
       crd_now_valid = 1'b1;
       drive.tx_crd_valid = 1'b1;
       drive.tx_crd = crd_now.crd;
+      if (crd_gap > 0) crd_gap_next = next + crd_gap;
       break;
     end
 

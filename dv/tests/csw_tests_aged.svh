@@ -58,6 +58,16 @@ localparam int AGED_CLASS_TX = 40;
 // flood lasts, so that its wait is measured, and then the flood stops
 localparam int AGED_CLASS_WATCH = 2;
 
+// Request behind a slow partner: the partner returns one credit every
+// HOLD_GAP cycles, and AGE_LIMIT is HOLD_AGE_TICKS
+localparam int HOLD_GAP = 12;
+localparam int HOLD_AGE_TICKS = 2;
+localparam int HOLD_ROUNDS = 3;
+localparam int HOLD_SETTLE = 300;
+
+// Sum of the class weights at the reset value of CLASS_WEIGHT
+localparam int HOLD_WEIGHT_SUM = 16;
+
 class csw_tests_aged extends csw_tests_fence;
 
   // Five-flit data streams, per source port: two messages queued (gap 0),
@@ -514,10 +524,132 @@ class csw_tests_aged extends csw_tests_fence;
     end_checks();
   endtask
 
+  // Snoops, responses and data from three ports at the full rx rate, the
+  // data one to four payload flits long
+  bit hold_on;
+  int hold_target;
+  int hold_sources[3];
+  int hold_ops[3] = '{OP_SNP_INV, OP_RSP_S, OP_WR_POSTED};
+
+  function void hold_feed();
+    if (!hold_on) return;
+    foreach (hold_sources[i]) begin
+      int src = hold_sources[i];
+      int len = (i == 2) ? env.rng.range(1, MAX_PAYLOAD_FLITS) : 0;
+      if (env.port[src].queued() >= AGED_CLASS_QUEUE) continue;
+      env.port[src].send(plain_msg(hold_ops[i], hold_target, len));
+    end
+  endfunction
+
+  task hold_cycles(int n);
+    repeat (n) begin
+      hold_feed();
+      wait_cycles(1);
+    end
+  endtask
+
+  // A request for a port whose partner returns one credit every HOLD_GAP
+  // cycles while three other ports keep the port busy with snoops,
+  // responses and data. Once it is older than AGE_LIMIT it must be on tx
+  // within the grant bound of an aged head and then the credit hold's
+  // bound for a request (interface specification, Where requests meet and
+  // Credit hold).
+  task test_fab_hold_request();
+    int requester;
+    int senders[$];
+    int hold_bound = (11 + 4 * cfg.vcs_per_class) * HOLD_GAP + 2 * HOLD_WEIGHT_SUM + 6;
+    int bound = aged_class_bound(cfg.num_ports) + hold_bound;
+    int late = 0;
+    int longest = -1;
+
+    hold_target = cfg.num_ports - 1;
+    // The requester and the three sources share a group of eight ports, so
+    // that in the multistage fabric they share every element input on
+    // their way
+    foreach (hold_sources[i]) hold_sources[i] = i + 1;
+    requester = 0;
+    senders = {hold_sources[0], hold_sources[1], hold_sources[2], requester};
+    start_switch();
+    set_sinks(0, 0);
+    set_stalls(0, 1);
+    apb_write(env.reg_age_limit, HOLD_AGE_TICKS);
+
+    // The partner keeps its dedicated request credits once they are spent,
+    // so that each request needs a general credit, which the other classes
+    // take as it comes back
+    env.port[hold_target].crd_hold_cls[CLS_REQ] = 1'b1;
+    for (int v = 0; v < cfg.vcs_per_class; v++) begin
+      env.port[requester].send(plain_msg(OP_RD_CUR, hold_target, 0));
+    end
+    wait_sources_done(senders, 2000, "requests on the dedicated credits");
+
+    for (int round = 0; round < HOLD_ROUNDS && !env.hung; round++) begin
+      csw_msg m;
+      longint aged_from;
+      longint deadline;
+      longint stopped_at = -1;
+      int     wait_rx;
+
+      env.port[hold_target].crd_gap = HOLD_GAP;
+      hold_on = 1'b1;
+      hold_cycles(HOLD_SETTLE);
+      m = plain_msg(OP_RD_CUR, hold_target, 0);
+      env.port[requester].send(m);
+      while (m.tail_cycle < 0 && !env.hung) hold_cycles(1);
+
+      // Older than the limit as in the aged-class test, then granted, then
+      // held for credit
+      aged_from = m.tail_cycle + 2 + (HOLD_AGE_TICKS + 1) * AGE_TICK + 1;
+      deadline = aged_from + bound + AGED_CLASS_TX;
+      while (!on_tx(m) && env.cycle <= deadline + AGED_CLASS_WATCH * bound && !env.hung) begin
+        hold_cycles(1);
+      end
+      if (!on_tx(m)) begin
+        hold_on = 1'b0;
+        env.port[hold_target].crd_gap = 0;
+        stopped_at = env.cycle;
+        while (!on_tx(m) && env.cycle < stopped_at + 3000 && !env.hung) wait_cycles(1);
+      end
+
+      if (!on_tx(m)) begin
+        late++;
+        csw_log::error($sformatf("round %0d: request tag %0d from port %0d, rx cycle %0d, not on tx %0d %0d cycles after the traffic stopped and credit came back at once in cycle %0d",
+                                 round, m.tag, requester, m.tail_cycle, hold_target,
+                                 env.cycle - stopped_at, stopped_at));
+      end else begin
+        wait_rx = int'(m.grp.deliver_cycle - m.tail_cycle);
+        if (wait_rx > longest) longest = wait_rx;
+        if (m.grp.deliver_cycle > deadline) begin
+          late++;
+          csw_log::error($sformatf("round %0d: request tag %0d from port %0d, rx cycle %0d, older than AGE_LIMIT by cycle %0d, on tx %0d only in cycle %0d%s; due by cycle %0d (%0d cycles for the grant, %0d for the credit hold and %0d to tx)",
+                                   round, m.tag, requester, m.tail_cycle, aged_from, hold_target,
+                                   m.grp.deliver_cycle,
+                                   stopped_at < 0 ? "" : $sformatf(", after the traffic stopped in cycle %0d", stopped_at),
+                                   deadline, aged_class_bound(cfg.num_ports), hold_bound,
+                                   AGED_CLASS_TX));
+        end
+        $display("HOLD round %0d build %s: request tag %0d from port %0d to port %0d, rx cycle %0d, on tx in cycle %0d, %0d cycles after rx, %s (due by %0d cycles after rx)",
+                 round, cfg.name, m.tag, requester, hold_target, m.tail_cycle,
+                 m.grp.deliver_cycle, wait_rx,
+                 stopped_at < 0 ? "with the slow partner" : $sformatf("after the traffic stopped in cycle %0d", stopped_at),
+                 deadline - m.tail_cycle);
+      end
+
+      hold_on = 1'b0;
+      env.port[hold_target].crd_gap = 0;
+      wait_sources_done(senders, 20000, $sformatf("round %0d", round));
+    end
+    env.port[hold_target].crd_hold_cls[CLS_REQ] = 1'b0;
+    $display("HOLD build %s: %0d of %0d requests late, longest wait from rx to tx %0d cycles, bound %0d cycles from the aged cycle",
+             cfg.name, late, HOLD_ROUNDS, longest, bound + AGED_CLASS_TX);
+    end_checks();
+  endtask
+
   task run_test(string name);
     case (name)
       "fab_aged_wait": test_fab_aged_wait();
       "fab_aged_class": test_fab_aged_class();
+      "fab_hold_request": test_fab_hold_request();
       default:         super.run_test(name);
     endcase
   endtask
