@@ -1750,7 +1750,7 @@ corner cases:
        ``contiguity``, ``perf_latency``, ``perf_throughput``,
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
        ``order_reset``, ``order_random``, ``fab_input_fanout_classes``,
-       ``latency_lengths``, ``egr_credit_edge``
+       ``latency_lengths``, ``egr_credit_edge``, ``stall_live_partner``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
        target of its own, and pooling runs the fabric's figures. The
        fan-out test with two classes and the latency of every length run
