@@ -1721,7 +1721,7 @@ corner cases:
        ``fab_aged_wait``, ``order_partial_header``, ``route_reset``,
        ``voq_stream``, ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``fab_timeout_grant``, ``latency_lengths``,
-       ``egr_class_weights``, ``fab_aged_class``
+       ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its

@@ -140,7 +140,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it, and an aged request can wait longer while its input keeps sending aged data or responses. It has no proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Class weights at a congested egress | the tx shares follow class priority rather than `CLASS_WEIGHT` (interface specification, Egress arbitration). With four ports each offering one class to one egress at the full rx rate, requests and snoops get 0.4% of the flits each, responses 33% and data 66% in the flat builds, and 2.9%, 2.9%, 31% and 63% in the multistage ones, whatever the weights, where 0x04030201 asks for 10%, 20%, 30% and 40%. `egr_class_weights` fails in MIN8, coherent, `ms16` and pooling (`make top-test TEST=egr_class_weights SEED=97 BUILD=<build>`) and is listed in `dv/tests/known_failures.txt` |
-| Aged heads in the multistage fabric | an aged snoop or request is not granted through the multistage fabric while the other ports flood its egress with aged single-flit responses and one-flit posted writes. In `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) neither head is on tx while the flood lasts: in `ms16` not within 4,156 cycles of its rx, where the flat crossbar's figure gives 1,435, and each leaves about 1,100 cycles after the flood stops, and in pooling not within 15,916 cycles, where the figure gives 5,355, and each leaves about 2,100 cycles after the flood stops. The flat builds pass. The specification gives the multistage fabric no bound of its own, so the test holds it to the flat crossbar's. A request is delayed in the same way at a port whose partner returns one credit every 12 cycles while three ports of the requester's group send that port snoops, responses and data: in `fab_hold_request` (`make top-test TEST=fab_hold_request SEED=99 BUILD=ms16`) the three requests wait 4,299 and 1,947 cycles from rx and over 4,826 cycles, where the grant and credit-hold bounds give 1,669. Both tests are listed in `dv/tests/known_failures.txt` for the multistage builds that run them |
+| Aged heads in the multistage fabric | an aged snoop or request is not granted through the multistage fabric while the other ports flood its egress with aged single-flit responses and one-flit posted writes. In `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) neither head is on tx while the flood lasts: in `ms16` not within 4,156 cycles of its rx, where the flat crossbar's figure gives 1,435, and each leaves about 1,100 cycles after the flood stops, and in pooling not within 15,916 cycles, where the figure gives 5,355, and each leaves about 2,100 cycles after the flood stops. The flat builds pass. The specification gives the multistage fabric no bound of its own, so the test holds it to the flat crossbar's. A request is delayed in the same way at a port whose partner returns one credit every 12 cycles while three ports of the requester's group send that port snoops, responses and data: in `fab_hold_request` (`make top-test TEST=fab_hold_request SEED=99 BUILD=<build>`) the three requests in `ms16` wait 4,299 and 1,947 cycles from rx and over 4,826 cycles, where the grant and credit-hold bounds give 1,669, and in pooling the third of three waits 8,430 cycles, where they give 5,637. Both tests are listed in `dv/tests/known_failures.txt` for the multistage builds that run them |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
 | Gate level | `make gate-synth gate-test` fails on the RTL of commit 2582046: the 8-port build with its filter synthesizes (1,559,677 cells, +1 ps by the layout estimate), but from unknown register values `coh_flows` seed 11 sees an unknown control output on port 4 at cycle 240, then an unknown write address at the buffer RAM of egress 4, and the unknown spreads to every port and no message is delivered; `coh_capacity` seed 63 fails the same way on port 5 from cycle 241. Both runs fail again when repeated, and the same tests pass in RTL, whose runs start from drawn values and so cannot show an unknown. `coh_flows` seed 11 fails in the same way, at the same cycle and port, on the netlist of commit 9b8f7db, the RTL before this round's border changes. `coh_flows` seed 11 passes at gate level on commit 5caf652 and fails in the same way on commit ca430d6, whose only RTL change after 5caf652 is the merge of the credit stall per class (commit dfbc5b6, the egress's per-class timers, its stall-response queue and the error capture of the class). The cause within that change has not been found. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
