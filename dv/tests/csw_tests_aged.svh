@@ -1,4 +1,6 @@
-// Wait of an aged ordered head for its middle path in the first stage
+// Waits of aged heads: an ordered head for its middle path in the first
+// stage, a snoop or request at a flooded egress, and a request at a port
+// with a slow partner
 
 // An ordered head older than AGE_LIMIT, pinned to its domain's middle path
 // and with room there whenever the path moves no message, is granted onto
