@@ -124,6 +124,7 @@ module csw_slice_decide
   logic bi_ok;
   logic tmo_ok;
   logic complete_ok;
+  logic req_txn_match;
 
   assign answer_gen  = op_i.hdr.agent_mask[TRK_IDX_W+:TRK_GEN_W];
   assign tag_ok      = tgt_found_i && agent_ok_i && tgt_gen_i == answer_gen &&
@@ -132,8 +133,9 @@ module csw_slice_decide
   assign bi_ok       = tag_ok && tgt_entry_i.kind == TRK_BI;
   assign tmo_ok      = tgt_found_i && tgt_expired_i && tgt_entry_i.line == line &&
       tgt_gen_i == op_i.entry_gen;
+  assign req_txn_match = tgt_cold_i.req_txn == op_i.hdr.txn_id;
   assign complete_ok = blk_valid_i && agent_ok_i && blk_entry_i.kind == TRK_REQ &&
-      blk_entry_i.req_agent == agent_i && tgt_cold_i.req_txn == op_i.hdr.txn_id;
+      blk_entry_i.req_agent == agent_i && req_txn_match;
 
   // Snoop targets. A row with an uncorrectable way may have lost sharers, so
   // the snoop that finds it goes to everyone, as in broadcast mode.
@@ -149,8 +151,10 @@ module csw_slice_decide
   assign holder_bit    = blk_is_req ? NUM_AGENTS'(1) << blk_entry_i.req_agent : '0;
   assign targets       = (bcast_i || uncorr_i) ? (configured_i & ~requester_bit) :
       (hit_i ? (hit_way.sharers & configured_i & ~requester_bit) : '0);
+  // The txn_id match keeps the late snoop of a read that timed out from
+  // joining the requester's next read of the line
   assign snoop_join    = blk_is_req && agent_ok_i && blk_entry_i.req_agent == agent_i &&
-      !blk_entry_i.own_snoop;
+      req_txn_match && !blk_entry_i.own_snoop;
   assign snoop_parks   = blk_valid_i && (blk_entry_i.kind == TRK_BI ||
       (blk_entry_i.own_snoop && !blk_entry_i.completed));
 
