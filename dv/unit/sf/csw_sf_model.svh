@@ -268,7 +268,9 @@ class sf_model;
         keep[entries[i].requester] = 1'b1;
       end
     end
+    // A snoop joins only the read it serves, named by the read's txn_id
     e = (r >= 0) ? find(ENT_REQ, x, r) : null;
+    if (e != null && e.req_txn != op.hdr.txn_id) e = null;
     if (e != null) begin
       e.own = 1'b1;
       e.waiting |= targets;
@@ -335,6 +337,28 @@ class sf_model;
       end
     end
     foreach (woken[i]) apply(woken[i].op);
+  endfunction
+
+  // A read whose home stayed silent past the timeout: the requester gets
+  // DATA_ERR and the entry closes. The testbench calls this once it has seen
+  // the timeout, since the model keeps no time.
+  function void silent_home(longint line, int agent);
+    sf_entry  e = find(ENT_REQ, line, agent);
+    gen_msg_t g;
+    if (e == null || e.own) return;
+    g = '0;
+    g.valid = 1'b1;
+    g.cls = CLS_DAT;
+    g.hdr.opcode = OP_DATA_ERR;
+    g.hdr.dst_id = table_cfg[agent].node;
+    g.hdr.src_id = NODE_SWITCH;
+    g.hdr.txn_id = e.req_txn;
+    g.hdr.addr = line;
+    g.hdr.len = LEN_W'(line_flits);
+    g.hdr.status = ST_TIMEOUT;
+    exp_gen.push_back(g);
+    e.completed = 1'b1;
+    close_check(e);
   endfunction
 
   function void evict_done(coh_op_t op);

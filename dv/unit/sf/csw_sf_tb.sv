@@ -187,10 +187,10 @@ module csw_sf_tb
     settle();
     targets = model.bcast ? model.configured() : model.sharers[line];
     targets[agent] = 1'b0;
-    home_snoop(OP_SNP_SHARED, line, node_of(agent), 100 + txn);
+    home_snoop(OP_SNP_SHARED, line, node_of(agent), txn);
     settle();
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      if (targets[a]) answer(OP_RSP_S, a, line, node_of(agent), 100 + txn);
+      if (targets[a]) answer(OP_RSP_S, a, line, node_of(agent), txn);
     end
     completed(agent, line, txn);
     settle();
@@ -457,7 +457,7 @@ module csw_sf_tb
     model.sweep();
     settle();
     for (int i = 0; i < 10; i++) begin
-      home_snoop(OP_SNP_SHARED, line_of(2 * i, 3), node_of(0), 300 + i);
+      home_snoop(OP_SNP_SHARED, line_of(2 * i, 3), node_of(0), 200 + i);
       settle();
       completed(0, line_of(2 * i, 3), 200 + i);
       settle();
@@ -527,7 +527,7 @@ module csw_sf_tb
     settle();
     answer_bi();
     settle();
-    home_snoop(OP_SNP_SHARED, line_of(5, 30), node_of(0), 61);
+    home_snoop(OP_SNP_SHARED, line_of(5, 30), node_of(0), 60);
     settle();
     completed(0, line_of(5, 30), 60);
     settle();
@@ -572,13 +572,13 @@ module csw_sf_tb
     foreach (obs_mc[i]) if (obs_mc[i].hdr.opcode == OP_BI_SNP) bi_seen.push_back(obs_mc[i]);
     answer_bi();
     settle();
-    home_snoop(OP_SNP_SHARED, line_of(9, 60), node_of(2 % NUM_AGENTS), 80);
+    home_snoop(OP_SNP_SHARED, line_of(9, 60), node_of(2 % NUM_AGENTS), 70);
     settle();
-    answer(OP_RSP_S, 0, line_of(9, 60), node_of(2 % NUM_AGENTS), 80);
+    answer(OP_RSP_S, 0, line_of(9, 60), node_of(2 % NUM_AGENTS), 70);
     completed(2 % NUM_AGENTS, line_of(9, 60), 70);
     settle();
     // The upgrade allocated the line afresh
-    home_snoop(OP_SNP_INV, lines[0], node_of(1), 81);
+    home_snoop(OP_SNP_INV, lines[0], node_of(1), 71);
     settle();
     completed(1, lines[0], 71);
     settle();
@@ -595,14 +595,14 @@ module csw_sf_tb
     read_line(1, x, 2);
     settle();
     // Own snoop joins agent 0's entry; an I/O snoop then waits for Complete
-    home_snoop(OP_SNP_SHARED, x, node_of(0), 10);
+    home_snoop(OP_SNP_SHARED, x, node_of(0), 1);
     home_snoop(OP_SNP_INV, x, 99, 11);
     settle();
     completed(0, x, 1);
     settle();
     answer(OP_RSP_I, 0, x, 99, 11);
     settle();
-    home_snoop(OP_SNP_SHARED, x, node_of(1), 12);
+    home_snoop(OP_SNP_SHARED, x, node_of(1), 2);
     settle();
     completed(1, x, 2);
     settle();
@@ -612,12 +612,12 @@ module csw_sf_tb
     full_read(2 % NUM_AGENTS, line_of(13, 3), 20);
     read_line(0, line_of(13, 3), 21);
     settle();
-    home_snoop(OP_SNP_SHARED, line_of(13, 3), node_of(0), 22);
+    home_snoop(OP_SNP_SHARED, line_of(13, 3), node_of(0), 21);
     home_snoop(OP_SNP_INV, line_of(13, 3), 99, 23);
     settle();
     completed(0, line_of(13, 3), 21);
     settle();
-    answer(OP_RSP_S, 2 % NUM_AGENTS, line_of(13, 3), node_of(0), 22);
+    answer(OP_RSP_S, 2 % NUM_AGENTS, line_of(13, 3), node_of(0), 21);
     settle();
     answer(OP_RSP_I, 0, line_of(13, 3), 99, 23);
     answer(OP_RSP_I, 2 % NUM_AGENTS, line_of(13, 3), 99, 23);
@@ -639,9 +639,9 @@ module csw_sf_tb
     answer(OP_RSP_S, 0, x, 99, 20);
     answer(OP_RSP_I, 1, x, 99, 20);
     settle();
-    home_snoop(OP_SNP_SHARED, x, node_of(1), 21);
+    home_snoop(OP_SNP_SHARED, x, node_of(1), 2);
     settle();
-    answer(OP_RSP_S, 0, x, node_of(1), 21);
+    answer(OP_RSP_S, 0, x, node_of(1), 2);
     completed(1, x, 2);
     settle();
     // Agent 0 evicts, but a snoop copy to it is still unanswered
@@ -653,9 +653,9 @@ module csw_sf_tb
     answer(OP_RSP_I, 0, x, 98, 22);
     answer(OP_RSP_S, 1, x, 98, 22);
     settle();
-    home_snoop(OP_SNP_SHARED, x, node_of(0), 23);
+    home_snoop(OP_SNP_SHARED, x, node_of(0), 4);
     settle();
-    answer(OP_RSP_S, 1, x, node_of(0), 23);
+    answer(OP_RSP_S, 1, x, node_of(0), 4);
     completed(0, x, 4);
     settle();
     home_snoop(OP_SNP_INV, x, 97, 24);
@@ -811,6 +811,51 @@ module csw_sf_tb
     obs_gen.delete();
     obs_mc.delete();
     obs_err.delete();
+  endtask
+
+  // A read's home stays silent past the timeout, and its snoop for that
+  // read arrives once the requester's next read of the line is open. The
+  // late snoop is handled as any other snoop, and the next read's own snoop
+  // still joins its entry, holds an I/O snoop until the Complete and is
+  // answered.
+  task automatic test_late_snoop(opcode_e second, longint x, int txn);
+    int b = 1;
+    bit found;
+    full_read(b, x, txn);
+    #1 trk_timeout = 16'd2;
+    read_line(0, x, txn + 1);
+    repeat (12) @(posedge clk);
+    #1 trk_timeout = 16'd0;
+    repeat (200) @(posedge clk);
+    model.silent_home(x, 0);
+    settle();
+    found = 1'b0;
+    foreach (obs_err[i]) if (obs_err[i].etype == ERR_TRK_TIMEOUT) found = 1'b1;
+    if (!found) fail("the silent home's read was not logged as a tracker timeout");
+    obs_err.delete();
+
+    // Next read, then the late snoop and completion of the first one
+    put(make_op(COP_LOOKUP, x, node_of(0), HOME, txn + 2, second));
+    settle();
+    home_snoop(OP_SNP_SHARED, x, node_of(0), txn + 1);
+    settle();
+    answer(OP_RSP_S, b, x, node_of(0), txn + 1);
+    completed(0, x, txn + 1);
+    settle();
+
+    // Own snoop of the next read, and an I/O snoop behind it
+    home_snoop(second == OP_RD_OWN ? OP_SNP_INV : OP_SNP_SHARED, x, node_of(0), txn + 2);
+    settle();
+    home_snoop(OP_SNP_INV, x, 99, txn + 3);
+    settle();
+    answer(second == OP_RD_OWN ? OP_RSP_I : OP_RSP_S, b, x, node_of(0), txn + 2);
+    completed(0, x, txn + 2);
+    settle();
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (model.present(x) && model.sharers[x][a]) answer(OP_RSP_I, a, x, 99, txn + 3);
+    end
+    settle();
+    expect_no_errors();
   endtask
 
   // Timeout answers against the bound. Each entry must give up its answers
@@ -1040,11 +1085,11 @@ module csw_sf_tb
           if (r < 0) continue;
           targets = model.sharers[x];
           targets[r] = 1'b0;
-          home_snoop(inv ? OP_SNP_INV : OP_SNP_SHARED, x, node_of(r), txn);
+          home_snoop(inv ? OP_SNP_INV : OP_SNP_SHARED, x, node_of(r), read_txn[x]);
           settle();
           for (int b = 0; b < NUM_AGENTS; b++) begin
             if (!targets[b]) continue;
-            answer((st[x][b] == HOLD && !inv) ? OP_RSP_S : OP_RSP_I, b, x, node_of(r), txn);
+            answer((st[x][b] == HOLD && !inv) ? OP_RSP_S : OP_RSP_I, b, x, node_of(r), read_txn[x]);
             if (inv && st[x][b] == HOLD) st[x][b] = 0;
           end
           settle();
@@ -1096,7 +1141,7 @@ module csw_sf_tb
       end
       read_line(0, l0, 10 * gap + 3);
       settle();
-      home_snoop(OP_SNP_SHARED, l0, node_of(0), 10 * gap + 4);
+      home_snoop(OP_SNP_SHARED, l0, node_of(0), 10 * gap + 3);
       settle();
       completed(0, l0, 10 * gap + 3);
       settle();
@@ -1106,8 +1151,8 @@ module csw_sf_tb
       read_line(2 % NUM_AGENTS, l2, 10 * gap + 6);
       read_line(2 % NUM_AGENTS, line_of(60 + gap, 1), 10 * gap + 7);
       settle();
-      home_snoop(OP_SNP_SHARED, l2, node_of(2 % NUM_AGENTS), 10 * gap + 8);
-      home_snoop(OP_SNP_SHARED, line_of(60 + gap, 1), node_of(2 % NUM_AGENTS), 10 * gap + 9);
+      home_snoop(OP_SNP_SHARED, l2, node_of(2 % NUM_AGENTS), 10 * gap + 6);
+      home_snoop(OP_SNP_SHARED, line_of(60 + gap, 1), node_of(2 % NUM_AGENTS), 10 * gap + 7);
       settle();
       completed(2 % NUM_AGENTS, l2, 10 * gap + 6);
       completed(2 % NUM_AGENTS, line_of(60 + gap, 1), 10 * gap + 7);
@@ -1146,7 +1191,7 @@ module csw_sf_tb
     obs_gen.delete();
 
     // Close each read in turn; every flooded Lookup is released once
-    home_snoop(OP_SNP_SHARED, x, node_of(0), 6, 1'b0);
+    home_snoop(OP_SNP_SHARED, x, node_of(0), 1, 1'b0);
     wait_idle();
     completed(0, x, 1);
     while (released < 70 && guard < 200) begin
@@ -1186,13 +1231,13 @@ module csw_sf_tb
           continue;
         end
         released++;
-        put(make_op(COP_SNOOP, x, HOME, NODE_BCAST, 300 + released, OP_SNP_SHARED, node_of(agent)),
+        put(make_op(COP_SNOOP, x, HOME, NODE_BCAST, txn, OP_SNP_SHARED, node_of(agent)),
             1'b0);
         wait_idle();
         foreach (obs_mc[m]) begin
           for (int a = 0; a < NUM_AGENTS; a++) begin
             if (obs_mc[m].targets[a]) begin
-              coh_op_t count = make_op(COP_COUNT, x, node_of(a), HOME, 300 + released, OP_RSP_S,
+              coh_op_t count = make_op(COP_COUNT, x, node_of(a), HOME, txn, OP_RSP_S,
                                        node_of(agent));
               count.hdr.agent_mask = obs_mc[m].hdr.agent_mask;
               count.hdr.mcast = 1'b1;
@@ -1274,7 +1319,7 @@ module csw_sf_tb
       end
       if (snp_due >= 0 && cyc >= snp_due) begin
         home_snoop(OP_SNP_SHARED, line_of(300 + snp_sent, 1), node_of(snp_sent % NUM_AGENTS),
-                   1000 + snp_sent);
+                   snp_sent);
         snp_sent++;
         snp_due = -1;
       end
@@ -1387,6 +1432,10 @@ module csw_sf_tb
       "bcast":   test_bcast();
       "ecc":     test_ecc();
       "timeout": test_timeout();
+      "late_snoop": begin
+        test_late_snoop(OP_RD_OWN, line_of(28, 9), 10);
+        test_late_snoop(OP_RD_SHARED, line_of(29, 9), 20);
+      end
       "timeout_bound": test_timeout_bound();
       "rate":    test_rate();
       "flow_rate": test_flow_rate();
