@@ -22,6 +22,11 @@ const
   -- which entries may expire: BI entries, or REQ and SNP entries
   EXPIRE_BI            : true;
   EXPIRE_REQ           : true;
+  -- one REQ entry whose home has not snooped may expire, and the home
+  -- answers that read later
+  SILENT_HOME          : false;
+  -- a snoop joins a REQ entry only when it carries that read's txn_id
+  SNOOP_TXN_MATCH      : true;
 
   -- Which agent uses which line. The whole product does not finish in five
   -- minutes, so the model target runs four cuts of this file: caching agents
@@ -61,6 +66,7 @@ type
     trk    : Trk;
     gen    : Gen;
     htag   : Gen;
+    txn    : Gen;
   end;
 
   ReqPhase : enum { RQ_LOOKUP, RQ_QUEUED, RQ_HOME };
@@ -70,6 +76,7 @@ type
     op    : Op;
     phase : ReqPhase;
     val   : Val;
+    txn   : Gen;
   end;
 
   HomeSnoop : record
@@ -77,6 +84,7 @@ type
     op    : Op;
     req   : Src;
     htag  : Gen;
+    txn   : Gen;
   end;
 
   HomeRsp : record
@@ -103,6 +111,7 @@ type
     val    : Val;
     shared : boolean;
     held   : boolean;
+    txn    : Gen;
   end;
 
   Txn : record
@@ -113,6 +122,7 @@ type
     need   : Mask;
     shared : boolean;
     err    : boolean;
+    rtxn   : Gen;
   end;
 
   TrkKind : enum { T_REQ, T_SNP, T_BI };
@@ -129,6 +139,7 @@ type
     seen      : boolean;
     sop       : Op;
     shtag     : Gen;
+    txn       : Gen;
   end;
 
   -- a snoop answer held at the ingress until its slice has counted it
@@ -165,6 +176,8 @@ var
   defer2 : array [Agent] of array [Line] of Deferred;
   link   : array [Agent] of array [0..LINK_DEPTH-1] of LinkMsg;
   lnum   : array [Agent] of Depth;
+  -- txn_id of the agent's reads of a line, never reused after an error
+  atxn   : array [Agent] of array [Line] of Gen;
 
   -- I/O agent
   io_wait : array [Line] of boolean;
@@ -192,7 +205,8 @@ var
   trk       : array [Trk] of Entry;
   trk_gen   : array [Trk] of Gen;
   cnt       : array [Agent] of array [Trk] of array [Gen] of CountOp;
-  cpl       : array [Agent] of array [Line] of boolean;
+  cpl       : array [Agent] of array [Line] of array [Gen] of boolean;
+  sw_gen    : array [Agent] of array [Line] of Completion;
   bir       : array [Agent] of array [Trk] of array [Gen] of boolean;
   blocked   : boolean;
   blocked_once : boolean;
@@ -315,6 +329,7 @@ begin
   assert !req[a][l].valid "request slot busy";
   req[a][l].valid := true;
   req[a][l].op := op;
+  req[a][l].txn := atxn[a][l];
   if op = CLEAN_EVICT & LINK_ON_RELEASE then
     req[a][l].phase := RQ_HOME;
   elsif op = CLEAN_EVICT then
@@ -434,6 +449,12 @@ begin
   Pop(a);
   l := m.line;
   s := st[a][l];
+  -- a completion whose txn_id names no read in flight is dropped
+  if (m.op = CMP_DATA | m.op = DATA_ERR) &
+     !((s = CIS_D | s = CIM_D | s = CSM_D) & m.txn = atxn[a][l]) then
+    assert SILENT_HOME "completion for no read in flight";
+    return;
+  endif;
   switch m.op
   case CMP_DATA:
     switch s
@@ -455,6 +476,7 @@ begin
     else
       error "error completion in unexpected state";
     endswitch;
+    atxn[a][l] := 1 - atxn[a][l];
   case CMP:
     if s != CSI_A & s != CMI_A then
       error "Cmp in unexpected state";
@@ -537,6 +559,17 @@ begin
     endif;
   endfor;
   return NUM_TRK;
+end;
+
+-- The REQ entry that a home snoop for read t of s joins
+function JoinEntry(l : Line; s : Src; t : Gen) : TrkOpt;
+var e : TrkOpt;
+begin
+  e := ReqEntry(l, s);
+  if e != NUM_TRK & SNOOP_TXN_MATCH then
+    if trk[e].txn != t then return NUM_TRK; endif;
+  endif;
+  return e;
 end;
 
 function HasKind(l : Line; k : TrkKind) : boolean;
@@ -642,6 +675,7 @@ begin
   endif;
   way.sharers[a] := true;
   Open(e, T_REQ, l, a);
+  trk[e].txn := req[a][l].txn;
   Release(a, l);
 end;
 
@@ -680,7 +714,7 @@ begin
   m := McastSet(l, r);
   e := NUM_TRK;
   if r != IO_NODE then
-    e := ReqEntry(l, r);
+    e := JoinEntry(l, r, h_snp[l].txn);
   endif;
 
   if e != NUM_TRK then
@@ -720,7 +754,7 @@ var r : Src;
 begin
   r := h_snp[l].req;
   if r != IO_NODE then
-    if ReqEntry(l, r) != NUM_TRK then return false; endif;
+    if JoinEntry(l, r, h_snp[l].txn) != NUM_TRK then return false; endif;
   endif;
   return !NoneSet(McastSet(l, r));
 end;
@@ -781,6 +815,16 @@ begin
   endswitch;
 end;
 
+-- A read's completion waits while the requester's completion slot still
+-- holds the previous one, which only a silent home's late answer can leave
+function HomeOutRoom(l : Line) : boolean;
+begin
+  if act[l].op = RD_SHARED | act[l].op = RD_OWN then
+    return !sw_cmp[act[l].src][l].valid;
+  endif;
+  return true;
+end;
+
 procedure HomeComplete(l : Line);
 var s : Src; a : Agent;
 begin
@@ -791,6 +835,7 @@ begin
     assert !sw_cmp[a][l].valid "completion slot busy";
     sw_cmp[a][l].valid := true;
     sw_cmp[a][l].held := false;
+    sw_cmp[a][l].txn := act[l].rtxn;
     if act[l].err then
       sw_cmp[a][l].op := DATA_ERR;
     else
@@ -801,8 +846,8 @@ begin
     endif;
     if !COMPLETE_AT_TX then
       -- the plan before DR-3: Complete as the completion passes the switch
-      assert !cpl[a][l] "second Complete";
-      cpl[a][l] := true;
+      assert !cpl[a][l][act[l].rtxn] "second Complete";
+      cpl[a][l][act[l].rtxn] := true;
     endif;
   case RD_CUR:
     io_cmp[l].valid := true;
@@ -852,7 +897,11 @@ begin
       h_wb[a][l].valid := false;
       undefine sw_cmp[a][l];
       sw_cmp[a][l].valid := false;
-      cpl[a][l] := false;
+      undefine sw_gen[a][l];
+      sw_gen[a][l].valid := false;
+      cpl[a][l][0] := false;
+      cpl[a][l][1] := false;
+      atxn[a][l] := 0;
       stale[a][l] := false;
     endfor;
     undefine link[a];
@@ -977,6 +1026,7 @@ ruleset l : Line do
     req[IO_NODE][l].valid := true;
     req[IO_NODE][l].op := RD_CUR;
     req[IO_NODE][l].phase := RQ_HOME;
+    req[IO_NODE][l].txn := 0;
   end;
 
   rule "io takes completion"
@@ -999,6 +1049,7 @@ ruleset l : Line do
     req[IO_NODE][l].valid := true;
     req[IO_NODE][l].op := WR_POSTED;
     req[IO_NODE][l].phase := RQ_HOME;
+    req[IO_NODE][l].txn := 0;
     req[IO_NODE][l].val := 1 - lastw[l];
   end;
 endruleset;
@@ -1007,9 +1058,11 @@ endruleset;
 -- home rules
 
 ruleset s : Src; l : Line do
+  -- an eviction's CMP waits while a silent home's late completion still
+  -- holds the requester's completion slot
   rule "home takes request"
     req[s][l].valid & req[s][l].phase = RQ_HOME &
-    (req[s][l].op = CLEAN_EVICT | !act[l].busy)
+    (req[s][l].op = CLEAN_EVICT ? !sw_cmp[s][l].valid : !act[l].busy)
   ==>
   begin
     if req[s][l].op = CLEAN_EVICT then
@@ -1027,11 +1080,13 @@ ruleset s : Src; l : Line do
       for a : Agent do act[l].need[a] := true; endfor;
       act[l].shared := false;
       act[l].err := false;
+      act[l].rtxn := req[s][l].txn;
       assert !h_snp[l].valid "home snoop slot busy";
       h_snp[l].valid := true;
       h_snp[l].op := SnoopFor(req[s][l].op);
       h_snp[l].req := s;
       h_snp[l].htag := htag[l];
+      h_snp[l].txn := req[s][l].txn;
     endif;
     ClearReq(s, l);
   end;
@@ -1039,7 +1094,7 @@ endruleset;
 
 ruleset a : Agent; l : Line do
   rule "home takes WriteBack"
-    h_wb[a][l].valid
+    h_wb[a][l].valid & !sw_cmp[a][l].valid
   ==>
   begin
     mem[l] := h_wb[a][l].val;
@@ -1107,7 +1162,7 @@ ruleset l : Line do
   end;
 
   rule "home completes"
-    act[l].busy & NoneSet(act[l].need)
+    act[l].busy & NoneSet(act[l].need) & HomeOutRoom(l)
   ==>
   begin
     HomeComplete(l);
@@ -1126,17 +1181,23 @@ ruleset a : Agent; l : Line do
   end;
 
   rule "slice Complete"
-    cpl[a][l]
+    exists t : Gen do cpl[a][l][t] endexists
   ==>
-  var e : TrkOpt;
+  var e : TrkOpt; t : Gen;
   begin
+    if cpl[a][l][0] then t := 0; else t := 1; endif;
+    cpl[a][l][t] := false;
     e := ReqEntry(l, a);
-    if e = NUM_TRK then
-      error "Complete without a REQ entry";
+    if e != NUM_TRK then
+      if trk[e].txn != t then e := NUM_TRK; endif;
     endif;
-    trk[e].completed := true;
-    cpl[a][l] := false;
-    TryClose(e);
+    if e = NUM_TRK then
+      -- the read ended at its timeout, and the Complete names no open read
+      assert SILENT_HOME "Complete without a REQ entry";
+    else
+      trk[e].completed := true;
+      TryClose(e);
+    endif;
   end;
 
   rule "slice Evict done"
@@ -1149,8 +1210,13 @@ ruleset a : Agent; l : Line do
     sw_cmp[a][l].held := false;
   end;
 
+  -- The egress holds tx while its Complete of the same read still waits.
+  -- A silent home's late completion leaves after the switch's DATA_ERR, as
+  -- the specification states, and the model takes that order as given.
   rule "egress sends completion"
-    sw_cmp[a][l].valid & !sw_cmp[a][l].held & LinkRoom(a)
+    sw_cmp[a][l].valid & !sw_cmp[a][l].held & LinkRoom(a) & !sw_gen[a][l].valid &
+    !(COMPLETE_AT_TX & (sw_cmp[a][l].op = CMP_DATA | sw_cmp[a][l].op = DATA_ERR) &
+      cpl[a][l][sw_cmp[a][l].txn])
   ==>
   var m : LinkMsg;
   begin
@@ -1161,13 +1227,32 @@ ruleset a : Agent; l : Line do
       m.val := sw_cmp[a][l].val;
       m.shared := sw_cmp[a][l].shared;
     endif;
+    if m.op = CMP_DATA | m.op = DATA_ERR then
+      m.txn := sw_cmp[a][l].txn;
+    endif;
     Push(a, m);
     if COMPLETE_AT_TX & (m.op = CMP_DATA | m.op = DATA_ERR) then
-      assert !cpl[a][l] "second Complete";
-      cpl[a][l] := true;
+      assert !cpl[a][l][m.txn] "second Complete";
+      cpl[a][l][m.txn] := true;
     endif;
     undefine sw_cmp[a][l];
     sw_cmp[a][l].valid := false;
+  end;
+
+  rule "egress sends switch DATA_ERR"
+    sw_gen[a][l].valid & LinkRoom(a) & !cpl[a][l][sw_gen[a][l].txn]
+  ==>
+  var m : LinkMsg;
+  begin
+    undefine m;
+    m.op := DATA_ERR;
+    m.line := l;
+    m.txn := sw_gen[a][l].txn;
+    Push(a, m);
+    assert !cpl[a][l][m.txn] "second Complete";
+    cpl[a][l][m.txn] := true;
+    undefine sw_gen[a][l];
+    sw_gen[a][l].valid := false;
   end;
 endruleset;
 
@@ -1277,6 +1362,27 @@ ruleset a : Agent; e : Trk do
   end;
 endruleset;
 
+-- A REQ entry whose home has not snooped expires once per run, and the
+-- requester gets DATA_ERR from the switch. The home keeps the read and may
+-- snoop and complete it at any later time.
+ruleset e : Trk do
+  rule "tracker timeout of a read whose home is silent"
+    SILENT_HOME & !expired_once & trk[e].valid & trk[e].kind = T_REQ & !trk[e].seen
+  ==>
+  var l : Line; r : Agent;
+  begin
+    expired_once := true;
+    l := trk[e].line;
+    r := trk[e].req;
+    assert !sw_gen[r][l].valid "switch completion slot busy";
+    sw_gen[r][l].valid := true;
+    sw_gen[r][l].op := DATA_ERR;
+    sw_gen[r][l].txn := trk[e].txn;
+    trk[e].completed := true;
+    TryClose(e);
+  end;
+endruleset;
+
 -- one credit stall per run keeps the timeout cut small
 rule "port withholds snoop credit"
   TIMEOUTS & !LATE_ANSWERS & !blocked & !blocked_once
@@ -1327,7 +1433,8 @@ liveness "every transaction drains"
     lnum[a] = 0 &
     forall l : Line do
       Stable(st[a][l]) & !req[a][l].valid & !sw_cmp[a][l].valid &
-      !h_rsp[a][l].valid & !h_wb[a][l].valid & !cpl[a][l]
+      !h_rsp[a][l].valid & !h_wb[a][l].valid & !cpl[a][l][0] & !cpl[a][l][1] &
+      !sw_gen[a][l].valid
     endforall &
     forall e : Trk do
       !cnt[a][e][0].valid & !cnt[a][e][1].valid & !bir[a][e][0] & !bir[a][e][1]
@@ -1349,7 +1456,7 @@ cover "capacity eviction picks the line its own sharer is requesting"
   endexists;
 
 cover "request channel full while a back-invalidate progresses"
-  IO_LINES > 0 | TIMEOUTS | exists a : Agent do
+  IO_LINES > 0 | TIMEOUTS | SILENT_HOME | exists a : Agent do
     (forall l : Line do req[a][l].valid & req[a][l].phase = RQ_LOOKUP endforall) &
     exists e : Trk do bir[a][e][0] | bir[a][e][1] endexists
   endexists;
@@ -1400,3 +1507,12 @@ cover "Lookup waits for the requester's own snoop response"
     req[a][l].valid & req[a][l].phase = RQ_LOOKUP & AwaitsFrom(a, l) &
     !HasKind(l, T_REQ) & !HasKind(l, T_BI)
   endexists endexists;
+
+cover "late snoop of a silent home's read while the requester's next read is open"
+  !SILENT_HOME | exists l : Line do
+    h_snp[l].valid & h_snp[l].req != IO_NODE &
+    exists e : Trk do
+      trk[e].valid & trk[e].kind = T_REQ & trk[e].line = l & trk[e].req = h_snp[l].req &
+      trk[e].txn != h_snp[l].txn
+    endexists
+  endexists;

@@ -7,7 +7,7 @@ MODEL_TIME_LIMIT ?= 300
 MODEL_BUILD := $(BUILD_DIR)/model
 
 # Checked cuts. Each is a copy of its model with the constants given.
-MODEL_RUNS := msg_agents msg_io_write msg_io_read msg_timeout msg_late pipe
+MODEL_RUNS := msg_agents msg_io_write msg_io_read msg_timeout msg_late msg_silent pipe
 
 msg_agents_SRC := model/csw_msg.m
 msg_agents_SET :=
@@ -19,6 +19,8 @@ msg_timeout_SRC := model/csw_msg.m
 msg_timeout_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true AGENT1_FIRST=1
 msg_late_SRC := model/csw_msg.m
 msg_late_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true AGENT1_FIRST=1 LATE_ANSWERS=true
+msg_silent_SRC := model/csw_msg.m
+msg_silent_SET := SILENT_HOME=true AGENT1_FIRST=1
 pipe_SRC := model/csw_pipe.m
 pipe_SET :=
 
@@ -26,7 +28,7 @@ pipe_SET :=
 # fail with the given message, so the models are known to see the fault.
 # cex_keep and cex_lookup no longer fail since snoop answers are held until
 # counted (doc/coherence.rst, Counterexamples), so they are kept here but not run.
-MODEL_CEX := cex_park cex_complete cex_link cex_tag \
+MODEL_CEX := cex_park cex_complete cex_link cex_tag cex_late_snoop \
   cex_pipe_set cex_pipe_tracker cex_pipe_pending
 
 cex_park_SRC := model/csw_msg.m
@@ -47,6 +49,9 @@ cex_lookup_EXPECT := every held line has its sharer bit
 cex_tag_SRC := model/csw_msg.m
 cex_tag_SET := TIMEOUTS=true OWN_LINES=0 GEN_TAGS=true AGENT1_FIRST=1 LATE_ANSWERS=true TAG_CHECK=false
 cex_tag_EXPECT := snoop response the home does not expect
+cex_late_snoop_SRC := model/csw_msg.m
+cex_late_snoop_SET := SILENT_HOME=true AGENT1_FIRST=2 OWN_LINES=0 SNOOP_TXN_MATCH=false
+cex_late_snoop_EXPECT := deadlock
 cex_pipe_set_SRC := model/csw_pipe.m
 cex_pipe_set_SET := SAME_SET_WAIT=false
 cex_pipe_set_EXPECT := row changed between read and decide
