@@ -109,7 +109,8 @@ Home agents
 
 A home handles one transaction per line at a time, apart from evictions. For
 each ``RD_SHARED``, ``RD_OWN``, ``RD_CUR`` and ``WR_POSTED`` it sends one snoop
-to ID 63 naming the requester in ``orig_id``:
+to ID 63 naming the requester in ``orig_id`` and carrying the request's
+``txn_id``, as its completion does:
 
 .. list-table::
    :header-rows: 1
@@ -185,9 +186,10 @@ A caching read, with agent A0 reading line X that A1 holds in S:
 2. The slice sets A0's sharer bit, opens a REQ entry for (X, A0) and releases
    the request, which is then linked into its output queue and goes to the
    home.
-3. The home sends ``SNP_SHARED`` to ID 63 with ``orig_id`` A0. The slice joins
-   it to A0's REQ entry, sends one copy to A1 and sends the home ``RSP_FLT``
-   covering every configured agent except A1.
+3. The home sends ``SNP_SHARED`` to ID 63 with ``orig_id`` A0 and the
+   ``txn_id`` of A0's read. The slice joins it to A0's REQ entry, sends one
+   copy to A1 and sends the home ``RSP_FLT`` covering every configured agent
+   except A1.
 4. A1 answers ``RSP_S``. The ingress sends a Count to the slice, holds the
    response until the slice has counted it, and then forwards it to the home.
 5. The home sends ``CMP_DATA`` with ``granted`` S. When its tail leaves on
@@ -226,14 +228,18 @@ entry whose line is X.
        locked by an entry is the victim: with no sharer bit set it is simply
        replaced, otherwise a BI entry is opened for the victim and the Lookup
        parks until it closes.
-   * - Snoop (X, requester R)
+   * - Snoop (X, requester R, txn_id)
      - The multicast set is every configured agent except R in broadcast mode,
-       and otherwise the sharers of X except R. If a REQ entry (X, R) exists,
-       the snoop joins it, and otherwise a SNP entry is opened (none if the
-       multicast set is empty). The entry waits for one response per agent of
-       the set and keeps a copy mask for them. A pending bit is set for each
-       target, and one ``RSP_FLT`` goes to the home covering every configured
-       agent outside the set, if there is any.
+       and otherwise the sharers of X except R. If a REQ entry (X, R) exists
+       and its read has the snoop's ``txn_id``, the snoop joins it, and
+       otherwise a SNP entry is opened (none if the multicast set is empty).
+       The ``txn_id`` match is safe because a caching agent does not reuse
+       the ``txn_id`` of a read that ended in an error (see `Timeouts`_), so
+       the late snoop of a read that timed out cannot match R's next read of
+       X. The entry waits for one response per agent of the set and keeps a
+       copy mask for them. A pending bit is set for each target, and one
+       ``RSP_FLT`` goes to the home covering every configured agent outside
+       the set, if there is any.
    * - Count (A, tag)
      - A late Count (see `Timeouts`_) is dropped with its response.
        Otherwise it clears A from the entry's waiting mask. An ``RSP_I`` or ``RSP_I_DATA``
@@ -325,7 +331,10 @@ own-snoop flag, a 24-bit generation and its timer. The rules:
    X then makes the home send ``SNP_INV``. If its copy went to A0 at once, A0
    would answer ``RSP_I`` from IS_D, the home would write the new data, and A0
    would then install the old data. Parked until Complete, the copy follows
-   the data, and A0 drops the line it just installed.
+   the data, and A0 drops the line it just installed. The late snoop of a
+   read that timed out joins no entry (see `Timeouts`_), so it is sent at
+   once even while the requester's next read of the line is open, and that
+   read's own snoop still joins.
 4. When a snoop is processed, each target that has a REQ entry on the line is
    put in the entry's keep mask, and its invalidating response will not clear
    its bit. Such a target answers ``RSP_I`` from IS_D or IM_D and then
@@ -487,11 +496,14 @@ instead of forwarding it. A tag can alias only after its entry has closed
 up to 134 million cycles (about 0.3 s at 400 MHz) late is always recognised.
 An answer later than that is outside the protocol.
 
-A home that is silent past the timeout may still answer later. Its snoop is
-then handled as any other snoop, and its completion reaches the requester
-after the ``DATA_ERR``. A caching agent drops a completion whose ``txn_id``
-names no read it has in flight, and it does not reuse the ``txn_id`` of a
-read that ended in an error completion for 134 million cycles.
+A home that is silent past the timeout may still answer later. Its snoop
+carries the ``txn_id`` of the read that timed out, so it joins no REQ entry,
+not even one of the requester's next read of the line, and is handled as any
+other snoop. Its completion reaches the requester after the ``DATA_ERR``, and
+its Complete is dropped for the same reason. A caching agent drops a
+completion whose ``txn_id`` names no read it has in flight, and it does not
+reuse the ``txn_id`` of a read that ended in an error completion for 134
+million cycles.
 
 A timeout is an error of a die, and the data of the line is not protected
 across it. An agent whose late ``RSP_I_DATA`` is dropped has given up its
@@ -617,8 +629,13 @@ The message model (``model/csw_msg.m``) has two caching agents, two lines, one
 home, one I/O agent, a one-way filter, and two tracker entries. Every
 operation of a slice is atomic. Each slot of the network holds at most one
 message, and a second message into a busy slot is an error, as is any message
-a state does not expect. The link from the switch to each caching agent is an
-ordered queue across all classes. Everything else is unordered. It checks:
+a state does not expect. The one exception is the completion slot of an agent
+and line, which the home waits for, because a silent home's late completion
+can still hold it when the next one is ready. The link from the switch to each
+caching agent is an ordered queue across all classes. Everything else is
+unordered. Each agent keeps one ``txn_id`` bit per line for its reads, which
+it changes after an error completion, and the home's snoops and completions
+carry it. It checks:
 
 * a single writer per line;
 * that every agent holding a line holds the last value written;
@@ -628,7 +645,7 @@ ordered queue across all classes. Everything else is unordered. It checks:
   no deadlock.
 
 The full product of these did not finish within five minutes, so the model is
-run in five cuts:
+run in six cuts:
 
 .. list-table::
    :header-rows: 1
@@ -658,6 +675,13 @@ run in five cuts:
      - as timeout, without the stall, and one expiry of an entry whose copy
        to agent 1 has left, so that its answer comes late
      - as timeout
+   * - silent
+     - agent 0 on line 0 and agent 1 on line 1, reads, upgrades, evictions
+       and writes, and one expiry of a REQ entry whose home has not snooped,
+       with the home's late snoop and completion of that read coming at any
+       later time
+     - the I/O agent, timeouts of entries that wait for answers, stalls,
+       sharing of one line by both agents outside broadcast mode
 
 In every cut the link queue is one message deep (the order of tx is what
 matters) and home transaction tags are held constant. Entry generations are
@@ -665,8 +689,10 @@ held constant except in the two timeout cuts, where they advance on every
 close after the expiry. The tag of the RTL wraps only after 2^24 uses of an
 entry, and the model stands for that bound with a one-bit generation and the
 rule that an entry is not reopened while an answer carrying its next tag is
-still out. The silent-home half of the timeout is left out, as are ordered
-domains, poison and reset. Data lost by a dropped late answer is marked in
+still out. The silent-home half of the timeout runs only in the silent cut.
+There the switch's ``DATA_ERR`` leaves on tx before the home's late completion
+of the same read, as `Timeouts`_ states, and the model takes that order as
+given. Ordered domains, poison and reset are left out. Data lost by a dropped late answer is marked in
 the model, and the data checks skip that line for the rest of the run, since
 the specification does not protect the data of a line across a timeout.
 
@@ -721,22 +747,25 @@ shared and heavily loaded machine, so the times vary):
      - Time (s)
    * - message, agents
      - 193,654
-     - 13
+     - 8
    * - message, io_write
      - 16,944
      - 1
    * - message, io_read
      - 334,567
-     - 23
+     - 16
    * - message, timeout
-     - 188,390
-     - 13
+     - 259,174
+     - 9
    * - message, late
      - 576,642
-     - 41
+     - 21
+   * - message, silent
+     - 431,102
+     - 19
    * - pipeline
      - 64,246
-     - 27
+     - 4
 
 Holding snoop answers until they are counted cut the io_read cut from 2.9
 million states to a third of a million. The timeout cuts were cut down to one
@@ -756,7 +785,8 @@ Counterexamples
 ~~~~~~~~~~~~~~~
 
 Each became a directed case in ``dv/tests/cases`` and a top-level test of
-the same name. Two of them no
+the same name, except the late snoop of a silent home, which the
+``late_snoop`` case of the slice core testbench checks. Two of them no
 longer fail: since the ingress holds a snoop answer until its slice has
 counted it, no home can move on before the Count, so a REQ entry cannot close
 before the Count of a snoop on its line and an agent cannot read the line
@@ -796,6 +826,12 @@ specification as a second line of defence, and their directed tests stay.
      - a late ``RSP_I`` is counted by the next use of its entry and reaches
        the home as an answer to the next transaction
      - ``coh_late_answer_alias``
+   * - ``txn_id`` match of a snoop joining a REQ entry (``cex_late_snoop``,
+       one agent on one line)
+     - a silent home's late snoop joins the requester's next read of the
+       line, whose own snoop then parks for a Complete that never comes
+       (deadlock)
+     - ``late_snoop`` (``make unit-test UNIT=sf``)
    * - same-set wait
      - lost row update of back-to-back operations on one set
      - ``coh_pipe_same_set``

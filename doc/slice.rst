@@ -187,7 +187,8 @@ counts only if its tag names a valid entry of that generation, on the
 operation's line, that still waits for the responder (not a BI entry for a
 Count, a BI entry for a BI response). Otherwise it is late and changes
 nothing. A Complete counts only for the REQ entry of its line whose requester
-and ``txn_id`` it names.
+and ``txn_id`` it names, and a Snoop joins only the REQ entry of its line
+whose requester and read ``txn_id`` equal its ``orig_id`` and ``txn_id``.
 
 Releases and generated responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -415,6 +416,8 @@ and flags) are in flops, so the stage 2 compare covers all entries at once.
 The fields that only the decide stage reads (requester node and ``txn_id``,
 the stored snoop and the keep mask) are in a 192-entry RAM, read in stage 3
 at the index of the one entry the operation works on and written in stage 4.
+The decide stage compares the read's ``txn_id`` from this RAM with that of a
+Complete or a Snoop.
 A decide allocates an entry or changes one, never both, so one write port is
 enough. Each entry keeps:
 
@@ -515,9 +518,9 @@ repair, with wires estimated by fan-out alone, and no layout was run.
      - 38,960
      - +60 ps
    * - slice core (``make synth SYNTH_TOP=csw_slice_core SYNTH_THREADS=2``)
-     - 198,331
+     - 199,532
      - 39,340
-     - -64 ps
+     - -13 ps
    * - multicast engine (``make synth SYNTH_TOP=csw_snp_mcast``)
      - 33,942
      - 4,927
