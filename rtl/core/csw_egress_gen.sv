@@ -91,7 +91,8 @@ module csw_egress_gen
     if (queue >= 1 && queue <= NUM_SLICES) begin : g_ring
       localparam int unsigned SLICE = queue - 1;
 
-      entry_t slot_q[2];
+      cls_e slot_cls_q[2];
+      hdr_t slot_hdr_q[2];
       logic [1:0] valid_q;
       logic wr_ptr_q;
       logic rd_ptr_q;
@@ -103,16 +104,20 @@ module csw_egress_gen
       assign drop  = valid_q[rd_ptr_q] && snp_cancel_i[SLICE][rd_ptr_q];
       assign leave = pop[queue] || drop;
 
+      // The class is reset, since pending_o and the fit read it while the
+      // slot is empty and an unknown there is not gated off in the netlist
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          valid_q  <= '0;
-          wr_ptr_q <= 1'b0;
-          rd_ptr_q <= 1'b0;
-          pop_q    <= 1'b0;
+          valid_q    <= '0;
+          wr_ptr_q   <= 1'b0;
+          rd_ptr_q   <= 1'b0;
+          pop_q      <= 1'b0;
+          slot_cls_q <= '{default: CLS_REQ};
         end else begin
           if (source[queue].valid) begin
             valid_q[wr_ptr_q] <= 1'b1;
             wr_ptr_q <= !wr_ptr_q;
+            slot_cls_q[wr_ptr_q] <= entry_in.cls;
           end
           if (leave) begin
             valid_q[rd_ptr_q] <= 1'b0;
@@ -124,13 +129,14 @@ module csw_egress_gen
 
       always_ff @(posedge clk_i) begin
         if (source[queue].valid) begin
-          slot_q[wr_ptr_q] <= entry_in;
+          slot_hdr_q[wr_ptr_q] <= entry_in.hdr;
         end
       end
 
       assign source_ready[queue] = !valid_q[wr_ptr_q];
       assign head_valid[queue] = valid_q[rd_ptr_q] && !snp_cancel_i[SLICE][rd_ptr_q];
-      assign head[queue] = slot_q[rd_ptr_q];
+      assign head[queue].cls = slot_cls_q[rd_ptr_q];
+      assign head[queue].hdr = slot_hdr_q[rd_ptr_q];
       assign snp_pop_o[SLICE] = pop_q;
 
       `CSW_ASSERT(PushIntoFreeSlot, source[queue].valid |-> !valid_q[wr_ptr_q])
@@ -139,9 +145,12 @@ module csw_egress_gen
       logic [ENTRY_W-1:0] entry_out;
       logic [1:0] count;
 
+      // The class, the entry's top bits, is reset like the ring's, since it
+      // is read while the queue is empty
       csw_fifo #(
-          .DEPTH(2),
-          .WIDTH(ENTRY_W)
+          .DEPTH  (2),
+          .WIDTH  (ENTRY_W),
+          .RESET_W($bits(cls_e))
       ) u_fifo (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),

@@ -7,8 +7,10 @@
 `include "csw_assert.svh"
 
 module csw_fifo #(
-    parameter int unsigned DEPTH = 2,
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned DEPTH   = 2,
+    parameter int unsigned WIDTH   = 8,
+    // Top bits of every entry that are reset
+    parameter int unsigned RESET_W = 0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -28,7 +30,7 @@ module csw_fifo #(
   // Every pointer code names an entry
   localparam bit PTR_DENSE = DEPTH > 1 && (DEPTH & (DEPTH - 1)) == 0;
 
-  logic [DEPTH-1:0][WIDTH-1:0] mem_q;
+  logic [DEPTH-1:0][WIDTH-1:0] mem;
   logic [PTR_W-1:0] wr_ptr_d, wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_d, rd_ptr_q;
   logic [CNT_W-1:0] count_d, count_q;
@@ -71,10 +73,39 @@ module csw_fifo #(
     end
   end
 
-  // Storage
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      mem_q[wr_ptr_q] <= data_i;
+  // Storage. The top RESET_W bits of every entry are reset, for a field that
+  // the user reads while the FIFO is empty. The RTL's index and if statements
+  // pass over an unknown value there, but the netlist's gates need not.
+  if (RESET_W == 0) begin : g_store
+    logic [DEPTH-1:0][WIDTH-1:0] mem_q;
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        mem_q[wr_ptr_q] <= data_i;
+      end
+    end
+
+    assign mem = mem_q;
+  end else begin : g_store_reset
+    logic [DEPTH-1:0][RESET_W-1:0] top_q;
+    logic [DEPTH-1:0][WIDTH-RESET_W-1:0] rest_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        top_q <= '0;
+      end else if (push) begin
+        top_q[wr_ptr_q] <= data_i[WIDTH-1-:RESET_W];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        rest_q[wr_ptr_q] <= data_i[WIDTH-RESET_W-1:0];
+      end
+    end
+
+    for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+      assign mem[i] = {top_q[i], rest_q[i]};
     end
   end
 
@@ -82,12 +113,12 @@ module csw_fifo #(
   // the last entry read zero instead of x, so that equivalence checks of the
   // netlist need no proof that the pointer stays in range.
   if (PTR_DENSE) begin : g_read_index
-    assign data_o = mem_q[rd_ptr_q];
+    assign data_o = mem[rd_ptr_q];
   end else begin : g_read_select
     always_comb begin
       data_o = '0;
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        data_o |= {WIDTH{rd_ptr_q == PTR_W'(i)}} & mem_q[i];
+        data_o |= {WIDTH{rd_ptr_q == PTR_W'(i)}} & mem[i];
       end
     end
   end
@@ -95,7 +126,7 @@ module csw_fifo #(
   assign count_o = count_q;
 
   // Checks
-  `CSW_ASSERT_INIT(ParamCheck, DEPTH >= 1 && WIDTH >= 1)
+  `CSW_ASSERT_INIT(ParamCheck, DEPTH >= 1 && WIDTH >= 1 && RESET_W < WIDTH)
   if ((DEPTH & (DEPTH + 1)) != 0) begin : g_count_check
     `CSW_ASSERT(CountInRange, count_q <= FULL_COUNT)
   end
