@@ -1,8 +1,9 @@
 // Proof wrapper of csw_fifo: free handshakes, reset in the first cycle and
 // whenever the inputs ask for it
 module csw_fifo_formal #(
-    parameter int unsigned DEPTH = 3,
-    parameter int unsigned WIDTH = 4
+    parameter int unsigned DEPTH   = 3,
+    parameter int unsigned WIDTH   = 4,
+    parameter int unsigned RESET_W = 0
 ) (
     input logic             clk_i,
     input logic             reset_i,
@@ -27,8 +28,9 @@ module csw_fifo_formal #(
   logic [$clog2(DEPTH+1)-1:0] count;
 
   csw_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH  (DEPTH),
+      .WIDTH  (WIDTH),
+      .RESET_W(RESET_W)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
