@@ -1279,47 +1279,42 @@ and asserts that every control output (``link_ready_o``,
 register and RAM word starts unknown, because the run has no random start
 state.
 
-On the RTL of commit 2582046 synthesis met the clock by the layout
-estimate, but both gate-level tests failed, and each failed in the same way
-when run a second time. In ``coh_flows`` port 4 drives an unknown control
-output at cycle 240, and a few cycles later the write address of egress 4's
-buffer RAM is unknown. ``coh_capacity`` shows the same on port 5 and egress
-5 from cycle 241. The unknown values then spread to the other ports and to
-the enables of the filter RAMs, and nothing is delivered. The same tests
-and seeds pass in RTL from a random start state (``make top-test
-TEST=coh_flows SEED=11 BUILD=min8``: 3,458 cycles, 2,164 delivered, 879
-made by the switch, none lost, and ``make top-test TEST=coh_capacity
-SEED=63 BUILD=min8``: 23,052 cycles, 1,940 delivered, 968 made by the
-switch, none lost), so the RTL runs cannot show the cause, which has not
-been found. The last netlist that passed at gate level was that of commit
-3f6944c, in the older table below.
+The netlist shows unknown values that the RTL hides. An RTL index or if
+statement with an unknown value simply skips its write or branch, while the
+netlist's gates pass the unknown on. A field that the logic reads while its
+entry is empty therefore needs a reset even where its valid bit makes the
+value irrelevant. For example, the class of every generated-message queue
+entry in the egress is reset (``csw_fifo`` with ``RESET_W``), because the
+per-class pending flags of the credit stall index by the class of each queue
+head whether or not the queue holds a message.
 
-.. list-table:: Gate level, RTL of commit 2582046
+.. list-table:: Gate level, RTL of commit fef5899
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make gate-synth SYNTH_THREADS=2`` (8 ports with the 16K-entry
+   * - ``make gate-synth SYNTH_THREADS=4`` (8 ports with the 16K-entry
        filter)
-     - 1,559,677 cells (295,010 registers), +1 ps by the layout estimate
+     - 1,565,490 cells (295,170 registers), +18 ps by the layout estimate
        (latest path inside a slice, from the filter bank's sub-bank read
-       register to a victim-way register) and -444 ps with estimated wires
-       (from ingress 2's rx sideband register into a count register of its
-       ordering unit), 2.6 GB peak, 3 minutes 45 seconds of wall time and
-       405 CPU seconds with two threads on a machine shared with other runs
+       register to a victim-way register) and -248 ps with estimated wires
+       (from ingress 0's rx data register into a count register of its
+       ordering unit), 3.5 GB peak, 4 minutes 11 seconds of wall time and
+       388 CPU seconds with four threads on a machine shared with other runs
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - failed twice in the same way, each in 1.5 minutes of wall time (96
-       and 114 CPU seconds, 3.6 GB peak resident size by GNU ``time``):
-       ``TEST_RESULT FAIL coh_flows P8_V1_W256 errors=39867`` after 5,222
-       cycles, 0 messages delivered, 0 made by the switch, 0 lost, and a
-       control output unknown from cycle 240 on port 4
+     - passed in 1 minute 39 seconds of wall time (105 CPU seconds, 3.8 GB
+       peak resident size by GNU ``time``): 3,458 cycles, 2,164 messages
+       delivered as the model predicts, 879 made by the switch matched to
+       the model, none lost, 673 sharer invariant checks, and no control
+       output unknown out of reset
    * - ``make gate-test GATE_TEST=coh_capacity GATE_SEED=63``, on the same
        netlist
-     - failed twice in the same way, each in 1.5 minutes of wall time (104
-       and 96 CPU seconds, 3.6 GB peak resident size):
-       ``TEST_RESULT FAIL coh_capacity P8_V1_W256 errors=39856`` after
-       5,222 cycles, 0 messages delivered, 0 made by the switch, 0 lost, and
-       a control output unknown from cycle 241 on port 5
+     - passed in 7 minutes 27 seconds of wall time (404 CPU seconds, 3.7 GB
+       peak resident size): 23,052 cycles, 1,940 messages delivered and 968
+       made by the switch matched to the model, none lost, 576 sharer
+       invariant checks, 56 back-invalidate snoops (9 of them to a line
+       that its own sharer was upgrading) with their 56 responses, and no
+       control output unknown out of reset
 
 .. list-table:: Gate level, older runs on the RTL of commit 3f6944c (main at da606b7) and before
    :header-rows: 1
@@ -1369,10 +1364,10 @@ been found. The last netlist that passed at gate level was that of commit
 In the passing ``coh_flows`` runs the filter evicted no line, so no
 back-invalidate snoop passed through the gates. ``coh_capacity`` fills one
 filter set from several agents, so its capacity evictions send
-back-invalidate snoops through the gates. It has passed on the netlist of
-3f6944c only. The testbench's two ``bind`` probes (the fabric monitor and
-the filter error probe) find no target in a netlist and are left out with a
-warning, so a test that needs them cannot run at gate level.
+back-invalidate snoops through the gates. The testbench's two ``bind``
+probes (the fabric monitor and the filter error probe) find no target in a
+netlist and are left out with a warning, so a test that needs them cannot
+run at gate level.
 
 Mutants
 -------
