@@ -1315,6 +1315,14 @@ head whether or not the queue holds a message.
        invariant checks, 56 back-invalidate snoops (9 of them to a line
        that its own sharer was upgrading) with their 56 responses, and no
        control output unknown out of reset
+   * - ``make gate-test GATE_TEST=order_class_stall GATE_SEED=52`` and
+       ``GATE_TEST=stall_live_partner GATE_SEED=87``, on the same netlist
+     - passed in 55 seconds (62 CPU seconds) and 2 minutes 4 seconds (141
+       CPU seconds): 1,466 cycles with 1,767 messages delivered and 15 made
+       by the switch, and 5,535 cycles with 2,556 delivered, the figures of
+       the RTL runs, and no control output unknown out of reset. The first
+       stalls the request class of a port and the second its data class,
+       and each test checks that stall
 
 .. list-table:: Gate level, older runs on the RTL of commit 3f6944c (main at da606b7) and before
    :header-rows: 1
