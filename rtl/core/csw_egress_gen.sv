@@ -316,6 +316,9 @@ module csw_egress_gen
     if (queue < 1 || queue > NUM_SLICES) begin : g_held
       `CSW_ASSERT_HELD(SourceHeld, msg.valid && !source_ready[queue], msg)
     end
+
+    // Read while the queue is empty too
+    `CSW_ASSERT(HeadClassKnown, !$isunknown(head[queue].cls))
   end
 
   // The discard slots are handed out only while this queue has room
