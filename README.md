@@ -118,7 +118,7 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +2 ps (-27 ps with estimated wires, 360,691 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone, with its registered grant | pooling | +22 ps (-161 ps with estimated wires, 209,404 cells; +42 ps and +46 ps before the registered grant, in a run of the same day) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list passed, each laid out alone on the RTL named in its row of `doc/flow.rst` (Layout). Since their rows the RTL of `csw_alloc`, `csw_ingress_voq`, `csw_order`, `csw_egress`, `csw_egress_credit`, `csw_egress_gen`, `csw_coh_net`, `csw_fab_in` and the first stage changed for the registered borders, and they were not laid out again. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
-| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist), on RTL before the registered borders and the stall per class, not on this RTL | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
+| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,565,490 cells; `coh_capacity` seed 63 with 56 back-invalidate snoops, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass on the same netlist), on the RTL of commit fef5899, before this round's other RTL changes | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
 The latency and load figures come from the top-level testbench. The
 6-cycle target holds for requests that no slice handles and is missed by
@@ -145,7 +145,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Class weights at a congested egress | the tx shares follow class priority rather than `CLASS_WEIGHT` (interface specification, Egress arbitration). With four ports each offering one class to one egress at the full rx rate, requests and snoops get 0.4% of the flits each, responses 33% and data 66% in the flat builds, and 2.9%, 2.9%, 31% and 63% in the multistage ones, whatever the weights, where 0x04030201 asks for 10%, 20%, 30% and 40%. `egr_class_weights` fails in MIN8, coherent, `ms16` and pooling (`make top-test TEST=egr_class_weights SEED=97 BUILD=<build>`) and is listed in `dv/tests/known_failures.txt` |
 | Aged heads in the multistage fabric | an aged snoop or request is not granted through the multistage fabric while the other ports flood its egress with aged single-flit responses and one-flit posted writes. In `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) neither head is on tx while the flood lasts: in `ms16` not within 4,156 cycles of its rx, where the flat crossbar's figure gives 1,435, and each leaves about 1,100 cycles after the flood stops, and in pooling not within 15,916 cycles, where the figure gives 5,355, and each leaves about 2,100 cycles after the flood stops. The flat builds pass. The specification gives the multistage fabric no bound of its own, so the test holds it to the flat crossbar's. A request is delayed in the same way at a port whose partner returns one credit every 12 cycles while three ports of the requester's group send that port snoops, responses and data: in `fab_hold_request` (`make top-test TEST=fab_hold_request SEED=99 BUILD=<build>`) the three requests in `ms16` wait 4,299 and 1,947 cycles from rx and over 4,826 cycles, where the grant and credit-hold bounds give 1,669, and in pooling the third of three waits 8,430 cycles, where they give 5,637. Both tests are listed in `dv/tests/known_failures.txt` for the multistage builds that run them |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
-| Gate level | `make gate-synth gate-test` fails on the RTL of commit 2582046: the 8-port build with its filter synthesizes (1,559,677 cells, +1 ps by the layout estimate), but from unknown register values `coh_flows` seed 11 sees an unknown control output on port 4 at cycle 240, then an unknown write address at the buffer RAM of egress 4, and the unknown spreads to every port and no message is delivered; `coh_capacity` seed 63 fails the same way on port 5 from cycle 241. Both runs fail again when repeated, and the same tests pass in RTL, whose runs start from drawn values and so cannot show an unknown. `coh_flows` seed 11 fails in the same way, at the same cycle and port, on the netlist of commit 9b8f7db, the RTL before this round's border changes. `coh_flows` seed 11 passes at gate level on commit 5caf652 and fails in the same way on commit ca430d6, whose only RTL change after 5caf652 is the merge of the credit stall per class (commit dfbc5b6, the egress's per-class timers, its stall-response queue and the error capture of the class). The cause within that change has not been found. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
+| Gate level | the gate-level run (`make gate-synth gate-test`) passed on the RTL of commit fef5899 and was not repeated on this round's later RTL changes (`doc/flow.rst`, Gate level). Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
