@@ -21,19 +21,29 @@ create_clock -name clk_port -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_port]
 set_clock_latency $tree_latency [get_clocks clk]
 
-# Link and APB ports
+# Ports
 # The die-to-die adapter and the APB master launch and capture on the same
 # clock, so a fifth of the period is left to each of them. The minimum delay
 # is the clock-to-output time and wire of the driving register.
 set io_max [expr {0.2 * $clock_period}]
 set io_min 50
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports $reset_port]]
-set_input_delay -clock clk_port -max $io_max $data_inputs
-set_input_delay -clock clk_port -min $io_min $data_inputs
+set_input_delay -clock clk_port -max $io_max [all_inputs -no_clocks]
+set_input_delay -clock clk_port -min $io_min [all_inputs -no_clocks]
 set_output_delay -clock clk_port -max $io_max [all_outputs]
 set_output_delay -clock clk_port -min $io_min [all_outputs]
 
 # Reset
-# The reset is asserted asynchronously and released through the reset
-# synchronizer inside the block, so the input itself has no timed path.
-set_false_path -from [get_ports $reset_port]
+# At the top of a build rst_ni goes to the reset synchronizer alone, which
+# takes it asynchronously, so there the input has no timed path. A unit laid
+# out alone gets its rst_ni from the last synchronizer stage, a register of
+# the port clock, so the release is timed as an input like the others and
+# checked for recovery and removal at every clear pin.
+set build_tops {csw_top csw_coherent csw_pooling}
+set design [current_design]
+if {![regexp {^\w+$} $design]} {
+  # Some tools return a design object rather than its name
+  set design [get_name $design]
+}
+if {$design in $build_tops} {
+  set_false_path -from [get_ports $reset_port]
+}
