@@ -1,4 +1,5 @@
-# Routed block: unrouted nets, router DRC count and worst slack at each corner
+# Routed block: unrouted nets, router DRC count and worst slack of each check
+# at each corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -33,16 +34,51 @@ if {[file exists $drc_report]} {
   exit 1
 }
 
+# Recovery and removal are timed in their own path group, apart from setup
+# and hold. A check with no path in a corner leaves its line out, and the
+# summary then fails the block.
+set sta_recovery_removal_checks_enabled 1
+proc worst_by_check {corner delay} {
+  set worst {}
+  foreach path [find_timing_paths -corner $corner -path_delay $delay \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set check [expr {[$path path_group] eq "asynchronous" ? "async" : "sync"}]
+    set slack [sta::time_sta_ui [$path slack]]
+    if {![dict exists $worst $check] || $slack < [dict get $worst $check]} {
+      dict set worst $check $slack
+    }
+  }
+  return $worst
+}
+
 set handle [open $::env(REPORTS_DIR)/pnr_summary.rpt w]
 puts $handle "block $::env(DESIGN_NAME)"
 puts $handle "cells [llength [[ord::get_db_block] getInsts]]"
 puts $handle "unrouted $unrouted"
 puts $handle "drc $drc"
 foreach corner $::env(CORNERS) {
-  puts $handle [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
-  puts $handle [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
+  set late [worst_by_check $corner max]
+  set early [worst_by_check $corner min]
+  foreach {name checks key} [list setup $late sync hold $early sync \
+                               recovery $late async removal $early async] {
+    if {[dict exists $checks $key]} {
+      puts $handle [format "%s %s %.1f" $name $corner [dict get $checks $key]]
+    }
+  }
 }
 close $handle
+
+# Worst release paths and the number of timed clear pins, to size the
+# reset tree of a whole build from its units
+set handle [open $::env(REPORTS_DIR)/pnr_reset.rpt w]
+set clears [find_timing_paths -path_group asynchronous -path_delay max \
+              -group_path_count 1000000 -endpoint_path_count 1]
+puts $handle "clear pins [llength $clears]"
+close $handle
+foreach corner $::env(CORNERS) {
+  report_checks -path_group asynchronous -path_delay min_max -corner $corner \
+    -fields {fanout cap slew} >> $::env(REPORTS_DIR)/pnr_reset.rpt
+}
 
 # Netlist for the equivalence check, without the cells that carry no logic
 write_verilog -remove_cells {TAPCELL* FILLER* DECAP*} $::env(RESULTS_DIR)/6_equiv.v

@@ -5,25 +5,36 @@ import argparse
 import pathlib
 import sys
 
-SLACK_KEYS = ["setup WC", "hold WC", "setup BC", "hold BC"]
-HEADINGS = ["Module", "Parameters", "Cells", "Unrouted", "DRC", "Setup WC",
-            "Hold WC", "Setup BC", "Hold BC", "Equivalence", "Verdict", "RTL"]
+SLACK_KEYS = [f"{check} {corner}" for corner in ("WC", "BC")
+              for check in ("setup", "hold", "recovery", "removal")]
+HEADINGS = ["Module", "Parameters", "Cells", "Unrouted", "DRC"] + \
+    [key[0].upper() + key[1:] for key in SLACK_KEYS] + ["Equivalence", "Verdict", "RTL"]
+FIELDS = 5 + len(SLACK_KEYS) + 3
 
 
-def read_words(path):
+def read_words(path, problems):
     values = {}
     if path.is_file():
         for line in path.read_text().splitlines():
             words = line.split()
             if len(words) >= 2:
                 values[" ".join(words[:-1])] = words[-1]
+            elif words:
+                problems.append(f"unparsed {path.name} line")
     return values
 
 
+def slack(routed, key):
+    try:
+        return float(routed[key])
+    except (KeyError, ValueError):
+        return None
+
+
 def block_line(args):
-    synth = read_words(args.synth)
-    routed = read_words(args.routed)
     problems = []
+    synth = read_words(args.synth, problems)
+    routed = read_words(args.routed, problems)
 
     # A missing figure is a failure, never a pass
     if args.flow_status != 0:
@@ -38,7 +49,9 @@ def block_line(args):
     if routed.get("drc", "0") != "0":
         problems.append("DRC markers")
     for key in SLACK_KEYS:
-        if key in routed and float(routed[key]) < 0:
+        if key in routed and slack(routed, key) is None:
+            problems.append(f"unparsed {key}")
+        elif key in routed and slack(routed, key) < 0:
             problems.append(f"{key} slack")
     if args.equiv != "equal":
         problems.append(f"equivalence {args.equiv}")
@@ -74,11 +87,12 @@ def table(args):
     rows = []
     for line in args.summary.read_text().splitlines():
         words = line.split()
-        if len(words) not in (12, 13):
+        if len(words) not in (FIELDS, FIELDS + 1):
             sys.exit(f"error: unparsed summary line: {line}")
         block, params, cells, unrouted, drc = words[:5]
-        slacks = words[5:9]
-        equiv, commit, verdict = words[9], words[10], words[-1]
+        slacks = words[5:5 + len(SLACK_KEYS)]
+        equiv = words[5 + len(SLACK_KEYS)]
+        commit, verdict = words[6 + len(SLACK_KEYS)], words[-1]
         rows.append([
             f"``{block}``",
             "coherent" if params == "-" else params.replace(",", ", "),
