@@ -35,8 +35,9 @@ if {[file exists $drc_report]} {
 }
 
 # Recovery and removal are timed in their own path group, apart from setup
-# and hold. A check with no path in a corner leaves its line out, and the
-# summary then fails the block.
+# and hold. A block without a register that has a clear or set pin has no
+# such check, and says none. Otherwise a check with no path in a corner
+# leaves its line out, and the summary then fails the block.
 set sta_recovery_removal_checks_enabled 1
 proc worst_by_check {corner delay} {
   set worst {}
@@ -51,6 +52,8 @@ proc worst_by_check {corner delay} {
   return $worst
 }
 
+set async_pins [llength [all_registers -async_pins]]
+
 set handle [open $::env(REPORTS_DIR)/pnr_summary.rpt w]
 puts $handle "block $::env(DESIGN_NAME)"
 puts $handle "cells [llength [[ord::get_db_block] getInsts]]"
@@ -63,6 +66,8 @@ foreach corner $::env(CORNERS) {
                                recovery $late async removal $early async] {
     if {[dict exists $checks $key]} {
       puts $handle [format "%s %s %.1f" $name $corner [dict get $checks $key]]
+    } elseif {$key eq "async" && $async_pins == 0} {
+      puts $handle "$name $corner none"
     }
   }
 }

@@ -48,10 +48,16 @@ def block_line(args):
         problems.append("unrouted nets")
     if routed.get("drc", "0") != "0":
         problems.append("DRC markers")
+    # A block with no register that has a clear or set pin has no recovery
+    # or removal check, and its report says none
     for key in SLACK_KEYS:
-        if key in routed and slack(routed, key) is None:
+        if key not in routed:
+            continue
+        if routed[key] == "none" and key.split()[0] in ("recovery", "removal"):
+            continue
+        if slack(routed, key) is None:
             problems.append(f"unparsed {key}")
-        elif key in routed and slack(routed, key) < 0:
+        elif slack(routed, key) < 0:
             problems.append(f"{key} slack")
     if args.equiv != "equal":
         problems.append(f"equivalence {args.equiv}")
@@ -73,6 +79,8 @@ def block_line(args):
 
 
 def number(text, unit=""):
+    if text == "none":
+        return "none"
     try:
         value = float(text)
     except ValueError:
