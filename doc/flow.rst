@@ -582,11 +582,13 @@ Constraints
 -----------
 
 The constraints in ``syn/csw.sdc`` use SDC commands that OpenROAD accepts.
-Every port except the clock and the reset has separate minimum and maximum
-delays (50 ps and a fifth of the period), and the reset has a false path
-because it is released through the reset synchronizer. The same file
-constrains a unit that is laid out alone, so its ports are timed as if they
-were ports of the switch.
+Every port except the clock has separate minimum and maximum delays (50 ps
+and a fifth of the period). The same file constrains a unit that is laid
+out alone, so its ports are timed as if they were ports of the switch. Its
+``rst_ni`` is then the output of the last reset synchronizer stage, and its
+release is timed for recovery and removal like any other input. At the top
+of a build ``rst_ni`` goes to the synchronizer alone and has a false path,
+because the synchronizer takes it asynchronously.
 
 Layout
 ------
@@ -602,17 +604,24 @@ these steps, in ``build/pnr/<module>/``:
    corners;
 #. ``syn/pnr_report.tcl``, which counts the signal nets without a routed
    wire and the markers of the router's DRC report, and reads the worst
-   setup and hold slack at each corner from the extracted parasitics;
+   setup, hold, recovery and removal slack at each corner from the
+   extracted parasitics, with the recovery and removal checks switched on;
 #. the equivalence checker, which proves the routed netlist (without fill,
    tap and decap cells) equal to the module's RTL for every run that starts
    with the reset held for two clock ticks.
 
-A unit passes when every net is routed, there is no DRC marker, no slack is
-negative at either corner and the proof holds. ``syn/pnr_summary.py`` reads
-the reports of a unit and writes its line of ``build/pnr/summary.rpt``:
-module, parameters, cells after synthesis, unrouted nets, DRC markers, setup
-and hold slack at WC, the same at BC, the equivalence result, the last
-commit of ``rtl/`` and the verdict. A figure that is missing fails the unit.
+A unit passes when every net is routed, there is no DRC marker, no setup,
+hold, recovery or removal slack is negative at either corner and the proof
+holds. Recovery and removal are the checks of the asynchronous clear pins
+against the clock, which the timer keeps in a path group of their own, and
+the setup and hold figures cover every other check. ``syn/pnr_summary.py``
+reads the reports of a unit and writes its line of
+``build/pnr/summary.rpt``: module, parameters, cells after synthesis,
+unrouted nets, DRC markers, setup, hold, recovery and removal slack at WC,
+the same at BC, the equivalence result, the last commit of ``rtl/`` and the
+verdict. A figure that is missing or does not parse fails the unit. The
+report also writes ``pnr_reset.rpt`` with the number of timed clear pins
+and the worst recovery and removal paths at each corner.
 ``make pnr-<module>`` runs one unit, and ``make pnr`` runs them all, prints
 the summary as the table below (``syn/pnr_summary.py --table``, into
 ``build/pnr/summary.rst``) and fails if a unit does not pass. The flow runs
@@ -643,7 +652,7 @@ RTL of the commit given with each count.
    * - ``csw_coh_net``
      - 87,821 (bcced2d), and 47,227 at 8 ports with one VC per class
        (c92b6b2)
-     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=2`` (36,885 cells, fa9963e), with
+     - ``NUM_PORTS=4``, ``VCS_PER_CLASS=2`` (36,907 cells, f1ebae3), with
        the coherent build's 7-entry completion queues
    * - ``csw_ingress``
      - 51,440 (bcced2d)
@@ -711,11 +720,19 @@ Four settings differ from the flow's defaults:
   and read them, and ``clk`` carries the same latency as its ideal estimate
   until the tree is built. The reason is written in ``syn/csw.sdc``. The
   minimum port delay stays 50 ps and the maximum a fifth of the period.
+* ``rst_ni`` of a unit laid out alone is one of those inputs, with the same
+  two delays, because inside the switch it comes from the last stage of the
+  reset synchronizer, a register of the same clock. Its release is then
+  checked for recovery and removal at every clear pin of the unit, and the
+  router buffers it like any other net of wide fan-out. Only at the top of
+  a build (``csw_top``, ``csw_coherent`` and ``csw_pooling``, as in ``make
+  synth``) does ``rst_ni`` go to the synchronizer alone, which takes it
+  asynchronously, so there it has a false path.
 * Hold is repaired once more after the clock tree (``syn/post_cts.tcl``),
   with no cap on the number of buffers. The smallest units' trees are about
   as deep as the port clock's latency (79 to 85 ps), but the snoop multicast
-  engine's is 200 ps, so its inputs still need 1,947 hold buffers (1,484
-  in the flow's own pass and 463 after the tree).
+  engine's is 200 ps, so its inputs still need 2,127 hold buffers (1,704
+  in the flow's own pass and 423 after the tree).
 
 The edge columns come from two attempts on the snoop multicast engine. The
 macro placer had set two of its ``fakeregfile_128x64`` macros (three then,
@@ -732,49 +749,430 @@ every macro that way. The next run routed with no marker.
 Results
 ~~~~~~~
 
-The table is the output of ``syn/pnr_summary.py --table`` on the summary
-lines of the units, in the order of ``PNR_BLOCKS``. Every unit was laid out
-alone by ``make pnr-<module>`` on a machine shared with other work, and the
-RTL column gives the last change to ``rtl/`` in the commit it was laid out
-from. The rows with 3f6944c were laid out from the RTL of main at commit
-da606b7, whose last change to ``rtl/`` is 3f6944c, with two threads
-(``PNR_THREADS=2``), except ``csw_ingress_rx`` and ``csw_order_route``,
-which were laid out on main at an earlier commit with the same RTL. The
-``csw_fab_in`` row was laid out with three threads from commit 027e7c7, the
-element input with its registered link, at the size of a middle element,
-which fits under the cell limit since its queues no longer carry the flit
-ports. At the output element's size (``NUM_OUT=8``) it had 16,960 cells,
-+1,125 ps and +43 ps at WC, and +1,442 ps and +37 ps at BC, proved equal. The
-rows with c14fa22 were laid out on main at commit 7534eb1 with three
-threads, and those with 496f6a9 on main at that RTL. For each of these
-units, the files of the module, of every module under it and of the
-packages (with the assertion macros) are the same at
-3f6944c as at the commit in its row (``git diff <commit> 3f6944c --
-rtl/``), so every row holds for the RTL of 3f6944c. The rows of the
-operation network and the tracker, with fa9963e, were laid out on that
-commit with two threads. It changed only ``rtl/prim/csw_fifo.sv``, and of
-the other units only ``csw_egress_gen``, ``csw_egress`` and
-``csw_ingress_coh`` hold a ``csw_fifo``, each 2 entries deep, where the
-read is the same indexed read as before. Those rows were not laid out again
-on fa9963e. The ``csw_egress_gen``, ``csw_egress``, ``csw_err``,
-``csw_regs``, ``csw_ingress_err``, ``csw_ingress_rx`` and
-``csw_slice_decide`` rows with b11e523 (the credit-stall timer per class,
-which also adds the class field to the error event) were laid out on that
-commit with three threads. The rows with d15f7c4 were laid out on that
-commit with two threads: ``csw_route_table`` is now the copy of the route
-table that each ingress and slice keeps, and ``csw_ingress_coh`` takes the
-slice of a Lookup from rx as an input. ``csw_regs``, which now holds the
-table that APB reads and registers the write it broadcasts, was laid out on
-a565bb0 with two threads.
-The rows with 11618e2, the allocator with the flat fabric's
-registered grant and the ingress buffer and queues with the read-ahead and
-the second message beside the head, were laid out at that RTL with three
-threads. It also adds the grant's ``fast`` field and the head's ``next_*``
-fields to the package, which only the allocator, the ingress and the fabric
-stages use, and the other rows were not laid out again on it.
-``make pnr`` was not run as a whole.
+The first table is the output of ``syn/pnr_summary.py --table`` on the
+summary lines of the units laid out with ``rst_ni`` timed, in the order of
+``PNR_BLOCKS``. Every unit was laid out alone by ``make pnr-<module>`` with
+three threads, on a machine shared with other work, from commit e3dbdb9 or
+its parent 7c2faf7 (``csw_fab_cap``, ``csw_snp_mcast``, ``csw_trk_pend``,
+``csw_sf_bank`` and ``csw_slice_arb``), whose report differs only for a
+unit without clear pins. The RTL column gives
+the last change to ``rtl/`` in that commit. ``make pnr`` was not run as a
+whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Cells
+     - Unrouted
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Recovery WC
+     - Removal WC
+     - Setup BC
+     - Hold BC
+     - Recovery BC
+     - Removal BC
+     - Equivalence
+     - Verdict
+     - RTL
+   * - ``csw_snp_mcast``
+     - coherent
+     - 33,973
+     - 0
+     - 0
+     - +566 ps
+     - +67 ps
+     - +1,520 ps
+     - +78 ps
+     - +1,564 ps
+     - +17 ps
+     - +1,737 ps
+     - +94 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_order``
+     - coherent
+     - 2,806
+     - 0
+     - 0
+     - +959 ps
+     - +80 ps
+     - +1,761 ps
+     - +131 ps
+     - +1,241 ps
+     - +46 ps
+     - +1,857 ps
+     - +124 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_order_queue``
+     - coherent
+     - 1,637
+     - 0
+     - 0
+     - +1,112 ps
+     - +99 ps
+     - +1,852 ps
+     - +58 ps
+     - +1,402 ps
+     - +52 ps
+     - +1,892 ps
+     - +91 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_order_route``
+     - FILTER=1
+     - 6,023
+     - 0
+     - 0
+     - +549 ps
+     - +42 ps
+     - +1,829 ps
+     - +71 ps
+     - +1,038 ps
+     - +43 ps
+     - +1,885 ps
+     - +93 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_route_compute``
+     - coherent
+     - 710
+     - 0
+     - 0
+     - +525 ps
+     - +183 ps
+     - none
+     - none
+     - +1,024 ps
+     - +142 ps
+     - none
+     - none
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_route_table``
+     - coherent
+     - 4,266
+     - 0
+     - 0
+     - +1,694 ps
+     - +46 ps
+     - +1,751 ps
+     - +74 ps
+     - +1,816 ps
+     - +44 ps
+     - +1,846 ps
+     - +100 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_err``
+     - coherent
+     - 9,460
+     - 0
+     - 0
+     - +961 ps
+     - +56 ps
+     - +1,429 ps
+     - +55 ps
+     - +1,464 ps
+     - +27 ps
+     - +1,688 ps
+     - +74 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_xbar``
+     - NUM_IN=8, NUM_OUT=8
+     - 25,535
+     - 0
+     - 0
+     - +1,403 ps
+     - +59 ps
+     - +1,861 ps
+     - +75 ps
+     - +1,683 ps
+     - +57 ps
+     - +1,912 ps
+     - +84 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_slice_arb``
+     - coherent
+     - 946
+     - 0
+     - 0
+     - +677 ps
+     - +97 ps
+     - +1,953 ps
+     - +64 ps
+     - +1,098 ps
+     - +46 ps
+     - +1,941 ps
+     - +94 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_sf_check``
+     - coherent
+     - 1,768
+     - 0
+     - 0
+     - +241 ps
+     - +146 ps
+     - none
+     - none
+     - +893 ps
+     - +123 ps
+     - none
+     - none
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_trk_pend``
+     - coherent
+     - 5,721
+     - 0
+     - 0
+     - +828 ps
+     - +42 ps
+     - +1,746 ps
+     - +63 ps
+     - +1,647 ps
+     - +38 ps
+     - +1,841 ps
+     - +88 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_sf_bank``
+     - coherent
+     - 20,869
+     - 0
+     - 0
+     - +107 ps
+     - +62 ps
+     - +1,492 ps
+     - +99 ps
+     - +1,063 ps
+     - +38 ps
+     - +1,724 ps
+     - +82 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_ingress_rx``
+     - coherent
+     - 1,728
+     - 0
+     - 0
+     - +872 ps
+     - +88 ps
+     - +1,682 ps
+     - +116 ps
+     - +1,199 ps
+     - +45 ps
+     - +1,814 ps
+     - +118 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_ingress_decode``
+     - FILTER=1
+     - 39
+     - 0
+     - 0
+     - +1,170 ps
+     - +100 ps
+     - none
+     - none
+     - +1,343 ps
+     - +100 ps
+     - none
+     - none
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_ingress_err``
+     - coherent
+     - 3,801
+     - 0
+     - 0
+     - +1,328 ps
+     - +33 ps
+     - +1,833 ps
+     - +53 ps
+     - +1,418 ps
+     - +39 ps
+     - +1,884 ps
+     - +84 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_ingress_buf``
+     - coherent
+     - 14,212
+     - 0
+     - 0
+     - +552 ps
+     - +29 ps
+     - +1,543 ps
+     - +71 ps
+     - +1,041 ps
+     - +43 ps
+     - +1,754 ps
+     - +90 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_ingress_coh``
+     - coherent
+     - 14,170
+     - 0
+     - 0
+     - +1,172 ps
+     - +45 ps
+     - +1,610 ps
+     - +74 ps
+     - +1,408 ps
+     - +38 ps
+     - +1,784 ps
+     - +92 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_ingress_voq``
+     - coherent
+     - 34,567
+     - 0
+     - 0
+     - +397 ps
+     - +75 ps
+     - +1,389 ps
+     - +98 ps
+     - +1,133 ps
+     - +44 ps
+     - +1,675 ps
+     - +106 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_egress_buf``
+     - coherent
+     - 9,836
+     - 0
+     - 0
+     - +1,226 ps
+     - +35 ps
+     - +1,572 ps
+     - +94 ps
+     - +1,593 ps
+     - +38 ps
+     - +1,778 ps
+     - +94 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_egress_gen``
+     - coherent
+     - 13,003
+     - 0
+     - 0
+     - +474 ps
+     - +35 ps
+     - +1,837 ps
+     - +43 ps
+     - +1,004 ps
+     - +39 ps
+     - +1,893 ps
+     - +80 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_coh_net``
+     - NUM_PORTS=4, VCS_PER_CLASS=2
+     - 36,907
+     - 0
+     - 0
+     - +818 ps
+     - +45 ps
+     - +1,733 ps
+     - +91 ps
+     - +1,172 ps
+     - +33 ps
+     - +1,848 ps
+     - +100 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_fab_cap``
+     - NUM_OUT=32
+     - 5,975
+     - 0
+     - 0
+     - +1,184 ps
+     - +52 ps
+     - +1,708 ps
+     - +99 ps
+     - +1,575 ps
+     - +55 ps
+     - +1,822 ps
+     - +110 ps
+     - proved
+     - pass
+     - f1ebae3
+   * - ``csw_xbar_reg``
+     - coherent
+     - 13,264
+     - 0
+     - 0
+     - +1,630 ps
+     - +35 ps
+     - +1,804 ps
+     - +76 ps
+     - +1,787 ps
+     - +57 ps
+     - +1,874 ps
+     - +91 ps
+     - proved
+     - pass
+     - f1ebae3
+
+Every unit of the first table passes. ``csw_sf_check``,
+``csw_ingress_decode`` and ``csw_route_compute`` hold no register, so they
+have no clear pin and no recovery or removal check, and the table says
+none. In the other units the release meets recovery with at least 1,388 ps
+to spare at WC (the ingress VOQ) and removal with at least 42 ps (the egress
+generator). The router buffers ``rst_ni`` like any other net of wide
+fan-out. In the ingress VOQ, which has the most clear pins (5,133), the
+release reaches the last of them 757 ps after the port, hold buffers
+included. The filter bank's clock tree is the deepest (526 ps to the
+register that captures the worst release), and there the release takes
+986 ps. ``syn/pnr_report.tcl`` writes these paths into ``pnr_reset.rpt``.
+
+The reset tree of a whole build is not laid out. In the coherent build it
+carries the release from the one synchronizer in ``csw_top`` to about
+300,000 clear pins across the die, so its recovery and removal are not
+timed by any target of the project.
+
+The units of the second table were last laid out before ``rst_ni`` was
+timed in a unit laid out alone, and not since. Their rows therefore have no
+recovery or removal figure, and their setup and hold figures leave out every
+path from ``rst_ni``. The RTL column gives the last change to ``rtl/`` in
+the commit that each was laid out from. The RTL of ``csw_alloc``,
+``csw_egress``, ``csw_fab_in`` and of the first stage's parts has changed
+since its row.
+
+.. list-table:: ``make pnr-<module>`` before the reset was timed, 2.5 ns, WC and BC corners
    :header-rows: 1
 
    * - Module
@@ -789,78 +1187,6 @@ stages use, and the other rows were not laid out again on it.
      - Equivalence
      - Verdict
      - RTL
-   * - ``csw_snp_mcast``
-     - coherent
-     - 33,973
-     - 0
-     - 0
-     - +526 ps
-     - +70 ps
-     - +1,556 ps
-     - +15 ps
-     - proved
-     - pass
-     - c14fa22
-   * - ``csw_order``
-     - coherent
-     - 2,668
-     - 0
-     - 0
-     - +959 ps
-     - +81 ps
-     - +1,241 ps
-     - +44 ps
-     - proved
-     - pass
-     - 3f6944c
-   * - ``csw_order_queue``
-     - coherent
-     - 1,637
-     - 0
-     - 0
-     - +1,114 ps
-     - +99 ps
-     - +1,402 ps
-     - +52 ps
-     - proved
-     - pass
-     - 3f6944c
-   * - ``csw_order_route``
-     - FILTER=1
-     - 5,923
-     - 0
-     - 0
-     - +616 ps
-     - +58 ps
-     - +1,070 ps
-     - +44 ps
-     - proved
-     - pass
-     - 3f6944c
-   * - ``csw_route_compute``
-     - coherent
-     - 710
-     - 0
-     - 0
-     - +525 ps
-     - +183 ps
-     - +1,024 ps
-     - +142 ps
-     - proved
-     - pass
-     - c14fa22
-   * - ``csw_route_table``
-     - coherent
-     - 4,266
-     - 0
-     - 0
-     - +1,722 ps
-     - +45 ps
-     - +1,826 ps
-     - +44 ps
-     - proved
-     - pass
-     - d15f7c4
    * - ``csw_regs``
      - coherent
      - 12,762
@@ -873,18 +1199,6 @@ stages use, and the other rows were not laid out again on it.
      - proved
      - pass
      - a565bb0
-   * - ``csw_err``
-     - coherent
-     - 9,460
-     - 0
-     - 0
-     - +973 ps
-     - +62 ps
-     - +1,454 ps
-     - +37 ps
-     - proved
-     - pass
-     - b11e523
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
      - 20,497
@@ -909,42 +1223,6 @@ stages use, and the other rows were not laid out again on it.
      - proved
      - pass
      - c14fa22
-   * - ``csw_xbar``
-     - NUM_IN=8, NUM_OUT=8
-     - 25,535
-     - 0
-     - 0
-     - +1,414 ps
-     - +61 ps
-     - +1,698 ps
-     - +59 ps
-     - proved
-     - pass
-     - 3f6944c
-   * - ``csw_slice_arb``
-     - coherent
-     - 946
-     - 0
-     - 0
-     - +674 ps
-     - +96 ps
-     - +1,096 ps
-     - +46 ps
-     - proved
-     - pass
-     - c14fa22
-   * - ``csw_sf_check``
-     - coherent
-     - 1,768
-     - 0
-     - 0
-     - +241 ps
-     - +146 ps
-     - +893 ps
-     - +123 ps
-     - proved
-     - pass
-     - 3f6944c
    * - ``csw_slice_decide``
      - coherent
      - 3,144
@@ -957,30 +1235,6 @@ stages use, and the other rows were not laid out again on it.
      - proved
      - pass
      - b11e523
-   * - ``csw_trk_pend``
-     - coherent
-     - 5,721
-     - 0
-     - 0
-     - +873 ps
-     - +39 ps
-     - +1,691 ps
-     - +38 ps
-     - proved
-     - pass
-     - 3f6944c
-   * - ``csw_sf_bank``
-     - coherent
-     - 20,869
-     - 0
-     - 0
-     - +14 ps
-     - +54 ps
-     - +1,030 ps
-     - +42 ps
-     - proved
-     - pass
-     - c14fa22
    * - ``csw_trk``
      - ENTRIES=48, KEPT=16
      - 34,764
@@ -993,30 +1247,6 @@ stages use, and the other rows were not laid out again on it.
      - proved
      - pass
      - fa9963e
-   * - ``csw_ingress_rx``
-     - coherent
-     - 1,728
-     - 0
-     - 0
-     - +820 ps
-     - +89 ps
-     - +1,170 ps
-     - +45 ps
-     - proved
-     - pass
-     - b11e523
-   * - ``csw_ingress_decode``
-     - FILTER=1
-     - 39
-     - 0
-     - 0
-     - +1,170 ps
-     - +100 ps
-     - +1,343 ps
-     - +100 ps
-     - proved
-     - pass
-     - c14fa22
    * - ``csw_ingress_credit``
      - coherent
      - 1,407
@@ -1029,78 +1259,6 @@ stages use, and the other rows were not laid out again on it.
      - proved
      - pass
      - 496f6a9
-   * - ``csw_ingress_err``
-     - coherent
-     - 3,801
-     - 0
-     - 0
-     - +1,331 ps
-     - +35 ps
-     - +1,419 ps
-     - +39 ps
-     - proved
-     - pass
-     - b11e523
-   * - ``csw_ingress_buf``
-     - coherent
-     - 14,212
-     - 0
-     - 0
-     - +603 ps
-     - +29 ps
-     - +1,067 ps
-     - +41 ps
-     - proved
-     - pass
-     - 11618e2
-   * - ``csw_ingress_coh``
-     - coherent
-     - 14,170
-     - 0
-     - 0
-     - +1,140 ps
-     - +35 ps
-     - +1,406 ps
-     - +40 ps
-     - proved
-     - pass
-     - d15f7c4
-   * - ``csw_ingress_voq``
-     - coherent
-     - 27,508
-     - 0
-     - 0
-     - +519 ps
-     - +51 ps
-     - +1,124 ps
-     - +39 ps
-     - proved
-     - pass
-     - 11618e2
-   * - ``csw_egress_buf``
-     - coherent
-     - 9,836
-     - 0
-     - 0
-     - +1,255 ps
-     - +32 ps
-     - +1,601 ps
-     - +38 ps
-     - proved
-     - pass
-     - 3f6944c
-   * - ``csw_egress_gen``
-     - coherent
-     - 13,009
-     - 0
-     - 0
-     - +488 ps
-     - +34 ps
-     - +1,003 ps
-     - +40 ps
-     - proved
-     - pass
-     - b11e523
    * - ``csw_egress``
      - coherent
      - 32,766
@@ -1113,18 +1271,6 @@ stages use, and the other rows were not laid out again on it.
      - proved
      - pass
      - 02c7c22
-   * - ``csw_coh_net``
-     - NUM_PORTS=4, VCS_PER_CLASS=2
-     - 36,885
-     - 0
-     - 0
-     - +869 ps
-     - +43 ps
-     - +1,198 ps
-     - +33 ps
-     - proved
-     - pass
-     - fa9963e
    * - ``csw_fab_in``
      - NUM_OUT=32
      - 38,446
@@ -1137,30 +1283,6 @@ stages use, and the other rows were not laid out again on it.
      - proved
      - pass
      - 027e7c7
-   * - ``csw_fab_cap``
-     - NUM_OUT=32
-     - 5,975
-     - 0
-     - 0
-     - +1,169 ps
-     - +70 ps
-     - +1,569 ps
-     - +54 ps
-     - proved
-     - pass
-     - c14fa22
-   * - ``csw_xbar_reg``
-     - coherent
-     - 13,264
-     - 0
-     - 0
-     - +1,647 ps
-     - +38 ps
-     - +1,795 ps
-     - +57 ps
-     - proved
-     - pass
-     - c14fa22
    * - ``csw_alloc_match``
      - coherent
      - 18,446
@@ -1186,61 +1308,55 @@ stages use, and the other rows were not laid out again on it.
      - pass
      - 3f6944c
 
-Every unit passes. The units that had passes only on earlier RTL (c92b6b2
-or ea2f1c5, which differed from later RTL only in the package) were laid
-out again on 3f6944c, and their figures came out the same as before.
+The rows with 3f6944c were laid out from the RTL of main at commit da606b7
+with two threads, and the rows with c14fa22 on main at commit 7534eb1 with
+three threads. ``csw_regs`` was laid out on a565bb0 and the tracker on
+fa9963e, each with two threads. ``csw_slice_decide`` (b11e523), the
+allocator (11618e2) and ``csw_fab_in`` (027e7c7) were laid out on those
+commits with three threads, and ``csw_ingress_credit`` (496f6a9) and the
+egress (02c7c22) on main at the RTL of their rows. ``csw_fab_in`` is laid
+out at the size of a middle element. At the output element's size (``NUM_OUT=8``) it had 16,960
+cells, +1,125 ps and +43 ps at WC, and +1,442 ps and +37 ps at BC, proved
+equal.
 
 The operation network ``csw_coh_net`` and the tracker ``csw_trk`` are laid
 out at 4 ports with the coherent build's two VCs per class and at 48
-entries. Each holds a ``csw_fifo`` whose depth is not a power of two. The
+entries. Each holds a ``csw_fifo`` whose depth is not a power of two (the
 operation network's completion queues have ``5 + VCS_PER_CLASS`` entries,
-and the tracker's expiry queue has one entry per tracker entry. Up to
-3f6944c the FIFO read its head at the read pointer, so a pointer code past
-the last entry read x in the RTL, and the checker had to show that the
-pointer never gets there. It found no such bound within the 1,800 s budget.
-The proofs of the operation network at one VC per class and of the tracker
-at 48 entries ended without a verdict after 1,726 s and 1,479 s (c14fa22),
-and at two VCs per class after 1,682 s (3f6944c), although every one of
-those runs routed with no marker and met timing at both corners. The units
-were therefore laid out at power-of-two depths on 3f6944c, with three VCs
-per class (37,731 cells, proved in 25 s) and at 32 entries (31,857 cells,
-proved in 32 s).
-
-Since fa9963e a FIFO whose depth is not a power of two selects its head
-with an AND-OR over the entries, so a code past the last entry reads zero.
-With that, both units pass at their earlier sizes, and each proof took 42 s
-within its ``make pnr-<module>`` run. At 48 entries the tracker's cold-state
-RAM is built from two ``fakeregfile_64x64`` macros, which are placed in edge
-columns like those of the other units.
+and the tracker's expiry queue has one entry per tracker entry). Such a
+FIFO selects its head with an AND-OR over the entries, so a pointer code
+past the last entry reads zero, and the equivalence checker needs no bound
+on the pointer. At 48 entries the tracker's cold-state RAM is built from
+two ``fakeregfile_64x64`` macros, which are placed in edge columns like
+those of the other units.
 
 The reservations of aged pairs (``csw_alloc_reserve``) moved out of the
 allocator into a module of their own, which the fabric's first stage now
 uses too. They have a row of their own at the first stage's 8 inputs and 4
-paths. At the allocator's size they are laid out inside ``csw_alloc``. The
-first stage's other parts (``csw_fab_cap``, ``csw_xbar_reg`` and
-``csw_alloc_match``) have not changed since c14fa22.
+paths. At the allocator's size they are laid out inside ``csw_alloc``.
 
-An undecided proof and a missing figure each fail a unit. The proofs of the
-table took 2 to 85 seconds.
+An undecided proof and a missing figure each fail a unit. Each proof of
+the first table took under 20 seconds.
 
-With the port clock, most units need few hold buffers. The error block took
-487, the ingress VOQ 324, the snoop multicast engine 1,947 (1,484 in the
-flow's own pass and 463 after the clock tree), the egress generator 1,474,
-the operation network 3,820, the tracker 1,797, and the egress 16,571
-at 25 percent utilization, about as many as it needed when its ports were
-timed from the ideal clock edge. The filter bank's clock tree reaches its
-registers after about 700 ps, so its inputs took 39,420.
+With the port clock, most units need few hold buffers, and those on
+``rst_ni`` serve its removal check. In the first table the error block took
+260, the ingress VOQ 504, the snoop multicast engine 2,127 (1,704 in the
+flow's own pass and 423 after the clock tree), the egress generator 1,480
+and the operation network 4,510. In their earlier layouts the tracker took
+1,797 and the egress 16,571 at 25 percent utilization. The filter bank's
+clock tree reaches its registers after up to about 530 ps, so its inputs
+took 23,303.
 
 At the BC corner the timer passes over one arc of the XOR and XNOR cells
 (a non-unate arc from A to Y) that the fast library has and the slow one,
 which the design is linked to, does not. The two unate arcs of those pins
 are timed at both corners.
 
-With three threads, a small unit took 2 to 3 minutes with its synthesis and
-equivalence check, the ingress VOQ and the egress 8 minutes each, the snoop
-multicast engine 11 and the filter bank 10. With two threads, the small
-units took about 2 to 3 minutes, the crossbar at 8 ports 5, the operation
-network 5 and the tracker 8.
+With three threads, each unit of the first table took 40 seconds to 3
+minutes with its synthesis and equivalence check, the largest being the
+filter bank (159 s), the ingress VOQ (158 s), the operation network (134 s),
+the crossbar at 8 ports (131 s) and the snoop multicast engine (115 s).
+With two threads, the tracker took 8 minutes.
 
 These units have no row of their own:
 
