@@ -1077,8 +1077,8 @@ class csw_coh_home extends csw_device;
       OP_RD_CUR:    op = OP_SNP_CUR;
       default:      op = OP_SNP_INV;
     endcase
-    t.snoop_txn = next_txn;
-    next_txn = (next_txn + 1) % 4096;
+    // The snoop carries the request's txn_id, as the completion does
+    t.snoop_txn = int'(t.req.txn_id);
     t.covered = '0;
     t.start = env.cycle;
     active[t.req.addr] = t;
@@ -1093,7 +1093,8 @@ class csw_coh_home extends csw_device;
 
   function void covered(hdr_t h, bit [MAX_AGENTS-1:0] mask, bit shared, bit err);
     txn_t t;
-    if (!active.exists(h.addr) || active[h.addr].snoop_txn != int'(h.txn_id)) begin
+    if (!active.exists(h.addr) || active[h.addr].snoop_txn != int'(h.txn_id) ||
+        active[h.addr].req.src_id != h.orig_id) begin
       complain($sformatf("response for no open snoop: %s", hdr_str(h)));
       return;
     end
