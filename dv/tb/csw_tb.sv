@@ -84,20 +84,46 @@ module csw_tb;
   // Inputs change one time unit after the edge, outputs are sampled two
   // units before the next edge, so neither side races the other.
   task automatic apply_inputs();
-    rst_ni = env.rst_n_cur;
+    if (rst_ni === 1'b1 && !env.rst_n_cur && env.rst_fall_ns > 1.0) fall_reset_late();
+    else rst_ni = env.rst_n_cur;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rx_valid_i[p] = env.port[p].drive.rx_valid;
       rx_data_i[p] = env.port[p].drive.rx_data[FLIT_W-1:0];
       rx_side_i[p] = env.port[p].drive.rx_side;
       tx_crd_valid_i[p] = env.port[p].drive.tx_crd_valid;
       tx_crd_i[p] = env.port[p].drive.tx_crd;
-      link_ready_i[p] = env.port[p].drive.link_ready;
+      if (link_ready_i[p] === 1'b1 && !env.port[p].drive.link_ready &&
+          env.port[p].ready_fall_ns > 1.0) begin
+        fall_ready_late(p);
+      end else begin
+        link_ready_i[p] = env.port[p].drive.link_ready;
+      end
     end
     psel_i = env.apb.drive.psel;
     penable_i = env.apb.drive.penable;
     pwrite_i = env.apb.drive.pwrite;
     paddr_i = env.apb.drive.paddr;
     pwdata_i = env.apb.drive.pwdata;
+  endtask
+
+  // Falls placed later in the cycle than the other inputs, for the tests
+  // of the pins between clock edges
+  task automatic fall_reset_late();
+    fork
+      begin
+        #(env.rst_fall_ns - 1.0);
+        rst_ni = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic fall_ready_late(int p);
+    fork
+      begin
+        #(env.port[p].ready_fall_ns - 1.0);
+        link_ready_i[p] = 1'b0;
+      end
+    join_none
   endtask
 
   task automatic sample_outputs();
@@ -128,6 +154,35 @@ module csw_tb;
   endtask
 
   csw_clk_if u_clk_if (.clk(clk_i));
+
+  // Port-facing outputs may change only at a rising edge of clk_i
+  realtime last_edge;
+  always @(posedge clk_i) last_edge = $realtime;
+
+  function automatic void pin_moved(string name, int p = -1);
+    string pin = (p < 0) ? name : $sformatf("%s[%0d]", name, p);
+    if (env == null || !env.pin_watch || $realtime == last_edge) return;
+    env.pin_faults++;
+    if (!env.pin_moved_ports.exists(name)) env.pin_moved_ports[name] = '0;
+    if (p >= 0) env.pin_moved_ports[name][p] = 1'b1;
+    if (env.pin_faults <= 20) begin
+      csw_log::error($sformatf("pin %s changed at %0.3f ns in cycle %0d, %0.3f ns after the rising edge of clk_i",
+                               pin, $realtime, env.cycle, $realtime - last_edge));
+    end
+  endfunction
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pin_watch
+    always @(tx_valid_o[p]) pin_moved("tx_valid_o", p);
+    always @(tx_data_o[p]) pin_moved("tx_data_o", p);
+    always @(tx_side_o[p]) pin_moved("tx_side_o", p);
+    always @(rx_crd_valid_o[p]) pin_moved("rx_crd_valid_o", p);
+    always @(rx_crd_o[p]) pin_moved("rx_crd_o", p);
+    always @(link_ready_o[p]) pin_moved("link_ready_o", p);
+  end
+  always @(prdata_o) pin_moved("prdata_o");
+  always @(pready_o) pin_moved("pready_o");
+  always @(pslverr_o) pin_moved("pslverr_o");
+  always @(irq_o) pin_moved("irq_o");
 
   // Paths taken through the multistage fabric, for the all-pairs test
   bind csw_fab_elem csw_fab_mon #(

@@ -19,7 +19,18 @@ class csw_env;
   int     rst_low_left;
   longint rise_cycle;
   bit     in_reset;
+  bit     rst_n_was;
+  // First cycle of a reset, whose outputs were launched before it fell
+  bit     reset_entering;
+  int     entering_active;
+  // Falls of rst_ni this many ns after the rising edge, when not 0
+  real    rst_fall_ns;
   bit     sw_ready_seen[MAX_PORTS];
+
+  // Port-facing outputs watched for a change away from a rising edge
+  bit     pin_watch;
+  int     pin_faults;
+  bit [MAX_PORTS-1:0] pin_moved_ports[string];
 
   // Pins of the current cycle
   port_out_t pin_out[MAX_PORTS];
@@ -269,10 +280,11 @@ class csw_env;
   function void step();
     csw_log::cycle = cycle;
     in_reset = !rst_n_cur || (cycle < rise_cycle + 2);
+    reset_entering = !rst_n_cur && rst_n_was;
 
     for (int p = 0; p < cfg.num_ports; p++) begin
       bit was = sw_ready_seen[p];
-      port[p].sample(pin_out[p], in_reset, cycle);
+      port[p].sample(pin_out[p], in_reset, reset_entering, cycle);
       if (pin_out[p].tx_valid === 1'b1) last_progress = cycle;
       if (!in_reset && rst_n_cur) begin
         if (pin_out[p].link_ready === 1'b1) sw_ready_seen[p] = 1'b1;
@@ -284,7 +296,7 @@ class csw_env;
         sw_ready_seen[p] = 1'b0;
       end
     end
-    apb.sample(apb_out, in_reset, cycle);
+    apb.sample(apb_out, in_reset && !reset_entering, cycle);
 
     // Tails sent in this cycle, now that its route-table writes are known
     while (tails.size() != 0 && tails[0].tail_cycle <= cycle) begin
@@ -332,6 +344,7 @@ class csw_env;
       end
     end
 
+    rst_n_was = rst_n_cur;
     rst_n_cur = rst_n;
     cycle++;
   endfunction

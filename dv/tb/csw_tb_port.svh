@@ -105,6 +105,11 @@ class csw_port;
   // and the longest wait between two such cycles
   longint      quiet_from[NUM_CLASSES];
   longint      quiet_max[NUM_CLASSES];
+  // Cycles of tx headers, kept while a test asks for them
+  bit          keep_hdr_cycles;
+  longint      hdr_cycles[$];
+  // Falls of link_ready_i this many ns after the rising edge, when not 0
+  real         ready_fall_ns;
 
   // Values driven in the next cycle
   port_in_t drive;
@@ -284,7 +289,10 @@ class csw_port;
           $display("TRACE cycle %0d port %0d tx flit after the link fell, tag %0d vc %0d.%0d cut %0d",
                    cycle, id, flit_tag(o.tx_data), side.cls, side.vc, cut_vc[v]);
         end
-        if (!cut_vc[v]) model.tx_partial_lost(id, o.tx_data, cycle);
+        if (!cut_vc[v]) begin
+          model.tx_partial_lost(id, o.tx_data, cycle);
+          if (keep_hdr_cycles) hdr_cycles.push_back(cycle);
+        end
         cut_vc[v] = 1'b1;
         return;
       end
@@ -330,6 +338,7 @@ class csw_port;
       end
       asm_side[v] = side;
       model.on_tx_header(o.tx_data);
+      if (keep_hdr_cycles) hdr_cycles.push_back(cycle);
     end
     if (strict_spend && side.pool != want) begin
       csw_log::error($sformatf("port %0d tx: flit on VC %0d.%0d names pool %0d, spending rule gives %0d (held ded %0d since cycle %0d, prot %0d, gen %0d)",
@@ -414,13 +423,22 @@ class csw_port;
   endfunction
 
   // Sample the switch outputs of this cycle
-  function void sample(port_out_t o, bit in_reset, longint cycle);
+  function void sample(port_out_t o, bit in_reset, bit entering, longint cycle);
     up_qq = up_q && !in_reset;
     up_q = up;
     sw_ready = o.link_ready;
     up = sw_ready && partner_ready && !in_reset;
 
-    if (in_reset) begin
+    // In the cycle in which the reset falls, the outputs still hold what the
+    // switch launched at the edge before. The partner samples them at the
+    // next edge, with the switch in reset, and takes none of them.
+    if (entering) begin
+      if (o.tx_valid === 1'b1 || o.rx_crd_valid === 1'b1 || o.link_ready === 1'b1) begin
+        env.entering_active++;
+      end
+      o.tx_valid = 1'b0;
+      o.rx_crd_valid = 1'b0;
+    end else if (in_reset) begin
       if (o.tx_valid !== 1'b0 || o.rx_crd_valid !== 1'b0 || o.link_ready !== 1'b0) begin
         csw_log::error($sformatf("port %0d: output active in reset (tx %b crd %b ready %b)", id,
                                  o.tx_valid, o.rx_crd_valid, o.link_ready));

@@ -662,6 +662,170 @@ class csw_tests extends csw_tests_coh;
     end_checks();
   endtask
 
+  // Block reset asserted between clock edges in mid-traffic, a quarter, a
+  // half and most of a period after an edge. Every port-facing output is
+  // watched for a change away from a rising edge of clk_i, and the outputs
+  // must be idle from the first edge after the fall. After each reset an APB
+  // read starts in the first cycle with rst_ni high, and the traffic runs
+  // again.
+  task test_reset_between_edges();
+    real        offsets[3] = '{2.5, 5.0, 9.0};
+    csw_apb_req early;
+    longint     rise;
+    random_agents = 0;
+    run_random(400, 10, 8, 0);
+    env.pin_watch = 1'b1;
+    foreach (offsets[i]) begin
+      int     faults = env.pin_faults;
+      int     active = env.entering_active;
+      longint low = env.cycle + 1;
+      env.rst_fall_ns = offsets[i];
+      rise = env.start_reset(3 + env.rng.below(4));
+      for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b1;
+      while (env.cycle < rise - 1) wait_cycles(1);
+      early = env.apb.push(1'b0, env.reg_id, '0);
+      early.start_at = rise;
+      while (!early.done) wait_cycles(1);
+      $display("RESET fall %0.1f ns after the edge of cycle %0d: %0d outputs active in that cycle, %0d pin changes away from an edge",
+               offsets[i], low, env.entering_active - active,
+               env.pin_faults - faults);
+      if (early.done_cycle < rise + 2 || early.done_cycle > rise + 6) begin
+        csw_log::error($sformatf("APB access started at reset release (cycle %0d) completed in cycle %0d",
+                                 rise, early.done_cycle));
+      end
+      if (early.rdata !== csw_id_value()) csw_log::error($sformatf("ID read %08h after reset", early.rdata));
+      wait_links_up();
+      check_errors();
+      program_routes();
+      for (int p = 0; p < cfg.num_ports; p++) env.port[p].hold = 1'b0;
+      wait_cycles(500);
+    end
+    if (env.entering_active == 0) csw_log::error("no output was active in a cycle in which the reset fell");
+    foreach (env.pin_moved_ports[name]) begin
+      $display("RESET %s moved away from an edge on ports %0h", name, env.pin_moved_ports[name]);
+    end
+    end_checks();
+  endtask
+
+  // A port's link_ready_i falls between clock edges while complete messages
+  // for the port are held in the switch: the egress is busy with a stream of
+  // three-flit data messages from two ports, and the fall is placed in the
+  // cycle before a tx header, in its cycle or in the cycle after, a quarter,
+  // a half and most of a period after the edge. A last round holds the
+  // messages because the partner returns no credit. Every held message must
+  // leave once, after the link is up again.
+  localparam int DROP_DOWN_CYCLES = 12;
+
+  function bit stream_steady(longint hdr_cycles[$]);
+    int n = hdr_cycles.size();
+    return n >= 2 && hdr_cycles[n-1] - hdr_cycles[n-2] == 3;
+  endfunction
+
+  task test_link_drop_between_edges();
+    int     target = 1;
+    int     sources[2] = '{3, 5};
+    real    offsets[3] = '{2.5, 5.0, 9.0};
+    int     aligned[3] = '{0, 0, 0};
+    csw_msg msgs[$];
+    start_switch();
+    env.pin_watch = 1'b1;
+    env.port[target].sink_lat_max = 0;
+    env.port[target].ret_lat_max = 0;
+    env.port[target].keep_hdr_cycles = 1'b1;
+    for (int round = 0; round < 10; round++) begin
+      int     align = round % 3 - 1;
+      int     held = 0;
+      int     hit = -2;
+      longint first;
+      longint fall;
+      longint back;
+      int     waited = 0;
+      msgs.delete();
+      env.port[target].hdr_cycles.delete();
+      env.port[target].ready_fall_ns = offsets[(round / 3) % 3];
+      if (round == 9) begin
+        // No credit: every message waits in the switch
+        for (int c = 0; c < NUM_CLASSES; c++) env.port[target].crd_hold_cls[c] = 1'b1;
+        env.port[target].crd_hold_shared = 1'b1;
+        env.port[target].partner_down_left = 4;
+        wait_cycles(30);
+        for (int i = 0; i < 12; i++) begin
+          msgs.push_back(plain_msg(env.random_op(i % NUM_CLASSES), target));
+          env.port[sources[i % 2]].send(msgs[$]);
+        end
+        wait_cycles(60);
+        fall = env.cycle + 1;
+      end else begin
+        for (int i = 0; i < 16; i++) begin
+          msgs.push_back(plain_msg(OP_WR_POSTED, target, 2));
+          env.port[sources[i % 2]].send(msgs[$]);
+        end
+        // Once two headers came three cycles apart, the next ones follow
+        // every three cycles while the stream lasts
+        while (!stream_steady(env.port[target].hdr_cycles) && waited < 200) begin
+          wait_cycles(1);
+          waited++;
+        end
+        if (!stream_steady(env.port[target].hdr_cycles)) begin
+          csw_log::error($sformatf("no steady header stream on port %0d in 200 cycles", target));
+          return;
+        end
+        first = env.port[target].hdr_cycles[$];
+        fall = first + 6 + align;
+        while (env.cycle < fall - 1) wait_cycles(1);
+      end
+      env.port[target].partner_down_left = DROP_DOWN_CYCLES;
+      wait_cycles(3);
+      foreach (msgs[i]) if (msgs[i].grp != null && !msgs[i].grp.done && !msgs[i].grp.lost) held++;
+      // The header due in cycle first + 6 is placed against the fall when
+      // the stream kept its pace up to the fall
+      if (round < 9) begin
+        longint due = first + 6;
+        bit     steady = 1'b0;
+        bit     seen_due = 1'b0;
+        foreach (env.port[target].hdr_cycles[i]) begin
+          if (env.port[target].hdr_cycles[i] == due - 3) steady = 1'b1;
+          if (env.port[target].hdr_cycles[i] == due) seen_due = 1'b1;
+        end
+        if (steady && (align < 0 || seen_due)) hit = align;
+      end
+      if (round == 9) begin
+        for (int c = 0; c < NUM_CLASSES; c++) env.port[target].crd_hold_cls[c] = 1'b0;
+        env.port[target].crd_hold_shared = 1'b0;
+      end
+      back = fall + DROP_DOWN_CYCLES;
+      drain();
+      $display("LINK round %0d: fall %0.1f ns into cycle %0d, %s, %0d messages held",
+               round, env.port[target].ready_fall_ns, fall,
+               hit == -2 ? "no header due next to it" : (hit == 0 ? "in the cycle of a header" :
+               (hit == 1 ? "in the cycle after a header" : "in the cycle before a header due")),
+               held);
+      if (hit != -2) aligned[hit + 1]++;
+      if (round < 9 && hit == -2) begin
+        // The pace broke before the fall
+        $write("LINK round %0d: tx headers in cycles", round);
+        foreach (env.port[target].hdr_cycles[i]) $write(" %0d", env.port[target].hdr_cycles[i]);
+        $display("");
+      end
+      if (held == 0) csw_log::error($sformatf("round %0d: no message held for port %0d at the fall", round, target));
+      foreach (msgs[i]) begin
+        csw_group g = msgs[i].grp;
+        if (g == null || g.lost) continue;
+        if (!g.done) csw_log::error($sformatf("round %0d: tag %0d not delivered", round, msgs[i].tag));
+        else if (g.deliver_cycle > fall + 1 && g.deliver_cycle < back) begin
+          csw_log::error($sformatf("round %0d: tag %0d delivered in cycle %0d while the link was down",
+                                   round, msgs[i].tag, g.deliver_cycle));
+        end
+      end
+    end
+    $display("LINK alignments: %0d falls one cycle before a header due, %0d in its cycle, %0d one after",
+             aligned[0], aligned[1], aligned[2]);
+    if (aligned[0] == 0 || aligned[1] == 0 || aligned[2] == 0) begin
+      csw_log::error("the falls did not meet every alignment against the tx headers");
+    end
+    end_checks();
+  endtask
+
   // The link partners leave reset before and long after the switch
   task test_link_stagger();
     for (int p = 0; p < cfg.num_ports; p++) begin
@@ -817,6 +981,8 @@ class csw_tests extends csw_tests_coh;
       "link_reset":      test_link_reset();
       "link_stagger":    test_link_stagger();
       "link_cut_queued": test_link_cut_queued();
+      "reset_between_edges": test_reset_between_edges();
+      "link_drop_between_edges": test_link_drop_between_edges();
       "contiguity":      test_contiguity();
       "perf_latency":    test_perf_latency();
       "perf_throughput": test_perf_throughput();

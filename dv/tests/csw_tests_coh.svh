@@ -1407,6 +1407,125 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
+  // A silent home's late snoop for a read that timed out, sent after the
+  // requester's next read of the line reached the home. The late snoop names
+  // the first read's txn_id, so it is handled as any other snoop, and the
+  // second read's own snoop must still be answered and its read completed.
+  // Agent 1 holds the line unless alone is set.
+  localparam int LATE_SNOOP_TRK_TICKS = 10;
+
+  task test_coh_late_snoop_newer_read(opcode_e second_op, bit alone);
+    logic [ADDR_W-1:0]   x = line_addr(1, 57, 600);
+    csw_coh_agent        a;
+    csw_coh_agent        b;
+    csw_coh_home         h;
+    csw_coh_snoop        late;
+    csw_coh_snoop        own;
+    bit [MAX_AGENTS-1:0] all;
+    bit [MAX_AGENTS-1:0] sharers = '0;
+    int                  first_txn;
+    int                  second_txn;
+    int                  a_agent;
+    int                  b_agent;
+    int                  waited;
+    longint              start;
+
+    coh_build(2);
+    coh_start();
+    a = agent[0];
+    b = agent[1];
+    h = home[0];
+    a_agent = env.coh.agent_of_node(a.node);
+    b_agent = env.coh.agent_of_node(b.node);
+    all = env.coh.configured();
+    env.coh.home_map[x] = h.node;
+    apb_write(env.reg_trk_timeout, LATE_SNOOP_TRK_TICKS);
+    env.coh.allow_trk_timeout = 1'b1;
+    if (!alone) begin
+      b.request(OP_RD_SHARED, x);
+      wait_stable(b, x);
+      sharers[b_agent] = 1'b1;
+    end
+    coh_drain();
+
+    // The home keeps the first read and sends no snoop for it
+    h.hold_requests = 1'b1;
+    a.request(OP_RD_SHARED, x);
+    first_txn = int'(a.last_request.hdr.txn_id);
+    wait_held(h, 1);
+    wait_stable(a, x, (LATE_SNOOP_TRK_TICKS + 4) * TICK_CYCLES + 200);
+    if (a.errors_seen != 1) begin
+      csw_log::error($sformatf("agent 0's read to a silent home ended with %0d error completions, expected one DATA_ERR",
+                               a.errors_seen));
+    end
+    $display("COH late snoop: DATA_ERR for txn %0d by cycle %0d", first_txn, env.cycle);
+
+    // The second read reaches the home, then the home serves the first
+    a.request(second_op, x);
+    second_txn = int'(a.last_request.hdr.txn_id);
+    wait_held(h, 2);
+    if (csw_log::errors != 0) return;
+    start = env.cycle;
+    $display("COH late snoop: %s txn %0d at the home, late snoop for txn %0d sent in cycle %0d",
+             op_name(second_op), second_txn, first_txn, start);
+    h.release_all();
+
+    // The second read completes with data after its own snoop
+    waited = 0;
+    while (!a.holds(x) && waited < 3000 && csw_log::errors == 0) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!a.holds(x)) begin
+      csw_log::error($sformatf("agent 0's %s (txn %0d) not completed %0d cycles after the late snoop, line in %s",
+                               op_name(second_op), second_txn, env.cycle - start,
+                               a.state_of(x).name()));
+      show_owed();
+    end
+
+    // Each snoop was handled on its own: copies to the sharers, RSP_FLT for
+    // the rest
+    late = null;
+    own = null;
+    foreach (env.coh.snoops[i]) begin
+      if (env.coh.snoops[i].hdr.addr != x || env.coh.snoops[i].cycle < start) continue;
+      if (int'(env.coh.snoops[i].hdr.txn_id) == first_txn) late = env.coh.snoops[i];
+      if (int'(env.coh.snoops[i].hdr.txn_id) == second_txn) own = env.coh.snoops[i];
+    end
+    if (late == null || own == null) begin
+      csw_log::error($sformatf("home snoops of line %0h not seen: late %0d, own %0d", x,
+                               late != null, own != null));
+    end else begin
+      bit [MAX_AGENTS-1:0] flt = all & ~sharers;
+      $display("COH late snoop: late snoop copies %0h RSP_FLT %0h closed %0d; own snoop copies %0h RSP_FLT %0h closed %0d",
+               late.copies, late.flt, late.closed, own.copies, own.flt, own.closed);
+      if (!late.closed || late.copies != sharers || late.flt != flt || late.err != '0) begin
+        csw_log::error($sformatf("late snoop of txn %0d: copies %0h RSP_FLT %0h RSP_ERR %0h, expected copies %0h and RSP_FLT %0h",
+                                 first_txn, late.copies, late.flt, late.err, sharers, flt));
+      end
+      if (!own.closed || own.copies != sharers || own.flt != flt || own.err != '0) begin
+        csw_log::error($sformatf("own snoop of txn %0d: copies %0h RSP_FLT %0h RSP_ERR %0h, expected copies %0h and RSP_FLT %0h",
+                                 second_txn, own.copies, own.flt, own.err, sharers, flt));
+      end
+    end
+    if (a.errors_seen != 1) csw_log::error("the second read ended in an error completion");
+
+    // A hung line would only run the drain out
+    if (csw_log::errors != 0) return;
+
+    // The line moves on
+    b.request(OP_RD_SHARED, x);
+    io[0].issue(OP_RD_CUR, x);
+    wait_stable(b, x);
+    coh_drain();
+    apb_write(env.reg_trk_timeout, 32'h1000);
+    clear_errors();
+    env.model.err_status = '0;
+    foreach (env.model.err_count[t]) env.model.err_count[t] = 0;
+    env.model.clear_capture();
+    coh_end();
+  endtask
+
   task wait_answer(csw_coh_agent a, int limit = 2000);
     int waited = 0;
     while (a.late_q.size() == 0 && waited < limit && csw_log::errors == 0) begin
@@ -1507,6 +1626,9 @@ class csw_tests_coh extends csw_test_base;
       "coh_link_at_arrival_deadlock":  test_coh_link_at_arrival_deadlock();
       "coh_bi_generation_alias":       test_coh_bi_generation_alias();
       "coh_late_answer_alias":         test_coh_late_answer_alias();
+      "coh_late_snoop_newer_read":     test_coh_late_snoop_newer_read(OP_RD_OWN, 1'b0);
+      "coh_late_snoop_newer_read_alone": test_coh_late_snoop_newer_read(OP_RD_OWN, 1'b1);
+      "coh_late_snoop_newer_shared":   test_coh_late_snoop_newer_read(OP_RD_SHARED, 1'b0);
       "coh_pipe_same_set":             test_coh_pipe_same_set();
       "coh_pipe_tracker_alloc":        test_coh_pipe_tracker_alloc();
       "coh_pipe_pending_overflow":     test_coh_pipe_pending_overflow();
