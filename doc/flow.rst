@@ -1646,12 +1646,14 @@ corner cases:
      - ``dv-test``
      - ``reg_access``, ``random_heavy``, ``reset_mid``, ``perf_latency``,
        ``perf_throughput``, ``order_random``, ``order_partial_wait``,
-       ``order_partial_header``, ``protected_pool``
+       ``order_partial_header``, ``protected_pool``, ``reset_between_edges``,
+       ``link_drop_between_edges``
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
        ``coh_zero_credit``, ``coh_snoop_stall``, ``coh_late_answer_alias``,
-       ``perf_filter_rate``, ``perf_filter_rate_onesub``
+       ``coh_late_snoop_newer_read``, ``perf_filter_rate``,
+       ``perf_filter_rate_onesub``
    * - pooling
      - ``dv-test``
      - ``random_heavy``, ``perf_latency``, ``perf_throughput``,

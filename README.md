@@ -158,4 +158,6 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | CI time | two cores: `bash .ci/run` with `CI_JOBS=2`, pinned to two cores, in a fresh clone of commit 2582046 (this RTL but for the age compare of commit f1ebae3) with an empty HOME, while a whole-build synthesis and the release runs used the other six cores, passed in 85 minutes of wall time (5,127 s) and 132 CPU minutes (7,939 s): lint 1,160, elab 38, `make formal` 415, `make test` 4,806 and `make mutants` 1,515 CPU seconds, with 242 tests passed and 38 of 38 mutant rows killed or proved. That is inside the 100 minutes asked for two cores, but over the 110 CPU minutes; the CPU time of a run beside others is higher than alone, and no quiet two-core run was made. Eight cores: `bash .ci/run` in a fresh clone of commit 9b4e9c0 (the code of f1ebae3) with an empty HOME passed in 52 minutes (3,147 s) and 121 CPU minutes (7,239 s), with 242 tests passed; it found 19 GB free because the two-core run ended in its first seven minutes, so it ran one simulation at a time in each test part (`doc/flow.rst`, CI) |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
+| Late snoop of a silent home | `coh_late_snoop_newer_read` (coherent and MIN8), `coh_late_snoop_newer_read_alone` and `coh_late_snoop_newer_shared` (MIN8) fail: the switch ends agent 0's read to a silent home with `DATA_ERR`, agent 0 reads the line again, and the home then snoops the first read late. The late snoop is copied and answered, but the second read's own snoop gets no copy, `RSP_FLT` or `RSP_ERR` within 3,000 cycles, so that read and every later transaction on the line wait (coherence specification, Timeouts) |
+| Reset between clock edges | `reset_between_edges` (coherent and MIN8) fails: when `rst_ni` falls between two rising edges, `tx_valid_o`, `tx_side_o`, `rx_crd_valid_o`, `rx_crd_o`, `link_ready_o` and `pready_o` change at once, away from a rising edge of `clk_i` (interface specification, Ports), on every port at each of the three offsets. The rest of the test, the restart and the traffic after it, passes |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
