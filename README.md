@@ -164,4 +164,6 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule runs in one cut only, which takes the order of the next row as given, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Late completion of a silent home | the coherence specification (Timeouts) has a silent home's late completion reach the requester after the switch's `DATA_ERR`, and the message model relies on it: a late `CMP_DATA` taken first is installed as the read's data, although the REQ entry has closed and the line's way may have been replaced. By the egress notes (`doc/egress.rst`, Arbitration) a class picks round robin among its VCs and its generated-message slot, so when the requester's data credit runs short until both wait, the home's `CMP_DATA` could leave first. This was found by reading, and no test covers it. |
+| Late snoop of a silent home | `coh_late_snoop_newer_read` (coherent and MIN8), `coh_late_snoop_newer_read_alone` and `coh_late_snoop_newer_shared` (MIN8) fail: the switch ends agent 0's read to a silent home with `DATA_ERR`, agent 0 reads the line again, and the home then snoops the first read late. The late snoop is copied and answered, but the second read's own snoop gets no copy, `RSP_FLT` or `RSP_ERR` within 3,000 cycles, so that read and every later transaction on the line wait (coherence specification, Timeouts) |
+| Reset between clock edges | `reset_between_edges` (coherent and MIN8) fails: when `rst_ni` falls between two rising edges, `tx_valid_o`, `tx_side_o`, `rx_crd_valid_o`, `rx_crd_o`, `link_ready_o` and `pready_o` change at once, away from a rising edge of `clk_i` (interface specification, Ports), on every port at each of the three offsets. The rest of the test, the restart and the traffic after it, passes |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
