@@ -19,6 +19,10 @@ class csw_env;
   int     rst_low_left;
   longint rise_cycle;
   bit     in_reset;
+  // rst_ni of the previous cycle: the outputs keep their values until the
+  // first edge after rst_ni falls, and a partner that shares the reset
+  // ignores them in that cycle
+  bit     rst_n_prev;
   bit     sw_ready_seen[MAX_PORTS];
 
   // Pins of the current cycle
@@ -76,6 +80,8 @@ class csw_env;
     end
     rst_n = 1'b0;
     rst_n_cur = 1'b0;
+    // rst_ni falls before the first edge, so cycle 0 is the first in reset
+    rst_n_prev = 1'b1;
     rst_low_left = 4;
     rise_cycle = -100;
     in_reset = 1'b1;
@@ -269,6 +275,14 @@ class csw_env;
   function void step();
     csw_log::cycle = cycle;
     in_reset = !rst_n_cur || (cycle < rise_cycle + 2);
+    if (!rst_n_cur && rst_n_prev) begin
+      for (int p = 0; p < cfg.num_ports; p++) begin
+        pin_out[p].tx_valid = 1'b0;
+        pin_out[p].rx_crd_valid = 1'b0;
+        pin_out[p].link_ready = 1'b0;
+      end
+      apb_out.pready = 1'b0;
+    end
 
     for (int p = 0; p < cfg.num_ports; p++) begin
       bit was = sw_ready_seen[p];
@@ -332,6 +346,7 @@ class csw_env;
       end
     end
 
+    rst_n_prev = rst_n_cur;
     rst_n_cur = rst_n;
     cycle++;
   endfunction

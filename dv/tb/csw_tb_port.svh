@@ -26,9 +26,12 @@ class csw_port;
   bit     sw_ready;
   bit     up;
   bit     up_q;
-  // Up two cycles ago: the switch sees its link go down a cycle late
+  // Up two and three cycles ago: the switch sees its link go down a cycle
+  // late, and a flit it picked in that cycle is shown a cycle later still
   bit     up_qq;
-  bit     cut_vc[MAX_VCS];
+  bit     up_qqq;
+  // Flits still to come of the message open on each VC when the link fell
+  int     cut_left[MAX_VCS];
   longint up_cycle;
   longint down_cycle;
   bit     first_credit_seen;
@@ -276,16 +279,21 @@ class csw_port;
 
     model.tx_flits[id]++;
     if (!(up || up_q)) begin
-      // A flit in the cycle after the switch saw the link fall is ignored,
-      // and a message it starts is lost with the link.
-      if (up_qq) begin
+      // Flits in the two cycles after the switch saw the link fall are
+      // ignored, and a message they start is lost with the link.
+      if (up_qq || up_qqq) begin
         v = cfg.gvc(side.cls, side.vc);
         if (trace) begin
-          $display("TRACE cycle %0d port %0d tx flit after the link fell, tag %0d vc %0d.%0d cut %0d",
-                   cycle, id, flit_tag(o.tx_data), side.cls, side.vc, cut_vc[v]);
+          $display("TRACE cycle %0d port %0d tx flit after the link fell, tag %0d vc %0d.%0d left %0d",
+                   cycle, id, flit_tag(o.tx_data), side.cls, side.vc, cut_left[v]);
         end
-        if (!cut_vc[v]) model.tx_partial_lost(id, o.tx_data, cycle);
-        cut_vc[v] = 1'b1;
+        if (cut_left[v] > 0) begin
+          cut_left[v]--;
+        end else begin
+          h = o.tx_data[HDR_W-1:0];
+          model.tx_partial_lost(id, o.tx_data, cycle);
+          cut_left[v] = int'(h.len);
+        end
         return;
       end
       csw_log::error($sformatf("port %0d tx: flit while the link is down (since cycle %0d)", id,
@@ -415,6 +423,7 @@ class csw_port;
 
   // Sample the switch outputs of this cycle
   function void sample(port_out_t o, bit in_reset, longint cycle);
+    up_qqq = up_qq && !in_reset;
     up_qq = up_q && !in_reset;
     up_q = up;
     sw_ready = o.link_ready;
@@ -535,7 +544,7 @@ class csw_port;
     down_cycle = cycle;
     // Messages cut on tx are discarded by the switch
     for (int v = 0; v < cfg.num_vcs; v++) begin
-      cut_vc[v] = asm_flit[v].size() != 0;
+      cut_left[v] = asm_flit[v].size() != 0 ? asm_need[v] - asm_flit[v].size() : 0;
       if (asm_flit[v].size() != 0 && !sw_reset) model.tx_partial_lost(id, asm_flit[v][0], cycle);
     end
     // Messages cut on rx are discarded too
