@@ -2,7 +2,9 @@
 // Lint waivers, one rule a line, each with its reason
 
 // Reset checks in assertions sample the synchronized reset as data on the
-// clock edge. The logic itself uses it only as an asynchronous reset.
+// clock edge, and so do link_ready_o and pready_o, whose registers follow it
+// to go low at the first edge of a reset. The rest of the logic uses it only
+// as an asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n*"
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
 

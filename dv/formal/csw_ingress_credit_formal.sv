@@ -56,6 +56,7 @@ module csw_ingress_credit_formal
   ) u_credit (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
+      .rst_pin_ni    (rst_n),
       .link_up_i     (link_up_i),
       .flit_valid_i  (flit_valid_i),
       .flit_vc_i     (flit_vc_i),

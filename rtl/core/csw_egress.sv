@@ -24,6 +24,8 @@ module csw_egress
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // Reset of the tx register, asserted and released at clock edges
+    input logic rst_pin_ni,
     input logic link_up_i,
     // Value that link_up_i takes next cycle
     input logic link_up_next_i,
@@ -651,18 +653,25 @@ module csw_egress
   logic tx_header_q;
 
   // Flits picked before the link went down are not shown on tx, and neither
-  // are discards
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_valid_q  <= 1'b0;
-      tx_side_q   <= '0;
-      tx_header_q <= 1'b0;
+  // are discards. The pin registers clear synchronously so that tx changes
+  // only at clock edges, also when the reset falls between them.
+  always_ff @(posedge clk_i) begin
+    if (!rst_pin_ni) begin
+      tx_valid_q <= 1'b0;
+      tx_side_q  <= '0;
     end else begin
       tx_valid_q <= load && link_up_i && !load_void;
       if (load) begin
-        tx_side_q   <= load_side;
-        tx_header_q <= load_header;
+        tx_side_q <= load_side;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_header_q <= 1'b0;
+    end else if (load) begin
+      tx_header_q <= load_header;
     end
   end
 

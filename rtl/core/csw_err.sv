@@ -14,6 +14,8 @@ module csw_err
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    // Reset of the irq_o register, asserted and released at clock edges
+    input  logic                         rst_pin_ni,
     input  err_evt_t                     err_i          [      NUM_SRC],
     input  logic     [NUM_ERR_TYPES-1:0] status_clear_i,
     input  logic     [NUM_ERR_TYPES-1:0] count_clear_i,
@@ -145,10 +147,18 @@ module csw_err
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
-      irq_q    <= 1'b0;
     end else begin
       status_q <= status_d;
-      irq_q    <= |(status_d & irq_enable_i);
+    end
+  end
+
+  // Pin register, cleared synchronously so that irq_o changes only at clock
+  // edges, also when the reset falls between them
+  always_ff @(posedge clk_i) begin
+    if (!rst_pin_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(status_d & irq_enable_i);
     end
   end
 

@@ -26,6 +26,8 @@ module csw_ingress
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    // Reset of the credit register, asserted and released at clock edges
+    input  logic                          rst_pin_ni,
     input  logic                          link_up_i,
     input  logic                          rx_valid_i,
     input  logic         [    FLIT_W-1:0] rx_data_i,
@@ -211,6 +213,7 @@ module csw_ingress
   ) u_credit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .rst_pin_ni    (rst_pin_ni),
       .link_up_i     (link_up_i),
       .flit_valid_i  (rx_valid_q && vc_ok),
       .flit_vc_i     (rx_vc),

@@ -22,6 +22,7 @@ module csw_ingress_credit
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            rst_pin_ni,
     input  logic                            link_up_i,
     // credit check of the flit in the rx register
     input  logic                            flit_valid_i,
@@ -261,8 +262,6 @@ module csw_ingress_credit
       charged_prot_q <= '0;
       charged_gen_q <= '0;
       pending_q <= '0;
-      crd_valid_q <= 1'b0;
-      crd_q <= '0;
     end else begin
       held_ded_q <= held_ded_d;
       owed_ded_q <= owed_ded_d;
@@ -274,6 +273,16 @@ module csw_ingress_credit
       charged_prot_q <= charged_prot_d;
       charged_gen_q <= charged_gen_d;
       pending_q <= pending_d;
+    end
+  end
+
+  // Pin register, cleared synchronously so that the credit return changes
+  // only at clock edges, also when the reset falls between them
+  always_ff @(posedge clk_i) begin
+    if (!rst_pin_ni) begin
+      crd_valid_q <= 1'b0;
+      crd_q <= '0;
+    end else begin
       crd_valid_q <= crd_valid_d;
       crd_q <= crd_d;
     end

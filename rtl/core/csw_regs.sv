@@ -19,6 +19,8 @@ module csw_regs
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
+    // Reset of the APB output registers, asserted and released at clock edges
+    input  logic                                     rst_pin_ni,
     // APB4
     input  logic         [                     15:0] paddr_i,
     input  logic                                     psel_i,
@@ -223,11 +225,14 @@ module csw_regs
   assign write         = access && pwrite_i;
   assign setup_or_wait = setup_phase || (access_phase && !ready_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // Pin registers, here and for the read data, cleared synchronously so that
+  // the APB outputs change only at clock edges, also when the reset falls
+  // between them. Ready drops with the logic's reset from the next edge.
+  always_ff @(posedge clk_i) begin
+    if (!rst_pin_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= rst_ni;
     end
   end
 
@@ -572,8 +577,8 @@ module csw_regs
   end
 
   // Read data and error are sampled in the setup cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i) begin
+    if (!rst_pin_ni) begin
       rdata_q  <= '0;
       slverr_q <= 1'b0;
     end else if (setup_or_wait) begin

@@ -1,8 +1,10 @@
 // Switch top level: ports, fabric, registers and error containment
 //
 // One ingress and one egress per port meet through the allocator and the flat
-// crossbar, or through the multistage fabric. The reset is synchronized here and every unit below runs on the
-// synchronized reset. A link is up one cycle after both ends show ready.
+// crossbar, or through the multistage fabric. The reset is synchronized here
+// and every unit below runs on the synchronized reset, while the registers
+// that drive the outputs clear at clock edges from a level of their own. A
+// link is up one cycle after both ends show ready.
 `include "csw_assert.svh"
 
 module csw_top
@@ -74,11 +76,13 @@ module csw_top
 
   // Reset
   logic rst_n;
+  logic rst_pin_n;
 
   csw_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rst_no    (rst_n),
+      .rst_pin_no(rst_pin_n)
   );
 
   // Link start
@@ -99,13 +103,21 @@ module csw_top
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      link_ready_q     <= '0;
       link_up_q        <= '0;
       link_up_egress_q <= '0;
     end else begin
-      link_ready_q     <= '1;
       link_up_q        <= link_up_d;
       link_up_egress_q <= link_up_d;
+    end
+  end
+
+  // Pin register, cleared synchronously so that link_ready_o changes only at
+  // clock edges, also when rst_ni falls between them
+  always_ff @(posedge clk_i) begin
+    if (!rst_pin_n) begin
+      link_ready_q <= '0;
+    end else begin
+      link_ready_q <= {NUM_PORTS{rst_n}};
     end
   end
 
@@ -229,6 +241,7 @@ module csw_top
   ) u_regs (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+      .rst_pin_ni         (rst_pin_n),
       .paddr_i            (paddr_i),
       .psel_i             (psel_i),
       .penable_i          (penable_i),
@@ -277,6 +290,7 @@ module csw_top
   ) u_err (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .rst_pin_ni     (rst_pin_n),
       .err_i          (err_evt),
       .status_clear_i (err_status_clear),
       .count_clear_i  (err_count_clear),
@@ -490,6 +504,7 @@ module csw_top
     ) u_ingress (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
+        .rst_pin_ni     (rst_pin_n),
         .link_up_i      (link_up_q[p]),
         .rx_valid_i     (rx_valid_i[p]),
         .rx_data_i      (rx_data_i[p]),
@@ -588,6 +603,7 @@ module csw_top
     ) u_egress (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
+        .rst_pin_ni    (rst_pin_n),
         .link_up_i     (link_up_egress_q[p]),
         .link_up_next_i(link_up_d[p]),
         .cmp_hold_i    (cmp_hold[p]),

@@ -52,6 +52,7 @@ module csw_egress_tb
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .rst_pin_ni    (rst_n),
       .link_up_i     (link_up),
       .link_up_next_i(link_up_next),
       .cmp_hold_i    (1'b0),

@@ -130,6 +130,7 @@ module csw_ingress_tb
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .rst_pin_ni(rst_n),
       .link_up_i(link_up),
       .rx_valid_i(rx_valid),
       .rx_data_i(rx_data),
