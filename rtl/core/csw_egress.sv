@@ -27,8 +27,6 @@ module csw_egress
     // Reset of the tx register, asserted and released at clock edges
     input logic rst_pin_ni,
     input logic link_up_i,
-    // Value that link_up_i takes next cycle
-    input logic link_up_next_i,
     // Hold tx while the Completes of this port wait for their slices
     input logic cmp_hold_i,
     input logic tick_i,
@@ -329,11 +327,11 @@ module csw_egress
   logic unused_discard_any;
 
   // A flit picked from the buffer or the generators reaches tx a cycle after
-  // the pick, so nothing is picked in the last cycle before the link goes
-  // down. A header picked then would leave its queue and never be shown.
+  // the pick, and it is shown even if the link went down in between, so a
+  // header never leaves its queue without being shown.
   assign discard_any = discard_req != '0;
   assign discard_go = discard_any && !sb_valid_q;
-  assign send_ok = link_up_i && link_up_next_i && !discard_any && !cmp_hold_i;
+  assign send_ok = link_up_i && !discard_any && !cmp_hold_i;
 
   // Discard slot use. In a used slot only the stalled classes that have
   // work and whose stall has been reported take part in the pick, and in
@@ -652,15 +650,15 @@ module csw_egress
   side_t tx_side_q;
   logic tx_header_q;
 
-  // Flits picked before the link went down are not shown on tx, and neither
-  // are discards. The pin registers clear synchronously so that tx changes
-  // only at clock edges, also when the reset falls between them.
+  // Every flit picked while the link was up is shown, and discards are not.
+  // The pin registers clear synchronously so that tx changes only at clock
+  // edges, also when the reset falls between them.
   always_ff @(posedge clk_i) begin
     if (!rst_pin_ni) begin
       tx_valid_q <= 1'b0;
       tx_side_q  <= '0;
     end else begin
-      tx_valid_q <= load && link_up_i && !load_void;
+      tx_valid_q <= load && !load_void;
       if (load) begin
         tx_side_q <= load_side;
       end
@@ -1148,7 +1146,7 @@ module csw_egress
   `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
-  `CSW_ASSERT(LoadIsShown, load |-> link_up_i)
+  `CSW_ASSERT(LoadPickedWhileUp, load |-> link_up_i || sb_valid_q && $past(link_up_i))
   `CSW_ASSERT(DepartOneSource, !(load_tail && discard_tail))
   `CSW_ASSERT(GenOnFreeVc, do_gen_header |-> sel_rem == '0)
   `CSW_ASSERT(OpenFlagsConsistent,
@@ -1180,8 +1178,10 @@ module csw_egress
       ArriveLast,
       in_valid |-> fab_meta_i.last == (fab_meta_i.head ? in_len == '0 : arrive_rem_q == LEN_W'(1)))
 
-  // Tx flits of a VC are whole messages, never interleaved
+  // Tx flits of a VC are whole messages, never interleaved. Flits shown in
+  // the cycle after the link was down belong to the old link and are left out.
   logic [LEN_W-1:0] tx_rem_q[NUM_VCS];
+  logic check_up_q;
   logic [NUM_VCS-1:0] tx_here;
   logic [VC_IDX_W-1:0] tx_vc;
   hdr_t tx_hdr;
@@ -1198,10 +1198,18 @@ module csw_egress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      check_up_q <= 1'b0;
+    end else begin
+      check_up_q <= link_up_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
         tx_rem_q[vc] <= '0;
       end
-    end else if (!link_up_i) begin
+    end else if (!link_up_i || !check_up_q) begin
       for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
         tx_rem_q[vc] <= '0;
       end
@@ -1217,7 +1225,7 @@ module csw_egress
   `CSW_ASSERT(TxVcInRange, tx_valid_q |-> tx_here != '0)
   `CSW_ASSERT(
       TxLastMatches,
-      tx_valid_q && link_up_i |-> tx_side_q.last == (tx_rem_q[tx_vc] == '0 ? tx_hdr.len == '0 : tx_rem_q[tx_vc] == LEN_W'(1)))
+      tx_valid_q && link_up_i && check_up_q |-> tx_side_q.last == (tx_rem_q[tx_vc] == '0 ? tx_hdr.len == '0 : tx_rem_q[tx_vc] == LEN_W'(1)))
 `endif
 
 endmodule

@@ -99,6 +99,8 @@ module csw_top
     assign partner_ready[p] = link_ready_i[p];
   end
 
+  // The partner's level is sampled once. Both link-up copies take the same
+  // value, and nothing else reads link_ready_i.
   assign link_up_d = link_ready_q & partner_ready;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -605,7 +607,6 @@ module csw_top
         .rst_ni        (rst_n),
         .rst_pin_ni    (rst_pin_n),
         .link_up_i     (link_up_egress_q[p]),
-        .link_up_next_i(link_up_d[p]),
         .cmp_hold_i    (cmp_hold[p]),
         .tick_i        (egress_tick_q[p]),
         .fab_meta_i    (out_meta[p]),

@@ -16,7 +16,6 @@ module csw_egress_tb
   logic clk;
   logic rst_n;
   logic link_up;
-  logic link_up_next;
   logic tick;
   fab_meta_t fab_meta;
   logic [FLIT_W-1:0] fab_data;
@@ -54,7 +53,6 @@ module csw_egress_tb
       .rst_ni        (rst_n),
       .rst_pin_ni    (rst_n),
       .link_up_i     (link_up),
-      .link_up_next_i(link_up_next),
       .cmp_hold_i    (1'b0),
       .tick_i        (tick),
       .fab_meta_i    (fab_meta),
@@ -312,12 +310,10 @@ module csw_egress_tb
     else check_response(responses[3], late, 6);
 
     // A link drop ends the stall, and after the allotment the port sends
-    link_up_next = 1'b0;
     step();
     link_up = 1'b0;
     step(3);
     if (stalled) fail("stall survived the link drop");
-    link_up_next = 1'b1;
     step();
     link_up = 1'b1;
     for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -793,7 +789,6 @@ module csw_egress_tb
     foreach (tx_per_class[c]) tx_per_class[c] = 0;
     rst_n = 1'b0;
     link_up = 1'b0;
-    link_up_next = 1'b0;
     fab_meta = '0;
     fab_data = '0;
     tx_crd_valid = 1'b0;
@@ -810,7 +805,6 @@ module csw_egress_tb
     step(3);
     rst_n = 1'b1;
     step(2);
-    link_up_next = 1'b1;
     step();
     link_up = 1'b1;
     step(2);
