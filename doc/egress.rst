@@ -113,8 +113,11 @@ its queue empty is bypassed as before. Under load a buffered flit wins the
 cycle and the arriving flit is queued, which costs no tx cycle because the
 winner fills it.
 
-The tx register is loaded only while ``link_up_i`` is high. ``tx_flit_o`` is
-``tx_valid_o``. Its data bits are steered by the read stage alone (fabric
+Every flit that wins the tx pick is shown in the tx register, also when
+``link_up_i`` has fallen in between (see Link down), and a discard never is.
+``tx_valid_o`` and ``tx_side_o`` are cleared synchronously by ``rst_pin_ni``,
+the reset of the output registers, so they change only at clock edges.
+``tx_flit_o`` is ``tx_valid_o``. Its data bits are steered by the read stage alone (fabric
 data when the read stage is empty) and also load a fabric flit that goes to
 the buffer, so the wide data mux does not wait for the tx pick. The data is
 only meaningful while ``tx_valid_o`` is high.
@@ -282,21 +285,19 @@ tail. Messages queued in full whose header has not gone are kept and are sent
 after the link is up again and the partner has granted credit.
 
 A flit read from the buffer or generated reaches tx one cycle after it wins,
-and leaves its queue when it wins. So a flit may only win while
-``link_up_next_i`` is high as well. This is the value that ``link_up_i``
-takes in the next cycle (``link_ready_o`` and ``link_ready_i`` of the port,
-before the top-level register). Without it, a header that won in the last
-cycle before ``link_up_i`` fell would be freed and never shown, and its
-message would be lost although no part of it went out. For example, a
-single-flit request waits in its queue for credit, the credit arrives in the
-cycle the partner lowers its level, and the request wins in that cycle. With
-the gate it stays queued and is sent after the link is up again. A bypass
-could still be shown in that cycle, but it is held back with the rest to keep
-the gate in one place.
-
-So every flit that wins is shown on tx. When the partner's level falls in
-cycle t, the last flits are shown in cycle t+1, and the rest of a message
-whose header went out is drained as described above.
+and leaves its queue when it wins. The egress sees the link only through
+``link_up_i``, which is registered at the top level, so a flit can win in the
+last cycle before ``link_up_i`` falls. It is shown in the next cycle anyway,
+with ``link_up_i`` already low, so every flit that wins is shown on tx and no
+header leaves its queue unseen. When the partner's level falls in cycle t,
+``link_up_i`` is low from t+1, the last bypassed flit is shown in t+1, the
+last read-stage flit in t+2, and the rest of a message whose header went out
+is drained as described above. The partner ignores the flits of t+1 and
+t+2, so a message whose header is among them is lost with the link, as the
+interface specification says (Reset and link start). For example, a
+single-flit request that waits for credit gets it in cycle t, wins in t and
+is shown in t+2, where the partner drops it. The credit it was shown with is
+not counted, because the counters are zero from t+1.
 
 Credit stall
 ------------
@@ -612,10 +613,6 @@ that selected the reservation through a three-bit sum gave +27 ps and
 estimate, with its latest path in an ingress. The RTL before was not
 synthesized whole on the same day. Its last whole run missed by 88 ps, on
 the path from ``prot`` to ``spare``.
-
-``link_up_next_i`` comes from the ``link_ready_i`` pin through one AND gate
-and gates the winner next to ``link_up_i``. Its path has not been through
-synthesis yet.
 
 .. list-table::
    :header-rows: 1

@@ -216,7 +216,10 @@ goes up. Each cycle at most one credit is returned, in this order:
 So after the link comes up the partner sees the ``NUM_VCS`` dedicated
 credits first, then 32 protected and then the general ones, one per cycle.
 The first of them appears on ``rx_crd_valid_o`` in the cycle after
-``link_up_i`` rises. ``rx_crd_valid_o`` and ``rx_crd_o`` are registers.
+``link_up_i`` rises. ``rx_crd_valid_o`` and ``rx_crd_o`` are registers
+without an asynchronous clear. They are cleared at clock edges by
+``rst_pin_ni``, the reset of the output registers, so the credit return
+changes only at clock edges, also when the reset falls between them.
 
 Receiving messages
 ------------------

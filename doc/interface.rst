@@ -54,8 +54,13 @@ Both builds come from one source. The top module is ``csw_top``, and
 Ports
 -----
 
-All signals are synchronous to ``clk_i``. Per-port signals are unpacked arrays
-indexed by port number. The structures are defined in ``csw_pkg``.
+All signals but ``rst_ni`` are synchronous to ``clk_i``. Every output of the
+switch changes only at a rising edge of ``clk_i``, also when ``rst_ni`` falls
+between edges (``pslverr_o`` is gated by ``psel_i`` and ``penable_i`` and
+follows them as well), and the link partner and the APB master must likewise change
+their outputs, ``link_ready_i`` among them, only at rising edges. Per-port
+signals are unpacked arrays indexed by port number. The structures are
+defined in ``csw_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +76,7 @@ indexed by port number. The structures are defined in ``csw_pkg``.
    * - ``rst_ni``
      - in
      - 1
-     - asynchronous reset, active low
+     - asynchronous reset, active low, may fall at any time
    * - ``link_ready_o[p]``
      - out
      - 1
@@ -155,12 +160,48 @@ cycle and must be taken, which is what the credits guarantee.
 Reset and link start
 --------------------
 
-The block has one clock and one reset. ``rst_ni`` is synchronized inside the
-block, so its release takes effect two cycles after ``rst_ni`` rises. While the
-block is in reset no port accepts a transfer: no credit is returned,
-``tx_valid_o`` is low, ``link_ready_o`` is low and ``pready_o`` is low. A
-reset loses every message inside the switch and clears every register to its
-reset value.
+The block has one clock and one reset. The logic enters reset as soon as
+``rst_ni`` falls, and ``rst_ni`` is synchronized inside the block for its
+release, which takes effect two cycles after ``rst_ni`` rises. A reset loses
+every message inside the switch and clears every register to its reset value.
+While the block is in reset no port accepts a transfer. From the cycles
+given below until the release, no credit is returned and ``tx_valid_o``,
+``link_ready_o`` and ``pready_o`` are low. ``rst_ni`` must be held low across
+at least two rising edges of ``clk_i``, with the clock running.
+
+The registers that drive the outputs take no asynchronous clear. At each
+rising edge they load what the logic behind them presents, which is idle
+once that logic is in reset, and from a copy of ``rst_ni`` brought onto the
+clock through two synchronizer flops they are also cleared at edges. If
+``rst_ni`` falls in cycle k (between the edge that starts cycle k and the
+next):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Outputs
+   * - k
+     - unchanged, as loaded at the edge that started cycle k
+   * - k+1
+     - ``tx_valid_o``, ``rx_crd_valid_o``, ``link_ready_o``, ``pready_o``
+       and ``irq_o`` low, unless ``rst_ni`` fell so shortly before the edge
+       that the reset had not yet cleared the logic behind the registers (then
+       any value)
+   * - k+2
+     - those five low
+   * - k+3 to the release
+     - every output low or zero, except ``tx_data_o``, which keeps its last
+       value
+
+A transfer in either direction in the cycle before ``link_ready_o`` is first
+seen low is lost with the reset. The partner ignores ``tx_valid_o`` and
+``rx_crd_valid_o`` in that cycle and from then on, and a flit it presents in
+that cycle is dropped like every other message inside the switch. For
+example, if ``rst_ni`` falls in the middle of cycle 100 while a data message
+is presented on tx, the tx flit of cycle 100 is the one loaded at the edge
+that started it, ``link_ready_o`` and ``tx_valid_o`` are low from cycle 101,
+and the partner drops the flit of cycle 100 with the rest of the message.
 
 ``link_ready_o[p]`` rises at most four cycles after ``rst_ni`` rises and stays
 high until the next reset. A port's link is *up* while both
@@ -173,13 +214,19 @@ link can leave reset at different times, and a partner that was reset alone
 lowers ``link_ready_i[p]`` and is granted the switch's allotment again when
 it raises it.
 
-The switch samples ``link_ready_i[p]`` in a register, so it sees the link go
-down one cycle after the partner's level falls. If the level falls in cycle
-t, the switch may still present a tx flit and return a credit in cycle t+1,
-and from t+2 on it presents neither until the link is up again. The partner
-ignores both. The credit is not lost, because the switch grants it again
-after the link comes up. A message whose header the switch presented on tx
-up to cycle t+1 is lost with the link.
+The switch samples ``link_ready_i[p]`` in one register, and every use of
+the partner's level inside the switch comes from it, so the switch sees the
+link go down one cycle after the partner's level falls. If the level falls
+in cycle t, the switch may still present tx flits in cycles t+1 and t+2 and
+return a credit in cycle t+1. From t+3 on it presents no tx flit and from
+t+2 on no credit until the link is up again. The partner ignores all of
+them, also when its own level has risen again by then. The credit is not
+lost, because the switch grants it again after the link comes up. A message
+whose header the switch presented on tx up to cycle t+2 is lost with the
+link. These are the messages that won the tx pick up to cycle t, which the
+switch could not yet know to hold back. Every flit that wins the pick is
+presented, so no message leaves its queue without its header being seen on
+tx.
 
 When a link goes down while the switch is running:
 

@@ -157,5 +157,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Full list | `make dv-test-full` passed whole on the RTL of commit 2582046 in MIN8 (84 runs), `ms16` (52) and the coherent build (82). The pooling build last passed its whole list on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | CI time | two cores: `bash .ci/run` with `CI_JOBS=2`, pinned to two cores, in a fresh clone of commit 2582046 (this RTL but for the age compare of commit f1ebae3) with an empty HOME, while a whole-build synthesis and the release runs used the other six cores, passed in 85 minutes of wall time (5,127 s) and 132 CPU minutes (7,939 s): lint 1,160, elab 38, `make formal` 415, `make test` 4,806 and `make mutants` 1,515 CPU seconds, with 242 tests passed and 38 of 38 mutant rows killed or proved. That is inside the 100 minutes asked for two cores, but over the 110 CPU minutes; the CPU time of a run beside others is higher than alone, and no quiet two-core run was made. Eight cores: `bash .ci/run` in a fresh clone of commit 9b4e9c0 (the code of f1ebae3) with an empty HOME passed in 52 minutes (3,147 s) and 121 CPU minutes (7,239 s), with 242 tests passed; it found 19 GB free because the two-core run ended in its first seven minutes, so it ran one simulation at a time in each test part (`doc/flow.rst`, CI) |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
+| Reset at the pins | the output registers clear only at clock edges, but at the first edge after `rst_ni` falls they load what the logic behind them presents, and that logic is cleared asynchronously. If `rst_ni` falls too shortly before that edge for the clear to have settled, the registers can take a partly cleared or metastable value for that one cycle (`doc/interface.rst`, Reset and link start, which has the partner ignore that cycle). A synchronous assertion of the logic's own reset would remove the window, but the logic would then need the clock to enter reset |
+| Messages at a link drop | a message that wins the tx pick in the cycle in which the partner's `link_ready_i` falls is presented two cycles later, in the cycles that the partner ignores, and is lost with the link as the specification says (Reset and link start). The switch samples the level in a register and cannot hold such a message back without undoing the pop of its header |
 | Protocol model | the silent-home half of the timeout rule is not modelled, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
