@@ -835,7 +835,8 @@ specification as a second line of defence, and their directed tests stay.
      - a silent home's late snoop joins the requester's next read of the
        line, whose own snoop then parks for a Complete that never comes
        (deadlock)
-     - ``late_snoop`` (``make unit-test UNIT=sf``)
+     - ``late_snoop`` (``make unit-test UNIT=sf``) and
+       ``coh_late_snoop_newer_read``
    * - same-set wait
      - lost row update of back-to-back operations on one set
      - ``coh_pipe_same_set``

@@ -87,6 +87,8 @@ class csw_env;
     end
     rst_n = 1'b0;
     rst_n_cur = 1'b0;
+    // rst_ni falls before the first edge, so cycle 0 is the first in reset
+    rst_n_was = 1'b1;
     rst_low_left = 4;
     rise_cycle = -100;
     in_reset = 1'b1;
