@@ -858,6 +858,38 @@ module csw_sf_tb
     expect_no_errors();
   endtask
 
+  // One node is a configured caching agent that also writes a line with
+  // WR_POSTED, under the txn_id of its open read of that line. The home
+  // takes the write first, so its snoop names the agent with the read's
+  // txn_id and joins the read's entry. The read's own snoop must still be
+  // answered, because the home completes the read only once every agent is
+  // covered and the entry closes only on that completion.
+  task automatic test_posted_txn(longint x, int txn);
+    int answered = 0;
+    read_line(0, x, txn);
+    settle();
+    home_snoop(OP_SNP_INV, x, node_of(0), txn);
+    settle();
+
+    // Own snoop of the read
+    home_snoop(OP_SNP_SHARED, x, node_of(0), txn);
+    wait_idle();
+    foreach (obs_gen[i]) begin
+      hdr_t h = obs_gen[i].hdr;
+      if (h.opcode == OP_RSP_FLT && h.txn_id == txn && h.dst_id == HOME) answered++;
+    end
+    foreach (obs_mc[i]) begin
+      if (obs_mc[i].hdr.opcode == OP_SNP_SHARED && obs_mc[i].hdr.txn_id == txn) answered++;
+    end
+    if (answered == 0) fail("the read's own snoop got no RSP_FLT and no copy before its Complete");
+    compare();
+
+    // Complete, as the home would send it, to leave the core clean
+    completed(0, x, txn);
+    settle();
+    expect_no_errors();
+  endtask
+
   // Timeout answers against the bound. Each entry must give up its answers
   // no sooner than its TRK_TIMEOUT ticks and be free again within
   // TRK_TIMEOUT + 2 ticks of opening. The answer to an entry leaves in the
@@ -1436,6 +1468,7 @@ module csw_sf_tb
         test_late_snoop(OP_RD_OWN, line_of(28, 9), 10);
         test_late_snoop(OP_RD_SHARED, line_of(29, 9), 20);
       end
+      "posted_txn": test_posted_txn(line_of(30, 9), 40);
       "timeout_bound": test_timeout_bound();
       "rate":    test_rate();
       "flow_rate": test_flow_rate();
