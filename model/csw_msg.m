@@ -27,6 +27,9 @@ const
   SILENT_HOME          : false;
   -- a snoop joins a REQ entry only when it carries that read's txn_id
   SNOOP_TXN_MATCH      : true;
+  -- a silent home's late completion leaves on tx after the switch's
+  -- DATA_ERR of the same read
+  SWITCH_ERR_FIRST     : true;
 
   -- Which agent uses which line. The whole product does not finish in five
   -- minutes, so the model target runs four cuts of this file: caching agents
@@ -1212,9 +1215,11 @@ ruleset a : Agent; l : Line do
 
   -- The egress holds tx while its Complete of the same read still waits.
   -- A silent home's late completion leaves after the switch's DATA_ERR, as
-  -- the specification states, and the model takes that order as given.
+  -- the specification states. With the order taken away, the late data is
+  -- installed after its line's way was replaced.
   rule "egress sends completion"
-    sw_cmp[a][l].valid & !sw_cmp[a][l].held & LinkRoom(a) & !sw_gen[a][l].valid &
+    sw_cmp[a][l].valid & !sw_cmp[a][l].held & LinkRoom(a) &
+    (!SWITCH_ERR_FIRST | !sw_gen[a][l].valid) &
     !(COMPLETE_AT_TX & (sw_cmp[a][l].op = CMP_DATA | sw_cmp[a][l].op = DATA_ERR) &
       cpl[a][l][sw_cmp[a][l].txn])
   ==>

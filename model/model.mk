@@ -28,7 +28,7 @@ pipe_SET :=
 # fail with the given message, so the models are known to see the fault.
 # cex_keep and cex_lookup no longer fail since snoop answers are held until
 # counted (doc/coherence.rst, Counterexamples), so they are kept here but not run.
-MODEL_CEX := cex_park cex_complete cex_link cex_tag cex_late_snoop \
+MODEL_CEX := cex_park cex_complete cex_link cex_tag cex_late_snoop cex_silent_order \
   cex_pipe_set cex_pipe_tracker cex_pipe_pending
 
 cex_park_SRC := model/csw_msg.m
@@ -52,6 +52,9 @@ cex_tag_EXPECT := snoop response the home does not expect
 cex_late_snoop_SRC := model/csw_msg.m
 cex_late_snoop_SET := SILENT_HOME=true AGENT1_FIRST=2 OWN_LINES=0 SNOOP_TXN_MATCH=false
 cex_late_snoop_EXPECT := deadlock
+cex_silent_order_SRC := model/csw_msg.m
+cex_silent_order_SET := SILENT_HOME=true AGENT1_FIRST=1 SWITCH_ERR_FIRST=false
+cex_silent_order_EXPECT := every held line has its sharer bit
 cex_pipe_set_SRC := model/csw_pipe.m
 cex_pipe_set_SET := SAME_SET_WAIT=false
 cex_pipe_set_EXPECT := row changed between read and decide
