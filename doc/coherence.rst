@@ -696,7 +696,9 @@ rule that an entry is not reopened while an answer carrying its next tag is
 still out. The silent-home half of the timeout runs only in the silent cut.
 There the switch's ``DATA_ERR`` leaves on tx before the home's late completion
 of the same read, as `Timeouts`_ states, and the model takes that order as
-given. Ordered domains, poison and reset are left out. Data lost by a dropped late answer is marked in
+given. The copy ``cex_silent_order`` takes it away and fails, because the
+late data is installed after the line's way was replaced (design review
+S-1). Ordered domains, poison and reset are left out. Data lost by a dropped late answer is marked in
 the model, and the data checks skip that line for the rest of the run, since
 the specification does not protect the data of a line across a timeout.
 

@@ -1010,3 +1010,150 @@ the Verilator build of MIN8.
        here in ms16 (seed 85): 218 flits spent a credit in the first cycle
        it could be spent and 31 headers started on exactly the credit they
        needed, and the port model checks the credit of every tx flit
+
+Review of the ``txn_id`` match of home snoops
+---------------------------------------------
+
+A fresh review of the change that makes a home snoop carry the ``txn_id`` of
+the request it serves, and join a REQ entry only on that read's ``txn_id``,
+was run from the requirements, the interface specification and the changed
+sections of the coherence specification (Home agents, Slice operations,
+Coherence tracker, Timeouts, Models). The cases below were worked by hand
+and in copies of the message model, and one was run in the slice core
+testbench. The silent cut passes as committed (431,102 states). A copy with
+the switch's ``DATA_ERR`` no longer ahead of the home's late completion
+fails with the same trace whether the ``txn_id`` match is on or off, and a
+copy that holds every completion to an agent while the switch's
+``DATA_ERR`` to that agent waits passes the silent cut with the same state
+count.
+
+These cases were worked through without a fault. The late snoop meets the
+requester's next Lookup parked, or in the pipeline on the same set, and
+opens a SNP entry that does not hold that Lookup, because the requester is
+never among its targets. In broadcast mode the late snoop goes to every
+other configured agent and no REQ entry of another agent can be open on the
+line. A late snoop that wins the race against the timer joins its own read,
+and the timer then finds a REQ entry whose own snoop has arrived. A
+released read that also reaches its head timeout gives the requester a
+second ``DATA_ERR`` with the same ``txn_id``, which it drops. The next read
+may overtake the timed-out read on the way to the home, because requests of
+one class between two ports may be reordered across VCs. The home then
+serves the next read first, its own snoop joins and completes, the late
+snoop finds no REQ entry or parks behind the open read's own snoop until
+its Complete, and the late completion is dropped by its ``txn_id``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S-1
+     - A0 reads line 0 and its home takes the read and stays silent. The
+       REQ entry expires, and the switch's ``DATA_ERR`` waits at A0's
+       egress for data credit. A1's Lookup of line 1 misses into the full
+       set, and the ``BI_SNP`` to A0 (answered ``BI_RSP`` from IS_D) frees
+       the way with A0's bit. The home's late snoop is processed and its
+       late ``CMP_DATA`` reaches the same egress. The data class picks
+       round robin among its VCs and the generated-message queue, so the
+       ``CMP_DATA`` can leave first. A0, still in IS_D with that
+       ``txn_id``, installs the line and drops the ``DATA_ERR``, and holds
+       line 0 with no sharer bit. A later ``RD_OWN`` of A1 is filtered
+       away from A0, which keeps a stale copy. The change neither helps nor
+       hurts. In that window A0 still has the read in flight, so it has no
+       newer read of the line and no REQ entry can match, and the late
+       snoop opens a SNP entry under either rule.
+     - high (listed in the known issues)
+     - not yet fixed. An egress ordering rule closes it: a data message from
+       the fabric to node N does not start on tx while a generated
+       ``DATA_ERR`` to N waits at that egress. It is enough because the
+       ``DATA_ERR`` is queued there before the late completion can arrive.
+       The slice queues it at expiry. The late snoop is processed after the
+       expiry, or it would have joined. Its ``RSP_FLT`` leaves the slice
+       after the ``DATA_ERR``, because a slice's responses leave in order,
+       and the home completes only after the ``RSP_FLT``. The rule needs
+       both messages on one port (S-2)
+     - ``make model`` runs ``cex_silent_order``, the silent cut with that
+       order removed, which fails with "every held line has its sharer
+       bit" (trace: read, home takes it, expiry, A1's Lookup, ``BI_SNP``,
+       ``BI_RSP``, broadcast mode ended, late snoop, ``RSP_FLT``, late
+       ``CMP_DATA`` first on the link). No RTL test yet
+   * - S-2
+     - ``AGENT[0]`` is node 5 on port 1, and ``ROUTE[5]`` has candidates 1
+       and 2 valid (a die with two links), which no rule forbids. The
+       switch's ``DATA_ERR`` leaves on port 1, the first valid candidate,
+       and the late ``CMP_DATA`` on port 2 when port 2 has more data
+       credit, so no egress rule orders the two. The same breaks the
+       Complete at tx (DR-3): A0's ``CMP_DATA`` leaves port 2, its Complete
+       closes the REQ entry, and the copy of an I/O write's ``SNP_INV``
+       that parked on it leaves port 1. If link 2's adapter is slower, A0
+       answers ``RSP_I`` from IS_D, the home writes the new data, and A0
+       then installs the old (the R2-1 case).
+     - high
+     - not yet fixed. The interface specification should require the
+       route entry of a configured agent's node ID to have exactly one
+       valid candidate, the egress port in ``AGENT[i]``
+     - none yet
+   * - S-3
+     - Node 5 is configured agent A0 and also sends ``WR_POSTED``. Neither
+       specification gives a node ID rule for I/O agents or says when the
+       ``txn_id`` of a posted write, which has no completion, may be used
+       again. A0 sends ``WR_POSTED`` of X with ``txn_id`` 40 and then
+       ``RD_SHARED`` of X with ``txn_id`` 40. The read's REQ entry (X, A0)
+       opens, and the home takes the write first. Its ``SNP_INV`` names
+       node 5 with ``txn_id`` 40, so it joins the read's entry and sets the
+       own-snoop flag. The read's own ``SNP_SHARED`` then parks until the
+       entry's Complete (tracker rule 3). The Complete needs the home's
+       ``CMP_DATA``, which needs that snoop's ``RSP_FLT``. The entry waits
+       only for its Complete, so its timer logs it and keeps it, and a
+       parked snoop has no timer, so line X hangs at the home. With
+       ``txn_id`` 41 the write's snoop no longer joins, where the rule before
+       the change joined it and hung the same way, so the change narrows
+       the case to an equal ``txn_id``. An ``RD_CUR`` of node 5 with the
+       read's ``txn_id`` is worse, because its ``CMP_DATA`` makes a
+       Complete that closes the read's entry before the read's data.
+     - high
+     - not yet fixed. The specification should state that an I/O agent
+       never has the node ID of a configured agent, and that a configured
+       agent sends no ``RD_CUR`` or ``WR_POSTED``
+     - unit ``posted_txn`` (sf8 and sf16) fails, with the read's own snoop
+       answered neither by ``RSP_FLT`` nor by a copy before the Complete,
+       and is listed in ``dv/unit/known_failures.txt``
+   * - S-4
+     - A0 sends ``RD_SHARED`` of X with ``txn_id`` 7 while A1 holds X in S.
+       The home stays silent, and A0 gets the switch's ``DATA_ERR``. A0's
+       die is then reset alone (its link goes down and up), numbers its
+       transactions from the start again, and sends ``RD_OWN`` of X with
+       ``txn_id`` 7. The home's late ``SNP_SHARED`` with ``txn_id`` 7 joins
+       that read's REQ entry and leaves A1 in S. The home's late
+       ``CMP_DATA`` (``granted`` S) reaches A0 in IM_D, which takes it for
+       its ``RD_OWN`` and goes to E, then M on a store, while A1 still reads
+       the old value until the home serves the ``RD_OWN``. Timeouts asks an
+       agent not to reuse such a ``txn_id`` for 134 million cycles, but
+       does not say whether that holds across the agent's own reset. The
+       rule before the change joined on any ``txn_id`` and failed here too.
+     - medium
+     - not yet fixed. Timeouts should state that the rule holds across a
+       reset of the agent, so an agent that cannot keep its retired
+       ``txn_id`` values through its reset sends no caching read for 134
+       million cycles after it
+     - none yet
+   * - S-5
+     - ``TRK_TIMEOUT`` is at its reset value (65,536 cycles), a home stops
+       answering, and an agent keeps 64 reads to it in flight. Each ends in
+       ``DATA_ERR``, so the agent retires 64 ``txn_id`` values every 65,536
+       cycles. It has used up all 4,096 values in about 4.2 million cycles
+       (10 ms at 400 MHz), and from then on it may send no read to any home
+       until 134 million cycles after the first of them. Only a
+       ``DATA_ERR`` from ID 62 with ``status`` 3 can be followed by late
+       messages of its read, because a home's own ``DATA_ERR`` ends its
+       transaction and an unroutable read never reaches a home. The snoop
+       join and the Complete also match per line.
+     - low
+     - not yet fixed. Timeouts should limit the rule to reads that ended
+       in a ``DATA_ERR`` from ID 62 with ``status`` 3, and to later reads
+       of the same line
+     - none (text)
