@@ -1025,7 +1025,11 @@ the switch's ``DATA_ERR`` no longer ahead of the home's late completion
 fails with the same trace whether the ``txn_id`` match is on or off, and a
 copy that holds every completion to an agent while the switch's
 ``DATA_ERR`` to that agent waits passes the silent cut with the same state
-count.
+count. ``make model`` passed whole with ``cex_silent_order`` (S-1) added. A
+copy of the silent cut with agent 1 also on line 0, so that both agents
+share it, explored 16.0 million states in 326 s with no safety error. Its
+liveness check had not finished when the run was cut at 600 s, so that
+copy is no pass, and the shared line stays outside the committed cut.
 
 These cases were worked through without a fault. The late snoop meets the
 requester's next Lookup parked, or in the pipeline on the same set, and
