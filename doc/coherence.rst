@@ -237,9 +237,9 @@ entry whose line is X.
        and its read has the snoop's ``txn_id``, the snoop joins it, and
        otherwise a SNP entry is opened (none if the multicast set is empty).
        The ``txn_id`` match is safe because a caching agent does not reuse
-       the ``txn_id`` of a read that ended in an error (see `Timeouts`_), so
-       the late snoop of a read that timed out cannot match R's next read of
-       X. The entry waits for one response per agent of the set and keeps a
+       the ``txn_id`` of a read of X that the switch timed out for a later
+       read of X (see `Timeouts`_), so the late snoop of a read that timed
+       out cannot match R's next read of X. The entry waits for one response per agent of the set and keeps a
        copy mask for them. A pending bit is set for each target, and one
        ``RSP_FLT`` goes to the home covering every configured agent outside
        the set, if there is any.
@@ -286,9 +286,9 @@ its ``dst_id`` is the node ID of a configured agent. The Complete names that
 agent, the line and the completion's ``txn_id``, which is the read's. So a
 Complete is also made for an error completion of a read, for the slice's own
 ``DATA_ERR`` and for a late completion from a silent home. The ``txn_id``
-match keeps these from completing a later read of the same agent, because an
-agent does not reuse the ``txn_id`` of a read that ended in an error (see
-`Timeouts`_). The Completes of one port wait in a small queue and compete for
+match keeps these from completing a later read of the same agent and line,
+because an agent does not reuse the ``txn_id`` of a read that the switch
+timed out for a later read of that line (see `Timeouts`_). The Completes of one port wait in a small queue and compete for
 the first queue of their slice beside the ports' operations. While its own
 Complete queue holds two, after the operation network has taken the earlier
 ones, a port starts no new flit on tx, so a burst of
@@ -505,9 +505,14 @@ carries the ``txn_id`` of the read that timed out, so it joins no REQ entry,
 not even one of the requester's next read of the line, and is handled as any
 other snoop. Its completion reaches the requester after the ``DATA_ERR``, and
 its Complete is dropped for the same reason. A caching agent drops a
-completion whose ``txn_id`` names no read it has in flight, and it does not
-reuse the ``txn_id`` of a read that ended in an error completion for 134
-million cycles.
+completion whose ``txn_id`` names no read it has in flight. When the switch
+ends a read of line X with ``DATA_ERR`` from ID 62 with ``status`` 3, the agent
+does not use that ``txn_id`` for a later read of X for 134 million cycles,
+also across a reset of the agent itself (an agent that cannot keep its
+retired values through its reset sends no read of a line for that long after
+it). Other error completions are followed by no late message of their read,
+and the snoop join and the Complete both match per line, so the rule needs
+no more.
 
 A timeout is an error of a die, and the data of the line is not protected
 across it. An agent whose late ``RSP_I_DATA`` is dropped has given up its
@@ -599,7 +604,14 @@ egress port is below ``NUM_PORTS``. The node ID identifies the agent in the
 copies, which leave on the agent's egress port. Several agents may share one
 egress port (for example two caches behind one die-to-die adapter). Each then
 gets its own copy, and the copies wait for the port's snoop-copy queue in
-turn. Two configured agents must not have the same node ID. A copy takes the
+turn. Two configured agents must not have the same node ID. The route-table
+entry of a configured agent's node ID must have exactly one valid candidate,
+the agent's egress port, so that completions and snoop copies to the agent
+leave on one link in the order the protocol relies on (see `Ordering`_). The
+node ID of a configured agent is never used by an I/O agent, and a configured
+agent sends no ``RD_CUR`` or ``WR_POSTED``, because a home's snoop for such a
+request would name the agent and could match the ``txn_id`` of the agent's
+open read. A copy takes the
 node ID and port that the table holds when the copy is sent, so software
 changes the table only while no snoop is in flight, for example before it ends
 broadcast mode.

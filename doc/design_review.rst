@@ -1097,10 +1097,10 @@ its Complete, and the late completion is dropped by its ``txn_id``.
        answers ``RSP_I`` from IS_D, the home writes the new data, and A0
        then installs the old (the R2-1 case).
      - high
-     - not yet fixed. The interface specification should require the
-       route entry of a configured agent's node ID to have exactly one
-       valid candidate, the egress port in ``AGENT[i]``
-     - none yet
+     - fixed in the specification: the route-table entry of a configured
+       agent's node ID has exactly one valid candidate, the agent's egress
+       port (coherence specification, Registers)
+     - none (a rule on software)
    * - S-3
      - Node 5 is configured agent A0 and also sends ``WR_POSTED``. Neither
        specification gives a node ID rule for I/O agents or says when the
@@ -1120,12 +1120,12 @@ its Complete, and the late completion is dropped by its ``txn_id``.
        read's ``txn_id`` is worse, because its ``CMP_DATA`` makes a
        Complete that closes the read's entry before the read's data.
      - high
-     - not yet fixed. The specification should state that an I/O agent
-       never has the node ID of a configured agent, and that a configured
-       agent sends no ``RD_CUR`` or ``WR_POSTED``
-     - unit ``posted_txn`` (sf8 and sf16) fails, with the read's own snoop
-       answered neither by ``RSP_FLT`` nor by a copy before the Complete,
-       and is listed in ``dv/unit/known_failures.txt``
+     - fixed in the specification: an I/O agent never has the node ID of
+       a configured agent, and a configured agent sends no ``RD_CUR`` or
+       ``WR_POSTED`` (coherence specification, Registers)
+     - unit ``posted_txn`` (sf8 and sf16) still fails on this input, which
+       the rule now puts outside the protocol, and stays listed in
+       ``dv/unit/known_failures.txt``
    * - S-4
      - A0 sends ``RD_SHARED`` of X with ``txn_id`` 7 while A1 holds X in S.
        The home stays silent, and A0 gets the switch's ``DATA_ERR``. A0's
@@ -1140,11 +1140,9 @@ its Complete, and the late completion is dropped by its ``txn_id``.
        does not say whether that holds across the agent's own reset. The
        rule before the change joined on any ``txn_id`` and failed here too.
      - medium
-     - not yet fixed. Timeouts should state that the rule holds across a
-       reset of the agent, so an agent that cannot keep its retired
-       ``txn_id`` values through its reset sends no caching read for 134
-       million cycles after it
-     - none yet
+     - fixed in the specification: the rule holds across a reset of the
+       agent (coherence specification, Timeouts)
+     - none (a rule on agents)
    * - S-5
      - ``TRK_TIMEOUT`` is at its reset value (65,536 cycles), a home stops
        answering, and an agent keeps 64 reads to it in flight. Each ends in
@@ -1157,7 +1155,7 @@ its Complete, and the late completion is dropped by its ``txn_id``.
        transaction and an unroutable read never reaches a home. The snoop
        join and the Complete also match per line.
      - low
-     - not yet fixed. Timeouts should limit the rule to reads that ended
-       in a ``DATA_ERR`` from ID 62 with ``status`` 3, and to later reads
-       of the same line
+     - fixed in the specification: the rule covers reads ended by the
+       switch's ``DATA_ERR`` with ``status`` 3, and later reads of the same
+       line (coherence specification, Timeouts)
      - none (text)

@@ -166,5 +166,5 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Late completion of a silent home | the coherence specification (Timeouts) has a silent home's late completion reach the requester after the switch's `DATA_ERR`, and the message model relies on it: a late `CMP_DATA` taken first is installed as the read's data, although the REQ entry has closed and the line's way may have been replaced. By the egress notes (`doc/egress.rst`, Arbitration) a class picks round robin among its VCs and its generated-message slot, so when the requester's data credit runs short until both wait, the home's `CMP_DATA` could leave first. The message model shows the result when the order is taken away (`cex_silent_order` in `make model`): the line's way is replaced while the `DATA_ERR` waits, and the agent installs the late data with no sharer bit. Holding a data message to a node at the egress while a generated `DATA_ERR` to that node waits there would close it when both leave on one port (design review S-1 and S-2). No RTL test covers it. |
 | Reset at the pins | the output registers clear only at clock edges, but at the first edge after `rst_ni` falls they load what the logic behind them presents, and that logic is cleared asynchronously. If `rst_ni` falls too shortly before that edge for the clear to have settled, the registers can take a partly cleared or metastable value for that one cycle (`doc/interface.rst`, Reset and link start, which has the partner ignore that cycle). A synchronous assertion of the logic's own reset would remove the window, but the logic would then need the clock to enter reset |
 | Messages at a link drop | a message that wins the tx pick in the cycle in which the partner's `link_ready_i` falls is presented two cycles later, in the cycles that the partner ignores, and is lost with the link as the specification says (Reset and link start). The switch samples the level in a register and cannot hold such a message back without undoing the pop of its header |
-| Review of the snoop `txn_id` match | design review S-2 to S-5 are open. A configured agent's route entry may have two valid candidates, so a completion and a later snoop copy can take different links (S-2). A node that is a configured agent and also sends `WR_POSTED` under its open read's `txn_id` hangs the line, because the write's snoop joins the read and the read's own snoop parks (S-3, `sf8_posted_txn` and `sf16_posted_txn` fail, `make unit-test UNIT=sf`). The rule that an agent does not reuse the `txn_id` of a read that ended in an error is not said to hold across the agent's reset (S-4), and it is wider than the protocol needs, so an agent reading a dead home can run out of `txn_id` values (S-5) |
+| Review of the snoop `txn_id` match | design review S-2 to S-5 are closed by rules in the coherence specification (one route candidate for a configured agent's node, no `RD_CUR` or `WR_POSTED` from a configured agent's node ID, the `txn_id` rule per line and across an agent's reset). The switch does not check the first two. `sf8_posted_txn` and `sf16_posted_txn` (`make unit-test UNIT=sf`) send a `WR_POSTED` from a configured agent's node under its open read's `txn_id`, which these rules put outside the protocol, and fail: the line hangs |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
