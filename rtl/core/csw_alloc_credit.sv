@@ -1,10 +1,13 @@
-// Egress-buffer credits of one allocator output
+// Egress-buffer credits and class order of one allocator output
 //
 // We track the downstream buffer as a dedicated reserve per VC and a
 // shared pool, with a count per VC of the flits it has charged to the shared
 // pool. A grant is charged in the cycle after it (from a register), and the
 // room flags are registered, so the only logic behind the grant is a small mux
-// that corrects the flags for a single-flit grant made in this cycle.
+// that corrects the flags for a single-flit grant made in this cycle. The
+// output also keeps a deficit round robin over the classes in flits, with the
+// tx weights of the egress, and gives the order in which its grant takes the
+// classes, so that a congested egress receives its classes by their weights.
 `include "csw_assert.svh"
 
 module csw_alloc_credit
@@ -19,18 +22,22 @@ module csw_alloc_credit
     // that stall at a blocked link never starve the other classes of the buffer
     parameter int unsigned REQ_KEEP = 16
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  buf_crd_t                                      crd_i,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  buf_crd_t                                           crd_i,
     // A grant this cycle, and which candidate has it (one-hot)
-    input  logic                                          gnt_valid_i,
-    input  logic     [   NUM_CAND-1:0]                    cand_gnt_i,
-    input  cls_e                                          cand_cls_i [NUM_CAND],
-    input  logic     [       VC_W-1:0]                    cand_vc_i  [NUM_CAND],
-    input  logic     [      LEN_W-1:0]                    cand_len_i [NUM_CAND],
-    output logic     [NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room_o,
-    output logic     [NUM_CLASSES-1:0]                    room_any_o,
-    output logic     [NUM_CLASSES-1:0][         VC_W-1:0] low_vc_o
+    input  logic                                               gnt_valid_i,
+    input  logic          [   NUM_CAND-1:0]                    cand_gnt_i,
+    input  cls_e                                               cand_cls_i  [NUM_CAND],
+    input  logic          [       VC_W-1:0]                    cand_vc_i   [NUM_CAND],
+    input  logic          [      LEN_W-1:0]                    cand_len_i  [NUM_CAND],
+    // Class weights in flits per round, 0 acting as 1
+    input  class_weight_t                                      weight_i,
+    output logic          [NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room_o,
+    output logic          [NUM_CLASSES-1:0]                    room_any_o,
+    output logic          [NUM_CLASSES-1:0][         VC_W-1:0] low_vc_o,
+    // Class a is granted ahead of class b at this output
+    output logic          [NUM_CLASSES-1:0][  NUM_CLASSES-1:0] class_over_o
 );
 
   localparam int unsigned NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
@@ -76,6 +83,7 @@ module csw_alloc_credit
   buf_crd_t crd_q;
   logic charge_valid_q;
   logic [GVC_W-1:0] charge_gvc_q;
+  logic [CLS_W-1:0] charge_cls_q;
   logic [MSG_W-1:0] charge_flits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,11 +91,13 @@ module csw_alloc_credit
       crd_q <= '0;
       charge_valid_q <= 1'b0;
       charge_gvc_q <= '0;
+      charge_cls_q <= '0;
       charge_flits_q <= '0;
     end else begin
       crd_q <= crd_i;
       charge_valid_q <= gnt_valid_i;
       charge_gvc_q <= GVC_W'(int'(gnt_cls) * VCS_PER_CLASS + int'(gnt_vc));
+      charge_cls_q <= gnt_cls;
       charge_flits_q <= MSG_W'(gnt_len) + MSG_W'(1);
     end
   end
@@ -247,6 +257,122 @@ module csw_alloc_credit
     end
   end
 
+  // Class order. The deficits take the registered grant of the last cycle,
+  // and the order for the next cycle is formed for every class as if this
+  // cycle's grant were a single flit of it, then selected by the grant. A
+  // longer grant keeps the output busy next cycle, when the order is not used,
+  // and is charged in full by the cycle after. A grant may overdraw its
+  // class, which then carries the debt into the next round, so messages
+  // longer than a weight still get their share. A new round sets every class
+  // to its weight less its debt. It starts once no class has deficit left,
+  // and also before a grant of a class without deficit, which takes place
+  // only when no class with deficit asks. The class that took the last flit
+  // keeps the turn while it has deficit, and the order runs from the turn,
+  // classes with deficit first.
+  localparam int unsigned DEF_W = CLASS_WEIGHT_W + 1;
+  typedef logic signed [DEF_W-1:0] deficit_t;
+  typedef deficit_t deficits_t[NUM_CLASSES];
+  localparam deficit_t MAX_DEBT = deficit_t'(MAX_MSG_FLITS - 1);
+
+  function automatic deficits_t new_round(deficits_t now, class_weight_t weight);
+    deficits_t next;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      next[c] = ((weight[c] == '0) ? deficit_t'(1) : deficit_t'(weight[c])) +
+          ((now[c] < 0) ? now[c] : deficit_t'(0));
+    end
+    return next;
+  endfunction
+
+  function automatic logic [NUM_CLASSES-1:0] positive(deficits_t now);
+    logic [NUM_CLASSES-1:0] flags;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      flags[c] = now[c] > 0;
+    end
+    return flags;
+  endfunction
+
+  function automatic deficits_t charge(deficits_t now, logic [CLS_W-1:0] cls, deficit_t flits,
+                                       class_weight_t weight);
+    deficits_t next;
+    next = now;
+    if (next[cls] <= 0) begin
+      next = new_round(next, weight);
+    end
+    next[cls] = (next[cls] - flits < -MAX_DEBT) ? -MAX_DEBT : next[cls] - flits;
+    if (positive(next) == '0) begin
+      next = new_round(next, weight);
+    end
+    return next;
+  endfunction
+
+  deficits_t deficit_q, deficit_d;
+  logic [CLS_W-1:0] turn_q, turn_d;
+
+  always_comb begin
+    deficit_d = deficit_q;
+    turn_d = turn_q;
+    if (charge_valid_q) begin
+      deficit_d = charge(deficit_q, charge_cls_q, deficit_t'(charge_flits_q), weight_i);
+      turn_d = (deficit_d[charge_cls_q] > 0) ? charge_cls_q : charge_cls_q + CLS_W'(1);
+    end
+  end
+
+  // Deficit flags and turn for the next cycle, per class of a single-flit
+  // grant in this cycle
+  logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] cand_deficit;
+  logic [NUM_CLASSES-1:0][CLS_W-1:0] cand_turn;
+  logic [NUM_CLASSES-1:0] order_deficit_d, order_deficit_q;
+  logic [CLS_W-1:0] order_turn_d, order_turn_q;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
+      deficits_t after;
+      after = charge(deficit_d, CLS_W'(g), deficit_t'(1), weight_i);
+      cand_deficit[g] = positive(after);
+      cand_turn[g] = (after[g] > 0) ? CLS_W'(g) : CLS_W'(g) + CLS_W'(1);
+    end
+
+    order_deficit_d = positive(deficit_d);
+    order_turn_d = turn_d;
+    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
+      if (gnt_valid_i && gnt_cls == CLS_W'(g)) begin
+        order_deficit_d = cand_deficit[g];
+        order_turn_d = cand_turn[g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '{default: '0};
+      turn_q <= '0;
+      order_deficit_q <= '0;
+      order_turn_q <= '0;
+    end else begin
+      deficit_q <= deficit_d;
+      turn_q <= turn_d;
+      order_deficit_q <= order_deficit_d;
+      order_turn_q <= order_turn_d;
+    end
+  end
+
+  // A class with deficit goes ahead of one without, and otherwise the class
+  // that comes first going round from the turn
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
+      for (int unsigned b = 0; b < NUM_CLASSES; b++) begin
+        logic [CLS_W-1:0] from_turn_a, from_turn_b;
+        from_turn_a = CLS_W'(a) - order_turn_q;
+        from_turn_b = CLS_W'(b) - order_turn_q;
+        if (order_deficit_q[a] != order_deficit_q[b]) begin
+          class_over_o[a][b] = order_deficit_q[a];
+        end else begin
+          class_over_o[a][b] = from_turn_a < from_turn_b;
+        end
+      end
+    end
+  end
+
   // Checks
   `CSW_ASSERT_INIT(
       ParamCheck,
@@ -264,6 +390,17 @@ module csw_alloc_credit
     end
   end
 
+  logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] order_ok;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
+      for (int unsigned b = 0; b < NUM_CLASSES; b++) begin
+        order_ok[a][b] = (a == b) ? !class_over_o[a][b] : class_over_o[a][b] != class_over_o[b][a];
+      end
+    end
+  end
+
+  `CSW_ASSERT(ClassOrderTotal, &order_ok)
   `CSW_ASSERT(DedicatedInRange, &ded_ok)
   `CSW_ASSERT(SharedOnlyWhenDedicatedEmpty, &charged_ok)
   `CSW_ASSERT(SharedConserved,

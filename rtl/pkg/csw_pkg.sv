@@ -39,6 +39,9 @@ package csw_pkg;
   localparam int unsigned PROT_CREDITS = 32;
   localparam int unsigned EBUF_DEPTH = 64;
   localparam int unsigned EBUF_PTR_W = 6;
+  // Class weights of CLASS_WEIGHT, in flits per round
+  localparam int unsigned CLASS_WEIGHT_W = 8;
+  typedef logic [NUM_CLASSES-1:0][CLASS_WEIGHT_W-1:0] class_weight_t;
 
   // Multistage fabric: paths from an input element, one per element output
   localparam int unsigned NUM_PATHS = 8;
