@@ -2,9 +2,10 @@
 //
 // Every input requests one output in round-robin order, preferring outputs
 // where it has an aged head. Every output grants one of its requesters, aged
-// heads first, then data and response, snoop and request, in round-robin
-// order within the level, so every grant is taken. A pair with both a data
-// and a response head offers them in turns. A granted message keeps its input
+// heads first, then the classes in the order of the output's deficit round
+// robin with the class weights, in round-robin order within the class, so
+// every grant is taken. A pair with both a data and a response head offers
+// them in turns. A granted message keeps its input
 // and output busy until its last flit has crossed, and is charged against the
 // egress-buffer credits of its output VC. An aged pair that is not granted
 // reserves its input and output, which then take no message of another pair
@@ -28,23 +29,23 @@ module csw_alloc
     // flat fabric sets it; the fabric elements keep the same-cycle grant.
     parameter bit GNT_REG = 1'b0
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  alloc_req_t req_i    [ NUM_IN][NUM_CLASSES][NUM_OUT],
-    output alloc_gnt_t gnt_o    [ NUM_IN],
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  alloc_req_t    req_i         [ NUM_IN][NUM_CLASSES][NUM_OUT],
+    output alloc_gnt_t    gnt_o         [ NUM_IN],
     // Queue (class, output) of each grant, one-hot, beside gnt_o
-    output logic       gnt_voq_o[ NUM_IN][NUM_CLASSES][NUM_OUT],
-    input  buf_crd_t   buf_crd_i[NUM_OUT]
+    output logic          gnt_voq_o     [ NUM_IN][NUM_CLASSES][NUM_OUT],
+    input  buf_crd_t      buf_crd_i     [NUM_OUT],
+    // Class weights of the egress, in flits per round
+    input  class_weight_t class_weight_i
 );
 
   localparam int unsigned OUT_W = $clog2(NUM_OUT > 1 ? NUM_OUT : 2);
 
-  // Output grant levels, highest first
-  localparam int unsigned NUM_LEVELS = 4;
+  // Output grant levels: the aged level, then one per class
+  localparam int unsigned NUM_LEVELS = 1 + NUM_CLASSES;
   localparam int unsigned LVL_AGED = 0;
-  localparam int unsigned LVL_DATA_RSP = 1;
-  localparam int unsigned LVL_SNP = 2;
-  localparam int unsigned LVL_REQ = 3;
+  localparam int unsigned LVL_CLASS = 1;
 
   // Registered eligibility state
   logic [NUM_IN-1:0] in_busy_q;
@@ -52,6 +53,7 @@ module csw_alloc
   logic [NUM_OUT-1:0][NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room;
   logic [NUM_OUT-1:0][NUM_CLASSES-1:0] room_any;
   logic [NUM_OUT-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
+  logic [NUM_OUT-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] class_over;
 
   // Outputs of the request and grant stages
   logic [NUM_IN-1:0][NUM_OUT-1:0] req_sel;
@@ -154,8 +156,11 @@ module csw_alloc
     end
   end
 
-  // Class of each (input, output) pair: aged classes first, then the highest
-  // class number, with data and response in turns. A pair is granted only
+  // Class of each (input, output) pair: among aged classes the highest class
+  // number, with data and response in turns, and otherwise the class that
+  // comes first in the output's order. An element input carries the queues
+  // of many rx ports, so a fixed class order here would decide the classes'
+  // shares of the output before its own order could. A pair is granted only
   // while its input and output are free, so the class leaves the busy flags
   // out, which keeps the turn logic off the eligibility terms of the grant.
   logic [NUM_IN-1:0][NUM_OUT-1:0][ VC_W-1:0] pair_vc;
@@ -165,9 +170,20 @@ module csw_alloc
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         logic [NUM_CLASSES-1:0] pick_from;
-        pick_from = (fits_aged[i][o] != '0) ? fits_aged[i][o] : fits[i][o];
-        if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
-          pick_from[CLS_DAT] = !rsp_turn_q[i][o];
+        if (fits_aged[i][o] != '0) begin
+          pick_from = fits_aged[i][o];
+          if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
+            pick_from[CLS_DAT] = !rsp_turn_q[i][o];
+          end
+        end else begin
+          pick_from = fits[i][o];
+          for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+            for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
+              if (fits[i][o][k] && class_over[o][k][c]) begin
+                pick_from[c] = 1'b0;
+              end
+            end
+          end
         end
         pair_cls[i][o] = CLS_REQ;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -182,7 +198,8 @@ module csw_alloc
     end
   end
 
-  // Level of each pair at its output
+  // Level of each pair at its output: the aged level, or the level of its
+  // pair class
   logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_LEVELS-1:0] pair_level;
 
   always_comb begin
@@ -191,12 +208,24 @@ module csw_alloc
         pair_level[i][o] = '0;
         if (elig_aged[i][o] != '0) begin
           pair_level[i][o][LVL_AGED] = 1'b1;
-        end else if (elig[i][o][CLS_DAT] || elig[i][o][CLS_RSP]) begin
-          pair_level[i][o][LVL_DATA_RSP] = 1'b1;
-        end else if (elig[i][o][CLS_SNP]) begin
-          pair_level[i][o][LVL_SNP] = 1'b1;
-        end else if (elig[i][o][CLS_REQ]) begin
-          pair_level[i][o][LVL_REQ] = 1'b1;
+        end else if (elig[i][o] != '0) begin
+          pair_level[i][o][LVL_CLASS+int'(pair_cls[i][o])] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Order of the levels at each output: aged first, then the classes in the
+  // order of the output's deficit round robin
+  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0] level_over;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      level_over[o] = '0;
+      for (int unsigned l = LVL_CLASS; l < NUM_LEVELS; l++) begin
+        level_over[o][LVL_AGED][l] = 1'b1;
+        for (int unsigned k = LVL_CLASS; k < NUM_LEVELS; k++) begin
+          level_over[o][k][l] = class_over[o][k-LVL_CLASS][l-LVL_CLASS];
         end
       end
     end
@@ -211,6 +240,7 @@ module csw_alloc
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pair_level_i (pair_level),
+      .level_over_i (level_over),
       .req_sel_o    (req_sel),
       .req_idx_o    (req_idx),
       .out_gnt_o    (out_gnt),
@@ -279,17 +309,19 @@ module csw_alloc
         .NUM_CAND     (NUM_IN),
         .REQ_KEEP     (BUF_REQ_KEEP)
     ) u_credit (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .crd_i      (buf_crd_i[o]),
-        .gnt_valid_i(out_granted[o]),
-        .cand_gnt_i (out_gnt[o]),
-        .cand_cls_i (cand_cls),
-        .cand_vc_i  (cand_vc),
-        .cand_len_i (cand_len),
-        .room_o     (room[o]),
-        .room_any_o (room_any[o]),
-        .low_vc_o   (low_vc[o])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .crd_i       (buf_crd_i[o]),
+        .gnt_valid_i (out_granted[o]),
+        .cand_gnt_i  (out_gnt[o]),
+        .cand_cls_i  (cand_cls),
+        .cand_vc_i   (cand_vc),
+        .cand_len_i  (cand_len),
+        .weight_i    (class_weight_i),
+        .room_o      (room[o]),
+        .room_any_o  (room_any[o]),
+        .low_vc_o    (low_vc[o]),
+        .class_over_o(class_over[o])
     );
   end
 

@@ -1,8 +1,9 @@
 // Request and grant stages of the separable allocators
 //
 // Every input requests one output, aged pairs first, in round-robin order.
-// Every output grants one of its requesters by the level of the pair, highest
-// level first and round robin within the level. Level 0 is the aged level.
+// Every output grants one of its requesters by the level of the pair, in the
+// output's order of levels and round robin within the level. Level 0 is the
+// aged level.
 // An input never holds two grants, so every grant is taken. An input's aged
 // pointer stays on an output that refused its aged request, so the input asks
 // there again while that pair stays aged.
@@ -15,15 +16,17 @@ module csw_alloc_match #(
     localparam int unsigned IN_W       = $clog2(NUM_IN > 1 ? NUM_IN : 2),
     localparam int unsigned OUT_W      = $clog2(NUM_OUT > 1 ? NUM_OUT : 2)
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // One-hot level of each (input, output) pair, zero for no request
-    input  logic [ NUM_IN-1:0][NUM_OUT-1:0][NUM_LEVELS-1:0] pair_level_i,
-    output logic [ NUM_IN-1:0][NUM_OUT-1:0]                 req_sel_o,
-    output logic [ NUM_IN-1:0][  OUT_W-1:0]                 req_idx_o,
-    output logic [NUM_OUT-1:0][ NUM_IN-1:0]                 out_gnt_o,
-    output logic [NUM_OUT-1:0]                              out_granted_o,
-    output logic [ NUM_IN-1:0]                              in_granted_o
+    input  logic [ NUM_IN-1:0][   NUM_OUT-1:0][NUM_LEVELS-1:0] pair_level_i,
+    // Level a is granted ahead of level b at output o, from registers
+    input  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0] level_over_i,
+    output logic [ NUM_IN-1:0][   NUM_OUT-1:0]                 req_sel_o,
+    output logic [ NUM_IN-1:0][     OUT_W-1:0]                 req_idx_o,
+    output logic [NUM_OUT-1:0][    NUM_IN-1:0]                 out_gnt_o,
+    output logic [NUM_OUT-1:0]                                 out_granted_o,
+    output logic [ NUM_IN-1:0]                                 in_granted_o
 );
 
   localparam int unsigned LVL_AGED = 0;
@@ -152,15 +155,15 @@ module csw_alloc_match #(
     end
 
     always_comb begin
-      logic found;
-      found = 1'b0;
       out_gnt_o[o] = '0;
       for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        level_win[o][l] = level_any[o][l] && !found;
-        if (level_win[o][l]) begin
-          out_gnt_o[o] = level_gnt[o][l];
+        logic beaten;
+        beaten = 1'b0;
+        for (int unsigned k = 0; k < NUM_LEVELS; k++) begin
+          beaten |= level_any[o][k] && level_over_i[o][k][l];
         end
-        found |= level_any[o][l];
+        level_win[o][l] = level_any[o][l] && !beaten;
+        out_gnt_o[o] |= level_win[o][l] ? level_gnt[o][l] : '0;
       end
     end
 
@@ -202,6 +205,7 @@ module csw_alloc_match #(
 
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_check
     `CSW_ASSERT(OneGrantPerOutput, $onehot0(out_gnt_o[o]))
+    `CSW_ASSERT(AgedLevelFirst, level_over_i[o][0][NUM_LEVELS-1:1] == '1)
   end
 `endif
 

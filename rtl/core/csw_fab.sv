@@ -25,6 +25,7 @@ module csw_fab
     input  logic                        rst_ni,
     input  logic       [           7:0] age_limit_i,
     input  logic                        tick_i,
+    input  class_weight_t               class_weight_i,
     // Fence control and status, one bit per middle element
     input  logic       [MAX_MIDDLE-1:0] fence_i,
     output logic       [MAX_MIDDLE-1:0] empty_o,
@@ -99,19 +100,25 @@ module csw_fab
   logic [NUM_ELEMS-1:0] last_empty;
 
   // Age limit and tick, one register copy per element of stages two and
-  // three, so that the register block and the timer drive only these copies
-  // across the die. The copies keep dont_touch because synthesis would merge
+  // three, and class weights, one per element of every stage, so that the
+  // register block and the timer drive only these copies across the die. The copies keep dont_touch because synthesis would merge
   // registers that always hold the same value. A new limit reaches the
   // element inputs a cycle later, and the tick is a cycle late everywhere.
   (* dont_touch = "true" *) logic [7:0] middle_age_limit_q[NUM_ELEMS];
   (* dont_touch = "true" *) logic [7:0] last_age_limit_q[NUM_ELEMS];
   (* dont_touch = "true" *) logic [NUM_ELEMS-1:0] middle_tick_q, last_tick_q;
+  (* dont_touch = "true" *) class_weight_t first_weight_q[NUM_ELEMS];
+  (* dont_touch = "true" *) class_weight_t middle_weight_q[NUM_ELEMS];
+  (* dont_touch = "true" *) class_weight_t last_weight_q[NUM_ELEMS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned m = 0; m < NUM_ELEMS; m++) begin
         middle_age_limit_q[m] <= CSR_CTRL_RESET.age_limit;
         last_age_limit_q[m]   <= CSR_CTRL_RESET.age_limit;
+        first_weight_q[m]     <= CSR_CTRL_RESET.class_weight;
+        middle_weight_q[m]    <= CSR_CTRL_RESET.class_weight;
+        last_weight_q[m]      <= CSR_CTRL_RESET.class_weight;
       end
       middle_tick_q <= '0;
       last_tick_q   <= '0;
@@ -119,6 +126,9 @@ module csw_fab
       for (int unsigned m = 0; m < NUM_ELEMS; m++) begin
         middle_age_limit_q[m] <= age_limit_i;
         last_age_limit_q[m]   <= age_limit_i;
+        first_weight_q[m]     <= class_weight_i;
+        middle_weight_q[m]    <= class_weight_i;
+        last_weight_q[m]      <= class_weight_i;
       end
       middle_tick_q <= {NUM_ELEMS{tick_i}};
       last_tick_q   <= {NUM_ELEMS{tick_i}};
@@ -154,6 +164,7 @@ module csw_fab
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .fence_i       (fence_i[NUM_ELEMS-1:0]),
+        .class_weight_i(first_weight_q[k]),
         .req_i         (req),
         .gnt_o         (gnt),
         .gnt_voq_o     (gnt_voq),
@@ -209,6 +220,7 @@ module csw_fab
         .rst_ni        (rst_ni),
         .age_limit_i   (middle_age_limit_q[m]),
         .tick_i        (middle_tick_q[m]),
+        .class_weight_i(middle_weight_q[m]),
         .in_meta_i     (middle_in_meta[m]),
         .in_data_i     (middle_in_data[m]),
         .in_tag_i      (middle_in_tag[m]),
@@ -265,6 +277,7 @@ module csw_fab
         .rst_ni        (rst_ni),
         .age_limit_i   (last_age_limit_q[j]),
         .tick_i        (last_tick_q[j]),
+        .class_weight_i(last_weight_q[j]),
         .in_meta_i     (last_in_meta[j]),
         .in_data_i     (last_in_data[j]),
         .in_tag_i      (last_in_tag[j]),

@@ -36,23 +36,25 @@ module csw_fab_elem
     localparam int unsigned TAG_W = 3,
     localparam int unsigned DEST_W = $clog2(NUM_DEST)
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic      [       7:0] age_limit_i,
-    input  logic                   tick_i,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic          [       7:0] age_limit_i,
+    input  logic                       tick_i,
+    // Class weights of the egress, for the order of classes at each output
+    input  class_weight_t              class_weight_i,
     // Inputs from the upstream stage
-    input  fab_meta_t              in_meta_i     [NUM_PORTS],
-    input  logic      [FLIT_W-1:0] in_data_i     [NUM_PORTS],
-    input  logic      [ TAG_W-1:0] in_tag_i      [NUM_PORTS],
-    output buf_crd_t               crd_o         [NUM_PORTS],
-    output logic      [DEST_W-1:0] crd_dest_o    [NUM_PORTS],
+    input  fab_meta_t                  in_meta_i     [NUM_PORTS],
+    input  logic          [FLIT_W-1:0] in_data_i     [NUM_PORTS],
+    input  logic          [ TAG_W-1:0] in_tag_i      [NUM_PORTS],
+    output buf_crd_t                   crd_o         [NUM_PORTS],
+    output logic          [DEST_W-1:0] crd_dest_o    [NUM_PORTS],
     // Outputs to the downstream stage
-    output fab_meta_t              out_meta_o    [NUM_PORTS],
-    output logic      [FLIT_W-1:0] out_data_o    [NUM_PORTS],
-    input  buf_crd_t               buf_crd_i     [NUM_PORTS],
-    input  logic      [ TAG_W-1:0] buf_crd_dest_i[NUM_PORTS],
+    output fab_meta_t                  out_meta_o    [NUM_PORTS],
+    output logic          [FLIT_W-1:0] out_data_o    [NUM_PORTS],
+    input  buf_crd_t                   buf_crd_i     [NUM_PORTS],
+    input  logic          [ TAG_W-1:0] buf_crd_dest_i[NUM_PORTS],
     // Holds no flit
-    output logic                   empty_o
+    output logic                       empty_o
 );
 
   // Each output leads to the egress ports of one output element. Input i of a
@@ -399,12 +401,13 @@ module csw_fab_elem
       .BUF_DEPTH    (OUT_DEPTH),
       .BUF_REQ_KEEP (OUT_REQ_KEEP)
   ) u_alloc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (req_open),
-      .gnt_o    (gnt),
-      .gnt_voq_o(gnt_voq),
-      .buf_crd_i(buf_crd_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         (req_open),
+      .gnt_o         (gnt),
+      .gnt_voq_o     (gnt_voq),
+      .buf_crd_i     (buf_crd_i),
+      .class_weight_i(class_weight_i)
   );
 
   // Crossbar and output registers

@@ -34,23 +34,25 @@ module csw_fab_first
     localparam int unsigned NUM_IN = 8,
     localparam int unsigned EGR_W = $clog2(NUM_PORTS)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic       [NUM_MIDDLE-1:0] fence_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic          [NUM_MIDDLE-1:0] fence_i,
+    // Class weights of the egress, for the order of classes on each path
+    input  class_weight_t                  class_weight_i,
     // Ingress queue heads and their grants
-    input  alloc_req_t                  req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
-    output alloc_gnt_t                  gnt_o         [   NUM_IN],
-    output logic                        gnt_voq_o     [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    input  alloc_req_t                     req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    output alloc_gnt_t                     gnt_o         [   NUM_IN],
+    output logic                           gnt_voq_o     [   NUM_IN][NUM_CLASSES][NUM_PORTS],
     // Ingress read streams
-    input  fab_meta_t                   in_meta_i     [   NUM_IN],
-    input  logic       [    FLIT_W-1:0] in_data_i     [   NUM_IN],
+    input  fab_meta_t                      in_meta_i     [   NUM_IN],
+    input  logic          [    FLIT_W-1:0] in_data_i     [   NUM_IN],
     // Paths toward the middle elements
-    output fab_meta_t                   out_meta_o    [NUM_PATHS],
-    output logic       [    FLIT_W-1:0] out_data_o    [NUM_PATHS],
-    input  buf_crd_t                    buf_crd_i     [NUM_PATHS],
-    input  logic       [     EGR_W-1:0] buf_crd_dest_i[NUM_PATHS],
+    output fab_meta_t                      out_meta_o    [NUM_PATHS],
+    output logic          [    FLIT_W-1:0] out_data_o    [NUM_PATHS],
+    input  buf_crd_t                       buf_crd_i     [NUM_PATHS],
+    input  logic          [     EGR_W-1:0] buf_crd_dest_i[NUM_PATHS],
     // No flit of this element is on its way through the path
-    output logic       [ NUM_PATHS-1:0] path_idle_o
+    output logic          [ NUM_PATHS-1:0] path_idle_o
 );
 
   localparam int unsigned OCC_W = $clog2(BUF_DEPTH + 1);
@@ -59,14 +61,13 @@ module csw_fab_first
   localparam int unsigned REQ_AGED = 0;
   localparam int unsigned REQ_ANY = 1;
 
-  localparam int unsigned NUM_LEVELS = 4;
+  localparam int unsigned NUM_LEVELS = 1 + NUM_CLASSES;
   localparam int unsigned LVL_AGED = 0;
-  localparam int unsigned LVL_DATA_RSP = 1;
-  localparam int unsigned LVL_SNP = 2;
-  localparam int unsigned LVL_REQ = 3;
+  localparam int unsigned LVL_CLASS = 1;
 
-  // Path credits
+  // Path credits and class order
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room;
+  logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] class_over;
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0] room_any;
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][VC_W-1:0] low_vc;
   logic [NUM_PATHS-1:0] out_granted;
@@ -89,17 +90,19 @@ module csw_fab_first
         .NUM_CAND     (NUM_IN),
         .REQ_KEEP     (REQ_KEEP)
     ) u_credit (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .crd_i      (buf_crd_i[o]),
-        .gnt_valid_i(out_granted[o]),
-        .cand_gnt_i (out_gnt[o]),
-        .cand_cls_i (cand_cls[o]),
-        .cand_vc_i  (cand_vc[o]),
-        .cand_len_i (cand_len[o]),
-        .room_o     (room[o]),
-        .room_any_o (room_any[o]),
-        .low_vc_o   (low_vc[o])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .crd_i       (buf_crd_i[o]),
+        .gnt_valid_i (out_granted[o]),
+        .cand_gnt_i  (out_gnt[o]),
+        .cand_cls_i  (cand_cls[o]),
+        .cand_vc_i   (cand_vc[o]),
+        .cand_len_i  (cand_len[o]),
+        .weight_i    (class_weight_i),
+        .room_o      (room[o]),
+        .room_any_o  (room_any[o]),
+        .low_vc_o    (low_vc[o]),
+        .class_over_o(class_over[o])
     );
   end
 
@@ -475,9 +478,20 @@ module csw_fab_first
           elig[c] = pick_paths[i][c][o];
           elig_aged[c] = elig[c] && pick_aged[i][c];
         end
-        pick_from = (elig_aged != '0) ? elig_aged : elig;
-        if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
-          pick_from[CLS_DAT] = !rsp_turn_q[i];
+        if (elig_aged != '0) begin
+          pick_from = elig_aged;
+          if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
+            pick_from[CLS_DAT] = !rsp_turn_q[i];
+          end
+        end else begin
+          pick_from = elig;
+          for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+            for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
+              if (elig[k] && class_over[o][k][c]) begin
+                pick_from[c] = 1'b0;
+              end
+            end
+          end
         end
         pair_cls[i][o] = '0;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -488,12 +502,8 @@ module csw_fab_first
         pair_level[i][o] = '0;
         if (elig_aged != '0) begin
           pair_level[i][o][LVL_AGED] = 1'b1;
-        end else if (elig[CLS_DAT] || elig[CLS_RSP]) begin
-          pair_level[i][o][LVL_DATA_RSP] = 1'b1;
-        end else if (elig[CLS_SNP]) begin
-          pair_level[i][o][LVL_SNP] = 1'b1;
-        end else if (elig[CLS_REQ]) begin
-          pair_level[i][o][LVL_REQ] = 1'b1;
+        end else if (elig != '0) begin
+          pair_level[i][o][LVL_CLASS+int'(pair_cls[i][o])] = 1'b1;
         end
       end
     end
@@ -514,7 +524,22 @@ module csw_fab_first
     end
   end
 
-  // Request and grant stages, one path per input
+  // Request and grant stages, one path per input. A path takes aged heads
+  // first, then the classes in the order of its deficit round robin.
+  logic [NUM_PATHS-1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0] level_over;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+      level_over[o] = '0;
+      for (int unsigned l = LVL_CLASS; l < NUM_LEVELS; l++) begin
+        level_over[o][LVL_AGED][l] = 1'b1;
+        for (int unsigned k = LVL_CLASS; k < NUM_LEVELS; k++) begin
+          level_over[o][k][l] = class_over[o][k-LVL_CLASS][l-LVL_CLASS];
+        end
+      end
+    end
+  end
+
   logic [NUM_IN-1:0][NUM_PATHS-1:0] req_sel;
   logic [NUM_IN-1:0][PATH_W-1:0] req_idx;
   csw_alloc_match #(
@@ -525,6 +550,7 @@ module csw_fab_first
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pair_level_i (pair_level),
+      .level_over_i (level_over),
       .req_sel_o    (req_sel),
       .req_idx_o    (req_idx),
       .out_gnt_o    (out_gnt),

@@ -528,12 +528,13 @@ module csw_top
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .GNT_REG      (1'b1)
     ) u_alloc (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_n),
-        .req_i    (alloc_req),
-        .gnt_o    (alloc_gnt),
-        .gnt_voq_o(alloc_gnt_voq),
-        .buf_crd_i(buf_crd)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .req_i         (alloc_req),
+        .gnt_o         (alloc_gnt),
+        .gnt_voq_o     (alloc_gnt_voq),
+        .buf_crd_i     (buf_crd),
+        .class_weight_i(csr.class_weight)
     );
 
     csw_xbar #(
@@ -560,20 +561,21 @@ module csw_top
         .VCS_PER_CLASS(VCS_PER_CLASS),
         .FLIT_W       (FLIT_W)
     ) u_fab (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .age_limit_i(csr.age_limit),
-        .tick_i     (tick_q[NUM_PORTS]),
-        .fence_i    (fence),
-        .empty_o    (fence_empty),
-        .alloc_req_i(alloc_req),
-        .alloc_gnt_o(alloc_gnt),
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .age_limit_i    (csr.age_limit),
+        .tick_i         (tick_q[NUM_PORTS]),
+        .class_weight_i (csr.class_weight),
+        .fence_i        (fence),
+        .empty_o        (fence_empty),
+        .alloc_req_i    (alloc_req),
+        .alloc_gnt_o    (alloc_gnt),
         .alloc_gnt_voq_o(alloc_gnt_voq),
-        .in_meta_i  (in_meta),
-        .in_data_i  (in_data),
-        .out_meta_o (out_meta),
-        .out_data_o (out_data),
-        .buf_crd_i  (buf_crd)
+        .in_meta_i      (in_meta),
+        .in_data_i      (in_data),
+        .out_meta_o     (out_meta),
+        .out_data_o     (out_data),
+        .buf_crd_i      (buf_crd)
     );
 
   end
