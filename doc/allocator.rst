@@ -59,6 +59,11 @@ Ports
      - in
      - ``buf_crd_t``
      - one egress-buffer flit of output o freed (``valid``, ``cls``, ``vc``)
+   * - ``class_weight_i``
+     - in
+     - ``class_weight_t``
+     - the four class weights of ``CLASS_WEIGHT``, in flits per round, for
+       the class order of every output (see Class order)
 
 Parameters are ``NUM_IN`` and ``NUM_OUT`` (2 to 32), ``VCS_PER_CLASS`` (1 to
 4) and ``GNT_REG``, which the flat fabric sets and whose default (clear)
@@ -92,31 +97,22 @@ Pair class and level
 ~~~~~~~~~~~~~~~~~~~~
 
 An (input, output) pair can hold eligible heads of several classes. The pair
-offers exactly one of them, its *pair class*: among the eligible heads with
-``aged`` set if there are any, otherwise among all eligible heads, the one
-with the highest class number (DAT, then RSP, then SNP, then REQ). DAT and RSP
-are the exception, because they share a grant level. Every pair has a turn
-flag, which a grant of its DAT head sets and a grant of its RSP head clears.
-When both heads are among the candidates, the pair offers RSP if the flag is
-set and DAT if it is clear. The flag resets to clear.
+offers exactly one of them, its *pair class*. If the pair has eligible heads
+with ``aged`` set, it is the one of them with the highest class number (DAT,
+then RSP, then SNP, then REQ), except that DAT and RSP take turns: every pair
+has a turn flag, which a grant of its DAT head sets and a grant of its RSP
+head clears, and when both aged heads are candidates the pair offers RSP if
+the flag is set and DAT if it is clear. The flag resets to clear. Otherwise
+the pair class is the class of its eligible heads that comes first in the
+output's class order (see Class order below). We take the output's order
+here, not a fixed one, because an input of a fabric element carries the
+queues of many rx ports, and a fixed order at the pair would settle the
+classes' shares of the output before the output's own order could.
 
-The pair's *level* ranks it at the output:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Level
-     - Pair holds
-   * - 0 (highest)
-     - an eligible aged head of any class
-   * - 1
-     - an eligible DAT or RSP head and no aged one
-   * - 2
-     - an eligible SNP head and nothing above
-   * - 3
-     - an eligible REQ head only
-
-A pair with no eligible head has no level and takes no part.
+The pair's *level* ranks it at the output. Level 0 holds the pairs with an
+eligible aged head of any class. Every other pair with an eligible head is at
+the level of its pair class, one level per class. A pair with no eligible head
+has no level and takes no part.
 
 Request stage
 ~~~~~~~~~~~~~
@@ -149,18 +145,19 @@ Grant stage
 
 Every output o has one round-robin pointer over the inputs per level. It
 looks only at the inputs that requested it in this cycle, each at the level
-of its pair. The highest level that has a requester wins, and within it the
-output grants the first requesting input at or after that level's pointer.
-That pointer moves to one past the granted input. Pointers of the other
-levels do not move. Every grant is taken, because its input made no other
-request.
+of its pair. Level 0 wins if it has a requester, and otherwise the class that
+comes first in the output's class order among the levels that have one. Within
+the winning level the output grants the first requesting input at or after
+that level's pointer. That pointer moves to one past the granted input.
+Pointers of the other levels do not move. Every grant is taken, because its
+input made no other request.
 
-So class priority and the age override apply among the heads that meet at an
-output in one cycle: an aged head beats every class, and data and response
-heads beat snoops, which beat requests. An input with heads for several
-outputs offers only one of them per cycle, chosen by its own pointer without
-regard to class. We chose this because letting every input offer every head
-makes several outputs grant the same input, of which all but one go unused.
+So the age override and the class order apply among the heads that meet at
+an output in one cycle: an aged head beats every class, and the other classes
+go in the output's weighted order. An input with heads for several outputs
+offers only one of them per cycle, chosen by its own pointer without regard
+to class. We chose this because letting every input offer every head makes
+several outputs grant the same input, of which all but one go unused.
 
 Every pointer resets to index 0, and "first at or after the pointer" wraps
 from the highest index to 0.
@@ -284,11 +281,12 @@ cycle before, a queue granted in two cycles running has offered a second
 message, and no grant meets an earlier message on its input or output in
 the cycles it may stream in, fast or not.
 
-A pair that holds an eligible DAT head and an eligible RSP head at the same
-level grants them in turns, so a response waits behind at most one data
-message of its own pair. When no other pair uses that input or output, the
-response is granted within ``MAX_MSG_FLITS`` (5) cycles of the cycle its
-head is offered: at most one data message of 5 flits goes first.
+A pair that holds eligible heads of several classes and no aged one offers
+them in the output's class order, so no class of the pair waits longer than
+the rest of a round of the output's deficit round robin. When no other pair
+uses that input or output, a head is granted once the classes ahead of it
+in the order have spent their deficit, which is at most the sum of their
+weights plus ``MAX_MSG_FLITS`` - 1 flits each.
 
 The grant
 ~~~~~~~~~
@@ -468,6 +466,55 @@ registered first. A flit freed late only makes the flags more conservative.
 The egress must report each freed flit exactly once, with the class and VC it
 was granted on.
 
+Class order
+-----------
+
+An output of the allocator moves at most one flit a cycle into its egress
+buffer, and the egress sends at most one a cycle on tx. So the egress buffer
+of a congested port holds only the few flits in flight, and the egress's own
+deficit round robin (``egress.rst``) can only send what the allocator has
+granted. The classes' shares of a port are therefore set here: every output
+keeps a deficit round robin over the four classes with the weights of
+``CLASS_WEIGHT`` (``class_weight_i``, a weight of 0 acting as 1), and grants
+the classes in its order. Under load the egress then receives its classes in
+the shares of their weights and sends them on in the same shares.
+
+The unit that keeps the egress-buffer credits of an output (``csw_alloc_credit``)
+also keeps its class order. Its state is a deficit per class, in flits, and a
+turn. A grant of L flits of class c costs L. A grant may overdraw its class
+to a debt of at most ``MAX_MSG_FLITS`` - 1 flits, which the class carries into
+the next round, so that a class whose messages are longer than its weight
+still gets its share. A new round sets every class to its weight less its
+debt. It starts when no class has deficit left, and also before a grant of a
+class without deficit, which the order allows only when no class with
+deficit has a requester at the output (an aged grant can also do this). The
+turn stays with the class of the last grant while it has deficit, and then
+passes to the next class number. The order puts the classes with deficit
+first, then the others, and within each group takes the classes in the order
+of their numbers going round from the turn.
+
+For example, with weights 1, 2, 3 and 4 (REQ to DAT) and every class offered
+at the output in every cycle, a round grants one request flit, two snoop
+flits, three response flits and two 2-flit data messages, which is 10%, 20%,
+30% and 40% of the output's flits. With ``CLASS_WEIGHT`` = 0x00010108 the
+data class, weight 0, overdraws by one flit with each 2-flit message and
+pays it back in the next round, so it gets one flit a round on average.
+
+The order is a register. The deficits take the registered grant of the cycle
+before (the same register that charges the credits), and the order for the
+next cycle is formed for a single-flit grant of each class and for no grant,
+and then selected by this cycle's grant. A multi-flit grant keeps the output
+busy in the next cycle, when the order is not used, and it is charged in
+full from the cycle after. The order reaches the grant stage as one flag per
+ordered pair of classes (``class_over``), which adds a few gates to the pair
+class and the level choice and none to the room flags.
+
+The first stage of the multistage fabric keeps the same order on each of its
+paths, and every fabric element on each of its outputs, all with the weights
+of ``CLASS_WEIGHT``. The weights are meant for the egress ports, but a fixed
+class order at any stage would decide the shares of a congested port before
+the later stages see the traffic.
+
 Crossbar
 --------
 
@@ -487,14 +534,15 @@ Timing
 The path that sets the clock runs from the registered heads through the
 eligibility gates, the request arbiter of each input (a round robin over up
 to 32 outputs), the level arbiters of each output (round robin over up to 32
-inputs, then a four-way priority pick), to ``gnt_o[i].valid``, or with
+inputs, then the pick of one of five levels by the registered class order), to ``gnt_o[i].valid``, or with
 ``GNT_REG`` to the grant registers. Without ``GNT_REG`` the input uses the
 grant in the same cycle. With it the path ends at the allocator's border,
 and the ingress starts from the registered grant in the next cycle (The
 border). Busy flags, room flags, turn flags,
 reservations and all pointer sets are registers, and the only logic behind
-the grant is their next-state logic. The pair class is formed from the heads and room flags
-alone, without the busy flags, because a busy pair is never granted. That
+the grant is their next-state logic. The pair class is formed from the heads, the room flags
+and the registered class order alone, without the busy flags, because a busy
+pair is never granted. That
 keeps the turn flags off the eligibility terms that the grant stage waits
 for. The room flags are corrected for a single-flit grant of the current
 cycle. That correction is formed for every input from its pair's class, VC
@@ -502,6 +550,9 @@ and length while the grant stage works, and the grant only selects one of
 them. The counters are charged from a registered copy of the grant in the
 next cycle.
 
+The figures below were measured before the class order replaced the fixed
+class levels, which added a fifth level arbiter per output and the order
+into the pair class and the level pick, and have not been measured again.
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
 class, 500 ps of input delay on every request) meets 2.5 ns at the slow
 corner by the layout estimate, with 41 ps to spare, and misses it by 37 ps
@@ -670,6 +721,12 @@ Assertions
    * - ``csw_alloc_credit``
      - ``ReturnOwed``
      - a freed flit belongs to a VC that has flits outstanding
+   * - ``csw_alloc_credit``
+     - ``ClassOrderTotal``
+     - of two classes exactly one goes ahead of the other in the class order
+   * - ``csw_alloc_match``
+     - ``AgedLevelFirst``
+     - level 0 goes ahead of every other level at every output
    * - ``csw_xbar``, ``csw_xbar_reg``
      - ``OneInputPerOutput``, ``DestinationInRange``
      - at most one input selects each output, and ``dst_port`` exists

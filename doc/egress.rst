@@ -217,7 +217,10 @@ deficit left, one flit per cycle, and each flit costs one. The turn then
 passes to the next class that can send and has deficit. A new round starts
 when no class that can send has deficit left. For example, with weights 4, 1,
 3, 4 and the snoop and response classes backlogged, they send 1 and 3 flits
-per round. Inside the class a round-robin arbiter picks among its VCs and the
+per round. The allocator grants the classes into the egress buffer by the
+same weights (Switch allocator, Class order), because it moves at most one
+flit a cycle into the buffer and a congested egress therefore holds only a
+few flits. Inside the class a round-robin arbiter picks among its VCs and the
 class's generated-message slot. Its pointer moves only when the class wins.
 While the link is down or a drain step is pending, the arbiter still picks
 but its winner is dropped and no pointer or deficit moves. The requests are

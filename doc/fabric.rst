@@ -338,8 +338,8 @@ keep-back, so a blocked request never holds them up. The allocator is
 ``csw_alloc`` with eight inputs and eight outputs (see ``allocator.rst``):
 every input offers, per class and output, the queue head picked as in the
 section Queues per egress port, every output grants one input, with aged
-heads first, then data and response before snoop before request, round
-robin within a level. A grant of a message of n flits keeps its input and
+heads first, then the classes in the output's order of its class weights,
+round robin within a class (``allocator.rst``, Class order). A grant of a message of n flits keeps its input and
 output busy for the next n - 1 cycles.
 
 Each queue keeps in flops its head, second and tail slots, the length,
@@ -467,15 +467,17 @@ the pick, and the next head of its class is picked, and the port's other
 queues keep moving while it waits. The allocation then follows
 ``csw_alloc``, with the same request and grant stages (``csw_alloc_match``): each input offers one path,
 round robin over the paths it may take with its aged pairs first, and each
-path grants one input by class. Where a data head and a response head of one
-input can both take a path, the input offers them in turn, the response
-after each data grant and the data after each response grant. A fixed order
-would let a port with a standing data backlog hold its responses back for as
-long as the backlog lasts. The ``protected_pool`` test showed this in the
-16-port multistage build: its home sends completions and data completions at
-the full link rate, a data message was eligible in every grant cycle, and
-single-flit completions waited in the home's ingress queues for more than 200
-cycles. Because each input's round-robin pointer
+path grants aged heads first and then the classes in its own order of the
+class weights, as an allocator output does (``allocator.rst``, Class order).
+An input whose heads of several classes can take a path offers the class
+that comes first in that path's order, and among aged heads it offers data
+and response in turn, the response after each data grant and the data after
+each response grant. A fixed order would let a port with a standing data
+backlog hold its responses back for as long as the backlog lasts. The
+``protected_pool`` test showed this in the 16-port multistage build: its
+home sends completions and data completions at the full link rate, a data
+message was eligible in every grant cycle, and single-flit completions
+waited in the home's ingress queues for more than 200 cycles. Because each input's round-robin pointer
 moves only when its offer is granted, the inputs spread over the paths
 instead of all choosing the one with the most credit. The grant names the
 egress port in ``alloc_gnt_t.port`` and the path in ``alloc_gnt_t.path``,

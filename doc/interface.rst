@@ -839,6 +839,20 @@ acts as 1. Messages the switch generates (error responses and, in filter
 builds, snoop copies and filtered responses) take a VC of their class that
 has no message open on tx, so they never split another message.
 
+The switch takes messages into each egress by the same weights: apart from
+heads older than ``AGE_LIMIT`` ticks, the classes that have messages waiting
+for an egress are granted into it by deficit round robin in flits with the
+weights of ``CLASS_WEIGHT``, in both fabrics. So the weights decide the tx
+shares of the classes that have traffic for a congested egress. When several
+classes have messages waiting for one egress in every cycle, and its partner
+returns every credit at once, each of those classes gets its weight over the
+sum of the weights of those classes (a weight of 0 counting as 1) of the
+egress's tx flits, within 2 percentage points, counted over 2,000 cycles
+or more that start at least 300 cycles after the classes began waiting. For
+example, with ``CLASS_WEIGHT`` = 0x04030201 and all four classes waiting,
+requests, snoops, responses and data get 10%, 20%, 30% and 40% of the tx
+flits.
+
 Credit hold
 ~~~~~~~~~~~
 
@@ -1328,10 +1342,14 @@ Where requests meet
   below their caps in every cycle, where again another head older
   than the limit from the same rx port may be granted onto that path in its
   place.
-* Messages of several classes offered to one egress in one cycle: data and
-  response before snoop before request, round robin among ports within a
-  class. Class priority applies only among the heads offered in that cycle.
-  On tx, the egress weights decide.
+* Messages of several classes for one egress: the egress weights decide, as
+  section Egress arbitration says. In a cycle in which several classes are
+  offered to one egress, heads older than ``AGE_LIMIT`` ticks go first, then
+  the classes in the order of the egress's deficit round robin, round robin
+  among ports within a class. An rx port with heads of several classes for
+  one egress offers them in the same order, and among its heads older than
+  the limit it offers data and response (in turns) before snoop before
+  request.
 * Messages from several rx ports on one egress VC: whole messages, never
   interleaved.
 * Generated messages and fabric messages at one egress: the order between
