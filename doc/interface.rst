@@ -1197,7 +1197,7 @@ read-only registers are ignored without error. The C header
      - ``AGE_LIMIT``
      - RW
      - 0x10
-     - [7:0] ticks at a queue head after which a head beats class priority
+     - [7:0] ticks at a queue head after which a head goes ahead of the class order
        and round robin in allocation; 0 disables
    * - 0x028
      - ``HEAD_TIMEOUT``
