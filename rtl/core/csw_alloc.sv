@@ -4,10 +4,11 @@
 // where it has an aged head. Every output grants one of its requesters, aged
 // heads first, then the classes in the order of the output's deficit round
 // robin with the class weights, in round-robin order within the class, so
-// every grant is taken. A pair with both a data and a response head offers
-// them in turns. A granted message keeps its input
-// and output busy until its last flit has crossed, and is charged against the
-// egress-buffer credits of its output VC. An aged pair that is not granted
+// every grant is taken. A pair with heads of several classes offers the one
+// that comes first in that order, and among aged heads data and response in
+// turns. A granted message keeps its input and output busy until its last
+// flit has crossed, and is charged against the egress-buffer credits of its
+// output VC. An aged pair that is not granted
 // reserves its input and output, which then take no message of another pair
 // until it is granted. With GNT_REG the grant leaves from registers a cycle
 // later, with its queue one-hot beside it, the granted queue's second message
