@@ -22,8 +22,9 @@ module csw_alloc_formal
 ) (
     input logic       clk_i,
     input logic       reset_i,
-    input alloc_req_t head_i[NUM_IN][NUM_CLASSES][NUM_OUT],
-    input buf_crd_t   buf_crd_i[NUM_OUT]
+    input alloc_req_t    head_i        [NUM_IN][NUM_CLASSES][NUM_OUT],
+    input buf_crd_t      buf_crd_i     [NUM_OUT],
+    input class_weight_t class_weight_i
 );
 
   logic started_q = 1'b0;
@@ -79,7 +80,8 @@ module csw_alloc_formal
       .req_i    (req),
       .gnt_o    (gnt_port),
       .gnt_voq_o(gnt_voq),
-      .buf_crd_i(buf_crd_i)
+      .buf_crd_i(buf_crd_i),
+      .class_weight_i(class_weight_i)
   );
 
   assign gnt = u_alloc.gnt;

@@ -1,5 +1,6 @@
-// Proof wrapper of csw_alloc_match: free one-hot pair levels, reset in the
-// first cycle and whenever the inputs ask for it
+// Proof wrapper of csw_alloc_match: free one-hot pair levels and a free
+// order of the levels above level 0 at each output, reset in the first cycle
+// and whenever the inputs ask for it
 //
 // With HOLD_AGED set, a pair at the aged level stays there until it is
 // granted, as an aged head of the ingress does while it stays eligible.
@@ -10,9 +11,10 @@ module csw_alloc_match_formal #(
     localparam int unsigned NUM_LEVELS = 4,
     localparam int unsigned OUT_W = $clog2(NUM_OUT)
 ) (
-    input logic                                           clk_i,
-    input logic                                           reset_i,
-    input logic [NUM_IN-1:0][NUM_OUT-1:0][NUM_LEVELS-1:0] level_i
+    input logic                                               clk_i,
+    input logic                                               reset_i,
+    input logic [ NUM_IN-1:0][   NUM_OUT-1:0][NUM_LEVELS-1:0] level_i,
+    input logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0] over_i
 );
 
   logic started_q = 1'b0;
@@ -52,6 +54,23 @@ module csw_alloc_match_formal #(
     end
   end
 
+  // Level 0 goes first, and of two other levels exactly one goes ahead of
+  // the other, as the allocator's class order gives
+  logic [NUM_OUT-1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0] level_over;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      level_over[o] = '0;
+      for (int unsigned a = 1; a < NUM_LEVELS; a++) begin
+        level_over[o][0][a] = 1'b1;
+        for (int unsigned b = a + 1; b < NUM_LEVELS; b++) begin
+          level_over[o][a][b] = over_i[o][a][b];
+          level_over[o][b][a] = !over_i[o][a][b];
+        end
+      end
+    end
+  end
+
   logic [ NUM_IN-1:0][NUM_OUT-1:0] req_sel;
   logic [ NUM_IN-1:0][  OUT_W-1:0] req_idx;
   logic [NUM_OUT-1:0]              out_granted;
@@ -65,6 +84,7 @@ module csw_alloc_match_formal #(
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .pair_level_i (pair_level),
+      .level_over_i (level_over),
       .req_sel_o    (req_sel),
       .req_idx_o    (req_idx),
       .out_gnt_o    (out_gnt),

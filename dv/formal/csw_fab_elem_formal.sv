@@ -41,6 +41,7 @@ module csw_fab_elem_formal
     input logic                    reset_i,
     input logic       [       7:0] age_limit_i,
     input logic                    tick_i,
+    input class_weight_t           class_weight_i,
     // Active inputs
     input logic       [NUM_ACT-1:0] send_i,
     input cls_e                    cls_i    [NUM_ACT],
@@ -238,6 +239,7 @@ module csw_fab_elem_formal
       .rst_ni       (rst_n),
       .age_limit_i  (age_limit_i),
       .tick_i       (tick_i),
+      .class_weight_i(class_weight_i),
       .in_meta_i    (in_meta),
       .in_data_i    (in_data),
       .in_tag_i     (in_tag),

@@ -16,7 +16,7 @@ module csw_alloc_tb
 
   localparam int N = NUM_PORTS;
   localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
-  localparam int NUM_LEVELS = 4;
+  localparam int NUM_LEVELS = 1 + NUM_CLASSES;
   localparam int MAX_CYCLES = 200000;
   localparam int MAX_ERRORS = 20;
   localparam int DRAIN_LIMIT = 20000;
@@ -37,6 +37,7 @@ module csw_alloc_tb
   alloc_gnt_t gnt_port[N];
   logic gnt_voq[N][NUM_CLASSES][N];
   buf_crd_t buf_crd[N];
+  class_weight_t weights;
 
   csw_alloc #(
       .NUM_IN(N),
@@ -49,7 +50,8 @@ module csw_alloc_tb
       .req_i(req),
       .gnt_o(gnt_port),
       .gnt_voq_o(gnt_voq),
-      .buf_crd_i(buf_crd)
+      .buf_crd_i(buf_crd),
+      .class_weight_i(weights)
   );
 
   // The one-hot queue beside each grant port names the granted queue
@@ -151,13 +153,51 @@ module csw_alloc_tb
     $finish;
   endtask
 
-  // Class helpers
+  // Class helpers: every class has a level of its own below the aged level
   function automatic int class_level(int cls);
-    case (cls)
-      CLS_DAT, CLS_RSP: return 1;
-      CLS_SNP: return 2;
-      default: return 3;
-    endcase
+    return 1 + cls;
+  endfunction
+
+  // Deficit round robin of each output over the classes, in flits, with the
+  // class weights (0 counting as 1). A grant may overdraw its class, down to
+  // a debt of MAX_MSG_FLITS - 1, and the debt is carried into the next round.
+  // A round starts when no class has deficit, and before a grant of a class
+  // without deficit. Classes with deficit go first, then the order runs from
+  // the turn, which stays with the last granted class while it has deficit.
+  int drr_deficit[N][NUM_CLASSES];
+  int drr_turn[N];
+
+  function automatic int weight_of(int cls);
+    return (weights[cls] == 0) ? 1 : int'(weights[cls]);
+  endfunction
+
+  function automatic void drr_round(int o);
+    for (int c = 0; c < NUM_CLASSES; c++)
+      drr_deficit[o][c] = weight_of(c) + ((drr_deficit[o][c] < 0) ? drr_deficit[o][c] : 0);
+  endfunction
+
+  function automatic void drr_charge(int o, int cls, int flits);
+    bit any;
+    if (drr_deficit[o][cls] <= 0) drr_round(o);
+    drr_deficit[o][cls] -= flits;
+    if (drr_deficit[o][cls] < 1 - int'(MAX_MSG_FLITS)) drr_deficit[o][cls] = 1 - int'(MAX_MSG_FLITS);
+    any = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) if (drr_deficit[o][c] > 0) any = 1'b1;
+    if (!any) drr_round(o);
+    drr_turn[o] = (drr_deficit[o][cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
+  endfunction
+
+  function automatic int drr_rank(int o, int cls);
+    return ((drr_deficit[o][cls] > 0) ? 0 : NUM_CLASSES) +
+        (cls - drr_turn[o] + NUM_CLASSES) % NUM_CLASSES;
+  endfunction
+
+  // The class of can that output o takes first, -1 for none
+  function automatic int drr_first(int o, bit can[NUM_CLASSES]);
+    int best = -1;
+    for (int c = 0; c < NUM_CLASSES; c++)
+      if (can[c] && (best < 0 || drr_rank(o, c) < drr_rank(o, best))) best = c;
+    return best;
   endfunction
 
   function automatic int max_len(int cls);
@@ -240,6 +280,8 @@ module csw_alloc_tb
         ebuf_at[o][v].delete();
       end
       ebuf_total[o] = 0;
+      drr_turn[o] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) drr_deficit[o][c] = 0;
       for (int i = 0; i < N; i++) begin
         wait_since[i][o] = -1;
         wait_grants[i][o] = 0;
@@ -400,7 +442,7 @@ module csw_alloc_tb
           can_aged[c] = can[c] && head_of(i, c, o).aged;
         end
         best_aged = pair_pick(can_aged, rsp_turn[i][o]);
-        best_any = pair_pick(can, rsp_turn[i][o]);
+        best_any = drr_first(o, can);
         if (best_aged >= 0) begin
           pcls[i][o] = best_aged;
           plev[i][o] = 0;
@@ -420,8 +462,17 @@ module csw_alloc_tb
 
     for (i = 0; i < N; i++) exp_port[i] = -1;
     for (int o = 0; o < N; o++) begin
-      level = NUM_LEVELS;
-      for (i = 0; i < N; i++) if (req_out[i] == o && plev[i][o] < level) level = plev[i][o];
+      begin
+        bit at_level[NUM_CLASSES];
+        level = NUM_LEVELS;
+        for (int c = 0; c < NUM_CLASSES; c++) at_level[c] = 1'b0;
+        for (i = 0; i < N; i++) begin
+          if (req_out[i] != o || plev[i][o] >= NUM_LEVELS) continue;
+          if (plev[i][o] == 0) level = 0;
+          else at_level[plev[i][o]-1] = 1'b1;
+        end
+        if (level != 0 && drr_first(o, at_level) >= 0) level = class_level(drr_first(o, at_level));
+      end
       if (level == NUM_LEVELS) continue;
       for (i = 0; i < N; i++) mask[i] = (req_out[i] == o) && (plev[i][o] == level);
       i = rr_pick(mask, out_ptr[o][level]);
@@ -528,6 +579,7 @@ module csw_alloc_tb
       else in_ptr_all[i] = (o + 1) % N;
       if (c == CLS_DAT) rsp_turn[i][o] = 1'b1;
       else if (c == CLS_RSP) rsp_turn[i][o] = 1'b0;
+      drr_charge(o, c, len);
       for (int k = 0; k < len; k++) begin
         if (ded[o][v] > 0) ded[o][v]--;
         else begin
@@ -542,7 +594,7 @@ module csw_alloc_tb
       if (ebuf_total[o] == EBUF_DEPTH) cover_hit("egress_buffer_full");
       if (level == 0) cover_hit("aged_grant");
       for (int j = 0; j < N; j++) begin
-        if (j != i && req_out[j] == o && plev[j][o] > level && plev[j][o] < NUM_LEVELS)
+        if (j != i && req_out[j] == o && plev[j][o] != level && plev[j][o] < NUM_LEVELS)
           cover_hit(level == 0 ? "aged_beats_class" : "class_priority_at_output");
       end
       if (r.ordered) cover_hit("ordered_grant");
@@ -945,7 +997,18 @@ module csw_alloc_tb
     trace = $test$plusargs("trace");
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
     configure();
-    $display("%s: seed %0d, %0d x %0d, %0d VCs per class", test_name, seed, N, N, VCS_PER_CLASS);
+    // Class weights of 0 to 8 flits a round. In the turn test a response
+    // weight of 1 hands the turn to data after every response, and a data
+    // weight of MAX_MSG_FLITS lets data keep it for exactly one 5-flit
+    // message, so a response waits behind data, but behind one message only.
+    for (int c = 0; c < NUM_CLASSES; c++) weights[c] = CLASS_WEIGHT_W'(urand(9));
+    if (directed == "turn") begin
+      weights = CSR_CTRL_RESET.class_weight;
+      weights[CLS_RSP] = CLASS_WEIGHT_W'(1);
+      weights[CLS_DAT] = CLASS_WEIGHT_W'(MAX_MSG_FLITS);
+    end
+    $display("%s: seed %0d, %0d x %0d, %0d VCs per class, class weights %h", test_name, seed, N, N,
+             VCS_PER_CLASS, weights);
 
     errors = 0;
     grant_count = 0;

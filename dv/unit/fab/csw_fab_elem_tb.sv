@@ -69,6 +69,7 @@ module csw_fab_elem_tb
   logic      clk;
   logic      rst_n;
   logic [7:0] age_limit;
+  class_weight_t weights;
   logic      tick;
   fab_meta_t in_meta [N];
   flit_t     in_data [N];
@@ -94,6 +95,7 @@ module csw_fab_elem_tb
       .rst_ni(rst_n),
       .age_limit_i(age_limit),
       .tick_i(tick),
+      .class_weight_i(weights),
       .in_meta_i(in_meta),
       .in_data_i(in_data),
       .in_tag_i(in_tag),
@@ -819,15 +821,22 @@ module csw_fab_elem_tb
     cyc++;
   endtask
 
-  // Class priority and the age override at one output. Inputs 0 and 1 keep
-  // the output busy with data, input 2 offers one request.
+  // The class order and the age override at one output. Inputs 0 and 1 keep
+  // the output busy with data, input 2 offers one request. With the age
+  // override off the request goes by the class order, so it waits at most
+  // for the data message on the output and the rest of the data class's
+  // deficit, which a 5-flit message can overdraw by 4 flits.
   task automatic run_priority();
     fmsg_c req;
     int    o = 5;
     int    waited;
     int    aged_at;
     for (int round = 0; round < 4; round++) begin
+      int order_bound;
       age_limit = 8'(round == 0 ? 0 : 1 + round);
+      for (int c = 0; c < NUM_CLASSES; c++) weights[c] = CLASS_WEIGHT_W'(urand(9));
+      order_bound = ((weights[CLS_DAT] == 0) ? 1 : int'(weights[CLS_DAT])) + MAX_MSG_FLITS - 1 +
+          MAX_MSG_FLITS + ELEM_LATENCY + 2;
       // data streams first, then the request once they are flowing
       for (int k = 0; k < 6; k++) begin
         in_q[0].push_back(make_msg(0, CLS_DAT, o, MAX_PAYLOAD_FLITS - 1));
@@ -846,21 +855,19 @@ module csw_fab_elem_tb
       // Age counts whole ticks, so the first tick can come one cycle after
       // the request arrived
       aged_at = req.tail_in + (int'(age_limit) + 1) * TICK_CYCLES;
-      if (age_limit == 0) begin
-        if (req.head_out >= 0) fail("request granted over a steady data stream with the age override off");
-        else cover_hit("class_priority_held");
-      end else if (req.head_out < 0) begin
+      if (req.head_out < 0) begin
         fail($sformatf("request at input 2 never granted with age limit %0d", age_limit));
       end else begin
-        if (req.head_out < req.tail_in + (int'(age_limit) - 1) * TICK_CYCLES) begin
-          fail($sformatf("request granted in cycle %0d over steady data before it aged (arrived %0d, limit %0d ticks)",
-                         req.head_out, req.tail_in, age_limit));
+        if (req.head_out > req.tail_in + order_bound) begin
+          fail($sformatf("request granted in cycle %0d over steady data, later than %0d by the class order (weights %h)",
+                         req.head_out, req.tail_in + order_bound, weights));
         end
-        if (req.head_out > aged_at + MAX_MSG_FLITS + ELEM_LATENCY + 2) begin
+        if (age_limit != 0 && req.head_out > aged_at + MAX_MSG_FLITS + ELEM_LATENCY + 2) begin
           fail($sformatf("aged request granted in cycle %0d, later than %0d", req.head_out,
                          aged_at + MAX_MSG_FLITS + ELEM_LATENCY + 2));
         end
-        cover_hit("aged_request_granted");
+        if (age_limit == 0) cover_hit("class_order_request_granted");
+        else cover_hit("request_granted_with_age_limit");
       end
       // let everything go
       if (req.head_out < 0) age_limit = 8'd1;
@@ -901,6 +908,7 @@ module csw_fab_elem_tb
     exact_room = 1'b0;
     pass_blocked = 1'b0;
     age_limit = 8'h10;
+    weights = CSR_CTRL_RESET.class_weight;
     case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
       "andom": begin
         required_covers = '{"multi_flit_message", "cut_through_idle", "ordered_message"};
@@ -920,7 +928,7 @@ module csw_fab_elem_tb
       "ority": begin
         traffic_cycles = 0;
         sink_lat = 0;
-        required_covers = '{"class_priority_held", "aged_request_granted"};
+        required_covers = '{"class_order_request_granted", "request_granted_with_age_limit"};
       end
       "_fair": begin
         p_new = 1000;

@@ -69,6 +69,7 @@ module csw_fab_tb
   logic       clk;
   logic       rst_n;
   logic [7:0] age_limit;
+  class_weight_t weights;
   logic       tick;
   logic [MAX_MIDDLE-1:0] fence;
   logic [MAX_MIDDLE-1:0] empty;
@@ -89,6 +90,7 @@ module csw_fab_tb
       .rst_ni(rst_n),
       .age_limit_i(age_limit),
       .tick_i(tick),
+      .class_weight_i(weights),
       .fence_i(fence),
       .empty_o(empty),
       .alloc_req_i(alloc_req),
@@ -885,6 +887,12 @@ module csw_fab_tb
   endfunction
 
   task automatic run_busy();
+    // The paths take data far ahead of requests by the class order, and the
+    // requests age after 2 ticks, so they are granted as aged heads
+    weights = CSR_CTRL_RESET.class_weight;
+    weights[CLS_DAT] = 8'd255;
+    weights[CLS_REQ] = 8'd1;
+    age_limit = 8'd2;
     for (int offset = 0; offset <= MAX_MSG_FLITS; offset++) begin
       fmsg_c target = null;
       int    start = cyc;
@@ -927,6 +935,8 @@ module csw_fab_tb
       wait_drained(DRAIN_LIMIT);
     end
     run_busy_shared();
+    weights = CSR_CTRL_RESET.class_weight;
+    age_limit = 8'h10;
   endtask
 
   // Four inputs each stream 5-flit messages on a path of their own and hold
@@ -1095,6 +1105,7 @@ module csw_fab_tb
     fence_period = 0;
     check_other_classes = 1'b0;
     age_limit = 8'h10;
+    weights = CSR_CTRL_RESET.class_weight;
     test_kind = test_name;
     for (int k = test_name.len() - 1; k >= 0; k--) begin
       if (test_name[k] == "_") begin
