@@ -29,13 +29,14 @@ module csw_fab_first_miter
     localparam int unsigned NUM_MIDDLE = NUM_PORTS / 8,
     localparam int unsigned NUM_IN = 8
 ) (
-    input logic                               clk_i,
-    input logic       [       NUM_MIDDLE-1:0] fence_i,
-    input alloc_req_t                         req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
-    input fab_meta_t                          in_meta_i     [   NUM_IN],
-    input logic       [           FLIT_W-1:0] in_data_i     [   NUM_IN],
-    input buf_crd_t                           buf_crd_i     [NUM_PATHS],
-    input logic       [$clog2(NUM_PORTS)-1:0] buf_crd_dest_i[NUM_PATHS]
+    input logic                                  clk_i,
+    input logic          [       NUM_MIDDLE-1:0] fence_i,
+    input class_weight_t                         class_weight_i,
+    input alloc_req_t                            req_i         [   NUM_IN][NUM_CLASSES][NUM_PORTS],
+    input fab_meta_t                             in_meta_i     [   NUM_IN],
+    input logic          [           FLIT_W-1:0] in_data_i     [   NUM_IN],
+    input buf_crd_t                              buf_crd_i     [NUM_PATHS],
+    input logic          [$clog2(NUM_PORTS)-1:0] buf_crd_dest_i[NUM_PATHS]
 );
 
   logic started_q = 1'b0;
@@ -84,6 +85,7 @@ module csw_fab_first_miter
       .clk_i         (clk_i),
       .rst_ni        (started_q),
       .fence_i       (fence_i),
+      .class_weight_i(class_weight_i),
       .req_i         (req_i),
       .gnt_o         (gnt),
       .gnt_voq_o     (),
