@@ -550,9 +550,15 @@ and length while the grant stage works, and the grant only selects one of
 them. The counters are charged from a registered copy of the grant in the
 next cycle.
 
-The figures below were measured before the class order replaced the fixed
-class levels, which added a fifth level arbiter per output and the order
-into the pair class and the level pick, and have not been measured again.
+The class order added a fifth level arbiter per output, the order into the
+pair class and the level pick, and the deficit logic of every output. With
+it, ``make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 127,950
+cells (7,279 registers), +40 ps by the layout estimate and -189 ps with
+estimated wires. Both latest paths end at the class order's deficit flags:
+from ``class_weight_i`` by the layout estimate, and from the registered
+grant class through the charge, the new rounds and the flags of a
+single-flit grant with estimated wires. The figures below were measured
+before the class order and are kept for comparison.
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
 class, 500 ps of input delay on every request) meets 2.5 ns at the slow
 corner by the layout estimate, with 41 ps to spare, and misses it by 37 ps
