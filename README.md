@@ -143,6 +143,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Gate level | `make gate-synth gate-test` fails on the RTL of commit 2582046: the 8-port build with its filter synthesizes (1,559,677 cells, +1 ps by the layout estimate), but from unknown register values `coh_flows` seed 11 sees an unknown control output on port 4 at cycle 240, then an unknown write address at the buffer RAM of egress 4, and the unknown spreads to every port and no message is delivered; `coh_capacity` seed 63 fails the same way on port 5 from cycle 241. Both runs fail again when repeated, and the same tests pass in RTL, whose runs start from drawn values and so cannot show an unknown. `coh_flows` seed 11 fails in the same way, at the same cycle and port, on the netlist of commit 9b8f7db, the RTL before this round's border changes. `coh_flows` seed 11 passes at gate level on commit 5caf652 and fails in the same way on commit ca430d6, whose only RTL change after 5caf652 is the merge of the credit stall per class (commit dfbc5b6, the egress's per-class timers, its stall-response queue and the error capture of the class). The cause within that change has not been found. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
 | Class shares in the multistage fabric | with four rx ports each flooding one class into one egress and its partner returning credit at once, the tx shares follow `CLASS_WEIGHT` within 2 percentage points in the flat builds and with weights 1, 2, 3, 4 in the multistage builds (pooling 10.3%, 20.7%, 30.9%, 38.1%), measured with `make top-test` on a test of that case that is not in the test list. With 0x00010108 (8, 1, 1, 0) the multistage builds give requests 58.0% (pooling) and 59.3% (16 ports, multistage) against 72.7%, and the other classes about 14% against 9.1%. The cause has not been found. A likely one is that the classes of one egress port share the port cap of 20 flits in every element input buffer (`doc/fabric.rst`, Queue caps), so slowly served classes can fill it and keep requests out of some links |
+| Class order in the allocator | the deficit round robin of every allocator output and its order for the next cycle cost area and a long path: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 127,950 cells against 78,034 before, +40 ps by the layout estimate and -189 ps with estimated wires (against -75 ps), worst from the registered grant class through the charge and the new rounds into the order's deficit flags (`doc/allocator.rst`, Timing). The first stage and the fabric elements carry the same logic and were not synthesized again, and no unit was laid out again |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
