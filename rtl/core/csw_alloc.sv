@@ -3,8 +3,9 @@
 // Every input requests one output in round-robin order, preferring outputs
 // where it has an aged head. Every output grants one of its requesters, aged
 // heads first, then data and response, snoop and request, in round-robin
-// order within the level, so every grant is taken. A pair with both a data
-// and a response head offers them in turns. A granted message keeps its input
+// order within the level, so every grant is taken. A pair with aged heads of
+// several classes offers them in turns, and so does a pair with both a data
+// and a response head. A granted message keeps its input
 // and output busy until its last flit has crossed, and is charged against the
 // egress-buffer credits of its output VC. An aged pair that is not granted
 // reserves its input and output, which then take no message of another pair
@@ -45,6 +46,24 @@ module csw_alloc
   localparam int unsigned LVL_DATA_RSP = 1;
   localparam int unsigned LVL_SNP = 2;
   localparam int unsigned LVL_REQ = 3;
+
+  // First class after last among those set in cands, wrapping round
+  function automatic logic [CLS_W-1:0] aged_turn(logic [NUM_CLASSES-1:0] cands,
+                                                 logic [CLS_W-1:0] last);
+    logic [2*NUM_CLASSES-1:0] wide;
+    logic [CLS_W-1:0] pick;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      wide[c] = cands[c] && CLS_W'(c) > last;
+      wide[NUM_CLASSES+c] = cands[c];
+    end
+    pick = '0;
+    for (int k = 2 * NUM_CLASSES - 1; k >= 0; k--) begin
+      if (wide[k]) begin
+        pick = CLS_W'(k % NUM_CLASSES);
+      end
+    end
+    return pick;
+  endfunction
 
   // Registered eligibility state
   logic [NUM_IN-1:0] in_busy_q;
@@ -154,10 +173,37 @@ module csw_alloc
     end
   end
 
-  // Class of each (input, output) pair: aged classes first, then the highest
-  // class number, with data and response in turns. A pair is granted only
-  // while its input and output are free, so the class leaves the busy flags
-  // out, which keeps the turn logic off the eligibility terms of the grant.
+  // Aged classes of a pair take turns: an aged grant goes to the first aged
+  // class after the one the pair last granted aged. An input of a fabric
+  // element carries the queues of many rx ports, and with the class number
+  // deciding, their aged data and responses kept an aged snoop or request
+  // off the pair for as long as they lasted.
+  logic [NUM_IN-1:0][NUM_OUT-1:0][CLS_W-1:0] aged_last_q, aged_last_d;
+
+  always_comb begin
+    aged_last_d = aged_last_q;
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned o = 0; o < NUM_OUT; o++) begin
+        if (out_gnt[o][i] && fits_aged[i][o] != '0) begin
+          aged_last_d[i][o] = pair_cls[i][o];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_last_q <= '0;
+    end else begin
+      aged_last_q <= aged_last_d;
+    end
+  end
+
+  // Class of each (input, output) pair: the aged classes in turns, otherwise
+  // the highest class number, with data and response in turns. A pair is
+  // granted only while its input and output are free, so the class leaves
+  // the busy flags out, which keeps the turn logic off the eligibility terms
+  // of the grant.
   logic [NUM_IN-1:0][NUM_OUT-1:0][ VC_W-1:0] pair_vc;
   logic [NUM_IN-1:0][NUM_OUT-1:0][LEN_W-1:0] pair_len;
 
@@ -165,16 +211,19 @@ module csw_alloc
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         logic [NUM_CLASSES-1:0] pick_from;
-        pick_from = (fits_aged[i][o] != '0) ? fits_aged[i][o] : fits[i][o];
+        cls_e aged_cls, plain_cls;
+        aged_cls  = cls_e'(aged_turn(fits_aged[i][o], aged_last_q[i][o]));
+        pick_from = fits[i][o];
         if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
           pick_from[CLS_DAT] = !rsp_turn_q[i][o];
         end
-        pair_cls[i][o] = CLS_REQ;
+        plain_cls = CLS_REQ;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (pick_from[c]) begin
-            pair_cls[i][o] = cls_e'(c);
+            plain_cls = cls_e'(c);
           end
         end
+        pair_cls[i][o] = (fits_aged[i][o] != '0) ? aged_cls : plain_cls;
         pair_vc[i][o] = head[i][pair_cls[i][o]][o].ordered ? head[i][pair_cls[i][o]][o].vc :
                         low_vc[o][pair_cls[i][o]];
         pair_len[i][o] = head[i][pair_cls[i][o]][o].len;

@@ -7,8 +7,9 @@
 // and that head requests every path it may take: a pinned head only its own
 // path, an unpinned one every unfenced path whose registered credit is above
 // the threshold (every unfenced path when none is). The rest is the element
-// allocator: inputs offer one path each, outputs grant by class, and an aged
-// (input, path) pair that is not granted reserves both. The grant leaves from
+// allocator: inputs offer one path each, outputs grant by class, a pair
+// offers its aged classes in turns, and an aged (input, path) pair that is
+// not granted reserves both. The grant leaves from
 // registers a cycle after the decision, so in that cycle the granted queue's
 // second message stands in for its head, and the grant says whether the head
 // flit may leave in the cycle it arrives (fast), as in csw_alloc.
@@ -463,28 +464,59 @@ module csw_fab_first
     end
   end
 
-  // Class and level of each (input, path) pair
+  // Aged classes of a pair take turns, as in csw_alloc: an aged grant goes to
+  // the first aged class after the one the pair last granted aged
   logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] pair_cls;
+  logic [NUM_IN-1:0][NUM_PATHS-1:0] pair_aged;
+  logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] aged_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_last_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IN; i++) begin
+        for (int unsigned o = 0; o < NUM_PATHS; o++) begin
+          if (out_gnt[o][i] && pair_aged[i][o]) begin
+            aged_last_q[i][o] <= pair_cls[i][o];
+          end
+        end
+      end
+    end
+  end
+
+  // Class and level of each (input, path) pair
   logic [NUM_IN-1:0][NUM_PATHS-1:0][NUM_LEVELS-1:0] pair_level;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_PATHS; o++) begin
         logic [NUM_CLASSES-1:0] elig, elig_aged, pick_from;
+        logic [2*NUM_CLASSES-1:0] aged_wide;
+        logic [CLS_W-1:0] aged_cls, plain_cls;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           elig[c] = pick_paths[i][c][o];
           elig_aged[c] = elig[c] && pick_aged[i][c];
+          aged_wide[c] = elig_aged[c] && CLS_W'(c) > aged_last_q[i][o];
+          aged_wide[NUM_CLASSES+c] = elig_aged[c];
         end
-        pick_from = (elig_aged != '0) ? elig_aged : elig;
+        aged_cls = '0;
+        for (int k = 2 * NUM_CLASSES - 1; k >= 0; k--) begin
+          if (aged_wide[k]) begin
+            aged_cls = CLS_W'(k % NUM_CLASSES);
+          end
+        end
+        pick_from = elig;
         if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
           pick_from[CLS_DAT] = !rsp_turn_q[i];
         end
-        pair_cls[i][o] = '0;
+        plain_cls = '0;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (pick_from[c]) begin
-            pair_cls[i][o] = CLS_W'(c);
+            plain_cls = CLS_W'(c);
           end
         end
+        pair_aged[i][o]  = elig_aged != '0;
+        pair_cls[i][o]   = pair_aged[i][o] ? aged_cls : plain_cls;
         pair_level[i][o] = '0;
         if (elig_aged != '0) begin
           pair_level[i][o][LVL_AGED] = 1'b1;
