@@ -189,6 +189,7 @@ module csw_alloc_tb
   int wait_since[N][N];
   int wait_grants[N][N];
   bit rsp_turn[N][N];
+  int aged_last[N][N];
   int aged_run[N][N];
   int resv[N];
   int resv_next[N];
@@ -244,6 +245,7 @@ module csw_alloc_tb
         wait_since[i][o] = -1;
         wait_grants[i][o] = 0;
         rsp_turn[i][o] = 1'b0;
+        aged_last[i][o] = 0;
         aged_run[i][o] = 0;
       end
     end
@@ -374,6 +376,15 @@ module csw_alloc_tb
     return -1;
   endfunction
 
+  // Aged class a pair offers: the first one after the class of the pair's
+  // last aged grant, wrapping round
+  function automatic int aged_pick(bit can[NUM_CLASSES], int last);
+    for (int k = 1; k <= NUM_CLASSES; k++) begin
+      if (can[(last+k)%NUM_CLASSES]) return (last + k) % NUM_CLASSES;
+    end
+    return -1;
+  endfunction
+
   // Model of one cycle: pair class and level, request stage, grant stage
   int pcls[N][N];
   int plev[N][N];
@@ -399,7 +410,7 @@ module csw_alloc_tb
           can[c] = eligible(i, c, o);
           can_aged[c] = can[c] && head_of(i, c, o).aged;
         end
-        best_aged = pair_pick(can_aged, rsp_turn[i][o]);
+        best_aged = aged_pick(can_aged, aged_last[i][o]);
         best_any = pair_pick(can, rsp_turn[i][o]);
         if (best_aged >= 0) begin
           pcls[i][o] = best_aged;
@@ -526,6 +537,7 @@ module csw_alloc_tb
       if (level < NUM_LEVELS) out_ptr[o][level] = (i + 1) % N;
       if (level == 0) in_ptr_aged[i] = (o + 1) % N;
       else in_ptr_all[i] = (o + 1) % N;
+      if (level == 0) aged_last[i][o] = c;
       if (c == CLS_DAT) rsp_turn[i][o] = 1'b1;
       else if (c == CLS_RSP) rsp_turn[i][o] = 1'b0;
       for (int k = 0; k < len; k++) begin
