@@ -872,6 +872,59 @@ module csw_fab_elem_tb
     end
   endtask
 
+  // Aged classes at one output. Every input floods output 5 (an output of
+  // its plane in a middle element) with single-flit responses and data of
+  // one payload flit for several egress ports, so input 0's response and
+  // data queues stay aged. Then input 0
+  // sends one snoop, and later one request, to the same output. Each must
+  // be granted within the element's bound for an aged head: its class is
+  // offered at the latest on the fourth aged grant of its pair, and an aged
+  // pair is granted within the allocator's reservation bound.
+  task automatic run_aged();
+    localparam int AgedBound = NUM_CLASSES * N * MAX_MSG_FLITS * (N + 1);
+    int    o = 5;
+    int    lone_cls[2] = '{CLS_SNP, CLS_REQ};
+    int    waited;
+    int    aged_at;
+    fmsg_c lone;
+    age_limit = 8'd1;
+    for (int k = 0; k < 2; k++) begin
+      lone = null;
+      waited = 0;
+      while ((lone == null || lone.head_out < 0) && waited < 4000 + 2 * AgedBound) begin
+        for (int i = 0; i < N; i++) begin
+          if (in_q[i].size() < 2 && !(i == 0 && lone != null && lone.tail_in < 0)) begin
+            in_q[i].push_back(urand(2) == 0 ? make_msg(i, CLS_RSP, o, 0) : make_msg(i, CLS_DAT, o, 1));
+          end
+        end
+        if (waited == 400) begin
+          lone = make_msg(0, lone_cls[k], o, 0);
+          in_q[0].push_back(lone);
+        end
+        step();
+        waited++;
+      end
+      if (lone.head_out < 0) begin
+        fail($sformatf("class %0d message at input 0 not granted in %0d cycles beside aged data and responses of the same input",
+                       lone_cls[k], waited - 400));
+      end else begin
+        aged_at = lone.tail_in + (int'(age_limit) + 1) * TICK_CYCLES;
+        $display("aged: class %0d message granted %0d cycles after its tail, %0d after it was aged (bound %0d)",
+                 lone_cls[k], lone.head_out - lone.tail_in, lone.head_out - aged_at, AgedBound);
+        if (lone.head_out > aged_at + AgedBound + ELEM_LATENCY) begin
+          fail($sformatf("class %0d message granted in cycle %0d, later than %0d", lone_cls[k],
+                         lone.head_out, aged_at + AgedBound + ELEM_LATENCY));
+        end
+        cover_hit("aged_class_granted");
+      end
+      waited = 0;
+      while (!drained() && waited < DRAIN_LIMIT) begin
+        step();
+        waited++;
+      end
+    end
+  endtask
+
   // A single message into an idle element leaves two cycles after its tail
   task automatic run_latency();
     fmsg_c m;
@@ -937,6 +990,11 @@ module csw_fab_elem_tb
         sink_lat = 6;
         required_covers = '{"reset_in_traffic", "multi_flit_message"};
       end
+      "_aged": begin
+        traffic_cycles = 0;
+        sink_lat = 0;
+        required_covers = '{"aged_class_granted"};
+      end
       "tency": begin
         traffic_cycles = 0;
         sink_lat = 0;
@@ -976,6 +1034,7 @@ module csw_fab_elem_tb
 
     if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "ority") run_priority();
     if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "tency") run_latency();
+    if (test_name.substr(test_name.len() - 5, test_name.len() - 1) == "_aged") run_aged();
 
     drain_start = -1;
     forever begin
