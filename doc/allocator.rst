@@ -92,13 +92,25 @@ Pair class and level
 ~~~~~~~~~~~~~~~~~~~~
 
 An (input, output) pair can hold eligible heads of several classes. The pair
-offers exactly one of them, its *pair class*: among the eligible heads with
-``aged`` set if there are any, otherwise among all eligible heads, the one
-with the highest class number (DAT, then RSP, then SNP, then REQ). DAT and RSP
-are the exception, because they share a grant level. Every pair has a turn
-flag, which a grant of its DAT head sets and a grant of its RSP head clears.
-When both heads are among the candidates, the pair offers RSP if the flag is
-set and DAT if it is clear. The flag resets to clear.
+offers exactly one of them, its *pair class*. When it holds eligible heads
+with ``aged`` set, they take turns. Every pair keeps the class of its last
+grant of an aged head, and offers the first aged class after that one in the
+order REQ, SNP, RSP, DAT, wrapping round from DAT to REQ. The register resets
+to REQ, so a pair that has never been granted an aged head starts with SNP.
+Without aged heads the pair offers the eligible head with the highest class
+number (DAT, then RSP, then SNP, then REQ), except that DAT and RSP share a
+grant level and take turns. Every pair has a turn flag for them, which a
+grant of its DAT head sets and a grant of its RSP head clears. When both
+heads are among the candidates, the pair offers RSP if the flag is set and
+DAT if it is clear. The flag resets to clear.
+
+For example, a pair with aged SNP, RSP and DAT heads whose last aged grant
+was RSP offers DAT. If DAT is granted and all three are aged again, it
+offers SNP next, then RSP. The turns matter in the fabric elements, where an
+input carries the queues of many rx ports. There the data and response
+queues of other ports can be aged on a pair in every cycle, and with the
+highest class first an aged snoop or request on the same pair would wait
+for as long as they lasted.
 
 The pair's *level* ranks it at the output:
 
@@ -157,9 +169,9 @@ request.
 
 So class priority and the age override apply among the heads that meet at an
 output in one cycle: an aged head beats every class, and data and response
-heads beat snoops, which beat requests. An input with heads for several
-outputs offers only one of them per cycle, chosen by its own pointer without
-regard to class. We chose this because letting every input offer every head
+heads beat snoops, which beat requests. Aged heads of one pair take turns by
+class, as above. An input with heads for several outputs offers only one of
+them per cycle, chosen by its own pointer without regard to class. We chose this because letting every input offer every head
 makes several outputs grant the same input, of which all but one go unused.
 
 Every pointer resets to index 0, and "first at or after the pointer" wraps
@@ -267,6 +279,15 @@ pointer reaches it after at most ``NUM_IN - 1`` grants to other inputs of at
 most ``MAX_MSG_FLITS`` cycles each. The reservation therefore ends by cycle
 ``s + MAX_MSG_FLITS * NUM_IN + MAX_PAYLOAD_FLITS``, and a step takes at most
 ``MAX_MSG_FLITS * (NUM_IN + 1)`` cycles.
+
+These bounds hold for the pair. A pair that keeps an aged head of class c
+with room in every cycle in which its output is free is granted within the
+bound again after each grant, and because its aged classes take turns,
+class c is granted at the latest on the pair's fourth grant. Such a head is
+therefore granted within ``4 * NUM_OUT * MAX_MSG_FLITS * (NUM_IN + 1)``
+cycles (5,440 in the coherent build, 1,440 in a fabric element), where the
+head of a fabric element is the one the element offers for its class
+(``fabric.rst``, Aged heads in the elements).
 
 The unit tests ``alloc8_busy``, ``alloc16_busy`` and ``alloc32_busy`` run
 the example of Reservations with every head aged and check the target pair

@@ -339,8 +339,9 @@ keep-back, so a blocked request never holds them up. The allocator is
 every input offers, per class and output, the queue head picked as in the
 section Queues per egress port, every output grants one input, with aged
 heads first, then data and response before snoop before request, round
-robin within a level. A grant of a message of n flits keeps its input and
-output busy for the next n - 1 cycles.
+robin within a level. The aged classes that an input offers an output take
+turns (section Aged heads in the elements). A grant of a message of n flits
+keeps its input and output busy for the next n - 1 cycles.
 
 Each queue keeps in flops its head, second and tail slots, the length,
 order bit and VC of its head and second message, a message count with its
@@ -364,6 +365,43 @@ therefore adds two cycles: a flit presented on an input in cycle t is in
 the input register in t+1, granted and crossing in t+1, and presented on its
 output in cycle t+2. Under load, a message that does not cross at once adds
 three cycles from its tail.
+
+Aged heads in the elements
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An input of a middle or output element carries the messages of many rx
+ports, so one (input, output) pair of its allocator can hold aged heads of
+every class at once, in queues for different egress ports. The pair offers
+its aged classes in turns (``allocator.rst``, Pair class and level), and
+within a class the input offers its queues for that output in round-robin
+order from the one after the last granted, aged heads first. Take a head
+at the front of its element queue, older than ``AGE_LIMIT``, that has room
+at its output in every cycle in which that output moves no message. Room
+means that a VC of its class (its own VC if it is ordered) has credit in
+the buffer behind the output and, in a middle element, that its queue and
+its egress port's queues there are below their caps. The other aged heads
+of its class that the input offers for that output must have room at the
+same times. This matters only for ordered heads, which need credit on their
+own VC. Then:
+
+* its pair is granted within ``8 * 5 * 9`` = 360 cycles, and again within
+  360 cycles of each grant (``allocator.rst``, Waiting bounds);
+* its class is granted at the latest on the fourth grant of the pair;
+* its queue is offered at the latest on the k-th grant of its class on
+  the pair, where k is the number of egress ports behind the output: 8 in a
+  middle element, 1 in an output element.
+
+So the head is granted within ``4 * 8 * 360`` = 11,520 cycles in a middle
+element and ``4 * 360`` = 1,440 cycles in an output element, counted from
+the first cycle in which it is older than the limit. The head of an element
+queue turns aged ``AGE_LIMIT`` ticks after it reached the front of its
+queue, give or take the tick in progress. A message behind others in its
+queue waits for each of them in turn, and a queue holds at most
+``QUEUE_CAP`` plus 5 flits. A head that lacks room in a cycle in which its
+output is free starts the count again. Such cycles come, for example, when
+a flood to one egress port keeps that port's queues behind a middle
+element at ``OUTPUT_CAP``, and then no bound is given, although every grant
+of the pair still takes the classes in turn.
 
 Timing of the element
 ~~~~~~~~~~~~~~~~~~~~~
@@ -654,9 +692,16 @@ head's bound: it is granted within 432 cycles of turning aged if it has room
 on its path, or for an unpinned head on one of the unfenced paths, in every
 cycle in which that path is free. When several aged heads of one input may
 take the same path, the bound holds for the pair, so one of them is granted
-within it. Within the pair the aged heads of data and responses go before
-those of snoops and requests, so an aged request can wait longer while its
-input keeps sending aged data.
+within it. The aged classes of a pair take turns as in ``csw_alloc``
+(``allocator.rst``, Pair class and level): each (input, path) pair keeps the
+class of its last aged grant and offers the first aged class after it. An
+aged head that is the only aged head of its class at its rx port, and has
+room on a path in every cycle in which that path is free, is therefore
+granted within ``4 * 432`` = 1,728 cycles of turning aged, since the pair is
+granted within 432 cycles of each grant and the head's class comes at the
+latest on its fourth grant. Several aged heads of one class at one rx port
+take turns in the pick (section Stage one and the path choice), and for
+them no bound per head is given.
 
 The grant register leaves the bound as it is. Reservations, busy windows and
 the pick all work on the cycles in which grants are decided, and the

@@ -902,6 +902,12 @@ Each other class that is armed meanwhile can be held once ahead of class c,
 for at most its own bound, or until its credit-stall timer fires if its
 partner stops returning credit that it may spend.
 
+The bound counts from the cycle in which the header is short at the egress.
+How long the message takes to get there is given in `Where requests meet`_,
+and in the multistage fabric it includes the waits of the middle and output
+elements, where an older-than-limit head of any class takes its turn with
+the other classes of its element input.
+
 Errors
 ------
 
@@ -1301,33 +1307,49 @@ Where requests meet
   ``AGE_LIMIT`` not 0, such a head that in every cycle has room in its
   egress buffer, with neither its rx port nor its egress moving another
   message, is granted within ``NUM_PORTS * NUM_PORTS`` cycles in the flat
-  crossbar, unless an older-than-limit head of a higher class from the same
-  rx port to the same egress is granted in its place. A head older than
-  the limit that has room in its egress buffer whenever that egress moves no
-  message is granted within ``NUM_PORTS * 5 * (NUM_PORTS + 1)`` cycles in
-  the flat crossbar, however its rx port and egress are kept busy by other
-  messages. In the multistage fabric (``FABRIC = 1``) the first stage gives
-  the same kind of bound to an rx port and the middle path that an ordered
-  head keeps while its domain is in flight (section Ordering domains). Such
-  a head older than the limit, whose path has room for it whenever that
-  path moves no message, is granted onto the path within ``8 * 6 * 9`` =
-  432 cycles in both multistage builds, however its rx port and the path
-  are kept busy by other messages, counted from the first cycle in which
-  it is older than the limit. The path has room when its middle element is
-  not fenced, the middle element's input buffer on that path has credit
-  for the head's VC, and the head's (class, egress) queue and its egress
-  port's queues in that buffer are below their caps. A head that lacks room
-  in a cycle in which its path moves no message starts the count again, and
-  another head older than the limit from the same rx port may be granted
-  onto the same path in its place.
-  The figure ends at the grant, and the waits of the message in the middle
-  and output elements come on top of it. An unpinned head older than the
-  limit may take every path whose middle element is not fenced, and it has
-  the same bound of 432 cycles on any one of those paths on which it has
-  room whenever that path moves no message and whose queues for it are
-  below their caps in every cycle, where again another head older
-  than the limit from the same rx port may be granted onto that path in its
-  place.
+  crossbar, unless an older-than-limit head of another class from the same
+  rx port to the same egress is granted in its place. Such heads take turns
+  by class, so at most three are granted in its place, each starting the
+  count again. A head older than the limit that has room in its egress
+  buffer whenever that egress moves no message is granted within
+  ``NUM_PORTS * 5 * (NUM_PORTS + 1)`` cycles in the flat crossbar, however
+  its rx port and egress are kept busy by other messages, if it is the only
+  older-than-limit head from its rx port to that egress, and within four
+  times that otherwise. In the multistage fabric (``FABRIC = 1``) the first
+  stage gives the same kind of bound to an rx port and the middle path that
+  an ordered head keeps while its domain is in flight (section Ordering
+  domains). Such a head older than the limit, whose path has room for it
+  whenever that path moves no message, is granted onto the path within
+  ``8 * 6 * 9`` = 432 cycles in both multistage builds, however its rx port
+  and the path are kept busy by other messages, counted from the first cycle
+  in which it is older than the limit, if no other head from the same rx
+  port that may take the path is older than the limit. The path has room
+  when its middle element is not fenced, the middle element's input buffer
+  on that path has credit for the head's VC, and the head's (class, egress)
+  queue and its egress port's queues in that buffer are below their caps. A
+  head that lacks room in a cycle in which its path moves no message starts
+  the count again. Older-than-limit heads of other classes from the same rx
+  port that may take the path take turns with it by class, and it is then
+  granted within ``4 * 432`` = 1,728 cycles, if no other head of its own
+  class from that rx port is older than the limit. An unpinned head older
+  than the limit may take every path whose middle element is not fenced,
+  and it has the same bounds on any one of those paths on which it has room
+  whenever that path moves no message and whose queues for it are below
+  their caps in every cycle.
+  The middle and output elements take it on from there. Once a message is
+  at the front of its (class, egress) queue in an element and older than
+  the limit there (the element counts its age from the cycle it reached the
+  front), it is granted within ``4 * 8 * 360`` = 11,520 cycles in a middle
+  element and ``4 * 360`` = 1,440 cycles in an output element, however
+  other rx ports' messages keep the element busy, provided it has room
+  whenever its element output moves no message. Room there means credit for
+  a VC of its class (its own VC if it is ordered) in the buffer behind the
+  output and, behind a middle element, its queue and its egress port's
+  queues in that buffer below their caps. The other older-than-limit
+  messages of its class at the front of their queues on the same element
+  input, for the same element output, must have room at the same times. A
+  cycle without room while the output moves no message starts the count
+  again.
 * Messages of several classes offered to one egress in one cycle: data and
   response before snoop before request, round robin among ports within a
   class. Class priority applies only among the heads offered in that cycle.

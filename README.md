@@ -138,7 +138,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 |---|---|
 | Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate and the pooling build by 38 ps (`make synth`, both builds at high effort on commit f1ebae3; `doc/flow.rst`, Synthesis, Results). The pass figure is 0 ps or better in both. This is after two rounds of work on the border paths. The coherent build's worst path is inside an egress, from its read stage through the tx pick into the spare-credit flags. The pooling build's worst are two border paths by a unit's own estimate, which takes a guessed share of the period at each port: the egresses' error-response bus into the top's OR of all ports (-38 ps) and the ingress offer into the first stage (-32 ps), although both leave registers (see Unit borders). Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +23 ps and -94 ps, first fabric stage with its registered grant +22 ps and -161 ps (+42 ps and +46 ps before it), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element +2 ps and -27 ps |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
-| Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it, and an aged request can wait longer while its input keeps sending aged data or responses. It has no proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
+| Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
 | Gate level | `make gate-synth gate-test` fails on the RTL of commit 2582046: the 8-port build with its filter synthesizes (1,559,677 cells, +1 ps by the layout estimate), but from unknown register values `coh_flows` seed 11 sees an unknown control output on port 4 at cycle 240, then an unknown write address at the buffer RAM of egress 4, and the unknown spreads to every port and no message is delivered; `coh_capacity` seed 63 fails the same way on port 5 from cycle 241. Both runs fail again when repeated, and the same tests pass in RTL, whose runs start from drawn values and so cannot show an unknown. `coh_flows` seed 11 fails in the same way, at the same cycle and port, on the netlist of commit 9b8f7db, the RTL before this round's border changes. `coh_flows` seed 11 passes at gate level on commit 5caf652 and fails in the same way on commit ca430d6, whose only RTL change after 5caf652 is the merge of the credit stall per class (commit dfbc5b6, the egress's per-class timers, its stall-response queue and the error capture of the class). The cause within that change has not been found. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
