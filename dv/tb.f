@@ -14,6 +14,7 @@ dv/formal/csw_order_props.sv
 dv/formal/csw_egress_buf_props.sv
 dv/formal/csw_trk_props.sv
 dv/formal/csw_alloc_props.sv
+dv/formal/csw_alloc_turn_props.sv
 dv/formal/csw_alloc_reserve_props.sv
 dv/formal/csw_alloc_match_props.sv
 dv/formal/csw_ingress_credit_props.sv

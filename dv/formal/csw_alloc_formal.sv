@@ -7,8 +7,9 @@
 // in place of a head granted in the cycle before.
 // Freed egress-buffer flits are free too, because the checked properties do
 // not depend on the room flags. Reset comes in the first cycle and whenever
-// the inputs ask for it. With RESERVE_BOUND set, the waiting bound of aged
-// pairs is checked too, on the allocator's own busy and room terms. With
+// the inputs ask for it. The aged classes of every pair must take turns.
+// With RESERVE_BOUND set, the waiting bound of aged pairs is checked too, on
+// the allocator's own busy and room terms. With
 // GNT_REG the properties look at the grant of the cycle inside the
 // allocator, and the grant port must give it a cycle later.
 module csw_alloc_formal
@@ -203,6 +204,17 @@ module csw_alloc_formal
                        out_occ_q[gnt[i].port] <= (LEN_W + 1)'(!gnt[i].fast));
     end
   end
+
+  csw_alloc_turn_props #(
+      .NUM_IN (NUM_IN),
+      .NUM_OUT(NUM_OUT)
+  ) u_turn_props (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .out_gnt_i  (u_alloc.out_gnt),
+      .fits_aged_i(u_alloc.fits_aged),
+      .pair_cls_i (u_alloc.pair_cls)
+  );
 
   if (RESERVE_BOUND) begin : g_reserve
     csw_alloc_reserve_props #(

@@ -10,7 +10,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_reserve_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1 -G RESERVE_BOUND=1
+read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_turn_props.sv csw_alloc_reserve_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1 -G RESERVE_BOUND=1
 prep -top csw_alloc_formal
 cutpoint -noscopeinfo w:u_alloc.room w:u_alloc.room_any
 
@@ -27,4 +27,5 @@ csw_alloc_match_props.sv dv/formal/csw_alloc_match_props.sv
 csw_alloc_match_formal.sv dv/formal/csw_alloc_match_formal.sv
 csw_alloc_props.sv dv/formal/csw_alloc_props.sv
 csw_alloc_formal.sv dv/formal/csw_alloc_formal.sv
+csw_alloc_turn_props.sv dv/formal/csw_alloc_turn_props.sv
 csw_alloc_reserve_props.sv dv/formal/csw_alloc_reserve_props.sv

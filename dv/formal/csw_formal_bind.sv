@@ -101,6 +101,17 @@ bind csw_alloc csw_alloc_props #(
     .gnt_o (gnt)
 );
 
+bind csw_alloc csw_alloc_turn_props #(
+    .NUM_IN (NUM_IN),
+    .NUM_OUT(NUM_OUT)
+) u_alloc_turn_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .out_gnt_i  (out_gnt),
+    .fits_aged_i(fits_aged),
+    .pair_cls_i (pair_cls)
+);
+
 bind csw_alloc csw_alloc_reserve_props #(
     .NUM_IN (NUM_IN),
     .NUM_OUT(NUM_OUT)
@@ -234,6 +245,17 @@ bind csw_fab_first csw_fab_first_props #(
     .fence_i   (fence_i),
     .gnt_o     (gnt_o),
     .out_meta_o(out_meta_o)
+);
+
+bind csw_fab_first csw_alloc_turn_props #(
+    .NUM_IN (NUM_IN),
+    .NUM_OUT(NUM_PATHS)
+) u_fab_first_turn_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .out_gnt_i  (out_gnt),
+    .fits_aged_i(pair_aged_cls),
+    .pair_cls_i (pair_cls)
 );
 
 bind csw_fab_first csw_fab_first_wait_props u_fab_first_wait_props (

@@ -467,6 +467,7 @@ module csw_fab_first
   // Aged classes of a pair take turns, as in csw_alloc: an aged grant goes to
   // the first aged class after the one the pair last granted aged
   logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] pair_cls;
+  logic [NUM_IN-1:0][NUM_PATHS-1:0][NUM_CLASSES-1:0] pair_aged_cls;
   logic [NUM_IN-1:0][NUM_PATHS-1:0] pair_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] aged_last_q;
 
@@ -515,8 +516,9 @@ module csw_fab_first
             plain_cls = CLS_W'(c);
           end
         end
-        pair_aged[i][o]  = elig_aged != '0;
-        pair_cls[i][o]   = pair_aged[i][o] ? aged_cls : plain_cls;
+        pair_aged_cls[i][o] = elig_aged;
+        pair_aged[i][o] = elig_aged != '0;
+        pair_cls[i][o] = pair_aged[i][o] ? aged_cls : plain_cls;
         pair_level[i][o] = '0;
         if (elig_aged != '0) begin
           pair_level[i][o][LVL_AGED] = 1'b1;
