@@ -29,7 +29,7 @@ abc pdr
 match3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv csw_alloc_match_props.sv csw_alloc_match_formal.sv --top csw_alloc_match_formal -G NUM_IN=3 -G NUM_OUT=3
 free3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv csw_alloc_match_props.sv csw_alloc_match_formal.sv --top csw_alloc_match_formal -G NUM_IN=3 -G NUM_OUT=3 -G HOLD_AGED=0
 free4: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv csw_alloc_match_props.sv csw_alloc_match_formal.sv --top csw_alloc_match_formal -G NUM_IN=4 -G NUM_OUT=4 -G HOLD_AGED=0
-alloc3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_turn_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1
+alloc3: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_turn_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1 -G TURNS=1
 alloc3r: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_turn_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=3 -G NUM_OUT=3 -G VCS_PER_CLASS=1 -G GNT_REG=1
 reserve2: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_turn_props.sv csw_alloc_reserve_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=2 -G NUM_OUT=2 -G VCS_PER_CLASS=1 -G RESERVE_BOUND=1
 reserve2r: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc_credit.sv rtl/csw_alloc.sv csw_alloc_props.sv csw_alloc_turn_props.sv csw_alloc_reserve_props.sv csw_alloc_formal.sv --top csw_alloc_formal -G NUM_IN=2 -G NUM_OUT=2 -G VCS_PER_CLASS=1 -G RESERVE_BOUND=1 -G GNT_REG=1

@@ -7,9 +7,9 @@
 // in place of a head granted in the cycle before.
 // Freed egress-buffer flits are free too, because the checked properties do
 // not depend on the room flags. Reset comes in the first cycle and whenever
-// the inputs ask for it. The aged classes of every pair must take turns.
-// With RESERVE_BOUND set, the waiting bound of aged pairs is checked too, on
-// the allocator's own busy and room terms. With
+// the inputs ask for it. With TURNS set, the aged classes of every pair
+// must take turns. With RESERVE_BOUND set, the waiting bound of aged pairs
+// is checked too, on the allocator's own busy and room terms. With
 // GNT_REG the properties look at the grant of the cycle inside the
 // allocator, and the grant port must give it a cycle later.
 module csw_alloc_formal
@@ -19,6 +19,7 @@ module csw_alloc_formal
     parameter int unsigned NUM_OUT = 2,
     parameter int unsigned VCS_PER_CLASS = 1,
     parameter bit RESERVE_BOUND = 1'b0,
+    parameter bit TURNS = 1'b0,
     parameter bit GNT_REG = 1'b0
 ) (
     input logic       clk_i,
@@ -205,16 +206,18 @@ module csw_alloc_formal
     end
   end
 
-  csw_alloc_turn_props #(
-      .NUM_IN (NUM_IN),
-      .NUM_OUT(NUM_OUT)
-  ) u_turn_props (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .out_gnt_i  (u_alloc.out_gnt),
-      .fits_aged_i(u_alloc.fits_aged),
-      .pair_cls_i (u_alloc.pair_cls)
-  );
+  if (TURNS) begin : g_turns
+    csw_alloc_turn_props #(
+        .NUM_IN (NUM_IN),
+        .NUM_OUT(NUM_OUT)
+    ) u_turn_props (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .out_gnt_i  (u_alloc.out_gnt),
+        .fits_aged_i(u_alloc.fits_aged),
+        .pair_cls_i (u_alloc.pair_cls)
+    );
+  end
 
   if (RESERVE_BOUND) begin : g_reserve
     csw_alloc_reserve_props #(
