@@ -455,16 +455,33 @@ the ports of the switch. We keep the allocation cycle short in three ways:
      - -51 ps
      - an input's pick pointer through the offer, the allocator and the
        grant's select of the granted head into the read slot
-   * - this RTL, granted queue one-hot
+   * - granted queue one-hot
      - 360,691 (71,616)
      - +2 ps
      - -27 ps
      - a queue's waiting flag through the offer, the allocator and the
        select of the granted head into the RAM read address
+   * - the same RTL, synthesized again beside the next row
+     - 360,625 (71,616)
+     - +23 ps
+     - -110 ps
+     - a queue's waiting flag into the RAM read address
+   * - this RTL, aged classes in turns
+     - 364,867 (71,680)
+     - -12 ps
+     - -96 ps
+     - a queue's waiting flag into the head registers of another input's
+       queue
 
 The slack with estimated wires has moved by up to about 110 ps over runs of
-nearly the same RTL, as "Build and check flow" (Synthesis) says it can. In
-this RTL the failing endpoints with estimated wires are the RAM read address
+nearly the same RTL, as "Build and check flow" (Synthesis) says it can. The
+turns of the aged classes add a 2-bit register per pair and a 4-way pick
+beside the pair's class, which works from the offer while the request and
+grant stages run. The worst path still starts at a queue's waiting flag,
+and the difference against the RTL before is within the spread above. A
+trial that kept the classes after the last one as a 4-bit mask gave -46 ps
+by the layout estimate, so we kept the 2-bit form. With the granted queue
+one-hot the failing endpoints with estimated wires are the RAM read address
 and the read slot of an input, behind the select of the granted head among
 128 queues, with a total negative slack of 1.2 ns against 346 ns with the
 link into the offer.
@@ -618,15 +635,21 @@ register through the hold mask to ``gnt_o``.
 
 The registered grant moves the end of the grant path from ``gnt_o`` into the
 grant registers, and adds the choice of the second message after the select
-of each picked head. The same command on this RTL gives 209,404 cells
+of each picked head. The same command on that RTL gave 209,404 cells
 (13,900 registers) and +22 ps by the layout estimate, whose latest path runs
-from a path's open flag into a room flag. With estimated wires it misses by
+from a path's open flag into a room flag. With estimated wires it missed by
 161 ps, on a path from ``req_i`` through the select of a picked head and
 the request and grant stages into the pick registers, with a total negative
 slack of 31 ns. The RTL just before the registered grant, synthesized again
 in the same session, gave 193,251 cells, +42 ps and +46 ps. A first version
 that also kept the popped head out of the pick's arbiters gave 206,288
 cells, +1 ps and -186 ps, so we left the pick as it was.
+
+With the aged classes of each pair in turns the same command gives 215,017
+cells (15,052 registers), +4 ps by the layout estimate and -168 ps with
+estimated wires, against 213,825 cells, +2 ps and -111 ps for the RTL before
+them, synthesized in the same session. The latest path by the layout
+estimate runs from a path's open flag into a room flag in both.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~

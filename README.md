@@ -115,8 +115,8 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit f1ebae3), at the border of an egress's error-response bus | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | pooling | -466 ps | 0 or better | `make synth` |
 | Cells (registers), same run | pooling | 7,229,008 (1,160,943) | none set | `make synth` |
-| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +2 ps (-27 ps with estimated wires, 360,691 cells) | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
-| Same, the fabric first stage alone, with its registered grant | pooling | +22 ps (-161 ps with estimated wires, 209,404 cells; +42 ps and +46 ps before the registered grant, in a run of the same day) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
+| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -12 ps (-96 ps with estimated wires, 364,867 cells), with the aged classes of a pair in turns; the RTL before them gave +23 ps and -110 ps in the same session | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
+| Same, the fabric first stage alone, with its registered grant | pooling | +4 ps (-168 ps with estimated wires, 215,017 cells), with the aged classes of a pair in turns; the RTL before them gave +2 ps and -111 ps in the same session (+22 ps and -161 ps in an earlier one, and +42 ps and +46 ps before the registered grant) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list passed, each laid out alone on the RTL named in its row of `doc/flow.rst` (Layout). Since their rows the RTL of `csw_alloc`, `csw_ingress_voq`, `csw_order`, `csw_egress`, `csw_egress_credit`, `csw_egress_gen`, `csw_coh_net`, `csw_fab_in` and the first stage changed for the registered borders, and they were not laid out again. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,464,946 cells; `coh_capacity` seed 63 with 55 back-invalidate snoops also passes on the same netlist), on RTL before the registered borders and the stall per class, not on this RTL | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=coh_capacity GATE_SEED=63` |
 
@@ -136,7 +136,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate and the pooling build by 38 ps (`make synth`, both builds at high effort on commit f1ebae3; `doc/flow.rst`, Synthesis, Results). The pass figure is 0 ps or better in both. This is after two rounds of work on the border paths. The coherent build's worst path is inside an egress, from its read stage through the tx pick into the spare-credit flags. The pooling build's worst are two border paths by a unit's own estimate, which takes a guessed share of the period at each port: the egresses' error-response bus into the top's OR of all ports (-38 ps) and the ingress offer into the first stage (-32 ps), although both leave registers (see Unit borders). Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +23 ps and -94 ps, first fabric stage with its registered grant +22 ps and -161 ps (+42 ps and +46 ps before it), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element +2 ps and -27 ps |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate and the pooling build by 38 ps (`make synth`, both builds at high effort on commit f1ebae3; `doc/flow.rst`, Synthesis, Results). The pass figure is 0 ps or better in both. This is after two rounds of work on the border paths. The coherent build's worst path is inside an egress, from its read stage through the tx pick into the spare-credit flags. The pooling build's worst are two border paths by a unit's own estimate, which takes a guessed share of the period at each port: the egresses' error-response bus into the top's OR of all ports (-38 ps) and the ingress offer into the first stage (-32 ps), although both leave registers (see Unit borders). Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +23 ps and -94 ps, first fabric stage with its registered grant and the aged classes in turns +4 ps and -168 ps (+2 ps and -111 ps before the turns, same session), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps, which misses the estimate (+23 ps and -110 ps before the aged classes took turns, same session; a variant of the turns gave -46 ps, so the spread between runs of nearly the same RTL is as large as the miss) |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
