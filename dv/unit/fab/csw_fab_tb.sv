@@ -37,6 +37,8 @@ module csw_fab_tb
   // MAX_MSG_FLITS + 1 cycles. It counts to the cycle the grant is decided,
   // the cycle before it reaches the ingress.
   localparam int AGED_PATH_BOUND = 8 * (MAX_MSG_FLITS + 1) * 9;
+  // Wait of an aged pair of a middle or output element for its grant
+  localparam int ELEM_AGED_PAIR_BOUND = 8 * MAX_MSG_FLITS * 9;
   localparam int BUSY_PATH = 2;
   localparam int STREAM_PATH = 3;
 
@@ -1086,6 +1088,57 @@ module csw_fab_tb
     dn_hold[HeldPort][CLS_REQ] = 1'b0;
   endtask
 
+  // Every port but two floods egress 4 with single-flit responses (odd
+  // ports) and data of one payload flit (even ports), and port 5 sends one
+  // snoop, later one request, to the same egress. Each must leave stage
+  // three while the flood goes on. The elements' bounds need room whenever
+  // an output is free, which the flood's port cap takes away, so the limit
+  // is the sum of the stages' bounds for aged heads with each stage's age
+  // limit on top.
+  task automatic run_flood();
+    localparam int Egress = 4;
+    localparam int Lone = 5;
+    localparam int FloodLimit = 4 * AGED_PATH_BOUND + 4 * 8 * ELEM_AGED_PAIR_BOUND +
+        4 * ELEM_AGED_PAIR_BOUND + 3 * 2 * TICK_CYCLES;
+    int    lone_cls[2] = '{CLS_SNP, CLS_REQ};
+    fmsg_c lone;
+    int    sent_at;
+    age_limit = 8'd1;
+    repeat (300) begin
+      flood_feed(Egress, Lone);
+      step();
+    end
+    foreach (lone_cls[k]) begin
+      lone = make_msg(Lone, lone_cls[k], Egress, 0);
+      send(lone);
+      sent_at = cyc;
+      while (lone.head_out < 0 && cyc - sent_at <= FloodLimit) begin
+        flood_feed(Egress, Lone);
+        step();
+      end
+      if (lone.head_out < 0) begin
+        fail($sformatf("flood: class %0d message of port %0d not at egress %0d %0d cycles after it was sent",
+                       lone_cls[k], Lone, Egress, cyc - sent_at));
+      end else begin
+        $display("flood: class %0d message of port %0d left for egress %0d %0d cycles after it was sent (limit %0d)",
+                 lone_cls[k], Lone, Egress, lone.head_out - sent_at, FloodLimit);
+        cover_hit("flood_lone_delivered");
+      end
+      repeat (100) begin
+        flood_feed(Egress, Lone);
+        step();
+      end
+    end
+  endtask
+
+  function automatic void flood_feed(int egress, int lone);
+    for (int i = 0; i < P; i++) begin
+      int c = (i % 2 == 1) ? CLS_RSP : CLS_DAT;
+      if (i == egress || i == lone || voq[i][c][egress].size() >= 2) continue;
+      send(make_msg(i, c, egress, c == CLS_DAT ? 1 : 0));
+    end
+  endfunction
+
   task automatic configure();
     p_new = 200;
     traffic_cycles = 0;
@@ -1131,6 +1184,11 @@ module csw_fab_tb
         sink_lat = 1;
         required_covers = '{"aged_unpinned_granted", "pinned_grant", "multi_flit_message"};
       end
+      "flood": begin
+        p_ordered = 0;
+        sink_lat = 0;
+        required_covers = '{"flood_lone_delivered"};
+      end
       "hold": begin
         traffic_cycles = 2800;
         p_new = 150;
@@ -1173,6 +1231,7 @@ module csw_fab_tb
       "hold":   run_hold();
       "busy":   run_busy();
       "unpinned": run_unpinned();
+      "flood":  run_flood();
       default:  ;
     endcase
     while (cyc < traffic_cycles) step();
