@@ -5,9 +5,9 @@
 // heads first, then data and response, snoop and request, in round-robin
 // order within the level, so every grant is taken. A pair with aged heads of
 // several classes offers them in turns, and so does a pair with both a data
-// and a response head. A granted message keeps its input
-// and output busy until its last flit has crossed, and is charged against the
-// egress-buffer credits of its output VC. An aged pair that is not granted
+// and a response head. A granted message keeps its input and output busy
+// until its last flit has crossed, and is charged against the egress-buffer
+// credits of its output VC. An aged pair that is not granted
 // reserves its input and output, which then take no message of another pair
 // until it is granted. With GNT_REG the grant leaves from registers a cycle
 // later, with its queue one-hot beside it, the granted queue's second message
@@ -176,8 +176,8 @@ module csw_alloc
   // Aged classes of a pair take turns: an aged grant goes to the first aged
   // class after the one the pair last granted aged. An input of a fabric
   // element carries the queues of many rx ports, and with the class number
-  // deciding, their aged data and responses kept an aged snoop or request
-  // off the pair for as long as they lasted.
+  // deciding, their aged data and responses would keep an aged snoop or
+  // request off the pair for as long as they last.
   logic [NUM_IN-1:0][NUM_OUT-1:0][CLS_W-1:0] aged_last_q, aged_last_d;
 
   always_comb begin

@@ -9,10 +9,10 @@
 // the threshold (every unfenced path when none is). The rest is the element
 // allocator: inputs offer one path each, outputs grant by class, a pair
 // offers its aged classes in turns, and an aged (input, path) pair that is
-// not granted reserves both. The grant leaves from
-// registers a cycle after the decision, so in that cycle the granted queue's
-// second message stands in for its head, and the grant says whether the head
-// flit may leave in the cycle it arrives (fast), as in csw_alloc.
+// not granted reserves both. The grant leaves from registers a cycle after
+// the decision, so in that cycle the granted queue's second message stands
+// in for its head, and the grant says whether the head flit may leave in the
+// cycle it arrives (fast), as in csw_alloc.
 `include "csw_assert.svh"
 
 module csw_fab_first
