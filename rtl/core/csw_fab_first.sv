@@ -468,7 +468,6 @@ module csw_fab_first
   // the first aged class after the one the pair last granted aged
   logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] pair_cls;
   logic [NUM_IN-1:0][NUM_PATHS-1:0][NUM_CLASSES-1:0] pair_aged_cls;
-  logic [NUM_IN-1:0][NUM_PATHS-1:0] pair_aged;
   logic [NUM_IN-1:0][NUM_PATHS-1:0][CLS_W-1:0] aged_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -477,7 +476,7 @@ module csw_fab_first
     end else begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
         for (int unsigned o = 0; o < NUM_PATHS; o++) begin
-          if (out_gnt[o][i] && pair_aged[i][o]) begin
+          if (out_gnt[o][i] && pair_aged_cls[i][o] != '0) begin
             aged_last_q[i][o] <= pair_cls[i][o];
           end
         end
@@ -517,8 +516,7 @@ module csw_fab_first
           end
         end
         pair_aged_cls[i][o] = elig_aged;
-        pair_aged[i][o] = elig_aged != '0;
-        pair_cls[i][o] = pair_aged[i][o] ? aged_cls : plain_cls;
+        pair_cls[i][o] = (elig_aged != '0) ? aged_cls : plain_cls;
         pair_level[i][o] = '0;
         if (elig_aged != '0) begin
           pair_level[i][o][LVL_AGED] = 1'b1;
