@@ -97,17 +97,24 @@ Pair class and level
 ~~~~~~~~~~~~~~~~~~~~
 
 An (input, output) pair can hold eligible heads of several classes. The pair
-offers exactly one of them, its *pair class*. If the pair has eligible heads
-with ``aged`` set, it is the one of them with the highest class number (DAT,
-then RSP, then SNP, then REQ), except that DAT and RSP take turns: every pair
-has a turn flag, which a grant of its DAT head sets and a grant of its RSP
-head clears, and when both aged heads are candidates the pair offers RSP if
-the flag is set and DAT if it is clear. The flag resets to clear. Otherwise
-the pair class is the class of its eligible heads that comes first in the
-output's class order (see Class order below). We take the output's order
-here, not a fixed one, because an input of a fabric element carries the
-queues of many rx ports, and a fixed order at the pair would settle the
+offers exactly one of them, its *pair class*. When it holds eligible heads
+with ``aged`` set, they take turns. Every pair keeps the class of its last
+grant of an aged head, and offers the first aged class after that one in the
+order REQ, SNP, RSP, DAT, wrapping round from DAT to REQ. The register resets
+to REQ, so a pair that has never been granted an aged head starts with SNP.
+Otherwise the pair class is the class of its eligible heads that comes first
+in the output's class order (see Class order below). We take the output's
+order here, not a fixed one, because an input of a fabric element carries
+the queues of many rx ports, and a fixed order at the pair would settle the
 classes' shares of the output before the output's own order could.
+
+For example, a pair with aged SNP, RSP and DAT heads whose last aged grant
+was RSP offers DAT. If DAT is granted and all three are aged again, it
+offers SNP next, then RSP. The turns matter in the fabric elements, where an
+input carries the queues of many rx ports. There the data and response
+queues of other ports can be aged on a pair in every cycle, and with the
+highest class first an aged snoop or request on the same pair would wait
+for as long as they lasted.
 
 The pair's *level* ranks it at the output. Level 0 holds the pairs with an
 eligible aged head of any class. Every other pair with an eligible head is at
@@ -154,10 +161,11 @@ input made no other request.
 
 So the age override and the class order apply among the heads that meet at
 an output in one cycle: an aged head beats every class, and the other classes
-go in the output's weighted order. An input with heads for several outputs
-offers only one of them per cycle, chosen by its own pointer without regard
-to class. We chose this because letting every input offer every head makes
-several outputs grant the same input, of which all but one go unused.
+go in the output's weighted order. Aged heads of one pair take turns by
+class, as above. An input with heads for several outputs offers only one of
+them per cycle, chosen by its own pointer without regard to class. We chose
+this because letting every input offer every head makes several outputs
+grant the same input, of which all but one go unused.
 
 Every pointer resets to index 0, and "first at or after the pointer" wraps
 from the highest index to 0.
@@ -264,6 +272,15 @@ pointer reaches it after at most ``NUM_IN - 1`` grants to other inputs of at
 most ``MAX_MSG_FLITS`` cycles each. The reservation therefore ends by cycle
 ``s + MAX_MSG_FLITS * NUM_IN + MAX_PAYLOAD_FLITS``, and a step takes at most
 ``MAX_MSG_FLITS * (NUM_IN + 1)`` cycles.
+
+These bounds hold for the pair. A pair that keeps an aged head of class c
+with room in every cycle in which its output is free is granted within the
+bound again after each grant, and because its aged classes take turns,
+class c is granted at the latest on the pair's fourth grant. Such a head is
+therefore granted within ``4 * NUM_OUT * MAX_MSG_FLITS * (NUM_IN + 1)``
+cycles (5,440 in the coherent build, 1,440 in a fabric element), where the
+head of a fabric element is the one the element offers for its class
+(``fabric.rst``, Aged heads in the elements).
 
 The unit tests ``alloc8_busy``, ``alloc16_busy`` and ``alloc32_busy`` run
 the example of Reservations with every head aged and check the target pair
@@ -538,12 +555,12 @@ inputs, then the pick of one of five levels by the registered class order), to `
 ``GNT_REG`` to the grant registers. Without ``GNT_REG`` the input uses the
 grant in the same cycle. With it the path ends at the allocator's border,
 and the ingress starts from the registered grant in the next cycle (The
-border). Busy flags, room flags, turn flags,
+border). Busy flags, room flags, aged-turn registers,
 reservations and all pointer sets are registers, and the only logic behind
 the grant is their next-state logic. The pair class is formed from the heads, the room flags
 and the registered class order alone, without the busy flags, because a busy
 pair is never granted. That
-keeps the turn flags off the eligibility terms that the grant stage waits
+keeps the aged-turn registers off the eligibility terms that the grant stage waits
 for. The room flags are corrected for a single-flit grant of the current
 cycle. That correction is formed for every input from its pair's class, VC
 and length while the grant stage works, and the grant only selects one of

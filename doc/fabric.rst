@@ -339,8 +339,10 @@ keep-back, so a blocked request never holds them up. The allocator is
 every input offers, per class and output, the queue head picked as in the
 section Queues per egress port, every output grants one input, with aged
 heads first, then the classes in the output's order of its class weights,
-round robin within a class (``allocator.rst``, Class order). A grant of a message of n flits keeps its input and
-output busy for the next n - 1 cycles.
+round robin within a class (``allocator.rst``, Class order). The aged
+classes that an input offers an output take turns (section Aged heads in the
+elements). A grant of a message of n flits keeps its input and output busy
+for the next n - 1 cycles.
 
 Each queue keeps in flops its head, second and tail slots, the length,
 order bit and VC of its head and second message, a message count with its
@@ -364,6 +366,43 @@ therefore adds two cycles: a flit presented on an input in cycle t is in
 the input register in t+1, granted and crossing in t+1, and presented on its
 output in cycle t+2. Under load, a message that does not cross at once adds
 three cycles from its tail.
+
+Aged heads in the elements
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An input of a middle or output element carries the messages of many rx
+ports, so one (input, output) pair of its allocator can hold aged heads of
+every class at once, in queues for different egress ports. The pair offers
+its aged classes in turns (``allocator.rst``, Pair class and level), and
+within a class the input offers its queues for that output in round-robin
+order from the one after the last granted, aged heads first. Take a head
+at the front of its element queue, older than ``AGE_LIMIT``, that has room
+at its output in every cycle in which that output moves no message. Room
+means that a VC of its class (its own VC if it is ordered) has credit in
+the buffer behind the output and, in a middle element, that its queue and
+its egress port's queues there are below their caps. The other aged heads
+of its class that the input offers for that output must have room at the
+same times. This matters only for ordered heads, which need credit on their
+own VC. Then:
+
+* its pair is granted within ``8 * 5 * 9`` = 360 cycles, and again within
+  360 cycles of each grant (``allocator.rst``, Waiting bounds);
+* its class is granted at the latest on the fourth grant of the pair;
+* its queue is offered at the latest on the k-th grant of its class on
+  the pair, where k is the number of egress ports behind the output: 8 in a
+  middle element, 1 in an output element.
+
+So the head is granted within ``4 * 8 * 360`` = 11,520 cycles in a middle
+element and ``4 * 360`` = 1,440 cycles in an output element, counted from
+the first cycle in which it is older than the limit. The head of an element
+queue turns aged ``AGE_LIMIT`` ticks after it reached the front of its
+queue, give or take the tick in progress. A message behind others in its
+queue waits for each of them in turn, and a queue holds at most
+``QUEUE_CAP`` plus 5 flits. A head that lacks room in a cycle in which its
+output is free starts the count again. Such cycles come, for example, when
+a flood to one egress port keeps that port's queues behind a middle
+element at ``OUTPUT_CAP``, and then no bound is given, although every grant
+of the pair still takes the classes in turn.
 
 Timing of the element
 ~~~~~~~~~~~~~~~~~~~~~
@@ -417,16 +456,33 @@ the ports of the switch. We keep the allocation cycle short in three ways:
      - -51 ps
      - an input's pick pointer through the offer, the allocator and the
        grant's select of the granted head into the read slot
-   * - this RTL, granted queue one-hot
+   * - granted queue one-hot
      - 360,691 (71,616)
      - +2 ps
      - -27 ps
      - a queue's waiting flag through the offer, the allocator and the
        select of the granted head into the RAM read address
+   * - the same RTL, synthesized again beside the next row
+     - 360,625 (71,616)
+     - +23 ps
+     - -110 ps
+     - a queue's waiting flag into the RAM read address
+   * - this RTL, aged classes in turns
+     - 364,867 (71,680)
+     - -12 ps
+     - -96 ps
+     - a queue's waiting flag into the head registers of another input's
+       queue
 
 The slack with estimated wires has moved by up to about 110 ps over runs of
-nearly the same RTL, as "Build and check flow" (Synthesis) says it can. In
-this RTL the failing endpoints with estimated wires are the RAM read address
+nearly the same RTL, as "Build and check flow" (Synthesis) says it can. The
+turns of the aged classes add a 2-bit register per pair and a 4-way pick
+beside the pair's class, which works from the offer while the request and
+grant stages run. The worst path still starts at a queue's waiting flag,
+and the difference against the RTL before is within the spread above. A
+trial that kept the classes after the last one as a 4-bit mask gave -46 ps
+by the layout estimate, so we kept the 2-bit form. With the granted queue
+one-hot the failing endpoints with estimated wires are the RAM read address
 and the read slot of an input, behind the select of the granted head among
 128 queues, with a total negative slack of 1.2 ns against 346 ns with the
 link into the offer.
@@ -582,15 +638,21 @@ register through the hold mask to ``gnt_o``.
 
 The registered grant moves the end of the grant path from ``gnt_o`` into the
 grant registers, and adds the choice of the second message after the select
-of each picked head. The same command on this RTL gives 209,404 cells
+of each picked head. The same command on that RTL gave 209,404 cells
 (13,900 registers) and +22 ps by the layout estimate, whose latest path runs
-from a path's open flag into a room flag. With estimated wires it misses by
+from a path's open flag into a room flag. With estimated wires it missed by
 161 ps, on a path from ``req_i`` through the select of a picked head and
 the request and grant stages into the pick registers, with a total negative
 slack of 31 ns. The RTL just before the registered grant, synthesized again
 in the same session, gave 193,251 cells, +42 ps and +46 ps. A first version
 that also kept the popped head out of the pick's arbiters gave 206,288
 cells, +1 ps and -186 ps, so we left the pick as it was.
+
+With the aged classes of each pair in turns the same command gives 215,017
+cells (15,052 registers), +4 ps by the layout estimate and -168 ps with
+estimated wires, against 213,825 cells, +2 ps and -111 ps for the RTL before
+them, synthesized in the same session. The latest path by the layout
+estimate runs from a path's open flag into a room flag in both.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -656,9 +718,16 @@ head's bound: it is granted within 432 cycles of turning aged if it has room
 on its path, or for an unpinned head on one of the unfenced paths, in every
 cycle in which that path is free. When several aged heads of one input may
 take the same path, the bound holds for the pair, so one of them is granted
-within it. Within the pair the aged heads of data and responses go before
-those of snoops and requests, so an aged request can wait longer while its
-input keeps sending aged data.
+within it. The aged classes of a pair take turns as in ``csw_alloc``
+(``allocator.rst``, Pair class and level): each (input, path) pair keeps the
+class of its last aged grant and offers the first aged class after it. An
+aged head that is the only aged head of its class at its rx port, and has
+room on a path in every cycle in which that path is free, is therefore
+granted within ``4 * 432`` = 1,728 cycles of turning aged, since the pair is
+granted within 432 cycles of each grant and the head's class comes at the
+latest on its fourth grant. Several aged heads of one class at one rx port
+take turns in the pick (section Stage one and the path choice), and for
+them no bound per head is given.
 
 The grant register leaves the bound as it is. Reservations, busy windows and
 the pick all work on the cycles in which grants are decided, and the

@@ -5,10 +5,10 @@
 // heads first, then the classes in the order of the output's deficit round
 // robin with the class weights, in round-robin order within the class, so
 // every grant is taken. A pair with heads of several classes offers the one
-// that comes first in that order, and among aged heads data and response in
-// turns. A granted message keeps its input and output busy until its last
-// flit has crossed, and is charged against the egress-buffer credits of its
-// output VC. An aged pair that is not granted
+// that comes first in that order, and a pair with aged heads of several
+// classes offers them in turns. A granted message keeps its input and output
+// busy until its last flit has crossed, and is charged against the
+// egress-buffer credits of its output VC. An aged pair that is not granted
 // reserves its input and output, which then take no message of another pair
 // until it is granted. With GNT_REG the grant leaves from registers a cycle
 // later, with its queue one-hot beside it, the granted queue's second message
@@ -47,6 +47,24 @@ module csw_alloc
   localparam int unsigned NUM_LEVELS = 1 + NUM_CLASSES;
   localparam int unsigned LVL_AGED = 0;
   localparam int unsigned LVL_CLASS = 1;
+
+  // First class after last among those set in cands, wrapping round
+  function automatic logic [CLS_W-1:0] aged_turn(logic [NUM_CLASSES-1:0] cands,
+                                                 logic [CLS_W-1:0] last);
+    logic [2*NUM_CLASSES-1:0] wide;
+    logic [CLS_W-1:0] pick;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      wide[c] = cands[c] && CLS_W'(c) > last;
+      wide[NUM_CLASSES+c] = cands[c];
+    end
+    pick = '0;
+    for (int k = 2 * NUM_CLASSES - 1; k >= 0; k--) begin
+      if (wide[k]) begin
+        pick = CLS_W'(k % NUM_CLASSES);
+      end
+    end
+    return pick;
+  endfunction
 
   // Registered eligibility state
   logic [NUM_IN-1:0] in_busy_q;
@@ -130,20 +148,21 @@ module csw_alloc
     end
   end
 
-  // Data and response share a grant level, so each pair takes turns between
-  // them. With data first, a data backlog on one pair held that pair's
-  // responses until it drained or the age override fired.
-  logic [NUM_IN-1:0][NUM_OUT-1:0] rsp_turn_q, rsp_turn_d;
   cls_e [NUM_IN-1:0][NUM_OUT-1:0] pair_cls;
 
+  // Aged classes of a pair take turns: an aged grant goes to the first aged
+  // class after the one the pair last granted aged. An input of a fabric
+  // element carries the queues of many rx ports, and with the class number
+  // deciding, their aged data and responses would keep an aged snoop or
+  // request off the pair for as long as they last.
+  logic [NUM_IN-1:0][NUM_OUT-1:0][CLS_W-1:0] aged_last_q, aged_last_d;
+
   always_comb begin
-    rsp_turn_d = rsp_turn_q;
+    aged_last_d = aged_last_q;
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
-        if (out_gnt[o][i] && pair_cls[i][o] == CLS_DAT) begin
-          rsp_turn_d[i][o] = 1'b1;
-        end else if (out_gnt[o][i] && pair_cls[i][o] == CLS_RSP) begin
-          rsp_turn_d[i][o] = 1'b0;
+        if (out_gnt[o][i] && fits_aged[i][o] != '0) begin
+          aged_last_d[i][o] = pair_cls[i][o];
         end
       end
     end
@@ -151,19 +170,19 @@ module csw_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_turn_q <= '0;
+      aged_last_q <= '0;
     end else begin
-      rsp_turn_q <= rsp_turn_d;
+      aged_last_q <= aged_last_d;
     end
   end
 
-  // Class of each (input, output) pair: among aged classes the highest class
-  // number, with data and response in turns, and otherwise the class that
-  // comes first in the output's order. An element input carries the queues
-  // of many rx ports, so a fixed class order here would decide the classes'
-  // shares of the output before its own order could. A pair is granted only
-  // while its input and output are free, so the class leaves the busy flags
-  // out, which keeps the turn logic off the eligibility terms of the grant.
+  // Class of each (input, output) pair: the aged classes in turns, and
+  // otherwise the class that comes first in the output's order. An element
+  // input carries the queues of many rx ports, so a fixed class order here
+  // would decide the classes' shares of the output before its own order
+  // could. A pair is granted only while its input and output are free, so
+  // the class leaves the busy flags out, which keeps the turn logic off the
+  // eligibility terms of the grant.
   logic [NUM_IN-1:0][NUM_OUT-1:0][ VC_W-1:0] pair_vc;
   logic [NUM_IN-1:0][NUM_OUT-1:0][LEN_W-1:0] pair_len;
 
@@ -171,27 +190,23 @@ module csw_alloc
     for (int unsigned i = 0; i < NUM_IN; i++) begin
       for (int unsigned o = 0; o < NUM_OUT; o++) begin
         logic [NUM_CLASSES-1:0] pick_from;
-        if (fits_aged[i][o] != '0) begin
-          pick_from = fits_aged[i][o];
-          if (pick_from[CLS_DAT] && pick_from[CLS_RSP]) begin
-            pick_from[CLS_DAT] = !rsp_turn_q[i][o];
-          end
-        end else begin
-          pick_from = fits[i][o];
-          for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-            for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
-              if (fits[i][o][k] && class_over[o][k][c]) begin
-                pick_from[c] = 1'b0;
-              end
+        cls_e aged_cls, plain_cls;
+        aged_cls  = cls_e'(aged_turn(fits_aged[i][o], aged_last_q[i][o]));
+        pick_from = fits[i][o];
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
+            if (fits[i][o][k] && class_over[o][k][c]) begin
+              pick_from[c] = 1'b0;
             end
           end
         end
-        pair_cls[i][o] = CLS_REQ;
+        plain_cls = CLS_REQ;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (pick_from[c]) begin
-            pair_cls[i][o] = cls_e'(c);
+            plain_cls = cls_e'(c);
           end
         end
+        pair_cls[i][o] = (fits_aged[i][o] != '0) ? aged_cls : plain_cls;
         pair_vc[i][o] = head[i][pair_cls[i][o]][o].ordered ? head[i][pair_cls[i][o]][o].vc :
                         low_vc[o][pair_cls[i][o]];
         pair_len[i][o] = head[i][pair_cls[i][o]][o].len;

@@ -228,7 +228,7 @@ module csw_alloc_tb
   bit room[N][NUM_VCS];
   int wait_since[N][N];
   int wait_grants[N][N];
-  bit rsp_turn[N][N];
+  int aged_last[N][N];
   int aged_run[N][N];
   int resv[N];
   int resv_next[N];
@@ -285,7 +285,7 @@ module csw_alloc_tb
       for (int i = 0; i < N; i++) begin
         wait_since[i][o] = -1;
         wait_grants[i][o] = 0;
-        rsp_turn[i][o] = 1'b0;
+        aged_last[i][o] = 0;
         aged_run[i][o] = 0;
       end
     end
@@ -408,11 +408,12 @@ module csw_alloc_tb
     return -1;
   endfunction
 
-  // Class a pair offers among the classes it can: the highest class number,
-  // except that a response goes before data when it is the response's turn
-  function automatic int pair_pick(bit can[NUM_CLASSES], bit rsp_first);
-    if (can[CLS_DAT] && can[CLS_RSP]) return rsp_first ? CLS_RSP : CLS_DAT;
-    for (int c = NUM_CLASSES - 1; c >= 0; c--) if (can[c]) return c;
+  // Aged class a pair offers: the first one after the class of the pair's
+  // last aged grant, wrapping round
+  function automatic int aged_pick(bit can[NUM_CLASSES], int last);
+    for (int k = 1; k <= NUM_CLASSES; k++) begin
+      if (can[(last+k)%NUM_CLASSES]) return (last + k) % NUM_CLASSES;
+    end
     return -1;
   endfunction
 
@@ -441,7 +442,7 @@ module csw_alloc_tb
           can[c] = eligible(i, c, o);
           can_aged[c] = can[c] && head_of(i, c, o).aged;
         end
-        best_aged = pair_pick(can_aged, rsp_turn[i][o]);
+        best_aged = aged_pick(can_aged, aged_last[i][o]);
         best_any = drr_first(o, can);
         if (best_aged >= 0) begin
           pcls[i][o] = best_aged;
@@ -577,8 +578,7 @@ module csw_alloc_tb
       if (level < NUM_LEVELS) out_ptr[o][level] = (i + 1) % N;
       if (level == 0) in_ptr_aged[i] = (o + 1) % N;
       else in_ptr_all[i] = (o + 1) % N;
-      if (c == CLS_DAT) rsp_turn[i][o] = 1'b1;
-      else if (c == CLS_RSP) rsp_turn[i][o] = 1'b0;
+      if (level == 0) aged_last[i][o] = c;
       drr_charge(o, c, len);
       for (int k = 0; k < len; k++) begin
         if (ded[o][v] > 0) ded[o][v]--;
