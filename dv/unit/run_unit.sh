@@ -54,7 +54,7 @@ tests=(
   "sf16 backpressure 211" "sf16 pending_full 212" "sf16 pipe 213" "sf16 random 214" "sf16 timeout_bound 215" "sf16 flow_rate 216" "sf16 sweep_buffered 217" "sf16 sweep_timeout 218" "sf16 late_snoop 219" "sf16 posted_txn 220"
   "sf8 sweep 221" "sf8 lookup 222" "sf8 capacity 223" "sf8 pending 224" "sf8 count 225"
   "sf8 evict 226" "sf8 bcast 227" "sf8 ecc 228" "sf8 timeout 229" "sf8 rate 230" "sf8 pending_full 231" "sf8 pipe 232" "sf8 random 233" "sf8 timeout_bound 234" "sf8 flow_rate 235" "sf8 sweep_buffered 236" "sf8 sweep_timeout 237" "sf8 late_snoop 238" "sf8 posted_txn 239"
-  "egr8 stall 401" "egr8 class 402" "egr8 snoop 403" "egr8 due 404" "egr8 live 405" "egr8 hold 406"
+  "egr8 stall 401" "egr8 class 402" "egr8 snoop 403" "egr8 due 404" "egr8 live 405" "egr8 hold 406" "egr8 err_first 407"
 )
 
 # Verilator runs its own make with two jobs, outside any parent jobserver.

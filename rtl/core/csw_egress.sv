@@ -11,7 +11,8 @@
 // given, and drops every flit it would send. The other classes go on. A
 // header that stays short of credit while credit it could use keeps coming
 // back gets a hold, which keeps that credit from the other classes until it
-// starts.
+// starts. While a slice's DATA_ERR waits here, no data message of the VC
+// queues starts, so that it reaches the requester ahead of a late completion.
 `include "csw_assert.svh"
 
 module csw_egress
@@ -202,6 +203,7 @@ module csw_egress
   // Generated messages
   logic [NUM_CLASSES-1:0] gen_offer;
   logic [NUM_CLASSES-1:0] gen_pending;
+  logic gen_slice_data;
   gen_msg_t stall_msg;
   hdr_t gen_hdr[NUM_CLASSES];
   logic [VC_W-1:0] gen_vc[NUM_CLASSES];
@@ -223,6 +225,7 @@ module csw_egress
       .stall_room_o (stall_room_o),
       .stall_flush_i(stall_q),
       .pending_o    (gen_pending),
+      .slice_data_o (gen_slice_data),
       .vc_free_i    (idle),
       .ded_i        (ded),
       .room_i       (room_new),
@@ -296,18 +299,27 @@ module csw_egress
     return ok;
   endfunction
 
+  // A slice's DATA_ERR is queued ahead of its read's late completion, so
+  // holding every data header of the VC queues while one waits sends it
+  // first. A stalled data class discards in any order.
+  logic slice_err_hold;
+
+  assign slice_err_hold = gen_slice_data && !stall_q[CLS_DAT];
+
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_req
     logic head_fits;
     logic in_fits;
+    logic start_ok;
 
     assign head_fits = fits(room_new[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
     assign in_fits = fits(room_new[vc/VCS_PER_CLASS], in_len, ded[vc]);
+    assign start_ok = idle[vc] && !(vc_cls[vc] == CLS_DAT && slice_err_hold);
 
-    assign read_req[vc] = queued[vc] && (open_fabric[vc] || (idle[vc] && head_fits));
+    assign read_req[vc] = queued[vc] && (open_fabric[vc] || (start_ok && head_fits));
     assign head_short[vc] = queued[vc] && idle[vc] && !head_fits;
     assign bypass_req[vc] = in_here[vc] && !queued[vc] && class_allow[vc/VCS_PER_CLASS] &&
         !stall_q[vc/VCS_PER_CLASS] &&
-        ((open_fabric[vc] && !fab_meta_i.head) || (idle[vc] && fab_meta_i.head && in_fits));
+        ((open_fabric[vc] && !fab_meta_i.head) || (start_ok && fab_meta_i.head && in_fits));
     assign gen_payload_req[vc] = open_gen_q[vc];
     assign discard_req[vc] = drain_q[vc] && queued[vc];
 
@@ -1109,8 +1121,9 @@ module csw_egress
               (mode_plain_q | mode_keep_q | mode_ded_q | mode_data_q) == ~(stall_q | stall_due_q))
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_mode_check
-    `CSW_ASSERT(RoomModeOne,
-                $onehot0({mode_plain_q[cls], mode_ones_q[cls], mode_keep_q[cls], mode_ded_q[cls], mode_data_q[cls]}))
+    `CSW_ASSERT(
+        RoomModeOne, $onehot0(
+        {mode_plain_q[cls], mode_ones_q[cls], mode_keep_q[cls], mode_ded_q[cls], mode_data_q[cls]}))
   end
   `CSW_ASSERT(HoldNotStalled, (hold_q & stall_q) == '0)
   `CSW_ASSERT(HoldDedicatedOnly, hold_other_header |-> ded[vc_index(sel_onehot)] && sel_len == '0)
@@ -1140,10 +1153,12 @@ module csw_egress
   `CSW_ASSERT(OneTxLoad, !(do_bypass && sb_valid_q))
   `CSW_ASSERT(BypassAlone, do_bypass |-> !arb_valid && $onehot(bypass_take))
   `CSW_ASSERT(SendAnyIsValid, send_any == arb_valid)
-  `CSW_ASSERT(BypassFieldsMatch,
-              do_bypass |-> (fab_meta_i.head == (in_rem == '0)) &&
-              fab_meta_i.last == (fab_meta_i.head ? in_len == '0 : in_rem == LEN_W'(1)))
+  `CSW_ASSERT(
+      BypassFieldsMatch,
+      do_bypass |-> (fab_meta_i.head == (in_rem == '0)) && fab_meta_i.last == (fab_meta_i.head ? in_len == '0 : in_rem == LEN_W'(1)))
   `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
+  `CSW_ASSERT(SliceErrFirst,
+              (do_read || do_bypass) && sel_is_header && sel_cls == CLS_DAT |-> !slice_err_hold)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
   `CSW_ASSERT(LoadPickedWhileUp, load |-> link_up_i || sb_valid_q && $past(link_up_i))

@@ -9,6 +9,7 @@
 // the lowest free one. A snoop-copy queue is a two-slot ring that its slice
 // mirrors: the slice pushes only into a free slot, may cancel a slot until
 // the copy is taken, and hears of every copy that leaves, sent or dropped.
+// A registered flag tells the egress while a slice's DATA_ERR is queued.
 `include "csw_assert.svh"
 
 module csw_egress_gen
@@ -37,6 +38,8 @@ module csw_egress_gen
 
     // Some queue head of the class holds a message
     output logic [NUM_CLASSES-1:0] pending_o,
+    // Registered, a slice's data message (its DATA_ERR) is in a queue
+    output logic                   slice_data_o,
 
     // Room on tx
     input logic [    NUM_VCS-1:0]                  vc_free_i,
@@ -74,6 +77,10 @@ module csw_egress_gen
     assign source[1+NUM_SLICES+slice] = rsp_msg_i[slice];
   end
   assign source[STALL_QUEUE] = stall_msg_i;
+
+  // Slice data messages per response queue
+  logic [NUM_QUEUES-1:0] slice_data;
+  logic slice_data_q;
 
   always_comb begin
     pending_o = '0;
@@ -202,12 +209,52 @@ module csw_egress_gen
         assign rsp_ready_o[queue-1-NUM_SLICES] = ready_q;
 
         `CSW_ASSERT(ReadyMatchesCount, ready_q == source_ready[queue])
+
+        // The flag counts a push at once and a pop a cycle late, which
+        // keeps the tx pick off its path
+        logic [1:0] data_count_q;
+        logic data_push;
+        logic data_pop;
+
+        assign data_push = source[queue].valid && source_ready[queue] &&
+            source[queue].cls == CLS_DAT;
+        assign data_pop = pop[queue] && head[queue].cls == CLS_DAT;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            data_count_q <= '0;
+          end else begin
+            data_count_q <= data_count_q + 2'(data_push) - 2'(data_pop);
+          end
+        end
+
+        assign slice_data[queue] = data_count_q != '0 || data_push;
+
+        `CSW_ASSERT(DataCountInQueue, data_count_q <= count)
+        `CSW_ASSERT(DataCountHead,
+                    head_valid[queue] && head[queue].cls == CLS_DAT |-> data_count_q != '0)
       end else begin : g_other_count
         logic unused_count;
         assign unused_count = ^count;
       end
     end
   end
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_slice_data
+    if (queue <= NUM_SLICES || queue == STALL_QUEUE) begin : g_none
+      assign slice_data[queue] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_data_q <= 1'b0;
+    end else begin
+      slice_data_q <= slice_data != '0;
+    end
+  end
+
+  assign slice_data_o = slice_data_q;
 
   // Free VC per class
   logic [NUM_CLASSES-1:0] free_any;

@@ -1,4 +1,4 @@
-// Directed unit testbench of csw_egress: the credit-stall timeouts
+// Directed unit testbench of csw_egress: the credit-stall timeouts, the credit hold and the order of a slice's DATA_ERR
 
 module csw_egress_tb
   import csw_pkg::*;
@@ -777,6 +777,82 @@ module csw_egress_tb
     if (events.size() != 0) fail($sformatf("%0d error events", events.size()));
   endtask
 
+  // A slice's DATA_ERR (tracker timeout, from ID 62) to a requester whose
+  // data credit has run out, and a data message of the same read from its
+  // home queued behind it for the same port. The DATA_ERR must leave first
+  // once credit comes back (coherence specification, Timeouts), also when
+  // credit covers both at once and when two slices' DATA_ERRs wait.
+  function automatic hdr_t slice_err(int txn);
+    hdr_t hdr;
+    hdr = make_hdr(OP_DATA_ERR, 62, txn, LINE);
+    hdr.dst_id = NODE_W'(9);
+    hdr.orig_id = '0;
+    hdr.status = ST_TIMEOUT;
+    return hdr;
+  endfunction
+
+  task automatic push_slice(int slice, hdr_t hdr);
+    if (!rsp_ready[slice]) fail($sformatf("slice %0d queue not ready", slice));
+    rsp_msg[slice].valid = 1'b1;
+    rsp_msg[slice].cls = opcode_class(hdr.opcode);
+    rsp_msg[slice].hdr = hdr;
+    step();
+    rsp_msg[slice] = '0;
+  endtask
+
+  task automatic check_order(hdr_t want[$], int first);
+    if (tx_headers.size() != first + want.size()) begin
+      fail($sformatf("%0d messages on tx, expected %0d", tx_headers.size() - first, want.size()));
+    end else begin
+      foreach (want[i]) begin
+        if (!same_msg(tx_headers[first+i], want[i]))
+          fail($sformatf("message %0d on tx is %s txn %0d, expected %s txn %0d", i,
+                         tx_headers[first+i].opcode.name(), tx_headers[first+i].txn_id,
+                         want[i].opcode.name(), want[i].txn_id));
+      end
+    end
+  endtask
+
+  task automatic run_err_first();
+    hdr_t error;
+    hdr_t late;
+    hdr_t want[$];
+    int first;
+
+    // Credit for the two messages comes back in one burst
+    error = slice_err(21);
+    late = make_hdr(OP_CMP_DATA, 6, 21, LINE);
+    late.dst_id = NODE_W'(9);
+    push_slice(0, error);
+    step(3);
+    send(late, 6);
+    step(10);
+    if (tx_headers.size() != 0) fail("message on tx without credit");
+    give_credit(POOL_DED, CLS_DAT, 1);
+    give_credit(POOL_PROT, CLS_DAT, 2 * LINE + 1);
+    step(20);
+    want = '{error, late};
+    check_order(want, 0);
+
+    // Two slices' DATA_ERRs, credit for one message at a time
+    first = tx_headers.size();
+    want = '{slice_err(22), slice_err(23), make_hdr(OP_CMP_DATA, 6, 22, LINE)};
+    push_slice(1, want[0]);
+    push_slice(2, want[1]);
+    step(2);
+    send(want[2], 6);
+    step(10);
+    for (int i = 0; i < 3; i++) begin
+      give_credit(POOL_PROT, CLS_DAT, LINE + 1);
+      step(10);
+    end
+    check_order(want, first);
+
+    if (departed.size() != 5) fail($sformatf("%0d departures, expected 5", departed.size()));
+    if (buf_credits != 2 * (LINE + 1)) fail($sformatf("%0d buffer credits", buf_credits));
+    if (events.size() != 0) fail($sformatf("%0d error events", events.size()));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "egr8_stall";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -815,6 +891,7 @@ module csw_egress_tb
       "egr8_due": run_due();
       "egr8_live": run_live();
       "egr8_hold": run_hold();
+      "egr8_err_first": run_err_first();
       default: run_stall();
     endcase
 
