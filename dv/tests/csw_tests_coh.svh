@@ -1528,6 +1528,73 @@ class csw_tests_coh extends csw_test_base;
     coh_end();
   endtask
 
+  // A silent home's read ends in the switch's DATA_ERR while the
+  // requester's partner keeps all its data credit, and the home's late
+  // snoop and CMP_DATA of that read follow. Once the credit comes back the
+  // DATA_ERR must reach the requester first (coherence specification,
+  // Timeouts), so the late data finds no read in flight and is dropped.
+  task test_coh_silent_order();
+    logic [ADDR_W-1:0] x = line_addr(1, 58, 610);
+    csw_coh_agent      a;
+    csw_coh_home       h;
+    int                port;
+    int                first_txn;
+    int                errors_before;
+    longint            data_before;
+
+    coh_build(2);
+    coh_start();
+    a = agent[0];
+    h = home[0];
+    port = a.ports[0];
+    env.coh.home_map[x] = h.node;
+    apb_write(env.reg_trk_timeout, LATE_SNOOP_TRK_TICKS);
+    env.coh.allow_trk_timeout = 1'b1;
+    coh_drain();
+    starve_port(port, 4'b1000, 1'b1);
+
+    // The home keeps the read until the switch has queued its DATA_ERR
+    errors_before = a.errors_seen;
+    data_before = env.port[port].rcvd_cls_flits[CLS_DAT];
+    h.hold_requests = 1'b1;
+    a.request(OP_RD_SHARED, x);
+    first_txn = int'(a.last_request.hdr.txn_id);
+    wait_held(h, 1);
+    wait_cycles((LATE_SNOOP_TRK_TICKS + 4) * TICK_CYCLES + 200);
+    if (csw_log::errors != 0) return;
+    if (a.state_of(x) != CL_IS_D) begin
+      csw_log::error($sformatf("agent 0's read ended in %s while its port had no data credit",
+                               a.state_of(x).name()));
+    end
+
+    // The late snoop and CMP_DATA, which then waits at the same egress
+    h.release_all();
+    wait_cycles(1500);
+    if (env.port[port].rcvd_cls_flits[CLS_DAT] != data_before) begin
+      csw_log::error("a data flit left on the port without data credit");
+    end
+    $display("COH silent order: credit back for txn %0d in cycle %0d", first_txn, env.cycle);
+    feed_port(port);
+    wait_stable(a, x);
+    wait_cycles(500);
+    if (a.errors_seen != errors_before + 1 || a.holds(x)) begin
+      csw_log::error($sformatf("agent 0's read to a silent home ended in %s with %0d error completions, expected I and one DATA_ERR",
+                               a.state_of(x).name(), a.errors_seen - errors_before));
+    end
+    if (csw_log::errors != 0) return;
+
+    // The line moves on
+    a.request(OP_RD_SHARED, x);
+    wait_stable(a, x);
+    coh_drain();
+    apb_write(env.reg_trk_timeout, 32'h1000);
+    clear_errors();
+    env.model.err_status = '0;
+    foreach (env.model.err_count[t]) env.model.err_count[t] = 0;
+    env.model.clear_capture();
+    coh_end();
+  endtask
+
   task wait_answer(csw_coh_agent a, int limit = 2000);
     int waited = 0;
     while (a.late_q.size() == 0 && waited < limit && csw_log::errors == 0) begin
@@ -1631,6 +1698,7 @@ class csw_tests_coh extends csw_test_base;
       "coh_late_snoop_newer_read":     test_coh_late_snoop_newer_read(OP_RD_OWN, 1'b0);
       "coh_late_snoop_newer_read_alone": test_coh_late_snoop_newer_read(OP_RD_OWN, 1'b1);
       "coh_late_snoop_newer_shared":   test_coh_late_snoop_newer_read(OP_RD_SHARED, 1'b0);
+      "coh_silent_order":              test_coh_silent_order();
       "coh_pipe_same_set":             test_coh_pipe_same_set();
       "coh_pipe_tracker_alloc":        test_coh_pipe_tracker_alloc();
       "coh_pipe_pending_overflow":     test_coh_pipe_pending_overflow();
