@@ -503,11 +503,27 @@ An answer later than that is outside the protocol.
 A home that is silent past the timeout may still answer later. Its snoop
 carries the ``txn_id`` of the read that timed out, so it joins no REQ entry,
 not even one of the requester's next read of the line, and is handled as any
-other snoop. Its completion reaches the requester after the ``DATA_ERR``, and
-its Complete is dropped for the same reason. A caching agent drops a
-completion whose ``txn_id`` names no read it has in flight, and it does not
-reuse the ``txn_id`` of a read that ended in an error completion for 134
-million cycles.
+other snoop. Its completion reaches the requester after the ``DATA_ERR``, by
+the rule below, and its Complete is dropped for the same reason. A caching
+agent drops a completion whose ``txn_id`` names no read it has in flight,
+and it does not reuse the ``txn_id`` of a read that ended in an error
+completion for 134 million cycles.
+
+The switch keeps that order at the requester's egress. While a slice's
+``DATA_ERR`` waits there to be sent, no data-class message that came through
+the switch from a port starts on tx at that egress. A data message whose
+header has already gone on tx finishes. The ``DATA_ERR`` is always queued
+before the late completion can arrive, because the slice queues it at the
+expiry, the late snoop is processed after the expiry (or it would have
+joined the entry), its ``RSP_FLT`` leaves the slice after the ``DATA_ERR``,
+since one slice's responses leave in order, and the home completes only
+after the ``RSP_FLT``. For example, when the requester's data credit runs
+out, the ``DATA_ERR`` of ``txn_id`` 21 and the home's late ``CMP_DATA`` of
+``txn_id`` 21 may both wait at that egress, and the ``DATA_ERR`` is sent
+first once credit comes back. The rule holds while both leave on one port,
+that is while the requester's node ID has one valid route candidate. While
+the data class of the port is stalled (interface specification, Credit
+stall) both are discarded and the order does not apply.
 
 A timeout is an error of a die, and the data of the line is not protected
 across it. An agent whose late ``RSP_I_DATA`` is dropped has given up its
@@ -694,9 +710,9 @@ close after the expiry. The tag of the RTL wraps only after 2^24 uses of an
 entry, and the model stands for that bound with a one-bit generation and the
 rule that an entry is not reopened while an answer carrying its next tag is
 still out. The silent-home half of the timeout runs only in the silent cut.
-There the switch's ``DATA_ERR`` leaves on tx before the home's late completion
-of the same read, as `Timeouts`_ states, and the model takes that order as
-given. The copy ``cex_silent_order`` takes it away and fails, because the
+There the egress of the switch holds the home's late completion while the
+switch's ``DATA_ERR`` to the same agent waits, by the rule in `Timeouts`_.
+The copy ``cex_silent_order`` takes that rule away and fails, because the
 late data is installed after the line's way was replaced (design review
 S-1). Ordered domains, poison and reset are left out. Data lost by a dropped late answer is marked in
 the model, and the data checks skip that line for the rest of the run, since

@@ -1070,21 +1070,24 @@ its Complete, and the late completion is dropped by its ``txn_id``.
        hurts. In that window A0 still has the read in flight, so it has no
        newer read of the line and no REQ entry can match, and the late
        snoop opens a SNP entry under either rule.
-     - high (listed in the known issues)
-     - not yet fixed. An egress ordering rule closes it: a data message from
-       the fabric to node N does not start on tx while a generated
-       ``DATA_ERR`` to N waits at that egress. It is enough because the
-       ``DATA_ERR`` is queued there before the late completion can arrive.
-       The slice queues it at expiry. The late snoop is processed after the
-       expiry, or it would have joined. Its ``RSP_FLT`` leaves the slice
-       after the ``DATA_ERR``, because a slice's responses leave in order,
-       and the home completes only after the ``RSP_FLT``. The rule needs
-       both messages on one port (S-2)
-     - ``make model`` runs ``cex_silent_order``, the silent cut with that
-       order removed, which fails with "every held line has its sharer
-       bit" (trace: read, home takes it, expiry, A1's Lookup, ``BI_SNP``,
-       ``BI_RSP``, broadcast mode ended, late snoop, ``RSP_FLT``, late
-       ``CMP_DATA`` first on the link). No RTL test yet
+     - high
+     - fixed by an egress rule (coherence specification, Timeouts): while a
+       slice's ``DATA_ERR`` waits at an egress, no data message from a port
+       starts on tx there. It is enough because the ``DATA_ERR`` is queued
+       there before the late completion can arrive. The slice queues it at
+       expiry. The late snoop is processed after the expiry, or it would
+       have joined. Its ``RSP_FLT`` leaves the slice after the
+       ``DATA_ERR``, because a slice's responses leave in order, and the
+       home completes only after the ``RSP_FLT``. The rule needs both
+       messages on one port (S-2)
+     - unit ``egr8_err_first`` (``make unit-test UNIT=egress``) and
+       top-level ``coh_silent_order`` (seed 103, min8 and coherent), which
+       failed on the RTL before the rule with the ``CMP_DATA`` first on tx.
+       ``make model`` runs the silent cut with the rule and
+       ``cex_silent_order`` without it, which fails with "every held line
+       has its sharer bit" (trace: read, home takes it, expiry, A1's
+       Lookup, ``BI_SNP``, ``BI_RSP``, broadcast mode ended, late snoop,
+       ``RSP_FLT``, late ``CMP_DATA`` first on the link)
    * - S-2
      - ``AGENT[0]`` is node 5 on port 1, and ``ROUTE[5]`` has candidates 1
        and 2 valid (a die with two links), which no rule forbids. The

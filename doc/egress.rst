@@ -226,6 +226,25 @@ While the link is down or a drain step is pending, the arbiter still picks
 but its winner is dropped and no pointer or deficit moves. The requests are
 not gated, because ``link_up_i`` reaches every egress through a wide fan-out.
 
+While a slice's ``DATA_ERR`` is queued in the generated messages, no data
+header of the VC queues starts, neither read nor bypassed, so that the
+``DATA_ERR`` goes ahead of the home's late completion of the same read
+(Cochineal-SW coherence specification, Timeouts). ``csw_egress_gen`` counts
+the data messages in each slice response queue and sets a register in the
+cycle after one is pushed, which is the first cycle it can be offered. The
+register clears a cycle after the last one has been taken, so the pop stays
+off its path. The egress ANDs it into the idle term of each data VC, which
+is also a register, so the pick sees no new logic. The hold is off while the
+data class is stalled, because all of its messages are then discarded.
+
+Payload flits of a data message already open go on through the hold, so the
+``DATA_ERR`` finds a free VC of its class. It cannot deadlock: data is
+always sinkable, so credit that the data class may spend keeps coming back,
+and nothing else of the class starts meanwhile. The ``DATA_ERR`` then has
+the credit hold and the stall timer of any generated message. The switch
+sends a ``DATA_ERR`` of its own only when a read's tracker entry expires
+with its home silent, so the hold costs nothing in normal traffic.
+
 Flits of different VCs interleave freely on tx. A VC never interleaves,
 because a header is only eligible on a VC with no open message.
 
@@ -648,7 +667,10 @@ no credit spent that is not held, the reservation covered by the shared
 counters, one buffer credit and one departure per cycle at most, the RAM
 header length matching the one used for the credit check, every flit loaded
 into the tx register being shown while the link is up, no header of a
-class winning while its stall is due, a class stalling with nothing of it
+class winning while its stall is due, no data header of the VC queues
+starting while a slice's ``DATA_ERR`` is queued and the data class is not
+stalled, the count of those ``DATA_ERR`` messages covering every data head
+of a slice response queue, a class stalling with nothing of it
 open or on its way to tx, no flit of a stalled class on tx, at most one
 held class and none that is stalled, one room mode per class matching its
 stall state, no header of another class that takes
@@ -669,3 +691,7 @@ Known limits
   needs, then stays unused by the other classes (all of it while snoop,
   response or data is held, one credit while request is held), and a
   header of another class that needs it waits as long.
+* A slice's ``DATA_ERR`` can sit behind a response-class message in the
+  egress's response queue of that slice. The data headers of the VC queues then also wait
+  for that message's response credit, or until the response class stalls
+  and discards it.

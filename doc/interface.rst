@@ -897,7 +897,9 @@ open on tx or holds credit for the whole of its next message, within the
 rule of `Credit hold`_ below. A weight of 0
 acts as 1. Messages the switch generates (error responses and, in filter
 builds, snoop copies and filtered responses) take a VC of their class that
-has no message open on tx, so they never split another message.
+has no message open on tx, so they never split another message. While the
+switch's ``DATA_ERR`` of a tracker timeout waits at an egress, no data
+message from a port starts there (coherence specification, Timeouts).
 
 Credit hold
 ~~~~~~~~~~~
@@ -960,7 +962,9 @@ from the cycle it became short:
 
 Each other class that is armed meanwhile can be held once ahead of class c,
 for at most its own bound, or until its credit-stall timer fires if its
-partner stops returning credit that it may spend.
+partner stops returning credit that it may spend. A data header from a port
+also waits for every ``DATA_ERR`` of a tracker timeout that is queued at the
+egress, and for the generated responses queued ahead of those.
 
 Errors
 ------

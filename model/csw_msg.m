@@ -27,8 +27,9 @@ const
   SILENT_HOME          : false;
   -- a snoop joins a REQ entry only when it carries that read's txn_id
   SNOOP_TXN_MATCH      : true;
-  -- a silent home's late completion leaves on tx after the switch's
-  -- DATA_ERR of the same read
+  -- the egress starts no data message from the fabric to an agent while
+  -- the switch's DATA_ERR to that agent waits, so a silent home's late
+  -- completion leaves after it
   SWITCH_ERR_FIRST     : true;
 
   -- Which agent uses which line. The whole product does not finish in five
@@ -1213,13 +1214,14 @@ ruleset a : Agent; l : Line do
     sw_cmp[a][l].held := false;
   end;
 
-  -- The egress holds tx while its Complete of the same read still waits.
-  -- A silent home's late completion leaves after the switch's DATA_ERR, as
-  -- the specification states. With the order taken away, the late data is
-  -- installed after its line's way was replaced.
+  -- The egress holds tx while its Complete of the same read still waits,
+  -- and holds a data message while the switch's DATA_ERR to the agent
+  -- waits. Without that hold, a silent home's late data is installed after
+  -- its line's way was replaced.
   rule "egress sends completion"
     sw_cmp[a][l].valid & !sw_cmp[a][l].held & LinkRoom(a) &
-    (!SWITCH_ERR_FIRST | !sw_gen[a][l].valid) &
+    (!SWITCH_ERR_FIRST | sw_cmp[a][l].op = CMP |
+     forall k : Line do !sw_gen[a][k].valid endforall) &
     !(COMPLETE_AT_TX & (sw_cmp[a][l].op = CMP_DATA | sw_cmp[a][l].op = DATA_ERR) &
       cpl[a][l][sw_cmp[a][l].txn])
   ==>

@@ -106,7 +106,7 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` with `BUILD=coherent` and `BUILD=max32` |
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.95 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.5% of lines, 98.6% of branches, 5 of 5 required cover points hit | 90% each | `make coverage` (CI run) |
-| Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 8 counterexample copies fails with its expected message | all | `make model` |
+| Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 9 counterexample copies fails with its expected message | all | `make model` |
 | Proofs of the units at small sizes | units | 25 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -19 ps (commit f1ebae3), inside an egress | 0 or better | `make synth` |
@@ -162,9 +162,8 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Full list | `make dv-test-full` passed whole on the RTL of commit 2582046 in MIN8 (84 runs), `ms16` (52) and the coherent build (82). The pooling build last passed its whole list on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | CI time | two cores: `bash .ci/run` with `CI_JOBS=2`, pinned to two cores, in a fresh clone of commit 2582046 (this RTL but for the age compare of commit f1ebae3) with an empty HOME, while a whole-build synthesis and the release runs used the other six cores, passed in 85 minutes of wall time (5,127 s) and 132 CPU minutes (7,939 s): lint 1,160, elab 38, `make formal` 415, `make test` 4,806 and `make mutants` 1,515 CPU seconds, with 242 tests passed and 38 of 38 mutant rows killed or proved. That is inside the 100 minutes asked for two cores, but over the 110 CPU minutes; the CPU time of a run beside others is higher than alone, and no quiet two-core run was made. Eight cores: `bash .ci/run` in a fresh clone of commit 9b4e9c0 (the code of f1ebae3) with an empty HOME passed in 52 minutes (3,147 s) and 121 CPU minutes (7,239 s), with 242 tests passed; it found 19 GB free because the two-core run ended in its first seven minutes, so it ran one simulation at a time in each test part (`doc/flow.rst`, CI) |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
-| Protocol model | the silent-home half of the timeout rule runs in one cut only, which takes the order of the next row as given, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
-| Late completion of a silent home | the coherence specification (Timeouts) has a silent home's late completion reach the requester after the switch's `DATA_ERR`, and the message model relies on it: a late `CMP_DATA` taken first is installed as the read's data, although the REQ entry has closed and the line's way may have been replaced. By the egress notes (`doc/egress.rst`, Arbitration) a class picks round robin among its VCs and its generated-message slot, so when the requester's data credit runs short until both wait, the home's `CMP_DATA` could leave first. The message model shows the result when the order is taken away (`cex_silent_order` in `make model`): the line's way is replaced while the `DATA_ERR` waits, and the agent installs the late data with no sharer bit. Holding a data message to a node at the egress while a generated `DATA_ERR` to that node waits there would close it when both leave on one port (design review S-1 and S-2). No RTL test covers it. |
+| Protocol model | the silent-home half of the timeout rule runs in one cut only, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Reset at the pins | the output registers clear only at clock edges, but at the first edge after `rst_ni` falls they load what the logic behind them presents, and that logic is cleared asynchronously. If `rst_ni` falls too shortly before that edge for the clear to have settled, the registers can take a partly cleared or metastable value for that one cycle (`doc/interface.rst`, Reset and link start, which has the partner ignore that cycle). A synchronous assertion of the logic's own reset would remove the window, but the logic would then need the clock to enter reset |
 | Messages at a link drop | a message that wins the tx pick in the cycle in which the partner's `link_ready_i` falls is presented two cycles later, in the cycles that the partner ignores, and is lost with the link as the specification says (Reset and link start). The switch samples the level in a register and cannot hold such a message back without undoing the pop of its header |
-| Review of the snoop `txn_id` match | design review S-2 to S-5 are open. A configured agent's route entry may have two valid candidates, so a completion and a later snoop copy can take different links (S-2). A node that is a configured agent and also sends `WR_POSTED` under its open read's `txn_id` hangs the line, because the write's snoop joins the read and the read's own snoop parks (S-3, `sf8_posted_txn` and `sf16_posted_txn` fail, `make unit-test UNIT=sf`). The rule that an agent does not reuse the `txn_id` of a read that ended in an error is not said to hold across the agent's reset (S-4), and it is wider than the protocol needs, so an agent reading a dead home can run out of `txn_id` values (S-5) |
+| Review of the snoop `txn_id` match | design review S-2 to S-5 are open. A configured agent's route entry may have two valid candidates, so a completion and a later snoop copy can take different links, and a silent home's late `CMP_DATA` can leave on another link than the switch's `DATA_ERR` of the same read, which the egress orders only on one port (S-2). A node that is a configured agent and also sends `WR_POSTED` under its open read's `txn_id` hangs the line, because the write's snoop joins the read and the read's own snoop parks (S-3, `sf8_posted_txn` and `sf16_posted_txn` fail, `make unit-test UNIT=sf`). The rule that an agent does not reuse the `txn_id` of a read that ended in an error is not said to hold across the agent's reset (S-4), and it is wider than the protocol needs, so an agent reading a dead home can run out of `txn_id` values (S-5) |
 | Area | each slice keeps about 39,000 registers; every egress keeps a copy of its published credit per ingress (6,144 registers in the coherent build, 24,576 in pooling) and about 2,300 cells for the credit stall; every ingress and slice keeps a copy of the route table (25,600 registers in the coherent build, 49,152 in pooling). |
