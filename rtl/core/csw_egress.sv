@@ -301,10 +301,9 @@ module csw_egress
 
   // A slice's DATA_ERR is queued ahead of its read's late completion, so
   // holding every data header of the VC queues while one waits sends it
-  // first. A stalled data class discards in any order.
-  logic slice_err_hold;
-
-  assign slice_err_hold = gen_slice_data && !stall_q[CLS_DAT];
+  // first. A stalled data class discards in any order. The hold is a
+  // register, set further down.
+  logic slice_err_hold_q;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_req
     logic head_fits;
@@ -313,7 +312,7 @@ module csw_egress
 
     assign head_fits = fits(room_new[vc/VCS_PER_CLASS], head_len[vc], ded[vc]);
     assign in_fits = fits(room_new[vc/VCS_PER_CLASS], in_len, ded[vc]);
-    assign start_ok = idle[vc] && !(vc_cls[vc] == CLS_DAT && slice_err_hold);
+    assign start_ok = idle[vc] && !(vc_cls[vc] == CLS_DAT && slice_err_hold_q);
 
     assign read_req[vc] = queued[vc] && (open_fabric[vc] || (start_ok && head_fits));
     assign head_short[vc] = queued[vc] && idle[vc] && !head_fits;
@@ -832,6 +831,15 @@ module csw_egress
     end
   end
 
+  // Hold for a slice's DATA_ERR
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_err_hold_q <= 1'b0;
+    end else begin
+      slice_err_hold_q <= gen_slice_data && !stall_d[CLS_DAT];
+    end
+  end
+
   // Credit hold. Each VC and each class's generated-message slot counts the
   // credits returned that its class could spend while its header waits short
   // of credit. A slot whose count reaches HOLD_CREDITS arms its class, and
@@ -1158,7 +1166,7 @@ module csw_egress
       do_bypass |-> (fab_meta_i.head == (in_rem == '0)) && fab_meta_i.last == (fab_meta_i.head ? in_len == '0 : in_rem == LEN_W'(1)))
   `CSW_ASSERT(HeaderOnIdleVc, pick && sel_is_header |-> sel_rem == '0)
   `CSW_ASSERT(SliceErrFirst,
-              (do_read || do_bypass) && sel_is_header && sel_cls == CLS_DAT |-> !slice_err_hold)
+              (do_read || do_bypass) && sel_is_header && sel_cls == CLS_DAT |-> !slice_err_hold_q)
   `CSW_ASSERT(HeaderLenMatches, sb_valid_q && !sb_gen_q && sb_header_q |-> load_hdr.len == sb_len_q)
   `CSW_ASSERT(DiscardOnlyOpen, do_discard |-> sel_rem != '0)
   `CSW_ASSERT(LoadPickedWhileUp, load |-> link_up_i || sb_valid_q && $past(link_up_i))

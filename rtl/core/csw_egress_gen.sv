@@ -9,7 +9,7 @@
 // the lowest free one. A snoop-copy queue is a two-slot ring that its slice
 // mirrors: the slice pushes only into a free slot, may cancel a slot until
 // the copy is taken, and hears of every copy that leaves, sent or dropped.
-// A registered flag tells the egress while a slice's DATA_ERR is queued.
+// A flag tells the egress while a slice's DATA_ERR is queued.
 `include "csw_assert.svh"
 
 module csw_egress_gen
@@ -38,7 +38,8 @@ module csw_egress_gen
 
     // Some queue head of the class holds a message
     output logic [NUM_CLASSES-1:0] pending_o,
-    // Registered, a slice's data message (its DATA_ERR) is in a queue
+    // A slice's data message (its DATA_ERR) is in a queue, from registers
+    // and this cycle's pushes
     output logic                   slice_data_o,
 
     // Room on tx
@@ -80,7 +81,6 @@ module csw_egress_gen
 
   // Slice data messages per response queue
   logic [NUM_QUEUES-1:0] slice_data;
-  logic slice_data_q;
 
   always_comb begin
     pending_o = '0;
@@ -246,15 +246,7 @@ module csw_egress_gen
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slice_data_q <= 1'b0;
-    end else begin
-      slice_data_q <= slice_data != '0;
-    end
-  end
-
-  assign slice_data_o = slice_data_q;
+  assign slice_data_o = slice_data != '0;
 
   // Free VC per class
   logic [NUM_CLASSES-1:0] free_any;
