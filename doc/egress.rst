@@ -230,11 +230,12 @@ While a slice's ``DATA_ERR`` is queued in the generated messages, no data
 header of the VC queues starts, neither read nor bypassed, so that the
 ``DATA_ERR`` goes ahead of the home's late completion of the same read
 (Cochineal-SW coherence specification, Timeouts). ``csw_egress_gen`` counts
-the data messages in each slice response queue and sets a register in the
-cycle after one is pushed, which is the first cycle it can be offered. The
-register clears a cycle after the last one has been taken, so the pop stays
-off its path. The egress ANDs it into the idle term of each data VC, which
-is also a register, so the pick sees no new logic. The hold is off while the
+the data messages in each slice response queue, and the hold register
+(``slice_err_hold_q``) is set in the cycle after one is pushed, which is the
+first cycle it can be offered. It clears a cycle after the last one has been
+taken, because the count takes its pop a cycle late, which keeps the tx pick
+off the register's input. The hold enters the pick as one AND with the idle
+term of each data VC, which also comes from registers. It is off while the
 data class is stalled, because all of its messages are then discarded.
 
 Payload flits of a data message already open go on through the hold, so the
@@ -656,6 +657,18 @@ the path from ``prot`` to ``spare``.
      - read-stage valid, tx pick, queue count
      - +322 ps
      - 40
+
+With the hold for a slice's ``DATA_ERR``, ``make synth SYNTH_TOP=csw_egress``
+gives 33,794 cells, +17 ps by the layout estimate and -190 ps with
+estimated wires (worst path from a dedicated credit through the tx pick
+into the drain flags). The RTL before, synthesized the same way on the same
+day, gave 33,564 cells, +21 ps and -45 ps (from a dedicated credit into the
+open flags of the generated messages). A first form that ANDed the
+registered flag with the stall flag in front of the pick gave 33,804 cells,
++8 ps and -159 ps (from the read-stage valid into the ``spare`` counter).
+The hold adds one AND from a register to the pick, so these runs show how
+far the estimated-wire figure moves with a small change. The whole builds
+were not synthesized.
 
 Checks in the RTL
 -----------------
