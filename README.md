@@ -106,7 +106,7 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` with `BUILD=coherent` and `BUILD=max32` |
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.95 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
 | Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.5% of lines, 98.6% of branches, 5 of 5 required cover points hit | 90% each | `make coverage` (CI run) |
-| Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 8 counterexample copies fails with its expected message | all | `make model` |
+| Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 9 counterexample copies fails with its expected message | all | `make model` |
 | Proofs of the units at small sizes | units | 25 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
 | Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -19 ps (commit f1ebae3), inside an egress | 0 or better | `make synth` |
@@ -138,7 +138,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate and the pooling build by 38 ps (`make synth`, both builds at high effort on commit f1ebae3; `doc/flow.rst`, Synthesis, Results). The pass figure is 0 ps or better in both. This is after two rounds of work on the border paths. The coherent build's worst path is inside an egress, from its read stage through the tx pick into the spare-credit flags. The pooling build's worst are two border paths by a unit's own estimate, which takes a guessed share of the period at each port: the egresses' error-response bus into the top's OR of all ports (-38 ps) and the ingress offer into the first stage (-32 ps), although both leave registers (see Unit borders). Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +23 ps and -94 ps, first fabric stage with its registered grant and the aged classes in turns +4 ps and -168 ps (+2 ps and -111 ps before the turns, same session), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps, which misses the estimate (+23 ps and -110 ps before the aged classes took turns, same session; a variant of the turns gave -46 ps, so the spread between runs of nearly the same RTL is as large as the miss) |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate and the pooling build by 38 ps (`make synth`, both builds at high effort on commit f1ebae3; `doc/flow.rst`, Synthesis, Results). The pass figure is 0 ps or better in both. This is after two rounds of work on the border paths. The coherent build's worst path is inside an egress, from its read stage through the tx pick into the spare-credit flags. The pooling build's worst are two border paths by a unit's own estimate, which takes a guessed share of the period at each port: the egresses' error-response bus into the top's OR of all ports (-38 ps) and the ingress offer into the first stage (-32 ps), although both leave registers (see Unit borders). Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +17 ps and -190 ps (+21 ps and -45 ps on the RTL before the hold for a slice's `DATA_ERR`, in a run of the same day), first fabric stage with its registered grant and the aged classes in turns +4 ps and -168 ps (+2 ps and -111 ps before the turns, same session), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps, which misses the estimate (+23 ps and -110 ps before the aged classes took turns, same session; a variant of the turns gave -46 ps, so the spread between runs of nearly the same RTL is as large as the miss) |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
@@ -164,8 +164,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Full list | `make dv-test-full` passed whole on the RTL of commit 2582046 in MIN8 (84 runs), `ms16` (52) and the coherent build (82). The pooling build last passed its whole list on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | CI time | two cores: `bash .ci/run` with `CI_JOBS=2`, pinned to two cores, in a fresh clone of commit 2582046 (this RTL but for the age compare of commit f1ebae3) with an empty HOME, while a whole-build synthesis and the release runs used the other six cores, passed in 85 minutes of wall time (5,127 s) and 132 CPU minutes (7,939 s): lint 1,160, elab 38, `make formal` 415, `make test` 4,806 and `make mutants` 1,515 CPU seconds, with 242 tests passed and 38 of 38 mutant rows killed or proved. That is inside the 100 minutes asked for two cores, but over the 110 CPU minutes; the CPU time of a run beside others is higher than alone, and no quiet two-core run was made. Eight cores: `bash .ci/run` in a fresh clone of commit 9b4e9c0 (the code of f1ebae3) with an empty HOME passed in 52 minutes (3,147 s) and 121 CPU minutes (7,239 s), with 242 tests passed; it found 19 GB free because the two-core run ended in its first seven minutes, so it ran one simulation at a time in each test part (`doc/flow.rst`, CI) |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
-| Protocol model | the silent-home half of the timeout rule runs in one cut only, which takes the order of the next row as given, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
-| Late completion of a silent home | the coherence specification (Timeouts) has a silent home's late completion reach the requester after the switch's `DATA_ERR`, and the message model relies on it: a late `CMP_DATA` taken first is installed as the read's data, although the REQ entry has closed and the line's way may have been replaced. By the egress notes (`doc/egress.rst`, Arbitration) a class picks round robin among its VCs and its generated-message slot, so when the requester's data credit runs short until both wait, the home's `CMP_DATA` could leave first. The message model shows the result when the order is taken away (`cex_silent_order` in `make model`): the line's way is replaced while the `DATA_ERR` waits, and the agent installs the late data with no sharer bit. Holding a data message to a node at the egress while a generated `DATA_ERR` to that node waits there would close it when both leave on one port (design review S-1 and S-2). No RTL test covers it. |
+| Protocol model | the silent-home half of the timeout rule runs in one cut only, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Reset at the pins | the output registers clear only at clock edges, but at the first edge after `rst_ni` falls they load what the logic behind them presents, and that logic is cleared asynchronously. If `rst_ni` falls too shortly before that edge for the clear to have settled, the registers can take a partly cleared or metastable value for that one cycle (`doc/interface.rst`, Reset and link start, which has the partner ignore that cycle). A synchronous assertion of the logic's own reset would remove the window, but the logic would then need the clock to enter reset |
 | Messages at a link drop | a message that wins the tx pick in the cycle in which the partner's `link_ready_i` falls is presented two cycles later, in the cycles that the partner ignores, and is lost with the link as the specification says (Reset and link start). The switch samples the level in a register and cannot hold such a message back without undoing the pop of its header |
 | Review of the snoop `txn_id` match | design review S-2 to S-5 are closed by rules in the coherence specification (one route candidate for a configured agent's node, no `RD_CUR` or `WR_POSTED` from a configured agent's node ID, the `txn_id` rule per line and across an agent's reset). The switch does not check the first two. `sf8_posted_txn` and `sf16_posted_txn` (`make unit-test UNIT=sf`) send a `WR_POSTED` from a configured agent's node under its open read's `txn_id`, which these rules put outside the protocol, and fail: the line hangs |
