@@ -749,15 +749,18 @@ every macro that way. The next run routed with no marker.
 Results
 ~~~~~~~
 
-The first table is the output of ``syn/pnr_summary.py --table`` on the
-summary lines of the units laid out with ``rst_ni`` timed, in the order of
-``PNR_BLOCKS``. Every unit was laid out alone by ``make pnr-<module>`` with
-three threads, on a machine shared with other work, from commit e3dbdb9 or
-its parent 7c2faf7 (``csw_fab_cap``, ``csw_snp_mcast``, ``csw_trk_pend``,
-``csw_sf_bank`` and ``csw_slice_arb``), whose report differs only for a
-unit without clear pins. The RTL column gives
-the last change to ``rtl/`` in that commit. ``make pnr`` was not run as a
-whole.
+The table is the output of ``syn/pnr_summary.py --table`` on the summary
+lines of the 33 units, in the order of ``PNR_BLOCKS``, all laid out with
+``rst_ni`` timed. Every unit was laid out alone by ``make pnr-<module>``, on a
+machine shared with other work, with three threads (two for
+``csw_alloc_reserve`` and ``csw_fab_in``). The RTL column gives the last
+change to ``rtl/`` in the commit that each was laid out from. The rows with
+f1ebae3 were laid out on commit e3dbdb9 or its parent 7c2faf7, whose report
+differs only for a unit without clear pins, and those with bffa8e2 and
+7051d91 on those commits. The files of every unit of a row with f1ebae3 or
+bffa8e2 are the same at 7051d91, apart from the package, which since gained
+only the class-weight type that the allocator uses, so every row holds for
+the RTL of 7051d91. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -874,22 +877,70 @@ whole.
      - proved
      - pass
      - f1ebae3
-   * - ``csw_err``
+   * - ``csw_regs``
      - coherent
-     - 9,460
+     - 12,557
      - 0
      - 0
-     - +961 ps
-     - +56 ps
-     - +1,429 ps
-     - +55 ps
-     - +1,464 ps
-     - +27 ps
-     - +1,688 ps
-     - +74 ps
+     - +1,250 ps
+     - +46 ps
+     - +1,454 ps
+     - +75 ps
+     - +1,374 ps
+     - +37 ps
+     - +1,706 ps
+     - +96 ps
      - proved
      - pass
-     - f1ebae3
+     - bffa8e2
+   * - ``csw_err``
+     - coherent
+     - 9,438
+     - 0
+     - 0
+     - +963 ps
+     - +60 ps
+     - +1,120 ps
+     - +87 ps
+     - +1,470 ps
+     - +25 ps
+     - +1,551 ps
+     - +90 ps
+     - proved
+     - pass
+     - bffa8e2
+   * - ``csw_alloc``
+     - NUM_IN=8, NUM_OUT=8, GNT_REG=1
+     - 48,507
+     - 0
+     - 0
+     - +290 ps
+     - +70 ps
+     - +1,490 ps
+     - +113 ps
+     - +1,136 ps
+     - +32 ps
+     - +1,724 ps
+     - +109 ps
+     - proved
+     - pass
+     - 7051d91
+   * - ``csw_alloc_credit``
+     - coherent
+     - 2,406
+     - 0
+     - 0
+     - +164 ps
+     - +48 ps
+     - +1,826 ps
+     - +55 ps
+     - +1,071 ps
+     - +48 ps
+     - +1,875 ps
+     - +94 ps
+     - proved
+     - pass
+     - 7051d91
    * - ``csw_xbar``
      - NUM_IN=8, NUM_OUT=8
      - 25,535
@@ -938,6 +989,22 @@ whole.
      - proved
      - pass
      - f1ebae3
+   * - ``csw_slice_decide``
+     - coherent
+     - 3,258
+     - 0
+     - 0
+     - +400 ps
+     - +100 ps
+     - none
+     - none
+     - +975 ps
+     - +100 ps
+     - none
+     - none
+     - proved
+     - pass
+     - bffa8e2
    * - ``csw_trk_pend``
      - coherent
      - 5,721
@@ -970,6 +1037,22 @@ whole.
      - proved
      - pass
      - f1ebae3
+   * - ``csw_trk``
+     - ENTRIES=48, KEPT=16
+     - 34,764
+     - 0
+     - 0
+     - +646 ps
+     - +41 ps
+     - +1,591 ps
+     - +78 ps
+     - +1,077 ps
+     - +43 ps
+     - +1,772 ps
+     - +98 ps
+     - proved
+     - pass
+     - bffa8e2
    * - ``csw_ingress_rx``
      - coherent
      - 1,728
@@ -1002,6 +1085,22 @@ whole.
      - proved
      - pass
      - f1ebae3
+   * - ``csw_ingress_credit``
+     - coherent
+     - 1,387
+     - 0
+     - 0
+     - +1,004 ps
+     - +80 ps
+     - +1,783 ps
+     - +111 ps
+     - +1,345 ps
+     - +37 ps
+     - +1,862 ps
+     - +116 ps
+     - proved
+     - pass
+     - bffa8e2
    * - ``csw_ingress_err``
      - coherent
      - 3,801
@@ -1049,7 +1148,7 @@ whole.
      - +92 ps
      - proved
      - pass
-     - f1ebae3
+     - bffa8e2
    * - ``csw_ingress_voq``
      - coherent
      - 34,567
@@ -1084,20 +1183,36 @@ whole.
      - f1ebae3
    * - ``csw_egress_gen``
      - coherent
-     - 13,003
+     - 13,016
      - 0
      - 0
-     - +474 ps
+     - +158 ps
      - +35 ps
-     - +1,837 ps
-     - +43 ps
-     - +1,004 ps
-     - +39 ps
-     - +1,893 ps
-     - +80 ps
+     - +1,918 ps
+     - +37 ps
+     - +854 ps
+     - +38 ps
+     - +1,920 ps
+     - +74 ps
      - proved
      - pass
-     - f1ebae3
+     - 7051d91
+   * - ``csw_egress``
+     - coherent
+     - 33,794
+     - 0
+     - 0
+     - +404 ps
+     - +50 ps
+     - +1,537 ps
+     - +74 ps
+     - +1,264 ps
+     - +38 ps
+     - +1,754 ps
+     - +79 ps
+     - proved
+     - pass
+     - 7051d91
    * - ``csw_coh_net``
      - NUM_PORTS=4, VCS_PER_CLASS=2
      - 36,907
@@ -1113,7 +1228,23 @@ whole.
      - +100 ps
      - proved
      - pass
-     - f1ebae3
+     - bffa8e2
+   * - ``csw_fab_in``
+     - NUM_OUT=32
+     - 40,084
+     - 0
+     - 0
+     - +868 ps
+     - +37 ps
+     - +1,302 ps
+     - +48 ps
+     - +1,371 ps
+     - +38 ps
+     - +1,638 ps
+     - +74 ps
+     - proved
+     - pass
+     - 7051d91
    * - ``csw_fab_cap``
      - NUM_OUT=32
      - 5,975
@@ -1146,6 +1277,38 @@ whole.
      - proved
      - pass
      - f1ebae3
+   * - ``csw_alloc_match``
+     - coherent
+     - 19,006
+     - 0
+     - 0
+     - +224 ps
+     - +70 ps
+     - +1,368 ps
+     - +90 ps
+     - +887 ps
+     - +37 ps
+     - +1,665 ps
+     - +99 ps
+     - proved
+     - pass
+     - 7051d91
+   * - ``csw_alloc_reserve``
+     - NUM_IN=8, NUM_OUT=4
+     - 513
+     - 0
+     - 0
+     - +1,489 ps
+     - +79 ps
+     - +1,839 ps
+     - +47 ps
+     - +1,719 ps
+     - +39 ps
+     - +1,881 ps
+     - +88 ps
+     - proved
+     - pass
+     - 7051d91
 
 Every unit of the first table passes. ``csw_sf_check``,
 ``csw_ingress_decode`` and ``csw_route_compute`` hold no register, so they
@@ -1163,150 +1326,6 @@ The reset tree of a whole build is not laid out. In the coherent build it
 carries the release from the one synchronizer in ``csw_top`` to about
 300,000 clear pins across the die, so its recovery and removal are not
 timed by any target of the project.
-
-The units of the second table were last laid out before ``rst_ni`` was
-timed in a unit laid out alone, and not since. Their rows therefore have no
-recovery or removal figure, and their setup and hold figures leave out every
-path from ``rst_ni``. The RTL column gives the last change to ``rtl/`` in
-the commit that each was laid out from. The RTL of ``csw_alloc``,
-``csw_egress``, ``csw_fab_in`` and of the first stage's parts has changed
-since its row.
-
-.. list-table:: ``make pnr-<module>`` before the reset was timed, 2.5 ns, WC and BC corners
-   :header-rows: 1
-
-   * - Module
-     - Parameters
-     - Cells
-     - Unrouted
-     - DRC
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Equivalence
-     - Verdict
-     - RTL
-   * - ``csw_regs``
-     - coherent
-     - 12,762
-     - 0
-     - 0
-     - +1,276 ps
-     - +52 ps
-     - +1,395 ps
-     - +37 ps
-     - proved
-     - pass
-     - a565bb0
-   * - ``csw_alloc``
-     - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 20,497
-     - 0
-     - 0
-     - +412 ps
-     - +74 ps
-     - +1,228 ps
-     - +37 ps
-     - proved
-     - pass
-     - 11618e2
-   * - ``csw_alloc_credit``
-     - coherent
-     - 687
-     - 0
-     - 0
-     - +884 ps
-     - +50 ps
-     - +1,660 ps
-     - +48 ps
-     - proved
-     - pass
-     - c14fa22
-   * - ``csw_slice_decide``
-     - coherent
-     - 3,144
-     - 0
-     - 0
-     - +415 ps
-     - +100 ps
-     - +982 ps
-     - +100 ps
-     - proved
-     - pass
-     - b11e523
-   * - ``csw_trk``
-     - ENTRIES=48, KEPT=16
-     - 34,764
-     - 0
-     - 0
-     - +624 ps
-     - +36 ps
-     - +1,072 ps
-     - +42 ps
-     - proved
-     - pass
-     - fa9963e
-   * - ``csw_ingress_credit``
-     - coherent
-     - 1,407
-     - 0
-     - 0
-     - +1,135 ps
-     - +79 ps
-     - +1,331 ps
-     - +38 ps
-     - proved
-     - pass
-     - 496f6a9
-   * - ``csw_egress``
-     - coherent
-     - 32,766
-     - 0
-     - 0
-     - +351 ps
-     - +47 ps
-     - +1,217 ps
-     - +36 ps
-     - proved
-     - pass
-     - 02c7c22
-   * - ``csw_fab_in``
-     - NUM_OUT=32
-     - 38,446
-     - 0
-     - 0
-     - +861 ps
-     - +48 ps
-     - +1,343 ps
-     - +39 ps
-     - proved
-     - pass
-     - 027e7c7
-   * - ``csw_alloc_match``
-     - coherent
-     - 18,446
-     - 0
-     - 0
-     - +196 ps
-     - +81 ps
-     - +876 ps
-     - +38 ps
-     - proved
-     - pass
-     - c14fa22
-   * - ``csw_alloc_reserve``
-     - NUM_IN=8, NUM_OUT=4
-     - 513
-     - 0
-     - 0
-     - +1,492 ps
-     - +76 ps
-     - +1,721 ps
-     - +39 ps
-     - proved
-     - pass
-     - 3f6944c
 
 The rows with 3f6944c were laid out from the RTL of main at commit da606b7
 with two threads, and the rows with c14fa22 on main at commit 7534eb1 with

@@ -90,12 +90,12 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Same | 8 ports, 1 VC | 5 cycles | none set | `make coverage` (`perf_latency`, Verilator, CI run) |
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
 | Zero-load latency, single-flit caching read (`RD_SHARED`, `RD_OWN`) through its slice, rx to the home's tx | coherent | 19 cycles, target missed (5 for a read that no slice handles) | at most 6 | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
-| Accepted load, uniform random unicast, four classes, sinks always ready; no caching agent configured, so no caching read with its tracker entry and home round trip is in the load (`doc/interface.rst`, Performance) | coherent | 83.8% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | pooling | 83.4% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | 8 ports, 1 VC | 89.5% | at least 80% | `make coverage` (`perf_throughput`, Verilator, CI run) |
+| Accepted load, uniform random unicast, four classes, sinks always ready; no caching agent configured, so no caching read with its tracker entry and home round trip is in the load (`doc/interface.rst`, Performance) | coherent | 82.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | pooling | 81.3% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | 8 ports, 1 VC | 87.2% (simulator), 89.5% in the Verilator build on the RTL before the class order | at least 80% | `make top-test TEST=perf_throughput BUILD=min8 SEED=32`; `make coverage` (`perf_throughput`, Verilator) |
 | Same | 16 ports, multistage | 84.7% | none set | `make dv-perf DV_BUILDS=ms16` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 79.8% (65.9% against 82.6%) | at least 70% | `make test` (`perf_fenced`, CI run) |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (65.8% against 82.0%) | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
 | Same | 16 ports, multistage | 0.70 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
@@ -117,7 +117,7 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Cells (registers), same run | pooling | 7,229,008 (1,160,943) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -12 ps (-96 ps with estimated wires, 364,867 cells), with the aged classes of a pair in turns; the RTL before them gave +23 ps and -110 ps in the same session | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone, with its registered grant | pooling | +4 ps (-168 ps with estimated wires, 215,017 cells), with the aged classes of a pair in turns; the RTL before them gave +2 ps and -111 ps in the same session (+22 ps and -161 ps in an earlier one, and +42 ps and +46 ps before the registered grant) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed | units | 33 of 33 units of the list passed, each laid out alone on the RTL named in its row of `doc/flow.rst` (Layout). Since their rows the RTL of `csw_alloc`, `csw_ingress_voq`, `csw_order`, `csw_egress`, `csw_egress_credit`, `csw_egress_gen`, `csw_coh_net`, `csw_fab_in` and the first stage changed for the registered borders, and they were not laid out again. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
+| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 33 of 33 units of the list passed, each laid out alone; every row holds for the RTL of commit 7051d91 (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,565,490 cells; `coh_capacity` seed 63 with 56 back-invalidate snoops, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass on the same netlist), on the RTL of commit fef5899, before this round's other RTL changes | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
 The latency and load figures come from the top-level testbench. The
@@ -142,13 +142,11 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
-| Class weights at a congested egress | the tx shares follow class priority rather than `CLASS_WEIGHT` (interface specification, Egress arbitration). With four ports each offering one class to one egress at the full rx rate, requests and snoops get 0.4% of the flits each, responses 33% and data 66% in the flat builds, and 2.9%, 2.9%, 31% and 63% in the multistage ones, whatever the weights, where 0x04030201 asks for 10%, 20%, 30% and 40%. `egr_class_weights` fails in MIN8, coherent, `ms16` and pooling (`make top-test TEST=egr_class_weights SEED=97 BUILD=<build>`) and is listed in `dv/tests/known_failures.txt` |
-| Aged heads in the multistage fabric | an aged snoop or request is not granted through the multistage fabric while the other ports flood its egress with aged single-flit responses and one-flit posted writes. In `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) neither head is on tx while the flood lasts: in `ms16` not within 4,156 cycles of its rx, where the flat crossbar's figure gives 1,435, and each leaves about 1,100 cycles after the flood stops, and in pooling not within 15,916 cycles, where the figure gives 5,355, and each leaves about 2,100 cycles after the flood stops. The flat builds pass. The specification gives the multistage fabric no bound of its own, so the test holds it to the flat crossbar's. A request is delayed in the same way at a port whose partner returns one credit every 12 cycles while three ports of the requester's group send that port snoops, responses and data: in `fab_hold_request` (`make top-test TEST=fab_hold_request SEED=99 BUILD=<build>`) the three requests in `ms16` wait 4,299 and 1,947 cycles from rx and over 4,826 cycles, where the grant and credit-hold bounds give 1,669, and in pooling the third of three waits 8,430 cycles, where they give 5,637. Both tests are listed in `dv/tests/known_failures.txt` for the multistage builds that run them |
+| Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 97 and 182 cycles after rx in pooling and 92 and 36 in `ms16`. The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message (interface specification, Where requests meet). In a flood of one egress the port caps of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
 | Gate level | the gate-level run (`make gate-synth gate-test`) passed on the RTL of commit fef5899 and was not repeated on this round's later RTL changes (`doc/flow.rst`, Gate level). Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
-| Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own |
-| Class shares in the multistage fabric | with four rx ports each flooding one class into one egress and its partner returning credit at once, the tx shares follow `CLASS_WEIGHT` within 2 percentage points in the flat builds and with weights 1, 2, 3, 4 in the multistage builds (pooling 10.3%, 20.7%, 30.9%, 38.1%), measured with `make top-test` on a test of that case that is not in the test list. With 0x00010108 (8, 1, 1, 0) the multistage builds give requests 58.0% (pooling) and 59.3% (16 ports, multistage) against 72.7%, and the other classes about 14% against 9.1%. The cause has not been found. A likely one is that the classes of one egress port share the port cap of 20 flits in every element input buffer (`doc/fabric.rst`, Queue caps), so slowly served classes can fill it and keep requests out of some links |
-| Class order in the allocator | the deficit round robin of every allocator output and its order for the next cycle cost area and a long path: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 127,950 cells against 78,034 before, +40 ps by the layout estimate and -189 ps with estimated wires (against -75 ps), worst from the registered grant class through the charge and the new rounds into the order's deficit flags (`doc/allocator.rst`, Timing). The first stage and the fabric elements carry the same logic and were not synthesized again, and no unit was laid out again |
+| Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
+| Class order in the allocator | the deficit round robin of every allocator output and its order for the next cycle cost area and a long path: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 127,950 cells against 78,034 before, +40 ps by the layout estimate and -189 ps with estimated wires (against -75 ps), worst from the registered grant class through the charge and the new rounds into the order's deficit flags (`doc/allocator.rst`, Timing). The fabric elements carry the same logic (see Timing). `csw_alloc` at its layout size passes its layout (`doc/flow.rst`, Layout). The class order costs the accepted load about two points: 82.0% in the coherent build and 81.3% in pooling against 83.8% and 83.4% before (`perf_throughput`, `make top-test TEST=perf_throughput SEED=32 BUILD=<build>` on commit 7051d91) |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
