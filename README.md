@@ -93,12 +93,12 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Accepted load, uniform random unicast, four classes, sinks always ready; no caching agent configured, so no caching read with its tracker entry and home round trip is in the load (`doc/interface.rst`, Performance) | coherent | 82.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | pooling | 81.3% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 87.2% (simulator), 89.5% in the Verilator build on the RTL before the class order | at least 80% | `make top-test TEST=perf_throughput BUILD=min8 SEED=32`; `make coverage` (`perf_throughput`, Verilator) |
-| Same | 16 ports, multistage | 84.7% | none set | `make dv-perf DV_BUILDS=ms16` |
+| Same | 16 ports, multistage | 81.4% | none set | `make top-test TEST=perf_throughput BUILD=ms16 SEED=32` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (65.8% against 82.0%) | at least 70% | `make test` (`perf_fenced`, CI run) |
-| Same | 16 ports, multistage | 55.2% (46.8% against 84.7%) | none set | `make dv-perf DV_BUILDS=ms16` |
-| Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.72 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
-| Same | 16 ports, multistage | 0.70 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
+| Same | 16 ports, multistage | 56.2% (46.1% against 81.9%) | none set | `make top-test TEST=perf_fenced BUILD=ms16 SEED=44` |
+| Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.68 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
+| Same | 16 ports, multistage | 0.73 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
 | Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` with `BUILD=pooling` and `BUILD=ms16` |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
