@@ -350,29 +350,28 @@ also builds every unit at medium effort and keeps the better result.
      - coherent
      - pooling
    * - RTL measured
-     - commit f1ebae3
-     - commit f1ebae3
+     - commit 7051d91
+     - commit 7051d91
    * - cells (registers)
-     - 3,007,215 (518,441)
-     - 7,229,008 (1,160,943)
+     - 3,025,464 (519,896)
+     - 7,417,704 (1,167,469)
    * - cell and macro area
-     - 872,203 um\ :sup:`2`
-     - 1,175,307 um\ :sup:`2`
+     - 875,600 um\ :sup:`2`
+     - 1,197,377 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -19 ps, inside an egress, from its read stage's valid register through
-       the tx pick into the spare-credit flags
+     - -237 ps, inside the allocator, from the registered class of an
+       output's last grant through its deficit charge into the class
+       order's deficit flags
      - -38 ps, by a unit's own estimate (see below): an egress's
        error-response register into the top's OR of all ports
    * - setup slack with estimated wires
-     - -540 ps, inside an egress, from a generated-message queue's read
+     - -564 ps, inside an egress, from a generated-message queue's read
        pointer into its spare-credit count
-     - -466 ps, inside an ingress, from its rx registers through the new
-       head's entry into the offer's pin register
-   * - peak memory, CPU time
-     - 4.9 GB, 2,073 CPU seconds (12 minutes with four threads beside
-       other runs)
-     - 5.0 GB, 3,487 CPU seconds (about 16 minutes with four threads
-       beside other runs)
+     - -634 ps, from the top's link-up register through an ingress's new
+       head into the offer's pin register
+   * - peak memory
+     - 4.4 GB (three threads beside other runs)
+     - 4.8 GB (three threads beside other runs)
 
 Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
 fails on that. Each run in this round moved the worst path: in the coherent
@@ -383,12 +382,14 @@ commit cf1326b), then, with the spend selected at the count's register
 input, into the offer registers that an ingress writes from the tracker's
 next state (-47 ps), then into the aged flag behind the rx decisions (-14 ps at high effort on
 commit 2582046), and, with the age compare made on the registers alone,
-back into the egress's spare-credit flags (-19 ps, commit f1ebae3). In the pooling build the worst
+back into the egress's spare-credit flags (-19 ps, commit f1ebae3), and,
+with the class order by the egress weights in every allocator output, into
+that order's deficit flags (-237 ps, commit 7051d91). In the pooling build the worst
 path was the offer's select of the tracker's pin (-67 ps at medium effort,
 -44 ps at high effort, commit 9b8f7db), then the first stage's grant
 register into the ingresses' decode (-82 ps), then the offer's fields into
 the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
-on commits 2582046 and f1ebae3).
+on commits 2582046, f1ebae3 and 7051d91).
 
 With more than 4 million cells the layout estimate of the pooling build
 does not time the paths that cross a border between units built apart, so

@@ -138,7 +138,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate and the pooling build by 38 ps (`make synth`, both builds at high effort on commit f1ebae3; `doc/flow.rst`, Synthesis, Results). The pass figure is 0 ps or better in both. This is after two rounds of work on the border paths. The coherent build's worst path is inside an egress, from its read stage through the tx pick into the spare-credit flags. The pooling build's worst are two border paths by a unit's own estimate, which takes a guessed share of the period at each port: the egresses' error-response bus into the top's OR of all ports (-38 ps) and the ingress offer into the first stage (-32 ps), although both leave registers (see Unit borders). Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +17 ps and -190 ps (+21 ps and -45 ps on the RTL before the hold for a slice's `DATA_ERR`, in a run of the same day), first fabric stage with its registered grant and the aged classes in turns +4 ps and -168 ps (+2 ps and -111 ps before the turns, same session), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps, which misses the estimate (+23 ps and -110 ps before the aged classes took turns, same session; a variant of the turns gave -46 ps, so the spread between runs of nearly the same RTL is as large as the miss) |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 237 ps by the layout estimate (-564 ps with estimated wires, 3,025,464 cells; `make synth` at high effort on commit 7051d91), where it missed by 19 ps on commit f1ebae3 before this round. Its worst path is the new class order of the allocator's outputs, from the registered class of the last grant through the deficit charge, a new round and the charge of the next grant into the order's deficit flags (`csw_alloc_credit`); next come the class weights' register into the egresses (-16 ps). Forming the order from the registered deficits alone, a grant later, would take the charge off that path. The pooling build misses by 38 ps by the layout estimate (-634 ps with estimated wires, 7,417,704 cells; same run), as on f1ebae3, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +17 ps and -190 ps (+21 ps and -45 ps on the RTL before the hold for a slice's `DATA_ERR`, in a run of the same day), first fabric stage with its registered grant and the aged classes in turns +4 ps and -168 ps (+2 ps and -111 ps before the turns, same session), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps, which misses the estimate (+23 ps and -110 ps before the aged classes took turns, same session; a variant of the turns gave -46 ps, so the spread between runs of nearly the same RTL is as large as the miss) |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
