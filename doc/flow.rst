@@ -1424,6 +1424,13 @@ entry in the egress is reset (``csw_fifo`` with ``RESET_W``), because the
 per-class pending flags of the credit stall index by the class of each queue
 head whether or not the queue holds a message.
 
+On the RTL of commit 7051d91, with this round's later changes,
+``make gate-synth SYNTH_THREADS=4`` gave 1,587,141 cells (-109 ps by the
+layout estimate, which this target does not fail on), and ``make gate-test``
+passed: 3,533 cycles, 2,138 messages delivered, 907 made by the switch, none
+lost, and no control output unknown out of reset. The other runs below were
+not repeated on it.
+
 .. list-table:: Gate level, RTL of commit fef5899
    :header-rows: 1
 

@@ -75,13 +75,11 @@ equivalent rows once the tests have ended. `doc/flow.rst` lists every target, an
 ## Measured results
 
 Each figure names the make target that measured it. Figures marked *CI
-run* come from the logs of the CI runs on this RTL (`bash .ci/run` on commit
-2582046 on two cores and 9b4e9c0 on eight; the simulations of the two
-commits are the same, because the one RTL change between them, the age
-compare, gives the same value in every cycle). The rows of the fabric at 16
-ports, the 32-port corner, the filter rates, the caching read's latency and
-the blocked home in pooling were measured by the named target on earlier
-RTL, before this round's border registers, unless the row says otherwise.
+run* come from the log of `bash .ci/run` on commit b80089d on eight cores,
+and the other figures of this RTL from `make top-test` on commit 7051d91,
+whose RTL is the same. The rows of the 32-port corner, the filter rates and
+the caching read's latency were measured by the named target on earlier RTL
+unless the row says otherwise.
 
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
@@ -92,7 +90,7 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Zero-load latency, single-flit caching read (`RD_SHARED`, `RD_OWN`) through its slice, rx to the home's tx | coherent | 19 cycles, target missed (5 for a read that no slice handles) | at most 6 | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
 | Accepted load, uniform random unicast, four classes, sinks always ready; no caching agent configured, so no caching read with its tracker entry and home round trip is in the load (`doc/interface.rst`, Performance) | coherent | 82.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | pooling | 81.3% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | 8 ports, 1 VC | 87.2% (simulator), 89.5% in the Verilator build on the RTL before the class order | at least 80% | `make top-test TEST=perf_throughput BUILD=min8 SEED=32`; `make coverage` (`perf_throughput`, Verilator) |
+| Same | 8 ports, 1 VC | 87.2% | at least 80% | `make coverage` (`perf_throughput`, Verilator, CI run) |
 | Same | 16 ports, multistage | 81.4% | none set | `make top-test TEST=perf_throughput BUILD=ms16 SEED=32` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (65.8% against 82.0%) | at least 70% | `make test` (`perf_fenced`, CI run) |
@@ -118,7 +116,7 @@ RTL, before this round's border registers, unless the row says otherwise.
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -12 ps (-96 ps with estimated wires, 364,867 cells), with the aged classes of a pair in turns; the RTL before them gave +23 ps and -110 ps in the same session | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone, with its registered grant | pooling | +4 ps (-168 ps with estimated wires, 215,017 cells), with the aged classes of a pair in turns; the RTL before them gave +2 ps and -111 ps in the same session (+22 ps and -161 ps in an earlier one, and +42 ps and +46 ps before the registered grant) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 33 of 33 units of the list passed, each laid out alone; every row holds for the RTL of commit 7051d91 (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
-| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,565,490 cells; `coh_capacity` seed 63 with 56 back-invalidate snoops, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass on the same netlist), on the RTL of commit fef5899, before this round's other RTL changes | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
+| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,587,141 cells, 3,533 cycles, 2,138 messages delivered), on the RTL of commit 7051d91; on commit fef5899 `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also passed at gate level | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
 The latency and load figures come from the top-level testbench. The
 6-cycle target holds for requests that no slice handles and is missed by
@@ -144,7 +142,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 97 and 182 cycles after rx in pooling and 92 and 36 in `ms16`. The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message (interface specification, Where requests meet). In a flood of one egress the port caps of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
-| Gate level | the gate-level run (`make gate-synth gate-test`) passed on the RTL of commit fef5899 and was not repeated on this round's later RTL changes (`doc/flow.rst`, Gate level). Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
+| Gate level | `make gate-synth gate-test` passes on the RTL of commit 7051d91; the other gate-level tests of the results table ran on commit fef5899 only. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
 | Class order in the allocator | the deficit round robin of every allocator output and its order for the next cycle cost area and a long path: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 127,950 cells against 78,034 before, +40 ps by the layout estimate and -189 ps with estimated wires (against -75 ps), worst from the registered grant class through the charge and the new rounds into the order's deficit flags (`doc/allocator.rst`, Timing). The fabric elements carry the same logic (see Timing). `csw_alloc` at its layout size passes its layout (`doc/flow.rst`, Layout). The class order costs the accepted load about two points: 82.0% in the coherent build and 81.3% in pooling against 83.8% and 83.4% before (`perf_throughput`, `make top-test TEST=perf_throughput SEED=32 BUILD=<build>` on commit 7051d91) |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
