@@ -1844,8 +1844,9 @@ corner cases:
        ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``latency_lengths``, ``link_cut_queued``,
        ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``,
-       ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
-       ``coh_ecc``, ``coh_init_buffered``, ``coh_rsp_backpressure``, the
+       ``fab_class_weights``, ``coh_broadcast``, ``coh_timeout``,
+       ``coh_reset``, ``coh_regs``, ``coh_ecc``, ``coh_init_buffered``,
+       ``coh_rsp_backpressure``, the
        nine ``coh_`` cases of the protocol models, ``perf_coh_latency``,
        ``perf_filter_rate_nosharer``
      - per-port error, register, reset, credit and ordering logic, the
@@ -1869,7 +1870,8 @@ corner cases:
        ``fab_aged_wait``, ``order_partial_header``, ``route_reset``,
        ``voq_stream``, ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``fab_timeout_grant``, ``latency_lengths``,
-       ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``
+       ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``,
+       ``fab_class_weights``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its

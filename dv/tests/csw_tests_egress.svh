@@ -444,15 +444,19 @@
 
   logic [31:0] weight_values[3] = '{32'h0403_0201, 32'h0001_0108, 32'h0404_0404};
   int          weight_ops[NUM_CLASSES] = '{OP_RD_CUR, OP_SNP_INV, OP_RSP_S, OP_WR_POSTED};
-  int          weight_sources[NUM_CLASSES];
+  int          weight_sources[NUM_CLASSES][$];
   int          weight_target;
+  int          weight_dst_id;
+  int          weight_queue = WEIGHT_QUEUE;
 
   // Keep every source's rx busy: single flits, and data of one payload flit
   function void weight_feed();
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      int src = weight_sources[c];
-      if (env.port[src].queued() >= WEIGHT_QUEUE) continue;
-      env.port[src].send(plain_msg(weight_ops[c], weight_target, (c == CLS_DAT) ? 1 : 0));
+      for (int i = 0; i < weight_sources[c].size(); i++) begin
+        int src = weight_sources[c][i];
+        if (env.port[src].queued() >= weight_queue) continue;
+        env.port[src].send(plain_msg(weight_ops[c], weight_dst_id, (c == CLS_DAT) ? 1 : 0));
+      end
     end
   endfunction
 
@@ -472,9 +476,14 @@
     set_sinks(0, 0);
     set_stalls(0, 1);
     weight_target = cfg.num_ports - 1;
+    weight_dst_id = weight_target;
+    weight_queue = WEIGHT_QUEUE;
     // Sources spread over the port groups, so that in the multistage
     // fabric they enter through different first-stage elements
-    for (int c = 0; c < NUM_CLASSES; c++) weight_sources[c] = c * cfg.num_ports / NUM_CLASSES;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      weight_sources[c].delete();
+      weight_sources[c].push_back(c * cfg.num_ports / NUM_CLASSES);
+    end
 
     foreach (weight_values[s]) begin
       csw_apb_req write = env.apb.push(1'b1, env.reg_class_weight, weight_values[s]);
