@@ -1819,7 +1819,7 @@ corner cases:
        ``fab_fence_cycle``, ``fab_aged_wait``, ``voq_stream``,
        ``fab_input_fanout``, ``fab_reset_midflow``, ``fab_timeout_grant``,
        ``route_reset``, ``egr_class_weights``, ``fab_aged_class``,
-       ``fab_hold_request``
+       ``fab_hold_request``, ``fab_class_weights``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1

@@ -136,7 +136,7 @@ DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order
                     fab_blocked_home fab_blocked_deep protected_pool fab_fence_cycle \
                     fab_aged_wait voq_stream fab_input_fanout fab_reset_midflow \
                     fab_timeout_grant route_reset egr_class_weights fab_aged_class \
-                    fab_hold_request
+                    fab_hold_request fab_class_weights
 DV_SUBSET_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 DV_LIST_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_LIST_$(b)),DV_LIST_$(b)=$(DV_LIST_$(b))))
 
