@@ -954,6 +954,7 @@ class csw_tests extends csw_tests_coh;
 
   `include "csw_tests_order.svh"
   `include "csw_tests_egress.svh"
+  `include "csw_tests_weights_random.svh"
 
   task run_test(string name);
     case (name)
@@ -1008,6 +1009,7 @@ class csw_tests extends csw_tests_coh;
       "egr_credit_edge": test_egr_credit_edge();
       "stall_live_partner": test_stall_live_partner();
       "egr_class_weights": test_egr_class_weights();
+      "class_weights_random": test_class_weights_random();
       "coh_rsp_backpressure": test_coh_rsp_backpressure();
       default: begin
         bit found;
