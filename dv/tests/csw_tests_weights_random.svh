@@ -48,7 +48,7 @@
   // Keep every rx port of a class busy
   function void randw_feed();
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      foreach (randw_ports[c][i]) begin
+      for (int i = 0; i < randw_ports[c].size(); i++) begin
         int p = randw_ports[c][i];
         while (env.port[p].queued() < RANDW_QUEUE) env.port[p].send(randw_msg(c));
       end
@@ -97,7 +97,9 @@
 
   function string randw_port_list(int cls);
     string text = "";
-    foreach (randw_ports[cls][i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", randw_ports[cls][i])};
+    for (int i = 0; i < randw_ports[cls].size(); i++) begin
+      text = {text, (i == 0) ? "" : " ", $sformatf("%0d", randw_ports[cls][i])};
+    end
     return text;
   endfunction
 
