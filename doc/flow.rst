@@ -1844,7 +1844,7 @@ corner cases:
        ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``latency_lengths``, ``link_cut_queued``,
        ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``,
-       ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
+       ``class_weights_random``, ``coh_broadcast``, ``coh_timeout``, ``coh_reset``, ``coh_regs``,
        ``coh_ecc``, ``coh_init_buffered``, ``coh_rsp_backpressure``, the
        nine ``coh_`` cases of the protocol models, ``perf_coh_latency``,
        ``perf_filter_rate_nosharer``
@@ -1869,7 +1869,8 @@ corner cases:
        ``fab_aged_wait``, ``order_partial_header``, ``route_reset``,
        ``voq_stream``, ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``fab_timeout_grant``, ``latency_lengths``,
-       ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``
+       ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``,
+       ``class_weights_random``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
@@ -1898,11 +1899,14 @@ corner cases:
        ``contiguity``, ``perf_latency``, ``perf_throughput``,
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
        ``order_reset``, ``order_random``, ``fab_input_fanout_classes``,
-       ``latency_lengths``, ``egr_credit_edge``, ``stall_live_partner``
+       ``latency_lengths``, ``egr_credit_edge``, ``stall_live_partner``,
+       ``class_weights_random``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
        target of its own, and pooling runs the fabric's figures. The
        fan-out test with two classes and the latency of every length run
-       in MIN8, and their fabric part is the single-class fan-out's
+       in MIN8, and their fabric part is the single-class fan-out's.
+       ``class_weights_random`` runs in CI in MIN8 only, and in the other
+       builds in ``make dv-test-full``
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
