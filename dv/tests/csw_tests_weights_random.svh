@@ -7,7 +7,11 @@
   // the sum of the four weights (interface specification, Egress
   // arbitration).
   localparam int RANDW_SETTINGS = 8;
-  localparam int RANDW_SETTLE = 300;
+  // The window must open at least 300 cycles after the classes began
+  // waiting for the egress, which is a few cycles after their first
+  // messages are offered on rx, so we count from the first offer and wait
+  // 350
+  localparam int RANDW_SETTLE = 350;
   localparam int RANDW_WINDOW = 2000;
   localparam int RANDW_MAX_PORTS = 3;
   localparam int RANDW_QUEUE = 8;
@@ -133,7 +137,7 @@
       apb_write(env.reg_class_weight, weights);
       apb_write(env.reg_route[randw_node], route_plan[randw_node]);
 
-      // Every class waits from here on
+      // Traffic of every class from here on
       start = env.cycle;
       repeat (RANDW_SETTLE) begin
         randw_feed();
