@@ -675,11 +675,12 @@ RTL of the commit given with each count.
        synth``)
      - its parts: ``csw_fab_in`` with ``NUM_OUT=32`` (38,446 cells,
        027e7c7), ``csw_fab_cap``
-       with ``NUM_OUT=32`` (5,975), ``csw_xbar_reg`` (13,264),
+       with ``NUM_OUT=32`` (5,975), ``csw_fab_share``, ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
      - 160,160 as the pooling build's first stage (a376d9b, ``make synth``)
-     - its parts: ``csw_fab_cap``, ``csw_xbar_reg``, ``csw_alloc_match``
+     - its parts: ``csw_fab_cap``, ``csw_fab_share``, ``csw_xbar_reg``,
+       ``csw_alloc_match``
        and ``csw_alloc_reserve`` with ``NUM_IN=8``, ``NUM_OUT=4`` (513
        cells, 3f6944c)
 

@@ -18,6 +18,7 @@ rtl/core/csw_egress_buf.sv
 rtl/core/csw_egress_credit.sv
 rtl/core/csw_egress_gen.sv
 rtl/core/csw_err.sv
+rtl/core/csw_fab_share.sv
 rtl/core/csw_fab_cap.sv
 rtl/core/csw_fab_in.sv
 rtl/core/csw_fab_elem.sv

@@ -28,9 +28,11 @@ PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_
 
 # The fabric element (360,691 cells as a middle element of the pooling
 # build) and the first stage (160,160) are laid out as their parts: the
-# input buffer, the queue caps, the registered crossbar, the allocator's
-# matching core and the first stage's reservations of aged pairs
-PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_xbar_reg csw_alloc_match csw_alloc_reserve
+# input buffer, the queue caps and their class shares, the registered
+# crossbar, the allocator's matching core and the first stage's reservations
+# of aged pairs
+PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_fab_share csw_xbar_reg csw_alloc_match \
+  csw_alloc_reserve
 
 # The ingress has 51,440 cells at the coherent build's parameters, so its
 # parts are laid out one by one, with the filter of the coherent build

@@ -15,7 +15,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_credit.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_xbar_reg.sv rtl/csw_fab_cap.sv rtl/csw_fab_first.sv csw_fab_first_props.sv csw_fab_first_formal.sv --top csw_fab_first_formal
+read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_alloc_credit.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_xbar_reg.sv rtl/csw_fab_share.sv rtl/csw_fab_cap.sv rtl/csw_fab_first.sv csw_fab_first_props.sv csw_fab_first_formal.sv --top csw_fab_first_formal
 prep -top csw_fab_first_formal
 
 [files]
@@ -27,6 +27,7 @@ rtl/csw_alloc_credit.sv rtl/core/csw_alloc_credit.sv
 rtl/csw_alloc_match.sv rtl/core/csw_alloc_match.sv
 rtl/csw_alloc_reserve.sv rtl/core/csw_alloc_reserve.sv
 rtl/csw_xbar_reg.sv rtl/core/csw_xbar_reg.sv
+rtl/csw_fab_share.sv rtl/core/csw_fab_share.sv
 rtl/csw_fab_cap.sv rtl/core/csw_fab_cap.sv
 rtl/csw_fab_first.sv rtl/core/csw_fab_first.sv
 csw_fab_first_props.sv dv/formal/csw_fab_first_props.sv

@@ -3,37 +3,45 @@
 // The receiving element input buffer queues by (class, destination), and we
 // count the flits each of those queues holds, from the grants on this link
 // and the credits that name the queue. A queue is offered new messages only
-// while it holds fewer than CAP flits and the queues of its destination
-// together hold fewer than OUT_CAP, so a destination that is blocked or
-// oversubscribed leaves the rest of the buffer to the others. The flags are
-// registered and see a grant two cycles late.
+// while the queues of its destination together hold fewer than OUT_CAP
+// flits, so a destination that is blocked or oversubscribed leaves the rest
+// of the buffer to the others, and while it holds fewer than its class's
+// share of them (at most CAP). The share goes by the class weights among the
+// classes that hold flits for the destination, so each class keeps flits for
+// the later stages' class orders. The flags are registered and see a grant
+// two cycles late.
 `include "csw_assert.svh"
 
 module csw_fab_cap
   import csw_pkg::*;
 #(
     // Flits in the receiving buffer
-    parameter  int unsigned DEPTH   = EBUF_DEPTH,
+    parameter  int unsigned DEPTH    = EBUF_DEPTH,
     // Flits one queue may hold before it is closed
-    parameter  int unsigned CAP     = 12,
+    parameter  int unsigned CAP      = 12,
     // Flits the queues of one destination may hold together
-    parameter  int unsigned OUT_CAP = 20,
+    parameter  int unsigned OUT_CAP  = 20,
     // Destinations the receiving buffer queues by
-    parameter  int unsigned NUM_OUT = 8,
-    localparam int unsigned OUT_W   = $clog2(NUM_OUT)
+    parameter  int unsigned NUM_OUT  = 8,
+    localparam int unsigned OUT_W    = $clog2(NUM_OUT),
+    localparam int unsigned NUM_SETS = 2 ** (NUM_CLASSES - 1),
+    localparam int unsigned SHARE_W  = $clog2(CAP + 1)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
     // Grant on this link
-    input  logic                                    gnt_valid_i,
-    input  cls_e                                    gnt_cls_i,
-    input  logic     [      OUT_W-1:0]              gnt_out_i,
-    input  logic     [      LEN_W-1:0]              gnt_len_i,
+    input  logic                                                  gnt_valid_i,
+    input  cls_e                                                  gnt_cls_i,
+    input  logic     [      OUT_W-1:0]                            gnt_out_i,
+    input  logic     [      LEN_W-1:0]                            gnt_len_i,
     // Flit freed in the receiving buffer, and its queue's destination
-    input  buf_crd_t                                crd_i,
-    input  logic     [      OUT_W-1:0]              crd_out_i,
+    input  buf_crd_t                                              crd_i,
+    input  logic     [      OUT_W-1:0]                            crd_out_i,
+    // Share of each class by the set of other classes present
+    // (csw_fab_share)
+    input  logic     [NUM_CLASSES-1:0][NUM_SETS-1:0][SHARE_W-1:0] share_i,
     // Queue below its cap
-    output logic     [NUM_CLASSES-1:0][NUM_OUT-1:0] open_o
+    output logic     [NUM_CLASSES-1:0][ NUM_OUT-1:0]              open_o
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
@@ -82,7 +90,22 @@ module csw_fab_cap
         if (crd_i.valid && crd_i.cls == cls_e'(c) && crd_out_i == OUT_W'(o)) begin
           held_d[c][o] -= CNT_W'(1);
         end
-        open_d[c][o] = held_d[c][o] < CNT_W'(CAP) && out_held_d[o] < CNT_W'(OUT_CAP);
+      end
+    end
+
+    // Share of each class among the classes that hold flits for the
+    // destination
+    for (int unsigned o = 0; o < NUM_OUT; o++) begin
+      logic [NUM_CLASSES-1:0] present;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        present[c] = held_d[c][o] != '0;
+      end
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        logic [NUM_CLASSES-2:0] others;
+        for (int unsigned k = 0; k < NUM_CLASSES - 1; k++) begin
+          others[k] = (k < c) ? present[k] : present[k+1];
+        end
+        open_d[c][o] = held_d[c][o] < CNT_W'(share_i[c][others]) && out_held_d[o] < CNT_W'(OUT_CAP);
       end
     end
   end
@@ -117,6 +140,7 @@ module csw_fab_cap
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_check
     for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
       `CSW_ASSERT(HeldInRange, held_q[c][o] <= out_held_q[o])
+      `CSW_ASSERT(QueueBelowCap, open_q[c][o] |-> held_q[c][o] < CNT_W'(CAP))
     end
   end
 

@@ -154,6 +154,21 @@ module csw_fab_elem
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] queue_open;
 
   if (OUT_QUEUE_CAP != 0) begin : g_cap
+    localparam int unsigned SHARE_SETS = 2 ** (NUM_CLASSES - 1);
+    localparam int unsigned SHARE_W = $clog2(OUT_QUEUE_CAP + 1);
+
+    logic [NUM_CLASSES-1:0][SHARE_SETS-1:0][SHARE_W-1:0] share;
+
+    csw_fab_share #(
+        .CAP    (OUT_QUEUE_CAP),
+        .OUT_CAP(OUT_OUTPUT_CAP)
+    ) u_share (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .weight_i(class_weight_i),
+        .share_o (share)
+    );
+
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       logic gnt_valid;
       cls_e gnt_cls;
@@ -207,6 +222,7 @@ module csw_fab_elem
           .gnt_len_i  (gnt_len),
           .crd_i      (cap_crd_q),
           .crd_out_i  (cap_crd_dest_q),
+          .share_i    (share),
           .open_o     (queue_open[o])
       );
     end

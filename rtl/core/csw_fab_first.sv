@@ -130,9 +130,23 @@ module csw_fab_first
   end
 
   // Queue caps of the middle-element buffers, which queue by (class, egress
-  // port)
+  // port), with the class shares of every path
   logic [NUM_PATHS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] queue_open;
   logic [NUM_PATHS-1:0][EGR_W-1:0] out_egress;
+  localparam int unsigned SHARE_SETS = 2 ** (NUM_CLASSES - 1);
+  localparam int unsigned SHARE_W = $clog2(QUEUE_CAP + 1);
+
+  logic [NUM_CLASSES-1:0][SHARE_SETS-1:0][SHARE_W-1:0] queue_share;
+
+  csw_fab_share #(
+      .CAP    (QUEUE_CAP),
+      .OUT_CAP(OUTPUT_CAP)
+  ) u_share (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .weight_i(class_weight_i),
+      .share_o (queue_share)
+  );
 
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_cap
     csw_fab_cap #(
@@ -149,6 +163,7 @@ module csw_fab_first
         .gnt_len_i  (out_len[o]),
         .crd_i      (crd_q[o]),
         .crd_out_i  (crd_dest_q[o]),
+        .share_i    (queue_share),
         .open_o     (queue_open[o])
     );
   end

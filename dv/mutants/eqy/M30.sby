@@ -15,7 +15,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --unroll-limit=100000 -I pkg pkg/csw_pkg.sv prim/csw_prio_arb.sv prim/csw_rr_arb.sv csw_alloc_credit.sv csw_alloc_match.sv csw_alloc_reserve.sv csw_xbar_reg.sv csw_fab_cap.sv gold_first.sv M30_miter.sv --top csw_fab_first_miter -G NUM_PORTS=16 -G VCS_PER_CLASS=1 -G FLIT_W=4
+read_slang -D SYNTHESIS --unroll-limit=100000 -I pkg pkg/csw_pkg.sv prim/csw_prio_arb.sv prim/csw_rr_arb.sv csw_alloc_credit.sv csw_alloc_match.sv csw_alloc_reserve.sv csw_xbar_reg.sv csw_fab_share.sv csw_fab_cap.sv gold_first.sv M30_miter.sv --top csw_fab_first_miter -G NUM_PORTS=16 -G VCS_PER_CLASS=1 -G FLIT_W=4
 prep -top csw_fab_first_miter
 setundef -zero -init
 opt -fast
@@ -29,6 +29,7 @@ csw_alloc_credit.sv gold/rtl/core/csw_alloc_credit.sv
 csw_alloc_match.sv gold/rtl/core/csw_alloc_match.sv
 csw_alloc_reserve.sv gold/rtl/core/csw_alloc_reserve.sv
 csw_xbar_reg.sv gold/rtl/core/csw_xbar_reg.sv
+csw_fab_share.sv gold/rtl/core/csw_fab_share.sv
 csw_fab_cap.sv gold/rtl/core/csw_fab_cap.sv
 gold_first.sv gold/rtl/core/csw_fab_first.sv
 M30_miter.sv M30_miter.sv

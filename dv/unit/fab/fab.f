@@ -5,6 +5,7 @@ rtl/core/csw_alloc_reserve.sv
 rtl/core/csw_alloc.sv
 rtl/core/csw_xbar_reg.sv
 rtl/core/csw_xbar.sv
+rtl/core/csw_fab_share.sv
 rtl/core/csw_fab_cap.sv
 rtl/core/csw_fab_in.sv
 rtl/core/csw_fab_elem.sv
