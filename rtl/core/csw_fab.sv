@@ -99,6 +99,26 @@ module csw_fab
   logic [TAG_W-1:0] last_out_crd_dest[NUM_ELEMS][ELEM_PORTS];
   logic [NUM_ELEMS-1:0] last_empty;
 
+  // Tick of the element ages, one in NUM_PATHS timer ticks. A flow from one rx
+  // port spreads over the eight paths, so the front of its queue in an
+  // element waits up to eight times as long as its ingress head would. With
+  // the timer's own tick a class of small weight would turn aged there and
+  // take more than its share of a congested egress.
+  localparam int unsigned ELEM_TICK_W = $clog2(NUM_PATHS);
+
+  logic [ELEM_TICK_W-1:0] elem_tick_count_q;
+  logic elem_tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_tick_count_q <= '0;
+    end else if (tick_i) begin
+      elem_tick_count_q <= elem_tick_count_q + ELEM_TICK_W'(1);
+    end
+  end
+
+  assign elem_tick = tick_i && elem_tick_count_q == ELEM_TICK_W'(NUM_PATHS - 1);
+
   // Age limit and tick, one register copy per element of stages two and
   // three, and class weights, one per element of every stage, so that the
   // register block and the timer drive only these copies across the die. The copies keep dont_touch because synthesis would merge
@@ -130,8 +150,8 @@ module csw_fab
         middle_weight_q[m]    <= class_weight_i;
         last_weight_q[m]      <= class_weight_i;
       end
-      middle_tick_q <= {NUM_ELEMS{tick_i}};
-      last_tick_q   <= {NUM_ELEMS{tick_i}};
+      middle_tick_q <= {NUM_ELEMS{elem_tick}};
+      last_tick_q   <= {NUM_ELEMS{elem_tick}};
     end
   end
 
