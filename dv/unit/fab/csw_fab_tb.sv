@@ -233,6 +233,9 @@ module csw_fab_tb
   bit    fenced_empty[MAX_MIDDLE];
   int    pairs_paths [int][int];
 
+  // Flits delivered per egress and class
+  longint out_flits  [P][NUM_CLASSES];
+
   function automatic int dom_key(fmsg_c m);
     return ((m.src * NUM_CLASSES + m.cls) * P + m.dst) * 16 + m.domain;
   endfunction
@@ -260,6 +263,7 @@ module csw_fab_tb
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         dn_hold[p][c] = 1'b0;
+        out_flits[p][c] = 0;
         for (int o = 0; o < P; o++) voq[p][c][o].delete();
       end
     end
@@ -542,6 +546,7 @@ module csw_fab_tb
       end
       v = int'(mt.cls) * VCS_PER_CLASS + int'(mt.vc);
       last_flit = cyc;
+      out_flits[o][mt.cls]++;
 
       if (mt.head) begin
         int usable;
@@ -1104,12 +1109,13 @@ module csw_fab_tb
   // three while the flood goes on. The elements' bounds need room whenever
   // an output is free, which the flood's port cap takes away, so the limit
   // is the sum of the stages' bounds for aged heads with each stage's age
-  // limit on top.
+  // limit on top, two ticks in stage one and two element ticks of NUM_PATHS
+  // ticks in each element.
   task automatic run_flood();
     localparam int Egress = 4;
     localparam int Lone = 5;
     localparam int FloodLimit = 4 * AGED_PATH_BOUND + 4 * 8 * ELEM_AGED_PAIR_BOUND +
-        4 * ELEM_AGED_PAIR_BOUND + 3 * 2 * TICK_CYCLES;
+        4 * ELEM_AGED_PAIR_BOUND + 2 * TICK_CYCLES + 2 * 2 * NUM_PATHS * TICK_CYCLES;
     int    lone_cls[2] = '{CLS_SNP, CLS_REQ};
     fmsg_c lone;
     int    sent_at;
@@ -1148,6 +1154,146 @@ module csw_fab_tb
       send(make_msg(i, c, egress, c == CLS_DAT ? 1 : 0));
     end
   endfunction
+
+  // Class shares of one congested egress. Each source is an input that keeps
+  // eight messages of one class waiting for egress 8, and the sinks return
+  // every credit at once. Over 2,000 cycles that start 300 cycles after the
+  // sources start, each class must take its weight over the sum of the
+  // weights of the classes present (0 counting as 1) of the egress's flits,
+  // within 2 points (interface specification, Egress arbitration).
+  localparam int WeightEgress = 8;
+  localparam int WeightSettle = 300;
+  localparam int WeightWindow = 2000;
+  localparam int WeightQueue = 8;
+  localparam real WeightTolerance = 2.0;
+
+  typedef struct {
+    int port;
+    int cls;
+    bit long_data;
+    int pin;
+  } weight_source_t;
+
+  weight_source_t weight_sources[$];
+
+  function automatic void weight_feed();
+    foreach (weight_sources[k]) begin
+      int i = weight_sources[k].port;
+      int c = weight_sources[k].cls;
+      while (voq[i][c][WeightEgress].size() < WeightQueue) begin
+        fmsg_c m;
+        int    len = 0;
+        if (c == CLS_DAT) len = weight_sources[k].long_data ? 1 + urand(MAX_PAYLOAD_FLITS) : 1;
+        m = make_msg(i, c, WeightEgress, len);
+        m.pin = weight_sources[k].pin;
+        send(m);
+      end
+    end
+  endfunction
+
+  // Sources are "port:class" words. The classes are r (request), R (request
+  // held to one path, as an ordered domain in flight is), s, p (response), d
+  // (data with one payload flit) and D (data with 1 to 4).
+  function automatic void parse_sources(string sources);
+    weight_sources.delete();
+    for (int k = 0; k < sources.len(); k++) begin
+      weight_source_t src;
+      int port = 0;
+      if (sources[k] == " ") continue;
+      while (sources[k] >= "0" && sources[k] <= "9") begin
+        port = port * 10 + (sources[k] - "0");
+        k++;
+      end
+      k++;
+      src.port = port;
+      src.long_data = sources[k] == "D";
+      src.pin = (sources[k] == "R") ? STREAM_PATH : -1;
+      case (sources[k])
+        "r", "R": src.cls = CLS_REQ;
+        "s": src.cls = CLS_SNP;
+        "p": src.cls = CLS_RSP;
+        default: src.cls = CLS_DAT;
+      endcase
+      weight_sources.push_back(src);
+    end
+  endfunction
+
+  task automatic weight_case(logic [31:0] setting, string sources);
+    longint start[NUM_CLASSES];
+    longint count[NUM_CLASSES];
+    longint total = 0;
+    int     weight[NUM_CLASSES];
+    int     sum = 0;
+    bit     present[NUM_CLASSES];
+    string  line = "";
+    parse_sources(sources);
+    present = '{default: 1'b0};
+    foreach (weight_sources[k]) present[weight_sources[k].cls] = 1'b1;
+    weights = class_weight_t'(setting);
+    repeat (WeightSettle) begin
+      weight_feed();
+      step();
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) start[c] = out_flits[WeightEgress][c];
+    repeat (WeightWindow) begin
+      weight_feed();
+      step();
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      count[c] = out_flits[WeightEgress][c] - start[c];
+      total += count[c];
+      weight[c] = (setting[8*c+:8] == 8'd0) ? 1 : int'(setting[8*c+:8]);
+      if (present[c]) sum += weight[c];
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      real share = (total == 0) ? 0.0 : 100.0 * real'(count[c]) / real'(total);
+      real want = present[c] ? 100.0 * real'(weight[c]) / real'(sum) : 0.0;
+      real off = (share > want) ? share - want : want - share;
+      line = {line, $sformatf(" %0.1f%% (%0.1f%%)", share, want)};
+      if (off > WeightTolerance) begin
+        fail($sformatf("CLASS_WEIGHT %08h, sources %s: class %0d took %0.1f%% of %0d flits on egress %0d, expected %0.1f%%",
+                       setting, sources, c, share, total, WeightEgress, want));
+      end
+    end
+    $display("weights %08h, sources %s: %0d flits in %0d cycles, share (expected) by class%s",
+             setting, sources, total, WeightWindow, line);
+    if (total != 0) cover_hit("weights_measured");
+    weight_sources.delete();
+    wait_drained(DRAIN_LIMIT);
+  endtask
+
+  // The sources of one class on one first-stage element, one input each,
+  // with the weight of 8 on each class in turn, then the same with the
+  // request held to one path, the heavy class carried by another element or
+  // by two inputs, and mixes of one to three inputs a class with random
+  // weights
+  task automatic run_weights();
+    logic [31:0] rotations[4] = '{32'h00010108, 32'h00010801, 32'h00080101, 32'h08010101};
+    foreach (rotations[k]) weight_case(rotations[k], "9:r 10:s 11:p 12:d");
+    weight_case(32'h01010101, "9:r 10:s 11:p 12:d");
+    weight_case(32'h04030201, "9:r 10:s 11:p 12:d");
+    weight_case(32'h00010108, "9:R 10:s 11:p 12:d");
+    weight_case(32'h00010108, "9:R 10:s 11:p 12:D");
+    weight_case(32'h00010108, "0:r 13:s 14:p 15:d");
+    weight_case(32'h00010108, "9:r 10:r 11:s 12:p 13:d");
+    weight_case(32'h07030105, "9:r 10:r 11:s 12:p 13:p 14:D");
+    weight_case(32'h00070705, "9:r 10:r 11:r 12:s 13:p 14:D");
+    weight_case(32'h01080105, "1:r 9:s 10:s 11:s 12:p 13:D 14:D");
+    for (int run = 0; run < 8; run++) begin
+      int          ports[$];
+      string       sources = "";
+      string       letters = "rspD";
+      logic [31:0] setting;
+      for (int p = 0; p < P; p++) if (p != WeightEgress) ports.push_back(p);
+      ports.shuffle();
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        setting[8*c+:8] = 8'(urand(9));
+        repeat (1 + urand(3)) sources = {sources, $sformatf("%0d:%s ", ports.pop_front(), letters.substr(c, c))};
+      end
+      weight_case(setting, sources);
+    end
+    weights = CSR_CTRL_RESET.class_weight;
+  endtask
 
   task automatic configure();
     p_new = 200;
@@ -1200,6 +1346,11 @@ module csw_fab_tb
         sink_lat = 0;
         required_covers = '{"flood_lone_delivered"};
       end
+      "weights": begin
+        p_ordered = 0;
+        sink_lat = 0;
+        required_covers = '{"weights_measured"};
+      end
       "hold": begin
         traffic_cycles = 2800;
         p_new = 150;
@@ -1243,6 +1394,7 @@ module csw_fab_tb
       "busy":   run_busy();
       "unpinned": run_unpinned();
       "flood":  run_flood();
+      "weights": run_weights();
       default:  ;
     endcase
     while (cyc < traffic_cycles) step();
