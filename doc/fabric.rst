@@ -155,14 +155,27 @@ queue of the buffer behind the link. It adds a whole message at grant and
 takes one flit off for every credit, which names the egress port of the
 flit's queue (``crd_dest_o``, the whole port number from a middle element
 and its low three bits from an output element). A message is offered only
-while its queue holds fewer than ``QUEUE_CAP`` flits and the queues of its
-egress port hold fewer than ``OUTPUT_CAP`` flits together. The flags are
-registered and see a grant two cycles late, so one more message can follow,
-and a queue holds at most ``QUEUE_CAP`` plus 5 flits. A middle element
-registers the credits of its outputs before it counts them, because they
-come from the output elements across the die, so its flags see a freed flit
-two cycles after ``crd_o`` of the output element shows it, which only keeps
-a queue closed a cycle longer.
+while the queues of its egress port hold fewer than ``OUTPUT_CAP`` flits
+together and its own queue holds fewer than its class's share of them.
+
+The share of class c for a port is ``OUTPUT_CAP * w(c) / W``, rounded down,
+at least 1 and at most ``QUEUE_CAP``. Here w(c) is the weight of c in
+``CLASS_WEIGHT`` (a weight of 0 counts as 1), and W is w(c) plus the weights
+of the other classes whose queues for that port hold flits in that buffer.
+A class alone for a port may hold ``QUEUE_CAP`` flits. With the reset
+weights (4 each) two classes for one port get 10 flits each and four get 5.
+With ``CLASS_WEIGHT`` = 0x00010108 and all four classes present, requests
+get 12 flits and the others 1 each, while snoops alone with data get 10.
+``csw_fab_share`` keeps the share of every class for every set of other
+classes present (32 entries), and refreshes one entry a cycle from the
+weights, so a weight write reaches every share within 34 cycles.
+
+The flags are registered and see a grant two cycles late, so one more
+message can follow, and a queue holds at most ``QUEUE_CAP`` plus 5 flits. A
+middle element registers the credits of its outputs before it counts them,
+because they come from the output elements across the die, so its flags see
+a freed flit two cycles after ``crd_o`` of the output element shows it,
+which only keeps a queue closed a cycle longer.
 
 ===============  =====  ==================================================
 Parameter        Reset  Meaning
@@ -191,6 +204,21 @@ flits. The flag sees a grant two cycles late, and one link carries one
 message at a time, so the queues of one port reach at most 19 + 5 = 24
 flits, and the other ports keep at least 16 of a 40-flit buffer, more than
 the 11 flits of a single-flit credit loop.
+
+The shares are there for a congested egress port, whose class orders in
+stages two and three and at the egress find a class only if it has flits
+waiting. Stage one grants an rx port one path a cycle, and a path grants
+only the rx ports that asked for it in that cycle, so the room freed on a
+path would otherwise go to whichever class asked first, and the classes
+would enter the fabric about as often as there are rx ports carrying them.
+With the shares, room freed by a class below its share can be taken only by
+classes below theirs, so every class keeps flits for the port in every
+buffer that carries it. A class that takes the fraction r of a congested
+egress has a share of about ``20 * r`` flits, which covers the ``8 * r``
+flits of its credit loop even when its messages are held to one path. A
+class that is present but stalled (requests for a port that accepts none)
+still counts in W, so the other classes then keep fewer flits for that port
+than the port cap alone would leave them.
 
 Why not admission at the egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -261,7 +289,8 @@ The element
    * - ``tick_i``
      - in
      - 1
-     - one cycle in every 16, the unit of queue-head ages
+     - the unit of queue-head ages, one cycle in every 128 in the fabric
+       (section Aged heads in the elements)
    * - ``in_meta_i[i]``
      - in
      - ``fab_meta_t``
@@ -394,9 +423,17 @@ own VC. Then:
 
 So the head is granted within ``4 * 8 * 360`` = 11,520 cycles in a middle
 element and ``4 * 360`` = 1,440 cycles in an output element, counted from
-the first cycle in which it is older than the limit. The head of an element
-queue turns aged ``AGE_LIMIT`` ticks after it reached the front of its
-queue, give or take the tick in progress. A message behind others in its
+the first cycle in which it is older than the limit. The elements count age
+in element ticks, one in every eight ticks of the timer, which ``csw_fab``
+forms for all of them. The head of an element queue therefore turns aged
+``AGE_LIMIT`` element ticks (about ``8 * AGE_LIMIT`` ticks) after it reached
+the front of its queue, give or take the element tick in progress. We count
+in the longer unit because an unpinned flow spreads over the eight paths,
+so the front of each of its element queues waits up to eight times as long
+as its ingress head does. With the timer's tick, a class of small weight
+whose messages are long (data at a weight of 1 beside classes of weight 7,
+for example) would turn aged in the elements and take more than its share
+of a congested egress. A message behind others in its
 queue waits for each of them in turn, and a queue holds at most
 ``QUEUE_CAP`` plus 5 flits. A head that lacks room in a cycle in which its
 output is free starts the count again. Such cycles come, for example, when

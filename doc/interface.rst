@@ -1423,9 +1423,8 @@ Where requests meet
   their caps in every cycle.
   The middle and output elements take it on from there. Once a message is
   at the front of its (class, egress) queue in an element and older than
-  the limit there (the element counts its age from the cycle it reached the
-  front), it is granted within ``4 * 8 * 360`` = 11,520 cycles in a middle
-  element and ``4 * 360`` = 1,440 cycles in an output element, however
+  the limit there, it is granted within ``4 * 8 * 360`` = 11,520 cycles in
+  a middle element and ``4 * 360`` = 1,440 cycles in an output element, however
   other rx ports' messages keep the element busy, provided it has room
   whenever its element output moves no message. Room there means credit for
   a VC of its class (its own VC if it is ordered) in the buffer behind the
@@ -1434,7 +1433,12 @@ Where requests meet
   messages of its class at the front of their queues on the same element
   input, for the same element output, must have room at the same times. A
   cycle without room while the output moves no message starts the count
-  again.
+  again. An element counts a message's age from the cycle it reached the
+  front of its queue in units of eight ticks, so it turns older than the
+  limit there after ``AGE_LIMIT`` such units, about ``8 * AGE_LIMIT``
+  ticks. The unit is longer because the messages of one rx port for one
+  egress spread over the eight paths, and each of their queue fronts in an
+  element then waits up to eight times as long as the rx port's own head.
 * Messages of several classes for one egress: the egress weights decide, as
   section Egress arbitration says. In a cycle in which several classes are
   offered to one egress, heads older than ``AGE_LIMIT`` ticks go first, then
