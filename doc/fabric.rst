@@ -691,6 +691,20 @@ estimated wires, against 213,825 cells, +2 ps and -111 ps for the RTL before
 them, synthesized in the same session. The latest path by the layout
 estimate runs from a path's open flag into a room flag in both.
 
+With the class shares of the queue caps (section Queue caps) the same
+command gives 280,078 cells (15,672 registers), -39 ps by the layout
+estimate and -219 ps with estimated wires, against 237,838 cells (15,516
+registers), -82 ps and -233 ps for the RTL before them (commit d9d5c34),
+synthesized in the same session. Both miss on the class order of a path's
+deficit round robin (``csw_alloc_credit``), by the layout estimate from
+``class_weight_i`` or ``req_i`` into a deficit flag. The 156 registers are
+the share table, and most of the 42,240 cells are the selects of a share
+for each of the 1,024 queues of the eight paths. One ``csw_fab_cap`` of the
+stage, ``make synth SYNTH_TOP=csw_fab_cap SYNTH_PARAMS="DEPTH=48
+NUM_OUT=32"``, has 10,313 cells and +492 ps by the layout estimate, against
+5,317 cells and +544 ps before, and ``csw_fab_share`` alone 887 cells and
++783 ps.
+
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1124,6 +1138,38 @@ The same runs gave 10 cycles, 83.7% and 55.9% (46.6% against 83.4%) for
 ``perf_latency``, ``perf_throughput`` and ``perf_fenced`` in ``ms16``, and
 0.64 for ``fab_blocked_deep`` there, and 0.67 for ``fab_blocked_home`` in
 the pooling build, which were not run on the RTL before it. The 32-port corner was not run with the registered grant.
+
+The class shares of the queue caps and the element tick were measured with
+``make top-test TEST=<test> BUILD=<build> SEED=<seed>`` on the seeds of the
+test list, on commit 044ee19.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - pooling
+     - ms16
+   * - ``perf_latency`` (31)
+     - 10 cycles
+     - 10 cycles
+   * - ``perf_throughput`` (32)
+     - 82.2%
+     - 81.4%
+   * - ``perf_fenced`` (44)
+     - 79.6% (65.7% against 82.5%)
+     - 56.2% (45.7% against 81.4%)
+   * - ``fab_blocked_home`` (46)
+     - 0.67
+     - 0.70
+   * - ``fab_blocked_deep`` (47), over 500 cycles
+     - 0.63
+     - 0.65
+   * - ``egr_class_weights`` (97), largest distance from a weighted share
+     - 0.1 points
+     - 0.1 points
+
+``make unit-test UNIT=fab`` runs ``fab16_weights``, whose 21 cases of the
+16-port fabric all come within 0.2 points of their weighted shares.
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port
