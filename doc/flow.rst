@@ -675,7 +675,8 @@ RTL of the commit given with each count.
        synth``)
      - its parts: ``csw_fab_in`` with ``NUM_OUT=32`` (38,446 cells,
        027e7c7), ``csw_fab_cap``
-       with ``NUM_OUT=32`` (5,975), ``csw_fab_share``, ``csw_xbar_reg`` (13,264),
+       with ``NUM_OUT=32`` (12,110, 2fba03d), ``csw_fab_share`` (887,
+       2fba03d), ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
      - 160,160 as the pooling build's first stage (a376d9b, ``make synth``)
@@ -1249,20 +1250,36 @@ the RTL of 7051d91. ``make pnr`` was not run as a whole.
      - 7051d91
    * - ``csw_fab_cap``
      - NUM_OUT=32
-     - 5,975
+     - 12,110
      - 0
      - 0
-     - +1,184 ps
-     - +52 ps
-     - +1,708 ps
-     - +99 ps
-     - +1,575 ps
-     - +55 ps
-     - +1,822 ps
-     - +110 ps
+     - +1,174 ps
+     - +62 ps
+     - +1,678 ps
+     - +84 ps
+     - +1,566 ps
+     - +49 ps
+     - +1,803 ps
+     - +107 ps
      - proved
      - pass
-     - f1ebae3
+     - 2fba03d
+   * - ``csw_fab_share``
+     - coherent
+     - 887
+     - 0
+     - 0
+     - +887 ps
+     - +93 ps
+     - +1,830 ps
+     - +60 ps
+     - +1,442 ps
+     - +42 ps
+     - +1,882 ps
+     - +95 ps
+     - proved
+     - pass
+     - 2fba03d
    * - ``csw_xbar_reg``
      - coherent
      - 13,264
