@@ -258,21 +258,19 @@ module csw_alloc_credit
   end
 
   // Class order. The deficits take the registered grant of the last cycle,
-  // and the order for the next cycle is formed for every class as if this
-  // cycle's grant were a single flit of it, then selected by the grant. A
-  // longer grant keeps the output busy next cycle, when the order is not used,
-  // and is charged in full by the cycle after. A grant may overdraw its
-  // class, which then carries the debt into the next round, so messages
-  // longer than a weight still get their share. A new round sets every class
-  // to its weight less its debt. It starts once no class has deficit left,
-  // and also before a grant of a class without deficit, which takes place
-  // only when no class with deficit asks. The class that took the last flit
-  // keeps the turn while it has deficit, and the order runs from the turn,
-  // classes with deficit first.
+  // and the order is registered from them, so the order of a cycle leaves
+  // out the grant of the cycle before. A grant may overdraw its class, which
+  // then carries the debt into the next round, so messages longer than a
+  // weight still get their share. A new round sets every class to its weight
+  // less its debt. It starts once no class has deficit left, and also before
+  // a grant of a class that neither has deficit nor had it in the order that
+  // the grant was made by, which takes place only when no class with deficit
+  // asks. The class that took the last flit keeps the turn while it has
+  // deficit, and the order runs from the turn, classes with deficit first.
   localparam int unsigned DEF_W = CLASS_WEIGHT_W + 1;
   typedef logic signed [DEF_W-1:0] deficit_t;
   typedef deficit_t deficits_t[NUM_CLASSES];
-  localparam deficit_t MAX_DEBT = deficit_t'(MAX_MSG_FLITS - 1);
+  localparam deficit_t MAX_DEBT = deficit_t'(MAX_MSG_FLITS);
 
   function automatic deficits_t new_round(deficits_t now, class_weight_t weight);
     deficits_t next;
@@ -291,54 +289,36 @@ module csw_alloc_credit
     return flags;
   endfunction
 
-  function automatic deficits_t charge(deficits_t now, logic [CLS_W-1:0] cls, deficit_t flits,
-                                       class_weight_t weight);
-    deficits_t next;
-    next = now;
-    if (next[cls] <= 0) begin
-      next = new_round(next, weight);
-    end
-    next[cls] = (next[cls] - flits < -MAX_DEBT) ? -MAX_DEBT : next[cls] - flits;
-    if (positive(next) == '0) begin
-      next = new_round(next, weight);
-    end
-    return next;
-  endfunction
-
-  deficits_t deficit_q, deficit_d;
+  deficits_t deficit_q, deficit_d, charge_base;
+  deficit_t charge_left;
   logic [CLS_W-1:0] turn_q, turn_d;
+  logic [NUM_CLASSES-1:0] order_deficit_q, shown_deficit_q;
+  logic charge_shown, charge_round;
+
+  // The order lags by one grant, so a class can be granted once more after
+  // a single flit has spent its deficit. That grant overdraws, and must not
+  // start a new round, or a class that is out of deficit would start one at
+  // every such grant and take the others' share. The flags that the grant
+  // saw are kept one cycle for this.
+  assign charge_shown = shown_deficit_q[charge_cls_q];
+  assign charge_round = !charge_shown && deficit_q[charge_cls_q] <= 0;
 
   always_comb begin
+    charge_base = deficit_q;
+    if (charge_round) begin
+      charge_base = new_round(deficit_q, weight_i);
+    end
+    charge_left = charge_base[charge_cls_q] - deficit_t'(charge_flits_q);
+
     deficit_d = deficit_q;
     turn_d = turn_q;
     if (charge_valid_q) begin
-      deficit_d = charge(deficit_q, charge_cls_q, deficit_t'(charge_flits_q), weight_i);
-      turn_d = (deficit_d[charge_cls_q] > 0) ? charge_cls_q : charge_cls_q + CLS_W'(1);
-    end
-  end
-
-  // Deficit flags and turn for the next cycle, per class of a single-flit
-  // grant in this cycle
-  logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] cand_deficit;
-  logic [NUM_CLASSES-1:0][CLS_W-1:0] cand_turn;
-  logic [NUM_CLASSES-1:0] order_deficit_d, order_deficit_q;
-  logic [CLS_W-1:0] order_turn_d, order_turn_q;
-
-  always_comb begin
-    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
-      deficits_t after;
-      after = charge(deficit_d, CLS_W'(g), deficit_t'(1), weight_i);
-      cand_deficit[g] = positive(after);
-      cand_turn[g] = (after[g] > 0) ? CLS_W'(g) : CLS_W'(g) + CLS_W'(1);
-    end
-
-    order_deficit_d = positive(deficit_d);
-    order_turn_d = turn_d;
-    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
-      if (gnt_valid_i && gnt_cls == CLS_W'(g)) begin
-        order_deficit_d = cand_deficit[g];
-        order_turn_d = cand_turn[g];
+      deficit_d = charge_base;
+      deficit_d[charge_cls_q] = (charge_left < -MAX_DEBT) ? -MAX_DEBT : charge_left;
+      if (positive(deficit_d) == '0) begin
+        deficit_d = new_round(deficit_d, weight_i);
       end
+      turn_d = (deficit_d[charge_cls_q] > 0) ? charge_cls_q : charge_cls_q + CLS_W'(1);
     end
   end
 
@@ -347,12 +327,12 @@ module csw_alloc_credit
       deficit_q <= '{default: '0};
       turn_q <= '0;
       order_deficit_q <= '0;
-      order_turn_q <= '0;
+      shown_deficit_q <= '0;
     end else begin
       deficit_q <= deficit_d;
       turn_q <= turn_d;
-      order_deficit_q <= order_deficit_d;
-      order_turn_q <= order_turn_d;
+      order_deficit_q <= positive(deficit_d);
+      shown_deficit_q <= order_deficit_q;
     end
   end
 
@@ -362,8 +342,8 @@ module csw_alloc_credit
     for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
       for (int unsigned b = 0; b < NUM_CLASSES; b++) begin
         logic [CLS_W-1:0] from_turn_a, from_turn_b;
-        from_turn_a = CLS_W'(a) - order_turn_q;
-        from_turn_b = CLS_W'(b) - order_turn_q;
+        from_turn_a = CLS_W'(a) - turn_q;
+        from_turn_b = CLS_W'(b) - turn_q;
         if (order_deficit_q[a] != order_deficit_q[b]) begin
           class_over_o[a][b] = order_deficit_q[a];
         end else begin
@@ -391,8 +371,12 @@ module csw_alloc_credit
   end
 
   logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] order_ok;
+  logic [NUM_CLASSES-1:0] debt_ok;
 
   always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      debt_ok[c] = deficit_q[c] >= -MAX_DEBT;
+    end
     for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
       for (int unsigned b = 0; b < NUM_CLASSES; b++) begin
         order_ok[a][b] = (a == b) ? !class_over_o[a][b] : class_over_o[a][b] != class_over_o[b][a];
@@ -401,6 +385,10 @@ module csw_alloc_credit
   end
 
   `CSW_ASSERT(ClassOrderTotal, &order_ok)
+  `CSW_ASSERT(DebtInRange, &debt_ok)
+  `CSW_ASSERT(OrderIsDeficits, order_deficit_q == positive(deficit_q))
+  `CSW_ASSERT(ShownClassNotInDebt, charge_valid_q && charge_shown |-> deficit_q[charge_cls_q] >= 0)
+  `CSW_ASSERT(NoDebtClamped, charge_valid_q && !charge_round |-> charge_left >= -MAX_DEBT)
   `CSW_ASSERT(DedicatedInRange, &ded_ok)
   `CSW_ASSERT(SharedOnlyWhenDedicatedEmpty, &charged_ok)
   `CSW_ASSERT(SharedConserved,

@@ -159,13 +159,18 @@ module csw_alloc_tb
   endfunction
 
   // Deficit round robin of each output over the classes, in flits, with the
-  // class weights (0 counting as 1). A grant may overdraw its class, down to
-  // a debt of MAX_MSG_FLITS - 1, and the debt is carried into the next round.
-  // A round starts when no class has deficit, and before a grant of a class
-  // without deficit. Classes with deficit go first, then the order runs from
-  // the turn, which stays with the last granted class while it has deficit.
+  // class weights (0 counting as 1). The order of a cycle is taken from the
+  // deficits and the turn as they stood before the grants of the cycle
+  // before, so it lags by one grant. A grant may overdraw its class, down to
+  // a debt of MAX_MSG_FLITS, and the debt is carried into the next round. A
+  // round starts when no class has deficit, and before a grant of a class
+  // that has no deficit and had none in the order of its cycle. Classes with
+  // deficit go first, then the order runs from the turn, which stays with
+  // the last granted class while it has deficit.
   int drr_deficit[N][NUM_CLASSES];
   int drr_turn[N];
+  bit order_deficit[N][NUM_CLASSES];
+  int order_turn[N];
 
   function automatic int weight_of(int cls);
     return (weights[cls] == 0) ? 1 : int'(weights[cls]);
@@ -178,18 +183,36 @@ module csw_alloc_tb
 
   function automatic void drr_charge(int o, int cls, int flits);
     bit any;
-    if (drr_deficit[o][cls] <= 0) drr_round(o);
+    if (drr_deficit[o][cls] <= 0 && order_deficit[o][cls]) cover_hit("lagged_overdraw");
+    if (drr_deficit[o][cls] <= 0 && !order_deficit[o][cls]) drr_round(o);
     drr_deficit[o][cls] -= flits;
-    if (drr_deficit[o][cls] < 1 - int'(MAX_MSG_FLITS)) drr_deficit[o][cls] = 1 - int'(MAX_MSG_FLITS);
+    if (drr_deficit[o][cls] < -int'(MAX_MSG_FLITS)) drr_deficit[o][cls] = -int'(MAX_MSG_FLITS);
     any = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) if (drr_deficit[o][c] > 0) any = 1'b1;
     if (!any) drr_round(o);
     drr_turn[o] = (drr_deficit[o][cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
   endfunction
 
+  // Deficits and turn before this cycle's grants, for the order of the next
+  int next_order_turn[N];
+  bit next_order_deficit[N][NUM_CLASSES];
+
+  function automatic void drr_snapshot();
+    for (int o = 0; o < N; o++) begin
+      next_order_turn[o] = drr_turn[o];
+      for (int c = 0; c < NUM_CLASSES; c++) next_order_deficit[o][c] = drr_deficit[o][c] > 0;
+    end
+  endfunction
+
+  function automatic void drr_advance();
+    for (int o = 0; o < N; o++) begin
+      order_turn[o] = next_order_turn[o];
+      for (int c = 0; c < NUM_CLASSES; c++) order_deficit[o][c] = next_order_deficit[o][c];
+    end
+  endfunction
+
   function automatic int drr_rank(int o, int cls);
-    return ((drr_deficit[o][cls] > 0) ? 0 : NUM_CLASSES) +
-        (cls - drr_turn[o] + NUM_CLASSES) % NUM_CLASSES;
+    return (order_deficit[o][cls] ? 0 : NUM_CLASSES) + (cls - order_turn[o] + NUM_CLASSES) % NUM_CLASSES;
   endfunction
 
   // The class of can that output o takes first, -1 for none
@@ -281,7 +304,11 @@ module csw_alloc_tb
       end
       ebuf_total[o] = 0;
       drr_turn[o] = 0;
-      for (int c = 0; c < NUM_CLASSES; c++) drr_deficit[o][c] = 0;
+      order_turn[o] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        drr_deficit[o][c] = 0;
+        order_deficit[o][c] = 1'b0;
+      end
       for (int i = 0; i < N; i++) begin
         wait_since[i][o] = -1;
         wait_grants[i][o] = 0;
@@ -504,6 +531,7 @@ module csw_alloc_tb
     for (int k = 0; k < N; k++) out_used[k] = 1'b0;
     model_grants();
     model_reservations();
+    drr_snapshot();
 
     // the grant port: this cycle's grant, or with GNT_REG the last cycle's
     for (int i = 0; i < N; i++) begin
@@ -631,6 +659,7 @@ module csw_alloc_tb
         pend_o[i] = next_o[i];
       end
     end
+    drr_advance();
   endtask
 
   // Starvation: an input that keeps requesting one output waits at most
@@ -844,6 +873,92 @@ module csw_alloc_tb
     end
   endtask
 
+  // Class shares at one output. Inputs 0 to 3 keep one class each waiting
+  // for output 0 in every cycle: single-flit requests, snoops and responses,
+  // and data of 2 to 5 flits. The egress stand-in frees a flit in every
+  // cycle. Each set of weights has a phase of its own, in which the classes
+  // wait from SHARE_GAP on, and the flits that output 0 takes are counted by
+  // class over SHARE_COUNT cycles from SHARE_SETTLE cycles after that. Each
+  // class must get its weight over the sum of the weights (0 counting as 1)
+  // within 2 percentage points (interface specification, Egress
+  // arbitration). The queues are held back at the start of a phase, and the
+  // weights change in the middle of that gap, so that no grant is charged
+  // across the change.
+  localparam int SHARE_GAP = 10;
+  localparam int SHARE_SETTLE = 300;
+  localparam int SHARE_COUNT = 2000;
+  localparam int SHARE_PHASE = SHARE_GAP + SHARE_SETTLE + SHARE_COUNT;
+  localparam int SHARE_PHASES = 4;
+  localparam int SHARE_TOLERANCE = 20;
+  localparam class_weight_t SHARE_WEIGHTS[SHARE_PHASES] = '{
+      32'h0001_0108, 32'h0801_0101, 32'h0403_0201, 32'h0000_0000
+  };
+  int share_flits[NUM_CLASSES];
+
+  function automatic void directed_share();
+    amsg_c msg;
+    int phase;
+    int offset;
+    phase = cyc / SHARE_PHASE;
+    offset = cyc % SHARE_PHASE;
+    for (int c = 0; c < NUM_CLASSES; c++) hidden[c][c][0] = cyc < traffic_cycles && offset < SHARE_GAP;
+    if (cyc >= traffic_cycles) return;
+    if (offset == SHARE_GAP / 2) weights = SHARE_WEIGHTS[phase];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      while (voq[c][c][0].size() < 4) begin
+        msg = new;
+        msg.id = msg_count++;
+        msg.len = (c == CLS_DAT) ? 1 + urand(MAX_PAYLOAD_FLITS) : 0;
+        voq[c][c][0].push_back(msg);
+      end
+    end
+  endfunction
+
+  task automatic check_share();
+    int window_start;
+    int window_end;
+    int weight_sum;
+    int total;
+    int c;
+    int len;
+    int per_mille;
+    int expected;
+    if (cyc >= traffic_cycles) return;
+    window_start = (cyc / SHARE_PHASE) * SHARE_PHASE + SHARE_GAP + SHARE_SETTLE;
+    window_end = window_start + SHARE_COUNT;
+    if (cyc % SHARE_PHASE == 0) for (c = 0; c < NUM_CLASSES; c++) share_flits[c] = 0;
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      if (!gnt[i].valid || gnt[i].port != '0) continue;
+      c = int'(gnt[i].cls);
+      len = int'(head_of(i, c, 0).len) + 1;
+      for (int k = 0; k < len; k++)
+        if (cyc + k >= window_start && cyc + k < window_end) share_flits[c]++;
+    end
+    if (cyc % SHARE_PHASE != SHARE_PHASE - 1) return;
+    weight_sum = 0;
+    total = 0;
+    for (c = 0; c < NUM_CLASSES; c++) begin
+      weight_sum += weight_of(c);
+      total += share_flits[c];
+    end
+    $display("%s: weights %h, %0d flits in %0d cycles at output 0", test_name, weights, total,
+             SHARE_COUNT);
+    if (total != SHARE_COUNT)
+      fail($sformatf("output 0 took %0d flits in %0d cycles while every class waited (weights %h)",
+                     total, SHARE_COUNT, weights));
+    if (total == 0) return;
+    for (c = 0; c < NUM_CLASSES; c++) begin
+      per_mille = (share_flits[c] * 2000 + total) / (2 * total);
+      expected = (weight_of(c) * 2000 + weight_sum) / (2 * weight_sum);
+      $display("%s: class %0d %0d.%0d%% of the flits, expected %0d.%0d%%", test_name, c,
+               per_mille / 10, per_mille % 10, expected / 10, expected % 10);
+      if (per_mille > expected + SHARE_TOLERANCE || per_mille < expected - SHARE_TOLERANCE)
+        fail($sformatf("class %0d took %0d flits of %0d at output 0 with weights %h, not %0d.%0d%% within 2 points",
+                       c, share_flits[c], total, weights, expected / 10, expected % 10));
+    end
+    cover_hit("share_phase_checked");
+  endtask
+
   // Stimulus: new messages and the offered heads
   function automatic void gen_requests();
     amsg_c msg;
@@ -853,6 +968,7 @@ module csw_alloc_tb
     if (directed == "starve") directed_starve();
     if (directed == "turn") directed_turn();
     if (directed == "busy") directed_busy();
+    if (directed == "share") directed_share();
     if (cyc < traffic_cycles && directed == "") begin
       for (int k = 0; k < N; k++) begin
         if (!chance(p_new)) continue;
@@ -976,6 +1092,12 @@ module csw_alloc_tb
         traffic_cycles = 200;
         required_covers = '{"response_behind_data", "response_granted", "multi_flit_grant"};
       end
+      "share": begin
+        directed = "share";
+        p_drain = 1000;
+        traffic_cycles = SHARE_PHASES * SHARE_PHASE;
+        required_covers = '{"share_phase_checked", "lagged_overdraw", "multi_flit_grant"};
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (GNT_REG && test_name.substr(test_name.len() - 5, test_name.len() - 1) == "andom") begin
@@ -1002,6 +1124,7 @@ module csw_alloc_tb
     // weight of MAX_MSG_FLITS lets data keep it for exactly one 5-flit
     // message, so a response waits behind data, but behind one message only.
     for (int c = 0; c < NUM_CLASSES; c++) weights[c] = CLASS_WEIGHT_W'(urand(9));
+    if (directed == "share") weights = SHARE_WEIGHTS[0];
     if (directed == "turn") begin
       weights = CSR_CTRL_RESET.class_weight;
       weights[CLS_RSP] = CLASS_WEIGHT_W'(1);
@@ -1042,6 +1165,7 @@ module csw_alloc_tb
       drain(buf_crd);
       #1;
       if (directed == "turn") check_turn();
+      if (directed == "share") check_share();
       if (directed == "busy") check_busy();
       check_grants();
       check_waits();
