@@ -84,6 +84,7 @@ module csw_alloc_credit
   logic charge_valid_q;
   logic [GVC_W-1:0] charge_gvc_q;
   logic [CLS_W-1:0] charge_cls_q;
+  logic [NUM_CLASSES-1:0] charge_cls_hot_q;
   logic [MSG_W-1:0] charge_flits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,12 +93,14 @@ module csw_alloc_credit
       charge_valid_q <= 1'b0;
       charge_gvc_q <= '0;
       charge_cls_q <= '0;
+      charge_cls_hot_q <= NUM_CLASSES'(1);
       charge_flits_q <= '0;
     end else begin
       crd_q <= crd_i;
       charge_valid_q <= gnt_valid_i;
       charge_gvc_q <= GVC_W'(int'(gnt_cls) * VCS_PER_CLASS + int'(gnt_vc));
       charge_cls_q <= gnt_cls;
+      charge_cls_hot_q <= NUM_CLASSES'(1) << gnt_cls;
       charge_flits_q <= MSG_W'(gnt_len) + MSG_W'(1);
     end
   end
@@ -269,56 +272,112 @@ module csw_alloc_credit
   // deficit, and the order runs from the turn, classes with deficit first.
   localparam int unsigned DEF_W = CLASS_WEIGHT_W + 1;
   typedef logic signed [DEF_W-1:0] deficit_t;
-  typedef deficit_t deficits_t[NUM_CLASSES];
+  typedef logic signed [DEF_W+1:0] deficit_sum_t;
   localparam deficit_t MAX_DEBT = deficit_t'(MAX_MSG_FLITS);
 
-  function automatic deficits_t new_round(deficits_t now, class_weight_t weight);
-    deficits_t next;
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      next[c] = ((weight[c] == '0) ? deficit_t'(1) : deficit_t'(weight[c])) +
-          ((now[c] < 0) ? now[c] : deficit_t'(0));
-    end
-    return next;
-  endfunction
-
-  function automatic logic [NUM_CLASSES-1:0] positive(deficits_t now);
-    logic [NUM_CLASSES-1:0] flags;
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      flags[c] = now[c] > 0;
-    end
-    return flags;
-  endfunction
-
-  deficits_t deficit_q, deficit_d, charge_base;
-  deficit_t charge_left;
+  deficit_t deficit_q[NUM_CLASSES], deficit_d[NUM_CLASSES];
   logic [CLS_W-1:0] turn_q, turn_d;
-  logic [NUM_CLASSES-1:0] order_deficit_q, shown_deficit_q;
-  logic charge_shown, charge_round;
+  logic [NUM_CLASSES-1:0] order_deficit_q, order_deficit_d, shown_deficit_q;
 
   // The order lags by one grant, so a class can be granted once more after
   // a single flit has spent its deficit. That grant overdraws, and must not
   // start a new round, or a class that is out of deficit would start one at
   // every such grant and take the others' share. The flags that the grant
-  // saw are kept one cycle for this.
-  assign charge_shown = shown_deficit_q[charge_cls_q];
-  assign charge_round = !charge_shown && deficit_q[charge_cls_q] <= 0;
+  // saw are kept one cycle for this. The order flags are those of the
+  // deficits, so they also tell whether the granted class has deficit now.
+  //
+  // Every value and flag that a charge can lead to is formed from registers
+  // for each class as the charged one, and the registered class of the grant
+  // only selects among them, so the charge is one adder deep. The sums are
+  // two bits wider because two new rounds add a weight twice, and what is
+  // kept fits a deficit again.
+  deficit_sum_t weight[NUM_CLASSES], debt[NUM_CLASSES], flits;
+  deficit_sum_t once[NUM_CLASSES], twice[NUM_CLASSES];
+  deficit_sum_t left_each[NUM_CLASSES], refill_each[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] once_positive, twice_positive;
+  logic [NUM_CLASSES-1:0] round_each, left_positive_each, left_clamped_each, spent_each, keep_each;
+
+  assign flits = deficit_sum_t'(charge_flits_q);
 
   always_comb begin
-    charge_base = deficit_q;
-    if (charge_round) begin
-      charge_base = new_round(deficit_q, weight_i);
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      weight[c] = (weight_i[c] == '0) ? deficit_sum_t'(1) : deficit_sum_t'(weight_i[c]);
+      debt[c] = (deficit_q[c] < 0) ? deficit_sum_t'(deficit_q[c]) : '0;
+      once[c] = weight[c] + debt[c];
+      twice[c] = weight[c] + weight[c] + debt[c];
+      once_positive[c] = once[c] > 0;
+      twice_positive[c] = twice[c] > 0;
     end
-    charge_left = charge_base[charge_cls_q] - deficit_t'(charge_flits_q);
 
-    deficit_d = deficit_q;
+    // Class c as the charged one: its deficit after the charge, and after
+    // a new round that follows it
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      logic [NUM_CLASSES-1:0] others;
+      logic refill_positive;
+      round_each[c] = !shown_deficit_q[c] && !order_deficit_q[c];
+      if (round_each[c]) begin
+        left_each[c] = weight[c] + debt[c] - flits;
+        refill_each[c] = weight[c] + weight[c] + debt[c] - flits;
+        others = once_positive;
+      end else begin
+        left_each[c] = deficit_sum_t'(deficit_q[c]) - flits;
+        refill_each[c] = weight[c] + deficit_sum_t'(deficit_q[c]) - flits;
+        others = order_deficit_q;
+      end
+      others[c] = 1'b0;
+      left_positive_each[c] = left_each[c] > 0;
+      left_clamped_each[c] = left_each[c] < -deficit_sum_t'(MAX_DEBT);
+      refill_positive = left_clamped_each[c] ? weight[c] > deficit_sum_t'(MAX_DEBT) : refill_each[c] > 0;
+      spent_each[c] = !left_positive_each[c] && others == '0;
+      keep_each[c] = left_positive_each[c] || (spent_each[c] && refill_positive);
+    end
+  end
+
+  // The charged class selects
+  logic charge_round, all_spent, left_clamped, charge_keeps;
+  deficit_sum_t left, refill, charged_weight;
+
+  always_comb begin
+    charge_round = (charge_cls_hot_q & round_each) != '0;
+    all_spent = (charge_cls_hot_q & spent_each) != '0;
+    left_clamped = (charge_cls_hot_q & left_clamped_each) != '0;
+    charge_keeps = (charge_cls_hot_q & keep_each) != '0;
+    left = '0;
+    refill = '0;
+    charged_weight = '0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      left |= charge_cls_hot_q[c] ? left_each[c] : '0;
+      refill |= charge_cls_hot_q[c] ? refill_each[c] : '0;
+      charged_weight |= charge_cls_hot_q[c] ? weight[c] : '0;
+    end
+
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      deficit_d[c] = deficit_q[c];
+      order_deficit_d[c] = order_deficit_q[c];
+      if (charge_valid_q) begin
+        if (charge_cls_hot_q[c] && all_spent) begin
+          deficit_d[c] = deficit_t'(left_clamped ? charged_weight - deficit_sum_t'(MAX_DEBT) : refill);
+        end else if (charge_cls_hot_q[c]) begin
+          deficit_d[c] = left_clamped ? -MAX_DEBT : deficit_t'(left);
+        end else if (all_spent) begin
+          deficit_d[c] = deficit_t'(charge_round ? twice[c] : once[c]);
+        end else if (charge_round) begin
+          deficit_d[c] = deficit_t'(once[c]);
+        end
+
+        if (charge_cls_hot_q[c]) begin
+          order_deficit_d[c] = charge_keeps;
+        end else if (all_spent) begin
+          order_deficit_d[c] = charge_round ? twice_positive[c] : once_positive[c];
+        end else if (charge_round) begin
+          order_deficit_d[c] = once_positive[c];
+        end
+      end
+    end
+
     turn_d = turn_q;
     if (charge_valid_q) begin
-      deficit_d = charge_base;
-      deficit_d[charge_cls_q] = (charge_left < -MAX_DEBT) ? -MAX_DEBT : charge_left;
-      if (positive(deficit_d) == '0) begin
-        deficit_d = new_round(deficit_d, weight_i);
-      end
-      turn_d = (deficit_d[charge_cls_q] > 0) ? charge_cls_q : charge_cls_q + CLS_W'(1);
+      turn_d = charge_keeps ? charge_cls_q : charge_cls_q + CLS_W'(1);
     end
   end
 
@@ -331,7 +390,7 @@ module csw_alloc_credit
     end else begin
       deficit_q <= deficit_d;
       turn_q <= turn_d;
-      order_deficit_q <= positive(deficit_d);
+      order_deficit_q <= order_deficit_d;
       shown_deficit_q <= order_deficit_q;
     end
   end
@@ -370,13 +429,39 @@ module csw_alloc_credit
     end
   end
 
-  logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] order_ok;
-  logic [NUM_CLASSES-1:0] debt_ok;
+  // The charge as the rule states it, one step after the other
+  deficit_t rule_deficit[NUM_CLASSES];
+  deficit_t rule_left;
+  logic rule_round, rule_spent;
+  logic [NUM_CLASSES-1:0] rule_ok, rule_positive, debt_ok;
 
   always_comb begin
+    rule_round   = !shown_deficit_q[charge_cls_q] && deficit_q[charge_cls_q] <= 0;
+    rule_deficit = deficit_q;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (rule_round) begin
+        rule_deficit[c] = deficit_t'(weight[c]) + ((deficit_q[c] < 0) ? deficit_q[c] : '0);
+      end
+    end
+    rule_left = rule_deficit[charge_cls_q] - deficit_t'(charge_flits_q);
+    rule_deficit[charge_cls_q] = (rule_left < -MAX_DEBT) ? -MAX_DEBT : rule_left;
+    rule_spent = 1'b1;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      rule_spent &= rule_deficit[c] <= 0;
+    end
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (rule_spent) begin
+        rule_deficit[c] = deficit_t'(weight[c]) + rule_deficit[c];
+      end
+      rule_ok[c] = deficit_d[c] == rule_deficit[c];
+      rule_positive[c] = deficit_q[c] > 0;
       debt_ok[c] = deficit_q[c] >= -MAX_DEBT;
     end
+  end
+
+  logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] order_ok;
+
+  always_comb begin
     for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
       for (int unsigned b = 0; b < NUM_CLASSES; b++) begin
         order_ok[a][b] = (a == b) ? !class_over_o[a][b] : class_over_o[a][b] != class_over_o[b][a];
@@ -386,9 +471,12 @@ module csw_alloc_credit
 
   `CSW_ASSERT(ClassOrderTotal, &order_ok)
   `CSW_ASSERT(DebtInRange, &debt_ok)
-  `CSW_ASSERT(OrderIsDeficits, order_deficit_q == positive(deficit_q))
-  `CSW_ASSERT(ShownClassNotInDebt, charge_valid_q && charge_shown |-> deficit_q[charge_cls_q] >= 0)
-  `CSW_ASSERT(NoDebtClamped, charge_valid_q && !charge_round |-> charge_left >= -MAX_DEBT)
+  `CSW_ASSERT(OrderIsDeficits, order_deficit_q == rule_positive)
+  `CSW_ASSERT(ChargeClassOneHot, charge_cls_hot_q == NUM_CLASSES'(1) << charge_cls_q)
+  `CSW_ASSERT(ChargeByRule, charge_valid_q |-> &rule_ok)
+  `CSW_ASSERT(ShownClassNotInDebt,
+              charge_valid_q && shown_deficit_q[charge_cls_q] |-> deficit_q[charge_cls_q] >= 0)
+  `CSW_ASSERT(NoDebtClamped, charge_valid_q && !rule_round |-> rule_left >= -MAX_DEBT)
   `CSW_ASSERT(DedicatedInRange, &ded_ok)
   `CSW_ASSERT(SharedOnlyWhenDedicatedEmpty, &charged_ok)
   `CSW_ASSERT(SharedConserved,
