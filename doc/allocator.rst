@@ -498,33 +498,63 @@ the shares of their weights and sends them on in the same shares.
 
 The unit that keeps the egress-buffer credits of an output (``csw_alloc_credit``)
 also keeps its class order. Its state is a deficit per class, in flits, and a
-turn. A grant of L flits of class c costs L. A grant may overdraw its class
-to a debt of at most ``MAX_MSG_FLITS`` - 1 flits, which the class carries into
-the next round, so that a class whose messages are longer than its weight
-still gets its share. A new round sets every class to its weight less its
-debt. It starts when no class has deficit left, and also before a grant of a
-class without deficit, which the order allows only when no class with
-deficit has a requester at the output (an aged grant can also do this). The
-turn stays with the class of the last grant while it has deficit, and then
-passes to the next class number. The order puts the classes with deficit
-first, then the others, and within each group takes the classes in the order
-of their numbers going round from the turn.
+turn. A grant of L flits of class c costs L, and is charged in the cycle after
+it from the registered grant, the same register that charges the credits. The
+order that the grant stage uses in cycle t is registered from the deficits
+and the turn as that charge leaves them in cycle t-1, so it counts every
+grant up to cycle t-2 but not yet the grant of cycle t-1. The order puts the
+classes with deficit first, then the others, and within each group takes the
+classes in the order of their numbers going round from the turn. The turn
+stays with the class of the last grant while that class has deficit, and
+then passes to the next class number.
+
+A grant may overdraw its class, which carries the debt into the next round,
+so that a class whose messages are longer than its weight still gets its
+share. A new round sets every class to its weight less its debt. It starts
+after a charge that leaves no class with deficit, and also before the charge
+of a grant of a class that has no deficit and had none in the order of the
+grant's cycle. The order allows such a grant only when no class that it
+shows with deficit has a requester at the output (an aged grant can also do
+this).
+
+Because the order is one grant late, a single-flit grant that spends the
+last deficit of its class can be followed by one more grant of that class,
+made while the order still shows the deficit. That grant overdraws, and it
+must not start a new round, or a class out of deficit would start one at
+every such grant and take the share of the others. So the order's flags are
+kept for one more cycle, and only a class that had no deficit in the flags
+of its grant's cycle can start a round before its charge. A multi-flit grant
+keeps the output busy in the next cycle, so the order has counted it by the
+next grant at that output. The late grant starts from a deficit of 0 at the
+lowest, so its debt is at most ``MAX_MSG_FLITS`` flits, which is the bound
+on a debt. Only a grant that starts a round of its own can take its class
+below that bound, and its debt is then cut to ``MAX_MSG_FLITS``. Such a
+grant is made while no class with deficit asks, and the cut keeps a class
+that had the output to itself from being held back for long once the others
+return.
 
 For example, with weights 1, 2, 3 and 4 (REQ to DAT) and every class offered
-at the output in every cycle, a round grants one request flit, two snoop
-flits, three response flits and two 2-flit data messages, which is 10%, 20%,
-30% and 40% of the output's flits. With ``CLASS_WEIGHT`` = 0x00010108 the
-data class, weight 0, overdraws by one flit with each 2-flit message and
-pays it back in the next round, so it gets one flit a round on average.
+at the output in every cycle, a round grants on average one request flit, two
+snoop flits, three response flits and two 2-flit data messages, which is 10%,
+20%, 30% and 40% of the output's flits. With ``CLASS_WEIGHT`` = 0x00010108
+and 2-flit data messages a round starts with deficits of 8, 1, 1 and 1. The
+requests take eight flits and then a ninth while the order still shows the
+last of their deficit, which leaves a debt of one flit. The snoops and the
+responses do the same with two flits each, and the data class (weight 0)
+overdraws by one flit with its message. The next round starts at 7, 0, 0 and
+0, so the requests take seven flits and the others none. Over the two rounds
+the output takes 16 request flits and 2 flits of each other class, which is
+72.7% and 9.1%, and the data class gets one flit a round on average.
 
-The order is a register. The deficits take the registered grant of the cycle
-before (the same register that charges the credits), and the order for the
-next cycle is formed for a single-flit grant of each class and for no grant,
-and then selected by this cycle's grant. A multi-flit grant keeps the output
-busy in the next cycle, when the order is not used, and it is charged in
-full from the cycle after. The order reaches the grant stage as one flag per
-ordered pair of classes (``class_over``), which adds a few gates to the pair
-class and the level choice and none to the room flags.
+The order is a register of one deficit flag per class, beside the turn. The
+charge of the registered grant is the only logic in front of it, and nothing
+of the grant of the current cycle reaches it. For each class we form, from
+the registers and the weights, the deficits, flags and turn that a charge of
+that class would give, with and without a new round before it and after it,
+and the registered class only selects among them, so the charge is one adder
+deep. The order reaches the grant stage as one flag per ordered pair of
+classes (``class_over``), which adds a few gates to the pair class and the
+level choice and none to the room flags.
 
 The first stage of the multistage fabric keeps the same order on each of its
 paths, and every fabric element on each of its outputs, all with the weights
@@ -564,17 +594,17 @@ keeps the aged-turn registers off the eligibility terms that the grant stage wai
 for. The room flags are corrected for a single-flit grant of the current
 cycle. That correction is formed for every input from its pair's class, VC
 and length while the grant stage works, and the grant only selects one of
-them. The counters are charged from a registered copy of the grant in the
-next cycle.
+them. The counters and the class order are charged from a registered copy
+of the grant in the next cycle, so nothing of the current grant reaches the
+class order.
 
 The class order added a fifth level arbiter per output, the order into the
 pair class and the level pick, and the deficit logic of every output. With
-it, ``make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 127,950
-cells (7,279 registers), +40 ps by the layout estimate and -189 ps with
-estimated wires. Both latest paths end at the class order's deficit flags:
-from ``class_weight_i`` by the layout estimate, and from the registered
-grant class through the charge, the new rounds and the flags of a
-single-flit grant with estimated wires. The figures below were measured
+it, ``make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 108,677
+cells (7,632 registers), +11 ps by the layout estimate and -137 ps with
+estimated wires. Both latest paths run from a freed-flit register into a
+room flag of the same output, and no endpoint of the class order has
+negative slack with estimated wires. The figures below were measured
 before the class order and are kept for comparison.
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
 class, 500 ps of input delay on every request) meets 2.5 ns at the slow
@@ -747,6 +777,16 @@ Assertions
    * - ``csw_alloc_credit``
      - ``ClassOrderTotal``
      - of two classes exactly one goes ahead of the other in the class order
+   * - ``csw_alloc_credit``
+     - ``ChargeByRule``, ``ChargeClassOneHot``, ``OrderIsDeficits``
+     - every charge leaves the deficits that the rule of Class order gives
+       step by step, the one-hot copy of the charged class matches it, and
+       the order's flags are those of the deficits
+   * - ``csw_alloc_credit``
+     - ``DebtInRange``, ``ShownClassNotInDebt``, ``NoDebtClamped``
+     - no debt exceeds ``MAX_MSG_FLITS``, a class that the order showed with
+       deficit is not in debt when its grant is charged, and a charge that
+       starts no round is never cut at the bound
    * - ``csw_alloc_match``
      - ``AgedLevelFirst``
      - level 0 goes ahead of every other level at every output
