@@ -11,7 +11,7 @@ depth 8
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_ram_1r1w.sv rtl/csw_fab_in.sv rtl/csw_fab_cap.sv rtl/csw_alloc_credit.sv rtl/csw_alloc_match.sv rtl/csw_alloc.sv rtl/csw_xbar_reg.sv rtl/csw_fab_elem.sv csw_fab_elem_props.sv csw_fab_elem_formal.sv --top csw_fab_elem_formal
+read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/csw_pkg.sv rtl/csw_prio_arb.sv rtl/csw_rr_arb.sv rtl/csw_ram_1r1w.sv rtl/csw_fab_in.sv rtl/csw_fab_cap.sv rtl/csw_alloc_credit.sv rtl/csw_alloc_match.sv rtl/csw_alloc_reserve.sv rtl/csw_alloc.sv rtl/csw_xbar_reg.sv rtl/csw_fab_elem.sv csw_fab_elem_props.sv csw_fab_elem_formal.sv --top csw_fab_elem_formal
 prep -top csw_fab_elem_formal
 
 [files]
@@ -24,6 +24,7 @@ rtl/csw_fab_in.sv rtl/core/csw_fab_in.sv
 rtl/csw_fab_cap.sv rtl/core/csw_fab_cap.sv
 rtl/csw_alloc_credit.sv rtl/core/csw_alloc_credit.sv
 rtl/csw_alloc_match.sv rtl/core/csw_alloc_match.sv
+rtl/csw_alloc_reserve.sv rtl/core/csw_alloc_reserve.sv
 rtl/csw_alloc.sv rtl/core/csw_alloc.sv
 rtl/csw_xbar_reg.sv rtl/core/csw_xbar_reg.sv
 rtl/csw_fab_elem.sv rtl/core/csw_fab_elem.sv
