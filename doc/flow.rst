@@ -646,7 +646,7 @@ RTL of the commit given with each count.
      - Laid out as
    * - ``csw_alloc``
      - 47,945 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (20,497 cells, 11618e2)
+     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (39,011 cells, 59c41d2)
    * - ``csw_xbar``
      - 77,801 (bcced2d)
      - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, 3f6944c)
@@ -914,36 +914,36 @@ the RTL of 7051d91. ``make pnr`` was not run as a whole.
      - bffa8e2
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 48,507
+     - 39,011
      - 0
      - 0
-     - +290 ps
-     - +70 ps
-     - +1,490 ps
-     - +113 ps
-     - +1,136 ps
-     - +32 ps
-     - +1,724 ps
-     - +109 ps
+     - +575 ps
+     - +68 ps
+     - +1,412 ps
+     - +98 ps
+     - +1,292 ps
+     - +38 ps
+     - +1,682 ps
+     - +105 ps
      - proved
      - pass
-     - 7051d91
+     - 59c41d2
    * - ``csw_alloc_credit``
      - coherent
-     - 2,406
+     - 1,666
      - 0
      - 0
-     - +164 ps
+     - +702 ps
+     - +51 ps
+     - +1,768 ps
+     - +54 ps
+     - +1,338 ps
      - +48 ps
-     - +1,826 ps
-     - +55 ps
-     - +1,071 ps
-     - +48 ps
-     - +1,875 ps
-     - +94 ps
+     - +1,852 ps
+     - +91 ps
      - proved
      - pass
-     - 7051d91
+     - 59c41d2
    * - ``csw_xbar``
      - NUM_IN=8, NUM_OUT=8
      - 25,535
