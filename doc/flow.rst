@@ -341,7 +341,11 @@ Results
 ~~~~~~~
 
 Both builds are synthesized at high effort (``SYNTH_BUILD_EFFORT``), which
-also builds every unit at medium effort and keeps the better result.
+also builds every unit at medium effort and keeps the better result. The
+figures below come from ``make synth-top SYNTH_TOP=csw_coherent
+SYNTH_EFFORT=high SYNTH_THREADS=3`` and the same for ``csw_pooling``, the
+two steps that ``make synth`` runs, side by side on a machine shared with
+other runs.
 
 .. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
@@ -350,28 +354,35 @@ also builds every unit at medium effort and keeps the better result.
      - coherent
      - pooling
    * - RTL measured
-     - commit 7051d91
-     - commit 7051d91
+     - commit 59c41d2
+     - commit 59c41d2
    * - cells (registers)
-     - 3,025,464 (519,896)
-     - 7,417,704 (1,167,469)
+     - 3,012,345 (519,997)
+     - 7,530,170 (1,169,204)
    * - cell and macro area
-     - 875,600 um\ :sup:`2`
-     - 1,197,377 um\ :sup:`2`
+     - 874,457 um\ :sup:`2`
+     - 1,210,693 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -237 ps, inside the allocator, from the registered class of an
-       output's last grant through its deficit charge into the class
-       order's deficit flags
+     - -29 ps, inside an egress, from the read stage's valid register
+       (``sb_valid_q``) through the bypass decision and the tx pick into
+       the departure record register (``depart_q``), whose header select
+       drives 138 pins
      - -38 ps, by a unit's own estimate (see below): an egress's
        error-response register into the top's OR of all ports
    * - setup slack with estimated wires
-     - -564 ps, inside an egress, from a generated-message queue's read
-       pointer into its spare-credit count
-     - -634 ps, from the top's link-up register through an ingress's new
-       head into the offer's pin register
+     - -438 ps, inside the allocator, from an output's registered room
+       flags (``room_q``) through the grant into an input's round-robin
+       mask
+     - -405 ps, from the top's link-up register into the pinned flag of an
+       ingress's queue head
    * - peak memory
-     - 4.4 GB (three threads beside other runs)
-     - 4.8 GB (three threads beside other runs)
+     - 4.0 GB by the synthesis report, 4.4 GB largest resident size by GNU
+       ``time``
+     - 4.9 GB by the synthesis report, 8.6 GB largest resident size by GNU
+       ``time``
+   * - wall time
+     - 42 minutes (4,637 CPU seconds)
+     - 58 minutes (8,750 CPU seconds)
 
 Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
 fails on that. Each run in this round moved the worst path: in the coherent
@@ -384,22 +395,35 @@ next state (-47 ps), then into the aged flag behind the rx decisions (-14 ps at 
 commit 2582046), and, with the age compare made on the registers alone,
 back into the egress's spare-credit flags (-19 ps, commit f1ebae3), and,
 with the class order by the egress weights in every allocator output, into
-that order's deficit flags (-237 ps, commit 7051d91). In the pooling build the worst
+that order's deficit flags (-237 ps, commit 7051d91), and, with the order
+formed one grant later, into an egress's departure record (-29 ps, commit
+59c41d2). In the pooling build the worst
 path was the offer's select of the tracker's pin (-67 ps at medium effort,
 -44 ps at high effort, commit 9b8f7db), then the first stage's grant
 register into the ingresses' decode (-82 ps), then the offer's fields into
 the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
-on commits 2582046, f1ebae3 and 7051d91).
+on commits 2582046, f1ebae3, 7051d91 and 59c41d2).
+
+The class order is no longer among the worst paths by the layout estimate.
+In the coherent build the latest path is the egress's, so no path of the
+allocator is worse than -29 ps, and the estimate report lists none in the
+top's own logic, where the allocator sits, worse than -7 ps (a slice's
+response valid into an egress). In the
+fabric elements the class weights reach the order's deficit registers with
+at least 119 ps to spare by the elements' own estimate. With estimated
+wires the same registers still fail in the pooling build (-356 ps from a
+last-stage element's weight copy in ``csw_fab``), because that figure
+times the copy's fan-out unbuffered.
 
 With more than 4 million cells the layout estimate of the pooling build
 does not time the paths that cross a border between units built apart, so
 its slack is that of the worst path of a unit's own estimate, which takes a
-guessed share of the period at each port. In this run those border paths
-are the only ones past -30 ps: an egress's error-response register into the
-top's OR of all ports (``stall_rsp_o``, -38 ps), and the offer registers
-into the first stage, which allocates on them in the cycle they arrive
-(``alloc_req_o``, -33 ps). Inside units the worst is an egress's read stage
-into its spare-credit count (-32 ps).
+guessed share of the period at each port. In this run the border paths past
+-25 ps are an egress's error-response register into the top's OR of all
+ports (``stall_rsp_o``, -38 ps) and the offer registers into the first
+stage, which allocates on them in the cycle they arrive (``alloc_req_o``,
+-27 ps). Inside units the worst is an egress's read stage into its
+spare-credit count (-29 ps).
 
 ``make synth SYNTH_TOP=<module>`` synthesizes one module at its default
 parameters, which are the coherent build's, into ``build/synth-<module>/``.
@@ -753,17 +777,21 @@ Results
 ~~~~~~~
 
 The table is the output of ``syn/pnr_summary.py --table`` on the summary
-lines of the 33 units, in the order of ``PNR_BLOCKS``, all laid out with
+lines of the 34 units, in the order of ``PNR_BLOCKS``, all laid out with
 ``rst_ni`` timed. Every unit was laid out alone by ``make pnr-<module>``, on a
 machine shared with other work, with three threads (two for
 ``csw_alloc_reserve`` and ``csw_fab_in``). The RTL column gives the last
 change to ``rtl/`` in the commit that each was laid out from. The rows with
 f1ebae3 were laid out on commit e3dbdb9 or its parent 7c2faf7, whose report
 differs only for a unit without clear pins, and those with bffa8e2 and
-7051d91 on those commits. The files of every unit of a row with f1ebae3 or
-bffa8e2 are the same at 7051d91, apart from the package, which since gained
-only the class-weight type that the allocator uses, so every row holds for
-the RTL of 7051d91. ``make pnr`` was not run as a whole.
+7051d91 on those commits. The queue caps and their class shares were laid
+out on commit 1c9fe2e (RTL of 2fba03d), and the allocator and its class
+order on the merge of 59c41d2. The files of every unit of a row with
+f1ebae3 or bffa8e2 are the same at 7051d91, apart from the package, which
+since gained only the class-weight type that the allocator uses. Between
+7051d91 and 59c41d2 only the fabric's top, element and first stage, the
+queue caps, their class shares and the class order changed, so every row
+holds for the RTL of 59c41d2. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -1332,8 +1360,8 @@ the RTL of 7051d91. ``make pnr`` was not run as a whole.
 Every unit of the first table passes. ``csw_sf_check``,
 ``csw_ingress_decode`` and ``csw_route_compute`` hold no register, so they
 have no clear pin and no recovery or removal check, and the table says
-none. In the other units the release meets recovery with at least 1,388 ps
-to spare at WC (the ingress VOQ) and removal with at least 42 ps (the egress
+none. In the other units the release meets recovery with at least 1,120 ps
+to spare at WC (the error block) and removal with at least 37 ps (the egress
 generator). The router buffers ``rst_ni`` like any other net of wide
 fan-out. In the ingress VOQ, which has the most clear pins (5,133), the
 release reaches the last of them 757 ps after the port, hold buffers
@@ -1394,7 +1422,9 @@ With three threads, each unit of the first table took 40 seconds to 3
 minutes with its synthesis and equivalence check, the largest being the
 filter bank (159 s), the ingress VOQ (158 s), the operation network (134 s),
 the crossbar at 8 ports (131 s) and the snoop multicast engine (115 s).
-With two threads, the tracker took 8 minutes.
+With two threads, the tracker took 8 minutes. On a machine loaded by other runs, the
+allocator at 8 ports took 8 minutes, its class order 4, the queue caps 2
+and their class shares under 2, each with three threads.
 
 These units have no row of their own:
 
@@ -1442,48 +1472,48 @@ entry in the egress is reset (``csw_fifo`` with ``RESET_W``), because the
 per-class pending flags of the credit stall index by the class of each queue
 head whether or not the queue holds a message.
 
-On the RTL of commit 7051d91, with this round's later changes,
-``make gate-synth SYNTH_THREADS=4`` gave 1,587,141 cells (-109 ps by the
-layout estimate, which this target does not fail on), and ``make gate-test``
-passed: 3,533 cycles, 2,138 messages delivered, 907 made by the switch, none
-lost, and no control output unknown out of reset. The other runs below were
-not repeated on it.
+Every run of the table below was made on the merge of commit 59c41d2, one
+gate-level simulation at a time on a machine shared with other runs, with
+the CPU seconds and peak resident size by GNU ``time``. The three tests that
+``make top-test`` also ran on the RTL in MIN8 on the same seeds
+(``coh_flows``, ``order_class_stall`` and ``stall_live_partner``) gave
+exactly the cycles and message counts of their gate-level runs.
+``coh_capacity`` was not run on the RTL.
 
-.. list-table:: Gate level, RTL of commit fef5899
+.. list-table:: Gate level, RTL of commit 59c41d2
    :header-rows: 1
 
    * - Run
      - Result
    * - ``make gate-synth SYNTH_THREADS=4`` (8 ports with the 16K-entry
        filter)
-     - 1,565,490 cells (295,170 registers), +18 ps by the layout estimate
+     - 1,580,211 cells (295,532 registers), +32 ps by the layout estimate
        (latest path inside a slice, from the filter bank's sub-bank read
-       register to a victim-way register) and -248 ps with estimated wires
-       (from ingress 0's rx data register into a count register of its
-       ordering unit), 3.5 GB peak, 4 minutes 11 seconds of wall time and
-       388 CPU seconds with four threads on a machine shared with other runs
+       register to a victim-way register) and -239 ps with estimated wires
+       (from ingress 2's rx side register into a queue's ordered flag in
+       its VOQ), 3.2 GB peak, 5 minutes 41 seconds of wall time and 957 CPU
+       seconds
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed in 1 minute 39 seconds of wall time (105 CPU seconds, 3.8 GB
-       peak resident size by GNU ``time``): 3,458 cycles, 2,164 messages
-       delivered as the model predicts, 879 made by the switch matched to
-       the model, none lost, 673 sharer invariant checks, and no control
-       output unknown out of reset
+     - passed in 2 minutes 51 seconds (237 CPU seconds, 3.8 GB): 3,526
+       cycles, 2,132 messages delivered as the model predicts, 877 made by
+       the switch matched to the model, none lost, 662 sharer invariant
+       checks, and no control output unknown out of reset
    * - ``make gate-test GATE_TEST=coh_capacity GATE_SEED=63``, on the same
        netlist
-     - passed in 7 minutes 27 seconds of wall time (404 CPU seconds, 3.7 GB
-       peak resident size): 23,052 cycles, 1,940 messages delivered and 968
-       made by the switch matched to the model, none lost, 576 sharer
-       invariant checks, 56 back-invalidate snoops (9 of them to a line
-       that its own sharer was upgrading) with their 56 responses, and no
-       control output unknown out of reset
+     - passed in 11 minutes 10 seconds (735 CPU seconds, 3.9 GB): 23,095
+       cycles, 1,933 messages delivered and 956 made by the switch matched
+       to the model, none lost, 575 sharer invariant checks, 55
+       back-invalidate snoops (10 of them to a line that its own sharer was
+       upgrading) with their 55 responses, and no control output unknown
+       out of reset
    * - ``make gate-test GATE_TEST=order_class_stall GATE_SEED=52`` and
        ``GATE_TEST=stall_live_partner GATE_SEED=87``, on the same netlist
-     - passed in 55 seconds (62 CPU seconds) and 2 minutes 4 seconds (141
-       CPU seconds): 1,466 cycles with 1,767 messages delivered and 15 made
-       by the switch, and 5,535 cycles with 2,556 delivered, the figures of
-       the RTL runs, and no control output unknown out of reset. The first
-       stalls the request class of a port and the second its data class,
-       and each test checks that stall
+     - passed in 2 minutes 3 seconds (158 CPU seconds) and 4 minutes 19
+       seconds (295 CPU seconds), 3.9 GB each: 1,451 cycles with 1,811
+       messages delivered and 15 made by the switch, and 5,605 cycles with
+       2,698 delivered, and no control output unknown out of reset. The
+       first stalls the request class of a port and the second its data
+       class, and each test checks that stall
 
 .. list-table:: Gate level, older runs on the RTL of commit 3f6944c (main at da606b7) and before
    :header-rows: 1
