@@ -956,6 +956,7 @@ class csw_tests extends csw_tests_coh;
   `include "csw_tests_egress.svh"
   `include "csw_tests_weights.svh"
   `include "csw_tests_weights_random.svh"
+  `include "csw_tests_weights_large.svh"
 
   task run_test(string name);
     case (name)
@@ -1012,6 +1013,7 @@ class csw_tests extends csw_tests_coh;
       "egr_class_weights": test_egr_class_weights();
       "fab_class_weights": test_fab_class_weights();
       "class_weights_random": test_class_weights_random();
+      "class_weights_large": test_class_weights_large();
       "coh_rsp_backpressure": test_coh_rsp_backpressure();
       default: begin
         bit found;
