@@ -14,6 +14,8 @@ module csw_fab_elem_tb
     // Flits one (class, output) queue of a downstream buffer may hold, 0 for
     // no cap
     parameter int unsigned OUT_QUEUE_CAP = 0,
+    // Flits the queues of one egress port may hold together downstream
+    parameter int unsigned OUT_OUTPUT_CAP = 20,
     // Egress ports the element queues by: 8 as an output element, 16 or 32 as
     // a middle element, whose input i reaches output element j only through
     // output j*L + (i mod L)
@@ -89,6 +91,7 @@ module csw_fab_elem_tb
       .OUT_DEPTH(OUT_DEPTH),
       .OUT_REQ_KEEP(OUT_REQ_KEEP),
       .OUT_QUEUE_CAP(OUT_QUEUE_CAP),
+      .OUT_OUTPUT_CAP(OUT_OUTPUT_CAP),
       .NUM_DEST(NUM_DEST)
   ) dut (
       .clk_i(clk),
@@ -241,6 +244,34 @@ module csw_fab_elem_tb
   int     room_since[N][NUM_VCS];
   int     held_since;
   int     empty_since;
+
+  // Queue caps downstream. A queue is open while the queues of its egress
+  // port hold fewer than OUT_OUTPUT_CAP flits together and it holds fewer
+  // than its class's share: OUT_OUTPUT_CAP * w(c) / W, at least 1 and at
+  // most OUT_QUEUE_CAP, where W sums w(c) and the weights of the other
+  // classes that hold flits for the port.
+  function automatic int weight_of(int c);
+    return (weights[c] == 0) ? 1 : int'(weights[c]);
+  endfunction
+
+  function automatic int class_share(int o, int c, int t);
+    int sum = weight_of(c);
+    int share;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (k != c && dn_queue[o][k][t] > 0) sum += weight_of(k);
+    end
+    share = int'(OUT_OUTPUT_CAP) * weight_of(c) / sum;
+    if (share < 1) share = 1;
+    if (share > int'(OUT_QUEUE_CAP)) share = int'(OUT_QUEUE_CAP);
+    return share;
+  endfunction
+
+  function automatic bit queue_open(int o, int c, int t);
+    int port_flits = 0;
+    if (OUT_QUEUE_CAP == 0) return 1'b1;
+    for (int k = 0; k < NUM_CLASSES; k++) port_flits += dn_queue[o][k][t];
+    return port_flits < int'(OUT_OUTPUT_CAP) && dn_queue[o][c][t] < class_share(o, c, t);
+  endfunction
 
   function automatic int in_total(int i);
     int total = 0;
@@ -631,7 +662,8 @@ module csw_fab_elem_tb
   endtask
 
   // Progress: an output that has been idle for a while has no whole message
-  // waiting for it while a VC of its class has room by the allocator's rule.
+  // waiting for it while a VC of its class has room by the allocator's rule
+  // and its queue downstream has been open by the caps.
   // Lost downstream credits or a stuck queue show up here.
   task automatic check_progress();
     for (int o = 0; o < N; o++) begin
@@ -646,7 +678,7 @@ module csw_fab_elem_tb
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int t = 0; t < N; t++) begin
-          if (OUT_QUEUE_CAP != 0 && dn_queue[o][c][t] >= int'(OUT_QUEUE_CAP)) cap_since[o][c][t] = -1;
+          if (!queue_open(o, c, t)) cap_since[o][c][t] = -1;
           else if (cap_since[o][c][t] < 0) cap_since[o][c][t] = cyc;
         end
       end
@@ -665,8 +697,9 @@ module csw_fab_elem_tb
             int v = c * VCS_PER_CLASS + vc;
             if (m.ordered && vc != m.domain_vc) continue;
             if (room_since[o][v] >= 0 && cyc - room_since[o][v] >= IDLE_LIMIT) begin
-              fail($sformatf("output %0d idle for %0d cycles while message %0d from input %0d waits and VC %0d.%0d has room for %0d",
-                             o, cyc - last_out[o], m.id, i, c, vc, dn_res[o][v] + dn_shared[o]));
+              fail($sformatf("output %0d idle for %0d cycles while message %0d from input %0d waits, VC %0d.%0d has room for %0d and its queue holds %0d flits of share %0d",
+                             o, cyc - last_out[o], m.id, i, c, vc, dn_res[o][v] + dn_shared[o],
+                             dn_queue[o][c][m.dst_port%N], class_share(o, c, m.dst_port % N)));
               last_out[o] = cyc;
               return;
             end
