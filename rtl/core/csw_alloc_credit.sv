@@ -260,32 +260,26 @@ module csw_alloc_credit
     end
   end
 
-  // Class order. The deficits take the registered grant of the last cycle,
-  // and the order is registered from them, so the order of a cycle leaves
-  // out the grant of the cycle before. A grant may overdraw its class, which
-  // then carries the debt into the next round, so messages longer than a
-  // weight still get their share. A new round sets every class to its weight
-  // less its debt. It starts once no class has deficit left, and also before
-  // a grant of a class that neither has deficit nor had it in the order that
-  // the grant was made by, which takes place only when no class with deficit
-  // asks. The class that took the last flit keeps the turn while it has
-  // deficit, and the order runs from the turn, classes with deficit first.
+  // Class order. The deficits take the registered grant of the last cycle.
+  // A grant may overdraw its class, which then carries the debt into the
+  // next round, so messages longer than a weight still get their share. A
+  // new round sets every class to its weight less its debt. It starts once
+  // no class has deficit left, and also before a grant of a class without
+  // deficit, which takes place only when no class with deficit asks. The
+  // class that took the last flit keeps the turn while it has deficit, and
+  // the order runs from the turn, classes with deficit first.
   localparam int unsigned DEF_W = CLASS_WEIGHT_W + 1;
   typedef logic signed [DEF_W-1:0] deficit_t;
   typedef logic signed [DEF_W+1:0] deficit_sum_t;
-  localparam deficit_t MAX_DEBT = deficit_t'(MAX_MSG_FLITS);
+  localparam deficit_t MAX_DEBT = deficit_t'(MAX_MSG_FLITS - 1);
 
   deficit_t deficit_q[NUM_CLASSES], deficit_d[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] has_deficit_q, has_deficit_d;
+  logic [CLS_W-1:0] charge_turn;
+  // The order as the grant stage sees it
+  logic [NUM_CLASSES-1:0] order_deficit_q, order_deficit_d;
   logic [CLS_W-1:0] turn_q, turn_d;
-  logic [NUM_CLASSES-1:0] order_deficit_q, order_deficit_d, shown_deficit_q;
 
-  // The order lags by one grant, so a class can be granted once more after
-  // a single flit has spent its deficit. That grant overdraws, and must not
-  // start a new round, or a class that is out of deficit would start one at
-  // every such grant and take the others' share. The flags that the grant
-  // saw are kept one cycle for this. The order flags are those of the
-  // deficits, so they also tell whether the granted class has deficit now.
-  //
   // Every value and flag that a charge can lead to is formed from registers
   // for each class as the charged one, and the registered class of the grant
   // only selects among them, so the charge is one adder deep. The sums are
@@ -310,11 +304,12 @@ module csw_alloc_credit
     end
 
     // Class c as the charged one: its deficit after the charge, and after
-    // a new round that follows it
+    // a new round that follows it. Whether c starts a round before its
+    // charge comes from the flags of the deficits, so it needs no compare.
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       logic [NUM_CLASSES-1:0] others;
       logic refill_positive;
-      round_each[c] = !shown_deficit_q[c] && !order_deficit_q[c];
+      round_each[c] = !has_deficit_q[c];
       if (round_each[c]) begin
         left_each[c] = weight[c] + debt[c] - flits;
         refill_each[c] = weight[c] + weight[c] + debt[c] - flits;
@@ -322,7 +317,7 @@ module csw_alloc_credit
       end else begin
         left_each[c] = deficit_sum_t'(deficit_q[c]) - flits;
         refill_each[c] = weight[c] + deficit_sum_t'(deficit_q[c]) - flits;
-        others = order_deficit_q;
+        others = has_deficit_q;
       end
       others[c] = 1'b0;
       left_positive_each[c] = left_each[c] > 0;
@@ -353,7 +348,7 @@ module csw_alloc_credit
 
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       deficit_d[c] = deficit_q[c];
-      order_deficit_d[c] = order_deficit_q[c];
+      has_deficit_d[c] = has_deficit_q[c];
       if (charge_valid_q) begin
         if (charge_cls_hot_q[c] && all_spent) begin
           deficit_d[c] = deficit_t'(left_clamped ? charged_weight - deficit_sum_t'(MAX_DEBT) : refill);
@@ -366,32 +361,89 @@ module csw_alloc_credit
         end
 
         if (charge_cls_hot_q[c]) begin
-          order_deficit_d[c] = charge_keeps;
+          has_deficit_d[c] = charge_keeps;
         end else if (all_spent) begin
-          order_deficit_d[c] = charge_round ? twice_positive[c] : once_positive[c];
+          has_deficit_d[c] = charge_round ? twice_positive[c] : once_positive[c];
         end else if (charge_round) begin
-          order_deficit_d[c] = once_positive[c];
+          has_deficit_d[c] = once_positive[c];
         end
       end
     end
 
-    turn_d = turn_q;
+    charge_turn = turn_q;
     if (charge_valid_q) begin
-      turn_d = charge_keeps ? charge_cls_q : charge_cls_q + CLS_W'(1);
+      charge_turn = charge_keeps ? charge_cls_q : charge_cls_q + CLS_W'(1);
+    end
+  end
+
+  // Order for the next cycle. The deficits lag by one grant, so the order
+  // is corrected for a single-flit grant of this cycle: for each class as
+  // the granted one we work out its flags and turn after one flit from the
+  // deficits after the charge, including a new round before or after it,
+  // and the grant only selects one. A longer grant keeps the output busy in
+  // the next cycle, by when the charge has caught up. The one case left out
+  // is a round before the charge that leaves no class with deficit, which
+  // needs every other class in debt of its weight or more.
+  logic [NUM_CLASSES-1:0] next_round, keep_round, one_left, gnt_cls_hot, keep_turn_each;
+  logic [NUM_CLASSES-1:0] order_each[NUM_CLASSES];
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      next_round[c] = deficit_sum_t'(deficit_d[c]) + weight[c] > 0;
+      keep_round[c] = deficit_sum_t'(deficit_d[c]) + weight[c] > 1;
+      one_left[c] = deficit_d[c] <= 1;
+    end
+
+    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
+      logic [NUM_CLASSES-1:0] others;
+      others = has_deficit_d;
+      others[g] = 1'b0;
+      if (!has_deficit_d[g]) begin
+        order_each[g] = next_round;
+        order_each[g][g] = keep_round[g];
+        keep_turn_each[g] = keep_round[g];
+      end else if (!one_left[g]) begin
+        order_each[g] = has_deficit_d;
+        keep_turn_each[g] = 1'b1;
+      end else if (others != '0) begin
+        order_each[g] = others;
+        keep_turn_each[g] = 1'b0;
+      end else begin
+        order_each[g] = next_round;
+        order_each[g][g] = 1'b1;
+        keep_turn_each[g] = 1'b1;
+      end
+    end
+  end
+
+  // The granted class selects
+  always_comb begin
+    gnt_cls_hot = '0;
+    for (int unsigned k = 0; k < NUM_CAND; k++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        gnt_cls_hot[c] |= cand_gnt_i[k] && cand_cls_i[k] == cls_e'(c);
+      end
+    end
+
+    order_deficit_d = gnt_valid_i ? '0 : has_deficit_d;
+    turn_d = gnt_valid_i ? '0 : charge_turn;
+    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
+      order_deficit_d |= gnt_cls_hot[g] ? order_each[g] : '0;
+      turn_d |= gnt_cls_hot[g] ? (keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1)) : '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '{default: '0};
+      has_deficit_q <= '0;
       turn_q <= '0;
       order_deficit_q <= '0;
-      shown_deficit_q <= '0;
     end else begin
       deficit_q <= deficit_d;
+      has_deficit_q <= has_deficit_d;
       turn_q <= turn_d;
       order_deficit_q <= order_deficit_d;
-      shown_deficit_q <= order_deficit_q;
     end
   end
 
@@ -436,7 +488,7 @@ module csw_alloc_credit
   logic [NUM_CLASSES-1:0] rule_ok, rule_positive, debt_ok;
 
   always_comb begin
-    rule_round   = !shown_deficit_q[charge_cls_q] && deficit_q[charge_cls_q] <= 0;
+    rule_round   = deficit_q[charge_cls_q] <= 0;
     rule_deficit = deficit_q;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (rule_round) begin
@@ -461,6 +513,30 @@ module csw_alloc_credit
 
   logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] order_ok;
 
+  // The order that a grant was made by, and the weights of the cycle before,
+  // kept for the checks. The order after a single-flit grant must equal the
+  // flags and turn of its charge in the next cycle, unless the weights moved
+  // or the charge starts a round before and after it.
+  logic [NUM_CLASSES-1:0] shown_deficit_q;
+  class_weight_t check_weight_q;
+  logic weight_moved_q, weight_steady, order_exact;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_deficit_q <= '0;
+      check_weight_q  <= '0;
+      weight_moved_q  <= 1'b1;
+    end else begin
+      shown_deficit_q <= order_deficit_q;
+      check_weight_q  <= weight_i;
+      weight_moved_q  <= check_weight_q != weight_i;
+    end
+  end
+
+  assign weight_steady = check_weight_q == weight_i && !weight_moved_q;
+  assign order_exact = charge_valid_q && charge_flits_q == MSG_W'(1) && check_weight_q == weight_i &&
+      !(charge_round && all_spent);
+
   always_comb begin
     for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
       for (int unsigned b = 0; b < NUM_CLASSES; b++) begin
@@ -471,11 +547,14 @@ module csw_alloc_credit
 
   `CSW_ASSERT(ClassOrderTotal, &order_ok)
   `CSW_ASSERT(DebtInRange, &debt_ok)
-  `CSW_ASSERT(OrderIsDeficits, order_deficit_q == rule_positive)
+  `CSW_ASSERT(FlagsAreDeficits, has_deficit_q == rule_positive)
   `CSW_ASSERT(ChargeClassOneHot, charge_cls_hot_q == NUM_CLASSES'(1) << charge_cls_q)
   `CSW_ASSERT(ChargeByRule, charge_valid_q |-> &rule_ok)
-  `CSW_ASSERT(ShownClassNotInDebt,
-              charge_valid_q && shown_deficit_q[charge_cls_q] |-> deficit_q[charge_cls_q] >= 0)
+  `CSW_ASSERT(OrderExact,
+              order_exact |-> order_deficit_q == has_deficit_d && turn_q == charge_turn)
+  `CSW_ASSERT(ShownClassHasDeficit,
+              charge_valid_q && shown_deficit_q[charge_cls_q] && weight_steady |->
+              deficit_q[charge_cls_q] > 0)
   `CSW_ASSERT(NoDebtClamped, charge_valid_q && !rule_round |-> rule_left >= -MAX_DEBT)
   `CSW_ASSERT(DedicatedInRange, &ded_ok)
   `CSW_ASSERT(SharedOnlyWhenDedicatedEmpty, &charged_ok)
@@ -508,5 +587,6 @@ module csw_alloc_credit
   `CSW_ASSERT(GrantVcInRange, gnt_valid_i |-> int'(gnt_vc) < VCS_PER_CLASS)
   `CSW_ASSERT(GrantFitsClass, gnt_valid_i |-> int'(gnt_len) + 1 <= vc_max_msg(int'(gnt_gvc)))
   `CSW_ASSERT(GrantHasRoom, gnt_valid_i |-> (gnt_hot & room_q) != '0)
+  `CSW_ASSERT(LongGrantBusy, gnt_valid_i && gnt_len != '0 |=> !gnt_valid_i)
 
 endmodule

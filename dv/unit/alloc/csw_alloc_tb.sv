@@ -159,18 +159,21 @@ module csw_alloc_tb
   endfunction
 
   // Deficit round robin of each output over the classes, in flits, with the
-  // class weights (0 counting as 1). The order of a cycle is taken from the
-  // deficits and the turn as they stood before the grants of the cycle
-  // before, so it lags by one grant. A grant may overdraw its class, down to
-  // a debt of MAX_MSG_FLITS, and the debt is carried into the next round. A
-  // round starts when no class has deficit, and before a grant of a class
-  // that has no deficit and had none in the order of its cycle. Classes with
-  // deficit go first, then the order runs from the turn, which stays with
-  // the last granted class while it has deficit.
+  // class weights (0 counting as 1). A grant may overdraw its class, down to
+  // a debt of MAX_MSG_FLITS - 1, and the debt is carried into the next round.
+  // A round starts when no class has deficit, and before a grant of a class
+  // that has no deficit. Classes with deficit go first, then the order runs
+  // from the turn, which stays with the last granted class while it has
+  // deficit. The order of a cycle is the one after the grants up to two
+  // cycles before, with the grant of the cycle before taken as a single
+  // flit of its class, and a round that it starts, counted in.
   int drr_deficit[N][NUM_CLASSES];
   int drr_turn[N];
   bit order_deficit[N][NUM_CLASSES];
   int order_turn[N];
+  // Order for the next cycle
+  int next_order_turn[N];
+  bit next_order_deficit[N][NUM_CLASSES];
 
   function automatic int weight_of(int cls);
     return (weights[cls] == 0) ? 1 : int'(weights[cls]);
@@ -181,21 +184,38 @@ module csw_alloc_tb
       drr_deficit[o][c] = weight_of(c) + ((drr_deficit[o][c] < 0) ? drr_deficit[o][c] : 0);
   endfunction
 
-  function automatic void drr_charge(int o, int cls, int flits);
+  // The charge of one grant on a copy of the deficits and turn
+  function automatic void drr_step(ref int deficit[NUM_CLASSES], ref int turn, input int cls,
+                                   input int flits);
     bit any;
-    if (drr_deficit[o][cls] <= 0 && order_deficit[o][cls]) cover_hit("lagged_overdraw");
-    if (drr_deficit[o][cls] <= 0 && !order_deficit[o][cls]) drr_round(o);
-    drr_deficit[o][cls] -= flits;
-    if (drr_deficit[o][cls] < -int'(MAX_MSG_FLITS)) drr_deficit[o][cls] = -int'(MAX_MSG_FLITS);
+    if (deficit[cls] <= 0) begin
+      for (int c = 0; c < NUM_CLASSES; c++) deficit[c] = weight_of(c) + ((deficit[c] < 0) ? deficit[c] : 0);
+    end
+    deficit[cls] -= flits;
+    if (deficit[cls] < -int'(MAX_MSG_FLITS - 1)) deficit[cls] = -int'(MAX_MSG_FLITS - 1);
     any = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) if (drr_deficit[o][c] > 0) any = 1'b1;
-    if (!any) drr_round(o);
-    drr_turn[o] = (drr_deficit[o][cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
+    for (int c = 0; c < NUM_CLASSES; c++) if (deficit[c] > 0) any = 1'b1;
+    if (!any) begin
+      for (int c = 0; c < NUM_CLASSES; c++) deficit[c] = weight_of(c) + ((deficit[c] < 0) ? deficit[c] : 0);
+    end
+    turn = (deficit[cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
   endfunction
 
-  // Deficits and turn before this cycle's grants, for the order of the next
-  int next_order_turn[N];
-  bit next_order_deficit[N][NUM_CLASSES];
+  // A grant: the order of the next cycle takes it as a single flit on the
+  // deficits before it, which are those of the snapshot
+  function automatic void drr_charge(int o, int cls, int flits);
+    int deficit[NUM_CLASSES];
+    int turn;
+    if (drr_deficit[o][cls] <= 0 && !order_deficit[o][cls]) cover_hit("round_before_grant");
+    if (drr_deficit[o][cls] == 1 && flits == 1) cover_hit("last_flit_of_deficit");
+    deficit = drr_deficit[o];
+    turn = drr_turn[o];
+    drr_step(deficit, turn, cls, 1);
+    next_order_turn[o] = turn;
+    for (int c = 0; c < NUM_CLASSES; c++) next_order_deficit[o][c] = deficit[c] > 0;
+    drr_step(drr_deficit[o], drr_turn[o], cls, flits);
+  endfunction
+
 
   function automatic void drr_snapshot();
     for (int o = 0; o < N; o++) begin
@@ -1096,7 +1116,7 @@ module csw_alloc_tb
         directed = "share";
         p_drain = 1000;
         traffic_cycles = SHARE_PHASES * SHARE_PHASE;
-        required_covers = '{"share_phase_checked", "lagged_overdraw", "multi_flit_grant"};
+        required_covers = '{"share_phase_checked", "last_flit_of_deficit", "multi_flit_grant"};
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
