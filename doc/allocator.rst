@@ -498,63 +498,65 @@ the shares of their weights and sends them on in the same shares.
 
 The unit that keeps the egress-buffer credits of an output (``csw_alloc_credit``)
 also keeps its class order. Its state is a deficit per class, in flits, and a
-turn. A grant of L flits of class c costs L, and is charged in the cycle after
-it from the registered grant, the same register that charges the credits. The
-order that the grant stage uses in cycle t is registered from the deficits
-and the turn as that charge leaves them in cycle t-1, so it counts every
-grant up to cycle t-2 but not yet the grant of cycle t-1. The order puts the
-classes with deficit first, then the others, and within each group takes the
-classes in the order of their numbers going round from the turn. The turn
-stays with the class of the last grant while that class has deficit, and
-then passes to the next class number.
+turn. A grant of L flits of class c costs L. The order puts the classes with
+deficit first, then the others, and within each group takes the classes in
+the order of their numbers going round from the turn. The turn stays with
+the class of the last grant while that class has deficit, and then passes to
+the next class number.
 
 A grant may overdraw its class, which carries the debt into the next round,
 so that a class whose messages are longer than its weight still gets its
 share. A new round sets every class to its weight less its debt. It starts
 after a charge that leaves no class with deficit, and also before the charge
-of a grant of a class that has no deficit and had none in the order of the
-grant's cycle. The order allows such a grant only when no class that it
-shows with deficit has a requester at the output (an aged grant can also do
-this).
+of a grant of a class that has no deficit. The order allows such a grant
+only when no class with deficit has a requester at the output (an aged grant
+can also do this). A grant made while its class has deficit leaves a debt of
+at most ``MAX_MSG_FLITS`` - 1 flits, which is the bound on a debt. Only a
+grant that starts a round of its own can take its class below that bound,
+and its debt is then cut to ``MAX_MSG_FLITS`` - 1. Such a grant is made
+while no class with deficit asks, and the cut keeps a class that had the
+output to itself from being held back for long once the others return.
 
-Because the order is one grant late, a single-flit grant that spends the
-last deficit of its class can be followed by one more grant of that class,
-made while the order still shows the deficit. That grant overdraws, and it
-must not start a new round, or a class out of deficit would start one at
-every such grant and take the share of the others. So the order's flags are
-kept for one more cycle, and only a class that had no deficit in the flags
-of its grant's cycle can start a round before its charge. A multi-flit grant
-keeps the output busy in the next cycle, so the order has counted it by the
-next grant at that output. The late grant starts from a deficit of 0 at the
-lowest, so its debt is at most ``MAX_MSG_FLITS`` flits, which is the bound
-on a debt. Only a grant that starts a round of its own can take its class
-below that bound, and its debt is then cut to ``MAX_MSG_FLITS``. Such a
-grant is made while no class with deficit asks, and the cut keeps a class
-that had the output to itself from being held back for long once the others
-return.
+The grant is charged in the cycle after it from the registered grant, the
+same register that charges the credits, so the deficits lag by one grant.
+The order that the grant stage uses in cycle t is registered in cycle t-1.
+With no grant at the output in cycle t-1 it holds the flags and the turn of
+the deficits after that charge. After a grant of class c in cycle t-1 it is
+the order that those deficits give after one more flit of c, charged by the
+rule above, a new round before or after it included. Note that this makes
+the order exact after a single-flit grant, so a class shown with deficit
+always has deficit when its grant is charged. A longer grant keeps the
+output busy in cycle t, and by its next grant the charge has caught up. The
+one case that the order leaves out is a round before the charge that still
+leaves no class with deficit and so starts a second round, which needs every
+other class in debt of its weight or more. Only data messages are long
+enough to leave a debt, so it cannot occur with four classes. There the
+order would show the deficits of the first round for one cycle.
 
 For example, with weights 1, 2, 3 and 4 (REQ to DAT) and every class offered
-at the output in every cycle, a round grants on average one request flit, two
-snoop flits, three response flits and two 2-flit data messages, which is 10%,
-20%, 30% and 40% of the output's flits. With ``CLASS_WEIGHT`` = 0x00010108
-and 2-flit data messages a round starts with deficits of 8, 1, 1 and 1. The
-requests take eight flits and then a ninth while the order still shows the
-last of their deficit, which leaves a debt of one flit. The snoops and the
-responses do the same with two flits each, and the data class (weight 0)
-overdraws by one flit with its message. The next round starts at 7, 0, 0 and
-0, so the requests take seven flits and the others none. Over the two rounds
-the output takes 16 request flits and 2 flits of each other class, which is
-72.7% and 9.1%, and the data class gets one flit a round on average.
+at the output in every cycle, a round grants one request flit, two snoop
+flits, three response flits and two 2-flit data messages, which is 10%, 20%,
+30% and 40% of the output's flits. With ``CLASS_WEIGHT`` = 0x00010108 and
+2-flit data messages a round starts with deficits of 8, 1, 1 and 1. The
+requests take eight flits, the snoops and the responses one each, and the
+data class (weight 0) overdraws by one flit with its message. The next round
+starts at 8, 1, 1 and 0, so the data class takes nothing in it. Over the two
+rounds the output takes 16 request flits and 2 flits of each other class,
+which is 72.7% and 9.1%.
 
-The order is a register of one deficit flag per class, beside the turn. The
-charge of the registered grant is the only logic in front of it, and nothing
-of the grant of the current cycle reaches it. For each class we form, from
-the registers and the weights, the deficits, flags and turn that a charge of
-that class would give, with and without a new round before it and after it,
-and the registered class only selects among them, so the charge is one adder
-deep. The order reaches the grant stage as one flag per ordered pair of
-classes (``class_over``), which adds a few gates to the pair class and the
-level choice and none to the room flags.
+The order is a register of one deficit flag per class, beside the turn, and
+the charge keeps its own copy of the deficits' flags. For each class we
+form, from the registers and the weights, the deficits, flags and turn that
+a charge of that class would give, with and without a new round before it
+and after it, and the registered class only selects among them, so the
+charge is one adder deep. From the deficits after the charge we then form,
+for each class as the one granted in the current cycle, the order after one
+flit of it, and the grant's class selects one of the four. The grant's class
+is an AND-OR over the candidates, as in the room flags' correction, so the
+grant reaches the order register through about as many gates as it reaches
+the room flags. The order reaches the grant stage as one flag per ordered
+pair of classes (``class_over``), which adds a few gates to the pair class
+and the level choice and none to the room flags.
 
 The first stage of the multistage fabric keeps the same order on each of its
 paths, and every fabric element on each of its outputs, all with the weights
@@ -594,9 +596,10 @@ keeps the aged-turn registers off the eligibility terms that the grant stage wai
 for. The room flags are corrected for a single-flit grant of the current
 cycle. That correction is formed for every input from its pair's class, VC
 and length while the grant stage works, and the grant only selects one of
-them. The counters and the class order are charged from a registered copy
-of the grant in the next cycle, so nothing of the current grant reaches the
-class order.
+them. The counters and the deficits are charged from a registered copy of
+the grant in the next cycle. The class order is corrected for the current
+grant in the same way as the room flags, from four candidates formed from
+registers, so the grant only selects one (see Class order).
 
 The class order added a fifth level arbiter per output, the order into the
 pair class and the level pick, and the deficit logic of every output. With
@@ -778,15 +781,21 @@ Assertions
      - ``ClassOrderTotal``
      - of two classes exactly one goes ahead of the other in the class order
    * - ``csw_alloc_credit``
-     - ``ChargeByRule``, ``ChargeClassOneHot``, ``OrderIsDeficits``
+     - ``ChargeByRule``, ``ChargeClassOneHot``, ``FlagsAreDeficits``
      - every charge leaves the deficits that the rule of Class order gives
        step by step, the one-hot copy of the charged class matches it, and
-       the order's flags are those of the deficits
+       the charge's copy of the flags is that of the deficits
    * - ``csw_alloc_credit``
-     - ``DebtInRange``, ``ShownClassNotInDebt``, ``NoDebtClamped``
-     - no debt exceeds ``MAX_MSG_FLITS``, a class that the order showed with
-       deficit is not in debt when its grant is charged, and a charge that
-       starts no round is never cut at the bound
+     - ``OrderExact``, ``LongGrantBusy``
+     - the order after a single-flit grant has the flags and turn that the
+       charge of that grant gives in the next cycle (unless the weights
+       moved or the charge starts two rounds), and a multi-flit grant is
+       followed by a cycle without a grant at that output
+   * - ``csw_alloc_credit``
+     - ``DebtInRange``, ``ShownClassHasDeficit``, ``NoDebtClamped``
+     - no debt exceeds ``MAX_MSG_FLITS`` - 1, a class that the order showed
+       with deficit has deficit when its grant is charged (with the weights
+       steady), and a charge that starts no round is never cut at the bound
    * - ``csw_alloc_match``
      - ``AgedLevelFirst``
      - level 0 goes ahead of every other level at every output

@@ -384,14 +384,84 @@ module csw_alloc_credit
   // the next cycle, by when the charge has caught up. The one case left out
   // is a round before the charge that leaves no class with deficit, which
   // needs every other class in debt of its weight or more.
+  //
+  // Per class, from the deficit D after the charge: whether D is at most one
+  // flit (one_left), and whether a round that starts now leaves it above 0
+  // (next_round) or above 1 (keep_round). A round makes it the weight less
+  // any debt. These are formed from registers for every way the charge can
+  // go, like the charge itself, and selected the same way, so that no adder
+  // follows the charge on the way into the order.
   logic [NUM_CLASSES-1:0] next_round, keep_round, one_left, gnt_cls_hot, keep_turn_each;
   logic [NUM_CLASSES-1:0] order_each[NUM_CLASSES];
+  deficit_sum_t thrice[NUM_CLASSES], refill_twice[NUM_CLASSES], clamped_twice[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] weight_above_one;
+  logic [NUM_CLASSES-1:0] stay_next, stay_keep, stay_one;
+  logic [NUM_CLASSES-1:0] once_next, once_keep, once_one;
+  logic [NUM_CLASSES-1:0] twice_next, twice_keep, twice_one;
+  logic [NUM_CLASSES-1:0] left_next, left_keep, left_one;
+  logic [NUM_CLASSES-1:0] spent_next, spent_keep, spent_one;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      next_round[c] = deficit_sum_t'(deficit_d[c]) + weight[c] > 0;
-      keep_round[c] = deficit_sum_t'(deficit_d[c]) + weight[c] > 1;
-      one_left[c] = deficit_d[c] <= 1;
+      logic clamped_over;
+      thrice[c] = weight[c] + weight[c] + weight[c] + debt[c];
+      refill_twice[c] = weight[c] + refill_each[c];
+      clamped_twice[c] = weight[c] + weight[c] - deficit_sum_t'(MAX_DEBT);
+      weight_above_one[c] = weight[c] > 1;
+      clamped_over = weight[c] > deficit_sum_t'(MAX_DEBT);
+
+      // Not charged: no round, one round or two
+      stay_next[c] = once_positive[c];
+      stay_keep[c] = once[c] > 1;
+      stay_one[c] = deficit_q[c] <= 1;
+      once_next[c] = twice_positive[c];
+      once_keep[c] = once_positive[c] ? weight_above_one[c] : twice[c] > 1;
+      once_one[c] = once[c] <= 1;
+      twice_next[c] = thrice[c] > 0;
+      twice_keep[c] = twice_positive[c] ? weight_above_one[c] : thrice[c] > 1;
+      twice_one[c] = twice[c] <= 1;
+
+      // Charged, with and without the round after the charge
+      if (left_clamped_each[c]) begin
+        left_next[c] = clamped_over;
+        left_keep[c] = weight[c] > deficit_sum_t'(MAX_DEBT) + 1;
+        left_one[c] = 1'b1;
+        spent_next[c] = clamped_twice[c] > 0;
+        spent_keep[c] = clamped_over ? weight_above_one[c] : clamped_twice[c] > 1;
+        spent_one[c] = weight[c] - deficit_sum_t'(MAX_DEBT) <= 1;
+      end else begin
+        left_next[c] = refill_each[c] > 0;
+        left_keep[c] = left_positive_each[c] ? weight_above_one[c] : refill_each[c] > 1;
+        left_one[c] = left_each[c] <= 1;
+        spent_next[c] = refill_twice[c] > 0;
+        spent_keep[c] = refill_each[c] > 0 ? weight_above_one[c] : refill_twice[c] > 1;
+        spent_one[c] = refill_each[c] <= 1;
+      end
+    end
+
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      next_round[c] = stay_next[c];
+      keep_round[c] = stay_keep[c];
+      one_left[c] = stay_one[c];
+      if (charge_valid_q) begin
+        if (charge_cls_hot_q[c] && all_spent) begin
+          next_round[c] = spent_next[c];
+          keep_round[c] = spent_keep[c];
+          one_left[c] = spent_one[c];
+        end else if (charge_cls_hot_q[c]) begin
+          next_round[c] = left_next[c];
+          keep_round[c] = left_keep[c];
+          one_left[c] = left_one[c];
+        end else if (all_spent && charge_round) begin
+          next_round[c] = twice_next[c];
+          keep_round[c] = twice_keep[c];
+          one_left[c] = twice_one[c];
+        end else if (all_spent || charge_round) begin
+          next_round[c] = once_next[c];
+          keep_round[c] = once_keep[c];
+          one_left[c] = once_one[c];
+        end
+      end
     end
 
     for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
@@ -550,6 +620,18 @@ module csw_alloc_credit
   `CSW_ASSERT(FlagsAreDeficits, has_deficit_q == rule_positive)
   `CSW_ASSERT(ChargeClassOneHot, charge_cls_hot_q == NUM_CLASSES'(1) << charge_cls_q)
   `CSW_ASSERT(ChargeByRule, charge_valid_q |-> &rule_ok)
+  logic [NUM_CLASSES-1:0] round_flags_ok;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      deficit_sum_t after_round;
+      after_round = weight[c] + ((deficit_d[c] < 0) ? deficit_sum_t'(deficit_d[c]) : '0);
+      round_flags_ok[c] = next_round[c] == (after_round > 0) && one_left[c] == (deficit_d[c] <= 1) &&
+          (deficit_d[c] > 0 || keep_round[c] == (after_round > 1));
+    end
+  end
+
+  `CSW_ASSERT(RoundFlagsByRule, &round_flags_ok)
   `CSW_ASSERT(OrderExact,
               order_exact |-> order_deficit_q == has_deficit_d && turn_q == charge_turn)
   `CSW_ASSERT(ShownClassHasDeficit,
