@@ -603,11 +603,18 @@ registers, so the grant only selects one (see Class order).
 
 The class order added a fifth level arbiter per output, the order into the
 pair class and the level pick, and the deficit logic of every output. With
-it, ``make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 108,677
-cells (7,632 registers), +11 ps by the layout estimate and -137 ps with
-estimated wires. Both latest paths run from a freed-flit register into a
-room flag of the same output, and no endpoint of the class order has
-negative slack with estimated wires. The figures below were measured
+it and the order's correction for the current grant, ``make synth
+SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 115,332 cells (7,632
+registers), +4 ps by the layout estimate and -137 ps with estimated wires
+(-576 ps in total over 20 endpoints). The latest path with estimated wires
+runs from a freed-flit register into a room flag of the same output, and
+the latest by the layout estimate from a request into a request pointer. No
+endpoint of the class order has negative slack with estimated wires. The
+order formed from the charged deficits alone gave 108,677 cells, +11 ps and
+-137 ps. With the correction formed from the deficits after the charge, a
+second adder behind the charge, it gave 112,649 cells and -120 ps, with the
+latest paths from ``class_weight_i`` into the order, which is why its flags
+are formed from registers. The figures below were measured
 before the class order and are kept for comparison.
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
 class, 500 ps of input delay on every request) meets 2.5 ns at the slow

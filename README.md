@@ -144,7 +144,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
 | Gate level | `make gate-synth gate-test` passes on the RTL of commit 7051d91; the other gate-level tests of the results table ran on commit fef5899 only. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
-| Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 108,677 cells against 78,034 before the class order, +11 ps by the layout estimate and -137 ps with estimated wires (against -75 ps), both latest paths from a freed-flit register into a room flag, and no endpoint of the class order with negative slack (commit 3be9ccb; `doc/allocator.rst`, Timing). The order is formed a grant late, from registers alone (`doc/allocator.rst`, Class order). The fabric elements carry the same logic (see Timing). `csw_alloc` at its layout size and `csw_alloc_credit` passed their layouts on commit 7051d91 (`doc/flow.rst`, Layout), with the order formed for every class and selected by the grant, and have not been laid out on this RTL. The class order costs the accepted load about two points: 82.0% in the coherent build and 81.3% in pooling against 83.8% and 83.4% before (`perf_throughput`, `make top-test TEST=perf_throughput SEED=32 BUILD=<build>` on commit 7051d91), and the coherent build gives 82.0% again on commit 3be9ccb |
+| Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 108,677 cells against 78,034 before the class order, +11 ps by the layout estimate and -137 ps with estimated wires (against -75 ps), both latest paths from a freed-flit register into a room flag, and no endpoint of the class order with negative slack (commit 3be9ccb; `doc/allocator.rst`, Timing). The deficits are charged a grant late, and the order is corrected for the current grant from candidates formed from registers (`doc/allocator.rst`, Class order); with that correction the same synthesis gives 115,332 cells, +4 ps and -137 ps, with no class-order endpoint negative (commit b694bbd). The fabric elements carry the same logic (see Timing). `csw_alloc` at its layout size and `csw_alloc_credit` passed their layouts on commit 7051d91 (`doc/flow.rst`, Layout), with the order formed for every class and selected by the grant, and have not been laid out on this RTL. The class order costs the accepted load about two points: 82.0% in the coherent build and 81.3% in pooling against 83.8% and 83.4% before (`perf_throughput`, `make top-test TEST=perf_throughput SEED=32 BUILD=<build>` on commit 7051d91), and the coherent build gives 82.0% again on commit 3be9ccb |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
