@@ -8,8 +8,9 @@
 // of the buffer to the others, and while it holds fewer than its class's
 // share of them (at most CAP). The share goes by the class weights among the
 // classes that hold flits for the destination, so each class keeps flits for
-// the later stages' class orders. The flags are registered and see a grant
-// two cycles late.
+// the later stages' class orders. A class counts there while it holds flits
+// downstream or has a message waiting at the sender. The flags are
+// registered and see a grant two cycles late.
 `include "csw_assert.svh"
 
 module csw_fab_cap
@@ -37,6 +38,9 @@ module csw_fab_cap
     // Flit freed in the receiving buffer, and its queue's destination
     input  buf_crd_t                                              crd_i,
     input  logic     [      OUT_W-1:0]                            crd_out_i,
+    // Classes with a message waiting for each destination at the sender,
+    // registered there
+    input  logic     [NUM_CLASSES-1:0][ NUM_OUT-1:0]              waiting_i,
     // Share of each class by the set of other classes present
     // (csw_fab_share)
     input  logic     [NUM_CLASSES-1:0][NUM_SETS-1:0][SHARE_W-1:0] share_i,
@@ -93,12 +97,16 @@ module csw_fab_cap
       end
     end
 
-    // Share of each class among the classes that hold flits for the
-    // destination
+    // Share of each class among the classes present for the destination. A
+    // class also counts while it waits at the sender with nothing held
+    // downstream. Otherwise a heavy class that drains fast leaves the light
+    // ones shares as if it were gone, they fill OUT_CAP, and the heavy class
+    // is then shut out by the port cap until they drain at their own slow
+    // rate.
     for (int unsigned o = 0; o < NUM_OUT; o++) begin
       logic [NUM_CLASSES-1:0] present;
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        present[c] = held_d[c][o] != '0;
+        present[c] = held_d[c][o] != '0 || waiting_i[c][o];
       end
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         logic [NUM_CLASSES-2:0] others;

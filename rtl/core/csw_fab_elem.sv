@@ -159,6 +159,30 @@ module csw_fab_elem
 
     logic [NUM_CLASSES-1:0][SHARE_SETS-1:0][SHARE_W-1:0] share;
 
+    // Classes with a whole message waiting for each egress port on the inputs
+    // of each plane, which count toward the class shares of the plane's
+    // outputs. Where every input reaches every output there is one plane.
+    localparam int unsigned WAIT_PLANES = (CANDS == 1) ? 1 : NUM_PLANES;
+
+    logic [WAIT_PLANES-1:0][NUM_CLASSES-1:0][NUM_DEST-1:0] plane_waiting_d, plane_waiting_q;
+
+    always_comb begin
+      plane_waiting_d = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          plane_waiting_d[i%WAIT_PLANES][c] |= waiting[i][c*NUM_DEST+:NUM_DEST];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        plane_waiting_q <= '0;
+      end else begin
+        plane_waiting_q <= plane_waiting_d;
+      end
+    end
+
     csw_fab_share #(
         .CAP    (OUT_QUEUE_CAP),
         .OUT_CAP(OUT_OUTPUT_CAP)
@@ -170,10 +194,18 @@ module csw_fab_elem
     );
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+      localparam int unsigned BASE = (CANDS == 1) ? 0 : (o / NUM_PLANES) * NUM_PORTS;
       logic gnt_valid;
       cls_e gnt_cls;
       logic [TAG_W-1:0] gnt_next;
       logic [LEN_W-1:0] gnt_len;
+      logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] out_waiting;
+
+      always_comb begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          out_waiting[c] = plane_waiting_q[o%WAIT_PLANES][c][BASE+:NUM_PORTS];
+        end
+      end
 
       always_comb begin
         logic [CLS_W-1:0] cls;
@@ -222,6 +254,7 @@ module csw_fab_elem
           .gnt_len_i  (gnt_len),
           .crd_i      (cap_crd_q),
           .crd_out_i  (cap_crd_dest_q),
+          .waiting_i  (out_waiting),
           .share_i    (share),
           .open_o     (queue_open[o])
       );

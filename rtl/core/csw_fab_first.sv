@@ -148,6 +148,29 @@ module csw_fab_first
       .share_o (queue_share)
   );
 
+  // Classes with a head waiting for each egress port at any input, which
+  // count toward the class shares of every path
+  logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] head_waiting_d, head_waiting_q;
+
+  always_comb begin
+    head_waiting_d = '0;
+    for (int unsigned i = 0; i < NUM_IN; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned e = 0; e < NUM_PORTS; e++) begin
+          head_waiting_d[c][e] |= req_i[i][c][e].valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_waiting_q <= '0;
+    end else begin
+      head_waiting_q <= head_waiting_d;
+    end
+  end
+
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_cap
     csw_fab_cap #(
         .DEPTH  (BUF_DEPTH),
@@ -163,6 +186,7 @@ module csw_fab_first
         .gnt_len_i  (out_len[o]),
         .crd_i      (crd_q[o]),
         .crd_out_i  (crd_dest_q[o]),
+        .waiting_i  (head_waiting_q),
         .share_i    (queue_share),
         .open_o     (queue_open[o])
     );
