@@ -1175,16 +1175,17 @@ module csw_fab_tb
   } weight_source_t;
 
   weight_source_t weight_sources[$];
+  int weight_egress = WeightEgress;
 
   function automatic void weight_feed();
     foreach (weight_sources[k]) begin
       int i = weight_sources[k].port;
       int c = weight_sources[k].cls;
-      while (voq[i][c][WeightEgress].size() < WeightQueue) begin
+      while (voq[i][c][weight_egress].size() < WeightQueue) begin
         fmsg_c m;
         int    len = 0;
         if (c == CLS_DAT) len = weight_sources[k].long_data ? 1 + urand(MAX_PAYLOAD_FLITS) : 1;
-        m = make_msg(i, c, WeightEgress, len);
+        m = make_msg(i, c, weight_egress, len);
         m.pin = weight_sources[k].pin;
         send(m);
       end
@@ -1218,7 +1219,7 @@ module csw_fab_tb
     end
   endfunction
 
-  task automatic weight_case(logic [31:0] setting, string sources);
+  task automatic weight_case(logic [31:0] setting, string sources, int egress = WeightEgress);
     longint start[NUM_CLASSES];
     longint count[NUM_CLASSES];
     longint total = 0;
@@ -1226,6 +1227,7 @@ module csw_fab_tb
     int     sum = 0;
     bit     present[NUM_CLASSES];
     string  line = "";
+    weight_egress = egress;
     parse_sources(sources);
     present = '{default: 1'b0};
     foreach (weight_sources[k]) present[weight_sources[k].cls] = 1'b1;
@@ -1234,13 +1236,13 @@ module csw_fab_tb
       weight_feed();
       step();
     end
-    for (int c = 0; c < NUM_CLASSES; c++) start[c] = out_flits[WeightEgress][c];
+    for (int c = 0; c < NUM_CLASSES; c++) start[c] = out_flits[weight_egress][c];
     repeat (WeightWindow) begin
       weight_feed();
       step();
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      count[c] = out_flits[WeightEgress][c] - start[c];
+      count[c] = out_flits[weight_egress][c] - start[c];
       total += count[c];
       weight[c] = (setting[8*c+:8] == 8'd0) ? 1 : int'(setting[8*c+:8]);
       if (present[c]) sum += weight[c];
@@ -1252,11 +1254,11 @@ module csw_fab_tb
       line = {line, $sformatf(" %0.1f%% (%0.1f%%)", share, want)};
       if (off > WeightTolerance) begin
         fail($sformatf("CLASS_WEIGHT %08h, sources %s: class %0d took %0.1f%% of %0d flits on egress %0d, expected %0.1f%%",
-                       setting, sources, c, share, total, WeightEgress, want));
+                       setting, sources, c, share, total, weight_egress, want));
       end
     end
-    $display("weights %08h, sources %s: %0d flits in %0d cycles, share (expected) by class%s",
-             setting, sources, total, WeightWindow, line);
+    $display("weights %08h, sources %s, egress %0d: %0d flits in %0d cycles, share (expected) by class%s",
+             setting, sources, weight_egress, total, WeightWindow, line);
     if (total != 0) cover_hit("weights_measured");
     weight_sources.delete();
     wait_drained(DRAIN_LIMIT);
@@ -1269,6 +1271,10 @@ module csw_fab_tb
   // weights
   task automatic run_weights();
     logic [31:0] rotations[4] = '{32'h00010108, 32'h00010801, 32'h00080101, 32'h08010101};
+    if (P == 32) begin
+      run_weights32();
+      return;
+    end
     foreach (rotations[k]) weight_case(rotations[k], "9:r 10:s 11:p 12:d");
     weight_case(32'h01010101, "9:r 10:s 11:p 12:d");
     weight_case(32'h04030201, "9:r 10:s 11:p 12:d");
@@ -1291,6 +1297,33 @@ module csw_fab_tb
         repeat (1 + urand(3)) sources = {sources, $sformatf("%0d:%s ", ports.pop_front(), letters.substr(c, c))};
       end
       weight_case(setting, sources);
+    end
+    weights = CSR_CTRL_RESET.class_weight;
+  endtask
+
+  // At 32 ports, two random settings of the top level that missed in the
+  // pooling build, the first again with every class on a first-stage
+  // element of its own, two of the cases above laid out the same way, and
+  // random mixes
+  task automatic run_weights32();
+    weight_case(32'h08010004, "0:r 27:s 23:s 22:p 11:p 17:D", 24);
+    weight_case(32'h06060208, "10:r 29:r 20:r 13:s 3:p 11:p 26:p 28:D 1:D 9:D", 2);
+    weight_case(32'h08010004, "0:r 8:s 16:p 24:D", 31);
+    weight_case(32'h00010108, "1:r 9:s 17:p 25:d", 12);
+    weight_case(32'h00010801, "1:r 9:s 17:p 25:d", 12);
+    for (int run = 0; run < 3; run++) begin
+      int          ports[$];
+      string       sources = "";
+      string       letters = "rspD";
+      logic [31:0] setting;
+      int          egress = urand(P);
+      for (int p = 0; p < P; p++) if (p != egress) ports.push_back(p);
+      ports.shuffle();
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        setting[8*c+:8] = 8'(urand(9));
+        repeat (1 + urand(3)) sources = {sources, $sformatf("%0d:%s ", ports.pop_front(), letters.substr(c, c))};
+      end
+      weight_case(setting, sources, egress);
     end
     weights = CSR_CTRL_RESET.class_weight;
   endtask
