@@ -161,7 +161,12 @@ together and its own queue holds fewer than its class's share of them.
 The share of class c for a port is ``OUTPUT_CAP * w(c) / W``, rounded down,
 at least 1 and at most ``QUEUE_CAP``. Here w(c) is the weight of c in
 ``CLASS_WEIGHT`` (a weight of 0 counts as 1), and W is w(c) plus the weights
-of the other classes whose queues for that port hold flits in that buffer.
+of the other classes present for that port. A class is present while its
+queue for the port holds flits in that buffer, and also while a message of
+it for the port waits at the sender: in stage one a head of that class for
+the port at any input of the element, in a middle element a whole message
+queued for the port at any input of the output's plane. The sender
+registers these waiting flags, so they are a cycle old.
 A class alone for a port may hold ``QUEUE_CAP`` flits. With the reset
 weights (4 each) two classes for one port get 10 flits each and four get 5.
 With ``CLASS_WEIGHT`` = 0x00010108 and all four classes present, requests
@@ -219,6 +224,23 @@ flits of its credit loop even when its messages are held to one path. A
 class that is present but stalled (requests for a port that accepts none)
 still counts in W, so the other classes then keep fewer flits for that port
 than the port cap alone would leave them.
+
+A class counts while it waits at the sender because a heavy class drains
+its downstream queue quickly. If only the flits held downstream counted, a
+heavy class whose queue had just emptied would give the light classes the
+shares they get without it. They then fill the port cap, and the heavy
+class waits at the sender, closed by the port cap although it is far below
+its own share, until the light classes drain at their own slow rate. In the
+pooling build, with ``CLASS_WEIGHT`` = 0x08010004, data of 1 to 4 payload
+flits from port 17 and single-flit requests, snoops and responses from
+ports 0, 23 and 27, and 11 and 22, all to egress 24, the data class was
+closed on the eight paths of its first-stage element for about 95% of the
+cycles, by the 20 flits that snoops and responses held behind each, and it
+took 40.5% of the egress against 57.1% (``make unit-test UNIT=fab``,
+``fab32_weights``). The output-element buffers behind the middle elements
+held 12 request flits and 3 each of snoops and responses, and under 1 flit
+of data on average, for the same reason. With the waiting flags data took
+57.2%.
 
 Why not admission at the egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1170,6 +1192,16 @@ test list, on commit 044ee19.
 
 ``make unit-test UNIT=fab`` runs ``fab16_weights``, whose 21 cases of the
 16-port fabric all come within 0.2 points of their weighted shares.
+
+With the waiting flags of the queue caps (section Queue caps) ``make
+top-test TEST=<test> BUILD=<build> SEED=<seed>`` gave, on commit 85d139a,
+81.9% for ``perf_throughput`` (32) in the pooling build and 81.8% in
+``ms16``, 79.7% (65.7% against 82.4%) and 55.6% (45.7% against 82.2%) for
+``perf_fenced`` (44), and 0.68 and 0.72 for ``fab_blocked_home`` (46).
+``class_weights_random`` came within 0.3 points of every weighted share on
+seeds 1 and 2 in the pooling build, and passed on seeds 1 to 4 in ``ms16``.
+The 32-port fabric testbench (``fab32_weights``) comes within 0.3 points in
+all its eight cases.
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port
