@@ -902,8 +902,8 @@ switch's ``DATA_ERR`` of a tracker timeout waits at an egress, no data
 message from a port starts there (coherence specification, Timeouts).
 
 The switch takes messages into each egress by the same weights: apart from
-heads older than ``AGE_LIMIT`` ticks, the classes that have messages waiting
-for an egress are granted into it by deficit round robin in flits with the
+heads older than the limit of ``AGE_LIMIT`` (Where requests meet), the
+classes that have messages waiting for an egress are granted into it by deficit round robin in flits with the
 weights of ``CLASS_WEIGHT``, in both fabrics. So the weights decide the tx
 shares of the classes that have traffic for a congested egress. When several
 classes have messages waiting for one egress in every cycle, and its partner
@@ -1272,7 +1272,8 @@ read 0 and ignore writes. The C header
      - RW
      - 0x10
      - [7:0] ticks at a queue head after which a head goes ahead of the class order
-       and round robin in allocation; 0 disables
+       and round robin in allocation (element ticks in the fabric elements,
+       see Where requests meet); 0 disables
    * - 0x028
      - ``HEAD_TIMEOUT``
      - RW
@@ -1411,8 +1412,10 @@ Where requests meet
   port that may take the path is older than the limit. The path has room
   when its middle element is not fenced, the middle element's input buffer
   on that path has credit for the head's VC, and the head's (class, egress)
-  queue and its egress port's queues in that buffer are below their caps. A
-  head that lacks room in a cycle in which its path moves no message starts
+  queue and its egress port's queues in that buffer are below their caps
+  (a queue's cap is its class's share of the port's room, which depends on
+  the class weights and on the classes present, as the fabric document's
+  Queue caps section gives). A head that lacks room in a cycle in which its path moves no message starts
   the count again. Older-than-limit heads of other classes from the same rx
   port that may take the path take turns with it by class, and it is then
   granted within ``4 * 432`` = 1,728 cycles, if no other head of its own
@@ -1434,14 +1437,14 @@ Where requests meet
   input, for the same element output, must have room at the same times. A
   cycle without room while the output moves no message starts the count
   again. An element counts a message's age from the cycle it reached the
-  front of its queue in units of eight ticks, so it turns older than the
-  limit there after ``AGE_LIMIT`` such units, about ``8 * AGE_LIMIT``
-  ticks. The unit is longer because the messages of one rx port for one
-  egress spread over the eight paths, and each of their queue fronts in an
-  element then waits up to eight times as long as the rx port's own head.
+  front of its queue in element ticks, one in every eight ticks of the
+  timer on a phase common to all elements, so it is older than the limit
+  there after ``AGE_LIMIT`` element ticks, which is between
+  ``8 * (AGE_LIMIT - 1) + 1`` and ``8 * AGE_LIMIT`` ticks
+  (``fabric.rst``, Aged heads in the elements, gives the reason).
 * Messages of several classes for one egress: the egress weights decide, as
   section Egress arbitration says. In a cycle in which several classes are
-  offered to one egress, heads older than ``AGE_LIMIT`` ticks go first, then
+  offered to one egress, heads older than the limit go first, then
   the classes in the order of the egress's deficit round robin, round robin
   among ports within a class. An rx port with heads of several classes for
   one egress offers them in the same order, and its heads older than the
