@@ -646,7 +646,7 @@ RTL of the commit given with each count.
      - Laid out as
    * - ``csw_alloc``
      - 47,945 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (20,497 cells, 11618e2)
+     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (39,011 cells, 59c41d2)
    * - ``csw_xbar``
      - 77,801 (bcced2d)
      - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, 3f6944c)
@@ -675,7 +675,8 @@ RTL of the commit given with each count.
        synth``)
      - its parts: ``csw_fab_in`` with ``NUM_OUT=32`` (38,446 cells,
        027e7c7), ``csw_fab_cap``
-       with ``NUM_OUT=32`` (5,975), ``csw_fab_share``, ``csw_xbar_reg`` (13,264),
+       with ``NUM_OUT=32`` (12,110, 2fba03d), ``csw_fab_share`` (887,
+       2fba03d), ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
      - 160,160 as the pooling build's first stage (a376d9b, ``make synth``)
@@ -913,36 +914,36 @@ the RTL of 7051d91. ``make pnr`` was not run as a whole.
      - bffa8e2
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 48,507
+     - 39,011
      - 0
      - 0
-     - +290 ps
-     - +70 ps
-     - +1,490 ps
-     - +113 ps
-     - +1,136 ps
-     - +32 ps
-     - +1,724 ps
-     - +109 ps
+     - +575 ps
+     - +68 ps
+     - +1,412 ps
+     - +98 ps
+     - +1,292 ps
+     - +38 ps
+     - +1,682 ps
+     - +105 ps
      - proved
      - pass
-     - 7051d91
+     - 59c41d2
    * - ``csw_alloc_credit``
      - coherent
-     - 2,406
+     - 1,666
      - 0
      - 0
-     - +164 ps
+     - +702 ps
+     - +51 ps
+     - +1,768 ps
+     - +54 ps
+     - +1,338 ps
      - +48 ps
-     - +1,826 ps
-     - +55 ps
-     - +1,071 ps
-     - +48 ps
-     - +1,875 ps
-     - +94 ps
+     - +1,852 ps
+     - +91 ps
      - proved
      - pass
-     - 7051d91
+     - 59c41d2
    * - ``csw_xbar``
      - NUM_IN=8, NUM_OUT=8
      - 25,535
@@ -1249,20 +1250,36 @@ the RTL of 7051d91. ``make pnr`` was not run as a whole.
      - 7051d91
    * - ``csw_fab_cap``
      - NUM_OUT=32
-     - 5,975
+     - 12,110
      - 0
      - 0
-     - +1,184 ps
-     - +52 ps
-     - +1,708 ps
-     - +99 ps
-     - +1,575 ps
-     - +55 ps
-     - +1,822 ps
-     - +110 ps
+     - +1,174 ps
+     - +62 ps
+     - +1,678 ps
+     - +84 ps
+     - +1,566 ps
+     - +49 ps
+     - +1,803 ps
+     - +107 ps
      - proved
      - pass
-     - f1ebae3
+     - 2fba03d
+   * - ``csw_fab_share``
+     - coherent
+     - 887
+     - 0
+     - 0
+     - +887 ps
+     - +93 ps
+     - +1,830 ps
+     - +60 ps
+     - +1,442 ps
+     - +42 ps
+     - +1,882 ps
+     - +95 ps
+     - proved
+     - pass
+     - 2fba03d
    * - ``csw_xbar_reg``
      - coherent
      - 13,264
