@@ -646,7 +646,7 @@ RTL of the commit given with each count.
      - Laid out as
    * - ``csw_alloc``
      - 47,945 (bcced2d)
-     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (39,011 cells, 59c41d2)
+     - ``NUM_IN=8``, ``NUM_OUT=8``, ``GNT_REG=1`` (43,126 cells, 43c531f, past 40,000 since the class order and laid out at this size all the same)
    * - ``csw_xbar``
      - 77,801 (bcced2d)
      - ``NUM_IN=8``, ``NUM_OUT=8`` (25,535 cells, 3f6944c)
@@ -675,7 +675,7 @@ RTL of the commit given with each count.
        synth``)
      - its parts: ``csw_fab_in`` with ``NUM_OUT=32`` (38,446 cells,
        027e7c7), ``csw_fab_cap``
-       with ``NUM_OUT=32`` (12,110, 2fba03d), ``csw_fab_share`` (887,
+       with ``NUM_OUT=32`` (11,962, 43c531f), ``csw_fab_share`` (887,
        2fba03d), ``csw_xbar_reg`` (13,264),
        ``csw_alloc_match`` (18,446) and ``csw_alloc``
    * - ``csw_fab_first``
@@ -759,11 +759,14 @@ machine shared with other work, with three threads (two for
 ``csw_alloc_reserve`` and ``csw_fab_in``). The RTL column gives the last
 change to ``rtl/`` in the commit that each was laid out from. The rows with
 f1ebae3 were laid out on commit e3dbdb9 or its parent 7c2faf7, whose report
-differs only for a unit without clear pins, and those with bffa8e2 and
-7051d91 on those commits. The files of every unit of a row with f1ebae3 or
-bffa8e2 are the same at 7051d91, apart from the package, which since gained
-only the class-weight type that the allocator uses, so every row holds for
-the RTL of 7051d91. ``make pnr`` was not run as a whole.
+differs only for a unit without clear pins, and those with bffa8e2,
+7051d91, 2fba03d and 43c531f on those commits. The files of every unit of a
+row with f1ebae3 or bffa8e2 are the same at 7051d91, apart from the package,
+which since gained only the class-weight type that the allocator uses. From
+7051d91 to 43c531f only the class order (``csw_alloc_credit``), the queue
+caps and their shares and the fabric elements that hold them changed, and
+``csw_fab_share`` is the same at 2fba03d and 43c531f, so every row holds for
+the RTL of 43c531f. ``make pnr`` was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -914,36 +917,36 @@ the RTL of 7051d91. ``make pnr`` was not run as a whole.
      - bffa8e2
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 39,011
+     - 43,126
      - 0
      - 0
-     - +575 ps
-     - +68 ps
-     - +1,412 ps
-     - +98 ps
-     - +1,292 ps
+     - +424 ps
+     - +71 ps
+     - +1,542 ps
+     - +70 ps
+     - +1,219 ps
      - +38 ps
-     - +1,682 ps
-     - +105 ps
+     - +1,758 ps
+     - +84 ps
      - proved
      - pass
-     - 59c41d2
+     - 43c531f
    * - ``csw_alloc_credit``
      - coherent
-     - 1,666
+     - 2,086
      - 0
      - 0
-     - +702 ps
+     - +429 ps
      - +51 ps
-     - +1,768 ps
-     - +54 ps
-     - +1,338 ps
+     - +1,846 ps
+     - +57 ps
+     - +1,192 ps
      - +48 ps
-     - +1,852 ps
-     - +91 ps
+     - +1,885 ps
+     - +94 ps
      - proved
      - pass
-     - 59c41d2
+     - 43c531f
    * - ``csw_xbar``
      - NUM_IN=8, NUM_OUT=8
      - 25,535
@@ -1250,20 +1253,20 @@ the RTL of 7051d91. ``make pnr`` was not run as a whole.
      - 7051d91
    * - ``csw_fab_cap``
      - NUM_OUT=32
-     - 12,110
+     - 11,962
      - 0
      - 0
-     - +1,174 ps
-     - +62 ps
-     - +1,678 ps
-     - +84 ps
-     - +1,566 ps
-     - +49 ps
-     - +1,803 ps
-     - +107 ps
+     - +1,134 ps
+     - +71 ps
+     - +1,761 ps
+     - +87 ps
+     - +1,551 ps
+     - +48 ps
+     - +1,841 ps
+     - +102 ps
      - proved
      - pass
-     - 2fba03d
+     - 43c531f
    * - ``csw_fab_share``
      - coherent
      - 887
