@@ -345,7 +345,9 @@ also builds every unit at medium effort and keeps the better result. The
 figures below come from ``make synth-top SYNTH_TOP=csw_coherent
 SYNTH_EFFORT=high SYNTH_THREADS=3`` and the same for ``csw_pooling``, the
 two steps that ``make synth`` runs, side by side on a machine shared with
-other runs.
+other runs. They ran on the RTL of 59c41d2, before commit 43c531f corrected
+the class order for the current grant and counted a class waiting at the
+sender in the queue caps' shares, and they were not repeated on that RTL.
 
 .. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
@@ -1476,7 +1478,8 @@ the CPU seconds and peak resident size by GNU ``time``. The three tests that
 ``make top-test`` also ran on the RTL in MIN8 on the same seeds
 (``coh_flows``, ``order_class_stall`` and ``stall_live_partner``) gave
 exactly the cycles and message counts of their gate-level runs.
-``coh_capacity`` was not run on the RTL.
+``coh_capacity`` was not run on the RTL. The gate-level runs were not
+repeated on the RTL of 43c531f.
 
 .. list-table:: Gate level, RTL of commit 59c41d2
    :header-rows: 1
