@@ -1472,7 +1472,7 @@ entry in the egress is reset (``csw_fifo`` with ``RESET_W``), because the
 per-class pending flags of the credit stall index by the class of each queue
 head whether or not the queue holds a message.
 
-Every run of the table below was made on the merge of commit 59c41d2, one
+Every run of the table below was made on the RTL of commit 59c41d2, one
 gate-level simulation at a time on a machine shared with other runs, with
 the CPU seconds and peak resident size by GNU ``time``. The three tests that
 ``make top-test`` also ran on the RTL in MIN8 on the same seeds
