@@ -344,10 +344,9 @@ Both builds are synthesized at high effort (``SYNTH_BUILD_EFFORT``), which
 also builds every unit at medium effort and keeps the better result. The
 figures below come from ``make synth-top SYNTH_TOP=csw_coherent
 SYNTH_EFFORT=high SYNTH_THREADS=3`` and the same for ``csw_pooling``, the
-two steps that ``make synth`` runs, side by side on a machine shared with
-other runs. They ran on the RTL of 59c41d2, before commit 43c531f corrected
-the class order for the current grant and counted a class waiting at the
-sender in the queue caps' shares, and they were not repeated on that RTL.
+two steps that ``make synth`` runs, on a machine shared with other runs.
+Both ran on the RTL of 43c531f, the coherent build alone on three threads
+and the pooling build beside a gate-level synthesis and simulations.
 
 .. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
@@ -356,35 +355,31 @@ sender in the queue caps' shares, and they were not repeated on that RTL.
      - coherent
      - pooling
    * - RTL measured
-     - commit 59c41d2
-     - commit 59c41d2
+     - commit 43c531f
+     - commit 43c531f
    * - cells (registers)
-     - 3,012,345 (519,997)
-     - 7,530,170 (1,169,204)
+     - 3,033,802 (519,992)
+     - 7,610,327 (1,170,732)
    * - cell and macro area
-     - 874,457 um\ :sup:`2`
-     - 1,210,693 um\ :sup:`2`
+     - 875,678 um\ :sup:`2`
+     - 1,218,085 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -29 ps, inside an egress, from the read stage's valid register
-       (``sb_valid_q``) through the bypass decision and the tx pick into
-       the departure record register (``depart_q``), whose header select
-       drives 138 pins
+     - -9 ps, inside an ingress, from an rx data register into an
+       ordered flag of the VOQ's offer registers
      - -38 ps, by a unit's own estimate (see below): an egress's
        error-response register into the top's OR of all ports
    * - setup slack with estimated wires
-     - -438 ps, inside the allocator, from an output's registered room
-       flags (``room_q``) through the grant into an input's round-robin
-       mask
-     - -405 ps, from the top's link-up register into the pinned flag of an
-       ingress's queue head
+     - -607 ps, from a crossbar output register into a slot register
+       of the egress buffer behind it
+     - -690 ps, from a last-stage element's copy of the class weights into
+       the class order's turn register of one of its outputs
    * - peak memory
-     - 4.0 GB by the synthesis report, 4.4 GB largest resident size by GNU
+     - 4.8 GB by the synthesis report, 5.0 GB largest resident size by GNU
        ``time``
-     - 4.9 GB by the synthesis report, 8.6 GB largest resident size by GNU
-       ``time``
+     - 4.9 GB by the synthesis report
    * - wall time
-     - 42 minutes (4,637 CPU seconds)
-     - 58 minutes (8,750 CPU seconds)
+     - 30 minutes (4,793 CPU seconds)
+     - 52 minutes
 
 Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
 fails on that. Each run in this round moved the worst path: in the coherent
@@ -399,23 +394,25 @@ back into the egress's spare-credit flags (-19 ps, commit f1ebae3), and,
 with the class order by the egress weights in every allocator output, into
 that order's deficit flags (-237 ps, commit 7051d91), and, with the order
 formed one grant later, into an egress's departure record (-29 ps, commit
-59c41d2). In the pooling build the worst
+59c41d2), and, with the order corrected for the current grant from
+registers, into an ingress's offer registers (-9 ps, commit 43c531f). In
+the pooling build the worst
 path was the offer's select of the tracker's pin (-67 ps at medium effort,
 -44 ps at high effort, commit 9b8f7db), then the first stage's grant
 register into the ingresses' decode (-82 ps), then the offer's fields into
 the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
-on commits 2582046, f1ebae3, 7051d91 and 59c41d2).
+on commits 2582046, f1ebae3, 7051d91, 59c41d2 and 43c531f).
 
 The class order is no longer among the worst paths by the layout estimate.
-In the coherent build the latest path is the egress's, so no path of the
-allocator is worse than -29 ps, and the estimate report lists none in the
-top's own logic, where the allocator sits, worse than -7 ps (a slice's
-response valid into an egress). In the
+In the coherent build on 43c531f the latest path is an ingress's, so no
+path of the allocator is worse than -9 ps, and the estimate report lists
+none in the top's own logic, where the allocator sits, worse than -7 ps (a
+slice's response valid into an egress). In the
 fabric elements the class weights reach the order's deficit registers with
-at least 119 ps to spare by the elements' own estimate. With estimated
-wires the same registers still fail in the pooling build (-356 ps from a
-last-stage element's weight copy in ``csw_fab``), because that figure
-times the copy's fan-out unbuffered.
+at least 119 ps to spare by the elements' own estimate on commit 59c41d2. With estimated
+wires the same registers still fail in the pooling build (-690 ps from a
+last-stage element's weight copy in ``csw_fab`` into a turn register),
+because that figure times the copy's fan-out unbuffered.
 
 With more than 4 million cells the layout estimate of the pooling build
 does not time the paths that cross a border between units built apart, so
@@ -1472,49 +1469,45 @@ entry in the egress is reset (``csw_fifo`` with ``RESET_W``), because the
 per-class pending flags of the credit stall index by the class of each queue
 head whether or not the queue holds a message.
 
-Every run of the table below was made on the RTL of commit 59c41d2, one
-gate-level simulation at a time on a machine shared with other runs, with
-the CPU seconds and peak resident size by GNU ``time``. The three tests that
-``make top-test`` also ran on the RTL in MIN8 on the same seeds
-(``coh_flows``, ``order_class_stall`` and ``stall_live_partner``) gave
-exactly the cycles and message counts of their gate-level runs.
-``coh_capacity`` was not run on the RTL. The gate-level runs were not
-repeated on the RTL of 43c531f.
+Every run of the table below was made on the RTL of commit 43c531f, one
+gate-level simulation at a time on a machine shared with other runs. The
+same runs on the RTL of 59c41d2 (before the class order's correction for
+the current grant and the waiting classes of the queue caps) also passed,
+with 1,580,211 cells and the same cycle and message counts that ``make
+top-test`` gave on the RTL in MIN8 for ``coh_flows``, ``order_class_stall``
+and ``stall_live_partner``.
 
-.. list-table:: Gate level, RTL of commit 59c41d2
+.. list-table:: Gate level, RTL of commit 43c531f
    :header-rows: 1
 
    * - Run
      - Result
    * - ``make gate-synth SYNTH_THREADS=4`` (8 ports with the 16K-entry
        filter)
-     - 1,580,211 cells (295,532 registers), +32 ps by the layout estimate
+     - 1,580,244 cells (295,534 registers), +28 ps by the layout estimate
        (latest path inside a slice, from the filter bank's sub-bank read
-       register to a victim-way register) and -239 ps with estimated wires
-       (from ingress 2's rx side register into a queue's ordered flag in
-       its VOQ), 3.2 GB peak, 5 minutes 41 seconds of wall time and 957 CPU
-       seconds
+       register to a victim-way register) and -273 ps with estimated wires
+       (from a wait-queue register of ingress 2's order router into a
+       queue's ordered flag in its VOQ), 3.4 GB peak
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed in 2 minutes 51 seconds (237 CPU seconds, 3.8 GB): 3,526
-       cycles, 2,132 messages delivered as the model predicts, 877 made by
-       the switch matched to the model, none lost, 662 sharer invariant
-       checks, and no control output unknown out of reset
+     - passed: 3,533 cycles, 2,138 messages delivered as the model
+       predicts, 907 made by the switch matched to the model, none lost,
+       682 sharer invariant checks, and no control output unknown out of
+       reset
    * - ``make gate-test GATE_TEST=coh_capacity GATE_SEED=63``, on the same
        netlist
-     - passed in 11 minutes 10 seconds (735 CPU seconds, 3.9 GB): 23,095
-       cycles, 1,933 messages delivered and 956 made by the switch matched
-       to the model, none lost, 575 sharer invariant checks, 55
-       back-invalidate snoops (10 of them to a line that its own sharer was
-       upgrading) with their 55 responses, and no control output unknown
-       out of reset
+     - passed: 23,095 cycles, 1,933 messages delivered and 956 made by the
+       switch matched to the model, none lost, 575 sharer invariant checks,
+       55 back-invalidate snoops (10 of them to a line that its own sharer
+       was upgrading) with their 55 responses, and no control output
+       unknown out of reset
    * - ``make gate-test GATE_TEST=order_class_stall GATE_SEED=52`` and
        ``GATE_TEST=stall_live_partner GATE_SEED=87``, on the same netlist
-     - passed in 2 minutes 3 seconds (158 CPU seconds) and 4 minutes 19
-       seconds (295 CPU seconds), 3.9 GB each: 1,451 cycles with 1,811
-       messages delivered and 15 made by the switch, and 5,605 cycles with
-       2,698 delivered, and no control output unknown out of reset. The
-       first stalls the request class of a port and the second its data
-       class, and each test checks that stall
+     - passed: 1,453 cycles with 1,837 messages delivered and 15 made by
+       the switch, and 5,596 cycles with 2,680 delivered, and no control
+       output unknown out of reset.
+       The first stalls the request class of a port and the second its
+       data class, and each test checks that stall
 
 .. list-table:: Gate level, older runs on the RTL of commit 3f6944c (main at da606b7) and before
    :header-rows: 1

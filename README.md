@@ -91,13 +91,13 @@ unless the row says otherwise.
 | Accepted load, uniform random unicast, four classes, sinks always ready; no caching agent configured, so no caching read with its tracker entry and home round trip is in the load (`doc/interface.rst`, Performance) | coherent | 82.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | pooling | 81.3% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 87.2% | at least 80% | `make coverage` (`perf_throughput`, Verilator, CI run) |
-| Same | 16 ports, multistage | 81.4% | none set | `make top-test TEST=perf_throughput BUILD=ms16 SEED=32` |
+| Same | 16 ports, multistage | 81.8% | none set | `make top-test TEST=perf_throughput BUILD=ms16 SEED=32` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
 | Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (65.8% against 82.0%) | at least 70% | `make test` (`perf_fenced`, CI run) |
-| Same | 16 ports, multistage | 56.2% (46.1% against 81.9%) | none set | `make top-test TEST=perf_fenced BUILD=ms16 SEED=44` |
+| Same | 16 ports, multistage | 55.6% (45.7% against 82.2%) | none set | `make top-test TEST=perf_fenced BUILD=ms16 SEED=44` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.68 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
 | Same | 16 ports, multistage | 0.73 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
-| Same, 24 requests a port to the held port first, fewest over 500 cycles | pooling, 16 ports multistage | 0.66, 0.72 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47` with `BUILD=pooling` and `BUILD=ms16` |
+| Same, 24 requests a port to the held port first, fewest over 500 cycles | 16 ports, multistage | 0.64 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47 BUILD=ms16` (pooling not run on this RTL; 0.66 on commit 7051d91) |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
 | Same two figures | 32 ports, 512K filter | 1.00 and 1.00 | 1 | `make top-test TEST=perf_filter_rate BUILD=max32 SEED=78` |
@@ -107,16 +107,16 @@ unless the row says otherwise.
 | Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 9 counterexample copies fails with its expected message | all | `make model` |
 | Proofs of the units at small sizes | units | 26 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) and `csw_alloc.reserve2`, the waiting bound of aged pairs at 2x2 (30 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -19 ps (commit f1ebae3), inside an egress | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | coherent | -540 ps | 0 or better | `make synth` |
-| Cells (registers), same run | coherent | 3,007,215 (518,441) | none set | `make synth` |
-| Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit f1ebae3), at the border of an egress's error-response bus | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | pooling | -466 ps | 0 or better | `make synth` |
-| Cells (registers), same run | pooling | 7,229,008 (1,160,943) | none set | `make synth` |
-| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -12 ps (-96 ps with estimated wires, 364,867 cells), with the aged classes of a pair in turns; the RTL before them gave +23 ps and -110 ps in the same session | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
-| Same, the fabric first stage alone, with its registered grant | pooling | +4 ps (-168 ps with estimated wires, 215,017 cells), with the aged classes of a pair in turns; the RTL before them gave +2 ps and -111 ps in the same session (+22 ps and -161 ps in an earlier one, and +42 ps and +46 ps before the registered grant) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 33 of 33 units of the list passed, each laid out alone; every row holds for the RTL of commit 7051d91 (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
-| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,587,141 cells, 3,533 cycles, 2,138 messages delivered), on the RTL of commit 7051d91; on commit fef5899 `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also passed at gate level | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -9 ps (commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | coherent | -607 ps | 0 or better | `make synth` |
+| Cells (registers), same run | coherent | 3,033,802 (519,992) | none set | `make synth` |
+| Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit 43c531f), at the border of an egress's error-response bus | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | pooling | -690 ps | 0 or better | `make synth` |
+| Cells (registers), same run | pooling | 7,610,327 (1,170,732) | none set | `make synth` |
+| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -12 ps (-96 ps with estimated wires, 364,867 cells) on the RTL before the class shares of the queue caps and the order's correction for the current grant; not repeated on this RTL | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
+| Same, the fabric first stage alone, with its registered grant | pooling | -39 ps (-219 ps with estimated wires, 280,078 cells) with the class shares of the queue caps and the order of commit d9d5c34 (commit 044ee19, `doc/fabric.rst`), against -82 ps and -233 ps on d9d5c34 in the same session; not repeated on this RTL, whose order and waiting classes changed since | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
+| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 34 of 34 units of the list passed, each laid out alone; every row holds for the RTL of commit 43c531f, on which `csw_alloc`, `csw_alloc_credit` and `csw_fab_cap` were laid out again (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
+| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,580,244 cells, 3,533 cycles, 2,138 messages delivered), and `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass at gate level, all on the RTL of commit 43c531f | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
 The latency and load figures come from the top-level testbench. The
 6-cycle target holds for requests that no slice handles and is missed by
@@ -136,15 +136,17 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 237 ps by the layout estimate (-564 ps with estimated wires, 3,025,464 cells; `make synth` at high effort on commit 7051d91), where it missed by 19 ps on commit f1ebae3 before this round. Its worst path is the new class order of the allocator's outputs, from the registered class of the last grant through the deficit charge, a new round and the charge of the next grant into the order's deficit flags (`csw_alloc_credit`); next come the class weights' register into the egresses (-16 ps). Forming the order from the registered deficits alone, a grant later, would take the charge off that path. The pooling build misses by 38 ps by the layout estimate (-634 ps with estimated wires, 7,417,704 cells; same run), as on f1ebae3, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): egress +17 ps and -190 ps (+21 ps and -45 ps on the RTL before the hold for a slice's `DATA_ERR`, in a run of the same day), first fabric stage with its registered grant and the aged classes in turns +4 ps and -168 ps (+2 ps and -111 ps before the turns, same session), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps, which misses the estimate (+23 ps and -110 ps before the aged classes took turns, same session; a variant of the turns gave -46 ps, so the spread between runs of nearly the same RTL is as large as the miss) |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 9 ps by the layout estimate (-607 ps with estimated wires, 3,033,802 cells; `make synth` at high effort on commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers. The class order of the allocator is no longer among its worst paths (it was -237 ps on commit 7051d91, and -19 ps was the figure before the class order, on f1ebae3). The pooling build misses by 38 ps by the layout estimate (-690 ps with estimated wires, 7,610,327 cells; same target on commit 43c531f), as on f1ebae3 and 7051d91, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +4 ps and -137 ps (115,332 cells, commit b694bbd; worst from a freed-flit register into a room flag, no class-order endpoint negative), egress +17 ps and -190 ps, first fabric stage -39 ps and -219 ps with the class shares on the order of d9d5c34 (its class-order path, since changed, was the worst), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps before this round's changes; the last three were not repeated on this RTL |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
-| Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 97 and 182 cycles after rx in pooling and 92 and 36 in `ms16`. The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message (interface specification, Where requests meet). In a flood of one egress the port caps of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
+| Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 30 and 46 cycles after rx in pooling and 32 and 23 in `ms16` (commit 1d1a456). The elements count ages in element ticks of eight timer ticks, so an element head turns aged up to eight times later than an ingress head (interface specification, Where requests meet). The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message. In a flood of one egress the port caps and class shares of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
-| Gate level | `make gate-synth gate-test` passes on the RTL of commit 7051d91; the other gate-level tests of the results table ran on commit fef5899 only. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
-| Layout | `make pnr` has not been run as a whole: its 33 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
-| Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 108,677 cells against 78,034 before the class order, +11 ps by the layout estimate and -137 ps with estimated wires (against -75 ps), both latest paths from a freed-flit register into a room flag, and no endpoint of the class order with negative slack (commit 3be9ccb; `doc/allocator.rst`, Timing). The deficits are charged a grant late, and the order is corrected for the current grant from candidates formed from registers (`doc/allocator.rst`, Class order); with that correction the same synthesis gives 115,332 cells, +4 ps and -137 ps, with no class-order endpoint negative (commit b694bbd). The fabric elements carry the same logic (see Timing). `csw_alloc` at its layout size and `csw_alloc_credit` passed their layouts on commit 7051d91 (`doc/flow.rst`, Layout), with the order formed for every class and selected by the grant, and have not been laid out on this RTL. The class order costs the accepted load about two points: 82.0% in the coherent build and 81.3% in pooling against 83.8% and 83.4% before (`perf_throughput`, `make top-test TEST=perf_throughput SEED=32 BUILD=<build>` on commit 7051d91), and the coherent build gives 82.0% again on commit 3be9ccb |
+| Gate level | `make gate-synth gate-test` and the gate-level runs of `coh_capacity`, `order_class_stall` and `stall_live_partner` pass on the RTL of commit 43c531f. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
+| Layout | `make pnr` has not been run as a whole: its 34 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
+| Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 115,332 cells against 78,034 before the class order (commit b694bbd; `doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects, as it does for the room flags. One case stays inexact: a new round before a charge that leaves no class with deficit, which four classes with single-flit requests, snoops and responses cannot reach (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
+| Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
+| Class weights near 255 | `class_weights_large` (`make top-test TEST=class_weights_large BUILD=min8 SEED=103`) fails: with `CLASS_WEIGHT` 0x01FFFFFF requests take 93.1% of a congested egress over 4,000 cycles against 33.3%, and with 0xFFFFFFFF a 2,000-cycle window is off by 11.1 points although the long-run shares are 25% each. The same figures came from the RTL of commit d9d5c34. A round of about 1,000 flits does not average out within the specification's 2,000-cycle window, the class that ends a round keeps the turn into the next, and heads age while other classes send their weights of 255 flits, and aged grants go ahead of the class order. The specification's 2-point figure (Egress arbitration) is met with the weights of the other tests (0 to 8) |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
