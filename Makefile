@@ -195,15 +195,17 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # Verilator build of the coverage part, so the simulator runs the others, and
 # the unit tests that the coverage part runs are left out of unit-test.
 TEST_PARTS := unit-test dv-test dv-coh coverage
-# Dearest build first, since each part starts its runs in this order
+# Each part starts its runs build by build in this order. The 32-port
+# batches of dv-test and dv-coh run one at a time through a shared lock, so
+# dv-test starts with them and dv-coh runs its coherent batch first.
 TEST_DV_BUILDS := pooling max32f16 ms16 coherent
-TEST_COH_BUILDS := max32 coherent
+TEST_COH_BUILDS := coherent max32
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
 	@for part in $(TEST_PARTS); do \
 	  ( set +e; $(MAKE) $$part DV_BUILDS="$(TEST_DV_BUILDS)" DV_COH_BUILDS="$(TEST_COH_BUILDS)" \
-	      UNIT_SKIP="$(COV_UNIT_LABELS)" \
+	      UNIT_SKIP="$(COV_UNIT_LABELS)" DV_BIG_LOCK=$(abspath $(BUILD_DIR))/test/big.lock \
 	      > $(BUILD_DIR)/test/$$part.log 2>&1; \
 	    echo $$? > $(BUILD_DIR)/test/$$part.rc; times > $(BUILD_DIR)/test/$$part.times ) & \
 	done; \

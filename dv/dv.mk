@@ -137,6 +137,13 @@ DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order
                     fab_aged_wait voq_stream fab_input_fanout fab_reset_midflow \
                     fab_timeout_grant route_reset egr_class_weights fab_aged_class \
                     fab_hold_request fab_class_weights class_weights_random
+# The 32-port builds, whose runs take up to 6.4 GB each. DV_BIG_JOBS caps
+# their runs at a time, and where DV_BIG_LOCK names a lock file, the parts
+# that share it run one such batch at a time (make test).
+DV_BIG_BUILDS := pooling max32 max32f16
+DV_BIG_JOBS ?=
+DV_BIG_LOCK ?=
+DV_BIG_ENV = DV_BIG_BUILDS='$(DV_BIG_BUILDS)' DV_BIG_JOBS='$(DV_BIG_JOBS)' DV_BIG_LOCK='$(DV_BIG_LOCK)'
 DV_SUBSET_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_CI_TESTS_$(b)),DV_SUBSET_$(b)='$(strip $(DV_CI_TESTS_$(b)))'))
 DV_LIST_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_LIST_$(b)),DV_LIST_$(b)=$(DV_LIST_$(b))))
 
@@ -145,16 +152,16 @@ DV_LIST_ENV = $(foreach b,$(sort $(DV_BUILDS) $(DV_COH_BUILDS)),$(if $(DV_LIST_$
 # Test list on fixed seeds in every build, with the CI subsets, leaving the
 # coherent tests to dv-coh
 dv-test: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_BATCH_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
+	@$(DV_RUN_ENV) $(DV_BATCH_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) $(DV_BIG_ENV) DV_TEST_SKIP='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM) $(DV_RUN_JOBS) $(DV_BUILDS)
 
 # Every test of the list in every build
 dv-test-full: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_BATCH_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-full $(DV_RUN_JOBS) \
+	@$(DV_RUN_ENV) $(DV_BATCH_ENV) $(DV_BIG_ENV) bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-full $(DV_RUN_JOBS) \
 	  $(filter-out $(DV_SUBSET_BUILDS),$(DV_BUILDS))
 
 # Coherent tests and the filter rate in the builds with a filter
 dv-coh: $(DV_RUN_DEPS)
-	@$(DV_RUN_ENV) $(DV_BATCH_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
+	@$(DV_RUN_ENV) $(DV_BATCH_ENV) $(DV_SUBSET_ENV) $(DV_LIST_ENV) $(DV_BIG_ENV) DV_TEST_MATCH='$(DV_COH_TESTS)' bash dv/run_tests.sh $(DV_BUILD)/$(DV_SIM)-coh \
 	  $(DV_COH_RUN_JOBS) $(DV_COH_BUILDS)
 
 # Zero-load latency and saturation throughput against the requirements,

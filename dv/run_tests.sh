@@ -108,14 +108,29 @@ for group in $groups; do
   rows=$runs/$group.rows
   awk -v g="$group" '$1 "_" $4 == g { print $1 "." $5, "+test=" $2, "+seed=" $3, "+build=" $1 }' \
     "$jobfile" > "$rows"
+  # A 32-port run takes up to 6.4 GB, so the batches of the builds in
+  # DV_BIG_BUILDS run DV_BIG_JOBS at a time, and one at a time across the
+  # parts that share the lock file DV_BIG_LOCK
+  group_jobs=$jobs
+  lock=
+  if [[ " ${DV_BIG_BUILDS:-} " == *" ${group%_*} "* ]]; then
+    group_jobs=${DV_BIG_JOBS:-$jobs}
+    [ "$group_jobs" -gt "$jobs" ] && group_jobs=$jobs
+    lock=${DV_BIG_LOCK:-}
+  fi
   cmd=${!var}
   cmd=${cmd//@ROWS@/$rows}
   cmd=${cmd//@OUT@/$runs}
-  cmd=${cmd//@JOBS@/$jobs}
+  cmd=${cmd//@JOBS@/$group_jobs}
   cmd=${cmd//@LIMIT@/$limit}
-  echo "${group%_*}: $(wc -l < "$rows") runs in one build, random start state from seed ${DV_START_SEED:-}"
+  echo "${group%_*}: $(wc -l < "$rows") runs in one build, $group_jobs at a time," \
+    "random start state from seed ${DV_START_SEED:-}"
   TIMEFORMAT='%U %S'
-  { time bash -c "$cmd" > "$runs/$group.batch.log" 2>&1 ; } 2> "$runs/$group.batch.cpu"
+  if [ -n "$lock" ]; then
+    { time flock "$lock" bash -c "$cmd" > "$runs/$group.batch.log" 2>&1 ; } 2> "$runs/$group.batch.cpu"
+  else
+    { time bash -c "$cmd" > "$runs/$group.batch.log" 2>&1 ; } 2> "$runs/$group.batch.cpu"
+  fi
 done
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$jobfile.single"
 
