@@ -7,6 +7,13 @@
 // requesting class of the order, or to any class with room as an aged grant
 // may, and weights are drawn over the whole register range with 0 and 255
 // often, and change now and then.
+//
+// A test whose name ends in "aged" keeps every class asking in every cycle
+// with CLASS_WEIGHT 0x01FFFFFF, as class_weights_large does at the top
+// level, and grants a data message out of the order whenever data has waited
+// AGED_CYCLES, as an ingress head older than the reset AGE_LIMIT of 16 ticks
+// is. Over the measured cycles each class must take its weight over the sum
+// within 2 points (interface specification, Egress arbitration).
 
 module csw_alloc_credit_tb
   import csw_pkg::*;
@@ -18,6 +25,10 @@ module csw_alloc_credit_tb
   localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
   localparam int MAX_DEBT = MAX_MSG_FLITS - 1;
   localparam int MAX_ERRORS = 20;
+  localparam int AGED_CYCLES = 16 * TICK_CYCLES;
+  localparam int AGED_SETTLE = 300;
+  localparam int AGED_SPAN = 4000;
+  localparam real AGED_TOLERANCE = 2.0;
 
   logic clk;
   logic rst_n;
@@ -120,6 +131,9 @@ module csw_alloc_credit_tb
   int seed;
   int cycles;
   int change_every;
+  bit aged_case;
+  int data_since;
+  longint class_flits[NUM_CLASSES];
 
   // The grant of the last cycle, which the output charges in this cycle, and
   // the grant of this cycle
@@ -169,7 +183,7 @@ module csw_alloc_credit_tb
   function automatic void drive_credit();
     int v;
     crd = '0;
-    if (urand(4) == 0) return;
+    if (!aged_case && urand(4) == 0) return;
     v = urand(NUM_VCS);
     for (int k = 0; k < NUM_VCS; k++) begin
       int w = (v + k) % NUM_VCS;
@@ -201,10 +215,13 @@ module csw_alloc_credit_tb
       busy--;
       return;
     end
-    for (int c = 0; c < NUM_CLASSES; c++) asking[c] = room_any[c] && urand(4) != 0;
-    if (asking == '0 || urand(8) == 0) return;
+    for (int c = 0; c < NUM_CLASSES; c++) asking[c] = room_any[c] && (aged_case || urand(4) != 0);
+    if (asking == '0 || (!aged_case && urand(8) == 0)) return;
     cls = -1;
-    if (urand(10) == 0) begin
+    if (aged_case && data_since >= AGED_CYCLES && room_any[CLS_DAT]) begin
+      cls = int'(CLS_DAT);
+      aged_grants++;
+    end else if (!aged_case && urand(10) == 0) begin
       cls = urand(NUM_CLASSES);
       if (!room_any[cls]) return;
       aged_grants++;
@@ -219,6 +236,9 @@ module csw_alloc_credit_tb
     end
     cand = urand(NUM_CAND);
     len = (cls == int'(CLS_DAT)) ? urand(MAX_PAYLOAD_FLITS + 1) : 0;
+    if (aged_case && cls == int'(CLS_DAT)) len = 1 + urand(MAX_PAYLOAD_FLITS);
+    if (cls == int'(CLS_DAT)) data_since = 0;
+    if (cyc >= AGED_SETTLE && cyc < AGED_SETTLE + AGED_SPAN) class_flits[cls] += len + 1;
     gnt_valid = 1'b1;
     cand_gnt[cand] = 1'b1;
     cand_cls[cand] = cls_e'(cls);
@@ -233,8 +253,11 @@ module csw_alloc_credit_tb
     if (!$value$plusargs("test=%s", test_name)) test_name = "credit_order";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
-    cycles = 200000;
-    change_every = 97;
+    aged_case = test_name.len() >= 4 && test_name.substr(test_name.len() - 4, test_name.len() - 1) == "aged";
+    cycles = aged_case ? AGED_SETTLE + AGED_SPAN : 200000;
+    change_every = aged_case ? cycles + 1 : 97;
+    data_since = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) class_flits[c] = 0;
     errors = 0;
     checked = 0;
     skipped = 0;
@@ -250,6 +273,7 @@ module csw_alloc_credit_tb
       deficit[c] = 0;
       weights[c] = draw_weight();
     end
+    if (aged_case) weights = 32'h01ff_ffff;
     turn = 0;
     gnt_valid = 1'b0;
     cand_gnt = '0;
@@ -271,7 +295,8 @@ module csw_alloc_credit_tb
 
       // New weights now and then, one class or all four, and in some
       // stretches in every cycle
-      if (cyc % change_every == 0 || (cyc / 5000) % 7 == 3) begin
+      data_since++;
+      if (!aged_case && (cyc % change_every == 0 || (cyc / 5000) % 7 == 3)) begin
         weights[urand(NUM_CLASSES)] = draw_weight();
         if (urand(3) == 0) for (int k = 0; k < NUM_CLASSES; k++) weights[k] = draw_weight();
         weight_changes++;
@@ -301,6 +326,24 @@ module csw_alloc_credit_tb
     $display("%s: %0d cycles, %0d orders checked, %0d left out after a multi-flit grant, %0d after a charge with two rounds, %0d aged grants, %0d multi-flit grants, %0d weight changes",
              test_name, cyc, checked, skipped, double_rounds, aged_grants, long_grants, weight_changes);
     if (checked < cycles / 2) fail("fewer than half the cycles were checked");
+    if (aged_case) begin
+      automatic longint total = 0;
+      automatic int sum = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        total += class_flits[c];
+        sum += counted(c);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        automatic real share = 100.0 * real'(class_flits[c]) / real'(total);
+        automatic real want = 100.0 * real'(counted(c)) / real'(sum);
+        $display("%s: class %0d took %0d of %0d flits in cycles %0d to %0d, %0.1f%% against %0.1f%%",
+                 test_name, c, class_flits[c], total, AGED_SETTLE, AGED_SETTLE + AGED_SPAN, share, want);
+        if (share - want > AGED_TOLERANCE || want - share > AGED_TOLERANCE) begin
+          fail($sformatf("class %0d took %0.1f%% of the output's flits with CLASS_WEIGHT %h, expected %0.1f%% within %0.1f points",
+                         c, share, weights, want, AGED_TOLERANCE));
+        end
+      end
+    end
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;
