@@ -146,7 +146,8 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Layout | `make pnr` has not been run as a whole: its 34 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
 | Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 115,332 cells against 78,034 before the class order (commit b694bbd; `doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects, as it does for the room flags. One case stays inexact: a new round before a charge that leaves no class with deficit, which four classes with single-flit requests, snoops and responses cannot reach (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
-| Class weights near 255 | `class_weights_large` (`make top-test TEST=class_weights_large BUILD=min8 SEED=103`) fails: with `CLASS_WEIGHT` 0x01FFFFFF requests take 93.1% of a congested egress over 4,000 cycles against 33.3%, and with 0xFFFFFFFF a 2,000-cycle window is off by 11.1 points although the long-run shares are 25% each. The same figures came from the RTL of commit d9d5c34. A round of about 1,000 flits does not average out within the specification's 2,000-cycle window, the class that ends a round keeps the turn into the next, and heads age while other classes send their weights of 255 flits, and aged grants go ahead of the class order. The specification's 2-point figure (Egress arbitration) is met with the weights of the other tests (0 to 8) |
+| Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
+| Class weights near 255 | `class_weights_large` (`make top-test TEST=class_weights_large BUILD=min8 SEED=103`) fails: with `CLASS_WEIGHT` 0x01FFFFFF requests take 93.1% of a congested egress over 4,000 cycles against 33.3%, and with 0xFFFFFFFF a 2,000-cycle window is off by 11.1 points although the long-run shares are 25% each. The same figures came from the RTL of commit d9d5c34. A round of about 1,000 flits does not average out within the specification's 2,000-cycle window, the class that ends a round keeps the turn into the next, and heads age while other classes send their weights of 255 flits, and aged grants go ahead of the class order. The specification's 2-point figure (Egress arbitration) is met with the weights of the other tests (0 to 8). The test fails in `ms16` as well, where the list does not run it: requests take 48.9% and snoops 18.9% over 4,000 cycles with 0x01FFFFFF, and a window is off by 13.2 points with 0xFFFFFFFF (`make top-test TEST=class_weights_large BUILD=ms16 SEED=103`, RTL of commit 43c531f). Most of the miss at 0x01FFFFFF comes from the aged grants. The unit case `credit1_aged` (`make unit-test UNIT=alloc UNIT_BUILDS=credit1`) keeps every class asking at one allocator output and grants data out of the order whenever it has waited 256 cycles, and requests take 93.7%, snoops 5.3% and responses nothing. Data has no deficit at such a grant, so the grant starts a new round, which sets every class back to its weight, and the turn passes to the class after data, which is requests |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
