@@ -727,6 +727,14 @@ NUM_OUT=32"``, has 10,313 cells and +492 ps by the layout estimate, against
 5,317 cells and +544 ps before, and ``csw_fab_share`` alone 887 cells and
 +783 ps.
 
+On the RTL of commit 43c531f, where the class order is corrected for the
+current grant from registers and the waiting classes count in the shares,
+the same command gives 271,123 cells (15,816 registers), +7 ps by the layout
+estimate and -136 ps with estimated wires. The latest paths run from a
+path's open flag (layout estimate) and from a registered credit (estimated
+wires) into a room flag, and the worst endpoint of the class order has
+-76 ps with estimated wires, on a path from ``req_i`` into a deficit flag.
+
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
