@@ -526,15 +526,26 @@ the ports of the switch. We keep the allocation cycle short in three ways:
      - +23 ps
      - -110 ps
      - a queue's waiting flag into the RAM read address
-   * - this RTL, aged classes in turns
+   * - aged classes in turns
      - 364,867 (71,680)
      - -12 ps
      - -96 ps
      - a queue's waiting flag into the head registers of another input's
        queue
+   * - commit 43c531f, class shares of the caps with the waiting classes,
+       element ticks and the class order corrected from registers
+     - 372,531 (72,096)
+     - -65 ps
+     - -145 ps
+     - a queue's waiting flag into the second-message registers of another
+       input's queue
 
 The slack with estimated wires has moved by up to about 110 ps over runs of
-nearly the same RTL, as "Build and check flow" (Synthesis) says it can. The
+nearly the same RTL, as "Build and check flow" (Synthesis) says it can. On
+43c531f the waiting flags also feed the presence of their classes in the
+caps' shares, one more load on each, and the worst path still starts at
+one of them. Whether that load or the spread of the runs moved the layout
+estimate from -12 ps to -65 ps was not separated. The
 turns of the aged classes add a 2-bit register per pair and a 4-way pick
 beside the pair's class, which works from the offer while the request and
 grant stages run. The worst path still starts at a queue's waiting flag,

@@ -113,7 +113,7 @@ unless the row says otherwise.
 | Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit 43c531f), at the border of an egress's error-response bus | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | pooling | -690 ps | 0 or better | `make synth` |
 | Cells (registers), same run | pooling | 7,610,327 (1,170,732) | none set | `make synth` |
-| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -12 ps (-96 ps with estimated wires, 364,867 cells) on the RTL before the class shares of the queue caps and the order's correction for the current grant; not repeated on this RTL | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
+| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -65 ps (-145 ps with estimated wires, 372,531 cells) on the RTL of commit 43c531f, from a queue's waiting flag into another input's second-message registers; -12 ps (-96 ps, 364,867 cells) before the class shares of the queue caps and the order's correction for the current grant | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone, with its registered grant | pooling | +7 ps (-136 ps with estimated wires, 271,123 cells) on the RTL of commit 43c531f, the latest paths from a path's open flag and from a registered credit into a room flag. The class order's worst endpoint with estimated wires is -76 ps, from a request into a deficit flag. It was -39 ps (-219 ps, 280,078 cells) with the class shares and the order of commit d9d5c34 (commit 044ee19, `doc/fabric.rst`) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 34 of 34 units of the list passed, each laid out alone; every row holds for the RTL of commit 43c531f, on which `csw_alloc`, `csw_alloc_credit` and `csw_fab_cap` were laid out again (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,580,244 cells, 3,533 cycles, 2,138 messages delivered), and `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass at gate level, all on the RTL of commit 43c531f | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
@@ -136,7 +136,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 9 ps by the layout estimate (-607 ps with estimated wires, 3,033,802 cells; `make synth` at high effort on commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers. The class order of the allocator is no longer among its worst paths (it was -237 ps on commit 7051d91, and -19 ps was the figure before the class order, on f1ebae3). The pooling build misses by 38 ps by the layout estimate (-690 ps with estimated wires, 7,610,327 cells; same target on commit 43c531f), as on f1ebae3 and 7051d91, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +4 ps and -137 ps (115,332 cells, commit b694bbd; worst from a freed-flit register into a room flag, no class-order endpoint negative), egress +17 ps and -190 ps, first fabric stage +7 ps and -136 ps (271,123 cells, commit 43c531f; worst from a path's open flag and from a registered credit into a room flag, the class order's worst endpoint -76 ps with estimated wires), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps before this round's changes; the last two were not repeated on this RTL |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 9 ps by the layout estimate (-607 ps with estimated wires, 3,033,802 cells; `make synth` at high effort on commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers. The class order of the allocator is no longer among its worst paths (it was -237 ps on commit 7051d91, and -19 ps was the figure before the class order, on f1ebae3). The pooling build misses by 38 ps by the layout estimate (-690 ps with estimated wires, 7,610,327 cells; same target on commit 43c531f), as on f1ebae3 and 7051d91, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +4 ps and -137 ps (115,332 cells, commit b694bbd; worst from a freed-flit register into a room flag, no class-order endpoint negative), egress +17 ps and -190 ps, first fabric stage +7 ps and -136 ps (271,123 cells, commit 43c531f; worst from a path's open flag and from a registered credit into a room flag, the class order's worst endpoint -76 ps with estimated wires), middle element -65 ps and -145 ps (372,531 cells, commit 43c531f; from a queue's waiting flag into another input's second-message registers, against -12 ps and -96 ps before this round's changes), ingress at pooling parameters with the offer registers +9 ps and -82 ps, not repeated on this RTL |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
