@@ -526,15 +526,26 @@ the ports of the switch. We keep the allocation cycle short in three ways:
      - +23 ps
      - -110 ps
      - a queue's waiting flag into the RAM read address
-   * - this RTL, aged classes in turns
+   * - aged classes in turns
      - 364,867 (71,680)
      - -12 ps
      - -96 ps
      - a queue's waiting flag into the head registers of another input's
        queue
+   * - commit 43c531f, class shares of the caps with the waiting classes,
+       element ticks and the class order corrected from registers
+     - 372,531 (72,096)
+     - -65 ps
+     - -145 ps
+     - a queue's waiting flag into the second-message registers of another
+       input's queue
 
 The slack with estimated wires has moved by up to about 110 ps over runs of
-nearly the same RTL, as "Build and check flow" (Synthesis) says it can. The
+nearly the same RTL, as "Build and check flow" (Synthesis) says it can. On
+43c531f the waiting flags also feed the presence of their classes in the
+caps' shares, one more load on each, and the worst path still starts at
+one of them. Whether that load or the spread of the runs moved the layout
+estimate from -12 ps to -65 ps was not separated. The
 turns of the aged classes add a 2-bit register per pair and a 4-way pick
 beside the pair's class, which works from the offer while the request and
 grant stages run. The worst path still starts at a queue's waiting flag,
@@ -726,6 +737,14 @@ stage, ``make synth SYNTH_TOP=csw_fab_cap SYNTH_PARAMS="DEPTH=48
 NUM_OUT=32"``, has 10,313 cells and +492 ps by the layout estimate, against
 5,317 cells and +544 ps before, and ``csw_fab_share`` alone 887 cells and
 +783 ps.
+
+On the RTL of commit 43c531f, where the class order is corrected for the
+current grant from registers and the waiting classes count in the shares,
+the same command gives 271,123 cells (15,816 registers), +7 ps by the layout
+estimate and -136 ps with estimated wires. The latest paths run from a
+path's open flag (layout estimate) and from a registered credit (estimated
+wires) into a room flag, and the worst endpoint of the class order has
+-76 ps with estimated wires, on a path from ``req_i`` into a deficit flag.
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~

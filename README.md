@@ -113,8 +113,8 @@ unless the row says otherwise.
 | Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit 43c531f), at the border of an egress's error-response bus | 0 or better | `make synth` |
 | Worst setup slack with estimated wires, same run | pooling | -690 ps | 0 or better | `make synth` |
 | Cells (registers), same run | pooling | 7,610,327 (1,170,732) | none set | `make synth` |
-| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -12 ps (-96 ps with estimated wires, 364,867 cells) on the RTL before the class shares of the queue caps and the order's correction for the current grant; not repeated on this RTL | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
-| Same, the fabric first stage alone, with its registered grant | pooling | -39 ps (-219 ps with estimated wires, 280,078 cells) with the class shares of the queue caps and the order of commit d9d5c34 (commit 044ee19, `doc/fabric.rst`), against -82 ps and -233 ps on d9d5c34 in the same session; not repeated on this RTL, whose order and waiting classes changed since | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
+| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -65 ps (-145 ps with estimated wires, 372,531 cells) on the RTL of commit 43c531f, from a queue's waiting flag into another input's second-message registers; -12 ps (-96 ps, 364,867 cells) before the class shares of the queue caps and the order's correction for the current grant | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
+| Same, the fabric first stage alone, with its registered grant | pooling | +7 ps (-136 ps with estimated wires, 271,123 cells) on the RTL of commit 43c531f, the latest paths from a path's open flag and from a registered credit into a room flag. The class order's worst endpoint with estimated wires is -76 ps, from a request into a deficit flag. It was -39 ps (-219 ps, 280,078 cells) with the class shares and the order of commit d9d5c34 (commit 044ee19, `doc/fabric.rst`) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
 | Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 34 of 34 units of the list passed, each laid out alone; every row holds for the RTL of commit 43c531f, on which `csw_alloc`, `csw_alloc_credit` and `csw_fab_cap` were laid out again (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,580,244 cells, 3,533 cycles, 2,138 messages delivered), and `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass at gate level, all on the RTL of commit 43c531f | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
@@ -136,7 +136,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 9 ps by the layout estimate (-607 ps with estimated wires, 3,033,802 cells; `make synth` at high effort on commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers. The class order of the allocator is no longer among its worst paths (it was -237 ps on commit 7051d91, and -19 ps was the figure before the class order, on f1ebae3). The pooling build misses by 38 ps by the layout estimate (-690 ps with estimated wires, 7,610,327 cells; same target on commit 43c531f), as on f1ebae3 and 7051d91, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +4 ps and -137 ps (115,332 cells, commit b694bbd; worst from a freed-flit register into a room flag, no class-order endpoint negative), egress +17 ps and -190 ps, first fabric stage -39 ps and -219 ps with the class shares on the order of d9d5c34 (its class-order path, since changed, was the worst), ingress at pooling parameters with the offer registers +9 ps and -82 ps, middle element -12 ps and -96 ps before this round's changes; the last three were not repeated on this RTL |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 9 ps by the layout estimate (-607 ps with estimated wires, 3,033,802 cells; `make synth` at high effort on commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers. The class order of the allocator is no longer among its worst paths (it was -237 ps on commit 7051d91, and -19 ps was the figure before the class order, on f1ebae3). The pooling build misses by 38 ps by the layout estimate (-690 ps with estimated wires, 7,610,327 cells; same target on commit 43c531f), as on f1ebae3 and 7051d91, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +4 ps and -137 ps (115,332 cells, commit b694bbd; worst from a freed-flit register into a room flag, no class-order endpoint negative), egress +17 ps and -190 ps, first fabric stage +7 ps and -136 ps (271,123 cells, commit 43c531f; worst from a path's open flag and from a registered credit into a room flag, the class order's worst endpoint -76 ps with estimated wires), middle element -65 ps and -145 ps (372,531 cells, commit 43c531f; from a queue's waiting flag into another input's second-message registers, against -12 ps and -96 ps before this round's changes), ingress at pooling parameters with the offer registers +9 ps and -82 ps, not repeated on this RTL |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
@@ -146,7 +146,8 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Layout | `make pnr` has not been run as a whole: its 34 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
 | Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 115,332 cells against 78,034 before the class order (commit b694bbd; `doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects, as it does for the room flags. One case stays inexact: a new round before a charge that leaves no class with deficit, which four classes with single-flit requests, snoops and responses cannot reach (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
-| Class weights near 255 | `class_weights_large` (`make top-test TEST=class_weights_large BUILD=min8 SEED=103`) fails: with `CLASS_WEIGHT` 0x01FFFFFF requests take 93.1% of a congested egress over 4,000 cycles against 33.3%, and with 0xFFFFFFFF a 2,000-cycle window is off by 11.1 points although the long-run shares are 25% each. The same figures came from the RTL of commit d9d5c34. A round of about 1,000 flits does not average out within the specification's 2,000-cycle window, the class that ends a round keeps the turn into the next, and heads age while other classes send their weights of 255 flits, and aged grants go ahead of the class order. The specification's 2-point figure (Egress arbitration) is met with the weights of the other tests (0 to 8) |
+| Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
+| Class weights near 255 | `class_weights_large` (`make top-test TEST=class_weights_large BUILD=min8 SEED=103`) fails: with `CLASS_WEIGHT` 0x01FFFFFF requests take 93.1% of a congested egress over 4,000 cycles against 33.3%, and with 0xFFFFFFFF a 2,000-cycle window is off by 11.1 points although the long-run shares are 25% each. The same figures came from the RTL of commit d9d5c34. A round of about 1,000 flits does not average out within the specification's 2,000-cycle window, the class that ends a round keeps the turn into the next, and heads age while other classes send their weights of 255 flits, and aged grants go ahead of the class order. The specification's 2-point figure (Egress arbitration) is met with the weights of the other tests (0 to 8). The test fails in `ms16` as well, where the list does not run it: requests take 48.9% and snoops 18.9% over 4,000 cycles with 0x01FFFFFF, and a window is off by 13.2 points with 0xFFFFFFFF (`make top-test TEST=class_weights_large BUILD=ms16 SEED=103`, RTL of commit 43c531f). Most of the miss at 0x01FFFFFF comes from the aged grants. The unit case `credit1_aged` (`make unit-test UNIT=alloc UNIT_BUILDS=credit1`) keeps every class asking at one allocator output and grants data out of the order whenever it has waited 256 cycles, and requests take 93.7%, snoops 5.3% and responses nothing. Data has no deficit at such a grant, so the grant starts a new round, which sets every class back to its weight, and the turn passes to the class after data, which is requests |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
