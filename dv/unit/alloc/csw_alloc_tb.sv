@@ -251,6 +251,9 @@ module csw_alloc_tb
   amsg_c voq[N][NUM_CLASSES][N][$];
   int head_vis[N][NUM_CLASSES][N];
   bit aged_random[N][NUM_CLASSES][N];
+  // Pairs with a valid request of any class in this cycle. No head is offered
+  // without one, so the model passes over the other pairs.
+  bit pair_offered[N][N];
 
   // Model state
   int in_free[N];
@@ -275,6 +278,7 @@ module csw_alloc_tb
   int aged_run[N][N];
   int resv[N];
   int resv_next[N];
+  bit out_reserved[N];
   int resv_ptr[N];
   // Registered grant: the head granted in the previous cycle of each input
   // (class, output; -1 none), the grants the port must show in this cycle,
@@ -334,8 +338,10 @@ module csw_alloc_tb
         wait_grants[i][o] = 0;
         aged_last[i][o] = 0;
         aged_run[i][o] = 0;
+        pair_offered[i][o] = 1'b0;
       end
     end
+    mark_reserved();
   endfunction
 
   // Requests leave the last 16 shared flits to the other classes
@@ -364,10 +370,12 @@ module csw_alloc_tb
   // Reservations: an input that holds one takes only its reserved output,
   // and an output that some input holds takes only its reserving inputs
   function automatic bit held(int i, int o);
-    bit out_held;
-    out_held = 1'b0;
-    for (int j = 0; j < N; j++) if (resv[j] == o) out_held = 1'b1;
-    return (resv[i] >= 0 || out_held) && resv[i] != o;
+    return (resv[i] >= 0 || out_reserved[o]) && resv[i] != o;
+  endfunction
+
+  function automatic void mark_reserved();
+    for (int o = 0; o < N; o++) out_reserved[o] = 1'b0;
+    for (int j = 0; j < N; j++) if (resv[j] >= 0) out_reserved[resv[j]] = 1'b1;
   endfunction
 
   // The head as the allocator takes it. A head granted in the previous cycle
@@ -419,7 +427,8 @@ module csw_alloc_tb
     for (int i = 0; i < N; i++) begin
       if (resv[i] < 0) begin
         for (o = 0; o < N; o++)
-          waiting[o] = has_aged_head(i, o) && (has_aged_room(i, o) || cyc < out_free[o]);
+          waiting[o] = pair_offered[i][o] && has_aged_head(i, o) &&
+                       (has_aged_room(i, o) || cyc < out_free[o]);
         o = rr_pick(waiting, resv_ptr[i]);
         resv_next[i] = -1;
         if (o >= 0) begin
@@ -441,6 +450,7 @@ module csw_alloc_tb
       if (resv_next[i] >= 0 && resv[i] < 0) cover_hit("reservation");
       resv[i] = resv_next[i];
     end
+    mark_reserved();
   endfunction
 
   function automatic int req_level(int i, int c, int o);
@@ -485,6 +495,11 @@ module csw_alloc_tb
       for (int o = 0; o < N; o++) begin
         bit can[NUM_CLASSES];
         bit can_aged[NUM_CLASSES];
+        if (!pair_offered[i][o]) begin
+          pcls[i][o] = -1;
+          plev[i][o] = NUM_LEVELS;
+          continue;
+        end
         for (int c = 0; c < NUM_CLASSES; c++) begin
           can[c] = eligible(i, c, o);
           can_aged[c] = can[c] && head_of(i, c, o).aged;
@@ -1007,6 +1022,7 @@ module csw_alloc_tb
       end
     end
     for (i = 0; i < N; i++) begin
+      for (o = 0; o < N; o++) pair_offered[i][o] = 1'b0;
       for (c = 0; c < NUM_CLASSES; c++) begin
         for (o = 0; o < N; o++) begin
           alloc_req_t r;
@@ -1037,6 +1053,7 @@ module csw_alloc_tb
             aged_random[i][c][o] = 1'b0;
           end
           req[i][c][o] = r;
+          if (r.valid) pair_offered[i][o] = 1'b1;
         end
       end
     end
