@@ -1142,9 +1142,11 @@ module csw_alloc_tb
       required_covers.push_back("back_to_back_grant");
       required_covers.push_back("second_granted");
     end
-    // the model costs N * N work a cycle, so the large builds run fewer cycles
+    // A cycle of the allocator costs the simulator about N * N work, and
+    // twice that with the registered grant, so those builds run fewer cycles
     if (directed == "") begin
-      if (N >= 32) traffic_cycles = traffic_cycles * 2 / 5;
+      if (N >= 32) traffic_cycles = traffic_cycles / 5;
+      else if (N >= 16 && GNT_REG) traffic_cycles = traffic_cycles * 3 / 10;
       else if (N >= 16) traffic_cycles = traffic_cycles * 3 / 5;
     end
   endtask

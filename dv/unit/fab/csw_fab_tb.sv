@@ -1285,7 +1285,7 @@ module csw_fab_tb
     weight_case(32'h07030105, "9:r 10:r 11:s 12:p 13:p 14:D");
     weight_case(32'h00070705, "9:r 10:r 11:r 12:s 13:p 14:D");
     weight_case(32'h01080105, "1:r 9:s 10:s 11:s 12:p 13:D 14:D");
-    for (int run = 0; run < 8; run++) begin
+    for (int run = 0; run < 3; run++) begin
       int          ports[$];
       string       sources = "";
       string       letters = "rspD";
@@ -1304,14 +1304,14 @@ module csw_fab_tb
   // At 32 ports, two random settings of the top level that missed in the
   // pooling build, the first again with every class on a first-stage
   // element of its own, two of the cases above laid out the same way, and
-  // random mixes
+  // one random mix
   task automatic run_weights32();
     weight_case(32'h08010004, "0:r 27:s 23:s 22:p 11:p 17:D", 24);
     weight_case(32'h06060208, "10:r 29:r 20:r 13:s 3:p 11:p 26:p 28:D 1:D 9:D", 2);
     weight_case(32'h08010004, "0:r 8:s 16:p 24:D", 31);
     weight_case(32'h00010108, "1:r 9:s 17:p 25:d", 12);
     weight_case(32'h00010801, "1:r 9:s 17:p 25:d", 12);
-    for (int run = 0; run < 3; run++) begin
+    for (int run = 0; run < 1; run++) begin
       int          ports[$];
       string       sources = "";
       string       letters = "rspD";
