@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 PROOFS = os.path.join(ROOT, "dv", "mutants", "eqy")
@@ -69,16 +70,26 @@ def apply_row(row, tree):
 
 
 def run(command, tree, log, timeout, env=None):
+    """Exit status (None past the timeout) and CPU seconds of one command."""
     with open(log, "w", encoding="utf-8") as handle:
         process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True,
                                    env=dict(os.environ, **(env or {})))
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        # Reaped here rather than by Popen, so that the CPU time of the
+        # command and of every child it waited for comes back with it
+        deadline = time.monotonic() + timeout
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if not timed_out and time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                timed_out = True
+            time.sleep(0.2)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        cpu = usage.ru_utime + usage.ru_stime
+        return (None if timed_out else process.returncode), cpu
 
 
 def passed_before(test, logs):
@@ -106,45 +117,51 @@ def passed_before(test, logs):
 
 
 def baseline(test, name, work, timeout, logs=None):
+    """True when the test passes on an unmutated copy, and its CPU seconds."""
     if passed_before(test, logs):
         print(f"run.py: '{test}' passed on this tree in {logs}, so its baseline is not run again")
-        return True
+        return True, 0.0
     tree = os.path.join(work, name)
     copy_tree(tree)
-    return run(test, tree, os.path.join(tree, "test.log"), timeout) == 0
+    status, cpu = run(test, tree, os.path.join(tree, "test.log"), timeout)
+    print(f"run.py: baseline '{test}' took {cpu:.0f} CPU seconds")
+    return status == 0, cpu
 
 
 def judge(row, work, timeout):
+    """The row's result and the CPU seconds of its compile check and test run."""
     tree = os.path.join(work, row["id"])
     copy_tree(tree)
     if not apply_row(row, tree):
-        return "line gone"
+        return "line gone", 0.0, 0.0
 
     # A mutant that does not compile is no kill. MIN8 elaborates every unit
-    # but the multistage fabric, which the pooling build adds.
-    status = run("make -s compile-min8 compile-pooling", tree, os.path.join(tree, "compile.log"),
-                 timeout)
+    # but the multistage fabric, which the pooling build adds. The pooling
+    # compile stays for rows outside the fabric too, because it elaborates the
+    # branches for 32 ports and two VCs per class that MIN8 leaves out.
+    status, compile_cpu = run("make -s compile-min8 compile-pooling", tree,
+                              os.path.join(tree, "compile.log"), timeout)
     if status != 0:
-        return "no build" if status is not None else "time-out"
+        return ("no build" if status is not None else "time-out"), compile_cpu, 0.0
 
     # A wall-clock time-out is no kill, the testbench's own watchdog is one.
     # A unit test stops after the first of its builds with a failing test.
-    status = run(row["test"], tree, os.path.join(tree, "test.log"), timeout,
-                 {"UNIT_FAIL_FAST": "1"})
+    status, test_cpu = run(row["test"], tree, os.path.join(tree, "test.log"), timeout,
+                           {"UNIT_FAIL_FAST": "1"})
     if status is None:
-        return "time-out"
-    return "survived" if status == 0 else "killed"
+        return "time-out", compile_cpu, test_cpu
+    return ("survived" if status == 0 else "killed"), compile_cpu, test_cpu
 
 
 def prove(row, work, timeout):
     """Run the row's equivalence proof; a missing or undecided proof fails."""
     if not any(os.path.isfile(os.path.join(PROOFS, row["id"] + ext)) for ext in (".sby", ".eqy")):
-        return "no proof"
+        return "no proof", 0.0
     log = os.path.join(work, row["id"] + ".proof.log")
-    status = run(f"bash {PROOFS}/prove.sh {row['id']}", ROOT, log, timeout)
+    status, cpu = run(f"bash {PROOFS}/prove.sh {row['id']}", ROOT, log, timeout)
     if status is None:
-        return "proof time-out"
-    return "proved" if status == 0 else "not proved"
+        return "proof time-out", cpu
+    return ("proved" if status == 0 else "not proved"), cpu
 
 
 def verdict(row, result, proof):
@@ -194,25 +211,34 @@ def main():
         baselines = list(pool.map(lambda pair: baseline(pair[1], f"baseline{pair[0]}", work,
                                                         args.timeout, args.unit_logs),
                                   enumerate(tests)))
-    failing = [test for test, ok in zip(tests, baselines) if not ok]
+    failing = [test for test, (ok, _) in zip(tests, baselines) if not ok]
     for test in failing:
         print(f"run.py: '{test}' does not pass on the unmutated tree")
     if failing:
         sys.exit(1)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: judge(row, work, args.timeout), rows))
-        proofs = list(pool.map(lambda row: prove(row, work, args.timeout)
-                               if row["status"].startswith("equivalent") else "", rows))
+        judged = list(pool.map(lambda row: judge(row, work, args.timeout), rows))
+        proved = list(pool.map(lambda row: prove(row, work, args.timeout)
+                               if row["status"].startswith("equivalent") else ("", 0.0), rows))
+    results = [result for result, _, _ in judged]
+    proofs = [proof for proof, _ in proved]
 
     verdicts = [verdict(row, result, proof) for row, result, proof in zip(rows, results, proofs)]
     accepted = ("killed", "proved", "waived")
+    print("row\tresult\tline\ttest\tCPU seconds of compile check, test, proof")
     with open(os.path.join(work, "results.tsv"), "w", encoding="utf-8") as handle:
-        for row, result, proof, standing in zip(rows, results, proofs, verdicts):
+        for row, (result, compile_cpu, test_cpu), (proof, proof_cpu), standing in zip(
+                rows, judged, proved, verdicts):
             note = "" if standing in accepted else "  (not accepted)"
             shown = result + (f", {proof}" if proof else "")
-            print(f"{row['id']}\t{shown}\t{row['file']}:{row['line']}\t{row['test']}{note}")
+            print(f"{row['id']}\t{shown}\t{row['file']}:{row['line']}\t{row['test']}\t"
+                  f"{compile_cpu:.0f} {test_cpu:.0f} {proof_cpu:.0f}{note}")
             handle.write(f"{row['id']}\t{standing}\n")
+    totals = [sum(cpu for _, cpu in baselines), sum(cpu for _, cpu, _ in judged),
+              sum(cpu for _, _, cpu in judged), sum(cpu for _, cpu in proved)]
+    print(f"mutants: {sum(totals):.0f} CPU seconds in steps: baselines {totals[0]:.0f}, "
+          f"compile checks {totals[1]:.0f}, mutant runs {totals[2]:.0f}, proofs {totals[3]:.0f}")
 
     # The waiver limit holds for the whole table, whichever rows ran
     waived_rows = [row["id"] for row in table if row["status"].startswith("waived")]
