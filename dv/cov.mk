@@ -12,16 +12,15 @@ COV_TARGET := 90
 COV_RUN_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user $(COV_WAIVERS)
-# In the min8 build the code that runs every cycle is built with -O1 and the
+# In the min8 build the code that runs every cycle is built with -Og and the
 # rest without optimization. Without any, the build took about half the CPU
-# time, but each of its 66 runs about four times as much. The unit builds,
-# which run a few tests each, are built without optimization.
+# time, but each of its runs about four times as much. With -Og the build
+# took about a third less CPU time than with -O1. The unit builds, which run
+# a few tests each, are built without optimization.
 # Every C++ file of this build loads a precompiled header of about 9 MB,
-# which alone takes over a second, so the files are made three times larger
-# than in the simulation builds. Dead-store elimination took about a third
-# of the compile time of a file at -O1, so it is turned off.
+# so the files are made three times larger than in the simulation builds.
 COV_TOP_FLAGS := --output-split 60000 -CFLAGS -fno-tree-dse \
-                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                 -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # The 8-port build with its filter reaches the crossbar, the slices, the
 # ordering and error units and the registers. Its filter is set here, so the
@@ -103,12 +102,13 @@ $(COV_BUILD)/%/csw_tb: $(DV_SOURCES) $(COV_WAIVERS) $(COV_POINTS)
 # top-level runs, as many at a time.
 coverage:
 	@$(MAKE) -j4 coverage-build
-	@rm -f $(COV_BUILD)/*/*.dat $(COV_BUILD)/merged.dat
+	@rm -f $(COV_BUILD)/*/*.dat $(COV_BUILD)/*/*.cpu $(COV_BUILD)/merged.dat
 	@status=0; \
 	printf '%s\n' $(COV_UNIT_RUNS) | xargs -P $(COV_RUN_JOBS) -L 1 bash -c 'run=$$1; \
 	  unit=$${run%%:*}; rest=$${run#*:}; test=$${unit}_$${rest%:*}; \
-	  $(COV_BUILD)/$$unit/Vtb +test=$$test +seed=$${rest#*:} \
-	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $(COV_BUILD)/$$unit/$$test.log 2>&1' _ & \
+	  TIMEFORMAT="%U %S"; { time $(COV_BUILD)/$$unit/Vtb +test=$$test +seed=$${rest#*:} \
+	    +verilator+coverage+file+$(COV_BUILD)/$$unit/$$test.dat > $(COV_BUILD)/$$unit/$$test.log 2>&1; } \
+	    2> $(COV_BUILD)/$$unit/$$test.cpu' _ & \
 	$(COV_RUN_ENV) bash dv/run_tests.sh $(COV_BUILD) $(COV_RUN_JOBS) $(COV_BUILDS) || status=1; \
 	wait; \
 	dats=""; \
@@ -119,6 +119,10 @@ coverage:
 	  else \
 	    echo "FAIL $$test (unit testbench, log in $$log)"; status=1; \
 	  fi; \
+	done; \
+	for unit in $(COV_UNITS); do \
+	  cat $(COV_BUILD)/$$unit/*.cpu 2>/dev/null | awk -v u=$$unit '{ c += $$1 + $$2; n++ } \
+	    END { printf "%s: %d unit testbench runs, %d CPU seconds\n", u, n, c }'; \
 	done; \
 	for log in $(COV_BUILD)/runs/*.log; do \
 	  run=$$(basename $$log .log); build=$${run%%.*}; label=$${run#*.}; test=$${label%%.*}; \
