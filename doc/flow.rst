@@ -1861,7 +1861,7 @@ corner cases:
        ``fab_fence_cycle``, ``fab_aged_wait``, ``voq_stream``,
        ``fab_input_fanout``, ``fab_reset_midflow``, ``fab_timeout_grant``,
        ``route_reset``, ``egr_class_weights``, ``fab_aged_class``,
-       ``fab_hold_request``, ``fab_class_weights``, ``class_weights_random``
+       ``fab_hold_request``, ``fab_class_weights``
 
 .. list-table:: Tests that CI leaves out, by build
    :header-rows: 1
@@ -1942,11 +1942,16 @@ corner cases:
        ``contiguity``, ``perf_latency``, ``perf_throughput``,
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
        ``order_reset``, ``order_random``, ``fab_input_fanout_classes``,
-       ``latency_lengths``, ``egr_credit_edge``, ``stall_live_partner``
+       ``latency_lengths``, ``egr_credit_edge``, ``stall_live_partner``,
+       ``class_weights_random``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
        target of its own, and pooling runs the fabric's figures. The
        fan-out test with two classes and the latency of every length run
        in MIN8, and their fabric part is the single-class fan-out's.
+       ``class_weights_random`` (27,142 cycles, the longest run but one)
+       runs in MIN8, and in the fabric ``fab_class_weights`` runs here and
+       the whole-fabric unit tests ``fab16_weights`` and ``fab32_weights``
+       draw random mixes of their own
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and

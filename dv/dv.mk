@@ -136,7 +136,7 @@ DV_CI_TESTS_ms16 := multiflit credit_relink reset_mid link_reset order_pin order
                     fab_blocked_home fab_blocked_deep protected_pool fab_fence_cycle \
                     fab_aged_wait voq_stream fab_input_fanout fab_reset_midflow \
                     fab_timeout_grant route_reset egr_class_weights fab_aged_class \
-                    fab_hold_request fab_class_weights class_weights_random
+                    fab_hold_request fab_class_weights
 # The 32-port builds, whose runs take up to 6.4 GB each. DV_BIG_JOBS caps
 # their runs at a time, and where DV_BIG_LOCK names a lock file, the parts
 # that share it run one such batch at a time (make test).
