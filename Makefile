@@ -36,6 +36,7 @@ LINT_BUILDS := coherent min8 max32 $(if $(filter 1,$(LINT_POOLING)),pooling)
 # Verilator's -Wall pass runs on the two shipped builds. The corners are
 # linted by slang: MAX32 took about 14 minutes in Verilator, and MIN8 about 4
 # CPU minutes, which the coverage part's Verilator build of MIN8 repeats.
+# Both were timed with the DFG pass, which lint now leaves out.
 # make lint-verilator-min8 and lint-verilator-max32 still run them.
 VERILATOR_LINT_BUILDS := $(filter-out max32 min8,$(LINT_BUILDS))
 ELAB_BUILDS := coherent min8 pooling max32
@@ -48,7 +49,11 @@ EQY ?= eqy
 OPEN_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(SBY) $(EQY)
 
 LINT_WAIVERS := lint/waivers.vlt
-VERILATOR_LINT_FLAGS := --lint-only -Wall --error-limit 100
+# Verilator's DFG optimizer took about 40% of the pooling pass and only
+# rewrites logic for the C++ model, which lint never builds, so lint runs
+# without it. The warnings are the same, but for the synchronized reset,
+# which is then reported under the names of its ports (lint/waivers.vlt).
+VERILATOR_LINT_FLAGS := --lint-only -Wall --error-limit 100 -fno-dfg
 SLANG_LINT_FLAGS := --error-limit 100 -Werror
 
 # Slow-corner libraries for synthesis, RAM macros last
