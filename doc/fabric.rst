@@ -1209,8 +1209,9 @@ test list, on commit 044ee19.
      - 0.1 points
      - 0.1 points
 
-``make unit-test UNIT=fab`` runs ``fab16_weights``, whose 21 cases of the
-16-port fabric all come within 0.2 points of their weighted shares.
+``make unit-test UNIT=fab`` runs ``fab16_weights``, whose 15 cases of the
+16-port fabric (12 fixed and 3 drawn) come within 0.2 points of their
+weighted shares.
 
 With the waiting flags of the queue caps (section Queue caps) ``make
 top-test TEST=<test> BUILD=<build> SEED=<seed>`` gave, on commit 85d139a,
@@ -1220,7 +1221,7 @@ top-test TEST=<test> BUILD=<build> SEED=<seed>`` gave, on commit 85d139a,
 ``class_weights_random`` came within 0.3 points of every weighted share on
 seeds 1 and 2 in the pooling build, and passed on seeds 1 to 4 in ``ms16``.
 The 32-port fabric testbench (``fab32_weights``) comes within 0.3 points in
-all its eight cases.
+each of its six cases (five fixed and one drawn).
 
 With one of four middle elements fenced, six of the eight paths out of each
 input element remain, so the first stage can carry at most 75% of port

@@ -1599,8 +1599,10 @@ one line of counts, for example::
 
    mutants: 38 of 38 rows of the table run: 32 killed, 6 proved equivalent (M03 M07 M11 M14 M21 M30), 0 waived (none), 0 not accepted (none)
 
-``MUTANT_UNITS`` (unit names such as ``ingress fab_in``) and ``MUTANT_IDS``
-(``M03,M39``) narrow a run by hand.
+``run.py`` prints each row's CPU seconds for its compile check, test and
+proof, and a line of totals for each kind of step. ``MUTANT_UNITS`` (unit
+names such as ``ingress fab_in``) and ``MUTANT_IDS`` (``M03,M39``) narrow a
+run by hand.
 
 .. list-table:: Mutant rows that stand without a kill
    :header-rows: 1
@@ -1649,7 +1651,7 @@ row by hand if the row's line changes.
 Table history
 ~~~~~~~~~~~~~
 
-Rows are added by draws and never rewritten. When the RTL around a row's
+Rows are added by draws, and their faults are never rewritten. When the RTL around a row's
 line moves, the row follows its line. When the logic of a line moves to
 another line or file, the row's fault goes to the line that now does that
 job, and the row says so. These are the changes since the table began:
@@ -1685,6 +1687,15 @@ job, and the row says so. These are the changes since the table began:
   moved with the lines above it.
 * M03, M21 and M30 were survivors until their proofs closed, and M07 and
   M11 were waived until theirs did. No survivor has left the table.
+* Nine killed rows moved to cheaper tests that a run showed to kill them:
+  M35 from ``random_heavy`` in pooling to the whole-fabric unit test
+  ``fab16_busy`` (assertion ``OwedInRange``), M38 from ``coh_flows`` in
+  coherent to ``coh_flows`` in MIN8 (cycle watchdog), M06 from
+  ``random_heavy`` to ``err_unroutable`` in MIN8 (the port flit counters),
+  M12, M16 and M17 from ``random_heavy`` to the egress unit tests, M18 to
+  the ingress unit tests, and M28 and M40 to the fab1 build of the fabric
+  unit tests. The proved rows M03 and M30 run the egress unit tests and
+  ``fab16_busy``, which drive their units, and keep their proofs.
 
 CI
 --
@@ -1693,53 +1704,68 @@ CI runs ``bash .ci/run`` in a fresh clone. The script installs the Debian
 packages that the targets use, checks that every tool is on ``PATH``, and
 runs ``make lint``, ``make elab`` and ``make formal`` side by side, then
 ``make test`` once lint has ended, and ``make mutants`` (every row of the
-table and its proofs) once the tests have ended, each as a make of its own. It
-prints their output once all have ended. ``make test`` runs its four parts
-side by side (Tests, above). It
-prints the CPU seconds of each target and of each test part, the closing
-count of the tests, the mutant counts, and its own wall and CPU time. Synthesis, the model checks, the layout and the
-gate-level run are not part of CI.
+table and its proofs) once the tests have ended, each as a make of its own.
+It prints their output once all have ended, then the CPU seconds of each
+target and of each test part, the closing count of the tests, the mutant
+counts, and its own wall and CPU time. Synthesis, the model checks, the
+layout and the gate-level run are not part of CI.
 
 Jobs
 ~~~~
 
 ``make -j`` of elab, ``UNIT_JOBS`` and ``FORMAL_JOBS`` are the core count,
-from ``CI_JOBS`` or else ``nproc``. ``DV_COMPILE_JOBS``, the C++ compiles of
-the coverage part's Verilator builds (up to 2 GB each), is one for every
-3 GB above 8 GB free, at most the core count.
-Lint's Verilator pass over the pooling build takes about 7.6 GB, and beside
-the 32-port simulations, the C++ compiles and the mutants' pooling runs it
-ran the machine out of memory in two CI runs, which killed a simulation.
-So the tests wait for lint, and lint runs its two Verilator passes (about 3
-and 7.6 GB) together where 16 GB are free. They take about 450 and 850 CPU
-seconds, the longest single steps of CI.
-Each top-level part (``dv-test``, ``dv-coh`` and the coverage runs) gets
-half as many simulations at a time as there are cores, rounded up, and fewer
-where free memory is short: one simulation for every 6 GB above 8 GB free,
-because Verilator's ``-Wall`` pass over the pooling build takes about 7.6 GB
-and a 32-port run up to 3.4 GB. With 23 GB free that is two a part.
-``dv-test`` holds about three times the CPU time of ``dv-coh``, so where the
-two have four simulations between them ``dv-test`` runs three
-(``DV_RUN_JOBS``) and ``dv-coh`` one (``DV_COH_RUN_JOBS``). Each part starts
-the runs of its dearest build first (pooling, then ``max32f16``, ``ms16``
-and coherent in ``dv-test``, ``max32`` before coherent in ``dv-coh``), so
-that no long run is left to start at the end. On two cores each part runs
-one simulation at a time, and the parts, lint, elab and the proofs share the
-two cores.
+from ``CI_JOBS`` or else ``nproc``. The simulations take their job counts
+from the memory that is free when CI starts, because the largest steps are
+large. The resident sizes below were sampled every 20 seconds during
+``bash .ci/run`` on commit d9a76fe.
 
-The mutants start once ``make test`` has ended, whose unit-test passes stand
-for the baselines of the rows' unit-test commands. Most of their runs are
-unit and 8-port simulations of under 1 GB, but the first stage's rows run a
-pooling simulation, so ``MUTANT_JOBS`` is one for every 4 GB above 8 GB
-free, at most half the cores.
+.. list-table:: Peak memory of the largest steps
+   :header-rows: 1
+
+   * - Step
+     - Peak
+   * - Verilator's lint pass over pooling, and over coherent
+     - 9.5 GB, 3.1 GB
+   * - a run in pooling, ``max32`` and ``max32f16``
+     - 6.3 GB, 6.4 GB, 5.5 GB
+   * - a run in coherent, ``ms16`` and MIN8
+     - 3.2 GB, 2.7 GB, 1.2 GB
+   * - a C++ compile of a Verilator build
+     - 2 GB
+
+The tests wait for lint, which runs its two Verilator passes together
+where 16 GB are free. Each top-level part (``dv-test``, ``dv-coh`` and the
+coverage runs) then gets half as many simulations at a time as there are
+cores, rounded up, and at most one for every 6 GB above 8 GB free, which is
+two a part with 23 GB free. Where ``dv-test`` and ``dv-coh`` have four
+between them, ``dv-test`` runs three (``DV_RUN_JOBS``) and ``dv-coh`` one
+(``DV_COH_RUN_JOBS``). The 32-port batches (pooling, ``max32f16`` and
+``max32``) run one at a time across both parts through a lock file, with
+one run at a time for every 7 GB above 14 GB free (``DV_BIG_JOBS``, one
+with 23 GB free), because three pooling runs beside the ``max32`` run ran
+the machine out of memory in a CI run, which killed a run. ``dv-test``
+starts with its 32-port builds and ``dv-coh`` with coherent, so that the
+lock is busy from the start. The C++ compiles of the coverage part take one
+job for every 3 GB above 12 GB free (``DV_COMPILE_JOBS``). The mutant rows,
+whose runs take at most about 1.2 GB, take half the cores and at least two
+(``MUTANT_JOBS``). On two cores each part runs one simulation at a time,
+and the parts share both cores.
+
+The simulator's batch mode builds the testbench again for every run whose
+random start state differs. ``dv-test`` and ``dv-coh`` therefore give every
+run of one build the same start state, drawn from ``DV_START_SEED`` (1 by
+default), and run them as one batch on one build. Each test keeps its own
+seed, and a run of a batch is repeated alone by ``make top-test
+TEST=<test> SEED=<seed> BUILD=<build> START_SEED=1``.
 
 Budget
 ~~~~~~
 
-CI must end within an hour on two cores, which leaves about 110 CPU minutes
-for the whole run, and within half an hour on this project's 8-core
-machine. The whole list in every build costs several times that, so CI
-cuts the work in five ways:
+CI must end within 100 minutes on two cores, and aims at half an hour on
+this project's 8-core machine. Two cores give 200 CPU minutes in 100
+minutes, and the parts do not keep both busy throughout, so the whole run
+is held to about 150 CPU minutes. The whole list in every build costs
+several times that, so CI cuts the work in these ways:
 
 * Nothing runs twice. The 8-port list runs only in the Verilator build of
   the coverage part, and the unit tests that the coverage part runs
@@ -1753,20 +1779,23 @@ cuts the work in five ways:
   requirements. The fabric's own tests run in the 16-port multistage build,
   at about a third of the cost of a 32-port run.
 * The coverage part's MIN8 build compiles the code that runs every cycle
-  with ``-O1`` and the rest without optimization, since at ``-O0``
-  throughout its 66 runs took about four times as long (1,661 CPU seconds
-  in the previous CI run). Every C++ file of that build loads a
-  precompiled header of about 9 MB, and an empty file compiled by hand with
-  it took 1.3 CPU seconds, so the build writes files three times larger
-  than the simulation builds (``--output-split 60000``, 251 files instead
-  of 402). Dead-store elimination (``-fno-tree-dse``) is turned off,
-  because it took about a third of the compile time of the two ``-O1``
-  files that were compiled by hand with and without it. The part's four Verilator
-  builds run side by side, since the MIN8 build spends several minutes in
-  Verilator on one core, and its unit testbench runs go beside the
-  top-level runs. The unit builds, which run a few tests each, stay
-  at ``-O0``: the fabric element testbench took 97 CPU seconds to build and
-  11.7 to run ``fab2_random`` at ``-O0``, and 179 and 2.7 with ``-O1``.
+  with ``-Og`` and the rest without optimization. Without optimization its
+  runs took about four times as long. The build took 799 CPU seconds with
+  ``-Og`` against 1,254 with ``-O1``, measured at different loads, and its
+  96 runs 761 and 765 (``make build/cov/min8/csw_tb`` and ``make
+  coverage``, commit f8adfbb and its parent). Every C++ file of that build
+  loads a precompiled header of about 9 MB, so the build writes files three
+  times larger than the simulation builds (``--output-split 60000``). The
+  unit builds, which run a few tests each, stay at ``-O0``.
+* Lint runs Verilator without its DFG optimizer (``-fno-dfg``), which took
+  about 40% of the pooling pass and only rewrites logic for the C++ model
+  that lint never builds. ``make lint-verilator-pooling`` took 498 CPU
+  seconds without it against 1,064 with it, measured back to back on a
+  quiet machine, and ``make lint-verilator-coherent`` 146 against 306
+  (commit 8bb6764 and its parent). The warnings are the same but for the
+  synchronized reset, which the pass then reports under the names of its
+  ports, and the arbiter's prefix array is split in the waiver file
+  (``split_var``), so that Verilator sees no loop through it.
 * The 32-port corner's runs outside the filter take the 16K-entry filter
   (``max32f16``), whose sweep after reset is 128 cycles rather than 4,096.
   ``coh_flows`` runs with the 512K-entry filter, so the corner of the
@@ -1779,13 +1808,22 @@ cuts the work in five ways:
   itself is set by the specification (``SF_ENTRIES / 128`` cycles), and a
   test waits for it only where the specification holds an operation until
   it ends.
-* A mutant's unit test stops after the first of its testbench's builds with
-  a failing test (``UNIT_FAIL_FAST``), and a mutant is compiled in MIN8 and
-  pooling only, which between them elaborate every unit. The unit tests
-  that passed in the same run stand for the baseline run of a row's
-  unit-test command (``MUTANT_UNIT_LOGS``), so only a command with a test
-  that ``unit-test`` left to the coverage part, or a top-level test, runs
-  its baseline again.
+* The allocator's random unit tests run a fifth of their traffic cycles at
+  32 ports and three tenths at 16 ports with the registered grant, and the
+  whole-fabric weights tests draw three random mixes at 16 ports and one at
+  32 beside their fixed cases. Each random case still reaches its required
+  cover points, and each share is still counted over 2,000 cycles.
+* Every mutant row's test is a unit test or an 8-port top-level test that
+  kills it, so no row runs a 32-port simulation. A mutant's unit test stops
+  after the first of its testbench's builds with a failing test
+  (``UNIT_FAIL_FAST``), and a mutant is compiled in MIN8 and pooling only,
+  which between them elaborate every unit. The unit tests that passed in
+  the same run stand for the baseline runs of the rows' unit-test commands
+  (``MUTANT_UNIT_LOGS``), so only the three top-level commands
+  (``err_unroutable``, ``err_capture`` and ``coh_flows`` in MIN8) run their
+  baselines again. ``make mutants`` took 734 CPU seconds with this table
+  against 2,316 with the table of commit d9a76fe, both measured on a loaded
+  machine (commit d03a5c9).
 
 Every test keeps its run in ``make dv-test-full``, which runs every test of
 the list in every build and must pass before a release. These tests stay in
@@ -1927,7 +1965,7 @@ corner cases:
      - the 512K-entry filter's sweep; the coherence tests run in coherent
        and MIN8, and ``perf_filter_rate`` in coherent.
        ``reset_mid``, ``order_full`` and ``fab_fence_each`` (about 220,
-       210 and 260 CPU seconds in ``max32f16`` in the CI run below) take no
+       210 and 260 CPU seconds in ``max32f16`` in an earlier CI run) take no
        step of their own that depends on the VC count, and run in ``ms16``
        (about 90, 30 and 90), where ``fab_fence_each`` fences both middle
        elements in turn; ``perf_fenced`` fences one of the pooling build's
@@ -1961,195 +1999,4 @@ tests run in ``dv-coh``, not in ``dv-test``.
 Latest run
 ~~~~~~~~~~
 
-The latest ``bash .ci/run`` ran with eight jobs in a fresh clone of commit
-9b4e9c0 (the code of commit f1ebae3) with an empty ``HOME`` and ``CI=true``,
-on this project's 8-core, 23 GB machine. The two-core run below still ran
-its last mutant rows in the first seven minutes, so the run found 19 GB
-free and ran one simulation at a time in each test part. It passed in
-3,147 s of wall time and 7,239 CPU seconds (121 minutes), with
-242 tests passed and 0 failed, 25 proofs, and 38 of 38 mutant rows
-killed or proved: lint 1,260, elab 38, ``make formal`` 420,
-``make test`` 4,200 and ``make mutants`` 1,315 CPU seconds.
-
-A run on two cores, ``CI_JOBS=2`` and pinned to two cores with
-``taskset``, ran in a fresh clone of commit 2582046 (this RTL but for the
-age compare of commit f1ebae3) with an empty ``HOME`` and ``CI=true``, while
-a whole-build synthesis and the release runs used the other six cores. It
-passed in 5,127 s of wall time (85 minutes) and 7,939 CPU seconds (132
-minutes), with 242 tests passed and 0 failed, 25 proofs, and 38 of 38
-mutant rows killed or proved. That is inside the 100 minutes aimed at for
-two cores, and over the 110 CPU minutes. A run beside other work takes more
-CPU time than one alone, and no quiet two-core run was made on this code.
-
-.. list-table:: CPU seconds of the two-core CI run
-   :header-rows: 1
-
-   * - Part
-     - CPU seconds
-     - Contents
-   * - ``make lint``
-     - 1,160
-     - Verilator on coherent and pooling, slang on four builds
-   * - ``make elab``
-     - 38
-     - four builds
-   * - ``make formal``
-     - 415
-     - 25 proofs
-   * - ``unit-test``
-     - 422
-     - the unit tests but those left to the coverage part
-   * - ``dv-test``
-     - 1,817
-     - pooling (4 runs), ``max32f16`` (2), ``ms16`` (20), coherent (10)
-   * - ``dv-coh``
-     - 668
-     - coherent and ``coh_flows`` in ``max32``
-   * - coverage
-     - 1,897
-     - four Verilator builds, 84 MIN8 runs and the unit testbench runs
-   * - ``make mutants``
-     - 1,515
-     - 38 rows, one at a time, and the proofs of the six equivalent rows
-
-Earlier runs
-~~~~~~~~~~~~
-
-One ``bash .ci/run`` was run in a fresh clone with an empty ``HOME`` and
-``CI=true`` on this project's 8-core, 23 GB machine, with eight jobs, while
-a sweep of 32-port runs took up to 10 GB beside it. It took 2,575 s of wall
-time and 10,102 CPU seconds (168 minutes). It failed on two points. The
-Verilator lint of the pooling build was killed for lack of memory (the
-other run's doing; run again alone in the same clone, it passed). The
-element testbench did not build in Verilator, so the coverage part ran no
-test; the testbench was fixed, and ``make coverage`` run again in the same
-clone passed every run (99.4% of lines, 98.4% of branches, every required
-cover point). Everything else passed, the mutants included.
-
-.. list-table:: CPU seconds of that CI run
-   :header-rows: 1
-
-   * - Part
-     - CPU seconds
-     - Contents
-   * - ``make lint``
-     - 655
-     - Verilator coherent, pooling killed part way, slang on four builds
-   * - ``make elab``
-     - 56
-     - four builds
-   * - ``make formal``
-     - 869
-     - 19 proofs, the fabric element 339 and the ingress buffer slots 145
-   * - ``unit-test``
-     - 344
-     - 82 tests and one known failure; 23 left to the coverage part
-   * - ``dv-test``
-     - 3,551
-     - coherent 568 (7 runs), ``max32f16`` 1,006 (5), ``ms16`` 894 (13),
-       pooling 1,080 (4)
-   * - ``dv-coh``
-     - 798
-     - coherent 510 (7 runs), ``coh_flows`` in ``max32`` 286
-   * - coverage
-     - 2,707
-     - the Verilator builds only; the runs, made again afterwards, took
-       314 for the 68 MIN8 runs and a few hundred for the unit testbenches
-   * - ``make mutants``
-     - 1,118
-     - 35 rows
-
-A whole run therefore takes about 11,000 CPU seconds (over 180 minutes) on
-this machine under load, against the 110 CPU minutes aimed at, and the
-largest parts are the 32-port and pooling runs of ``dv-test``, the MIN8
-Verilator build of the coverage part and the mutants (README, Known
-issues).
-
-The previous run, with the subsets before this change, took 51 minutes of
-wall time and 221 CPU minutes.
-
-Since that run
-~~~~~~~~~~~~~~
-
-The changes of the Budget and Jobs sections above were measured part by
-part, not in a whole ``bash .ci/run``, on the same 8-core machine while
-other runs kept its load average between 23 and 32. The CPU seconds of a
-loaded machine are rough, because page faults and cache misses cost more
-there, so each figure below is a guide rather than a budget.
-
-.. list-table:: CPU seconds (user and system) part by part
-   :header-rows: 1
-
-   * - Part
-     - CI run above
-     - Now
-     - How measured
-   * - ``dv-test``, ``max32f16``
-     - 1,006 (5 runs)
-     - 255 (2 runs, 3 minutes of wall time)
-     - ``make dv-test DV_BUILDS=max32f16 DV_RUN_JOBS=2``
-   * - ``dv-test``, ``ms16``
-     - 894 (13 runs)
-     - 578 (12 runs, 5 minutes of wall time, before ``protected_pool``
-       rejoined the subset and ``fab_fence_cycle`` joined it;
-       ``protected_pool`` took 86 in the CI run)
-     - ``make dv-test DV_BUILDS=ms16 DV_RUN_JOBS=2``
-   * - MIN8 Verilator build of the coverage part
-     - 1,867
-     - 1,436, with its 251 files
-     - ``make build/cov/min8/csw_tb DV_COMPILE_JOBS=2``
-   * - the 68 MIN8 runs of the coverage part
-     - 314 (run again after the CI run)
-     - 396
-     - ``make coverage COV_RUN_JOBS=2``, as printed by the part
-   * - the rest of ``make coverage``: the three unit testbench builds, the
-       68 MIN8 runs and the 23 unit runs
-     - about 840 for the unit builds, 314 for the 68 runs and a few
-       hundred for the unit runs, the runs made again after the CI run
-     - 1,599, of which the runs took 989 (396 for the 68 MIN8 runs and the
-       rest for the unit runs, of which the four ``fab16_`` runs took 409
-       when run again one after the other)
-     - ``make coverage COV_RUN_JOBS=2`` with the MIN8 build already made,
-       and ``make coverage COV_RUN_JOBS=1`` again with every build made
-       (runs only, 12 minutes of wall time with the unit runs beside the
-       top-level runs)
-   * - ``unit-test``
-     - 344
-     - 383
-     - ``make unit-test`` with the coverage part's tests left out, as in CI
-       (the same tests; the difference is the load)
-
-The system time was looked at in the run that had the most of it in the
-CI run. ``pooling.perf_latency`` took 194 user and
-17 system seconds alone (the command of ``make top-test TEST=perf_latency
-SEED=31 BUILD=pooling``, under GNU ``time``), against 191 and 95 in the CI run, with
-1.4 million minor page faults and a resident size that grows from 1.5 GB
-after the build to over 3 GB during the run. That test sends 64 messages
-one at a time, so the testbench holds little, and the system time of the
-CI run came from the simulator's own memory use on a machine short of
-memory. ``coherent.perf_throughput`` was not run again.
-
-The simulator's batch mode builds the testbench again for every run whose
-random start state differs. ``dv-test`` and ``dv-coh`` therefore give every
-run of one build the same start state, drawn from ``DV_START_SEED`` (1 by
-default), and run them as one batch on one build. Each test keeps its own
-seed. A pooling build costs about 125 CPU seconds and ``smoke`` about 60 on
-top of it (``perf_latency`` alone 189, with ``smoke`` in the same batch 251).
-The coherent subset of ``dv-test`` took 483 CPU seconds in one batch, and the
-``ms16`` subset 791 for 15 runs, whose fabric tests spend most of their time
-running (``make dv-test DV_BUILDS=ms16`` and ``DV_BUILDS=coherent``, three
-runs at a time, on a machine loaded by other runs). A run of a batch is
-repeated alone by ``make top-test TEST=<test> SEED=<seed> BUILD=<build>
-START_SEED=1``.
-
-Verilator's ``-Wall`` pass spends most of its time in its DFG optimization
-(363 of 666 seconds in ``dfg-breakCycles`` for MIN8, by ``--stats``).
-Without it (``-fno-dfg``) the MIN8 pass took 75 instead of 222 user
-seconds, but it then reports a ``UNOPTFLAT`` loop on the arbiter's prefix
-chain and ``SYNCASYNCNET`` on the top level's synchronized reset, which the
-default pass does not. So ``make lint`` keeps the default pass.
-
-The next candidate is the whole-fabric unit testbench of the coverage
-part, whose four runs at ``-O0`` take about 410 CPU seconds. A build of it
-at ``-O1`` was started and stopped unfinished, so whether it pays for
-itself is not known.
+LATEST_RUN_TEXT
