@@ -434,13 +434,12 @@
   localparam int WEIGHT_QUEUE = 4;
 
   // Allowed distance of a class's share from its weight over the sum, in
-  // percentage points. Deficit round robin in flits keeps a class that
-  // always has a message waiting within about one round (the sum of the
-  // weights, 10 to 16 flits here) and one message (2 flits) of its
-  // weighted count over any window, under one point at 2,500 cycles. The
-  // rest leaves room for tx cycles lost while a queue at the egress
-  // refills.
-  localparam real WEIGHT_TOLERANCE = 3.0;
+  // percentage points (interface specification, Egress arbitration).
+  // Deficit round robin in flits keeps a class that always has a message
+  // waiting within about one round (the sum of the weights, 10 to 16 flits
+  // here) and one message (2 flits) of its weighted count over any window,
+  // under one point at 2,500 cycles.
+  localparam real WEIGHT_TOLERANCE = 2.0;
 
   logic [31:0] weight_values[3] = '{32'h0403_0201, 32'h0001_0108, 32'h0404_0404};
   int          weight_ops[NUM_CLASSES] = '{OP_RD_CUR, OP_SNP_INV, OP_RSP_S, OP_WR_POSTED};
