@@ -160,7 +160,9 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Ordering model | the reference model decides at the header, as the interface specification says (Waiting for a tracker entry), and counts a message as possibly queued until its header, or that of a later ordered message of its port and class that came after its tail, is seen on tx. It knows that a message waited only when four other domains surely held whole routed messages at its header, so random runs do not catch a switch that makes a header wait behind a message still being received: `order_random` seed 2095 and `order_partial_wait` pass on the RTL before the wait-queue fix. `order_partial_header` (CI: coherent) fails on that RTL, in the model's checks and its own (`dv/README.rst`) |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
-| Full list | `make dv-test-full` passed whole on the RTL of commit 2582046 in MIN8 (84 runs), `ms16` (52) and the coherent build (82). The pooling build last passed its whole list on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
+| Full list | `make dv-test-full DV_BUILDS="ms16 coherent"` passed whole on the RTL of commit 43c531f (commit d9a76fe): 58 runs in `ms16` and 91 in the coherent build. In pooling, 18 tests of the fabric, the class weights and reset that CI leaves out passed there by `make top-test TEST=<test> BUILD=pooling SEED=<seed>` with their list seeds (`fab_blocked_home`, `fab_blocked_deep`, the four `fab_fence_` tests, `fab_all_pairs`, `fab_aged_wait`, `fab_aged_class`, `fab_hold_request`, `fab_timeout_grant`, `fab_reset_midflow`, `fab_input_fanout`, `fab_class_weights`, `class_weights_random`, `egr_class_weights`, `order_class_stall`, `reset_mid`). MIN8 runs its whole list in CI. The rest of the pooling list last passed whole on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
+| Weak checks | `fab_aged_wait` never times its bound: in `ms16` and pooling (seed 50) every round's request was granted before it was older than `AGE_LIMIT`, so the 432-cycle bound of an aged pair was not reached, and the test does not check that the head aged. The assertions `NoDebtClamped` of the class order and `QueueBelowCap` of the queue caps cannot fire. The share model of the fabric element testbench leaves out the classes waiting at the sender, which makes its progress check stricter than the fabric document. `fab_blocked_deep` in pooling reports, without checking it, that the rx partners held no request credit in 1,761 to 2,000 of 2,000 cycles. A comment in `csw_fab.sv` gives a credit loop of 6 cycles where the fabric document gives 7 |
+| Verilator without its DFG pass | the whole-fabric unit testbench built with `-fno-dfg` stops on the one-hot grant assertion of `csw_prio_arb` in all four of its coverage runs. Verilator sees the arbiter's prefix levels as a combinational loop through one variable (UNOPTFLAT), which lint removes by splitting the array (`lint/waivers.vlt`) and which the simulation builds leave to the DFG pass. The cause was not traced further, so the simulation builds keep that pass |
 | CI time | eight cores: `bash .ci/run` in a fresh clone of commit b80089d with an empty HOME and a copy of shared/ beside it passed in 41 minutes of wall time (2,457 s) and 138 CPU minutes (lint 1,037, elab 36, `make formal` 523, `make test` 4,951 and `make mutants` 1,703 CPU seconds), with 264 tests passed, 0 failed, and 38 of 38 mutant rows killed or proved; a gate-level synthesis and run shared the machine in its last ten minutes. Two cores were not measured on this RTL. The last two-core run, on commit 2582046 beside other work, took 85 minutes for 7,939 CPU seconds, and this run's 8,256 CPU seconds put a two-core run near 90 minutes, inside the 100 asked but with little margin |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule runs in one cut only, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
