@@ -202,8 +202,9 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 TEST_PARTS := unit-test dv-test dv-coh coverage
 # Each part starts its runs build by build in this order. The 32-port
 # batches of dv-test and dv-coh run one at a time through a shared lock, so
-# dv-test starts with them and dv-coh runs its coherent batch first.
-TEST_DV_BUILDS := pooling max32f16 ms16 coherent
+# dv-test starts with pooling and runs ms16 and coherent while dv-coh's
+# max32 batch holds the lock, and dv-coh runs its coherent batch first.
+TEST_DV_BUILDS := pooling ms16 coherent max32f16
 TEST_COH_BUILDS := coherent max32
 
 test:

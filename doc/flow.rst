@@ -1744,8 +1744,9 @@ between them, ``dv-test`` runs three (``DV_RUN_JOBS``) and ``dv-coh`` one
 one run at a time for every 7 GB above 14 GB free (``DV_BIG_JOBS``, one
 with 23 GB free), because three pooling runs beside the ``max32`` run ran
 the machine out of memory in a CI run, which killed a run. ``dv-test``
-starts with its 32-port builds and ``dv-coh`` with coherent, so that the
-lock is busy from the start. The C++ compiles of the coverage part take one
+runs pooling first, then ``ms16`` and coherent while ``dv-coh``'s
+``max32`` batch holds the lock, and ``max32f16`` last, and ``dv-coh`` runs
+coherent first, so that the lock is busy from the start. The C++ compiles of the coverage part take one
 job for every 3 GB above 12 GB free (``DV_COMPILE_JOBS``). The mutant rows,
 whose runs take at most about 1.2 GB, take half the cores and at least two
 (``MUTANT_JOBS``). On two cores each part runs one simulation at a time,
