@@ -75,11 +75,12 @@ equivalent rows once the tests have ended. `doc/flow.rst` lists every target, an
 ## Measured results
 
 Each figure names the make target that measured it. Figures marked *CI
-run* come from the log of `bash .ci/run` on commit b80089d on eight cores,
-and the other figures of this RTL from `make top-test` on commit 7051d91,
-whose RTL is the same. The rows of the 32-port corner, the filter rates and
-the caching read's latency were measured by the named target on earlier RTL
-unless the row says otherwise.
+run* come from the log of `bash .ci/run` on commit 1a12287 on eight cores,
+whose RTL is that of commit 43c531f, and the figures of this RTL without a
+CI mark come from the named target on the RTL of 43c531f. The rows of the
+32-port corner and the filter rates outside `perf_filter_rate` in the
+coherent build were measured by the named target on earlier RTL unless the
+row says otherwise.
 
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
@@ -89,21 +90,21 @@ unless the row says otherwise.
 | Same | 16 ports, multistage | 10 cycles | none set | `make dv-perf DV_BUILDS=ms16` |
 | Zero-load latency, single-flit caching read (`RD_SHARED`, `RD_OWN`) through its slice, rx to the home's tx | coherent | 19 cycles, target missed (5 for a read that no slice handles) | at most 6 | `make top-test TEST=perf_coh_latency BUILD=coherent SEED=80` |
 | Accepted load, uniform random unicast, four classes, sinks always ready; no caching agent configured, so no caching read with its tracker entry and home round trip is in the load (`doc/interface.rst`, Performance) | coherent | 82.0% | at least 80% | `make test` (`perf_throughput`, CI run) |
-| Same | pooling | 81.3% | at least 80% | `make test` (`perf_throughput`, CI run) |
+| Same | pooling | 81.9% | at least 80% | `make test` (`perf_throughput`, CI run) |
 | Same | 8 ports, 1 VC | 87.2% | at least 80% | `make coverage` (`perf_throughput`, Verilator, CI run) |
 | Same | 16 ports, multistage | 81.8% | none set | `make top-test TEST=perf_throughput BUILD=ms16 SEED=32` |
 | Same | 32 ports, 4 VCs, 512K filter | 84.9%, on an earlier landing's RTL | at least 80% | `make top-test TEST=perf_throughput BUILD=max32 SEED=32` |
-| Accepted load with one of four middle elements fenced, against unfenced | pooling | 80.2% (65.8% against 82.0%) | at least 70% | `make test` (`perf_fenced`, CI run) |
+| Accepted load with one of four middle elements fenced, against unfenced | pooling | 79.7% (65.7% against 82.4%) | at least 70% | `make test` (`perf_fenced`, CI run) |
 | Same | 16 ports, multistage | 55.6% (45.7% against 82.2%) | none set | `make top-test TEST=perf_fenced BUILD=ms16 SEED=44` |
 | Fewest request flits per cycle on any other tx over a 2,000-cycle window while one port takes no request | pooling | 0.68 | at least 0.4 (interface specification, Performance) | `make top-test TEST=fab_blocked_home BUILD=pooling SEED=46` |
-| Same | 16 ports, multistage | 0.73 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
-| Same, 24 requests a port to the held port first, fewest over 500 cycles | 16 ports, multistage | 0.64 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47 BUILD=ms16` (pooling not run on this RTL; 0.66 on commit 7051d91) |
+| Same | 16 ports, multistage | 0.72 | at least 0.4 | `make test` (`fab_blocked_home`, CI run) |
+| Same, 24 requests a port to the held port first, fewest over 500 cycles | 16 ports, multistage | 0.64 | at least 0.4 | `make top-test TEST=fab_blocked_deep SEED=47 BUILD=ms16` (pooling 0.63 with `BUILD=pooling`) |
 | Filter Lookups per bank per cycle, burst of 120 Lookups a slice on a conflict-free stream | coherent | 1.00 (412 in 412 bank cycles) | 1 | `make top-test TEST=perf_filter_rate BUILD=coherent SEED=78` |
 | Filter pipeline passes per bank per cycle, conflict-free caching reads with their whole flow, 40-cycle home round trip | coherent | 1.00 (0.33 reads) | 1 | same run |
 | Same two figures | 32 ports, 512K filter | 1.00 and 1.00 | 1 | `make top-test TEST=perf_filter_rate BUILD=max32 SEED=78` |
 | Filter pipeline passes per bank per cycle, Lookups of lines with no sharer, homes that send no snoop | coherent, 32 ports | 1.00, 1.00 (0.49 Lookups, each with its Complete) | 1 | `make top-test TEST=perf_filter_rate_nosharer SEED=81` with `BUILD=coherent` and `BUILD=max32` |
 | Filter Lookups per bank per cycle, stream whose Lookups of a slice all fall in one sub-bank (not conflict-free) | coherent | 0.50 (0.95 passes on whole reads) | none set | `make top-test TEST=perf_filter_rate_onesub BUILD=coherent SEED=82` |
-| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.5% of lines, 98.7% of branches, 5 of 5 required cover points hit | 90% each | `make coverage` (CI run) |
+| Line and branch coverage of the RTL: 8-port build with its filter, the whole-fabric, fabric-element and slice-core testbenches | 8 ports, 16-port fabric | 99.6% of lines, 98.6% of branches, 5 of 5 required cover points hit | 90% each | `make coverage` (CI run) |
 | Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 9 counterexample copies fails with its expected message | all | `make model` |
 | Proofs of the units at small sizes | units | 26 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) and `csw_alloc.reserve2`, the waiting bound of aged pairs at 2x2 (30 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
