@@ -1736,8 +1736,10 @@ large. The resident sizes below were sampled every 20 seconds during
 The tests wait for lint, which runs its two Verilator passes together
 where 16 GB are free. Each top-level part (``dv-test``, ``dv-coh`` and the
 coverage runs) then gets half as many simulations at a time as there are
-cores, rounded up, and at most one for every 6 GB above 8 GB free, which is
-two a part with 23 GB free. Where ``dv-test`` and ``dv-coh`` have four
+cores, rounded up, but two on two cores, and at most one for every 6 GB
+above 8 GB free, which is two a part with 23 GB free. With one a part on
+two cores, ``dv-test`` ran its runs (about 2,900 CPU seconds) one after
+another and was the longest part by far. Where ``dv-test`` and ``dv-coh`` have four
 between them, ``dv-test`` runs three (``DV_RUN_JOBS``) and ``dv-coh`` one
 (``DV_COH_RUN_JOBS``). The 32-port batches (pooling, ``max32f16`` and
 ``max32``) run one at a time across both parts through a lock file, with
@@ -1749,8 +1751,7 @@ runs pooling first, then ``ms16`` and coherent while ``dv-coh``'s
 coherent first, so that the lock is busy from the start. The C++ compiles of the coverage part take one
 job for every 3 GB above 12 GB free (``DV_COMPILE_JOBS``). The mutant rows,
 whose runs take at most about 1.2 GB, take half the cores and at least two
-(``MUTANT_JOBS``). On two cores each part runs one simulation at a time,
-and the parts share both cores.
+(``MUTANT_JOBS``). On two cores the parts share both cores.
 
 The simulator's batch mode builds the testbench again for every run whose
 random start state differs. ``dv-test`` and ``dv-coh`` therefore give every
@@ -1765,8 +1766,9 @@ Budget
 CI must end within 100 minutes on two cores, and aims at half an hour on
 this project's 8-core machine. Two cores give 200 CPU minutes in 100
 minutes, and the parts do not keep both busy throughout, so the whole run
-is held to about 150 CPU minutes. The whole list in every build costs
-several times that, so CI cuts the work in these ways:
+should stay near 150 CPU minutes. The latest run took 163 (Latest run,
+below). The whole list in every build costs several times that, so CI cuts
+the work in these ways:
 
 * Nothing runs twice. The 8-port list runs only in the Verilator build of
   the coverage part, and the unit tests that the coverage part runs
@@ -2000,4 +2002,77 @@ tests run in ``dv-coh``, not in ``dv-test``.
 Latest run
 ~~~~~~~~~~
 
-LATEST_RUN_TEXT
+``bash .ci/run`` ran in a fresh clone of commit 1a12287 with an empty
+``HOME``, with nothing else running on this project's 8-core, 23 GB
+machine. It passed in 3,058 s of wall time (51 minutes) and 9,758 CPU
+seconds (163 minutes), with 281 tests passed and 0 failed, 26 proofs, and
+38 of 38 mutant rows killed or proved. The same run on commit d9a76fe,
+before the cuts of the Budget section and the lock of the 32-port batches,
+passed in 3,819 s and 12,842 CPU seconds. An earlier run of that commit ran
+the machine out of memory, which killed ``coh_flows`` in ``max32``.
+
+A whole ``bash .ci/run`` of commit 8e1b066 pinned to two cores (``taskset``,
+with the two jobs that ``nproc`` then gives) ended lint, elab and the proofs
+in 13 minutes. It was stopped 52 minutes into ``make test``, where ``dv-
+test``, with one simulation at a time, had only reached its second build, so
+the run was on course to pass 100 minutes. ``make test`` of commit 2c66f57,
+which runs two simulations a part on two cores, then ran alone pinned to two
+cores with the job counts of ``.ci/run``: its pooling batch of four runs
+took 50 minutes, and 57 minutes in, about 2,600 CPU seconds of the part's
+runs were left by the quiet eight-core figures, about 20 minutes more on two
+cores. With lint's 13 minutes and about 7 for the mutant rows (790 CPU
+seconds on eight cores), a whole two-core run would take about 100 minutes,
+at the limit rather than inside it. This is an estimate: no whole two-core
+run of the final commit was made. Each pooling run got about a third of a
+core beside the other parts, so the 32-port batches, one at a time through
+their lock (about 1,600 CPU seconds), are the longest stretch on two cores.
+
+.. list-table:: CPU seconds of the quiet 8-core runs
+   :header-rows: 1
+
+   * - Part
+     - d9a76fe
+     - 1a12287
+     - Contents
+   * - ``make lint``
+     - 1,480
+     - 748
+     - Verilator on coherent and pooling, slang on four builds
+   * - ``make elab``
+     - 33
+     - 43
+     - four builds
+   * - ``make formal``
+     - 628
+     - 706
+     - 26 proofs
+   * - ``unit-test``
+     - 1,098
+     - 752
+     - the unit tests but those left to the coverage part
+   * - ``dv-test``
+     - 3,253
+     - 2,882
+     - pooling (4 runs, 921), ``ms16`` (24, 969), coherent (12, 625),
+       ``max32f16`` (2, 363) on 1a12287
+   * - ``dv-coh``
+     - 958
+     - 1,013
+     - coherent (10 runs, 667) and ``coh_flows`` in ``max32`` (345)
+   * - coverage
+     - 2,892
+     - 2,817
+     - four Verilator builds, 96 MIN8 runs (1,075) and 23 unit testbench
+       runs (186)
+   * - ``make mutants``
+     - 2,499
+     - 790
+     - 38 rows, four at a time, and the proofs of the six equivalent rows
+
+The 96 MIN8 runs of the coverage part took 774 CPU seconds on d9a76fe with
+the per-cycle code at ``-O1`` and 1,075 on 1a12287 at ``-Og``, so much of
+the build's saving may be spent again in its runs. The two were not
+measured side by side in one run. The CPU time of one run
+in the simulator also varies by up to about 2.4 times between identical
+runs on a loaded machine, so each figure above is a guide rather than a
+budget.
