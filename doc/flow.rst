@@ -2018,15 +2018,16 @@ in 13 minutes. It was stopped 52 minutes into ``make test``, where
 build, so the run was on course to pass 100 minutes. ``make test`` of commit
 2c66f57, which runs two simulations a part on two cores, then ran alone
 pinned to two cores with the job counts of ``.ci/run``: its pooling batch of
-four runs took 50 minutes, and 57 minutes in, about 2,600 CPU seconds of the
-part's runs were left by the quiet eight-core figures, about 20 minutes more
-on two cores. With lint's 13 minutes and about 7 for the mutant rows (790
-CPU seconds on eight cores), a whole two-core run would take about 100
-minutes, at the limit rather than inside it. This is an estimate: no whole
-two-core run of the final commit was made. Each pooling run got about a
-third of a core beside the other parts, so the 32-port batches, one at a
-time through their lock (about 1,600 CPU seconds), are the longest stretch
-on two cores.
+four runs took 50 minutes, and 57 minutes in, 72 minutes in, the coverage
+part and ``dv-coh`` had ended and ``dv-test`` was on its coherent batch,
+with its ``max32f16`` batch (363 CPU seconds on eight cores) still to run,
+when it was stopped at the session's end. With lint's 13 minutes, the rest
+of ``dv-test`` and about 7 minutes for the mutant rows (790 CPU seconds on
+eight cores), a whole two-core run would take about 105 minutes, over the
+100 allowed. This is an estimate: no whole two-core run of the final commit
+was made. Each pooling run got about a third of a core beside the other
+parts, so the 32-port batches, one at a time through their lock (about 1,600
+CPU seconds), are the longest stretch on two cores.
 
 .. list-table:: CPU seconds of the quiet 8-core runs
    :header-rows: 1
