@@ -909,9 +909,10 @@ shares of the classes that have traffic for a congested egress. When several
 classes have messages waiting for one egress in every cycle, and its partner
 returns every credit at once, each of those classes gets its weight over the
 sum of the weights of those classes (a weight of 0 counting as 1) of the
-egress's tx flits, within 2 percentage points, counted over 2,000 cycles
-or more that start at least 300 cycles after the classes began waiting. For
-example, with ``CLASS_WEIGHT`` = 0x04030201 and all four classes waiting,
+egress's tx flits, within 2 percentage points, with ``AGE_LIMIT`` 0 or at
+least its reset value. The shares are counted over 2,000 cycles or more,
+and over at least 100 times the largest of those weights, that start at
+least 300 cycles after the classes began waiting. For example, with ``CLASS_WEIGHT`` = 0x04030201 and all four classes waiting,
 requests, snoops, responses and data get 10%, 20%, 30% and 40% of the tx
 flits.
 
