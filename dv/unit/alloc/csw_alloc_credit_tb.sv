@@ -4,16 +4,18 @@
 // allocator document (Class order), is charged with every grant and gives
 // the order that the output must show in the next cycle: classes with
 // deficit first, then going round from the turn. Grants go to the first
-// requesting class of the order, or to any class with room as an aged grant
-// may, and weights are drawn over the whole register range with 0 and 255
-// often, and change now and then.
+// requesting class of the order, or now and then to any class with room as
+// an aged grant, which is charged without a new round while some class has
+// deficit and leaves the turn where it was. Weights are drawn over the whole
+// register range with 0 and 255 often, and change now and then.
 //
-// A test whose name ends in "aged" keeps every class asking in every cycle
-// with CLASS_WEIGHT 0x01FFFFFF, as class_weights_large does at the top
-// level, and grants a data message out of the order whenever data has waited
-// AGED_CYCLES, as an ingress head older than the reset AGE_LIMIT of 16 ticks
-// is. Over the measured cycles each class must take its weight over the sum
-// within 2 points (interface specification, Egress arbitration).
+// The cases named aged keep every class asking in every cycle with heavy
+// weights, and grant a class at the aged level whenever its head has waited
+// AGE_CYCLES since its last grant, as an ingress head older than the reset
+// AGE_LIMIT of 16 ticks is. Over every window of 100 times the largest
+// weight (at least 2,000 cycles) that starts 300 cycles or more after the
+// start, each class must take its weight over the sum within 2 points
+// (interface specification, Egress arbitration).
 
 module csw_alloc_credit_tb
   import csw_pkg::*;
@@ -25,9 +27,10 @@ module csw_alloc_credit_tb
   localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
   localparam int MAX_DEBT = MAX_MSG_FLITS - 1;
   localparam int MAX_ERRORS = 20;
-  localparam int AGED_CYCLES = 16 * TICK_CYCLES;
+  localparam int AGE_CYCLES = int'(CSR_CTRL_RESET.age_limit) * TICK_CYCLES;
   localparam int AGED_SETTLE = 300;
-  localparam int AGED_SPAN = 4000;
+  localparam int AGED_MIN_WINDOW = 2000;
+  localparam int AGED_SLIDE = 1000;
   localparam real AGED_TOLERANCE = 2.0;
 
   logic clk;
@@ -38,6 +41,7 @@ module csw_alloc_credit_tb
   cls_e cand_cls[NUM_CAND];
   logic [VC_W-1:0] cand_vc[NUM_CAND];
   logic [LEN_W-1:0] cand_len[NUM_CAND];
+  logic [NUM_CAND-1:0] cand_aged;
   class_weight_t weights;
   logic [NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room;
   logic [NUM_CLASSES-1:0] room_any;
@@ -98,16 +102,24 @@ module csw_alloc_credit_tb
     end
   endfunction
 
-  // Returns whether the charge starts a round both before and after it
-  function automatic bit charge(int cls, int flits);
-    bit spent = 1'b1;
-    bit early = deficit[cls] <= 0;
+  function automatic bit any_deficit();
+    for (int c = 0; c < NUM_CLASSES; c++) if (deficit[c] > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A plain grant starts a round first when its class has no deficit, an
+  // aged grant only when no class has any. Returns whether the charge starts
+  // a round both before and after it.
+  function automatic bit charge(int cls, int flits, bit aged);
+    bit early;
+    bit spent;
+    early = aged ? !any_deficit() : deficit[cls] <= 0;
     if (early) new_round();
     deficit[cls] -= flits;
     if (deficit[cls] < -MAX_DEBT) deficit[cls] = -MAX_DEBT;
-    for (int c = 0; c < NUM_CLASSES; c++) if (deficit[c] > 0) spent = 1'b0;
+    spent = !any_deficit();
     if (spent) new_round();
-    turn = (deficit[cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
+    if (!aged) turn = (deficit[cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
     return early && spent;
   endfunction
 
@@ -121,6 +133,7 @@ module csw_alloc_credit_tb
   int busy;
   int errors;
   int checked;
+  int checked_after_aged;
   int skipped;
   int double_rounds;
   int long_grants;
@@ -128,27 +141,37 @@ module csw_alloc_credit_tb
   int weight_changes;
   int cyc;
   string test_name;
+  string test_kind;
   int seed;
   int cycles;
   int change_every;
   bit aged_case;
-  int data_since;
-  longint class_flits[NUM_CLASSES];
+
+  // Aged cases: cycles since each class was last granted, the next class of
+  // the aged turns, the measured window and the class of the flit that the
+  // output takes in each cycle (-1 for none)
+  int waited[NUM_CLASSES];
+  int aged_next;
+  int window;
+  int flit_class[];
 
   // The grant of the last cycle, which the output charges in this cycle, and
   // the grant of this cycle
   bit charge_valid, pending_valid;
+  bit charge_aged, pending_aged;
   int charge_cls, charge_flits, pending_cls, pending_flits;
 
+  // The run goes on past the error limit, so that the aged cases still
+  // print their shares, but its messages stop there
   function automatic void fail(string text);
     errors++;
-    $error("cycle %0d: %s", cyc, text);
+    if (errors <= MAX_ERRORS) $error("cycle %0d: %s", cyc, text);
   endfunction
 
   // The order that the output shows in this cycle must be the model's after
   // every grant up to the last cycle, the last one charged as a single flit
-  // with the weights that the output saw in that cycle. After a multi-flit
-  // grant the output is busy and the order is not used.
+  // of its level with the weights that the output saw in that cycle. After a
+  // multi-flit grant the output is busy and the order is not used.
   function automatic void check_order();
     int saved_deficit[NUM_CLASSES];
     int saved_turn;
@@ -160,17 +183,19 @@ module csw_alloc_credit_tb
     saved_deficit = deficit;
     saved_turn = turn;
     twice = 1'b0;
-    if (pending_valid) twice = charge(pending_cls, 1);
+    if (pending_valid) twice = charge(pending_cls, 1, pending_aged);
     if (twice) begin
       double_rounds++;
     end else begin
       checked++;
+      if (pending_valid && pending_aged) checked_after_aged++;
       for (int a = 0; a < NUM_CLASSES; a++) begin
         for (int b = 0; b < NUM_CLASSES; b++) begin
           if (a != b && class_over[a][b] !== model_over(a, b)) begin
-            fail($sformatf("class %0d over %0d is %b, the model's order (deficits %0d %0d %0d %0d, turn %0d, weights %h) gives %b",
+            fail($sformatf("class %0d over %0d is %b, the model's order (deficits %0d %0d %0d %0d, turn %0d, weights %h%s) gives %b",
                            a, b, class_over[a][b], deficit[0], deficit[1], deficit[2], deficit[3], turn,
-                           weights, model_over(a, b)));
+                           weights, (pending_valid && pending_aged) ? ", after an aged grant" : "",
+                           model_over(a, b)));
           end
         end
       end
@@ -197,19 +222,33 @@ module csw_alloc_credit_tb
     end
   endfunction
 
-  // A grant to the first requesting class in the shown order, or to any class
-  // with room as an aged head would have it
+  // Class of an aged grant in the aged cases: the next class in turn whose
+  // head has waited the age limit and that has room, -1 for none
+  function automatic int aged_class();
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      int c = (aged_next + k) % NUM_CLASSES;
+      if (waited[c] >= AGE_CYCLES && room_any[c]) return c;
+    end
+    return -1;
+  endfunction
+
+  // A grant to the first requesting class in the shown order, or to any
+  // class with room as an aged head would have it. The aged flags of the
+  // candidates that are not granted are random, because only the granted
+  // one counts.
   function automatic void drive_grant();
     logic [NUM_CLASSES-1:0] asking;
     int cls;
     int cand;
     int len;
+    bit aged;
     gnt_valid = 1'b0;
     cand_gnt = '0;
     for (int k = 0; k < NUM_CAND; k++) begin
       cand_cls[k] = cls_e'(urand(NUM_CLASSES));
       cand_vc[k] = VC_W'(urand(VCS_PER_CLASS));
       cand_len[k] = (cand_cls[k] == CLS_DAT) ? LEN_W'(urand(MAX_PAYLOAD_FLITS + 1)) : '0;
+      cand_aged[k] = urand(2) == 0;
     end
     if (busy > 0) begin
       busy--;
@@ -218,14 +257,17 @@ module csw_alloc_credit_tb
     for (int c = 0; c < NUM_CLASSES; c++) asking[c] = room_any[c] && (aged_case || urand(4) != 0);
     if (asking == '0 || (!aged_case && urand(8) == 0)) return;
     cls = -1;
-    if (aged_case && data_since >= AGED_CYCLES && room_any[CLS_DAT]) begin
-      cls = int'(CLS_DAT);
-      aged_grants++;
-    end else if (!aged_case && urand(10) == 0) begin
+    aged = 1'b0;
+    if (aged_case) begin
+      cls = aged_class();
+      aged = cls >= 0;
+      if (aged) aged_next = (cls + 1) % NUM_CLASSES;
+    end else if (urand(10) == 0) begin
       cls = urand(NUM_CLASSES);
       if (!room_any[cls]) return;
-      aged_grants++;
-    end else begin
+      aged = 1'b1;
+    end
+    if (cls < 0) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         bit first = asking[c];
         for (int d = 0; d < NUM_CLASSES; d++) begin
@@ -234,32 +276,126 @@ module csw_alloc_credit_tb
         if (first) cls = c;
       end
     end
+    if (aged) aged_grants++;
     cand = urand(NUM_CAND);
     len = (cls == int'(CLS_DAT)) ? urand(MAX_PAYLOAD_FLITS + 1) : 0;
     if (aged_case && cls == int'(CLS_DAT)) len = 1 + urand(MAX_PAYLOAD_FLITS);
-    if (cls == int'(CLS_DAT)) data_since = 0;
-    if (cyc >= AGED_SETTLE && cyc < AGED_SETTLE + AGED_SPAN) class_flits[cls] += len + 1;
+    if (aged_case) begin
+      waited[cls] = 0;
+      for (int k = 0; k <= len; k++) flit_class[cyc+k] = cls;
+    end
     gnt_valid = 1'b1;
     cand_gnt[cand] = 1'b1;
     cand_cls[cand] = cls_e'(cls);
     cand_vc[cand] = low_vc[cls];
     cand_len[cand] = LEN_W'(len);
+    cand_aged[cand] = aged;
     outstanding[cls * VCS_PER_CLASS + int'(low_vc[cls])] += len + 1;
     busy = len;
     if (len != 0) long_grants++;
   endfunction
 
+  // Shares of the aged cases over every window of the measured length that
+  // starts from AGED_SETTLE to AGED_SETTLE + AGED_SLIDE. The whole stretch
+  // and each class's worst window are printed, and a class fails when any
+  // window misses.
+  function automatic void check_shares();
+    int count[NUM_CLASSES];
+    int whole[NUM_CLASSES];
+    int total;
+    int whole_total;
+    int sum;
+    int misses[NUM_CLASSES];
+    real want[NUM_CLASSES];
+    real worst_off[NUM_CLASSES];
+    real worst_share[NUM_CLASSES];
+    int worst_start[NUM_CLASSES];
+    sum = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      sum += counted(c);
+      count[c] = 0;
+      whole[c] = 0;
+      misses[c] = 0;
+      worst_off[c] = -1.0;
+      worst_share[c] = 0.0;
+      worst_start[c] = AGED_SETTLE;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) want[c] = 100.0 * real'(counted(c)) / real'(sum);
+    for (int t = AGED_SETTLE; t < AGED_SETTLE + window; t++) begin
+      if (flit_class[t] >= 0) count[flit_class[t]]++;
+    end
+    for (int t = AGED_SETTLE; t < cycles; t++) begin
+      if (flit_class[t] >= 0) whole[flit_class[t]]++;
+    end
+    for (int start = AGED_SETTLE; start <= AGED_SETTLE + AGED_SLIDE; start++) begin
+      if (start > AGED_SETTLE) begin
+        if (flit_class[start-1] >= 0) count[flit_class[start-1]]--;
+        if (flit_class[start+window-1] >= 0) count[flit_class[start+window-1]]++;
+      end
+      total = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) total += count[c];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        real share = (total == 0) ? 0.0 : 100.0 * real'(count[c]) / real'(total);
+        real off = (share > want[c]) ? share - want[c] : want[c] - share;
+        if (off > worst_off[c]) begin
+          worst_off[c] = off;
+          worst_share[c] = share;
+          worst_start[c] = start;
+        end
+        if (off > AGED_TOLERANCE) misses[c]++;
+      end
+    end
+    whole_total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) whole_total += whole[c];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      $display("%s: class %0d took %0.1f%% of %0d flits in cycles %0d to %0d against %0.1f%%, %0.1f%% in its worst window of %0d cycles (from cycle %0d)",
+               test_name, c, 100.0 * real'(whole[c]) / real'(whole_total), whole_total,
+               AGED_SETTLE, cycles - 1, want[c], worst_share[c], window, worst_start[c]);
+      if (misses[c] != 0) begin
+        errors++;
+        $error("class %0d missed %0.1f%% by more than %0.1f points in %0d of %0d windows of %0d cycles with CLASS_WEIGHT %h, by %0.1f points at worst",
+               c, want[c], AGED_TOLERANCE, misses[c], AGED_SLIDE + 1, window, weights, worst_off[c]);
+      end
+    end
+  endfunction
+
   initial begin
+    int heaviest;
     if (!$value$plusargs("test=%s", test_name)) test_name = "credit_order";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
-    aged_case = test_name.len() >= 4 && test_name.substr(test_name.len() - 4, test_name.len() - 1) == "aged";
-    cycles = aged_case ? AGED_SETTLE + AGED_SPAN : 200000;
+    test_kind = test_name;
+    for (int k = 0; k < test_name.len(); k++) begin
+      if (test_name[k] == "_") begin
+        test_kind = test_name.substr(k + 1, test_name.len() - 1);
+        break;
+      end
+    end
+    aged_case = test_kind != "order";
+    case (test_kind)
+      "order": weights = '0;
+      // data ages while the other classes take their turns
+      "aged": weights = 32'h01ff_ffff;
+      // requests 8, snoops 158, responses 176, data 201
+      "aged_mixed": weights = 32'hc9b0_9e08;
+      // requests 182, snoops 11, responses 222, data 166
+      "aged_uneven": weights = 32'ha6de_0bb6;
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    heaviest = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) if (counted(c) > heaviest) heaviest = counted(c);
+    window = (100 * heaviest > AGED_MIN_WINDOW) ? 100 * heaviest : AGED_MIN_WINDOW;
+    cycles = aged_case ? AGED_SETTLE + window + AGED_SLIDE : 200000;
     change_every = aged_case ? cycles + 1 : 97;
-    data_since = 0;
-    for (int c = 0; c < NUM_CLASSES; c++) class_flits[c] = 0;
+    if (aged_case) begin
+      flit_class = new[cycles + MAX_MSG_FLITS];
+      foreach (flit_class[t]) flit_class[t] = -1;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) waited[c] = 0;
+    aged_next = 0;
     errors = 0;
     checked = 0;
+    checked_after_aged = 0;
     skipped = 0;
     double_rounds = 0;
     aged_grants = 0;
@@ -267,16 +403,18 @@ module csw_alloc_credit_tb
     weight_changes = 0;
     busy = 0;
     charge_valid = 1'b0;
+    charge_aged = 1'b0;
     pending_valid = 1'b0;
+    pending_aged = 1'b0;
     for (int v = 0; v < NUM_VCS; v++) outstanding[v] = 0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       deficit[c] = 0;
-      weights[c] = draw_weight();
+      if (!aged_case) weights[c] = draw_weight();
     end
-    if (aged_case) weights = 32'h01ff_ffff;
     turn = 0;
     gnt_valid = 1'b0;
     cand_gnt = '0;
+    cand_aged = '0;
     crd = '0;
     for (int k = 0; k < NUM_CAND; k++) begin
       cand_cls[k] = CLS_REQ;
@@ -289,13 +427,13 @@ module csw_alloc_credit_tb
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    for (cyc = 0; cyc < cycles && errors < MAX_ERRORS; cyc++) begin
+    for (cyc = 0; cyc < cycles; cyc++) begin
       @(negedge clk);
       check_order();
 
       // New weights now and then, one class or all four, and in some
       // stretches in every cycle
-      data_since++;
+      for (int c = 0; c < NUM_CLASSES; c++) waited[c]++;
       if (!aged_case && (cyc % change_every == 0 || (cyc / 5000) % 7 == 3)) begin
         weights[urand(NUM_CLASSES)] = draw_weight();
         if (urand(3) == 0) for (int k = 0; k < NUM_CLASSES; k++) weights[k] = draw_weight();
@@ -308,42 +446,28 @@ module csw_alloc_credit_tb
       // with this cycle's weights, and registered this cycle's grant
       @(posedge clk);
       #1;
-      if (charge_valid) void'(charge(charge_cls, charge_flits));
+      if (charge_valid) void'(charge(charge_cls, charge_flits, charge_aged));
       charge_valid = gnt_valid;
       if (gnt_valid) begin
         for (int k = 0; k < NUM_CAND; k++) begin
           if (cand_gnt[k]) begin
             charge_cls = int'(cand_cls[k]);
             charge_flits = int'(cand_len[k]) + 1;
+            charge_aged = cand_aged[k];
           end
         end
       end
       pending_valid = charge_valid;
+      pending_aged = charge_aged;
       pending_cls = charge_cls;
       pending_flits = charge_flits;
     end
 
-    $display("%s: %0d cycles, %0d orders checked, %0d left out after a multi-flit grant, %0d after a charge with two rounds, %0d aged grants, %0d multi-flit grants, %0d weight changes",
-             test_name, cyc, checked, skipped, double_rounds, aged_grants, long_grants, weight_changes);
+    $display("%s: %0d cycles, %0d orders checked (%0d after an aged grant), %0d left out after a multi-flit grant, %0d after a charge with two rounds, %0d aged grants, %0d multi-flit grants, %0d weight changes",
+             test_name, cyc, checked, checked_after_aged, skipped, double_rounds, aged_grants,
+             long_grants, weight_changes);
     if (checked < cycles / 2) fail("fewer than half the cycles were checked");
-    if (aged_case) begin
-      automatic longint total = 0;
-      automatic int sum = 0;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        total += class_flits[c];
-        sum += counted(c);
-      end
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        automatic real share = 100.0 * real'(class_flits[c]) / real'(total);
-        automatic real want = 100.0 * real'(counted(c)) / real'(sum);
-        $display("%s: class %0d took %0d of %0d flits in cycles %0d to %0d, %0.1f%% against %0.1f%%",
-                 test_name, c, class_flits[c], total, AGED_SETTLE, AGED_SETTLE + AGED_SPAN, share, want);
-        if (share - want > AGED_TOLERANCE || want - share > AGED_TOLERANCE) begin
-          fail($sformatf("class %0d took %0.1f%% of the output's flits with CLASS_WEIGHT %h, expected %0.1f%% within %0.1f points",
-                         c, share, weights, want, AGED_TOLERANCE));
-        end
-      end
-    end
+    if (aged_case) check_shares();
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;
