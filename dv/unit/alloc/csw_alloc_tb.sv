@@ -18,7 +18,6 @@ module csw_alloc_tb
   localparam int NUM_VCS = NUM_CLASSES * VCS_PER_CLASS;
   localparam int NUM_LEVELS = 1 + NUM_CLASSES;
   localparam int MAX_CYCLES = 200000;
-  localparam int MAX_ERRORS = 20;
   localparam int DRAIN_LIMIT = 20000;
 
   class amsg_c;
@@ -80,6 +79,7 @@ module csw_alloc_tb
 
   // Test knobs, per mille unless noted
   string test_name;
+  string test_kind;
   int seed;
   int p_new;
   int p_ordered;
@@ -115,6 +115,8 @@ module csw_alloc_tb
   // Checking and reporting
   int cyc;
   int errors;
+  // Errors printed before the test stops, 20 unless +max_errors= says
+  int max_errors;
   int grant_count;
   int msg_count;
   int cover_count[string];
@@ -122,8 +124,8 @@ module csw_alloc_tb
 
   task automatic fail(string text);
     errors++;
-    if (errors <= MAX_ERRORS) $display("ERROR %s cycle %0d: %s", test_name, cyc, text);
-    if (errors == MAX_ERRORS) begin
+    if (errors <= max_errors) $display("ERROR %s cycle %0d: %s", test_name, cyc, text);
+    if (errors == max_errors) begin
       $display("ERROR %s: error limit reached", test_name);
       finish_test();
     end
@@ -161,12 +163,15 @@ module csw_alloc_tb
   // Deficit round robin of each output over the classes, in flits, with the
   // class weights (0 counting as 1). A grant may overdraw its class, down to
   // a debt of MAX_MSG_FLITS - 1, and the debt is carried into the next round.
-  // A round starts when no class has deficit, and before a grant of a class
-  // that has no deficit. Classes with deficit go first, then the order runs
-  // from the turn, which stays with the last granted class while it has
-  // deficit. The order of a cycle is the one after the grants up to two
-  // cycles before, with the grant of the cycle before taken as a single
-  // flit of its class, and a round that it starts, counted in.
+  // A round starts when no class has deficit, and before a plain grant of a
+  // class that has no deficit. Classes with deficit go first, then the order
+  // runs from the turn, which stays with the last class granted at its class
+  // level while it has deficit. A grant at the aged level is charged to its
+  // class, starts a round before it only when no class has deficit, and
+  // leaves the turn where it was. The order of a cycle is the one after the
+  // grants up to two cycles before, with the grant of the cycle before taken
+  // as a single flit of its class and level, and a round that it starts,
+  // counted in.
   int drr_deficit[N][NUM_CLASSES];
   int drr_turn[N];
   bit order_deficit[N][NUM_CLASSES];
@@ -186,9 +191,13 @@ module csw_alloc_tb
 
   // The charge of one grant on a copy of the deficits and turn
   function automatic void drr_step(ref int deficit[NUM_CLASSES], ref int turn, input int cls,
-                                   input int flits);
+                                   input int flits, input bit aged);
     bit any;
-    if (deficit[cls] <= 0) begin
+    bit early;
+    any = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) if (deficit[c] > 0) any = 1'b1;
+    early = aged ? !any : deficit[cls] <= 0;
+    if (early) begin
       for (int c = 0; c < NUM_CLASSES; c++) deficit[c] = weight_of(c) + ((deficit[c] < 0) ? deficit[c] : 0);
     end
     deficit[cls] -= flits;
@@ -198,22 +207,23 @@ module csw_alloc_tb
     if (!any) begin
       for (int c = 0; c < NUM_CLASSES; c++) deficit[c] = weight_of(c) + ((deficit[c] < 0) ? deficit[c] : 0);
     end
-    turn = (deficit[cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
+    if (!aged) turn = (deficit[cls] > 0) ? cls : (cls + 1) % NUM_CLASSES;
   endfunction
 
   // A grant: the order of the next cycle takes it as a single flit on the
   // deficits before it, which are those of the snapshot
-  function automatic void drr_charge(int o, int cls, int flits);
+  function automatic void drr_charge(int o, int cls, int flits, bit aged);
     int deficit[NUM_CLASSES];
     int turn;
-    if (drr_deficit[o][cls] <= 0 && !order_deficit[o][cls]) cover_hit("round_before_grant");
+    if (!aged && drr_deficit[o][cls] <= 0 && !order_deficit[o][cls]) cover_hit("round_before_grant");
     if (drr_deficit[o][cls] == 1 && flits == 1) cover_hit("last_flit_of_deficit");
+    if (aged && drr_deficit[o][cls] <= 0) cover_hit("aged_grant_without_deficit");
     deficit = drr_deficit[o];
     turn = drr_turn[o];
-    drr_step(deficit, turn, cls, 1);
+    drr_step(deficit, turn, cls, 1, aged);
     next_order_turn[o] = turn;
     for (int c = 0; c < NUM_CLASSES; c++) next_order_deficit[o][c] = deficit[c] > 0;
-    drr_step(drr_deficit[o], drr_turn[o], cls, flits);
+    drr_step(drr_deficit[o], drr_turn[o], cls, flits, aged);
   endfunction
 
 
@@ -642,7 +652,7 @@ module csw_alloc_tb
       if (level == 0) in_ptr_aged[i] = (o + 1) % N;
       else in_ptr_all[i] = (o + 1) % N;
       if (level == 0) aged_last[i][o] = c;
-      drr_charge(o, c, len);
+      drr_charge(o, c, len, level == 0);
       for (int k = 0; k < len; k++) begin
         if (ded[o][v] > 0) ded[o][v]--;
         else begin
@@ -913,32 +923,58 @@ module csw_alloc_tb
   // and data of 2 to 5 flits. The egress stand-in frees a flit in every
   // cycle. Each set of weights has a phase of its own, in which the classes
   // wait from SHARE_GAP on, and the flits that output 0 takes are counted by
-  // class over SHARE_COUNT cycles from SHARE_SETTLE cycles after that. Each
-  // class must get its weight over the sum of the weights (0 counting as 1)
-  // within 2 percentage points (interface specification, Egress
-  // arbitration). The queues are held back at the start of a phase, and the
-  // weights change in the middle of that gap, so that no grant is charged
-  // across the change.
+  // class from SHARE_SETTLE cycles after that, over SHARE_COUNT cycles or 100
+  // times the largest weight if that is longer. Each class must get its
+  // weight over the sum of the weights (0 counting as 1) within 2 percentage
+  // points (interface specification, Egress arbitration). The queues are
+  // held back at the start of a phase, and the weights change in the middle
+  // of that gap, so that no grant is charged across the change. In
+  // share_aged the heads turn aged after the reset AGE_LIMIT, so with heavy
+  // weights a class waiting for the others' turns is granted at the aged
+  // level between its own.
   localparam int SHARE_GAP = 10;
   localparam int SHARE_SETTLE = 300;
   localparam int SHARE_COUNT = 2000;
-  localparam int SHARE_PHASE = SHARE_GAP + SHARE_SETTLE + SHARE_COUNT;
-  localparam int SHARE_PHASES = 4;
   localparam int SHARE_TOLERANCE = 20;
-  localparam class_weight_t SHARE_WEIGHTS[SHARE_PHASES] = '{
-      32'h0001_0108, 32'h0801_0101, 32'h0403_0201, 32'h0000_0000
-  };
+  localparam int AGE_CYCLES = int'(CSR_CTRL_RESET.age_limit) * TICK_CYCLES;
+  class_weight_t share_weights[$];
+  int share_count[$];
+  int share_start[$];
   int share_flits[NUM_CLASSES];
+
+  function automatic void add_share_phase(class_weight_t setting);
+    int heaviest;
+    int count;
+    int start;
+    heaviest = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (int'(setting[c]) > heaviest) heaviest = int'(setting[c]);
+    end
+    count = (100 * heaviest > SHARE_COUNT) ? 100 * heaviest : SHARE_COUNT;
+    start = 0;
+    if (share_start.size() != 0) start = share_start[$] + SHARE_GAP + SHARE_SETTLE + share_count[$];
+    share_weights.push_back(setting);
+    share_count.push_back(count);
+    share_start.push_back(start);
+    traffic_cycles = start + SHARE_GAP + SHARE_SETTLE + count;
+  endfunction
+
+  // Phase of this cycle
+  function automatic int share_phase();
+    int phase = 0;
+    foreach (share_start[p]) if (cyc >= share_start[p]) phase = p;
+    return phase;
+  endfunction
 
   function automatic void directed_share();
     amsg_c msg;
     int phase;
     int offset;
-    phase = cyc / SHARE_PHASE;
-    offset = cyc % SHARE_PHASE;
+    phase = share_phase();
+    offset = cyc - share_start[phase];
     for (int c = 0; c < NUM_CLASSES; c++) hidden[c][c][0] = cyc < traffic_cycles && offset < SHARE_GAP;
     if (cyc >= traffic_cycles) return;
-    if (offset == SHARE_GAP / 2) weights = SHARE_WEIGHTS[phase];
+    if (offset == SHARE_GAP / 2) weights = share_weights[phase];
     for (int c = 0; c < NUM_CLASSES; c++) begin
       while (voq[c][c][0].size() < 4) begin
         msg = new;
@@ -950,6 +986,8 @@ module csw_alloc_tb
   endfunction
 
   task automatic check_share();
+    int phase;
+    int count;
     int window_start;
     int window_end;
     int weight_sum;
@@ -959,9 +997,11 @@ module csw_alloc_tb
     int per_mille;
     int expected;
     if (cyc >= traffic_cycles) return;
-    window_start = (cyc / SHARE_PHASE) * SHARE_PHASE + SHARE_GAP + SHARE_SETTLE;
-    window_end = window_start + SHARE_COUNT;
-    if (cyc % SHARE_PHASE == 0) for (c = 0; c < NUM_CLASSES; c++) share_flits[c] = 0;
+    phase = share_phase();
+    count = share_count[phase];
+    window_start = share_start[phase] + SHARE_GAP + SHARE_SETTLE;
+    window_end = window_start + count;
+    if (cyc == share_start[phase]) for (c = 0; c < NUM_CLASSES; c++) share_flits[c] = 0;
     for (int i = 0; i < NUM_CLASSES; i++) begin
       if (!gnt[i].valid || gnt[i].port != '0) continue;
       c = int'(gnt[i].cls);
@@ -969,7 +1009,7 @@ module csw_alloc_tb
       for (int k = 0; k < len; k++)
         if (cyc + k >= window_start && cyc + k < window_end) share_flits[c]++;
     end
-    if (cyc % SHARE_PHASE != SHARE_PHASE - 1) return;
+    if (cyc != window_end - 1) return;
     weight_sum = 0;
     total = 0;
     for (c = 0; c < NUM_CLASSES; c++) begin
@@ -977,10 +1017,10 @@ module csw_alloc_tb
       total += share_flits[c];
     end
     $display("%s: weights %h, %0d flits in %0d cycles at output 0", test_name, weights, total,
-             SHARE_COUNT);
-    if (total != SHARE_COUNT)
+             count);
+    if (total != count)
       fail($sformatf("output 0 took %0d flits in %0d cycles while every class waited (weights %h)",
-                     total, SHARE_COUNT, weights));
+                     total, count, weights));
     if (total == 0) return;
     for (c = 0; c < NUM_CLASSES; c++) begin
       per_mille = (share_flits[c] * 2000 + total) / (2 * total);
@@ -1081,12 +1121,20 @@ module csw_alloc_tb
     pair_bound = 0;
     only_class = -1;
     directed = "";
-    case (test_name.substr(test_name.len() - 5, test_name.len() - 1))
-      "andom": begin
+    // The test's kind follows the build's name
+    test_kind = test_name;
+    for (int k = 0; k < test_name.len(); k++) begin
+      if (test_name[k] == "_") begin
+        test_kind = test_name.substr(k + 1, test_name.len() - 1);
+        break;
+      end
+    end
+    case (test_kind)
+      "random": begin
         age_cycles = 200;
         required_covers = '{"multi_flit_grant", "ordered_grant", "class_priority_at_output"};
       end
-      "redit": begin
+      "credit": begin
         p_new = 700;
         p_drain = 400;
         drain_phase = 300;
@@ -1097,13 +1145,13 @@ module csw_alloc_tb
         p_long = 750;
         required_covers = '{"egress_buffer_full", "multi_flit_grant"};
       end
-      "_aged": begin
+      "aged": begin
         p_new = 600;
         p_aged_random = 300;
         age_cycles = 60;
         required_covers = '{"aged_grant", "aged_beats_class", "reservation"};
       end
-      "_fair": begin
+      "fair": begin
         p_new = 1000;
         p_drain = 1000;
         only_class = CLS_REQ;
@@ -1111,19 +1159,19 @@ module csw_alloc_tb
         traffic_cycles = 6000;
         required_covers = '{"ordered_grant"};
       end
-      "tarve": begin
+      "starve": begin
         directed = "starve";
         p_drain = 1000;
         traffic_cycles = 100;
         required_covers = '{"aged_grant"};
       end
-      "_busy": begin
+      "busy": begin
         directed = "busy";
         p_drain = 1000;
         traffic_cycles = 2 * ReserveBound;
         required_covers = '{"busy_target_granted", "reservation"};
       end
-      "_turn": begin
+      "turn": begin
         directed = "turn";
         p_drain = 1000;
         traffic_cycles = 200;
@@ -1132,12 +1180,26 @@ module csw_alloc_tb
       "share": begin
         directed = "share";
         p_drain = 1000;
-        traffic_cycles = SHARE_PHASES * SHARE_PHASE;
+        add_share_phase(32'h0001_0108);
+        add_share_phase(32'h0801_0101);
+        add_share_phase(32'h0403_0201);
+        add_share_phase(32'h0000_0000);
         required_covers = '{"share_phase_checked", "last_flit_of_deficit", "multi_flit_grant"};
+      end
+      // Requests 255, snoops 255, responses 255 and data 1, then requests 8,
+      // snoops 158, responses 176 and data 201
+      "share_aged": begin
+        directed = "share";
+        p_drain = 1000;
+        age_cycles = AGE_CYCLES;
+        add_share_phase(32'h01ff_ffff);
+        add_share_phase(32'hc9b0_9e08);
+        required_covers = '{"share_phase_checked", "aged_grant", "aged_grant_without_deficit",
+                           "multi_flit_grant"};
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
-    if (GNT_REG && test_name.substr(test_name.len() - 5, test_name.len() - 1) == "andom") begin
+    if (GNT_REG && test_kind == "random") begin
       required_covers.push_back("fast_grant");
       required_covers.push_back("back_to_back_grant");
       required_covers.push_back("second_granted");
@@ -1156,6 +1218,7 @@ module csw_alloc_tb
     if (!$value$plusargs("test=%s", test_name)) test_name = "alloc_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 20;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
     configure();
     // Class weights of 0 to 8 flits a round. In the turn test a response
@@ -1163,7 +1226,7 @@ module csw_alloc_tb
     // weight of MAX_MSG_FLITS lets data keep it for exactly one 5-flit
     // message, so a response waits behind data, but behind one message only.
     for (int c = 0; c < NUM_CLASSES; c++) weights[c] = CLASS_WEIGHT_W'(urand(9));
-    if (directed == "share") weights = SHARE_WEIGHTS[0];
+    if (directed == "share") weights = share_weights[0];
     if (directed == "turn") begin
       weights = CSR_CTRL_RESET.class_weight;
       weights[CLS_RSP] = CLASS_WEIGHT_W'(1);
