@@ -53,7 +53,7 @@ tests=(
   "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64" "fab1 fair 65" "fab1 reset 66" "fab1 aged 67"
   "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74" "fab2 fair 75" "fab2 reset 76" "fab2 aged 77"
   "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84" "fab4 fair 85" "fab4 reset 86" "fab4 aged 87"
-  "fab16 random 301" "fab16 pairs 302" "fab16 fence 303" "fab16 hold 304" "fab16 busy 305" "fab16 unpinned 306" "fab16 flood 307" "fab16 weights 308"
+  "fab16 random 301" "fab16 pairs 302" "fab16 fence 303" "fab16 hold 304" "fab16 busy 305" "fab16 unpinned 306" "fab16 flood 307" "fab16 weights 308" "fab16 weights_aged 310"
   "fab32 weights 309"
   "share table 601"
   "cap40 share 701" "cap48 share 702" "cap48e share 703" "cap48e bound 704"

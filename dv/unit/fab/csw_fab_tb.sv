@@ -1157,8 +1157,9 @@ module csw_fab_tb
 
   // Class shares of one congested egress. Each source is an input that keeps
   // eight messages of one class waiting for egress 8, and the sinks return
-  // every credit at once. Over 2,000 cycles that start 300 cycles after the
-  // sources start, each class must take its weight over the sum of the
+  // every credit at once. Over 2,000 cycles, or 100 times the largest weight
+  // of the classes present if that is longer, that start 300 cycles after
+  // the sources start, each class must take its weight over the sum of the
   // weights of the classes present (0 counting as 1) of the egress's flits,
   // within 2 points (interface specification, Egress arbitration).
   localparam int WeightEgress = 8;
@@ -1225,26 +1226,30 @@ module csw_fab_tb
     longint total = 0;
     int     weight[NUM_CLASSES];
     int     sum = 0;
+    int     window = WeightWindow;
     bit     present[NUM_CLASSES];
     string  line = "";
     weight_egress = egress;
     parse_sources(sources);
     present = '{default: 1'b0};
     foreach (weight_sources[k]) present[weight_sources[k].cls] = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      weight[c] = (setting[8*c+:8] == 8'd0) ? 1 : int'(setting[8*c+:8]);
+      if (present[c] && 100 * weight[c] > window) window = 100 * weight[c];
+    end
     weights = class_weight_t'(setting);
     repeat (WeightSettle) begin
       weight_feed();
       step();
     end
     for (int c = 0; c < NUM_CLASSES; c++) start[c] = out_flits[weight_egress][c];
-    repeat (WeightWindow) begin
+    repeat (window) begin
       weight_feed();
       step();
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       count[c] = out_flits[weight_egress][c] - start[c];
       total += count[c];
-      weight[c] = (setting[8*c+:8] == 8'd0) ? 1 : int'(setting[8*c+:8]);
       if (present[c]) sum += weight[c];
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1258,7 +1263,7 @@ module csw_fab_tb
       end
     end
     $display("weights %08h, sources %s, egress %0d: %0d flits in %0d cycles, share (expected) by class%s",
-             setting, sources, weight_egress, total, WeightWindow, line);
+             setting, sources, weight_egress, total, window, line);
     if (total != 0) cover_hit("weights_measured");
     weight_sources.delete();
     wait_drained(DRAIN_LIMIT);
@@ -1328,6 +1333,22 @@ module csw_fab_tb
     weights = CSR_CTRL_RESET.class_weight;
   endtask
 
+  // Heavy weights with the reset AGE_LIMIT, so that a class waits through
+  // the turns of the others for longer than the limit and is granted at the
+  // aged level between its own turns. The test takes 160 for requests,
+  // snoops and responses and 1 for data, and +weights= gives other settings
+  // (eight hex digits each, separated by commas) from the same sources.
+  task automatic run_weights_aged();
+    logic [31:0] setting;
+    string       list;
+    if (!$value$plusargs("weights=%s", list)) list = "01a0a0a0";
+    for (int k = 0; k + 8 <= list.len(); k += 9) begin
+      setting = list.substr(k, k + 7).atohex();
+      weight_case(setting, "9:r 10:s 11:p 12:d");
+    end
+    weights = CSR_CTRL_RESET.class_weight;
+  endtask
+
   task automatic configure();
     p_new = 200;
     traffic_cycles = 0;
@@ -1339,7 +1360,7 @@ module csw_fab_tb
     age_limit = 8'h10;
     weights = CSR_CTRL_RESET.class_weight;
     test_kind = test_name;
-    for (int k = test_name.len() - 1; k >= 0; k--) begin
+    for (int k = 0; k < test_name.len(); k++) begin
       if (test_name[k] == "_") begin
         test_kind = test_name.substr(k + 1, test_name.len() - 1);
         break;
@@ -1379,7 +1400,7 @@ module csw_fab_tb
         sink_lat = 0;
         required_covers = '{"flood_lone_delivered"};
       end
-      "weights": begin
+      "weights", "weights_aged": begin
         p_ordered = 0;
         sink_lat = 0;
         required_covers = '{"weights_measured"};
@@ -1428,6 +1449,7 @@ module csw_fab_tb
       "unpinned": run_unpinned();
       "flood":  run_flood();
       "weights": run_weights();
+      "weights_aged": run_weights_aged();
       default:  ;
     endcase
     while (cyc < traffic_cycles) step();
