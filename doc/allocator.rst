@@ -497,25 +497,41 @@ the classes in its order. Under load the egress then receives its classes in
 the shares of their weights and sends them on in the same shares.
 
 The unit that keeps the egress-buffer credits of an output (``csw_alloc_credit``)
-also keeps its class order. Its state is a deficit per class, in flits, and a
-turn. A grant of L flits of class c costs L. The order puts the classes with
-deficit first, then the others, and within each group takes the classes in
-the order of their numbers going round from the turn. The turn stays with
-the class of the last grant while that class has deficit, and then passes to
-the next class number.
+also keeps its class order. Its state is a deficit D[c] per class c, in
+flits, and a turn T. W[c] is the weight of class c. A round sets every class
+to D[c] = W[c] + min(D[c], 0), its weight less any debt it carries. The
+order puts the classes with D > 0 first, then the others, and within each
+group takes the classes in the order of their numbers going round from T.
+
+A grant is plain when the output made it at a class level, by the order,
+and aged when it made it at the aged level, ahead of the order (see Pair
+class and level). A grant of L flits of class g is charged in these steps:
+
+1. A plain grant starts a round first if D[g] <= 0. The order allows such
+   a grant only when no class with deficit has a requester at the output.
+   An aged grant starts a round first only if no class has D > 0.
+2. D[g] drops by L, and is cut at -(``MAX_MSG_FLITS`` - 1).
+3. If no class has D > 0 now, a round starts.
+4. After a plain grant, T stays at g if D[g] > 0 and otherwise passes to
+   g + 1. An aged grant leaves T where it is.
+
+So an aged grant is charged to its class, but it neither restarts the round
+nor takes the turn from the classes that still have deficit. Heads of a
+class with a small weight turn aged while the others send their weights,
+and if each of their grants started a round, every class would get its full
+weight back each time and the class after the aged one would take the turn.
+With ``CLASS_WEIGHT`` = 0x01FFFFFF and an aged data grant every 256 cycles,
+requests would then take most of the output.
 
 A grant may overdraw its class, which carries the debt into the next round,
 so that a class whose messages are longer than its weight still gets its
-share. A new round sets every class to its weight less its debt. It starts
-after a charge that leaves no class with deficit, and also before the charge
-of a grant of a class that has no deficit. The order allows such a grant
-only when no class with deficit has a requester at the output (an aged grant
-can also do this). A grant made while its class has deficit leaves a debt of
-at most ``MAX_MSG_FLITS`` - 1 flits, which is the bound on a debt. Only a
-grant that starts a round of its own can take its class below that bound,
-and its debt is then cut to ``MAX_MSG_FLITS`` - 1. Such a grant is made
-while no class with deficit asks, and the cut keeps a class that had the
-output to itself from being held back for long once the others return.
+share. A grant made while its class has deficit leaves a debt of at most
+``MAX_MSG_FLITS`` - 1 flits, which is the bound on a debt. Only a grant of
+a class without deficit can take it below that bound and be cut: a plain
+grant that starts a round of its own, which is made while no class with
+deficit asks, or an aged grant. The cut keeps a class that had the output
+to itself from being held back for long once the others return, and a
+class whose heads keep turning aged from piling up debt.
 
 The grant is charged in the cycle after it from the registered grant, the
 same register that charges the credits, so the deficits lag by one grant.
@@ -523,15 +539,21 @@ The order that the grant stage uses in cycle t is registered in cycle t-1.
 With no grant at the output in cycle t-1 it holds the flags and the turn of
 the deficits after that charge. After a grant of class c in cycle t-1 it is
 the order that those deficits give after one more flit of c, charged by the
-rule above, a new round before or after it included. Note that this makes
-the order exact after a single-flit grant, so a class shown with deficit
-always has deficit when its grant is charged. A longer grant keeps the
-output busy in cycle t, and by its next grant the charge has caught up. The
-one case that the order leaves out is a round before the charge that still
-leaves no class with deficit and so starts a second round, which needs every
-other class in debt of its weight or more. Only data messages are long
-enough to leave a debt, so it cannot occur with four classes. There the
-order would show the deficits of the first round for one cycle.
+rule above as a plain or an aged grant, a new round before or after it
+included. Note that this makes the order exact after a single-flit grant, so
+a class shown with deficit always has deficit when its grant is charged. A
+longer grant keeps the output busy in cycle t, and by its next grant the
+charge has caught up. The one case that the order leaves out is a round
+before the charge that still leaves no class with deficit and so starts a
+second round, which needs every other class in debt of its weight or more.
+There the order shows the deficits of the first round for one cycle. Aged
+grants can leave any class in debt, but a round leaves every class at least
+its weight less ``MAX_MSG_FLITS`` - 1, so with steady weights this needs
+every class at a weight of at most 2. For example, with every weight 1 and
+deficits of -1, -2, -2 and -3 (REQ to DAT) after a round, a single-flit
+snoop starts a round before its charge that leaves 0, -1, -1 and -2, and
+its charge leaves no class with deficit, so a second round gives requests a
+deficit of 1, which the order shows only a cycle later.
 
 For example, with weights 1, 2, 3 and 4 (REQ to DAT) and every class offered
 at the output in every cycle, a round grants one request flit, two snoop
@@ -548,13 +570,15 @@ The order is a register of one deficit flag per class, beside the turn, and
 the charge keeps its own copy of the deficits' flags. For each class we
 form, from the registers and the weights, the deficits, flags and turn that
 a charge of that class would give, with and without a new round before it
-and after it, and the registered class only selects among them, so the
-charge is one adder deep. From the deficits after the charge we then form,
-for each class as the one granted in the current cycle, the order after one
-flit of it, and the grant's class selects one of the four. The grant's class
-is an AND-OR over the candidates, as in the room flags' correction, so the
-grant reaches the order register through about as many gates as it reaches
-the room flags. The order reaches the grant stage as one flag per ordered
+and after it, and the registered class and aged flag of the grant only
+select among them, so the charge is one adder deep. From the deficits after
+the charge we then form, for each class as the one granted in the current
+cycle, plainly or aged, the order after one flit of it, and the grant's
+class and level select one of the eight. The level of every candidate
+(``cand_aged_i``) settles with its class, before the grant. The grant's
+class and level are an AND-OR over the candidates, as in the room flags'
+correction, so the grant reaches the order register through about as many
+gates as it reaches the room flags. The order reaches the grant stage as one flag per ordered
 pair of classes (``class_over``), which adds a few gates to the pair class
 and the level choice and none to the room flags.
 

@@ -307,16 +307,20 @@ module csw_alloc
 
   // Egress-buffer credits
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_credit
-    // Every input is a candidate, with its pair's class, VC and length, so
-    // that the room flags need only the grant as a select
+    // Every input is a candidate, with its pair's class, VC, length and
+    // level, so that the room flags and the order need only the grant as a
+    // select. A granted pair is free, so its level is aged exactly when it
+    // has an aged head with room.
     cls_e cand_cls[NUM_IN];
     logic [VC_W-1:0] cand_vc[NUM_IN];
     logic [LEN_W-1:0] cand_len[NUM_IN];
+    logic [NUM_IN-1:0] cand_aged;
 
     for (genvar i = 0; i < NUM_IN; i++) begin : g_cand
-      assign cand_cls[i] = pair_cls[i][o];
-      assign cand_vc[i]  = pair_vc[i][o];
-      assign cand_len[i] = pair_len[i][o];
+      assign cand_cls[i]  = pair_cls[i][o];
+      assign cand_vc[i]   = pair_vc[i][o];
+      assign cand_len[i]  = pair_len[i][o];
+      assign cand_aged[i] = fits_aged[i][o] != '0;
     end
 
     csw_alloc_credit #(
@@ -333,6 +337,7 @@ module csw_alloc
         .cand_cls_i  (cand_cls),
         .cand_vc_i   (cand_vc),
         .cand_len_i  (cand_len),
+        .cand_aged_i (cand_aged),
         .weight_i    (class_weight_i),
         .room_o      (room[o]),
         .room_any_o  (room_any[o]),

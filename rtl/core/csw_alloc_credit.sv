@@ -31,6 +31,8 @@ module csw_alloc_credit
     input  cls_e                                               cand_cls_i  [NUM_CAND],
     input  logic          [       VC_W-1:0]                    cand_vc_i   [NUM_CAND],
     input  logic          [      LEN_W-1:0]                    cand_len_i  [NUM_CAND],
+    // Candidate k, if granted, is granted at the aged level ahead of the order
+    input  logic          [   NUM_CAND-1:0]                    cand_aged_i,
     // Class weights in flits per round, 0 acting as 1
     input  class_weight_t                                      weight_i,
     output logic          [NUM_CLASSES-1:0][VCS_PER_CLASS-1:0] room_o,
@@ -82,6 +84,7 @@ module csw_alloc_credit
   // Registered credit and grant
   buf_crd_t crd_q;
   logic charge_valid_q;
+  logic charge_aged_q;
   logic [GVC_W-1:0] charge_gvc_q;
   logic [CLS_W-1:0] charge_cls_q;
   logic [NUM_CLASSES-1:0] charge_cls_hot_q;
@@ -91,6 +94,7 @@ module csw_alloc_credit
     if (!rst_ni) begin
       crd_q <= '0;
       charge_valid_q <= 1'b0;
+      charge_aged_q <= 1'b0;
       charge_gvc_q <= '0;
       charge_cls_q <= '0;
       charge_cls_hot_q <= NUM_CLASSES'(1);
@@ -98,6 +102,7 @@ module csw_alloc_credit
     end else begin
       crd_q <= crd_i;
       charge_valid_q <= gnt_valid_i;
+      charge_aged_q <= (cand_gnt_i & cand_aged_i) != '0;
       charge_gvc_q <= GVC_W'(int'(gnt_cls) * VCS_PER_CLASS + int'(gnt_vc));
       charge_cls_q <= gnt_cls;
       charge_cls_hot_q <= NUM_CLASSES'(1) << gnt_cls;
@@ -264,10 +269,13 @@ module csw_alloc_credit
   // A grant may overdraw its class, which then carries the debt into the
   // next round, so messages longer than a weight still get their share. A
   // new round sets every class to its weight less its debt. It starts once
-  // no class has deficit left, and also before a grant of a class without
-  // deficit, which takes place only when no class with deficit asks. The
-  // class that took the last flit keeps the turn while it has deficit, and
-  // the order runs from the turn, classes with deficit first.
+  // no class has deficit left, and also before a plain grant of a class
+  // without deficit, which the order allows only when no class with deficit
+  // asks. An aged grant is made ahead of the order, so while any class has
+  // deficit it is charged to its class without a round, even into debt, and
+  // it never moves the turn. After a plain grant the class that took the last
+  // flit keeps the turn while it has deficit. The order runs from the turn,
+  // classes with deficit first.
   localparam int unsigned DEF_W = CLASS_WEIGHT_W + 1;
   typedef logic signed [DEF_W-1:0] deficit_t;
   typedef logic signed [DEF_W+1:0] deficit_sum_t;
@@ -305,11 +313,12 @@ module csw_alloc_credit
 
     // Class c as the charged one: its deficit after the charge, and after
     // a new round that follows it. Whether c starts a round before its
-    // charge comes from the flags of the deficits, so it needs no compare.
+    // charge comes from the flags of the deficits and the aged flag of the
+    // grant, so it needs no compare.
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       logic [NUM_CLASSES-1:0] others;
       logic refill_positive;
-      round_each[c] = !has_deficit_q[c];
+      round_each[c] = charge_aged_q ? has_deficit_q == '0 : !has_deficit_q[c];
       if (round_each[c]) begin
         left_each[c] = weight[c] + debt[c] - flits;
         refill_each[c] = weight[c] + weight[c] + debt[c] - flits;
@@ -371,19 +380,23 @@ module csw_alloc_credit
     end
 
     charge_turn = turn_q;
-    if (charge_valid_q) begin
+    if (charge_valid_q && !charge_aged_q) begin
       charge_turn = charge_keeps ? charge_cls_q : charge_cls_q + CLS_W'(1);
     end
   end
 
   // Order for the next cycle. The deficits lag by one grant, so the order
   // is corrected for a single-flit grant of this cycle: for each class as
-  // the granted one we work out its flags and turn after one flit from the
-  // deficits after the charge, including a new round before or after it,
-  // and the grant only selects one. A longer grant keeps the output busy in
-  // the next cycle, by when the charge has caught up. The one case left out
-  // is a round before the charge that leaves no class with deficit, which
-  // needs every other class in debt of its weight or more.
+  // the granted one, plain and aged, we work out its flags and turn after one
+  // flit from the deficits after the charge, including a new round before or
+  // after it, and the grant only selects one. The aged flags of the
+  // candidates settle with their classes, well ahead of the grant. An aged
+  // grant differs from a plain one only where its class has no deficit and
+  // another class has, and there it leaves the flags as they are. A longer
+  // grant keeps the output busy in the next cycle, by when the charge has
+  // caught up. The one case left out is a round before the charge that
+  // leaves no class with deficit, which needs every other class in debt of
+  // its weight or more.
   //
   // Per class, from the deficit D after the charge: whether D is at most one
   // flit (one_left), and whether a round that starts now leaves it above 0
@@ -391,8 +404,9 @@ module csw_alloc_credit
   // any debt. These are formed from registers for every way the charge can
   // go, like the charge itself, and selected the same way, so that no adder
   // follows the charge on the way into the order.
-  logic [NUM_CLASSES-1:0] next_round, keep_round, one_left, gnt_cls_hot, keep_turn_each;
-  logic [NUM_CLASSES-1:0] order_each[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] next_round, keep_round, one_left, keep_turn_each;
+  logic [NUM_CLASSES-1:0] plain_cls_hot, aged_cls_hot;
+  logic [NUM_CLASSES-1:0] order_each[NUM_CLASSES], order_aged_each[NUM_CLASSES];
   deficit_sum_t thrice[NUM_CLASSES], refill_twice[NUM_CLASSES], clamped_twice[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] weight_above_one;
   logic [NUM_CLASSES-1:0] stay_next, stay_keep, stay_one;
@@ -483,23 +497,27 @@ module csw_alloc_credit
         order_each[g][g] = 1'b1;
         keep_turn_each[g] = 1'b1;
       end
+      order_aged_each[g] = (!has_deficit_d[g] && others != '0) ? has_deficit_d : order_each[g];
     end
   end
 
-  // The granted class selects
+  // The granted class and level select
   always_comb begin
-    gnt_cls_hot = '0;
+    plain_cls_hot = '0;
+    aged_cls_hot  = '0;
     for (int unsigned k = 0; k < NUM_CAND; k++) begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        gnt_cls_hot[c] |= cand_gnt_i[k] && cand_cls_i[k] == cls_e'(c);
+        plain_cls_hot[c] |= cand_gnt_i[k] && !cand_aged_i[k] && cand_cls_i[k] == cls_e'(c);
+        aged_cls_hot[c] |= cand_gnt_i[k] && cand_aged_i[k] && cand_cls_i[k] == cls_e'(c);
       end
     end
 
     order_deficit_d = gnt_valid_i ? '0 : has_deficit_d;
-    turn_d = gnt_valid_i ? '0 : charge_turn;
+    turn_d = (gnt_valid_i && aged_cls_hot == '0) ? '0 : charge_turn;
     for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
-      order_deficit_d |= gnt_cls_hot[g] ? order_each[g] : '0;
-      turn_d |= gnt_cls_hot[g] ? (keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1)) : '0;
+      order_deficit_d |= plain_cls_hot[g] ? order_each[g] : '0;
+      order_deficit_d |= aged_cls_hot[g] ? order_aged_each[g] : '0;
+      turn_d |= plain_cls_hot[g] ? (keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1)) : '0;
     end
   end
 
@@ -551,14 +569,20 @@ module csw_alloc_credit
     end
   end
 
-  // The charge as the rule states it, one step after the other
+  // The charge as the rule states it, one step after the other, with the
+  // turn kept apart from the design's
   deficit_t rule_deficit[NUM_CLASSES];
   deficit_t rule_left;
-  logic rule_round, rule_spent;
+  logic rule_round, rule_spent, rule_none;
+  logic [CLS_W-1:0] rule_turn_q, rule_turn;
   logic [NUM_CLASSES-1:0] rule_ok, rule_positive, debt_ok;
 
   always_comb begin
-    rule_round   = deficit_q[charge_cls_q] <= 0;
+    rule_none = 1'b1;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      rule_none &= deficit_q[c] <= 0;
+    end
+    rule_round   = charge_aged_q ? rule_none : deficit_q[charge_cls_q] <= 0;
     rule_deficit = deficit_q;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (rule_round) begin
@@ -578,6 +602,19 @@ module csw_alloc_credit
       rule_ok[c] = deficit_d[c] == rule_deficit[c];
       rule_positive[c] = deficit_q[c] > 0;
       debt_ok[c] = deficit_q[c] >= -MAX_DEBT;
+    end
+
+    rule_turn = rule_turn_q;
+    if (charge_valid_q && !charge_aged_q) begin
+      rule_turn = (rule_deficit[charge_cls_q] > 0) ? charge_cls_q : charge_cls_q + CLS_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rule_turn_q <= '0;
+    end else begin
+      rule_turn_q <= rule_turn;
     end
   end
 
@@ -620,6 +657,7 @@ module csw_alloc_credit
   `CSW_ASSERT(FlagsAreDeficits, has_deficit_q == rule_positive)
   `CSW_ASSERT(ChargeClassOneHot, charge_cls_hot_q == NUM_CLASSES'(1) << charge_cls_q)
   `CSW_ASSERT(ChargeByRule, charge_valid_q |-> &rule_ok)
+  `CSW_ASSERT(TurnByRule, charge_turn == rule_turn)
   logic [NUM_CLASSES-1:0] round_flags_ok;
 
   always_comb begin
@@ -637,7 +675,7 @@ module csw_alloc_credit
   `CSW_ASSERT(ShownClassHasDeficit,
               charge_valid_q && shown_deficit_q[charge_cls_q] && weight_steady |->
               deficit_q[charge_cls_q] > 0)
-  `CSW_ASSERT(NoDebtClamped, charge_valid_q && !rule_round |-> rule_left >= -MAX_DEBT)
+  `CSW_ASSERT(NoDebtClamped, charge_valid_q && has_deficit_q[charge_cls_q] |-> !left_clamped)
   `CSW_ASSERT(DedicatedInRange, &ded_ok)
   `CSW_ASSERT(SharedOnlyWhenDedicatedEmpty, &charged_ok)
   `CSW_ASSERT(SharedConserved,

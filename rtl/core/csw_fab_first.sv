@@ -83,6 +83,7 @@ module csw_fab_first
   cls_e cand_cls[NUM_PATHS][NUM_IN];
   logic [VC_W-1:0] cand_vc[NUM_PATHS][NUM_IN];
   logic [LEN_W-1:0] cand_len[NUM_PATHS][NUM_IN];
+  logic [NUM_PATHS-1:0][NUM_IN-1:0] cand_aged;
 
   for (genvar o = 0; o < NUM_PATHS; o++) begin : g_credit
     csw_alloc_credit #(
@@ -99,6 +100,7 @@ module csw_fab_first
         .cand_cls_i  (cand_cls[o]),
         .cand_vc_i   (cand_vc[o]),
         .cand_len_i  (cand_len[o]),
+        .cand_aged_i (cand_aged[o]),
         .weight_i    (class_weight_i),
         .room_o      (room[o]),
         .room_any_o  (room_any[o]),
@@ -555,9 +557,9 @@ module csw_fab_first
   end
 
   // Candidates for the path credits. A grant on path o goes to an input that
-  // requested o, so its class is the pair class and its VC comes from o's
-  // flags. Taking them from the pair rather than from the request stage keeps
-  // the request stage off the path into the room flags.
+  // requested o, so its class and level are the pair's and its VC comes from
+  // o's flags. Taking them from the pair rather than from the request stage
+  // keeps the request stage off the path into the room flags.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PATHS; o++) begin
       for (int unsigned i = 0; i < NUM_IN; i++) begin
@@ -565,6 +567,7 @@ module csw_fab_first
         cand_vc[o][i] = pick_head[i][pair_cls[i][o]].ordered ? pick_head[i][pair_cls[i][o]].vc :
                         low_vc[o][pair_cls[i][o]];
         cand_len[o][i] = pick_head[i][pair_cls[i][o]].len;
+        cand_aged[o][i] = pair_aged_cls[i][o] != '0;
       end
     end
   end
