@@ -60,7 +60,7 @@ module csw_alloc_credit_tb
       .cand_cls_i  (cand_cls),
       .cand_vc_i   (cand_vc),
       .cand_len_i  (cand_len),
-      .cand_aged_i ('0),
+      .cand_aged_i (cand_aged),
       .weight_i    (weights),
       .room_o      (room),
       .room_any_o  (room_any),
