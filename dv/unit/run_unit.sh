@@ -49,7 +49,7 @@ tests=(
   "alloc16r random 141" "alloc16r credit 142" "alloc16r aged 143" "alloc16r fair 144" "alloc16r starve 145" "alloc16r turn 146" "alloc16r busy 147" "alloc16r share 148"
   "alloc8r random 151" "alloc8r credit 152" "alloc8r aged 153" "alloc8r fair 154" "alloc8r starve 155" "alloc8r turn 156" "alloc8r busy 157" "alloc8r share 158" "alloc8r share_aged 159"
   "credit1 order 501" "credit2 order 502" "credit4 order 503" "credit1 aged 505"
-  "credit1 aged_mixed 506" "credit1 aged_uneven 507" "credit2 aged_mixed 508" "credit4 aged_uneven 509"
+  "credit1 aged_mixed 506" "credit1 aged_uneven 507" "credit2 aged_mixed 508" "credit4 aged_uneven 509" "credit1 rounds 510" "credit4 rounds 511"
   "fab1 random 61" "fab1 stall 62" "fab1 priority 63" "fab1 latency 64" "fab1 fair 65" "fab1 reset 66" "fab1 aged 67"
   "fab2 random 71" "fab2 stall 72" "fab2 priority 73" "fab2 latency 74" "fab2 fair 75" "fab2 reset 76" "fab2 aged 77"
   "fab4 random 81" "fab4 stall 82" "fab4 priority 83" "fab4 latency 84" "fab4 fair 85" "fab4 reset 86" "fab4 aged 87"

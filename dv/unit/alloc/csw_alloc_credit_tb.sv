@@ -9,6 +9,12 @@
 // deficit and leaves the turn where it was. Weights are drawn over the whole
 // register range with 0 and 255 often, and change now and then.
 //
+// The case named rounds draws every weight from 0 to 2 and makes three grants
+// in four aged, mostly of classes that the model shows without deficit, so
+// that debts build up. A round can then leave every class without deficit,
+// so aged grants are made with no class holding deficit, and a charge can
+// start a round both before and after it, which the order leaves out.
+//
 // The cases named aged keep every class asking in every cycle with heavy
 // weights, and grant a class at the aged level whenever its head has waited
 // AGE_CYCLES since its last grant, as an ingress head older than the reset
@@ -80,6 +86,7 @@ module csw_alloc_credit_tb
   endfunction
 
   function automatic logic [CLASS_WEIGHT_W-1:0] draw_weight();
+    if (rounds_case) return CLASS_WEIGHT_W'(urand(3));
     case (urand(6))
       0: return 8'd0;
       1: return 8'd255;
@@ -135,6 +142,7 @@ module csw_alloc_credit_tb
   int errors;
   int checked;
   int checked_after_aged;
+  int checked_aged_none;
   int skipped;
   int double_rounds;
   int long_grants;
@@ -147,6 +155,7 @@ module csw_alloc_credit_tb
   int cycles;
   int change_every;
   bit aged_case;
+  bit rounds_case;
 
   // Aged cases: cycles since each class was last granted, the next class of
   // the aged turns, the measured window and the class of the flit that the
@@ -177,6 +186,7 @@ module csw_alloc_credit_tb
     int saved_deficit[NUM_CLASSES];
     int saved_turn;
     bit twice;
+    bit none;
     if (pending_valid && pending_flits != 1) begin
       skipped++;
       return;
@@ -184,12 +194,14 @@ module csw_alloc_credit_tb
     saved_deficit = deficit;
     saved_turn = turn;
     twice = 1'b0;
+    none = pending_valid && pending_aged && !any_deficit();
     if (pending_valid) twice = charge(pending_cls, 1, pending_aged);
     if (twice) begin
       double_rounds++;
     end else begin
       checked++;
       if (pending_valid && pending_aged) checked_after_aged++;
+      if (none) checked_aged_none++;
       for (int a = 0; a < NUM_CLASSES; a++) begin
         for (int b = 0; b < NUM_CLASSES; b++) begin
           if (a != b && class_over[a][b] !== model_over(a, b)) begin
@@ -233,6 +245,16 @@ module csw_alloc_credit_tb
     return -1;
   endfunction
 
+  // A class without deficit in the model, or any class when all have some
+  function automatic int spent_class();
+    int start = urand(NUM_CLASSES);
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      int c = (start + k) % NUM_CLASSES;
+      if (deficit[c] <= 0) return c;
+    end
+    return start;
+  endfunction
+
   // A grant to the first requesting class in the shown order, or to any
   // class with room as an aged head would have it. The aged flags of the
   // candidates that are not granted are random, because only the granted
@@ -263,8 +285,8 @@ module csw_alloc_credit_tb
       cls = aged_class();
       aged = cls >= 0;
       if (aged) aged_next = (cls + 1) % NUM_CLASSES;
-    end else if (urand(10) == 0) begin
-      cls = urand(NUM_CLASSES);
+    end else if (rounds_case ? urand(4) != 0 : urand(10) == 0) begin
+      cls = rounds_case ? spent_class() : urand(NUM_CLASSES);
       if (!room_any[cls]) return;
       aged = 1'b1;
     end
@@ -372,9 +394,10 @@ module csw_alloc_credit_tb
         break;
       end
     end
-    aged_case = test_kind != "order";
+    rounds_case = test_kind == "rounds";
+    aged_case = test_kind != "order" && !rounds_case;
     case (test_kind)
-      "order": weights = '0;
+      "order", "rounds": weights = '0;
       // data ages while the other classes take their turns
       "aged": weights = 32'h01ff_ffff;
       // requests 8, snoops 158, responses 176, data 201
@@ -397,6 +420,7 @@ module csw_alloc_credit_tb
     errors = 0;
     checked = 0;
     checked_after_aged = 0;
+    checked_aged_none = 0;
     skipped = 0;
     double_rounds = 0;
     aged_grants = 0;
@@ -464,10 +488,13 @@ module csw_alloc_credit_tb
       pending_flits = charge_flits;
     end
 
-    $display("%s: %0d cycles, %0d orders checked (%0d after an aged grant), %0d left out after a multi-flit grant, %0d after a charge with two rounds, %0d aged grants, %0d multi-flit grants, %0d weight changes",
-             test_name, cyc, checked, checked_after_aged, skipped, double_rounds, aged_grants,
-             long_grants, weight_changes);
+    $display("%s: %0d cycles, %0d orders checked (%0d after an aged grant, %0d of them with no class holding deficit), %0d left out after a multi-flit grant, %0d after a charge with two rounds, %0d aged grants, %0d multi-flit grants, %0d weight changes",
+             test_name, cyc, checked, checked_after_aged, checked_aged_none, skipped, double_rounds,
+             aged_grants, long_grants, weight_changes);
     if (checked < cycles / 2) fail("fewer than half the cycles were checked");
+    if (rounds_case && (checked_aged_none == 0 || double_rounds == 0)) begin
+      fail("no aged grant with no class holding deficit, or no charge with two rounds");
+    end
     if (aged_case) check_shares();
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
