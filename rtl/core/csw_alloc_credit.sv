@@ -69,6 +69,9 @@ module csw_alloc_credit
   logic [CLS_W-1:0] gnt_cls;
   logic [ VC_W-1:0] gnt_vc;
   logic [LEN_W-1:0] gnt_len;
+  logic gnt_aged;
+
+  assign gnt_aged = (cand_gnt_i & cand_aged_i) != '0;
 
   always_comb begin
     gnt_cls = '0;
@@ -102,7 +105,7 @@ module csw_alloc_credit
     end else begin
       crd_q <= crd_i;
       charge_valid_q <= gnt_valid_i;
-      charge_aged_q <= (cand_gnt_i & cand_aged_i) != '0;
+      charge_aged_q <= gnt_aged;
       charge_gvc_q <= GVC_W'(int'(gnt_cls) * VCS_PER_CLASS + int'(gnt_vc));
       charge_cls_q <= gnt_cls;
       charge_cls_hot_q <= NUM_CLASSES'(1) << gnt_cls;
@@ -283,6 +286,8 @@ module csw_alloc_credit
 
   deficit_t deficit_q[NUM_CLASSES], deficit_d[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] has_deficit_q, has_deficit_d;
+  // A charge of the class starts a round first
+  logic [NUM_CLASSES-1:0] round_first_q, round_first_d;
   logic [CLS_W-1:0] charge_turn;
   // The order as the grant stage sees it
   logic [NUM_CLASSES-1:0] order_deficit_q, order_deficit_d;
@@ -313,12 +318,12 @@ module csw_alloc_credit
 
     // Class c as the charged one: its deficit after the charge, and after
     // a new round that follows it. Whether c starts a round before its
-    // charge comes from the flags of the deficits and the aged flag of the
-    // grant, so it needs no compare.
+    // charge is registered with the grant, so it needs no compare and
+    // selects the adders' operands straight from a register.
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       logic [NUM_CLASSES-1:0] others;
       logic refill_positive;
-      round_each[c] = charge_aged_q ? has_deficit_q == '0 : !has_deficit_q[c];
+      round_each[c] = round_first_q[c];
       if (round_each[c]) begin
         left_each[c] = weight[c] + debt[c] - flits;
         refill_each[c] = weight[c] + weight[c] + debt[c] - flits;
@@ -501,8 +506,13 @@ module csw_alloc_credit
     end
   end
 
-  // The granted class and level select
+  // The granted class and level select. A plain grant starts a round first
+  // when its class has no deficit, an aged one only when no class has.
   always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      round_first_d[c] = !has_deficit_d[c] && (!gnt_aged || has_deficit_d == '0);
+    end
+
     plain_cls_hot = '0;
     aged_cls_hot  = '0;
     for (int unsigned k = 0; k < NUM_CAND; k++) begin
@@ -525,11 +535,13 @@ module csw_alloc_credit
     if (!rst_ni) begin
       deficit_q <= '{default: '0};
       has_deficit_q <= '0;
+      round_first_q <= '1;
       turn_q <= '0;
       order_deficit_q <= '0;
     end else begin
       deficit_q <= deficit_d;
       has_deficit_q <= has_deficit_d;
+      round_first_q <= round_first_d;
       turn_q <= turn_d;
       order_deficit_q <= order_deficit_d;
     end
