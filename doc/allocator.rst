@@ -567,20 +567,23 @@ rounds the output takes 16 request flits and 2 flits of each other class,
 which is 72.7% and 9.1%.
 
 The order is a register of one deficit flag per class, beside the turn, and
-the charge keeps its own copy of the deficits' flags. For each class we
+the charge keeps its own copy of the deficits' flags. Whether a charge of
+each class starts a round first is a register too, set with the grant from
+the flags after the charge and the grant's level, so that it drives the
+operands of the charge's adders straight from a flop. For each class we
 form, from the registers and the weights, the deficits, flags and turn that
 a charge of that class would give, with and without a new round before it
-and after it, and the registered class and aged flag of the grant only
-select among them, so the charge is one adder deep. From the deficits after
-the charge we then form, for each class as the one granted in the current
+and after it, and the registered class and level of the grant only select
+among them, so the charge is one adder deep. From the deficits after the
+charge we then form, for each class as the one granted in the current
 cycle, plainly or aged, the order after one flit of it, and the grant's
 class and level select one of the eight. The level of every candidate
 (``cand_aged_i``) settles with its class, before the grant. The grant's
 class and level are an AND-OR over the candidates, as in the room flags'
 correction, so the grant reaches the order register through about as many
-gates as it reaches the room flags. The order reaches the grant stage as one flag per ordered
-pair of classes (``class_over``), which adds a few gates to the pair class
-and the level choice and none to the room flags.
+gates as it reaches the room flags. The order reaches the grant stage as
+one flag per ordered pair of classes (``class_over``), which adds a few
+gates to the pair class and the level choice and none to the room flags.
 
 The first stage of the multistage fabric keeps the same order on each of its
 paths, and every fabric element on each of its outputs, all with the weights
@@ -627,19 +630,23 @@ registers, so the grant only selects one (see Class order).
 
 The class order added a fifth level arbiter per output, the order into the
 pair class and the level pick, and the deficit logic of every output. With
-it and the order's correction for the current grant, ``make synth
-SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives 115,332 cells (7,632
-registers), +4 ps by the layout estimate and -137 ps with estimated wires
-(-576 ps in total over 20 endpoints). The latest path with estimated wires
-runs from a freed-flit register into a room flag of the same output, and
-the latest by the layout estimate from a request into a request pointer. No
-endpoint of the class order has negative slack with estimated wires. The
-order formed from the charged deficits alone gave 108,677 cells, +11 ps and
--137 ps. With the correction formed from the deficits after the charge, a
-second adder behind the charge, it gave 112,649 cells and -120 ps, with the
-latest paths from ``class_weight_i`` into the order, which is why its flags
-are formed from registers. The figures below were measured
-before the class order and are kept for comparison.
+it, the order's correction for the current grant and the aged level's own
+charge, ``make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives
+115,702 cells (7,712 registers), +4 ps by the layout estimate and -58 ps
+with estimated wires (-988 ps in total over 49 endpoints) on the RTL of
+commit 4ff3b71. The latest paths run from a request (layout estimate) and
+from ``class_weight_i`` (estimated wires) into the order register. Before
+the aged level had a charge of its own the same command gave 115,332 cells,
++4 ps and -137 ps, with no endpoint of the class order negative with
+estimated wires. With the round-first select formed in front of the charge's
+adders from the deficit flags and the aged flag, rather than registered, it
+gave +6 ps and -157 ps, with the worst path through that select into the
+order. The order formed from the charged deficits alone gave 108,677 cells,
++11 ps and -137 ps. With the correction formed from the deficits after the
+charge, a second adder behind the charge, it gave 112,649 cells and -120 ps,
+with the latest paths from ``class_weight_i`` into the order, which is why
+its flags are formed from registers. The figures below were measured before
+the class order and are kept for comparison.
 ``make synth SYNTH_TOP=csw_alloc`` (16 inputs and outputs, two VCs per
 class, 500 ps of input delay on every request) meets 2.5 ns at the slow
 corner by the layout estimate, with 41 ps to spare, and misses it by 37 ps
