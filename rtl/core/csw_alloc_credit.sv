@@ -69,6 +69,9 @@ module csw_alloc_credit
   logic [CLS_W-1:0] gnt_cls;
   logic [ VC_W-1:0] gnt_vc;
   logic [LEN_W-1:0] gnt_len;
+  logic gnt_aged;
+
+  assign gnt_aged = (cand_gnt_i & cand_aged_i) != '0;
 
   always_comb begin
     gnt_cls = '0;
@@ -102,7 +105,7 @@ module csw_alloc_credit
     end else begin
       crd_q <= crd_i;
       charge_valid_q <= gnt_valid_i;
-      charge_aged_q <= (cand_gnt_i & cand_aged_i) != '0;
+      charge_aged_q <= gnt_aged;
       charge_gvc_q <= GVC_W'(int'(gnt_cls) * VCS_PER_CLASS + int'(gnt_vc));
       charge_cls_q <= gnt_cls;
       charge_cls_hot_q <= NUM_CLASSES'(1) << gnt_cls;
@@ -283,6 +286,8 @@ module csw_alloc_credit
 
   deficit_t deficit_q[NUM_CLASSES], deficit_d[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] has_deficit_q, has_deficit_d;
+  // A charge of the class starts a round first
+  logic [NUM_CLASSES-1:0] round_first_q, round_first_d;
   logic [CLS_W-1:0] charge_turn;
   // The order as the grant stage sees it
   logic [NUM_CLASSES-1:0] order_deficit_q, order_deficit_d;
@@ -313,12 +318,12 @@ module csw_alloc_credit
 
     // Class c as the charged one: its deficit after the charge, and after
     // a new round that follows it. Whether c starts a round before its
-    // charge comes from the flags of the deficits and the aged flag of the
-    // grant, so it needs no compare.
+    // charge is registered with the grant, so it needs no compare and
+    // selects the adders' operands straight from a register.
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       logic [NUM_CLASSES-1:0] others;
       logic refill_positive;
-      round_each[c] = charge_aged_q ? has_deficit_q == '0 : !has_deficit_q[c];
+      round_each[c] = round_first_q[c];
       if (round_each[c]) begin
         left_each[c] = weight[c] + debt[c] - flits;
         refill_each[c] = weight[c] + weight[c] + debt[c] - flits;
@@ -405,7 +410,7 @@ module csw_alloc_credit
   // go, like the charge itself, and selected the same way, so that no adder
   // follows the charge on the way into the order.
   logic [NUM_CLASSES-1:0] next_round, keep_round, one_left, keep_turn_each;
-  logic [NUM_CLASSES-1:0] plain_cls_hot, aged_cls_hot;
+  logic [NUM_CLASSES-1:0] gnt_cls_hot;
   logic [NUM_CLASSES-1:0] order_each[NUM_CLASSES], order_aged_each[NUM_CLASSES];
   deficit_sum_t thrice[NUM_CLASSES], refill_twice[NUM_CLASSES], clamped_twice[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] weight_above_one;
@@ -501,23 +506,27 @@ module csw_alloc_credit
     end
   end
 
-  // The granted class and level select
+  // The granted class and level select. The level is one AND-OR over the
+  // candidates beside the class, rather than a class and level pair for each,
+  // to keep the load on the grant as it was. A plain grant starts a round
+  // first when its class has no deficit, an aged one only when no class has.
   always_comb begin
-    plain_cls_hot = '0;
-    aged_cls_hot  = '0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      round_first_d[c] = !has_deficit_d[c] && (!gnt_aged || has_deficit_d == '0);
+    end
+
+    gnt_cls_hot = '0;
     for (int unsigned k = 0; k < NUM_CAND; k++) begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        plain_cls_hot[c] |= cand_gnt_i[k] && !cand_aged_i[k] && cand_cls_i[k] == cls_e'(c);
-        aged_cls_hot[c] |= cand_gnt_i[k] && cand_aged_i[k] && cand_cls_i[k] == cls_e'(c);
+        gnt_cls_hot[c] |= cand_gnt_i[k] && cand_cls_i[k] == cls_e'(c);
       end
     end
 
     order_deficit_d = gnt_valid_i ? '0 : has_deficit_d;
-    turn_d = (gnt_valid_i && aged_cls_hot == '0) ? '0 : charge_turn;
+    turn_d = (gnt_valid_i && !gnt_aged) ? '0 : charge_turn;
     for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
-      order_deficit_d |= plain_cls_hot[g] ? order_each[g] : '0;
-      order_deficit_d |= aged_cls_hot[g] ? order_aged_each[g] : '0;
-      turn_d |= plain_cls_hot[g] ? (keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1)) : '0;
+      order_deficit_d |= gnt_cls_hot[g] ? (gnt_aged ? order_aged_each[g] : order_each[g]) : '0;
+      turn_d |= (gnt_cls_hot[g] && !gnt_aged) ? (keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1)) : '0;
     end
   end
 
@@ -525,11 +534,13 @@ module csw_alloc_credit
     if (!rst_ni) begin
       deficit_q <= '{default: '0};
       has_deficit_q <= '0;
+      round_first_q <= '1;
       turn_q <= '0;
       order_deficit_q <= '0;
     end else begin
       deficit_q <= deficit_d;
       has_deficit_q <= has_deficit_d;
+      round_first_q <= round_first_d;
       turn_q <= turn_d;
       order_deficit_q <= order_deficit_d;
     end
