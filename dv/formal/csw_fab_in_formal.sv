@@ -90,7 +90,7 @@ module csw_fab_in_formal
   logic [NUM_CLASSES*NUM_OUT-1:0] waiting, arrival_hit;
   alloc_req_t arrival;
   logic arrival_cross, slot_busy, crossing;
-  logic [NUM_CLASSES*NUM_OUT-1:0] gnt_hit;
+  logic [NUM_CLASSES*NUM_OUT-1:0] gnt_hit, gnt_take;
   logic [OUT_W-1:0] crd_out;
   alloc_gnt_t gnt;
   fab_meta_t rd_meta;
@@ -105,6 +105,7 @@ module csw_fab_in_formal
         arrival_hit[{gnt_i.cls, gnt_i.port[OUT_W-1:0]}]) && !(slot_busy && !rd_meta.last);
     gnt_hit = '0;
     gnt_hit[{gnt.cls, OUT_W'(gnt.port)}] = 1'b1;
+    gnt_take = gnt.valid ? gnt_hit : '0;
     crossing = gnt.valid && arrival_cross && arrival_hit[{gnt.cls, OUT_W'(gnt.port)}] &&
         !waiting[{gnt.cls, OUT_W'(gnt.port)}];
   end
@@ -129,6 +130,7 @@ module csw_fab_in_formal
       .arrival_hit_o  (arrival_hit),
       .gnt_i          (gnt),
       .gnt_hit_i      (gnt_hit),
+      .gnt_take_i     (gnt_take),
       .cross_free_i   (cross_free_i),
       .arrival_cross_o(arrival_cross),
       .cross_i        (crossing),

@@ -82,7 +82,8 @@ module csw_fab_elem
   logic [NUM_PORTS-1:0] slot_busy, arrival_cross, cross_free, crossing;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] offered_arrival;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0][CANDS-1:0] offer_hit;
-  logic [NUM_CLASSES*NUM_DEST-1:0] gnt_hit[NUM_PORTS];
+  logic [NUM_CLASSES*NUM_DEST-1:0] gnt_hit[NUM_PORTS], gnt_take[NUM_PORTS];
+  logic gnt_voq[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     always_comb begin
@@ -111,6 +112,7 @@ module csw_fab_elem
           .arrival_hit_o  (arrival_hit[i]),
           .gnt_i          (gnt_in[i]),
           .gnt_hit_i      (gnt_hit[i]),
+          .gnt_take_i     (gnt_take[i]),
           .cross_free_i   (cross_free[i]),
           .arrival_cross_o(arrival_cross[i]),
           .cross_i        (crossing[i]),
@@ -135,7 +137,7 @@ module csw_fab_elem
       assign in_empty[i] = 1'b1;
 
       logic unused_cross;
-      assign unused_cross = ^{cross_free[i], crossing[i], gnt_in[i], gnt_hit[i]};
+      assign unused_cross = ^{cross_free[i], crossing[i], gnt_in[i], gnt_hit[i], gnt_take[i]};
 
       `CSW_ASSERT(LeftOutIdle, !in_meta_i[i].valid)
     end
@@ -370,7 +372,11 @@ module csw_fab_elem
 
     // Granted queue, one-hot. Destination d is reached through one output
     // only, so its bit is the match of the grant's class and that output
-    // with the offer's pick.
+    // with the offer's pick. The match settles in the allocator's request
+    // stage. The same bit once the grant is won comes from the allocator's
+    // one-hot grant of the class at that output, because the grant's valid
+    // bit is the OR of those and would have to reach every queue of the
+    // input.
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_hit_cls
       for (genvar d = 0; d < NUM_DEST; d++) begin : g_hit_dest
         localparam int unsigned OUT = (CANDS == 1) ? d :
@@ -379,6 +385,7 @@ module csw_fab_elem
 
         assign gnt_hit[i][c*NUM_DEST+d] = gnt[i].cls == cls_e'(c) &&
             gnt[i].port == PORT_W'(OUT) && offer_hit[i][c][OUT][CAND];
+        assign gnt_take[i][c*NUM_DEST+d] = gnt_voq[i][c][OUT] && offer_hit[i][c][OUT][CAND];
       end
     end
 
@@ -427,22 +434,7 @@ module csw_fab_elem
     end
   end
 
-  // Allocation. The one-hot queue of each grant serves the ingresses of the
-  // flat fabric only.
-  logic gnt_voq[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
-  logic unused_gnt_voq;
-
-  always_comb begin
-    unused_gnt_voq = 1'b0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-          unused_gnt_voq ^= gnt_voq[p][c][o];
-        end
-      end
-    end
-  end
-
+  // Allocation
   csw_alloc #(
       .NUM_IN       (NUM_PORTS),
       .NUM_OUT      (NUM_PORTS),

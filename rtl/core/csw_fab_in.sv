@@ -44,8 +44,11 @@ module csw_fab_in
     output logic       [ NUM_Q-1:0] arrival_hit_o,
     input  alloc_gnt_t              gnt_i,
     // The granted queue, one-hot, formed by the element from its offers so
-    // that the grant needs no decode here
+    // that the grant needs no decode here. gnt_hit_i settles ahead of the
+    // grant's valid bit, and gnt_take_i is the same once the grant is won
+    // and zero without a grant.
     input  logic       [ NUM_Q-1:0] gnt_hit_i,
+    input  logic       [ NUM_Q-1:0] gnt_take_i,
     // Crossing in the grant cycle: the completed message could cross now, as
     // its element output takes no other flit (cross_free_i), and the grant
     // of this cycle is that message's and it crosses (cross_i)
@@ -377,51 +380,82 @@ module csw_fab_in
     end
   end
 
+  // Next state of each queue, formed both for a cycle without a grant of it
+  // and for one with. The grant of the queue (gnt_take_i) settles only at the
+  // end of the element allocator's grant stage, so it just selects between
+  // the two.
+  typedef struct packed {
+    logic [CNT_W-1:0] count;
+    logic             waiting;
+    logic [PTR_W-1:0] head;
+    msg_info_t        head_info;
+    logic [PTR_W-1:0] second;
+    msg_info_t        second_info;
+    logic [PTR_W-1:0] tail;
+    logic [AGE_W-1:0] age;
+    logic             aged;
+  } queue_next_t;
+
   always_comb begin
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      logic granted, pop, push, fixing, stay;
+      logic granted, fixing;
       logic [PTR_W-1:0] second_now;
       msg_info_t second_info_now;
       logic [AGE_W-1:0] age_step;
+      queue_next_t [1:0] next;
 
-      granted = gnt_i.valid && gnt_hit[q];
-      pop = granted && waiting[q];
-      push = done_hit[q] && (waiting[q] || !granted);
       fixing = fix_valid_q && fix_q_idx_q == Q_W'(q);
       second_now = fixing ? fix_second : second_q[q];
       second_info_now = fixing ? fix_second_info : second_info_q[q];
-
-      count_d[q] = count_q[q] ^ (push && !pop ? count_up_flip[q] : '0) ^
-          (pop && !push ? count_down_flip[q] : '0);
-      waiting_d[q] = push || (waiting[q] && !(pop && one_left[q]));
-      head_d[q] = head_q[q];
-      head_info_d[q] = head_info_q[q];
-      second_d[q] = second_now;
-      second_info_d[q] = second_info_now;
-      tail_d[q] = push ? done_slot : tail_q[q];
-
-      // The new head comes from the second, or from the message that
-      // arrives when the queue holds only the popped one
-      if (pop && !one_left[q]) begin
-        head_d[q] = second_now;
-        head_info_d[q] = second_info_now;
-      end else if (push && (pop || !waiting[q])) begin
-        head_d[q] = done_slot;
-        head_info_d[q] = done_info;
-      end
-
-      // The second after this cycle is the arriving message, or is looked
-      // up in the next cycle when a pop leaves two or more behind
-      if (push && ((one_left[q] && !pop) || (two_left[q] && pop))) begin
-        second_d[q] = done_slot;
-        second_info_d[q] = done_info;
-      end
-
-      // Ages, and the age flag compared ahead of the cycle that offers it
       age_step = (tick_i && age_q[q] != '1) ? age_q[q] + 1'b1 : age_q[q];
-      stay = waiting[q] && !pop;
-      age_d[q] = stay ? age_step : '0;
-      aged_d[q] = stay && age_limit_q != '0 && age_step >= age_limit_q;
+
+      for (int unsigned g = 0; g < 2; g++) begin
+        logic pop, push, stay;
+        pop = g == 1 && waiting[q];
+        push = done_hit[q] && (waiting[q] || g == 0);
+
+        next[g].count = count_q[q] ^ (push && !pop ? count_up_flip[q] : '0) ^
+            (pop && !push ? count_down_flip[q] : '0);
+        next[g].waiting = push || (waiting[q] && !(pop && one_left[q]));
+        next[g].head = head_q[q];
+        next[g].head_info = head_info_q[q];
+        next[g].second = second_now;
+        next[g].second_info = second_info_now;
+        next[g].tail = push ? done_slot : tail_q[q];
+
+        // The new head comes from the second, or from the message that
+        // arrives when the queue holds only the popped one
+        if (pop && !one_left[q]) begin
+          next[g].head = second_now;
+          next[g].head_info = second_info_now;
+        end else if (push && (pop || !waiting[q])) begin
+          next[g].head = done_slot;
+          next[g].head_info = done_info;
+        end
+
+        // The second after this cycle is the arriving message, or is looked
+        // up in the next cycle when a pop leaves two or more behind
+        if (push && ((one_left[q] && !pop) || (two_left[q] && pop))) begin
+          next[g].second = done_slot;
+          next[g].second_info = done_info;
+        end
+
+        // Ages, and the age flag compared ahead of the cycle that offers it
+        stay = waiting[q] && !pop;
+        next[g].age = stay ? age_step : '0;
+        next[g].aged = stay && age_limit_q != '0 && age_step >= age_limit_q;
+      end
+
+      granted = gnt_take_i[q];
+      count_d[q] = next[granted].count;
+      waiting_d[q] = next[granted].waiting;
+      head_d[q] = next[granted].head;
+      head_info_d[q] = next[granted].head_info;
+      second_d[q] = next[granted].second;
+      second_info_d[q] = next[granted].second_info;
+      tail_d[q] = next[granted].tail;
+      age_d[q] = next[granted].age;
+      aged_d[q] = next[granted].aged;
     end
   end
 
@@ -634,6 +668,7 @@ module csw_fab_in
   `CSW_ASSERT(LastMatchesLength, arrive_head |-> in_meta_q.last == (in_hdr.len == '0))
   `CSW_ASSERT(PayloadOnlyForData, arrive_head && in_hdr.len != '0 |-> in_meta_q.cls == CLS_DAT)
   `CSW_ASSERT(GrantHitMatches, gnt_i.valid |-> gnt_hit_i == NUM_Q'(1) << gnt_q_idx)
+  `CSW_ASSERT(GrantTakeMatches, gnt_take_i == (gnt_i.valid ? gnt_hit_i : '0))
   `CSW_ASSERT(ArrivalGrantMatches, gnt_from_arrival |-> arrive_last && done_q_idx == gnt_q_idx)
   `CSW_ASSERT(CrossOnlyArrival, cross_i |-> gnt_from_arrival && arrival_cross_o)
   `CSW_ASSERT(CrossWhenAsked, gnt_from_arrival && arrival_cross_o |-> cross_i)
