@@ -472,24 +472,33 @@ the link and the input register, and the output credits enter the allocator
 and the queue caps through registers of their own. The element's longest paths therefore run
 from its own registers through the offer, the allocator and the grant into
 the queues and the read slot of an input. ``make synth SYNTH_TOP=csw_fab_elem
-SYNTH_PARAMS=NUM_DEST=32`` builds a middle element of the pooling build
-with every input arriving 500 ps into the cycle, as the constraints set for
-the ports of the switch. We keep the allocation cycle short in three ways:
+SYNTH_PARAMS=NUM_DEST=32`` builds a middle element with every input
+arriving 500 ps into the cycle, as the constraints set for the ports of the
+switch. It keeps the element's other defaults, so it has 64-flit buffers
+and no queue caps, where the pooling build's middle element has 48-flit
+buffers and caps its outputs. We keep the allocation cycle short in four
+ways:
 
 * The completed message reaches the allocator beside the round-robin pick,
   as a fallback taken when no waiting queue is eligible, instead of through
   the 8-way pick. Its queue arrives as a one-hot register, decoded before
   the input register.
-* The element hands each input the granted queue as a one-hot vector, the
-  match of the grant's class and output with the pick of that offer, since
-  every egress port is reached through one output only. The input then
-  selects the granted head without decoding a queue number.
-* Every queue forms its next state from registers, with the grant's valid
-  bit selecting last. The message link behind a queue's tail is written
-  whenever a message completes behind a waiting one, even if the grant pops
-  that tail in the same cycle, because the link of a popped message is never
-  read again. The count steps by flipping bits rather than through an adder,
-  and the waiting flag that every offer starts from is a register of its own.
+* The element hands each input the granted queue as a one-hot vector, in
+  two forms, since every egress port is reached through one output only.
+  The first is the match of the grant's class and output with the pick of
+  that offer. It settles in the allocator's request stage, and the input
+  selects the granted head with it without decoding a queue number. The
+  second (``gnt_take_i``) is the allocator's one-hot grant of the class at
+  that output, matched with the same pick, and is zero without a grant.
+* Every queue forms its next state from registers twice, once as if it were
+  not granted and once as if it were, and its bit of ``gnt_take_i`` picks
+  one of the two. The grant's valid bit, an OR over the outputs, reaches
+  none of the 128 queues of an input. The message link behind a queue's
+  tail is written whenever a message completes behind a waiting one, even
+  if the grant pops that tail in the same cycle, because the link of a
+  popped message is never read again. The count steps by flipping bits
+  rather than through an adder, and the waiting flag that every offer
+  starts from is a register of its own.
 * ``AGE_LIMIT`` is copied into a register in every element input and each
   queue's aged flag is a register, compared on the next age, so a new limit
   takes effect two cycles after it is written.
@@ -539,13 +548,16 @@ the ports of the switch. We keep the allocation cycle short in three ways:
      - -145 ps
      - a queue's waiting flag into the second-message registers of another
        input's queue
+   * - commit d6a7909, next state of each queue selected by its bit of the
+       won grant
+     - 375,651 (72,096)
+     - -7 ps
+     - -165 ps
+     - a queue's waiting flag through a crossing in the grant cycle into
+       the crossbar's data registers
 
 The slack with estimated wires has moved by up to about 110 ps over runs of
-nearly the same RTL, as "Build and check flow" (Synthesis) says it can. On
-43c531f the waiting flags also feed the presence of their classes in the
-caps' shares, one more load on each, and the worst path still starts at
-one of them. Whether that load or the spread of the runs moved the layout
-estimate from -12 ps to -65 ps was not separated. The
+nearly the same RTL, as "Build and check flow" (Synthesis) says it can. The
 turns of the aged classes add a 2-bit register per pair and a 4-way pick
 beside the pair's class, which works from the offer while the request and
 grant stages run. The worst path still starts at a queue's waiting flag,
@@ -556,6 +568,63 @@ one-hot the failing endpoints with estimated wires are the RAM read address
 and the read slot of an input, behind the select of the granted head among
 128 queues, with a total negative slack of 1.2 ns against 346 ns with the
 link into the offer.
+
+The step from -12 ps to -65 ps did not come from the waiting classes of the
+caps, since this run builds no caps. On the RTL just before them (90c94bc)
+it gives the same netlist as on 43c531f. Runs on the commits in between
+gave -9 ps (7051d91), -32 ps (59c41d2), +32 ps (77cb3ac) and -65 ps
+(b694bbd), so the step came with the class order's correction formed from
+registers. On those commits the grant's valid bit reached every queue of
+an input through a buffer tree, and each queue formed its pop and push from
+it ahead of its head, second, count and age updates. With the won grant
+selecting last (d6a7909) the total negative slack with estimated wires fell
+from -134.8 ns to -60.1 ns. The middle element still misses 2.5 ns by 7 ps
+by the layout estimate. Its latest path is a crossing in the grant cycle,
+where the grant selects among eight inputs for each of the 256 data bits
+of a crossbar output.
+
+The element at the pooling build's parameters gave these figures (``make
+synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS="..."``, three threads):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element, ``SYNTH_PARAMS``
+     - RTL
+     - Cells
+     - Slack by the layout estimate
+     - Slack with estimated wires
+   * - middle, ``NUM_DEST=32 BUF_DEPTH=48 OUT_DEPTH=48 OUT_REQ_KEEP=10
+       OUT_QUEUE_CAP=12 OUT_OUTPUT_CAP=20``
+     - 90c94bc, before the waiting classes
+     - 385,470
+     - +99 ps
+     - -76 ps
+   * - the same
+     - 43c531f
+     - 385,707
+     - +92 ps (from a cap's open flag into its charge register)
+     - -75 ps
+   * - the same
+     - d6a7909
+     - 385,557
+     - +120 ps (the same path)
+     - -127 ps
+   * - output, ``BUF_DEPTH=48``
+     - 43c531f
+     - 168,087
+     - -88 ps (from an input register into a queue's count)
+     - -490 ps
+   * - the same
+     - d6a7909
+     - 165,139
+     - -59 ps (from an input register into the crossbar's data registers)
+     - -447 ps
+
+With its caps the middle element meets the clock, and the waiting classes
+cost it 7 ps against the run before them, which is within the spread of
+the runs. The output element at its own parameters misses the clock on
+both RTLs.
 
 Stage one and the path choice
 -----------------------------

@@ -506,6 +506,19 @@ start at a register of a neighbouring unit start late there.
      - +13 ps
      - -229 ps (from ``in_meta_i`` through the offer of an arriving message
        and the grant into an input's read slot)
+   * - the same
+     - 43c531f
+     - 372,531
+     - -65 ps (from a queue's waiting flag into the second-message
+       registers of another input's queue)
+     - -145 ps (the same path)
+   * - the same, with each queue's next state selected by its bit of the
+       won grant
+     - d6a7909
+     - 375,651
+     - -7 ps (from a queue's waiting flag into the crossbar's data
+       registers)
+     - -165 ps (the same path)
    * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"`` (the
        pooling build's first stage)
      - a376d9b
@@ -576,7 +589,9 @@ The rows on 3f6944c were synthesized on main at commit da606b7, whose last
 change to ``rtl/`` is 3f6944c, with two threads (``SYNTH_THREADS=2``). The
 rows on 496f6a9 were synthesized the same way from an export of the tree at
 the parent of 3f6944c, whose last change to ``rtl/`` is 496f6a9. The rows
-on 11618e2 were synthesized with three threads. On 1fd6fdf, the RTL before
+on 11618e2 were synthesized with three threads, as were those of the
+middle element on 43c531f and d6a7909, each in about 30 seconds of wall
+time and 1.1 GB. On 1fd6fdf, the RTL before
 the registered grant, the same runs gave ``csw_alloc`` exactly its row above
 and ``csw_ingress`` 51,792 cells, +5 ps (from ``egr_credit_i`` into a
 queue's aged flag) and +94 ps.
@@ -592,7 +607,9 @@ seconds. Note that the order router's latest path by the layout estimate
 runs from register to register, so its small margin is the usual trade of
 spare time for area rather than a late input.
 
-None of these units misses 2.5 ns by the layout estimate any more. The egress
+Of these units only the middle fabric element misses 2.5 ns by the layout
+estimate, by 7 ps on d6a7909. "Multistage fabric" (Timing of the element)
+gives its figures at the pooling build's parameters. The egress
 path from ``fab_meta_i`` still takes nearly the whole cycle, because a
 fabric flit can be picked for tx, bypassing the buffer, in the cycle it
 arrives, and that pick sets the credit reservation. Inside a build that
