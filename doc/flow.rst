@@ -345,8 +345,8 @@ also builds every unit at medium effort and keeps the better result. The
 figures below come from ``make synth-top SYNTH_TOP=csw_coherent
 SYNTH_EFFORT=high SYNTH_THREADS=3`` and the same for ``csw_pooling``, the
 two steps that ``make synth`` runs, on a machine shared with other runs.
-Both ran on the RTL of 43c531f, the coherent build alone on three threads
-and the pooling build beside a gate-level synthesis and simulations.
+Both ran on the RTL of 5ed8420, at the same time on three threads each,
+beside layouts of units, a gate-level synthesis and simulations.
 
 .. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
@@ -355,31 +355,32 @@ and the pooling build beside a gate-level synthesis and simulations.
      - coherent
      - pooling
    * - RTL measured
-     - commit 43c531f
-     - commit 43c531f
+     - commit 5ed8420
+     - commit 5ed8420
    * - cells (registers)
-     - 3,033,802 (519,992)
-     - 7,610,327 (1,170,732)
+     - 3,022,208 (520,072)
+     - 7,599,778 (1,171,176)
    * - cell and macro area
-     - 875,678 um\ :sup:`2`
-     - 1,218,085 um\ :sup:`2`
+     - 875,245 um\ :sup:`2`
+     - 1,217,335 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -9 ps, inside an ingress, from an rx data register into an
-       ordered flag of the VOQ's offer registers
+     - -35 ps, in the allocator, from a room flag of output 5 into the
+       class order's deficit flags of output 9
      - -38 ps, by a unit's own estimate (see below): an egress's
        error-response register into the top's OR of all ports
    * - setup slack with estimated wires
-     - -607 ps, from a crossbar output register into a slot register
-       of the egress buffer behind it
-     - -690 ps, from a last-stage element's copy of the class weights into
-       the class order's turn register of one of its outputs
+     - -569 ps, inside egress 15, from a read pointer of a
+       generated-message queue into the spare-credit flags
+     - -653 ps, from a copy of the class weights in ``csw_fab`` into the
+       class order's deficit flags of a first-stage output
    * - peak memory
-     - 4.8 GB by the synthesis report, 5.0 GB largest resident size by GNU
+     - 4.1 GB by the synthesis report, 4.4 GB largest resident size by GNU
        ``time``
-     - 4.9 GB by the synthesis report
+     - 4.9 GB by the synthesis report, 8.7 GB largest resident size by
+       GNU ``time``
    * - wall time
-     - 30 minutes (4,793 CPU seconds)
-     - 52 minutes
+     - 19 minutes (2,361 CPU seconds)
+     - 30 minutes (4,254 CPU seconds)
 
 Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
 fails on that. Each run in this round moved the worst path: in the coherent
@@ -395,34 +396,41 @@ with the class order by the egress weights in every allocator output, into
 that order's deficit flags (-237 ps, commit 7051d91), and, with the order
 formed one grant later, into an egress's departure record (-29 ps, commit
 59c41d2), and, with the order corrected for the current grant from
-registers, into an ingress's offer registers (-9 ps, commit 43c531f). In
+registers, into an ingress's offer registers (-9 ps, commit 43c531f), and,
+with aged grants charged to their class without a new round or the turn,
+back into the order's deficit flags (-35 ps, commit 5ed8420). In
 the pooling build the worst
 path was the offer's select of the tracker's pin (-67 ps at medium effort,
 -44 ps at high effort, commit 9b8f7db), then the first stage's grant
 register into the ingresses' decode (-82 ps), then the offer's fields into
 the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
-on commits 2582046, f1ebae3, 7051d91, 59c41d2 and 43c531f).
+on commits 2582046, f1ebae3, 7051d91, 59c41d2, 43c531f and 5ed8420).
 
-The class order is no longer among the worst paths by the layout estimate.
-In the coherent build on 43c531f the latest path is an ingress's, so no
-path of the allocator is worse than -9 ps, and the estimate report lists
-none in the top's own logic, where the allocator sits, worse than -7 ps (a
-slice's response valid into an egress). In the
-fabric elements the class weights reach the order's deficit registers with
-at least 119 ps to spare by the elements' own estimate on commit 59c41d2. With estimated
-wires the same registers still fail in the pooling build (-690 ps from a
-last-stage element's weight copy in ``csw_fab`` into a turn register),
-because that figure times the copy's fan-out unbuffered.
+The class order is again the latest path of the coherent build by the
+layout estimate. On 5ed8420 the deficit flags of an output are selected
+by the current grant and by whether the granted candidate is aged, which
+is the AND-OR of the grant with each candidate's aged flag, so one more
+level follows the grant than on 43c531f. There the latest path was an
+ingress's (-9 ps), and no path of the allocator was worse. In the pooling
+build the elements are timed by their own estimates, and there the class
+order meets the clock: on 5ed8420 the class weights reach the deficit
+flags with 30 ps to spare, and the worst path inside the middle element
+runs from a queue-cap open flag into those flags with 7 ps to spare. With
+estimated wires the deficit flags still fail in the pooling build (-653 ps
+from a first-stage weight copy in ``csw_fab``), because that figure times
+the copy's fan-out unbuffered.
 
 With more than 4 million cells the layout estimate of the pooling build
 does not time the paths that cross a border between units built apart, so
 its slack is that of the worst path of a unit's own estimate, which takes a
-guessed share of the period at each port. In this run the border paths past
--25 ps are an egress's error-response register into the top's OR of all
-ports (``stall_rsp_o``, -38 ps) and the offer registers into the first
-stage, which allocates on them in the cycle they arrive (``alloc_req_o``,
--27 ps). Inside units the worst is an egress's read stage into its
-spare-credit count (-29 ps).
+guessed share of the period at each port. In the run on 5ed8420 the
+border paths past -25 ps are an egress's error-response register into the
+top's OR of all ports (``stall_rsp_o``, -38 ps) and the offer registers
+into the first stage, which allocates on them in the cycle they arrive
+(``alloc_req_o``, -32 ps, against -27 ps on 43c531f). Inside units the
+worst is an egress's read stage into its spare-credit count (-29 ps, as on
+43c531f), and inside the fabric elements an input register of a
+last-stage element into its crossbar's data registers (-3 ps).
 
 ``make synth SYNTH_TOP=<module>`` synthesizes one module at its default
 parameters, which are the coherent build's, into ``build/synth-<module>/``.
@@ -519,6 +527,29 @@ start at a register of a neighbouring unit start late there.
      - -7 ps (from a queue's waiting flag into the crossbar's data
        registers)
      - -165 ps (the same path)
+   * - the same, with aged grants charged to their class without a new
+       round or the turn
+     - 5ed8420
+     - 376,000
+     - +61 ps (from ``class_weight_i`` into a deficit flag of an output's
+       class order)
+     - +4 ps (from a queue's waiting flag into the free-slot flags of
+       another input)
+   * - ``csw_fab_elem``, ``SYNTH_PARAMS="BUF_DEPTH=48 OUT_DEPTH=48
+       OUT_REQ_KEEP=10 OUT_QUEUE_CAP=12 OUT_OUTPUT_CAP=20 NUM_DEST=32"``
+       (a middle element of the pooling build with its queue caps)
+     - 43c531f
+     - 385,707
+     - +92 ps (from a queue-cap open flag into another output's charge
+       register)
+     - -75 ps (from an output's registered credit into a room flag of
+       that output's allocator credit unit)
+   * - the same
+     - 5ed8420
+     - 384,964
+     - -19 ps (from an output's registered credit into a room flag of that
+       output's allocator credit unit)
+     - -61 ps (the same kind of path, 5 failing endpoints, all room flags)
    * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"`` (the
        pooling build's first stage)
      - a376d9b
@@ -591,7 +622,10 @@ rows on 496f6a9 were synthesized the same way from an export of the tree at
 the parent of 3f6944c, whose last change to ``rtl/`` is 496f6a9. The rows
 on 11618e2 were synthesized with three threads, as were those of the
 middle element on 43c531f and d6a7909, each in about 30 seconds of wall
-time and 1.1 GB. On 1fd6fdf, the RTL before
+time and 1.1 GB. The middle element's rows on 5ed8420 and its row with the
+queue caps on 43c531f were synthesized with two threads, each in 30 to 75
+seconds and under 1 GB, the 43c531f row from an export of that commit's
+tree. On 1fd6fdf, the RTL before
 the registered grant, the same runs gave ``csw_alloc`` exactly its row above
 and ``csw_ingress`` 51,792 cells, +5 ps (from ``egr_credit_i`` into a
 queue's aged flag) and +94 ps.
@@ -608,8 +642,13 @@ runs from register to register, so its small margin is the usual trade of
 spare time for area rather than a late input.
 
 Of these units only the middle fabric element misses 2.5 ns by the layout
-estimate, by 7 ps on d6a7909. "Multistage fabric" (Timing of the element)
-gives its figures at the pooling build's parameters. The egress
+estimate. With ``NUM_DEST=32`` alone it meets it on 5ed8420 (+61 ps), but
+with the pooling build's buffers and queue caps it misses by 19 ps, where
+it had 92 ps to spare on 43c531f. The logic of the room flags is the same
+on both commits, and their worst path with estimated wires is no worse
+(-61 ps against -75 ps).
+"Multistage fabric" (Timing of the element) gives its figures at
+``NUM_DEST=32`` with the element's other defaults. The egress
 path from ``fab_meta_i`` still takes nearly the whole cycle, because a
 fabric flit can be picked for tx, bypassing the buffer, in the cycle it
 arrives, and that pick sets the credit reservation. Inside a build that
@@ -796,18 +835,23 @@ The table is the output of ``syn/pnr_summary.py --table`` on the summary
 lines of the 34 units, in the order of ``PNR_BLOCKS``, all laid out with
 ``rst_ni`` timed. Every unit was laid out alone by ``make pnr-<module>``, on a
 machine shared with other work, with three threads (two for
-``csw_alloc_reserve`` and ``csw_fab_in``). The RTL column gives the last
-change to ``rtl/`` in the commit that each was laid out from. The rows with
-f1ebae3 were laid out on commit e3dbdb9 or its parent 7c2faf7, whose report
-differs only for a unit without clear pins, and those with bffa8e2,
-7051d91 and 43c531f on those commits. ``csw_fab_share`` was laid out on
-commit 1c9fe2e, whose RTL is that of 2fba03d. The files of every unit of a
+``csw_alloc_reserve`` and for the three units laid out on 5ed8420). The RTL
+column gives the last change to ``rtl/`` in the commit that each was laid
+out from. The rows with f1ebae3 were laid out on commit e3dbdb9 or its
+parent 7c2faf7, whose report differs only for a unit without clear pins,
+and those with bffa8e2, 7051d91, 43c531f and 5ed8420 on those commits.
+``csw_fab_share`` was laid out on commit 1c9fe2e, whose RTL is that of
+2fba03d. The files of every unit of a
 row with f1ebae3 or bffa8e2 are the same at 7051d91, apart from the package,
 which since gained only the class-weight type that the allocator uses. From
 7051d91 to 43c531f only the class order (``csw_alloc_credit``), the queue
 caps and their shares and the fabric elements that hold them changed, and
-``csw_fab_share`` is the same at 2fba03d and 43c531f, so every row holds for
-the RTL of 43c531f. ``make pnr`` was not run as a whole.
+``csw_fab_share`` is the same at 2fba03d and 43c531f. From 43c531f to
+5ed8420 only ``csw_alloc``, ``csw_alloc_credit``, ``csw_fab_first``,
+``csw_fab_elem`` and ``csw_fab_in`` changed. The three of them that are
+units of the table were laid out again, and the other two are laid out only
+through their parts, so every row holds for the RTL of 5ed8420. ``make pnr``
+was not run as a whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -958,36 +1002,36 @@ the RTL of 43c531f. ``make pnr`` was not run as a whole.
      - bffa8e2
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 43,126
+     - 43,178
      - 0
      - 0
-     - +424 ps
-     - +71 ps
-     - +1,542 ps
-     - +70 ps
-     - +1,219 ps
+     - +549 ps
+     - +80 ps
+     - +1,453 ps
+     - +138 ps
+     - +1,272 ps
      - +38 ps
-     - +1,758 ps
-     - +84 ps
+     - +1,722 ps
+     - +112 ps
      - proved
      - pass
-     - 43c531f
+     - 5ed8420
    * - ``csw_alloc_credit``
      - coherent
-     - 2,086
+     - 2,155
      - 0
      - 0
-     - +429 ps
-     - +51 ps
-     - +1,846 ps
-     - +57 ps
-     - +1,192 ps
+     - +428 ps
      - +48 ps
-     - +1,885 ps
-     - +94 ps
+     - +1,838 ps
+     - +54 ps
+     - +1,198 ps
+     - +48 ps
+     - +1,883 ps
+     - +92 ps
      - proved
      - pass
-     - 43c531f
+     - 5ed8420
    * - ``csw_xbar``
      - NUM_IN=8, NUM_OUT=8
      - 25,535
@@ -1278,20 +1322,20 @@ the RTL of 43c531f. ``make pnr`` was not run as a whole.
      - bffa8e2
    * - ``csw_fab_in``
      - NUM_OUT=32
-     - 40,084
+     - 41,314
      - 0
      - 0
-     - +868 ps
-     - +37 ps
-     - +1,302 ps
-     - +48 ps
-     - +1,371 ps
+     - +830 ps
      - +38 ps
-     - +1,638 ps
-     - +74 ps
+     - +1,544 ps
+     - +80 ps
+     - +1,424 ps
+     - +39 ps
+     - +1,752 ps
+     - +95 ps
      - proved
      - pass
-     - 7051d91
+     - 5ed8420
    * - ``csw_fab_cap``
      - NUM_OUT=32
      - 11,962
@@ -1393,13 +1437,14 @@ timed by any target of the project.
 The rows with 3f6944c were laid out from the RTL of main at commit da606b7
 with two threads, and the rows with c14fa22 on main at commit 7534eb1 with
 three threads. ``csw_regs`` was laid out on a565bb0 and the tracker on
-fa9963e, each with two threads. ``csw_slice_decide`` (b11e523), the
-allocator (11618e2) and ``csw_fab_in`` (027e7c7) were laid out on those
-commits with three threads, and ``csw_ingress_credit`` (496f6a9) and the
-egress (02c7c22) on main at the RTL of their rows. ``csw_fab_in`` is laid
-out at the size of a middle element. At the output element's size (``NUM_OUT=8``) it had 16,960
-cells, +1,125 ps and +43 ps at WC, and +1,442 ps and +37 ps at BC, proved
-equal.
+fa9963e, each with two threads. ``csw_slice_decide`` (b11e523) was laid
+out on that commit with three threads, and ``csw_ingress_credit`` (496f6a9)
+and the egress (02c7c22) on main at the RTL of their rows. ``csw_fab_in``
+is laid out at the size of a middle element. At the output element's size
+(``make pnr-csw_fab_in csw_fab_in_PNR_PARAMS=NUM_OUT=8`` on 5ed8420) it has
+17,105 cells, +1,072 ps setup and +36 ps hold slack at WC, and +1,438 ps
+and +39 ps at BC, with recovery and removal met by +1,742 ps and +58 ps at
+WC, and it is proved equal.
 
 The operation network ``csw_coh_net`` and the tracker ``csw_trk`` are laid
 out at 4 ports with the coherent build's two VCs per class and at 48
@@ -1438,7 +1483,9 @@ With three threads, each unit of the first table took 40 seconds to 3
 minutes with its synthesis and equivalence check, the largest being the
 filter bank (159 s), the ingress VOQ (158 s), the operation network (134 s),
 the crossbar at 8 ports (131 s) and the snoop multicast engine (115 s).
-With two threads, the tracker took 8 minutes.
+With two threads, the tracker took 8 minutes, and on 5ed8420 the class
+order took 83 s, the allocator 226 s and ``csw_fab_in`` 271 s (92 s at
+``NUM_OUT=8``).
 
 These units have no row of their own:
 
@@ -1486,43 +1533,52 @@ entry in the egress is reset (``csw_fifo`` with ``RESET_W``), because the
 per-class pending flags of the credit stall index by the class of each queue
 head whether or not the queue holds a message.
 
-Every run of the table below was made on the RTL of commit 43c531f, one
-gate-level simulation at a time on a machine shared with other runs. The
-same runs on the RTL of 59c41d2 (before the class order's correction for
-the current grant and the waiting classes of the queue caps) also passed,
-with 1,580,211 cells and the same cycle and message counts that ``make
-top-test`` gave on the RTL in MIN8 for ``coh_flows``, ``order_class_stall``
-and ``stall_live_partner``.
+Every run of the table below was made on the RTL of commit 5ed8420, with
+the gate-level simulations one at a time beside the synthesis of both
+builds on a machine shared with other runs. The same runs on the RTL of
+43c531f (before the class order's charge of aged grants and the element's
+selection of queue next states by the won grant) also passed, with
+1,580,244 cells (295,534 registers, +28 ps by the layout estimate and
+-273 ps with estimated wires, 3.4 GB peak, four threads) and the same
+cycle and message counts. So did those on the RTL of 59c41d2 (before the
+class order's correction for the current grant and the waiting classes of
+the queue caps), with 1,580,211 cells and the same cycle and message counts
+that ``make top-test`` gave on the RTL in MIN8 for ``coh_flows``,
+``order_class_stall`` and ``stall_live_partner``.
 
-.. list-table:: Gate level, RTL of commit 43c531f
+.. list-table:: Gate level, RTL of commit 5ed8420
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make gate-synth SYNTH_THREADS=4`` (8 ports with the 16K-entry
+   * - ``make gate-synth SYNTH_THREADS=2`` (8 ports with the 16K-entry
        filter)
-     - 1,580,244 cells (295,534 registers), +28 ps by the layout estimate
+     - 1,582,454 cells (295,568 registers), +24 ps by the layout estimate
        (latest path inside a slice, from the filter bank's sub-bank read
-       register to a victim-way register) and -273 ps with estimated wires
-       (from a wait-queue register of ingress 2's order router into a
-       queue's ordered flag in its VOQ), 3.4 GB peak
+       register to a victim-way register) and -325 ps with estimated wires
+       (from a read pointer of a generated-message queue in egress 2 into
+       its spare-credit flags), 2.7 GB peak, 7 minutes of wall time and
+       498 CPU seconds
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed: 3,533 cycles, 2,138 messages delivered as the model
+     - passed in 2.2 minutes of wall time (4.0 GB peak resident size by GNU
+       ``time``): 3,533 cycles, 2,138 messages delivered as the model
        predicts, 907 made by the switch matched to the model, none lost,
        682 sharer invariant checks, and no control output unknown out of
        reset
    * - ``make gate-test GATE_TEST=coh_capacity GATE_SEED=63``, on the same
        netlist
-     - passed: 23,095 cycles, 1,933 messages delivered and 956 made by the
-       switch matched to the model, none lost, 575 sharer invariant checks,
-       55 back-invalidate snoops (10 of them to a line that its own sharer
-       was upgrading) with their 55 responses, and no control output
-       unknown out of reset
+     - passed in 7.3 minutes: 23,095 cycles, 1,933 messages delivered and
+       956 made by the switch matched to the model, none lost, 575 sharer
+       invariant checks, 55 back-invalidate snoops (10 of them to a line
+       that its own sharer was upgrading) with their 55 responses, and no
+       control output unknown out of reset
    * - ``make gate-test GATE_TEST=order_class_stall GATE_SEED=52`` and
        ``GATE_TEST=stall_live_partner GATE_SEED=87``, on the same netlist
-     - passed: 1,453 cycles with 1,837 messages delivered and 15 made by
-       the switch, and 5,596 cycles with 2,680 delivered, and no control
-       output unknown out of reset.
+     - passed in 65 s and 119 s: 1,453 cycles with 1,837 messages
+       delivered and 15 made by the switch, and 5,596 cycles with 2,680
+       delivered (2 more counted as lost by the model when the partner
+       retrains after the stall), and no control output unknown out of
+       reset.
        The first stalls the request class of a port and the second its
        data class, and each test checks that stall
 
