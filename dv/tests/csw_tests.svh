@@ -1014,6 +1014,7 @@ class csw_tests extends csw_tests_coh;
       "fab_class_weights": test_fab_class_weights();
       "class_weights_random": test_class_weights_random();
       "class_weights_large": test_class_weights_large();
+      "class_weights_aged": test_class_weights_aged();
       "coh_rsp_backpressure": test_coh_rsp_backpressure();
       default: begin
         bit found;

@@ -20,8 +20,14 @@
   // Every source presents a header on rx well within this many cycles
   localparam int LARGEW_START_LIMIT = 200;
 
+  localparam int AGEDW_ID = 40;
+  localparam int AGEDW_QUEUE = 8;
+
   string largew_class_names[NUM_CLASSES] = '{"request", "snoop", "response", "data"};
   logic [31:0] largew_values[2] = '{32'h01ff_ffff, 32'hffff_ffff};
+  // Request, snoop, response and data weights from the low byte up
+  logic [31:0] agedw_values[5] = '{32'h01ff_ffff, 32'hc9b0_9e08, 32'ha6de_0bb6, 32'h01a0_a0a0,
+                                   32'h0391_8255};
   int          largew_ports[NUM_CLASSES];
 
   function longint largew_rx(int cls);
@@ -195,6 +201,45 @@
       end
     end
     $display("LARGEW build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
+             cfg.name, worst, worst_case, LARGEW_TOLERANCE);
+    end_checks();
+  endtask
+
+  // ID 40 is routed to one egress X alone, in a random slot of its entry,
+  // and ports X+1 to X+4 keep eight messages each waiting for it, one class
+  // a port
+  task test_class_weights_aged();
+    real   worst = 0.0;
+    string worst_case = "none";
+    int    slot;
+    int    cand[4];
+
+    weight_target = env.rng.below(cfg.num_ports);
+    slot = env.rng.below(4);
+    for (int k = 0; k < 4; k++) cand[k] = (k == slot) ? weight_target : env.rng.below(cfg.num_ports);
+    plan_identity_routes();
+    route_plan[AGEDW_ID] = route_value(cand[0], cand[1], cand[2], cand[3], 1 << slot);
+    start_switch(1'b0);
+    set_sinks(0, 0);
+    set_stalls(0, 1);
+    largew_check_age_limit();
+    weight_dst_id = AGEDW_ID;
+    weight_queue = AGEDW_QUEUE;
+    for (int c = 0; c < NUM_CLASSES; c++) largew_ports[c] = (weight_target + 1 + c) % cfg.num_ports;
+    $display("AGEDW build %s: ID %0d to egress %0d alone (ROUTE slot %0d), sources %0d %0d %0d %0d",
+             cfg.name, AGEDW_ID, weight_target, slot, largew_ports[0], largew_ports[1],
+             largew_ports[2], largew_ports[3]);
+
+    foreach (agedw_values[s]) begin
+      real off;
+      if (env.hung) break;
+      largew_case("AGEDW", agedw_values[s], off);
+      if (off > worst) begin
+        worst = off;
+        worst_case = $sformatf("CLASS_WEIGHT %08h", agedw_values[s]);
+      end
+    end
+    $display("AGEDW build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
              cfg.name, worst, worst_case, LARGEW_TOLERANCE);
     end_checks();
   endtask
