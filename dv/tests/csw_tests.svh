@@ -1015,6 +1015,7 @@ class csw_tests extends csw_tests_coh;
       "class_weights_random": test_class_weights_random();
       "class_weights_large": test_class_weights_large();
       "class_weights_aged": test_class_weights_aged();
+      "class_weights_aged_low": test_class_weights_aged_low();
       "coh_rsp_backpressure": test_coh_rsp_backpressure();
       default: begin
         bit found;

@@ -28,7 +28,31 @@
   // Request, snoop, response and data weights from the low byte up
   logic [31:0] agedw_values[5] = '{32'h01ff_ffff, 32'hc9b0_9e08, 32'ha6de_0bb6, 32'h01a0_a0a0,
                                    32'h0391_8255};
+  // A setting of three weights at 255 goes before each later 0x010101FF
+  logic [31:0] agedw_low_values[5] = '{32'h0101_01ff, 32'h01ff_ffff, 32'h0101_01ff, 32'h01ff_ffff,
+                                       32'h0101_01ff};
+  int          agedw_low_lengths[5] = '{1, 1, 1, MAX_PAYLOAD_FLITS, MAX_PAYLOAD_FLITS};
   int          largew_ports[NUM_CLASSES];
+  int          largew_data_len = 1;
+
+  // Keep every source's rx busy: single flits, and data of largew_data_len
+  // payload flits
+  function void largew_feed();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int i = 0; i < weight_sources[c].size(); i++) begin
+        int src = weight_sources[c][i];
+        if (env.port[src].queued() >= weight_queue) continue;
+        env.port[src].send(plain_msg(weight_ops[c], weight_dst_id, (c == CLS_DAT) ? largew_data_len : 0));
+      end
+    end
+  endfunction
+
+  task largew_cycles(int n);
+    repeat (n) begin
+      largew_feed();
+      wait_cycles(1);
+    end
+  endtask
 
   function longint largew_rx(int cls);
     return env.model.rx_flits[largew_ports[cls]];
@@ -98,7 +122,7 @@
     // The classes began waiting once each has a flit in the switch
     began = env.cycle;
     do begin
-      weight_cycles(1);
+      largew_cycles(1);
       waiting = 1'b1;
       for (int c = 0; c < NUM_CLASSES; c++) if (largew_rx(c) == rx_base[c]) waiting = 1'b0;
     end while (!waiting && env.cycle < began + LARGEW_START_LIMIT && !env.hung);
@@ -112,10 +136,10 @@
     end
     began = env.cycle;
 
-    weight_cycles(LARGEW_SETTLE);
+    largew_cycles(LARGEW_SETTLE);
     sample = new[samples];
     for (int k = 0; k < samples; k++) begin
-      if (k != 0) weight_cycles(LARGEW_STEP);
+      if (k != 0) largew_cycles(LARGEW_STEP);
       for (int c = 0; c < NUM_CLASSES; c++) sample[k][c] = env.port[weight_target].rcvd_cls_flits[c];
     end
     for (int c = 0; c < NUM_CLASSES; c++) weight_sources[c].delete();
@@ -151,16 +175,17 @@
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (class_worst[c] > LARGEW_TOLERANCE) begin
-        csw_log::error($sformatf("%s CLASS_WEIGHT %08h: %s took %0.1f%% of tx %0d in the %0d cycles from cycle %0d after the classes began waiting, expected %0.1f%% within %0.1f points",
-                                 tag, value, largew_class_names[c], class_share[c], weight_target,
-                                 window, class_from[c], want[c], LARGEW_TOLERANCE));
+        csw_log::error($sformatf("%s CLASS_WEIGHT %08h, data of %0d payload flits: %s took %0.1f%% of tx %0d in the %0d cycles from cycle %0d after the classes began waiting, expected %0.1f%% within %0.1f points",
+                                 tag, value, largew_data_len, largew_class_names[c], class_share[c],
+                                 weight_target, window, class_from[c], want[c], LARGEW_TOLERANCE));
       end
     end
 
     // Shares over the span and in the worst window
     for (int c = 0; c < NUM_CLASSES; c++) span_total += sample[samples-1][c] - sample[0][c];
-    line = $sformatf("%s build %s CLASS_WEIGHT %08h, %0d flits on tx %0d in the %0d cycles from cycle %0d after the classes began waiting:",
-                     tag, cfg.name, value, span_total, weight_target, span, LARGEW_SETTLE);
+    line = $sformatf("%s build %s CLASS_WEIGHT %08h, data of %0d payload flits, %0d flits on tx %0d in the %0d cycles from cycle %0d after the classes began waiting:",
+                     tag, cfg.name, value, largew_data_len, span_total, weight_target, span,
+                     LARGEW_SETTLE);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       real share = (span_total == 0) ? 0.0 :
                    100.0 * real'(sample[samples-1][c] - sample[0][c]) / real'(span_total);
@@ -208,11 +233,9 @@
   // ID 40 is routed to one egress X alone, in a random slot of its entry,
   // and ports X+1 to X+4 keep eight messages each waiting for it, one class
   // a port
-  task test_class_weights_aged();
-    real   worst = 0.0;
-    string worst_case = "none";
-    int    slot;
-    int    cand[4];
+  task agedw_start(string tag);
+    int slot;
+    int cand[4];
 
     weight_target = env.rng.below(cfg.num_ports);
     slot = env.rng.below(4);
@@ -226,10 +249,16 @@
     weight_dst_id = AGEDW_ID;
     weight_queue = AGEDW_QUEUE;
     for (int c = 0; c < NUM_CLASSES; c++) largew_ports[c] = (weight_target + 1 + c) % cfg.num_ports;
-    $display("AGEDW build %s: ID %0d to egress %0d alone (ROUTE slot %0d), sources %0d %0d %0d %0d",
-             cfg.name, AGEDW_ID, weight_target, slot, largew_ports[0], largew_ports[1],
+    $display("%s build %s: ID %0d to egress %0d alone (ROUTE slot %0d), sources %0d %0d %0d %0d",
+             tag, cfg.name, AGEDW_ID, weight_target, slot, largew_ports[0], largew_ports[1],
              largew_ports[2], largew_ports[3]);
+  endtask
 
+  task test_class_weights_aged();
+    real   worst = 0.0;
+    string worst_case = "none";
+
+    agedw_start("AGEDW");
     foreach (agedw_values[s]) begin
       real off;
       if (env.hung) break;
@@ -240,6 +269,32 @@
       end
     end
     $display("AGEDW build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
+             cfg.name, worst, worst_case, LARGEW_TOLERANCE);
+    end_checks();
+  endtask
+
+  // Requests at 255 beside three classes at 1, so that a round of about
+  // 260 flits is near the reset value of AGE_LIMIT (16 ticks of 16 cycles).
+  // The setting runs from reset and after a setting of three weights at
+  // 255, with data of one and then of four payload flits.
+  task test_class_weights_aged_low();
+    real   worst = 0.0;
+    string worst_case = "none";
+
+    agedw_start("AGEDL");
+    foreach (agedw_low_values[s]) begin
+      real off;
+      if (env.hung) break;
+      largew_data_len = agedw_low_lengths[s];
+      largew_case("AGEDL", agedw_low_values[s], off);
+      if (off > worst) begin
+        worst = off;
+        worst_case = $sformatf("CLASS_WEIGHT %08h, data of %0d payload flits", agedw_low_values[s],
+                               largew_data_len);
+      end
+    end
+    largew_data_len = 1;
+    $display("AGEDL build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
              cfg.name, worst, worst_case, LARGEW_TOLERANCE);
     end_checks();
   endtask
