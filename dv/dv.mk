@@ -127,7 +127,7 @@ DV_CI_TESTS_coherent := reg_access random_heavy reset_mid perf_latency perf_thro
                         coh_flows coh_random coh_capacity coh_bi_reqfull coh_zero_credit \
                         coh_snoop_stall coh_late_answer_alias coh_late_snoop_newer_read \
                         reset_between_edges link_drop_between_edges perf_filter_rate \
-                        perf_filter_rate_onesub
+                        perf_filter_rate_onesub class_weights_aged
 DV_CI_TESTS_pooling := random_heavy perf_latency perf_throughput perf_fenced
 DV_CI_TESTS_max32f16 := multiflit protected_pool
 DV_CI_TESTS_max32 := coh_flows
