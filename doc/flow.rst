@@ -1949,7 +1949,7 @@ corner cases:
      - ``reg_access``, ``random_heavy``, ``reset_mid``, ``perf_latency``,
        ``perf_throughput``, ``order_random``, ``order_partial_wait``,
        ``order_partial_header``, ``protected_pool``, ``reset_between_edges``,
-       ``link_drop_between_edges``
+       ``link_drop_between_edges``, ``class_weights_aged``
    * - coherent
      - ``dv-coh``
      - ``coh_flows``, ``coh_random``, ``coh_capacity``, ``coh_bi_reqfull``,
@@ -2000,7 +2000,8 @@ corner cases:
        ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``latency_lengths``, ``link_cut_queued``,
        ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``,
-       ``fab_class_weights``, ``class_weights_random``, ``coh_broadcast``,
+       ``fab_class_weights``, ``class_weights_random``,
+       ``class_weights_large``, ``class_weights_aged_low``, ``coh_broadcast``,
        ``coh_timeout``, ``coh_reset``, ``coh_regs``, ``coh_ecc``,
        ``coh_init_buffered``, ``coh_rsp_backpressure``, the
        nine ``coh_`` cases of the protocol models, ``perf_coh_latency``,
@@ -2027,7 +2028,9 @@ corner cases:
        ``voq_stream``, ``fab_input_fanout``, ``fab_input_fanout_classes``,
        ``fab_reset_midflow``, ``fab_timeout_grant``, ``latency_lengths``,
        ``egr_class_weights``, ``fab_aged_class``, ``fab_hold_request``,
-       ``fab_class_weights``, ``class_weights_random``
+       ``fab_class_weights``, ``class_weights_random``,
+       ``class_weights_large``, ``class_weights_aged``,
+       ``class_weights_aged_low``
      - a pooling run costs about three 16-port multistage runs, so the
        fabric, reset, ordering and pool tests run in ``ms16`` and
        ``max32f16`` and the per-port tests in MIN8; pooling keeps its
@@ -2057,7 +2060,8 @@ corner cases:
        ``perf_fenced``, ``order_timeout``, ``order_link_cut``,
        ``order_reset``, ``order_random``, ``fab_input_fanout_classes``,
        ``latency_lengths``, ``egr_credit_edge``, ``stall_live_partner``,
-       ``class_weights_random``
+       ``class_weights_random``, ``class_weights_large``,
+       ``class_weights_aged``, ``class_weights_aged_low``
      - per-port logic that MIN8 runs; the 16-port multistage build has no
        target of its own, and pooling runs the fabric's figures. The
        fan-out test with two classes and the latency of every length run
@@ -2065,7 +2069,11 @@ corner cases:
        ``class_weights_random`` (27,142 cycles, the longest run but one)
        runs in MIN8, and in the fabric ``fab_class_weights`` runs here and
        the whole-fabric unit tests ``fab16_weights`` and ``fab32_weights``
-       draw random mixes of their own
+       draw random mixes of their own. The three tests of heavy weights
+       (``class_weights_large``, ``class_weights_aged`` and
+       ``class_weights_aged_low``, 54,000 to 136,000 cycles) run in MIN8,
+       ``class_weights_aged`` also in coherent, and the whole-fabric unit
+       test ``fab16_weights_aged`` has heads age between their turns
 
 New tests of the fabric belong in the ``ms16`` subset, new filter-rate
 figures with a target in coherent, and new per-port, ordering and
