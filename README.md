@@ -148,7 +148,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 115,332 cells against 78,034 before the class order (commit b694bbd; `doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects, as it does for the room flags. One case stays inexact: a new round before a charge that leaves no class with deficit, which four classes with single-flit requests, snoops and responses cannot reach (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
 | Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
-| Class weights near 255 | `class_weights_large` (`make top-test TEST=class_weights_large BUILD=min8 SEED=103`) fails: with `CLASS_WEIGHT` 0x01FFFFFF requests take 93.1% of a congested egress over 4,000 cycles against 33.3%, and with 0xFFFFFFFF a 2,000-cycle window is off by 11.1 points although the long-run shares are 25% each. The same figures came from the RTL of commit d9d5c34. A round of about 1,000 flits does not average out within the specification's 2,000-cycle window, the class that ends a round keeps the turn into the next, and heads age while other classes send their weights of 255 flits, and aged grants go ahead of the class order. The specification's 2-point figure (Egress arbitration) is met with the weights of the other tests (0 to 8). The test fails in `ms16` as well, where the list does not run it: requests take 48.9% and snoops 18.9% over 4,000 cycles with 0x01FFFFFF, and a window is off by 13.2 points with 0xFFFFFFFF (`make top-test TEST=class_weights_large BUILD=ms16 SEED=103`, RTL of commit 43c531f). Most of the miss at 0x01FFFFFF comes from the aged grants. The unit case `credit1_aged` (`make unit-test UNIT=alloc UNIT_BUILDS=credit1`) keeps every class asking at one allocator output and grants data out of the order whenever it has waited 256 cycles, and requests take 93.7%, snoops 5.3% and responses nothing. Data has no deficit at such a grant, so the grant starts a new round, which sets every class back to its weight, and the turn passes to the class after data, which is requests |
+| Class weights with aged heads | `class_weights_aged_low` (`make top-test TEST=class_weights_aged_low BUILD=min8 SEED=105`, and the same in the coherent, `ms16` and pooling builds) fails by 3.4 points: with `AGE_LIMIT` at its reset value and `CLASS_WEIGHT` 0x010101FF set after a setting of 0x01FFFFFF, snoops and responses each take 1.2 to 1.3% of a congested egress against 0.4%, and requests 95.4 to 96.6% against 98.8%. Set straight after reset the shares are within 0.4 points, and with `AGE_LIMIT` 0 or 64 within 0.0. Aged heads go ahead of the class order and are charged to their class with the debt cut at `MAX_MSG_FLITS` - 1, so a class of weight 1 whose head ages every 16 ticks gets one message per 16 ticks whatever its weight: with data of five flits that is about 1.9% against 0.4%, inside the 2 points only just. The heavy-weight tests `class_weights_large` and `class_weights_aged` pass in all four builds (worst window 1.0 and 1.4 points) |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
@@ -162,7 +162,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
 | Full list | `make dv-test-full DV_BUILDS="ms16 coherent"` passed whole on the RTL of commit 43c531f (commit d9a76fe): 58 runs in `ms16` and 91 in the coherent build. In pooling, 18 tests of the fabric, the class weights and reset that CI leaves out passed there by `make top-test TEST=<test> BUILD=pooling SEED=<seed>` with their list seeds (`fab_blocked_home`, `fab_blocked_deep`, the four `fab_fence_` tests, `fab_all_pairs`, `fab_aged_wait`, `fab_aged_class`, `fab_hold_request`, `fab_timeout_grant`, `fab_reset_midflow`, `fab_input_fanout`, `fab_class_weights`, `class_weights_random`, `egr_class_weights`, `order_class_stall`, `reset_mid`). MIN8 runs its whole list in CI. The rest of the pooling list last passed whole on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
-| Weak checks | `fab_aged_wait` never times its bound: in `ms16` and pooling (seed 50) every round's request was granted before it was older than `AGE_LIMIT`, so the 432-cycle bound of an aged pair was not reached, and the test does not check that the head aged. The assertions `NoDebtClamped` of the class order and `QueueBelowCap` of the queue caps cannot fire. The share model of the fabric element testbench leaves out the classes waiting at the sender, which makes its progress check stricter than the fabric document. `fab_blocked_deep` in pooling reports, without checking it, that the rx partners held no request credit in 1,761 to 2,000 of 2,000 cycles. A comment in `csw_fab.sv` gives a credit loop of 6 cycles where the fabric document gives 7 |
+| Weak checks | `fab_aged_wait` never times its bound: in `ms16` and pooling (seed 50) every round's request was granted before it was older than `AGE_LIMIT`, so the 432-cycle bound of an aged pair was not reached, and the test does not check that the head aged. The assertion `QueueBelowCap` of the queue caps cannot fire, and `NoDebtClamped` of the class order follows from `FlagsAreDeficits` and `GrantFitsClass` and catches only a wrong clamp compare. The share model of the fabric element testbench leaves out the classes waiting at the sender, which makes its progress check stricter than the fabric document. `fab_blocked_deep` in pooling reports, without checking it, that the rx partners held no request credit in 1,761 to 2,000 of 2,000 cycles. A comment in `csw_fab.sv` gives a credit loop of 6 cycles where the fabric document gives 7 |
 | Verilator without its DFG pass | the whole-fabric unit testbench built with `-fno-dfg` stops on the one-hot grant assertion of `csw_prio_arb` in all four of its coverage runs. Verilator sees the arbiter's prefix levels as a combinational loop through one variable (UNOPTFLAT), which lint removes by splitting the array (`lint/waivers.vlt`) and which the simulation builds leave to the DFG pass. The cause was not traced further, so the simulation builds keep that pass |
 | CI time | eight cores: `bash .ci/run` in a fresh clone of commit 1a12287 with an empty HOME and nothing else running passed in 51 minutes of wall time (3,058 s) and 163 CPU minutes (lint 748, elab 43, `make formal` 706, `make test` 7,466 and `make mutants` 790 CPU seconds), with 281 tests passed, 0 failed, and 38 of 38 mutant rows killed or proved. That is over the half hour aimed at: the Verilator pass over pooling and the 32-port runs, one at a time, are serial stretches (`doc/flow.rst`, CI). Two cores: a whole `bash .ci/run` of commit 8e1b066 pinned to two cores (`taskset`, two jobs from `nproc`) ended lint, elab and the proofs in 13 minutes, and was stopped 52 minutes into `make test`, with `dv-test`, one simulation at a time, only on its second build, so it was on course to pass 100 minutes. `make test` of commit 2c66f57, with two simulations a part, ran alone on two cores with the job counts that `.ci/run` gives there: its pooling batch of four runs took 50 minutes, and 57 minutes in, 72 minutes in, the coverage part and `dv-coh` had ended and `dv-test` was on its coherent batch, with its `max32f16` batch (363 CPU seconds on eight cores) still to run, when it was stopped at the session's end. With lint's 13 minutes, the rest of `dv-test` and about 7 minutes for the mutant rows (790 CPU seconds on eight cores), a whole two-core run would take about 105 minutes, over the 100 allowed. This is an estimate: no whole two-core run of the final commit was made. The 32-port batches run one at a time, and beside the other parts on two cores each pooling run got about a third of a core, so these batches (about 1,600 CPU seconds) are the longest stretch. Two cores stay a known miss until a whole run there passes well inside 100 minutes. Giving the 32-port batches priority over the other parts on two cores, or fewer of their runs, was not tried |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
