@@ -576,14 +576,14 @@ a charge of that class would give, with and without a new round before it
 and after it, and the registered class and level of the grant only select
 among them, so the charge is one adder deep. From the deficits after the
 charge we then form, for each class as the one granted in the current
-cycle, plainly or aged, the order after one flit of it, and the grant's
-class and level select one of the eight. The level of every candidate
-(``cand_aged_i``) settles with its class, before the grant. The grant's
-class and level are an AND-OR over the candidates, as in the room flags'
-correction, so the grant reaches the order register through about as many
-gates as it reaches the room flags. The order reaches the grant stage as
-one flag per ordered pair of classes (``class_over``), which adds a few
-gates to the pair class and the level choice and none to the room flags.
+cycle, plainly or aged, the order and turn after one flit of it. The class
+and level of every candidate (``cand_aged_i``) settle in the request stage,
+before the grant, so each candidate picks its own order and turn among
+these eight while the grant stage works. The grant then only selects one
+candidate's, with the same AND-OR over the candidates as in the room
+flags' correction. The order reaches the grant stage as one flag per
+ordered pair of classes (``class_over``), which adds a few gates to the
+pair class and the level choice and none to the room flags.
 
 The first stage of the multistage fabric keeps the same order on each of its
 paths, and every fabric element on each of its outputs, all with the weights

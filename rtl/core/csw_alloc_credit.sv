@@ -410,7 +410,6 @@ module csw_alloc_credit
   // go, like the charge itself, and selected the same way, so that no adder
   // follows the charge on the way into the order.
   logic [NUM_CLASSES-1:0] next_round, keep_round, one_left, keep_turn_each;
-  logic [NUM_CLASSES-1:0] gnt_cls_hot;
   logic [NUM_CLASSES-1:0] order_each[NUM_CLASSES], order_aged_each[NUM_CLASSES];
   deficit_sum_t thrice[NUM_CLASSES], refill_twice[NUM_CLASSES], clamped_twice[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] weight_above_one;
@@ -506,27 +505,39 @@ module csw_alloc_credit
     end
   end
 
-  // The granted class and level select. The level is one AND-OR over the
-  // candidates beside the class, rather than a class and level pair for each,
-  // to keep the load on the grant as it was. A plain grant starts a round
-  // first when its class has no deficit, an aged one only when no class has.
+  // Order and turn that each candidate leaves if granted, picked by its own
+  // class and level ahead of the grant, so that the grant only selects one
+  // as in the room flags' correction. A plain grant starts a round first
+  // when its class has no deficit, an aged one only when no class has.
+  logic [NUM_CAND-1:0][NUM_CLASSES-1:0] cand_order;
+  logic [NUM_CAND-1:0][CLS_W-1:0] cand_turn;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_CAND; k++) begin
+      cand_order[k] = '0;
+      cand_turn[k]  = '0;
+      for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
+        if (cand_cls_i[k] == cls_e'(g)) begin
+          cand_order[k] = cand_aged_i[k] ? order_aged_each[g] : order_each[g];
+          cand_turn[k]  = keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1);
+        end
+      end
+      if (cand_aged_i[k]) begin
+        cand_turn[k] = charge_turn;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       round_first_d[c] = !has_deficit_d[c] && (!gnt_aged || has_deficit_d == '0);
     end
 
-    gnt_cls_hot = '0;
-    for (int unsigned k = 0; k < NUM_CAND; k++) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        gnt_cls_hot[c] |= cand_gnt_i[k] && cand_cls_i[k] == cls_e'(c);
-      end
-    end
-
     order_deficit_d = gnt_valid_i ? '0 : has_deficit_d;
-    turn_d = (gnt_valid_i && !gnt_aged) ? '0 : charge_turn;
-    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
-      order_deficit_d |= gnt_cls_hot[g] ? (gnt_aged ? order_aged_each[g] : order_each[g]) : '0;
-      turn_d |= (gnt_cls_hot[g] && !gnt_aged) ? (keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1)) : '0;
+    turn_d = gnt_valid_i ? '0 : charge_turn;
+    for (int unsigned k = 0; k < NUM_CAND; k++) begin
+      order_deficit_d |= cand_gnt_i[k] ? cand_order[k] : '0;
+      turn_d |= cand_gnt_i[k] ? cand_turn[k] : '0;
     end
   end
 
