@@ -578,10 +578,13 @@ among them, so the charge is one adder deep. From the deficits after the
 charge we then form, for each class as the one granted in the current
 cycle, plainly or aged, the order and turn after one flit of it. The class
 and level of every candidate (``cand_aged_i``) settle in the request stage,
-before the grant, so each candidate picks its own order and turn among
-these eight while the grant stage works. The grant then only selects one
-candidate's, with the same AND-OR over the candidates as in the room
-flags' correction. The order reaches the grant stage as one flag per
+before the grant, and are decoded there into one of eight class and level
+pairs. The grant selects the granted pair with one AND-OR over the
+candidates, as in the room flags' correction, and the pair selects one of
+the eight orders and turns. We do not select an order for every candidate
+ahead of the grant, because each order would then drive one select per
+candidate, and the path from the class weights into the order register
+would grow by that load. The order reaches the grant stage as one flag per
 ordered pair of classes (``class_over``), which adds a few gates to the
 pair class and the level choice and none to the room flags.
 

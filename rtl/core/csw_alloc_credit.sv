@@ -505,26 +505,27 @@ module csw_alloc_credit
     end
   end
 
-  // Order and turn that each candidate leaves if granted, picked by its own
-  // class and level ahead of the grant, so that the grant only selects one
-  // as in the room flags' correction. A plain grant starts a round first
-  // when its class has no deficit, an aged one only when no class has.
-  logic [NUM_CAND-1:0][NUM_CLASSES-1:0] cand_order;
-  logic [NUM_CAND-1:0][CLS_W-1:0] cand_turn;
+  // Class and level of the grant, one-hot over the eight class and level
+  // pairs. Every candidate's pair settles ahead of the grant, so the grant
+  // only selects, and the pair then selects the order and turn it leaves.
+  // A plain grant starts a round first when its class has no deficit, an
+  // aged one only when no class has.
+  logic [NUM_CAND-1:0][NUM_CLASSES-1:0] cand_plain_hot, cand_aged_hot;
+  logic [NUM_CLASSES-1:0] gnt_plain_hot, gnt_aged_hot;
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_CAND; k++) begin
-      cand_order[k] = '0;
-      cand_turn[k]  = '0;
       for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
-        if (cand_cls_i[k] == cls_e'(g)) begin
-          cand_order[k] = cand_aged_i[k] ? order_aged_each[g] : order_each[g];
-          cand_turn[k]  = keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1);
-        end
+        cand_plain_hot[k][g] = cand_cls_i[k] == cls_e'(g) && !cand_aged_i[k];
+        cand_aged_hot[k][g]  = cand_cls_i[k] == cls_e'(g) && cand_aged_i[k];
       end
-      if (cand_aged_i[k]) begin
-        cand_turn[k] = charge_turn;
-      end
+    end
+
+    gnt_plain_hot = '0;
+    gnt_aged_hot  = '0;
+    for (int unsigned k = 0; k < NUM_CAND; k++) begin
+      gnt_plain_hot |= cand_gnt_i[k] ? cand_plain_hot[k] : '0;
+      gnt_aged_hot |= cand_gnt_i[k] ? cand_aged_hot[k] : '0;
     end
   end
 
@@ -534,10 +535,11 @@ module csw_alloc_credit
     end
 
     order_deficit_d = gnt_valid_i ? '0 : has_deficit_d;
-    turn_d = gnt_valid_i ? '0 : charge_turn;
-    for (int unsigned k = 0; k < NUM_CAND; k++) begin
-      order_deficit_d |= cand_gnt_i[k] ? cand_order[k] : '0;
-      turn_d |= cand_gnt_i[k] ? cand_turn[k] : '0;
+    turn_d = (gnt_valid_i && !gnt_aged) ? '0 : charge_turn;
+    for (int unsigned g = 0; g < NUM_CLASSES; g++) begin
+      order_deficit_d |= gnt_plain_hot[g] ? order_each[g] : '0;
+      order_deficit_d |= gnt_aged_hot[g] ? order_aged_each[g] : '0;
+      turn_d |= gnt_plain_hot[g] ? (keep_turn_each[g] ? CLS_W'(g) : CLS_W'(g + 1)) : '0;
     end
   end
 
