@@ -345,8 +345,12 @@ also builds every unit at medium effort and keeps the better result. The
 figures below come from ``make synth-top SYNTH_TOP=csw_coherent
 SYNTH_EFFORT=high SYNTH_THREADS=3`` and the same for ``csw_pooling``, the
 two steps that ``make synth`` runs, on a machine shared with other runs.
-Both ran on the RTL of 5ed8420, at the same time on three threads each,
-beside layouts of units, a gate-level synthesis and simulations.
+The pooling build ran on the RTL of 5ed8420, beside the coherent build on
+the same RTL, each on three threads, and beside layouts of units, a
+gate-level synthesis and simulations. The coherent build's column is a
+later run on the RTL of 6ab61f0, in which only the class order
+(``csw_alloc_credit``) differs, beside unit tests, proofs and other
+synthesis runs.
 
 .. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
@@ -355,31 +359,31 @@ beside layouts of units, a gate-level synthesis and simulations.
      - coherent
      - pooling
    * - RTL measured
-     - commit 5ed8420
+     - commit 6ab61f0
      - commit 5ed8420
    * - cells (registers)
-     - 3,022,208 (520,072)
+     - 3,024,134 (520,077)
      - 7,599,778 (1,171,176)
    * - cell and macro area
-     - 875,245 um\ :sup:`2`
+     - 875,320 um\ :sup:`2`
      - 1,217,335 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -35 ps, in the allocator, from a room flag of output 5 into the
-       class order's deficit flags of output 9
+     - -19 ps, in an egress, from a read pointer of a generated-message
+       queue into the spare-credit flags
      - -38 ps, by a unit's own estimate (see below): an egress's
        error-response register into the top's OR of all ports
    * - setup slack with estimated wires
-     - -569 ps, inside egress 15, from a read pointer of a
+     - -574 ps, inside egress 4, from a read pointer of a
        generated-message queue into the spare-credit flags
      - -653 ps, from a copy of the class weights in ``csw_fab`` into the
        class order's deficit flags of a first-stage output
    * - peak memory
-     - 4.1 GB by the synthesis report, 4.4 GB largest resident size by GNU
+     - 3.9 GB by the synthesis report, 4.3 GB largest resident size by GNU
        ``time``
      - 4.9 GB by the synthesis report, 8.7 GB largest resident size by
        GNU ``time``
    * - wall time
-     - 19 minutes (2,361 CPU seconds)
+     - 12 minutes (1,783 CPU seconds)
      - 30 minutes (4,254 CPU seconds)
 
 Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
@@ -398,7 +402,9 @@ formed one grant later, into an egress's departure record (-29 ps, commit
 59c41d2), and, with the order corrected for the current grant from
 registers, into an ingress's offer registers (-9 ps, commit 43c531f), and,
 with aged grants charged to their class without a new round or the turn,
-back into the order's deficit flags (-35 ps, commit 5ed8420). In
+back into the order's deficit flags (-35 ps, commit 5ed8420), and, with
+the grant's class and level decoded ahead of the grant, into an egress's
+spare-credit flags (-19 ps, commit 6ab61f0). In
 the pooling build the worst
 path was the offer's select of the tracker's pin (-67 ps at medium effort,
 -44 ps at high effort, commit 9b8f7db), then the first stage's grant
@@ -406,16 +412,25 @@ register into the ingresses' decode (-82 ps), then the offer's fields into
 the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
 on commits 2582046, f1ebae3, 7051d91, 59c41d2, 43c531f and 5ed8420).
 
-The class order is again the latest path of the coherent build by the
-layout estimate. On 5ed8420 the deficit flags of an output are selected
-by the current grant and by whether the granted candidate is aged, which
-is the AND-OR of the grant with each candidate's aged flag, so one more
-level follows the grant than on 43c531f. There the latest path was an
-ingress's (-9 ps), and no path of the allocator was worse. In the pooling
-build the elements are timed by their own estimates, and there the class
-order meets the clock: on 5ed8420 the class weights reach the deficit
-flags with 30 ps to spare, and the worst path inside the middle element
-runs from a queue-cap open flag into those flags with 7 ps to spare. With
+On 5ed8420 the class order was the latest path of the coherent build by
+the layout estimate. The deficit flags of an output were selected by the
+granted class and then by whether the granted candidate was aged, which put
+one more level behind the grant than on 43c531f, where the latest path was
+an ingress's (-9 ps). On 6ab61f0 the grant selects a class and level pair
+in one AND-OR, and the class order is not the latest path. Its worst
+endpoint with estimated wires is -355 ps, from a room flag of output 1
+through the grant into output 14's deficit flags. Selecting an order for
+every candidate ahead of the grant instead (commit 4cf485d) gave -63 ps by
+the layout estimate, with the latest path inside an ingress from an rx
+register into a queue's head VC, and the class weights into the deficit
+flags became the worst path with estimated wires (-601 ps). The ingress RTL
+is the same in both runs, so that path moved by 44 ps or more without a
+change of its own. The pooling build was not synthesized again on 6ab61f0.
+In the pooling build the elements are timed by their own estimates, and
+there the class order meets the clock: on 5ed8420 the class weights reach
+the deficit flags with 30 ps to spare, and the worst path inside the
+middle element runs from a queue-cap open flag into those flags with 7 ps
+to spare. With
 estimated wires the deficit flags still fail in the pooling build (-653 ps
 from a first-stage weight copy in ``csw_fab``), because that figure times
 the copy's fan-out unbuffered.
@@ -576,6 +591,12 @@ start at a register of a neighbouring unit start late there.
      - 192,593
      - +62 ps (from ``path_open_q`` to ``gnt_o``)
      - +91 ps (from ``req_i`` to ``gnt_o``)
+   * - the same, with the class order of every path and the grant's class
+       and level pair selecting it
+     - 6ab61f0
+     - 271,712
+     - +12 ps (from a room flag into the deficit flags of the same path)
+     - -234 ps (from a path's registered credit into a room flag)
    * - ``csw_alloc``, with its reservations in ``csw_alloc_reserve``
      - 3f6944c
      - 66,001
@@ -589,6 +610,12 @@ start at a register of a neighbouring unit start late there.
        room flag)
      - -75 ps (from a freed-flit register into a room flag); +147 ps into
        the grant registers
+   * - the same, with the class order of every output and the grant's
+       class and level pair selecting it
+     - 6ab61f0
+     - 116,241
+     - +2 ps (from ``class_weight_i`` into a deficit flag)
+     - -42 ps (the same kind of path)
    * - ``csw_ingress``, with the registered grant and its read-ahead
      - 11618e2
      - 55,800
@@ -629,6 +656,16 @@ tree. On 1fd6fdf, the RTL before
 the registered grant, the same runs gave ``csw_alloc`` exactly its row above
 and ``csw_ingress`` 51,792 cells, +5 ps (from ``egr_credit_i`` into a
 queue's aged flag) and +94 ps.
+
+The rows on 6ab61f0 were synthesized with three threads, with a peak of
+603 MB and 958 MB by the synthesis report. On the RTL of 4ff3b71 the same
+commands gave ``csw_alloc`` 115,702 cells, +4 ps and -58 ps, and
+``csw_fab_first`` 270,397 cells, +1 ps and -134 ps ("Switch allocator and
+flat crossbar", Timing, and "Multistage fabric", Stage one and the path
+choice). With an order selected for every candidate ahead of the grant
+(commit 4cf485d) they gave ``csw_alloc`` 126,610 cells, +27 ps and -7 ps,
+and ``csw_fab_first`` 275,554 cells, -15 ps (from ``req_i`` into the pick
+registers) and -190 ps (from ``class_weight_i`` into a deficit flag).
 
 The first stage and the allocator gave exactly the cells and slacks of
 their runs in the landing that added the reservations ("Multistage fabric",
