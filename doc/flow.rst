@@ -887,8 +887,11 @@ caps and their shares and the fabric elements that hold them changed, and
 5ed8420 only ``csw_alloc``, ``csw_alloc_credit``, ``csw_fab_first``,
 ``csw_fab_elem`` and ``csw_fab_in`` changed. The three of them that are
 units of the table were laid out again, and the other two are laid out only
-through their parts, so every row holds for the RTL of 5ed8420. ``make pnr``
-was not run as a whole.
+through their parts, so every row holds for the RTL of 5ed8420. From
+5ed8420 to 6ab61f0 only ``csw_alloc_credit`` changed. It and ``csw_alloc``,
+the one other unit of the table that holds it, were laid out again on
+6ab61f0, so every row holds for that RTL too. ``make pnr`` was not run as a
+whole.
 
 .. list-table:: ``make pnr-<module>``, 2.5 ns, WC and BC corners
    :header-rows: 1
@@ -1039,36 +1042,36 @@ was not run as a whole.
      - bffa8e2
    * - ``csw_alloc``
      - NUM_IN=8, NUM_OUT=8, GNT_REG=1
-     - 43,178
+     - 43,739
      - 0
      - 0
-     - +549 ps
-     - +80 ps
-     - +1,453 ps
-     - +138 ps
-     - +1,272 ps
-     - +38 ps
-     - +1,722 ps
-     - +112 ps
+     - +518 ps
+     - +74 ps
+     - +1,248 ps
+     - +98 ps
+     - +1,249 ps
+     - +33 ps
+     - +1,627 ps
+     - +99 ps
      - proved
      - pass
-     - 5ed8420
+     - 6ab61f0
    * - ``csw_alloc_credit``
      - coherent
-     - 2,155
+     - 2,137
      - 0
      - 0
-     - +428 ps
+     - +411 ps
+     - +49 ps
+     - +1,837 ps
+     - +51 ps
+     - +1,205 ps
      - +48 ps
-     - +1,838 ps
-     - +54 ps
-     - +1,198 ps
-     - +48 ps
-     - +1,883 ps
-     - +92 ps
+     - +1,880 ps
+     - +91 ps
      - proved
      - pass
-     - 5ed8420
+     - 6ab61f0
    * - ``csw_xbar``
      - NUM_IN=8, NUM_OUT=8
      - 25,535
