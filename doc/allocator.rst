@@ -628,17 +628,22 @@ cycle. That correction is formed for every input from its pair's class, VC
 and length while the grant stage works, and the grant only selects one of
 them. The counters and the deficits are charged from a registered copy of
 the grant in the next cycle. The class order is corrected for the current
-grant in the same way as the room flags, from four candidates formed from
-registers, so the grant only selects one (see Class order).
+grant in a similar way: every candidate's class and level are decoded
+ahead of the grant, and the grant only selects the granted pair, which then
+selects one of eight orders formed from registers (see Class order).
 
 The class order added a fifth level arbiter per output, the order into the
 pair class and the level pick, and the deficit logic of every output. With
 it, the order's correction for the current grant and the aged level's own
 charge, ``make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1`` gives
-115,702 cells (7,712 registers), +4 ps by the layout estimate and -58 ps
-with estimated wires (-988 ps in total over 49 endpoints) on the RTL of
-commit 4ff3b71. The latest paths run from a request (layout estimate) and
-from ``class_weight_i`` (estimated wires) into the order register. Before
+116,241 cells (7,712 registers), +2 ps by the layout estimate and -42 ps
+with estimated wires (-139 ps in total) on the RTL of commit 6ab61f0. The
+latest paths run from ``class_weight_i`` into the order register by both
+figures. With the grant's level selecting beside its class (commit 4ff3b71)
+it gave 115,702 cells, +4 ps and -58 ps, and with an order picked for every
+candidate ahead of the grant (commit 4cf485d) 126,610 cells, +27 ps and
+-7 ps, but each order then drove one select per candidate, which lengthened
+the same path in the first stage and the coherent build. Before
 the aged level had a charge of its own the same command gave 115,332 cells,
 +4 ps and -137 ps, with no endpoint of the class order negative with
 estimated wires. With the round-first select formed in front of the charge's

@@ -816,14 +816,14 @@ wires) into a room flag, and the worst endpoint of the class order has
 -76 ps with estimated wires, on a path from ``req_i`` into a deficit flag.
 
 With aged grants charged by their own rule (Switch allocator and flat
-crossbar, Class order), the same command gives 270,397 cells (15,856
-registers), +1 ps by the layout estimate and -134 ps with estimated wires
-(-10.3 ns in total) on the RTL of commit 4ff3b71, against 271,123 cells,
-+7 ps and -136 ps (-35.8 ns) for the RTL before it, synthesized in the same
-session. The latest path by the layout estimate runs from a room flag into
-the order register of another path, and the latest with estimated wires
-from a registered credit into a room flag. The worst endpoint of the class
-order has -89 ps with estimated wires, from a path's open flag.
+crossbar, Class order), the same command gives 271,712 cells (15,856
+registers), +12 ps by the layout estimate and -234 ps with estimated wires
+(-7.7 ns in total) on the RTL of commit 6ab61f0, against 271,123 cells,
++7 ps and -136 ps (-35.8 ns) for the RTL before the aged charge. The latest
+path by the layout estimate runs from a room flag into the order register
+of another path, and the latest with estimated wires from a registered
+credit into a room flag. With the grant's level selecting beside its class
+(commit 4ff3b71) it gave 270,397 cells, +1 ps and -134 ps (-10.3 ns).
 
 Reservations in stage one
 ~~~~~~~~~~~~~~~~~~~~~~~~~
