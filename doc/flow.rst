@@ -550,6 +550,14 @@ start at a register of a neighbouring unit start late there.
        class order)
      - +4 ps (from a queue's waiting flag into the free-slot flags of
        another input)
+   * - the same, with the class order's select by the grant's class and
+       level pair
+     - 6ab61f0
+     - 375,411
+     - +42 ps (from a queue's waiting flag into the read address of its
+       input buffer)
+     - -30 ps (from a registered credit into a room flag of that output's
+       allocator credit unit)
    * - ``csw_fab_elem``, ``SYNTH_PARAMS="BUF_DEPTH=48 OUT_DEPTH=48
        OUT_REQ_KEEP=10 OUT_QUEUE_CAP=12 OUT_OUTPUT_CAP=20 NUM_DEST=32"``
        (a middle element of the pooling build with its queue caps)
@@ -565,6 +573,13 @@ start at a register of a neighbouring unit start late there.
      - -19 ps (from an output's registered credit into a room flag of that
        output's allocator credit unit)
      - -61 ps (the same kind of path, 5 failing endpoints, all room flags)
+   * - the same
+     - 6ab61f0
+     - 386,006
+     - +138 ps (from a queue-cap open flag into another output's charge
+       register)
+     - -90 ps (from an output's registered credit into a room flag of that
+       output's allocator credit unit)
    * - ``csw_fab_first``, ``SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"`` (the
        pooling build's first stage)
      - a376d9b
@@ -678,12 +693,13 @@ seconds. Note that the order router's latest path by the layout estimate
 runs from register to register, so its small margin is the usual trade of
 spare time for area rather than a late input.
 
-Of these units only the middle fabric element misses 2.5 ns by the layout
-estimate. With ``NUM_DEST=32`` alone it meets it on 5ed8420 (+61 ps), but
-with the pooling build's buffers and queue caps it misses by 19 ps, where
-it had 92 ps to spare on 43c531f. The logic of the room flags is the same
-on both commits, and their worst path with estimated wires is no worse
-(-61 ps against -75 ps).
+None of these units misses 2.5 ns by the layout estimate on the RTL of
+6ab61f0. The middle element with the pooling build's buffers and queue caps
+gave -19 ps on 5ed8420, +92 ps on 43c531f and +138 ps on 6ab61f0, although
+the logic of its latest path, the room flags, is the same on all three, so
+that figure moves by more than 100 ps between runs of nearly the same RTL.
+The rows on 6ab61f0 were synthesized on main at commit 591c3ab with two
+threads, in under 1.1 GB each.
 "Multistage fabric" (Timing of the element) gives its figures at
 ``NUM_DEST=32`` with the element's other defaults. The egress
 path from ``fab_meta_i`` still takes nearly the whole cycle, because a
@@ -1573,12 +1589,15 @@ entry in the egress is reset (``csw_fifo`` with ``RESET_W``), because the
 per-class pending flags of the credit stall index by the class of each queue
 head whether or not the queue holds a message.
 
-Every run of the table below was made on the RTL of commit 5ed8420, with
-the gate-level simulations one at a time beside the synthesis of both
-builds on a machine shared with other runs. The same runs on the RTL of
-43c531f (before the class order's charge of aged grants and the element's
-selection of queue next states by the won grant) also passed, with
-1,580,244 cells (295,534 registers, +28 ps by the layout estimate and
+Every run of the table below was made on the RTL of commit 6ab61f0 (main
+at 591c3ab), with the gate-level simulations one at a time beside the
+synthesis of the pooling build on a machine shared with other runs. The
+same runs on the RTL of 5ed8420, before the class order's select by the
+grant's class and level pair, also passed with 1,582,454 cells (295,568
+registers, +24 ps and -325 ps) and the same cycle and message counts.
+Those on the RTL of 43c531f, before the class order's charge of aged
+grants and the element's selection of queue next states by the won grant,
+passed with 1,580,244 cells (295,534 registers, +28 ps by the layout estimate and
 -273 ps with estimated wires, 3.4 GB peak, four threads) and the same
 cycle and message counts. So did those on the RTL of 59c41d2 (before the
 class order's correction for the current grant and the waiting classes of
@@ -1586,35 +1605,34 @@ the queue caps), with 1,580,211 cells and the same cycle and message counts
 that ``make top-test`` gave on the RTL in MIN8 for ``coh_flows``,
 ``order_class_stall`` and ``stall_live_partner``.
 
-.. list-table:: Gate level, RTL of commit 5ed8420
+.. list-table:: Gate level, RTL of commit 6ab61f0
    :header-rows: 1
 
    * - Run
      - Result
    * - ``make gate-synth SYNTH_THREADS=2`` (8 ports with the 16K-entry
        filter)
-     - 1,582,454 cells (295,568 registers), +24 ps by the layout estimate
+     - 1,583,971 cells (295,568 registers), +14 ps by the layout estimate
        (latest path inside a slice, from the filter bank's sub-bank read
-       register to a victim-way register) and -325 ps with estimated wires
-       (from a read pointer of a generated-message queue in egress 2 into
-       its spare-credit flags), 2.7 GB peak, 7 minutes of wall time and
-       498 CPU seconds
+       register to a victim-way register) and -358 ps with estimated wires
+       (from an ingress's rx side register into a link register of its
+       VOQ), 2.8 GB peak, 3.5 minutes of wall time and 376 CPU seconds
    * - ``make gate-test`` (``coh_flows``, seed 11)
-     - passed in 2.2 minutes of wall time (4.0 GB peak resident size by GNU
+     - passed in 1.5 minutes of wall time (3.9 GB peak resident size by GNU
        ``time``): 3,533 cycles, 2,138 messages delivered as the model
        predicts, 907 made by the switch matched to the model, none lost,
        682 sharer invariant checks, and no control output unknown out of
        reset
    * - ``make gate-test GATE_TEST=coh_capacity GATE_SEED=63``, on the same
        netlist
-     - passed in 7.3 minutes: 23,095 cycles, 1,933 messages delivered and
+     - passed in 6 minutes: 23,095 cycles, 1,933 messages delivered and
        956 made by the switch matched to the model, none lost, 575 sharer
        invariant checks, 55 back-invalidate snoops (10 of them to a line
        that its own sharer was upgrading) with their 55 responses, and no
        control output unknown out of reset
    * - ``make gate-test GATE_TEST=order_class_stall GATE_SEED=52`` and
        ``GATE_TEST=stall_live_partner GATE_SEED=87``, on the same netlist
-     - passed in 65 s and 119 s: 1,453 cycles with 1,837 messages
+     - passed in 52 s and 115 s: 1,453 cycles with 1,837 messages
        delivered and 15 made by the switch, and 5,596 cycles with 2,680
        delivered (2 more counted as lost by the model when the partner
        retrains after the stall), and no control output unknown out of
