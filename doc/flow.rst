@@ -345,12 +345,11 @@ also builds every unit at medium effort and keeps the better result. The
 figures below come from ``make synth-top SYNTH_TOP=csw_coherent
 SYNTH_EFFORT=high SYNTH_THREADS=3`` and the same for ``csw_pooling``, the
 two steps that ``make synth`` runs, on a machine shared with other runs.
-The pooling build ran on the RTL of 5ed8420, beside the coherent build on
-the same RTL, each on three threads, and beside layouts of units, a
-gate-level synthesis and simulations. The coherent build's column is a
-later run on the RTL of 6ab61f0, in which only the class order
-(``csw_alloc_credit``) differs, beside unit tests, proofs and other
-synthesis runs.
+Both columns are runs on the RTL of 6ab61f0, each on three threads: the
+coherent build beside unit tests, proofs and other synthesis runs, and the
+pooling build (on main at 591c3ab) beside a gate-level synthesis and its
+simulations. The pooling build on 5ed8420 gave 7,599,778 cells, -38 ps by
+the layout estimate on the same border and -653 ps with estimated wires.
 
 .. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
@@ -360,13 +359,13 @@ synthesis runs.
      - pooling
    * - RTL measured
      - commit 6ab61f0
-     - commit 5ed8420
+     - commit 6ab61f0
    * - cells (registers)
      - 3,024,134 (520,077)
-     - 7,599,778 (1,171,176)
+     - 7,613,076 (1,171,184)
    * - cell and macro area
      - 875,320 um\ :sup:`2`
-     - 1,217,335 um\ :sup:`2`
+     - 1,218,068 um\ :sup:`2`
    * - setup slack by the layout estimate
      - -19 ps, in an egress, from a read pointer of a generated-message
        queue into the spare-credit flags
@@ -375,16 +374,16 @@ synthesis runs.
    * - setup slack with estimated wires
      - -574 ps, inside egress 4, from a read pointer of a
        generated-message queue into the spare-credit flags
-     - -653 ps, from a copy of the class weights in ``csw_fab`` into the
+     - -624 ps, from a copy of the class weights in ``csw_fab`` into the
        class order's deficit flags of a first-stage output
    * - peak memory
      - 3.9 GB by the synthesis report, 4.3 GB largest resident size by GNU
        ``time``
-     - 4.9 GB by the synthesis report, 8.7 GB largest resident size by
+     - 5.0 GB by the synthesis report, 8.8 GB largest resident size by
        GNU ``time``
    * - wall time
      - 12 minutes (1,783 CPU seconds)
-     - 30 minutes (4,254 CPU seconds)
+     - 22 minutes (3,530 CPU seconds)
 
 Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
 fails on that. Each run in this round moved the worst path: in the coherent
@@ -410,7 +409,8 @@ path was the offer's select of the tracker's pin (-67 ps at medium effort,
 -44 ps at high effort, commit 9b8f7db), then the first stage's grant
 register into the ingresses' decode (-82 ps), then the offer's fields into
 the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
-on commits 2582046, f1ebae3, 7051d91, 59c41d2, 43c531f and 5ed8420).
+on commits 2582046, f1ebae3, 7051d91, 59c41d2, 43c531f, 5ed8420 and
+6ab61f0).
 
 On 5ed8420 the class order was the latest path of the coherent build by
 the layout estimate. The deficit flags of an output were selected by the
@@ -425,15 +425,15 @@ the layout estimate, with the latest path inside an ingress from an rx
 register into a queue's head VC, and the class weights into the deficit
 flags became the worst path with estimated wires (-601 ps). The ingress RTL
 is the same in both runs, so that path moved by 44 ps or more without a
-change of its own. The pooling build was not synthesized again on 6ab61f0.
+change of its own.
 In the pooling build the elements are timed by their own estimates, and
 there the class order meets the clock: on 5ed8420 the class weights reach
 the deficit flags with 30 ps to spare, and the worst path inside the
 middle element runs from a queue-cap open flag into those flags with 7 ps
 to spare. With
-estimated wires the deficit flags still fail in the pooling build (-653 ps
-from a first-stage weight copy in ``csw_fab``), because that figure times
-the copy's fan-out unbuffered.
+estimated wires the deficit flags still fail in the pooling build (-624 ps
+on 6ab61f0 from a first-stage weight copy in ``csw_fab``), because that
+figure times the copy's fan-out unbuffered.
 
 With more than 4 million cells the layout estimate of the pooling build
 does not time the paths that cross a border between units built apart, so

@@ -75,12 +75,14 @@ equivalent rows once the tests have ended. `doc/flow.rst` lists every target, an
 ## Measured results
 
 Each figure names the make target that measured it. Figures marked *CI
-run* come from the log of `bash .ci/run` on commit 1a12287 on eight cores,
-whose RTL is that of commit 43c531f, and the figures of this RTL without a
-CI mark come from the named target on the RTL of 43c531f. The rows of the
-32-port corner and the filter rates outside `perf_filter_rate` in the
-coherent build were measured by the named target on earlier RTL unless the
-row says otherwise.
+run* come from the log of `bash .ci/run` on commit CIRUN on eight cores,
+whose RTL is that of commit 6ab61f0. The synthesis, layout and gate-level
+rows name the commit of the RTL they measured. The other figures without a
+CI mark come from the named target on the RTL of 43c531f, which differs
+from 6ab61f0 only in the class order of the allocator outputs and the input
+queues of the fabric elements, and the rows of the 32-port corner and the
+filter rates outside `perf_filter_rate` in the coherent build from earlier
+RTL, unless the row says otherwise.
 
 | Figure | Build | Result | Target | Measured by |
 |---|---|---|---|---|
@@ -108,16 +110,16 @@ row says otherwise.
 | Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 9 counterexample copies fails with its expected message | all | `make model` |
 | Proofs of the units at small sizes | units | 26 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) and `csw_alloc.reserve2`, the waiting bound of aged pairs at 2x2 (30 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -9 ps (commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | coherent | -607 ps | 0 or better | `make synth` |
-| Cells (registers), same run | coherent | 3,033,802 (519,992) | none set | `make synth` |
-| Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit 43c531f), at the border of an egress's error-response bus | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | pooling | -690 ps | 0 or better | `make synth` |
-| Cells (registers), same run | pooling | 7,610,327 (1,170,732) | none set | `make synth` |
-| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | -65 ps (-145 ps with estimated wires, 372,531 cells) on the RTL of commit 43c531f, from a queue's waiting flag into another input's second-message registers; -12 ps (-96 ps, 364,867 cells) before the class shares of the queue caps and the order's correction for the current grant | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
-| Same, the fabric first stage alone, with its registered grant | pooling | +7 ps (-136 ps with estimated wires, 271,123 cells) on the RTL of commit 43c531f, the latest paths from a path's open flag and from a registered credit into a room flag. The class order's worst endpoint with estimated wires is -76 ps, from a request into a deficit flag. It was -39 ps (-219 ps, 280,078 cells) with the class shares and the order of commit d9d5c34 (commit 044ee19, `doc/fabric.rst`) | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 34 of 34 units of the list passed, each laid out alone; every row holds for the RTL of commit 43c531f, on which `csw_alloc`, `csw_alloc_credit` and `csw_fab_cap` were laid out again (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
-| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,580,244 cells, 3,533 cycles, 2,138 messages delivered), and `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass at gate level, all on the RTL of commit 43c531f | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -19 ps (commit 6ab61f0), inside an egress, from a read pointer of a generated-message queue into the spare-credit flags | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | coherent | -574 ps | 0 or better | `make synth` |
+| Cells (registers), same run | coherent | 3,024,134 (520,077) | none set | `make synth` |
+| Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit 6ab61f0), at the border of an egress's error-response bus, as on commit 43c531f | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | pooling | -624 ps | 0 or better | `make synth` |
+| Cells (registers), same run | pooling | 7,613,076 (1,171,184) | none set | `make synth` |
+| Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +42 ps (-30 ps with estimated wires, 375,411 cells) on the RTL of commit 6ab61f0, the latest path from a queue's waiting flag into its input buffer's read address; with the pooling build's buffers and queue caps (`SYNTH_PARAMS="NUM_DEST=32 BUF_DEPTH=48 OUT_DEPTH=48 OUT_REQ_KEEP=10 OUT_QUEUE_CAP=12 OUT_OUTPUT_CAP=20"`) +138 ps (-90 ps, 386,006 cells). It was -65 ps (-145 ps, 372,531 cells) on commit 43c531f, from a queue's waiting flag through the grant's valid bit into another input's second-message registers | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
+| Same, the fabric first stage alone, with its registered grant | pooling | +12 ps (-234 ps with estimated wires, 271,712 cells) on the RTL of commit 6ab61f0, the latest path from a room flag into the class order of another path, and with estimated wires from a registered credit into a room flag. It was +7 ps (-136 ps, 271,123 cells) on commit 43c531f, before aged grants had a charge of their own | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
+| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 34 of 34 units of the list passed, each laid out alone; every row holds for the RTL of commit 6ab61f0, on which `csw_alloc` and `csw_alloc_credit` were laid out again, with `csw_fab_in` laid out again on commit 5ed8420, whose file is the same (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
+| Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,583,971 cells, 3,533 cycles, 2,138 messages delivered), and `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass at gate level, all on the RTL of commit 6ab61f0 | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
 The latency and load figures come from the top-level testbench. The
 6-cycle target holds for requests that no slice handles and is missed by
@@ -137,15 +139,15 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 9 ps by the layout estimate (-607 ps with estimated wires, 3,033,802 cells; `make synth` at high effort on commit 43c531f), inside an ingress, from an rx data register into its VOQ's offer registers. The class order of the allocator is no longer among its worst paths (it was -237 ps on commit 7051d91, and -19 ps was the figure before the class order, on f1ebae3). The pooling build misses by 38 ps by the layout estimate (-690 ps with estimated wires, 7,610,327 cells; same target on commit 43c531f), as on f1ebae3 and 7051d91, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +4 ps and -137 ps (115,332 cells, commit b694bbd; worst from a freed-flit register into a room flag, no class-order endpoint negative), egress +17 ps and -190 ps, first fabric stage +7 ps and -136 ps (271,123 cells, commit 43c531f; worst from a path's open flag and from a registered credit into a room flag, the class order's worst endpoint -76 ps with estimated wires), middle element -65 ps and -145 ps (372,531 cells, commit 43c531f; from a queue's waiting flag into another input's second-message registers, against -12 ps and -96 ps before this round's changes), ingress at pooling parameters with the offer registers +9 ps and -82 ps, not repeated on this RTL |
+| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate (-574 ps with estimated wires, 3,024,134 cells; `make synth` at high effort on commit 6ab61f0), inside an egress, from a read pointer of a generated-message queue into the spare-credit flags, against -9 ps on commit 43c531f, before aged grants had a charge of their own. The egress on that path is the same RTL on both commits. Three forms of the class order's select after the grant were synthesized: the grant's level selecting beside its class (commit 4ff3b71) gave -35 ps, with the latest path from a room flag through the grant stage into another output's order; an order picked for every candidate ahead of the grant (4cf485d) gave -63 ps, inside an ingress whose RTL is unchanged; and the grant selecting a class and level pair (6ab61f0, shipped) gave -19 ps, with no class-order path the latest. The figure of nearly the same RTL moves by tens of picoseconds between runs, and the -9 ps of 43c531f was not reached again. The pooling build misses by 38 ps by the layout estimate (-624 ps with estimated wires, 7,613,076 cells; same target on commit 6ab61f0), as on every commit since f1ebae3, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +2 ps and -42 ps (116,241 cells, commit 6ab61f0; latest from `class_weight_i` into the order), egress +17 ps and -190 ps, first fabric stage +12 ps and -234 ps (271,712 cells, commit 6ab61f0), middle element +42 ps and -30 ps (375,411 cells, commit 6ab61f0; with the pooling build's buffers and queue caps +138 ps, where the same logic on its latest path gave -19 ps on commit 5ed8420), ingress at pooling parameters with the offer registers +9 ps and -82 ps, not repeated on this RTL |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 30 and 46 cycles after rx in pooling and 32 and 23 in `ms16` (commit 1d1a456). The elements count ages in element ticks of eight timer ticks, so an element head turns aged up to eight times later than an ingress head (interface specification, Where requests meet). The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message. In a flood of one egress the port caps and class shares of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
-| Gate level | `make gate-synth gate-test` and the gate-level runs of `coh_capacity`, `order_class_stall` and `stall_live_partner` pass on the RTL of commit 43c531f. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
+| Gate level | `make gate-synth gate-test` and the gate-level runs of `coh_capacity`, `order_class_stall` and `stall_live_partner` pass on the RTL of commit 6ab61f0. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
 | Layout | `make pnr` has not been run as a whole: its 34 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
-| Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 115,332 cells against 78,034 before the class order (commit b694bbd; `doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects, as it does for the room flags. One case stays inexact: a new round before a charge that leaves no class with deficit, which four classes with single-flit requests, snoops and responses cannot reach (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
+| Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 116,241 cells on commit 6ab61f0 against 78,034 before the class order (`doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects. One case stays inexact for one cycle: a new round before a charge that leaves no class with deficit, which needs every class in debt of its weight or more. Aged grants can put any class in debt, so with steady weights it needs every weight at 2 or less (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
 | Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
 | Class weights after a weight write | `class_weights_aged_low` (`make top-test TEST=class_weights_aged_low BUILD=min8 SEED=105`, and the same in the coherent, `ms16` and pooling builds) fails by 3.4 points: `CLASS_WEIGHT` 0x010101FF set after a setting of 0x01FFFFFF, with the switch drained between them, gives snoops and responses 1.2 to 1.3% each of a congested egress against 0.4%, and requests 95.4 to 96.6% against 98.8%. Every allocator output keeps its deficits across a write of `CLASS_WEIGHT`, so the round left over from the old weights (255 flits each of snoops and responses in that run) runs on after the sources start again and past the 300 cycles after which the specification counts the shares. The interface specification does not say when a weight write takes effect. Clearing the deficits and the order in the cycle after a write mends the top-level shares on a copy of the RTL (worst 1.8 points in MIN8 and coherent), but that rule is not in the allocator document or the unit testbenches' models, and it is not made. The egress's own deficit round robin also keeps its deficits across a write. Apart from that, aged heads go ahead of the class order and are charged to their class with the debt cut at `MAX_MSG_FLITS` - 1, so a class of weight 1 whose head ages every 16 ticks still gets a message every 16 ticks: with data messages of five flits that is about 1.9% against 0.13%, inside the 2 points. `class_weights_large` and `class_weights_aged` pass in all four builds (worst window 1.0 and 1.4 points) |
