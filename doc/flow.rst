@@ -2141,11 +2141,14 @@ tests run in ``dv-coh``, not in ``dv-test``.
 Latest run
 ~~~~~~~~~~
 
-``bash .ci/run`` ran in a fresh clone of commit 1a12287 with an empty
+``bash .ci/run`` ran in a fresh clone of commit 6f68d2f with an empty
 ``HOME``, with nothing else running on this project's 8-core, 23 GB
-machine. It passed in 3,058 s of wall time (51 minutes) and 9,758 CPU
-seconds (163 minutes), with 281 tests passed and 0 failed, 26 proofs, and
-38 of 38 mutant rows killed or proved. The same run on commit d9a76fe,
+machine. It passed in 2,237 s of wall time (37 minutes) and 8,170 CPU
+seconds (136 minutes), with 294 tests passed and 0 failed, 26 proofs, and
+38 of 38 mutant rows killed or proved. The same run on commit 1a12287,
+before the heavy-weight tests, passed in 3,058 s and 9,758 CPU seconds, so
+most of the difference is the simulator's own spread. The same run on
+commit d9a76fe,
 before the cuts of the Budget section and the lock of the 32-port batches,
 passed in 3,819 s and 12,842 CPU seconds. An earlier run of that commit ran
 the machine out of memory, which killed ``coh_flows`` in ``max32``.
@@ -2157,13 +2160,13 @@ in 13 minutes. It was stopped 52 minutes into ``make test``, where
 build, so the run was on course to pass 100 minutes. ``make test`` of commit
 2c66f57, which runs two simulations a part on two cores, then ran alone
 pinned to two cores with the job counts of ``.ci/run``: its pooling batch of
-four runs took 50 minutes, and 57 minutes in, 72 minutes in, the coverage
+four runs took 50 minutes, and 72 minutes in the coverage
 part and ``dv-coh`` had ended and ``dv-test`` was on its coherent batch,
 with its ``max32f16`` batch (363 CPU seconds on eight cores) still to run,
 when it was stopped at the session's end. With lint's 13 minutes, the rest
 of ``dv-test`` and about 7 minutes for the mutant rows (790 CPU seconds on
 eight cores), a whole two-core run would take about 105 minutes, over the
-100 allowed. This is an estimate: no whole two-core run of the final commit
+100 allowed. This is an estimate: no whole two-core run of commit 6f68d2f
 was made. Each pooling run got about a third of a core beside the other
 parts, so the 32-port batches, one at a time through their lock (about 1,600
 CPU seconds), are the longest stretch on two cores.
@@ -2174,46 +2177,56 @@ CPU seconds), are the longest stretch on two cores.
    * - Part
      - d9a76fe
      - 1a12287
+     - 6f68d2f
      - Contents
    * - ``make lint``
      - 1,480
      - 748
+     - 604
      - Verilator on coherent and pooling, slang on four builds
    * - ``make elab``
      - 33
      - 43
+     - 32
      - four builds
    * - ``make formal``
      - 628
      - 706
+     - 577
      - 26 proofs
    * - ``unit-test``
      - 1,098
      - 752
+     - 604
      - the unit tests but those left to the coverage part
    * - ``dv-test``
      - 3,253
      - 2,882
-     - pooling (4 runs, 921), ``ms16`` (24, 969), coherent (12, 625),
-       ``max32f16`` (2, 363) on 1a12287
+     - 2,463
+     - pooling (4 runs, 738), ``ms16`` (24, 800), coherent (13, 634),
+       ``max32f16`` (2, 286) on 6f68d2f
    * - ``dv-coh``
      - 958
      - 1,013
-     - coherent (10 runs, 667) and ``coh_flows`` in ``max32`` (345)
+     - 749
+     - coherent (10 runs, 481) and ``coh_flows`` in ``max32`` (266) on
+       6f68d2f
    * - coverage
      - 2,892
      - 2,817
-     - four Verilator builds, 96 MIN8 runs (1,075) and 23 unit testbench
-       runs (186)
+     - 2,400
+     - four Verilator builds, 98 MIN8 runs (762) and 23 unit testbench
+       runs (141) on 6f68d2f
    * - ``make mutants``
      - 2,499
      - 790
+     - 735
      - 38 rows, four at a time, and the proofs of the six equivalent rows
 
-The 96 MIN8 runs of the coverage part took 774 CPU seconds on d9a76fe with
-the per-cycle code at ``-O1`` and 1,075 on 1a12287 at ``-Og``, so much of
-the build's saving may be spent again in its runs. The two were not
-measured side by side in one run. The CPU time of one run
+The MIN8 runs of the coverage part took 774 CPU seconds on d9a76fe (96
+runs) with the per-cycle code at ``-O1``, and 1,075 on 1a12287 (96 runs)
+and 762 on 6f68d2f (98 runs, three of them 54,000 to 136,000 cycles long)
+at ``-Og``. The two settings were not measured side by side in one run. The CPU time of one run
 in the simulator also varies by up to about 2.4 times between identical
 runs on a loaded machine, so each figure above is a guide rather than a
 budget.
