@@ -163,7 +163,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Ordering model | the reference model decides at the header, as the interface specification says (Waiting for a tracker entry), and counts a message as possibly queued until its header, or that of a later ordered message of its port and class that came after its tail, is seen on tx. It knows that a message waited only when four other domains surely held whole routed messages at its header, so random runs do not catch a switch that makes a header wait behind a message still being received: `order_random` seed 2095 and `order_partial_wait` pass on the RTL before the wait-queue fix. `order_partial_header` (CI: coherent) fails on that RTL, in the model's checks and its own (`dv/README.rst`) |
 | Tracker timeouts | after a write lowers `TRK_TIMEOUT`, entries opened before and after it can fall due together and be freed up to 12 ticks late; a stalled generated-response queue and a filter sweep also delay timeouts (`doc/coherence.rst`). |
 | 32-port corner | CI runs `multiflit` and `protected_pool` with a 16K-entry filter and `coh_flows` with its 512K-entry filter; `make dv-test-full` runs every test with 512K. The testbench waits for the 512K sweep (about 4,100 cycles) after every reset, as the specification requires. Its Verilator `-Wall` lint is left to slang. `fab_blocked_home` passes there (0.72, `make top-test TEST=fab_blocked_home BUILD=max32 SEED=46`) and runs in `make dv-test-full` |
-| Full list | `make dv-test-full DV_BUILDS="ms16 coherent"` passed whole on the RTL of commit 43c531f (commit d9a76fe): 58 runs in `ms16` and 91 in the coherent build. In pooling, 18 tests of the fabric, the class weights and reset that CI leaves out passed there by `make top-test TEST=<test> BUILD=pooling SEED=<seed>` with their list seeds (`fab_blocked_home`, `fab_blocked_deep`, the four `fab_fence_` tests, `fab_all_pairs`, `fab_aged_wait`, `fab_aged_class`, `fab_hold_request`, `fab_timeout_grant`, `fab_reset_midflow`, `fab_input_fanout`, `fab_class_weights`, `class_weights_random`, `egr_class_weights`, `order_class_stall`, `reset_mid`). MIN8 runs its whole list in CI. The rest of the pooling list last passed whole on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
+| Full list | `make dv-test-full DV_BUILDS="ms16 coherent"` passed whole on the RTL of commit 43c531f (commit d9a76fe): 58 runs in `ms16` and 91 in the coherent build. It was not run again on the RTL of 6ab61f0, where the fabric tests of `ms16` and the heavy-weight tests passed one at a time. In pooling, 18 tests of the fabric, the class weights and reset that CI leaves out passed there by `make top-test TEST=<test> BUILD=pooling SEED=<seed>` with their list seeds (`fab_blocked_home`, `fab_blocked_deep`, the four `fab_fence_` tests, `fab_all_pairs`, `fab_aged_wait`, `fab_aged_class`, `fab_hold_request`, `fab_timeout_grant`, `fab_reset_midflow`, `fab_input_fanout`, `fab_class_weights`, `class_weights_random`, `egr_class_weights`, `order_class_stall`, `reset_mid`). MIN8 runs its whole list in CI. The rest of the pooling list last passed whole on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | Weak checks | `fab_aged_wait` never times its bound: in `ms16` and pooling (seed 50) every round's request was granted before it was older than `AGE_LIMIT`, so the 432-cycle bound of an aged pair was not reached, and the test does not check that the head aged. The assertion `QueueBelowCap` of the queue caps cannot fire, and `NoDebtClamped` of the class order follows from `FlagsAreDeficits` and `GrantFitsClass` and catches only a wrong clamp compare. The share model of the fabric element testbench leaves out the classes waiting at the sender, which makes its progress check stricter than the fabric document. `fab_blocked_deep` in pooling reports, without checking it, that the rx partners held no request credit in 1,761 to 2,000 of 2,000 cycles. A comment in `csw_fab.sv` gives a credit loop of 6 cycles where the fabric document gives 7 |
 | Verilator without its DFG pass | the whole-fabric unit testbench built with `-fno-dfg` stops on the one-hot grant assertion of `csw_prio_arb` in all four of its coverage runs. Verilator sees the arbiter's prefix levels as a combinational loop through one variable (UNOPTFLAT), which lint removes by splitting the array (`lint/waivers.vlt`) and which the simulation builds leave to the DFG pass. The cause was not traced further, so the simulation builds keep that pass |
 | CI time | eight cores: `bash .ci/run` in a fresh clone of commit 6f68d2f with an empty HOME and nothing else running passed in 37 minutes of wall time (2,237 s) and 136 CPU minutes (lint 604, elab 32, `make formal` 577, `make test` 6,217 and `make mutants` 735 CPU seconds), with 294 tests passed, 0 failed, and 38 of 38 mutant rows killed or proved; the same run of commit 1a12287 took 51 minutes and 163 CPU minutes, and the simulator's CPU time varies by up to about 2.4 times between identical runs. That is over the half hour aimed at: the Verilator pass over pooling and the 32-port runs, one at a time, are serial stretches (`doc/flow.rst`, CI). Two cores: a whole `bash .ci/run` of commit 8e1b066 pinned to two cores (`taskset`, two jobs from `nproc`) ended lint, elab and the proofs in 13 minutes, and was stopped 52 minutes into `make test`, with `dv-test`, one simulation at a time, only on its second build, so it was on course to pass 100 minutes. `make test` of commit 2c66f57, with two simulations a part, ran alone on two cores with the job counts that `.ci/run` gives there: its pooling batch of four runs took 50 minutes, and 72 minutes in the coverage part and `dv-coh` had ended and `dv-test` was on its coherent batch, with its `max32f16` batch (363 CPU seconds on eight cores) still to run, when it was stopped at the session's end. With lint's 13 minutes, the rest of `dv-test` and about 7 minutes for the mutant rows (790 CPU seconds on eight cores), a whole two-core run would take about 105 minutes, over the 100 allowed. This is an estimate from those runs: no whole two-core run was made of commit 6f68d2f, which adds the heavy-weight tests to MIN8, one of them to the coherent subset and their unit cases. The 32-port batches run one at a time, and beside the other parts on two cores each pooling run got about a third of a core, so these batches (about 1,600 CPU seconds) are the longest stretch. Two cores stay a known miss until a whole run there passes well inside 100 minutes. Giving the 32-port batches priority over the other parts on two cores, or fewer of their runs, was not tried |
