@@ -201,12 +201,32 @@
     drain();
   endtask
 
-  // Ports 0, N/4, N/2 and 3N/4 send the last port one class each, on its
-  // identity route
-  task test_class_weights_large();
+  // The settings in turn, each with data of the given payload flits, and
+  // the largest distance of any of them
+  task largew_settings(string tag, logic [31:0] values[], int lengths[]);
     real   worst = 0.0;
     string worst_case = "none";
 
+    foreach (values[s]) begin
+      real off;
+      if (env.hung) break;
+      largew_data_len = lengths[s];
+      largew_case(tag, values[s], off);
+      if (off > worst) begin
+        worst = off;
+        worst_case = $sformatf("CLASS_WEIGHT %08h, data of %0d payload flits", values[s],
+                               largew_data_len);
+      end
+    end
+    largew_data_len = 1;
+    $display("%s build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
+             tag, cfg.name, worst, worst_case, LARGEW_TOLERANCE);
+    end_checks();
+  endtask
+
+  // Ports 0, N/4, N/2 and 3N/4 send the last port one class each, on its
+  // identity route
+  task test_class_weights_large();
     start_switch();
     set_sinks(0, 0);
     set_stalls(0, 1);
@@ -215,19 +235,7 @@
     weight_dst_id = weight_target;
     weight_queue = WEIGHT_QUEUE;
     for (int c = 0; c < NUM_CLASSES; c++) largew_ports[c] = c * cfg.num_ports / NUM_CLASSES;
-
-    foreach (largew_values[s]) begin
-      real off;
-      if (env.hung) break;
-      largew_case("LARGEW", largew_values[s], off);
-      if (off > worst) begin
-        worst = off;
-        worst_case = $sformatf("CLASS_WEIGHT %08h", largew_values[s]);
-      end
-    end
-    $display("LARGEW build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
-             cfg.name, worst, worst_case, LARGEW_TOLERANCE);
-    end_checks();
+    largew_settings("LARGEW", largew_values, '{1, 1});
   endtask
 
   // ID 40 is routed to one egress X alone, in a random slot of its entry,
@@ -255,22 +263,8 @@
   endtask
 
   task test_class_weights_aged();
-    real   worst = 0.0;
-    string worst_case = "none";
-
     agedw_start("AGEDW");
-    foreach (agedw_values[s]) begin
-      real off;
-      if (env.hung) break;
-      largew_case("AGEDW", agedw_values[s], off);
-      if (off > worst) begin
-        worst = off;
-        worst_case = $sformatf("CLASS_WEIGHT %08h", agedw_values[s]);
-      end
-    end
-    $display("AGEDW build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
-             cfg.name, worst, worst_case, LARGEW_TOLERANCE);
-    end_checks();
+    largew_settings("AGEDW", agedw_values, '{1, 1, 1, 1, 1});
   endtask
 
   // Requests at 255 beside three classes at 1, so that a round of about
@@ -278,23 +272,6 @@
   // The setting runs from reset and after a setting of three weights at
   // 255, with data of one and then of four payload flits.
   task test_class_weights_aged_low();
-    real   worst = 0.0;
-    string worst_case = "none";
-
     agedw_start("AGEDL");
-    foreach (agedw_low_values[s]) begin
-      real off;
-      if (env.hung) break;
-      largew_data_len = agedw_low_lengths[s];
-      largew_case("AGEDL", agedw_low_values[s], off);
-      if (off > worst) begin
-        worst = off;
-        worst_case = $sformatf("CLASS_WEIGHT %08h, data of %0d payload flits", agedw_low_values[s],
-                               largew_data_len);
-      end
-    end
-    largew_data_len = 1;
-    $display("AGEDL build %s: largest distance from the weighted share %0.1f points (%s), tolerance %0.1f",
-             cfg.name, worst, worst_case, LARGEW_TOLERANCE);
-    end_checks();
+    largew_settings("AGEDL", agedw_low_values, agedw_low_lengths);
   endtask
