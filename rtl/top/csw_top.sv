@@ -149,16 +149,19 @@ module csw_top
 
   // Discard slots of ports stalled for credit. One slot every
   // STALL_SLOT_CYCLES cycles goes to the stalled ports in turn, and only
-  // while every port has room for the error response it may cause. A
-  // response reaches its port's queue within six cycles of its slot, so the
-  // next slot already sees it in the room flags. The stalled flags are
-  // registered here before the turn, so a port joins it a cycle later.
+  // while every port has room for the error response it may cause. The
+  // egress flags and responses are registered per port before any logic, so
+  // that each egress output drives only a wire. With that cycle the response
+  // of a slot shows in the room flags within seven cycles (STALL_RSP_CYCLES),
+  // before the next slot. A port joins the turn a cycle after its first
+  // stalled cycle.
   localparam int unsigned SLOT_W = $clog2(STALL_SLOT_CYCLES);
+  localparam int unsigned STALL_RSP_CYCLES = 7;
 
   logic [NUM_PORTS-1:0] stalled;
   logic [NUM_PORTS-1:0] stalled_q;
   logic [NUM_PORTS-1:0] stall_room;
-  logic stall_room_all_q;
+  logic [NUM_PORTS-1:0] stall_room_q;
   logic [SLOT_W-1:0] slot_count_q;
   logic slot_open;
   logic [NUM_PORTS-1:0] slot_pick;
@@ -166,9 +169,10 @@ module csw_top
   logic unused_slot_any;
   logic [NUM_PORTS-1:0] stall_slot_q;
   stall_rsp_t stall_rsp_out[NUM_PORTS];
+  stall_rsp_t stall_rsp_port_q[NUM_PORTS];
   stall_rsp_t stall_rsp_d, stall_rsp_q;
 
-  assign slot_open = slot_count_q == '0 && stall_room_all_q;
+  assign slot_open = slot_count_q == '0 && stall_room_q == '1;
 
   csw_rr_arb #(
       .N(NUM_PORTS)
@@ -182,26 +186,37 @@ module csw_top
       .any_o   (unused_slot_any)
   );
 
+  // Responses, at most one valid, and an idle port's copy is all zero
   always_comb begin
     stall_rsp_d = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      stall_rsp_d |= stall_rsp_out[p];
+      stall_rsp_d |= stall_rsp_port_q[p];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      stall_room_all_q <= 1'b0;
+      stall_room_q <= '0;
       stalled_q <= '0;
       slot_count_q <= '0;
       stall_slot_q <= '0;
       stall_rsp_q <= '0;
     end else begin
-      stall_room_all_q <= &stall_room;
+      stall_room_q <= stall_room;
       stalled_q <= stalled;
       slot_count_q <= slot_count_q + 1'b1;
       stall_slot_q <= slot_open ? slot_pick : '0;
       stall_rsp_q <= stall_rsp_d;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stall_rsp
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        stall_rsp_port_q[p] <= '0;
+      end else begin
+        stall_rsp_port_q[p] <= stall_rsp_out[p];
+      end
     end
   end
 
@@ -224,6 +239,8 @@ module csw_top
   hdr_t err_capture_hdr;
   logic [NUM_PORTS-1:0] rx_flit;
   logic [NUM_PORTS-1:0] tx_flit;
+  logic [NUM_PORTS-1:0] rx_flit_q;
+  logic [NUM_PORTS-1:0] tx_flit_q;
   agent_cfg_t agent[NUM_AGENTS];
   logic sf_broadcast;
   logic sf_init;
@@ -232,6 +249,18 @@ module csw_top
   logic [NUM_SLICES-1:0] sf_bi_timeout;
   logic [MAX_MIDDLE-1:0] fence;
   logic [MAX_MIDDLE-1:0] fence_empty;
+
+  // Unit flags for the register block, registered before its counters and
+  // read mux
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_flit_q <= '0;
+      tx_flit_q <= '0;
+    end else begin
+      rx_flit_q <= rx_flit;
+      tx_flit_q <= tx_flit;
+    end
+  end
 
   csw_regs #(
       .NUM_PORTS    (NUM_PORTS),
@@ -270,8 +299,8 @@ module csw_top
       .err_capture_tx_i   (err_capture_tx),
       .err_capture_cls_i  (err_capture_cls),
       .err_capture_hdr_i  (err_capture_hdr),
-      .rx_flit_i          (rx_flit),
-      .tx_flit_i          (tx_flit),
+      .rx_flit_i          (rx_flit_q),
+      .tx_flit_i          (tx_flit_q),
       .agent_o            (agent),
       .sf_broadcast_o     (sf_broadcast),
       .sf_init_o          (sf_init),
@@ -280,11 +309,23 @@ module csw_top
       .sf_bi_timeout_i    (sf_bi_timeout),
       .fence_o            (fence),
       .fence_empty_i      (fence_empty),
-      .crd_stalled_i      (stalled)
+      .crd_stalled_i      (stalled_q)
   );
 
-  // Error containment, sources are rx ports, then tx ports, then slices
+  // Error containment, sources are rx ports, then tx ports, then slices.
+  // Each source is registered before the log's logic.
   err_evt_t err_evt[NUM_ERR_SRC];
+  err_evt_t err_evt_q[NUM_ERR_SRC];
+
+  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_err_evt
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        err_evt_q[s] <= '0;
+      end else begin
+        err_evt_q[s] <= err_evt[s];
+      end
+    end
+  end
 
   csw_err #(
       .NUM_SRC(NUM_ERR_SRC),
@@ -293,7 +334,7 @@ module csw_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .rst_pin_ni     (rst_pin_n),
-      .err_i          (err_evt),
+      .err_i          (err_evt_q),
       .status_clear_i (err_status_clear),
       .count_clear_i  (err_count_clear),
       .capture_clear_i(err_capture_clear),
@@ -652,12 +693,22 @@ module csw_top
   `CSW_ASSERT(OneSlot, $onehot0(stall_slot_q), clk_i, rst_n)
   `CSW_ASSERT(SlotOnlyStalled, (stall_slot_q & ~$past(stalled_q)) == '0, clk_i, rst_n)
 
+  // The next slot must find the response of the last one in the room flags
+  `CSW_ASSERT_INIT(SlotAfterResponse, STALL_SLOT_CYCLES > STALL_RSP_CYCLES)
+
+  logic [NUM_PORTS-1:0] stall_rsp_out_valid;
   logic [NUM_PORTS-1:0] stall_rsp_valid;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stall_rsp_valid
-    assign stall_rsp_valid[p] = stall_rsp_out[p].valid;
+    assign stall_rsp_out_valid[p] = stall_rsp_out[p].valid;
+    assign stall_rsp_valid[p] = stall_rsp_port_q[p].valid;
+    `CSW_ASSERT(StallResponseCopyIdle,
+                !stall_rsp_port_q[p].valid |-> stall_rsp_port_q[p] == '0, clk_i, rst_n)
   end
   `CSW_ASSERT(OneStallResponse, $onehot0(stall_rsp_valid), clk_i, rst_n)
   `CSW_ASSERT(StallResponseBusValid, !stall_rsp_q.valid |-> stall_rsp_q == '0, clk_i, rst_n)
+  `CSW_ASSERT(SlotNoResponseInFlight,
+              slot_open |-> stall_rsp_out_valid == '0 && stall_rsp_valid == '0 && !stall_rsp_q.valid,
+              clk_i, rst_n)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     `CSW_ASSERT(QuietInReset,
