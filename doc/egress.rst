@@ -395,19 +395,25 @@ report waits in a one-entry hold (``report_hold_q``), which also keeps slots
 from being used until it has gone out. The priority is overflow, held
 discard, new discard, stall event, and ``err_o`` stays a single register.
 
-The top ORs the ``stall_rsp_o`` of every egress (at most one is valid in a
-cycle, asserted), registers it and sends it to every egress on
-``stall_rsp_i``. The egress of the named port puts it in a two-entry queue
-of ``csw_egress_gen``, beside the turnaround queue, and sends it as any
-generated message. ``stall_room_o`` is a register that is set while that
-queue holds at most one entry after this cycle's push. It does not look at
-this cycle's pop, so room comes back a cycle after a pop, and the pick stays
-off the path to the top. The top gives a slot only while every port has
-room, and the response of a slot reaches its queue within six cycles, before
-the next slot is handed out, so the queue never overflows. A queue head
-whose class is stalled at this port is flushed, because it would only be
-discarded, and a stalled response class cannot then hold back the slots of
-every port.
+The top registers the ``stall_rsp_o`` of every egress in a copy of its own,
+ORs the copies (at most one is valid in a cycle, asserted), registers the
+result and sends it to every egress on ``stall_rsp_i``. The egress of the
+named port puts it in a two-entry queue of ``csw_egress_gen``, beside the
+turnaround queue, and sends it as any generated message. ``stall_room_o`` is
+a register that is set while that queue holds at most one entry after this
+cycle's push. It does not look at this cycle's pop, so room comes back a
+cycle after a pop, and the pick stays off the path to the top. The top
+registers the room flag of every port again and gives a slot only while
+every copy shows room. The response of a slot is in those copies within
+seven cycles of the slot, before the next slot is handed out, so the queue
+never overflows. In the latest case, a slot that the top hands out in cycle
+t is on ``stall_slot_i`` in t+1, the discarded header is loaded from the
+read stage in t+2, and its response is on ``stall_rsp_o`` in t+3, in the
+top's copy in t+4 and on ``stall_rsp_i`` in t+5, where it is pushed. The
+room flag shows it in t+6 and the top's copy in t+7, and the next slot is
+handed out in t+8. A queue head whose class is stalled at this port is
+flushed, because it would only be discarded, and a stalled response class
+cannot then hold back the slots of every port.
 
 The stall of every class ends when ``link_up_i`` falls. The counters are
 then zero, as for any link drop, and the egress waits for the allotment once
