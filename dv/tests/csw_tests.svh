@@ -957,6 +957,7 @@ class csw_tests extends csw_tests_coh;
   `include "csw_tests_weights.svh"
   `include "csw_tests_weights_random.svh"
   `include "csw_tests_weights_large.svh"
+  `include "csw_tests_stall.svh"
 
   task run_test(string name);
     case (name)
@@ -1010,6 +1011,9 @@ class csw_tests extends csw_tests_coh;
       "stall_slow_partner": test_stall_slow_partner();
       "egr_credit_edge": test_egr_credit_edge();
       "stall_live_partner": test_stall_live_partner();
+      "stall_many_ports": test_stall_many_ports();
+      "stall_response_room": test_stall_response_room();
+      "stall_mixed_classes": test_stall_mixed_classes();
       "egr_class_weights": test_egr_class_weights();
       "fab_class_weights": test_fab_class_weights();
       "class_weights_random": test_class_weights_random();
