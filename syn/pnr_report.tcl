@@ -1,5 +1,5 @@
-# Routed block: unrouted nets, router DRC count and worst slack of each check
-# at each corner
+# Routed block: unrouted nets, router DRC count, constraint gaps and worst
+# slack of each check at each corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -34,6 +34,42 @@ if {[file exists $drc_report]} {
   exit 1
 }
 
+# Constraint gaps
+# check_setup lists the input ports (other than the clock) and the output
+# ports that lack a minimum or a maximum delay, and the endpoints that no
+# check times, each set under a warning that gives its count. The first
+# timing update can add the timer's own library notes to the same file, and
+# these are copied to the log. Any other line leaves the figure out of the
+# summary, which then fails the block.
+proc setup_gaps {option report} {
+  check_setup -verbose $option > $report
+  set handle [open $report]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  set count 0
+  foreach line $lines {
+    if {[regexp {^Warning: There (?:is|are) ([0-9]+) } $line -> number]} {
+      incr count $number
+    } elseif {[regexp {^\[(?:INFO|WARNING) [A-Z]+-[0-9]+\] } $line]} {
+      puts $line
+    } elseif {[string trim $line] ne "" && ![regexp {^\s+\S+$} $line]} {
+      puts "error: unparsed line in $report: $line"
+      return ""
+    }
+  }
+  return $count
+}
+
+set gaps [dict create]
+foreach {key option} {
+  "inputs without delay" -no_input_delay
+  "outputs without delay" -no_output_delay
+  "unconstrained endpoints" -unconstrained_endpoints
+} {
+  set report $::env(REPORTS_DIR)/pnr_setup_[string trimleft $option -].rpt
+  dict set gaps $key [setup_gaps $option $report]
+}
+
 # Recovery and removal are timed in their own path group, apart from setup
 # and hold. A block without a register that has a clear or set pin has no
 # such check, and says none. Otherwise a check with no path in a corner
@@ -59,6 +95,11 @@ puts $handle "block $::env(DESIGN_NAME)"
 puts $handle "cells [llength [[ord::get_db_block] getInsts]]"
 puts $handle "unrouted $unrouted"
 puts $handle "drc $drc"
+dict for {key count} $gaps {
+  if {$count ne ""} {
+    puts $handle "$key $count"
+  }
+}
 foreach corner $::env(CORNERS) {
   set late [worst_by_check $corner max]
   set early [worst_by_check $corner min]

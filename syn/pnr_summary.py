@@ -7,9 +7,13 @@ import sys
 
 SLACK_KEYS = [f"{check} {corner}" for corner in ("WC", "BC")
               for check in ("setup", "hold", "recovery", "removal")]
-HEADINGS = ["Module", "Parameters", "Cells", "Unrouted", "DRC"] + \
+# Ports without a minimum or maximum delay, and endpoints that no check times
+GAP_KEYS = ["inputs without delay", "outputs without delay", "unconstrained endpoints"]
+COUNT_KEYS = ["unrouted", "drc"] + GAP_KEYS
+HEADINGS = ["Module", "Parameters", "Cells", "Unrouted", "DRC", "Inputs without delay",
+            "Outputs without delay", "Unconstrained endpoints"] + \
     [key[0].upper() + key[1:] for key in SLACK_KEYS] + ["Equivalence", "Verdict", "RTL"]
-FIELDS = 5 + len(SLACK_KEYS) + 3
+FIELDS = 3 + len(COUNT_KEYS) + len(SLACK_KEYS) + 3
 
 
 def read_words(path, problems):
@@ -41,13 +45,16 @@ def block_line(args):
         problems.append(f"flow exit {args.flow_status}")
     if "cells" not in synth:
         problems.append("no cells")
-    for key in ["unrouted", "drc"] + SLACK_KEYS:
+    for key in COUNT_KEYS + SLACK_KEYS:
         if key not in routed:
             problems.append(f"no {key}")
-    if routed.get("unrouted", "0") != "0":
-        problems.append("unrouted nets")
-    if routed.get("drc", "0") != "0":
-        problems.append("DRC markers")
+    for key in COUNT_KEYS:
+        if key not in routed:
+            continue
+        if not routed[key].isdigit():
+            problems.append(f"unparsed {key}")
+        elif routed[key] != "0":
+            problems.append({"unrouted": "unrouted nets", "drc": "DRC markers"}.get(key, key))
     # A block with no register that has a clear or set pin has no recovery
     # or removal check, and its report says none
     for key in SLACK_KEYS:
@@ -66,9 +73,8 @@ def block_line(args):
         args.block,
         args.params.replace(" ", ",") or "-",
         synth.get("cells", "?"),
-        routed.get("unrouted", "?"),
-        routed.get("drc", "?"),
     ]
+    fields += [routed.get(key, "?") for key in COUNT_KEYS]
     fields += [routed.get(key, "?") for key in SLACK_KEYS]
     fields.append(args.equiv.replace(" ", "_"))
     fields.append(args.rtl_commit)
@@ -97,16 +103,16 @@ def table(args):
         words = line.split()
         if len(words) not in (FIELDS, FIELDS + 1):
             sys.exit(f"error: unparsed summary line: {line}")
-        block, params, cells, unrouted, drc = words[:5]
-        slacks = words[5:5 + len(SLACK_KEYS)]
-        equiv = words[5 + len(SLACK_KEYS)]
-        commit, verdict = words[6 + len(SLACK_KEYS)], words[-1]
+        block, params, cells = words[:3]
+        counts = words[3:3 + len(COUNT_KEYS)]
+        slacks = words[3 + len(COUNT_KEYS):3 + len(COUNT_KEYS) + len(SLACK_KEYS)]
+        equiv = words[3 + len(COUNT_KEYS) + len(SLACK_KEYS)]
+        commit, verdict = words[4 + len(COUNT_KEYS) + len(SLACK_KEYS)], words[-1]
         rows.append([
             f"``{block}``",
             "coherent" if params == "-" else params.replace(",", ", "),
             number(cells),
-            number(unrouted),
-            number(drc),
+            *[number(count) for count in counts],
             *[number(slack, "ps") for slack in slacks],
             {"equal": "proved", "not_run": "not run"}.get(equiv, equiv.replace("_", " ")),
             verdict,
