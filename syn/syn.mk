@@ -20,29 +20,35 @@ endif
 # OpenROAD flow scripts on syn/config.mk and syn/csw.sdc, and its routed
 # netlist is proved equal to the RTL. The coherent build has 2.4 million
 # cells, so it is laid out unit by unit, and a unit past 40,000 cells at a
-# reduced size.
+# reduced size. Every module below the build top is in a block of the list,
+# and the large units are laid out both as their parts and whole, so that
+# their own logic between the parts has a layout too. csw_top and the build
+# wrappers have over a million cells at every size, so the top's own
+# registers and ORs between the units are timed only by make synth.
 
-PNR_BLOCKS ?= csw_snp_mcast csw_order csw_order_queue csw_order_route csw_route_compute \
-  csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar $(PNR_SLICE_PARTS) \
-  $(PNR_INGRESS_PARTS) csw_egress_buf csw_egress_gen csw_egress csw_coh_net $(PNR_FABRIC_PARTS)
+PNR_BLOCKS ?= csw_rst_sync csw_snp_mcast csw_order csw_order_queue csw_order_route \
+  csw_route_compute csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar \
+  $(PNR_SLICE_PARTS) csw_slice $(PNR_INGRESS_PARTS) csw_ingress csw_egress_buf \
+  csw_egress_gen csw_egress csw_coh_net $(PNR_FABRIC_PARTS) csw_fab_first csw_fab_elem \
+  csw_fab_elem_out
 
-# The fabric element (360,691 cells as a middle element of the pooling
-# build) and the first stage (160,160) are laid out as their parts: the
-# input buffer, the queue caps and their class shares, the registered
-# crossbar, the allocator's matching core and the first stage's reservations
-# of aged pairs
+# Parts of the fabric element and the first stage at the pooling build's
+# size: the input buffer, the queue caps and their class shares, the
+# registered crossbar, the allocator's matching core and the first stage's
+# reservations of aged pairs
 PNR_FABRIC_PARTS := csw_fab_in csw_fab_cap csw_fab_share csw_xbar_reg csw_alloc_match \
   csw_alloc_reserve
 
-# The ingress has 51,440 cells at the coherent build's parameters, so its
-# parts are laid out one by one, with the filter of the coherent build
+# Parts of the ingress, with the filter of the coherent build
 PNR_INGRESS_PARTS := csw_ingress_rx csw_ingress_decode csw_ingress_credit csw_ingress_err \
   csw_ingress_buf csw_ingress_coh csw_ingress_voq
 
-# The slice core has 164,268 cells even with a 16K-entry filter, so its parts
-# are laid out one by one too. The tracker keeps its 192 entries at every
-# size of the switch (144,536 cells), so it is laid out with fewer entries.
+# Parts of the slice core. The tracker keeps its 192 entries at every size
+# of the switch (144,536 cells), so alone it is laid out with fewer entries.
 PNR_SLICE_PARTS := csw_slice_arb csw_sf_check csw_slice_decide csw_trk_pend csw_sf_bank csw_trk
+
+# Module of a block, where one module is laid out at two sets of parameters
+pnr_module = $(or $($(1)_PNR_MODULE),$(1))
 PNR_DIR := $(BUILD_DIR)/pnr
 
 # Last commit of the RTL that a block was laid out from, marked when rtl/ has
@@ -75,6 +81,29 @@ csw_fab_cap_PNR_PARAMS := NUM_OUT=32
 
 # The reservations at the first stage's 8 inputs and 4 paths
 csw_alloc_reserve_PNR_PARAMS := NUM_IN=8 NUM_OUT=4
+
+# The ingress whole at the coherent build's parameters (51,440 cells)
+csw_ingress_PNR_PARAMS := FILTER=1 OFFER_PINS=0
+
+# The slice at 8 ports with one VC per class, 256-bit flits, a 16K-entry
+# filter and 4 agents, the smallest build with a filter. The 192-entry
+# tracker alone has 144,536 cells, so no size of the slice is smaller than
+# about 200,000. The slice core has no block of its own, because the slice
+# holds it whole at the same parameters.
+csw_slice_PNR_PARAMS := NUM_PORTS=8 FLIT_W=256 SF_ENTRIES=16384 NUM_AGENTS=4
+
+# The first stage and the elements of a 16-port multistage fabric with one
+# VC per class, which has the first stage's two paths per middle element and
+# its reservations, the middle element's path picks and queue caps, and the
+# output element's direct queues, with the buffer depths and request keeps
+# that the fabric gives them. At the pooling build's size the first stage has
+# 271,712 cells and a middle element 386,006 (make synth on each module), and
+# at this size the three have 144,394, 228,466 and 152,370.
+csw_fab_first_PNR_PARAMS := NUM_PORTS=16 NUM_MIDDLE=2 VCS_PER_CLASS=1 BUF_DEPTH=40 REQ_KEEP=10
+csw_fab_elem_PNR_PARAMS := NUM_DEST=16 VCS_PER_CLASS=1 BUF_DEPTH=40 OUT_DEPTH=40 \
+  OUT_REQ_KEEP=10 OUT_QUEUE_CAP=12 OUT_OUTPUT_CAP=20
+csw_fab_elem_out_PNR_MODULE := csw_fab_elem
+csw_fab_elem_out_PNR_PARAMS := NUM_DEST=8 VCS_PER_CLASS=1 BUF_DEPTH=40
 
 # Core utilization in percent where a block has more port bits than the
 # default floorplan has pin places for, or more hold buffers than its routing
@@ -124,6 +153,7 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	  echo "pnr: a block failed a check" >&2; exit 1; \
 	fi
 
+$(addprefix pnr-,$(PNR_BLOCKS)): PNR_MODULE = $(call pnr_module,$*)
 $(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_PARAMS = $($*_PNR_PARAMS)
 $(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_STAGES = $(abspath $(PNR_DIR)/$*/synth/stages)
 $(addprefix pnr-,$(PNR_BLOCKS)): SYNTH_UNITS =
@@ -133,27 +163,27 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	$(call require,syn/config.mk)
 	$(call require,syn/csw.sdc)
 	$(if $(PNR_RESUME),,@rm -rf $(PNR_DIR)/$*)
-	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base
-	$(if $(PNR_RESUME),@test -s $(PNR_DIR)/$*/synth/netlist.v,$(call team_synth,$(SYNTH_F),$*,syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1)
-	$(if $(PNR_RESUME),,@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v)
-	$(if $(PNR_RESUME),,@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc)
-	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$(PNR_MODULE)/base
+	$(if $(PNR_RESUME),@test -s $(PNR_DIR)/$*/synth/netlist.v,$(call team_synth,$(SYNTH_F),$(PNR_MODULE),syn/csw.sdc,$(PNR_DIR)/$*/synth) > $(PNR_DIR)/$*/synth.log 2>&1)
+	$(if $(PNR_RESUME),,@cp $(PNR_DIR)/$*/synth/netlist.v $(PNR_DIR)/$*/results/asap7/$(PNR_MODULE)/base/1_2_yosys.v)
+	$(if $(PNR_RESUME),,@cp syn/csw.sdc $(PNR_DIR)/$*/results/asap7/$(PNR_MODULE)/base/1_2_yosys.sdc)
+	@results=$(abspath $(PNR_DIR)/$*/results/asap7/$(PNR_MODULE)/base); \
 	status=0; \
-	$(call team_flow,$(PNR_DIR)/$*,$*,$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
+	$(call team_flow,$(PNR_DIR)/$*,$(PNR_MODULE),$(if $($*_PNR_UTILIZATION),CORE_UTILIZATION=$($*_PNR_UTILIZATION)) \
 	  $($*_PNR_FLOW) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
 	if [ $$status -eq 0 ]; then \
-	  $(call team_flow,$(PNR_DIR)/$*,$*,RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run) \
+	  $(call team_flow,$(PNR_DIR)/$*,$(PNR_MODULE),RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run) \
 	    > $(PNR_DIR)/$*/report.log 2>&1 || status=$$?; \
 	fi; \
 	equiv="not run"; \
 	if [ $$status -eq 0 ]; then \
-	  if $(call team_equiv,$(SYNTH_F),$*,$$results/6_equiv.v,$(PNR_DIR)/$*/equiv,$(SYNTH_STAGES),$(SYNTH_PARAMS)) \
+	  if $(call team_equiv,$(SYNTH_F),$(PNR_MODULE),$$results/6_equiv.v,$(PNR_DIR)/$*/equiv,$(SYNTH_STAGES),$(SYNTH_PARAMS)) \
 	      > $(PNR_DIR)/$*/equiv.log 2>&1; then equiv=equal; else equiv="not proved"; fi; \
 	fi; \
-	python3 syn/pnr_summary.py --block $* --params "$(SYNTH_PARAMS)" \
+	python3 syn/pnr_summary.py --block $(PNR_MODULE) --params "$(SYNTH_PARAMS)" \
 	  --synth $(PNR_DIR)/$*/synth/summary.rpt \
-	  --routed $(PNR_DIR)/$*/reports/asap7/$*/base/pnr_summary.rpt \
+	  --routed $(PNR_DIR)/$*/reports/asap7/$(PNR_MODULE)/base/pnr_summary.rpt \
 	  --flow-status $$status --equiv "$$equiv" --rtl-commit "$(PNR_RTL_COMMIT)" > $(PNR_DIR)/$*/summary.txt
 	@cat $(PNR_DIR)/$*/summary.txt
 
