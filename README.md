@@ -110,15 +110,15 @@ RTL, unless the row says otherwise.
 | Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 9 counterexample copies fails with its expected message | all | `make model` |
 | Proofs of the units at small sizes | units | 26 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) and `csw_alloc.reserve2`, the waiting bound of aged pairs at 2x2 (30 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -19 ps (commit 6ab61f0), inside an egress, from a read pointer of a generated-message queue into the spare-credit flags | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | coherent | -574 ps | 0 or better | `make synth` |
-| Cells (registers), same run | coherent | 3,024,134 (520,077) | none set | `make synth` |
-| Layout estimate of setup slack, whole build, high effort | pooling | -38 ps (commit 6ab61f0), at the border of an egress's error-response bus, as on commit 43c531f | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | pooling | -624 ps | 0 or better | `make synth` |
-| Cells (registers), same run | pooling | 7,613,076 (1,171,184) | none set | `make synth` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -3 ps (RTL of commit dd06f39), inside an ingress, from an rx data register that drives 82 pins into a VOQ offer register | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | coherent | -508 ps | 0 or better | `make synth` |
+| Cells (registers), same run | coherent | 3,032,830 (527,340) | none set | `make synth` |
+| Layout estimate of setup slack, whole build, high effort | pooling | -32 ps (RTL of commit dd06f39), by the ingress's own estimate of its offer output `alloc_req_o`, which the first fabric stage allocates on in its arrival cycle | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | pooling | -829 ps | 0 or better | `make synth` |
+| Cells (registers), same run | pooling | 7,624,050 (1,184,591) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +42 ps (-30 ps with estimated wires, 375,411 cells) on the RTL of commit 6ab61f0, the latest path from a queue's waiting flag into its input buffer's read address; with the pooling build's buffers and queue caps (`SYNTH_PARAMS="NUM_DEST=32 BUF_DEPTH=48 OUT_DEPTH=48 OUT_REQ_KEEP=10 OUT_QUEUE_CAP=12 OUT_OUTPUT_CAP=20"`) +138 ps (-90 ps, 386,006 cells). It was -65 ps (-145 ps, 372,531 cells) on commit 43c531f, from a queue's waiting flag through the grant's valid bit into another input's second-message registers | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone, with its registered grant | pooling | +12 ps (-234 ps with estimated wires, 271,712 cells) on the RTL of commit 6ab61f0, the latest path from a room flag into the class order of another path, and with estimated wires from a registered credit into a room flag. It was +7 ps (-136 ps, 271,123 cells) on commit 43c531f, before aged grants had a charge of their own | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal | units | 34 of 34 units of the list passed, each laid out alone; every row holds for the RTL of commit 6ab61f0, on which `csw_alloc` and `csw_alloc_credit` were laid out again, with `csw_fab_in` laid out again on commit 5ed8420, whose file is the same (`doc/flow.rst`, Layout). `make pnr` was not run as one run | every unit | `make pnr-<module>` for each unit of `make pnr` |
+| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal, every port with a minimum and a maximum delay and no unconstrained endpoint | units | 34 of the 34 earlier units passed, each laid out alone on the RTL of commit 6ab61f0, which is also the RTL of every unit on dd06f39 (only `csw_top` changed); of the blocks added to the list, `csw_ingress` (coherent parameters, 78,829 cells), `csw_fab_first` (16 ports, 2 middle elements, one VC, 144,394 cells) and `csw_rst_sync` pass, and both `csw_fab_elem` blocks and `csw_slice` fail (see Layout). The port-delay check was run on these blocks only. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each block of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,583,971 cells, 3,533 cycles, 2,138 messages delivered), and `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass at gate level, all on the RTL of commit 6ab61f0 | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
 The latency and load figures come from the top-level testbench. The
@@ -139,14 +139,14 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | the coherent build misses 2.5 ns by 19 ps by the layout estimate (-574 ps with estimated wires, 3,024,134 cells; `make synth` at high effort on commit 6ab61f0), inside an egress, from a read pointer of a generated-message queue into the spare-credit flags, against -9 ps on commit 43c531f, before aged grants had a charge of their own. The egress on that path is the same RTL on both commits. Three forms of the class order's select after the grant were synthesized: the grant's level selecting beside its class (commit 4ff3b71) gave -35 ps, with the latest path from a room flag through the grant stage into another output's order; an order picked for every candidate ahead of the grant (4cf485d) gave -63 ps, inside an ingress whose RTL is unchanged; and the grant selecting a class and level pair (6ab61f0, shipped) gave -19 ps, with no class-order path the latest. The figure of nearly the same RTL moves by tens of picoseconds between runs, and the -9 ps of 43c531f was not reached again. The pooling build misses by 38 ps by the layout estimate (-624 ps with estimated wires, 7,613,076 cells; same target on commit 6ab61f0), as on every commit since f1ebae3, on a unit's own estimate of the border from an egress's error-response bus into the top's OR of all ports, which takes a guessed share of the period at each port (see Unit borders). The pass figure is 0 ps or better in both. Units alone (`make synth SYNTH_TOP=<module>`, inputs 500 ps into the cycle; layout estimate, then estimated wires): the allocator with the flat fabric's registered grant +2 ps and -42 ps (116,241 cells, commit 6ab61f0; latest from `class_weight_i` into the order), egress +17 ps and -190 ps, first fabric stage +12 ps and -234 ps (271,712 cells, commit 6ab61f0), middle element +42 ps and -30 ps (375,411 cells, commit 6ab61f0; with the pooling build's buffers and queue caps +138 ps, where the same logic on its latest path gave -19 ps on commit 5ed8420), ingress at pooling parameters with the offer registers +9 ps and -82 ps, not repeated on this RTL |
+| Timing at 400 MHz | `make synth` fails: by the layout estimate the coherent build misses 2.5 ns by 3 ps and the pooling build by 32 ps (plain `make synth`, high effort, RTL of commit dd06f39; -508 ps and -829 ps with estimated wires). In the coherent build the whole is timed across the unit borders, and the latest path runs inside an ingress from an rx data register that drives 82 pins into a VOQ offer register; the egress's paths into its spare-credit flags, the latest on commit 6ab61f0 (-19 ps), are at +11 ps in this run with the egress RTL unchanged. The pooling build has over 4 million cells, so each unit built apart is timed by its own estimate with a guessed share of the period at each port, and a unit's output that the receiver uses in deep logic in its arrival cycle is needed at 105 to 140 ps, less than a register and its port drivers take. Such borders miss there: the ingress offer into the first fabric stage (-32 ps), a last-stage element's output into the egress's fabric input (-23 ps), the egresses' credit figures into the ingresses' routing (-14 ps), the fabric's copies of the class weights into the elements' class order (-13 ps) and the first stage's `path_idle_o` (-8 ps); inside units, a last-stage element's input registers into its read and free logic (-23 ps) and an ingress's timeout fix into its second-message registers (-19 ps). The top now registers every unit output that it combines before its own logic (the error responses of the credit stall, the room flags, the error events and the flit flags), so the egresses' error-response bus (-38 ps on 6ab61f0) and error outputs (-16 ps) are no longer among any egress's latest paths, which start at -14 ps. `CRD_STALLED` then shows a stall one cycle later (`doc/interface.rst`, Credit stall), and the error log and the flit counters take an event one cycle later, for which the interface states no cycle. Forms of the ingress, the egress, the fabric elements and the first stage that take these paths were built alongside, but not landed: the ingress and element forms joined to this RTL gave -35 ps in the coherent build, with the latest path in an egress whose RTL was unchanged. Runs of nearly the same RTL move by tens of picoseconds, so meeting the clock needs margin on every border, which the first stage's allocation on the offer, within the pooling build's 10-cycle zero-load path, does not yet have |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 30 and 46 cycles after rx in pooling and 32 and 23 in `ms16` (commit 1d1a456). The elements count ages in element ticks of eight timer ticks, so an element head turns aged up to eight times later than an ingress head (interface specification, Where requests meet). The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message. In a flood of one egress the port caps and class shares of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
-| Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The per-module estimate of the pooling build still shows border paths a few tens of picoseconds short: the offer into the first stage and the egresses' error-response bus into the top's OR of all ports (`doc/flow.rst`, Synthesis, Results) |
+| Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The egress reads its fabric input, and the ingress its routing figures and its grant, in the arrival cycle too. The top registers each unit output that it combines before its own logic. The per-module estimate of the pooling build still shows these receivers' borders a few tens of picoseconds short (see Timing at 400 MHz) |
 | Gate level | `make gate-synth gate-test` and the gate-level runs of `coh_capacity`, `order_class_stall` and `stall_live_partner` pass on the RTL of commit 6ab61f0. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
-| Layout | `make pnr` has not been run as a whole: its 34 units were laid out one at a time with `make pnr-<module>` on a shared machine. Units past 40,000 cells are laid out at reduced sizes or as their parts (`doc/flow.rst`, Layout), so the shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build, from the one synchronizer in `csw_top` to about 300,000 clear pins in the coherent build, is laid out and timed by no target |
+| Layout | `make pnr` fails. Every module below the build top is in a block of its list (`syn/syn.mk`): units past 40,000 cells at reduced sizes, and the ingress, the slice, the first stage and the two fabric elements also whole at reduced sizes beside their parts, so that their own logic is laid out. Of the new blocks, both `csw_fab_elem` blocks (16 outputs with queue caps, 228,466 cells, and 8 outputs, 152,370 cells, one VC per class) routed but their equivalence was not proved, and `csw_slice` (8 ports, 16K-entry filter, 199,700 cells) stopped inside the flow; neither was mended. `csw_top` and the build wrappers have over a million cells at every size, so the top's own registers and ORs between the units, and the copies of the class weights in `csw_fab`, are timed only by `make synth`. The shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build is laid out and timed by no target. `make pnr` was not run as one run on this RTL |
 | Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 116,241 cells on commit 6ab61f0 against 78,034 before the class order (`doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects. One case stays inexact for one cycle: a new round before a charge that leaves no class with deficit, which needs every class in debt of its weight or more. Aged grants can put any class in debt, so with steady weights it needs every weight at 2 or less (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
 | Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
