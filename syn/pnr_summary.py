@@ -10,9 +10,8 @@ SLACK_KEYS = [f"{check} {corner}" for corner in ("WC", "BC")
 # Ports without a minimum or maximum delay, and endpoints that no check times
 GAP_KEYS = ["inputs without delay", "outputs without delay", "unconstrained endpoints"]
 COUNT_KEYS = ["unrouted", "drc"] + GAP_KEYS
-HEADINGS = ["Module", "Parameters", "Cells", "Unrouted", "DRC", "Inputs without delay",
-            "Outputs without delay", "Unconstrained endpoints"] + \
-    [key[0].upper() + key[1:] for key in SLACK_KEYS] + ["Equivalence", "Verdict", "RTL"]
+HEADINGS = ["Module", "Parameters", "Cells", "Unrouted", "DRC"] + \
+    [key[0].upper() + key[1:] for key in GAP_KEYS + SLACK_KEYS] + ["Equivalence", "Verdict", "RTL"]
 FIELDS = 3 + len(COUNT_KEYS) + len(SLACK_KEYS) + 3
 
 
