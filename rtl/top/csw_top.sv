@@ -150,11 +150,13 @@ module csw_top
   // Discard slots of ports stalled for credit. One slot every
   // STALL_SLOT_CYCLES cycles goes to the stalled ports in turn, and only
   // while every port has room for the error response it may cause. The
-  // egress flags and responses are registered per port before any logic, so
-  // that each egress output drives only a wire. With that cycle the response
-  // of a slot shows in the room flags within seven cycles (STALL_RSP_CYCLES),
-  // before the next slot. A port joins the turn a cycle after its first
-  // stalled cycle.
+  // egress flags and responses are registered per port before the turn and
+  // the OR, so that each egress output drives only a wire. With that cycle
+  // the response of a slot shows in the room flags within seven cycles
+  // (STALL_RSP_CYCLES), before the next slot. A port joins the turn a cycle
+  // after its first stalled cycle. CRD_STALLED reads the egress flags
+  // themselves, which are registers, so that the bit follows the stall in
+  // the same cycle.
   localparam int unsigned SLOT_W = $clog2(STALL_SLOT_CYCLES);
   localparam int unsigned STALL_RSP_CYCLES = 7;
 
@@ -309,7 +311,7 @@ module csw_top
       .sf_bi_timeout_i    (sf_bi_timeout),
       .fence_o            (fence),
       .fence_empty_i      (fence_empty),
-      .crd_stalled_i      (stalled_q)
+      .crd_stalled_i      (stalled)
   );
 
   // Error containment, sources are rx ports, then tx ports, then slices.
