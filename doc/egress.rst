@@ -419,8 +419,8 @@ The stall of every class ends when ``link_up_i`` falls. The counters are
 then zero, as for any link drop, and the egress waits for the allotment once
 the link is up again. ``stalled_o`` is a register that is set while any
 class is stalled, and feeds the slot turn and ``CRD_STALLED``. The top
-registers it again before the slot turn and ``CRD_STALLED``, so a port
-joins the turn a cycle after its first stalled cycle. Only the first slot of a stall can be later
+registers it again before the slot turn, so a port joins the turn a cycle
+after its first stalled cycle. Only the first slot of a stall can be later
 for this, by one slot period when the port stalls in the cycle in which a
 slot is handed out, and the path from a slot to the room flags (the seven
 cycles above) is unchanged. A slot that reaches a port whose stall has just

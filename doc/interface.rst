@@ -1167,9 +1167,8 @@ logged by the port in that cycle, and otherwise in the first cycle after
 that in which neither is. The class discards nothing before its event is
 logged. A stall of a class that discards n messages that came through the
 switch therefore adds n + 1 to ``ERR_COUNT[9]``. Bit p of ``CRD_STALLED`` is
-set one cycle after port p has at least one stalled class, and clears one
-cycle after the port has none. The register does not say which classes, and
-the capture of the stall events gives the first.
+set while port p has at least one stalled class. The register does not say
+which classes, and the capture of the stall events gives the first.
 
 No message is cut on tx by a stall. A message that the switch has started
 on tx holds credit for all its flits and is sent to its tail before its
@@ -1178,10 +1177,10 @@ multi-flit message that reaches a stalled class is discarded whole.
 
 A stalled class comes back only through its link. When the partner lowers
 ``link_ready_i[p]``, the switch sees the link go down one cycle later, and
-that ends the stall of every class of the port in the cycle after. Bit p of
-``CRD_STALLED`` clears one cycle later. From then on the port behaves as any
-port whose link is down: messages that reach its egress are kept, and once the
-link is up again the partner grants its allotment and they are sent. Credits
+that ends the stall of every class of the port in the cycle after, when bit
+p of ``CRD_STALLED`` clears. From then on the port behaves as any port whose
+link is down: messages that reach its egress are kept, and once the link is
+up again the partner grants its allotment and they are sent. Credits
 returned during the stall do not end it, whatever class they name.
 Messages discarded during the stall are not sent again.
 
@@ -1297,8 +1296,8 @@ read 0 and ignore writes. The C header
      - ``CRD_STALLED``
      - RO
      - 0
-     - bit p set while tx port p had a stalled class in the cycle before
-       (see `Credit stall`_); bits of ports the build does not have read 0
+     - bit p set while tx port p has a stalled class; bits of ports the build
+       does not have read 0
    * - 0x040
      - ``ERR_STATUS``
      - RW1C
