@@ -20,11 +20,12 @@ endif
 # OpenROAD flow scripts on syn/config.mk and syn/csw.sdc, and its routed
 # netlist is proved equal to the RTL. The coherent build has 2.4 million
 # cells, so it is laid out unit by unit, and a unit past 40,000 cells at a
-# reduced size. Every module below the build top is in a block of the list,
-# and the large units are laid out both as their parts and whole, so that
-# their own logic between the parts has a layout too. csw_top and the build
-# wrappers have over a million cells at every size, so the top's own
-# registers and ORs between the units are timed only by make synth.
+# reduced size. Every module below csw_top other than csw_fab is in a block
+# of the list, and the large units are laid out both as their parts and
+# whole, so that their own logic between the parts has a layout too. csw_top
+# and the build wrappers have over a million cells at every size, so the
+# top's own registers and ORs between the units, and the copies of the class
+# weights in csw_fab, are timed only by make synth.
 
 PNR_BLOCKS ?= csw_rst_sync csw_snp_mcast csw_order csw_order_queue csw_order_route \
   csw_route_compute csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar \
