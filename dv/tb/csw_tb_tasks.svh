@@ -89,6 +89,21 @@ class csw_test_base;
     end
   endtask
 
+  // A read with its setup phase in cycle setup and its access phase in the
+  // next. The master must be idle and setup still ahead, or the read goes
+  // out later and fails here.
+  task apb_read_at(int addr, longint setup, output logic [31:0] data);
+    csw_apb_req r = env.apb.push(1'b0, addr, '0);
+    r.start_at = setup;
+    while (!r.done) @(posedge vif.clk);
+    data = r.rdata;
+    if (r.slverr) csw_log::error($sformatf("apb read %04h: pslverr 1, expected 0", addr));
+    if (r.start_cycle != setup || r.done_cycle != setup + 1) begin
+      csw_log::error($sformatf("apb read %04h: setup in cycle %0d and access in %0d, expected setup in %0d and access in %0d",
+                               addr, r.start_cycle, r.done_cycle, setup, setup + 1));
+    end
+  endtask
+
   task apb_expect(int addr, logic [31:0] want, logic [31:0] mask, string what);
     logic [31:0] value;
     apb_read(addr, value);

@@ -1014,6 +1014,7 @@ class csw_tests extends csw_tests_coh;
       "stall_many_ports": test_stall_many_ports();
       "stall_response_room": test_stall_response_room();
       "stall_mixed_classes": test_stall_mixed_classes();
+      "stall_bit_cycle": test_stall_bit_cycle();
       "egr_class_weights": test_egr_class_weights();
       "fab_class_weights": test_fab_class_weights();
       "class_weights_random": test_class_weights_random();

@@ -1,4 +1,5 @@
-// Credit stalls of several ports at once, included in the csw_tests class
+// Credit stalls of several ports at once and the cycle of CRD_STALLED,
+// included in the csw_tests class
 
   // Ticks of CRD_TIMEOUT that fire the starved timers, and the ticks a class
   // is left starved with the timeout off before that write
@@ -691,5 +692,100 @@
     end
     apb_expect(env.reg_crd_stalled, many_mask(), 32'hFFFF_FFFF, "mixed stalls: CRD_STALLED before the links retrain");
     many_retrain("mixed stalls");
+    end_checks();
+  endtask
+
+  // Port and source of stall_bit_cycle, the requests queued beyond the
+  // credit in each round, and the cycles the partner holds its link down
+  localparam int BIT_PORT = 5;
+  localparam int BIT_SOURCE = 0;
+  localparam int BIT_EXTRA = 4;
+  localparam int BIT_DOWN = 12;
+
+  // The request class of port 5 stalls, and its partner lowers
+  // link_ready_i in cycle t and holds it low. The switch sees the link
+  // down in t + 1 and the stall ends in t + 2, when bit 5 of CRD_STALLED
+  // clears (interface specification, Credit stall). prdata_o is a register
+  // loaded at the edge that ends the setup cycle, so a read returns the bit
+  // as it is in its setup cycle: 1 for a setup in t or t + 1, and 0 from
+  // t + 2 on. Each round places one read, with its setup in t to t + 3.
+  // The set edge is not checked, because the tick on which a timer fires
+  // is not seen at the pins.
+  task test_stall_bit_cycle();
+    int      offsets[$] = '{1, 2, 0, 3, 2, 1};
+    int      lanes[$] = '{0};
+    int      burn = cfg.vcs_per_class + cfg.gen_credits;
+    csw_port partner = env.port[BIT_PORT];
+    csw_msg  after;
+    if (NUM_ERR_TYPES <= CRD_STALL_ERR) begin
+      csw_log::error("this build logs no credit stall (no error type 9)");
+      return;
+    end
+    many_port.delete();
+    many_source.delete();
+    many_cls.delete();
+    many_lane(BIT_PORT, BIT_SOURCE, CLS_REQ);
+    start_switch();
+    set_sinks(0, 0);
+    apb_write(env.reg_crd_timeout, 0);
+
+    foreach (offsets[round]) begin
+      longint      sent = partner.rcvd_cls_flits[CLS_REQ];
+      longint      t;
+      longint      setup;
+      logic [31:0] value;
+      bit          expected;
+      int          waited = 0;
+      string       what = $sformatf("round %0d", round);
+
+      // The partner keeps every request, so the switch spends its request
+      // credit and the rest wait until the class stalls
+      env.model.arm_stall(BIT_PORT, NUM_CLASSES'(1) << CLS_REQ);
+      partner.sink_hold[CLS_REQ] = 1'b1;
+      many_msgs[0].delete();
+      many_send(0, '{OP_RD_CUR, OP_CLEAN_EVICT}, burn + BIT_EXTRA);
+      many_starve(lanes, sent + cfg.gen_credits, env.cycle, 3000);
+      many_fire(lanes, 1'b1, what);
+      partner.sink_hold[CLS_REQ] = 1'b0;
+      many_wait_done(STALL_DISCARD_CYCLES * (burn + BIT_EXTRA) + 1000, what);
+      apb_expect(env.reg_crd_stalled, 32'h1 << BIT_PORT, 32'hFFFF_FFFF,
+                 $sformatf("%s: CRD_STALLED before the link drop", what));
+
+      // Link down from the next cycle on, and one read placed against it
+      t = env.cycle + 1;
+      partner.partner_down_left = BIT_DOWN;
+      setup = t + offsets[round];
+      expected = offsets[round] < 2;
+      apb_read_at(env.reg_crd_stalled, setup, value);
+      if (partner.down_cycle != t) begin
+        csw_log::error($sformatf("%s: link_ready_i[%0d] seen low from cycle %0d, expected %0d", what, BIT_PORT,
+                                 partner.down_cycle, t));
+      end
+      $display("STALL bit cycle build %s %s: link_ready_i[%0d] low from cycle %0d, CRD_STALLED read with setup in %0d and access in %0d, bit %0d read %b, expected %0d",
+               cfg.name, what, BIT_PORT, t, setup, setup + 1, BIT_PORT, value[BIT_PORT], expected);
+      if (value[BIT_PORT] !== expected) begin
+        csw_log::error($sformatf("%s: link_ready_i[%0d] low from cycle %0d, CRD_STALLED read with setup in cycle %0d and access in %0d returned bit %0d = %b, expected %0d (CRD_STALLED %08h)",
+                                 what, BIT_PORT, t, setup, setup + 1, BIT_PORT, value[BIT_PORT], expected,
+                                 value));
+      end
+
+      // The stall has ended, and the port takes requests again once its
+      // link is up
+      while (env.cycle < t + 2) wait_cycles(1);
+      env.model.disarm_stall(BIT_PORT);
+      while (!(partner.up && partner.first_credit_seen) && waited < 400) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (!partner.up) csw_log::error($sformatf("%s: link of port %0d not up again", what, BIT_PORT));
+      wait_cycles(40);
+      apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF,
+                 $sformatf("%s: CRD_STALLED after the link retrained", what));
+    end
+
+    after = plain_msg(OP_RD_CUR, BIT_PORT);
+    env.port[BIT_SOURCE].send(after);
+    drain();
+    expect_port(after, BIT_PORT, "request after the last retrain");
     end_checks();
   endtask
