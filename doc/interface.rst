@@ -903,18 +903,64 @@ message from a port starts there (coherence specification, Timeouts).
 
 The switch takes messages into each egress by the same weights: apart from
 heads older than the limit of ``AGE_LIMIT`` (Where requests meet), the
-classes that have messages waiting for an egress are granted into it by deficit round robin in flits with the
-weights of ``CLASS_WEIGHT``, in both fabrics. So the weights decide the tx
-shares of the classes that have traffic for a congested egress. When several
-classes have messages waiting for one egress in every cycle, and its partner
-returns every credit at once, each of those classes gets its weight over the
-sum of the weights of those classes (a weight of 0 counting as 1) of the
-egress's tx flits, within 2 percentage points, with ``AGE_LIMIT`` 0 or at
-least its reset value. The shares are counted over 2,000 cycles or more,
-and over at least 100 times the largest of those weights, that start at
-least 300 cycles after the classes began waiting. For example, with ``CLASS_WEIGHT`` = 0x04030201 and all four classes waiting,
-requests, snoops, responses and data get 10%, 20%, 30% and 40% of the tx
-flits.
+classes that have messages waiting for an egress are granted into it by
+deficit round robin in flits with the weights of ``CLASS_WEIGHT``, in both
+fabrics. So the weights decide the tx shares of the classes that have
+traffic for a congested egress. When several classes have messages waiting
+for one egress in every cycle, and its partner returns every credit at
+once, each of those classes gets its weight over the sum of the weights of
+those classes (a weight of 0 counting as 1) of the egress's tx flits,
+within 2 percentage points, with ``AGE_LIMIT`` 0, or at least its reset
+value where each class comes from one rx port. The shares are counted over
+2,000 cycles or more, and over at least 100 times the largest of those
+weights, that start at least 300 cycles after the classes began waiting and
+no earlier than the last write of ``CLASS_WEIGHT`` took effect at the egress
+(see below). For example, with ``CLASS_WEIGHT`` = 0x04030201 and all four
+classes waiting, requests, snoops, responses and data get 10%, 20%, 30% and
+40% of the tx flits.
+
+In the flat crossbar, where a class comes from several rx ports and
+``AGE_LIMIT`` is not 0, each of those ports also sends a message whenever its
+head has waited ``AGE_LIMIT`` ticks, because such a head goes ahead of the
+class order. A class of small weight can then take far more than its share.
+For example, with ``CLASS_WEIGHT`` = 0x01FFFFFF and the reset ``AGE_LIMIT``
+of 16 ticks (256 cycles), data messages of one payload flit from four rx
+ports take about 8 flits in every 256 cycles, which is 3.1% of the tx flits
+against 0.13% by their weight. In the multistage fabric such a head goes
+ahead only in the first stage, and the elements count its age again in
+element ticks (Where requests meet), so no share is given there for this
+case.
+
+A write of ``CLASS_WEIGHT`` reaches the tx pick of every egress and the flat
+crossbar in the cycle after its access phase, and the stages of the
+multistage fabric a cycle later, where the class shares of the queue caps
+take it within 35 cycles of the access phase. Every deficit round robin that
+applies the weights keeps its deficits through idle cycles and across the
+write, and takes the new weights only when it starts its next round. So a
+write takes effect at an egress once each of these that its traffic passes
+has ended the round under way, and in the multistage fabric no earlier than
+35 cycles after the access phase. Let S be the sum of the weights that such
+a round began with (a weight of 0 counting as 1). Counted from the cycle
+after the access phase:
+
+* the round of the grants into the egress ends after at most S + 4 flits
+  granted into it by the class order, because a data message granted while
+  its class has less deficit left than the message has flits overdraws it,
+  by up to four flits;
+* the round of the tx pick ends after at most S flits on tx;
+* in the multistage fabric, the round of each first-stage path and of each
+  middle-element output ends after at most S + 4 flits that it grants by the
+  class order, whatever their egress.
+
+A message of a head older than the limit is granted ahead of the class
+order, so its flits do not count in the first and last of these bounds,
+while the tx pick counts every flit. A round can end sooner, when a class
+without deficit left is taken while no class with deficit is offered, and
+after a reset no round is under way. For example, after 0x010101FF is
+written over 0x01FFFFFF (S = 766), the old round at an egress can run for up
+to 770 more flits granted into it, however long the switch was idle before
+the write, and in that time snoops and responses can take up to 255 flits
+each.
 
 Credit hold
 ~~~~~~~~~~~
@@ -1267,7 +1313,8 @@ read 0 and ignore writes. The C header
      - ``CLASS_WEIGHT``
      - RW
      - 0x04040404
-     - [8c+7:8c] weight of class c in flits per round
+     - [8c+7:8c] weight of class c in flits per round (see `Egress
+       arbitration`_ for when a write takes effect)
    * - 0x024
      - ``AGE_LIMIT``
      - RW

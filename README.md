@@ -150,7 +150,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 116,241 cells on commit 6ab61f0 against 78,034 before the class order (`doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects. One case stays inexact for one cycle: a new round before a charge that leaves no class with deficit, which needs every class in debt of its weight or more. Aged grants can put any class in debt, so with steady weights it needs every weight at 2 or less (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
 | Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
-| Class weights after a weight write | `class_weights_aged_low` (`make top-test TEST=class_weights_aged_low BUILD=min8 SEED=105`, and the same in the coherent, `ms16` and pooling builds) fails by 3.4 points: `CLASS_WEIGHT` 0x010101FF set after a setting of 0x01FFFFFF, with the switch drained between them, gives snoops and responses 1.2 to 1.3% each of a congested egress against 0.4%, and requests 95.4 to 96.6% against 98.8%. Every allocator output keeps its deficits across a write of `CLASS_WEIGHT`, so the round left over from the old weights (255 flits each of snoops and responses in that run) runs on after the sources start again and past the 300 cycles after which the specification counts the shares. The interface specification does not say when a weight write takes effect. Clearing the deficits and the order in the cycle after a write mends the top-level shares on a copy of the RTL (worst 1.8 points in MIN8 and coherent), but that rule is not in the allocator document or the unit testbenches' models, and it is not made. The egress's own deficit round robin also keeps its deficits across a write. Apart from that, aged heads go ahead of the class order and are charged to their class with the debt cut at `MAX_MSG_FLITS` - 1, so a class of weight 1 whose head ages every 16 ticks still gets a message every 16 ticks: with data messages of five flits that is about 1.9% against 0.13%, inside the 2 points. `class_weights_large` and `class_weights_aged` pass in all four builds (worst window 1.0 and 1.4 points) |
+| Class weights after a weight write | `class_weights_aged_low` (`make top-test TEST=class_weights_aged_low BUILD=min8 SEED=105`, and the same in the coherent, `ms16` and pooling builds) fails by 3.4 points: `CLASS_WEIGHT` 0x010101FF set after a setting of 0x01FFFFFF, with the switch drained between them, gives snoops and responses 1.2 to 1.3% each of a congested egress against 0.4%, and requests 95.4 to 96.6% against 98.8%. Every allocator output and the egress's own deficit round robin keep their deficits across a write of `CLASS_WEIGHT`, so the round left over from the old weights (255 flits each of snoops and responses in that run) runs on after the sources start again. The write takes effect at the egress only once that round has ended, after up to 770 flits granted into the egress in this case (interface specification, Egress arbitration), and the test's windows start 300 cycles after the restart, which may be before then. Clearing the deficits and the order in the cycle after a write mends the top-level shares on a copy of the RTL (worst 1.8 points in MIN8 and coherent), but that rule is not in the allocator document or the unit testbenches' models, and it is not made. Aged heads go ahead of the class order and are charged to their class with the debt cut at `MAX_MSG_FLITS` - 1, so a class of weight 1 from one rx port, whose head ages every 16 ticks, still gets a message every 16 ticks: with data messages of five flits that is about 1.9% against 0.13%, inside the 2 points. In the flat crossbar a class from several rx ports gets a message from each of them every 16 ticks, and the 2 points at the reset `AGE_LIMIT` hold only for classes from one rx port each. `class_weights_large` and `class_weights_aged` pass in all four builds (worst window 1.0 and 1.4 points) |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
