@@ -342,14 +342,8 @@ Results
 
 Both builds are synthesized at high effort (``SYNTH_BUILD_EFFORT``), which
 also builds every unit at medium effort and keeps the better result. The
-figures below come from ``make synth-top SYNTH_TOP=csw_coherent
-SYNTH_EFFORT=high SYNTH_THREADS=3`` and the same for ``csw_pooling``, the
-two steps that ``make synth`` runs, on a machine shared with other runs.
-Both columns are runs on the RTL of 6ab61f0, each on three threads: the
-coherent build beside unit tests, proofs and other synthesis runs, and the
-pooling build (on main at 591c3ab) beside a gate-level synthesis and its
-simulations. The pooling build on 5ed8420 gave 7,599,778 cells, -38 ps by
-the layout estimate on the same border and -653 ps with estimated wires.
+figures below come from one plain ``make synth`` in a fresh clone of commit
+b40ad29 on eight threads, beside top-level simulations on the same machine.
 
 .. list-table:: ``make synth``, slow corner, 2.5 ns, high effort
    :header-rows: 1
@@ -358,94 +352,49 @@ the layout estimate on the same border and -653 ps with estimated wires.
      - coherent
      - pooling
    * - RTL measured
-     - commit 6ab61f0
-     - commit 6ab61f0
+     - commit b40ad29
+     - commit b40ad29
    * - cells (registers)
-     - 3,024,134 (520,077)
-     - 7,613,076 (1,171,184)
+     - 3,026,432 (527,340)
+     - 7,621,544 (1,184,591)
    * - cell and macro area
-     - 875,320 um\ :sup:`2`
-     - 1,218,068 um\ :sup:`2`
+     - 877,836 um\ :sup:`2`
+     - 1,222,760 um\ :sup:`2`
    * - setup slack by the layout estimate
-     - -19 ps, in an egress, from a read pointer of a generated-message
-       queue into the spare-credit flags
-     - -38 ps, by a unit's own estimate (see below): an egress's
-       error-response register into the top's OR of all ports
+     - -15 ps, in an ingress, from an rx data register into a
+       second-message register of its VOQs
+     - -32 ps, by a unit's own estimate (see below): an ingress's offer
+       register into its port ``alloc_req_o``
    * - setup slack with estimated wires
-     - -574 ps, inside egress 4, from a read pointer of a
-       generated-message queue into the spare-credit flags
-     - -624 ps, from a copy of the class weights in ``csw_fab`` into the
+     - -532 ps, from a crossbar output register into the slot registers
+       of egress 12's buffer
+     - -587 ps, from a copy of the class weights in ``csw_fab`` into the
        class order's deficit flags of a first-stage output
-   * - peak memory
-     - 3.9 GB by the synthesis report, 4.3 GB largest resident size by GNU
-       ``time``
-     - 5.0 GB by the synthesis report, 8.8 GB largest resident size by
-       GNU ``time``
+   * - peak memory by the synthesis report
+     - 5.4 GB
+     - 6.5 GB
    * - wall time
-     - 12 minutes (1,783 CPU seconds)
-     - 22 minutes (3,530 CPU seconds)
+     - 5 minutes (1,515 CPU seconds)
+     - 12 minutes (2,849 CPU seconds)
 
 Neither build meets 2.5 ns by the layout estimate yet, and ``make synth``
-fails on that. Each run in this round moved the worst path: in the coherent
-build from the allocator's grant register into its request pointers (-93 ps
-at medium effort on commit 9b8f7db, -71 ps at high effort), then, with the
-allocator's one-hot registers, into an egress's spare-credit count (-88 ps,
-commit cf1326b), then, with the spend selected at the count's register
-input, into the offer registers that an ingress writes from the tracker's
-next state (-47 ps), then into the aged flag behind the rx decisions (-14 ps at high effort on
-commit 2582046), and, with the age compare made on the registers alone,
-back into the egress's spare-credit flags (-19 ps, commit f1ebae3), and,
-with the class order by the egress weights in every allocator output, into
-that order's deficit flags (-237 ps, commit 7051d91), and, with the order
-formed one grant later, into an egress's departure record (-29 ps, commit
-59c41d2), and, with the order corrected for the current grant from
-registers, into an ingress's offer registers (-9 ps, commit 43c531f), and,
-with aged grants charged to their class without a new round or the turn,
-back into the order's deficit flags (-35 ps, commit 5ed8420), and, with
-the grant's class and level decoded ahead of the grant, into an egress's
-spare-credit flags (-19 ps, commit 6ab61f0). In
-the pooling build the worst
-path was the offer's select of the tracker's pin (-67 ps at medium effort,
--44 ps at high effort, commit 9b8f7db), then the first stage's grant
-register into the ingresses' decode (-82 ps), then the offer's fields into
-the first stage (-47 ps), and now the egresses' error-response bus (-38 ps
-on commits 2582046, f1ebae3, 7051d91, 59c41d2, 43c531f, 5ed8420 and
-6ab61f0).
+fails on that. The latest path moves by tens of picoseconds between runs of
+nearly the same RTL: on commits dd06f39 and b40ad29, which differ only in
+the top's read of the stalled flags, the coherent build's latest path ran
+inside an ingress, whose RTL is the same in both, at -3 ps and at -15 ps.
 
-On 5ed8420 the class order was the latest path of the coherent build by
-the layout estimate. The deficit flags of an output were selected by the
-granted class and then by whether the granted candidate was aged, which put
-one more level behind the grant than on 43c531f, where the latest path was
-an ingress's (-9 ps). On 6ab61f0 the grant selects a class and level pair
-in one AND-OR, and the class order is not the latest path. Its worst
-endpoint with estimated wires is -355 ps, from a room flag of output 1
-through the grant into output 14's deficit flags. Selecting an order for
-every candidate ahead of the grant instead (commit 4cf485d) gave -63 ps by
-the layout estimate, with the latest path inside an ingress from an rx
-register into a queue's head VC, and the class weights into the deficit
-flags became the worst path with estimated wires (-601 ps). The ingress RTL
-is the same in both runs, so that path moved by 44 ps or more without a
-change of its own.
 In the pooling build the elements are timed by their own estimates, and
-there the class order meets the clock: on 5ed8420 the class weights reach
-the deficit flags with 30 ps to spare, and the worst path inside the
-middle element runs from a queue-cap open flag into those flags with 7 ps
-to spare. With
-estimated wires the deficit flags still fail in the pooling build (-624 ps
-on 6ab61f0 from a first-stage weight copy in ``csw_fab``), because that
-figure times the copy's fan-out unbuffered.
+there the class order meets the clock: the class weights reach the deficit
+flags with 26 ps to spare on b40ad29. With estimated wires the deficit
+flags still fail (-587 ps from a first-stage weight copy in ``csw_fab``),
+because that figure times the copy's fan-out unbuffered.
 
 With more than 4 million cells the layout estimate of the pooling build
-does not time the paths that cross a border between units built apart, so
-its slack is that of the worst path of a unit's own estimate, which takes a
-guessed share of the period at each port. In the run on 5ed8420 the
-border paths past -25 ps are an egress's error-response register into the
-top's OR of all ports (``stall_rsp_o``, -38 ps) and the offer registers
-into the first stage, which allocates on them in the cycle they arrive
-(``alloc_req_o``, -32 ps, against -27 ps on 43c531f). Inside units the
-worst is an egress's read stage into its spare-credit count (-29 ps, as on
-43c531f), and inside the fabric elements an input register of a
-last-stage element into its crossbar's data registers (-3 ps).
+times the paths that cross a border between units built apart only at the
+top, so its slack is that of the worst path of a unit's own estimate, which
+takes a guessed share of the period at each port. The borders and unit
+paths that miss on b40ad29 are listed in the README's known issues (Timing
+at 400 MHz).
 
 ``make synth SYNTH_TOP=<module>`` synthesizes one module at its default
 parameters, which are the coherent build's, into ``build/synth-<module>/``.

@@ -110,15 +110,15 @@ RTL, unless the row says otherwise.
 | Murphi models of the protocol and the slice pipeline | models | 7 checked cuts pass (the largest 576,642 states), and each of the 9 counterexample copies fails with its expected message | all | `make model` |
 | Proofs of the units at small sizes | units | 26 proved: 19 unbounded, 6 bounded (at 7, 7, 8, 10, 12 and 56 cycles) and `csw_alloc.reserve2`, the waiting bound of aged pairs at 2x2 (30 cycles) | all | `make formal` (CI run) |
 | Mutant rows (deliberate test bugs) and the proofs of the equivalent rows | units | 38 of 38 rows run: 32 killed, M03, M07, M11, M14, M21 and M30 proved equivalent by their proofs in the same run, none waived (M39 and M40 are the faults of the earlier M24 and M29, back on the lines that now do their jobs; `doc/flow.rst`, Mutants) | all killed, proved or waived, at most two waived | `make mutants` (CI run) |
-| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -3 ps (RTL of commit dd06f39), inside an ingress, from an rx data register that drives 82 pins into a VOQ offer register | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | coherent | -508 ps | 0 or better | `make synth` |
-| Cells (registers), same run | coherent | 3,032,830 (527,340) | none set | `make synth` |
-| Layout estimate of setup slack, whole build, high effort | pooling | -32 ps (RTL of commit dd06f39), by the ingress's own estimate of its offer output `alloc_req_o`, which the first fabric stage allocates on in its arrival cycle | 0 or better | `make synth` |
-| Worst setup slack with estimated wires, same run | pooling | -829 ps | 0 or better | `make synth` |
-| Cells (registers), same run | pooling | 7,624,050 (1,184,591) | none set | `make synth` |
+| Layout estimate of setup slack at 2.5 ns, slow corner, whole build, high effort | coherent | -15 ps (RTL of commit b40ad29), inside an ingress, from an rx data register into a second-message register of its VOQs | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | coherent | -532 ps | 0 or better | `make synth` |
+| Cells (registers), same run | coherent | 3,026,432 (527,340) | none set | `make synth` |
+| Layout estimate of setup slack, whole build, high effort | pooling | -32 ps (RTL of commit b40ad29), by the ingress's own estimate of its offer output `alloc_req_o`, which the first fabric stage allocates on in its arrival cycle | 0 or better | `make synth` |
+| Worst setup slack with estimated wires, same run | pooling | -587 ps | 0 or better | `make synth` |
+| Cells (registers), same run | pooling | 7,621,544 (1,184,591) | none set | `make synth` |
 | Layout estimate of setup slack, a middle fabric element alone, inputs 500 ps into the cycle | pooling | +42 ps (-30 ps with estimated wires, 375,411 cells) on the RTL of commit 6ab61f0, the latest path from a queue's waiting flag into its input buffer's read address; with the pooling build's buffers and queue caps (`SYNTH_PARAMS="NUM_DEST=32 BUF_DEPTH=48 OUT_DEPTH=48 OUT_REQ_KEEP=10 OUT_QUEUE_CAP=12 OUT_OUTPUT_CAP=20"`) +138 ps (-90 ps, 386,006 cells). It was -65 ps (-145 ps, 372,531 cells) on commit 43c531f, from a queue's waiting flag through the grant's valid bit into another input's second-message registers | 0 or better | `make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32` |
 | Same, the fabric first stage alone, with its registered grant | pooling | +12 ps (-234 ps with estimated wires, 271,712 cells) on the RTL of commit 6ab61f0, the latest path from a room flag into the class order of another path, and with estimated wires from a registered credit into a room flag. It was +7 ps (-136 ps, 271,123 cells) on commit 43c531f, before aged grants had a charge of their own | 0 or better | `make synth SYNTH_TOP=csw_fab_first SYNTH_PARAMS="BUF_DEPTH=48 REQ_KEEP=10"` |
-| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal, every port with a minimum and a maximum delay and no unconstrained endpoint | units | 34 of the 34 earlier units passed, each laid out alone on the RTL of commit 6ab61f0, which is also the RTL of every unit on dd06f39 (only `csw_top` changed); of the blocks added to the list, `csw_ingress` (coherent parameters, 78,829 cells), `csw_fab_first` (16 ports, 2 middle elements, one VC, 144,394 cells) and `csw_rst_sync` pass, and both `csw_fab_elem` blocks and `csw_slice` fail (see Layout). The port-delay check was run on these blocks only. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each block of `make pnr` |
+| Units placed and routed at WC and BC with every check passed, the reset timed as a registered input with recovery and removal, every port with a minimum and a maximum delay and no unconstrained endpoint | units | 34 of the 34 earlier units passed, each laid out alone on the RTL of commit 6ab61f0, which is also the RTL of every unit on b40ad29 (only `csw_top` differs); of the blocks added to the list, `csw_ingress` (coherent parameters, 78,829 cells), `csw_fab_first` (16 ports, 2 middle elements, one VC, 144,394 cells) and `csw_rst_sync` pass, and both `csw_fab_elem` blocks and `csw_slice` fail (see Layout). The port-delay check was run on these blocks only. `make pnr` was not run as one run | every unit | `make pnr-<module>` for each block of `make pnr` |
 | Synthesized 8-port build with its 16K-entry filter, `coh_flows` from X, every control output known after reset | 8 ports | pass (1,583,971 cells, 3,533 cycles, 2,138 messages delivered), and `coh_capacity` seed 63, `order_class_stall` seed 52 and `stall_live_partner` seed 87 also pass at gate level, all on the RTL of commit 6ab61f0 | pass | `make gate-synth gate-test`, and `make gate-test GATE_TEST=<test> GATE_SEED=<seed>` |
 
 The latency and load figures come from the top-level testbench. The
@@ -139,7 +139,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | `make synth` fails: by the layout estimate the coherent build misses 2.5 ns by 3 ps and the pooling build by 32 ps (plain `make synth`, high effort, RTL of commit dd06f39; -508 ps and -829 ps with estimated wires). In the coherent build the whole is timed across the unit borders, and the latest path runs inside an ingress from an rx data register that drives 82 pins into a VOQ offer register; the egress's paths into its spare-credit flags, the latest on commit 6ab61f0 (-19 ps), are at +11 ps in this run with the egress RTL unchanged. The pooling build has over 4 million cells, so each unit built apart is timed by its own estimate with a guessed share of the period at each port, and a unit's output that the receiver uses in deep logic in its arrival cycle is needed at 105 to 140 ps, less than a register and its port drivers take. Such borders miss there: the ingress offer into the first fabric stage (-32 ps), a last-stage element's output into the egress's fabric input (-23 ps), the egresses' credit figures into the ingresses' routing (-14 ps), the fabric's copies of the class weights into the elements' class order (-13 ps) and the first stage's `path_idle_o` (-8 ps); inside units, a last-stage element's input registers into its read and free logic (-23 ps) and an ingress's timeout fix into its second-message registers (-19 ps). The top now registers every unit output that it combines before its own logic (the error responses of the credit stall, the room flags, the error events and the flit flags), so the egresses' error-response bus (-38 ps on 6ab61f0) and error outputs (-16 ps) are no longer among any egress's latest paths, which start at -14 ps. `CRD_STALLED` then shows a stall one cycle later (`doc/interface.rst`, Credit stall), and the error log and the flit counters take an event one cycle later, for which the interface states no cycle. Forms of the ingress, the egress, the fabric elements and the first stage that take these paths were built alongside, but not landed: the ingress and element forms joined to this RTL gave -35 ps in the coherent build, with the latest path in an egress whose RTL was unchanged. Runs of nearly the same RTL move by tens of picoseconds, so meeting the clock needs margin on every border, which the first stage's allocation on the offer, within the pooling build's 10-cycle zero-load path, does not yet have |
+| Timing at 400 MHz | `make synth` fails: by the layout estimate the coherent build misses 2.5 ns by 15 ps and the pooling build by 32 ps (plain `make synth`, high effort, RTL of commit b40ad29; -532 ps and -587 ps with estimated wires). In the coherent build the whole is timed across the unit borders, and the latest path runs inside an ingress from an rx data register into a second-message register of its VOQs. The pooling build has over 4 million cells, so each unit built apart is timed by its own estimate with a guessed share of the period at each port, and a unit's output that the receiver uses in deep logic in its arrival cycle is needed at 121 to 137 ps, less than a register and its port drivers take. Such borders miss there: the ingress offer into the first fabric stage (-32 ps), a last-stage element's output into the egress's fabric input (-23 ps), the egresses' credit figures into the ingresses' routing (-14 ps), the first stage's `out_meta_o` into a middle element (-9 ps) and its `path_idle_o` (-8 ps); inside units, a last-stage element's input registers into its read and free logic (-23 ps) and an ingress's timeout fix into its second-message registers (-19 ps). The fabric's copies of the class weights reach the elements' class order with 26 ps to spare in this run. The top registers every unit output that it combines before its own logic (the error responses of the credit stall, the room flags, the error events and the flit flags), so the error log and the flit counters take an event a cycle after the unit reports it, for which the interface states no cycle. `CRD_STALLED` reads the egresses' stalled flags, which are registers, so it keeps the cycle of `doc/interface.rst` (Credit stall), and the register block's latest path starts at `paddr_i` in both builds. Forms of the ingress, the egress, the fabric elements and the first stage that take these paths were built alongside, but not landed: the ingress and element forms joined to the RTL of commit dd06f39 gave -35 ps in the coherent build, with the latest path in an egress whose RTL was unchanged. Runs of nearly the same RTL move by tens of picoseconds, so meeting the clock needs margin on every border, which the first stage's allocation on the offer, within the pooling build's 10-cycle zero-load path, does not yet have |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
