@@ -1277,7 +1277,8 @@ Registers
 ---------
 
 The APB4 slave answers every access in its first access cycle (``pready_o``
-high with ``penable_i``) once the block is out of reset. Unmapped addresses
+high with ``penable_i``) once the block is out of reset. A read returns
+each register as it is in the read's setup cycle. Unmapped addresses
 answer with ``pslverr_o`` high, read data 0, and no effect. Writes to
 read-only registers are ignored without error. Bits outside the fields
 read 0 and ignore writes. The C header

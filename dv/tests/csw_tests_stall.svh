@@ -705,10 +705,10 @@
   // The request class of port 5 stalls, and its partner lowers
   // link_ready_i in cycle t and holds it low. The switch sees the link
   // down in t + 1 and the stall ends in t + 2, when bit 5 of CRD_STALLED
-  // clears (interface specification, Credit stall). prdata_o is a register
-  // loaded at the edge that ends the setup cycle, so a read returns the bit
-  // as it is in its setup cycle: 1 for a setup in t or t + 1, and 0 from
-  // t + 2 on. Each round places one read, with its setup in t to t + 3.
+  // clears (interface specification, Credit stall). A read returns the
+  // register as it is in its setup cycle (Registers), so 1 for a setup in t
+  // or t + 1, and 0 from t + 2 on. Each round places one read, with its
+  // setup in t to t + 3.
   // The set edge is not checked, because the tick on which a timer fires
   // is not seen at the pins.
   task test_stall_bit_cycle();
@@ -735,7 +735,6 @@
       longint      setup;
       logic [31:0] value;
       bit          expected;
-      int          waited = 0;
       string       what = $sformatf("round %0d", round);
 
       // The partner keeps every request, so the switch spends its request
@@ -773,11 +772,7 @@
       // link is up
       while (env.cycle < t + 2) wait_cycles(1);
       env.model.disarm_stall(BIT_PORT);
-      while (!(partner.up && partner.first_credit_seen) && waited < 400) begin
-        wait_cycles(1);
-        waited++;
-      end
-      if (!partner.up) csw_log::error($sformatf("%s: link of port %0d not up again", what, BIT_PORT));
+      wait_links_up();
       wait_cycles(40);
       apb_expect(env.reg_crd_stalled, 32'h0, 32'hFFFF_FFFF,
                  $sformatf("%s: CRD_STALLED after the link retrained", what));
