@@ -933,13 +933,13 @@ case.
 
 A write of ``CLASS_WEIGHT`` reaches the tx pick of every egress and the flat
 crossbar in the cycle after its access phase, and the stages of the
-multistage fabric a cycle later, where the class shares of the queue caps
-take it within 35 cycles of the access phase. Every deficit round robin that
+multistage fabric a cycle later, where the queue caps act on the new class
+shares from 36 cycles after the access phase. Every deficit round robin that
 applies the weights keeps its deficits through idle cycles and across the
 write, and takes the new weights only when it starts its next round. So a
 write takes effect at an egress once each of these that its traffic passes
 has ended the round under way, and in the multistage fabric no earlier than
-35 cycles after the access phase. Let S be the sum of the weights that such
+36 cycles after the access phase. Let S be the sum of the weights that such
 a round began with (a weight of 0 counting as 1). Counted from the cycle
 after the access phase:
 
@@ -960,7 +960,9 @@ after a reset no round is under way. For example, after 0x010101FF is
 written over 0x01FFFFFF (S = 766), the old round at an egress can run for up
 to 770 more flits granted into it, however long the switch was idle before
 the write, and in that time snoops and responses can take up to 255 flits
-each.
+each. In the flat crossbar with ``AGE_LIMIT`` 0, an egress that holds no
+flit at the write and sends only messages from rx ports has taken the write
+once it has sent S + 4 flits after the access phase.
 
 Credit hold
 ~~~~~~~~~~~

@@ -139,18 +139,18 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | `make synth` fails: by the layout estimate the coherent build misses 2.5 ns by 15 ps and the pooling build by 32 ps (plain `make synth`, high effort, RTL of commit b40ad29; -532 ps and -587 ps with estimated wires). In the coherent build the whole is timed across the unit borders, and the latest path runs inside an ingress from an rx data register into a second-message register of its VOQs. The pooling build has over 4 million cells, so each unit built apart is timed by its own estimate with a guessed share of the period at each port, and a unit's output that the receiver uses in deep logic in its arrival cycle is needed at 121 to 137 ps, less than a register and its port drivers take. Such borders miss there: the ingress offer into the first fabric stage (-32 ps), a last-stage element's output into the egress's fabric input (-23 ps), the egresses' credit figures into the ingresses' routing (-14 ps), the first stage's `out_meta_o` into a middle element (-9 ps) and its `path_idle_o` (-8 ps); inside units, a last-stage element's input registers into its read and free logic (-23 ps) and an ingress's timeout fix into its second-message registers (-19 ps). The fabric's copies of the class weights reach the elements' class order with 26 ps to spare in this run. The top registers every unit output that it combines before its own logic (the error responses of the credit stall, the room flags, the error events and the flit flags), so the error log and the flit counters take an event a cycle after the unit reports it, for which the interface states no cycle. `CRD_STALLED` reads the egresses' stalled flags, which are registers, so it keeps the cycle of `doc/interface.rst` (Credit stall), and the register block's latest path starts at `paddr_i` in both builds. Forms of the ingress, the egress, the fabric elements and the first stage that take these paths were built alongside, but not landed: the ingress and element forms joined to the RTL of commit dd06f39 gave -35 ps in the coherent build, with the latest path in an egress whose RTL was unchanged. Runs of nearly the same RTL move by tens of picoseconds, so meeting the clock needs margin on every border, which the first stage's allocation on the offer, within the pooling build's 10-cycle zero-load path, does not yet have |
+| Timing at 400 MHz | `make synth` fails: by the layout estimate the coherent build misses 2.5 ns by 15 ps and the pooling build by 32 ps (plain `make synth`, high effort, RTL of commit b40ad29; -532 ps and -587 ps with estimated wires). In the coherent build the whole is timed across the unit borders, and the latest path runs inside an ingress from an rx data register into a second-message register of its VOQs. The pooling build has over 4 million cells, so each unit built apart is timed by its own estimate with a guessed share of the period at each port, and a unit's output that the receiver uses in deep logic in its arrival cycle is needed at 121 to 137 ps, less than a register and its port drivers take. Such borders miss there: the ingress offer into the first fabric stage (-32 ps), a last-stage element's output into the egress's fabric input (-23 ps), the egresses' credit figures into the ingresses' routing (-14 ps), the first stage's `out_meta_o` into a middle element (-9 ps) and its `path_idle_o` (-8 ps); inside units, a last-stage element's input registers into its read and free logic (-23 ps) and an ingress's timeout fix into its second-message registers (-19 ps). The fabric's copies of the class weights reach the elements' class order with 26 ps to spare in this run. The top registers every unit output that it combines before its own logic (the error responses of the credit stall, the room flags, the error events and the flit flags), so the error log and the flit counters take an event a cycle after the unit reports it, for which the interface states no cycle. Forms of the ingress, the egress, the fabric elements and the first stage that take these paths were built alongside, but not landed: the ingress and element forms joined to the RTL of commit dd06f39 gave -35 ps in the coherent build, with the latest path in an egress whose RTL was unchanged. Runs of nearly the same RTL move by tens of picoseconds, so meeting the clock needs margin on every border, which the first stage's allocation on the offer, within the pooling build's 10-cycle zero-load path, does not yet have |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
 | Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 30 and 46 cycles after rx in pooling and 32 and 23 in `ms16` (commit 1d1a456). The elements count ages in element ticks of eight timer ticks, so an element head turns aged up to eight times later than an ingress head (interface specification, Where requests meet). The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message. In a flood of one egress the port caps and class shares of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The egress reads its fabric input, and the ingress its routing figures and its grant, in the arrival cycle too. The top registers each unit output that it combines before its own logic. The per-module estimate of the pooling build still shows these receivers' borders a few tens of picoseconds short (see Timing at 400 MHz) |
 | Gate level | `make gate-synth gate-test` and the gate-level runs of `coh_capacity`, `order_class_stall` and `stall_live_partner` pass on the RTL of commit 6ab61f0. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
-| Layout | `make pnr` fails. Every module below `csw_top` other than `csw_fab` is in a block of its list (`syn/syn.mk`): units past 40,000 cells at reduced sizes, and the ingress, the slice, the first stage and the two fabric elements also whole at reduced sizes beside their parts, so that their own logic is laid out. Of the new blocks, both `csw_fab_elem` blocks (16 outputs with queue caps, 228,466 cells, and 8 outputs, 152,370 cells, one VC per class) routed but their equivalence was not proved, and `csw_slice` (8 ports, 16K-entry filter, 199,700 cells) stopped inside the flow; neither was mended. `csw_top` and the build wrappers have over a million cells at every size, so the top's own registers and ORs between the units, and the copies of the class weights in `csw_fab`, are timed only by `make synth`. The shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build is laid out and timed by no target. `make pnr` was not run as one run on this RTL |
+| Layout | `make pnr` fails. Every module below `csw_top` other than `csw_fab` is in a block of its list (`syn/syn.mk`): units past 40,000 cells at reduced sizes, and the ingress, the slice, the first stage and the two fabric elements also whole at reduced sizes beside their parts, so that their own logic is laid out. Of the new blocks, both `csw_fab_elem` blocks (16 outputs with queue caps, 228,466 cells, and 8 outputs, 152,370 cells, one VC per class) routed but their equivalence was not proved, and `csw_slice` (8 ports, 16K-entry filter, 199,700 cells) stopped inside the flow; neither was mended. `csw_top` and the build wrappers have over a million cells at every size, so their own logic is timed only by `make synth`: in `csw_top` the registers and ORs between the units, the discard-slot turn and the tick counter, and in `csw_fab` the copies of the class weights, the age limit and the tick, the element tick counter and the `FENCE_EMPTY` logic. The shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build is laid out and timed by no target. `make pnr` was not run as one run on this RTL |
 | Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 116,241 cells on commit 6ab61f0 against 78,034 before the class order (`doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects. One case stays inexact for one cycle: a new round before a charge that leaves no class with deficit, which needs every class in debt of its weight or more. Aged grants can put any class in debt, so with steady weights it needs every weight at 2 or less (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
 | Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
-| Class weights after a weight write | `class_weights_aged_low` (`make top-test TEST=class_weights_aged_low BUILD=min8 SEED=105`, and the same in the coherent, `ms16` and pooling builds) fails by 3.4 points: `CLASS_WEIGHT` 0x010101FF set after a setting of 0x01FFFFFF, with the switch drained between them, gives snoops and responses 1.2 to 1.3% each of a congested egress against 0.4%, and requests 95.4 to 96.6% against 98.8%. Every allocator output and the egress's own deficit round robin keep their deficits across a write of `CLASS_WEIGHT`, so the round left over from the old weights (255 flits each of snoops and responses in that run) runs on after the sources start again. The write takes effect at the egress only once that round has ended, after up to 770 flits granted into the egress in this case (interface specification, Egress arbitration), and the test's windows start 300 cycles after the restart, which may be before then. Clearing the deficits and the order in the cycle after a write mends the top-level shares on a copy of the RTL (worst 1.8 points in MIN8 and coherent), but that rule is not in the allocator document or the unit testbenches' models, and it is not made. Aged heads go ahead of the class order and are charged to their class with the debt cut at `MAX_MSG_FLITS` - 1, so a class of weight 1 from one rx port, whose head ages every 16 ticks, still gets a message every 16 ticks: with data messages of five flits that is about 1.9% against 0.13%, inside the 2 points. In the flat crossbar a class from several rx ports gets a message from each of them every 16 ticks, and the 2 points at the reset `AGE_LIMIT` hold only for classes from one rx port each. `class_weights_large` and `class_weights_aged` pass in all four builds (worst window 1.0 and 1.4 points) |
+| Class weights after a weight write | `class_weights_aged_low` (`make top-test TEST=class_weights_aged_low BUILD=min8 SEED=105`, and the same in the coherent, `ms16` and pooling builds) fails by 3.4 points: `CLASS_WEIGHT` 0x010101FF set after a setting of 0x01FFFFFF, with the switch drained between them, gives snoops and responses 1.2 to 1.3% each of a congested egress against 0.4%, and requests 95.4 to 96.6% against 98.8%. Every allocator output and the egress's own deficit round robin keep their deficits across a write of `CLASS_WEIGHT`, so the round left over from the old weights (255 flits each of snoops and responses in that run) runs on after the sources start again. The write takes effect at the egress only once that round has ended, in the flat builds after up to 770 flits granted into the egress in this case, and in the multistage builds after up to that many at each first-stage path and middle-element output on the egress's way (interface specification, Egress arbitration). The test's windows start 300 cycles after the restart, which may be before then. Clearing the deficits and the order in the cycle after a write mends the top-level shares on a copy of the RTL (worst 1.8 points in MIN8 and coherent), but that rule is not in the allocator document or the unit testbenches' models, and it is not made. Aged heads go ahead of the class order and are charged to their class with the debt cut at `MAX_MSG_FLITS` - 1, so a class of weight 1 from one rx port, whose head ages every 16 ticks, still gets a message every 16 ticks: with data messages of five flits that is about 1.9% against 0.13%, inside the 2 points. The 2 points at the reset `AGE_LIMIT` hold only for classes from one rx port each. `class_weights_large`, `class_weights_aged` and the allocator unit case `share_aged` count their windows from 300 cycles after a weight change, and `class_weights_random` takes up to three rx ports a class at the reset `AGE_LIMIT`, so these check more than the specification gives and could fail on a switch that meets it; they pass on this RTL. `class_weights_large` and `class_weights_aged` pass in all four builds (worst window 1.0 and 1.4 points) |
 | Filter rate on other streams | the target is met on conflict-free streams. A stream whose Lookups in a slice fall in one sub-bank loses cycles to the write buffers: 0.50 Lookups and 0.93 passes per bank per cycle (`perf_filter_rate_onesub`, design review R3-2). Four sub-banks a bank would remove this. |
 | Credit stall | only the class whose timer fired stalls (`doc/interface.rst`, Credit stall). A returned shared credit restarts the timer of every class that may spend it (design review B-2), and a class whose header has been short of credit for eight returned credits is held, so that a live partner's waiting message gets its credit within a bound (`doc/egress.rst`, Credit hold; design review B-4). When a held class's partner stops returning credit it can use, the hold lasts until that class stalls (4,096 ticks at the reset value of `CRD_TIMEOUT`), and meanwhile the other classes cannot spend the shared credit already held. Discards run at one flit per 8-cycle slot shared by all ports with a stalled class, and no slot is given while a port's two-entry queue of error responses is full, so draining is slow, and in the multistage fabric traffic for the stalled class holds element queues meanwhile. A discard takes the port's tx pick for its cycle. A class comes back only through its link, and `CRD_STALLED` shows a port with any stalled class, not which. The stall and the hold have no proof |
 | Seed sweep | `make dv-seeds DV_SIM=verilator` ran `link_reset`, `order_link_cut`, `order_random`, `coh_reset` and `coh_random` on seeds 2000 to 2099 in the 8-port and the coherent build (1,000 runs) on the RTL of commit da606b7, and every run passed. It has not run on this RTL (registered borders, stall per class) |
