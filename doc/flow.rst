@@ -390,11 +390,12 @@ flags still fail (-587 ps from a first-stage weight copy in ``csw_fab``),
 because that figure times the copy's fan-out unbuffered.
 
 With more than 4 million cells the layout estimate of the pooling build
-times the paths that cross a border between units built apart only at the
-top, so its slack is that of the worst path of a unit's own estimate, which
-takes a guessed share of the period at each port. The borders and unit
-paths that miss on b40ad29 are listed in the README's known issues (Timing
-at 400 MHz).
+times each unit built apart by its own estimate, which takes a guessed
+share of the period at each port, and the top's own logic and the wires
+between the units with those shares. Its slack is the worst of these, on
+b40ad29 an ingress's offer into its port. The borders and unit paths that
+miss are listed in the README's known issues (Timing at 400 MHz). In both
+builds the register block's latest path starts at ``paddr_i``.
 
 ``make synth SYNTH_TOP=<module>`` synthesizes one module at its default
 parameters, which are the coherent build's, into ``build/synth-<module>/``.
