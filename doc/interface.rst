@@ -1214,7 +1214,9 @@ stalled cycle unless a credit overflow or a discard of another class is
 logged by the port in that cycle, and otherwise in the first cycle after
 that in which neither is. The class discards nothing before its event is
 logged. A stall of a class that discards n messages that came through the
-switch therefore adds n + 1 to ``ERR_COUNT[9]``. Bit p of ``CRD_STALLED`` is
+switch therefore adds n + 1 to ``ERR_COUNT[9]``. The stall event of a class
+shows in ``ERR_STATUS``, ``ERR_COUNT`` and the capture from the fourth cycle
+after the cycle in which it is logged. Bit p of ``CRD_STALLED`` is
 set while port p has at least one stalled class. The register does not say
 which classes, and the capture of the stall events gives the first.
 
