@@ -139,7 +139,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz | `make synth` fails: by the layout estimate the coherent build misses 2.5 ns by 15 ps and the pooling build by 32 ps (plain `make synth`, high effort, RTL of commit b40ad29; -532 ps and -587 ps with estimated wires). In the coherent build the whole is timed across the unit borders, and the latest path runs inside an ingress from an rx data register into a second-message register of its VOQs. The pooling build has over 4 million cells, so each unit built apart is timed by its own estimate with a guessed share of the period at each port, and a unit's output that the receiver uses in deep logic in its arrival cycle is needed at 121 to 137 ps, less than a register and its port drivers take. Such borders miss there: the ingress offer into the first fabric stage (-32 ps), a last-stage element's output into the egress's fabric input (-23 ps), the egresses' credit figures into the ingresses' routing (-14 ps), the first stage's `out_meta_o` into a middle element (-9 ps) and its `path_idle_o` (-8 ps); inside units, a last-stage element's input registers into its read and free logic (-23 ps) and an ingress's timeout fix into its second-message registers (-19 ps). The fabric's copies of the class weights reach the elements' class order with 26 ps to spare in this run. The top registers every unit output that it combines before its own logic (the error responses of the credit stall, the room flags, the error events and the flit flags), so the error log and the flit counters take an event a cycle after the unit reports it, for which the interface states no cycle. Forms of the ingress, the egress, the fabric elements and the first stage that take these paths were built alongside, but not landed: the ingress and element forms joined to the RTL of commit dd06f39 gave -35 ps in the coherent build, with the latest path in an egress whose RTL was unchanged. Runs of nearly the same RTL move by tens of picoseconds, so meeting the clock needs margin on every border, which the first stage's allocation on the offer, within the pooling build's 10-cycle zero-load path, does not yet have |
+| Timing at 400 MHz | `make synth` fails: by the layout estimate the coherent build misses 2.5 ns by 15 ps and the pooling build by 32 ps (plain `make synth`, high effort, RTL of commit b40ad29; -532 ps and -587 ps with estimated wires). In the coherent build the whole is timed across the unit borders, and the latest path runs inside an ingress from an rx data register into a second-message register of its VOQs. The pooling build has over 4 million cells, so each unit built apart is timed by its own estimate with a guessed share of the period at each port, and a unit's output that the receiver uses in deep logic in its arrival cycle is needed at 121 to 137 ps, less than a register and its port drivers take. Such borders miss there: the ingress offer into the first fabric stage (-32 ps), a last-stage element's output into the egress's fabric input (-23 ps), the egresses' credit figures into the ingresses' routing (-14 ps), the first stage's `out_meta_o` into a middle element (-9 ps) and its `path_idle_o` (-8 ps); inside units, a last-stage element's input registers into its read and free logic (-23 ps) and an ingress's timeout fix into its second-message registers (-19 ps). The fabric's copies of the class weights reach the elements' class order with 26 ps to spare in this run. The top registers every unit output that it combines before its own logic (the error responses of the credit stall, the room flags, the error events and the flit flags), so the error log and the flit counters take an event a cycle after the unit reports it. The interface gives that cycle only for the stall event of a class (`doc/interface.rst`, Credit stall). Forms of the ingress, the egress, the fabric elements and the first stage that take these paths were built alongside, but not landed: the ingress and element forms joined to the RTL of commit dd06f39 gave -35 ps in the coherent build, with the latest path in an egress whose RTL was unchanged. Runs of nearly the same RTL move by tens of picoseconds, so meeting the clock needs margin on every border, which the first stage's allocation on the offer, within the pooling build's 10-cycle zero-load path, does not yet have |
 | Caching read latency | a single-flit `RD_SHARED` or `RD_OWN` takes 19 cycles from rx to the home's tx at zero load in the coherent build, against the requirements' 6 (`make top-test TEST=perf_coh_latency BUILD=coherent SEED=80`). The ingress holds the read until its slice has looked up the line, set the sharer bit and opened the tracker entry, and sends it only on the release, so the read carries the operation network, the slice pipeline with its filter RAM read and the verdict's way back. Meeting the target would need the read sent towards its home before its Lookup is done. For a read that misses into a full set that breaks the requirement to hold an allocating request until its back-invalidate responses return, and for the others it changes the order of a read against its home's snoop at the slice, which has not been designed or model-checked. The accepted-load target was not measured with caching reads from configured agents |
 | Fabric queues per egress port | every element buffer keeps one queue per (class, egress port). A middle element of the pooling build synthesizes to 360,691 cells with 71,616 registers (`make synth SYNTH_TOP=csw_fab_elem SYNTH_PARAMS=NUM_DEST=32`; 446,149 and 89,928 before the ports left the queues) |
 | Aged heads in the first stage | `csw_fab_first` reserves an input and a path for every aged head, pinned or not, as the allocator does, so an (input, path) pair that holds an aged head with room there whenever the path is free is granted within 432 cycles (`doc/fabric.rst`, Reservations in stage one; design review F-9 and F-10). The bound is per pair: where several aged heads of one input may take the same path, one of them is granted within it. Aged heads of different classes take turns on a pair, so a head that is the only aged head of its class at its port is granted within 1,728 cycles, and several aged heads of one class at one port have no bound per head. The middle and output elements bound an aged head at 11,520 and 1,440 cycles (`doc/fabric.rst`, Aged heads in the elements) only while it has room whenever its output is free, which a flood that holds its egress port at the port cap breaks. None of these bounds has a proof. Every top-level test checks it per pair with the stage's own terms (`csw_fab_first_wait_props`), and the unit tests `fab16_busy` and `fab16_unpinned` and the top-level `fab_aged_wait` check it from the ports |
