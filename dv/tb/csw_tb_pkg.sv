@@ -79,6 +79,9 @@ package csw_tb_pkg;
 
   // Error type of a credit stall on tx (interface specification, Errors)
   localparam int CRD_STALL_ERR = 9;
+  // A stall event shows in the error registers from the fourth cycle after
+  // the cycle in which it is logged (interface specification, Credit stall)
+  localparam int STALL_SHOW_CYCLES = 4;
 
   typedef class csw_env;
 

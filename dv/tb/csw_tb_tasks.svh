@@ -79,10 +79,14 @@ class csw_test_base;
     end
   endtask
 
+  // Setup cycle of the last read made by apb_read
+  longint read_setup;
+
   task apb_read(int addr, output logic [31:0] data, input bit expect_err = 1'b0);
     csw_apb_req r = env.apb.push(1'b0, addr, '0);
     while (!r.done) @(posedge vif.clk);
     data = r.rdata;
+    read_setup = r.start_cycle;
     if (r.slverr != expect_err) begin
       csw_log::error($sformatf("apb read %04h: pslverr %0d, expected %0d", addr, r.slverr,
                                expect_err));
@@ -288,11 +292,18 @@ class csw_test_base;
   endtask
 
   // The capture holds the stall of a port: type 9 on its tx, the class
-  // whose timer fired and a zero header
-  task expect_stall_capture(int port, int cls, string what);
+  // whose timer fired and a zero header. With seen_setup, the setup cycle of
+  // a read that found the port's CRD_STALLED bit set, the capture read has
+  // its setup STALL_SHOW_CYCLES later, because the bit may have set and the
+  // event been logged in that very cycle. A credit overflow or a discard of
+  // another class that delays the event would itself be captured first and
+  // fail the check, so we wait no longer for it.
+  task expect_stall_capture(int port, int cls, string what, longint seen_setup = -1);
     logic [31:0] info;
     logic [31:0] words[4];
-    apb_read(env.reg_err_cap_info, info);
+    longint      setup = seen_setup + STALL_SHOW_CYCLES;
+    if (seen_setup >= 0 && setup > env.cycle) apb_read_at(env.reg_err_cap_info, setup, info);
+    else apb_read(env.reg_err_cap_info, info);
     for (int w = 0; w < 4; w++) apb_read(env.reg_err_cap_hdr[w], words[w]);
     if (!csw_cap_info_valid(info) || csw_cap_info_type(info) != CRD_STALL_ERR ||
         csw_cap_info_port(info) != port || csw_cap_info_tx(info) != 1 ||

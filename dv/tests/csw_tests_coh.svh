@@ -512,6 +512,7 @@ class csw_tests_coh extends csw_test_base;
     int                  waited;
     longint              snoops_before;
     longint              start;
+    longint              seen_setup;
     int                  errors_before;
     logic [31:0]         value;
     coh_build(2);
@@ -552,6 +553,7 @@ class csw_tests_coh extends csw_test_base;
       apb_read(env.reg_crd_stalled, value);
       waited += 4;
     end while (!value[port] && waited < 2000);
+    seen_setup = read_setup;
     feed_stop();
     if (!value[port]) begin
       csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after a snoop copy for it found no snoop credit; %0d response flits left on it meanwhile",
@@ -561,9 +563,9 @@ class csw_tests_coh extends csw_test_base;
     if (value != (32'h1 << port)) begin
       csw_log::error($sformatf("CRD_STALLED %08h, expected only bit %0d", value, port));
     end
-    $display("COH snoop stall: CRD_STALLED bit %0d read set %0d cycles after the posted write",
-             port, env.cycle - start);
-    expect_stall_capture(port, CLS_SNP, "snoop copy without snoop credit");
+    $display("COH snoop stall: CRD_STALLED bit %0d read set with setup in cycle %0d, %0d cycles after the posted write",
+             port, seen_setup, env.cycle - start);
+    expect_stall_capture(port, CLS_SNP, "snoop copy without snoop credit", seen_setup);
     env.model.log_stall(port, CLS_SNP, env.cycle);
 
     // A later snoop that needs agent 1 ends the same way

@@ -427,6 +427,7 @@
     int          answered;
     int          bound;
     longint      hold_at;
+    longint      seen_setup;
     longint      other_before;
     longint      tx_before;
     longint      live_before;
@@ -509,6 +510,7 @@
       apb_read(env.reg_crd_stalled, value);
       waited += 4;
     end while (!value[stalled] && waited < 2000 + 32 * timeout_ticks * TICK_CYCLES);
+    seen_setup = read_setup;
     feed_stop();
     if (!value[stalled]) begin
       csw_log::error($sformatf("CRD_STALLED bit %0d not set %0d cycles after its partner stopped returning request credit; %0d request flits received on its tx in all and %0d of other classes since the pinned domain was sent, the switch holds %0d protected and %0d general credits of it",
@@ -523,8 +525,8 @@
     if (tx_partial_class(stalled, CLS_REQ)) begin
       csw_log::error($sformatf("request class of port %0d stalled with a request cut on tx", stalled));
     end
-    $display("ORDER class stall: CRD_STALLED bit %0d read set %0d cycles after the partner stopped taking requests, %0d flits of other classes sent on it after the pinned domain",
-             stalled, env.cycle - hold_at,
+    $display("ORDER class stall: CRD_STALLED bit %0d read set with setup in cycle %0d, %0d cycles after the partner stopped taking requests, %0d flits of other classes sent on it after the pinned domain",
+             stalled, seen_setup, env.cycle - hold_at,
              env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] - other_before);
     if (env.port[stalled].rcvd_flits - env.port[stalled].rcvd_cls_flits[CLS_REQ] < other_before + 4) begin
       csw_log::error($sformatf("%0d flits of other classes left on the port while its request class waited, expected a steady stream",
@@ -537,7 +539,7 @@
 
     // The stall event is the first error of the test, and names the port
     // and the request class
-    expect_stall_capture(stalled, CLS_REQ, "request credit withheld");
+    expect_stall_capture(stalled, CLS_REQ, "request credit withheld", seen_setup);
     env.model.log_stall(stalled, CLS_REQ, env.cycle);
 
     // No request leaves on the port while its class is stalled, every
@@ -1436,7 +1438,7 @@
     // first error of the test
     if (crd_timeout != 0) begin
       apb_expect(env.reg_crd_stalled, 32'h1 << home, 32'hFFFF_FFFF, "CRD_STALLED of a home that takes no request");
-      expect_stall_capture(home, CLS_REQ, "home that takes no request");
+      expect_stall_capture(home, CLS_REQ, "home that takes no request", read_setup);
       env.model.log_stall(home, CLS_REQ, env.cycle);
     end
 
