@@ -23,11 +23,11 @@ endif
 # reduced size. Every module below csw_top other than csw_fab is in a block
 # of the list, and the large units are laid out both as their parts and
 # whole, so that their own logic between the parts has a layout too. csw_top
-# and the build wrappers have over a million cells at every size, so the own
-# logic of csw_top (registers and ORs between the units, the discard-slot
-# turn, the tick counter) and of csw_fab (copies of the class weights, the
-# age limit and the tick, the element tick counter, the FENCE_EMPTY logic)
-# is timed only by make synth.
+# and the build wrappers have over a million cells at every size, and csw_fab
+# is in no block, so the own logic of csw_top (registers and ORs between the
+# units, the discard-slot turn, the tick counter) and of csw_fab (copies of
+# the class weights, the age limit and the tick, the element tick counter,
+# the FENCE_EMPTY logic) is timed only by make synth.
 
 PNR_BLOCKS ?= csw_rst_sync csw_snp_mcast csw_order csw_order_queue csw_order_route \
   csw_route_compute csw_route_table csw_regs csw_err csw_alloc csw_alloc_credit csw_xbar \

@@ -146,7 +146,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Aged heads in the multistage fabric | the aged classes of every allocator pair take turns, so an aged snoop or request is granted through the elements while other ports flood its egress with aged responses and data: in `fab_aged_class` (`make top-test TEST=fab_aged_class SEED=102 BUILD=<build>`, `AGE_LIMIT` 1 tick) the snoop and the request are on tx 30 and 46 cycles after rx in pooling and 32 and 23 in `ms16` (commit 1d1a456). The elements count ages in element ticks of eight timer ticks, so an element head turns aged up to eight times later than an ingress head (interface specification, Where requests meet). The specification gives per-stage bounds for such a head only while it has room whenever its output moves no message. In a flood of one egress the port caps and class shares of the element buffers take that room away, so no bound is stated for the case, and the test holds it to the flat crossbar's figure. No proof covers the per-stage bounds of the elements and the first stage |
 | Unit borders | every signal between a port unit and a central unit leaves a register (`doc/fabric.rst`, Borders; `doc/allocator.rst`, The border). Two receivers still do more than a short decode: the first fabric stage allocates on the ingress offer in the cycle it arrives, because a register there would add a cycle to the pooling zero-load path, which is at its limit of 10; and after a pop the ingress looks up its new second message in the grant's arrival cycle, because a later lookup would stop a queue from being granted every cycle. The egress reads its fabric input, and the ingress its routing figures and its grant, in the arrival cycle too. The top registers each unit output that it combines before its own logic. The per-module estimate of the pooling build still shows these receivers' borders a few tens of picoseconds short (see Timing at 400 MHz) |
 | Gate level | `make gate-synth gate-test` and the gate-level runs of `coh_capacity`, `order_class_stall` and `stall_live_partner` pass on the RTL of commit 6ab61f0. Tests that need the testbench's bind probes (the fabric monitor and the filter error probe) cannot run on a netlist |
-| Layout | `make pnr` fails. Every module below `csw_top` other than `csw_fab` is in a block of its list (`syn/syn.mk`): units past 40,000 cells at reduced sizes, and the ingress, the slice, the first stage and the two fabric elements also whole at reduced sizes beside their parts, so that their own logic is laid out. Of the new blocks, both `csw_fab_elem` blocks (16 outputs with queue caps, 228,466 cells, and 8 outputs, 152,370 cells, one VC per class) routed but their equivalence was not proved, and `csw_slice` (8 ports, 16K-entry filter, 199,700 cells) stopped inside the flow; neither was mended. `csw_top` and the build wrappers have over a million cells at every size, so their own logic is timed only by `make synth`: in `csw_top` the registers and ORs between the units, the discard-slot turn and the tick counter, and in `csw_fab` the copies of the class weights, the age limit and the tick, the element tick counter and the `FENCE_EMPTY` logic. The shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build is laid out and timed by no target. `make pnr` was not run as one run on this RTL |
+| Layout | `make pnr` fails. Every module below `csw_top` other than `csw_fab` is in a block of its list (`syn/syn.mk`): units past 40,000 cells at reduced sizes, and the ingress, the slice, the first stage and the two fabric elements also whole at reduced sizes beside their parts, so that their own logic is laid out. Of the new blocks, both `csw_fab_elem` blocks (16 outputs with queue caps, 228,466 cells, and 8 outputs, 152,370 cells, one VC per class) routed but their equivalence was not proved, and `csw_slice` (8 ports, 16K-entry filter, 199,700 cells) stopped inside the flow; neither was mended. `csw_top` and the build wrappers have over a million cells at every size, and `csw_fab` is in no block, so the own logic of `csw_top` and `csw_fab` is timed only by `make synth`: in `csw_top` the registers and ORs between the units, the discard-slot turn and the tick counter, and in `csw_fab` the copies of the class weights, the age limit and the tick, the element tick counter and the `FENCE_EMPTY` logic. The shipped 192-entry tracker and the 16-port operation network have no layout of their own. A unit laid out alone times the reset as a registered input, but the reset tree of a whole build is laid out and timed by no target. `make pnr` was not run as one run on this RTL |
 | Class order in the allocator | the deficit round robin of every allocator output costs area: `make synth SYNTH_TOP=csw_alloc SYNTH_PARAMS=GNT_REG=1` gives 116,241 cells on commit 6ab61f0 against 78,034 before the class order (`doc/allocator.rst`, Timing). The deficits are charged from the registered grant and the order is corrected for the current grant from candidates formed from registers, so the grant only selects. One case stays inexact for one cycle: a new round before a charge that leaves no class with deficit, which needs every class in debt of its weight or more. Aged grants can put any class in debt, so with steady weights it needs every weight at 2 or less (`doc/allocator.rst`, Class order). The class order costs the accepted load about two points: the results table gives this RTL's figures, against 83.8% in the coherent build and 83.4% in pooling before the class order |
 | Class shares of the queue caps | the caps of the fabric's element buffers share each egress port's room among the classes present by weight (`doc/fabric.rst`, Queue caps). A class that is present but does not drain, such as requests for a port that accepts none, still counts in the sum, so the other classes then keep fewer flits for that port than the port cap alone would leave them: with requests of weight 8 beside data of weight 1, the data keeps 2 flits instead of 8. A class waiting at any input of a first-stage element counts on every path, also when its head is pinned to one path. The shares cost area: one queue-cap unit of the first stage has 11,962 cells against 5,975 before, mostly the select of a share for each of its 128 queues. The assertions check that a queue is open only below the queue cap, not that it is open only below its class's share |
 | Port cap of the element buffers | `cap48e_bound` (`make unit-test UNIT=fab UNIT_BUILDS=cap48e`) fails: the queues of one egress port behind a fabric link reach 25 flits, where the fabric document gives 19 + 5 = 24 (Queue caps). The flag sees a grant two cycles late, so a single flit and a 5-flit message granted in the next cycle both pass it at 19 flits. The other ports then keep at least 15 flits of a 40-flit buffer, still more than the 11 flits of a credit loop |
