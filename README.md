@@ -166,7 +166,7 @@ loads by fan-out before any repair (`doc/flow.rst`, Synthesis).
 | Full list | `make dv-test-full DV_BUILDS="ms16 coherent"` passed whole on the RTL of commit 43c531f (commit d9a76fe): 58 runs in `ms16` and 91 in the coherent build. It was not run again on the RTL of 6ab61f0, where the fabric tests of `ms16` and the heavy-weight tests passed one at a time. In pooling, 18 tests of the fabric, the class weights and reset that CI leaves out passed there by `make top-test TEST=<test> BUILD=pooling SEED=<seed>` with their list seeds (`fab_blocked_home`, `fab_blocked_deep`, the four `fab_fence_` tests, `fab_all_pairs`, `fab_aged_wait`, `fab_aged_class`, `fab_hold_request`, `fab_timeout_grant`, `fab_reset_midflow`, `fab_input_fanout`, `fab_class_weights`, `class_weights_random`, `egr_class_weights`, `order_class_stall`, `reset_mid`). MIN8 runs its whole list in CI. The rest of the pooling list last passed whole on the RTL of commit 3f6944c, and the 32-port corner's list has never run whole (`dv/README.rst`; `doc/flow.rst`, CI, lists what CI leaves out of the lists) |
 | Weak checks | `fab_aged_wait` never times its bound: in `ms16` and pooling (seed 50) every round's request was granted before it was older than `AGE_LIMIT`, so the 432-cycle bound of an aged pair was not reached, and the test does not check that the head aged. The assertion `QueueBelowCap` of the queue caps cannot fire, and `NoDebtClamped` of the class order follows from `FlagsAreDeficits` and `GrantFitsClass` and catches only a wrong clamp compare. The share model of the fabric element testbench leaves out the classes waiting at the sender, which makes its progress check stricter than the fabric document. `fab_blocked_deep` in pooling reports, without checking it, that the rx partners held no request credit in 1,761 to 2,000 of 2,000 cycles. A comment in `csw_fab.sv` gives a credit loop of 6 cycles where the fabric document gives 7 |
 | Verilator without its DFG pass | the whole-fabric unit testbench built with `-fno-dfg` stops on the one-hot grant assertion of `csw_prio_arb` in all four of its coverage runs. Verilator sees the arbiter's prefix levels as a combinational loop through one variable (UNOPTFLAT), which lint removes by splitting the array (`lint/waivers.vlt`) and which the simulation builds leave to the DFG pass. The cause was not traced further, so the simulation builds keep that pass |
-| CI time | eight cores: `bash .ci/run` in a fresh clone of commit 6f68d2f with an empty HOME and nothing else running passed in 37 minutes of wall time (2,237 s) and 136 CPU minutes (lint 604, elab 32, `make formal` 577, `make test` 6,217 and `make mutants` 735 CPU seconds), with 294 tests passed, 0 failed, and 38 of 38 mutant rows killed or proved; the same run of commit 1a12287 took 51 minutes and 163 CPU minutes, and the simulator's CPU time varies by up to about 2.4 times between identical runs. That is over the half hour aimed at: the Verilator pass over pooling and the 32-port runs, one at a time, are serial stretches (`doc/flow.rst`, CI). Two cores: a whole `bash .ci/run` of commit 8e1b066 pinned to two cores (`taskset`, two jobs from `nproc`) ended lint, elab and the proofs in 13 minutes, and was stopped 52 minutes into `make test`, with `dv-test`, one simulation at a time, only on its second build, so it was on course to pass 100 minutes. `make test` of commit 2c66f57, with two simulations a part, ran alone on two cores with the job counts that `.ci/run` gives there: its pooling batch of four runs took 50 minutes, and 72 minutes in the coverage part and `dv-coh` had ended and `dv-test` was on its coherent batch, with its `max32f16` batch (363 CPU seconds on eight cores) still to run, when it was stopped at the session's end. With lint's 13 minutes, the rest of `dv-test` and about 7 minutes for the mutant rows (790 CPU seconds on eight cores), a whole two-core run would take about 105 minutes, over the 100 allowed. This is an estimate from those runs: no whole two-core run was made of commit 6f68d2f, which adds the heavy-weight tests to MIN8, one of them to the coherent subset and their unit cases. The 32-port batches run one at a time, and beside the other parts on two cores each pooling run got about a third of a core, so these batches (about 1,600 CPU seconds) are the longest stretch. Two cores stay a known miss until a whole run there passes well inside 100 minutes. Giving the 32-port batches priority over the other parts on two cores, or fewer of their runs, was not tried |
+| CI time | eight cores: `bash .ci/run` in a fresh clone of commit 534dea7 with an empty HOME and nothing else running passed in 27 minutes of wall time (1,595 s) and 95 CPU minutes (lint 431, elab 25, `make formal` 432, `make test` 4,278 and `make mutants` 558 CPU seconds), with 298 tests passed, 0 failed, and 38 of 38 mutant rows killed or proved; the same run of commit 1a12287 took 51 minutes and 163 CPU minutes, and the simulator's CPU time varies by up to about 2.4 times between identical runs, so a run can pass the half hour aimed at. The Verilator pass over pooling and the 32-port runs, one at a time, are serial stretches (`doc/flow.rst`, CI). Two cores: a whole `bash .ci/run` of commit 8e1b066 pinned to two cores (`taskset`, two jobs from `nproc`) ended lint, elab and the proofs in 13 minutes, and was stopped 52 minutes into `make test`, with `dv-test`, one simulation at a time, only on its second build, so it was on course to pass 100 minutes. `make test` of commit 2c66f57, with two simulations a part, ran alone on two cores with the job counts that `.ci/run` gives there: its pooling batch of four runs took 50 minutes, and 72 minutes in the coverage part and `dv-coh` had ended and `dv-test` was on its coherent batch, with its `max32f16` batch (363 CPU seconds on eight cores) still to run, when it was stopped at the session's end. With lint's 13 minutes, the rest of `dv-test` and about 7 minutes for the mutant rows (790 CPU seconds on eight cores), a whole two-core run would take about 105 minutes, over the 100 allowed. This is an estimate from those runs: no whole two-core run was made of commit 6f68d2f, which adds the heavy-weight tests to MIN8, one of them to the coherent subset and their unit cases. The 32-port batches run one at a time, and beside the other parts on two cores each pooling run got about a third of a core, so these batches (about 1,600 CPU seconds) are the longest stretch. Two cores stay a known miss until a whole run there passes well inside 100 minutes. Giving the 32-port batches priority over the other parts on two cores, or fewer of their runs, was not tried |
 | Fencing | the empty bit's bound of 528 cycles holds only while the fenced element's outputs find room downstream and downstream queues below their caps. |
 | Protocol model | the silent-home half of the timeout rule runs in one cut only, the timeout cuts run one agent per line, and the pipeline model has two sets and no sweep, so at most one row waits in its write buffer (`doc/coherence.rst`, Models). |
 | Reset at the pins | the output registers clear only at clock edges, but at the first edge after `rst_ni` falls they load what the logic behind them presents, and that logic is cleared asynchronously. If `rst_ni` falls too shortly before that edge for the clear to have settled, the registers can take a partly cleared or metastable value for that one cycle (`doc/interface.rst`, Reset and link start, which has the partner ignore that cycle). A synchronous assertion of the logic's own reset would remove the window, but the logic would then need the clock to enter reset |
